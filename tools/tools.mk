@@ -1,0 +1,43 @@
+# Commands of the simulator, synthesis, layout and equivalence tools.
+# Everything else in the project calls them through these variables.
+
+SIM        ?= poppy
+SYNTH      ?= gatesyn
+PNR        ?= laypnr
+EQUIV      ?= eqcheck
+
+SIM_FLAGS  ?= --timescale 1ns/1ps
+
+# $(call sim_run,FILELIST,TOP,SEED,ARGS,WORKDIR)
+# Passes when the run exits 0 and the testbench printed its pass line.
+define sim_run
+	@mkdir -p $(5)
+	@$(SIM) sim $(SIM_FLAGS) -f $(1) --top $(2) --seed $(3) $(4) > $(5)/sim.log 2>&1; \
+	  rc=$$?; \
+	  if [ $$rc -ne 0 ] || ! grep -q '^TEST PASSED' $(5)/sim.log; then \
+	    tail -n 30 $(5)/sim.log; echo "FAILED: $(2) seed $(3) (exit $$rc), log $(5)/sim.log"; exit 1; \
+	  fi
+endef
+
+# $(call sim_lint,FILELIST,TOP): parse and elaborate only
+define sim_lint
+	$(SIM) sim $(SIM_FLAGS) --lint-only -f $(1) --top $(2)
+endef
+
+# Structural checks of the synthesis front end: latches, loops, undriven and
+# multiply driven nets. SRAM macro models are trusted black boxes.
+ELAB_FLAGS ?= --rules chip --no-latches
+
+# $(call elab_run,FILELIST,TOP,LOG)
+define elab_run
+	@mkdir -p $(dir $(3))
+	@$(SYNTH) lint --top $(2) $(ELAB_FLAGS) $(ELAB_OURS) -f $(1) > $(3) 2>&1; \
+	  rc=$$?; tail -n 20 $(3); \
+	  if [ $$rc -ne 0 ]; then echo "FAILED: elaboration of $(2), log $(3)"; exit 1; fi
+endef
+
+.PHONY: tools-check
+tools-check:
+	@for tool in $(SIM) $(SYNTH); do \
+	  command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; \
+	done
