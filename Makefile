@@ -1,0 +1,42 @@
+# Doric-DCLS build and test entry points
+BUILD_DIR ?= build
+BUILDS    := large small
+SEED      ?= 1
+
+include tools/tools.mk
+
+VERILATOR ?= verilator
+SLANG     ?= slang
+LINT_WAIVERS := rtl/lint_waivers.vlt
+
+TESTS :=
+KNOWN_FAILURES :=
+include $(sort $(wildcard dv/*/unit.mk))
+
+.PHONY: all lint test elab model clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+
+all: lint test elab
+
+lint: $(addprefix lint-,$(BUILDS))
+
+lint-%:
+	$(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) -f rtl/dor_$*.f --top-module dor_dcls_top
+	$(SLANG) -f rtl/dor_$*.f --top dor_dcls_top
+
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
+	$(call elab_run,rtl/dor_$*.f,dor_dcls_top,$(BUILD_DIR)/elab/$*.log)
+
+# Every test runs as test-NAME; the runner counts passes and failures and
+# excuses only the failures listed in KNOWN_FAILURES.
+test:
+	@mkdir -p $(BUILD_DIR)
+	@TESTS="$(TESTS)" KNOWN_FAILURES="$(KNOWN_FAILURES)" BUILD_DIR=$(BUILD_DIR) \
+	  bash dv/run_tests.sh
+
+model:
+	$(MAKE) -C model
+
+clean:
+	rm -rf $(BUILD_DIR)

@@ -1,0 +1,2 @@
++define+DOR_BUILD_SMALL
+-f rtl/dor_large.f

@@ -1,0 +1,3 @@
+`verilator_config
+// Package constants and helpers serve every unit and both builds, so one build leaves some unused
+lint_off -rule UNUSEDPARAM -file "*rtl/pkg/*"

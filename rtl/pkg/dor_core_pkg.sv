@@ -1,0 +1,51 @@
+// Core-internal operation codes shared by the pipeline and its functional units
+package dor_core_pkg;
+
+  typedef enum logic [3:0] {
+    ALU_ADD  = 4'd0,
+    ALU_SUB  = 4'd1,
+    ALU_XOR  = 4'd2,
+    ALU_OR   = 4'd3,
+    ALU_AND  = 4'd4,
+    ALU_SLT  = 4'd5,
+    ALU_SLTU = 4'd6,
+    ALU_PASS_B = 4'd7   // lui, csr write data
+  } alu_op_e;
+
+  typedef enum logic [1:0] {
+    SHIFT_SLL = 2'd0,
+    SHIFT_SRL = 2'd1,
+    SHIFT_SRA = 2'd2
+  } shift_op_e;
+
+  typedef enum logic [1:0] {
+    MUL_MUL    = 2'd0,
+    MUL_MULH   = 2'd1,
+    MUL_MULHSU = 2'd2,
+    MUL_MULHU  = 2'd3
+  } mul_op_e;
+
+  typedef enum logic [1:0] {
+    DIV_DIV  = 2'd0,
+    DIV_DIVU = 2'd1,
+    DIV_REM  = 2'd2,
+    DIV_REMU = 2'd3
+  } div_op_e;
+
+  typedef enum logic [2:0] {
+    BR_EQ  = 3'd0,
+    BR_NE  = 3'd1,
+    BR_LT  = 3'd4,
+    BR_GE  = 3'd5,
+    BR_LTU = 3'd6,
+    BR_GEU = 3'd7
+  } branch_op_e;
+
+  // Branch compare outcomes from the subtractor
+  typedef struct packed {
+    logic eq;
+    logic lt;
+    logic ltu;
+  } cmp_t;
+
+endpackage
