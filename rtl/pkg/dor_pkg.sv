@@ -234,6 +234,33 @@ package dor_pkg;
     reg_addr_t reg_index;   // register entry for INJ_REGFILE
   } core_inj_t;
 
+
+  // Every input the fabric drives into the main core except the restore data and injection;
+  // the lockstep delays this bundle by two cycles for the checker
+  typedef struct packed {
+    logic       fetch_ready;
+    fetch_rsp_t fetch_rsp;
+    logic       dreq_ready;
+    drsp_t      drsp;
+    logic       stall;
+    logic       flush;
+    logic       restore_valid;
+    logic       restart;
+    irq_req_t   irq;
+    logic       all_verified;
+    logic       drained;
+  } core_in_t;
+
+  // Every output of a core that the lockstep compares or forwards
+  typedef struct packed {
+    fetch_req_t fetch_req;
+    dreq_t      dreq;
+    kill_t      kill;
+    retire_t    retire;
+    csr_state_t csr;
+    logic       sync_wait;
+  } core_out_t;
+
   // Verified tag stream and epoch events
   typedef struct packed {
     logic valid;

@@ -1,0 +1,192 @@
+Design review
+=============
+
+The architecture was reviewed before design work began by reviewers who had no part in it and
+worked from the requirements and the plan alone. Each finding below is a concrete failing case
+worked through the plan. The fix is now part of the architecture, and the last column names the
+test or run that covers it. A second review of the plan (entries SR-1 to SR-6) followed once the
+unit interfaces were fixed.
+
+The status column says whether the covering test exists and passes on the current design
+(``passes``), exists and fails (``fails``, listed in the known issues of the README), or is not
+written yet (``planned``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 16 6
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Status
+   * - DR-01
+     - A device store is followed by a device load in the same open epoch. The load waits for
+       the store, the store waits for the epoch to commit, and nothing closes the epoch, so the
+       watchdog resets the core and the same code hangs again until safe mode.
+     - Critical
+     - Any instruction that has to wait for an epoch commit (a device load behind a buffered
+       device store, fence, fence.i) closes the open epoch at the last retired instruction.
+     - Epoch unit test of store-then-poll with checkpointing on and off, and a progress
+       assertion on the waiting load. Top-level store-then-poll test.
+     - planned
+   * - DR-02
+     - With checkpointing disabled, an interrupt entry writes mepc and mstatus, and a residue
+       flip in the handler causes a retry that reloads CSRs from a stale epoch checkpoint. Both
+       cores then return to a stale mepc. Switching checkpointing back on mid-run had the same
+       hazard for rollback.
+     - Critical
+     - The verified copy holds the CSRs, written at each verified serializing instruction, and
+       retry reloads from it. The enable bit takes effect at an epoch commit, the first commit
+       after enabling writes the whole checkpoint, and until then a rollback-class error
+       escalates to a core reset.
+     - Top-level retry inside an interrupt handler with checkpointing off, and a lockstep
+       mismatch right after checkpointing is switched on.
+     - planned
+   * - DR-03
+     - A telemetry device holds HREADY low during a released store. The store buffer fills, a
+       watchdog expiry requests a core reset, and the reset waits forever for the drain, so safe
+       mode is never reached and the wheels keep their last command.
+     - Critical
+     - The AHB manager reports a data-phase timeout as an error. A core reset waits a bounded
+       time for the drain, then drops and logs what remains. A reset-class error while a reset
+       is pending goes to safe mode, which needs no drain.
+     - AHB manager unit test with a stuck HREADY, and a top-level test checking the fault log and
+       the time to safe mode.
+     - planned
+   * - DR-04
+     - An upset in the checker core's multiplier. The main core retires the instruction
+       unflagged, the checker retires it flagged, and the comparator treats the difference as a
+       mismatch and rolls back. The thrown-away retire also counted towards the epoch, which
+       then never committed.
+     - Critical
+     - Retire bundles carry tags. A flagged bundle from either core starts a retry and is never
+       a mismatch, and compares stop from the flagged tag until both cores restart. The retry
+       rewinds the epoch controller, store buffer and log to the flagged tag.
+     - Lockstep unit test with flagged checker bundles. Fault-injection run with flips in the
+       checker core only (zero rollbacks expected), including a flip on the last instruction of
+       an epoch.
+     - planned
+   * - DR-05
+     - The VIC cleared an edge interrupt's pending bit when the core entered the handler, before
+       the entry was verified. A retry or rollback of the entry lost the control tick.
+     - Serious
+     - The pending bit is cleared by the verified retire bundle of the interrupt entry.
+     - VIC unit test. Top-level test with an upset forced on an interrupt entry, checking that
+       the tick is taken once.
+     - planned
+   * - DR-06
+     - Fault-free ``srai`` of a negative value and signed division (-7 / 2) failed the residue
+       relations as first written, so correct code was flagged and escalated to safe mode.
+     - Critical
+     - Arithmetic right shifts add the residue of the sign fill. The divider checks magnitudes
+       before the sign fix-up and checks the fix-up separately. The formal proof also shows that
+       fault-free operation is never flagged.
+     - 8-bit formal proof in both directions. Random signed operand tests of every ALU, shift,
+       multiply and divide operation with zero flags expected.
+     - planned
+   * - DR-07
+     - A correctable DTCM word is read by the scrubber or a load, a released store to the same
+       word drains, and then the correction rewrite puts the old corrected value back over it.
+       The store is lost without a trace.
+     - Critical
+     - Rewrites and read-modify-writes hold the word from read to write, and a correction
+       rewrite is dropped if another write to the word was granted in between.
+     - TCM unit test racing a store drain against the scrubber and a demand read on a word with
+       a planted single-bit error.
+     - planned
+   * - DR-08
+     - A store patches the ITCM, then fence.i and a jump to the patched code. fence.i waited
+       only for verification, so the old instruction was fetched while the store was still
+       queued behind slow AHB stores.
+     - Serious
+     - fence and fence.i wait until every older store has drained, and close the epoch as in
+       DR-01.
+     - Top-level ITCM patch behind slow AHB stores, then fence.i and execution of the patch.
+     - planned
+   * - DR-09
+     - A wheel frame at 1 Mbaud is seven characters, about 4,500 cycles, so no frame-based safe
+       pattern could reach a wheel within the 2,000-cycle deadline.
+     - Critical
+     - Each wheel has an inhibit output asserted in the cycle safe mode is entered. The frame
+       in flight is aborted at once and zero-torque frames follow. Gate outputs go low.
+     - Actuator unit test of safe mode with a frame in flight. Use-case 3 test measuring fault
+       onset to inhibit and gates.
+     - planned
+   * - DR-10
+     - The residue checks missed a quotient flip when the divisor is a multiple of 3, a flipped
+       multiplier operand when the other operand is a multiple of 3, and a flipped shift amount.
+       About 4 % of use-case-1 flips would have escaped.
+     - Critical
+     - Every register operand's residue is checked on every read. The divider sums its
+       quotient's residue from the radix-4 digits and compares it with the final quotient.
+     - 8-bit formal proof including register and quotient flips. Use-case-1 campaign with
+       divisors that are multiples of 3.
+     - planned
+   * - DR-11
+     - A flip in mstatus.MIE or mtvec of the core that feeds the checkpoint was copied into the
+       checkpoint at the next commit. A later rollback loaded it into both cores, which then
+       agreed on the wrong state.
+     - Serious
+     - At every checkpoint capture the CSR states of both cores are compared, and a difference
+       is a lockstep mismatch.
+     - Lockstep unit test with a CSR difference at a commit. Use-case-2 campaign with flips in
+       CSR flops.
+     - planned
+   * - SR-1
+     - A flipped mtvec in the main core reaches the epoch checkpoint, because the registered CSR
+       compare reports the mismatch one cycle after the capture it should have prevented. The
+       rollback then loads the flipped value into both cores.
+     - Serious
+     - The commit, the checkpoint capture and the store release wait for the CSR compare of
+       that instant. A mismatch leaves the previous checkpoint intact.
+     - Lockstep unit test with a CSR difference at a commit, checking that no commit follows.
+     - planned
+   * - SR-2
+     - A bit of a released wheel command flips in the actuator unit's registers after the limit
+       check. The CRC is computed over the flipped value, so the wheel accepts a wrong torque.
+     - Critical
+     - Commands and duties carry check bits from the register write through limiting to the
+       serializer and the PWM. A check failure aborts the frame or turns the torquer's gates
+       off, and is reported.
+     - Actuator unit test with a planted flip in a stored command.
+     - planned
+   * - SR-3
+     - A rollback while a device read waits on AHB wait states. The read's value returns to a
+       flushed pipeline, the re-executed load finds no log entry and reads the device again, so
+       one FIFO word is lost.
+     - Serious
+     - Recovery waits until no load is outstanding, and the replay log records a device read
+       when its response arrives, so the re-executed load takes the logged value.
+     - Epoch unit test of a rollback with a device read outstanding.
+     - planned
+   * - SR-4
+     - The address of a released store-buffer entry flips. A load of that address misses the
+       entry and both cores agree on the stale word. A rollback cannot help, because the
+       checkpoint is already later than the store.
+     - Serious
+     - Parity of every valid entry is checked on each load lookup and at drain. An error in an
+       unreleased entry is rollback class. In a released entry it blocks every younger store and
+       forces a core reset.
+     - Epoch unit test with a parity error planted in a released entry.
+     - planned
+   * - SR-5
+     - A flipped base register in the checker core makes its load request differ. The request
+       mismatch is registered before the residue flag arrives with the retire bundle, so the
+       lockstep rolls back where a retry would do, far more often than use case 1 allows.
+     - Serious
+     - A request mismatch is held, with device reads and commits blocked, until the retire
+       bundle of the instruction that made the request arrives. A flagged bundle means retry.
+       Otherwise the mismatch is raised.
+     - Lockstep unit test of a request mismatch followed by a flagged retire bundle.
+     - planned
+   * - SR-6
+     - In the small build, an upset in the address adder turns a status read into a read of a
+       device FIFO before the residue check of the load has run. The FIFO pops and the later
+       retry diverges from the log.
+     - Serious
+     - A device read is issued only when its address and operand residue checks have passed
+       and every older instruction is verified.
+     - Epoch unit test of a device read with a failed address check (never issued).
+     - planned

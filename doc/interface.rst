@@ -1,0 +1,280 @@
+Interface
+=========
+
+This document gives everything that is visible at the ports of ``dor_dcls_top`` and in its
+registers: the ports, the memory map, the register blocks, the behaviour of the two resets, and
+the outcome wherever two requesters meet on one address or resource. The register tables of each
+block are kept with the block's own description and are included at the end.
+
+Parameters
+----------
+
+One top serves both builds. The build is chosen by the ``Build`` parameter, whose default
+is the large build unless the file list defines ``DOR_BUILD_SMALL`` (``rtl/dor_small.f`` does).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Large
+     - Small
+   * - Cores
+     - 2, staggered lockstep
+     - 1, no comparator
+   * - ITCM and DTCM
+     - 64 KiB each
+     - 32 KiB each
+   * - SPI channels (``NumSpi``)
+     - 4: gyros 0 to 2, magnetometer 3
+     - 2: gyro 0, magnetometer 1
+   * - UART receivers (``NumUart``)
+     - 2
+     - 1
+   * - Wheels (``NumWheel``)
+     - 4
+     - 2
+   * - Magnetorquers
+     - 3
+     - 0 (``mtq_gate_o`` is one torquer wide and held low)
+
+Ports
+-----
+
+Every port is synchronous to ``clk_i`` except ``rst_ni``, ``uart_rx_i``, ``spi_miso_i`` and
+``irq_i``, which are synchronized inside the block by two flops.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 8 10 62
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk_i``
+     - in
+     - 1
+     - 64 MHz clock.
+   * - ``rst_ni``
+     - in
+     - 1
+     - Asynchronous active-low power-on reset, synchronized on deassertion.
+   * - ``psel_i``, ``penable_i``, ``pwrite_i``
+     - in
+     - 1 each
+     - APB4 subordinate control.
+   * - ``paddr_i``
+     - in
+     - 32
+     - APB address in the core's memory map (TCMs and device registers).
+   * - ``pwdata_i``, ``pstrb_i``, ``pprot_i``
+     - in
+     - 32, 4, 3
+     - APB write data, byte strobes and protection (``pprot_i`` is ignored).
+   * - ``prdata_o``, ``pready_o``, ``pslverr_o``
+     - out
+     - 32, 1, 1
+     - APB read data, ready and error.
+   * - ``haddr_o``, ``htrans_o``, ``hwrite_o``, ``hsize_o``
+     - out
+     - 32, 2, 1, 3
+     - AHB-Lite manager address phase. Only IDLE and NONSEQ transfers are issued.
+   * - ``hburst_o``, ``hprot_o``, ``hmastlock_o``
+     - out
+     - 3, 4, 1
+     - Always SINGLE, data access, and unlocked.
+   * - ``hwdata_o``
+     - out
+     - 32
+     - AHB write data, in the byte lanes of the address.
+   * - ``hrdata_i``, ``hready_i``, ``hresp_i``
+     - in
+     - 32, 1, 1
+     - AHB read data, ready and error response.
+   * - ``spi_sclk_o``, ``spi_cs_no``, ``spi_mosi_o``
+     - out
+     - ``NumSpi`` each
+     - SPI manager clock, active-low chip select and data out, one per channel.
+   * - ``spi_miso_i``
+     - in
+     - ``NumSpi``
+     - SPI data in.
+   * - ``uart_rx_i``
+     - in
+     - ``NumUart``
+     - Star-tracker UART receive lines, idle high.
+   * - ``wheel_tx_o``
+     - out
+     - ``NumWheel``
+     - Wheel command UART transmit lines, idle high.
+   * - ``wheel_inhibit_o``
+     - out
+     - ``NumWheel``
+     - Wheel inhibit, asserted high in safe mode.
+   * - ``mtq_gate_o``
+     - out
+     - ``NumMtqW`` x 4
+     - Per torquer: bit 0 high-side gate of leg A, bit 1 low-side gate of leg A, bit 2 high-side
+       gate of leg B, bit 3 low-side gate of leg B.
+   * - ``irq_i``
+     - in
+     - 16
+     - External interrupts, VIC sources 16 to 31.
+   * - ``safe_mode_o``
+     - out
+     - 1
+     - The block is in safe mode.
+   * - ``core_reset_o``
+     - out
+     - 1
+     - The core complex is held in reset (core reset or safe mode).
+   * - ``fault_o``
+     - out
+     - 1
+     - Sticky fault summary of the safety manager.
+
+Memory map
+----------
+
+The cores and the APB see the same map. The AHB regions are reached by the cores only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Region
+     - Addresses
+     - Core access
+     - Notes
+   * - ITCM
+     - 0x0000_0000 up to the ITCM size
+     - fetch, load, store
+     - Reset vector at 0x0000_0000.
+   * - DTCM
+     - 0x1000_0000 up to the DTCM size
+     - load, store
+     -
+   * - Device registers
+     - 0x2000_0000 to 0x2000_FFFF
+     - load, store
+     - Side-effecting: reads are logged and compare-gated.
+   * - AHB memory
+     - 0x4000_0000 to 0x7FFF_FFFF
+     - load, store
+     - Not logged.
+   * - AHB devices
+     - 0x8000_0000 to 0xFFFF_FFFF
+     - load, store
+     - Side-effecting: reads are logged and compare-gated.
+
+Any other address gives an access fault to the core and an error response to the APB.
+Instructions are fetched from the ITCM only.
+
+The device region holds one 4 KiB block per unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Base
+     - Description
+   * - SYS
+     - 0x2000_0000
+     - Identification, checkpoint enable, store-buffer watermark, scrub periods, AHB timeout,
+       statistics.
+   * - SAFETY
+     - 0x2000_1000
+     - Error classes, escalation, fault log, watchdog, deadline monitor, injection, lock.
+   * - VIC
+     - 0x2000_2000
+     - Interrupt enables, priorities, types and pending bits.
+   * - TIMER
+     - 0x2000_3000
+     - Cycle counter, time, control period and tick.
+   * - SENSOR
+     - 0x2000_4000
+     - SPI and UART channels, checks, voter and health counters.
+   * - ACTUATOR
+     - 0x2000_5000
+     - Wheel commands, magnetorquer duties, limits and release.
+
+An access to an unpopulated block or offset answers with an error (an access fault for the core,
+PSLVERR for the APB).
+
+Interrupts
+----------
+
+The VIC has 32 sources. Sources 0 to 15 are internal and 16 to 31 are ``irq_i[15:0]``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Source
+     - Event
+   * - 0
+     - Control tick of the cycle timer
+   * - 1
+     - Sensor sample set ready
+   * - 2
+     - Star-tracker frame received
+   * - 3
+     - Actuator frame done
+   * - 4
+     - Safety event
+   * - 5
+     - AHB store error
+   * - 6 to 15
+     - Reserved, never pending
+
+An interrupt from source k enters the core with mcause 0x8000_0000 + 16 + k. In vectored mode
+the core jumps to mtvec.base + 4 (16 + k). Both mstatus.MIE (in M mode) and mie.MEIE must be set.
+The pending bit of an edge source is cleared only when the interrupt entry is verified, so an
+entry that is undone by a retry or rollback is taken again.
+
+Resets
+------
+
+``rst_ni`` is the power-on reset. It resets every flop of the block, including the safety manager,
+the fault log and the peripherals. The contents of the TCM arrays are not reset.
+
+The core-complex reset is internal. The safety manager asserts it for a core reset and holds it
+through safe mode. It resets both cores, the lockstep comparator, the checkpoint, the epoch
+controller, the store buffer, the replay log, the retry and rollback controllers and the AHB
+manager. It does not reset the safety manager, fault log, VIC, timer, system registers, TCMs,
+APB subordinate or peripherals. When it ends, the main core fetches from the reset vector.
+
+No port accepts a transfer while the logic behind it is in reset:
+
+* ``pready_o`` stays low while ``rst_ni`` is asserted and in the first cycle after its
+  synchronized release. An APB transfer that starts then waits.
+* The AHB manager drives IDLE transfers while the core complex is in reset. A transfer already in
+  its data phase when the core reset starts is completed on the bus and its result is discarded.
+* The SPI and UART lines are idle while in power-on reset. Wheel lines stay idle high.
+
+Where requests meet
+-------------------
+
+The outcome where two requesters meet on one word or resource is given below. The unit chapters
+give the cycle-level detail.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Requests
+     - Outcome
+   * - Core load and a buffered store to the same bytes
+     - The load returns the youngest buffered bytes merged over the memory word, whether or not
+       the store is verified.
+   * - Core device load and an older buffered device store
+     - The load waits until the store has drained (and closes the open epoch so that it can).
+   * - Store-buffer drain and APB write to the same TCM word
+     - Both complete. The drain has priority in the cycle they meet, so the APB write lands last.
+   * - Store-buffer drain and APB write to the same register
+     - The drain has priority in the register fabric, so the APB write lands last.
+   * - Scrubber or demand-read correction and a drain to the same word
+     - The drain's data is kept. The correction rewrite is dropped when a write to the word was
+       granted between its read and its write.
+   * - Core load and core fetch on the ITCM
+     - The load is served first. The fetch waits.
+   * - APB read of a word with a drain in flight
+     - Either the old or the new word is returned, never a mixture.
