@@ -67,8 +67,8 @@ package dor_pkg;
     region = REGION_NONE;
     unique case (addr[31:28])
       4'h0: if (addr < word_t'(itcm_bytes)) region = REGION_ITCM;
-      4'h1: if (addr[27:0] < 28'(dtcm_bytes)) region = REGION_DTCM;
-      4'h2: if (addr[27:0] < 28'(DevSize)) region = REGION_DEV;
+      4'h1: if (word_t'(addr[27:0]) < word_t'(dtcm_bytes)) region = REGION_DTCM;
+      4'h2: if (word_t'(addr[27:0]) < DevSize) region = REGION_DEV;
       4'h4, 4'h5, 4'h6, 4'h7: region = REGION_AHB_MEM;
       4'h8, 4'h9, 4'hA, 4'hB, 4'hC, 4'hD, 4'hE, 4'hF: region = REGION_AHB_DEV;
       default: region = REGION_NONE;
@@ -339,6 +339,7 @@ package dor_pkg;
 
   // Configuration from the system register block
   typedef struct packed {
+    logic        core_run;      // the core complex leaves reset once the host sets this
     logic        ckpt_enable;
     logic [4:0]  sb_watermark;
     logic [15:0] itcm_scrub_period;

@@ -1,0 +1,617 @@
+Safety manager
+==============
+
+The safety manager (``dor_safety_unit``) takes the error events of every unit, classifies them,
+logs them and climbs the escalation ladder: retry, rollback, core reset with reboot from the
+ITCM, and safe mode. It also holds the windowed watchdog, the control-cycle deadline monitor and
+the fault-injection registers. It runs on the synchronized power-on reset only, so the log, the
+counters and the configuration survive the core resets that it orders.
+
+Operation
+---------
+
+Every source in ``err_src_e`` has one ``err_event_t`` input, and any number of them can be valid
+in one cycle. In the cycle an event arrives we look up its class, set its sticky bit and count
+it. The highest class of all events of that cycle goes to the ladder one cycle later. Each event
+is also copied into a holding register of its own source, and from there one event a cycle is
+written to the fault log, lowest source number first. A burst of all sources is therefore logged
+in source order over the following cycles, each entry with the time at which it arrived.
+
+Classes
+~~~~~~~
+
+Each source has a hardwired minimum class (``err_min_class()``). Software can raise a source's
+class through its ``CLASS`` register and can lower it again, but never below the minimum: a
+write of a lower value leaves the minimum, and a value above 4 is taken as 4 (safe). For example,
+writing 1 to ``CLASS[ERR_LOCKSTEP]`` reads back 2, and writing 2 to ``CLASS[ERR_TCM_CE]`` makes a
+corrected TCM error start a rollback.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Value
+     - Sources at reset
+   * - Log
+     - 0
+     - ``ERR_CKPT_WALK``, ``ERR_TCM_CE``, ``ERR_SCRUB_UE``, ``ERR_DEADLINE``, ``ERR_AHB_STORE``,
+       ``ERR_AHB_TIMEOUT``, ``ERR_STORE_DROP``, ``ERR_ACT_CHECK``, ``ERR_INJECT``
+   * - Retry
+     - 1
+     - ``ERR_RESIDUE``
+   * - Rollback
+     - 2
+     - ``ERR_RETRY_LIMIT``, ``ERR_LOCKSTEP``, ``ERR_VCOPY_PARITY``, ``ERR_ITCM_UE_FETCH``,
+       ``ERR_DTCM_UE_LOAD``, ``ERR_SB_UNCOMMIT``
+   * - Reset
+     - 3
+     - ``ERR_CKPT_RESTORE``, ``ERR_REPLAY_DIV``, ``ERR_LOG_PARITY``, ``ERR_SB_COMMIT``,
+       ``ERR_WDOG``, ``ERR_ROLLBACK_FAIL``
+   * - Safe
+     - 4
+     - none
+
+Escalation ladder
+~~~~~~~~~~~~~~~~~
+
+The ladder (``dor_escalation``) acts on the highest class of each cycle. Log and retry classes
+only log, because the retry itself is done by the recovery unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class of the event
+     - Ladder state
+     - Action
+   * - Rollback
+     - running, checkpoint valid, a commit seen since the last rollback
+     - ``rollback_req_o`` for one cycle, state ROLLBACK until ``rollback_done_i``
+   * - Rollback
+     - running, with ``ckpt_valid_i`` low or no commit since the last rollback
+     - ``ERR_ROLLBACK_FAIL`` is raised (reset class), which resets the core
+   * - Rollback
+     - ROLLBACK (a rollback is under way)
+     - ``ERR_ROLLBACK_FAIL``
+   * - Reset
+     - running or ROLLBACK, outside the reboot window
+     - core reset: DRAIN, then HOLD, then release
+   * - Reset
+     - running or ROLLBACK, inside the reboot window
+     - safe mode
+   * - Reset
+     - DRAIN or HOLD (a core reset is pending)
+     - safe mode
+   * - Safe
+     - any
+     - safe mode
+   * - Rollback
+     - DRAIN, HOLD or SAFE
+     - logged only, the reset covers it
+
+``ERR_ROLLBACK_FAIL`` is raised by the ladder itself and comes back through classification, so
+its own class decides what follows (reset, or safe mode if software raised it). Its detail tells
+why: bit 0 no valid checkpoint, bit 1 no commit since the last rollback, bit 2 the rollback did
+not complete within 2,048 cycles. Commits that arrive while a rollback is under way belong to the
+discarded epochs and do not count as the first commit after it.
+
+A core reset first waits in DRAIN until ``released_pending_i`` is zero or ``DRAIN_BOUND``
+cycles have passed. If stores remain, ``ERR_STORE_DROP`` is logged with their number as detail.
+The ladder then holds ``core_reset_req_o`` for 9 cycles (HOLD) and releases the core complex,
+which restarts at the ITCM reset vector. The reboot window (``REBOOT_WINDOW`` cycles) starts at
+that release. Safe mode holds ``core_reset_req_o`` and ``safe_mode_o`` high until power-on reset
+or the keyed release, which also starts the reboot window. The actuator unit applies the safe
+pattern in the cycle ``safe_mode_o`` rises.
+
+Counting clock edges from the one that samples an error, ``rollback_req_o`` and ``safe_mode_o``
+are high after the second edge, and ``core_reset_req_o`` after the third when no released store
+is waiting.
+
+The keyed release takes two writes to ``KEY`` from the host (``REG_SRC_APB``): first
+0x5AFE_C0DE, then 0xC0DE_5AFE, both with all four byte strobes. Any other write to ``KEY``
+disarms the sequence, and writes from the core side are ignored. Writes to other registers in
+between do not disarm it. Outside safe mode the sequence has no effect.
+
+Fault log
+~~~~~~~~~
+
+The log (``dor_fault_log``) keeps the last 64 events. Entry *e* is read at 0x800 + 16 *e*, and
+``LOG_INDEX`` is the entry that will be written next, so once ``LOG_FILL`` is 64 the oldest
+entry is at ``LOG_INDEX``. Each entry carries a sequence number that counts from 0 after power-on
+or a clear, which orders the entries across a wrap. Entries at or above ``LOG_FILL`` read as
+zero. An event that arrives while its source still has an earlier event waiting for the log is
+counted in ``LOG_LOST`` and not logged, but it is still classified, counted and acted on.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Content
+   * - 0
+     - 4:0
+     - source (``err_src_e``)
+   * - 0
+     - 10:8
+     - class at arrival
+   * - 0
+     - 31:16
+     - sequence number
+   * - 1
+     - 31:0
+     - detail (PC, address, or as given for the source)
+   * - 2
+     - 31:0
+     - timestamp: ``time_i`` in the cycle the event arrived
+   * - 3
+     - 31:0
+     - reads as zero
+
+Watchdog
+~~~~~~~~
+
+The watchdog (``dor_wdog``) counts cycles from the last kick while ``WDOG_CTRL.ENABLE`` is set
+and the core complex is not held in reset. A kick is a write of 0x4B1C_4B1C to ``WDOG_KICK``.
+It is good when the count is at least ``WDOG_WINDOW`` and below ``WDOG_TIMEOUT``. An early kick,
+a kick with another value, and a count that reaches ``WDOG_TIMEOUT`` each raise ``ERR_WDOG`` and
+restart the count. The event detail holds the cause in bits 31:30 (1 early, 2 late, 3 wrong key)
+and the count in bits 29:0. Because the count is held at zero during a core reset, a rebooted
+program gets a full timeout before its first kick.
+
+In the small build there is no lockstep comparator, so upsets in the control logic of the core
+are caught only when they stop the program from kicking the watchdog. ``STATUS.WDOG_ONLY`` reads
+1 in that build to record this in the fault report.
+
+Deadline monitor
+~~~~~~~~~~~~~~~~
+
+Software writes 1 to ``DL_DONE`` when it has finished a control cycle. With ``DL_CTRL.ENABLE``
+set, a control tick that arrives before the report of the period raises ``ERR_DEADLINE`` (detail:
+the number of misses so far). A report in the same cycle as the tick counts for the period that
+ends. Checking starts at the first report after enabling and after every core reset, so a
+rebooting program is not blamed for the periods it spends starting up.
+
+Fault injection
+~~~~~~~~~~~~~~~
+
+With ``INJ_ENABLE`` set, a write of 1 to ``INJ_FIRE`` sends one single-cycle request on
+``inj_o`` to the target chosen in ``INJ_SEL``. A write to ``INJ_EVENT`` raises ``ERR_INJECT``
+with the written value as detail, which tests the log and the ladder from software.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``INJ_SEL.TARGET``
+     - Target
+     - Fields used
+   * - 0
+     - main core result or register (``inj_o.core_main``)
+     - UNIT, BIT, INDEX (register for ``INJ_REGFILE``)
+   * - 1
+     - checker core (``inj_o.core_checker``)
+     - UNIT, BIT, INDEX
+   * - 2
+     - comparator input
+     - BIT
+   * - 3, 4
+     - next ITCM or DTCM write
+     - BIT
+   * - 5
+     - checkpoint entry
+     - INDEX (entry), BIT
+   * - 6
+     - sensor frame
+     - INDEX (channel, bits 2:0), BIT
+
+Lock
+~~~~
+
+Writing 1 to ``LOCK`` locks the class registers, ``DRAIN_BOUND``, ``REBOOT_WINDOW``, the three
+watchdog configuration registers and ``INJ_ENABLE`` until power-on reset. Writes to them are
+then ignored without an error response. The lock cannot be cleared by software. Kicks, reports,
+log clears and the keyed release keep working.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - logic
+     - clock and synchronized power-on reset
+   * - ``reg_req_i``, ``reg_rsp_o``
+     - in, out
+     - ``reg_req_t``, ``reg_rsp_t``
+     - SAFETY register block, response one cycle after the request
+   * - ``err_i``
+     - in
+     - ``err_event_t [NumErrSrc]``
+     - error events indexed by source; ``ERR_WDOG``, ``ERR_DEADLINE``, ``ERR_INJECT``,
+       ``ERR_ROLLBACK_FAIL`` and ``ERR_STORE_DROP`` are raised inside and must be tied low
+   * - ``time_i``
+     - in
+     - ``logic [TimeW]``
+     - timestamp from the control-cycle timer
+   * - ``tick_i``
+     - in
+     - logic
+     - control tick
+   * - ``ckpt_valid_i``
+     - in
+     - logic
+     - the epoch checkpoint can be restored
+   * - ``commit_i``
+     - in
+     - ``tag_event_t``
+     - epoch commit
+   * - ``rollback_done_i``
+     - in
+     - logic
+     - pulse when the rollback has restarted the cores
+   * - ``released_pending_i``
+     - in
+     - ``logic [SbCountW]``
+     - released stores not yet drained
+   * - ``rollback_req_o``
+     - out
+     - logic
+     - one-cycle rollback request
+   * - ``core_reset_req_o``
+     - out
+     - logic
+     - hold the core complex in reset (to ``dor_rst_gen``)
+   * - ``safe_mode_o``
+     - out
+     - logic
+     - safe mode
+   * - ``inj_o``
+     - out
+     - ``inj_bus_t``
+     - injection requests, one-cycle pulses
+   * - ``fault_o``
+     - out
+     - logic
+     - ``STATUS.FAULT``
+   * - ``irq_o``
+     - out
+     - logic
+     - level to VIC source 4: a sticky bit is set whose ``IRQ_ENABLE`` bit is set
+   * - ``core_reset_start_o``
+     - out
+     - logic
+     - pulse when a core reset leaves DRAIN, for the SYS statistics
+
+Registers
+---------
+
+The SAFETY block is at 0x2000_1000. Only the low 12 bits of the offset are decoded. An access to
+an offset not listed here is answered with an error and has no effect. Writes honour the byte
+strobes. Reads have no side effects. "W1C" bits are cleared by writing 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 18 8 8 12 46
+
+   * - Offset
+     - Register, field
+     - Bits
+     - Access
+     - Reset
+     - Meaning
+   * - 0x000
+     - STATUS.SAFE
+     - 0
+     - RO
+     - 0
+     - safe mode
+   * -
+     - STATUS.RESET
+     - 1
+     - RO
+     - 0
+     - a core reset is pending (DRAIN or HOLD)
+   * -
+     - STATUS.ROLLBACK
+     - 2
+     - RO
+     - 0
+     - a rollback is under way
+   * -
+     - STATUS.AWAIT
+     - 3
+     - RO
+     - 0
+     - no commit since the last rollback
+   * -
+     - STATUS.WINDOW
+     - 4
+     - RO
+     - 0
+     - inside the reboot window
+   * -
+     - STATUS.LOCKED
+     - 5
+     - RO
+     - 0
+     - configuration locked
+   * -
+     - STATUS.FAULT
+     - 6
+     - W1C
+     - 0
+     - an event of class rollback or above arrived, or safe mode was entered; stays set while
+       in safe mode
+   * -
+     - STATUS.WDOG_ONLY
+     - 7
+     - RO
+     - build
+     - 1 in the small build: control-logic upsets are covered only by the watchdog
+   * -
+     - STATUS.STATE
+     - 10:8
+     - RO
+     - 0
+     - ladder state: 0 run, 1 rollback, 2 drain, 3 hold, 4 safe
+   * -
+     - STATUS.KEY_ARMED
+     - 12
+     - RO
+     - 0
+     - the first release key has been written
+   * - 0x004
+     - LOCK
+     - 0
+     - W1S
+     - 0
+     - write-once lock
+   * - 0x008
+     - STICKY
+     - 21:0
+     - W1C
+     - 0
+     - one bit per source, set by every event; a new event wins over a clear in the same cycle
+   * - 0x00C
+     - PENDING
+     - 21:0
+     - RO
+     - 0
+     - an event of the source is waiting to be logged
+   * - 0x010
+     - IRQ_ENABLE
+     - 21:0
+     - RW
+     - 0
+     - sticky bits that raise ``irq_o``
+   * - 0x014
+     - KEY
+     - 31:0
+     - WO
+     - 0
+     - keyed release of safe mode, host only
+   * - 0x018
+     - DRAIN_BOUND
+     - 15:0
+     - RW, locked
+     - 1024
+     - cycles a core reset waits for released stores
+   * - 0x01C
+     - REBOOT_WINDOW
+     - 31:0
+     - RW, locked
+     - 0x0100_0000
+     - cycles after a reset release in which a reset-class error enters safe mode; 0 turns the
+       window off
+   * - 0x030
+     - WDOG_CTRL.ENABLE
+     - 0
+     - RW, locked
+     - 0
+     - watchdog enable
+   * - 0x034
+     - WDOG_WINDOW
+     - 31:0
+     - RW, locked
+     - 0
+     - earliest good kick, in cycles
+   * - 0x038
+     - WDOG_TIMEOUT
+     - 31:0
+     - RW, locked
+     - 0x0100_0000
+     - count at which the watchdog expires
+   * - 0x03C
+     - WDOG_KICK
+     - 31:0
+     - WO
+     - 0
+     - kick with key 0x4B1C_4B1C
+   * - 0x040
+     - WDOG_COUNT
+     - 31:0
+     - RO
+     - 0
+     - cycles since the last kick
+   * - 0x050
+     - DL_CTRL.ENABLE
+     - 0
+     - RW
+     - 0
+     - deadline monitor enable
+   * - 0x054
+     - DL_DONE
+     - 0
+     - WO
+     - 0
+     - control cycle done
+   * - 0x058
+     - DL_MISSES
+     - 31:0
+     - RO
+     - 0
+     - missed deadlines
+   * - 0x05C
+     - DL_CYCLES
+     - 31:0
+     - RO
+     - 0
+     - reported control cycles
+   * - 0x060
+     - DL_LAST
+     - 31:0
+     - RO
+     - 0
+     - cycles from the tick to the report in the last reported period
+   * - 0x070
+     - INJ_ENABLE
+     - 0
+     - RW, locked
+     - 0
+     - fault injection enable
+   * - 0x074
+     - INJ_SEL.TARGET
+     - 2:0
+     - RW
+     - 0
+     - injection target
+   * -
+     - INJ_SEL.UNIT
+     - 6:4
+     - RW
+     - 0
+     - core unit (``inj_unit_e``)
+   * -
+     - INJ_SEL.BIT
+     - 13:8
+     - RW
+     - 0
+     - bit to flip
+   * -
+     - INJ_SEL.INDEX
+     - 21:16
+     - RW
+     - 0
+     - register, checkpoint entry or sensor channel
+   * - 0x078
+     - INJ_FIRE
+     - 0
+     - WO
+     - 0
+     - plant the selected flip
+   * - 0x07C
+     - INJ_EVENT
+     - 31:0
+     - WO
+     - 0
+     - raise ``ERR_INJECT`` with this detail
+   * - 0x080
+     - LOG_INDEX
+     - 5:0
+     - RO
+     - 0
+     - next entry to be written
+   * - 0x084
+     - LOG_FILL
+     - 6:0
+     - RO
+     - 0
+     - valid entries, 0 to 64
+   * - 0x088
+     - LOG_WRAPS
+     - 31:0
+     - RO
+     - 0
+     - times the log has wrapped
+   * - 0x08C
+     - LOG_LOST
+     - 31:0
+     - RO
+     - 0
+     - events not logged because their source's earlier event was still waiting
+   * - 0x090
+     - LOG_CLEAR
+     - 0
+     - WO
+     - 0
+     - clear index, fill, wraps, lost count and sequence; an event logged in the same cycle
+       becomes entry 0 of the cleared log
+   * - 0x100 + 4 *s*
+     - CLASS[s]
+     - 2:0
+     - RW, locked
+     - minimum
+     - class of source *s* (0 to 21)
+   * - 0x200 + 4 *s*
+     - COUNT[s]
+     - 15:0
+     - RO
+     - 0
+     - events of source *s*, saturating
+   * - 0x800 + 16 *e*
+     - LOG entry *e*
+     - 4 words
+     - RO
+     - 0
+     - fault log entry *e* (0 to 63)
+
+Resets
+------
+
+The block is reset only by the synchronized power-on reset. During it every output is low and no
+request is answered. A request in the first cycle after the release is answered normally. A core
+reset, which the block orders itself, changes nothing in the block except that the watchdog count
+is held at zero and the deadline monitor waits for a new first report.
+
+Verification
+------------
+
+The unit testbench ``dv/safety/tb_safety.sv`` drives the block through a register-fabric driver
+that checks every response arrives one cycle after its request. The expected log is built from
+the events seen at the inputs and the classes of the specification, and each test compares the
+whole log with it. All tests are run by ``make test`` with a fixed seed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - ``safety_ladder_retry``
+     - retry and log classes only log
+   * - ``safety_ladder_rollback``
+     - rollback, the first commit after it, a second error before that commit, an error during
+       a rollback inside the reboot window
+   * - ``safety_ladder_no_ckpt``
+     - rollback-class error with no valid checkpoint
+   * - ``safety_ladder_drain``
+     - drain that completes, drain that hits the bound with the drop logged
+   * - ``safety_ladder_reset_pending``
+     - reset-class error while a reset is pending
+   * - ``safety_ladder_window``
+     - reset-class error after and inside the reboot window
+   * - ``safety_safe_release``
+     - safe-class error, refused key sequences, keyed release
+   * - ``safety_class_raise``
+     - reset classes, raise, the never-lower rule, out-of-range values, unmapped offsets
+   * - ``safety_lock``
+     - every locked register, lock is write-once, unlocked registers and kicks still work
+   * - ``safety_log_wrap``
+     - 70 events: fill, wraps, entries, timestamps and sequence numbers, clear
+   * - ``safety_burst``
+     - every outside source in two consecutive cycles: nothing lost except what is counted,
+       counters, sticky bits, interrupt and fault summary
+   * - ``safety_wdog``
+     - good, early, wrong-key and late kicks and their resets
+   * - ``safety_deadline``
+     - arming, reported periods, missed periods
+   * - ``safety_inject``
+     - every target, disabled injection, ``ERR_INJECT``
+   * - ``safety_reset``, ``safety_small_reset``
+     - state kept across a core reset, power-on reset in mid-traffic, access in the first cycle
+       after it, ``STATUS.WDOG_ONLY`` in both builds
+   * - ``safety_small_wdog``
+     - the watchdog in the small build

@@ -1,0 +1,415 @@
+System blocks
+=============
+
+This unit holds the blocks around the core complex that every program needs: the vectored
+interrupt controller (``dor_vic``), the control-cycle timer (``dor_cycle_timer``), the system
+register block (``dor_sys_regs``), the reset generator (``dor_rst_gen``) and the two-flop
+synchronizer wrapper (``dor_sync``). All three register blocks are targets of the register
+fabric, run on the synchronized power-on reset and answer every request exactly one cycle after
+it. Only the low 12 bits of the offset are decoded, an offset that is not listed is answered with
+an error and has no effect, writes honour the byte strobes, and no read has a side effect. The
+last point matters because the core's device loads are logged and replayed after a rollback.
+
+Interrupt controller
+--------------------
+
+The VIC has 32 sources. Sources 0 to 15 are internal (0 control tick, 1 sensor sample set ready,
+2 star-tracker frame, 3 actuator frame done, 4 safety event, 5 AHB store error, 6 to 15
+reserved) and sources 16 to 31 are ``irq_i[15:0]``, synchronized in the top. Each source has an
+enable bit, a 3-bit priority (7 is the highest) and a type, edge or level.
+
+An edge source becomes pending on a rising input and stays pending until the verified retire
+bundle of its interrupt entry arrives on ``vret_i`` (``cls == CLS_IRQ`` with its ``irq_id``). The
+core's own entry does not clear it, so an entry that a retry or rollback undoes is simply taken
+again. A level source is pending while its input is high, whatever is acknowledged. Software can
+set and clear pending bits through ``PEND_SET`` and ``PEND_CLR``.
+
+In every cycle the VIC picks the enabled pending source with the highest priority, the lowest
+index winning a tie, and registers it for ``irq_o``. The choice is made from the register values
+as they will be after the writes and acknowledges of that cycle, so ``irq_o`` and ``ACTIVE``
+change at the same edge as ``PENDING``, ``ENABLE`` and ``PRIO`` and always agree with them. A
+level input reaches ``irq_o`` one edge after it is sampled.
+``irq_o.valid`` is forced low while ``mask_i`` (the epoch unit's replay-active flag) is high, in
+the same cycle. Gating by ``mstatus.MIE`` and ``mie.MEIE`` is done in the core. Source *k* enters
+with ``mcause`` = 0x8000_0000 | (16 + *k*).
+
+When two updates meet on one pending bit in a cycle, a set wins: a new edge or a ``PEND_SET``
+bit in the cycle of an acknowledge or a ``PEND_CLR`` leaves the source pending.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - logic
+     - clock and synchronized power-on reset
+   * - ``reg_req_i``, ``reg_rsp_o``
+     - in, out
+     - ``reg_req_t``, ``reg_rsp_t``
+     - VIC register block
+   * - ``src_i``
+     - in
+     - ``logic [32]``
+     - sources, already synchronized
+   * - ``vret_i``
+     - in
+     - ``retire_t``
+     - verified retire stream
+   * - ``mask_i``
+     - in
+     - logic
+     - replay active: hold the interrupt off
+   * - ``irq_o``
+     - out
+     - ``irq_req_t``
+     - the interrupt presented to the core
+
+The VIC block is at 0x2000_2000.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 16 8 8 12 48
+
+   * - Offset
+     - Register
+     - Bits
+     - Access
+     - Reset
+     - Meaning
+   * - 0x000
+     - PENDING
+     - 31:0
+     - RO
+     - 0
+     - pending sources, level inputs included
+   * - 0x004
+     - PEND_SET
+     - 31:0
+     - W1S
+     - 0
+     - set pending bits; reads 0
+   * - 0x008
+     - PEND_CLR
+     - 31:0
+     - W1C
+     - 0
+     - clear pending bits; reads 0
+   * - 0x00C
+     - ENABLE
+     - 31:0
+     - RW
+     - 0
+     - source enables
+   * - 0x010
+     - TYPE
+     - 31:0
+     - RW
+     - 0xFFFF_FFFF
+     - 1 edge, 0 level
+   * - 0x014
+     - ACTIVE.ID
+     - 4:0
+     - RO
+     - 0
+     - source presented on ``irq_o`` (0 when none)
+   * -
+     - ACTIVE.MASKED
+     - 30
+     - RO
+     - 0
+     - ``mask_i`` is high
+   * -
+     - ACTIVE.VALID
+     - 31
+     - RO
+     - 0
+     - a source is selected (before the mask)
+   * - 0x018
+     - RAW
+     - 31:0
+     - RO
+     - 0
+     - source inputs as seen by the VIC
+   * - 0x020 + 4 *n*
+     - PRIO\ *n*
+     - 4 *f* + 2 : 4 *f*
+     - RW
+     - 0
+     - priority of source 8 *n* + *f*, for *n* = 0 to 3 and *f* = 0 to 7
+
+Control-cycle timer
+-------------------
+
+The timer holds a 64-bit cycle counter that runs from power-on reset and cannot be written. The
+core reads the ``mcycle`` and ``time`` counters as logged device loads of its first four words,
+and ``time_o`` (the low 32 bits of the counter) stamps sensor samples and fault-log entries.
+``TIME`` is the cycle count shifted right by 6, which is microseconds at 64 MHz. A 64-bit value
+is read as two words, so software reads the high word, the low word and the high word again,
+and retries if the high word changed.
+
+With ``CTRL.ENABLE`` set, ``tick_o`` pulses for one cycle every ``PERIOD`` cycles (the first
+pulse comes ``PERIOD`` cycles after enabling). ``tick_o`` feeds the sensor unit, the deadline
+monitor and VIC source 0. A write to ``PERIOD`` restarts the phase at 0, and a tick that would
+fall in the cycle of that write is dropped. ``PERIOD`` values 0 and 1 give a tick every cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 16 8 8 12 48
+
+   * - Offset
+     - Register
+     - Bits
+     - Access
+     - Reset
+     - Meaning
+   * - 0x000
+     - CYCLE_LO
+     - 31:0
+     - RO
+     - 0
+     - cycle counter, low word
+   * - 0x004
+     - CYCLE_HI
+     - 31:0
+     - RO
+     - 0
+     - cycle counter, high word
+   * - 0x008
+     - TIME_LO
+     - 31:0
+     - RO
+     - 0
+     - bits 37:6 of the cycle counter
+   * - 0x00C
+     - TIME_HI
+     - 31:0
+     - RO
+     - 0
+     - bits 63:38 of the cycle counter
+   * - 0x010
+     - CTRL.ENABLE
+     - 0
+     - RW
+     - 0
+     - tick enable
+   * - 0x014
+     - PERIOD
+     - 31:0
+     - RW
+     - 64000
+     - control period in cycles (1 ms)
+   * - 0x018
+     - PERIOD_COUNT
+     - 31:0
+     - RO
+     - 0
+     - ticks since power-on, wrapping
+   * - 0x01C
+     - PHASE
+     - 31:0
+     - RO
+     - 0
+     - cycles since the last tick
+
+System registers
+----------------
+
+The SYS block identifies the build and holds the configuration that other units take from
+``sys_cfg_o``, together with statistics counters fed by pulses from the recovery unit, the epoch
+unit and the safety manager. The counters wrap. The block is at 0x2000_0000.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 18 8 8 12 46
+
+   * - Offset
+     - Register, field
+     - Bits
+     - Access
+     - Reset
+     - Meaning
+   * - 0x000
+     - ID
+     - 31:0
+     - RO
+     - 0x444F_5201
+     - "DOR" and the register map revision
+   * - 0x004
+     - BUILD.SMALL
+     - 0
+     - RO
+     - build
+     - 0 large, 1 small
+   * -
+     - BUILD.CORES
+     - 7:4
+     - RO
+     - build
+     - cores (2 or 1)
+   * -
+     - BUILD.ITCM_KIB
+     - 15:8
+     - RO
+     - build
+     - ITCM size in KiB (64 or 32)
+   * -
+     - BUILD.DTCM_KIB
+     - 23:16
+     - RO
+     - build
+     - DTCM size in KiB (64 or 32)
+   * - 0x008
+     - CHANNELS.SPI
+     - 3:0
+     - RO
+     - build
+     - SPI sensor channels (4 or 2)
+   * -
+     - CHANNELS.UART
+     - 7:4
+     - RO
+     - build
+     - UART receivers (2 or 1)
+   * -
+     - CHANNELS.WHEELS
+     - 11:8
+     - RO
+     - build
+     - wheel outputs (4 or 2)
+   * -
+     - CHANNELS.MTQ
+     - 15:12
+     - RO
+     - build
+     - magnetorquers (3 or 0)
+   * - 0x00C
+     - STATUS
+     - 2:0
+     - RO
+     - 0
+     - bit 0 safe mode, bit 1 core complex in reset, bit 2 fault summary
+   * - 0x010
+     - CKPT_CTRL.ENABLE
+     - 0
+     - RW
+     - 1
+     - checkpointing enable; the epoch unit takes it at an epoch commit
+   * - 0x014
+     - SB_WATERMARK
+     - 4:0
+     - RW
+     - 4
+     - free store-buffer entries at which the open epoch is closed
+   * - 0x018
+     - ITCM_SCRUB
+     - 15:0
+     - RW
+     - 256
+     - cycles between ITCM scrub reads
+   * - 0x01C
+     - DTCM_SCRUB
+     - 15:0
+     - RW
+     - 256
+     - cycles between DTCM scrub reads
+   * - 0x020
+     - AHB_TIMEOUT
+     - 15:0
+     - RW
+     - 256
+     - AHB data-phase timeout in cycles
+   * - 0x024
+     - RUN
+     - 0
+     - RW
+     - 0
+     - the core complex is held in reset until the host sets this bit, so the image can be
+       loaded over the APB first; only APB writes change it
+   * - 0x030
+     - RETRIES
+     - 31:0
+     - RO
+     - 0
+     - instruction retries
+   * - 0x034
+     - ROLLBACKS
+     - 31:0
+     - RO
+     - 0
+     - rollbacks requested
+   * - 0x038
+     - CORE_RESETS
+     - 31:0
+     - RO
+     - 0
+     - core resets ordered by the safety manager
+   * - 0x03C
+     - COMMITS
+     - 31:0
+     - RO
+     - 0
+     - epoch commits
+
+``dor_sys_regs`` has the ports ``clk_i``, ``rst_ni``, ``reg_req_i``, ``reg_rsp_o``, the pulses
+``retry_i``, ``rollback_i``, ``core_reset_i`` and ``epoch_commit_i``, the levels
+``safe_mode_i``, ``core_in_reset_i`` and ``fault_i``, and the output ``sys_cfg_o``
+(``sys_cfg_t``).
+
+Resets and synchronizers
+------------------------
+
+``dor_rst_gen`` is the only place where a reset is synchronized. ``rst_ni`` asserts
+``por_rst_no`` at once and releases it on the second clock edge after ``rst_ni`` rises.
+``core_rst_no`` is a register that is low during power-on reset and while the safety manager
+asserts ``core_reset_req_i``. It follows the request one edge later and is released one edge
+after ``por_rst_no``. The core complex (cores, lockstep, checkpoint, epoch logic, store buffer,
+replay log, retry and rollback) runs on ``core_rst_no``. Everything else, these register blocks
+and the safety manager included, runs on ``por_rst_no``, so a core reset leaves them untouched.
+
+``dor_sync`` is the two-flop synchronizer wrapper (parameters ``Width`` and ``ResetValue``,
+ports ``clk_i``, ``rst_ni``, ``d_i`` and ``q_o``). The periphery uses it for UART RX and SPI MISO,
+and the top for ``irq_i``. Its output follows the input after two edges.
+
+During a power-on reset every output of the three register blocks is low and no request is
+answered. A request in the first cycle after ``por_rst_no`` rises is answered normally.
+
+Verification
+------------
+
+The testbenches ``tb_vic``, ``tb_timer`` and ``tb_sys`` in ``dv/safety`` use the same
+register-fabric driver as the safety manager's, which checks that every response comes one cycle
+after its request.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - ``vic_priority``
+     - 400 random steps of enables, priorities, set, clear and acknowledges against a reference
+       model of the selection
+   * - ``vic_edge_level``
+     - level and edge sources, held inputs, an edge in the acknowledge cycle, ``PEND_CLR``
+   * - ``vic_ack``
+     - tie on priority, only ``CLS_IRQ`` bundles of the right source acknowledge
+   * - ``vic_mask``
+     - the mask removes ``irq_o.valid`` in the same cycle
+   * - ``vic_reset``
+     - reset in mid-traffic, reset values, access in the first cycle after reset
+   * - ``timer_count``
+     - cycle and microsecond counters against the testbench's count, carry into the high word,
+       reads without side effects
+   * - ``timer_tick``
+     - tick spacing, period count, phase, restart on a new period, disable
+   * - ``timer_reset``
+     - reset in mid-traffic, access in the first cycle after reset
+   * - ``sys_regs``, ``sys_small_regs``
+     - identification and build words of both builds, configuration, statistics, status
+   * - ``sys_rst_gen``
+     - power-on reset assertion and release timing, a core reset alone
+   * - ``sys_sync``
+     - synchronizer delay and reset value, reset in mid-traffic, first-cycle access

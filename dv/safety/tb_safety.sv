@@ -1,0 +1,907 @@
+// Unit testbench of the safety manager; the test is chosen with +test=NAME
+`timescale 1ns / 1ps
+
+module tb_safety;
+  import dor_pkg::*;
+  import dor_build_pkg::*;
+  import dor_safety_pkg::*;
+
+  localparam realtime ClkPeriod = 15.625ns;
+  localparam int unsigned MaxCycles = 400000;
+  localparam logic [15:0] SafetyBase = 16'h1000;
+  localparam int unsigned TickPeriod = 100;
+
+  // Clock, reset, time
+  logic  clk;
+  logic  rst_n;
+  word_t now;
+
+  initial begin
+    clk = 1'b0;
+    forever #(ClkPeriod / 2) clk = ~clk;
+  end
+
+  always @(negedge clk) begin
+    now <= now + 1;
+  end
+
+  // DUT
+  dor_reg_bfm bfm (.clk_i(clk));
+
+  err_event_t [NumErrSrc-1:0] err;
+  logic                       tick;
+  logic                       tick_enable;
+  logic                       ckpt_valid;
+  tag_event_t                 commit;
+  logic                       rollback_done;
+  logic       [ SbCountW-1:0] released_pending;
+  logic                       rollback_req;
+  logic                       core_reset_req;
+  logic                       safe_mode;
+  inj_bus_t                   inj;
+  logic                       fault;
+  logic                       irq;
+  logic                       reset_start;
+
+  dor_safety_unit #(
+      .Build(DefaultBuild)
+  ) dut (
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .reg_req_i         (bfm.req),
+      .reg_rsp_o         (bfm.rsp),
+      .err_i             (err),
+      .time_i            (now),
+      .tick_i            (tick),
+      .ckpt_valid_i      (ckpt_valid),
+      .commit_i          (commit),
+      .rollback_done_i   (rollback_done),
+      .released_pending_i(released_pending),
+      .rollback_req_o    (rollback_req),
+      .core_reset_req_o  (core_reset_req),
+      .safe_mode_o       (safe_mode),
+      .inj_o             (inj),
+      .fault_o           (fault),
+      .irq_o             (irq),
+      .core_reset_start_o(reset_start)
+  );
+
+  // Control tick from the testbench
+  always @(negedge clk) begin
+    tick <= tick_enable && (now % TickPeriod == TickPeriod - 1);
+  end
+
+  // Minimum classes of the ladder table, tracked through class writes
+  err_class_e model_class[NumErrSrc];
+
+  function automatic err_class_e spec_min_class(int unsigned src);
+    case (src)
+      ERR_RESIDUE: return ECLS_RETRY;
+      ERR_RETRY_LIMIT, ERR_LOCKSTEP, ERR_VCOPY_PARITY, ERR_ITCM_UE_FETCH, ERR_DTCM_UE_LOAD,
+      ERR_SB_UNCOMMIT:
+      return ECLS_ROLLBACK;
+      ERR_CKPT_RESTORE, ERR_REPLAY_DIV, ERR_LOG_PARITY, ERR_SB_COMMIT, ERR_WDOG, ERR_ROLLBACK_FAIL:
+      return ECLS_RESET;
+      default: return ECLS_LOG;
+    endcase
+  endfunction
+
+  function automatic bit is_internal(int unsigned src);
+    return src inside {ERR_WDOG, ERR_DEADLINE, ERR_INJECT, ERR_ROLLBACK_FAIL, ERR_STORE_DROP};
+  endfunction
+
+  // Expected log contents
+  typedef struct {
+    int unsigned src;
+    err_class_e  cls;
+    word_t       detail;
+    bit          detail_known;
+    word_t       stamp;
+    bit          stamp_known;
+  } expected_t;
+
+  expected_t expected[$];
+  int        errors;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int s = 0; s < NumErrSrc; s++) begin
+        if (err[s].valid) begin
+          expected.push_back('{s, model_class[s], err[s].detail, 1'b1, now, 1'b1});
+        end
+      end
+    end
+  end
+
+  // Output monitors
+  int rollback_count;
+  int reset_count;
+  int inj_pulses;
+  int last_reset_cycle;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (rollback_req) rollback_count++;
+      if (reset_start) begin
+        reset_count++;
+      end
+      if (inj != '0) inj_pulses++;
+    end
+  end
+
+  always @(posedge core_reset_req) last_reset_cycle = now;
+
+  // Helpers
+  function automatic logic [15:0] addr(reg_off_t offset);
+    return SafetyBase | 16'(offset);
+  endfunction
+
+  task automatic fail(string msg);
+    $error("%s", msg);
+    errors++;
+  endtask
+
+  task automatic cycles(int n);
+    repeat (n) @(negedge clk);
+  endtask
+
+  task automatic raise(err_src_e src, word_t detail);
+    @(negedge clk);
+    err[src].valid  = 1'b1;
+    err[src].detail = detail;
+    @(negedge clk);
+    err[src].valid = 1'b0;
+  endtask
+
+  task automatic pulse_done();
+    @(negedge clk);
+    rollback_done = 1'b1;
+    @(negedge clk);
+    rollback_done = 1'b0;
+  endtask
+
+  task automatic pulse_commit();
+    @(negedge clk);
+    commit = '{valid: 1'b1, tag: '0};
+    @(negedge clk);
+    commit = '0;
+  endtask
+
+  task automatic expect_internal(err_src_e src, err_class_e cls, word_t detail,
+                                 bit detail_known = 1'b1);
+    expected.push_back('{int'(src), cls, detail, detail_known, '0, 1'b0});
+  endtask
+
+  task automatic set_class(err_src_e src, err_class_e cls);
+    bfm.write(addr(SafClassBase + reg_off_t'(4 * src)), word_t'(cls));
+    model_class[src] = (cls < spec_min_class(src)) ? spec_min_class(src) : cls;
+  endtask
+
+  task automatic wait_reset_start(int limit, output int waited);
+    waited = 0;
+    while (!core_reset_req && waited < limit) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (!core_reset_req) fail($sformatf("core reset not requested within %0d cycles", limit));
+  endtask
+
+  task automatic wait_release(int limit);
+    int waited;
+    waited = 0;
+    while (core_reset_req && waited < limit) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (core_reset_req) fail($sformatf("core reset not released within %0d cycles", limit));
+  endtask
+
+  task automatic expect_status(int unsigned bit_index, logic value, string what);
+    word_t status;
+    bfm.read(addr(SafStatusOff), status);
+    if (status[bit_index] !== value) begin
+      fail($sformatf("STATUS.%s is %0b, expected %0b", what, status[bit_index], value));
+    end
+  endtask
+
+  // Reads the whole log, oldest entry first, and matches it against the expectations
+  task automatic check_log(int lost_expected = 0);
+    word_t               fill;
+    word_t               index;
+    word_t               lost;
+    word_t               word0;
+    word_t               detail;
+    word_t               stamp;
+    int                  oldest;
+    int                  entry;
+    int                  found;
+    logic  [LogSeqW-1:0] seq_prev;
+
+    bfm.read(addr(SafLogFillOff), fill);
+    bfm.read(addr(SafLogIndexOff), index);
+    bfm.read(addr(SafLogLostOff), lost);
+    if (int'(lost) != lost_expected) begin
+      fail($sformatf("LOG_LOST is %0d, expected %0d", lost, lost_expected));
+    end
+    oldest = (fill == FaultLogDepth) ? int'(index) : 0;
+    if (fill < FaultLogDepth && expected.size() != int'(fill)) begin
+      fail($sformatf("log holds %0d entries, expected %0d", fill, expected.size()));
+    end
+    for (int i = 0; i < int'(fill); i++) begin
+      entry = (oldest + i) % FaultLogDepth;
+      bfm.read(addr(SafLogBase + reg_off_t'(16 * entry)), word0);
+      bfm.read(addr(SafLogBase + reg_off_t'(16 * entry + 4)), detail);
+      bfm.read(addr(SafLogBase + reg_off_t'(16 * entry + 8)), stamp);
+      if (i > 0 && word0[31:16] != LogSeqW'(seq_prev + 1'b1)) begin
+        fail($sformatf("log entry %0d has sequence %0d after %0d", entry, word0[31:16], seq_prev));
+      end
+      seq_prev = word0[31:16];
+      found = -1;
+      foreach (expected[k]) begin
+        if (found < 0 && expected[k].src == word0[4:0] && expected[k].cls == word0[10:8] &&
+            (!expected[k].detail_known || expected[k].detail == detail) &&
+            (!expected[k].stamp_known || expected[k].stamp == stamp)) begin
+          found = k;
+        end
+      end
+      if (found < 0) begin
+        fail($sformatf(
+             "unexpected log entry %0d: source %0d class %0d detail 0x%08h time %0d",
+             entry,
+             word0[4:0],
+             word0[10:8],
+             detail,
+             stamp
+             ));
+      end else begin
+        expected.delete(found);
+      end
+    end
+    if (fill < FaultLogDepth) begin
+      foreach (expected[k]) begin
+        fail($sformatf(
+             "missing log entry: source %0d class %0d detail 0x%08h",
+             expected[k].src,
+             expected[k].cls,
+             expected[k].detail
+             ));
+      end
+    end
+    expected.delete();
+  endtask
+
+  // Tests
+  task automatic test_ladder_retry();
+    ckpt_valid = 1'b1;
+    raise(ERR_RESIDUE, 32'h100);
+    raise(ERR_TCM_CE, 32'h1000_0040);
+    cycles(10);
+    if (rollback_count != 0 || core_reset_req || safe_mode) fail("retry-class error escalated");
+    check_log();
+  endtask
+
+  task automatic test_ladder_rollback();
+    int waited;
+    ckpt_valid = 1'b1;
+
+    // Rollback, completion, first commit
+    raise(ERR_LOCKSTEP, 32'h0000_0200);
+    @(negedge clk);
+    if (!rollback_req) fail("rollback request not high after the second edge");
+    cycles(3);
+    if (rollback_count != 1) fail("lockstep mismatch did not request a rollback");
+    expect_status(StatRollbackBit, 1'b1, "ROLLBACK");
+    expect_status(StatAwaitBit, 1'b1, "AWAIT");
+    pulse_done();
+    cycles(2);
+    expect_status(StatRollbackBit, 1'b0, "ROLLBACK");
+    expect_status(StatAwaitBit, 1'b1, "AWAIT");
+    pulse_commit();
+    cycles(2);
+    expect_status(StatAwaitBit, 1'b0, "AWAIT");
+
+    // Second rollback, then another error before any commit
+    raise(ERR_VCOPY_PARITY, 32'h0000_0204);
+    cycles(4);
+    if (rollback_count != 2) fail("second rollback not requested");
+    pulse_done();
+    raise(ERR_DTCM_UE_LOAD, 32'h1000_0100);
+    expect_internal(ERR_ROLLBACK_FAIL, ECLS_RESET, 32'h2);
+    wait_reset_start(20, waited);
+    if (rollback_count != 2) fail("rollback requested before the first commit");
+    wait_release(40);
+    expect_status(StatWindowBit, 1'b1, "WINDOW");
+    expect_status(StatAwaitBit, 1'b0, "AWAIT");
+
+    // After the reset, an error during a rollback is a rollback failure inside the window
+    raise(ERR_RETRY_LIMIT, 32'h0000_0300);
+    cycles(4);
+    if (rollback_count != 3) fail("rollback after the reboot not requested");
+    raise(ERR_SB_UNCOMMIT, 32'h0000_0304);
+    expect_internal(ERR_ROLLBACK_FAIL, ECLS_RESET, 32'h2);
+    cycles(10);
+    if (!safe_mode || !core_reset_req)
+      fail("rollback failure inside the reboot window did not enter safe mode");
+    if (reset_count != 1) fail($sformatf("%0d core resets, expected 1", reset_count));
+    check_log();
+  endtask
+
+  task automatic test_ladder_no_ckpt();
+    int waited;
+    ckpt_valid = 1'b0;
+    raise(ERR_ITCM_UE_FETCH, 32'h0000_0400);
+    expect_internal(ERR_ROLLBACK_FAIL, ECLS_RESET, 32'h1);
+    wait_reset_start(20, waited);
+    if (rollback_count != 0) fail("rollback requested without a valid checkpoint");
+    wait_release(40);
+    if (safe_mode) fail("safe mode after a single reset");
+    check_log();
+  endtask
+
+  task automatic test_ladder_drain();
+    int start;
+    int waited;
+    bfm.write(addr(SafDrainBoundOff), 32'd40);
+    bfm.write(addr(SafRebootWinOff), 32'd50);
+
+    // Stores drain in time: nothing dropped
+    released_pending = 3;
+    raise(ERR_REPLAY_DIV, 32'h0000_0500);
+    cycles(20);
+    if (core_reset_req) fail("core held in reset while released stores drain");
+    expect_status(StatResetBit, 1'b1, "RESET");
+    released_pending = 0;
+    wait_reset_start(4, waited);
+    wait_release(40);
+    cycles(60);
+
+    // Stores stuck: reset after the bound, drop logged
+    released_pending = 5;
+    start = now;
+    raise(ERR_SB_COMMIT, 32'h0000_0504);
+    expect_internal(ERR_STORE_DROP, ECLS_LOG, 32'd5);
+    wait_reset_start(60, waited);
+    if (int'(now) - start < 40 || int'(now) - start > 46) begin
+      fail($sformatf(
+           "core reset %0d cycles after the error, expected the 40-cycle bound", int'(now) - start
+           ));
+    end
+    released_pending = 0;
+    wait_release(40);
+    if (safe_mode || reset_count != 2) fail("drain sequence did not end in two plain resets");
+    check_log();
+  endtask
+
+  task automatic test_ladder_reset_pending();
+    bfm.write(addr(SafDrainBoundOff), 32'd1000);
+    released_pending = 2;
+    raise(ERR_LOG_PARITY, 32'h0000_0600);
+    cycles(10);
+    if (safe_mode) fail("safe mode entered too early");
+    raise(ERR_CKPT_RESTORE, 32'h0000_0604);
+    @(negedge clk);
+    if (!safe_mode) fail("safe mode not entered after the second edge");
+    cycles(2);
+    if (!safe_mode || !core_reset_req)
+      fail("reset-class error during the drain did not enter safe mode");
+    expect_status(StatSafeBit, 1'b1, "SAFE");
+    check_log();
+  endtask
+
+  task automatic test_ladder_window();
+    int waited;
+    bfm.write(addr(SafRebootWinOff), 32'd100);
+    raise(ERR_REPLAY_DIV, 32'h0000_0700);
+    cycles(1);
+    if (core_reset_req) fail("core reset requested before the third edge");
+    cycles(1);
+    if (!core_reset_req) fail("core reset not requested after the third edge");
+    wait_reset_start(10, waited);
+    wait_release(40);
+    cycles(150);
+    expect_status(StatWindowBit, 1'b0, "WINDOW");
+    raise(ERR_REPLAY_DIV, 32'h0000_0704);
+    wait_reset_start(10, waited);
+    wait_release(40);
+    if (safe_mode || reset_count != 2) fail("reset after the window closed entered safe mode");
+    cycles(30);
+    raise(ERR_REPLAY_DIV, 32'h0000_0708);
+    cycles(4);
+    if (!safe_mode) fail("reset-class error inside the reboot window did not enter safe mode");
+    check_log();
+  endtask
+
+  task automatic test_safe_release();
+    set_class(ERR_AHB_TIMEOUT, ECLS_SAFE);
+    // Keys outside safe mode do nothing
+    bfm.write(addr(SafKeyOff), SafeKeyFirst);
+    bfm.write(addr(SafKeyOff), SafeKeySecond);
+    if (safe_mode || core_reset_req) fail("keys outside safe mode changed the ladder");
+
+    raise(ERR_AHB_TIMEOUT, 32'h8000_0010);
+    cycles(3);
+    if (!safe_mode || !core_reset_req) fail("safe-class error did not enter safe mode");
+
+    // Keys from the core side, in the wrong order or interrupted are refused
+    bfm.write(addr(SafKeyOff), SafeKeyFirst, REG_SRC_DRAIN);
+    bfm.write(addr(SafKeyOff), SafeKeySecond, REG_SRC_DRAIN);
+    bfm.write(addr(SafKeyOff), SafeKeySecond);
+    bfm.write(addr(SafKeyOff), SafeKeyFirst);
+    bfm.write(addr(SafKeyOff), 32'h1234_5678);
+    bfm.write(addr(SafKeyOff), SafeKeySecond);
+    bfm.write(addr(SafKeyOff), SafeKeyFirst, REG_SRC_APB, 4'h7);
+    bfm.write(addr(SafKeyOff), SafeKeySecond);
+    cycles(2);
+    if (!safe_mode) fail("safe mode released without the key sequence");
+
+    bfm.write(addr(SafKeyOff), SafeKeyFirst);
+    expect_status(StatKeyArmedBit, 1'b1, "KEY_ARMED");
+    bfm.write(addr(SafKeyOff), SafeKeySecond);
+    cycles(1);
+    if (safe_mode || core_reset_req) fail("keyed release did not leave safe mode");
+    expect_status(StatWindowBit, 1'b1, "WINDOW");
+    check_log();
+  endtask
+
+  task automatic test_class_raise();
+    word_t value;
+    logic  err_flag;
+    ckpt_valid = 1'b1;
+    for (int s = 0; s < NumErrSrc; s++) begin
+      bfm.expect_read(addr(SafClassBase + reg_off_t'(4 * s)), word_t'(spec_min_class(s)));
+    end
+
+    set_class(ERR_TCM_CE, ECLS_ROLLBACK);
+    bfm.expect_read(addr(SafClassBase + reg_off_t'(4 * ERR_TCM_CE)), ECLS_ROLLBACK);
+    raise(ERR_TCM_CE, 32'h1000_0080);
+    cycles(4);
+    if (rollback_count != 1) fail("raised class did not request a rollback");
+    pulse_done();
+    pulse_commit();
+
+    set_class(ERR_LOCKSTEP, ECLS_RETRY);
+    bfm.expect_read(addr(SafClassBase + reg_off_t'(4 * ERR_LOCKSTEP)), ECLS_ROLLBACK);
+    set_class(ERR_TCM_CE, ECLS_LOG);
+    bfm.expect_read(addr(SafClassBase + reg_off_t'(4 * ERR_TCM_CE)), ECLS_LOG);
+    set_class(ERR_WDOG, ECLS_LOG);
+    bfm.expect_read(addr(SafClassBase + reg_off_t'(4 * ERR_WDOG)), ECLS_RESET);
+    bfm.write(addr(SafClassBase + reg_off_t'(4 * ERR_SCRUB_UE)), 32'd7);
+    model_class[ERR_SCRUB_UE] = ECLS_SAFE;
+    bfm.expect_read(addr(SafClassBase + reg_off_t'(4 * ERR_SCRUB_UE)), ECLS_SAFE);
+
+    // Lowered back to its minimum, the source only logs again
+    raise(ERR_TCM_CE, 32'h1000_0084);
+    cycles(4);
+    if (rollback_count != 1) fail("class lowered to its minimum still escalates");
+
+    bfm.expect_error(1'b0, addr(SafClassBase + reg_off_t'(4 * NumErrSrc)));
+    bfm.expect_error(1'b1, addr(12'h0FC));
+    bfm.access(1'b0, addr(SafStatusOff), '0, REG_SRC_CORE, 4'hF, value, err_flag);
+    if (err_flag) fail("STATUS read answered with an error");
+    check_log();
+  endtask
+
+  task automatic test_lock();
+    bfm.write(addr(SafRebootWinOff), 32'd1234);
+    bfm.write(addr(SafDrainBoundOff), 32'd77);
+    bfm.write(addr(SafWdogWindowOff), 32'd10);
+    bfm.write(addr(SafWdogTimeoutOff), 32'd5000);
+    bfm.write(addr(SafWdogCtrlOff), 32'd1);
+    bfm.write(addr(SafInjEnableOff), 32'd0);
+    set_class(ERR_AHB_STORE, ECLS_ROLLBACK);
+    bfm.write(addr(SafLockOff), 32'd1);
+    expect_status(StatLockedBit, 1'b1, "LOCKED");
+
+    bfm.write(addr(SafRebootWinOff), 32'd1);
+    bfm.write(addr(SafDrainBoundOff), 32'd1);
+    bfm.write(addr(SafWdogWindowOff), 32'd0);
+    bfm.write(addr(SafWdogTimeoutOff), 32'd1);
+    bfm.write(addr(SafWdogCtrlOff), 32'd0);
+    bfm.write(addr(SafInjEnableOff), 32'd1);
+    bfm.write(addr(SafClassBase + reg_off_t'(4 * ERR_AHB_STORE)), ECLS_SAFE);
+    bfm.write(addr(SafLockOff), 32'd0);
+
+    bfm.expect_read(addr(SafRebootWinOff), 32'd1234);
+    bfm.expect_read(addr(SafDrainBoundOff), 32'd77);
+    bfm.expect_read(addr(SafWdogWindowOff), 32'd10);
+    bfm.expect_read(addr(SafWdogTimeoutOff), 32'd5000);
+    bfm.expect_read(addr(SafWdogCtrlOff), 32'd1);
+    bfm.expect_read(addr(SafInjEnableOff), 32'd0);
+    bfm.expect_read(addr(SafClassBase + reg_off_t'(4 * ERR_AHB_STORE)), ECLS_ROLLBACK);
+    bfm.expect_read(addr(SafLockOff), 32'd1);
+
+    // Unlocked registers and the kick keep working
+    bfm.write(addr(SafIrqEnableOff), 32'h0000_0003);
+    bfm.expect_read(addr(SafIrqEnableOff), 32'h0000_0003);
+    cycles(20);
+    bfm.write(addr(SafWdogKickOff), WdogKickKey, REG_SRC_DRAIN);
+    cycles(5);
+    bfm.expect_read(addr(SafWdogCountOff), 32'd0, 32'hFFFF_FFF0);
+    check_log();
+  endtask
+
+  task automatic test_log_wrap();
+    localparam int unsigned NumEvents = 70;
+    err_src_e  sources   [4] = '{ERR_TCM_CE, ERR_SCRUB_UE, ERR_AHB_STORE, ERR_ACT_CHECK};
+    expected_t all_events[$];
+    word_t     word0;
+    word_t     value;
+    int        entry;
+
+    for (int i = 0; i < NumEvents; i++) begin
+      raise(sources[i%4], 32'hD000_0000 + i);
+      cycles(1);
+    end
+    cycles(5);
+    all_events = expected;
+    bfm.expect_read(addr(SafLogFillOff), FaultLogDepth);
+    bfm.expect_read(addr(SafLogWrapsOff), 32'd1);
+    bfm.expect_read(addr(SafLogIndexOff), NumEvents - FaultLogDepth);
+
+    // Physical entry k holds event k, or event 64 + k once the log has wrapped past it
+    for (int k = 0; k < FaultLogDepth; k++) begin
+      int ev;
+      ev = (k < NumEvents - FaultLogDepth) ? FaultLogDepth + k : k;
+      bfm.read(addr(SafLogBase + reg_off_t'(16 * k)), word0);
+      if (word0[4:0] != all_events[ev].src || word0[31:16] != ev) begin
+        fail($sformatf(
+             "entry %0d: source %0d sequence %0d, expected event %0d",
+             k,
+             word0[4:0],
+             word0[31:16],
+             ev
+             ));
+      end
+      bfm.expect_read(addr(SafLogBase + reg_off_t'(16 * k + 4)), all_events[ev].detail);
+      bfm.expect_read(addr(SafLogBase + reg_off_t'(16 * k + 8)), all_events[ev].stamp);
+      bfm.expect_read(addr(SafLogBase + reg_off_t'(16 * k + 12)), 32'd0);
+    end
+    expected.delete();
+
+    // Clear, then the next event is entry 0 with sequence 0
+    bfm.write(addr(SafLogClearOff), 32'd1, REG_SRC_DRAIN);
+    bfm.expect_read(addr(SafLogFillOff), 32'd0);
+    bfm.expect_read(addr(SafLogIndexOff), 32'd0);
+    bfm.expect_read(addr(SafLogWrapsOff), 32'd0);
+    bfm.expect_read(addr(SafLogBase + 4), 32'd0);
+    raise(ERR_TCM_CE, 32'hE000_0001);
+    cycles(4);
+    bfm.read(addr(SafLogBase), value);
+    if (value != {16'd0, 5'd0, 3'(ECLS_LOG), 3'd0, 5'(ERR_TCM_CE)}) begin
+      fail($sformatf("first entry after clear reads 0x%08h", value));
+    end
+    check_log();
+    entry = 0;
+  endtask
+
+  task automatic test_burst();
+    int unsigned raised;
+    int          external;
+    word_t       lost;
+    ckpt_valid = 1'b1;
+    bfm.write(addr(SafIrqEnableOff), 32'h1 << ERR_RESIDUE);
+    raised = 0;
+    @(negedge clk);
+    for (int round = 0; round < 2; round++) begin
+      for (int s = 0; s < NumErrSrc; s++) begin
+        if (!is_internal(s)) begin
+          err[s].valid  = 1'b1;
+          err[s].detail = 32'hB000_0000 + 256 * round + s;
+          raised++;
+        end
+      end
+      @(negedge clk);
+    end
+    err = '0;
+    cycles(60);
+    external = raised / 2;
+
+    // The first burst is logged whole; of the second only the source draining at that moment
+    bfm.read(addr(SafLogLostOff), lost);
+    bfm.expect_read(addr(SafLogFillOff), raised - lost);
+    if (lost != external - 1) fail($sformatf("%0d events lost, expected %0d", lost, external - 1));
+    for (int s = 0; s < NumErrSrc; s++) begin
+      bfm.expect_read(addr(SafCountBase + reg_off_t'(4 * s)), is_internal(s) ? 0 : 2);
+    end
+    bfm.expect_read(addr(SafPendingOff), 32'd0);
+    if (!irq) fail("safety interrupt not raised by an enabled sticky source");
+    if (!fault) fail("fault summary not set");
+    bfm.write(addr(SafStickyOff), 32'h1 << ERR_RESIDUE);
+    cycles(2);
+    if (irq) fail("safety interrupt still raised after the sticky bit was cleared");
+    bfm.write(addr(SafStatusOff), 32'h1 << StatFaultBit);
+    cycles(1);
+    if (!fault) fail("fault summary cleared while in safe mode");
+
+    // Every logged entry matches one raised event
+    begin
+      word_t fill;
+      word_t word0;
+      word_t detail;
+      word_t stamp;
+      int    found;
+      bfm.read(addr(SafLogFillOff), fill);
+      for (int e = 0; e < int'(fill); e++) begin
+        bfm.read(addr(SafLogBase + reg_off_t'(16 * e)), word0);
+        bfm.read(addr(SafLogBase + reg_off_t'(16 * e + 4)), detail);
+        bfm.read(addr(SafLogBase + reg_off_t'(16 * e + 8)), stamp);
+        found = -1;
+        foreach (expected[k]) begin
+          if (found < 0 && expected[k].src == word0[4:0] && expected[k].cls == word0[10:8] &&
+              expected[k].detail == detail && expected[k].stamp == stamp) begin
+            found = k;
+          end
+        end
+        if (found < 0) fail($sformatf("log entry %0d matches no raised event", e));
+        else expected.delete(found);
+      end
+    end
+    expected.delete();
+  endtask
+
+  task automatic test_wdog();
+    int waited;
+    bfm.write(addr(SafRebootWinOff), 32'd0);
+    bfm.write(addr(SafWdogWindowOff), 32'd50);
+    bfm.write(addr(SafWdogTimeoutOff), 32'd200);
+    bfm.write(addr(SafWdogCtrlOff), 32'd1);
+
+    // Good kicks inside the window
+    for (int i = 0; i < 3; i++) begin
+      cycles(100);
+      bfm.write(addr(SafWdogKickOff), WdogKickKey, REG_SRC_DRAIN);
+    end
+    cycles(5);
+    if (core_reset_req || reset_count != 0) fail("good kicks caused a reset");
+
+    // Early kick
+    cycles(10);
+    bfm.write(addr(SafWdogKickOff), WdogKickKey, REG_SRC_DRAIN);
+    expect_internal(ERR_WDOG, ECLS_RESET, 32'h4000_0000, 1'b0);
+    wait_reset_start(10, waited);
+    wait_release(40);
+
+    // Wrong key inside the window
+    cycles(100);
+    bfm.write(addr(SafWdogKickOff), 32'h0BAD_0BAD, REG_SRC_DRAIN);
+    expect_internal(ERR_WDOG, ECLS_RESET, 32'hC000_0000, 1'b0);
+    wait_reset_start(10, waited);
+    wait_release(40);
+
+    // No kick: timeout
+    wait_reset_start(260, waited);
+    if (waited < 195) fail($sformatf("watchdog expired after %0d cycles", waited));
+    expect_internal(ERR_WDOG, ECLS_RESET, 32'h8000_0000 + 200, 1'b1);
+    wait_release(40);
+    bfm.write(addr(SafWdogCtrlOff), 32'd0);
+    cycles(5);
+
+    // Check the cause codes of the three events
+    begin
+      word_t detail;
+      word_t fill;
+      logic [1:0] causes[$];
+      bfm.read(addr(SafLogFillOff), fill);
+      for (int e = 0; e < int'(fill); e++) begin
+        bfm.read(addr(SafLogBase + reg_off_t'(16 * e + 4)), detail);
+        causes.push_back(detail[31:30]);
+      end
+      if (causes.size() != 3 || causes[0] != 2'd1 || causes[1] != 2'd3 || causes[2] != 2'd2) begin
+        fail($sformatf("watchdog causes %p, expected early, bad key, late", causes));
+      end
+    end
+    if (reset_count != 3 || safe_mode) fail("watchdog errors did not give three plain resets");
+    check_log();
+  endtask
+
+  task automatic test_deadline();
+    word_t value;
+    tick_enable = 1'b1;
+    bfm.write(addr(SafDlCtrlOff), 32'd1);
+
+    // Not armed until the first report
+    cycles(3 * TickPeriod);
+    bfm.expect_read(addr(SafDlMissesOff), 32'd0);
+
+    for (int period = 0; period < 4; period++) begin
+      while (now % TickPeriod != 40) @(negedge clk);
+      bfm.write(addr(SafDlDoneOff), 32'd1, REG_SRC_DRAIN);
+    end
+    bfm.expect_read(addr(SafDlMissesOff), 32'd0);
+    bfm.expect_read(addr(SafDlCyclesOff), 32'd4);
+    bfm.read(addr(SafDlLastOff), value);
+    if (value < 35 || value > 45) fail($sformatf("DL_LAST is %0d, expected about 40", value));
+
+    // Skip one period
+    while (now % TickPeriod != 40) @(negedge clk);
+    cycles(2 * TickPeriod);
+    bfm.expect_read(addr(SafDlMissesOff), 32'd2);
+    expect_internal(ERR_DEADLINE, ECLS_LOG, 32'd1);
+    expect_internal(ERR_DEADLINE, ECLS_LOG, 32'd2);
+    if (core_reset_req) fail("deadline miss escalated beyond the log");
+    tick_enable = 1'b0;
+    cycles(5);
+    check_log();
+  endtask
+
+  task automatic test_inject();
+    inj_sel_t sel;
+    inj_bus_t seen;
+
+    // Disabled: nothing fires
+    bfm.write(addr(SafInjSelOff), 32'h0);
+    bfm.write(addr(SafInjFireOff), 32'd1);
+    bfm.write(addr(SafInjEventOff), 32'h1111);
+    cycles(4);
+    if (inj_pulses != 0) fail("injection fired while disabled");
+
+    bfm.write(addr(SafInjEnableOff), 32'd1);
+    for (int target = 0; target <= INJ_TGT_SENSOR; target++) begin
+      sel           = '0;
+      sel.target    = inj_target_e'(target);
+      sel.unit      = INJ_MUL;
+      sel.bit_index = 6'(33 - target);
+      sel.index     = 6'(17 + target);
+      bfm.write(addr(SafInjSelOff), word_t'(sel));
+      inj_pulses = 0;
+      fork
+        bfm.write(addr(SafInjFireOff), 32'd1, REG_SRC_DRAIN);
+        begin
+          @(posedge clk iff inj != '0);
+          seen = inj;
+        end
+      join
+      cycles(3);
+      if (inj_pulses != 1) fail($sformatf("target %0d: %0d injection cycles", target, inj_pulses));
+      case (target)
+        INJ_TGT_CORE_MAIN, INJ_TGT_CORE_CHECKER: begin
+          core_inj_t flip;
+          flip = (target == INJ_TGT_CORE_MAIN) ? seen.core_main : seen.core_checker;
+          if (!flip.valid || flip.unit != INJ_MUL || flip.bit_index != 33 - target ||
+              flip.reg_index != 17 + target)
+            fail($sformatf("core flip %p", flip));
+        end
+        INJ_TGT_COMPARATOR:
+        if (!seen.comparator.valid || seen.comparator.bit_index != 31) fail("comparator flip");
+        INJ_TGT_ITCM: if (!seen.itcm.valid || seen.itcm.bit_index != 30) fail("ITCM flip");
+        INJ_TGT_DTCM: if (!seen.dtcm.valid || seen.dtcm.bit_index != 29) fail("DTCM flip");
+        INJ_TGT_CKPT:
+        if (!seen.ckpt.valid || seen.ckpt.entry != 22 || seen.ckpt.bit_index != 28) begin
+          fail("checkpoint flip");
+        end
+        default:
+        if (!seen.sensor.valid || seen.sensor.channel != 3'(23) || seen.sensor.bit_index != 27)
+          fail("sensor flip");
+      endcase
+    end
+
+    bfm.write(addr(SafInjEventOff), 32'hABCD_0123);
+    expect_internal(ERR_INJECT, ECLS_LOG, 32'hABCD_0123);
+    cycles(4);
+    check_log();
+  endtask
+
+  task automatic test_reset();
+    int waited;
+    word_t value;
+    logic err_flag;
+
+    // A core reset leaves the safety manager's own state alone
+    bfm.write(addr(SafIrqEnableOff), 32'h5);
+    bfm.write(addr(SafRebootWinOff), 32'd10);
+    raise(ERR_REPLAY_DIV, 32'h0000_0900);
+    wait_reset_start(10, waited);
+    wait_release(40);
+    bfm.expect_read(addr(SafIrqEnableOff), 32'h5);
+    bfm.expect_read(addr(SafLogFillOff), 32'd1);
+    bfm.expect_read(addr(SafCountBase + reg_off_t'(4 * ERR_REPLAY_DIV)), 32'd1);
+
+    // Power-on reset in mid-traffic: a rollback and a drain are under way
+    ckpt_valid = 1'b1;
+    released_pending = 4;
+    cycles(20);
+    raise(ERR_LOCKSTEP, 32'h0000_0904);
+    cycles(2);
+    // A write is on the fabric when the reset hits; it must leave no trace
+    @(negedge clk);
+    bfm.req = '{
+        valid: 1'b1,
+        write: 1'b1,
+        addr: addr(SafWdogWindowOff),
+        wdata: 32'd99,
+        strb: 4'hF,
+        src: REG_SRC_APB
+    };
+    @(posedge clk);
+    #3ns;
+    rst_n = 1'b0;
+    #1ns;
+    if (safe_mode !== 1'b0 || core_reset_req !== 1'b0 || rollback_req !== 1'b0 ||
+        bfm.rsp.valid !== 1'b0 || inj !== '0 || irq !== 1'b0) begin
+      fail("outputs not at their reset values during power-on reset");
+    end
+    bfm.req = '0;
+    released_pending = 0;
+    expected.delete();
+    cycles(3);
+
+    // Release just after an edge; the very next edge samples a request
+    @(posedge clk);
+    #1ns;
+    rst_n = 1'b1;
+    bfm.access(1'b0, addr(SafStatusOff), '0, REG_SRC_APB, 4'hF, value, err_flag);
+    if (err_flag || value != (word_t'(DefaultBuild == BUILD_SMALL) << StatWdogOnlyBit)) begin
+      fail($sformatf("STATUS in the first cycle after reset reads 0x%08h", value));
+    end
+    bfm.expect_read(addr(SafIrqEnableOff), 32'h0);
+    bfm.expect_read(addr(SafRebootWinOff), RebootWindowReset);
+    bfm.expect_read(addr(SafLogFillOff), 32'd0);
+    bfm.expect_read(addr(SafWdogWindowOff), WdogWindowReset);
+    bfm.expect_read(addr(SafClassBase + reg_off_t'(4 * ERR_LOCKSTEP)), ECLS_ROLLBACK);
+    if (safe_mode || core_reset_req) fail("ladder not idle after power-on reset");
+
+    // A rollback-class error right after reset still rolls back
+    rollback_count = 0;
+    raise(ERR_LOCKSTEP, 32'h0000_0908);
+    cycles(4);
+    if (rollback_count != 1) fail("no rollback after power-on reset");
+    check_log();
+  endtask
+
+  // Cycle watchdog
+  initial begin
+    repeat (MaxCycles) @(posedge clk);
+    $fatal(1, "cycle limit of %0d reached", MaxCycles);
+  end
+
+  string test;
+
+  initial begin
+    err              = '0;
+    now              = '0;
+    tick_enable      = 1'b0;
+    tick             = 1'b0;
+    ckpt_valid       = 1'b1;
+    commit           = '0;
+    rollback_done    = 1'b0;
+    released_pending = '0;
+    errors           = 0;
+    rollback_count   = 0;
+    reset_count      = 0;
+    inj_pulses       = 0;
+    for (int s = 0; s < NumErrSrc; s++) model_class[s] = spec_min_class(s);
+    rst_n = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    cycles(2);
+
+    if (!$value$plusargs("test=%s", test)) test = "ladder_retry";
+    case (test)
+      "ladder_retry":         test_ladder_retry();
+      "ladder_rollback":      test_ladder_rollback();
+      "ladder_no_ckpt":       test_ladder_no_ckpt();
+      "ladder_drain":         test_ladder_drain();
+      "ladder_reset_pending": test_ladder_reset_pending();
+      "ladder_window":        test_ladder_window();
+      "safe_release":         test_safe_release();
+      "class_raise":          test_class_raise();
+      "lock":                 test_lock();
+      "log_wrap":             test_log_wrap();
+      "burst":                test_burst();
+      "wdog":                 test_wdog();
+      "deadline":             test_deadline();
+      "inject":               test_inject();
+      "reset":                test_reset();
+      default:                fail($sformatf("unknown test %s", test));
+    endcase
+
+    cycles(5);
+    if (errors == 0 && bfm.errors == 0) begin
+      $display("TEST PASSED: safety %s", test);
+    end else begin
+      $error("TEST FAILED: safety %s, %0d errors", test, errors + bfm.errors);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,286 @@
+// Unit testbench of the system registers, the reset generator and the synchronizer
+`timescale 1ns / 1ps
+
+module tb_sys;
+  import dor_pkg::*;
+  import dor_build_pkg::*;
+
+  localparam realtime ClkPeriod = 15.625ns;
+  localparam int unsigned MaxCycles = 50000;
+  localparam logic [15:0] SysBase = 16'h0000;
+  localparam int unsigned SyncW = 4;
+  localparam logic [SyncW-1:0] SyncReset = 4'b1010;
+
+  logic clk;
+  logic rst_n;
+
+  initial begin
+    clk = 1'b0;
+    forever #(ClkPeriod / 2) clk = ~clk;
+  end
+
+  dor_reg_bfm bfm (.clk_i(clk));
+
+  // Reset generator
+  logic core_reset_req;
+  logic por_rst_n;
+  logic core_rst_n;
+
+  dor_rst_gen u_rst_gen (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .core_reset_req_i(core_reset_req),
+      .por_rst_no      (por_rst_n),
+      .core_rst_no     (core_rst_n)
+  );
+
+  // System registers on the synchronized reset, as in the top
+  logic     retry;
+  logic     rollback;
+  logic     core_reset;
+  logic     commit;
+  logic     safe_mode;
+  logic     core_in_reset;
+  logic     fault;
+  sys_cfg_t cfg;
+
+  dor_sys_regs #(
+      .Build(DefaultBuild)
+  ) dut (
+      .clk_i          (clk),
+      .rst_ni         (por_rst_n),
+      .reg_req_i      (bfm.req),
+      .reg_rsp_o      (bfm.rsp),
+      .retry_i        (retry),
+      .rollback_i     (rollback),
+      .core_reset_i   (core_reset),
+      .epoch_commit_i (commit),
+      .safe_mode_i    (safe_mode),
+      .core_in_reset_i(core_in_reset),
+      .fault_i        (fault),
+      .sys_cfg_o      (cfg)
+  );
+
+  // Synchronizer
+  logic [SyncW-1:0] sync_d;
+  logic [SyncW-1:0] sync_q;
+
+  dor_sync #(
+      .Width     (SyncW),
+      .ResetValue(SyncReset)
+  ) u_sync (
+      .clk_i (clk),
+      .rst_ni(por_rst_n),
+      .d_i   (sync_d),
+      .q_o   (sync_q)
+  );
+
+  int errors;
+
+  task automatic fail(string msg);
+    $error("%s", msg);
+    errors++;
+  endtask
+
+  task automatic cycles(int n);
+    repeat (n) @(negedge clk);
+  endtask
+
+  function automatic logic [15:0] addr(int offset);
+    return SysBase | 16'(offset);
+  endfunction
+
+  task automatic test_regs();
+    word_t build_word;
+    word_t channels;
+    logic  is_small;
+    is_small = (DefaultBuild == BUILD_SMALL);
+
+    // Identification and build, from the build table
+    bfm.expect_read(addr('h00), 32'h444F_5201);
+    build_word = {
+      8'b0,
+      is_small ? 8'd32 : 8'd64,
+      is_small ? 8'd32 : 8'd64,
+      is_small ? 4'd1 : 4'd2,
+      3'b0,
+      is_small
+    };
+    channels = {
+      16'b0,
+      is_small ? 4'd0 : 4'd3,
+      is_small ? 4'd2 : 4'd4,
+      is_small ? 4'd1 : 4'd2,
+      is_small ? 4'd2 : 4'd4
+    };
+    bfm.expect_read(addr('h04), build_word);
+    bfm.expect_read(addr('h08), channels);
+
+    // Configuration reset values and outputs
+    bfm.expect_read(addr('h10), 32'd1);
+    bfm.expect_read(addr('h14), 32'd4);
+    bfm.expect_read(addr('h18), 32'd256);
+    bfm.expect_read(addr('h1C), 32'd256);
+    bfm.expect_read(addr('h20), 32'd256);
+    if (cfg.ckpt_enable !== 1'b1 || cfg.sb_watermark !== 5'd4) fail("configuration reset values");
+
+    bfm.write(addr('h10), 32'd0, REG_SRC_DRAIN);
+    bfm.write(addr('h14), 32'd6, REG_SRC_DRAIN);
+    bfm.write(addr('h18), 32'h0001_1234);
+    bfm.write(addr('h1C), 32'h0000_00AB, REG_SRC_APB, 4'h1);
+    bfm.write(addr('h20), 32'h0000_4000);
+    bfm.write(addr('h00), 32'hFFFF_FFFF);
+    cycles(1);
+    if (cfg.ckpt_enable !== 1'b0 || cfg.sb_watermark !== 5'd6 ||
+        cfg.itcm_scrub_period !== 16'h1234 || cfg.dtcm_scrub_period !== 16'h01AB ||
+        cfg.ahb_timeout !== 16'h4000) begin
+      fail($sformatf("configuration output %p", cfg));
+    end
+    bfm.expect_read(addr('h18), 32'h1234);
+    bfm.expect_read(addr('h1C), 32'h01AB);
+    bfm.expect_read(addr('h00), 32'h444F_5201);
+
+    // Statistics count pulses
+    for (int i = 0; i < 7; i++) begin
+      @(negedge clk);
+      retry      = 1'b1;
+      rollback   = (i % 2 == 0);
+      core_reset = (i == 3);
+      commit     = 1'b1;
+      @(negedge clk);
+      retry      = 1'b0;
+      rollback   = 1'b0;
+      core_reset = 1'b0;
+      commit     = 1'b0;
+    end
+    bfm.expect_read(addr('h30), 32'd7);
+    bfm.expect_read(addr('h34), 32'd4);
+    bfm.expect_read(addr('h38), 32'd1);
+    bfm.expect_read(addr('h3C), 32'd7);
+
+    safe_mode     = 1'b1;
+    fault         = 1'b1;
+    core_in_reset = 1'b0;
+    bfm.expect_read(addr('h0C), 32'h5);
+    bfm.expect_error(1'b0, addr('h40));
+    bfm.expect_error(1'b1, addr('hFFC));
+  endtask
+
+  task automatic test_rst_gen();
+    // Power-on reset asserts at once and releases on the second edge
+    @(posedge clk);
+    #3ns;
+    rst_n = 1'b0;
+    #1ns;
+    if (por_rst_n !== 1'b0 || core_rst_n !== 1'b0) fail("resets not asserted at once");
+    if (sync_q !== SyncReset) fail("synchronizer not at its reset value");
+    cycles(3);
+    @(posedge clk);
+    #1ns;
+    rst_n = 1'b1;
+    @(posedge clk);
+    #1ns;
+    if (por_rst_n !== 1'b0) fail("power-on reset released after one edge");
+    @(posedge clk);
+    #1ns;
+    if (por_rst_n !== 1'b1) fail("power-on reset not released after two edges");
+    if (core_rst_n !== 1'b0) fail("core reset released with the power-on reset");
+    @(posedge clk);
+    #1ns;
+    if (core_rst_n !== 1'b1) fail("core reset not released one edge after power-on");
+
+    // Core reset alone: the power-on reset and the registers stay
+    bfm.write(addr('h14), 32'd9);
+    @(negedge clk);
+    core_reset_req = 1'b1;
+    @(posedge clk);
+    #1ns;
+    if (core_rst_n !== 1'b0) fail("core reset not asserted on request");
+    if (por_rst_n !== 1'b1) fail("core reset request touched the power-on reset");
+    cycles(5);
+    core_reset_req = 1'b0;
+    @(posedge clk);
+    #1ns;
+    if (core_rst_n !== 1'b1) fail("core reset not released");
+    bfm.expect_read(addr('h14), 32'd9);
+  endtask
+
+  task automatic test_sync();
+    word_t value;
+    logic  err;
+    if (sync_q !== 4'b0000) fail("synchronizer output not settled to its input");
+    @(negedge clk);
+    sync_d = 4'b0110;
+    @(posedge clk);
+    #1ns;
+    if (sync_q !== 4'b0000) fail("synchronizer passed data after one edge");
+    @(posedge clk);
+    #1ns;
+    if (sync_q !== 4'b0110) fail("synchronizer output not there after two edges");
+
+    // Reset in the middle of traffic, then an access in the first cycle after it
+    @(negedge clk);
+    bfm.req = '{
+        valid: 1'b1,
+        write: 1'b1,
+        addr: addr('h14),
+        wdata: 32'd3,
+        strb: 4'hF,
+        src: REG_SRC_APB
+    };
+    @(posedge clk);
+    #2ns;
+    rst_n = 1'b0;
+    #1ns;
+    if (bfm.rsp.valid !== 1'b0 || sync_q !== SyncReset) fail("outputs active during reset");
+    bfm.req = '0;
+    cycles(3);
+    @(posedge clk);
+    #1ns;
+    rst_n = 1'b1;
+    wait (por_rst_n === 1'b1);
+    bfm.access(1'b0, addr('h14), '0, REG_SRC_CORE, 4'hF, value, err);
+    if (err || value != 32'd4) fail($sformatf("SB_WATERMARK in the first cycle reads %0d", value));
+  endtask
+
+  initial begin
+    repeat (MaxCycles) @(posedge clk);
+    $fatal(1, "cycle limit of %0d reached", MaxCycles);
+  end
+
+  string test;
+
+  initial begin
+    errors         = 0;
+    core_reset_req = 1'b0;
+    retry          = 1'b0;
+    rollback       = 1'b0;
+    core_reset     = 1'b0;
+    commit         = 1'b0;
+    safe_mode      = 1'b0;
+    core_in_reset  = 1'b0;
+    fault          = 1'b0;
+    sync_d         = '0;
+    rst_n          = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    cycles(4);
+
+    if (!$value$plusargs("test=%s", test)) test = "regs";
+    case (test)
+      "regs":    test_regs();
+      "rst_gen": test_rst_gen();
+      "sync":    test_sync();
+      default:   fail($sformatf("unknown test %s", test));
+    endcase
+
+    cycles(5);
+    if (errors == 0 && bfm.errors == 0) begin
+      $display("TEST PASSED: sys %s", test);
+    end else begin
+      $error("TEST FAILED: sys %s, %0d errors", test, errors + bfm.errors);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,305 @@
+// Unit testbench of the interrupt controller; the test is chosen with +test=NAME
+`timescale 1ns / 1ps
+
+module tb_vic;
+  import dor_pkg::*;
+
+  localparam realtime ClkPeriod = 15.625ns;
+  localparam int unsigned MaxCycles = 200000;
+  localparam logic [15:0] VicBase = 16'h2000;
+  localparam logic [15:0] Pending = VicBase + 16'h00;
+  localparam logic [15:0] PendSet = VicBase + 16'h04;
+  localparam logic [15:0] PendClr = VicBase + 16'h08;
+  localparam logic [15:0] Enable = VicBase + 16'h0C;
+  localparam logic [15:0] Type = VicBase + 16'h10;
+  localparam logic [15:0] Active = VicBase + 16'h14;
+  localparam logic [15:0] Raw = VicBase + 16'h18;
+  localparam logic [15:0] PrioBase = VicBase + 16'h20;
+
+  logic clk;
+  logic rst_n;
+
+  initial begin
+    clk = 1'b0;
+    forever #(ClkPeriod / 2) clk = ~clk;
+  end
+
+  dor_reg_bfm bfm (.clk_i(clk));
+
+  logic     [NumIrq-1:0] src;
+  retire_t               vret;
+  logic                  mask;
+  irq_req_t              irq;
+
+  dor_vic dut (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .reg_req_i(bfm.req),
+      .reg_rsp_o(bfm.rsp),
+      .src_i    (src),
+      .vret_i   (vret),
+      .mask_i   (mask),
+      .irq_o    (irq)
+  );
+
+  int errors;
+
+  task automatic fail(string msg);
+    $error("%s", msg);
+    errors++;
+  endtask
+
+  task automatic cycles(int n);
+    repeat (n) @(negedge clk);
+  endtask
+
+  // Reference model of the selection
+  logic [NumIrq-1:0]      model_enable;
+  logic [NumIrq-1:0]      model_pending;
+  logic [NumIrq-1:0][2:0] model_prio;
+
+  function automatic int model_winner();
+    int best;
+    best = -1;
+    for (int i = 0; i < NumIrq; i++) begin
+      if (model_enable[i] && model_pending[i]) begin
+        if (best < 0 || model_prio[i] > model_prio[best]) best = i;
+      end
+    end
+    return best;
+  endfunction
+
+  task automatic check_irq(string where);
+    int winner;
+    winner = model_winner();
+    if (winner < 0 && irq.valid) begin
+      fail($sformatf("%s: irq %0d presented, none expected", where, irq.id));
+    end else if (winner >= 0 && (!irq.valid || irq.id != winner)) begin
+      fail($sformatf("%s: irq valid %0b id %0d, expected %0d", where, irq.valid, irq.id, winner));
+    end
+  endtask
+
+  task automatic write_prio(int source, logic [2:0] value);
+    word_t word;
+    model_prio[source] = value;
+    word = '0;
+    for (int f = 0; f < 8; f++) word[4*f+:3] = model_prio[(source/8)*8+f];
+    bfm.write(PrioBase + 16'(4 * (source / 8)), word, REG_SRC_DRAIN);
+  endtask
+
+  task automatic retire(insn_class_e cls, int id);
+    @(negedge clk);
+    vret        = '0;
+    vret.valid  = 1'b1;
+    vret.cls    = cls;
+    vret.irq_id = IrqIdW'(id);
+    @(negedge clk);
+    vret = '0;
+  endtask
+
+  // Random enables, priorities and software pending bits against the model
+  task automatic test_priority();
+    for (int step = 0; step < 400; step++) begin
+      int choice;
+      choice = $urandom_range(0, 4);
+      case (choice)
+        0: begin
+          model_enable = $urandom();
+          bfm.write(Enable, model_enable, REG_SRC_DRAIN);
+        end
+        1: write_prio($urandom_range(0, NumIrq - 1), 3'($urandom()));
+        2: begin
+          word_t bits;
+          bits = $urandom() & $urandom();
+          model_pending |= bits;
+          bfm.write(PendSet, bits, REG_SRC_DRAIN);
+        end
+        3: begin
+          word_t bits;
+          bits = $urandom();
+          model_pending &= ~bits;
+          bfm.write(PendClr, bits, REG_SRC_DRAIN);
+        end
+        default: begin
+          int winner;
+          winner = model_winner();
+          if (winner >= 0) begin
+            retire(CLS_IRQ, winner);
+            model_pending[winner] = 1'b0;
+          end
+        end
+      endcase
+      check_irq($sformatf("step %0d", step));
+      bfm.expect_read(Pending, model_pending);
+    end
+  endtask
+
+  task automatic test_edge_level();
+    word_t value;
+    bfm.write(Type, 32'hFFFF_FFFE);
+    bfm.write(Enable, 32'h0000_0003);
+
+    // Level source 0 follows its input until acknowledged and low
+    src[0] = 1'b1;
+    cycles(2);
+    if (!irq.valid || irq.id != 0) fail("level source not presented");
+    retire(CLS_IRQ, 0);
+    cycles(1);
+    if (!irq.valid || irq.id != 0) fail("level source dropped while its input is high");
+    src[0] = 1'b0;
+    cycles(2);
+    if (irq.valid) fail("level source still presented after its input fell");
+
+    // Edge source 1: a one-cycle pulse stays pending until the verified entry
+    @(negedge clk);
+    src[1] = 1'b1;
+    @(negedge clk);
+    src[1] = 1'b0;
+    cycles(20);
+    if (!irq.valid || irq.id != 1) fail("edge source lost before its acknowledge");
+    bfm.read(Raw, value);
+    if (value != 0) fail("RAW shows a level that is gone");
+    retire(CLS_IRQ, 1);
+    cycles(1);
+    if (irq.valid) fail("edge source still pending after the verified entry");
+
+    // A held-high edge input is pending once, not again after the acknowledge
+    src[1] = 1'b1;
+    cycles(2);
+    retire(CLS_IRQ, 1);
+    cycles(3);
+    if (irq.valid) fail("held edge input raised a second interrupt");
+    src[1] = 1'b0;
+
+    // A new edge in the acknowledge cycle stays pending
+    cycles(2);
+    @(negedge clk);
+    src[1]      = 1'b1;
+    vret        = '0;
+    vret.valid  = 1'b1;
+    vret.cls    = CLS_IRQ;
+    vret.irq_id = 1;
+    @(negedge clk);
+    vret   = '0;
+    src[1] = 1'b0;
+    cycles(2);
+    if (!irq.valid || irq.id != 1) fail("edge in the acknowledge cycle was lost");
+    bfm.write(PendClr, 32'h2);
+    cycles(1);
+    if (irq.valid) fail("PEND_CLR did not clear the edge source");
+  endtask
+
+  task automatic test_ack();
+    bfm.write(Enable, 32'h0001_0020);
+    write_prio(5, 3'd2);
+    write_prio(16, 3'd2);
+    bfm.write(PendSet, 32'h0001_0020);
+    cycles(1);
+    if (!irq.valid || irq.id != 5) fail("lower index did not win the tie");
+
+    // Only the verified bundle of an interrupt entry acknowledges
+    retire(CLS_ALU, 5);
+    retire(CLS_TRAP, 5);
+    retire(CLS_CSR, 5);
+    cycles(1);
+    if (!irq.valid || irq.id != 5) fail("a bundle that is not an interrupt entry acknowledged");
+    retire(CLS_IRQ, 16);
+    cycles(1);
+    if (!irq.valid || irq.id != 5) fail("acknowledge of source 16 changed the winner");
+    bfm.expect_read(Pending, 32'h0000_0020);
+    retire(CLS_IRQ, 5);
+    cycles(1);
+    if (irq.valid) fail("source 5 still presented after its verified entry");
+    bfm.expect_read(Active, 32'h0000_0000);
+  endtask
+
+  task automatic test_mask();
+    bfm.write(Enable, 32'h8000_0000);
+    bfm.write(PendSet, 32'h8000_0000);
+    @(negedge clk);
+    mask = 1'b1;
+    #1ns;
+    if (irq.valid) fail("interrupt presented while masked");
+    cycles(5);
+    if (irq.valid) fail("interrupt presented while masked");
+    bfm.expect_read(Active, 32'hC000_001F);
+    mask = 1'b0;
+    #1ns;
+    if (!irq.valid || irq.id != 31) fail("interrupt not presented after the mask fell");
+  endtask
+
+  task automatic test_reset();
+    word_t value;
+    logic  err;
+    bfm.write(Enable, 32'hFFFF_FFFF);
+    bfm.write(PendSet, 32'h0000_0F00);
+    cycles(1);
+    @(negedge clk);
+    bfm.req = '{
+        valid: 1'b1,
+        write: 1'b1,
+        addr: PendSet,
+        wdata: 32'h1,
+        strb: 4'hF,
+        src: REG_SRC_APB
+    };
+    @(posedge clk);
+    #2ns;
+    rst_n = 1'b0;
+    #1ns;
+    if (irq.valid !== 1'b0 || bfm.rsp.valid !== 1'b0) fail("outputs active during reset");
+    bfm.req = '0;
+    cycles(3);
+    @(posedge clk);
+    #1ns;
+    rst_n = 1'b1;
+    bfm.access(1'b0, Type, '0, REG_SRC_CORE, 4'hF, value, err);
+    if (err || value != 32'hFFFF_FFFF)
+      fail($sformatf("TYPE in the first cycle reads 0x%08h", value));
+    bfm.expect_read(Enable, 32'h0);
+    bfm.expect_read(Pending, 32'h0);
+    bfm.expect_read(PrioBase, 32'h0);
+    bfm.expect_error(1'b0, VicBase + 16'h40);
+    if (irq.valid) fail("interrupt presented after reset");
+  endtask
+
+  initial begin
+    repeat (MaxCycles) @(posedge clk);
+    $fatal(1, "cycle limit of %0d reached", MaxCycles);
+  end
+
+  string test;
+
+  initial begin
+    src           = '0;
+    vret          = '0;
+    mask          = 1'b0;
+    errors        = 0;
+    model_enable  = '0;
+    model_pending = '0;
+    model_prio    = '0;
+    rst_n         = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    cycles(2);
+
+    if (!$value$plusargs("test=%s", test)) test = "priority";
+    case (test)
+      "priority":   test_priority();
+      "edge_level": test_edge_level();
+      "ack":        test_ack();
+      "mask":       test_mask();
+      "reset":      test_reset();
+      default:      fail($sformatf("unknown test %s", test));
+    endcase
+
+    cycles(5);
+    if (errors == 0 && bfm.errors == 0) begin
+      $display("TEST PASSED: vic %s", test);
+    end else begin
+      $error("TEST FAILED: vic %s, %0d errors", test, errors + bfm.errors);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,157 @@
+// Control-cycle timer: a free-running 64-bit cycle counter for timestamps and
+// the counter CSRs, and a programmable period that raises the control tick.
+// We split the cycle counter into two 32-bit halves so the carry into the upper
+// half is one wide AND rather than a 64-bit chain.
+`include "dor_assert.svh"
+
+module dor_cycle_timer
+  import dor_pkg::*;
+  import dor_safety_pkg::*;
+(
+    input  logic                 clk_i,
+    input  logic                 rst_ni,
+    input  reg_req_t             reg_req_i,
+    output reg_rsp_t             reg_rsp_o,
+    output logic                 tick_o,
+    output logic     [TimeW-1:0] time_o
+);
+
+  localparam reg_off_t CycleLoOff = 12'h000;
+  localparam reg_off_t CycleHiOff = 12'h004;
+  localparam reg_off_t TimeLoOff = 12'h008;
+  localparam reg_off_t TimeHiOff = 12'h00C;
+  localparam reg_off_t CtrlOff = 12'h010;
+  localparam reg_off_t PeriodOff = 12'h014;
+  localparam reg_off_t PeriodCountOff = 12'h018;
+  localparam reg_off_t PhaseOff = 12'h01C;
+
+  // 64 cycles make one microsecond at 64 MHz
+  localparam int unsigned TimeShift = 6;
+  localparam word_t PeriodReset = 32'd64000;
+
+  // Register access
+  reg_off_t offset;
+  logic     wr_en;
+
+  assign offset = reg_req_i.addr[RegOffW-1:0];
+  assign wr_en  = reg_req_i.valid && reg_req_i.write;
+
+  // Cycle counter
+  word_t cycle_lo_q;
+  word_t cycle_hi_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cycle_lo_q <= '0;
+      cycle_hi_q <= '0;
+    end else begin
+      cycle_lo_q <= cycle_lo_q + 1'b1;
+      if (&cycle_lo_q) begin
+        cycle_hi_q <= cycle_hi_q + 1'b1;
+      end
+    end
+  end
+
+  // Control registers
+  logic  enable_q;
+  word_t period_q;
+  word_t ctrl_wdata;
+
+  assign ctrl_wdata = strb_merge({31'b0, enable_q}, reg_req_i.wdata, reg_req_i.strb);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enable_q <= 1'b0;
+      period_q <= PeriodReset;
+    end else if (wr_en) begin
+      if (offset == CtrlOff) begin
+        enable_q <= ctrl_wdata[0];
+      end
+      if (offset == PeriodOff) begin
+        period_q <= strb_merge(period_q, reg_req_i.wdata, reg_req_i.strb);
+      end
+    end
+  end
+
+  // Period phase and tick
+  word_t          phase_q;
+  word_t          period_count_q;
+  logic           tick_q;
+  logic  [XLEN:0] phase_next;
+  logic           period_end;
+  logic           restart;
+
+  assign phase_next = {1'b0, phase_q} + 1'b1;
+  assign period_end = enable_q && (phase_next >= {1'b0, period_q});
+  assign restart    = wr_en && (offset == PeriodOff);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_q        <= '0;
+      period_count_q <= '0;
+      tick_q         <= 1'b0;
+    end else begin
+      tick_q <= period_end && !restart;
+      if (!enable_q || restart || period_end) begin
+        phase_q <= '0;
+      end else begin
+        phase_q <= phase_next[XLEN-1:0];
+      end
+      if (period_end && !restart) begin
+        period_count_q <= period_count_q + 1'b1;
+      end
+    end
+  end
+
+  assign tick_o = tick_q;
+  assign time_o = cycle_lo_q[TimeW-1:0];
+
+  // Read mux
+  logic  [2*XLEN-1:0] time_us;
+  word_t              rd_data;
+  logic               rd_err;
+
+  assign time_us = {cycle_hi_q, cycle_lo_q} >> TimeShift;
+
+  always_comb begin
+    rd_data = '0;
+    rd_err  = 1'b0;
+    unique case (offset)
+      CycleLoOff:     rd_data = cycle_lo_q;
+      CycleHiOff:     rd_data = cycle_hi_q;
+      TimeLoOff:      rd_data = time_us[XLEN-1:0];
+      TimeHiOff:      rd_data = time_us[2*XLEN-1:XLEN];
+      CtrlOff:        rd_data = {31'b0, enable_q};
+      PeriodOff:      rd_data = period_q;
+      PeriodCountOff: rd_data = period_count_q;
+      PhaseOff:       rd_data = phase_q;
+      default:        rd_err = 1'b1;
+    endcase
+  end
+
+  // Response one cycle after the request
+  reg_rsp_t rsp_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_q <= '0;
+    end else begin
+      rsp_q.valid <= reg_req_i.valid;
+      rsp_q.err   <= reg_req_i.valid && rd_err;
+      rsp_q.rdata <= (reg_req_i.valid && !reg_req_i.write) ? rd_data : '0;
+    end
+  end
+
+  assign reg_rsp_o = rsp_q;
+
+  logic unused_bits;
+  assign unused_bits = ^{reg_req_i.addr[RegAddrBits-1:RegOffW], reg_req_i.addr[1:0],
+                         reg_req_i.src, ctrl_wdata[XLEN-1:1]};
+
+  `DOR_ASSERT(RspFollowsReq, reg_req_i.valid |=> reg_rsp_o.valid)
+  `DOR_ASSERT(RspOnlyAfterReq, !reg_req_i.valid |=> !reg_rsp_o.valid)
+  `DOR_ASSERT(TickIsPulse, tick_o |=> !tick_o || period_q <= 32'd1)
+  `DOR_ASSERT(PhaseBelowPeriod, enable_q && period_q > 0 |-> phase_q < period_q)
+  `DOR_ASSERT_KNOWN(ReqValidKnown, reg_req_i.valid)
+
+endmodule

@@ -1,0 +1,212 @@
+// System register block: identification, build, configuration and statistics
+`include "dor_assert.svh"
+
+module dor_sys_regs
+  import dor_pkg::*;
+  import dor_build_pkg::*;
+  import dor_safety_pkg::*;
+#(
+    parameter build_e Build = DefaultBuild
+) (
+    input  logic     clk_i,
+    input  logic     rst_ni,
+    input  reg_req_t reg_req_i,
+    output reg_rsp_t reg_rsp_o,
+    input  logic     retry_i,
+    input  logic     rollback_i,
+    input  logic     core_reset_i,
+    input  logic     epoch_commit_i,
+    input  logic     safe_mode_i,
+    input  logic     core_in_reset_i,
+    input  logic     fault_i,
+    output sys_cfg_t sys_cfg_o
+);
+
+  localparam reg_off_t IdOff = 12'h000;
+  localparam reg_off_t BuildOff = 12'h004;
+  localparam reg_off_t ChannelsOff = 12'h008;
+  localparam reg_off_t StatusOff = 12'h00C;
+  localparam reg_off_t CkptCtrlOff = 12'h010;
+  localparam reg_off_t SbWatermarkOff = 12'h014;
+  localparam reg_off_t ItcmScrubOff = 12'h018;
+  localparam reg_off_t DtcmScrubOff = 12'h01C;
+  localparam reg_off_t AhbTimeoutOff = 12'h020;
+  localparam reg_off_t RunOff = 12'h024;
+  localparam reg_off_t RetriesOff = 12'h030;
+  localparam reg_off_t RollbacksOff = 12'h034;
+  localparam reg_off_t CoreResetsOff = 12'h038;
+  localparam reg_off_t CommitsOff = 12'h03C;
+
+  // "DOR" and the register map revision
+  localparam word_t IdValue = 32'h444F_5201;
+
+  localparam int unsigned KibShift = 10;
+  localparam int unsigned ScrubW = 16;
+  localparam int unsigned WmarkW = 5;
+
+  localparam logic [WmarkW-1:0] WatermarkReset = 5'd4;
+  localparam logic [ScrubW-1:0] ScrubPeriodReset = 16'd256;
+  localparam logic [ScrubW-1:0] AhbTimeoutReset = 16'd256;
+
+  // Build word: build, cores, TCM sizes in KiB
+  localparam word_t BuildValue = {
+    8'b0,
+    8'(dtcm_bytes(Build) >> KibShift),
+    8'(itcm_bytes(Build) >> KibShift),
+    4'(num_cores(Build)),
+    3'b0,
+    1'(Build)
+  };
+
+  localparam word_t ChannelsValue = {
+    16'b0, 4'(num_mtq(Build)), 4'(num_wheels(Build)), 4'(num_uart(Build)), 4'(num_spi(Build))
+  };
+
+  // Register access
+  reg_off_t offset;
+  logic     wr_en;
+
+  assign offset = reg_req_i.addr[RegOffW-1:0];
+  assign wr_en  = reg_req_i.valid && reg_req_i.write;
+
+  function automatic logic wr_hit(reg_off_t target, reg_off_t off, logic en);
+    return en && (off == target);
+  endfunction
+
+  // Configuration
+  logic               ckpt_enable_q;
+  logic  [WmarkW-1:0] watermark_q;
+  logic  [ScrubW-1:0] itcm_scrub_q;
+  logic  [ScrubW-1:0] dtcm_scrub_q;
+  logic  [ScrubW-1:0] ahb_timeout_q;
+  logic               core_run_q;
+  word_t              ckpt_wdata;
+  word_t              watermark_wdata;
+  word_t              itcm_wdata;
+  word_t              dtcm_wdata;
+  word_t              timeout_wdata;
+
+  assign ckpt_wdata      = strb_merge(word_t'(ckpt_enable_q), reg_req_i.wdata, reg_req_i.strb);
+  assign watermark_wdata = strb_merge(word_t'(watermark_q), reg_req_i.wdata, reg_req_i.strb);
+  assign itcm_wdata      = strb_merge(word_t'(itcm_scrub_q), reg_req_i.wdata, reg_req_i.strb);
+  assign dtcm_wdata      = strb_merge(word_t'(dtcm_scrub_q), reg_req_i.wdata, reg_req_i.strb);
+  assign timeout_wdata   = strb_merge(word_t'(ahb_timeout_q), reg_req_i.wdata, reg_req_i.strb);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ckpt_enable_q <= 1'b1;
+      watermark_q   <= WatermarkReset;
+      itcm_scrub_q  <= ScrubPeriodReset;
+      dtcm_scrub_q  <= ScrubPeriodReset;
+      ahb_timeout_q <= AhbTimeoutReset;
+      core_run_q    <= 1'b0;
+    end else begin
+      // Only the host starts the cores, after loading the image
+      if (wr_hit(RunOff, offset, wr_en) && (reg_req_i.src == REG_SRC_APB) && reg_req_i.strb[0]) begin
+        core_run_q <= reg_req_i.wdata[0];
+      end
+      if (wr_hit(CkptCtrlOff, offset, wr_en)) begin
+        ckpt_enable_q <= ckpt_wdata[0];
+      end
+      if (wr_hit(SbWatermarkOff, offset, wr_en)) begin
+        watermark_q <= watermark_wdata[WmarkW-1:0];
+      end
+      if (wr_hit(ItcmScrubOff, offset, wr_en)) begin
+        itcm_scrub_q <= itcm_wdata[ScrubW-1:0];
+      end
+      if (wr_hit(DtcmScrubOff, offset, wr_en)) begin
+        dtcm_scrub_q <= dtcm_wdata[ScrubW-1:0];
+      end
+      if (wr_hit(AhbTimeoutOff, offset, wr_en)) begin
+        ahb_timeout_q <= timeout_wdata[ScrubW-1:0];
+      end
+    end
+  end
+
+  assign sys_cfg_o.core_run          = core_run_q;
+  assign sys_cfg_o.ckpt_enable       = ckpt_enable_q;
+  assign sys_cfg_o.sb_watermark      = watermark_q;
+  assign sys_cfg_o.itcm_scrub_period = itcm_scrub_q;
+  assign sys_cfg_o.dtcm_scrub_period = dtcm_scrub_q;
+  assign sys_cfg_o.ahb_timeout       = ahb_timeout_q;
+
+  // Statistics, wrapping
+  word_t retries_q;
+  word_t rollbacks_q;
+  word_t core_resets_q;
+  word_t commits_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retries_q     <= '0;
+      rollbacks_q   <= '0;
+      core_resets_q <= '0;
+      commits_q     <= '0;
+    end else begin
+      if (retry_i) begin
+        retries_q <= retries_q + 1'b1;
+      end
+      if (rollback_i) begin
+        rollbacks_q <= rollbacks_q + 1'b1;
+      end
+      if (core_reset_i) begin
+        core_resets_q <= core_resets_q + 1'b1;
+      end
+      if (epoch_commit_i) begin
+        commits_q <= commits_q + 1'b1;
+      end
+    end
+  end
+
+  // Read mux
+  word_t rd_data;
+  logic  rd_err;
+
+  always_comb begin
+    rd_data = '0;
+    rd_err  = 1'b0;
+    unique case (offset)
+      IdOff:          rd_data = IdValue;
+      BuildOff:       rd_data = BuildValue;
+      ChannelsOff:    rd_data = ChannelsValue;
+      StatusOff:      rd_data = {29'b0, fault_i, core_in_reset_i, safe_mode_i};
+      CkptCtrlOff:    rd_data = word_t'(ckpt_enable_q);
+      SbWatermarkOff: rd_data = word_t'(watermark_q);
+      ItcmScrubOff:   rd_data = word_t'(itcm_scrub_q);
+      DtcmScrubOff:   rd_data = word_t'(dtcm_scrub_q);
+      AhbTimeoutOff:  rd_data = word_t'(ahb_timeout_q);
+      RunOff:         rd_data = word_t'(core_run_q);
+      RetriesOff:     rd_data = retries_q;
+      RollbacksOff:   rd_data = rollbacks_q;
+      CoreResetsOff:  rd_data = core_resets_q;
+      CommitsOff:     rd_data = commits_q;
+      default:        rd_err = 1'b1;
+    endcase
+  end
+
+  // Response one cycle after the request
+  reg_rsp_t rsp_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_q <= '0;
+    end else begin
+      rsp_q.valid <= reg_req_i.valid;
+      rsp_q.err   <= reg_req_i.valid && rd_err;
+      rsp_q.rdata <= (reg_req_i.valid && !reg_req_i.write) ? rd_data : '0;
+    end
+  end
+
+  assign reg_rsp_o = rsp_q;
+
+  logic unused_bits;
+  assign unused_bits = ^{reg_req_i.addr[RegAddrBits-1:RegOffW], reg_req_i.addr[1:0],
+                         reg_req_i.src, ckpt_wdata[XLEN-1:1], watermark_wdata[XLEN-1:WmarkW],
+                         itcm_wdata[XLEN-1:ScrubW], dtcm_wdata[XLEN-1:ScrubW],
+                         timeout_wdata[XLEN-1:ScrubW]};
+
+  `DOR_ASSERT(RspFollowsReq, reg_req_i.valid |=> reg_rsp_o.valid)
+  `DOR_ASSERT(RspOnlyAfterReq, !reg_req_i.valid |=> !reg_rsp_o.valid)
+  `DOR_ASSERT_KNOWN(CfgKnown, sys_cfg_o)
+
+endmodule

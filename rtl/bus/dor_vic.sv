@@ -1,0 +1,240 @@
+// Vectored interrupt controller: 32 sources with enable, a 3-bit priority and an
+// edge or level type. We present the highest-priority enabled pending source to
+// the core, lowest index first on a tie. An edge source stays pending until the
+// verified retire bundle of its interrupt entry arrives, so an entry that a retry
+// or rollback undoes is taken again.
+`include "dor_assert.svh"
+
+module dor_vic
+  import dor_pkg::*;
+  import dor_safety_pkg::*;
+(
+    input  logic                  clk_i,
+    input  logic                  rst_ni,
+    input  reg_req_t              reg_req_i,
+    output reg_rsp_t              reg_rsp_o,
+    input  logic     [NumIrq-1:0] src_i,
+    input  retire_t               vret_i,
+    input  logic                  mask_i,
+    output irq_req_t              irq_o
+);
+
+  localparam int unsigned PrioW = 3;
+  localparam int unsigned NumPrio = 1 << PrioW;
+  localparam int unsigned PrioFieldW = 4;
+  localparam int unsigned PrioPerWord = XLEN / PrioFieldW;
+
+  localparam reg_off_t PendingOff = 12'h000;
+  localparam reg_off_t PendSetOff = 12'h004;
+  localparam reg_off_t PendClrOff = 12'h008;
+  localparam reg_off_t EnableOff = 12'h00C;
+  localparam reg_off_t TypeOff = 12'h010;
+  localparam reg_off_t ActiveOff = 12'h014;
+  localparam reg_off_t RawOff = 12'h018;
+  localparam reg_off_t PrioBaseOff = 12'h020;
+
+  localparam int unsigned ActiveValidBit = 31;
+  localparam int unsigned ActiveMaskedBit = 30;
+
+  typedef logic [NumIrq-1:0] irq_vec_t;
+  typedef logic [PrioW-1:0] prio_t;
+
+  // Register access
+  reg_off_t       offset;
+  logic           wr_en;
+  word_t          wr_bits;
+  logic           prio_sel;
+  logic     [1:0] prio_word;
+
+  assign offset    = reg_req_i.addr[RegOffW-1:0];
+  assign wr_en     = reg_req_i.valid && reg_req_i.write;
+  assign wr_bits   = strb_merge('0, reg_req_i.wdata, reg_req_i.strb);
+  assign prio_sel  = (offset[RegOffW-1:4] == PrioBaseOff[RegOffW-1:4]);
+  assign prio_word = offset[3:2];
+
+  // Configuration
+  irq_vec_t              enable_q;
+  irq_vec_t              enable_d;
+  irq_vec_t              edge_q;
+  irq_vec_t              edge_d;
+  prio_t    [NumIrq-1:0] prio_q;
+  prio_t    [NumIrq-1:0] prio_d;
+
+  always_comb begin
+    enable_d = enable_q;
+    edge_d   = edge_q;
+    prio_d   = prio_q;
+    if (wr_en && offset == EnableOff) begin
+      enable_d = strb_merge(enable_q, reg_req_i.wdata, reg_req_i.strb);
+    end
+    if (wr_en && offset == TypeOff) begin
+      edge_d = strb_merge(edge_q, reg_req_i.wdata, reg_req_i.strb);
+    end
+    if (wr_en && prio_sel) begin
+      for (int f = 0; f < PrioPerWord; f++) begin
+        if (reg_req_i.strb[f/2]) begin
+          prio_d[int'(prio_word)*PrioPerWord+f] = reg_req_i.wdata[f*PrioFieldW+:PrioW];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enable_q <= '0;
+      edge_q   <= '1;
+      prio_q   <= '0;
+    end else begin
+      enable_q <= enable_d;
+      edge_q   <= edge_d;
+      prio_q   <= prio_d;
+    end
+  end
+
+  // Pending bits
+  irq_vec_t src_prev_q;
+  irq_vec_t pending_q;
+  irq_vec_t pending_d;
+  irq_vec_t rise;
+  irq_vec_t set_bits;
+  irq_vec_t clear_bits;
+  irq_vec_t ack_bits;
+  irq_vec_t effective_q;
+  irq_vec_t effective_d;
+
+  assign rise = src_i & ~src_prev_q;
+
+  always_comb begin
+    ack_bits = '0;
+    if (vret_i.valid && vret_i.cls == CLS_IRQ) begin
+      ack_bits[vret_i.irq_id] = 1'b1;
+    end
+  end
+
+  assign set_bits    = (rise & edge_q) | ((wr_en && offset == PendSetOff) ? wr_bits : '0);
+  assign clear_bits  = ack_bits | ((wr_en && offset == PendClrOff) ? wr_bits : '0);
+  assign pending_d   = (pending_q & ~clear_bits) | set_bits;
+  assign effective_q = pending_q | (src_i & ~edge_q);
+  assign effective_d = pending_d | (src_i & ~edge_d);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      src_prev_q <= '0;
+      pending_q  <= '0;
+    end else begin
+      src_prev_q <= src_i;
+      pending_q  <= pending_d;
+    end
+  end
+
+  // Selection by priority level, then lowest index
+  irq_vec_t               request;
+  irq_vec_t [NumPrio-1:0] level_hits;
+  irq_vec_t               winners;
+  logic                   any_request;
+  logic     [ IrqIdW-1:0] winner_id;
+
+  assign request     = effective_d & enable_d;
+  assign any_request = |request;
+
+  always_comb begin
+    for (int p = 0; p < NumPrio; p++) begin
+      for (int i = 0; i < NumIrq; i++) begin
+        level_hits[p][i] = request[i] && (prio_d[i] == prio_t'(p));
+      end
+    end
+  end
+
+  always_comb begin
+    winners = '0;
+    for (int p = 0; p < NumPrio; p++) begin
+      if (|level_hits[p]) begin
+        winners = level_hits[p];
+      end
+    end
+  end
+
+  always_comb begin
+    winner_id = '0;
+    for (int i = NumIrq - 1; i >= 0; i--) begin
+      if (winners[i]) begin
+        winner_id = IrqIdW'(i);
+      end
+    end
+  end
+
+  logic              irq_valid_q;
+  logic [IrqIdW-1:0] irq_id_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      irq_valid_q <= 1'b0;
+      irq_id_q    <= '0;
+    end else begin
+      irq_valid_q <= any_request;
+      irq_id_q    <= winner_id;
+    end
+  end
+
+  // Held off during replay so a handler never consumes a logged value
+  assign irq_o.valid = irq_valid_q && !mask_i;
+  assign irq_o.id    = irq_id_q;
+
+  // Read mux
+  word_t rd_data;
+  logic  rd_err;
+
+  always_comb begin
+    rd_data = '0;
+    rd_err  = 1'b0;
+    if (prio_sel) begin
+      for (int f = 0; f < PrioPerWord; f++) begin
+        rd_data[f*PrioFieldW+:PrioW] = prio_q[int'(prio_word)*PrioPerWord+f];
+      end
+    end else begin
+      unique case (offset)
+        PendingOff: rd_data = effective_q;
+        PendSetOff: rd_data = '0;
+        PendClrOff: rd_data = '0;
+        EnableOff:  rd_data = enable_q;
+        TypeOff:    rd_data = edge_q;
+        ActiveOff: begin
+          rd_data[ActiveValidBit]  = irq_valid_q;
+          rd_data[ActiveMaskedBit] = mask_i;
+          rd_data[IrqIdW-1:0]      = irq_id_q;
+        end
+        RawOff:     rd_data = src_i;
+        default:    rd_err = 1'b1;
+      endcase
+    end
+  end
+
+  // Response one cycle after the request
+  reg_rsp_t rsp_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_q <= '0;
+    end else begin
+      rsp_q.valid <= reg_req_i.valid;
+      rsp_q.err   <= reg_req_i.valid && rd_err;
+      rsp_q.rdata <= (reg_req_i.valid && !reg_req_i.write) ? rd_data : '0;
+    end
+  end
+
+  assign reg_rsp_o = rsp_q;
+
+  // Only the entry marker and the source number of a retire bundle matter here
+  logic unused_bits;
+  assign unused_bits = ^{reg_req_i.addr[RegAddrBits-1:RegOffW], reg_req_i.addr[1:0],
+                         reg_req_i.src, vret_i};
+
+  `DOR_ASSERT(RspFollowsReq, reg_req_i.valid |=> reg_rsp_o.valid)
+  `DOR_ASSERT(RspOnlyAfterReq, !reg_req_i.valid |=> !reg_rsp_o.valid)
+  `DOR_ASSERT(IrqMasked, mask_i |-> !irq_o.valid)
+  `DOR_ASSERT(IrqIsEnabled, irq_valid_q |-> enable_q[irq_id_q])
+  `DOR_ASSERT(EdgeIrqIsPending, irq_valid_q && edge_q[irq_id_q] |-> pending_q[irq_id_q])
+  `DOR_ASSERT_KNOWN(VretValidKnown, vret_i.valid)
+  `DOR_ASSERT_KNOWN(IrqKnown, irq_o)
+
+endmodule

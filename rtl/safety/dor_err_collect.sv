@@ -1,0 +1,199 @@
+// Error collection: every event of every source is classified, counted and kept
+// sticky in the cycle it arrives. We hand the highest class of the cycle to the
+// ladder at once and queue each event in its own per-source holding register,
+// from which one event a cycle goes to the fault log, lowest source first. An
+// event that finds its holding register still full is counted as lost to the log.
+`include "dor_assert.svh"
+
+module dor_err_collect
+  import dor_pkg::*;
+  import dor_safety_pkg::*;
+(
+    input  logic                                        clk_i,
+    input  logic                                        rst_ni,
+    input  err_event_t   [NumErrSrc-1:0]                err_i,
+    input  logic         [    TimeW-1:0]                time_i,
+    input  err_class_e   [NumErrSrc-1:0]                class_i,
+    input  logic         [NumErrSrc-1:0]                sticky_clear_i,
+    output class_event_t                                class_event_o,
+    output log_event_t                                  log_event_o,
+    output logic         [SrcCountW-1:0]                lost_o,
+    output logic         [NumErrSrc-1:0]                sticky_o,
+    output logic         [NumErrSrc-1:0]                pending_o,
+    output logic         [NumErrSrc-1:0][ErrCountW-1:0] count_o
+);
+
+  localparam int unsigned NumClasses = 5;
+  localparam int unsigned SrcIdW = $bits(err_src_e);
+
+  typedef logic [NumErrSrc-1:0] src_vec_t;
+
+  src_vec_t arrive;
+
+  always_comb begin
+    for (int s = 0; s < NumErrSrc; s++) begin
+      arrive[s] = err_i[s].valid;
+    end
+  end
+
+  // Highest class of the cycle
+  logic       [NumClasses-1:0] class_hits;
+  err_class_e                  top_class;
+
+  always_comb begin
+    class_hits = '0;
+    for (int s = 0; s < NumErrSrc; s++) begin
+      if (arrive[s]) begin
+        class_hits[class_i[s]] = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    top_class = ECLS_LOG;
+    for (int c = 0; c < NumClasses; c++) begin
+      if (class_hits[c]) begin
+        top_class = err_class_e'(c);
+      end
+    end
+  end
+
+  class_event_t class_event_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      class_event_q <= '0;
+    end else begin
+      class_event_q.valid <= |arrive;
+      class_event_q.cls   <= top_class;
+    end
+  end
+
+  assign class_event_o = class_event_q;
+
+  // Drain order: lowest held source first
+  src_vec_t                   held_q;
+  err_class_e [NumErrSrc-1:0] held_class_q;
+  word_t      [NumErrSrc-1:0] held_detail_q;
+  word_t      [NumErrSrc-1:0] held_stamp_q;
+  src_vec_t                   drain_sel;
+  logic       [   SrcIdW-1:0] drain_id;
+
+  always_comb begin
+    drain_sel = '0;
+    drain_id  = '0;
+    for (int s = NumErrSrc - 1; s >= 0; s--) begin
+      if (held_q[s]) begin
+        drain_sel = src_vec_t'(1) << s;
+        drain_id  = SrcIdW'(s);
+      end
+    end
+  end
+
+  // Holding registers
+  src_vec_t lost;
+
+  always_comb begin
+    for (int s = 0; s < NumErrSrc; s++) begin
+      lost[s] = arrive[s] && held_q[s] && !drain_sel[s];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q        <= '0;
+      held_class_q  <= '0;
+      held_detail_q <= '0;
+      held_stamp_q  <= '0;
+    end else begin
+      for (int s = 0; s < NumErrSrc; s++) begin
+        if (arrive[s] && (!held_q[s] || drain_sel[s])) begin
+          held_q[s]        <= 1'b1;
+          held_class_q[s]  <= class_i[s];
+          held_detail_q[s] <= err_i[s].detail;
+          held_stamp_q[s]  <= time_i;
+        end else if (drain_sel[s]) begin
+          held_q[s] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Log write stage
+  log_event_t                 log_event_q;
+  logic       [SrcCountW-1:0] lost_q;
+  logic       [SrcCountW-1:0] lost_sum;
+
+  always_comb begin
+    lost_sum = '0;
+    for (int s = 0; s < NumErrSrc; s++) begin
+      lost_sum = lost_sum + SrcCountW'(lost[s]);
+    end
+  end
+
+  // One-hot select of the drained holding register
+  err_class_e drain_class;
+  word_t      drain_detail;
+  word_t      drain_stamp;
+
+  always_comb begin
+    drain_class  = ECLS_LOG;
+    drain_detail = '0;
+    drain_stamp  = '0;
+    for (int s = 0; s < NumErrSrc; s++) begin
+      if (drain_sel[s]) begin
+        drain_class  = held_class_q[s];
+        drain_detail = held_detail_q[s];
+        drain_stamp  = held_stamp_q[s];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      log_event_q <= '0;
+      lost_q      <= '0;
+    end else begin
+      log_event_q.valid  <= |held_q;
+      log_event_q.src    <= err_src_e'(drain_id);
+      log_event_q.cls    <= drain_class;
+      log_event_q.detail <= drain_detail;
+      log_event_q.stamp  <= drain_stamp;
+      lost_q             <= lost_sum;
+    end
+  end
+
+  assign log_event_o = log_event_q;
+  assign lost_o      = lost_q;
+  assign pending_o   = held_q;
+
+  // Sticky bits and saturating counters
+  src_vec_t                                sticky_q;
+  logic     [NumErrSrc-1:0][ErrCountW-1:0] count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sticky_q <= '0;
+      count_q  <= '0;
+    end else begin
+      sticky_q <= (sticky_q & ~sticky_clear_i) | arrive;
+      for (int s = 0; s < NumErrSrc; s++) begin
+        if (arrive[s] && !(&count_q[s])) begin
+          count_q[s] <= count_q[s] + 1'b1;
+        end
+      end
+    end
+  end
+
+  assign sticky_o = sticky_q;
+  assign count_o  = count_q;
+
+  `DOR_ASSERT(ClassFollowsEvent, |arrive |=> class_event_o.valid)
+  for (genvar s = 0; s < NumErrSrc; s++) begin : g_class_floor
+    `DOR_ASSERT(ClassAtLeastMinimum, class_i[s] >= err_min_class(err_src_e'(s)))
+  end
+  `DOR_ASSERT(DrainedOneAtATime, $onehot0(drain_sel))
+  `DOR_ASSERT(HeldIsLogged, |held_q |=> log_event_o.valid)
+  `DOR_ASSERT_KNOWN(ArriveKnown, arrive)
+
+endmodule

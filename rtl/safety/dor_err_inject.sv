@@ -1,0 +1,88 @@
+// Fault injection: one write to INJ_FIRE plants a single flip at the selected target
+`include "dor_assert.svh"
+
+module dor_err_inject
+  import dor_pkg::*;
+  import dor_safety_pkg::*;
+(
+    input  logic       clk_i,
+    input  logic       rst_ni,
+    input  logic       enable_i,
+    input  inj_sel_t   sel_i,
+    input  logic       fire_i,
+    input  logic       event_i,
+    input  word_t      event_detail_i,
+    output inj_bus_t   inj_o,
+    output err_event_t err_o
+);
+
+  logic      fire;
+  core_inj_t core_flip;
+  inj_bus_t  inj_d;
+  inj_bus_t  inj_q;
+
+  assign fire                = enable_i && fire_i;
+
+  assign core_flip.valid     = 1'b1;
+  assign core_flip.unit      = sel_i.unit;
+  assign core_flip.bit_index = sel_i.bit_index;
+  assign core_flip.reg_index = sel_i.index[RegAddrW-1:0];
+
+  always_comb begin
+    inj_d = '0;
+    if (fire) begin
+      unique case (sel_i.target)
+        INJ_TGT_CORE_MAIN:    inj_d.core_main = core_flip;
+        INJ_TGT_CORE_CHECKER: inj_d.core_checker = core_flip;
+        INJ_TGT_COMPARATOR: begin
+          inj_d.comparator.valid     = 1'b1;
+          inj_d.comparator.bit_index = sel_i.bit_index;
+        end
+        INJ_TGT_ITCM: begin
+          inj_d.itcm.valid     = 1'b1;
+          inj_d.itcm.bit_index = sel_i.bit_index;
+        end
+        INJ_TGT_DTCM: begin
+          inj_d.dtcm.valid     = 1'b1;
+          inj_d.dtcm.bit_index = sel_i.bit_index;
+        end
+        INJ_TGT_CKPT: begin
+          inj_d.ckpt.valid     = 1'b1;
+          inj_d.ckpt.entry     = sel_i.index;
+          inj_d.ckpt.bit_index = sel_i.bit_index;
+        end
+        INJ_TGT_SENSOR: begin
+          inj_d.sensor.valid     = 1'b1;
+          inj_d.sensor.channel   = sel_i.index[2:0];
+          inj_d.sensor.bit_index = sel_i.bit_index;
+        end
+        default:              inj_d = '0;
+      endcase
+    end
+  end
+
+  err_event_t err_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inj_q <= '0;
+      err_q <= '0;
+    end else begin
+      inj_q        <= inj_d;
+      err_q.valid  <= enable_i && event_i;
+      err_q.detail <= event_detail_i;
+    end
+  end
+
+  assign inj_o = inj_q;
+  assign err_o = err_q;
+
+  logic unused_bits;
+  assign unused_bits = ^{sel_i.reserved_hi, sel_i.reserved_mid, sel_i.reserved_lo,
+                         sel_i.reserved_tgt};
+
+  `DOR_ASSERT(InjectOnlyOnFire, inj_o != '0 |-> $past(fire))
+  `DOR_ASSERT(NoInjectDisabled, !enable_i |=> inj_o == '0)
+  `DOR_ASSERT_KNOWN(FireKnown, fire_i)
+
+endmodule

@@ -1,0 +1,348 @@
+// SAFETY block register decoder: configuration, lock, keys and read-back.
+// We hold every software setting of the safety manager here so that the write-once
+// LOCK bit guards all of them in one place. Command registers (kick, done, fire,
+// clear, key) turn into one-cycle strobes towards the units that own the state.
+`include "dor_assert.svh"
+
+module dor_safety_regs
+  import dor_pkg::*;
+  import dor_build_pkg::*;
+  import dor_safety_pkg::*;
+#(
+    parameter build_e Build = DefaultBuild
+) (
+    input  logic     clk_i,
+    input  logic     rst_ni,
+    input  reg_req_t reg_req_i,
+    output reg_rsp_t reg_rsp_o,
+
+    // Ladder and collector status
+    input esc_state_e                                  state_i,
+    input logic                                        await_commit_i,
+    input logic                                        in_window_i,
+    input class_event_t                                class_event_i,
+    input logic         [NumErrSrc-1:0]                sticky_i,
+    input logic         [NumErrSrc-1:0]                pending_i,
+    input logic         [NumErrSrc-1:0][ErrCountW-1:0] count_i,
+
+    // Watchdog, deadline monitor and log status
+    input word_t                         wdog_count_i,
+    input word_t                         dl_misses_i,
+    input word_t                         dl_cycles_i,
+    input word_t                         dl_last_i,
+    input logic       [FaultLogIdxW-1:0] log_write_index_i,
+    input logic       [  FaultLogIdxW:0] log_fill_i,
+    input word_t                         log_wraps_i,
+    input word_t                         log_lost_i,
+    input log_entry_t                    log_entry_i,
+
+    // Configuration and strobes
+    output err_class_e [   NumErrSrc-1:0] class_o,
+    output logic       [   NumErrSrc-1:0] sticky_clear_o,
+    output logic       [ DrainBoundW-1:0] drain_bound_o,
+    output word_t                         reboot_window_o,
+    output logic                          safe_release_o,
+    output wdog_cfg_t                     wdog_cfg_o,
+    output logic                          kick_o,
+    output logic                          kick_key_ok_o,
+    output logic                          dl_enable_o,
+    output logic                          dl_done_o,
+    output logic                          inj_enable_o,
+    output inj_sel_t                      inj_sel_o,
+    output logic                          inj_fire_o,
+    output logic                          inj_event_o,
+    output word_t                         inj_event_detail_o,
+    output logic                          log_clear_o,
+    output logic       [FaultLogIdxW-1:0] log_rd_index_o,
+    output logic                          fault_o,
+    output logic                          irq_o
+);
+
+  localparam int unsigned SrcIdxLsb = 2;
+  localparam int unsigned SrcIdxW = 6;
+  localparam int unsigned LogWordW = 2;
+  localparam int unsigned LogIdxLsb = 4;
+  localparam logic [3:0] AllBytes = 4'hF;
+  localparam int unsigned StateW = $bits(esc_state_e);
+
+  // Register access
+  reg_off_t offset;
+  logic     wr_en;
+  word_t    wr_bits;
+
+  assign offset  = reg_req_i.addr[RegOffW-1:0];
+  assign wr_en   = reg_req_i.valid && reg_req_i.write;
+  assign wr_bits = strb_merge('0, reg_req_i.wdata, reg_req_i.strb);
+
+  function automatic logic hit(reg_off_t target, reg_off_t off);
+    return off == target;
+  endfunction
+
+  // Array windows: class and count registers per source, log entries
+  logic                class_sel;
+  logic                count_sel;
+  logic                log_sel;
+  logic [ SrcIdxW-1:0] src_index;
+  logic                src_in_range;
+  logic [LogWordW-1:0] log_word;
+
+  assign src_index = offset[SrcIdxLsb+:SrcIdxW];
+  assign src_in_range = (src_index < SrcIdxW'(NumErrSrc));
+  assign class_sel = (offset[RegOffW-1:8] == SafClassBase[RegOffW-1:8]) && src_in_range;
+  assign count_sel = (offset[RegOffW-1:8] == SafCountBase[RegOffW-1:8]) && src_in_range;
+  assign log_sel      = (offset[RegOffW-1:LogIdxLsb+FaultLogIdxW] ==
+                         SafLogBase[RegOffW-1:LogIdxLsb+FaultLogIdxW]);
+  assign log_word = offset[SrcIdxLsb+:LogWordW];
+
+  assign log_rd_index_o = offset[LogIdxLsb+:FaultLogIdxW];
+
+  // Lock
+  logic locked_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      locked_q <= 1'b0;
+    end else if (wr_en && hit(SafLockOff, offset) && wr_bits[0]) begin
+      locked_q <= 1'b1;
+    end
+  end
+
+  // Locked configuration
+  err_class_e [  NumErrSrc-1:0] class_q;
+  logic       [DrainBoundW-1:0] drain_bound_q;
+  word_t                        reboot_window_q;
+  wdog_cfg_t                    wdog_cfg_q;
+  logic                         inj_enable_q;
+  logic                         cfg_wr;
+  word_t                        drain_wdata;
+
+  assign cfg_wr      = wr_en && !locked_q;
+  assign drain_wdata = strb_merge(word_t'(drain_bound_q), reg_req_i.wdata, reg_req_i.strb);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int s = 0; s < NumErrSrc; s++) begin
+        class_q[s] <= err_min_class(err_src_e'(s));
+      end
+      drain_bound_q      <= DrainBoundReset;
+      reboot_window_q    <= RebootWindowReset;
+      wdog_cfg_q.enable  <= 1'b0;
+      wdog_cfg_q.window  <= WdogWindowReset;
+      wdog_cfg_q.timeout <= WdogTimeoutReset;
+      inj_enable_q       <= 1'b0;
+    end else if (cfg_wr) begin
+      for (int s = 0; s < NumErrSrc; s++) begin
+        if (class_sel && reg_req_i.strb[0] && src_index == SrcIdxW'(s)) begin
+          class_q[s] <= class_clamp(err_src_e'(s), reg_req_i.wdata[2:0]);
+        end
+      end
+      if (hit(SafDrainBoundOff, offset)) begin
+        drain_bound_q <= drain_wdata[DrainBoundW-1:0];
+      end
+      if (hit(SafRebootWinOff, offset)) begin
+        reboot_window_q <= strb_merge(reboot_window_q, reg_req_i.wdata, reg_req_i.strb);
+      end
+      if (hit(SafWdogCtrlOff, offset) && reg_req_i.strb[0]) begin
+        wdog_cfg_q.enable <= reg_req_i.wdata[0];
+      end
+      if (hit(SafWdogWindowOff, offset)) begin
+        wdog_cfg_q.window <= strb_merge(wdog_cfg_q.window, reg_req_i.wdata, reg_req_i.strb);
+      end
+      if (hit(SafWdogTimeoutOff, offset)) begin
+        wdog_cfg_q.timeout <= strb_merge(wdog_cfg_q.timeout, reg_req_i.wdata, reg_req_i.strb);
+      end
+      if (hit(SafInjEnableOff, offset) && reg_req_i.strb[0]) begin
+        inj_enable_q <= reg_req_i.wdata[0];
+      end
+    end
+  end
+
+  // Unlocked configuration
+  logic     [NumErrSrc-1:0] irq_enable_q;
+  logic                     dl_enable_q;
+  inj_sel_t                 inj_sel_q;
+  word_t                    irq_wdata;
+
+  assign irq_wdata = strb_merge(word_t'(irq_enable_q), reg_req_i.wdata, reg_req_i.strb);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      irq_enable_q <= '0;
+      dl_enable_q  <= 1'b0;
+      inj_sel_q    <= '0;
+    end else if (wr_en) begin
+      if (hit(SafIrqEnableOff, offset)) begin
+        irq_enable_q <= irq_wdata[NumErrSrc-1:0];
+      end
+      if (hit(SafDlCtrlOff, offset) && reg_req_i.strb[0]) begin
+        dl_enable_q <= reg_req_i.wdata[0];
+      end
+      if (hit(SafInjSelOff, offset)) begin
+        inj_sel_q <= inj_sel_t'(strb_merge(word_t'(inj_sel_q), reg_req_i.wdata, reg_req_i.strb));
+      end
+    end
+  end
+
+  // Keyed release from the host: two consecutive key writes
+  logic key_wr;
+  logic key_armed_q;
+  logic key_full;
+
+  assign key_full = (reg_req_i.strb == AllBytes);
+  assign key_wr   = wr_en && hit(SafKeyOff, offset) && (reg_req_i.src == REG_SRC_APB);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      key_armed_q <= 1'b0;
+    end else if (key_wr) begin
+      key_armed_q <= key_full && (reg_req_i.wdata == SafeKeyFirst);
+    end
+  end
+
+  assign safe_release_o = key_wr && key_full && key_armed_q && (reg_req_i.wdata == SafeKeySecond);
+
+  // Strobes
+  assign sticky_clear_o = (wr_en && hit(SafStickyOff, offset)) ? wr_bits[NumErrSrc-1:0] : '0;
+  assign kick_o = wr_en && hit(SafWdogKickOff, offset);
+  assign kick_key_ok_o = key_full && (reg_req_i.wdata == WdogKickKey);
+  assign dl_done_o = wr_en && hit(SafDlDoneOff, offset) && wr_bits[0];
+  assign inj_fire_o = wr_en && hit(SafInjFireOff, offset) && wr_bits[0];
+  assign inj_event_o = wr_en && hit(SafInjEventOff, offset);
+  assign inj_event_detail_o = wr_bits;
+  assign log_clear_o = wr_en && hit(SafLogClearOff, offset) && wr_bits[0];
+
+  // Fault summary and interrupt
+  logic fault_q;
+  logic irq_q;
+  logic fault_clear;
+  logic fault_set;
+
+  assign fault_clear = wr_en && hit(SafStatusOff, offset) && wr_bits[StatFaultBit];
+  assign fault_set   = (class_event_i.valid && class_event_i.cls >= ECLS_ROLLBACK) ||
+                       (state_i == ESC_SAFE);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fault_q <= 1'b0;
+      irq_q   <= 1'b0;
+    end else begin
+      fault_q <= fault_set || (fault_q && !fault_clear);
+      irq_q   <= |(sticky_i & irq_enable_q);
+    end
+  end
+
+  assign fault_o = fault_q;
+  assign irq_o   = irq_q;
+
+  // Read mux
+  word_t status;
+  word_t log_data;
+  word_t rd_data;
+  logic  rd_err;
+
+  always_comb begin
+    status                       = '0;
+    status[StatSafeBit]          = (state_i == ESC_SAFE);
+    status[StatResetBit]         = (state_i == ESC_DRAIN) || (state_i == ESC_HOLD);
+    status[StatRollbackBit]      = (state_i == ESC_ROLLBACK);
+    status[StatAwaitBit]         = await_commit_i;
+    status[StatWindowBit]        = in_window_i;
+    status[StatLockedBit]        = locked_q;
+    status[StatFaultBit]         = fault_q;
+    status[StatWdogOnlyBit]      = (Build == BUILD_SMALL);
+    status[StatStateLsb+:StateW] = state_i;
+    status[StatKeyArmedBit]      = key_armed_q;
+  end
+
+  always_comb begin
+    unique case (log_word)
+      2'd0:    log_data = {log_entry_i.seq, 5'b0, log_entry_i.cls, 3'b0, log_entry_i.src};
+      2'd1:    log_data = log_entry_i.detail;
+      2'd2:    log_data = log_entry_i.stamp;
+      default: log_data = '0;
+    endcase
+  end
+
+  always_comb begin
+    rd_data = '0;
+    rd_err  = 1'b0;
+    if (class_sel || count_sel) begin
+      for (int s = 0; s < NumErrSrc; s++) begin
+        if (src_index == SrcIdxW'(s)) begin
+          rd_data = class_sel ? word_t'(class_q[s]) : word_t'(count_i[s]);
+        end
+      end
+    end else if (log_sel) begin
+      rd_data = log_data;
+    end else begin
+      unique case (offset)
+        SafStatusOff:      rd_data = status;
+        SafLockOff:        rd_data = word_t'(locked_q);
+        SafStickyOff:      rd_data = word_t'(sticky_i);
+        SafPendingOff:     rd_data = word_t'(pending_i);
+        SafIrqEnableOff:   rd_data = word_t'(irq_enable_q);
+        SafKeyOff:         rd_data = '0;
+        SafDrainBoundOff:  rd_data = word_t'(drain_bound_q);
+        SafRebootWinOff:   rd_data = reboot_window_q;
+        SafWdogCtrlOff:    rd_data = word_t'(wdog_cfg_q.enable);
+        SafWdogWindowOff:  rd_data = wdog_cfg_q.window;
+        SafWdogTimeoutOff: rd_data = wdog_cfg_q.timeout;
+        SafWdogKickOff:    rd_data = '0;
+        SafWdogCountOff:   rd_data = wdog_count_i;
+        SafDlCtrlOff:      rd_data = word_t'(dl_enable_q);
+        SafDlDoneOff:      rd_data = '0;
+        SafDlMissesOff:    rd_data = dl_misses_i;
+        SafDlCyclesOff:    rd_data = dl_cycles_i;
+        SafDlLastOff:      rd_data = dl_last_i;
+        SafInjEnableOff:   rd_data = word_t'(inj_enable_q);
+        SafInjSelOff:      rd_data = word_t'(inj_sel_q);
+        SafInjFireOff:     rd_data = '0;
+        SafInjEventOff:    rd_data = '0;
+        SafLogIndexOff:    rd_data = word_t'(log_write_index_i);
+        SafLogFillOff:     rd_data = word_t'(log_fill_i);
+        SafLogWrapsOff:    rd_data = log_wraps_i;
+        SafLogLostOff:     rd_data = log_lost_i;
+        SafLogClearOff:    rd_data = '0;
+        default:           rd_err = 1'b1;
+      endcase
+    end
+  end
+
+  // Response one cycle after the request
+  reg_rsp_t rsp_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_q <= '0;
+    end else begin
+      rsp_q.valid <= reg_req_i.valid;
+      rsp_q.err   <= reg_req_i.valid && rd_err;
+      rsp_q.rdata <= (reg_req_i.valid && !reg_req_i.write) ? rd_data : '0;
+    end
+  end
+
+  assign reg_rsp_o       = rsp_q;
+
+  assign class_o         = class_q;
+  assign drain_bound_o   = drain_bound_q;
+  assign reboot_window_o = reboot_window_q;
+  assign wdog_cfg_o      = wdog_cfg_q;
+  assign dl_enable_o     = dl_enable_q;
+  assign inj_enable_o    = inj_enable_q;
+  assign inj_sel_o       = inj_sel_q;
+
+  logic unused_bits;
+  assign unused_bits = ^{reg_req_i.addr[RegAddrBits-1:RegOffW], reg_req_i.addr[1:0],
+                         wr_bits[XLEN-1:NumErrSrc], drain_wdata[XLEN-1:DrainBoundW],
+                         irq_wdata[XLEN-1:NumErrSrc]};
+
+  `DOR_ASSERT(RspFollowsReq, reg_req_i.valid |=> reg_rsp_o.valid)
+  `DOR_ASSERT(RspOnlyAfterReq, !reg_req_i.valid |=> !reg_rsp_o.valid)
+  `DOR_ASSERT(LockIsSticky, locked_q |=> locked_q)
+  `DOR_ASSERT(LockedConfigStill, locked_q |=> $stable(class_q) && $stable(wdog_cfg_q) && $stable
+                                 (reboot_window_q) && $stable(drain_bound_q) && $stable
+                                 (inj_enable_q))
+  `DOR_ASSERT(ReleaseOnlyFromHost, safe_release_o |-> reg_req_i.src == REG_SRC_APB)
+  `DOR_ASSERT_KNOWN(ReqValidKnown, reg_req_i.valid)
+
+endmodule

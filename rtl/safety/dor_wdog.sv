@@ -1,0 +1,82 @@
+// Windowed watchdog: a keyed kick must land between the window opening and the
+// timeout. We count cycles from the last kick and raise ERR_WDOG on an early kick,
+// a kick with the wrong key, or a timeout, then start counting again. The count
+// is held at zero while the core complex is in reset so a reboot gets a full period.
+`include "dor_assert.svh"
+
+module dor_wdog
+  import dor_pkg::*;
+  import dor_safety_pkg::*;
+(
+    input  logic       clk_i,
+    input  logic       rst_ni,
+    input  wdog_cfg_t  cfg_i,
+    input  logic       kick_i,
+    input  logic       kick_key_ok_i,
+    input  logic       core_reset_i,
+    output word_t      count_o,
+    output err_event_t err_o
+);
+
+  // Cause code in the top bits of the event detail
+  localparam int unsigned CauseW = 2;
+  localparam logic [CauseW-1:0] CauseEarly = 2'd1;
+  localparam logic [CauseW-1:0] CauseLate = 2'd2;
+  localparam logic [CauseW-1:0] CauseBadKey = 2'd3;
+
+  word_t count_q;
+  logic  active;
+  logic  expired;
+  logic  kicked;
+  logic  early;
+  logic  bad_key;
+
+  assign active  = cfg_i.enable && !core_reset_i;
+  assign expired = active && (count_q >= cfg_i.timeout);
+  assign kicked  = active && kick_i;
+  assign bad_key = kicked && !kick_key_ok_i;
+  assign early   = kicked && kick_key_ok_i && (count_q < cfg_i.window);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q <= '0;
+    end else if (!active || kicked || expired) begin
+      count_q <= '0;
+    end else begin
+      count_q <= count_q + 1'b1;
+    end
+  end
+
+  // Event, registered
+  err_event_t              err_q;
+  logic       [CauseW-1:0] cause;
+
+  always_comb begin
+    cause = CauseBadKey;
+    if (expired) begin
+      cause = CauseLate;
+    end else if (early) begin
+      cause = CauseEarly;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_q <= '0;
+    end else begin
+      err_q.valid  <= expired || early || bad_key;
+      err_q.detail <= {cause, count_q[XLEN-CauseW-1:0]};
+    end
+  end
+
+  assign err_o   = err_q;
+  assign count_o = count_q;
+
+  `DOR_ASSERT(QuietWhenDisabled, !cfg_i.enable |=> !err_o.valid)
+  `DOR_ASSERT(CountHeldInReset, core_reset_i |=> count_o == '0)
+  `DOR_ASSERT(
+      GoodKickQuiet,
+      kicked && kick_key_ok_i && count_q >= cfg_i.window && count_q < cfg_i.timeout |=> !err_o.valid)
+  `DOR_ASSERT_KNOWN(KickKnown, kick_i)
+
+endmodule
