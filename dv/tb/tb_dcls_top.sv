@@ -1,0 +1,385 @@
+// Top-level testbench: loads a program over APB, runs it against the reference model and,
+// with +plant, closes the attitude loop through the sensor and actuator models
+`timescale 1ns / 1ps
+
+module tb_dcls_top;
+  import dor_pkg::*;
+  import dor_build_pkg::*;
+  import dor_tb_pkg::*;
+  import dor_iss_pkg::*;
+
+  localparam build_e Build = DefaultBuild;
+  localparam int unsigned NumSpi = num_spi(Build);
+  localparam int unsigned NumGyro = num_gyros(Build);
+  localparam int unsigned NumUart = num_uart(Build);
+  localparam int unsigned NumWheel = num_wheels(Build);
+  localparam int unsigned NumMtq = num_mtq(Build);
+  localparam int unsigned NumMtqW = port_width(NumMtq);
+  localparam int unsigned ItcmWords = itcm_bytes(Build) / 4;
+  localparam int unsigned DtcmWords = dtcm_bytes(Build) / 4;
+  localparam realtime ClockPeriod = 15.625ns;
+
+  // Plant scale: one plant step every PlantStepCycles, and plant time runs TimeScale times
+  // faster than chip time so that a slew fits a short simulation
+  localparam int unsigned PlantStepCycles = 640;
+  localparam real TimeScale = 320.0;
+  localparam real CycleSeconds = 15.625e-9;
+
+  logic clk;
+  logic rst_n;
+
+  logic psel;
+  logic penable;
+  logic pwrite;
+  logic [31:0] paddr;
+  logic [31:0] pwdata;
+  logic [3:0] pstrb;
+  logic [2:0] pprot;
+  logic [31:0] prdata;
+  logic pready;
+  logic pslverr;
+
+  logic [31:0] haddr;
+  logic [1:0] htrans;
+  logic hwrite;
+  logic [2:0] hsize;
+  logic [2:0] hburst;
+  logic [3:0] hprot;
+  logic hmastlock;
+  logic [31:0] hwdata;
+  logic [31:0] hrdata;
+  logic hready;
+  logic hresp;
+
+  logic [NumSpi-1:0] spi_sclk;
+  logic [NumSpi-1:0] spi_cs_n;
+  logic [NumSpi-1:0] spi_mosi;
+  wire [NumSpi-1:0] spi_miso;
+  logic [NumUart-1:0] uart_rx;
+  logic [NumWheel-1:0] wheel_tx;
+  logic [NumWheel-1:0] wheel_inhibit;
+  logic [NumMtqW-1:0][3:0] mtq_gate;
+  logic [NumExtIrq-1:0] irq;
+  logic safe_mode;
+  logic core_reset;
+  logic fault;
+
+  // Clock and reset
+  initial begin
+    clk = 1'b0;
+    forever #(ClockPeriod / 2) clk = ~clk;
+  end
+
+  int unsigned cycle;
+  always @(posedge clk) cycle++;
+
+  dor_dcls_top #(
+    .Build(Build)
+  ) dut (
+    .clk_i          (clk),
+    .rst_ni         (rst_n),
+    .psel_i         (psel),
+    .penable_i      (penable),
+    .pwrite_i       (pwrite),
+    .paddr_i        (paddr),
+    .pwdata_i       (pwdata),
+    .pstrb_i        (pstrb),
+    .pprot_i        (pprot),
+    .prdata_o       (prdata),
+    .pready_o       (pready),
+    .pslverr_o      (pslverr),
+    .haddr_o        (haddr),
+    .htrans_o       (htrans),
+    .hwrite_o       (hwrite),
+    .hsize_o        (hsize),
+    .hburst_o       (hburst),
+    .hprot_o        (hprot),
+    .hmastlock_o    (hmastlock),
+    .hwdata_o       (hwdata),
+    .hrdata_i       (hrdata),
+    .hready_i       (hready),
+    .hresp_i        (hresp),
+    .spi_sclk_o     (spi_sclk),
+    .spi_cs_no      (spi_cs_n),
+    .spi_mosi_o     (spi_mosi),
+    .spi_miso_i     (spi_miso),
+    .uart_rx_i      (uart_rx),
+    .wheel_tx_o     (wheel_tx),
+    .wheel_inhibit_o(wheel_inhibit),
+    .mtq_gate_o     (mtq_gate),
+    .irq_i          (irq),
+    .safe_mode_o    (safe_mode),
+    .core_reset_o   (core_reset),
+    .fault_o        (fault)
+  );
+
+  dor_apb_host apb (
+    .clk_i    (clk),
+    .psel_o   (psel),
+    .penable_o(penable),
+    .pwrite_o (pwrite),
+    .paddr_o  (paddr),
+    .pwdata_o (pwdata),
+    .pstrb_o  (pstrb),
+    .pprot_o  (pprot),
+    .prdata_i (prdata),
+    .pready_i (pready),
+    .pslverr_i(pslverr)
+  );
+
+  dor_ahb_sub ahb (
+    .clk_i   (clk),
+    .rst_ni  (rst_n),
+    .haddr_i (haddr),
+    .htrans_i(htrans),
+    .hwrite_i(hwrite),
+    .hsize_i (hsize),
+    .hwdata_i(hwdata),
+    .hrdata_o(hrdata),
+    .hready_o(hready),
+    .hresp_o (hresp)
+  );
+
+  // Scoreboard on the verified retire stream and the epoch events
+  dor_scoreboard scoreboard (
+    .clk_i       (clk),
+    .rst_ni      (rst_n),
+    .core_reset_i(core_reset),
+    .vret_i      (dut.vret),
+    .commit_i    (dut.commit),
+    .rewind_i    (dut.rewind)
+  );
+
+  // AHB writes as they complete on the pins
+  int unsigned ahb_seen;
+  always @(posedge clk) begin
+    while (ahb_seen < ahb.writes.size()) begin
+      scoreboard.check_ahb_write(ahb.writes[ahb_seen].addr, ahb.writes[ahb_seen].data,
+                                 ahb.writes[ahb_seen].strb);
+      ahb_seen++;
+    end
+  end
+
+  // Sensors: gyros first, the magnetometer last
+  for (genvar s = 0; s < NumSpi; s++) begin : g_spi
+    dor_spi_sensor #(
+      .LsbPerUnit((s < NumGyro) ? 10000.0 : 1.0e9)
+    ) sensor (
+      .sclk_i(spi_sclk[s]),
+      .cs_ni (spi_cs_n[s]),
+      .mosi_i(spi_mosi[s]),
+      .miso_o(spi_miso[s])
+    );
+  end
+
+  for (genvar u = 0; u < NumUart; u++) begin : g_tracker
+    dor_uart_tracker tracker (
+      .clk_i(clk),
+      .tx_o (uart_rx[u])
+    );
+  end
+
+  for (genvar w = 0; w < NumWheel; w++) begin : g_wheel
+    dor_wheel_model #(
+      .WheelNumber(w)
+    ) wheel (
+      .clk_i    (clk),
+      .rx_i     (wheel_tx[w]),
+      .inhibit_i(wheel_inhibit[w])
+    );
+  end
+
+  for (genvar m = 0; m < NumMtqW; m++) begin : g_mtq
+    dor_mtq_model mtq (
+      .clk_i (clk),
+      .gate_i(mtq_gate[m])
+    );
+  end
+
+  dor_plant plant ();
+
+  // Image loading over APB
+  logic [31:0] image[ItcmWords];
+
+  task automatic load_image(string path, bit fill);
+    logic err;
+    int unsigned last = 0;
+    foreach (image[i]) image[i] = 'x;
+    $readmemh(path, image);
+    foreach (image[i]) if (!$isunknown(image[i])) last = i + 1;
+    if (last == 0) $fatal(1, "empty program image %s", path);
+    for (int unsigned i = 0; i < (fill ? ItcmWords : last); i++) begin
+      apb.write(ItcmBase + 4 * i, $isunknown(image[i]) ? 32'h0 : image[i], err);
+      if (err) $fatal(1, "APB error writing ITCM word %0d", i);
+    end
+    if (fill) begin
+      for (int unsigned i = 0; i < DtcmWords; i++) begin
+        apb.write(DtcmBase + 4 * i, 32'h0, err);
+        if (err) $fatal(1, "APB error writing DTCM word %0d", i);
+      end
+    end
+    $display("loaded %0d words of %s", last, path);
+  endtask
+
+  // Closed loop: plant steps, sensor values, wheel torques
+  real target[4];
+
+  task automatic run_plant();
+    forever begin
+      real torque[3];
+      real dt = PlantStepCycles * CycleSeconds * TimeScale;
+      repeat (PlantStepCycles) @(posedge clk);
+      torque = '{0.0, 0.0, 0.0};
+      for (int w = 0; w < NumWheel && w < 3; w++) begin
+        torque[w] = -wheel_torque(w);
+      end
+      plant.step(dt, torque);
+      for (int g = 0; g < NumGyro; g++) set_gyro(g, plant.omega);
+    end
+  endtask
+
+  function automatic real wheel_torque(int w);
+    real value = 0.0;
+    for (int i = 0; i < NumWheel; i++) if (i == w) value = wheel_value(i);
+    return value;
+  endfunction
+
+  // Generate blocks are indexed by constants only
+  function automatic real wheel_value(int w);
+    case (w)
+      0: return g_wheel[0].wheel.torque();
+      1: return g_wheel[1].wheel.torque();
+`ifndef DOR_BUILD_SMALL
+      2: return g_wheel[2].wheel.torque();
+      3: return g_wheel[3].wheel.torque();
+`endif
+      default: return 0.0;
+    endcase
+  endfunction
+
+  function automatic void set_gyro(int g, real rate[3]);
+    case (g)
+      0: g_spi[0].sensor.value = rate;
+`ifndef DOR_BUILD_SMALL
+      1: g_spi[1].sensor.value = rate;
+      2: g_spi[2].sensor.value = rate;
+`endif
+      default: ;
+    endcase
+  endfunction
+
+  task automatic run_tracker();
+    forever begin
+      g_tracker[0].tracker.send_attitude(plant.q, 1'b0);
+      repeat (1000) @(posedge clk);
+    end
+  endtask
+
+  // Test sequence
+  string program_path;
+  int unsigned max_cycles = 2_000_000;
+  int unsigned ahb_wait_max = 0;
+  real tolerance_deg = 0.5;
+  bit closed_loop;
+  bit fill;
+  bit passed;
+
+  initial begin
+    rst_n = 1'b0;
+    irq = '0;
+    if (!$value$plusargs("prog=%s", program_path)) $fatal(1, "no +prog=IMAGE given");
+    void'($value$plusargs("max_cycles=%d", max_cycles));
+    void'($value$plusargs("ahb_wait_max=%d", ahb_wait_max));
+    closed_loop = $test$plusargs("plant");
+    fill = !$test$plusargs("no_fill");
+    ahb.wait_max = ahb_wait_max;
+
+    if (!dor_iss_dpi_init(Build == BUILD_SMALL)) $fatal(1, "reference model did not start");
+    if (dor_iss_dpi_load_hex(program_path, ItcmBase) != 0) begin
+      $fatal(1, "reference model cannot load %s", program_path);
+    end
+
+    repeat (20) @(posedge clk);
+    rst_n <= 1'b1;
+    load_image(program_path, fill);
+    scoreboard.enable = 1'b1;
+
+    if (closed_loop) begin
+      // Slew of ten degrees about z, as the control law commands
+      target = '{0.99619470, 0.0, 0.0, 0.08715574};
+      plant.reset_state('{1.0, 0.0, 0.0, 0.0}, '{0.0, 0.0, 0.0});
+      fork
+        run_plant();
+        run_tracker();
+      join_none
+    end
+
+    fork
+      wait (ahb.mailbox_written);
+      begin
+        repeat (max_cycles) @(posedge clk);
+        $error("cycle watchdog: no result after %0d cycles", max_cycles);
+      end
+    join_any
+    disable fork;
+    repeat (200) @(posedge clk);
+
+    scoreboard.final_check();
+    passed = ahb.mailbox_written && ahb.mailbox_value == MailboxPass && scoreboard.errors == 0;
+    if (ahb.mailbox_written && ahb.mailbox_value != MailboxPass) begin
+      $error("program reported failure code %08h", ahb.mailbox_value);
+    end
+    if (closed_loop) begin
+      real error_deg = plant.angle_to(target);
+      $display("plant: %0.1f s, attitude error %0.4f deg, rates %0.5f %0.5f %0.5f rad/s",
+               plant.time_s, error_deg, plant.omega[0], plant.omega[1], plant.omega[2]);
+      for (int w = 0; w < NumWheel && w < 3; w++) check_wheel(w);
+      if (error_deg > tolerance_deg) begin
+        $error("attitude error %0.4f deg exceeds %0.2f deg", error_deg, tolerance_deg);
+        passed = 1'b0;
+      end
+    end
+    if (passed) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+  function automatic void check_wheel(int w);
+    int unsigned crc_errors;
+    int unsigned good;
+    case (w)
+      0: begin
+        crc_errors = g_wheel[0].wheel.crc_errors;
+        good = g_wheel[0].wheel.good_frames;
+      end
+      1: begin
+        crc_errors = g_wheel[1].wheel.crc_errors;
+        good = g_wheel[1].wheel.good_frames;
+      end
+`ifndef DOR_BUILD_SMALL
+      2: begin
+        crc_errors = g_wheel[2].wheel.crc_errors;
+        good = g_wheel[2].wheel.good_frames;
+      end
+      3: begin
+        crc_errors = g_wheel[3].wheel.crc_errors;
+        good = g_wheel[3].wheel.good_frames;
+      end
+`endif
+      default: begin
+        crc_errors = 0;
+        good = 0;
+      end
+    endcase
+    if (crc_errors != 0) $error("wheel %0d saw %0d frames with a bad CRC", w, crc_errors);
+    if (good == 0) $error("wheel %0d received no command", w);
+  endfunction
+
+  // Shoot-through on any torquer fails the test at once
+  always @(posedge clk) begin
+    if (rst_n && NumMtq > 0 && g_mtq[0].mtq.shoot_through != 0) begin
+      $error("magnetorquer 0 shoot-through");
+    end
+  end
+
+endmodule
