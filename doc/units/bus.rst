@@ -1,0 +1,176 @@
+Buses and register fabric
+=========================
+
+Three modules connect the block to the outside and to its register blocks. The AHB-Lite manager
+(``dor_ahb_mgr``) carries core loads and released stores to external memory and telemetry. The
+APB4 subordinate (``dor_apb_sub``) gives the host the same memory map as the core, for image
+loading into the TCMs and for the device registers. The register fabric (``dor_regbus``) routes
+the data side and the APB onto the six register blocks.
+
+AHB-Lite manager
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Type
+     - Use
+   * - ``req_i``, ``ready_o``
+     - ``ahb_req_t``
+     - transfer request, taken when ``valid`` and ``ready_o`` are high
+   * - ``rsp_o``
+     - ``ahb_rsp_t``
+     - one response per transfer, in order, loads and stores alike
+   * - ``timeout_i``
+     - 16 bits
+     - data-phase limit in cycles, 0 for none
+   * - ``haddr_o`` to ``hresp_i``
+     - AHB-Lite
+     - 32-bit manager pins
+   * - ``err_store_o``
+     - ``err_event_t``
+     - error response to a store (``ERR_AHB_STORE``), detail is the address
+   * - ``err_timeout_o``
+     - ``err_event_t``
+     - data-phase timeout (``ERR_AHB_TIMEOUT``), detail is the address
+
+Every transfer is a single (``HBURST`` SINGLE, ``HTRANS`` NONSEQ) with ``HMASTLOCK`` low and
+``HPROT`` 0011 (data, privileged, not bufferable, not cacheable). ``HSIZE`` follows the request
+size, and the write data is already in its byte lanes. The address phase is driven from a
+register in the cycle after the request is taken, and the data phase follows it. The response is
+registered, so it is valid in the cycle after the data phase ends. A load taken in cycle 10 with
+no wait states has its address phase in cycle 11, its data phase in cycle 12 and its response in
+cycle 13.
+
+Transfers are pipelined: the address phase of the next transfer runs during the data phase of
+the current one. A one-entry skid buffer takes a request while the address phase is stalled, so
+``ready_o`` is a register and does not depend on ``HREADY``. With no wait states the manager
+moves one transfer per cycle (200 back-to-back transfers took 207 cycles in ``ahb_pipeline``).
+
+An ERROR response takes two cycles, as AHB-Lite requires. The manager does not cancel the
+transfer behind it, which AHB-Lite allows, and answers the failed transfer with ``err`` set. A
+failed store also raises ``ERR_AHB_STORE``.
+
+Timeout
+~~~~~~~
+
+A data phase that starts in cycle ``d`` and still has ``HREADY`` low in cycle
+``d + timeout_i - 1`` has timed out. In cycle ``d + timeout_i`` the requester gets ``err`` for
+that transfer and ``ERR_AHB_TIMEOUT`` is raised with its address. Every other transfer already
+taken (at most two: one in the address phase, one in the skid buffer or taken in the timeout
+cycle) is answered with ``err`` in the cycles that follow, so no requester waits on the bus. The
+manager then keeps ``ready_o`` low until the bus is free. On the bus itself nothing is cut
+short: the hung data phase and the waiting address phase stay as AHB-Lite requires and finish,
+unanswered, when ``HREADY`` rises. A transfer that was only in the skid buffer is never issued.
+Note that a store answered with a timeout can still be written when the subordinate recovers.
+
+Reset
+~~~~~
+
+The manager is on the core-complex reset. ``ready_o`` is low in reset and in the first cycle
+after it, and ``HTRANS`` is IDLE throughout reset, so nothing is issued. An address phase that
+was waiting when reset came is withdrawn before the subordinate sampled it. A data phase already
+on the bus completes there with the write data it started with, because ``HWDATA`` is not reset.
+
+APB4 subordinate
+----------------
+
+The subordinate decodes ``PADDR`` with the core's memory map (``addr_region`` of ``dor_pkg``)
+and passes the transfer on. It captures the transfer in the first cycle with ``PSEL`` high (the
+setup phase), issues it in the next cycle and raises ``PREADY`` for one cycle once the target has
+answered. One transfer is handled at a time, as APB requires.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Target
+     - Wait states, without contention
+   * - ITCM, DTCM
+     - ``itcm_req_o`` or ``dtcm_req_o``, byte offset into the TCM
+     - 3 for a read, 1 for a write
+   * - Device registers (``0x2000_0000``, 64 KiB)
+     - register fabric, ``src`` = ``REG_SRC_APB``
+     - 2
+   * - AHB memory, AHB devices, unmapped
+     - none
+     - 0, with PSLVERR
+
+PSLVERR is raised for an unmapped address, for an AHB address (the host has no AHB path), for a
+register response with ``err`` set (a missing block or a block that refuses the access) and for a
+TCM read whose word is uncorrectable. ``PRDATA`` is zero for writes and for refused accesses. A
+sub-word write passes ``PSTRB`` on, and the TCM turns it into a read-modify-write. A write with
+``PSTRB`` zero to a mapped address changes nothing and ends without error. ``PPROT`` is not
+checked.
+
+``PREADY`` comes from a register and is low in reset and in the first cycle after it. A
+transfer that the host started while reset was held is served once reset ends. The subordinate
+is on the power-on reset.
+
+Register fabric
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Type
+     - Use
+   * - ``data_req_i``, ``data_ready_o``, ``data_rsp_o``
+     - ``reg_req_t``, ``reg_rsp_t``
+     - epoch unit: core device loads and released-store drains
+   * - ``apb_req_i``, ``apb_ready_o``, ``apb_rsp_o``
+     - ``reg_req_t``, ``reg_rsp_t``
+     - APB subordinate
+   * - ``block_req_o[NumBlocks]``, ``block_rsp_i[NumBlocks]``
+     - ``reg_req_t``, ``reg_rsp_t``
+     - one pair per ``dev_block_e`` block
+
+The fabric passes one request per cycle to the block named by address bits 15:12. Only that
+block sees ``valid``. Each block answers exactly one cycle after its request, and the fabric hands
+the answer to the requester in that cycle, so a requester always gets its response one cycle
+after the grant. An address in a block that is not populated (``Populated`` parameter) or beyond
+the last block is answered by the fabric with ``err`` set and zero data, one cycle later.
+
+The data side has priority and is ready in every cycle unless the APB has waited
+``ApbMaxWait`` (16) cycles, in which case the APB goes first for one cycle. Neither side is ready
+in reset or in the first cycle after it. The fabric is on the power-on reset.
+
+When the data side and the APB meet on one register in the same cycle, the data side goes first
+and the APB access is granted in a later cycle. An APB write therefore lands after a data-side
+write, and an APB read returns the value after the data-side access. The only exception is the
+hold-off limit above, where the APB goes first.
+
+Verification
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - ``ahb_random``
+     - 3,000 bursts of up to five back-to-back transfers against a subordinate with 0 to 3
+       random wait states and 10% ERROR responses; bus order, addresses, write data, read data
+       and ``err`` against the subordinate's record, and store error events
+   * - ``ahb_pipeline``
+     - 200 back-to-back transfers with no wait states in at most 210 cycles
+   * - ``ahb_timeout``
+     - a store that hangs for 60 cycles with two transfers behind it and a timeout of 12: the
+       hung transfer answered exactly 12 cycles into its data phase, the others at once, one
+       timeout event with the right address, ``ready_o`` low until the bus is free, legal bus
+       signals throughout, normal traffic after
+   * - ``ahb_reset``
+     - reset in mid-traffic, IDLE in reset, a request held from reset taken after the first
+       cycle, traffic after
+   * - ``apb_random``
+     - 1,500 APB transfers over the whole map with random strobes, with data-side traffic on
+       the fabric; PSLVERR and read data against the map, the register models and the TCM
+       models; data-side response timing
+   * - ``apb_order``
+     - a data-side write and an APB write to one register in the same cycle, 20 times: the
+       data side reaches the block first and the APB value is left
+   * - ``apb_reset``
+     - a transfer started in reset, a setup phase in the first cycle after reset, a reset in
+       mid-transfer with data-side traffic, no PREADY in reset

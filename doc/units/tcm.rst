@@ -1,0 +1,290 @@
+Tightly coupled memories
+========================
+
+Each TCM (``dor_tcm``) stores 39-bit words, 32 data bits and 7 check bits of a (39,32) Hsiao
+SECDED code, in the PDK's single-port SRAM macros. The data bits sit in 8192x32 macros and the
+check bits in 4096x8 macros, of which bit 7 is written as zero and never read. A 64 KiB TCM uses
+two data and four check macros, a 32 KiB TCM one and two. Word ``w`` is in data macro
+``w / 8192`` and check macro ``w / 4096``. Every macro sits behind ``dor_sram_wrap``, which
+instantiates the macro in synthesis and a behavioural model (``dor_sram_model``) in simulation.
+
+The same module serves as ITCM (``HasFetch = 1``, base ``0x0000_0000``) and DTCM
+(``HasFetch = 0``, base ``0x1000_0000``). The DTCM has no fetch port: its fetch ready and
+response are held low.
+
+Parameters and ports
+--------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``Bytes``
+     - 65536
+     - size, a multiple of 32 KiB
+   * - ``HasFetch``
+     - 1
+     - the fetch port exists
+   * - ``BaseAddr``
+     - ``ItcmBase``
+     - ORed into the address of every error event
+   * - ``DrainMaxWait``
+     - 8
+     - hold-off limit of the drain, in cycles
+   * - ``ApbMaxWait``
+     - 16
+     - hold-off limit of the APB port
+   * - ``ScrubMaxWait``
+     - 32
+     - hold-off limit of the scrubber
+   * - ``PeriodW``
+     - 16
+     - width of ``scrub_period_i``
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Type
+     - Use
+   * - ``fetch_req_i``, ``fetch_ready_o``, ``fetch_rsp_o``
+     - ``tcm_req_t``, ``tcm_rsp_t``
+     - instruction fetch, reads only (ITCM)
+   * - ``load_req_i``, ``load_ready_o``, ``load_rsp_o``
+     - ``tcm_req_t``, ``tcm_rsp_t``
+     - core loads, reads only
+   * - ``drain_req_i``, ``drain_ready_o``
+     - ``tcm_req_t``
+     - released stores, writes with byte strobes, no response
+   * - ``apb_req_i``, ``apb_ready_o``, ``apb_rsp_o``
+     - ``tcm_req_t``, ``tcm_rsp_t``
+     - host reads and writes; only reads are answered
+   * - ``scrub_period_i``
+     - 16 bits
+     - cycles between scrub reads, 0 stops the scrubber
+   * - ``inj_i``
+     - ``bit_inj_t``
+     - flip stored bit ``bit_index`` (0 to 38) of the next write
+   * - ``err_ue_fetch_o``
+     - ``err_event_t``
+     - uncorrectable fetch (``ERR_ITCM_UE_FETCH``)
+   * - ``err_ue_load_o``
+     - ``err_event_t``
+     - uncorrectable load (``ERR_DTCM_UE_LOAD``)
+   * - ``err_ce_o``
+     - ``err_event_t``
+     - corrected word written back (``ERR_TCM_CE``)
+   * - ``err_scrub_ue_o``
+     - ``err_event_t``
+     - uncorrectable word met by the scrubber, the APB or a read-modify-write (``ERR_SCRUB_UE``)
+
+A request is taken in a cycle where ``valid`` and ``ready`` are both high (the grant). The
+address is the byte offset into the TCM, and bits above the array are ignored. The event detail
+is ``BaseAddr`` ORed with the byte address of the word. Loads and fetches may be withdrawn before
+they are granted. Drain and APB requests must be held until granted.
+
+Operation
+---------
+
+One access reaches the macros per cycle. In the grant cycle the address, and for a whole-word
+write the encoded data, go to the macros. A read is registered at the end of the next cycle
+after the bank select and the SECDED correction, and the response is valid in the cycle after
+that, exactly ``TcmLatency`` (2) cycles after the grant. Responses come back in grant order. The
+macro clock-to-output of 9.4 ns leaves this stage with about 1.7 ns to spare at the slow corner
+by the synthesis estimate.
+
+A write with all four strobes set is a single write in the grant cycle. A write with fewer
+strobes is a read-modify-write: the word is read in the grant cycle, corrected in the next cycle,
+merged with the new bytes and written back in the cycle after that. A correction rewrite follows
+the same path: a read that finds a single-bit error returns the corrected data and writes the
+corrected word back two cycles after its grant. The write-back takes the macros for one cycle,
+in which no port is ready.
+
+Example: a load granted in cycle 10 reads the macros in cycle 10 and is answered in cycle 12. A
+byte store granted in cycle 11 reads in cycle 11, writes back in cycle 13, and nothing is granted
+in cycle 13.
+
+Arbitration
+-----------
+
+Requests are served by fixed priority: load, fetch, drain, APB, scrubber. Each of the drain, the
+APB port and the scrubber counts the cycles it has waited. Once a count reaches its limit, that
+requester is urgent and goes ahead of the core ports, and no other request is granted until it
+has been served (drain first, then APB, then scrubber, if several are urgent). The core ports
+see ready low while this happens. The resulting bounds below are checked by assertions in the
+RTL and measured by the unit test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requester
+     - Longest wait from valid to grant
+     - Worst seen in ``tcm_holdoff``
+   * - Drain
+     - ``DrainMaxWait + 2`` = 10 cycles
+     - 8
+   * - APB
+     - ``ApbMaxWait + 5`` = 21 cycles
+     - 19
+   * - Scrubber
+     - ``ScrubMaxWait + 8`` = 40 cycles
+     - 36
+
+The extra cycles cover write-backs already scheduled when the limit is reached (at most two in a
+row) and, for the APB and the scrubber, an urgent drain served first.
+
+With no other traffic the load port is ready in every cycle, so loads run at one per cycle. The
+first cycle after reset is the exception: no port is ready in reset or in the cycle after it.
+
+Requests that meet on one word
+------------------------------
+
+The rule is that every access sees all writes granted before it, in grant order. A read granted
+while a read-modify-write or a correction rewrite of the same word is between its read and its
+write-back gets the merged or corrected data from the write-back register, not the old macro
+contents. A whole-word write to a word whose read-modify-write is between read and write-back
+is held off for up to two cycles, because the write-back would otherwise undo it. A correction
+rewrite is dropped if a write to its word was granted after its read, so an older corrected value
+never lands on a newer store (design review DR-07).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requesters on one word
+     - Outcome
+   * - Load, then drain store
+     - The load returns the old value (corrected if needed). If the word had a single-bit error
+       and the store is granted before the rewrite, the rewrite is dropped and the store stays.
+   * - Drain store, then load
+     - The load returns the stored value, including a sub-word store still in its write-back.
+   * - Drain and APB write in one cycle
+     - The drain goes first unless the APB port has reached its hold-off limit, so the APB
+       write normally lands last. Both are applied in grant order, and partial writes merge in
+       turn.
+   * - Scrub read, then drain store
+     - As for a load: the store wins and the scrub rewrite is dropped.
+   * - Demand read with a single-bit error, then a second read of the word
+     - Both return corrected data. One rewrite is made and one ``ERR_TCM_CE`` is raised.
+   * - Sub-word store, then whole-word store
+     - The whole-word store waits until the merge has been written back.
+   * - Fetch and data load in one cycle (ITCM)
+     - The load goes first. The fetch is granted in a later cycle and sees the same memory,
+       because neither writes.
+   * - Any write and a scrub read in one cycle
+     - The write goes first unless the scrubber has reached its hold-off limit. Either order is
+       safe, because a scrub rewrite is dropped when a write follows its read.
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Response
+     - Memory
+     - Event
+   * - Single-bit error on a load, fetch or APB read
+     - corrected data, ``ecc_err`` low
+     - corrected word written back, unless a write to it came first
+     - ``ERR_TCM_CE`` when the write-back is made
+   * - Double-bit error on a load
+     - ``ecc_err`` high
+     - unchanged
+     - ``ERR_DTCM_UE_LOAD`` on ``err_ue_load_o``
+   * - Double-bit error on a fetch
+     - ``ecc_err`` high
+     - unchanged
+     - ``ERR_ITCM_UE_FETCH`` on ``err_ue_fetch_o``
+   * - Double-bit error on an APB read
+     - ``ecc_err`` high (PSLVERR)
+     - unchanged
+     - ``err_scrub_ue_o``
+   * - Single-bit error under a sub-word store
+     - none
+     - merged word written with good check bits
+     - ``ERR_TCM_CE``
+   * - Double-bit error under a sub-word store
+     - none
+     - merged word written with check bits 0 and 1 inverted, so it stays uncorrectable
+     - ``err_scrub_ue_o``
+   * - Single or double error found by the scrubber
+     - none
+     - single errors rewritten
+     - ``ERR_TCM_CE`` or ``err_scrub_ue_o``
+
+An uncorrectable word only becomes good again by a whole-word write. ``err_scrub_ue_o`` carries
+every uncorrectable word that no core port received. The top connects it to ``ERR_SCRUB_UE``.
+
+Scrubber
+--------
+
+``dor_scrubber`` raises a read request ``scrub_period_i`` cycles after its previous grant and
+walks the words in order, wrapping at the end. A pass takes ``Words * scrub_period_i`` cycles
+when the scrubber is never held off, and at most ``Words * (scrub_period_i + 40)`` under full
+load. At period 1 a 64 KiB pass takes 16,384 cycles (256 us at 64 MHz). Every single-bit error
+present at the start of a pass is corrected and rewritten within that pass, and every
+uncorrectable word is reported once per pass.
+
+The macros power up with random contents, so the scrubber must be started only after the whole
+array has been written, or it will report every word that happens to hold a bad code. For the
+same reason the scrub period register must reset to zero.
+
+Fault injection and test access
+-------------------------------
+
+``inj_i`` arms a flip of one stored bit (0 to 31 data, 32 to 38 check) on the next macro write of
+any kind. A bit index above 38 arms nothing.
+
+Testbenches reach the stored words through the model hierarchy. Data bits of word ``w`` are in
+``g_data[w / 8192].u_sram.u_model`` at address ``w % 8192``, and check bits in bits 0 to 6 of
+``g_check[w / 4096].u_sram.u_model`` at address ``w % 4096``. The model has the tasks
+``poke(address, value)`` and ``flip_bit(address, bit)`` and the function ``peek(address)``.
+They exist only in simulation, and no product port is used.
+
+Reset
+-----
+
+The TCM runs on the power-on reset. Control state (pipeline valid bits, write-back flags,
+hold-off counters, the scrubber and the armed injection) is reset, and the macro contents are
+kept. A read-modify-write or rewrite caught by reset between its read and its write-back is lost,
+so the word keeps its old value.
+
+Verification
+------------
+
+The unit testbench (``dv/tcm``) drives all ports of a 64 KiB TCM and checks every response
+against a reference memory that applies each access in grant order. Errors are planted by
+flipping stored bits through the test access above, only in words with no access in flight, so
+the reference stays exact.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - ``tcm_secded``
+     - encoder and decoder alone: 300 words, every single flip corrected, every double flip
+       flagged (234,000 cases)
+   * - ``tcm_random``
+     - 21,000 cycles of random loads, fetches, drains with strobes, APB reads and writes and
+       scrubbing on hot windows (across the data macro boundary), single and double errors
+       planted, final read-back
+   * - ``tcm_race``
+     - DR-07: single error planted, a drain (whole word and sub-word) racing the rewrite of a
+       scrub read and of a load at offsets of 0 to 2 cycles; load against an APB write on one
+       word; back-to-back stores to one word; injected flips
+   * - ``tcm_holdoff``
+     - 2,000 loads at one per cycle with ready never low, then all ports valid every cycle with
+       the hold-off bounds checked
+   * - ``tcm_scrub``
+     - 30 single and 10 double errors across the array, one pass at period 2 under load traffic,
+       each reported, then each single word shown repaired by a second flip that is corrected
+   * - ``tcm_reset``
+     - reset in mid-traffic, requests in reset not taken, a load held from reset is not ready
+       in the first cycle after it and is taken in the second, traffic and read-back after
+
+All six pass (``make test TESTS="tcm_secded tcm_random tcm_race tcm_holdoff tcm_scrub
+tcm_reset"``). The 32 KiB configuration is linted and elaborated but has no run of its own.

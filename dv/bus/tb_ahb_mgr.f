@@ -1,0 +1,4 @@
+-Irtl/include
+rtl/pkg/dor_pkg.sv
+rtl/bus/dor_ahb_mgr.sv
+dv/bus/tb_ahb_mgr.sv

@@ -1,0 +1,366 @@
+// AHB-Lite manager unit testbench with a behavioural subordinate
+`timescale 1ns / 1ps
+
+module tb_ahb_mgr;
+  import dor_pkg::*;
+
+  localparam longint Watchdog   = 200000;
+  localparam word_t  StuckAddr  = 32'h8000_0F00;
+  localparam int     Timeout    = 12;
+  localparam int     StuckLong  = 60;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #7.8125 clk = ~clk;
+
+  ahb_req_t    req;
+  logic        ready;
+  ahb_rsp_t    rsp;
+  logic [15:0] timeout;
+  logic [31:0] haddr, hwdata, hrdata;
+  logic [1:0]  htrans;
+  logic        hwrite, hmastlock, hready, hresp;
+  logic [2:0]  hsize, hburst;
+  logic [3:0]  hprot;
+  err_event_t  err_store, err_timeout;
+
+  dor_ahb_mgr dut (
+    .clk_i        (clk),
+    .rst_ni       (rst_n),
+    .req_i        (req),
+    .ready_o      (ready),
+    .rsp_o        (rsp),
+    .timeout_i    (timeout),
+    .haddr_o      (haddr),
+    .htrans_o     (htrans),
+    .hwrite_o     (hwrite),
+    .hsize_o      (hsize),
+    .hburst_o     (hburst),
+    .hprot_o      (hprot),
+    .hmastlock_o  (hmastlock),
+    .hwdata_o     (hwdata),
+    .hrdata_i     (hrdata),
+    .hready_i     (hready),
+    .hresp_i      (hresp),
+    .err_store_o  (err_store),
+    .err_timeout_o(err_timeout)
+  );
+
+  int errors = 0;
+  longint cycle = 0;
+
+  function automatic void fail(string msg);
+    errors++;
+    $error("cycle %0d: %s", cycle, msg);
+  endfunction
+
+  // Subordinate: memory, random waits and errors, one address that can hang
+  word_t  mem[word_t];
+  int     max_wait = 3;
+  int     err_pct = 10;
+  int     stuck_cycles = StuckLong;
+  bit     dp_active;
+  word_t  dp_addr;
+  bit     dp_write;
+  int     dp_waits;
+  bit     dp_err;
+  int     dp_count;
+  longint dp_start;
+  longint stuck_start;
+
+  typedef struct {
+    word_t  addr;
+    bit     write;
+    word_t  wdata;
+    word_t  rdata;
+    bit     err;
+    longint start;
+  } bus_xfer_t;
+
+  bus_xfer_t bus_log[$];
+  int        bus_count;
+  int        nonseq_in_reset;
+
+  function automatic word_t read_mem(word_t addr);
+    word_t key;
+    key = {addr[31:2], 2'b00};
+    return mem.exists(key) ? mem[key] : {addr[31:2], 2'b01};
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n && htrans != 2'b00) nonseq_in_reset++;
+    if (hready) begin
+      if (dp_active) begin
+        bus_xfer_t item;
+        item.addr  = dp_addr;
+        item.write = dp_write;
+        item.wdata = hwdata;
+        item.rdata = hrdata;
+        item.err   = dp_err;
+        item.start = dp_start;
+        if (dp_write && !dp_err) mem[{dp_addr[31:2], 2'b00}] = hwdata;
+        bus_log.push_back(item);
+        bus_count++;
+      end
+      dp_active = (htrans == 2'b10);
+      if (dp_active) begin
+        dp_addr  = haddr;
+        dp_write = hwrite;
+        dp_count = 0;
+        dp_start = cycle + 1;
+        dp_err   = ($urandom_range(99) < err_pct);
+        dp_waits = (haddr == StuckAddr) ? stuck_cycles : $urandom_range(max_wait);
+        if (haddr == StuckAddr) stuck_start = dp_start;
+      end
+    end else begin
+      dp_count++;
+    end
+    if (!dp_active) begin
+      hready <= 1'b1;
+      hresp  <= 1'b0;
+    end else if (dp_count < dp_waits) begin
+      hready <= 1'b0;
+      hresp  <= 1'b0;
+    end else if (dp_err && dp_count == dp_waits) begin
+      hready <= 1'b0;
+      hresp  <= 1'b1;
+    end else begin
+      hready <= 1'b1;
+      hresp  <= dp_err;
+      hrdata <= dp_write ? 32'hDEAD_BEEF : read_mem(dp_addr);
+    end
+  end
+
+  // Requester and checker
+  typedef struct {
+    ahb_req_t req;
+    longint   accepted;
+    bit       expect_timeout;
+  } sent_t;
+
+  sent_t  sent[$];
+  int     responses;
+  int     store_errors;
+  int     timeout_events;
+  bit     timing_out;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (req.valid && ready) begin
+        sent_t item;
+        item.req = req;
+        item.accepted = cycle;
+        item.expect_timeout = timing_out || (req.addr == StuckAddr);
+        if (req.addr == StuckAddr) timing_out = 1'b1;
+        sent.push_back(item);
+      end
+      if (err_timeout.valid) begin
+        timeout_events++;
+        if (err_timeout.detail != StuckAddr) fail("timeout event with the wrong address");
+      end
+      if (err_store.valid) store_errors++;
+      if (rsp.valid) begin
+        sent_t item;
+        responses++;
+        if (sent.size() == 0) begin
+          fail("response without a transfer");
+        end else begin
+          item = sent.pop_front();
+          if (item.expect_timeout) begin
+            if (!rsp.err) fail($sformatf("transfer to %08h not answered with an error after the timeout",
+                                         item.req.addr));
+            if (item.req.addr == StuckAddr && cycle != stuck_start + Timeout) begin
+              fail($sformatf("timeout answered %0d cycles into the data phase",
+                             cycle - stuck_start));
+            end
+          end else if (bus_log.size() == 0) begin
+            fail($sformatf("response for %08h before the bus finished it", item.req.addr));
+          end else begin
+            bus_xfer_t done;
+            done = bus_log.pop_front();
+            if (done.addr != item.req.addr || done.write != item.req.write) begin
+              fail($sformatf("bus saw %08h (write %0b), requester sent %08h (write %0b)",
+                             done.addr, done.write, item.req.addr, item.req.write));
+            end
+            if (rsp.err != done.err) fail($sformatf("%08h: err %0b, bus said %0b", done.addr,
+                                                    rsp.err, done.err));
+            if (done.write && done.wdata != item.req.wdata) begin
+              fail($sformatf("%08h: bus wrote %08h, requester sent %08h", done.addr, done.wdata,
+                             item.req.wdata));
+            end
+            if (!done.write && !done.err && rsp.rdata != done.rdata) begin
+              fail($sformatf("%08h: read %08h, bus drove %08h", done.addr, rsp.rdata, done.rdata));
+            end
+          end
+        end
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    cycle++;
+    if (cycle > Watchdog) $fatal(1, "watchdog: test did not finish");
+  end
+
+  // Independent AHB-Lite checks on the pins
+  logic [1:0]  htrans_q;
+  logic [31:0] haddr_q;
+  logic        hready_q;
+  always @(posedge clk) begin
+    if (rst_n && $past(rst_n)) begin
+      if (htrans_q == 2'b10 && !hready_q && (htrans != 2'b10 || haddr != haddr_q)) begin
+        fail("address phase changed while HREADY was low");
+      end
+      if (hburst != 3'b000 || hmastlock) fail("burst or lock driven");
+    end
+    htrans_q <= htrans;
+    haddr_q  <= haddr;
+    hready_q <= hready;
+  end
+
+  function automatic ahb_req_t random_req(word_t base);
+    ahb_req_t r;
+    r.valid = 1'b1;
+    r.write = $urandom_range(1);
+    r.size  = size_e'($urandom_range(2));
+    r.addr  = base + {$urandom_range(255), 2'b00};
+    if (r.size == SIZE_HALF) r.addr[1] = $urandom_range(1);
+    if (r.size == SIZE_BYTE) r.addr[1:0] = 2'($urandom_range(3));
+    r.wdata = $urandom();
+    return r;
+  endfunction
+
+  task automatic send(ahb_req_t r);
+    req <= r;
+    do @(posedge clk); while (!ready);
+    req <= '0;
+  endtask
+
+  // Back-to-back stream: a new request in the cycle after each acceptance
+  task automatic stream(int count, word_t base);
+    for (int i = 0; i < count; i++) begin
+      req <= random_req(base);
+      do @(posedge clk); while (!ready);
+    end
+    req <= '0;
+  endtask
+
+  task automatic drain_all();
+    int guard;
+    guard = 0;
+    while (sent.size() != 0 && guard < 1000) begin
+      @(posedge clk);
+      guard++;
+    end
+    if (sent.size() != 0) fail("responses missing");
+    repeat (3) @(posedge clk);
+  endtask
+
+  task automatic test_random();
+    max_wait = 3;
+    err_pct  = 10;
+    timeout  <= 16'd0;
+    for (int i = 0; i < 3000; i++) begin
+      if ($urandom_range(3) == 0) @(posedge clk);
+      stream(1 + $urandom_range(4), $urandom_range(1) ? AhbMemBase : AhbDevBase);
+    end
+    drain_all();
+    if (store_errors == 0) fail("no store error seen");
+    $display("random: %0d responses, %0d store errors", responses, store_errors);
+  endtask
+
+  task automatic test_pipeline();
+    longint start;
+    int     overlap;
+    max_wait = 0;
+    err_pct  = 0;
+    timeout  <= 16'd0;
+    @(posedge clk);
+    start = cycle;
+    stream(200, AhbMemBase);
+    drain_all();
+    $display("pipeline: 200 transfers in %0d cycles", cycle - start);
+    if (cycle - start > 200 + 10) fail("back-to-back transfers were not pipelined");
+  endtask
+
+  task automatic test_timeout();
+    int ready_low;
+    max_wait = 2;
+    err_pct  = 0;
+    timeout  <= 16'(Timeout);
+    stream(20, AhbMemBase);
+    // The hung transfer with two more behind it
+    req <= '{valid: 1'b1, write: 1'b1, addr: StuckAddr, size: SIZE_WORD, wdata: 32'h1234_5678};
+    do @(posedge clk); while (!ready);
+    stream(2, AhbDevBase);
+    // Every accepted transfer is answered while the bus still hangs
+    repeat (Timeout + 12) @(posedge clk);
+    if (sent.size() != 0) fail("transfers behind the hung data phase not answered");
+    if (timeout_events != 1) fail($sformatf("%0d timeout events", timeout_events));
+    // No new request until the bus is free again
+    timing_out = 1'b0;
+    req <= random_req(AhbMemBase);
+    ready_low = 0;
+    do begin
+      @(posedge clk);
+      ready_low++;
+    end while (!ready);
+    if (ready_low < StuckLong - Timeout - 20) fail($sformatf("ready back after %0d cycles", ready_low));
+    @(posedge clk);
+    req <= '0;
+    bus_log.delete();
+    // The late transfer above was accepted after the bus freed and is checked normally
+    stream(50, AhbMemBase);
+    drain_all();
+    $display("timeout: ready low %0d cycles after the answers", ready_low);
+  endtask
+
+  task automatic test_reset();
+    max_wait = 3;
+    err_pct  = 0;
+    timeout  <= 16'd0;
+    stream(10, AhbMemBase);
+    req <= random_req(AhbMemBase);
+    @(posedge clk);
+    rst_n <= 1'b0;
+    req <= '0;
+    repeat (5) @(posedge clk);
+    if (htrans != 2'b00) fail("transfer issued in reset");
+    sent.delete();
+    // Let the subordinate finish whatever was in flight, then start in the first cycle
+    repeat (8) @(posedge clk);
+    bus_log.delete();
+    req <= random_req(AhbMemBase);
+    rst_n <= 1'b1;
+    do @(posedge clk); while (!ready);
+    req <= '0;
+    stream(20, AhbMemBase);
+    drain_all();
+    if (nonseq_in_reset != 0) fail("NONSEQ driven during reset");
+  endtask
+
+  initial begin
+    string test;
+    if (!$value$plusargs("test=%s", test)) test = "random";
+    req     = '0;
+    timeout = '0;
+    hready  = 1'b1;
+    hresp   = 1'b0;
+    hrdata  = '0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+    case (test)
+      "random":   test_random();
+      "pipeline": test_pipeline();
+      "timeout":  test_timeout();
+      "reset":    test_reset();
+      default:    fail($sformatf("unknown test %s", test));
+    endcase
+    repeat (5) @(posedge clk);
+    if (errors == 0) $display("TEST PASSED %s", test);
+    else $display("TEST FAILED %s: %0d errors", test, errors);
+    $finish;
+  end
+
+endmodule

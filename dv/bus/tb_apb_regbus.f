@@ -1,0 +1,5 @@
+-Irtl/include
+rtl/pkg/dor_pkg.sv
+rtl/bus/dor_regbus.sv
+rtl/bus/dor_apb_sub.sv
+dv/bus/tb_apb_regbus.sv

@@ -1,0 +1,10 @@
+-Irtl/include
+rtl/pkg/dor_pkg.sv
+rtl/pkg/dor_mem_pkg.sv
+rtl/mem/dor_secded_enc.sv
+rtl/mem/dor_secded_dec.sv
+rtl/mem/dor_sram_model.sv
+rtl/mem/dor_sram_wrap.sv
+rtl/mem/dor_scrubber.sv
+rtl/mem/dor_tcm.sv
+dv/tcm/tb_tcm.sv

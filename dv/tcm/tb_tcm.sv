@@ -1,0 +1,764 @@
+// TCM unit testbench with a reference memory model
+`timescale 1ns / 1ps
+
+module tb_tcm;
+  import dor_pkg::*;
+
+  localparam int unsigned Bytes        = 65536;
+  localparam int unsigned Words        = Bytes / 4;
+  localparam int unsigned DataWords    = 8192;
+  localparam int unsigned CheckWords   = 4096;
+  localparam int unsigned NumData      = Words / DataWords;
+  localparam int unsigned NumCheck     = Words / CheckWords;
+  localparam int unsigned StoredW      = 39;
+  localparam int unsigned DataW        = 32;
+  localparam word_t       Base         = DtcmBase;
+  localparam int unsigned DrainMaxWait = 8;
+  localparam int unsigned ApbMaxWait   = 16;
+  localparam int unsigned ScrubMaxWait = 32;
+  localparam longint      Watchdog     = 400000;
+
+  // Hold-off bounds as documented for the unit
+  localparam int unsigned DrainBound = DrainMaxWait + 2;
+  localparam int unsigned ApbBound   = ApbMaxWait + 5;
+  localparam int unsigned ScrubBound = ScrubMaxWait + 8;
+
+  typedef logic [StoredW-1:0] stored_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #7.8125 clk = ~clk;
+
+  tcm_req_t    fetch_req, load_req, drain_req, apb_req;
+  logic        fetch_ready, load_ready, drain_ready, apb_ready;
+  tcm_rsp_t    fetch_rsp, load_rsp, apb_rsp;
+  logic [15:0] scrub_period;
+  bit_inj_t    inj;
+  err_event_t  err_ue_fetch, err_ue_load, err_ce, err_scrub_ue;
+
+  dor_tcm #(
+    .Bytes       (Bytes),
+    .HasFetch    (1'b1),
+    .BaseAddr    (Base),
+    .DrainMaxWait(DrainMaxWait),
+    .ApbMaxWait  (ApbMaxWait),
+    .ScrubMaxWait(ScrubMaxWait)
+  ) dut (
+    .clk_i         (clk),
+    .rst_ni        (rst_n),
+    .fetch_req_i   (fetch_req),
+    .fetch_ready_o (fetch_ready),
+    .fetch_rsp_o   (fetch_rsp),
+    .load_req_i    (load_req),
+    .load_ready_o  (load_ready),
+    .load_rsp_o    (load_rsp),
+    .drain_req_i   (drain_req),
+    .drain_ready_o (drain_ready),
+    .apb_req_i     (apb_req),
+    .apb_ready_o   (apb_ready),
+    .apb_rsp_o     (apb_rsp),
+    .scrub_period_i(scrub_period),
+    .inj_i         (inj),
+    .err_ue_fetch_o(err_ue_fetch),
+    .err_ue_load_o (err_ue_load),
+    .err_ce_o      (err_ce),
+    .err_scrub_ue_o(err_scrub_ue)
+  );
+
+  // Code check of the encoder and decoder on their own
+  word_t        chk_data_in, chk_data_out;
+  logic [6:0]   chk_check, chk_check_in;
+  word_t        chk_data_flipped;
+  logic         chk_single, chk_double;
+
+  dor_secded_enc u_enc (
+    .data_i (chk_data_in),
+    .check_o(chk_check)
+  );
+
+  dor_secded_dec u_dec (
+    .data_i  (chk_data_flipped),
+    .check_i (chk_check_in),
+    .data_o  (chk_data_out),
+    .single_o(chk_single),
+    .double_o(chk_double)
+  );
+
+  int errors = 0;
+  longint cycle = 0;
+
+  function automatic void fail(string msg);
+    errors++;
+    $error("cycle %0d: %s", cycle, msg);
+  endfunction
+
+  // Backdoor into the macro models: stored bits 0-31 sit in the data macros,
+  // bits 32-38 in bits 0-6 of the check macros
+  int      bd_word;
+  int      bd_bit;
+  bit      bd_flip;
+  stored_t bd_value;
+  stored_t bd_seen;
+  event    bd_go;
+
+  for (genvar d = 0; d < NumData; d++) begin : g_bd_data
+    always @(bd_go) begin
+      if (bd_word / DataWords == d) begin
+        if (!bd_flip) begin
+          dut.g_data[d].u_sram.u_model.poke(13'(bd_word % DataWords), bd_value[31:0]);
+        end else if (bd_bit < DataW) begin
+          dut.g_data[d].u_sram.u_model.flip_bit(13'(bd_word % DataWords), 5'(bd_bit));
+        end
+        bd_seen[31:0] = dut.g_data[d].u_sram.u_model.peek(13'(bd_word % DataWords));
+      end
+    end
+  end
+
+  for (genvar c = 0; c < NumCheck; c++) begin : g_bd_check
+    always @(bd_go) begin
+      if (bd_word / CheckWords == c) begin
+        if (!bd_flip) begin
+          dut.g_check[c].u_sram.u_model.poke(12'(bd_word % CheckWords), {1'b0, bd_value[38:32]});
+        end else if (bd_bit >= DataW) begin
+          dut.g_check[c].u_sram.u_model.flip_bit(12'(bd_word % CheckWords), 3'(bd_bit - DataW));
+        end
+        bd_seen[38:32] = 7'(dut.g_check[c].u_sram.u_model.peek(12'(bd_word % CheckWords)));
+      end
+    end
+  end
+
+  task automatic bd_poke(int word, stored_t value);
+    bd_word  = word;
+    bd_value = value;
+    bd_flip  = 1'b0;
+    ->bd_go;
+    #1ps;
+  endtask
+
+  task automatic bd_flip_bit(int word, int bit_index);
+    bd_word = word;
+    bd_bit  = bit_index;
+    bd_flip = 1'b1;
+    ->bd_go;
+    #1ps;
+  endtask
+
+  // Reference model
+  word_t  ref_data [Words];
+  bit     ref_bad  [Words];
+  bit     planted  [Words];
+  bit     single_words[int];
+  bit     double_words[int];
+  longint last_grant[int];
+
+  typedef struct {
+    longint due;
+    int     word;
+    word_t  data;
+    bit     bad;
+  } expect_t;
+
+  localparam int PortLoad = 0;
+  localparam int PortFetch = 1;
+  localparam int PortApb = 2;
+  expect_t expected[3][$];
+
+  int ce_events[int];
+  int scrub_ue_events[int];
+  int load_ue_events;
+  int fetch_ue_events;
+  int responses;
+
+  int drain_wait, apb_wait, scrub_wait;
+  int drain_wait_max, apb_wait_max, scrub_wait_max;
+
+  function automatic int word_of(word_t addr);
+    return int'(addr[15:2]);
+  endfunction
+
+  function automatic word_t merge(word_t old_data, word_t new_data, logic [3:0] strb);
+    word_t result;
+    for (int b = 0; b < 4; b++) begin
+      result[b*8+:8] = strb[b] ? new_data[b*8+:8] : old_data[b*8+:8];
+    end
+    return result;
+  endfunction
+
+  function automatic void note_read(int port, int word);
+    expect_t item;
+    item.due  = cycle + 2;
+    item.word = word;
+    item.data = ref_data[word];
+    item.bad  = ref_bad[word];
+    expected[port].push_back(item);
+    last_grant[word] = cycle;
+  endfunction
+
+  function automatic void note_write(int word, word_t data, logic [3:0] strb);
+    if (strb == 4'hF) begin
+      ref_bad[word] = 1'b0;
+    end
+    ref_data[word]   = merge(ref_data[word], data, strb);
+    last_grant[word] = cycle;
+  endfunction
+
+  function automatic void check_rsp(int index, string port, tcm_rsp_t rsp);
+    expect_t item;
+    if (!rsp.valid) begin
+      if (expected[index].size() != 0 && expected[index][0].due <= cycle) begin
+        fail($sformatf("%s: response for word %0d missing", port, expected[index][0].word));
+        void'(expected[index].pop_front());
+      end
+      return;
+    end
+    if (expected[index].size() == 0) begin
+      fail($sformatf("%s: response without a request", port));
+      return;
+    end
+    item = expected[index].pop_front();
+    responses++;
+    if (item.due != cycle) begin
+      fail($sformatf("%s: response for word %0d at cycle %0d, expected %0d",
+                     port, item.word, cycle, item.due));
+    end
+    if (rsp.ecc_err != item.bad) begin
+      fail($sformatf("%s: word %0d ecc_err %0b, expected %0b", port, item.word, rsp.ecc_err,
+                     item.bad));
+    end else if (!item.bad && rsp.rdata !== item.data) begin
+      fail($sformatf("%s: word %0d read %08h, expected %08h", port, item.word, rsp.rdata,
+                     item.data));
+    end
+  endfunction
+
+  // Monitor: grants, responses, events and hold-off
+  always @(posedge clk) begin
+    if (rst_n) begin
+      check_rsp(PortLoad, "load", load_rsp);
+      check_rsp(PortFetch, "fetch", fetch_rsp);
+      check_rsp(PortApb, "apb", apb_rsp);
+
+      if (err_ce.valid) begin
+        if (!single_words.exists(word_of(err_ce.detail)) || err_ce.detail[31:16] != Base[31:16]) begin
+          fail($sformatf("corrected-error event at %08h, no single error planted there",
+                         err_ce.detail));
+        end
+        ce_events[word_of(err_ce.detail)]++;
+      end
+      if (err_scrub_ue.valid) begin
+        if (!double_words.exists(word_of(err_scrub_ue.detail))) begin
+          fail($sformatf("scrub uncorrectable event at %08h, no double error planted there",
+                         err_scrub_ue.detail));
+        end
+        scrub_ue_events[word_of(err_scrub_ue.detail)]++;
+      end
+      if (err_ue_load.valid) begin
+        if (!double_words.exists(word_of(err_ue_load.detail))) begin
+          fail($sformatf("load uncorrectable event at %08h", err_ue_load.detail));
+        end
+        load_ue_events++;
+      end
+      if (err_ue_fetch.valid) begin
+        if (!double_words.exists(word_of(err_ue_fetch.detail))) begin
+          fail($sformatf("fetch uncorrectable event at %08h", err_ue_fetch.detail));
+        end
+        fetch_ue_events++;
+      end
+
+      // Grants in this cycle, at most one
+      if ((load_req.valid && load_ready) + (fetch_req.valid && fetch_ready)
+          + (drain_req.valid && drain_ready) + (apb_req.valid && apb_ready)
+          + int'(dut.grant_scrub) > 1) begin
+        fail("more than one grant in a cycle");
+      end
+      if (load_req.valid && load_ready) begin
+        note_read(PortLoad, word_of(load_req.addr));
+      end
+      if (fetch_req.valid && fetch_ready) begin
+        note_read(PortFetch, word_of(fetch_req.addr));
+      end
+      if (drain_req.valid && drain_ready) begin
+        note_write(word_of(drain_req.addr), drain_req.wdata, drain_req.strb);
+      end
+      if (apb_req.valid && apb_ready) begin
+        if (apb_req.write) begin
+          note_write(word_of(apb_req.addr), apb_req.wdata, apb_req.strb);
+        end else begin
+          note_read(PortApb, word_of(apb_req.addr));
+        end
+      end
+      if (dut.grant_scrub) begin
+        last_grant[int'(dut.scrub_word)] = cycle;
+      end
+
+      // Hold-off, measured from the ports
+      drain_wait = (drain_req.valid && !drain_ready) ? drain_wait + 1 : 0;
+      apb_wait   = (apb_req.valid && !apb_ready) ? apb_wait + 1 : 0;
+      scrub_wait = (dut.scrub_valid && !dut.grant_scrub) ? scrub_wait + 1 : 0;
+      if (drain_wait > drain_wait_max) drain_wait_max = drain_wait;
+      if (apb_wait > apb_wait_max) apb_wait_max = apb_wait;
+      if (scrub_wait > scrub_wait_max) scrub_wait_max = scrub_wait;
+      if (drain_wait > DrainBound) fail($sformatf("drain held off %0d cycles", drain_wait));
+      if (apb_wait > ApbBound) fail($sformatf("APB held off %0d cycles", apb_wait));
+      if (scrub_wait > ScrubBound) fail($sformatf("scrubber held off %0d cycles", scrub_wait));
+    end
+    cycle++;
+    if (cycle > Watchdog) begin
+      $fatal(1, "watchdog: test did not finish");
+    end
+  end
+
+  // Stimulus helpers
+  task automatic idle_ports();
+    fetch_req <= '0;
+    load_req  <= '0;
+    drain_req <= '0;
+    apb_req   <= '0;
+    inj       <= '0;
+  endtask
+
+  function automatic stored_t encode(word_t data);
+    stored_t value;
+    value[31:0] = data;
+    for (int r = 0; r < 7; r++) begin
+      value[32+r] = ^(data & dor_mem_pkg::check_row_mask(r));
+    end
+    return value;
+  endfunction
+
+  task automatic preload();
+    for (int w = 0; w < Words; w++) begin
+      ref_data[w] = $urandom();
+      ref_bad[w]  = 1'b0;
+      bd_poke(w, encode(ref_data[w]));
+    end
+  endtask
+
+  function automatic bit quiet(int word);
+    return !last_grant.exists(word) || (cycle - last_grant[word] > 4);
+  endfunction
+
+  // Plant errors only where no access is in flight, so the reference stays exact
+  task automatic plant_single(int word, int bit_index);
+    planted[word] = 1'b1;
+    single_words[word] = 1'b1;
+    bd_flip_bit(word, bit_index);
+  endtask
+
+  task automatic plant_double(int word);
+    int first, second;
+    first  = $urandom_range(StoredW - 1);
+    second = (first + 1 + $urandom_range(StoredW - 2)) % StoredW;
+    planted[word] = 1'b1;
+    double_words[word] = 1'b1;
+    ref_bad[word] = 1'b1;
+    bd_flip_bit(word, first);
+    bd_flip_bit(word, second);
+  endtask
+
+  function automatic int pick_word(int hot_base, int hot_size);
+    if ($urandom_range(3) != 0) begin
+      return (hot_base + $urandom_range(hot_size - 1)) % Words;
+    end
+    return $urandom_range(Words - 1);
+  endfunction
+
+  function automatic tcm_req_t read_req(int word);
+    tcm_req_t req;
+    req       = '0;
+    req.valid = 1'b1;
+    req.addr  = word_t'(word) << 2;
+    return req;
+  endfunction
+
+  function automatic tcm_req_t write_req(int word, word_t data, logic [3:0] strb);
+    tcm_req_t req;
+    req       = '0;
+    req.valid = 1'b1;
+    req.write = 1'b1;
+    req.addr  = word_t'(word) << 2;
+    req.strb  = strb;
+    req.wdata = data;
+    return req;
+  endfunction
+
+  function automatic logic [3:0] random_strb(int partial_pct);
+    logic [3:0] strb;
+    if ($urandom_range(99) >= partial_pct) return 4'hF;
+    case ($urandom_range(2))
+      0: strb = 4'b0001 << $urandom_range(3);
+      1: strb = $urandom_range(1) ? 4'b0011 : 4'b1100;
+      default: strb = 4'(1 + $urandom_range(13));
+    endcase
+    return strb;
+  endfunction
+
+  // Random traffic on every port for a number of cycles
+  task automatic run_random(int cycles, int load_pct, int fetch_pct, int drain_pct, int apb_pct,
+                            int partial_pct, int plant_pct, int hot_base, int hot_size);
+    for (int i = 0; i < cycles; i++) begin
+      @(posedge clk);
+      load_req  <= ($urandom_range(99) < load_pct) ? read_req(pick_word(hot_base, hot_size)) : '0;
+      fetch_req <= ($urandom_range(99) < fetch_pct) ? read_req(pick_word(hot_base, hot_size)) : '0;
+      if (!drain_req.valid || drain_ready) begin
+        drain_req <= ($urandom_range(99) < drain_pct)
+                     ? write_req(pick_word(hot_base, hot_size), $urandom(), random_strb(partial_pct))
+                     : '0;
+      end
+      if (!apb_req.valid || apb_ready) begin
+        if ($urandom_range(99) < apb_pct) begin
+          apb_req <= $urandom_range(1)
+                     ? read_req(pick_word(hot_base, hot_size))
+                     : write_req(pick_word(hot_base, hot_size), $urandom(), random_strb(partial_pct));
+        end else begin
+          apb_req <= '0;
+        end
+      end
+      if ($urandom_range(999) < plant_pct) begin
+        @(negedge clk);
+        begin
+          int word;
+          word = pick_word(hot_base, hot_size);
+          if (!planted[word] && quiet(word)) begin
+            if ($urandom_range(3) == 0) plant_double(word);
+            else plant_single(word, $urandom_range(StoredW - 1));
+          end
+        end
+      end
+    end
+    @(posedge clk);
+    load_req  <= '0;
+    fetch_req <= '0;
+    while ((drain_req.valid && !drain_ready) || (apb_req.valid && !apb_ready)) begin
+      if (drain_ready) drain_req <= '0;
+      if (apb_ready) apb_req <= '0;
+      @(posedge clk);
+    end
+    idle_ports();
+    repeat (8) @(posedge clk);
+  endtask
+
+  // APB read of one word, checked by the monitor
+  task automatic apb_read(int word);
+    @(posedge clk);
+    apb_req <= read_req(word);
+    do @(posedge clk); while (!apb_ready);
+    apb_req <= '0;
+  endtask
+
+  task automatic readback(int first, int last);
+    for (int w = first; w <= last; w++) begin
+      apb_read(w);
+    end
+    repeat (4) @(posedge clk);
+  endtask
+
+  // Tests
+  task automatic test_secded();
+    int cases;
+    for (int n = 0; n < 300; n++) begin
+      word_t data;
+      data = (n == 0) ? '0 : (n == 1) ? '1 : $urandom();
+      chk_data_in = data;
+      #1;
+      chk_data_flipped = data;
+      chk_check_in = chk_check;
+      #1;
+      if (chk_single || chk_double || chk_data_out !== data) fail("clean word flagged");
+      for (int i = 0; i < StoredW; i++) begin
+        stored_t stored;
+        stored = {chk_check, data} ^ (stored_t'(1) << i);
+        {chk_check_in, chk_data_flipped} = stored;
+        #1;
+        cases++;
+        if (!chk_single || chk_double || chk_data_out !== data) begin
+          fail($sformatf("single flip of bit %0d in %08h not corrected", i, data));
+        end
+        for (int j = i + 1; j < StoredW; j++) begin
+          {chk_check_in, chk_data_flipped} = stored ^ (stored_t'(1) << j);
+          #1;
+          cases++;
+          if (chk_single || !chk_double) begin
+            fail($sformatf("double flip of bits %0d, %0d in %08h not detected", i, j, data));
+          end
+        end
+      end
+    end
+    $display("secded: %0d flipped words checked", cases);
+  endtask
+
+  task automatic test_random();
+    scrub_period <= 16'd7;
+    run_random(6000, 60, 30, 40, 20, 40, 20, 0, 48);
+    run_random(6000, 40, 40, 50, 30, 50, 20, DataWords - 24, 48);
+    run_random(6000, 90, 50, 60, 40, 30, 10, Words - 32, 32);
+    scrub_period <= 16'd1;
+    run_random(3000, 20, 10, 30, 30, 50, 20, 100, 64);
+    scrub_period <= 16'd0;
+    readback(0, 47);
+    readback(DataWords - 24, DataWords + 23);
+    readback(Words - 32, Words - 1);
+    readback(100, 163);
+    $display("random: %0d responses, %0d corrected events, %0d uncorrectable scrub events",
+             responses, ce_events.size(), scrub_ue_events.size());
+    if (ce_events.size() == 0 || scrub_ue_events.size() == 0) fail("no error events seen");
+  endtask
+
+  // Scrubber repairs every single flip within one pass and reports doubles
+  task automatic test_scrub();
+    int singles[$];
+    int doubles[$];
+    int pass_cycles;
+    for (int n = 0; n < 40; n++) begin
+      int word;
+      do word = $urandom_range(Words - 1); while (planted[word]);
+      if (n % 4 == 3) begin
+        plant_double(word);
+        doubles.push_back(word);
+      end else begin
+        plant_single(word, $urandom_range(StoredW - 1));
+        singles.push_back(word);
+      end
+    end
+    // One pass at period 2 under light load traffic; the bound covers hold-off
+    pass_cycles = Words * (2 + 1) + 64;
+    @(posedge clk);
+    scrub_period <= 16'd2;
+    run_random(pass_cycles, 20, 10, 0, 0, 0, 0, 0, Words);
+    scrub_period <= 16'd0;
+    foreach (singles[i]) begin
+      if (!ce_events.exists(singles[i])) begin
+        fail($sformatf("single flip in word %0d not corrected in one pass", singles[i]));
+      end
+    end
+    foreach (doubles[i]) begin
+      if (!scrub_ue_events.exists(doubles[i])) begin
+        fail($sformatf("double flip in word %0d not reported by the scrubber", doubles[i]));
+      end
+    end
+    // Repaired: a second flip in a different bit must now be a single error
+    ce_events.delete();
+    foreach (singles[i]) begin
+      bd_flip_bit(singles[i], 38 - (i % 5));
+      apb_read(singles[i]);
+    end
+    repeat (6) @(posedge clk);
+    foreach (singles[i]) begin
+      if (!ce_events.exists(singles[i])) begin
+        fail($sformatf("word %0d: second flip not corrected, first flip was not repaired",
+                       singles[i]));
+      end
+    end
+    $display("scrub: %0d singles repaired, %0d doubles reported", singles.size(),
+             doubles.size());
+  endtask
+
+  logic [13:0] force_word;
+
+  // DR-07: a store to a word with a correctable error races the correction rewrite
+  task automatic race_one(bit from_scrub, logic [3:0] strb, int offset);
+    int word;
+    word_t data;
+    do word = $urandom_range(Words - 1); while (planted[word]);
+    data = $urandom();
+    plant_single(word, $urandom_range(StoredW - 1));
+    @(posedge clk);
+    if (from_scrub) begin
+      // Walk the scrubber to the word, then race the store against its read
+      force_word = 14'(word);
+      force dut.u_scrubber.word_q = force_word;
+      scrub_period <= 16'd1;
+      @(posedge clk);
+      release dut.u_scrubber.word_q;
+      while (!dut.grant_scrub) @(posedge clk);
+      scrub_period <= 16'd0;
+    end else begin
+      load_req <= read_req(word);
+      @(posedge clk);
+      while (!load_ready) @(posedge clk);
+      load_req <= '0;
+    end
+    repeat (offset) @(posedge clk);
+    drain_req <= write_req(word, data, strb);
+    @(posedge clk);
+    while (!drain_ready) @(posedge clk);
+    drain_req <= '0;
+    repeat (3) @(posedge clk);
+    apb_read(word);
+    repeat (3) @(posedge clk);
+  endtask
+
+  task automatic test_race();
+    scrub_period <= 16'd0;
+    for (int n = 0; n < 24; n++) begin
+      race_one(n % 2, (n % 3 == 0) ? 4'hF : ((n % 3 == 1) ? 4'b0010 : 4'b1100), (n / 6) % 3);
+    end
+    // Load, then the APB writing the same word, then a load again
+    for (int n = 0; n < 8; n++) begin
+      int word;
+      do word = $urandom_range(Words - 1); while (planted[word]);
+      plant_single(word, n);
+      @(posedge clk);
+      load_req <= read_req(word);
+      apb_req  <= write_req(word, $urandom(), (n % 2) ? 4'hF : 4'b0100);
+      @(posedge clk);
+      load_req <= read_req(word);
+      while (!apb_ready) @(posedge clk);
+      apb_req <= '0;
+      load_req <= '0;
+      repeat (4) @(posedge clk);
+      apb_read(word);
+    end
+    // Injected flip on the next write
+    for (int n = 0; n < 8; n++) begin
+      int word;
+      do word = $urandom_range(Words - 1); while (planted[word]);
+      planted[word] = 1'b1;
+      single_words[word] = 1'b1;
+      @(posedge clk);
+      inj <= '{valid: 1'b1, bit_index: 6'(n * 5)};
+      @(posedge clk);
+      inj <= '0;
+      drain_req <= write_req(word, $urandom(), 4'hF);
+      @(posedge clk);
+      while (!drain_ready) @(posedge clk);
+      drain_req <= '0;
+      apb_read(word);
+      repeat (4) @(posedge clk);
+      if (ce_events[word] != 1) fail($sformatf("injected flip in word %0d not corrected", word));
+    end
+    // Back-to-back stores to one word, mixed strobes, with APB writes and loads in between
+    for (int n = 0; n < 64; n++) begin
+      int word;
+      word = $urandom_range(Words - 1);
+      @(posedge clk);
+      for (int k = 0; k < 4; k++) begin
+        drain_req <= write_req(word, $urandom(), random_strb(50));
+        if (k == 1) apb_req <= write_req(word, $urandom(), random_strb(50));
+        if (k == 2) load_req <= read_req(word);
+        else load_req <= '0;
+        do begin
+          @(posedge clk);
+          load_req <= '0;
+          if (apb_ready) apb_req <= '0;
+        end while (!drain_ready);
+        drain_req <= '0;
+      end
+      while (apb_req.valid && !apb_ready) @(posedge clk);
+      apb_req <= '0;
+      apb_read(word);
+    end
+    $display("race: %0d corrected events", ce_events.size());
+  endtask
+
+  // Full-rate loads, then every requester at once to measure hold-off
+  task automatic test_holdoff();
+    int rsp_before;
+    int ready_low;
+    scrub_period <= 16'd0;
+    rsp_before = responses;
+    for (int i = 0; i < 2000; i++) begin
+      @(posedge clk);
+      if (i > 0 && !load_ready) ready_low++;
+      load_req <= read_req($urandom_range(Words - 1));
+    end
+    @(posedge clk);
+    load_req <= '0;
+    repeat (4) @(posedge clk);
+    if (ready_low != 0) fail($sformatf("load ready low %0d times with no other traffic", ready_low));
+    if (responses - rsp_before != 2000) fail("full-rate loads lost responses");
+    scrub_period <= 16'd1;
+    run_random(8000, 100, 100, 100, 100, 50, 0, 0, 16);
+    run_random(8000, 100, 100, 100, 100, 0, 0, 0, 4);
+    scrub_period <= 16'd0;
+    $display("holdoff: worst drain %0d (bound %0d), APB %0d (bound %0d), scrubber %0d (bound %0d)",
+             drain_wait_max, DrainBound, apb_wait_max, ApbBound, scrub_wait_max, ScrubBound);
+    if (drain_wait_max < DrainMaxWait) fail("drain never reached its hold-off limit");
+  endtask
+
+  // Reset in mid-traffic, then an access in the first cycle after it
+  int ready_in_reset;
+  always @(posedge clk) begin
+    if (!rst_n && (load_ready === 1'b1 || fetch_ready === 1'b1 || drain_ready === 1'b1
+                   || apb_ready === 1'b1)) begin
+      ready_in_reset++;
+    end
+  end
+
+  task automatic test_reset();
+    int unsure[$];
+    int first_word;
+    longint reset_cycle;
+    scrub_period <= 16'd3;
+    fork
+      run_random(4000, 60, 30, 50, 30, 50, 0, 0, 32);
+      begin
+        repeat (1500) @(posedge clk);
+        rst_n <= 1'b0;
+        reset_cycle = cycle;
+      end
+    join_any
+    disable fork;
+    // Requests keep coming in reset; none may be taken
+    load_req  <= read_req(3);
+    drain_req <= write_req(5, 32'h0, 4'hF);
+    repeat (4) @(posedge clk);
+    foreach (expected[p]) expected[p].delete();
+    // Words granted just before reset may have lost a write-back: define them again
+    foreach (last_grant[w]) begin
+      if (last_grant[w] >= reset_cycle - 4) unsure.push_back(w);
+    end
+    drain_req <= '0;
+    first_word = 7;
+    load_req  <= read_req(first_word);
+    @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    if (load_ready) fail("load ready in the first cycle after reset");
+    @(posedge clk);
+    if (!load_ready) fail("load not ready in the second cycle after reset");
+    load_req <= '0;
+    foreach (unsure[i]) begin
+      @(posedge clk);
+      apb_req <= write_req(unsure[i], $urandom(), 4'hF);
+      do @(posedge clk); while (!apb_ready);
+      apb_req <= '0;
+    end
+    run_random(3000, 60, 30, 50, 30, 50, 0, 0, 32);
+    scrub_period <= 16'd0;
+    readback(0, 31);
+    if (ready_in_reset != 0) fail($sformatf("a port was ready %0d times in reset", ready_in_reset));
+    $display("reset: %0d words defined again after reset", unsure.size());
+  endtask
+
+  initial begin
+    string test;
+    if (!$value$plusargs("test=%s", test)) test = "random";
+    idle_ports();
+    scrub_period = '0;
+    drain_wait_max = 0;
+    apb_wait_max = 0;
+    scrub_wait_max = 0;
+    if (test != "secded") preload();
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+    case (test)
+      "secded":  test_secded();
+      "random":  test_random();
+      "scrub":   test_scrub();
+      "race":    test_race();
+      "holdoff": test_holdoff();
+      "reset":   test_reset();
+      default:   fail($sformatf("unknown test %s", test));
+    endcase
+    repeat (10) @(posedge clk);
+    if (expected[0].size() + expected[1].size() + expected[2].size() != 0) fail("responses outstanding");
+    if (errors == 0) begin
+      $display("TEST PASSED %s", test);
+    end else begin
+      $display("TEST FAILED %s: %0d errors", test, errors);
+    end
+    $finish;
+  end
+
+endmodule
