@@ -13,7 +13,7 @@ TESTS :=
 KNOWN_FAILURES :=
 include $(sort $(wildcard dv/*/unit.mk))
 
-.PHONY: all lint test elab model clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: all lint test elab model clean lint-mutant $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint test elab
 
@@ -25,8 +25,12 @@ lint-%:
 
 elab: $(addprefix elab-,$(BUILDS))
 
+# Synthesis reads the SRAM macros in place of their behavioural model
 elab-%:
-	$(call elab_run,rtl/dor_$*.f,dor_dcls_top,$(BUILD_DIR)/elab/$*.log)
+	@mkdir -p $(BUILD_DIR)/elab
+	@{ grep -h '^+define' rtl/dor_$*.f || true; grep -v 'dor_sram_model' rtl/dor_large.f; } \
+	  > $(BUILD_DIR)/elab/$*.f
+	$(call elab_run,$(BUILD_DIR)/elab/$*.f,dor_dcls_top,$(BUILD_DIR)/elab/$*.log)
 
 # Every test runs as test-NAME; the runner counts passes and failures and
 # excuses only the failures listed in KNOWN_FAILURES.
@@ -34,6 +38,10 @@ test:
 	@mkdir -p $(BUILD_DIR)
 	@TESTS="$(TESTS)" KNOWN_FAILURES="$(KNOWN_FAILURES)" BUILD_DIR=$(BUILD_DIR) \
 	  bash dv/run_tests.sh
+
+# Parse-only check of a planted-bug copy: a mutant that fails here does not build
+lint-mutant:
+	$(SLANG) -q -f rtl/dor_large.f --top dor_dcls_top
 
 model:
 	$(MAKE) -C model
