@@ -1,0 +1,239 @@
+Actuator output unit
+====================
+
+The actuator unit (``dor_actuator_unit``, device block ACTUATOR at offset
+0x5000) turns software commands into reaction-wheel frames and magnetorquer PWM.
+Software writes commands and duties into staging registers and then writes
+``RELEASE``. At that moment every staged value passes its slew and magnitude
+limits into an applied register, each wheel sends one frame with its applied
+command and each torquer takes its applied duty at the start of its next PWM
+period. Only released stores of the core can write here, so nothing reaches the
+outputs from an epoch that has not been verified.
+
+Every command and duty carries two check bits, one even parity bit per byte,
+from the register write to the pins. A wrong command can therefore only leave
+the chip if it was wrong when software wrote it. Safe mode overrides everything
+at the pins in the cycle it arrives.
+
+The large build has four wheels and three torquers, the small build two wheels
+and no torquer (``mtq_gate_o`` is then one torquer wide and held low). The unit
+runs on the power-on reset only.
+
+Ports
+-----
+
+====================  =========  ==============================================
+Port                  Direction  Meaning
+====================  =========  ==============================================
+``clk_i``             in         64 MHz clock
+``rst_ni``            in         power-on reset, asynchronous, active low
+``reg_req_i``         in         register request, low 12 bits decoded
+``reg_rsp_o``         out        response, exactly one cycle after the request
+``safe_mode_i``       in         safe mode from the safety manager
+``wheel_tx_o``        out        UART TX per wheel, idle high
+``wheel_inhibit_o``   out        inhibit per wheel, high in safe mode
+``mtq_gate_o``        out        four gates per torquer: bit 0 high side of leg
+                                 A, bit 1 low side of leg A, bit 2 high side of
+                                 leg B, bit 3 low side of leg B
+``err_o``             out        ``err_event_t`` of source ERR_ACT_CHECK
+``irq_o``             out        VIC source 3, frame done, one-cycle pulse
+====================  =========  ==============================================
+
+Staging and release
+-------------------
+
+A write to ``CMD`` of a wheel or torquer stores the value with fresh check bits.
+Nothing else happens until ``RELEASE`` is written. In the cycle of that write,
+every channel checks the parity of its staged and its applied value, limits the
+staged value and stores the result with new check bits in its applied register.
+Then every wheel is asked to send a frame. Channels whose staged value did not
+change are released as well, so each release produces one frame per wheel.
+
+Every write that does not come from a released store (``src`` other than
+REG_SRC_DRAIN) is refused with an error response and changes nothing. This
+covers the limits and PWM settings as well, because they shape the outputs as
+much as the commands do. Reads are allowed from every requester.
+
+Limits
+------
+
+Each channel has a magnitude limit ``M`` (0 to 32767 is meaningful) and a slew
+limit ``S`` (0 to 65535). With ``p`` the applied value before the release and
+``c`` the staged value, the new applied value is
+
+1. ``s = min(max(c, p - S), p + S)``, the slew step, then
+2. ``a = min(max(s, -M), M)``, the magnitude clamp.
+
+Slew comes first, so the magnitude limit always holds, even right after ``M``
+is lowered. The slew flag of the channel is set when ``s`` differs from ``c``,
+the magnitude flag when ``a`` differs from ``s``. Both flags are sticky until
+software clears them. For example, with ``p = 900``, ``S = 100``, ``M = 950``
+and ``c = -2000``, the applied value is 800 and only the slew flag is set.
+
+Wheel frames
+------------
+
+A frame is seven 8N1 characters with a bit time of ``BAUD_DIV`` cycles (reset
+64, 1 Mbaud; values below 8 act as 8), sent back to back. At 1 Mbaud a frame
+takes 4,480 cycles.
+
+====  ==============================  ==========================================
+Byte  Content                         Notes
+====  ==============================  ==========================================
+0     0xA5                            sync
+1     wheel number                    0 to 3
+2     command bits 15..8              signed applied command
+3     command bits 7..0
+4     sequence number                 per wheel, +1 for every frame started
+5     CRC bits 15..8                  CRC-16/CCITT (0x1021, initial 0xFFFF, no
+                                      reflection, no final XOR) over bytes 1 to 4
+6     CRC bits 7..0
+====  ==============================  ==========================================
+
+The sequence number starts at 0 after reset and wraps. A release while a frame
+of that wheel is in flight is kept, and one more frame follows the current one
+with the command applied at its start. Any number of releases during one frame
+give one more frame. ``irq_o`` pulses when the last busy wheel finishes its
+frames.
+
+Magnetorquer PWM
+----------------
+
+Each torquer drives an H-bridge from a signed duty ``d`` with a period of
+``PERIOD`` cycles (reset 6,400, 10 kHz). The duty is taken from the applied
+register at the start of every period. In the first ``|d|`` cycles of a period,
+a positive duty drives leg A high and leg B low, and a negative duty drives leg
+B high and leg A low. For the rest of the period both legs are low. A duty of
+zero, or a period of zero, turns every gate off.
+
+A gate turns on only after both gates of its leg have been off for
+``DEAD_TIME`` cycles (reset 16), and never while the other gate of the leg is
+on. Every change of a leg therefore passes through at least ``DEAD_TIME`` cycles
+with both gates off, and the high-side on-time of a period is about
+``|d| - DEAD_TIME`` cycles.
+
+Check bits
+----------
+
+The check bits are tested wherever a stored command or duty is used:
+
+=====================  =================================  ========================
+Where                  Tested                             On a mismatch
+=====================  =================================  ========================
+Limiter, at release    staged value and applied value     applied value set to
+                                                          zero with good check bits
+Wheel, frame start     applied command                    no frame is sent
+Wheel, byte load       command byte of the frame copy     frame cut at once, line
+                       before it enters the shifter       idle
+Torquer, every cycle   duty held for the period           every gate off until the
+                                                          period ends
+=====================  =================================  ========================
+
+Each mismatch raises ``err_o`` for one cycle with ``detail`` set to the channel
+number (wheel ``w`` is ``w``, torquer ``m`` is ``4 + m``) and sets the sticky
+bit of the channel in ``CHECK_ERR``. Mismatches in the same cycle leave one per
+cycle, lowest channel first, and none is lost. A corrupted staged value stays
+wrong until software writes it again. A corrupted applied command stops the
+frames of its wheel, with one error for each frame refused, until the next
+release finds it and replaces it with zero. A cut frame is rejected by the
+wheel because it is short.
+
+Safe mode
+---------
+
+While ``safe_mode_i`` is high, every ``wheel_inhibit_o`` is high and every gate
+is low, both driven straight from the input in the same cycle. A frame in flight
+is cut in that cycle and the TX line goes high. The wheel transmitter then holds
+the line idle for 32 bit times, so the wheel finishes any cut character and
+drops the stub, and sends one frame with command zero and the next sequence
+number. Releases are ignored and every applied value is held at zero, so leaving
+safe mode does not bring back an old command. The inhibit lines are what meets
+the safe-pattern deadline, because a frame alone is longer than 2,000 cycles.
+
+A wheel must drop a partial frame when its line stays idle for 16 bit times.
+
+Reset
+-----
+
+The power-on reset drives every TX line high and every gate low, clears the
+applied values, staging registers, sequence numbers and flags, and returns the
+limits to full scale. A frame cut by reset is not resent.
+
+Registers
+---------
+
+All registers are 32 bits. Writes follow the byte strobes and must come from a
+released store; any other write gets an error response. An offset that is not
+listed gives an error response. A write to a read-only register is ignored.
+
+======  ==========  ======  ======  =======  ===============================================
+Offset  Register    Bits    Access  Reset    Meaning
+======  ==========  ======  ======  =======  ===============================================
+0x000   RELEASE     15:0    RW      0        a write releases every staged value; reads
+                                             the number of releases
+0x004   STATUS      3:0     RO      0        wheel busy (frame in flight or queued)
+\                   31      RO      0        safe mode
+0x008   CLAMP       7:0     W1C     0        magnitude clamp per channel
+\                   23:16   W1C     0        slew clamp per channel
+0x00C   CHECK_ERR   7:0     W1C     0        check-bit mismatch per channel
+0x010   BAUD_DIV    11:0    RW      64       cycles per bit of the wheel UARTs
+======  ==========  ======  ======  =======  ===============================================
+
+Channel bit ``w`` is wheel ``w``, bit ``4 + m`` is torquer ``m``.
+
+Wheel ``w`` at ``0x100 + 0x10 * w``:
+
+======  ==========  ======  ======  =======  ===============================================
+Offset  Register    Bits    Access  Reset    Meaning
+======  ==========  ======  ======  =======  ===============================================
++0x0    CMD         15:0    RW      0        staged command, signed
++0x4    LIMIT       15:0    RW      0x7FFF   M, magnitude limit
+\                   31:16   RW      0xFFFF   S, slew limit per release
++0x8    APPLIED     15:0    RO      0        applied command
+\                   23:16   RO      0        next sequence number
+======  ==========  ======  ======  =======  ===============================================
+
+Torquer ``m`` at ``0x200 + 0x10 * m`` (large build only):
+
+======  ==========  ======  ======  =======  ===============================================
+Offset  Register    Bits    Access  Reset    Meaning
+======  ==========  ======  ======  =======  ===============================================
++0x0    CMD         15:0    RW      0        staged duty, signed, in cycles
++0x4    LIMIT       15:0    RW      0x7FFF   M, magnitude limit
+\                   31:16   RW      0xFFFF   S, slew limit per release
++0x8    APPLIED     15:0    RO      0        applied duty
++0xC    PWM         15:0    RW      6400     PERIOD in cycles
+\                   23:16   RW      16       DEAD_TIME in cycles
+======  ==========  ======  ======  =======  ===============================================
+
+Verification
+------------
+
+The testbench (``dv/actuator/tb_actuator.sv``) decodes every wheel line into
+frames and checks their CRC, number and sequence, counts cut frames, watches
+every gate pair for overlap and dead time, and predicts applied values and
+clamp flags with a limiter model written from this document. Tests run with seed
+1 through ``make test-act_NAME`` (``test-act_small_NAME`` for the small build).
+
+=======  =====================================================================
+Test     Stimulus and checks
+=======  =====================================================================
+limits   directed, boundary and random commands and limits over 26 releases;
+         frames, applied values and clamp flags against the model
+access   host writes to commands, limits and RELEASE refused; reads allowed;
+         no frame without a release
+queue    two releases during one frame give exactly one more frame with the
+         latest command
+safe     safe mode with a frame in flight: inhibit and idle line in the same
+         cycle, one cut frame, zero frame after the gap, releases ignored
+pwm      positive, negative and zero duties, on-time per period, reversal with
+         dead time, safe mode gates low
+check    planted flips in a staged command, a frame copy, an applied command
+         and a held duty; error details and outputs
+reset    power-on reset during a frame, access in the first cycle after reset,
+         sequence restarting at zero
+=======  =====================================================================
+
+In the safe test the inhibit lines and the idle TX level appear in the cycle
+safe mode is asserted (0 cycles), and the zero frames are complete about 6,500
+cycles later at 1 Mbaud (6,497 cycles measured).

@@ -1,0 +1,768 @@
+// Unit testbench of the actuator output unit
+`timescale 1ns / 1ps
+
+module tb_actuator;
+
+  import dor_pkg::*;
+  import dor_build_pkg::*;
+  import dor_periph_pkg::*;
+
+  localparam int unsigned NumWheel = num_wheels(DefaultBuild);
+  localparam int unsigned NumMtq = num_mtq(DefaultBuild);
+  localparam int unsigned NumMtqW = port_width(NumMtq);
+  localparam int unsigned Watchdog = 400000;
+  localparam int unsigned FastDiv = 8;
+  localparam int unsigned LastWheel = NumWheel - 1;
+
+  logic clk;
+  logic rst_n;
+  reg_req_t reg_req;
+  reg_rsp_t reg_rsp;
+  logic safe_mode;
+  logic [NumWheel-1:0] wheel_tx;
+  logic [NumWheel-1:0] wheel_inhibit;
+  logic [NumMtqW-1:0][NumGates-1:0] mtq_gate;
+  err_event_t err;
+  logic irq;
+
+  int unsigned errors;
+  int unsigned cycle;
+  string test_name;
+
+  dor_actuator_unit #(
+      .NumWheel(NumWheel),
+      .NumMtq  (NumMtq)
+  ) dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .reg_req_i      (reg_req),
+      .reg_rsp_o      (reg_rsp),
+      .safe_mode_i    (safe_mode),
+      .wheel_tx_o     (wheel_tx),
+      .wheel_inhibit_o(wheel_inhibit),
+      .mtq_gate_o     (mtq_gate),
+      .err_o          (err),
+      .irq_o          (irq)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #8 clk = !clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > Watchdog) begin
+      $error("watchdog: test %s did not finish", test_name);
+      $finish;
+    end
+  end
+
+  function automatic void fail(string msg);
+    errors++;
+    $error("%s", msg);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Register access
+  // ---------------------------------------------------------------------------
+
+  task automatic reg_access(input logic write, input logic [11:0] addr, input word_t wdata,
+                            input reg_src_e src, output word_t rdata, output logic rsp_err);
+    @(negedge clk);
+    reg_req.valid = 1'b1;
+    reg_req.write = write;
+    reg_req.addr  = {4'h5, addr};
+    reg_req.wdata = wdata;
+    reg_req.strb  = 4'hF;
+    reg_req.src   = src;
+    @(negedge clk);
+    reg_req.valid = 1'b0;
+    if (!reg_rsp.valid) fail($sformatf("no response one cycle after request to %h", addr));
+    rdata   = reg_rsp.rdata;
+    rsp_err = reg_rsp.err;
+  endtask
+
+  task automatic wr(input logic [11:0] addr, input word_t wdata);
+    word_t rdata;
+    logic  rsp_err;
+    reg_access(1'b1, addr, wdata, REG_SRC_DRAIN, rdata, rsp_err);
+    if (rsp_err) fail($sformatf("write to %h refused", addr));
+  endtask
+
+  task automatic rd(input logic [11:0] addr, output word_t rdata);
+    logic rsp_err;
+    reg_access(1'b0, addr, '0, REG_SRC_CORE, rdata, rsp_err);
+    if (rsp_err) fail($sformatf("read of %h refused", addr));
+  endtask
+
+  function automatic logic [11:0] wheel_reg(int w, logic [11:0] r);
+    return ActWheelBase + 12'(w * 16) + r;
+  endfunction
+
+  function automatic logic [11:0] mtq_reg(int m, logic [11:0] r);
+    return ActMtqBase + 12'(m * 16) + r;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Reference models
+  // ---------------------------------------------------------------------------
+
+  function automatic logic [15:0] model_crc(logic [7:0] bytes[], int first, int count);
+    logic [15:0] crc;
+    crc = 16'hFFFF;
+    for (int i = first; i < first + count; i++) begin
+      crc = crc ^ {bytes[i], 8'h00};
+      for (int b = 0; b < 8; b++) begin
+        crc = crc[15] ? ((crc << 1) ^ 16'h1021) : (crc << 1);
+      end
+    end
+    return crc;
+  endfunction
+
+  // Limit rule: step to at most slew from the applied value, then clamp to +-magnitude
+  function automatic int model_limit(int command, int previous, int magnitude, int slew,
+                                     output bit slew_hit, output bit magnitude_hit);
+    int value;
+    value = command;
+    if (value > previous + slew) value = previous + slew;
+    if (value < previous - slew) value = previous - slew;
+    slew_hit = (value != command);
+    magnitude_hit = 1'b0;
+    if (value > magnitude) begin
+      value = magnitude;
+      magnitude_hit = 1'b1;
+    end
+    if (value < -magnitude) begin
+      value = -magnitude;
+      magnitude_hit = 1'b1;
+    end
+    return value;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Wheel frame decoders
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    int          wheel;
+    int          number;
+    int          command;
+    int          seq;
+    bit          crc_ok;
+    int unsigned start_cycle;
+  } frame_t;
+
+  frame_t frames[NumWheel][$];
+  int unsigned stubs[NumWheel];
+  int unsigned bit_time;
+
+  for (genvar w = 0; w < NumWheel; w++) begin : gen_decoder
+    initial begin
+      logic [7:0] bytes[];
+      logic [7:0] value;
+      int count;
+      int unsigned idle;
+      int unsigned frame_start;
+      bytes = new[WheelFrameBytes];
+      count = 0;
+      wait (rst_n === 1'b1);
+      forever begin
+        // Wait for a start bit, dropping a partial frame after a long idle line
+        idle = 0;
+        while (wheel_tx[w] === 1'b1) begin
+          @(posedge clk);
+          idle++;
+          if (count != 0 && idle > 12 * bit_time) begin
+            stubs[w]++;
+            count = 0;
+          end
+        end
+        if (count == 0) frame_start = cycle;
+        repeat (bit_time / 2) @(posedge clk);
+        if (wheel_tx[w] !== 1'b0) continue;
+        for (int b = 0; b < 8; b++) begin
+          repeat (bit_time) @(posedge clk);
+          value[b] = wheel_tx[w];
+        end
+        repeat (bit_time) @(posedge clk);
+        if (wheel_tx[w] !== 1'b1) begin
+          fail($sformatf("wheel %0d: framing error on its line", w));
+        end
+        if (count == 0 && value != WheelSync) continue;
+        bytes[count] = value;
+        count++;
+        if (count == WheelFrameBytes) begin
+          frame_t frame;
+          frame.wheel       = w;
+          frame.number      = bytes[1];
+          frame.command     = $signed({bytes[2], bytes[3]});
+          frame.seq         = bytes[4];
+          frame.crc_ok      = (model_crc(bytes, 1, 4) == {bytes[5], bytes[6]});
+          frame.start_cycle = frame_start;
+          frames[w].push_back(frame);
+          count = 0;
+        end
+      end
+    end
+  end
+
+  // Wait until every wheel has sent the given number of frames
+  task automatic wait_frames(int expected[NumWheel], int unsigned timeout);
+    int unsigned waited;
+    bit done;
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+      done = 1'b1;
+      for (int w = 0; w < NumWheel; w++) begin
+        if (frames[w].size() < expected[w]) done = 1'b0;
+      end
+    end while (!done && waited < timeout);
+    if (!done) fail("frames did not arrive in time");
+  endtask
+
+  task automatic wait_idle();
+    word_t status;
+    do begin
+      rd(ActStatus, status);
+    end while (status[NumWheel-1:0] != '0);
+    // Let the decoders finish the last stop bit
+    repeat (2 * bit_time) @(posedge clk);
+  endtask
+
+  function automatic void check_frame(int w, int command, int seq);
+    frame_t frame;
+    if (frames[w].size() == 0) begin
+      fail($sformatf("wheel %0d: no frame", w));
+      return;
+    end
+    frame = frames[w].pop_front();
+    if (!frame.crc_ok) fail($sformatf("wheel %0d: CRC of frame is wrong", w));
+    if (frame.number != w) fail($sformatf("wheel %0d: frame carries number %0d", w, frame.number));
+    if (frame.command != command) begin
+      fail($sformatf("wheel %0d: command %0d, expected %0d", w, frame.command, command));
+    end
+    if (frame.seq != (seq & 8'hFF)) begin
+      fail($sformatf("wheel %0d: sequence %0d, expected %0d", w, frame.seq, seq & 8'hFF));
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Gate monitors
+  // ---------------------------------------------------------------------------
+
+  int unsigned dead_time;
+  int unsigned gate_high_cycles[NumMtqW][2];
+  bit gate_seen_fault;
+
+  for (genvar m = 0; m < NumMtqW; m++) begin : gen_gate_monitor
+    for (genvar l = 0; l < 2; l++) begin : gen_leg
+      localparam int unsigned HighBit = (l == 0) ? GateAHigh : GateBHigh;
+      localparam int unsigned LowBit = (l == 0) ? GateALow : GateBLow;
+      int unsigned off_cycles;
+      logic high_prev;
+      logic low_prev;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          off_cycles <= 0;
+          high_prev  <= 1'b0;
+          low_prev   <= 1'b0;
+        end else begin
+          if (mtq_gate[m][HighBit] && mtq_gate[m][LowBit]) begin
+            fail($sformatf("torquer %0d leg %0d: both gates on", m, l));
+          end
+          if ((mtq_gate[m][HighBit] && !high_prev) || (mtq_gate[m][LowBit] && !low_prev)) begin
+            if (off_cycles < dead_time) begin
+              fail($sformatf(
+                   "torquer %0d leg %0d: gate on after %0d off cycles, dead time %0d",
+                   m,
+                   l,
+                   off_cycles,
+                   dead_time
+                   ));
+            end
+          end
+          if (safe_mode && mtq_gate[m] != '0) begin
+            fail($sformatf("torquer %0d: gate on in safe mode", m));
+          end
+          off_cycles <= (mtq_gate[m][HighBit] || mtq_gate[m][LowBit]) ? 0 : off_cycles + 1;
+          high_prev  <= mtq_gate[m][HighBit];
+          low_prev   <= mtq_gate[m][LowBit];
+          if (mtq_gate[m][HighBit]) gate_high_cycles[m][l]++;
+        end
+      end
+    end
+  end
+
+  // Safe pattern on the pins in the cycle safe mode is high
+  always @(negedge clk) begin
+    if (rst_n && safe_mode) begin
+      if (wheel_inhibit != '1) fail("inhibit not asserted in safe mode");
+      if (mtq_gate != '0) fail("gates on in safe mode");
+    end
+    if (rst_n && !safe_mode && wheel_inhibit != '0) fail("inhibit asserted outside safe mode");
+  end
+
+  // ---------------------------------------------------------------------------
+  // Error events
+  // ---------------------------------------------------------------------------
+
+  int err_details[$];
+  int unsigned irq_count;
+
+  always @(posedge clk) begin
+    if (rst_n && irq) irq_count++;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && err.valid) err_details.push_back(int'(err.detail));
+  end
+
+  task automatic expect_errors(int expected[$]);
+    repeat (4) @(posedge clk);
+    if (err_details.size() != expected.size()) begin
+      fail($sformatf(
+           "%0d check errors, expected %0d (first detail %0d)",
+           err_details.size(),
+           expected.size(),
+           err_details[0]
+           ));
+    end else begin
+      foreach (expected[i]) begin
+        if (err_details[i] != expected[i]) begin
+          fail($sformatf(
+               "check error %0d has detail %0d, expected %0d", i, err_details[i], expected[i]));
+        end
+      end
+    end
+    err_details.delete();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------------
+
+  int applied_model[NumWheel];
+  int seq_model[NumWheel];
+
+  task automatic release_and_check(int commands[NumWheel], int magnitude[NumWheel],
+                                   int slew[NumWheel]);
+    int expected[NumWheel];
+    int counts[NumWheel];
+    bit slew_hit;
+    bit magnitude_hit;
+    word_t flags;
+    logic [NumActChan-1:0] expect_slew;
+    logic [NumActChan-1:0] expect_magnitude;
+    expect_slew = '0;
+    expect_magnitude = '0;
+    wr(ActClamp, 32'hFFFF_FFFF);
+    for (int w = 0; w < NumWheel; w++) begin
+      wr(wheel_reg(w, ActChanLimit), {16'(slew[w]), 16'(magnitude[w])});
+      wr(wheel_reg(w, ActChanCmd), word_t'(commands[w]));
+      expected[w] = model_limit(commands[w], applied_model[w], magnitude[w], slew[w], slew_hit,
+                                magnitude_hit);
+      expect_slew[w] = slew_hit;
+      expect_magnitude[w] = magnitude_hit;
+      counts[w] = frames[w].size() + 1;
+    end
+    wr(ActRelease, 32'h1);
+    wait_frames(counts, 20 * 70 * bit_time);
+    for (int w = 0; w < NumWheel; w++) begin
+      check_frame(w, expected[w], seq_model[w]);
+      seq_model[w]++;
+      applied_model[w] = expected[w];
+    end
+    rd(ActClamp, flags);
+    if (flags[NumActChan-1:0] != expect_magnitude) begin
+      fail($sformatf(
+           "magnitude clamp flags %b, expected %b", flags[NumActChan-1:0], expect_magnitude));
+    end
+    if (flags[ClampSlewLsb+:NumActChan] != expect_slew) begin
+      fail($sformatf(
+           "slew clamp flags %b, expected %b", flags[ClampSlewLsb+:NumActChan], expect_slew));
+    end
+    for (int w = 0; w < NumWheel; w++) begin
+      word_t applied;
+      rd(wheel_reg(w, ActChanApplied), applied);
+      if ($signed(applied[15:0]) != expected[w])
+        fail($sformatf("wheel %0d applied %0d", w, $signed(applied[15:0])));
+    end
+    wait_idle();
+  endtask
+
+  task automatic test_limits();
+    int commands[NumWheel];
+    int magnitude[NumWheel];
+    int slew[NumWheel];
+    int rounds;
+    // Directed: within limits, magnitude, slew up and down
+    for (int w = 0; w < NumWheel; w++) begin
+      commands[w]  = 100 * (w + 1);
+      magnitude[w] = 32767;
+      slew[w]      = 65535;
+    end
+    release_and_check(commands, magnitude, slew);
+    for (int w = 0; w < NumWheel; w++) begin
+      commands[w]  = (w % 2 == 0) ? 30000 : -30000;
+      magnitude[w] = 20000;
+      slew[w]      = (w < 2) ? 65535 : 5000;
+    end
+    release_and_check(commands, magnitude, slew);
+    // Boundaries of both limits
+    for (int k = 0; k < 4; k++) begin
+      for (int w = 0; w < NumWheel; w++) begin
+        magnitude[w] = 1000 + 10 * w;
+        slew[w]      = 65535;
+        case ((k + w) % 4)
+          0: commands[w] = magnitude[w] + 1;
+          1: commands[w] = -magnitude[w] - 1;
+          2: commands[w] = magnitude[w];
+          default: commands[w] = -magnitude[w];
+        endcase
+      end
+      release_and_check(commands, magnitude, slew);
+    end
+    for (int k = 0; k < 4; k++) begin
+      for (int w = 0; w < NumWheel; w++) begin
+        magnitude[w] = 32767;
+        slew[w]      = 100 + w;
+        case ((k + w) % 4)
+          0: commands[w] = applied_model[w] + slew[w] + 1;
+          1: commands[w] = applied_model[w] - slew[w] - 1;
+          2: commands[w] = applied_model[w] + slew[w];
+          default: commands[w] = applied_model[w] - slew[w];
+        endcase
+      end
+      release_and_check(commands, magnitude, slew);
+    end
+    // Random with fixed seed
+    rounds = 12;
+    for (int r = 0; r < rounds; r++) begin
+      for (int w = 0; w < NumWheel; w++) begin
+        commands[w]  = $signed(16'($urandom()));
+        magnitude[w] = $urandom_range(0, 32767);
+        slew[w]      = $urandom_range(0, 65535);
+      end
+      release_and_check(commands, magnitude, slew);
+    end
+    // Every release above ends with all wheels idle, one frame-done interrupt each
+    if (irq_count != 10 + rounds) begin
+      fail($sformatf("%0d frame-done interrupts, expected %0d", irq_count, 10 + rounds));
+    end
+  endtask
+
+  task automatic test_access();
+    word_t rdata;
+    logic  rsp_err;
+    wr(wheel_reg(0, ActChanCmd), 32'h0000_1234);
+    // Host writes are refused and change nothing; reads pass
+    reg_access(1'b1, wheel_reg(0, ActChanCmd), 32'h0000_4321, REG_SRC_APB, rdata, rsp_err);
+    if (!rsp_err) fail("host write to a command register was accepted");
+    reg_access(1'b1, ActRelease, 32'h1, REG_SRC_APB, rdata, rsp_err);
+    if (!rsp_err) fail("host write to RELEASE was accepted");
+    reg_access(1'b1, wheel_reg(0, ActChanLimit), 32'h0, REG_SRC_APB, rdata, rsp_err);
+    if (!rsp_err) fail("host write to a limit register was accepted");
+    reg_access(1'b0, wheel_reg(0, ActChanCmd), '0, REG_SRC_APB, rdata, rsp_err);
+    if (rsp_err || rdata[15:0] != 16'h1234) fail("host read of a staged command failed");
+    reg_access(1'b0, 12'h0F0, '0, REG_SRC_CORE, rdata, rsp_err);
+    if (!rsp_err) fail("read of an unmapped offset gave no error");
+    rd(ActRelease, rdata);
+    if (rdata != 0) fail("refused release was counted");
+    repeat (3 * 70 * bit_time) @(posedge clk);
+    for (int w = 0; w < NumWheel; w++) begin
+      if (frames[w].size() != 0) fail("a frame left without a release");
+    end
+  endtask
+
+  task automatic test_queue();
+    int counts[NumWheel];
+    // Two releases during a frame give exactly one more frame, with the latest command
+    wr(wheel_reg(0, ActChanCmd), 32'd10);
+    wr(ActRelease, 32'h1);
+    repeat (20 * bit_time) @(posedge clk);
+    wr(wheel_reg(0, ActChanCmd), 32'd20);
+    wr(ActRelease, 32'h1);
+    wr(wheel_reg(0, ActChanCmd), 32'd30);
+    wr(ActRelease, 32'h1);
+    for (int w = 0; w < NumWheel; w++) counts[w] = 2;
+    wait_frames(counts, 10 * 70 * bit_time);
+    wait_idle();
+    repeat (3 * 70 * bit_time) @(posedge clk);
+    check_frame(0, 10, 0);
+    check_frame(0, 30, 1);
+    if (frames[0].size() != 0) fail("wheel 0: more frames than releases allow");
+    for (int w = 1; w < NumWheel; w++) begin
+      check_frame(w, 0, 0);
+      check_frame(w, 0, 1);
+    end
+  endtask
+
+  task automatic test_safe();
+    int unsigned entry;
+    int unsigned inhibit_delay;
+    int unsigned safe_frames_cycle;
+    int counts[NumWheel];
+    // Safe mode cuts a frame in flight and a zero frame follows
+    for (int w = 0; w < NumWheel; w++) wr(wheel_reg(w, ActChanCmd), word_t'(1000 + w));
+    for (int m = 0; m < NumMtq; m++) wr(mtq_reg(m, ActChanCmd), 32'd3000);
+    wr(ActRelease, 32'h1);
+    repeat (25 * bit_time) @(posedge clk);
+    @(negedge clk);
+    safe_mode = 1'b1;
+    entry = cycle;
+    #1;
+    if (wheel_tx != '1) fail("TX lines not idle in the cycle safe mode arrives");
+    if (wheel_inhibit != '1) fail("inhibit not asserted in the cycle safe mode arrives");
+    inhibit_delay = cycle - entry;
+    for (int w = 0; w < NumWheel; w++) counts[w] = 1;
+    wait_frames(counts, (SafeGapBits + 12 * 10) * bit_time);
+    safe_frames_cycle = cycle - entry;
+    for (int w = 0; w < NumWheel; w++) begin
+      check_frame(w, 0, 1);
+    end
+    for (int w = 0; w < NumWheel; w++) begin
+      if (stubs[w] != 1) fail($sformatf("wheel %0d: %0d cut frames, expected 1", w, stubs[w]));
+    end
+    // Releases are ignored while safe mode holds
+    wr(ActRelease, 32'h1);
+    repeat (3 * 70 * bit_time) @(posedge clk);
+    for (int w = 0; w < NumWheel; w++) begin
+      if (frames[w].size() != 0) fail("a frame left on a release in safe mode");
+    end
+    $display("safe mode: inhibit after %0d cycles, safe frames done %0d cycles after entry",
+             inhibit_delay, safe_frames_cycle);
+    @(negedge clk);
+    safe_mode = 1'b0;
+    repeat (10) @(posedge clk);
+    if (wheel_inhibit != '0) fail("inhibit held after safe mode ended");
+  endtask
+
+  task automatic test_pwm();
+    int duties[3] = '{400, -250, 0};
+    int period = 1000;
+    int periods = 6;
+    if (NumMtq == 0) begin
+      repeat (100) @(posedge clk);
+      if (mtq_gate != '0) fail("torquer gates driven in a build without torquers");
+      return;
+    end
+    dead_time = 20;
+    for (int m = 0; m < NumMtq; m++) begin
+      wr(mtq_reg(m, ActChanPwm), {8'h00, 8'(dead_time), 16'(period)});
+      wr(mtq_reg(m, ActChanCmd), word_t'(duties[m%3]));
+    end
+    wr(ActRelease, 32'h1);
+    repeat (2 * period) @(posedge clk);
+    for (int m = 0; m < NumMtq; m++) gate_high_cycles[m] = '{0, 0};
+    repeat (periods * period) @(posedge clk);
+    for (int m = 0; m < NumMtq; m++) begin
+      int duty;
+      int expect_a;
+      int expect_b;
+      duty = duties[m%3];
+      // Each period loses one dead time of high-side on-time
+      expect_a = (duty > 0) ? periods * (duty - dead_time) : 0;
+      expect_b = (duty < 0) ? periods * (-duty - dead_time) : 0;
+      if (gate_high_cycles[m][0] > expect_a + 2 * periods || gate_high_cycles[m][0] + 2 * periods < expect_a
+          || gate_high_cycles[m][1] > expect_b + 2 * periods
+          || gate_high_cycles[m][1] + 2 * periods < expect_b) begin
+        fail($sformatf(
+             "torquer %0d: high-side cycles %0d/%0d, expected about %0d/%0d",
+             m,
+             gate_high_cycles[m][0],
+             gate_high_cycles[m][1],
+             expect_a,
+             expect_b
+             ));
+      end
+      if (duty == 0 && mtq_gate[m] != '0) fail($sformatf("torquer %0d: gates on at duty 0", m));
+    end
+    // Reverse every torquer in one release: the monitors check the dead time
+    for (int m = 0; m < NumMtq; m++) wr(mtq_reg(m, ActChanCmd), word_t'(-duties[m%3]));
+    wr(ActRelease, 32'h1);
+    repeat (3 * period) @(posedge clk);
+    safe_mode = 1'b1;
+    repeat (10) @(posedge clk);
+    safe_mode = 1'b0;
+    repeat (2 * period) @(posedge clk);
+  endtask
+
+  task automatic test_check();
+    logic flip_value;
+    int counts[NumWheel];
+    int expected_err[$];
+    word_t value;
+    // Flip in a staged command: caught at release, the wheel gets zero
+    for (int w = 0; w < NumWheel; w++) wr(wheel_reg(w, ActChanCmd), word_t'(w == 1 ? 500 : 7));
+    flip_value = !dut.u_regs.wheel_staged_q[1].value[3];
+    force dut.u_regs.wheel_staged_q[1].value[3] = flip_value;
+    @(posedge clk);
+    release dut.u_regs.wheel_staged_q[1].value[3];
+    wr(ActRelease, 32'h1);
+    for (int w = 0; w < NumWheel; w++) counts[w] = 1;
+    wait_frames(counts, 20 * 70 * bit_time);
+    wait_idle();
+    for (int w = 0; w < NumWheel; w++) check_frame(w, (w == 1) ? 0 : 7, 0);
+    expected_err = '{1};
+    expect_errors(expected_err);
+    rd(ActCheckErr, value);
+    if (value[NumActChan-1:0] != 8'h02) fail($sformatf("CHECK_ERR %h", value));
+    wr(ActCheckErr, 32'hFF);
+    wr(wheel_reg(1, ActChanCmd), 32'd7);
+
+    // Flip in the frame copy of wheel 0 while its sync byte goes out: frame cut
+    wr(wheel_reg(0, ActChanCmd), 32'h0000_0102);
+    wr(ActRelease, 32'h1);
+    repeat (3 * bit_time) @(posedge clk);
+    flip_value = !dut.gen_wheel[0].u_tx.frame_cmd_q.value[9];
+    force dut.gen_wheel[0].u_tx.frame_cmd_q.value[9] = flip_value;
+    @(posedge clk);
+    release dut.gen_wheel[0].u_tx.frame_cmd_q.value[9];
+    for (int w = 0; w < NumWheel; w++) counts[w] = (w == 0) ? 0 : 1;
+    wait_frames(counts, 20 * 70 * bit_time);
+    wait_idle();
+    repeat (14 * bit_time) @(posedge clk);
+    if (frames[0].size() != 0) fail("wheel 0: frame with a flipped command left whole");
+    if (stubs[0] != 1) fail("wheel 0: frame with a flipped command was not cut");
+    for (int w = 1; w < NumWheel; w++) check_frame(w, 7, 1);
+    expected_err = '{0};
+    expect_errors(expected_err);
+
+    // Flip in an applied command before its queued frame starts: no frame
+    wr(ActRelease, 32'h1);
+    repeat (2 * bit_time) @(posedge clk);
+    wr(ActRelease, 32'h1);
+    flip_value = !dut.gen_wheel[LastWheel].u_limit.applied_q.value[0];
+    force dut.gen_wheel[LastWheel].u_limit.applied_q.value[0] = flip_value;
+    @(posedge clk);
+    release dut.gen_wheel[LastWheel].u_limit.applied_q.value[0];
+    wait_idle();
+    repeat (14 * bit_time) @(posedge clk);
+    if (frames[LastWheel].size() != 1) fail("queued frame with a flipped command left");
+    for (int w = 0; w < NumWheel; w++) frames[w].delete();
+    expected_err = '{LastWheel};
+    expect_errors(expected_err);
+
+    // Flip in a held torquer duty: gates off for the period
+`ifndef DOR_BUILD_SMALL
+    begin
+      dead_time = 4;
+      wr(mtq_reg(0, ActChanPwm), {8'h00, 8'd4, 16'd500});
+      wr(mtq_reg(0, ActChanCmd), 32'd300);
+      wr(ActRelease, 32'h1);
+      repeat (1100) @(posedge clk);
+      wait (dut.gen_mtq[0].u_pwm.count_q == 16'd10);
+      flip_value = !dut.gen_mtq[0].u_pwm.duty_q.value[2];
+      force dut.gen_mtq[0].u_pwm.duty_q.value[2] = flip_value;
+      @(posedge clk);
+      release dut.gen_mtq[0].u_pwm.duty_q.value[2];
+      repeat (3) @(posedge clk);
+      if (mtq_gate[0] != '0) fail("torquer 0: gates on after a duty check error");
+      wait_idle();
+      // The release also finds the flipped applied command of the last wheel and zeroes it
+      expected_err = '{LastWheel, MaxWheel};
+      expect_errors(expected_err);
+    end
+`endif
+  endtask
+
+  // Power-on reset in the middle of a frame, and an access in its first cycle
+  task automatic test_reset();
+    word_t value;
+    for (int w = 0; w < NumWheel; w++) wr(wheel_reg(w, ActChanCmd), word_t'(77));
+    wr(ActRelease, 32'h1);
+    repeat (25 * bit_time) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b0;
+    #1;
+    if (wheel_tx != '1) fail("TX lines not idle during reset");
+    if (mtq_gate != '0) fail("gates on during reset");
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    reg_req.valid = 1'b1;
+    reg_req.write = 1'b0;
+    reg_req.addr = {4'h5, ActBaudDiv};
+    reg_req.strb = 4'hF;
+    reg_req.src = REG_SRC_APB;
+    @(negedge clk);
+    reg_req.valid = 1'b0;
+    if (!reg_rsp.valid || reg_rsp.err || reg_rsp.rdata != BaudDivReset) begin
+      fail($sformatf(
+           "first access after reset: valid %0d err %0d data %h",
+           reg_rsp.valid,
+           reg_rsp.err,
+           reg_rsp.rdata
+           ));
+    end
+    rd(wheel_reg(0, ActChanApplied), value);
+    if (value != 0) fail("applied command survived reset");
+    rd(wheel_reg(0, ActChanLimit), value);
+    if (value != {ActLimitReset.slew, ActLimitReset.magnitude}) fail("limit reset value wrong");
+    bit_time = BaudDivReset;
+    repeat (20 * bit_time) @(posedge clk);
+    for (int w = 0; w < NumWheel; w++) begin
+      if (stubs[w] != 1) fail($sformatf("wheel %0d: cut frame count %0d", w, stubs[w]));
+      if (frames[w].size() != 0) fail("a frame completed across reset");
+    end
+    // Normal traffic resumes with sequence numbers from zero
+    for (int w = 0; w < NumWheel; w++) wr(wheel_reg(w, ActChanCmd), word_t'(5));
+    wr(ActRelease, 32'h1);
+    begin
+      int counts[NumWheel];
+      for (int w = 0; w < NumWheel; w++) counts[w] = 1;
+      wait_frames(counts, 12 * 70 * bit_time);
+    end
+    for (int w = 0; w < NumWheel; w++) check_frame(w, 5, 0);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Main
+  // ---------------------------------------------------------------------------
+
+  initial begin
+    errors    = 0;
+    cycle     = 0;
+    irq_count = 0;
+    safe_mode = 1'b0;
+    reg_req   = '0;
+    dead_time = PwmCfgReset.dead_time;
+    bit_time  = BaudDivReset;
+    for (int w = 0; w < NumWheel; w++) begin
+      applied_model[w] = 0;
+      seq_model[w]     = 0;
+      stubs[w]         = 0;
+    end
+    if (!$value$plusargs("test=%s", test_name)) test_name = "limits";
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    // Access in the first cycle after reset
+    if (test_name != "safe") begin
+      wr(ActBaudDiv, FastDiv);
+      bit_time = FastDiv;
+    end
+
+    case (test_name)
+      "limits": test_limits();
+      "access": test_access();
+      "queue":  test_queue();
+      "safe":   test_safe();
+      "pwm":    test_pwm();
+      "check":  test_check();
+      "reset":  test_reset();
+      default:  fail($sformatf("unknown test %s", test_name));
+    endcase
+
+    if (err_details.size() != 0 && test_name != "check") fail("unexpected check errors");
+    if (errors == 0) $display("TEST PASSED %s", test_name);
+    else $display("TEST FAILED %s: %0d errors", test_name, errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,104 @@
+// Magnitude and slew limiter of one actuator channel, holding the applied value.
+//
+// At each release we check the parity of the staged and the applied value, limit
+// the step from the applied value to the slew limit and then the result to the
+// magnitude limit, and store it with fresh check bits. A check failure stores
+// zero instead and reports the error. Safe mode holds the applied value at zero.
+`include "dor_assert.svh"
+
+module dor_act_limit
+  import dor_periph_pkg::*;
+(
+    input  logic       clk_i,
+    input  logic       rst_ni,
+    input  logic       release_i,
+    input  logic       safe_mode_i,
+    input  act_word_t  staged_i,
+    input  act_limit_t limit_i,
+    output act_word_t  applied_o,
+    output logic       clamp_magnitude_o,
+    output logic       clamp_slew_o,
+    output logic       check_err_o
+);
+
+  localparam int unsigned WideW = CmdW + 2;
+
+  typedef logic signed [WideW-1:0] wide_t;
+
+  act_word_t applied_q;
+  wide_t command;
+  wide_t previous;
+  wide_t slew;
+  wide_t magnitude;
+  wide_t slew_low;
+  wide_t slew_high;
+  wide_t slewed;
+  wide_t limited;
+  logic inputs_ok;
+
+  assign command   = wide_t'(staged_i.value);
+  assign previous  = wide_t'(applied_q.value);
+  assign slew      = wide_t'(limit_i.slew);
+  assign magnitude = wide_t'(limit_i.magnitude);
+  assign slew_low  = previous - slew;
+  assign slew_high = previous + slew;
+
+  // Slew first, so that the magnitude limit always holds
+  always_comb begin
+    slewed = command;
+    if (command < slew_low) begin
+      slewed = slew_low;
+    end else if (command > slew_high) begin
+      slewed = slew_high;
+    end
+    limited = slewed;
+    if (slewed > magnitude) begin
+      limited = magnitude;
+    end else if (slewed < -magnitude) begin
+      limited = -magnitude;
+    end
+  end
+
+  assign inputs_ok = act_word_ok(staged_i) && act_word_ok(applied_q);
+
+  logic clamp_magnitude_q;
+  logic clamp_slew_q;
+  logic check_err_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      applied_q         <= ActZero;
+      clamp_magnitude_q <= 1'b0;
+      clamp_slew_q      <= 1'b0;
+      check_err_q       <= 1'b0;
+    end else begin
+      clamp_magnitude_q <= 1'b0;
+      clamp_slew_q      <= 1'b0;
+      check_err_q       <= 1'b0;
+      if (safe_mode_i) begin
+        applied_q <= ActZero;
+      end else if (release_i) begin
+        if (inputs_ok) begin
+          applied_q         <= act_word(CmdW'(limited));
+          clamp_magnitude_q <= (limited != slewed);
+          clamp_slew_q      <= (slewed != command);
+        end else begin
+          applied_q   <= ActZero;
+          check_err_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign applied_o         = applied_q;
+  assign clamp_magnitude_o = clamp_magnitude_q;
+  assign clamp_slew_o      = clamp_slew_q;
+  assign check_err_o       = check_err_q;
+
+  `DOR_ASSERT(LimitedWithinMagnitude_A, !check_err_q && $past(release_i) && !$past(safe_mode_i)
+                                        |-> wide_t'(applied_q.value) <= $past(magnitude)
+                                        && wide_t'(applied_q.value) >= -$past(magnitude))
+  `DOR_ASSERT(SafeModeZero_A, $past(safe_mode_i) |-> applied_q == ActZero)
+  `DOR_ASSERT(ErrorOnlyOnRelease_A, check_err_q |-> $past(release_i))
+
+endmodule

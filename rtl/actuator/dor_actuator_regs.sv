@@ -1,0 +1,249 @@
+// Register block of the actuator unit: staged commands, limits, release and flags.
+//
+// Only released stores (REG_SRC_DRAIN) may write here. Any other write is
+// refused with an error response and changes nothing, because a command must
+// never reach the outputs from an unverified epoch or from the host. Staged
+// values get their check bits at the write. A write to RELEASE hands every
+// staged value to the limiters at once.
+`include "dor_assert.svh"
+
+module dor_actuator_regs
+  import dor_pkg::*;
+  import dor_periph_pkg::*;
+#(
+    parameter  int unsigned NumWheel = 4,
+    parameter  int unsigned NumMtq   = 3,
+    localparam int unsigned NumMtqW  = (NumMtq == 0) ? 1 : NumMtq
+) (
+    input  logic                                  clk_i,
+    input  logic                                  rst_ni,
+    input  reg_req_t                              reg_req_i,
+    output reg_rsp_t                              reg_rsp_o,
+    output logic                                  release_o,
+    output logic       [  BaudDivW-1:0]           baud_div_o,
+    output act_word_t  [  NumWheel-1:0]           wheel_staged_o,
+    output act_limit_t [  NumWheel-1:0]           wheel_limit_o,
+    output act_word_t  [   NumMtqW-1:0]           mtq_staged_o,
+    output act_limit_t [   NumMtqW-1:0]           mtq_limit_o,
+    output pwm_cfg_t   [   NumMtqW-1:0]           pwm_cfg_o,
+    input  logic                                  safe_mode_i,
+    input  logic       [  NumWheel-1:0]           wheel_busy_i,
+    input  logic       [  NumWheel-1:0][SeqW-1:0] wheel_seq_i,
+    input  act_word_t  [  NumWheel-1:0]           wheel_applied_i,
+    input  act_word_t  [   NumMtqW-1:0]           mtq_applied_i,
+    input  logic       [NumActChan-1:0]           clamp_magnitude_i,
+    input  logic       [NumActChan-1:0]           clamp_slew_i,
+    input  logic       [NumActChan-1:0]           check_err_i
+);
+
+  localparam int unsigned ChanSelW = 4;
+  localparam int unsigned PageLsb = 8;
+  localparam int unsigned ReleaseCntW = 16;
+
+  // Request decode
+  reg_off_t offset;
+  logic is_read;
+  logic is_write;
+  logic write_allowed;
+  logic in_wheel;
+  logic in_mtq;
+  logic [ChanSelW-1:0] chan;
+  reg_off_t chan_reg;
+  logic unused_addr;
+
+  assign offset        = reg_req_i.addr[RegOffW-1:0];
+  assign unused_addr   = ^reg_req_i.addr[RegAddrBits-1:RegOffW];
+  assign is_read       = reg_req_i.valid && !reg_req_i.write;
+  assign is_write      = reg_req_i.valid && reg_req_i.write;
+  assign write_allowed = is_write && (reg_req_i.src == REG_SRC_DRAIN);
+  assign in_wheel      = (offset[RegOffW-1:PageLsb] == ActWheelBase[RegOffW-1:PageLsb]);
+  assign in_mtq        = (offset[RegOffW-1:PageLsb] == ActMtqBase[RegOffW-1:PageLsb]);
+  assign chan          = offset[ActStrideW+:ChanSelW];
+  assign chan_reg      = offset & reg_off_t'((1 << ActStrideW) - 1);
+
+  // Registers
+  logic [BaudDivW-1:0] baud_div_q;
+  act_word_t [NumWheel-1:0] wheel_staged_q;
+  act_limit_t [NumWheel-1:0] wheel_limit_q;
+  act_word_t [NumMtqW-1:0] mtq_staged_q;
+  act_limit_t [NumMtqW-1:0] mtq_limit_q;
+  pwm_cfg_t [NumMtqW-1:0] pwm_cfg_q;
+  logic [NumActChan-1:0] clamp_magnitude_q;
+  logic [NumActChan-1:0] clamp_slew_q;
+  logic [NumActChan-1:0] check_err_q;
+  logic [ReleaseCntW-1:0] release_count_q;
+  logic release_write;
+
+  assign release_write = write_allowed && (offset == ActRelease);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      baud_div_q      <= BaudDivW'(BaudDivReset);
+      wheel_staged_q  <= '0;
+      wheel_limit_q   <= {NumWheel{ActLimitReset}};
+      mtq_staged_q    <= '0;
+      mtq_limit_q     <= {NumMtqW{ActLimitReset}};
+      pwm_cfg_q       <= {NumMtqW{PwmCfgReset}};
+      release_count_q <= '0;
+    end else if (write_allowed) begin
+      if (offset == ActBaudDiv) begin
+        baud_div_q <= BaudDivW'(apply_strb(word_t'(baud_div_q), reg_req_i.wdata, reg_req_i.strb));
+      end
+      if (release_write) begin
+        release_count_q <= release_count_q + 1'b1;
+      end
+      for (int w = 0; w < NumWheel; w++) begin
+        if (in_wheel && chan == ChanSelW'(w)) begin
+          unique case (chan_reg)
+            ActChanCmd: begin
+              wheel_staged_q[w] <= act_word(
+                  CmdW'(apply_strb(
+                      word_t'(wheel_staged_q[w].value), reg_req_i.wdata, reg_req_i.strb))
+              );
+            end
+            ActChanLimit: begin
+              wheel_limit_q[w] <= apply_strb(wheel_limit_q[w], reg_req_i.wdata, reg_req_i.strb);
+            end
+            default: ;
+          endcase
+        end
+      end
+      for (int m = 0; m < int'(NumMtq); m++) begin
+        if (in_mtq && chan == ChanSelW'(m)) begin
+          unique case (chan_reg)
+            ActChanCmd: begin
+              mtq_staged_q[m] <= act_word(CmdW'(apply_strb(word_t'(mtq_staged_q[m].value),
+                                                           reg_req_i.wdata, reg_req_i.strb)));
+            end
+            ActChanLimit: begin
+              mtq_limit_q[m] <= apply_strb(mtq_limit_q[m], reg_req_i.wdata, reg_req_i.strb);
+            end
+            ActChanPwm: begin
+              pwm_cfg_q[m] <=
+                  pwm_cfg_t'(apply_strb(word_t'(pwm_cfg_q[m]), reg_req_i.wdata, reg_req_i.strb));
+            end
+            default: ;
+          endcase
+        end
+      end
+    end
+  end
+
+  // Sticky flags, cleared by writing ones
+  logic [NumActChan-1:0] clamp_magnitude_clear;
+  logic [NumActChan-1:0] clamp_slew_clear;
+  logic [NumActChan-1:0] check_err_clear;
+
+  always_comb begin
+    clamp_magnitude_clear = '0;
+    clamp_slew_clear      = '0;
+    check_err_clear       = '0;
+    if (write_allowed && offset == ActClamp) begin
+      clamp_magnitude_clear = reg_req_i.wdata[NumActChan-1:0] & {NumActChan{reg_req_i.strb[0]}};
+      clamp_slew_clear = reg_req_i.wdata[ClampSlewLsb+:NumActChan]
+                         & {NumActChan{reg_req_i.strb[ClampSlewLsb/ByteW]}};
+    end
+    if (write_allowed && offset == ActCheckErr) begin
+      check_err_clear = reg_req_i.wdata[NumActChan-1:0] & {NumActChan{reg_req_i.strb[0]}};
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clamp_magnitude_q <= '0;
+      clamp_slew_q      <= '0;
+      check_err_q       <= '0;
+    end else begin
+      clamp_magnitude_q <= (clamp_magnitude_q & ~clamp_magnitude_clear) | clamp_magnitude_i;
+      clamp_slew_q      <= (clamp_slew_q & ~clamp_slew_clear) | clamp_slew_i;
+      check_err_q       <= (check_err_q & ~check_err_clear) | check_err_i;
+    end
+  end
+
+  // Read mux
+  word_t rdata;
+  logic  mapped;
+
+  always_comb begin
+    rdata  = '0;
+    mapped = 1'b0;
+    unique case (offset)
+      ActRelease: begin
+        mapped = 1'b1;
+        rdata  = word_t'(release_count_q);
+      end
+      ActStatus: begin
+        mapped               = 1'b1;
+        rdata[NumWheel-1:0]  = wheel_busy_i;
+        rdata[StatusSafeBit] = safe_mode_i;
+      end
+      ActClamp: begin
+        mapped                          = 1'b1;
+        rdata[NumActChan-1:0]           = clamp_magnitude_q;
+        rdata[ClampSlewLsb+:NumActChan] = clamp_slew_q;
+      end
+      ActCheckErr: begin
+        mapped                = 1'b1;
+        rdata[NumActChan-1:0] = check_err_q;
+      end
+      ActBaudDiv: begin
+        mapped = 1'b1;
+        rdata  = word_t'(baud_div_q);
+      end
+      default: ;
+    endcase
+
+    for (int w = 0; w < NumWheel; w++) begin
+      if (in_wheel && chan == ChanSelW'(w)) begin
+        mapped = 1'b1;
+        unique case (chan_reg)
+          ActChanCmd:     rdata = word_t'(wheel_staged_q[w].value);
+          ActChanLimit:   rdata = wheel_limit_q[w];
+          ActChanApplied: rdata = {8'h00, wheel_seq_i[w], wheel_applied_i[w].value};
+          default:        mapped = 1'b0;
+        endcase
+      end
+    end
+
+    for (int m = 0; m < int'(NumMtq); m++) begin
+      if (in_mtq && chan == ChanSelW'(m)) begin
+        mapped = 1'b1;
+        unique case (chan_reg)
+          ActChanCmd:     rdata = word_t'(mtq_staged_q[m].value);
+          ActChanLimit:   rdata = mtq_limit_q[m];
+          ActChanApplied: rdata = word_t'(mtq_applied_i[m].value);
+          ActChanPwm:     rdata = word_t'(pwm_cfg_q[m]);
+          default:        mapped = 1'b0;
+        endcase
+      end
+    end
+  end
+
+  reg_rsp_t rsp_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_q <= '0;
+    end else begin
+      rsp_q.valid <= reg_req_i.valid;
+      rsp_q.rdata <= is_read ? rdata : '0;
+      rsp_q.err   <= reg_req_i.valid && (!mapped || (is_write && !write_allowed));
+    end
+  end
+
+  assign reg_rsp_o      = rsp_q;
+  assign release_o      = release_write;
+  assign baud_div_o     = baud_div_q;
+  assign wheel_staged_o = wheel_staged_q;
+  assign wheel_limit_o  = wheel_limit_q;
+  assign mtq_staged_o   = mtq_staged_q;
+  assign mtq_limit_o    = mtq_limit_q;
+  assign pwm_cfg_o      = pwm_cfg_q;
+
+  `DOR_ASSERT(ResponseOneCycleLater_A, reg_req_i.valid |=> reg_rsp_o.valid)
+  `DOR_ASSERT(NoResponseWithoutRequest_A, !reg_req_i.valid |=> !reg_rsp_o.valid)
+  `DOR_ASSERT(HostWriteRefused_A, is_write && reg_req_i.src != REG_SRC_DRAIN |=> reg_rsp_o.err)
+  `DOR_ASSERT(ReleaseOnlyFromDrain_A, release_o |-> reg_req_i.src == REG_SRC_DRAIN)
+  `DOR_ASSERT_KNOWN(RequestValidKnown_A, reg_req_i.valid)
+
+endmodule

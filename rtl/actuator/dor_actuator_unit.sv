@@ -1,0 +1,229 @@
+// Actuator output unit: limited wheel commands as UART frames, torquer PWM, safe pattern.
+//
+// Committed stores stage commands and duties, and a write to RELEASE limits
+// them all at once and sends one frame per wheel. Check-bit failures on the way
+// to the outputs come out one at a time as ERR_ACT_CHECK with the channel
+// number as detail. While safe_mode_i is high every inhibit line is asserted and
+// every gate is off, in the same cycle.
+`include "dor_assert.svh"
+
+module dor_actuator_unit
+  import dor_pkg::*;
+  import dor_periph_pkg::*;
+#(
+    parameter  int unsigned NumWheel = 4,
+    parameter  int unsigned NumMtq   = 3,
+    localparam int unsigned NumMtqW  = (NumMtq == 0) ? 1 : NumMtq
+) (
+    input  logic                                    clk_i,
+    input  logic                                    rst_ni,
+    input  reg_req_t                                reg_req_i,
+    output reg_rsp_t                                reg_rsp_o,
+    input  logic                                    safe_mode_i,
+    output logic       [NumWheel-1:0]               wheel_tx_o,
+    output logic       [NumWheel-1:0]               wheel_inhibit_o,
+    output logic       [ NumMtqW-1:0][NumGates-1:0] mtq_gate_o,
+    output err_event_t                              err_o,
+    output logic                                    irq_o
+);
+
+  logic release_write;
+  logic release_q;
+  logic [BaudDivW-1:0] baud_div;
+  act_word_t [NumWheel-1:0] wheel_staged;
+  act_limit_t [NumWheel-1:0] wheel_limit;
+  act_word_t [NumWheel-1:0] wheel_applied;
+  act_word_t [NumMtqW-1:0] mtq_staged;
+  act_limit_t [NumMtqW-1:0] mtq_limit;
+  act_word_t [NumMtqW-1:0] mtq_applied;
+  pwm_cfg_t [NumMtqW-1:0] pwm_cfg;
+  logic [NumWheel-1:0] wheel_busy;
+  logic [NumWheel-1:0] wheel_done;
+  logic [NumWheel-1:0][SeqW-1:0] wheel_seq;
+  logic [NumWheel-1:0] wheel_tx;
+  logic [NumMtqW-1:0][NumGates-1:0] mtq_gate;
+  logic [NumActChan-1:0] clamp_magnitude;
+  logic [NumActChan-1:0] clamp_slew;
+  logic [NumActChan-1:0] check_err;
+
+  dor_actuator_regs #(
+      .NumWheel(NumWheel),
+      .NumMtq  (NumMtq)
+  ) u_regs (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .reg_req_i        (reg_req_i),
+      .reg_rsp_o        (reg_rsp_o),
+      .release_o        (release_write),
+      .baud_div_o       (baud_div),
+      .wheel_staged_o   (wheel_staged),
+      .wheel_limit_o    (wheel_limit),
+      .mtq_staged_o     (mtq_staged),
+      .mtq_limit_o      (mtq_limit),
+      .pwm_cfg_o        (pwm_cfg),
+      .safe_mode_i      (safe_mode_i),
+      .wheel_busy_i     (wheel_busy),
+      .wheel_seq_i      (wheel_seq),
+      .wheel_applied_i  (wheel_applied),
+      .mtq_applied_i    (mtq_applied),
+      .clamp_magnitude_i(clamp_magnitude),
+      .clamp_slew_i     (clamp_slew),
+      .check_err_i      (check_err)
+  );
+
+  // Frames go out the cycle after the limiters took the release
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_q <= 1'b0;
+    end else begin
+      release_q <= release_write && !safe_mode_i;
+    end
+  end
+
+  // Wheels
+  for (genvar w = 0; w < NumWheel; w++) begin : gen_wheel
+    logic limit_err;
+    logic tx_err;
+
+    dor_act_limit u_limit (
+        .clk_i            (clk_i),
+        .rst_ni           (rst_ni),
+        .release_i        (release_write),
+        .safe_mode_i      (safe_mode_i),
+        .staged_i         (wheel_staged[w]),
+        .limit_i          (wheel_limit[w]),
+        .applied_o        (wheel_applied[w]),
+        .clamp_magnitude_o(clamp_magnitude[w]),
+        .clamp_slew_o     (clamp_slew[w]),
+        .check_err_o      (limit_err)
+    );
+
+    dor_wheel_tx #(
+        .WheelIndex(w)
+    ) u_tx (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .send_i     (release_q),
+        .command_i  (wheel_applied[w]),
+        .baud_div_i (baud_div),
+        .safe_mode_i(safe_mode_i),
+        .tx_o       (wheel_tx[w]),
+        .busy_o     (wheel_busy[w]),
+        .done_o     (wheel_done[w]),
+        .check_err_o(tx_err),
+        .seq_o      (wheel_seq[w])
+    );
+
+    assign check_err[w] = limit_err || tx_err;
+  end
+
+  for (genvar c = NumWheel; c < MaxWheel; c++) begin : gen_no_wheel
+    assign clamp_magnitude[c] = 1'b0;
+    assign clamp_slew[c]      = 1'b0;
+    assign check_err[c]       = 1'b0;
+  end
+
+  // Torquers
+  for (genvar m = 0; m < NumMtq; m++) begin : gen_mtq
+    logic limit_err;
+    logic pwm_err;
+
+    dor_act_limit u_limit (
+        .clk_i            (clk_i),
+        .rst_ni           (rst_ni),
+        .release_i        (release_write),
+        .safe_mode_i      (safe_mode_i),
+        .staged_i         (mtq_staged[m]),
+        .limit_i          (mtq_limit[m]),
+        .applied_o        (mtq_applied[m]),
+        .clamp_magnitude_o(clamp_magnitude[MaxWheel+m]),
+        .clamp_slew_o     (clamp_slew[MaxWheel+m]),
+        .check_err_o      (limit_err)
+    );
+
+    dor_mtq_pwm u_pwm (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .duty_i     (mtq_applied[m]),
+        .cfg_i      (pwm_cfg[m]),
+        .safe_mode_i(safe_mode_i),
+        .gate_o     (mtq_gate[m]),
+        .check_err_o(pwm_err)
+    );
+
+    assign check_err[MaxWheel+m] = limit_err || pwm_err;
+  end
+
+  for (genvar c = MaxWheel + NumMtq; c < NumActChan; c++) begin : gen_no_mtq
+    assign clamp_magnitude[c] = 1'b0;
+    assign clamp_slew[c]      = 1'b0;
+    assign check_err[c]       = 1'b0;
+  end
+
+  if (NumMtq == 0) begin : gen_mtq_absent
+    logic unused_mtq;
+
+    assign unused_mtq  = ^{mtq_staged, mtq_limit, pwm_cfg};
+    assign mtq_applied = '0;
+    assign mtq_gate    = '0;
+  end
+
+  // Check errors leave one per cycle, lowest channel first
+  logic [NumActChan-1:0] err_pending_q;
+  logic [NumActChan-1:0] err_all;
+  logic [NumActChan-1:0] err_pick;
+  logic [ActChanW-1:0] err_chan;
+  err_event_t err_q;
+
+  assign err_all  = err_pending_q | check_err;
+  assign err_pick = err_all & (~err_all + 1'b1);
+
+  always_comb begin
+    err_chan = '0;
+    for (int c = 0; c < NumActChan; c++) begin
+      if (err_pick[c]) begin
+        err_chan = ActChanW'(c);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_pending_q <= '0;
+      err_q         <= '0;
+    end else begin
+      err_pending_q <= err_all & ~err_pick;
+      err_q.valid   <= |err_all;
+      err_q.detail  <= word_t'(err_chan);
+    end
+  end
+
+  // Frame-done interrupt when the last wheel goes idle
+  logic any_busy_q;
+  logic irq_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      any_busy_q <= 1'b0;
+      irq_q      <= 1'b0;
+    end else begin
+      any_busy_q <= |wheel_busy;
+      irq_q      <= any_busy_q && !(|wheel_busy) && (|wheel_done);
+    end
+  end
+
+  // Safe pattern on the pins
+  assign wheel_tx_o      = wheel_tx;
+  assign wheel_inhibit_o = {NumWheel{safe_mode_i}};
+  assign mtq_gate_o      = safe_mode_i ? '0 : mtq_gate;
+  assign err_o           = err_q;
+  assign irq_o           = irq_q;
+
+  `DOR_ASSERT_INIT(WheelsFit_A, NumWheel >= 1 && NumWheel <= MaxWheel)
+  `DOR_ASSERT_INIT(TorquersFit_A, NumMtq <= MaxMtq)
+  `DOR_ASSERT(InhibitWithSafeMode_A, safe_mode_i |-> &wheel_inhibit_o)
+  `DOR_ASSERT(GatesLowInSafeMode_A, safe_mode_i |-> mtq_gate_o == '0)
+  `DOR_ASSERT(ErrorPickOneHot_A, $onehot0(err_pick))
+  `DOR_ASSERT(ErrorNotLost_A, check_err != '0 |=> err_q.valid)
+
+endmodule

@@ -1,0 +1,270 @@
+// Star-tracker frame parser: sync, length, payload and CRC-16 over length and payload.
+//
+// We hunt for the sync byte, collect the payload into a working buffer and copy
+// it to the good-frame buffer in the cycle the CRC matches. A CRC mismatch, a
+// framing error, a length over the buffer (overrun) or a gap between bytes over
+// the limit drops the frame and counts it. The stamp is the time seen at the
+// start bit of the sync byte.
+`include "dor_assert.svh"
+
+module dor_tracker_frame
+  import dor_pkg::*;
+  import dor_periph_pkg::*;
+(
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  word_t                     time_i,
+    input  logic                      start_i,
+    input  logic                      rx_busy_i,
+    input  logic                      byte_valid_i,
+    input  logic                      framing_err_i,
+    input  byte_t                     byte_i,
+    input  logic           [GapW-1:0] gap_limit_i,
+    input  logic                      inj_valid_i,
+    input  logic           [     5:0] inj_bit_i,
+    input  logic                      latch_i,
+    input  logic                      health_clear_i,
+    input  logic                      count_clear_i,
+    output tracker_frame_t            frame_o,
+    output logic                      frame_done_o,
+    output uart_health_t              health_o,
+    output uart_count_t               count_o
+);
+
+  localparam int unsigned PosW = FrameLenW;
+
+  typedef enum logic [2:0] {
+    FR_HUNT,
+    FR_LENGTH,
+    FR_PAYLOAD,
+    FR_CRC_HIGH,
+    FR_CRC_LOW
+  } frame_state_e;
+
+  frame_state_e state_q, state_d;
+  logic [PosW-1:0] pos_q, pos_d;
+  logic [FrameLenW-1:0] length_q, length_d;
+  crc16_t crc_q, crc_d;
+  crc16_t crc_next;
+  byte_t crc_high_q, crc_high_d;
+  word_t candidate_stamp_q;
+  word_t stamp_q, stamp_d;
+  logic [FrameMaxLen-1:0][ByteW-1:0] work_q;
+  logic [GapW-1:0] gap_q;
+  logic inj_pending_q;
+  logic [5:0] inj_bit_q;
+  byte_t data;
+  logic in_frame;
+  logic gap_expired;
+  logic good_frame;
+  logic crc_bad;
+  logic overrun;
+  logic frame_end;
+
+  assign in_frame = (state_q != FR_HUNT);
+
+  // Injection flips one bit of the frame, counting from the length byte
+  always_comb begin
+    data = byte_i;
+    if (inj_pending_q && in_frame && pos_q == PosW'(inj_bit_q[5:3])) begin
+      data[inj_bit_q[2:0]] = !byte_i[inj_bit_q[2:0]];
+    end
+  end
+
+  dor_crc16 u_crc (
+      .crc_i (crc_q),
+      .data_i(data),
+      .crc_o (crc_next)
+  );
+
+  assign gap_expired = in_frame && (gap_q >= gap_limit_i);
+
+  always_comb begin
+    state_d    = state_q;
+    pos_d      = pos_q;
+    length_d   = length_q;
+    crc_d      = crc_q;
+    crc_high_d = crc_high_q;
+    stamp_d    = stamp_q;
+    good_frame = 1'b0;
+    crc_bad    = 1'b0;
+    overrun    = 1'b0;
+
+    if (byte_valid_i) begin
+      unique case (state_q)
+        FR_HUNT: begin
+          if (byte_i == TrackerSync) begin
+            state_d = FR_LENGTH;
+            pos_d   = '0;
+            crc_d   = Crc16Init;
+            stamp_d = candidate_stamp_q;
+          end
+        end
+
+        FR_LENGTH: begin
+          crc_d    = crc_next;
+          pos_d    = pos_q + 1'b1;
+          length_d = FrameLenW'(data);
+          if (data > byte_t'(FrameMaxLen)) begin
+            overrun = 1'b1;
+            state_d = FR_HUNT;
+          end else if (data == '0) begin
+            state_d = FR_CRC_HIGH;
+          end else begin
+            state_d = FR_PAYLOAD;
+          end
+        end
+
+        FR_PAYLOAD: begin
+          crc_d = crc_next;
+          pos_d = pos_q + 1'b1;
+          if (pos_q == PosW'(length_q)) begin
+            state_d = FR_CRC_HIGH;
+          end
+        end
+
+        FR_CRC_HIGH: begin
+          crc_high_d = data;
+          pos_d      = pos_q + 1'b1;
+          state_d    = FR_CRC_LOW;
+        end
+
+        FR_CRC_LOW: begin
+          state_d = FR_HUNT;
+          if ({crc_high_q, data} == crc_q) begin
+            good_frame = 1'b1;
+          end else begin
+            crc_bad = 1'b1;
+          end
+        end
+
+        default: state_d = FR_HUNT;
+      endcase
+    end
+
+    // Framing errors and gaps drop the frame in progress
+    if (framing_err_i || gap_expired) begin
+      state_d = FR_HUNT;
+    end
+  end
+
+  assign frame_end = (byte_valid_i && (state_q == FR_CRC_LOW || (state_q == FR_LENGTH && overrun)))
+                     || (in_frame && (framing_err_i || gap_expired));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q           <= FR_HUNT;
+      pos_q             <= '0;
+      length_q          <= '0;
+      crc_q             <= Crc16Init;
+      crc_high_q        <= '0;
+      candidate_stamp_q <= '0;
+      stamp_q           <= '0;
+      gap_q             <= '0;
+      inj_pending_q     <= 1'b0;
+      inj_bit_q         <= '0;
+    end else begin
+      state_q    <= state_d;
+      pos_q      <= pos_d;
+      length_q   <= length_d;
+      crc_q      <= crc_d;
+      crc_high_q <= crc_high_d;
+      stamp_q    <= stamp_d;
+      if (start_i && !in_frame) begin
+        candidate_stamp_q <= time_i;
+      end
+      if (!in_frame || start_i || byte_valid_i || rx_busy_i) begin
+        gap_q <= '0;
+      end else if (!gap_expired) begin
+        gap_q <= gap_q + 1'b1;
+      end
+      if (inj_valid_i) begin
+        inj_pending_q <= 1'b1;
+        inj_bit_q     <= inj_bit_i;
+      end else if (frame_end) begin
+        inj_pending_q <= 1'b0;
+      end
+    end
+  end
+
+  // Working buffer, cleared at each sync byte
+  localparam int unsigned IndexW = $clog2(FrameMaxLen);
+
+  logic [IndexW-1:0] payload_index;
+
+  assign payload_index = IndexW'(pos_q - 1'b1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      work_q <= '0;
+    end else if (byte_valid_i && state_q == FR_HUNT && byte_i == TrackerSync) begin
+      work_q <= '0;
+    end else if (byte_valid_i && state_q == FR_PAYLOAD) begin
+      work_q[payload_index] <= data;
+    end
+  end
+
+  // Good frame buffer
+  tracker_frame_t frame_q;
+  logic frame_done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      frame_q      <= '0;
+      frame_done_q <= 1'b0;
+    end else begin
+      frame_done_q <= good_frame;
+      if (good_frame) begin
+        frame_q.valid   <= 1'b1;
+        frame_q.fresh   <= 1'b1;
+        frame_q.length  <= length_q;
+        frame_q.stamp   <= stamp_q;
+        frame_q.payload <= work_q;
+      end else if (latch_i) begin
+        frame_q.fresh <= 1'b0;
+      end
+    end
+  end
+
+  assign frame_o      = frame_q;
+  assign frame_done_o = frame_done_q;
+
+  // Health and frame counters
+  uart_health_t health_q;
+  uart_count_t  count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      health_q <= '0;
+      count_q  <= '0;
+    end else begin
+      if (health_clear_i) begin
+        health_q <= '0;
+      end else begin
+        health_q.crc     <= sat_inc(health_q.crc, crc_bad);
+        health_q.framing <= sat_inc(health_q.framing, framing_err_i);
+        health_q.overrun <= sat_inc(health_q.overrun, overrun);
+        health_q.timeout <= sat_inc(health_q.timeout, gap_expired);
+      end
+      if (count_clear_i) begin
+        count_q <= '0;
+      end else begin
+        if (good_frame && count_q.good != '1) begin
+          count_q.good <= count_q.good + 1'b1;
+        end
+        if (byte_valid_i && state_q == FR_HUNT && byte_i != TrackerSync && count_q.junk != '1) begin
+          count_q.junk <= count_q.junk + 1'b1;
+        end
+      end
+    end
+  end
+
+  assign health_o = health_q;
+  assign count_o  = count_q;
+
+  `DOR_ASSERT(LengthWithinBuffer_A, state_q == FR_PAYLOAD |-> length_q <= FrameLenW'(FrameMaxLen))
+  `DOR_ASSERT(OneFrameOutcome_A, !(good_frame && crc_bad))
+  `DOR_ASSERT(PayloadPosInRange_A, state_q == FR_PAYLOAD |-> pos_q <= PosW'(length_q))
+  `DOR_ASSERT(GoodFrameTakesBuffer_A, good_frame |=> frame_q.valid && frame_q.fresh)
+
+endmodule
