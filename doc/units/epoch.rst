@@ -1,0 +1,360 @@
+Epoch unit
+==========
+
+The epoch unit (``dor_epoch_unit``) sits between the main core's data port and every memory
+target. It holds the core's stores until the instructions that made them are verified, logs
+every value read from a device so that a rolled-back epoch reads the same values again, and
+keeps the count of verified and unverified epochs that the checkpoint works from. It contains
+four modules:
+
+- ``dor_epoch_ctrl`` counts retired instructions into epochs, decides when an epoch closes and
+  commits, and raises ``stall_o``;
+- ``dor_store_buffer`` is the 16-entry store FIFO with load forwarding and the in-order drain;
+- ``dor_io_log`` is the 32-entry replay log of device reads;
+- ``dor_data_router`` takes the core's requests, sends loads to the TCMs, the register fabric
+  and the AHB manager, gates device loads, and shares the register and AHB ports with the drain.
+
+The unit is on the core-complex reset. It has no registers of its own. Checkpointing and the
+store-buffer watermark come from the system register block through ``cfg_i``.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Type
+     - Use
+   * - ``dreq_i``, ``dreq_ready_o``, ``drsp_o``
+     - ``dreq_t``, ``drsp_t``
+     - main core data port
+   * - ``kill_i``, ``retire_i``, ``sync_wait_i``
+     - ``kill_t``, ``retire_t``
+     - main core flush of unretired requests, retire bundles, fence waiting in decode
+   * - ``match_i``
+     - ``tag_event_t``
+     - lockstep: tag of a data request whose compare passed, in request order
+   * - ``vret_i``, ``csr_ok_i``
+     - ``retire_t``
+     - lockstep: verified retire stream in tag order, CSR states agree
+   * - ``rewind_i``
+     - ``rewind_t``
+     - recovery: retry to a tag or rollback to the oldest unverified epoch
+   * - ``cfg_i``
+     - ``sys_cfg_t``
+     - ``ckpt_enable`` and ``sb_watermark`` are used
+   * - ``all_verified_o``, ``drained_o``, ``stall_o``
+     - logic
+     - to the core: every retired instruction verified, store buffer empty, hold issue
+   * - ``commit_o``, ``ckpt_valid_o``
+     - ``tag_event_t``, logic
+     - to the checkpoint: epoch commit with its last tag, the epoch checkpoint is whole
+   * - ``loads_idle_o``, ``replay_active_o``
+     - logic
+     - to recovery and the VIC: no load at a target, replay entries remain
+   * - ``released_pending_o``
+     - 5 bits
+     - released stores not yet drained, for the core reset's drain wait
+   * - ``itcm_load_req_o``, ``itcm_load_ready_i``, ``itcm_load_rsp_i`` (and DTCM)
+     - ``tcm_req_t``, ``tcm_rsp_t``
+     - core loads to the TCMs
+   * - ``itcm_drain_req_o``, ``itcm_drain_ready_i`` (and DTCM)
+     - ``tcm_req_t``
+     - released stores to the TCMs
+   * - ``reg_req_o``, ``reg_ready_i``, ``reg_rsp_i``
+     - ``reg_req_t``, ``reg_rsp_t``
+     - device loads (``REG_SRC_CORE``) and drains (``REG_SRC_DRAIN``) to the register fabric
+   * - ``ahb_req_o``, ``ahb_ready_i``, ``ahb_rsp_i``
+     - ``ahb_req_t``, ``ahb_rsp_t``
+     - AHB loads and drains
+   * - ``err_replay_o``, ``err_log_parity_o``, ``err_sb_uncommit_o``, ``err_sb_commit_o``
+     - ``err_event_t``
+     - ``ERR_REPLAY_DIV``, ``ERR_LOG_PARITY``, ``ERR_SB_UNCOMMIT``, ``ERR_SB_COMMIT``
+
+The parameters ``ItcmBytes`` and ``DtcmBytes`` set the TCM regions for the address decode.
+
+Epochs
+------
+
+The controller counts the main core's retires into the open epoch. The epoch closes after the
+retire that
+
+- reaches 128 instructions,
+- is serializing (``retire.serial``, which includes fences, trap and interrupt entries),
+- is a store that leaves no more free store-buffer entries than ``sb_watermark`` (reset value
+  4), which also covers a full buffer,
+- is a device read that fills the replay log.
+
+An instruction that waits for a commit closes the open epoch at the last retired instruction.
+This is the case for a fence in decode (``sync_wait_i``), for a device load behind a buffered
+device store of the open epoch, and for a device load that finds the log full. Without this
+rule a poll loop on a device register would wait forever for its own epoch.
+
+At most two epochs are unverified, one closed and one open. Two close rules need care here. The
+instructions already in EX, MEM and WB (three at most) retire even under ``stall_o``, so the
+unit raises ``stall_o`` while an epoch is closed and the open one is four retires away from 128
+instructions. The buffer and log rules cannot be foreseen like that, so while a closed epoch is
+pending they do not close at once. The request is kept and the open epoch closes at the last
+retired instruction as soon as the older epoch commits. A waiting instruction is handled the same
+way. ``stall_o`` is also high while two epochs are closed.
+
+An epoch commits in the cycle its last instruction arrives on ``vret_i`` with ``csr_ok_i`` high.
+While ``csr_ok_i`` is low the commit is held. At the commit ``commit_o`` carries the last tag, the
+stores of the epoch are released and its log entries are freed.
+
+``ckpt_enable`` takes effect at a commit. With checkpointing off there are no epochs:
+``commit_o`` stays low, ``stall_o`` stays low, and every verified instruction releases its stores
+and frees its log entries in the same cycle (again only while ``csr_ok_i`` is high). When the bit
+is set again, it takes effect at the next verified instruction, and the instructions retired
+after it open the first epoch. ``ckpt_valid_o`` is low after reset, low while checkpointing is
+off, and rises at the first commit after checkpointing is on.
+
+``all_verified_o`` is registered. It covers the retires up to the previous cycle, so a core that
+checks its own pipeline is empty can use it for serializing instructions.
+
+Rewind
+~~~~~~
+
+A retry (``rewind_i.rollback`` low) restarts at a tag whose older instructions are all verified.
+The controller drops closed epochs that start at or after the tag and cuts the closed epoch that
+holds the tag just before it, so a closed epoch never holds an instruction that runs again. A
+rollback drops every unverified epoch, and the open epoch starts at the rewind tag. Commits are
+suppressed in the rewind cycle.
+
+Store buffer
+------------
+
+Each entry holds one store: word address, byte offset, byte strobes, size, target, device flag,
+tag, the data in its byte lanes with 7 SECDED check bits (``dor_secded_enc`` and
+``dor_secded_dec`` of the TCM), and a parity bit over the address fields. One store is accepted
+per cycle and ``dreq_ready_o`` is low for a store while all 16 entries are used.
+
+An entry is released by a commit whose tag is at or after its own, or by its own verification
+with checkpointing off. Released entries drain in order through a one-entry output stage to the
+ITCM, DTCM, register fabric or AHB port, one per cycle while the target is ready. An entry stays
+in the buffer, and visible to loads, until its target accepts it.
+
+An unreleased entry is squashed by ``kill_i`` when it has not retired and its tag is at or after
+the kill tag, by a retry when its tag is at or after the rewind tag, and by every rollback.
+Released entries are never squashed. A store that arrives in the cycle of a kill that covers it,
+or in a rewind cycle, is dropped.
+
+Loads and forwarding
+--------------------
+
+A load takes one of two slots, and the core gets its responses in request order, at least two
+cycles after the request. A TCM load goes to the TCM load port in its request cycle, and
+``dreq_ready_o`` for it follows the TCM's ready. The response reaches the core in the cycle the
+TCM answers, two cycles after the grant, which is the load's WB stage. AHB memory loads go to
+the AHB manager and are not logged.
+
+Loads to a TCM or AHB memory compare their word address with every entry in the request cycle.
+For each byte lane the youngest entry that writes that lane is selected and the selection is
+registered. In the next cycle the four selected words are SECDED-corrected, and the bytes are
+merged over the memory data when it arrives. The merge is a byte multiplexer after the TCM's
+output register, so it never shares a cycle with the TCM's own correction.
+
+.. list-table:: A core load meets buffered stores to its word
+   :header-rows: 1
+
+   * - Situation
+     - Outcome
+   * - one or more entries write some lanes of the word
+     - each such lane takes the youngest entry's byte, the other lanes the memory data
+   * - the matching entry is released and is accepted by its target in the load's request cycle
+     - the byte is still taken from the buffer
+   * - the matching entry left the buffer in an earlier cycle
+     - the TCM returns the drained value; it forwards its own read-modify-write to later reads
+   * - a store to the word arrives after the load
+     - not seen by the load
+   * - a forwarded word is uncorrectable, or any entry has bad address parity
+     - ``drsp.ecc_err`` is set, the entry is reported as below
+
+A response to the core carries ``err`` for a register or AHB error (including an AHB timeout)
+and ``ecc_err`` for an uncorrectable TCM word or forwarded word. Loads to no region are answered
+with ``err`` without a target access.
+
+Device loads
+------------
+
+A load to the device registers or to an AHB device (``region_is_device``, which includes the
+counter CSR reads of the timer block) takes a slot and waits there until all of these hold:
+
+- its request matched on ``match_i``;
+- every older instruction is verified;
+- no older device store is in the store buffer (those present when the load arrived are
+  tracked until they leave);
+- the log has room, unless a replay is active.
+
+A load with ``addr_ok`` low never reaches a device. It is answered with a zero word without
+waiting, and the core retires it flagged. A waiting load that is killed or rewound is answered
+the same way. The match stream follows request order, so the router pairs each match with the
+oldest request still waiting for one. A killed request keeps its place until its own match
+arrives, because a reissued request with the same tag could otherwise take the stale match.
+This rule assumes the lockstep emits matches in request order. A request whose compare failed
+gets no match, and one such gap is skipped.
+
+When the load may go and replay entries remain, it takes the next logged value, and its address
+must equal the logged address. Otherwise it is issued to the register fabric or the AHB manager,
+and the address, data and ``err`` are appended to the log when the response arrives, not when
+the load retires. A read that is still outstanding during a rewind is therefore logged, and the
+re-executed load takes the logged value. A device read that has passed its gate is never cancelled, so the
+core must not take an interrupt while a device load is outstanding. ``loads_idle_o`` is low while any load is issued and not yet
+answered, including a device read waiting for its AHB response, and recovery waits for it
+before the rewind. A device load that waits in its slot is not counted.
+
+Replay log
+----------
+
+The log is a FIFO of 32 entries (address, data, ``err``, tag and a parity bit) with these
+pointers:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pointer
+     - Points at
+   * - head
+     - first entry of the oldest unverified epoch (moves at a commit)
+   * - verify
+     - first entry of an unverified instruction (follows ``vret_i``, one entry a cycle)
+   * - replay
+     - next entry to hand out; equal to the tail unless a replay is active
+   * - tail
+     - next free entry
+
+A retry moves the replay pointer to the verify pointer, which is the first entry at or after the
+rewind tag. A rollback moves it to the head. ``replay_active_o`` is high while the replay pointer
+is behind the tail, and the VIC masks interrupts meanwhile. When an epoch closes, its end in the
+log is the replay pointer. A device load younger than the closing tag may already have its entry,
+and that entry is left out of the closing epoch.
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Raised when
+     - Effect in the unit
+   * - ``ERR_SB_COMMIT`` (reset class)
+     - a released entry shows bad address parity or an uncorrectable word, at a lookup, at the
+       drain or at a forward, or a bad entry is released
+     - the entry is blocked, so it and every younger store stay in the buffer
+   * - ``ERR_SB_UNCOMMIT`` (rollback class)
+     - the same in an unreleased entry
+     - the entry is blocked and the rollback squashes it
+   * - ``ERR_REPLAY_DIV`` (reset class)
+     - a replayed load's address differs from the logged one
+     - the load gets ``ecc_err``, the entry stays
+   * - ``ERR_LOG_PARITY`` (reset class)
+     - the entry to be replayed fails its parity
+     - the load gets ``ecc_err``, the entry stays
+
+Address parity of every entry is checked at each load lookup. Each event is registered and
+names the word address of the entry or the address of the load.
+
+Shared ports
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests that meet
+     - Outcome
+   * - a device load and a drain on the register fabric or the AHB port
+     - the load goes first, unless the drain was already offered and not taken; an offer stays
+       on the port until it is accepted
+   * - a drain and an APB access on one register
+     - the fabric serves the data side first (see the register fabric), so an APB write lands
+       after the drained store and an APB read returns the value after it
+   * - a drain and a core load on one TCM
+     - the TCM serves the load first; the unit keeps forwarding the entry until the drain is
+       accepted
+   * - a device load and an older device store to any device
+     - the load waits until the store has been accepted by its target, and requests an epoch
+       close if the store is not released
+   * - AHB transfers
+     - at most four outstanding, answered in order; write responses are ignored here, since the
+       AHB manager reports store errors itself
+
+Reset
+-----
+
+In reset every slot, entry, pointer and event is cleared and no request leaves the unit.
+Buffered stores are lost, which is why the safety manager waits a bounded time for
+``released_pending_o`` to reach zero before it resets the core complex. Responses that a TCM or the AHB manager returns after the reset for a request
+made before it are ignored. The core's first tag after reset is 0.
+
+Verification
+------------
+
+The testbench ``tb_epoch_unit`` drives the unit with a core model and target models and checks
+it against a reference model written from this description. The core model issues random
+programs of loads, stores, serializing instructions, fences and traps with consecutive tags,
+keeps at most three instructions in flight and two loads outstanding, and honours ``stall_o``
+and ``dreq_ready_o``. The lockstep model sends matches 2 to 6 cycles after each request and
+verifies retired instructions after a random lag. A recovery model flushes the core, waits for
+verification and ``loads_idle_o``, and rewinds. The TCM models answer in exactly two cycles, the
+register fabric in one and the AHB model after random wait states.
+
+The reference model checks every load word against the program-order memory image, every device
+load against the value the device gave for it, each drain against the next store in program order
+(address, strobes, data), that no store drains before it is verified (or, with checkpointing
+always on, committed), that each device load is read once, in order, after its match, after every
+older instruction is verified and after every older device store has drained, and the final
+memory contents. Commits must advance, follow verification and hold while ``csr_ok_i`` is low.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+   * - ``epoch_random``
+     - 2,000 random instructions with traps, flagged instructions and ``addr_ok`` faults
+   * - ``epoch_mix``
+     - 3,000 instructions with rollbacks, checkpointing switched on and off, ``csr_ok_i`` low
+       for short spells
+   * - ``epoch_stress``
+     - as ``epoch_mix`` with 40% device accesses, slow drains, AHB waits and a verification lag
+       of up to 40 cycles
+   * - ``epoch_off``
+     - checkpointing off throughout
+   * - ``epoch_long_epochs``
+     - few stores, no serializing instructions and a lag of 100 to 200 cycles, so epochs end at
+       128 instructions and the third-epoch stall is taken
+   * - ``epoch_log_fill``
+     - mostly device loads with rollbacks, so the log fills, closes epochs and is replayed
+   * - ``epoch_sbfull_lag``
+     - store bursts with a lag of 30 to 60 cycles and slow drains, so the buffer fills while
+       verification lags
+   * - ``epoch_dr01_on``, ``epoch_dr01_off``
+     - device store then device load on the same register and on an AHB device, over and over,
+       checkpointing on and off; must finish
+   * - ``epoch_case3_rollback``, ``epoch_case3_retry``
+     - an AHB device read with 20 wait states, recovery requested while it is outstanding; the
+       re-executed load takes the logged value and the device is read once
+   * - ``epoch_replay_verified``
+     - a device load verified in an epoch whose commit is held by ``csr_ok_i``, then a rollback
+   * - ``epoch_replay_div``
+     - the re-executed device load reads another address: one ``ERR_REPLAY_DIV``, no second
+       device read
+   * - ``epoch_sb_commit_err``
+     - two bits flipped in the fourth of six released stores: one ``ERR_SB_COMMIT`` naming it,
+       exactly three stores drained
+   * - ``epoch_sb_commit_parity``
+     - the same with a strobe bit of the fourth entry flipped, so its address parity fails
+   * - ``epoch_sb_uncommit_err``
+     - an address bit flipped in an unreleased store, then a load: ``ERR_SB_UNCOMMIT``, the load
+       gets ``ecc_err``, a rollback squashes the entry and the program completes correctly
+   * - ``epoch_reset``
+     - a reset in mid-traffic, no requests in reset, stale target responses after it, a request
+       in the first cycle after it, then a new program from the memory left behind
+
+Concurrent assertions in the RTL check, among others, that only released entries drain, that
+squashed entries are the youngest, that the FIFO pointers agree with the valid bits, that no
+instruction retires into a third epoch, that a closed epoch never holds an unretired instruction,
+that device reads obey the issue rule, and that nothing is appended to the log during a replay.
+Each test runs with ``make test-epoch_NAME``.

@@ -1,0 +1,12 @@
+-Irtl/include
+rtl/pkg/dor_pkg.sv
+rtl/pkg/dor_mem_pkg.sv
+rtl/pkg/dor_epoch_pkg.sv
+rtl/mem/dor_secded_enc.sv
+rtl/mem/dor_secded_dec.sv
+rtl/epoch/dor_epoch_ctrl.sv
+rtl/epoch/dor_store_buffer.sv
+rtl/epoch/dor_io_log.sv
+rtl/epoch/dor_data_router.sv
+rtl/epoch/dor_epoch_unit.sv
+dv/epoch/tb_epoch_unit.sv

@@ -1,0 +1,1327 @@
+// Unit testbench of the epoch unit: a core model, target models and a reference model
+`timescale 1ns / 1ps
+
+module tb_epoch_unit;
+  import dor_pkg::*;
+  import dor_epoch_pkg::*;
+
+  localparam int unsigned ItcmBytes = 65536;
+  localparam int unsigned DtcmBytes = 65536;
+  localparam int Never = 32'h7fff_ffff;
+  localparam int PipeDepth = 3;
+  localparam int MatchDelayMax = 6;
+  localparam int TagSpace = 1 << TagW;
+
+  // Clock and reset
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  // DUT ports
+  dreq_t      dreq;
+  logic       dreq_ready;
+  drsp_t      drsp;
+  kill_t      kill;
+  retire_t    retire;
+  logic       sync_wait;
+  tag_event_t match;
+  retire_t    vret;
+  logic       csr_ok;
+  rewind_t    rewind;
+  sys_cfg_t   cfg;
+  logic       all_verified;
+  logic       drained;
+  logic       stall;
+  tag_event_t commit;
+  logic       ckpt_valid;
+  logic       loads_idle;
+  logic       replay_active;
+  logic [SbPtrW-1:0] released_pending;
+  tcm_req_t   itcm_load_req, dtcm_load_req, itcm_drain_req, dtcm_drain_req;
+  logic       itcm_load_ready, dtcm_load_ready, itcm_drain_ready, dtcm_drain_ready;
+  tcm_rsp_t   itcm_load_rsp, dtcm_load_rsp;
+  reg_req_t   reg_req;
+  logic       reg_ready;
+  reg_rsp_t   reg_rsp;
+  ahb_req_t   ahb_req;
+  logic       ahb_ready;
+  ahb_rsp_t   ahb_rsp;
+  err_event_t err_replay, err_log_parity, err_sb_uncommit, err_sb_commit;
+
+  dor_epoch_unit #(
+    .ItcmBytes (ItcmBytes),
+    .DtcmBytes (DtcmBytes)
+  ) dut (
+    .clk_i              (clk),
+    .rst_ni             (rst_n),
+    .dreq_i             (dreq),
+    .dreq_ready_o       (dreq_ready),
+    .drsp_o             (drsp),
+    .kill_i             (kill),
+    .retire_i           (retire),
+    .sync_wait_i        (sync_wait),
+    .match_i            (match),
+    .vret_i             (vret),
+    .csr_ok_i           (csr_ok),
+    .rewind_i           (rewind),
+    .cfg_i              (cfg),
+    .all_verified_o     (all_verified),
+    .drained_o          (drained),
+    .stall_o            (stall),
+    .commit_o           (commit),
+    .ckpt_valid_o       (ckpt_valid),
+    .loads_idle_o       (loads_idle),
+    .replay_active_o    (replay_active),
+    .released_pending_o (released_pending),
+    .itcm_load_req_o    (itcm_load_req),
+    .itcm_load_ready_i  (itcm_load_ready),
+    .itcm_load_rsp_i    (itcm_load_rsp),
+    .dtcm_load_req_o    (dtcm_load_req),
+    .dtcm_load_ready_i  (dtcm_load_ready),
+    .dtcm_load_rsp_i    (dtcm_load_rsp),
+    .itcm_drain_req_o   (itcm_drain_req),
+    .itcm_drain_ready_i (itcm_drain_ready),
+    .dtcm_drain_req_o   (dtcm_drain_req),
+    .dtcm_drain_ready_i (dtcm_drain_ready),
+    .reg_req_o          (reg_req),
+    .reg_ready_i        (reg_ready),
+    .reg_rsp_i          (reg_rsp),
+    .ahb_req_o          (ahb_req),
+    .ahb_ready_i        (ahb_ready),
+    .ahb_rsp_i          (ahb_rsp),
+    .err_replay_o       (err_replay),
+    .err_log_parity_o   (err_log_parity),
+    .err_sb_uncommit_o  (err_sb_uncommit),
+    .err_sb_commit_o    (err_sb_commit)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Test knobs
+  string test_name;
+  int    n_insn = 2000;
+  int    max_cycles = 200000;
+  int    pct_load = 25;
+  int    pct_store = 25;
+  int    pct_serial = 1;
+  int    pct_fence = 1;
+  int    pct_trap = 1;
+  int    pct_flag = 1;
+  int    pct_addr_bad = 1;
+  int    pct_device = 20;
+  int    lag_min = 1;
+  int    lag_max = 6;
+  int    pct_csr_low = 0;
+  int    pct_rollback = 0;
+  int    pct_mode_toggle = 0;
+  int    pct_tcm_ready = 90;
+  int    pct_drain_ready = 80;
+  int    pct_reg_ready = 80;
+  int    pct_ahb_ready = 70;
+  int    ahb_wait_max = 4;
+  int    pct_issue = 85;
+  bit    ckpt_on = 1'b1;
+  bit    check_commit = 1'b1;
+  string pattern = "random";
+  bit    diverge = 0;
+
+  // ---------------------------------------------------------------------------
+  // Program and reference model
+  typedef enum int {
+    K_ALU,
+    K_LOAD,
+    K_STORE,
+    K_SERIAL,
+    K_FENCE,
+    K_TRAP
+  } kind_e;
+
+  typedef struct {
+    kind_e      kind;
+    word_t      addr;
+    size_e      size;
+    logic [3:0] strb;
+    word_t      wdata;
+    bit         device;
+    bit         flag_once;
+    bit         addr_bad_once;
+    int         attempts;
+    word_t      expect_word;
+    int         dev_stores_before;
+  } insn_t;
+
+  insn_t prog[int];
+  int    prog_len = 0;
+  word_t ref_img[word_t];
+  int    exp_store_p[$];
+  int    dev_store_total = 0;
+
+  function automatic word_t init_word(word_t waddr);
+    return (waddr * 32'h9E37_79B9) ^ 32'h5A5A_1234;
+  endfunction
+
+  function automatic word_t ref_read(word_t waddr);
+    return ref_img.exists(waddr) ? ref_img[waddr] : init_word(waddr);
+  endfunction
+
+  function automatic word_t merge_lanes(word_t old, word_t data, logic [3:0] strb);
+    word_t result;
+    result = old;
+    for (int l = 0; l < 4; l++) begin
+      if (strb[l]) result[8*l+:8] = data[8*l+:8];
+    end
+    return result;
+  endfunction
+
+  // Address pools: a few words per region so that stores and loads collide
+  function automatic word_t pick_addr(bit device);
+    int r;
+    if (device) begin
+      r = $urandom_range(0, 5);
+      if (r < 4) return 32'h2000_4000 + 4 * r;
+      if (r == 4) return CntCycleLoAddr;
+      return 32'h8000_0010 + 4 * $urandom_range(0, 1);
+    end
+    r = $urandom_range(0, 15);
+    if (r < 4) return 32'h0000_8000 + 4 * r;
+    if (r < 12) return 32'h1000_0100 + 4 * (r - 4);
+    return 32'h4000_0200 + 4 * (r - 12);
+  endfunction
+
+  function automatic void make_mem_op(ref insn_t rec, input kind_e kind, input word_t base);
+    int s;
+    rec.kind = kind;
+    rec.device = region_is_device(addr_region(base, ItcmBytes, DtcmBytes));
+    s = $urandom_range(0, 2);
+    rec.size = (s == 0) ? SIZE_BYTE : ((s == 1) ? SIZE_HALF : SIZE_WORD);
+    if (kind == K_LOAD && rec.device) rec.size = SIZE_WORD;
+    rec.addr = base;
+    if (rec.size == SIZE_BYTE) rec.addr = base + $urandom_range(0, 3);
+    if (rec.size == SIZE_HALF) rec.addr = base + 2 * $urandom_range(0, 1);
+    rec.strb = size_strb(rec.size, rec.addr[1:0]);
+    rec.wdata = $urandom();
+  endfunction
+
+  function automatic insn_t default_insn();
+    insn_t rec;
+    rec.kind = K_ALU;
+    rec.addr = '0;
+    rec.size = SIZE_WORD;
+    rec.strb = '0;
+    rec.wdata = '0;
+    rec.device = 1'b0;
+    rec.flag_once = 1'b0;
+    rec.addr_bad_once = 1'b0;
+    rec.attempts = 0;
+    rec.expect_word = '0;
+    rec.dev_stores_before = 0;
+    return rec;
+  endfunction
+
+  function automatic insn_t random_insn(int p);
+    insn_t rec;
+    int    r;
+    rec = default_insn();
+    r = $urandom_range(0, 99);
+    if (r < pct_load) begin
+      make_mem_op(rec, K_LOAD, pick_addr($urandom_range(0, 99) < pct_device));
+    end else if (r < pct_load + pct_store) begin
+      make_mem_op(rec, K_STORE, pick_addr($urandom_range(0, 99) < pct_device));
+      if (rec.addr == CntCycleLoAddr) rec.addr = 32'h2000_4000;
+    end else if (r < pct_load + pct_store + pct_serial) begin
+      rec.kind = K_SERIAL;
+    end else if (r < pct_load + pct_store + pct_serial + pct_fence) begin
+      rec.kind = K_FENCE;
+    end else if (r < pct_load + pct_store + pct_serial + pct_fence + pct_trap) begin
+      rec.kind = K_TRAP;
+    end
+    if (rec.kind inside {K_ALU, K_LOAD, K_STORE}) begin
+      rec.flag_once = ($urandom_range(0, 99) < pct_flag);
+    end
+    if (rec.kind inside {K_LOAD, K_STORE}) begin
+      rec.addr_bad_once = ($urandom_range(0, 99) < pct_addr_bad);
+    end
+    return rec;
+  endfunction
+
+  // Directed programs
+  function automatic insn_t pattern_insn(int p);
+    insn_t rec;
+    rec = default_insn();
+    if (p == n_insn - 1) begin
+      rec.kind = K_FENCE;
+      return rec;
+    end
+    case (pattern)
+      "dr01": begin
+        // store then poll on one device register, then a little work
+        case (p % 6)
+          0: make_mem_op(rec, K_STORE, 32'h2000_4000 + 4 * ((p / 6) % 2));
+          1: make_mem_op(rec, K_LOAD, 32'h2000_4000 + 4 * ((p / 6) % 2));
+          2: make_mem_op(rec, K_STORE, 32'h8000_0010);
+          3: make_mem_op(rec, K_LOAD, 32'h8000_0014);
+          default: rec.kind = K_ALU;
+        endcase
+      end
+      "sbfill": begin
+        if (p % 40 < 30) make_mem_op(rec, K_STORE, 32'h1000_0100 + 4 * (p % 8));
+        else if (p % 40 < 34) make_mem_op(rec, K_LOAD, 32'h1000_0100 + 4 * (p % 8));
+        else rec.kind = K_ALU;
+      end
+      "case3": begin
+        if (p == 4) rec.kind = K_SERIAL;
+        else if (p == 8 || p == 14) make_mem_op(rec, K_LOAD, 32'h8000_0010 + 4 * (p % 2));
+        else if (p == 10) make_mem_op(rec, K_STORE, 32'h1000_0104);
+        else if (p == 12) make_mem_op(rec, K_LOAD, 32'h1000_0104);
+        else rec.kind = K_ALU;
+      end
+      "sberr": begin
+        if (p == 2) rec.kind = K_SERIAL;
+        else if (p >= 4 && p < 10) make_mem_op(rec, K_STORE, 32'h1000_0100 + 4 * (p - 4));
+        else if (p == 10) rec.kind = K_SERIAL;
+        else rec.kind = K_ALU;
+        if (rec.kind == K_STORE) begin
+          rec.size = SIZE_WORD;
+          rec.addr = 32'h1000_0100 + 4 * (p - 4);
+          rec.strb = 4'hf;
+        end
+      end
+      "sbuncommit": begin
+        if (p == 2) rec.kind = K_SERIAL;
+        else if (p >= 4 && p < 8) make_mem_op(rec, K_STORE, 32'h1000_0100 + 4 * (p - 4));
+        else if (p == 8) make_mem_op(rec, K_LOAD, 32'h1000_0100);
+        else rec.kind = K_ALU;
+      end
+      default: rec = random_insn(p);
+    endcase
+    return rec;
+  endfunction
+
+  function automatic void generate_to(int p);
+    insn_t rec;
+    while (prog_len <= p) begin
+      rec = (pattern == "random") ? random_insn(prog_len) : pattern_insn(prog_len);
+      if (pattern == "random" && prog_len == n_insn - 1) begin
+        rec = default_insn();
+        rec.kind = K_FENCE;
+      end
+      rec.dev_stores_before = dev_store_total;
+      if (rec.kind == K_LOAD && !rec.device) begin
+        rec.expect_word = ref_read({rec.addr[31:2], 2'b00});
+      end
+      if (rec.kind == K_STORE) begin
+        if (!rec.device) begin
+          ref_img[{rec.addr[31:2], 2'b00}] =
+              merge_lanes(ref_read({rec.addr[31:2], 2'b00}), rec.wdata, rec.strb);
+        end else begin
+          dev_store_total++;
+        end
+        exp_store_p.push_back(prog_len);
+      end
+      prog[prog_len] = rec;
+      prog_len++;
+    end
+  endfunction
+
+  function automatic tag_t tag_of(int p);
+    return tag_t'(p);
+  endfunction
+
+  // Program index of a tag at or before a reference index
+  function automatic int p_of_tag(tag_t tag, int reference);
+    return reference - int'(tag_t'(tag_of(reference) - tag));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Scoreboard state
+  int    errors = 0;
+  int    cycle = 0;
+  int    drain_idx = 0;
+  int    dev_drained = 0;
+  int    verified_p = -1;
+  int    max_verified_p = -1;
+  int    committed_p = -1;
+  int    commits = 0;
+  int    loads_checked = 0;
+  int    fwd_hits = 0;
+  int    replays_seen = 0;
+  int    retries = 0;
+  int    rollbacks = 0;
+  int    kills = 0;
+  int    stall_cycles = 0;
+  int    n_err_replay = 0;
+  int    n_err_commit = 0;
+  int    n_err_uncommit = 0;
+  int    n_err_parity = 0;
+  word_t err_commit_detail;
+  word_t dev_value[int];
+  bit    dev_err_v[int];
+  int    last_dev_read_p = -1;
+  int    matched[int];
+  int    dev_counter = 0;
+
+  task automatic fail(string msg);
+    errors++;
+    $error("cycle %0d: %s", cycle, msg);
+  endtask
+
+  // Memory models behind the ports
+  word_t itcm_mem[word_t];
+  word_t dtcm_mem[word_t];
+  word_t ahb_mem[word_t];
+
+  function automatic word_t mem_read(word_t waddr);
+    if (waddr[31:28] == 4'h0) return itcm_mem.exists(waddr) ? itcm_mem[waddr] : init_word(waddr);
+    if (waddr[31:28] == 4'h1) return dtcm_mem.exists(waddr) ? dtcm_mem[waddr] : init_word(waddr);
+    return ahb_mem.exists(waddr) ? ahb_mem[waddr] : init_word(waddr);
+  endfunction
+
+  function automatic void mem_write(word_t waddr, word_t data, logic [3:0] strb);
+    word_t merged;
+    merged = merge_lanes(mem_read(waddr), data, strb);
+    if (waddr[31:28] == 4'h0) itcm_mem[waddr] = merged;
+    else if (waddr[31:28] == 4'h1) dtcm_mem[waddr] = merged;
+    else ahb_mem[waddr] = merged;
+  endfunction
+
+  // A drain must be the next store in program order, verified, and committed
+  // when checkpointing stays on
+  task automatic check_drain(word_t addr, bit addr_is_word, logic [3:0] strb, word_t data,
+                             string port);
+    int    p;
+    insn_t rec;
+    if (drain_idx >= exp_store_p.size()) begin
+      fail($sformatf("%s drain to %h with no store left to drain", port, addr));
+      return;
+    end
+    p = exp_store_p[drain_idx];
+    rec = prog[p];
+    drain_idx++;
+    if ((addr_is_word ? {rec.addr[31:2], 2'b00} : rec.addr) != addr) begin
+      fail($sformatf("%s drain %0d: address %h, expected %h (p %0d)", port, drain_idx - 1, addr,
+                     rec.addr, p));
+    end
+    if (strb != rec.strb) begin
+      fail($sformatf("%s drain %0d: strobes %b, expected %b", port, drain_idx - 1, strb,
+                     rec.strb));
+    end
+    if (merge_lanes(0, data, rec.strb) != merge_lanes(0, rec.wdata, rec.strb)) begin
+      fail($sformatf("%s drain %0d: data %h, expected %h", port, drain_idx - 1, data,
+                     rec.wdata));
+    end
+    if (p > max_verified_p) begin
+      fail($sformatf("store p %0d drained before it was verified (verified %0d)", p,
+                     max_verified_p));
+    end
+    if (check_commit && p > committed_p) begin
+      fail($sformatf("store p %0d drained before its epoch committed (committed %0d)", p,
+                     committed_p));
+    end
+    if (rec.device) dev_drained++;
+    else mem_write({rec.addr[31:2], 2'b00}, rec.wdata, rec.strb);
+  endtask
+
+  // Device reads happen once per device load, in program order, after every
+  // older device store has left
+  task automatic device_read(word_t addr, output word_t value, output bit err);
+    int p;
+    p = last_dev_read_p + 1;
+    while (p < prog_len && !(prog[p].kind == K_LOAD && prog[p].device)) p++;
+    value = 32'hD000_0000 + (dev_counter << 8) + addr[7:0];
+    err = (dev_counter % 13 == 7);
+    dev_counter++;
+    if (p >= prog_len) begin
+      fail($sformatf("device read of %h with no device load left", addr));
+      return;
+    end
+    if (prog[p].addr != addr) begin
+      fail($sformatf("device read of %h, next device load p %0d reads %h", addr, p,
+                     prog[p].addr));
+    end
+    if (dev_value.exists(p)) fail($sformatf("device load p %0d read twice", p));
+    if (!matched.exists(p) || matched[p] != prog[p].attempts) begin
+      fail($sformatf("device load p %0d read before its own request matched", p));
+    end
+    if (verified_p < p - 1) begin
+      fail($sformatf("device load p %0d read with only %0d verified", p, verified_p));
+    end
+    if (dev_drained < prog[p].dev_stores_before) begin
+      fail($sformatf("device load p %0d read before %0d older device stores drained", p,
+                     prog[p].dev_stores_before - dev_drained));
+    end
+    dev_value[p] = value;
+    dev_err_v[p] = err;
+    last_dev_read_p = p;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Core model
+  typedef struct {
+    int  p;
+    int  issue_cycle;
+    bit  is_load;
+    bit  got_rsp;
+    bit  held;
+    bit  flagged;
+    bit  killed;
+  } fly_t;
+
+  typedef struct {
+    int p;
+    int ready;
+  } vq_t;
+
+  typedef struct {
+    tag_t tag;
+    int   p;
+    int   attempt;
+    int   ready;
+  } mq_t;
+
+  typedef enum int {
+    REC_IDLE,
+    REC_RETRY,
+    REC_ROLLBACK
+  } rec_e;
+
+  fly_t  fly[$];
+  vq_t   vq[$];
+  mq_t   mq[$];
+  int    p_issue = 0;
+  int    hold_p = -1;
+  int    stop_p = Never;
+  int    discard_cnt = 0;
+  bit    presenting = 0;
+  fly_t  pres;
+  dreq_t pres_req;
+  rec_e  rec_state = REC_IDLE;
+  int    rec_p;
+  int    rec_wait;
+  int    csr_low_left = 0;
+  int    last_vq_ready = 0;
+  int    last_mq_ready = 0;
+  bit    drain_block = 0;
+  bit    force_issue = 0;
+  int    ahb_read_wait = -1;
+
+  function automatic int loads_outstanding();
+    int n;
+    n = discard_cnt;
+    foreach (fly[i]) if (fly[i].is_load && !fly[i].got_rsp) n++;
+    if (presenting && pres.is_load) n++;
+    return n;
+  endfunction
+
+  function automatic void flush_core();
+    foreach (fly[i]) if (fly[i].is_load && !fly[i].got_rsp) discard_cnt++;
+    fly.delete();
+    presenting = 0;
+  endfunction
+
+  function automatic retire_t retire_bundle(int p, bit flagged);
+    retire_t bundle;
+    insn_t   rec;
+    rec = prog[p];
+    bundle = '0;
+    bundle.valid = 1'b1;
+    bundle.tag = tag_of(p);
+    bundle.pc = word_t'(p * 4);
+    bundle.npc = word_t'(p * 4 + 4);
+    bundle.store = (rec.kind == K_STORE);
+    bundle.dev_read = (rec.kind == K_LOAD) && rec.device;
+    bundle.serial = (rec.kind inside {K_SERIAL, K_FENCE, K_TRAP});
+    bundle.res_err = flagged;
+    unique case (rec.kind)
+      K_LOAD: bundle.cls = CLS_LOAD;
+      K_STORE: bundle.cls = CLS_STORE;
+      K_SERIAL: bundle.cls = CLS_CSR;
+      K_FENCE: bundle.cls = CLS_FENCE;
+      K_TRAP: bundle.cls = CLS_TRAP;
+      default: bundle.cls = CLS_ALU;
+    endcase
+    return bundle;
+  endfunction
+
+  // Target model state
+  typedef struct {
+    int    due;
+    word_t data;
+    bit    ecc;
+  } tcm_rsp_q_t;
+
+  typedef struct {
+    bit    write;
+    bit    device;
+    word_t data;
+    bit    err;
+    int    done;
+  } ahb_xfer_t;
+
+  tcm_rsp_q_t itcm_q[$];
+  tcm_rsp_q_t dtcm_q[$];
+  ahb_xfer_t  ahb_q[$];
+  bit         reg_rsp_due = 0;
+  reg_rsp_t   reg_rsp_next;
+  int         ahb_last_done = 0;
+
+  // ---------------------------------------------------------------------------
+  // Drive phase: inputs for this cycle
+  task automatic drive();
+    insn_t rec;
+    bit    no_issue;
+    bit    want_sync;
+
+    retire = '0;
+    vret = '0;
+    kill = '0;
+    rewind = '0;
+    match = '0;
+    sync_wait = 1'b0;
+    no_issue = 1'b0;
+
+    // Target responses
+    itcm_load_rsp = '0;
+    dtcm_load_rsp = '0;
+    if (itcm_q.size() > 0 && itcm_q[0].due == cycle) begin
+      itcm_load_rsp.valid = 1'b1;
+      itcm_load_rsp.rdata = itcm_q[0].data;
+      itcm_load_rsp.ecc_err = itcm_q[0].ecc;
+      void'(itcm_q.pop_front());
+    end
+    if (dtcm_q.size() > 0 && dtcm_q[0].due == cycle) begin
+      dtcm_load_rsp.valid = 1'b1;
+      dtcm_load_rsp.rdata = dtcm_q[0].data;
+      dtcm_load_rsp.ecc_err = dtcm_q[0].ecc;
+      void'(dtcm_q.pop_front());
+    end
+    reg_rsp = reg_rsp_due ? reg_rsp_next : '0;
+    reg_rsp_due = 1'b0;
+    ahb_rsp = '0;
+    if (ahb_q.size() > 0 && ahb_q[0].done <= cycle) begin
+      ahb_rsp.valid = 1'b1;
+      ahb_rsp.rdata = ahb_q[0].data;
+      ahb_rsp.err = ahb_q[0].err;
+      void'(ahb_q.pop_front());
+    end
+    itcm_load_ready = ($urandom_range(0, 99) < pct_tcm_ready);
+    dtcm_load_ready = ($urandom_range(0, 99) < pct_tcm_ready);
+    itcm_drain_ready = ($urandom_range(0, 99) < pct_drain_ready);
+    dtcm_drain_ready = ($urandom_range(0, 99) < pct_drain_ready) && !drain_block;
+    reg_ready = ($urandom_range(0, 99) < pct_reg_ready);
+    ahb_ready = ($urandom_range(0, 99) < pct_ahb_ready);
+
+    // Configuration
+    if (pct_mode_toggle > 0 && $urandom_range(0, 999) < pct_mode_toggle) begin
+      ckpt_on = !ckpt_on;
+    end
+    cfg.ckpt_enable = ckpt_on;
+
+    // Recovery
+    if (rec_state == REC_RETRY && verified_p == rec_p - 1 && loads_idle) begin
+      rewind.valid = 1'b1;
+      rewind.rollback = 1'b0;
+      rewind.tag = tag_of(rec_p);
+      p_issue = rec_p;
+      hold_p = -1;
+      vq.delete();
+      stop_p = Never;
+      rec_state = REC_IDLE;
+      no_issue = 1'b1;
+    end else if (rec_state == REC_ROLLBACK) begin
+      if (rec_wait > 0) rec_wait--;
+      if (rec_wait == 0 && loads_idle) begin
+        rewind.valid = 1'b1;
+        rewind.rollback = 1'b1;
+        rewind.tag = tag_of(committed_p + 1);
+        p_issue = committed_p + 1;
+        hold_p = -1;
+        verified_p = committed_p;
+        vq.delete();
+        stop_p = Never;
+        rec_state = REC_IDLE;
+        rollbacks++;
+      end
+      no_issue = 1'b1;
+    end
+    if (rec_state != REC_IDLE) no_issue = 1'b1;
+
+    // Verified stream
+    if (csr_low_left > 0) begin
+      csr_low_left--;
+    end else if (pct_csr_low > 0 && $urandom_range(0, 999) < pct_csr_low) begin
+      csr_low_left = $urandom_range(1, 6);
+    end
+    csr_ok = (csr_low_left == 0);
+    if (vq.size() > 0 && vq[0].ready <= cycle && vq[0].p < stop_p && !rewind.valid) begin
+      vret = retire_bundle(vq[0].p, 1'b0);
+      verified_p = vq[0].p;
+      if (verified_p > max_verified_p) max_verified_p = verified_p;
+      void'(vq.pop_front());
+    end
+    if (test_name == "replay_verified" && verified_p >= 4 && verified_p < 9 && rollbacks == 0) begin
+      csr_ok = 1'b0;
+    end
+
+    // Match stream
+    if (mq.size() > 0 && mq[0].ready <= cycle) begin
+      match.valid = 1'b1;
+      match.tag = mq[0].tag;
+      matched[mq[0].p] = mq[0].attempt;
+      void'(mq.pop_front());
+    end
+
+    // Random rollback, as after a lockstep mismatch
+    if (rec_state == REC_IDLE && !rewind.valid && pct_rollback > 0 && ckpt_valid && ckpt_on &&
+        $urandom_range(0, 999) < pct_rollback) begin
+      start_rollback();
+      no_issue = 1'b1;
+    end
+
+    // Retire at the head of the pipeline
+    if (rec_state == REC_IDLE && !rewind.valid && fly.size() > 0 &&
+        cycle - fly[0].issue_cycle >= 2 && !fly[0].held &&
+        (!fly[0].is_load || fly[0].got_rsp)) begin
+      rec = prog[fly[0].p];
+      if (rec.kind == K_TRAP && !fly[0].killed) begin
+        kill.valid = 1'b1;
+        kill.tag = tag_of(fly[0].p);
+        kills++;
+        for (int i = 1; i < fly.size(); i++) begin
+          if (fly[i].is_load && !fly[i].got_rsp) discard_cnt++;
+        end
+        while (fly.size() > 1) void'(fly.pop_back());
+        presenting = 0;
+        fly[0].killed = 1;
+        p_issue = fly[0].p + 1;
+        hold_p = fly[0].p;
+        no_issue = 1'b1;
+      end else if (rec.kind != K_TRAP || verified_p == fly[0].p - 1) begin
+        retire = retire_bundle(fly[0].p, fly[0].flagged);
+        if (fly[0].flagged) begin
+          rec_state = REC_RETRY;
+          rec_p = fly[0].p;
+          stop_p = fly[0].p;
+          retries++;
+          void'(fly.pop_front());
+          flush_core();
+          no_issue = 1'b1;
+        end else begin
+          last_vq_ready = max(last_vq_ready, cycle + $urandom_range(lag_min, lag_max));
+          vq.push_back('{p: fly[0].p, ready: last_vq_ready});
+          void'(fly.pop_front());
+        end
+      end
+    end
+
+    // Issue into EX
+    want_sync = 1'b0;
+    if (!no_issue && !presenting && !kill.valid) begin
+      if (!stall && fly.size() < PipeDepth && verified_p >= hold_p && p_issue < n_insn &&
+          (force_issue || $urandom_range(0, 99) < pct_issue) && inject_allows_issue()) begin
+        force_issue = 1'b0;
+        generate_to(p_issue);
+        rec = prog[p_issue];
+        pres = '{p: p_issue, issue_cycle: cycle, is_load: (rec.kind == K_LOAD), got_rsp: 0,
+                 held: 0, flagged: 0, killed: 0};
+        pres.flagged = rec.flag_once && (rec.attempts == 0);
+        pres_req = '0;
+        unique case (rec.kind)
+          K_LOAD, K_STORE: begin
+            if (rec.kind == K_STORE || loads_outstanding() < 2) begin
+              pres_req.valid = 1'b1;
+              pres_req.write = (rec.kind == K_STORE);
+              pres_req.addr = rec.addr;
+              pres_req.size = rec.size;
+              pres_req.strb = rec.strb;
+              pres_req.wdata = rec.wdata;
+              pres_req.tag = tag_of(p_issue);
+              pres_req.addr_ok = !(rec.addr_bad_once && rec.attempts == 0);
+              if (!pres_req.addr_ok) pres.flagged = 1'b1;
+              presenting = 1'b1;
+              prog[p_issue].attempts++;
+              p_issue++;
+            end
+          end
+          K_SERIAL, K_FENCE: begin
+            if (fly.size() == 0 && all_verified && (rec.kind == K_SERIAL || drained)) begin
+              fly.push_back(pres);
+              prog[p_issue].attempts++;
+              hold_p = p_issue;
+              p_issue++;
+            end else begin
+              want_sync = (rec.kind == K_FENCE);
+            end
+          end
+          default: begin
+            fly.push_back(pres);
+            prog[p_issue].attempts++;
+            p_issue++;
+          end
+        endcase
+      end else if (p_issue < n_insn && prog.exists(p_issue) && prog[p_issue].kind == K_FENCE) begin
+        want_sync = 1'b1;
+      end
+    end
+    sync_wait = want_sync;
+    if (stall) stall_cycles++;
+    dreq = presenting ? pres_req : '0;
+  endtask
+
+  function automatic int max(int a, int b);
+    return (a > b) ? a : b;
+  endfunction
+
+  task automatic start_rollback();
+    rec_state = REC_ROLLBACK;
+    rec_wait = 2;
+    stop_p = verified_p + 1;
+    flush_core();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Observe phase: handshakes that complete at the coming edge
+  task automatic observe();
+    word_t value;
+    bit    err;
+    int    ahb_done;
+
+    // Core request accepted
+    if (dreq.valid && dreq_ready) begin
+      pres.issue_cycle = cycle;
+      fly.push_back(pres);
+      presenting = 0;
+      matched.delete(pres.p);
+      if (dreq.addr_ok) begin
+        last_mq_ready = max(last_mq_ready, cycle + $urandom_range(2, MatchDelayMax));
+        mq.push_back('{tag: dreq.tag, p: pres.p, attempt: prog[pres.p].attempts,
+                       ready: last_mq_ready});
+      end
+    end
+
+    // Response to the core
+    if (drsp.valid) begin
+      if (discard_cnt > 0) begin
+        discard_cnt--;
+      end else begin
+        int idx;
+        idx = -1;
+        foreach (fly[i]) begin
+          if (idx < 0 && fly[i].is_load && !fly[i].got_rsp) idx = i;
+        end
+        if (idx < 0) begin
+          fail("load response with no load outstanding");
+        end else begin
+          fly[idx].got_rsp = 1;
+          check_load(fly[idx]);
+          if (drsp.ecc_err) fly[idx].held = 1;
+        end
+      end
+    end
+
+    // TCM ports
+    if (itcm_load_req.valid && itcm_load_ready) begin
+      itcm_q.push_back('{due: cycle + TcmLatency,
+                         data: mem_read({itcm_load_req.addr[31:2], 2'b00}), ecc: 0});
+    end
+    if (dtcm_load_req.valid && dtcm_load_ready) begin
+      dtcm_q.push_back('{due: cycle + TcmLatency,
+                         data: mem_read(DtcmBase | {dtcm_load_req.addr[31:2], 2'b00}), ecc: 0});
+    end
+    if (itcm_drain_req.valid && itcm_drain_ready) begin
+      check_drain({itcm_drain_req.addr[31:2], 2'b00}, 1, itcm_drain_req.strb,
+                  itcm_drain_req.wdata, "ITCM");
+    end
+    if (dtcm_drain_req.valid && dtcm_drain_ready) begin
+      check_drain(DtcmBase | {dtcm_drain_req.addr[31:2], 2'b00}, 1, dtcm_drain_req.strb,
+                  dtcm_drain_req.wdata, "DTCM");
+    end
+
+    // Register fabric
+    if (reg_req.valid && reg_ready) begin
+      reg_rsp_due = 1'b1;
+      reg_rsp_next = '0;
+      reg_rsp_next.valid = 1'b1;
+      if (reg_req.write) begin
+        if (reg_req.src != REG_SRC_DRAIN) fail("register write not marked as a drain");
+        check_drain(DevBase | {16'h0, reg_req.addr[15:2], 2'b00}, 1, reg_req.strb,
+                    reg_req.wdata, "REG");
+      end else begin
+        if (reg_req.src != REG_SRC_CORE) fail("register read not marked as a core load");
+        device_read(DevBase | {16'h0, reg_req.addr}, value, err);
+        reg_rsp_next.rdata = value;
+        reg_rsp_next.err = err;
+      end
+    end
+
+    // AHB manager
+    if (ahb_req.valid && ahb_ready) begin
+      ahb_xfer_t x;
+      x.write = ahb_req.write;
+      x.device = (ahb_req.addr[31] == 1'b1);
+      x.data = '0;
+      x.err = 1'b0;
+      ahb_done = cycle + 1 + $urandom_range(0, ahb_wait_max);
+      if (!ahb_req.write && x.device && ahb_read_wait >= 0) ahb_done = cycle + 1 + ahb_read_wait;
+      ahb_done = max(ahb_done, ahb_last_done);
+      ahb_last_done = ahb_done;
+      x.done = ahb_done;
+      if (ahb_req.write) begin
+        check_drain(ahb_req.addr, 0, size_strb(ahb_req.size, ahb_req.addr[1:0]), ahb_req.wdata,
+                    "AHB");
+      end else if (x.device) begin
+        device_read(ahb_req.addr, value, err);
+        x.data = value;
+        x.err = err;
+        directed_on_device_read();
+      end else begin
+        x.data = mem_read({ahb_req.addr[31:2], 2'b00});
+      end
+      ahb_q.push_back(x);
+    end
+
+    // Commits
+    if (commit.valid) begin
+      int p;
+      p = p_of_tag(commit.tag, verified_p);
+      if (p <= committed_p) fail($sformatf("commit p %0d not after %0d", p, committed_p));
+      if (p > max_verified_p) fail($sformatf("commit p %0d ahead of verification", p));
+      if (!csr_ok) fail("commit while the CSR states disagree");
+      if (committed_p >= 0 && p - committed_p > EpochLen && ckpt_valid) begin
+        fail($sformatf("epoch of %0d instructions", p - committed_p));
+      end
+      committed_p = p;
+      commits++;
+    end
+
+    // Error events
+    if (err_replay.valid) n_err_replay++;
+    if (err_log_parity.valid) n_err_parity++;
+    if (err_sb_uncommit.valid) n_err_uncommit++;
+    if (err_sb_commit.valid) begin
+      n_err_commit++;
+      err_commit_detail = err_sb_commit.detail;
+    end
+    if (replay_active) replays_seen++;
+  endtask
+
+  // A load returns the program-order word, or its device value
+  task automatic check_load(fly_t f);
+    insn_t rec;
+    rec = prog[f.p];
+    if (f.flagged) return;
+    if (drsp.ecc_err) begin
+      if (!(pattern == "sbuncommit" || diverge)) begin
+        fail($sformatf("load p %0d answered as uncorrectable", f.p));
+      end
+      return;
+    end
+    loads_checked++;
+    if (rec.device) begin
+      if (!dev_value.exists(f.p)) begin
+        if (!drsp.ecc_err) fail($sformatf("device load p %0d answered without a device read", f.p));
+        return;
+      end
+      if (drsp.rdata != dev_value[f.p] || drsp.err != dev_err_v[f.p]) begin
+        fail($sformatf("device load p %0d got %h/%0d, device gave %h/%0d", f.p, drsp.rdata,
+                       drsp.err, dev_value[f.p], dev_err_v[f.p]));
+      end
+    end else if (!drsp.ecc_err) begin
+      if (drsp.rdata != rec.expect_word || drsp.err) begin
+        fail($sformatf("load p %0d from %h got %h, expected %h", f.p, rec.addr, drsp.rdata,
+                       rec.expect_word));
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Directed hooks
+  bit injected = 0;
+  int inject_cycle = -1;
+  int case3_p = -1;
+  sb_meta_t [SbDepth-1:0] forced_meta;
+  word_t [SbDepth-1:0] forced_data;
+
+  function automatic bit inject_allows_issue();
+    if (pattern == "sbuncommit" && p_issue == 8 && !injected) return 0;
+    return 1;
+  endfunction
+
+  task automatic directed_on_device_read();
+    if (pattern == "case3" && case3_p < 0 && test_name != "replay_verified") begin
+      case3_p = last_dev_read_p;
+      if (test_name == "case3_retry") begin
+        rec_state = REC_RETRY;
+        rec_p = case3_p;
+        stop_p = case3_p;
+        retries++;
+      end else begin
+        rec_state = REC_ROLLBACK;
+        rec_wait = 2;
+        stop_p = verified_p + 1;
+      end
+      flush_core();
+    end
+  endtask
+
+  task automatic directed_step();
+    int idx;
+    // Rollback over a verified device load whose epoch has not committed
+    if (test_name == "replay_verified" && rollbacks == 0 && rec_state == REC_IDLE &&
+        verified_p >= 10 && committed_p == 4) begin
+      case3_p = 8;
+      start_rollback();
+    end
+    // The re-executed device load reads another address
+    if (pattern == "case3" && diverge && case3_p >= 0 && rewind.valid && !injected) begin
+      prog[case3_p].addr = prog[case3_p].addr ^ 32'h4;
+      injected = 1;
+    end
+    // Double-bit error in the fourth released store
+    if (pattern == "sberr" && !injected && released_pending >= 6) begin
+      idx = (dut.u_store_buffer.head_q + 3) % SbDepth;
+      if (test_name == "sb_commit_parity") begin
+        forced_meta = dut.u_store_buffer.meta_q;
+        forced_meta[idx].strb[1] = !forced_meta[idx].strb[1];
+        force dut.u_store_buffer.meta_q = forced_meta;
+        #0.1;
+        release dut.u_store_buffer.meta_q;
+      end else begin
+        forced_data = dut.u_store_buffer.data_q;
+        forced_data[idx] = forced_data[idx] ^ 32'h0000_0011;
+        force dut.u_store_buffer.data_q = forced_data;
+        #0.1;
+        release dut.u_store_buffer.data_q;
+      end
+      injected = 1;
+      inject_cycle = cycle;
+      drain_block = 0;
+    end
+    // Address parity error in the youngest unreleased store
+    if (pattern == "sbuncommit" && !injected && p_issue == 8 &&
+        dut.u_store_buffer.count == 4 && released_pending == 0) begin
+      idx = (dut.u_store_buffer.tail_q + SbDepth - 1) % SbDepth;
+      forced_meta = dut.u_store_buffer.meta_q;
+      forced_meta[idx].waddr[5] = !forced_meta[idx].waddr[5];
+      force dut.u_store_buffer.meta_q = forced_meta;
+      #0.1;
+      release dut.u_store_buffer.meta_q;
+      injected = 1;
+      inject_cycle = cycle;
+    end
+    if (pattern == "sbuncommit" && injected && n_err_uncommit > 0 && rec_state == REC_IDLE &&
+        rollbacks == 0) begin
+      start_rollback();
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Reset of the unit in mid-traffic: the targets keep answering what they
+  // accepted before, the unit must ignore it, and the next program starts from
+  // the memory contents left behind
+  int reset_cycle = -1;
+  int resets_done = 0;
+
+  task automatic reset_mid_run();
+    // The core shares this reset, so its requests drop with it
+    rst_n = 1'b0;
+    dreq = '0;
+    retire = '0;
+    vret = '0;
+    kill = '0;
+    rewind = '0;
+    match = '0;
+    sync_wait = 1'b0;
+    repeat (4) begin
+      #1;
+      if (itcm_load_req.valid || dtcm_load_req.valid || itcm_drain_req.valid ||
+          dtcm_drain_req.valid || reg_req.valid || ahb_req.valid || drsp.valid ||
+          commit.valid || err_sb_commit.valid || err_sb_uncommit.valid || err_replay.valid) begin
+        fail("request or event from the unit while it is in reset");
+      end
+      @(negedge clk);
+      cycle++;
+      dreq = '0;
+      retire = '0;
+      vret = '0;
+      kill = '0;
+      rewind = '0;
+      match = '0;
+      sync_wait = 1'b0;
+      itcm_load_rsp = '0;
+      dtcm_load_rsp = '0;
+      if (itcm_q.size() > 0 && itcm_q[0].due <= cycle + 2) begin
+        itcm_load_rsp.valid = 1'b1;
+        void'(itcm_q.pop_front());
+      end
+      if (dtcm_q.size() > 0 && dtcm_q[0].due <= cycle + 2) begin
+        dtcm_load_rsp.valid = 1'b1;
+        void'(dtcm_q.pop_front());
+      end
+      ahb_rsp = '0;
+      if (ahb_q.size() > 0) begin
+        ahb_rsp.valid = 1'b1;
+        void'(ahb_q.pop_front());
+      end
+    end
+    // Stale answers also arrive in the first cycles after the reset
+    rst_n = 1'b1;
+    prog.delete();
+    prog_len = 0;
+    ref_img.delete();
+    foreach (itcm_mem[a]) ref_img[a] = itcm_mem[a];
+    foreach (dtcm_mem[a]) ref_img[a] = dtcm_mem[a];
+    foreach (ahb_mem[a]) ref_img[a] = ahb_mem[a];
+    exp_store_p.delete();
+    dev_store_total = 0;
+    drain_idx = 0;
+    dev_drained = 0;
+    verified_p = -1;
+    max_verified_p = -1;
+    committed_p = -1;
+    dev_value.delete();
+    dev_err_v.delete();
+    matched.delete();
+    last_dev_read_p = -1;
+    fly.delete();
+    vq.delete();
+    mq.delete();
+    p_issue = 0;
+    hold_p = -1;
+    stop_p = Never;
+    discard_cnt = 0;
+    presenting = 0;
+    rec_state = REC_IDLE;
+    reg_rsp_due = 1'b0;
+    force_issue = 1'b1;
+    resets_done++;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Main loop
+  function automatic bit finished();
+    if (pattern == "sberr") return (inject_cycle >= 0 && cycle > inject_cycle + 300);
+    if (pattern == "case3" && diverge) return (injected && n_err_replay > 0 && cycle > 400);
+    return (p_issue >= n_insn && fly.size() == 0 && !presenting && rec_state == REC_IDLE &&
+            verified_p == n_insn - 1 && drained && loads_idle && discard_cnt == 0 &&
+            all_verified);
+  endfunction
+
+  task automatic final_checks();
+    if (pattern == "sberr") begin
+      if (n_err_commit != 1) fail($sformatf("%0d store-buffer commit errors, expected 1",
+                                            n_err_commit));
+      if (err_commit_detail != prog[exp_store_p[3]].addr) begin
+        fail($sformatf("commit error names %h, expected %h", err_commit_detail,
+                       prog[exp_store_p[3]].addr));
+      end
+      if (drain_idx != 3) fail($sformatf("%0d stores drained past a bad entry, expected 3",
+                                         drain_idx));
+      if (drained) fail("store buffer empty although a bad entry blocks it");
+      return;
+    end
+    if (pattern == "case3" && diverge) begin
+      if (n_err_replay != 1) fail($sformatf("%0d replay divergences, expected 1", n_err_replay));
+      if (dev_counter != 1) fail($sformatf("%0d device reads, expected 1", dev_counter));
+      return;
+    end
+    if (reset_cycle > 0 && resets_done != 1) fail("the reset did not happen");
+    if (pattern == "sbuncommit") begin
+      if (n_err_uncommit < 1) fail("no unreleased store-buffer error reported");
+      if (rollbacks != 1) fail("no rollback after the unreleased error");
+    end
+    if (pattern == "case3") begin
+      if (case3_p < 0) fail("no device read was outstanding at the recovery");
+      if (replays_seen == 0) fail("replay never active");
+      if (dev_counter != 2) fail($sformatf("%0d device reads, expected 2", dev_counter));
+    end
+    if (n_err_replay + n_err_parity + n_err_commit != 0) fail("unexpected error events");
+    if (pattern != "sbuncommit" && n_err_uncommit != 0) fail("unexpected store-buffer error");
+    if (drain_idx != exp_store_p.size()) begin
+      fail($sformatf("%0d stores drained, %0d expected", drain_idx, exp_store_p.size()));
+    end
+    foreach (ref_img[a]) begin
+      if (mem_read(a) != ref_img[a]) begin
+        fail($sformatf("memory word %h is %h, expected %h", a, mem_read(a), ref_img[a]));
+      end
+    end
+    if (released_pending != 0 || !all_verified) fail("unit not idle at the end");
+  endtask
+
+  task automatic configure();
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    case (test_name)
+      "random": begin
+        pct_rollback = 0;
+      end
+      "mix": begin
+        n_insn = 3000;
+        pct_rollback = 3;
+        pct_mode_toggle = 4;
+        pct_csr_low = 20;
+        pct_trap = 2;
+        pct_flag = 2;
+        pct_addr_bad = 2;
+        check_commit = 0;
+      end
+      "stress": begin
+        n_insn = 3000;
+        pct_device = 40;
+        lag_max = 40;
+        pct_drain_ready = 30;
+        pct_reg_ready = 50;
+        ahb_wait_max = 10;
+        pct_rollback = 5;
+        pct_mode_toggle = 2;
+        pct_csr_low = 30;
+        pct_trap = 2;
+        pct_flag = 2;
+        pct_addr_bad = 3;
+        check_commit = 0;
+      end
+      "off": begin
+        ckpt_on = 0;
+        check_commit = 0;
+        lag_max = 12;
+      end
+      "reset": begin
+        n_insn = 2500;
+        pct_device = 30;
+        ahb_wait_max = 8;
+        pct_drain_ready = 50;
+        reset_cycle = 1500 + $urandom_range(0, 500);
+      end
+      "log_fill": begin
+        n_insn = 2000;
+        pct_load = 60;
+        pct_store = 2;
+        pct_device = 90;
+        pct_serial = 0;
+        pct_fence = 0;
+        pct_trap = 0;
+        pct_rollback = 3;
+        check_commit = 1;
+      end
+      "long_epochs": begin
+        n_insn = 1500;
+        pct_serial = 0;
+        pct_fence = 0;
+        pct_trap = 0;
+        pct_store = 5;
+        pct_device = 0;
+        pct_issue = 100;
+        lag_min = 100;
+        lag_max = 200;
+      end
+      "dr01_on": begin
+        pattern = "dr01";
+        n_insn = 600;
+      end
+      "dr01_off": begin
+        pattern = "dr01";
+        n_insn = 600;
+        ckpt_on = 0;
+        check_commit = 0;
+      end
+      "sbfull_lag": begin
+        pattern = "sbfill";
+        n_insn = 1200;
+        lag_min = 30;
+        lag_max = 60;
+        pct_drain_ready = 40;
+      end
+      "case3_rollback", "case3_retry": begin
+        pattern = "case3";
+        n_insn = 40;
+        ahb_read_wait = 20;
+      end
+      "replay_div": begin
+        pattern = "case3";
+        n_insn = 40;
+        ahb_read_wait = 20;
+        diverge = 1;
+      end
+      "replay_verified": begin
+        pattern = "case3";
+        n_insn = 40;
+      end
+      "sb_commit_err", "sb_commit_parity": begin
+        pattern = "sberr";
+        n_insn = 60;
+        drain_block = 1;
+      end
+      "sb_uncommit_err": begin
+        pattern = "sbuncommit";
+        n_insn = 40;
+        lag_min = 40;
+        lag_max = 40;
+      end
+      default: begin
+        $fatal(1, "unknown test %s", test_name);
+      end
+    endcase
+  endtask
+
+  initial begin
+    configure();
+    cfg = '0;
+    cfg.ckpt_enable = ckpt_on;
+    cfg.sb_watermark = 5'd4;
+    dreq = '0;
+    retire = '0;
+    vret = '0;
+    kill = '0;
+    rewind = '0;
+    match = '0;
+    sync_wait = 1'b0;
+    csr_ok = 1'b1;
+    itcm_load_ready = 1'b0;
+    dtcm_load_ready = 1'b0;
+    itcm_drain_ready = 1'b0;
+    dtcm_drain_ready = 1'b0;
+    reg_ready = 1'b0;
+    ahb_ready = 1'b0;
+    itcm_load_rsp = '0;
+    dtcm_load_rsp = '0;
+    reg_rsp = '0;
+    ahb_rsp = '0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    forever begin
+      @(negedge clk);
+      cycle++;
+      if (cycle == reset_cycle) begin
+        reset_mid_run();
+        #1;
+        if (!drained || !loads_idle || !all_verified || replay_active || stall) begin
+          fail("unit not idle right after its reset");
+        end
+        @(negedge clk);
+        cycle++;
+      end
+      drive();
+      #1;
+      directed_step();
+      #1;
+      observe();
+      if (errors > 20) begin
+        $fatal(1, "too many errors");
+      end
+      if (finished()) break;
+      if (cycle >= max_cycles) begin
+        $error("watchdog: no finish after %0d cycles (p_issue %0d, verified %0d, fly %0d)",
+               cycle, p_issue, verified_p, fly.size());
+        $finish;
+      end
+    end
+
+    final_checks();
+    $display("test %s: %0d cycles, %0d instructions, %0d loads checked, %0d stores drained,",
+             test_name, cycle, n_insn, loads_checked, drain_idx);
+    $display("  %0d commits, %0d retries, %0d rollbacks, %0d kills, %0d device reads, %0d stall cycles",
+             commits, retries, rollbacks, kills, dev_counter, stall_cycles);
+    if (errors == 0) $display("TEST PASSED");
+    else $error("TEST FAILED with %0d errors", errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,30 @@
+# Epoch unit tests: one testbench, the test picked by +test
+
+EPOCH_TB := dv/epoch/tb_epoch_unit.f
+EPOCH_TESTS := random mix stress off long_epochs log_fill sbfull_lag dr01_on dr01_off \
+  case3_rollback case3_retry replay_div replay_verified sb_commit_err sb_commit_parity sb_uncommit_err reset
+
+TESTS += $(addprefix epoch_,$(EPOCH_TESTS))
+
+define epoch_test
+test-epoch_$(1):
+	$$(call sim_run,$(EPOCH_TB),tb_epoch_unit,$(2),+test=$(1),$$(BUILD_DIR)/epoch/$(1))
+endef
+
+$(eval $(call epoch_test,random,1))
+$(eval $(call epoch_test,mix,3))
+$(eval $(call epoch_test,stress,10))
+$(eval $(call epoch_test,off,1))
+$(eval $(call epoch_test,long_epochs,1))
+$(eval $(call epoch_test,log_fill,1))
+$(eval $(call epoch_test,sbfull_lag,1))
+$(eval $(call epoch_test,dr01_on,1))
+$(eval $(call epoch_test,dr01_off,1))
+$(eval $(call epoch_test,case3_rollback,1))
+$(eval $(call epoch_test,case3_retry,1))
+$(eval $(call epoch_test,replay_div,1))
+$(eval $(call epoch_test,replay_verified,1))
+$(eval $(call epoch_test,sb_commit_err,1))
+$(eval $(call epoch_test,sb_commit_parity,1))
+$(eval $(call epoch_test,sb_uncommit_err,1))
+$(eval $(call epoch_test,reset,2))

@@ -1,0 +1,295 @@
+// Epoch controller. We count the main core's retires into the open epoch and close it on the
+// length, store buffer, log and serializing rules, or at the last retire when an instruction
+// waits for a commit. Closed epochs wait in a two-deep queue and commit when their last
+// instruction is verified. With checkpointing off every verified instruction releases at once.
+`include "dor_assert.svh"
+
+module dor_epoch_ctrl
+  import dor_pkg::*;
+  import dor_epoch_pkg::*;
+(
+  input logic clk_i,
+  input logic rst_ni,
+
+  // Only the tag and flags of the retire bundles are needed here
+  // verilator lint_off UNUSEDSIGNAL
+  input retire_t       retire_i,
+  input retire_t       vret_i,
+  // verilator lint_on UNUSEDSIGNAL
+  input logic          csr_ok_i,
+  input rewind_t       rewind_i,
+  input logic          ckpt_enable_i,
+  input logic    [4:0] sb_watermark_i,
+  input logic          sync_wait_i,
+  input logic          wait_commit_i,
+
+  input logic [ SbPtrW-1:0] sb_free_i,
+  input logic [LogPtrW-1:0] log_free_i,
+  input logic [LogPtrW-1:0] log_mark_i,
+
+  output logic       all_verified_o,
+  output logic       stall_o,
+  output tag_event_t commit_o,
+  output logic       ckpt_valid_o,
+  output release_t   release_o,
+  output tag_event_t verified_o,
+  output tag_t       verify_next_o,
+  output tag_t       close_tag_o
+);
+
+  typedef struct packed {
+    tag_t               first;
+    tag_t               last;
+    logic [LogPtrW-1:0] log_ptr;
+  } epoch_t;
+
+  localparam int unsigned OutstandingW = TagW + 1;
+  localparam logic [EpochCntW-1:0] EpochLast = EpochCntW'(EpochLen - 1);
+  localparam logic [EpochCntW-1:0] EpochNear = EpochCntW'(EpochLen - StallMargin);
+
+  logic mode_q, mode_d;
+  logic ckpt_valid_q, ckpt_valid_d;
+  logic [EpochCntW-1:0] count_q, count_d;
+  tag_t open_first_q, open_first_d;
+  tag_t last_retired_q, last_retired_d;
+  tag_t verify_next_q, verify_next_d;
+  logic verified_any_q, verified_any_d;
+  logic [OutstandingW-1:0] outstanding_q, outstanding_d;
+  epoch_t [NumEpochs-1:0] closed_q, closed_d;
+  logic [1:0] closed_count_q, closed_count_d;
+
+  // Verified position
+  tag_t verified_tag;
+  assign verified_tag = vret_i.valid ? vret_i.tag : verify_next_q - tag_t'(1);
+  assign verified_any_d = verified_any_q | vret_i.valid;
+
+  assign verified_o.valid = verified_any_d;
+  assign verified_o.tag = verified_tag;
+  assign verify_next_o = verify_next_q;
+
+  // Retire into the open epoch
+  logic retire_counted;
+  logic forced_close;
+  logic wait_close;
+  logic close_now;
+  tag_t close_tag;
+  logic [SbPtrW-1:0] sb_limit;
+
+  assign sb_limit = SbPtrW'(sb_watermark_i);
+  assign retire_counted = mode_q && retire_i.valid && tag_ge(retire_i.tag, open_first_q);
+
+  // The buffer and log rules close at once only with no closed epoch pending.
+  // Otherwise we keep the request and close at the last retire after the
+  // commit, because in-flight instructions could already be past a stall.
+  logic buffer_close;
+  logic defer_q, defer_d;
+
+  assign buffer_close = retire_counted &&
+      ((retire_i.store && (sb_free_i <= sb_limit)) ||
+       (retire_i.dev_read && (log_free_i == '0)));
+
+  always_comb begin
+    forced_close = 1'b0;
+    if (retire_counted) begin
+      if (count_q >= EpochLast) begin
+        forced_close = 1'b1;
+      end
+      if (retire_i.serial) begin
+        forced_close = 1'b1;
+      end
+      if (buffer_close && (closed_count_q == 2'd0)) begin
+        forced_close = 1'b1;
+      end
+    end
+  end
+
+  // A waiting instruction closes the epoch only when no closed epoch is pending,
+  // for the same reason
+  assign wait_close = mode_q && (sync_wait_i || wait_commit_i || defer_q) &&
+      (closed_count_q == 2'd0) && ((count_q != '0) || retire_counted);
+  assign close_now = (forced_close || wait_close) && !rewind_i.valid;
+  assign close_tag = retire_counted ? retire_i.tag : last_retired_q;
+  assign close_tag_o = rewind_i.valid ? rewind_i.tag - tag_t'(1) : close_tag;
+
+  // Commit of the oldest closed epoch
+  logic oldest_done;
+  logic commit;
+
+  assign oldest_done = (closed_count_q != 2'd0) && verified_any_d && tag_ge(
+      verified_tag, closed_q[0].last
+  );
+  assign commit = mode_q && oldest_done && csr_ok_i && !rewind_i.valid;
+
+  assign commit_o.valid = commit;
+  assign commit_o.tag = closed_q[0].last;
+
+  // Release with checkpointing off follows every verified instruction
+  logic insn_commit;
+  assign insn_commit = !mode_q && vret_i.valid && csr_ok_i && !rewind_i.valid;
+
+  always_comb begin
+    release_o = '0;
+    if (commit) begin
+      release_o.valid = 1'b1;
+      release_o.tag = closed_q[0].last;
+      release_o.epoch = 1'b1;
+      release_o.log_ptr = closed_q[0].log_ptr;
+    end else if (!mode_q && verified_any_d && csr_ok_i && !rewind_i.valid) begin
+      release_o.valid = 1'b1;
+      release_o.tag   = verified_tag;
+    end
+  end
+
+  // Next state
+  always_comb begin
+    mode_d = mode_q;
+    ckpt_valid_d = ckpt_valid_q;
+    count_d = count_q;
+    open_first_d = open_first_q;
+    last_retired_d = retire_i.valid ? retire_i.tag : last_retired_q;
+    verify_next_d = vret_i.valid ? vret_i.tag + tag_t'(1) : verify_next_q;
+    outstanding_d = outstanding_q;
+    closed_d = closed_q;
+    closed_count_d = closed_count_q;
+    defer_d = defer_q;
+
+    if (buffer_close && (closed_count_q != 2'd0)) begin
+      defer_d = 1'b1;
+    end
+
+    if (retire_i.valid) begin
+      outstanding_d = outstanding_d + OutstandingW'(1);
+    end
+    if (vret_i.valid) begin
+      outstanding_d = outstanding_d - OutstandingW'(1);
+    end
+
+    if (retire_counted) begin
+      count_d = count_q + EpochCntW'(1);
+    end
+
+    // Commit pops, close pushes
+    if (commit) begin
+      closed_d[0] = closed_q[1];
+      closed_count_d = closed_count_d - 2'd1;
+      mode_d = ckpt_enable_i;
+      ckpt_valid_d = ckpt_enable_i;
+    end
+    if (close_now) begin
+      closed_d[closed_count_d[0]].first = open_first_q;
+      closed_d[closed_count_d[0]].last = close_tag;
+      closed_d[closed_count_d[0]].log_ptr = log_mark_i;
+      closed_count_d = closed_count_d + 2'd1;
+      open_first_d = close_tag + tag_t'(1);
+      count_d = '0;
+      defer_d = 1'b0;
+    end
+
+    // Checkpointing switched off at this commit: no epochs from here on
+    if (commit && !ckpt_enable_i) begin
+      closed_count_d = 2'd0;
+      count_d = '0;
+    end
+
+    // Switched on at a verified instruction: the unverified rest opens the epoch
+    if (insn_commit && ckpt_enable_i) begin
+      mode_d = 1'b1;
+      open_first_d = vret_i.tag + tag_t'(1);
+      count_d = (outstanding_d >= OutstandingW'(EpochLen)) ? EpochLast : EpochCntW'(outstanding_d);
+      closed_count_d = 2'd0;
+    end
+
+    // Rewind to the first tag executed again
+    if (rewind_i.valid) begin
+      verify_next_d = rewind_i.tag;
+      last_retired_d = rewind_i.tag - tag_t'(1);
+      outstanding_d = '0;
+      defer_d = 1'b0;
+      if (rewind_i.rollback || !mode_q) begin
+        closed_count_d = 2'd0;
+        open_first_d = rewind_i.tag;
+        count_d = '0;
+      end else begin
+        // Retry: drop closed epochs that start at the tag and cut the one that
+        // holds it just before the tag. A closed epoch must never hold an
+        // instruction that is executed again, or a device load in it could wait
+        // for its own epoch to commit.
+        closed_count_d = closed_count_q;
+        if ((closed_count_q == 2'd2) && tag_ge(closed_q[1].first, rewind_i.tag)) begin
+          closed_count_d = 2'd1;
+        end
+        if ((closed_count_q != 2'd0) && tag_ge(closed_q[0].first, rewind_i.tag)) begin
+          closed_count_d = 2'd0;
+        end
+        if (closed_count_d != closed_count_q) begin
+          open_first_d = rewind_i.tag;
+          count_d = '0;
+        end else begin
+          open_first_d = open_first_q;
+          count_d = EpochCntW'(rewind_i.tag - open_first_q);
+        end
+        if ((closed_count_d != 2'd0) && tag_ge(
+                closed_q[closed_count_d[1]].last, rewind_i.tag
+            )) begin
+          closed_d[closed_count_d[1]].last = rewind_i.tag - tag_t'(1);
+          closed_d[closed_count_d[1]].log_ptr = log_mark_i;
+          open_first_d = rewind_i.tag;
+          count_d = '0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mode_q <= 1'b1;
+      ckpt_valid_q <= 1'b0;
+      count_q <= '0;
+      open_first_q <= ResetTag;
+      last_retired_q <= ResetTag - tag_t'(1);
+      verify_next_q <= ResetTag;
+      verified_any_q <= 1'b0;
+      outstanding_q <= '0;
+      closed_q <= '0;
+      closed_count_q <= 2'd0;
+      defer_q <= 1'b0;
+    end else begin
+      mode_q <= mode_d;
+      ckpt_valid_q <= ckpt_valid_d;
+      count_q <= count_d;
+      open_first_q <= open_first_d;
+      last_retired_q <= last_retired_d;
+      verify_next_q <= verify_next_d;
+      verified_any_q <= verified_any_d;
+      outstanding_q <= outstanding_d;
+      closed_q <= closed_d;
+      closed_count_q <= closed_count_d;
+      defer_q <= defer_d;
+    end
+  end
+
+  // Outputs
+  assign stall_o = mode_q &&
+      ((closed_count_q == 2'd2) || ((closed_count_q == 2'd1) && (count_q >= EpochNear)));
+  assign all_verified_o = (outstanding_q == '0);
+  assign ckpt_valid_o = ckpt_valid_q;
+
+  // Assertions
+  `DOR_COVER(DeferredClose_C, wait_close && defer_q)
+  `DOR_COVER(WaitClose_C, wait_close && !defer_q)
+  `DOR_COVER(EarlyStall_C, stall_o && (closed_count_q == 2'd1))
+  `DOR_COVER(CommitHeld_C, oldest_done && !csr_ok_i)
+  `DOR_COVER(RetryCutsEpoch_C, rewind_i.valid && !rewind_i.rollback && (closed_count_q != 2'd0))
+  `DOR_ASSERT(ClosedBounded_A, closed_count_q <= 2'd2)
+  `DOR_ASSERT(NoThirdEpoch_A, (closed_count_q == 2'd2) |-> !retire_counted)
+  `DOR_ASSERT(NoCloseOverflow_A, close_now |-> (closed_count_q < 2'd2) || commit)
+  `DOR_ASSERT(ClosedRetired_A, (closed_count_q != 2'd0) |-> !tag_ge(
+                               closed_q[closed_count_q[1]].last,
+                               verify_next_q + tag_t'(outstanding_q)))
+  `DOR_ASSERT(CountBounded_A, count_q <= EpochCntW'(EpochLen))
+  `DOR_ASSERT(VerifiedInOrder_A, vret_i.valid |-> (vret_i.tag == verify_next_q))
+  `DOR_ASSERT(VerifiedRetired_A, vret_i.valid |-> (outstanding_q != '0) || retire_i.valid)
+  `DOR_ASSERT_KNOWN(StallKnown_A, stall_o)
+  `DOR_ASSERT_KNOWN(CommitKnown_A, commit_o.valid)
+
+endmodule

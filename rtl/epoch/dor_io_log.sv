@@ -1,0 +1,198 @@
+// I/O replay log. Every device read that reaches a device is appended with its address, data
+// and response, and stays until its epoch commits. A rewind moves the replay pointer back, and
+// the re-executed device loads then take the logged values in order instead of reading the
+// device again.
+`include "dor_assert.svh"
+
+module dor_io_log
+  import dor_pkg::*;
+  import dor_epoch_pkg::*;
+(
+  input logic clk_i,
+  input logic rst_ni,
+
+  input  log_entry_t                append_i,
+  input  log_take_t                 take_i,
+  output log_replay_t               replay_o,
+  output logic                      replay_active_o,
+  output logic                      full_o,
+  output logic        [LogPtrW-1:0] free_o,
+  input  tag_t                      close_tag_i,
+  output logic        [LogPtrW-1:0] mark_o,
+
+  // A release frees log entries by pointer, and a rewind picks its pointer by kind
+  // verilator lint_off UNUSEDSIGNAL
+  input release_t   release_i,
+  input rewind_t    rewind_i,
+  // verilator lint_on UNUSEDSIGNAL
+  input tag_event_t verified_i,
+
+  output err_event_t err_replay_o,
+  output err_event_t err_parity_o
+);
+
+  typedef logic [LogIdxW-1:0] idx_t;
+
+  typedef struct packed {
+    word_t addr;
+    word_t data;
+    logic  err;
+    tag_t  tag;
+  } entry_t;
+
+  entry_t [LogDepth-1:0] entry_q;
+  logic   [LogDepth-1:0] parity_q;
+  logic [LogPtrW-1:0] head_q, head_d;
+  logic [LogPtrW-1:0] verify_q, verify_d;
+  logic [LogPtrW-1:0] replay_q, replay_d;
+  logic [LogPtrW-1:0] tail_q, tail_d;
+  logic [LogPtrW-1:0] count;
+
+  assign count = tail_q - head_q;
+  assign full_o = (count == LogPtrW'(LogDepth));
+  assign free_o = LogPtrW'(LogDepth) - count;
+  assign replay_active_o = (replay_q != tail_q);
+
+  // Append
+  logic   append;
+  entry_t append_entry;
+  idx_t   tail_idx;
+
+  assign append = append_i.valid && !full_o && !replay_active_o;
+  assign tail_idx = tail_q[LogIdxW-1:0];
+  assign append_entry.addr = append_i.addr;
+  assign append_entry.data = append_i.data;
+  assign append_entry.err = append_i.err;
+  assign append_entry.tag = append_i.tag;
+
+  always_ff @(posedge clk_i) begin
+    if (append) begin
+      entry_q[tail_idx]  <= append_entry;
+      parity_q[tail_idx] <= ^append_entry;
+    end
+  end
+
+  // Replay read
+  idx_t   replay_idx;
+  entry_t replay_entry;
+  logic   replay_parity_ok;
+  logic   replay_addr_ok;
+  logic   take;
+
+  assign replay_idx = replay_q[LogIdxW-1:0];
+  assign replay_entry = entry_q[replay_idx];
+  assign replay_parity_ok = ((^replay_entry) == parity_q[replay_idx]);
+  assign replay_addr_ok = (replay_entry.addr == take_i.addr);
+  assign take = take_i.valid && replay_active_o && replay_parity_ok && replay_addr_ok;
+
+  assign replay_o.data = replay_entry.data;
+  assign replay_o.err = replay_entry.err;
+  assign replay_o.ok = replay_active_o && replay_parity_ok && replay_addr_ok;
+
+  // Verify pointer follows the verified stream, one entry a cycle
+  idx_t verify_idx;
+  logic verify_step;
+
+  assign verify_idx = verify_q[LogIdxW-1:0];
+  assign verify_step = (verify_q != replay_q) && verified_i.valid && tag_ge(
+      verified_i.tag, entry_q[verify_idx].tag
+  );
+
+  // Pointers
+  always_comb begin
+    head_d   = head_q;
+    verify_d = verify_q + LogPtrW'(verify_step);
+    replay_d = replay_q + LogPtrW'(take);
+    tail_d   = tail_q + LogPtrW'(append);
+    if (append) begin
+      replay_d = tail_d;
+    end
+
+    if (release_i.valid) begin
+      head_d = release_i.epoch ? release_i.log_ptr : verify_q;
+    end
+
+    // Retry starts replay at the first unverified instruction, rollback at the
+    // oldest unverified epoch
+    if (rewind_i.valid) begin
+      replay_d = rewind_i.rollback ? head_q : verify_q;
+      verify_d = replay_d;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q   <= '0;
+      verify_q <= '0;
+      replay_q <= '0;
+      tail_q   <= '0;
+    end else begin
+      head_q   <= head_d;
+      verify_q <= verify_d;
+      replay_q <= replay_d;
+      tail_q   <= tail_d;
+    end
+  end
+
+  // End of an epoch that closes now. A device load younger than the closing
+  // tag can already have its entry (it needs only the older instructions
+  // verified), so we leave that one entry out.
+  idx_t last_idx;
+  tag_t last_tag;
+  logic last_younger;
+
+  assign last_idx = replay_d[LogIdxW-1:0] - 1'b1;
+  assign last_tag = append ? append_i.tag : entry_q[last_idx].tag;
+  assign last_younger = (replay_d != head_q) && tag_ge(last_tag, close_tag_i + tag_t'(1));
+  assign mark_o = replay_d - LogPtrW'(last_younger);
+
+  // Errors
+  err_event_t err_replay_d;
+  err_event_t err_parity_d;
+
+  always_comb begin
+    err_replay_d = '0;
+    err_parity_d = '0;
+    if (take_i.valid && replay_active_o) begin
+      if (!replay_parity_ok) begin
+        err_parity_d.valid  = 1'b1;
+        err_parity_d.detail = take_i.addr;
+      end else if (!replay_addr_ok) begin
+        err_replay_d.valid  = 1'b1;
+        err_replay_d.detail = take_i.addr;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_replay_o <= '0;
+      err_parity_o <= '0;
+    end else begin
+      err_replay_o <= err_replay_d;
+      err_parity_o <= err_parity_d;
+    end
+  end
+
+  // Pointer order: head <= verify <= replay <= tail
+  logic [LogPtrW-1:0] verify_span;
+  logic [LogPtrW-1:0] replay_span;
+  assign verify_span = verify_q - head_q;
+  assign replay_span = replay_q - head_q;
+
+  // Assertions
+  `DOR_COVER(MarkLeavesYounger_C, last_younger)
+  `DOR_COVER(LogFull_C, full_o)
+  `DOR_ASSERT(MarkOneYounger_A, last_younger |-> (mark_o == head_q) || !tag_ge(
+                                entry_q[mark_o[LogIdxW-1:0]-1'b1].tag, close_tag_i + tag_t'(1)))
+  `DOR_ASSERT(CountBounded_A, count <= LogPtrW'(LogDepth))
+  `DOR_ASSERT(VerifyInLog_A, verify_span <= replay_span)
+  `DOR_ASSERT(ReplayInLog_A, replay_span <= count)
+  `DOR_ASSERT(NoAppendInReplay_A, append_i.valid |-> !replay_active_o && !full_o)
+  `DOR_ASSERT(NoTakeWithoutReplay_A, take_i.valid |-> replay_active_o)
+  `DOR_ASSERT(
+      ReleaseInsideVerified_A,
+      (release_i.valid && release_i.epoch) |-> ((release_i.log_ptr - head_q) <= (verify_d - head_q)))
+  `DOR_ASSERT_KNOWN(ReplayActiveKnown_A, replay_active_o)
+
+endmodule

@@ -1,0 +1,378 @@
+// Epoch store buffer. Stores wait here in program order until they are released, and then
+// drain in order through a one-entry output stage. Loads compare every entry by word and byte
+// lane in their request cycle and get the youngest matching bytes, corrected, one cycle later.
+// An entry with bad address parity or an uncorrectable word is blocked and reported.
+`include "dor_assert.svh"
+
+module dor_store_buffer
+  import dor_pkg::*;
+  import dor_epoch_pkg::*;
+(
+  input logic clk_i,
+  input logic rst_ni,
+
+  input  sb_push_t              push_i,
+  output logic                  full_o,
+  output logic     [SbPtrW-1:0] free_o,
+
+  // Only the tag and store flag of the retire bundle, and the tag of a release, are used
+  // verilator lint_off UNUSEDSIGNAL
+  input retire_t  retire_i,
+  input release_t release_i,
+  // verilator lint_on UNUSEDSIGNAL
+  input kill_t    kill_i,
+  input rewind_t  rewind_i,
+
+  input  logic                    lookup_valid_i,
+  input  logic    [WordAddrW-1:0] lookup_waddr_i,
+  output sb_fwd_t                 fwd_o,
+
+  output sb_drain_t drain_o,
+  input  logic      drain_accept_i,
+
+  output logic [SbDepth-1:0] device_o,
+  output logic [SbDepth-1:0] device_unreleased_o,
+  output logic [SbDepth-1:0] leave_o,
+  output logic [ SbPtrW-1:0] released_pending_o,
+  output logic               empty_o,
+
+  output err_event_t err_commit_o,
+  output err_event_t err_uncommit_o
+);
+
+  typedef logic [SbIdxW-1:0] idx_t;
+
+  // Entries
+  logic [SbDepth-1:0] valid_q, valid_d;
+  logic [SbDepth-1:0] retired_q, retired_d;
+  logic [SbDepth-1:0] released_q, released_d;
+  logic [SbDepth-1:0] bad_q, bad_d;
+  logic     [SbDepth-1:0]              parity_q;
+  sb_meta_t [SbDepth-1:0]              meta_q;
+  word_t    [SbDepth-1:0]              data_q;
+  logic     [SbDepth-1:0][TcmEccW-1:0] check_q;
+  logic [SbPtrW-1:0] head_q, head_d;
+  logic [SbPtrW-1:0] tail_q, tail_d;
+  logic [SbPtrW-1:0] count;
+
+  assign count   = tail_q - head_q;
+  assign full_o  = (count == SbPtrW'(SbDepth));
+  assign free_o  = SbPtrW'(SbDepth) - count;
+  assign empty_o = (count == '0);
+
+  // Push
+  logic               push;
+  idx_t               tail_idx;
+  logic [TcmEccW-1:0] push_check;
+
+  assign push = push_i.valid && !full_o;
+  assign tail_idx = tail_q[SbIdxW-1:0];
+
+  dor_secded_enc u_push_enc (
+    .data_i (push_i.wdata),
+    .check_o(push_check)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (push) begin
+      meta_q[tail_idx]   <= push_i.meta;
+      parity_q[tail_idx] <= ^push_i.meta;
+      data_q[tail_idx]   <= push_i.wdata;
+      check_q[tail_idx]  <= push_check;
+    end
+  end
+
+  // Address parity of every entry
+  logic [SbDepth-1:0] parity_err;
+  always_comb begin
+    for (int i = 0; i < SbDepth; i++) begin
+      parity_err[i] = valid_q[i] && ((^meta_q[i]) != parity_q[i]);
+    end
+  end
+
+  // Retire, squash and release
+  logic [SbDepth-1:0] retiring;
+  logic [SbDepth-1:0] squash;
+  logic [SbDepth-1:0] releasing;
+  logic [ SbPtrW-1:0] squash_count;
+
+  always_comb begin
+    squash_count = '0;
+    for (int i = 0; i < SbDepth; i++) begin
+      retiring[i] = valid_q[i] && retire_i.valid && retire_i.store &&
+          (meta_q[i].tag == retire_i.tag);
+      squash[i] = valid_q[i] && !released_q[i] &&
+          ((kill_i.valid && !retired_q[i] && !retiring[i] &&
+            tag_ge(meta_q[i].tag, kill_i.tag)) ||
+          (rewind_i.valid && (rewind_i.rollback || tag_ge(meta_q[i].tag, rewind_i.tag))));
+      releasing[i] = valid_q[i] && !released_q[i] && release_i.valid &&
+          tag_ge(release_i.tag, meta_q[i].tag);
+      squash_count = squash_count + SbPtrW'(squash[i]);
+    end
+  end
+
+  // Drain candidate: the head, or the entry behind the one in the output stage
+  logic ostage_valid_q, ostage_valid_d;
+  sb_drain_t ostage_q, ostage_d;
+  logic  [SbPtrW-1:0] cand_ptr;
+  idx_t               cand_idx;
+  logic               cand_ready;
+  logic               cand_bad;
+  logic               ostage_load;
+  word_t              cand_data;
+  logic               cand_single;
+  logic               cand_double;
+  idx_t               head_idx;
+
+  assign head_idx = head_q[SbIdxW-1:0];
+  assign cand_ptr = ostage_valid_q ? head_q + SbPtrW'(1) : head_q;
+  assign cand_idx = cand_ptr[SbIdxW-1:0];
+  assign cand_ready = (cand_ptr != tail_q) && valid_q[cand_idx] && released_q[cand_idx] &&
+      !bad_q[cand_idx];
+
+  dor_secded_dec u_drain_dec (
+    .data_i  (data_q[cand_idx]),
+    .check_i (check_q[cand_idx]),
+    .data_o  (cand_data),
+    .single_o(cand_single),
+    .double_o(cand_double)
+  );
+
+  assign cand_bad = cand_ready && (cand_double || parity_err[cand_idx]);
+  assign ostage_load = cand_ready && !cand_bad && (!ostage_valid_q || drain_accept_i);
+
+  always_comb begin
+    ostage_valid_d = ostage_valid_q;
+    ostage_d = ostage_q;
+    if (drain_accept_i) begin
+      ostage_valid_d = 1'b0;
+    end
+    if (ostage_load) begin
+      ostage_valid_d  = 1'b1;
+      ostage_d.valid  = 1'b1;
+      ostage_d.target = meta_q[cand_idx].target;
+      ostage_d.addr   = {meta_q[cand_idx].waddr, meta_q[cand_idx].offset};
+      ostage_d.size   = meta_q[cand_idx].size;
+      ostage_d.strb   = meta_q[cand_idx].strb;
+      ostage_d.wdata  = cand_data;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ostage_valid_q <= 1'b0;
+      ostage_q <= '0;
+    end else begin
+      ostage_valid_q <= ostage_valid_d;
+      ostage_q <= ostage_d;
+    end
+  end
+
+  always_comb begin
+    drain_o = ostage_q;
+    drain_o.valid = ostage_valid_q;
+  end
+
+  // Lookup, first cycle: youngest hit per byte lane
+  logic [NumLanes-1:0] lane_hit;
+  idx_t [NumLanes-1:0] lane_idx;
+  logic                lk_valid_q;
+  logic [NumLanes-1:0] lk_hit_q;
+  idx_t [NumLanes-1:0] lk_idx_q;
+  logic                lk_perr_q;
+  logic [ SbDepth-1:0] younger_half;
+
+  // Entries below the tail index are younger than those at or above it
+  always_comb begin
+    for (int i = 0; i < SbDepth; i++) begin
+      younger_half[i] = (idx_t'(i) < tail_idx);
+    end
+  end
+
+  always_comb begin
+    logic [SbDepth-1:0] hits;
+    logic [SbDepth-1:0] young_hits;
+    for (int l = 0; l < NumLanes; l++) begin
+      for (int i = 0; i < SbDepth; i++) begin
+        hits[i] = valid_q[i] && meta_q[i].strb[l] && (meta_q[i].waddr == lookup_waddr_i);
+      end
+      young_hits  = hits & younger_half;
+      lane_hit[l] = |hits;
+      lane_idx[l] = '0;
+      for (int i = 0; i < SbDepth; i++) begin
+        if ((young_hits == '0) ? hits[i] : young_hits[i]) begin
+          lane_idx[l] = idx_t'(i);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lk_valid_q <= 1'b0;
+      lk_hit_q   <= '0;
+      lk_idx_q   <= '0;
+      lk_perr_q  <= 1'b0;
+    end else begin
+      lk_valid_q <= lookup_valid_i;
+      if (lookup_valid_i) begin
+        lk_hit_q  <= lane_hit;
+        lk_idx_q  <= lane_idx;
+        lk_perr_q <= |parity_err;
+      end
+    end
+  end
+
+  // Lookup, second cycle: correct the selected words
+  word_t [NumLanes-1:0] fwd_word;
+  logic  [NumLanes-1:0] fwd_single;
+  logic  [NumLanes-1:0] fwd_double;
+  logic  [ SbDepth-1:0] fwd_bad;
+
+  for (genvar l = 0; l < NumLanes; l++) begin : g_fwd_dec
+    dor_secded_dec u_fwd_dec (
+      .data_i  (data_q[lk_idx_q[l]]),
+      .check_i (check_q[lk_idx_q[l]]),
+      .data_o  (fwd_word[l]),
+      .single_o(fwd_single[l]),
+      .double_o(fwd_double[l])
+    );
+  end
+
+  always_comb begin
+    fwd_o = '0;
+    fwd_o.valid = lk_valid_q;
+    fwd_o.mask = lk_hit_q;
+    fwd_o.err = lk_perr_q;
+    fwd_bad = '0;
+    for (int l = 0; l < NumLanes; l++) begin
+      fwd_o.data[8*l+:8] = fwd_word[l][8*l+:8];
+      if (lk_valid_q && lk_hit_q[l] && fwd_double[l]) begin
+        fwd_o.err = 1'b1;
+        fwd_bad[lk_idx_q[l]] = valid_q[lk_idx_q[l]];
+      end
+    end
+  end
+
+  // Entry state
+  logic [SbDepth-1:0] drained;
+
+  always_comb begin
+    drained = '0;
+    if (drain_accept_i) begin
+      drained[head_idx] = 1'b1;
+    end
+    leave_o = squash | drained;
+
+    valid_d = valid_q & ~leave_o;
+    retired_d = retired_q | retiring;
+    released_d = released_q | releasing;
+    bad_d = bad_q | fwd_bad;
+    if (lookup_valid_i) begin
+      bad_d = bad_d | parity_err;
+    end
+    if (cand_bad) begin
+      bad_d[cand_idx] = 1'b1;
+    end
+    bad_d = bad_d & valid_d;
+
+    if (push) begin
+      valid_d[tail_idx] = 1'b1;
+      retired_d[tail_idx] = 1'b0;
+      released_d[tail_idx] = 1'b0;
+      bad_d[tail_idx] = 1'b0;
+    end
+
+    head_d = head_q + SbPtrW'(drain_accept_i);
+    tail_d = tail_q - squash_count + SbPtrW'(push);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+      retired_q <= '0;
+      released_q <= '0;
+      bad_q <= '0;
+      head_q <= '0;
+      tail_q <= '0;
+    end else begin
+      valid_q <= valid_d;
+      retired_q <= retired_d;
+      released_q <= released_d;
+      bad_q <= bad_d;
+      head_q <= head_d;
+      tail_q <= tail_d;
+    end
+  end
+
+  // Status
+  always_comb begin
+    released_pending_o = '0;
+    for (int i = 0; i < SbDepth; i++) begin
+      device_o[i] = valid_q[i] && meta_q[i].device;
+      released_pending_o = released_pending_o + SbPtrW'(valid_q[i] && released_q[i]);
+    end
+    device_unreleased_o = device_o & ~released_q;
+  end
+
+  // Check errors: a released entry is reset class, an unreleased one is undone by rollback
+  logic       [SbDepth-1:0] new_bad;
+  logic       [SbDepth-1:0] commit_err;
+  logic       [SbDepth-1:0] uncommit_err;
+  err_event_t               err_commit_d;
+  err_event_t               err_uncommit_d;
+
+  assign new_bad = bad_d & ~bad_q;
+  assign commit_err = (new_bad & released_d) | (bad_q & valid_d & releasing);
+  assign uncommit_err = new_bad & ~released_d;
+
+  always_comb begin
+    err_commit_d   = '0;
+    err_uncommit_d = '0;
+    for (int i = SbDepth - 1; i >= 0; i--) begin
+      if (commit_err[i]) begin
+        err_commit_d.valid  = 1'b1;
+        err_commit_d.detail = {meta_q[i].waddr, 2'b00};
+      end
+      if (uncommit_err[i]) begin
+        err_uncommit_d.valid  = 1'b1;
+        err_uncommit_d.detail = {meta_q[i].waddr, 2'b00};
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_commit_o   <= '0;
+      err_uncommit_o <= '0;
+    end else begin
+      err_commit_o   <= err_commit_d;
+      err_uncommit_o <= err_uncommit_d;
+    end
+  end
+
+  // Squashed entries must be the youngest ones
+  logic [SbDepth-1:0] squash_expected;
+  always_comb begin
+    idx_t distance;
+    for (int i = 0; i < SbDepth; i++) begin
+      distance = idx_t'(i) - tail_idx;
+      squash_expected[i] = ({1'b0, distance} >= SbPtrW'(SbDepth) - squash_count) &&
+          (squash_count != '0);
+    end
+  end
+
+  // Assertions
+  `DOR_COVER(DrainCorrected_C, cand_ready && cand_single)
+  `DOR_COVER(ForwardCorrected_C, lk_valid_q && |(lk_hit_q & fwd_single))
+  `DOR_ASSERT(CountBounded_A, count <= SbPtrW'(SbDepth))
+  `DOR_ASSERT(PushNotFull_A, push_i.valid |-> !full_o)
+  `DOR_ASSERT(DrainReleased_A, drain_o.valid |-> valid_q[head_idx] && released_q[head_idx])
+  `DOR_ASSERT(DrainOnlyOffered_A, drain_accept_i |-> drain_o.valid)
+  `DOR_ASSERT(DrainIsHead_A, drain_o.valid |-> (drain_o.addr[XLEN-1:2] == meta_q[head_idx].waddr))
+  `DOR_ASSERT(SquashUnreleased_A, (squash & released_q) == '0)
+  `DOR_ASSERT(SquashYoungest_A, (squash & valid_q) == (squash_expected & valid_q))
+  `DOR_ASSERT(ValidMatchesPointers_A, $countones(valid_q) == int'(count))
+  `DOR_ASSERT_KNOWN(DrainValidKnown_A, drain_o.valid)
+
+endmodule
