@@ -1,0 +1,2 @@
++define+DOR_BUILD_SMALL
+-f dv/core/tb_core.f
