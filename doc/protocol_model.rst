@@ -1,0 +1,134 @@
+Protocol models
+===============
+
+The retry, rollback and escalation protocol was model-checked with rumur before the
+recovery RTL was written. There are two Murphi models in ``model/``, and ``make model``
+builds and runs both. Each finishes in well under five minutes (about 75 s in all, most
+of it compiling the generated C with ``-O2 -mcx16``).
+
+Message-level model
+-------------------
+
+``dcls_msg.m`` treats the core pair, the lockstep comparator, the epoch unit, the
+recovery unit and the safety manager as units with one inbound queue each. A unit that
+receives a message its state does not expect stops the check with an error. The program
+is four instructions: a device store, a device load from the same register (the
+store-then-poll case of DR-01), a divide and a memory store. Epochs hold two
+instructions, and the store buffer and the replay log two entries each, so every close
+rule fires. One interrupt can arrive at any time. Its entry is serializing and its
+handler starts with a device read of the source register.
+
+Up to two transient upsets are planted anywhere: a residue flag in the main core or in
+the checker, a control upset that makes the retire bundles differ, a flip in the verified
+copy, a flip in the epoch checkpoint, and an upset during a rollback. A second start state
+holds a stuck divider, whose every execution is flagged.
+
+The model checks these properties:
+
+* no store leaves the block unless its epoch has committed, and no corrupted store or
+  checkpoint ever exists;
+* stores drain exactly once and in program order, and each device register is read
+  exactly once per boot;
+* replay entries are consumed in order with matching tags and addresses, and none is
+  freed before it was replayed;
+* the commit captures the verified copy exactly at the epoch's last tag, and a restore
+  hands the cores the same tag the epoch unit was rewound to;
+* every error reaches a commit or the next rung of the ladder within 60 protocol steps;
+* from every state the run can still finish or reach safe mode (liveness), and no state
+  is stuck.
+
+It explores about 291,000 states.
+
+Cycle-level model
+-----------------
+
+``dcls_cycle.m`` fires one rule per clock cycle. Both cores run the same looping program
+(two stores, a divide that holds EX for two cycles, an ALU op), the checker on inputs two
+cycles late. Retire tags wrap at 16, so every tag compare is the wrapping one. The model
+holds the input delay line, the two-cycle main output delay, the registered comparator
+with its tag suppression, the epoch controller (three instructions per epoch, close on a
+full two-entry store buffer, a stall when a close would open a third epoch), the store
+buffer with release and drain, and the retry and rollback sequencers. Up to two upsets
+are planted: a flag in either core, a corrupted checker retire, and a divider
+iteration-count upset in the checker (a mismatch mid-division).
+
+It checks that the verified stream never skips or repeats a tag, that no store drains
+from an unverified epoch, that a rollback leaves exactly the checkpoint (no unreleased
+store, no closed epoch), that every error ends within 40 cycles and that a commit happens
+at least every 45 cycles. It explores about 22,000 states.
+
+What the models leave out
+-------------------------
+
+Data values are abstract (a running sum of the device values), and the cycle model has
+no device loads and no replay log, which the message model covers. Register and CSR
+contents are not modelled, so the CSR compare of case 1 is tested in simulation only.
+Request mismatches and their hold (case 5) are in the RTL testbench, not in the models.
+Neither model has a core reset from the watchdog or an AHB timeout.
+
+Findings and decisions
+----------------------
+
+Each finding below came out of a counterexample. The right column names the test that
+repeats it, or the top-level test it asks for.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 35 20
+
+   * - Counterexample
+     - Decision
+     - Test
+   * - The main core flags a load result, and the next instruction, a device load, pops the
+       device before the flush arrives. The re-execution pops it again.
+     - A device read is matched only when the instruction before it has retired
+       unflagged through the comparator (the match waits for tag - 1).
+     - ``lockstep`` (match count), top level: flag on the instruction before a device load
+   * - A retire or flag from before a restore reaches the comparator afterwards and is
+       taken as new.
+     - Compares stop from the flag and restart with the main core's restart, and the
+       suppression is cleared before the flags of that same cycle are taken.
+     - ``lockstep`` (main flag)
+   * - A flushed device load still waits in the epoch unit and is issued after the
+       restore.
+     - The core's kill voids a held device read in the epoch unit.
+     - top level: flag while a device load waits for an older device store
+   * - A close that would make a third unverified epoch (full store buffer while the
+       checker lags) was taken at once.
+     - The close waits for the older commit and the core stalls until then.
+     - top level: 16 stores in a row with the checker two cycles behind
+   * - After a rollback to an epoch that ended with an interrupt entry, the handler's
+       logged read is stranded and interrupts stay masked for good.
+     - An interrupt entry is serializing and its handler runs only after the entry is
+       verified, so the entry always ends a committed epoch and the handler's reads are
+       in the next one.
+     - top level: rollback inside an interrupt handler, tick taken once
+   * - A retry to a tag inside the closed epoch left the closed epoch's last tag pointing at
+       an instruction that was discarded, and the epoch never committed.
+     - On a retry into the closed epoch the verified rest of it commits at once.
+     - top level: checker flag on the second instruction of a closed epoch
+   * - The checker and the main core left reset in the same cycle, so every compare
+       failed at start.
+     - The lockstep releases the checker's reset two cycles after the main core's
+       (``c_rst_no``).
+     - ``lockstep`` (clean run)
+   * - The checker flags an older instruction after the main core flagged a younger one,
+       and the retry waited for the older one to verify.
+     - The retry moves its target to the older flagged tag.
+     - model only
+   * - A stuck divider: the reboot window ended at the first commit after a reset, so the
+       ladder went rollback, reset, rollback for ever.
+     - The reboot window runs independently of the after-rollback state. A reset-class
+       error inside it goes to safe mode.
+     - top level: use case 3 (stuck adder bit)
+   * - An interrupt moved the stuck instruction to a new tag, which restarted its flag
+       count.
+     - Accepted. The count is per tag, and each extra interrupt costs at most two more
+       retries before the limit.
+     - model only
+
+Two more decisions were made while writing the models. The retry count survives a
+rollback, so a permanent fault reaches the retry limit again on its first flag after
+the rollback. A rollback request that arrives during a retry cancels the retry, and a
+second request during a rollback is ignored, because the safety manager escalates an
+error before the first commit after a rollback on its own.

@@ -1,0 +1,281 @@
+Lockstep comparator and recovery
+================================
+
+The checker core runs the same program as the main core two cycles later. The
+lockstep comparator (``dor_lockstep``) feeds the checker every fabric input of the main
+core through a two-cycle delay line, delays the main core's outputs by the same two
+cycles and compares them with the checker's in one registered stage. What comes out is
+the verified retire stream, which is the only source of checkpoint state, together with
+residue flags, request matches and mismatch events. The recovery unit
+(``dor_recovery_unit``) holds the two state copies (``dor_checkpoint``) and the two
+sequencers that reload the cores from them (``dor_retry_ctrl`` and
+``dor_rollback_ctrl``).
+
+The design was model-checked before it was written. The document *Protocol models* has
+the findings that shaped it.
+
+Normal operation
+----------------
+
+Every cycle the comparator checks the delayed main core against the checker:
+
+* fetch requests (valid and address);
+* data requests (valid, write, address, size, strobes, write data and tag);
+* retire bundles, every field except the residue flag, valid included;
+* the kill event and ``sync_wait``;
+* the whole CSR state.
+
+A retire is verified when both bundles agree, neither is flagged and nothing else
+differed in that cycle. It then appears on ``vret_o`` one cycle after the checker
+retired it. In the small build there is no checker, and an unflagged retire of the main
+core is registered straight onto ``vret_o``.
+
+The checker leaves reset two cycles after the main core (``c_rst_no``), and compares
+start in that cycle. Without this every compare of the first two cycles would fail.
+
+A data request is reported on ``match_o`` when both requests agree, both have
+``addr_ok`` set, and the instruction before it has retired unflagged in the checker (in
+the small build, in the main core). The last condition keeps a younger device read from
+leaving before an older flag is known. A device load request is normally held until it
+is matched, so the match can repeat while the request waits. The epoch unit must take
+the first one and ignore the rest.
+
+The verified copy follows ``vret_o``. Each bundle writes its destination register (value
+and residue), the next PC and the next tag. A serializing bundle also copies the CSR
+state (from the checker, or from the main core in the small build). Every other bundle
+except trap and interrupt entries adds one to ``minstret``. On ``commit_i`` the epoch
+checkpoint takes the whole verified copy as of the commit tag. When the commit and the
+verified retire of the same tag arrive together, the checkpoint takes the updated value.
+
+Every entry carries even parity: the 31 registers (34 bits each), the PC with its tag,
+and the CSR state in 18 words of 32 bits. A walker checks one entry of each copy per
+cycle, so it goes round both copies every 50 cycles.
+
+CSR compare and the commit
+--------------------------
+
+``csr_ok_o`` is the result of the registered CSR compare. It is held low for two cycles
+after a verified serializing retire and from a flag until the checker restarts. The
+epoch unit must not commit while it is low. The two cycles let the CSR state after the
+serializing instruction reach the compare before the commit captures it, so a CSR upset
+never reaches the epoch checkpoint. No younger instruction can be verified in those two
+cycles, because younger instructions wait in decode until the serializing one is
+verified. A CSR difference raises ``ERR_LOCKSTEP`` in the cycle after it appears.
+
+Retry
+-----
+
+A retry runs in these steps:
+
+#. A flag from either core, or a request mismatch that resolved as a flag, appears on
+   ``flag_o`` with the flagged tag and ``flag_pc_o``. From that tag on, the comparator
+   neither verifies nor compares, and the CSR, fetch and control compares stop.
+#. The retry sequencer pulses ``flush_o`` in the next cycle and reports ``ERR_RESIDUE``
+   (detail: the PC).
+#. It waits until the verified stream has reached the tag before the flagged one, the
+   loads are idle and the flush has passed the delay line. If the checker flags an older
+   tag meanwhile, the retry moves to it. After 16 cycles the wait ends with
+   ``ERR_RETRY_LIMIT``.
+#. One cycle checks the parity of the whole verified copy. If it fails, the sequencer
+   reports ``ERR_VCOPY_PARITY`` and stops, and the safety manager rolls back.
+#. ``restore_o.valid`` and ``rewind_o`` (``rollback`` low, ``tag`` the flagged tag) are
+   pulsed together. The restore data stays still for three cycles.
+#. ``restart_o`` is pulsed in the next cycle. Compares resume with it.
+
+The main core's restore reaches the checker two cycles later through the delay line,
+while the data is still held. A third flag on the same tag before that tag is verified
+is not retried. The sequencer reports ``ERR_RETRY_LIMIT`` instead. The count survives a
+rollback.
+
+Example: with tags 40 to 45 retired in the main core, the checker flags 42 at cycle
+*t*. ``flag_o`` shows 42 at *t* + 1, ``flush_o`` rises at *t* + 2, 41 is already
+verified, and the restore goes out at about *t* + 6 with tag 42 and the verified copy as
+of 41.
+
+Request mismatch
+----------------
+
+A data request mismatch is held until the responsible instruction (the request's tag)
+retires. If either core's bundle for it is flagged, the result is a retry and no
+mismatch. If it retires unflagged, or 64 cycles pass, ``ERR_LOCKSTEP`` is raised (detail:
+the main core's address). While the mismatch is held no request is matched, and the tag
+and every younger one stay unverified, so the epoch holding it cannot commit. Older
+instructions are verified as usual. A fetch mismatch has no tag. It is settled by any
+flag within 64 cycles, and otherwise raises ``ERR_LOCKSTEP``.
+
+The core must retire an instruction whose request had ``addr_ok`` low, flagged, even
+when the request is a device read that will never be matched. Otherwise the wait runs
+out and the retry becomes a rollback.
+
+Rollback
+--------
+
+``rollback_req_i`` starts a rollback only while ``ckpt_valid_i`` is high. Otherwise
+nothing happens and the safety manager escalates to a core reset. The sequencer flushes,
+waits for ``loads_idle_i`` (up to 255 cycles), checks the parity of the whole epoch
+checkpoint, then pulses ``restore_o.valid`` with the checkpoint, reloads the verified copy
+from it, pulses ``rewind_o`` with ``rollback`` high and the checkpoint's next tag,
+restarts, and pulses ``rollback_done_o``. A parity error at the check, or a wait that runs
+out, raises ``ERR_CKPT_RESTORE`` (detail: the checkpoint tag, or all ones for the wait)
+and no restore is issued.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Outcome
+   * - Rollback request during a retry
+     - The retry is dropped in that cycle and the rollback runs. Only one restore is
+       issued.
+   * - Rollback request during a rollback
+     - Ignored. The running rollback completes or ends in ``ERR_CKPT_RESTORE``.
+   * - Flag during a rollback
+     - ``ERR_RESIDUE`` is reported. No retry starts.
+   * - Commit and verified retire of the same tag
+     - The checkpoint takes the verified copy including that retire.
+   * - Injection and a write to the same entry
+     - The write happens first and the flip is applied on top.
+   * - Walker finds the epoch checkpoint bad
+     - ``ERR_CKPT_WALK`` and ``ckpt_close_req_o`` until the next commit rewrites the
+       copy.
+   * - Walker finds the verified copy bad
+     - ``ERR_VCOPY_PARITY`` (rollback class). The rollback reloads the copy.
+
+Ports
+-----
+
+``dor_lockstep`` (parameter ``Lockstep``: 1 large, 0 small):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Port
+     - Type
+     - Meaning
+   * - ``m_in_i``
+     - core_in_t
+     - What the fabric drives into the main core
+   * - ``c_in_o``
+     - core_in_t
+     - The same, two cycles later, for the checker
+   * - ``c_rst_no``
+     - logic
+     - Checker reset, released two cycles after ``rst_ni``
+   * - ``m_out_i``, ``c_out_i``
+     - core_out_t
+     - Outputs of the main core and the checker
+   * - ``inj_i``
+     - bit_inj_t
+     - Flips bit ``bit_index`` of the checker's next compared retire data
+   * - ``restore_tag_i``
+     - tag_t
+     - Tag of the restore bus, read when the restore reaches the checker
+   * - ``vret_o``
+     - retire_t
+     - Verified retire stream
+   * - ``match_o``
+     - tag_event_t
+     - Tag of a matched data request
+   * - ``flag_o``, ``flag_pc_o``
+     - tag_event_t, word_t
+     - Residue flag of either core, with its PC
+   * - ``csr_ok_o``
+     - logic
+     - CSR states agree, the epoch commit may proceed
+   * - ``mismatch_o``
+     - err_event_t
+     - ``ERR_LOCKSTEP``
+
+``dor_recovery_unit``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Port
+     - Type
+     - Meaning
+   * - ``vret_i``
+     - retire_t
+     - Verified retire stream
+   * - ``m_csr_i``, ``c_csr_i``
+     - csr_state_t
+     - CSR state of each core. The checker's is captured in the large build, the main
+       core's in the small one.
+   * - ``all_verified_i``
+     - logic
+     - Not used. The retry tracks the verified stream by tag.
+   * - ``flag_i``, ``flag_pc_i``
+     - tag_event_t, word_t
+     - From the lockstep
+   * - ``commit_i``
+     - tag_event_t
+     - Last tag of the committed epoch
+   * - ``ckpt_valid_i``, ``loads_idle_i``
+     - logic
+     - From the epoch unit
+   * - ``rollback_req_i``
+     - logic
+     - From the safety manager
+   * - ``inj_i``
+     - ckpt_inj_t
+     - ``entry`` 0 to 30 for x1 to x31, 31 for the PC, 32 to 49 for the CSR words.
+       ``bit_index`` bit 5 set targets the verified copy, clear the epoch checkpoint, and
+       bits 4:0 pick the bit.
+   * - ``flush_o``, ``restart_o``
+     - logic
+     - One-cycle pulses to the main core
+   * - ``restore_o``
+     - restore_t
+     - Restore bus. The data is held for two cycles after the valid.
+   * - ``rewind_o``
+     - rewind_t
+     - To the epoch unit, in the restore cycle
+   * - ``rollback_done_o``, ``busy_o``
+     - logic
+     - Status for the safety manager
+   * - ``ckpt_close_req_o``
+     - logic
+     - Asks the epoch unit to close the open epoch
+   * - ``err_*_o``
+     - err_event_t
+     - ``ERR_RESIDUE``, ``ERR_RETRY_LIMIT``, ``ERR_VCOPY_PARITY``, ``ERR_CKPT_WALK``,
+       ``ERR_CKPT_RESTORE``
+
+The unit has no registers of its own. Injection comes from the safety manager's
+registers.
+
+Timing
+------
+
+The restore bus comes straight from the copy registers through one 2:1 multiplexer, so
+loading 31 registers of 34 bits and the CSR state takes one cycle. The whole-copy parity
+tree is on the cycle before the restore, and its result is registered. The comparator's
+widest path is an equality over about 900 bits followed by the tag decisions.
+
+Verification
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - What it checks
+   * - ``lockstep``
+     - Identical cores, planted differences in retire data, retire valid and fetch
+       address, a flag in either core, a request mismatch followed by a flagged and by an
+       unflagged retire, a CSR difference at a serializing retire, comparator injection
+   * - ``lockstep_small``
+     - The same testbench without a checker: clean run and a main-core flag
+   * - ``recovery``
+     - Retry against a reference register model, the third flag, rollback and a retry
+       after it, rollback during a retry, rollback without a checkpoint, walker errors in
+       both copies, a checkpoint parity error at the restore
+
+Each runs with ``make test-NAME``, and all three pass.

@@ -1,0 +1,5 @@
+-Irtl/include
+rtl/pkg/dor_pkg.sv
+rtl/pkg/dor_recovery_pkg.sv
+rtl/recovery/dor_lockstep.sv
+dv/recovery/tb_lockstep.sv

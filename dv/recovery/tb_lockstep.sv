@@ -1,0 +1,298 @@
+// Lockstep comparator testbench: two scripted cores two cycles apart
+`timescale 1ns / 1ps
+
+module tb_lockstep;
+  import dor_pkg::*;
+
+  parameter bit Lockstep = 1'b1;
+
+  localparam int unsigned Cycles = 60;
+  localparam int unsigned Watchdog = 2000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = !clk;
+
+  core_in_t   m_in;
+  core_in_t   c_in;
+  logic       c_rst_n;
+  core_out_t  m_out;
+  core_out_t  c_out;
+  bit_inj_t   inj;
+  tag_t       restore_tag;
+  retire_t    vret;
+  tag_event_t match;
+  tag_event_t flag;
+  word_t      flag_pc;
+  logic       csr_ok;
+  err_event_t mismatch;
+
+  dor_lockstep #(
+      .Lockstep(Lockstep)
+  ) dut (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .m_in_i       (m_in),
+      .c_in_o       (c_in),
+      .c_rst_no     (c_rst_n),
+      .m_out_i      (m_out),
+      .c_out_i      (c_out),
+      .inj_i        (inj),
+      .restore_tag_i(restore_tag),
+      .vret_o       (vret),
+      .match_o      (match),
+      .flag_o       (flag),
+      .flag_pc_o    (flag_pc),
+      .csr_ok_o     (csr_ok),
+      .mismatch_o   (mismatch)
+  );
+
+  // Scripted core: one retire per cycle with tag = cycle, a data request every
+  // fourth cycle issued two cycles ahead of its retire, a fetch every cycle
+  function automatic core_out_t script(int cycle);
+    core_out_t out;
+    out = '0;
+    if (cycle < 0 || cycle >= int'(Cycles)) begin
+      return out;
+    end
+    out.fetch_req.valid = 1'b1;
+    out.fetch_req.addr = word_t'(4 * (cycle + 4));
+    out.retire.valid = 1'b1;
+    out.retire.tag = tag_t'(cycle);
+    out.retire.pc = word_t'(4 * cycle);
+    out.retire.npc = word_t'(4 * cycle + 4);
+    out.retire.cls = ((cycle % 8) == 7) ? CLS_CSR : CLS_ALU;
+    out.retire.serial = (cycle % 8) == 7;
+    out.retire.rd = reg_addr_t'(1 + cycle % 31);
+    out.retire.rd_we = 1'b1;
+    out.retire.wdata.value = word_t'(cycle * 7);
+    out.retire.wdata.residue = residue32(word_t'(cycle * 7));
+    // a device read waits for its match, so the request stays up for three cycles
+    if ((cycle % 4) != 3) begin
+      out.dreq.valid = 1'b1;
+      out.dreq.addr = DevBase + word_t'(4 * (cycle - cycle % 4));
+      out.dreq.size = SIZE_WORD;
+      out.dreq.strb = 4'hF;
+      out.dreq.tag = tag_t'(cycle - cycle % 4 + 2);
+      out.dreq.addr_ok = 1'b1;
+    end
+    out.csr.priv = PRIV_M;
+    out.csr.mstatus_mie = cycle >= 8;
+    out.csr.minstret = 64'(cycle);
+    return out;
+  endfunction
+
+  // Planted differences, applied to the checker's copy of one cycle of the script
+  typedef enum int {
+    PLANT_NONE,
+    PLANT_WDATA,
+    PLANT_RETIRE_VALID,
+    PLANT_FETCH_ADDR,
+    PLANT_CHK_FLAG,
+    PLANT_MAIN_FLAG,
+    PLANT_REQ_FLAGGED,
+    PLANT_REQ_UNFLAGGED,
+    PLANT_CSR,
+    PLANT_INJECT
+  } plant_e;
+
+  plant_e plant;
+  int     plant_cycle;
+  int     cycle;
+
+  always_comb begin
+    m_out = script(cycle);
+    c_out = script(cycle - 2);
+    if (!Lockstep) begin
+      c_out = '0;
+    end
+    if (plant == PLANT_MAIN_FLAG && cycle == plant_cycle) begin
+      m_out.retire.res_err = 1'b1;
+    end
+    if (plant == PLANT_MAIN_FLAG && cycle - 2 == plant_cycle && Lockstep) begin
+      c_out.retire.res_err = 1'b0;
+    end
+    if (Lockstep && cycle - 2 == plant_cycle) begin
+      unique case (plant)
+        PLANT_WDATA: c_out.retire.wdata.value[3] = !c_out.retire.wdata.value[3];
+        PLANT_RETIRE_VALID: c_out.retire.valid = 1'b0;
+        PLANT_FETCH_ADDR: c_out.fetch_req.addr[5] = !c_out.fetch_req.addr[5];
+        PLANT_CHK_FLAG: c_out.retire.res_err = 1'b1;
+        PLANT_REQ_FLAGGED, PLANT_REQ_UNFLAGGED: begin
+          c_out.dreq.addr[4] = !c_out.dreq.addr[4];
+          c_out.dreq.addr_ok = 1'b0;
+        end
+        default: ;
+      endcase
+    end
+    // the responsible instruction of a planted request mismatch retires two cycles later
+    if (Lockstep && plant == PLANT_REQ_FLAGGED && cycle - 2 == plant_cycle + 2) begin
+      c_out.retire.res_err = 1'b1;
+    end
+    if (Lockstep && plant == PLANT_CSR && cycle - 2 >= plant_cycle) begin
+      c_out.csr.mtvec = 32'h0000_0100;
+    end
+  end
+
+  // Scoreboard
+  int   vret_count;
+  int   mismatch_count;
+  int   flag_count;
+  int   match_count;
+  int   first_flag_tag;
+  int   first_flag_cycle;
+  int   first_mismatch_cycle;
+  int   last_vret_tag;
+  logic csr_ok_with_diff;
+  logic vret_after_plant;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (vret.valid) begin
+        vret_count <= vret_count + 1;
+        if (int'(vret.tag) != last_vret_tag + 1) begin
+          $error("verified tag %0d follows %0d", vret.tag, last_vret_tag);
+        end
+        last_vret_tag <= int'(vret.tag);
+        if (plant != PLANT_NONE && plant != PLANT_INJECT && int'(vret.tag) >= plant_cycle &&
+            !(plant == PLANT_FETCH_ADDR) && !(plant == PLANT_CSR)) begin
+          vret_after_plant <= 1'b1;
+        end
+      end
+      if (mismatch.valid) begin
+        mismatch_count <= mismatch_count + 1;
+        if (first_mismatch_cycle < 0) begin
+          first_mismatch_cycle <= cycle;
+        end
+      end
+      if (flag.valid) begin
+        flag_count <= flag_count + 1;
+        if (first_flag_tag < 0) begin
+          first_flag_tag   <= int'(flag.tag);
+          first_flag_cycle <= cycle;
+        end
+      end
+      if (match.valid) begin
+        match_count <= match_count + 1;
+      end
+      if (plant == PLANT_CSR && csr_ok && cycle >= plant_cycle + 5) begin
+        csr_ok_with_diff <= 1'b1;
+      end
+    end
+  end
+
+  task automatic run(plant_e kind, int at, int extra = 8);
+    plant = kind;
+    plant_cycle = at;
+    cycle = -4;
+    vret_count = 0;
+    mismatch_count = 0;
+    flag_count = 0;
+    match_count = 0;
+    first_flag_tag = -1;
+    first_flag_cycle = -1;
+    first_mismatch_cycle = -1;
+    last_vret_tag = -1;
+    csr_ok_with_diff = 1'b0;
+    vret_after_plant = 1'b0;
+    inj = '0;
+    rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    #1 rst_n = 1'b1;
+    cycle = 0;
+    repeat (Cycles + extra) begin
+      @(posedge clk);
+      #1 cycle = cycle + 1;
+      inj = '0;
+      if (kind == PLANT_INJECT && cycle == at) begin
+        inj.valid = 1'b1;
+        inj.bit_index = 6'd7;
+      end
+    end
+  endtask
+
+  task automatic expect_eq(string what, int seen, int want);
+    if (seen != want) begin
+      $error("%s: %s is %0d, expected %0d", plant.name(), what, seen, want);
+    end
+  endtask
+
+  initial begin
+    m_in = '0;
+    restore_tag = '0;
+    plant = PLANT_NONE;
+    plant_cycle = 0;
+
+    // Identical cores: every retire verified, every device request matched once
+    run(PLANT_NONE, 0);
+    expect_eq("verified", vret_count, Cycles);
+    expect_eq("mismatches", mismatch_count, 0);
+    expect_eq("flags", flag_count, 0);
+    expect_eq("matches", match_count, Cycles / 4);
+
+    if (Lockstep) begin
+      // A difference in retire data, a missing retire, a fetch address
+      run(PLANT_WDATA, 20);
+      expect_eq("mismatches", mismatch_count, 1);
+      expect_eq("verified", vret_count, 20);
+      expect_eq("flags", flag_count, 0);
+      run(PLANT_RETIRE_VALID, 21);
+      expect_eq("mismatches", mismatch_count, 1);
+      expect_eq("verified", vret_count, 21);
+      // an unexplained fetch difference waits for a flag, then is a mismatch
+      run(PLANT_FETCH_ADDR, 22, 80);
+      expect_eq("mismatches", mismatch_count, 1);
+
+      // A flag from either core is a retry, never a mismatch
+      run(PLANT_CHK_FLAG, 25);
+      expect_eq("mismatches", mismatch_count, 0);
+      expect_eq("flags", flag_count, 1);
+      expect_eq("flagged tag", first_flag_tag, 25);
+      expect_eq("verified", vret_count, 25);
+      run(PLANT_MAIN_FLAG, 26);
+      expect_eq("mismatches", mismatch_count, 0);
+      expect_eq("flags", flag_count, 1);
+      expect_eq("flagged tag", first_flag_tag, 26);
+      expect_eq("flag cycle", first_flag_cycle, 27);
+      expect_eq("verified", vret_count, 26);
+
+      // Request mismatch of a flagged instruction ends in a retry
+      run(PLANT_REQ_FLAGGED, 28);
+      expect_eq("mismatches", mismatch_count, 0);
+      expect_eq("flags", flag_count, 1);
+      expect_eq("flagged tag", first_flag_tag, 30);
+      expect_eq("matches", match_count, 7);
+      run(PLANT_REQ_UNFLAGGED, 28);
+      expect_eq("mismatches", mismatch_count, 1);
+      expect_eq("flags", flag_count, 0);
+      expect_eq("verified", vret_count, 30);
+
+      // CSR difference: no commit window and a mismatch
+      run(PLANT_CSR, 31);
+      expect_eq("mismatches", mismatch_count, 1);
+      expect_eq("csr_ok with a difference", int'(csr_ok_with_diff), 0);
+      expect_eq("mismatch cycle", first_mismatch_cycle, 34);
+
+      // Comparator injection flips the checker's retire data once
+      run(PLANT_INJECT, 40);
+      expect_eq("mismatches", mismatch_count, 1);
+      expect_eq("verified", vret_count, 39);
+    end else begin
+      run(PLANT_MAIN_FLAG, 26);
+      expect_eq("flags", flag_count, 1);
+      expect_eq("flagged tag", first_flag_tag, 26);
+      expect_eq("verified", vret_count, 26);
+      expect_eq("csr_ok", int'(csr_ok), 1);
+    end
+    expect_eq("verified after the plant", int'(vret_after_plant), 0);
+
+    $display("TEST PASSED");
+    $finish;
+  end
+
+  initial begin
+    repeat (Watchdog * 20) @(posedge clk);
+    $fatal(1, "watchdog expired");
+  end
+
+endmodule

@@ -1,0 +1,350 @@
+// Recovery unit testbench: retry, retry limit, rollback and checkpoint parity
+`timescale 1ns / 1ps
+
+module tb_recovery;
+  import dor_pkg::*;
+  import dor_recovery_pkg::*;
+
+  localparam int unsigned Watchdog = 20000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = !clk;
+
+  retire_t    vret;
+  csr_state_t csr;
+  tag_event_t flag;
+  word_t      flag_pc;
+  tag_event_t commit;
+  logic       ckpt_valid;
+  logic       loads_idle;
+  logic       rollback_req;
+  ckpt_inj_t  inj;
+  logic       flush;
+  restore_t   restore;
+  logic       restart;
+  rewind_t    rewind;
+  logic       rollback_done;
+  logic       busy;
+  logic       close_req;
+  err_event_t err_residue;
+  err_event_t err_limit;
+  err_event_t err_vcopy;
+  err_event_t err_walk;
+  err_event_t err_restore;
+
+  dor_recovery_unit dut (
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .vret_i            (vret),
+      .m_csr_i           (csr),
+      .c_csr_i           (csr),
+      .all_verified_i    (1'b0),
+      .flag_i            (flag),
+      .flag_pc_i         (flag_pc),
+      .commit_i          (commit),
+      .ckpt_valid_i      (ckpt_valid),
+      .loads_idle_i      (loads_idle),
+      .rollback_req_i    (rollback_req),
+      .inj_i             (inj),
+      .flush_o           (flush),
+      .restore_o         (restore),
+      .restart_o         (restart),
+      .rewind_o          (rewind),
+      .rollback_done_o   (rollback_done),
+      .busy_o            (busy),
+      .ckpt_close_req_o  (close_req),
+      .err_residue_o     (err_residue),
+      .err_retry_limit_o (err_limit),
+      .err_vcopy_parity_o(err_vcopy),
+      .err_ckpt_walk_o   (err_walk),
+      .err_ckpt_restore_o(err_restore)
+  );
+
+  // Reference model of the architectural state, written from the retire stream
+  rword_t ref_regs[NumCkptRegs];
+  rword_t ckpt_regs[NumCkptRegs];
+  word_t ref_pc;
+  word_t ckpt_pc;
+  tag_t next_tag;
+  tag_t ckpt_tag;
+
+  // Event counters
+  int flushes;
+  int restores;
+  int restarts;
+  int residues;
+  int limits;
+  int vcopy_errs;
+  int walk_errs;
+  int restore_errs;
+  int dones;
+  restore_t last_restore;
+  rewind_t last_rewind;
+  int restore_cycle;
+  int restart_cycle;
+  int cycle;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (rst_n) begin
+      if (flush) flushes <= flushes + 1;
+      if (restore.valid) begin
+        restores <= restores + 1;
+        last_restore <= restore;
+        last_rewind <= rewind;
+        restore_cycle <= cycle;
+      end
+      if (restart) begin
+        restarts <= restarts + 1;
+        restart_cycle <= cycle;
+      end
+      if (err_residue.valid) residues <= residues + 1;
+      if (err_limit.valid) limits <= limits + 1;
+      if (err_vcopy.valid) vcopy_errs <= vcopy_errs + 1;
+      if (err_walk.valid) walk_errs <= walk_errs + 1;
+      if (err_restore.valid) restore_errs <= restore_errs + 1;
+      if (rollback_done) dones <= dones + 1;
+    end
+  end
+
+  task automatic clear_counts();
+    flushes = 0;
+    restores = 0;
+    restarts = 0;
+    residues = 0;
+    limits = 0;
+    vcopy_errs = 0;
+    walk_errs = 0;
+    restore_errs = 0;
+    dones = 0;
+  endtask
+
+  task automatic reset_all();
+    vret = '0;
+    csr = '0;
+    csr.priv = PRIV_M;
+    flag = '0;
+    flag_pc = '0;
+    commit = '0;
+    ckpt_valid = 1'b0;
+    loads_idle = 1'b1;
+    rollback_req = 1'b0;
+    inj = '0;
+    rst_n = 1'b0;
+    for (int r = 0; r < NumCkptRegs; r++) begin
+      ref_regs[r]  = '0;
+      ckpt_regs[r] = '0;
+    end
+    ref_pc   = ResetVector;
+    ckpt_pc  = ResetVector;
+    next_tag = '0;
+    ckpt_tag = '0;
+    repeat (2) @(posedge clk);
+    #1 rst_n = 1'b1;
+    clear_core_counts();
+  endtask
+
+  task automatic clear_core_counts();
+    @(posedge clk);
+    #1 clear_counts();
+  endtask
+
+  // One verified retire writing x(1 + tag % 31)
+  task automatic retire_one(logic with_commit);
+    rword_t value;
+    reg_addr_t rd;
+    value.value = $urandom();
+    value.residue = residue32(value.value);
+    rd = reg_addr_t'(1 + int'(next_tag) % 31);
+    vret = '0;
+    vret.valid = 1'b1;
+    vret.tag = next_tag;
+    vret.pc = ref_pc;
+    vret.npc = ref_pc + 4;
+    vret.cls = CLS_ALU;
+    vret.rd = rd;
+    vret.rd_we = 1'b1;
+    vret.wdata = value;
+    ref_regs[rd-1] = value;
+    ref_pc = ref_pc + 4;
+    next_tag = next_tag + 1;
+    commit = '0;
+    if (with_commit) begin
+      commit.valid = 1'b1;
+      commit.tag = vret.tag;
+      ckpt_regs = ref_regs;
+      ckpt_pc = ref_pc;
+      ckpt_tag = next_tag;
+      ckpt_valid = 1'b1;
+    end
+    @(posedge clk);
+    #1 vret = '0;
+    commit = '0;
+  endtask
+
+  task automatic raise_flag(tag_t tag);
+    flag.valid = 1'b1;
+    flag.tag = tag;
+    flag_pc = 32'h100 + word_t'(tag);
+    @(posedge clk);
+    #1 flag = '0;
+  endtask
+
+  task automatic wait_idle();
+    int guard;
+    guard = 0;
+    while (busy && guard < 400) begin
+      @(posedge clk);
+      guard++;
+    end
+    repeat (3) @(posedge clk);
+    #1;
+  endtask
+
+  task automatic check(string what, int seen, int want);
+    if (seen != want) begin
+      $error("%s is %0d, expected %0d", what, seen, want);
+    end
+  endtask
+
+  task automatic check_restore(string what, logic from_ckpt);
+    for (int r = 0; r < NumCkptRegs; r++) begin
+      if (last_restore.regs[r+1] != (from_ckpt ? ckpt_regs[r] : ref_regs[r])) begin
+        $error("%s: x%0d restored as %h", what, r + 1, last_restore.regs[r+1]);
+      end
+    end
+    check({what, " pc"}, int'(last_restore.pc), int'(from_ckpt ? ckpt_pc : ref_pc));
+    check({what, " tag"}, int'(last_restore.tag), int'(from_ckpt ? ckpt_tag : next_tag));
+  endtask
+
+  initial begin
+    cycle = 0;
+    clear_counts();
+
+    // Retry: flush at once, reload from the verified copy, rewind to the flagged tag
+    reset_all();
+    repeat (10) retire_one(1'b0);
+    raise_flag(next_tag);
+    wait_idle();
+    check("retry flushes", flushes, 1);
+    check("retry restores", restores, 1);
+    check("retry restarts", restarts, 1);
+    check("restart delay", restart_cycle - restore_cycle, 1);
+    check("residue events", residues, 1);
+    check_restore("retry", 1'b0);
+    check("rewind is a retry", int'(last_rewind.rollback), 0);
+    check("rewind tag", int'(last_rewind.tag), int'(next_tag));
+
+    // Third flag on one instruction is the retry limit
+    clear_counts();
+    raise_flag(next_tag);
+    wait_idle();
+    raise_flag(next_tag);
+    wait_idle();
+    check("second retry restores", restores, 1);
+    check("limit events", limits, 1);
+    check("residue events", residues, 2);
+
+    // Rollback: from the epoch checkpoint, verified copy reloaded too
+    reset_all();
+    repeat (5) retire_one(1'b0);
+    retire_one(1'b1);
+    repeat (4) retire_one(1'b0);
+    rollback_req = 1'b1;
+    @(posedge clk);
+    #1 rollback_req = 1'b0;
+    wait_idle();
+    check("rollback restores", restores, 1);
+    check("rollback done", dones, 1);
+    check_restore("rollback", 1'b1);
+    check("rewind is a rollback", int'(last_rewind.rollback), 1);
+    check("rewind tag", int'(last_rewind.tag), int'(ckpt_tag));
+    ref_regs = ckpt_regs;
+    ref_pc   = ckpt_pc;
+    next_tag = ckpt_tag;
+    clear_counts();
+    raise_flag(next_tag);
+    wait_idle();
+    check_restore("retry after rollback", 1'b0);
+
+    // Rollback request during a retry wins
+    clear_counts();
+    loads_idle = 1'b0;
+    raise_flag(next_tag);
+    repeat (3) @(posedge clk);
+    #1 rollback_req = 1'b1;
+    @(posedge clk);
+    #1 rollback_req = 1'b0;
+    repeat (4) @(posedge clk);
+    #1 loads_idle = 1'b1;
+    wait_idle();
+    check("one restore", restores, 1);
+    check("rollback done", dones, 1);
+    check_restore("rollback over retry", 1'b1);
+
+    // No rollback without a checkpoint
+    reset_all();
+    retire_one(1'b0);
+    rollback_req = 1'b1;
+    @(posedge clk);
+    #1 rollback_req = 1'b0;
+    repeat (10) @(posedge clk);
+    check("no flush without a checkpoint", flushes, 0);
+
+    // Walker finds an upset in the epoch checkpoint and asks for a close
+    reset_all();
+    repeat (3) retire_one(1'b0);
+    retire_one(1'b1);
+    inj.valid = 1'b1;
+    inj.entry = 6'd3;
+    inj.bit_index = 6'd4;
+    @(posedge clk);
+    #1 inj = '0;
+    repeat (NumEntries + 2) @(posedge clk);
+    #1;
+    check("walker finds the checkpoint", int'(walk_errs > 0), 1);
+    check("close request", int'(close_req), 1);
+    retire_one(1'b1);
+    @(posedge clk);
+    #1;
+    check("close request after commit", int'(close_req), 0);
+
+    // Upset in the checkpoint found at the restore
+    reset_all();
+    retire_one(1'b1);
+    inj.valid = 1'b1;
+    inj.entry = 6'd0;
+    inj.bit_index = 6'd1;
+    @(posedge clk);
+    #1 inj = '0;
+    rollback_req = 1'b1;
+    @(posedge clk);
+    #1 rollback_req = 1'b0;
+    wait_idle();
+    check("restore refused", restores, 0);
+    check("restore error", restore_errs, 1);
+
+    // Upset in the verified copy: the walker reports it and a retry refuses it
+    reset_all();
+    repeat (4) retire_one(1'b0);
+    inj.valid = 1'b1;
+    inj.entry = 6'd2;
+    inj.bit_index = 6'd32 + 6'd9;
+    @(posedge clk);
+    #1 inj = '0;
+    raise_flag(next_tag);
+    wait_idle();
+    check("retry refused", restores, 0);
+    check("verified copy error", int'(vcopy_errs > 0), 1);
+
+    $display("TEST PASSED");
+    $finish;
+  end
+
+  initial begin
+    repeat (Watchdog) @(posedge clk);
+    $fatal(1, "watchdog expired");
+  end
+
+endmodule

@@ -1,0 +1,244 @@
+// Verified copy and epoch checkpoint
+`include "dor_assert.svh"
+
+// We keep two parity-protected copies of the architectural state. The verified copy
+// follows every verified retire bundle and feeds a retry; the epoch checkpoint takes the
+// whole verified copy at each commit and feeds a rollback. A background walker checks
+// one entry of each copy per cycle, and a restore checks the whole source the cycle before.
+module dor_checkpoint
+  import dor_pkg::*;
+  import dor_recovery_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  retire_t    vret_i,
+    input  csr_state_t csr_i,
+    input  tag_event_t commit_i,
+
+    input  logic     src_ckpt_i,
+    input  logic     restore_valid_i,
+    input  logic     reload_i,
+    output restore_t restore_o,
+    output logic     src_bad_o,
+    output tag_t     ckpt_tag_o,
+
+    input ckpt_inj_t inj_i,
+
+    output err_event_t vcopy_err_o,
+    output err_event_t walk_err_o,
+    output logic       close_req_o
+);
+
+  localparam int unsigned RegIdxW = $clog2(NumCkptRegs);
+  localparam int unsigned RegBitW = $clog2(RWordW);
+
+  typedef struct packed {
+    logic [NumCkptRegs-1:0][RWordW-1:0] regs;
+    logic [NumCkptRegs-1:0]             regs_par;
+    word_t                              pc;
+    tag_t                               tag;       // first tag after this state
+    logic                               pc_par;
+    logic [CsrPadW-1:0]                 csr;
+    logic [CsrWords-1:0]                csr_par;
+  } copy_t;
+
+  copy_t vcopy_q;
+  copy_t vcopy_d;
+  copy_t ckpt_q;
+  copy_t ckpt_d;
+  copy_t src;
+
+  // Reset state: registers zero, the reset vector, machine mode
+  function automatic copy_t reset_copy();
+    copy_t copy;
+    csr_state_t csr;
+    copy = '0;
+    csr = '0;
+    csr.priv = PRIV_M;
+    csr.mstatus_mpp = PRIV_M;
+    copy.pc = ResetVector;
+    copy.pc_par = ^{ResetVector, tag_t'(0)};
+    copy.csr = csr_pad(csr);
+    copy.csr_par = csr_parity(csr);
+    return copy;
+  endfunction
+
+  function automatic logic entry_bad(copy_t copy, logic [EntryIdxW-1:0] index);
+    logic bad;
+    bad = 1'b0;
+    if (32'(index) < NumCkptRegs) begin
+      bad = ^{copy.regs[index[RegIdxW-1:0]], copy.regs_par[index[RegIdxW-1:0]]};
+    end else if (32'(index) == EntryPc) begin
+      bad = ^{copy.pc, copy.tag, copy.pc_par};
+    end else if (32'(index) < NumEntries) begin
+      bad = ^{copy.csr[(32'(index)-EntryCsr0)*XLEN+:XLEN], copy.csr_par[32'(index)-EntryCsr0]};
+    end
+    return bad;
+  endfunction
+
+  function automatic logic copy_bad(copy_t copy);
+    logic bad;
+    bad = ^{copy.pc, copy.tag, copy.pc_par};
+    for (int r = 0; r < NumCkptRegs; r++) begin
+      bad |= ^{copy.regs[r], copy.regs_par[r]};
+    end
+    for (int w = 0; w < CsrWords; w++) begin
+      bad |= ^{copy.csr[w*XLEN+:XLEN], copy.csr_par[w]};
+    end
+    return bad;
+  endfunction
+
+  // Planted flip of one stored bit
+  function automatic copy_t flip(copy_t copy, logic [5:0] entry, logic [4:0] bit_index);
+    copy_t result;
+    logic [RegIdxW-1:0] reg_index;
+    result = copy;
+    reg_index = entry[RegIdxW-1:0];
+    if (32'(entry) < NumCkptRegs) begin
+      result.regs[reg_index][RegBitW'(bit_index)] = !copy.regs[reg_index][RegBitW'(bit_index)];
+    end else if (32'(entry) == EntryPc) begin
+      result.pc[bit_index] = !copy.pc[bit_index];
+    end else if (32'(entry) < NumEntries) begin
+      result.csr[(32'(entry)-EntryCsr0)*XLEN+32'(bit_index)] =
+          !copy.csr[(32'(entry)-EntryCsr0)*XLEN+32'(bit_index)];
+    end
+    return result;
+  endfunction
+
+  // Verified copy update
+  logic vinj;
+  logic cinj;
+  csr_state_t csr_next;
+  csr_state_t csr_held;
+
+  assign vinj = inj_i.valid && inj_i.bit_index[InjCopyBit];
+  assign cinj = inj_i.valid && !inj_i.bit_index[InjCopyBit];
+  assign csr_held = csr_state_t'(vcopy_q.csr[CsrBits-1:0]);
+
+  always_comb begin
+    vcopy_d  = vcopy_q;
+    csr_next = csr_held;
+
+    if (reload_i) begin
+      vcopy_d = ckpt_q;
+    end else if (vret_i.valid) begin
+      if (vret_i.rd_we && (vret_i.rd != '0)) begin
+        vcopy_d.regs[vret_i.rd-reg_addr_t'(1)] = vret_i.wdata;
+        vcopy_d.regs_par[vret_i.rd-reg_addr_t'(1)] = ^vret_i.wdata;
+      end
+      vcopy_d.pc = vret_i.npc;
+      vcopy_d.tag = vret_i.tag + tag_t'(1);
+      vcopy_d.pc_par = ^{vret_i.npc, vret_i.tag + tag_t'(1)};
+
+      // CSRs change only at serializing bundles; the count follows every other one
+      if (vret_i.serial) begin
+        csr_next = csr_i;
+      end else begin
+        csr_next.minstret = csr_held.minstret + 64'(1);
+      end
+      if (vret_i.serial || !is_entry(vret_i.cls)) begin
+        vcopy_d.csr = csr_pad(csr_next);
+        vcopy_d.csr_par = csr_parity(csr_next);
+      end
+    end
+
+    if (vinj) begin
+      vcopy_d = flip(vcopy_d, inj_i.entry, inj_i.bit_index[4:0]);
+    end
+  end
+
+  // Epoch checkpoint takes the verified copy as of the commit tag
+  logic commit_now;
+  logic commit_late;
+
+  assign commit_now  = commit_i.valid && vret_i.valid && (vret_i.tag == commit_i.tag);
+  assign commit_late = commit_i.valid && !commit_now;
+
+  always_comb begin
+    ckpt_d = ckpt_q;
+    if (commit_now) begin
+      ckpt_d = vcopy_d;
+    end else if (commit_late) begin
+      ckpt_d = vcopy_q;
+    end
+    if (cinj) begin
+      ckpt_d = flip(ckpt_d, inj_i.entry, inj_i.bit_index[4:0]);
+    end
+  end
+
+  // Restore source and its whole-copy check
+  logic src_bad_q;
+
+  assign src = src_ckpt_i ? ckpt_q : vcopy_q;
+
+  always_comb begin
+    restore_o.valid = restore_valid_i;
+    restore_o.regs = src.regs;
+    restore_o.csr = csr_state_t'(src.csr[CsrBits-1:0]);
+    restore_o.pc = src.pc;
+    restore_o.tag = src.tag;
+  end
+
+  // Walker
+  logic [EntryIdxW-1:0] walk_q;
+  logic vwalk_bad;
+  logic cwalk_bad;
+  logic close_q;
+  err_event_t vcopy_err_q;
+  err_event_t walk_err_q;
+
+  assign vwalk_bad = entry_bad(vcopy_q, walk_q);
+  assign cwalk_bad = entry_bad(ckpt_q, walk_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vcopy_q <= reset_copy();
+      ckpt_q <= reset_copy();
+      src_bad_q <= 1'b0;
+      walk_q <= '0;
+      close_q <= 1'b0;
+      vcopy_err_q <= '0;
+      walk_err_q <= '0;
+    end else begin
+      vcopy_q <= vcopy_d;
+      ckpt_q <= ckpt_d;
+      src_bad_q <= copy_bad(src);
+
+      if (32'(walk_q) == NumEntries - 1) begin
+        walk_q <= '0;
+      end else begin
+        walk_q <= walk_q + EntryIdxW'(1);
+      end
+
+      // a reloaded verified copy is checked again by the walker before it is used
+      vcopy_err_q.valid  <= vwalk_bad && !reload_i;
+      vcopy_err_q.detail <= word_t'(walk_q);
+      walk_err_q.valid   <= cwalk_bad;
+      walk_err_q.detail  <= word_t'(walk_q);
+
+      if (commit_i.valid) begin
+        close_q <= 1'b0;
+      end else if (cwalk_bad) begin
+        close_q <= 1'b1;
+      end
+    end
+  end
+
+  logic unused;
+  assign unused = ^{vret_i.pc, vret_i.store, vret_i.dev_read, vret_i.cause, vret_i.tval,
+                    vret_i.irq_id, vret_i.res_err};
+
+  assign src_bad_o = src_bad_q;
+  assign ckpt_tag_o = ckpt_q.tag;
+  assign vcopy_err_o = vcopy_err_q;
+  assign walk_err_o = walk_err_q;
+  assign close_req_o = close_q;
+
+  // The commit captures exactly the state of its last instruction
+  `DOR_ASSERT(CommitAligned, commit_late |-> (vcopy_q.tag == commit_i.tag + tag_t'(1)))
+  `DOR_ASSERT(NoWriteWhileRestoring, restore_valid_i |-> !vret_i.valid && !commit_i.valid)
+  `DOR_ASSERT_KNOWN(SrcBadKnown, src_bad_o)
+  `DOR_COVER(CoverWalkerHit, cwalk_bad)
+
+endmodule

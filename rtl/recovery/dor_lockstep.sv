@@ -1,0 +1,428 @@
+// Staggered lockstep comparator
+`include "dor_assert.svh"
+
+// We delay every fabric input of the main core by two cycles for the checker and
+// compare the main core's outputs, delayed by the same two cycles, with the
+// checker's in one registered stage. A residue flag from either core suppresses
+// compares from the flagged tag until the main core restarts, so it ends in a retry;
+// a request mismatch is held until the responsible retire shows whether it was flagged.
+module dor_lockstep
+  import dor_pkg::*;
+  import dor_recovery_pkg::*;
+#(
+    parameter bit          Lockstep      = 1'b1,
+    parameter int unsigned ReqWaitCycles = 64,
+    parameter int unsigned CsrSettle     = 2
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  core_in_t  m_in_i,
+    output core_in_t  c_in_o,
+    output logic      c_rst_no,
+    input  core_out_t m_out_i,
+    input  core_out_t c_out_i,
+    input  bit_inj_t  inj_i,
+    input  tag_t      restore_tag_i,
+
+    output retire_t    vret_o,
+    output tag_event_t match_o,
+    output tag_event_t flag_o,
+    output word_t      flag_pc_o,
+    output logic       csr_ok_o,
+    output err_event_t mismatch_o
+);
+
+  localparam int unsigned WaitW = $clog2(ReqWaitCycles + 1);
+  localparam int unsigned SettleW = $clog2(CsrSettle + 1);
+
+  if (Lockstep) begin : gen_lockstep
+
+    core_in_t   [Stagger-1:0] in_q;
+    core_out_t  [Stagger-1:0] out_q;
+    logic       [Stagger-1:0] crst_q;
+    logic                     cmp_en;
+    core_out_t                main_d;
+    core_out_t                chk;
+
+    logic                     inj_pend_q;
+    logic                     sup_valid_q;
+    tag_t                     sup_tag_q;
+    logic                     halted_q;
+    logic                     pend_valid_q;
+    logic                     pend_fetch_q;
+    tag_t                     pend_tag_q;
+    logic       [  WaitW-1:0] pend_wait_q;
+    word_t                    pend_detail_q;
+    tag_t                     last_ret_q;
+    logic                     quiet_q;
+    logic       [SettleW-1:0] settle_q;
+    logic                     csr_eq_q;
+
+    retire_t                  vret_q;
+    tag_event_t               match_q;
+    tag_event_t               flag_q;
+    word_t                    flag_pc_q;
+    err_event_t               mismatch_q;
+
+    // Input delay line and the checker's late reset release
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        in_q   <= '0;
+        out_q  <= '0;
+        crst_q <= '0;
+      end else begin
+        in_q   <= {in_q[Stagger-2:0], m_in_i};
+        out_q  <= {out_q[Stagger-2:0], m_out_i};
+        crst_q <= {crst_q[Stagger-2:0], 1'b1};
+      end
+    end
+
+    assign c_in_o   = in_q[Stagger-1];
+    assign c_rst_no = crst_q[Stagger-1];
+    assign main_d   = out_q[Stagger-1];
+
+    // the checker leaves reset two cycles late, and compares start with it
+    assign cmp_en   = crst_q[Stagger-1];
+
+    // Planted comparator fault
+    always_comb begin
+      chk = c_out_i;
+      if (inj_pend_q && chk.retire.valid) begin
+        chk.retire.wdata = chk.retire.wdata ^ (rword_t'(1) << inj_i.bit_index);
+      end
+    end
+
+    // Field compares
+    logic fetch_diff;
+    logic dreq_diff;
+    logic ret_diff;
+    logic ctrl_diff;
+    logic csr_diff;
+    retire_t ret_m;
+    retire_t ret_c;
+
+    always_comb begin
+      ret_m = main_d.retire;
+      ret_c = chk.retire;
+      ret_m.res_err = 1'b0;
+      ret_c.res_err = 1'b0;
+
+      fetch_diff = (main_d.fetch_req.valid != chk.fetch_req.valid) ||
+                   (chk.fetch_req.valid && (main_d.fetch_req.addr != chk.fetch_req.addr));
+
+      dreq_diff = (main_d.dreq.valid != chk.dreq.valid) ||
+                  (chk.dreq.valid && ((main_d.dreq.write != chk.dreq.write) ||
+                                      (main_d.dreq.addr != chk.dreq.addr) ||
+                                      (main_d.dreq.size != chk.dreq.size) ||
+                                      (main_d.dreq.strb != chk.dreq.strb) ||
+                                      (main_d.dreq.wdata != chk.dreq.wdata) ||
+                                      (main_d.dreq.tag != chk.dreq.tag)));
+
+      ret_diff = (ret_m.valid != ret_c.valid) || (ret_c.valid && (ret_m != ret_c));
+
+      ctrl_diff = (main_d.kill != chk.kill) || (main_d.sync_wait != chk.sync_wait);
+      csr_diff = main_d.csr != chk.csr;
+    end
+
+    // Suppression after a flag
+    logic  restart_now;
+    logic  sup_valid;
+    tag_t  sup_tag;
+    logic  flag_main;
+    logic  flag_chk;
+    logic  flag_late;
+    logic  flag_now;
+    tag_t  flag_tag;
+    word_t flag_pc;
+
+    function automatic logic covered(logic valid, tag_t start, tag_t tag);
+      return valid && tag_at_or_after(tag, start);
+    endfunction
+
+    // compares resume at the main core's restart, before this cycle's flags are taken
+    assign restart_now = m_in_i.restart;
+
+    always_comb begin
+      sup_valid = sup_valid_q && !restart_now;
+      sup_tag = sup_tag_q;
+
+      flag_main = m_out_i.retire.valid && m_out_i.retire.res_err &&
+          !covered(sup_valid, sup_tag, m_out_i.retire.tag);
+      flag_chk = chk.retire.valid && chk.retire.res_err &&
+          !covered(sup_valid, sup_tag, chk.retire.tag);
+      flag_late = main_d.retire.valid && main_d.retire.res_err &&
+          !covered(sup_valid, sup_tag, main_d.retire.tag);
+
+      flag_now = 1'b0;
+      flag_tag = m_out_i.retire.tag;
+      flag_pc = m_out_i.retire.pc;
+      if (flag_main) begin
+        flag_now = 1'b1;
+      end
+      if (flag_late && (!flag_now || tag_older(main_d.retire.tag, flag_tag))) begin
+        flag_now = 1'b1;
+        flag_tag = main_d.retire.tag;
+        flag_pc  = main_d.retire.pc;
+      end
+      if (flag_chk && (!flag_now || tag_older(chk.retire.tag, flag_tag))) begin
+        flag_now = 1'b1;
+        flag_tag = chk.retire.tag;
+        flag_pc  = chk.retire.pc;
+      end
+      if (halted_q && !restart_now) begin
+        flag_now = 1'b0;
+      end
+      if (flag_now) begin
+        sup_valid = 1'b1;
+        sup_tag   = flag_tag;
+      end
+    end
+
+    // Retire and request decisions
+    logic  ret_any;
+    logic  ret_skip;
+    logic  verify;
+    logic  ret_bad;
+    logic  req_skip;
+    logic  req_bad;
+    logic  fetch_bad;
+    logic  pend_hit_flag;
+    logic  pend_expire;
+    logic  match_ok;
+    logic  csr_bad;
+    logic  mismatch;
+    word_t mismatch_detail;
+    tag_t  req_tag;
+
+    always_comb begin
+      req_tag = chk.dreq.valid ? chk.dreq.tag : main_d.dreq.tag;
+      ret_any = (main_d.retire.valid || chk.retire.valid) && cmp_en;
+
+      // flagged bundles and the suppressed tags are never compared
+      ret_skip = main_d.retire.res_err || chk.retire.res_err ||
+          (main_d.retire.valid && covered(sup_valid, sup_tag, main_d.retire.tag)) ||
+          (chk.retire.valid && covered(sup_valid, sup_tag, chk.retire.tag));
+
+      // a held request mismatch is settled by its own retire
+      pend_hit_flag = pend_valid_q && flag_now &&
+          (pend_fetch_q || tag_at_or_after(pend_tag_q, flag_tag));
+      pend_expire = pend_valid_q && (pend_wait_q == WaitW'(ReqWaitCycles));
+
+      verify = 1'b0;
+      ret_bad = 1'b0;
+      if (ret_any && !ret_skip && !halted_q) begin
+        if (ret_diff) begin
+          ret_bad = 1'b1;
+        end else if (pend_valid_q && !pend_fetch_q && tag_at_or_after(
+                chk.retire.tag, pend_tag_q
+            )) begin
+          ret_bad = 1'b1;
+        end else begin
+          verify = 1'b1;
+        end
+      end
+
+      req_skip = !cmp_en || halted_q ||
+          ((main_d.dreq.valid || chk.dreq.valid) && covered(sup_valid, sup_tag, req_tag));
+      req_bad = dreq_diff && !req_skip;
+      fetch_bad = fetch_diff && cmp_en && !halted_q && !quiet_q;
+
+      // device reads wait until every older instruction has retired unflagged
+      match_ok = chk.dreq.valid && !dreq_diff && !req_skip && !pend_valid_q &&
+                 main_d.dreq.addr_ok && chk.dreq.addr_ok &&
+                 (chk.dreq.tag == last_ret_q + tag_t'(1));
+
+      csr_bad = csr_diff && cmp_en && !halted_q && !quiet_q && !flag_now;
+
+      mismatch = ret_bad || csr_bad || pend_expire ||
+                 (ctrl_diff && cmp_en && !halted_q && !quiet_q && !flag_now);
+      if (pend_hit_flag) begin
+        mismatch = ret_bad && !ret_skip;
+      end
+
+      // a difference anywhere in the same cycle withholds the verification
+      if (mismatch) begin
+        verify = 1'b0;
+      end
+      mismatch_detail = ret_bad ? main_d.retire.pc : pend_expire ? pend_detail_q : main_d.retire.pc;
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        inj_pend_q <= 1'b0;
+        sup_valid_q <= 1'b0;
+        sup_tag_q <= '0;
+        halted_q <= 1'b0;
+        pend_valid_q <= 1'b0;
+        pend_fetch_q <= 1'b0;
+        pend_tag_q <= '0;
+        pend_wait_q <= '0;
+        pend_detail_q <= '0;
+        last_ret_q <= '1;
+        quiet_q <= 1'b0;
+        settle_q <= '0;
+        csr_eq_q <= 1'b0;
+        vret_q <= '0;
+        match_q <= '0;
+        flag_q <= '0;
+        flag_pc_q <= '0;
+        mismatch_q <= '0;
+      end else begin
+        if (inj_i.valid) begin
+          inj_pend_q <= 1'b1;
+        end else if (chk.retire.valid) begin
+          inj_pend_q <= 1'b0;
+        end
+
+        sup_valid_q <= sup_valid;
+        sup_tag_q   <= sup_tag;
+
+        // Held request mismatch
+        if (restart_now || pend_hit_flag || mismatch) begin
+          pend_valid_q <= 1'b0;
+        end else if (!pend_valid_q && (req_bad || fetch_bad)) begin
+          pend_valid_q <= 1'b1;
+          pend_fetch_q <= !req_bad;
+          pend_tag_q <= req_tag;
+          pend_detail_q <= req_bad ? main_d.dreq.addr : main_d.fetch_req.addr;
+        end
+        if (!pend_valid_q) begin
+          pend_wait_q <= '0;
+        end else begin
+          pend_wait_q <= pend_wait_q + WaitW'(1);
+        end
+
+        if (restart_now) begin
+          halted_q <= 1'b0;
+        end else if (mismatch) begin
+          halted_q <= 1'b1;
+        end
+
+        // Last retire of the checker, for the device-read order
+        if (c_in_o.restore_valid) begin
+          last_ret_q <= restore_tag_i - tag_t'(1);
+        end else if (chk.retire.valid && !chk.retire.res_err) begin
+          last_ret_q <= chk.retire.tag;
+        end
+
+        // CSR, fetch and control compares rest from a flag until the checker restarts
+        if (flag_now || mismatch) begin
+          quiet_q <= 1'b1;
+        end else if (c_in_o.restart) begin
+          quiet_q <= 1'b0;
+        end
+        csr_eq_q <= !csr_diff;
+
+        // the capture of a serializing retire waits until its CSR state was compared
+        if (verify && chk.retire.serial) begin
+          settle_q <= SettleW'(CsrSettle);
+        end else if (settle_q != '0) begin
+          settle_q <= settle_q - SettleW'(1);
+        end
+
+        vret_q <= '0;
+        if (verify) begin
+          vret_q <= chk.retire;
+        end
+        match_q.valid <= match_ok;
+        match_q.tag <= chk.dreq.tag;
+        flag_q.valid <= flag_now;
+        flag_q.tag <= flag_tag;
+        if (flag_now) begin
+          flag_pc_q <= flag_pc;
+        end
+        mismatch_q.valid  <= mismatch;
+        mismatch_q.detail <= mismatch_detail;
+      end
+    end
+
+    assign vret_o = vret_q;
+    assign match_o = match_q;
+    assign flag_o = flag_q;
+    assign flag_pc_o = flag_pc_q;
+    assign mismatch_o = mismatch_q;
+    assign csr_ok_o = cmp_en && !quiet_q && csr_eq_q && (settle_q == '0) && !halted_q;
+
+    // Invariants
+    `DOR_ASSERT(VretInOrder, vret_q.valid |-> !halted_q)
+    `DOR_ASSERT(NoVerifyFlagged, verify |-> !chk.retire.res_err && !main_d.retire.res_err)
+    `DOR_ASSERT(OneOutcome, !(vret_q.valid && mismatch_q.valid))
+    `DOR_ASSERT(PendBounded, pend_valid_q |-> pend_wait_q <= WaitW'(ReqWaitCycles))
+    `DOR_ASSERT_KNOWN(MismatchKnown, mismatch_o.valid)
+    `DOR_COVER(CoverCheckerFlag, flag_chk && !flag_main)
+    `DOR_COVER(CoverPendRetry, pend_hit_flag)
+
+  end else begin : gen_single
+
+    // Without a checker an unflagged retire is verified at once, up to the first flag
+    retire_t vret_q;
+    tag_event_t flag_q;
+    word_t flag_pc_q;
+    tag_t last_ret_q;
+    logic sup_valid_q;
+    tag_t sup_tag_q;
+    logic sup_valid;
+    logic ret_ok;
+    logic ret_flag;
+
+    assign sup_valid = sup_valid_q && !m_in_i.restart;
+    assign ret_flag = m_out_i.retire.valid && m_out_i.retire.res_err &&
+                      !(sup_valid && tag_at_or_after(
+        m_out_i.retire.tag, sup_tag_q
+    ));
+    assign ret_ok = m_out_i.retire.valid && !m_out_i.retire.res_err &&
+                    !(sup_valid && tag_at_or_after(
+        m_out_i.retire.tag, sup_tag_q
+    ));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        vret_q <= '0;
+        flag_q <= '0;
+        flag_pc_q <= '0;
+        last_ret_q <= '1;
+        sup_valid_q <= 1'b0;
+        sup_tag_q <= '0;
+      end else begin
+        vret_q <= ret_ok ? m_out_i.retire : '0;
+        flag_q.valid <= ret_flag;
+        flag_q.tag <= m_out_i.retire.tag;
+        if (ret_flag) begin
+          flag_pc_q   <= m_out_i.retire.pc;
+          sup_valid_q <= 1'b1;
+          sup_tag_q   <= m_out_i.retire.tag;
+        end else begin
+          sup_valid_q <= sup_valid;
+        end
+        if (m_in_i.restore_valid) begin
+          last_ret_q <= restore_tag_i - tag_t'(1);
+        end else if (ret_ok) begin
+          last_ret_q <= m_out_i.retire.tag;
+        end
+      end
+    end
+
+    assign match_o.valid = m_out_i.dreq.valid && m_out_i.dreq.addr_ok &&
+                           (m_out_i.dreq.tag == last_ret_q + tag_t'(1));
+    assign match_o.tag = m_out_i.dreq.tag;
+    assign vret_o = vret_q;
+    assign flag_o = flag_q;
+    assign flag_pc_o = flag_pc_q;
+    assign csr_ok_o = 1'b1;
+    assign mismatch_o = '0;
+    assign c_in_o = '0;
+    assign c_rst_no = 1'b0;
+
+    logic unused;
+    assign unused = ^{c_out_i, inj_i, m_in_i.fetch_ready, m_in_i.fetch_rsp, m_in_i.dreq_ready,
+                      m_in_i.drsp, m_in_i.stall, m_in_i.flush, m_in_i.irq, m_in_i.all_verified,
+                      m_in_i.drained, m_out_i.fetch_req, m_out_i.kill, m_out_i.csr,
+                      m_out_i.sync_wait, m_out_i.dreq.write, m_out_i.dreq.addr,
+                      m_out_i.dreq.size, m_out_i.dreq.strb, m_out_i.dreq.wdata};
+
+    `DOR_ASSERT(VretUnflagged, vret_q.valid |-> !vret_q.res_err)
+
+  end
+
+endmodule

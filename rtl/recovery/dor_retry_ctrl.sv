@@ -1,0 +1,199 @@
+// Retry sequencer for residue flags
+`include "dor_assert.svh"
+
+// On a flag we flush the main core at once, wait until every older instruction is
+// verified and the loads have drained, then reload both cores from the verified copy,
+// rewind the epoch unit to the flagged tag and restart. A third flag on the same tag
+// before it verifies is reported as a hard fault instead of being retried.
+module dor_retry_ctrl
+  import dor_pkg::*;
+  import dor_recovery_pkg::*;
+#(
+    parameter int unsigned RetryMax  = 2,
+    parameter int unsigned WaitLimit = 16
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input tag_event_t flag_i,
+    input word_t      flag_pc_i,
+    input retire_t    vret_i,
+    input logic       loads_idle_i,
+    input logic       abort_i,
+    input restore_t   restore_i,
+    input logic       src_bad_i,
+
+    output logic    flush_o,
+    output logic    restore_valid_o,
+    output logic    restart_o,
+    output rewind_t rewind_o,
+    output logic    busy_o,
+
+    output err_event_t err_residue_o,
+    output err_event_t err_limit_o,
+    output err_event_t err_vcopy_o
+);
+
+  localparam int unsigned CountW = $clog2(RetryMax + 2);
+  localparam int unsigned WaitW = $clog2(WaitLimit + 1);
+
+  typedef enum logic [2:0] {
+    RETRY_IDLE,
+    RETRY_WAIT,
+    RETRY_CHECK,
+    RETRY_RESTORE,
+    RETRY_RESTART,
+    RETRY_HOLD
+  } retry_state_e;
+
+  retry_state_e state_q;
+  retry_state_e state_d;
+  tag_t flag_tag_q;
+  tag_t flag_tag_d;
+  word_t flag_pc_q;
+  tag_t last_vtag_q;
+  tag_t count_tag_q;
+  logic [CountW-1:0] count_q;
+  logic [WaitW-1:0] wait_q;
+  logic new_flag;
+  logic same_tag;
+  logic at_limit;
+  logic older_done;
+
+  assign same_tag   = (count_q != '0) && (flag_i.tag == count_tag_q);
+  assign at_limit   = same_tag && (count_q >= CountW'(RetryMax));
+  assign new_flag   = flag_i.valid && !abort_i;
+
+  // every older instruction is verified once the verified stream reaches the flagged tag
+  assign older_done = (last_vtag_q + tag_t'(1)) == flag_tag_q;
+
+  always_comb begin
+    state_d = state_q;
+    flag_tag_d = flag_tag_q;
+    flush_o = 1'b0;
+    restore_valid_o = 1'b0;
+    restart_o = 1'b0;
+    rewind_o = '0;
+    rewind_o.tag = flag_tag_q;
+
+    unique case (state_q)
+      RETRY_IDLE: begin
+        if (new_flag && !at_limit) begin
+          flush_o = 1'b1;
+          flag_tag_d = flag_i.tag;
+          state_d = RETRY_WAIT;
+        end
+      end
+      RETRY_WAIT: begin
+        // the checker can still flag an older instruction
+        if (wait_q == WaitW'(WaitLimit)) begin
+          state_d = RETRY_IDLE;
+        end else if (new_flag && tag_older(flag_i.tag, flag_tag_q)) begin
+          flag_tag_d = flag_i.tag;
+        end else if (older_done && loads_idle_i && (wait_q > WaitW'(Stagger))) begin
+          state_d = RETRY_CHECK;
+        end
+      end
+      RETRY_CHECK: begin
+        state_d = RETRY_RESTORE;
+      end
+      RETRY_RESTORE: begin
+        if (src_bad_i) begin
+          state_d = RETRY_IDLE;
+        end else begin
+          restore_valid_o = 1'b1;
+          rewind_o.valid = 1'b1;
+          state_d = RETRY_RESTART;
+        end
+      end
+      RETRY_RESTART: begin
+        restart_o = 1'b1;
+        state_d   = RETRY_HOLD;
+      end
+      RETRY_HOLD: begin
+        state_d = RETRY_IDLE;
+      end
+      default: begin
+        state_d = RETRY_IDLE;
+      end
+    endcase
+
+    if (abort_i) begin
+      state_d = RETRY_IDLE;
+      flush_o = 1'b0;
+      restore_valid_o = 1'b0;
+      restart_o = 1'b0;
+      rewind_o.valid = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= RETRY_IDLE;
+      flag_tag_q <= '0;
+      flag_pc_q <= '0;
+      last_vtag_q <= '1;
+      count_tag_q <= '0;
+      count_q <= '0;
+      wait_q <= '0;
+      err_residue_o <= '0;
+      err_limit_o <= '0;
+      err_vcopy_o <= '0;
+    end else begin
+      state_q <= state_d;
+      flag_tag_q <= flag_tag_d;
+
+      if (state_q != RETRY_WAIT) begin
+        wait_q <= '0;
+      end else if (wait_q != WaitW'(WaitLimit)) begin
+        wait_q <= wait_q + WaitW'(1);
+      end
+
+      // Verified stream position
+      if (restore_i.valid) begin
+        last_vtag_q <= restore_i.tag - tag_t'(1);
+      end else if (vret_i.valid) begin
+        last_vtag_q <= vret_i.tag;
+      end
+
+      // Flags per instruction
+      if (new_flag) begin
+        flag_pc_q <= flag_pc_i;
+        if (same_tag) begin
+          if (!at_limit) begin
+            count_q <= count_q + CountW'(1);
+          end
+        end else begin
+          count_tag_q <= flag_i.tag;
+          count_q <= CountW'(1);
+        end
+      end else if (vret_i.valid && (vret_i.tag == count_tag_q)) begin
+        count_q <= '0;
+      end
+
+      err_residue_o.valid <= flag_i.valid;
+      err_residue_o.detail <= flag_pc_i;
+      err_limit_o.valid <= (new_flag && at_limit && (state_q == RETRY_IDLE)) ||
+                           ((state_q == RETRY_WAIT) && (state_d == RETRY_IDLE) && !abort_i);
+      err_limit_o.detail <= new_flag ? flag_pc_i : flag_pc_q;
+      err_vcopy_o.valid <= (state_q == RETRY_RESTORE) && src_bad_i && !abort_i;
+      err_vcopy_o.detail <= word_t'(flag_tag_q);
+    end
+  end
+
+  assign busy_o = state_q != RETRY_IDLE;
+
+  logic unused;
+  assign unused = ^{vret_i.pc, vret_i.npc, vret_i.cls, vret_i.rd, vret_i.rd_we, vret_i.wdata,
+                    vret_i.store, vret_i.dev_read, vret_i.serial, vret_i.cause, vret_i.tval,
+                    vret_i.irq_id, vret_i.res_err, restore_i.regs, restore_i.csr,
+                    restore_i.pc};
+
+  `DOR_ASSERT(RestartFollowsRestore, restore_valid_o |=> restart_o || abort_i)
+  `DOR_ASSERT(
+      WaitBounded,
+      ((state_q == RETRY_WAIT) && (wait_q == WaitW'(WaitLimit))) |=> (state_q != RETRY_WAIT))
+  `DOR_ASSERT(NoFlushWhileRestoring, restore_valid_o |-> !flush_o)
+  `DOR_COVER(CoverLimit, err_limit_o.valid)
+
+endmodule

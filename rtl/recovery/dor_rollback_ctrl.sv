@@ -1,0 +1,137 @@
+// Rollback sequencer
+`include "dor_assert.svh"
+
+// On a rollback request we flush, wait for the outstanding loads, rewind the epoch
+// unit to the checkpoint and restore both cores and the verified copy from the epoch
+// checkpoint. A parity error in the checkpoint or a wait that runs past its limit ends
+// in ERR_CKPT_RESTORE, which the safety manager answers with a core reset.
+module dor_rollback_ctrl
+  import dor_pkg::*;
+  import dor_recovery_pkg::*;
+#(
+    parameter int unsigned WaitLimit = 255
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic rollback_req_i,
+    input logic ckpt_valid_i,
+    input logic loads_idle_i,
+    input logic src_bad_i,
+    input tag_t ckpt_tag_i,
+
+    output logic       flush_o,
+    output logic       restore_valid_o,
+    output logic       reload_o,
+    output logic       restart_o,
+    output rewind_t    rewind_o,
+    output logic       busy_o,
+    output logic       done_o,
+    output err_event_t err_restore_o
+);
+
+  localparam int unsigned WaitW = $clog2(WaitLimit + 1);
+
+  // Detail of ERR_CKPT_RESTORE when the loads never drained
+  localparam word_t DetailTimeout = '1;
+
+  typedef enum logic [2:0] {
+    ROLLBACK_IDLE,
+    ROLLBACK_WAIT,
+    ROLLBACK_CHECK,
+    ROLLBACK_RESTORE,
+    ROLLBACK_RESTART,
+    ROLLBACK_HOLD
+  } rollback_state_e;
+
+  rollback_state_e state_q;
+  rollback_state_e state_d;
+  logic [WaitW-1:0] wait_q;
+  logic fail;
+  word_t fail_detail;
+
+  always_comb begin
+    state_d = state_q;
+    flush_o = 1'b0;
+    restore_valid_o = 1'b0;
+    reload_o = 1'b0;
+    restart_o = 1'b0;
+    done_o = 1'b0;
+    rewind_o = '0;
+    rewind_o.rollback = 1'b1;
+    rewind_o.tag = ckpt_tag_i;
+    fail = 1'b0;
+    fail_detail = DetailTimeout;
+
+    unique case (state_q)
+      ROLLBACK_IDLE: begin
+        if (rollback_req_i && ckpt_valid_i) begin
+          flush_o = 1'b1;
+          state_d = ROLLBACK_WAIT;
+        end
+      end
+      ROLLBACK_WAIT: begin
+        if (loads_idle_i && (wait_q > WaitW'(Stagger))) begin
+          state_d = ROLLBACK_CHECK;
+        end else if (wait_q == WaitW'(WaitLimit)) begin
+          fail = 1'b1;
+          state_d = ROLLBACK_IDLE;
+        end
+      end
+      ROLLBACK_CHECK: begin
+        state_d = ROLLBACK_RESTORE;
+      end
+      ROLLBACK_RESTORE: begin
+        if (src_bad_i) begin
+          fail = 1'b1;
+          fail_detail = word_t'(ckpt_tag_i);
+          state_d = ROLLBACK_IDLE;
+        end else begin
+          restore_valid_o = 1'b1;
+          reload_o = 1'b1;
+          rewind_o.valid = 1'b1;
+          state_d = ROLLBACK_RESTART;
+        end
+      end
+      ROLLBACK_RESTART: begin
+        restart_o = 1'b1;
+        state_d   = ROLLBACK_HOLD;
+      end
+      ROLLBACK_HOLD: begin
+        done_o  = 1'b1;
+        state_d = ROLLBACK_IDLE;
+      end
+      default: begin
+        state_d = ROLLBACK_IDLE;
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= ROLLBACK_IDLE;
+      wait_q <= '0;
+      err_restore_o <= '0;
+    end else begin
+      state_q <= state_d;
+      if (state_q != ROLLBACK_WAIT) begin
+        wait_q <= '0;
+      end else if (wait_q != WaitW'(WaitLimit)) begin
+        wait_q <= wait_q + WaitW'(1);
+      end
+      err_restore_o.valid  <= fail;
+      err_restore_o.detail <= fail_detail;
+    end
+  end
+
+  assign busy_o = state_q != ROLLBACK_IDLE;
+
+  `DOR_ASSERT(OnlyWithCheckpoint,
+              (state_q == ROLLBACK_IDLE && state_d == ROLLBACK_WAIT) |-> ckpt_valid_i)
+  `DOR_ASSERT(
+      WaitBounded,
+      ((state_q == ROLLBACK_WAIT) && (wait_q == WaitW'(WaitLimit))) |=> (state_q != ROLLBACK_WAIT))
+  `DOR_ASSERT(RestartFollowsRestore, restore_valid_o |=> restart_o)
+  `DOR_COVER(CoverFail, fail)
+
+endmodule
