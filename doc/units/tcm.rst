@@ -42,6 +42,9 @@ Parameters and ports
    * - ``PeriodW``
      - 16
      - width of ``scrub_period_i``
+   * - ``DataDepth``, ``CheckDepth``
+     - 8192, 4096
+     - macro depths, changed only for the reduced-size proof
 
 .. list-table::
    :header-rows: 1
@@ -79,6 +82,9 @@ Parameters and ports
    * - ``err_scrub_ue_o``
      - ``err_event_t``
      - uncorrectable word met by the scrubber, the APB or a read-modify-write (``ERR_SCRUB_UE``)
+   * - ``init_done_o``
+     - 1 bit
+     - the array has been cleared since the last reset; no port is ready before it rises
 
 A request is taken in a cycle where ``valid`` and ``ready`` are both high (the grant). The
 address is the byte offset into the TCM, and bits above the array are ignored. The event detail
@@ -124,7 +130,7 @@ RTL and measured by the unit test.
      - Worst seen in ``tcm_holdoff``
    * - Drain
      - ``DrainMaxWait + 2`` = 10 cycles
-     - 8
+     - 9
    * - APB
      - ``ApbMaxWait + 5`` = 21 cycles
      - 19
@@ -135,8 +141,8 @@ RTL and measured by the unit test.
 The extra cycles cover write-backs already scheduled when the limit is reached (at most two in a
 row) and, for the APB and the scrubber, an urgent drain served first.
 
-With no other traffic the load port is ready in every cycle, so loads run at one per cycle. The
-first cycle after reset is the exception: no port is ready in reset or in the cycle after it.
+With no other traffic the load port is ready in every cycle, so loads run at one per cycle. No
+port is ready in reset or while the array is being cleared after it.
 
 Requests that meet on one word
 ------------------------------
@@ -228,9 +234,45 @@ load. At period 1 a 64 KiB pass takes 16,384 cycles (256 us at 64 MHz). Every si
 present at the start of a pass is corrected and rewritten within that pass, and every
 uncorrectable word is reported once per pass.
 
-The macros power up with random contents, so the scrubber must be started only after the whole
-array has been written, or it will report every word that happens to hold a bad code. For the
-same reason the scrub period register must reset to zero.
+The scrubber is held stopped while the array is being cleared, whatever ``scrub_period_i`` says.
+
+Power-on clearing
+-----------------
+
+The SG13G2 macros power up with random contents, so most words would hold a bad code. The
+scrubber would then report nearly every word, and a load or a sub-word store to a word that the
+host image did not write (stack, heap) would meet an uncorrectable error. Software cannot clear
+the memory first, because a sub-word store is itself a read-modify-write. We therefore clear the
+array in hardware after every reset.
+
+The clearing writes the all-zero codeword (data 0 and its check bits, which are also 0 for this
+code) to one row of every data macro per cycle, together with the check macro that holds that
+row. Both data macros of a 64 KiB TCM are written in parallel, so both sizes take the depth of
+one data macro.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Size
+     - Words
+     - Clearing cycles
+     - Time at 64 MHz
+   * - 64 KiB
+     - 16,384
+     - 8,192
+     - 128 us
+   * - 32 KiB
+     - 8,192
+     - 8,192
+     - 128 us
+
+The count starts at the first rising clock edge with ``rst_ni`` high. That edge writes row 0, the
+8,192nd edge writes the last row, and ``init_done_o`` is high from then on, so a request held
+from reset is granted in the cycle after the last clearing write. Until then every port (fetch,
+load, drain and APB) is not ready, the scrubber is stopped and the hold-off counters stay at
+zero. An armed fault injection waits for the first write after clearing. The top uses
+``init_done_o`` of both TCMs to hold the core complex in reset and the APB not ready until both
+arrays are clear.
 
 Fault injection and test access
 -------------------------------
@@ -244,21 +286,27 @@ Testbenches reach the stored words through the model hierarchy. Data bits of wor
 ``poke(address, value)`` and ``flip_bit(address, bit)`` and the function ``peek(address)``.
 They exist only in simulation, and no product port is used.
 
+The model starts from random contents drawn from the run seed, so a test passes only if the
+clearing works. The plusarg ``+sram_zero`` starts it from zero instead.
+
 Reset
 -----
 
 The TCM runs on the power-on reset. Control state (pipeline valid bits, write-back flags,
-hold-off counters, the scrubber and the armed injection) is reset, and the macro contents are
-kept. A read-modify-write or rewrite caught by reset between its read and its write-back is lost,
-so the word keeps its old value.
+hold-off counters, the scrubber, the armed injection and the clearing counter) is reset. Every
+reset starts a new clearing, so the whole array reads as zero afterwards, including words whose
+read-modify-write or rewrite was cut short by the reset.
 
 Verification
 ------------
 
-The unit testbench (``dv/tcm``) drives all ports of a 64 KiB TCM and checks every response
-against a reference memory that applies each access in grant order. Errors are planted by
-flipping stored bits through the test access above, only in words with no access in flight, so
-the reference stays exact.
+The unit testbench (``dv/tcm``) drives all ports of a TCM and checks every response against a
+reference memory that applies each access in grant order. It runs on a 64 KiB TCM with a fetch
+port, and as ``tb_tcm_small`` on a 32 KiB TCM without one. Every test starts from random macro
+contents, waits for the clearing, checks it through the test access (every word must hold the
+zero codeword) and checks that it took exactly 8,192 cycles with no port ready. Most tests then
+load random words through the test access. Errors are planted by flipping stored bits, only in
+words with no access in flight, so the reference stays exact.
 
 .. list-table::
    :header-rows: 1
@@ -268,23 +316,48 @@ the reference stays exact.
    * - ``tcm_secded``
      - encoder and decoder alone: 300 words, every single flip corrected, every double flip
        flagged (234,000 cases)
-   * - ``tcm_random``
+   * - ``tcm_random``, ``tcm_small_random``
      - 21,000 cycles of random loads, fetches, drains with strobes, APB reads and writes and
-       scrubbing on hot windows (across the data macro boundary), single and double errors
-       planted, final read-back
+       scrubbing on hot windows (across a macro boundary), single and double errors planted,
+       final read-back
    * - ``tcm_race``
      - DR-07: single error planted, a drain (whole word and sub-word) racing the rewrite of a
-       scrub read and of a load at offsets of 0 to 2 cycles; load against an APB write on one
-       word; back-to-back stores to one word; injected flips
+       scrub read and of a load at offsets of 0 to 2 cycles, then a load right behind the
+       store; load against an APB write on one word; back-to-back stores to one word; injected
+       flips
    * - ``tcm_holdoff``
      - 2,000 loads at one per cycle with ready never low, then all ports valid every cycle with
        the hold-off bounds checked
    * - ``tcm_scrub``
      - 30 single and 10 double errors across the array, one pass at period 2 under load traffic,
        each reported, then each single word shown repaired by a second flip that is corrected
-   * - ``tcm_reset``
-     - reset in mid-traffic, requests in reset not taken, a load held from reset is not ready
-       in the first cycle after it and is taken in the second, traffic and read-back after
+   * - ``tcm_reset``, ``tcm_small_reset``
+     - reset in mid-traffic, requests in reset not taken, the array cleared again, a load held
+       from reset granted in the first cycle after clearing, traffic and read-back after
+   * - ``tcm_init``, ``tcm_small_init``
+     - no loading: one full scrub pass of the cleared array, then 6,000 cycles of traffic with
+       sub-word stores over the whole array, with no error event allowed
 
-All six pass (``make test TESTS="tcm_secded tcm_random tcm_race tcm_holdoff tcm_scrub
-tcm_reset"``). The 32 KiB configuration is linted and elaborated but has no run of its own.
+All ten pass (``make test TESTS="tcm_secded tcm_random tcm_race tcm_holdoff tcm_scrub tcm_reset
+tcm_init tcm_small_random tcm_small_reset tcm_small_init"``).
+
+The RTL carries the DR-07 rule as two assertions. At the ports, a read granted two cycles after a
+whole-word write to the same word, with no write in between, must return that write with
+``ecc_err`` low. At the macros, no write-back may land on a word in the cycle after a whole-word
+write to it was granted. Both fire in ``tcm_race`` when the rewrite drop is removed.
+
+Proof
+-----
+
+``make formal-tcm`` runs a SymbiYosys bounded check of an 8-word TCM (two data macros of 4 rows,
+four check macros of 2 rows) with a plain array in place of the macros, starting from
+unconstrained contents. Every input is free apart from the port rules (reads on the read ports,
+drain and APB held until granted). Fault injection is free, so single-bit errors reach the
+correction path. The harness checks the port form of the DR-07 rule above, that no port is ready
+before ``init_done_o`` and that clearing takes exactly 4 cycles at this size.
+
+The check runs to a depth of 18 cycles, which covers reset, clearing and a stale rewrite behind
+an injected flip (about 12 cycles). It does not finish at present: the solver needs about 90 s
+for step 9 and slows down with each step after that, so the proof counts as failing until the data
+path of the harness is reduced.
+

@@ -1,22 +1,31 @@
 // TCM unit testbench with a reference memory model
 `timescale 1ns / 1ps
 
-module tb_tcm;
+module tb_tcm #(
+  parameter int unsigned Bytes    = 65536,
+  parameter bit          HasFetch = 1'b1
+);
   import dor_pkg::*;
 
-  localparam int unsigned Bytes        = 65536;
   localparam int unsigned Words        = Bytes / 4;
+  localparam int unsigned WordAddrW    = $clog2(Words);
   localparam int unsigned DataWords    = 8192;
   localparam int unsigned CheckWords   = 4096;
+  localparam int unsigned DataAddrW    = $clog2(DataWords);
+  localparam int unsigned CheckAddrW   = $clog2(CheckWords);
   localparam int unsigned NumData      = Words / DataWords;
   localparam int unsigned NumCheck     = Words / CheckWords;
+  // Hot windows straddle a data macro boundary, or a check macro one in a single-macro TCM
+  localparam int unsigned Boundary     = (NumData > 1) ? DataWords : CheckWords;
+  // Clearing writes every data macro in parallel, one row per cycle
+  localparam int unsigned InitCycles   = DataWords;
   localparam int unsigned StoredW      = 39;
   localparam int unsigned DataW        = 32;
   localparam word_t       Base         = DtcmBase;
   localparam int unsigned DrainMaxWait = 8;
   localparam int unsigned ApbMaxWait   = 16;
   localparam int unsigned ScrubMaxWait = 32;
-  localparam longint      Watchdog     = 400000;
+  localparam longint      Watchdog     = 450000;
 
   // Hold-off bounds as documented for the unit
   localparam int unsigned DrainBound = DrainMaxWait + 2;
@@ -35,10 +44,11 @@ module tb_tcm;
   logic [15:0] scrub_period;
   bit_inj_t    inj;
   err_event_t  err_ue_fetch, err_ue_load, err_ce, err_scrub_ue;
+  logic        init_done;
 
   dor_tcm #(
     .Bytes       (Bytes),
-    .HasFetch    (1'b1),
+    .HasFetch    (HasFetch),
     .BaseAddr    (Base),
     .DrainMaxWait(DrainMaxWait),
     .ApbMaxWait  (ApbMaxWait),
@@ -62,7 +72,8 @@ module tb_tcm;
     .err_ue_fetch_o(err_ue_fetch),
     .err_ue_load_o (err_ue_load),
     .err_ce_o      (err_ce),
-    .err_scrub_ue_o(err_scrub_ue)
+    .err_scrub_ue_o(err_scrub_ue),
+    .init_done_o   (init_done)
   );
 
   // Code check of the encoder and decoder on their own
@@ -94,9 +105,13 @@ module tb_tcm;
 
   // Backdoor into the macro models: stored bits 0-31 sit in the data macros,
   // bits 32-38 in bits 0-6 of the check macros
+  localparam int BdPoke = 0;
+  localparam int BdFlip = 1;
+  localparam int BdPeek = 2;
+
   int      bd_word;
   int      bd_bit;
-  bit      bd_flip;
+  int      bd_mode;
   stored_t bd_value;
   stored_t bd_seen;
   event    bd_go;
@@ -104,12 +119,12 @@ module tb_tcm;
   for (genvar d = 0; d < NumData; d++) begin : g_bd_data
     always @(bd_go) begin
       if (bd_word / DataWords == d) begin
-        if (!bd_flip) begin
-          dut.g_data[d].u_sram.u_model.poke(13'(bd_word % DataWords), bd_value[31:0]);
-        end else if (bd_bit < DataW) begin
-          dut.g_data[d].u_sram.u_model.flip_bit(13'(bd_word % DataWords), 5'(bd_bit));
+        if (bd_mode == BdPoke) begin
+          dut.g_data[d].u_sram.u_model.poke(DataAddrW'(bd_word % DataWords), bd_value[31:0]);
+        end else if (bd_mode == BdFlip && bd_bit < DataW) begin
+          dut.g_data[d].u_sram.u_model.flip_bit(DataAddrW'(bd_word % DataWords), 5'(bd_bit));
         end
-        bd_seen[31:0] = dut.g_data[d].u_sram.u_model.peek(13'(bd_word % DataWords));
+        bd_seen[31:0] = dut.g_data[d].u_sram.u_model.peek(DataAddrW'(bd_word % DataWords));
       end
     end
   end
@@ -117,12 +132,15 @@ module tb_tcm;
   for (genvar c = 0; c < NumCheck; c++) begin : g_bd_check
     always @(bd_go) begin
       if (bd_word / CheckWords == c) begin
-        if (!bd_flip) begin
-          dut.g_check[c].u_sram.u_model.poke(12'(bd_word % CheckWords), {1'b0, bd_value[38:32]});
-        end else if (bd_bit >= DataW) begin
-          dut.g_check[c].u_sram.u_model.flip_bit(12'(bd_word % CheckWords), 3'(bd_bit - DataW));
+        if (bd_mode == BdPoke) begin
+          dut.g_check[c].u_sram.u_model.poke(CheckAddrW'(bd_word % CheckWords),
+                                             {1'b0, bd_value[38:32]});
+        end else if (bd_mode == BdFlip && bd_bit >= DataW) begin
+          dut.g_check[c].u_sram.u_model.flip_bit(CheckAddrW'(bd_word % CheckWords),
+                                                 3'(bd_bit - DataW));
         end
-        bd_seen[38:32] = 7'(dut.g_check[c].u_sram.u_model.peek(12'(bd_word % CheckWords)));
+        bd_seen[38:32] = 7'(dut.g_check[c].u_sram.u_model.peek(
+            CheckAddrW'(bd_word % CheckWords)));
       end
     end
   end
@@ -130,15 +148,24 @@ module tb_tcm;
   task automatic bd_poke(int word, stored_t value);
     bd_word  = word;
     bd_value = value;
-    bd_flip  = 1'b0;
+    bd_mode  = BdPoke;
     ->bd_go;
     #1ps;
+  endtask
+
+  // Read a stored word without changing it
+  task automatic bd_peek(int word, output stored_t value);
+    bd_word = word;
+    bd_mode = BdPeek;
+    ->bd_go;
+    #1ps;
+    value = bd_seen;
   endtask
 
   task automatic bd_flip_bit(int word, int bit_index);
     bd_word = word;
     bd_bit  = bit_index;
-    bd_flip = 1'b1;
+    bd_mode = BdFlip;
     ->bd_go;
     #1ps;
   endtask
@@ -170,10 +197,14 @@ module tb_tcm;
   int responses;
 
   int drain_wait, apb_wait, scrub_wait;
+  int init_cycles;
+  int scrub_grants;
+  bit init_seen;
+  int inits;
   int drain_wait_max, apb_wait_max, scrub_wait_max;
 
   function automatic int word_of(word_t addr);
-    return int'(addr[15:2]);
+    return int'(addr[WordAddrW+1:2]);
   endfunction
 
   function automatic word_t merge(word_t old_data, word_t new_data, logic [3:0] strb);
@@ -287,13 +318,14 @@ module tb_tcm;
         end
       end
       if (dut.grant_scrub) begin
+        scrub_grants++;
         last_grant[int'(dut.scrub_word)] = cycle;
       end
 
-      // Hold-off, measured from the ports
-      drain_wait = (drain_req.valid && !drain_ready) ? drain_wait + 1 : 0;
-      apb_wait   = (apb_req.valid && !apb_ready) ? apb_wait + 1 : 0;
-      scrub_wait = (dut.scrub_valid && !dut.grant_scrub) ? scrub_wait + 1 : 0;
+      // Hold-off, measured from the ports once the array is clear
+      drain_wait = (init_done && drain_req.valid && !drain_ready) ? drain_wait + 1 : 0;
+      apb_wait   = (init_done && apb_req.valid && !apb_ready) ? apb_wait + 1 : 0;
+      scrub_wait = (init_done && dut.scrub_valid && !dut.grant_scrub) ? scrub_wait + 1 : 0;
       if (drain_wait > drain_wait_max) drain_wait_max = drain_wait;
       if (apb_wait > apb_wait_max) apb_wait_max = apb_wait;
       if (scrub_wait > scrub_wait_max) scrub_wait_max = scrub_wait;
@@ -301,6 +333,25 @@ module tb_tcm;
       if (apb_wait > ApbBound) fail($sformatf("APB held off %0d cycles", apb_wait));
       if (scrub_wait > ScrubBound) fail($sformatf("scrubber held off %0d cycles", scrub_wait));
     end
+    // Clearing: nothing ready, done after exactly InitCycles cycles out of reset
+    if (!init_done && (load_ready !== 1'b0 || fetch_ready !== 1'b0 || drain_ready !== 1'b0
+                       || apb_ready !== 1'b0 || dut.grant_scrub !== 1'b0)) begin
+      fail("a port is ready while the array is being cleared");
+    end
+    if (!rst_n) begin
+      init_cycles = 0;
+      init_seen   = 1'b0;
+    end else if (!init_done) begin
+      init_cycles++;
+    end else if (!init_seen) begin
+      init_seen = 1'b1;
+      inits++;
+      if (init_cycles != InitCycles) begin
+        fail($sformatf("clearing took %0d cycles, expected %0d", init_cycles, InitCycles));
+      end
+    end
+    if (init_seen && !init_done) fail("init_done fell without a reset");
+
     cycle++;
     if (cycle > Watchdog) begin
       $fatal(1, "watchdog: test did not finish");
@@ -324,6 +375,31 @@ module tb_tcm;
     end
     return value;
   endfunction
+
+  // Reference after clearing: every word zero, nothing planted
+  function automatic void forget_errors();
+    foreach (ref_data[w]) begin
+      ref_data[w] = '0;
+      ref_bad[w]  = 1'b0;
+      planted[w]  = 1'b0;
+    end
+    single_words.delete();
+    double_words.delete();
+    last_grant.delete();
+  endfunction
+
+  task automatic check_cleared();
+    stored_t value;
+    int      bad;
+    for (int w = 0; w < Words; w++) begin
+      bd_peek(w, value);
+      if (value !== encode('0)) begin
+        if (bad < 4) fail($sformatf("word %0d holds %010h after clearing", w, value));
+        bad++;
+      end
+    end
+    if (bad != 0) fail($sformatf("%0d words not cleared", bad));
+  endtask
 
   task automatic preload();
     for (int w = 0; w < Words; w++) begin
@@ -398,7 +474,8 @@ module tb_tcm;
     for (int i = 0; i < cycles; i++) begin
       @(posedge clk);
       load_req  <= ($urandom_range(99) < load_pct) ? read_req(pick_word(hot_base, hot_size)) : '0;
-      fetch_req <= ($urandom_range(99) < fetch_pct) ? read_req(pick_word(hot_base, hot_size)) : '0;
+      fetch_req <= (HasFetch && $urandom_range(99) < fetch_pct)
+                   ? read_req(pick_word(hot_base, hot_size)) : '0;
       if (!drain_req.valid || drain_ready) begin
         drain_req <= ($urandom_range(99) < drain_pct)
                      ? write_req(pick_word(hot_base, hot_size), $urandom(), random_strb(partial_pct))
@@ -489,13 +566,13 @@ module tb_tcm;
   task automatic test_random();
     scrub_period <= 16'd7;
     run_random(6000, 60, 30, 40, 20, 40, 20, 0, 48);
-    run_random(6000, 40, 40, 50, 30, 50, 20, DataWords - 24, 48);
+    run_random(6000, 40, 40, 50, 30, 50, 20, Boundary - 24, 48);
     run_random(6000, 90, 50, 60, 40, 30, 10, Words - 32, 32);
     scrub_period <= 16'd1;
     run_random(3000, 20, 10, 30, 30, 50, 20, 100, 64);
     scrub_period <= 16'd0;
     readback(0, 47);
-    readback(DataWords - 24, DataWords + 23);
+    readback(Boundary - 24, Boundary + 23);
     readback(Words - 32, Words - 1);
     readback(100, 163);
     $display("random: %0d responses, %0d corrected events, %0d uncorrectable scrub events",
@@ -552,7 +629,7 @@ module tb_tcm;
              doubles.size());
   endtask
 
-  logic [13:0] force_word;
+  logic [WordAddrW-1:0] force_word;
 
   // DR-07: a store to a word with a correctable error races the correction rewrite
   task automatic race_one(bit from_scrub, logic [3:0] strb, int offset);
@@ -564,7 +641,7 @@ module tb_tcm;
     @(posedge clk);
     if (from_scrub) begin
       // Walk the scrubber to the word, then race the store against its read
-      force_word = 14'(word);
+      force_word = WordAddrW'(word);
       force dut.u_scrubber.word_q = force_word;
       scrub_period <= 16'd1;
       @(posedge clk);
@@ -582,6 +659,11 @@ module tb_tcm;
     @(posedge clk);
     while (!drain_ready) @(posedge clk);
     drain_req <= '0;
+    // Load right behind the store, where a stale rewrite would show
+    load_req  <= read_req(word);
+    @(posedge clk);
+    while (!load_ready) @(posedge clk);
+    load_req <= '0;
     repeat (3) @(posedge clk);
     apb_read(word);
     repeat (3) @(posedge clk);
@@ -685,16 +767,13 @@ module tb_tcm;
   end
 
   task automatic test_reset();
-    int unsure[$];
     int first_word;
-    longint reset_cycle;
     scrub_period <= 16'd3;
     fork
       run_random(4000, 60, 30, 50, 30, 50, 0, 0, 32);
       begin
         repeat (1500) @(posedge clk);
         rst_n <= 1'b0;
-        reset_cycle = cycle;
       end
     join_any
     disable fork;
@@ -703,31 +782,44 @@ module tb_tcm;
     drain_req <= write_req(5, 32'h0, 4'hF);
     repeat (4) @(posedge clk);
     foreach (expected[p]) expected[p].delete();
-    // Words granted just before reset may have lost a write-back: define them again
-    foreach (last_grant[w]) begin
-      if (last_grant[w] >= reset_cycle - 4) unsure.push_back(w);
-    end
+    forget_errors();
     drain_req <= '0;
+
+    // A load held from reset is taken in the first cycle after clearing
     first_word = 7;
-    load_req  <= read_req(first_word);
+    load_req <= read_req(first_word);
     @(posedge clk);
     rst_n <= 1'b1;
+    do @(negedge clk); while (!init_done);
+    if (!load_ready) fail("held load not ready in the first cycle after clearing");
     @(posedge clk);
-    if (load_ready) fail("load ready in the first cycle after reset");
-    @(posedge clk);
-    if (!load_ready) fail("load not ready in the second cycle after reset");
     load_req <= '0;
-    foreach (unsure[i]) begin
-      @(posedge clk);
-      apb_req <= write_req(unsure[i], $urandom(), 4'hF);
-      do @(posedge clk); while (!apb_ready);
-      apb_req <= '0;
-    end
+    check_cleared();
+
     run_random(3000, 60, 30, 50, 30, 50, 0, 0, 32);
     scrub_period <= 16'd0;
     readback(0, 31);
     if (ready_in_reset != 0) fail($sformatf("a port was ready %0d times in reset", ready_in_reset));
-    $display("reset: %0d words defined again after reset", unsure.size());
+    if (inits != 2) fail($sformatf("%0d clearings seen, expected 2", inits));
+    $display("reset: array cleared again after reset");
+  endtask
+
+  // Cleared array under traffic: sub-word stores and scrubbing meet only good zero words
+  task automatic test_init();
+    // One scrub pass alone, then traffic with scrubbing
+    scrub_period <= 16'd1;
+    repeat (Words + 16) @(posedge clk);
+    if (scrub_grants < Words) fail($sformatf("only %0d scrub reads in one pass", scrub_grants));
+    run_random(6000, 40, 20, 40, 20, 60, 0, 0, Words);
+    scrub_period <= 16'd0;
+    readback(0, 63);
+    readback(Words - 64, Words - 1);
+    if (ce_events.size() != 0 || scrub_ue_events.size() != 0 || load_ue_events != 0
+        || fetch_ue_events != 0) begin
+      fail("error event on a cleared array");
+    end
+    $display("init: %0d scrub reads, %0d responses on the cleared array", scrub_grants,
+             responses);
   endtask
 
   initial begin
@@ -738,9 +830,12 @@ module tb_tcm;
     drain_wait_max = 0;
     apb_wait_max = 0;
     scrub_wait_max = 0;
-    if (test != "secded") preload();
+    forget_errors();
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
+    do @(negedge clk); while (!init_done);
+    check_cleared();
+    if (test != "secded" && test != "init") preload();
     repeat (2) @(posedge clk);
     case (test)
       "secded":  test_secded();
@@ -749,10 +844,12 @@ module tb_tcm;
       "race":    test_race();
       "holdoff": test_holdoff();
       "reset":   test_reset();
+      "init":    test_init();
       default:   fail($sformatf("unknown test %s", test));
     endcase
     repeat (10) @(posedge clk);
     if (expected[0].size() + expected[1].size() + expected[2].size() != 0) fail("responses outstanding");
+    if (inits == 0) fail("clearing never finished");
     if (errors == 0) begin
       $display("TEST PASSED %s", test);
     end else begin

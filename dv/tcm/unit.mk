@@ -1,6 +1,7 @@
 # TCM unit tests
 
-TESTS += tcm_secded tcm_random tcm_race tcm_holdoff tcm_scrub tcm_reset
+TESTS += tcm_secded tcm_random tcm_race tcm_holdoff tcm_scrub tcm_reset tcm_init
+TESTS += tcm_small_random tcm_small_reset tcm_small_init
 
 test-tcm_secded:
 	$(call sim_run,dv/tcm/tb_tcm.f,tb_tcm,1,+test=secded,$(BUILD_DIR)/tcm/secded)
@@ -19,3 +20,21 @@ test-tcm_scrub:
 
 test-tcm_reset:
 	$(call sim_run,dv/tcm/tb_tcm.f,tb_tcm,1,+test=reset,$(BUILD_DIR)/tcm/reset)
+
+test-tcm_init:
+	$(call sim_run,dv/tcm/tb_tcm.f,tb_tcm,1,+test=init,$(BUILD_DIR)/tcm/init)
+
+# Small build: 32 KiB, no fetch port
+test-tcm_small_random:
+	$(call sim_run,dv/tcm/tb_tcm_small.f,tb_tcm_small,2,+test=random,$(BUILD_DIR)/tcm/small_random)
+
+test-tcm_small_reset:
+	$(call sim_run,dv/tcm/tb_tcm_small.f,tb_tcm_small,2,+test=reset,$(BUILD_DIR)/tcm/small_reset)
+
+test-tcm_small_init:
+	$(call sim_run,dv/tcm/tb_tcm_small.f,tb_tcm_small,2,+test=init,$(BUILD_DIR)/tcm/small_init)
+
+# DR-07 proof on a reduced-size TCM; not part of TESTS
+.PHONY: formal-tcm
+formal-tcm:
+	$(MAKE) -C formal/tcm formal BUILD_DIR=$(abspath $(BUILD_DIR))/tcm/formal

@@ -30,6 +30,15 @@ module dor_sram_model #(
 
   assign rdata_o = rdata_q;
 
+  // Random power-up contents from the run seed, or zero with +sram_zero
+  initial begin
+    bit zero;
+    zero = $test$plusargs("sram_zero");
+    for (int unsigned i = 0; i < Depth; i++) begin
+      mem[i] = zero ? '0 : Width'({$urandom(), $urandom()});
+    end
+  end
+
   // Test access: the testbench reaches these by hierarchical name
   function automatic logic [Width-1:0] peek(logic [AddrW-1:0] address);
     return mem[address];

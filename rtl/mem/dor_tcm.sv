@@ -3,6 +3,8 @@
 // requester that has waited too long is served first. Reads return corrected data two cycles
 // after the grant; sub-word writes and correction rewrites read the word, then write it back two
 // cycles later, and younger accesses to that word see the new data through a forward path.
+// After power-on reset we clear the array to the all-zero codeword, one row of every data macro
+// per cycle, and keep every port and the scrubber idle until init_done_o rises.
 `include "dor_assert.svh"
 
 module dor_tcm
@@ -15,7 +17,10 @@ module dor_tcm
   parameter int unsigned DrainMaxWait = 8,
   parameter int unsigned ApbMaxWait   = 16,
   parameter int unsigned ScrubMaxWait = 32,
-  parameter int unsigned PeriodW      = 16
+  parameter int unsigned PeriodW      = 16,
+  // Macro depths; only reduced-size proofs override them
+  parameter int unsigned DataDepth    = DataMacroWords,
+  parameter int unsigned CheckDepth   = CheckMacroWords
 ) (
   input logic clk_i,
   input logic rst_ni,
@@ -47,7 +52,9 @@ module dor_tcm
   output err_event_t err_ue_fetch_o,
   output err_event_t err_ue_load_o,
   output err_event_t err_ce_o,
-  output err_event_t err_scrub_ue_o
+  output err_event_t err_scrub_ue_o,
+
+  output logic init_done_o
 );
 
   // Geometry
@@ -55,13 +62,20 @@ module dor_tcm
   localparam int unsigned WordAddrW = $clog2(Words);
   localparam int unsigned NumBytes = XLEN / 8;
   localparam int unsigned ByteW = 8;
-  localparam int unsigned DataAddrW = $clog2(DataMacroWords);
-  localparam int unsigned CheckAddrW = $clog2(CheckMacroWords);
-  localparam int unsigned NumDataMacros = Words / DataMacroWords;
-  localparam int unsigned NumCheckMacros = Words / CheckMacroWords;
+  localparam int unsigned DataAddrW = $clog2(DataDepth);
+  localparam int unsigned CheckAddrW = $clog2(CheckDepth);
+  localparam int unsigned NumDataMacros = Words / DataDepth;
+  localparam int unsigned NumCheckMacros = Words / CheckDepth;
   localparam int unsigned DataBankW = (NumDataMacros > 1) ? $clog2(NumDataMacros) : 1;
   localparam int unsigned CheckBankW = (NumCheckMacros > 1) ? $clog2(NumCheckMacros) : 1;
   localparam int unsigned InjBitW = $bits(inj_i.bit_index);
+
+  // Check macros behind one data macro
+  localparam int unsigned ChecksPerData = DataDepth / CheckDepth;
+  localparam int unsigned CheckGroupW = (ChecksPerData > 1) ? $clog2(ChecksPerData) : 1;
+
+  // Clearing writes one row of every data macro per cycle
+  localparam int unsigned InitCycles = DataDepth;
 
   // Hold-off counters count a little past their limit so the bound assertions can see it
   localparam int unsigned DrainBound = DrainMaxWait + 2;
@@ -72,7 +86,9 @@ module dor_tcm
   typedef logic [WordAddrW-1:0] tcm_word_t;
   typedef logic [WaitW-1:0] wait_t;
 
-  if (Words % CheckMacroWords != 0 || Words < DataMacroWords) begin : g_bad_size
+  typedef logic [DataAddrW-1:0] init_row_t;
+
+  if (Words % DataDepth != 0 || DataDepth % CheckDepth != 0) begin : g_bad_size
     $error("dor_tcm: size must be a multiple of the data macro");
   end
 
@@ -109,6 +125,23 @@ module dor_tcm
     return BaseAddr | word_t'({word, 2'b00});
   endfunction
 
+  // Which check macro of its group holds a data macro row
+  function automatic logic [CheckGroupW-1:0] check_group(init_row_t row);
+    logic [DataAddrW+CheckGroupW-1:0] wide;
+    wide = {{CheckGroupW{1'b0}}, row};
+    return CheckGroupW'(wide >> CheckAddrW);
+  endfunction
+
+  function automatic check_t check_of(word_t data);
+    check_t check;
+    for (int unsigned row = 0; row < CheckW; row++) begin
+      check[row] = ^(data & check_row_mask(row));
+    end
+    return check;
+  endfunction
+
+  localparam stored_word_t ClearWord = '{check: check_of('0), data: '0};
+
   // Stage 1: macro read in flight
   logic                     s1_valid_q;
   tcm_src_e                 s1_src_q;
@@ -132,22 +165,27 @@ module dor_tcm
 
   logic                     wb_active;
   word_t                    wb_data;
-  logic                     active_q;
   logic                     blocked;
 
-  assign wb_active = s2_valid_q && s2_wb_q;
-
-  // No port is ready in reset or in the cycle after it
-  assign blocked   = wb_active || !active_q;
+  // Power-on clearing
+  logic                     init_busy_q;
+  init_row_t                init_row_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      active_q <= 1'b0;
-    end else begin
-      active_q <= 1'b1;
+      init_busy_q <= 1'b1;
+      init_row_q  <= '0;
+    end else if (init_busy_q) begin
+      init_busy_q <= (init_row_q != init_row_t'(InitCycles - 1));
+      init_row_q  <= init_row_q + 1'b1;
     end
   end
-  assign wb_data = s2_rmw_q ? merge_bytes(s2_rdata_q, s2_wdata_q, s2_strb_q) : s2_rdata_q;
+
+  assign init_done_o = !init_busy_q;
+
+  assign wb_active = s2_valid_q && s2_wb_q;
+  assign blocked   = wb_active || init_busy_q;
+  assign wb_data   = s2_rmw_q ? merge_bytes(s2_rdata_q, s2_wdata_q, s2_strb_q) : s2_rdata_q;
 
   // Requests
   logic load_valid;
@@ -260,14 +298,18 @@ module dor_tcm
 
   assign grant_full_write = (grant_drain && drain_full) || (grant_apb && apb_full);
 
-  // Scrubber
+  // Scrubber, stopped until the array is clear
+  logic [PeriodW-1:0] scrub_period;
+
+  assign scrub_period = init_busy_q ? '0 : scrub_period_i;
+
   dor_scrubber #(
     .Words  (Words),
     .PeriodW(PeriodW)
   ) u_scrubber (
     .clk_i   (clk_i),
     .rst_ni  (rst_ni),
-    .period_i(scrub_period_i),
+    .period_i(scrub_period),
     .grant_i (grant_scrub),
     .req_o   (scrub_valid),
     .word_o  (scrub_word)
@@ -279,7 +321,7 @@ module dor_tcm
       drain_wait_q <= '0;
       apb_wait_q   <= '0;
       scrub_wait_q <= '0;
-    end else begin
+    end else if (!init_busy_q) begin
       drain_wait_q <= (drain_valid && !grant_drain && !(&drain_wait_q)) ? drain_wait_q + 1'b1
                     : (drain_valid && !grant_drain) ? drain_wait_q : '0;
       apb_wait_q   <= (apb_valid && !grant_apb && !(&apb_wait_q)) ? apb_wait_q + 1'b1
@@ -329,36 +371,55 @@ module dor_tcm
     end
   end
 
-  // Macro arrays
+  // Macro arrays; clearing writes one row of every data macro and of one check macro per group
   logic [ NumDataMacros-1:0][ DataMacroW-1:0] data_rdata;
   logic [NumCheckMacros-1:0][CheckMacroW-1:0] check_rdata;
+  logic [ DataAddrW-1:0]                      data_addr;
+  logic [CheckAddrW-1:0]                      check_addr;
+  logic                                       macro_we;
+  stored_word_t                               macro_wdata;
+
+  assign data_addr   = init_busy_q ? init_row_q : access_word[DataAddrW-1:0];
+  assign check_addr  = init_busy_q ? init_row_q[CheckAddrW-1:0] : access_word[CheckAddrW-1:0];
+  assign macro_we    = init_busy_q || access_we;
+  assign macro_wdata = init_busy_q ? ClearWord : access_stored;
 
   for (genvar d = 0; d < NumDataMacros; d++) begin : g_data
+    logic enable;
+
+    assign enable = init_busy_q || (access_en && (data_bank(access_word) == DataBankW'(d)));
+
     dor_sram_wrap #(
-      .Depth(DataMacroWords),
+      .Depth(DataDepth),
       .Width(DataMacroW)
     ) u_sram (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .en_i   (access_en && (data_bank(access_word) == DataBankW'(d))),
-      .we_i   (access_we),
-      .addr_i (access_word[DataAddrW-1:0]),
-      .wdata_i(access_stored.data),
+      .en_i   (enable),
+      .we_i   (macro_we),
+      .addr_i (data_addr),
+      .wdata_i(macro_wdata.data),
       .rdata_o(data_rdata[d])
     );
   end
 
   for (genvar c = 0; c < NumCheckMacros; c++) begin : g_check
+    logic enable;
+
+    assign enable = init_busy_q
+                    ? (check_group(init_row_q) == CheckGroupW'(c % ChecksPerData))
+                    : (access_en && (check_bank(access_word) == CheckBankW'(c)));
+
     dor_sram_wrap #(
-      .Depth(CheckMacroWords),
+      .Depth(CheckDepth),
       .Width(CheckMacroW)
     ) u_sram (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .en_i   (access_en && (check_bank(access_word) == CheckBankW'(c))),
-      .we_i   (access_we),
-      .addr_i (access_word[CheckAddrW-1:0]),
-      .wdata_i({1'b0, access_stored.check}),
+      .en_i   (enable),
+      .we_i   (macro_we),
+      .addr_i (check_addr),
+      .wdata_i({1'b0, macro_wdata.check}),
       .rdata_o(check_rdata[c])
     );
   end
@@ -517,6 +578,54 @@ module dor_tcm
   // Word held from read-modify-write read to write-back
   `DOR_ASSERT(a_rmw_hold, s1_valid_q && s1_rmw_q && grant_full_write |-> grant_word != s1_word_q)
   `DOR_ASSERT(a_rmw_writes_back, s1_valid_q && s1_rmw_q |=> wb_active)
+
+  // Power-on clearing
+  `DOR_ASSERT(a_idle_while_clearing,
+              !init_done_o |-> !load_ready_o && !fetch_ready_o && !drain_ready_o && !apb_ready_o
+                               && !grant_scrub)
+  `DOR_ASSERT(a_clear_cycles, $rose(rst_ni) |-> !init_done_o [* InitCycles] ##1 init_done_o)
+  `DOR_ASSERT(a_clear_once, init_done_o |=> init_done_o)
+
+`ifndef SYNTHESIS
+  // DR-07 seen from the ports: a read granted two cycles after a whole-word write, with no
+  // other write between, returns that write even if a correction rewrite was pending.
+  logic      port_full_write;
+  logic      port_any_write;
+  tcm_word_t port_write_word;
+  word_t     port_write_data;
+  logic      port_read;
+  tcm_word_t port_read_word;
+  tcm_rsp_t  port_read_rsp;
+
+  assign port_full_write = (drain_req_i.valid && drain_ready_o && (&drain_req_i.strb))
+                           || (apb_req_i.valid && apb_ready_o && apb_req_i.write
+                               && (&apb_req_i.strb));
+  assign port_any_write  = (drain_req_i.valid && drain_ready_o)
+                           || (apb_req_i.valid && apb_ready_o && apb_req_i.write);
+  assign port_write_word = (drain_req_i.valid && drain_ready_o) ? word_of(drain_req_i.addr)
+                           : word_of(apb_req_i.addr);
+  assign port_write_data = (drain_req_i.valid && drain_ready_o) ? drain_req_i.wdata
+                           : apb_req_i.wdata;
+  assign port_read       = (load_req_i.valid && load_ready_o)
+                           || (fetch_req_i.valid && fetch_ready_o)
+                           || (apb_req_i.valid && apb_ready_o && !apb_req_i.write);
+  assign port_read_word  = (load_req_i.valid && load_ready_o) ? word_of(load_req_i.addr)
+                           : (fetch_req_i.valid && fetch_ready_o) ? word_of(fetch_req_i.addr)
+                           : word_of(apb_req_i.addr);
+  assign port_read_rsp   = load_rsp_o.valid ? load_rsp_o
+                           : fetch_rsp_o.valid ? fetch_rsp_o : apb_rsp_o;
+
+  `DOR_ASSERT(a_dr07_write_survives_rewrite,
+              port_full_write ##1 !port_any_write
+              ##1 (port_read && (port_read_word == $past(port_write_word, 2)))
+              |-> ##2 (port_read_rsp.valid && !port_read_rsp.ecc_err
+                       && (port_read_rsp.rdata == $past(port_write_data, 4))))
+
+  // The same rule at the macros: no write-back lands on a word in the cycle after a whole-word
+  // write to it was granted
+  `DOR_ASSERT(a_dr07_no_rewrite_after_write,
+              port_full_write |=> !(wb_active && (s2_word_q == $past(port_write_word))))
+`endif
 
   `DOR_ASSERT_KNOWN(a_load_ready_known, load_ready_o)
   `DOR_ASSERT_KNOWN(a_drain_ready_known, drain_ready_o)

@@ -1,0 +1,2 @@
+-f dv/tcm/tb_tcm.f
+dv/tcm/tb_tcm_small.sv
