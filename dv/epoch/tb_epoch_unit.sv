@@ -60,6 +60,7 @@ module tb_epoch_unit;
     .kill_i             (kill),
     .retire_i           (retire),
     .sync_wait_i        (sync_wait),
+    .close_req_i        (1'b0),
     .match_i            (match),
     .vret_i             (vret),
     .csr_ok_i           (csr_ok),
@@ -620,6 +621,7 @@ module tb_epoch_unit;
       rewind.valid = 1'b1;
       rewind.rollback = 1'b0;
       rewind.tag = tag_of(rec_p);
+      mq.delete();
       p_issue = rec_p;
       hold_p = -1;
       vq.delete();
@@ -632,6 +634,7 @@ module tb_epoch_unit;
         rewind.valid = 1'b1;
         rewind.rollback = 1'b1;
         rewind.tag = tag_of(committed_p + 1);
+        mq.delete();
         p_issue = committed_p + 1;
         hold_p = -1;
         verified_p = committed_p;

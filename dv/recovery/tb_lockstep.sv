@@ -19,7 +19,6 @@ module tb_lockstep;
   core_out_t  m_out;
   core_out_t  c_out;
   bit_inj_t   inj;
-  tag_t       restore_tag;
   retire_t    vret;
   tag_event_t match;
   tag_event_t flag;
@@ -38,7 +37,6 @@ module tb_lockstep;
       .m_out_i      (m_out),
       .c_out_i      (c_out),
       .inj_i        (inj),
-      .restore_tag_i(restore_tag),
       .vret_o       (vret),
       .match_o      (match),
       .flag_o       (flag),
@@ -67,7 +65,7 @@ module tb_lockstep;
     out.retire.rd_we = 1'b1;
     out.retire.wdata.value = word_t'(cycle * 7);
     out.retire.wdata.residue = residue32(word_t'(cycle * 7));
-    // a device read waits for its match, so the request stays up for three cycles
+    // a request waits three cycles for its acceptance
     if ((cycle % 4) != 3) begin
       out.dreq.valid = 1'b1;
       out.dreq.addr = DevBase + word_t'(4 * (cycle - cycle % 4));
@@ -99,6 +97,12 @@ module tb_lockstep;
   plant_e plant;
   int     plant_cycle;
   int     cycle;
+
+  // each request is accepted once, in the last of its three cycles
+  always_comb begin
+    m_in = '0;
+    m_in.dreq_ready = (cycle % 4) == 2;
+  end
 
   always_comb begin
     m_out = script(cycle);
@@ -218,8 +222,6 @@ module tb_lockstep;
   endtask
 
   initial begin
-    m_in = '0;
-    restore_tag = '0;
     plant = PLANT_NONE;
     plant_cycle = 0;
 

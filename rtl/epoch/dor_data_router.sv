@@ -219,9 +219,27 @@ module dor_data_router
   assign match_next_idx = match_rd_q[MatchPtrW-2:0] + 1'b1;
   assign match_next = match_fifo_q[match_next_idx];
 
+  // After a rewind every match is stale until the first new request is queued: the
+  // checker's last request before its flush is compared before the restarted core can
+  // issue again, so matches of the new requests always come after that push.
+  logic match_stale_q;
+  logic match_live;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      match_stale_q <= 1'b0;
+    end else if (rewind_i) begin
+      match_stale_q <= 1'b1;
+    end else if (match_push) begin
+      match_stale_q <= 1'b0;
+    end
+  end
+
+  assign match_live = match_i.valid && !match_stale_q && !rewind_i;
+
   // A request whose compare failed never gets a match, so one entry may be skipped
-  assign match_first = match_i.valid && (match_count != '0) && (match_head.tag == match_i.tag);
-  assign match_second = match_i.valid && !match_first && (match_count > MatchPtrW'(1)) &&
+  assign match_first = match_live && (match_count != '0) && (match_head.tag == match_i.tag);
+  assign match_second = match_live && !match_first && (match_count > MatchPtrW'(1)) &&
       (match_next.tag == match_i.tag);
   assign match_hit = (match_first && match_head.device && !match_head.dead) ||
       (match_second && match_next.device && !match_next.dead);
@@ -237,11 +255,15 @@ module dor_data_router
       match_rd_d = match_rd_q + MatchPtrW'(2);
     end
 
-    // Killed and rewound requests keep their place until their match drains
+    // Killed requests keep their place until their match drains. A rewind empties the
+    // queue, because the lockstep stops matching from the flagged tag.
     for (int i = 0; i < MatchDepth; i++) begin
-      if (rewind_i || (kill_i.valid && tag_ge(match_fifo_q[i].tag, kill_i.tag))) begin
+      if (kill_i.valid && tag_ge(match_fifo_q[i].tag, kill_i.tag)) begin
         match_fifo_d[i].dead = 1'b1;
       end
+    end
+    if (rewind_i) begin
+      match_rd_d = match_wr_q;
     end
 
     if (match_push) begin
@@ -668,7 +690,7 @@ module dor_data_router
   `DOR_ASSERT(NoAppendInReplay_A, log_append_o.valid |-> !log_replay_active_i)
   `DOR_ASSERT(OneLogAppend_A, $onehot0(log_candidate))
   `DOR_ASSERT(MatchFifoBounded_A, match_count <= MatchPtrW'(MatchDepth))
-  `DOR_ASSERT(MatchExpected_A, match_i.valid |-> (match_count != '0))
+  `DOR_ASSERT(MatchExpected_A, match_live |-> (match_count != '0))
   `DOR_ASSERT(AhbFifoBounded_A, ahb_count_q <= AhbPtrW'(AhbDepth))
   `DOR_ASSERT(RegRspOnTime_A, reg_pend_q |-> reg_rsp_i.valid)
   `DOR_ASSERT(CompleteBusy_A, (complete & ~slot_busy) == '0)

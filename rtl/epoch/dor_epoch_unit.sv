@@ -17,6 +17,7 @@ module dor_epoch_unit
   input  kill_t   kill_i,
   input  retire_t retire_i,
   input  logic    sync_wait_i,
+  input  logic    close_req_i,
 
   input tag_event_t match_i,
   input retire_t    vret_i,
@@ -78,7 +79,7 @@ module dor_epoch_unit
     .rewind_i      (rewind_i),
     .ckpt_enable_i (cfg_i.ckpt_enable),
     .sb_watermark_i(cfg_i.sb_watermark),
-    .sync_wait_i   (sync_wait_i),
+    .sync_wait_i   (sync_wait_i || close_req_i),
     .wait_commit_i (wait_commit),
     .sb_free_i     (sb_free),
     .log_free_i    (log_free),

@@ -17,13 +17,15 @@ module dor_lockstep
     input logic clk_i,
     input logic rst_ni,
 
+    // Without a checker only the handshake and restart bits are read
+    /* verilator lint_off UNUSEDSIGNAL */
     input  core_in_t  m_in_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     output core_in_t  c_in_o,
     output logic      c_rst_no,
     input  core_out_t m_out_i,
     input  core_out_t c_out_i,
     input  bit_inj_t  inj_i,
-    input  tag_t      restore_tag_i,
 
     output retire_t    vret_o,
     output tag_event_t match_o,
@@ -54,7 +56,6 @@ module dor_lockstep
     tag_t                     pend_tag_q;
     logic       [  WaitW-1:0] pend_wait_q;
     word_t                    pend_detail_q;
-    tag_t                     last_ret_q;
     logic                     quiet_q;
     logic       [SettleW-1:0] settle_q;
     logic                     csr_eq_q;
@@ -228,10 +229,10 @@ module dor_lockstep
       req_bad = dreq_diff && !req_skip;
       fetch_bad = fetch_diff && cmp_en && !halted_q && !quiet_q;
 
-      // device reads wait until every older instruction has retired unflagged
-      match_ok = chk.dreq.valid && !dreq_diff && !req_skip && !pend_valid_q &&
-                 main_d.dreq.addr_ok && chk.dreq.addr_ok &&
-                 (chk.dreq.tag == last_ret_q + tag_t'(1));
+      // One match per accepted request; the epoch unit also waits for every older
+      // instruction to be verified before a device read leaves
+      match_ok = chk.dreq.valid && c_in_o.dreq_ready && !dreq_diff && !req_skip &&
+                 !pend_valid_q && main_d.dreq.addr_ok && chk.dreq.addr_ok;
 
       csr_bad = csr_diff && cmp_en && !halted_q && !quiet_q && !flag_now;
 
@@ -259,7 +260,6 @@ module dor_lockstep
         pend_tag_q <= '0;
         pend_wait_q <= '0;
         pend_detail_q <= '0;
-        last_ret_q <= '1;
         quiet_q <= 1'b0;
         settle_q <= '0;
         csr_eq_q <= 1'b0;
@@ -297,13 +297,6 @@ module dor_lockstep
           halted_q <= 1'b0;
         end else if (mismatch) begin
           halted_q <= 1'b1;
-        end
-
-        // Last retire of the checker, for the device-read order
-        if (c_in_o.restore_valid) begin
-          last_ret_q <= restore_tag_i - tag_t'(1);
-        end else if (chk.retire.valid && !chk.retire.res_err) begin
-          last_ret_q <= chk.retire.tag;
         end
 
         // CSR, fetch and control compares rest from a flag until the checker restarts
@@ -359,7 +352,6 @@ module dor_lockstep
     retire_t vret_q;
     tag_event_t flag_q;
     word_t flag_pc_q;
-    tag_t last_ret_q;
     logic sup_valid_q;
     tag_t sup_tag_q;
     logic sup_valid;
@@ -381,7 +373,6 @@ module dor_lockstep
         vret_q <= '0;
         flag_q <= '0;
         flag_pc_q <= '0;
-        last_ret_q <= '1;
         sup_valid_q <= 1'b0;
         sup_tag_q <= '0;
       end else begin
@@ -395,17 +386,22 @@ module dor_lockstep
         end else begin
           sup_valid_q <= sup_valid;
         end
-        if (m_in_i.restore_valid) begin
-          last_ret_q <= restore_tag_i - tag_t'(1);
-        end else if (ret_ok) begin
-          last_ret_q <= m_out_i.retire.tag;
-        end
       end
     end
 
-    assign match_o.valid = m_out_i.dreq.valid && m_out_i.dreq.addr_ok &&
-                           (m_out_i.dreq.tag == last_ret_q + tag_t'(1));
-    assign match_o.tag = m_out_i.dreq.tag;
+    // Registered, so the match follows the request into the epoch unit by one cycle
+    tag_event_t match_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        match_q <= '0;
+      end else begin
+        match_q.valid <= m_out_i.dreq.valid && m_in_i.dreq_ready && m_out_i.dreq.addr_ok;
+        match_q.tag   <= m_out_i.dreq.tag;
+      end
+    end
+
+    assign match_o = match_q;
     assign vret_o = vret_q;
     assign flag_o = flag_q;
     assign flag_pc_o = flag_pc_q;
