@@ -288,10 +288,11 @@ unit and the safety manager. The counters wrap. The block is at 0x2000_0000.
      - magnetorquers (3 or 0)
    * - 0x00C
      - STATUS
-     - 2:0
+     - 3:0
      - RO
      - 0
-     - bit 0 safe mode, bit 1 core complex in reset, bit 2 fault summary
+     - bit 0 safe mode, bit 1 core complex in reset, bit 2 fault summary, bit 3 a retry or
+       rollback is in progress
    * - 0x010
      - CKPT_CTRL.ENABLE
      - 0

@@ -58,6 +58,7 @@ module tb_sys;
       .safe_mode_i    (safe_mode),
       .core_in_reset_i(core_in_reset),
       .fault_i        (fault),
+      .recovering_i   (1'b0),
       .sys_cfg_o      (cfg)
   );
 

@@ -19,6 +19,7 @@ module dor_sys_regs
     input  logic     safe_mode_i,
     input  logic     core_in_reset_i,
     input  logic     fault_i,
+    input  logic     recovering_i,
     output sys_cfg_t sys_cfg_o
 );
 
@@ -169,7 +170,7 @@ module dor_sys_regs
       IdOff:          rd_data = IdValue;
       BuildOff:       rd_data = BuildValue;
       ChannelsOff:    rd_data = ChannelsValue;
-      StatusOff:      rd_data = {29'b0, fault_i, core_in_reset_i, safe_mode_i};
+      StatusOff:      rd_data = {28'b0, recovering_i, fault_i, core_in_reset_i, safe_mode_i};
       CkptCtrlOff:    rd_data = word_t'(ckpt_enable_q);
       SbWatermarkOff: rd_data = word_t'(watermark_q);
       ItcmScrubOff:   rd_data = word_t'(itcm_scrub_q);

@@ -34,6 +34,7 @@
 #define DOR_SYS_STATUS_SAFE        (1u << 0)
 #define DOR_SYS_STATUS_CORE_RESET  (1u << 1)
 #define DOR_SYS_STATUS_FAULT       (1u << 2)
+#define DOR_SYS_STATUS_RECOVERING  (1u << 3)
 
 #define DOR_SYS_CKPT_CTRL_ENABLE   (1u << 0)
 #define DOR_SYS_RUN_CORES          (1u << 0)
