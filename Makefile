@@ -19,14 +19,14 @@ all: lint test elab
 
 lint: $(addprefix lint-,$(BUILDS))
 
-lint-%:
+$(addprefix lint-,$(BUILDS)): lint-%:
 	$(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) -f rtl/dor_$*.f --top-module dor_dcls_top
 	$(SLANG) -f rtl/dor_$*.f --top dor_dcls_top
 
 elab: $(addprefix elab-,$(BUILDS))
 
 # Synthesis reads the SRAM macros in place of their behavioural model
-elab-%:
+$(addprefix elab-,$(BUILDS)): elab-%:
 	@mkdir -p $(BUILD_DIR)/elab
 	@{ grep -h '^+define' rtl/dor_$*.f || true; grep -v 'dor_sram_model' rtl/dor_large.f; } \
 	  > $(BUILD_DIR)/elab/$*.f
