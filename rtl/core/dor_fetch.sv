@@ -75,6 +75,7 @@ module dor_fetch #(
   logic [CountW:0] inflight;
   logic room;
   logic want;
+  logic running_q;
   logic local_fault;
   logic pmp_allow;
   logic issue;
@@ -99,7 +100,16 @@ module dor_fetch #(
                  (CountW + 2)'(ParcelsPerWord)) <= (CountW + 2)'(BufDepth);
   // A request in the cycle of a redirect still goes out and is dropped on return, which keeps the
   // branch decision off the request port
-  assign want = enable_i && !clear_i && room;
+  assign want = enable_i && !clear_i && room && running_q;
+
+  // No request while in reset: the ITCM would answer it after the release
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      running_q <= 1'b0;
+    end else begin
+      running_q <= 1'b1;
+    end
+  end
 
   dor_pmp u_pmp (
     .addr_i   (fetch_addr_q),
