@@ -13,7 +13,8 @@ module dor_apb_host (
   input  logic        pslverr_i
 );
 
-  int unsigned timeout_cycles = 1000;
+  // Long enough for the TCM power-on clearing (8,192 cycles)
+  int unsigned timeout_cycles = 20000;
   int unsigned transfers;
   int unsigned errors;
 
