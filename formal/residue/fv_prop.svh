@@ -1,0 +1,27 @@
+// Property macros: immediate assertions for the proofs, concurrent SVA for simulation
+`ifndef FV_PROP_SVH
+`define FV_PROP_SVH
+
+`ifdef FORMAL
+`define FV_ASSERT(name, cond) \
+  always_comb begin \
+    if (rst_ni) begin \
+      name: assert (cond); \
+    end \
+  end
+`define FV_ASSUME(name, cond) \
+  always_comb begin \
+    name: assume (cond); \
+  end
+`else
+`define FV_ASSERT(name, cond) \
+  name: assert property (@(posedge clk_i) disable iff (!rst_ni) (cond)) \
+    else $error("%m: %s failed", `"name`");
+`define FV_ASSUME(name, cond) \
+  name: assume property (@(posedge clk_i) disable iff (!rst_ni) (cond)) \
+    else $error("%m: stimulus broke %s", `"name`");
+`endif
+
+`define FV_ONEHOT(x) (((x) != '0) && (((x) & ((x) - 1'b1)) == '0))
+
+`endif

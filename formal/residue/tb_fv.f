@@ -1,0 +1,23 @@
+-Irtl/include
+-Iformal/residue
+rtl/pkg/dor_pkg.sv
+rtl/pkg/dor_core_pkg.sv
+rtl/pkg/dor_res_pkg.sv
+rtl/core/dor_res_gen.sv
+rtl/core/dor_res_check.sv
+rtl/core/dor_res_addsub.sv
+rtl/core/dor_res_add.sv
+rtl/core/dor_res_logic_chk.sv
+rtl/core/dor_alu.sv
+rtl/core/dor_res_shift_chk.sv
+rtl/core/dor_shifter.sv
+rtl/core/dor_res_mul_chk.sv
+rtl/core/dor_mul.sv
+rtl/core/dor_res_div_chk.sv
+rtl/core/dor_div.sv
+formal/residue/fv_alu.sv
+formal/residue/fv_shift.sv
+formal/residue/fv_add.sv
+formal/residue/fv_mul.sv
+formal/residue/fv_div.sv
+formal/residue/tb_fv.sv
