@@ -9,16 +9,16 @@
 module dor_act_limit
   import dor_periph_pkg::*;
 (
-    input  logic       clk_i,
-    input  logic       rst_ni,
-    input  logic       release_i,
-    input  logic       safe_mode_i,
-    input  act_word_t  staged_i,
-    input  act_limit_t limit_i,
-    output act_word_t  applied_o,
-    output logic       clamp_magnitude_o,
-    output logic       clamp_slew_o,
-    output logic       check_err_o
+  input  logic       clk_i,
+  input  logic       rst_ni,
+  input  logic       release_i,
+  input  logic       safe_mode_i,
+  input  act_word_t  staged_i,
+  input  act_limit_t limit_i,
+  output act_word_t  applied_o,
+  output logic       clamp_magnitude_o,
+  output logic       clamp_slew_o,
+  output logic       check_err_o
 );
 
   localparam int unsigned WideW = CmdW + 2;

@@ -11,29 +11,29 @@ module dor_actuator_regs
   import dor_pkg::*;
   import dor_periph_pkg::*;
 #(
-    parameter  int unsigned NumWheel = 4,
-    parameter  int unsigned NumMtq   = 3,
-    localparam int unsigned NumMtqW  = (NumMtq == 0) ? 1 : NumMtq
+  parameter  int unsigned NumWheel = 4,
+  parameter  int unsigned NumMtq   = 3,
+  localparam int unsigned NumMtqW  = (NumMtq == 0) ? 1 : NumMtq
 ) (
-    input  logic                                  clk_i,
-    input  logic                                  rst_ni,
-    input  reg_req_t                              reg_req_i,
-    output reg_rsp_t                              reg_rsp_o,
-    output logic                                  release_o,
-    output logic       [  BaudDivW-1:0]           baud_div_o,
-    output act_word_t  [  NumWheel-1:0]           wheel_staged_o,
-    output act_limit_t [  NumWheel-1:0]           wheel_limit_o,
-    output act_word_t  [   NumMtqW-1:0]           mtq_staged_o,
-    output act_limit_t [   NumMtqW-1:0]           mtq_limit_o,
-    output pwm_cfg_t   [   NumMtqW-1:0]           pwm_cfg_o,
-    input  logic                                  safe_mode_i,
-    input  logic       [  NumWheel-1:0]           wheel_busy_i,
-    input  logic       [  NumWheel-1:0][SeqW-1:0] wheel_seq_i,
-    input  act_word_t  [  NumWheel-1:0]           wheel_applied_i,
-    input  act_word_t  [   NumMtqW-1:0]           mtq_applied_i,
-    input  logic       [NumActChan-1:0]           clamp_magnitude_i,
-    input  logic       [NumActChan-1:0]           clamp_slew_i,
-    input  logic       [NumActChan-1:0]           check_err_i
+  input  logic                                  clk_i,
+  input  logic                                  rst_ni,
+  input  reg_req_t                              reg_req_i,
+  output reg_rsp_t                              reg_rsp_o,
+  output logic                                  release_o,
+  output logic       [  BaudDivW-1:0]           baud_div_o,
+  output act_word_t  [  NumWheel-1:0]           wheel_staged_o,
+  output act_limit_t [  NumWheel-1:0]           wheel_limit_o,
+  output act_word_t  [   NumMtqW-1:0]           mtq_staged_o,
+  output act_limit_t [   NumMtqW-1:0]           mtq_limit_o,
+  output pwm_cfg_t   [   NumMtqW-1:0]           pwm_cfg_o,
+  input  logic                                  safe_mode_i,
+  input  logic       [  NumWheel-1:0]           wheel_busy_i,
+  input  logic       [  NumWheel-1:0][SeqW-1:0] wheel_seq_i,
+  input  act_word_t  [  NumWheel-1:0]           wheel_applied_i,
+  input  act_word_t  [   NumMtqW-1:0]           mtq_applied_i,
+  input  logic       [NumActChan-1:0]           clamp_magnitude_i,
+  input  logic       [NumActChan-1:0]           clamp_slew_i,
+  input  logic       [NumActChan-1:0]           check_err_i
 );
 
   localparam int unsigned ChanSelW = 4;

@@ -11,20 +11,20 @@ module dor_actuator_unit
   import dor_pkg::*;
   import dor_periph_pkg::*;
 #(
-    parameter  int unsigned NumWheel = 4,
-    parameter  int unsigned NumMtq   = 3,
-    localparam int unsigned NumMtqW  = (NumMtq == 0) ? 1 : NumMtq
+  parameter  int unsigned NumWheel = 4,
+  parameter  int unsigned NumMtq   = 3,
+  localparam int unsigned NumMtqW  = (NumMtq == 0) ? 1 : NumMtq
 ) (
-    input  logic                                    clk_i,
-    input  logic                                    rst_ni,
-    input  reg_req_t                                reg_req_i,
-    output reg_rsp_t                                reg_rsp_o,
-    input  logic                                    safe_mode_i,
-    output logic       [NumWheel-1:0]               wheel_tx_o,
-    output logic       [NumWheel-1:0]               wheel_inhibit_o,
-    output logic       [ NumMtqW-1:0][NumGates-1:0] mtq_gate_o,
-    output err_event_t                              err_o,
-    output logic                                    irq_o
+  input  logic                                    clk_i,
+  input  logic                                    rst_ni,
+  input  reg_req_t                                reg_req_i,
+  output reg_rsp_t                                reg_rsp_o,
+  input  logic                                    safe_mode_i,
+  output logic       [NumWheel-1:0]               wheel_tx_o,
+  output logic       [NumWheel-1:0]               wheel_inhibit_o,
+  output logic       [ NumMtqW-1:0][NumGates-1:0] mtq_gate_o,
+  output err_event_t                              err_o,
+  output logic                                    irq_o
 );
 
   logic release_write;
@@ -47,28 +47,28 @@ module dor_actuator_unit
   logic [NumActChan-1:0] check_err;
 
   dor_actuator_regs #(
-      .NumWheel(NumWheel),
-      .NumMtq  (NumMtq)
+    .NumWheel(NumWheel),
+    .NumMtq  (NumMtq)
   ) u_regs (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .reg_req_i        (reg_req_i),
-      .reg_rsp_o        (reg_rsp_o),
-      .release_o        (release_write),
-      .baud_div_o       (baud_div),
-      .wheel_staged_o   (wheel_staged),
-      .wheel_limit_o    (wheel_limit),
-      .mtq_staged_o     (mtq_staged),
-      .mtq_limit_o      (mtq_limit),
-      .pwm_cfg_o        (pwm_cfg),
-      .safe_mode_i      (safe_mode_i),
-      .wheel_busy_i     (wheel_busy),
-      .wheel_seq_i      (wheel_seq),
-      .wheel_applied_i  (wheel_applied),
-      .mtq_applied_i    (mtq_applied),
-      .clamp_magnitude_i(clamp_magnitude),
-      .clamp_slew_i     (clamp_slew),
-      .check_err_i      (check_err)
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .reg_req_i        (reg_req_i),
+    .reg_rsp_o        (reg_rsp_o),
+    .release_o        (release_write),
+    .baud_div_o       (baud_div),
+    .wheel_staged_o   (wheel_staged),
+    .wheel_limit_o    (wheel_limit),
+    .mtq_staged_o     (mtq_staged),
+    .mtq_limit_o      (mtq_limit),
+    .pwm_cfg_o        (pwm_cfg),
+    .safe_mode_i      (safe_mode_i),
+    .wheel_busy_i     (wheel_busy),
+    .wheel_seq_i      (wheel_seq),
+    .wheel_applied_i  (wheel_applied),
+    .mtq_applied_i    (mtq_applied),
+    .clamp_magnitude_i(clamp_magnitude),
+    .clamp_slew_i     (clamp_slew),
+    .check_err_i      (check_err)
   );
 
   // Frames go out the cycle after the limiters took the release
@@ -86,32 +86,32 @@ module dor_actuator_unit
     logic tx_err;
 
     dor_act_limit u_limit (
-        .clk_i            (clk_i),
-        .rst_ni           (rst_ni),
-        .release_i        (release_write),
-        .safe_mode_i      (safe_mode_i),
-        .staged_i         (wheel_staged[w]),
-        .limit_i          (wheel_limit[w]),
-        .applied_o        (wheel_applied[w]),
-        .clamp_magnitude_o(clamp_magnitude[w]),
-        .clamp_slew_o     (clamp_slew[w]),
-        .check_err_o      (limit_err)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .release_i        (release_write),
+      .safe_mode_i      (safe_mode_i),
+      .staged_i         (wheel_staged[w]),
+      .limit_i          (wheel_limit[w]),
+      .applied_o        (wheel_applied[w]),
+      .clamp_magnitude_o(clamp_magnitude[w]),
+      .clamp_slew_o     (clamp_slew[w]),
+      .check_err_o      (limit_err)
     );
 
     dor_wheel_tx #(
-        .WheelIndex(w)
+      .WheelIndex(w)
     ) u_tx (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .send_i     (release_q),
-        .command_i  (wheel_applied[w]),
-        .baud_div_i (baud_div),
-        .safe_mode_i(safe_mode_i),
-        .tx_o       (wheel_tx[w]),
-        .busy_o     (wheel_busy[w]),
-        .done_o     (wheel_done[w]),
-        .check_err_o(tx_err),
-        .seq_o      (wheel_seq[w])
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .send_i     (release_q),
+      .command_i  (wheel_applied[w]),
+      .baud_div_i (baud_div),
+      .safe_mode_i(safe_mode_i),
+      .tx_o       (wheel_tx[w]),
+      .busy_o     (wheel_busy[w]),
+      .done_o     (wheel_done[w]),
+      .check_err_o(tx_err),
+      .seq_o      (wheel_seq[w])
     );
 
     assign check_err[w] = limit_err || tx_err;
@@ -129,26 +129,26 @@ module dor_actuator_unit
     logic pwm_err;
 
     dor_act_limit u_limit (
-        .clk_i            (clk_i),
-        .rst_ni           (rst_ni),
-        .release_i        (release_write),
-        .safe_mode_i      (safe_mode_i),
-        .staged_i         (mtq_staged[m]),
-        .limit_i          (mtq_limit[m]),
-        .applied_o        (mtq_applied[m]),
-        .clamp_magnitude_o(clamp_magnitude[MaxWheel+m]),
-        .clamp_slew_o     (clamp_slew[MaxWheel+m]),
-        .check_err_o      (limit_err)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .release_i        (release_write),
+      .safe_mode_i      (safe_mode_i),
+      .staged_i         (mtq_staged[m]),
+      .limit_i          (mtq_limit[m]),
+      .applied_o        (mtq_applied[m]),
+      .clamp_magnitude_o(clamp_magnitude[MaxWheel+m]),
+      .clamp_slew_o     (clamp_slew[MaxWheel+m]),
+      .check_err_o      (limit_err)
     );
 
     dor_mtq_pwm u_pwm (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .duty_i     (mtq_applied[m]),
-        .cfg_i      (pwm_cfg[m]),
-        .safe_mode_i(safe_mode_i),
-        .gate_o     (mtq_gate[m]),
-        .check_err_o(pwm_err)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .duty_i     (mtq_applied[m]),
+      .cfg_i      (pwm_cfg[m]),
+      .safe_mode_i(safe_mode_i),
+      .gate_o     (mtq_gate[m]),
+      .check_err_o(pwm_err)
     );
 
     assign check_err[MaxWheel+m] = limit_err || pwm_err;

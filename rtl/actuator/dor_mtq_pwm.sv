@@ -10,13 +10,13 @@
 module dor_mtq_pwm
   import dor_periph_pkg::*;
 (
-    input  logic                     clk_i,
-    input  logic                     rst_ni,
-    input  act_word_t                duty_i,
-    input  pwm_cfg_t                 cfg_i,
-    input  logic                     safe_mode_i,
-    output logic      [NumGates-1:0] gate_o,
-    output logic                     check_err_o
+  input  logic                     clk_i,
+  input  logic                     rst_ni,
+  input  act_word_t                duty_i,
+  input  pwm_cfg_t                 cfg_i,
+  input  logic                     safe_mode_i,
+  output logic      [NumGates-1:0] gate_o,
+  output logic                     check_err_o
 );
 
   localparam int unsigned MagW = CmdW + 1;

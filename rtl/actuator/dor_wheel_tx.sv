@@ -12,19 +12,19 @@
 module dor_wheel_tx
   import dor_periph_pkg::*;
 #(
-    parameter int unsigned WheelIndex = 0
+  parameter int unsigned WheelIndex = 0
 ) (
-    input  logic                     clk_i,
-    input  logic                     rst_ni,
-    input  logic                     send_i,
-    input  act_word_t                command_i,
-    input  logic      [BaudDivW-1:0] baud_div_i,
-    input  logic                     safe_mode_i,
-    output logic                     tx_o,
-    output logic                     busy_o,
-    output logic                     done_o,
-    output logic                     check_err_o,
-    output logic      [    SeqW-1:0] seq_o
+  input  logic                     clk_i,
+  input  logic                     rst_ni,
+  input  logic                     send_i,
+  input  act_word_t                command_i,
+  input  logic      [BaudDivW-1:0] baud_div_i,
+  input  logic                     safe_mode_i,
+  output logic                     tx_o,
+  output logic                     busy_o,
+  output logic                     done_o,
+  output logic                     check_err_o,
+  output logic      [    SeqW-1:0] seq_o
 );
 
   localparam int unsigned ByteIdxW = $clog2(WheelFrameBytes);
@@ -98,9 +98,9 @@ module dor_wheel_tx
   end
 
   dor_crc16 u_crc (
-      .crc_i (crc_q),
-      .data_i(next_byte),
-      .crc_o (crc_next)
+    .crc_i (crc_q),
+    .data_i(next_byte),
+    .crc_o (crc_next)
   );
 
   always_comb begin

@@ -8,12 +8,12 @@ module dor_cycle_timer
   import dor_pkg::*;
   import dor_safety_pkg::*;
 (
-    input  logic                 clk_i,
-    input  logic                 rst_ni,
-    input  reg_req_t             reg_req_i,
-    output reg_rsp_t             reg_rsp_o,
-    output logic                 tick_o,
-    output logic     [TimeW-1:0] time_o
+  input  logic                 clk_i,
+  input  logic                 rst_ni,
+  input  reg_req_t             reg_req_i,
+  output reg_rsp_t             reg_rsp_o,
+  output logic                 tick_o,
+  output logic     [TimeW-1:0] time_o
 );
 
   localparam reg_off_t CycleLoOff = 12'h000;

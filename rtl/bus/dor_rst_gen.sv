@@ -2,11 +2,11 @@
 `include "dor_assert.svh"
 
 module dor_rst_gen (
-    input  logic clk_i,
-    input  logic rst_ni,
-    input  logic core_reset_req_i,
-    output logic por_rst_no,
-    output logic core_rst_no
+  input  logic clk_i,
+  input  logic rst_ni,
+  input  logic core_reset_req_i,
+  output logic por_rst_no,
+  output logic core_rst_no
 );
 
   // Power-on reset, asserted at once and released on the second edge

@@ -6,21 +6,21 @@ module dor_sys_regs
   import dor_build_pkg::*;
   import dor_safety_pkg::*;
 #(
-    parameter build_e Build = DefaultBuild
+  parameter build_e Build = DefaultBuild
 ) (
-    input  logic     clk_i,
-    input  logic     rst_ni,
-    input  reg_req_t reg_req_i,
-    output reg_rsp_t reg_rsp_o,
-    input  logic     retry_i,
-    input  logic     rollback_i,
-    input  logic     core_reset_i,
-    input  logic     epoch_commit_i,
-    input  logic     safe_mode_i,
-    input  logic     core_in_reset_i,
-    input  logic     fault_i,
-    input  logic     recovering_i,
-    output sys_cfg_t sys_cfg_o
+  input  logic     clk_i,
+  input  logic     rst_ni,
+  input  reg_req_t reg_req_i,
+  output reg_rsp_t reg_rsp_o,
+  input  logic     retry_i,
+  input  logic     rollback_i,
+  input  logic     core_reset_i,
+  input  logic     epoch_commit_i,
+  input  logic     safe_mode_i,
+  input  logic     core_in_reset_i,
+  input  logic     fault_i,
+  input  logic     recovering_i,
+  output sys_cfg_t sys_cfg_o
 );
 
   localparam reg_off_t IdOff = 12'h000;
@@ -103,7 +103,9 @@ module dor_sys_regs
       core_run_q    <= 1'b0;
     end else begin
       // Only the host starts the cores, after loading the image
-      if (wr_hit(RunOff, offset, wr_en) && (reg_req_i.src == REG_SRC_APB) && reg_req_i.strb[0]) begin
+      if (wr_hit(
+              RunOff, offset, wr_en
+          ) && (reg_req_i.src == REG_SRC_APB) && reg_req_i.strb[0]) begin
         core_run_q <= reg_req_i.wdata[0];
       end
       if (wr_hit(CkptCtrlOff, offset, wr_en)) begin

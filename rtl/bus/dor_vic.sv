@@ -9,14 +9,14 @@ module dor_vic
   import dor_pkg::*;
   import dor_safety_pkg::*;
 (
-    input  logic                  clk_i,
-    input  logic                  rst_ni,
-    input  reg_req_t              reg_req_i,
-    output reg_rsp_t              reg_rsp_o,
-    input  logic     [NumIrq-1:0] src_i,
-    input  retire_t               vret_i,
-    input  logic                  mask_i,
-    output irq_req_t              irq_o
+  input  logic                  clk_i,
+  input  logic                  rst_ni,
+  input  reg_req_t              reg_req_i,
+  output reg_rsp_t              reg_rsp_o,
+  input  logic     [NumIrq-1:0] src_i,
+  input  retire_t               vret_i,
+  input  logic                  mask_i,
+  output irq_req_t              irq_o
 );
 
   localparam int unsigned PrioW = 3;

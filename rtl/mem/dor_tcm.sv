@@ -184,8 +184,8 @@ module dor_tcm
   assign init_done_o = !init_busy_q;
 
   assign wb_active = s2_valid_q && s2_wb_q;
-  assign blocked   = wb_active || init_busy_q;
-  assign wb_data   = s2_rmw_q ? merge_bytes(s2_rdata_q, s2_wdata_q, s2_strb_q) : s2_rdata_q;
+  assign blocked = wb_active || init_busy_q;
+  assign wb_data = s2_rmw_q ? merge_bytes(s2_rdata_q, s2_wdata_q, s2_strb_q) : s2_rdata_q;
 
   // Requests
   logic load_valid;
@@ -372,12 +372,12 @@ module dor_tcm
   end
 
   // Macro arrays; clearing writes one row of every data macro and of one check macro per group
-  logic [ NumDataMacros-1:0][ DataMacroW-1:0] data_rdata;
-  logic [NumCheckMacros-1:0][CheckMacroW-1:0] check_rdata;
-  logic [ DataAddrW-1:0]                      data_addr;
-  logic [CheckAddrW-1:0]                      check_addr;
-  logic                                       macro_we;
-  stored_word_t                               macro_wdata;
+  logic         [ NumDataMacros-1:0][ DataMacroW-1:0] data_rdata;
+  logic         [NumCheckMacros-1:0][CheckMacroW-1:0] check_rdata;
+  logic         [     DataAddrW-1:0]                  data_addr;
+  logic         [    CheckAddrW-1:0]                  check_addr;
+  logic                                               macro_we;
+  stored_word_t                                       macro_wdata;
 
   assign data_addr   = init_busy_q ? init_row_q : access_word[DataAddrW-1:0];
   assign check_addr  = init_busy_q ? init_row_q[CheckAddrW-1:0] : access_word[CheckAddrW-1:0];
@@ -406,9 +406,11 @@ module dor_tcm
   for (genvar c = 0; c < NumCheckMacros; c++) begin : g_check
     logic enable;
 
-    assign enable = init_busy_q
-                    ? (check_group(init_row_q) == CheckGroupW'(c % ChecksPerData))
-                    : (access_en && (check_bank(access_word) == CheckBankW'(c)));
+    assign enable = init_busy_q ? (check_group(
+        init_row_q
+    ) == CheckGroupW'(c % ChecksPerData)) : (access_en && (check_bank(
+        access_word
+    ) == CheckBankW'(c)));
 
     dor_sram_wrap #(
       .Depth(CheckDepth),
@@ -580,9 +582,9 @@ module dor_tcm
   `DOR_ASSERT(a_rmw_writes_back, s1_valid_q && s1_rmw_q |=> wb_active)
 
   // Power-on clearing
-  `DOR_ASSERT(a_idle_while_clearing,
-              !init_done_o |-> !load_ready_o && !fetch_ready_o && !drain_ready_o && !apb_ready_o
-                               && !grant_scrub)
+  `DOR_ASSERT(
+      a_idle_while_clearing,
+      !init_done_o |-> !load_ready_o && !fetch_ready_o && !drain_ready_o && !apb_ready_o && !grant_scrub)
   `DOR_ASSERT(a_clear_cycles, $rose(rst_ni) |-> !init_done_o [* InitCycles] ##1 init_done_o)
   `DOR_ASSERT(a_clear_once, init_done_o |=> init_done_o)
 
@@ -602,29 +604,37 @@ module dor_tcm
                                && (&apb_req_i.strb));
   assign port_any_write  = (drain_req_i.valid && drain_ready_o)
                            || (apb_req_i.valid && apb_ready_o && apb_req_i.write);
-  assign port_write_word = (drain_req_i.valid && drain_ready_o) ? word_of(drain_req_i.addr)
-                           : word_of(apb_req_i.addr);
+  assign port_write_word = (drain_req_i.valid && drain_ready_o) ? word_of(
+      drain_req_i.addr
+  ) : word_of(
+      apb_req_i.addr
+  );
   assign port_write_data = (drain_req_i.valid && drain_ready_o) ? drain_req_i.wdata
                            : apb_req_i.wdata;
   assign port_read       = (load_req_i.valid && load_ready_o)
                            || (fetch_req_i.valid && fetch_ready_o)
                            || (apb_req_i.valid && apb_ready_o && !apb_req_i.write);
-  assign port_read_word  = (load_req_i.valid && load_ready_o) ? word_of(load_req_i.addr)
-                           : (fetch_req_i.valid && fetch_ready_o) ? word_of(fetch_req_i.addr)
-                           : word_of(apb_req_i.addr);
+  assign port_read_word = (load_req_i.valid && load_ready_o) ? word_of(
+      load_req_i.addr
+  ) : (fetch_req_i.valid && fetch_ready_o) ? word_of(
+      fetch_req_i.addr
+  ) : word_of(
+      apb_req_i.addr
+  );
   assign port_read_rsp   = load_rsp_o.valid ? load_rsp_o
                            : fetch_rsp_o.valid ? fetch_rsp_o : apb_rsp_o;
 
-  `DOR_ASSERT(a_dr07_write_survives_rewrite,
-              port_full_write ##1 !port_any_write
-              ##1 (port_read && (port_read_word == $past(port_write_word, 2)))
-              |-> ##2 (port_read_rsp.valid && !port_read_rsp.ecc_err
-                       && (port_read_rsp.rdata == $past(port_write_data, 4))))
+  `DOR_ASSERT(
+      a_dr07_write_survives_rewrite,
+      port_full_write ##1 !port_any_write ##1 (port_read && (port_read_word == $past
+      (port_write_word, 2)
+      )) |-> ##2 (port_read_rsp.valid && !port_read_rsp.ecc_err && (port_read_rsp.rdata == $past
+      (port_write_data, 4))))
 
   // The same rule at the macros: no write-back lands on a word in the cycle after a whole-word
   // write to it was granted
-  `DOR_ASSERT(a_dr07_no_rewrite_after_write,
-              port_full_write |=> !(wb_active && (s2_word_q == $past(port_write_word))))
+  `DOR_ASSERT(a_dr07_no_rewrite_after_write, port_full_write |=> !(wb_active && (s2_word_q == $past
+                                             (port_write_word))))
 `endif
 
   `DOR_ASSERT_KNOWN(a_load_ready_known, load_ready_o)

@@ -2,14 +2,14 @@
 package dor_core_pkg;
 
   typedef enum logic [3:0] {
-    ALU_ADD  = 4'd0,
-    ALU_SUB  = 4'd1,
-    ALU_XOR  = 4'd2,
-    ALU_OR   = 4'd3,
-    ALU_AND  = 4'd4,
-    ALU_SLT  = 4'd5,
+    ALU_ADD = 4'd0,
+    ALU_SUB = 4'd1,
+    ALU_XOR = 4'd2,
+    ALU_OR = 4'd3,
+    ALU_AND = 4'd4,
+    ALU_SLT = 4'd5,
     ALU_SLTU = 4'd6,
-    ALU_PASS_B = 4'd7   // lui, csr write data
+    ALU_PASS_B = 4'd7  // lui, csr write data
   } alu_op_e;
 
   typedef enum logic [1:0] {

@@ -2,26 +2,26 @@
 package dor_pkg;
 
   // Widths
-  localparam int unsigned XLEN      = 32;
-  localparam int unsigned ResW      = 2;
-  localparam int unsigned RWordW    = XLEN + ResW;
-  localparam int unsigned NumRegs   = 32;
-  localparam int unsigned RegAddrW  = 5;
-  localparam int unsigned TagW      = 10;
-  localparam int unsigned EpochLen  = 128;
-  localparam int unsigned SbDepth   = 16;
-  localparam int unsigned LogDepth  = 32;
-  localparam int unsigned NumPmp    = 8;
-  localparam int unsigned NumIrq    = 32;
+  localparam int unsigned XLEN = 32;
+  localparam int unsigned ResW = 2;
+  localparam int unsigned RWordW = XLEN + ResW;
+  localparam int unsigned NumRegs = 32;
+  localparam int unsigned RegAddrW = 5;
+  localparam int unsigned TagW = 10;
+  localparam int unsigned EpochLen = 128;
+  localparam int unsigned SbDepth = 16;
+  localparam int unsigned LogDepth = 32;
+  localparam int unsigned NumPmp = 8;
+  localparam int unsigned NumIrq = 32;
   localparam int unsigned NumExtIrq = 16;
-  localparam int unsigned IrqIdW    = 5;
-  localparam int unsigned TcmWordW  = 39;
-  localparam int unsigned TcmEccW   = 7;
-  localparam int unsigned TimeW     = 32;
+  localparam int unsigned IrqIdW = 5;
+  localparam int unsigned TcmWordW = 39;
+  localparam int unsigned TcmEccW = 7;
+  localparam int unsigned TimeW = 32;
 
-  typedef logic [XLEN-1:0]  word_t;
-  typedef logic [ResW-1:0]  res_t;
-  typedef logic [TagW-1:0]  tag_t;
+  typedef logic [XLEN-1:0] word_t;
+  typedef logic [ResW-1:0] res_t;
+  typedef logic [TagW-1:0] tag_t;
   typedef logic [RegAddrW-1:0] reg_addr_t;
 
   // A register value with its residue mod 3; residue code 2'b11 is illegal
@@ -31,12 +31,12 @@ package dor_pkg;
   } rword_t;
 
   // Memory map
-  localparam word_t ItcmBase    = 32'h0000_0000;
-  localparam word_t DtcmBase    = 32'h1000_0000;
-  localparam word_t DevBase     = 32'h2000_0000;
-  localparam word_t DevSize     = 32'h0001_0000;
-  localparam word_t AhbMemBase  = 32'h4000_0000;
-  localparam word_t AhbDevBase  = 32'h8000_0000;
+  localparam word_t ItcmBase = 32'h0000_0000;
+  localparam word_t DtcmBase = 32'h1000_0000;
+  localparam word_t DevBase = 32'h2000_0000;
+  localparam word_t DevSize = 32'h0001_0000;
+  localparam word_t AhbMemBase = 32'h4000_0000;
+  localparam word_t AhbDevBase = 32'h8000_0000;
   localparam word_t ResetVector = ItcmBase;
 
   // Device register blocks, 4 KiB each from DevBase
@@ -107,8 +107,8 @@ package dor_pkg;
   typedef struct packed {
     logic  valid;
     word_t data;
-    logic  err;       // access fault: the instruction traps when it reaches decode
-    logic  ecc_err;   // uncorrectable: never executed, held until flushed
+    logic  err;      // access fault: the instruction traps when it reaches decode
+    logic  ecc_err;  // uncorrectable: never executed, held until flushed
   } fetch_rsp_t;
 
   // Core data port
@@ -121,19 +121,19 @@ package dor_pkg;
   typedef struct packed {
     logic       valid;
     logic       write;
-    word_t      addr;      // byte address, naturally aligned
+    word_t      addr;     // byte address, naturally aligned
     size_e      size;
-    logic [3:0] strb;      // byte lanes of the word at addr[31:2]
-    word_t      wdata;     // already shifted to its byte lanes
+    logic [3:0] strb;     // byte lanes of the word at addr[31:2]
+    word_t      wdata;    // already shifted to its byte lanes
     tag_t       tag;
-    logic       addr_ok;   // operand and address residue checks passed
+    logic       addr_ok;  // operand and address residue checks passed
   } dreq_t;
 
   typedef struct packed {
     logic  valid;
-    word_t rdata;          // whole word; the core aligns and extends
-    logic  err;            // access fault, precise
-    logic  ecc_err;        // uncorrectable: never retired, held until flushed
+    word_t rdata;    // whole word; the core aligns and extends
+    logic  err;      // access fault, precise
+    logic  ecc_err;  // uncorrectable: never retired, held until flushed
   } drsp_t;
 
   // Requests issued by the core with tag >= tag that have not retired are void
@@ -160,21 +160,21 @@ package dor_pkg;
   } insn_class_e;
 
   typedef struct packed {
-    logic        valid;
-    tag_t        tag;
-    word_t       pc;
-    word_t       npc;
-    insn_class_e cls;
-    reg_addr_t   rd;
-    logic        rd_we;
-    rword_t      wdata;
-    logic        store;
-    logic        dev_read;    // took a value from a device region or a logged counter
-    logic        serial;      // serializing: ends its epoch
-    word_t       cause;       // mcause written by a trap or interrupt entry
-    word_t       tval;
+    logic              valid;
+    tag_t              tag;
+    word_t             pc;
+    word_t             npc;
+    insn_class_e       cls;
+    reg_addr_t         rd;
+    logic              rd_we;
+    rword_t            wdata;
+    logic              store;
+    logic              dev_read;  // took a value from a device region or a logged counter
+    logic              serial;    // serializing: ends its epoch
+    word_t             cause;     // mcause written by a trap or interrupt entry
+    word_t             tval;
     logic [IrqIdW-1:0] irq_id;
-    logic        res_err;     // residue error flagged before writeback
+    logic              res_err;   // residue error flagged before writeback
   } retire_t;
 
   // Architectural CSR state, as captured by the checkpoint
@@ -184,30 +184,30 @@ package dor_pkg;
   } priv_e;
 
   typedef struct packed {
-    priv_e                    priv;
-    logic                     mstatus_mie;
-    logic                     mstatus_mpie;
-    priv_e                    mstatus_mpp;
-    logic                     mstatus_mprv;
-    logic                     mie_meie;
-    word_t                    mtvec;
-    word_t                    mscratch;
-    word_t                    mepc;
-    word_t                    mcause;
-    word_t                    mtval;
-    logic [2:0]               mcounteren;
-    logic [NumPmp-1:0][7:0]   pmpcfg;
-    logic [NumPmp-1:0][31:0]  pmpaddr;
-    logic [63:0]              minstret;
+    priv_e                   priv;
+    logic                    mstatus_mie;
+    logic                    mstatus_mpie;
+    priv_e                   mstatus_mpp;
+    logic                    mstatus_mprv;
+    logic                    mie_meie;
+    word_t                   mtvec;
+    word_t                   mscratch;
+    word_t                   mepc;
+    word_t                   mcause;
+    word_t                   mtval;
+    logic [2:0]              mcounteren;
+    logic [NumPmp-1:0][7:0]  pmpcfg;
+    logic [NumPmp-1:0][31:0] pmpaddr;
+    logic [63:0]             minstret;
   } csr_state_t;
 
   // Restore bus from the checkpoint; data is held still while valid reaches the checker
   typedef struct packed {
-    logic                        valid;
+    logic                           valid;
     logic [NumRegs-1:1][RWordW-1:0] regs;
-    csr_state_t                  csr;
-    word_t                       pc;
-    tag_t                        tag;     // tag of the first instruction after restart
+    csr_state_t                     csr;
+    word_t                          pc;
+    tag_t                           tag;    // tag of the first instruction after restart
   } restore_t;
 
   // Interrupt request as gated by the VIC
@@ -228,10 +228,10 @@ package dor_pkg;
   } inj_unit_e;
 
   typedef struct packed {
-    logic      valid;       // one-cycle request: flip a bit of the next result of unit
-    inj_unit_e unit;
+    logic       valid;      // one-cycle request: flip a bit of the next result of unit
+    inj_unit_e  unit;
     logic [5:0] bit_index;  // 0..33 over value and residue
-    reg_addr_t reg_index;   // register entry for INJ_REGFILE
+    reg_addr_t  reg_index;  // register entry for INJ_REGFILE
   } core_inj_t;
 
 
@@ -270,8 +270,8 @@ package dor_pkg;
   // Register fabric: one request a cycle, response one cycle later
   localparam int unsigned RegAddrBits = 16;
   typedef enum logic [1:0] {
-    REG_SRC_CORE  = 2'd0,   // core device load
-    REG_SRC_DRAIN = 2'd1,   // released store
+    REG_SRC_CORE  = 2'd0,  // core device load
+    REG_SRC_DRAIN = 2'd1,  // released store
     REG_SRC_APB   = 2'd2
   } reg_src_e;
 
@@ -296,7 +296,7 @@ package dor_pkg;
   typedef struct packed {
     logic       valid;
     logic       write;
-    word_t      addr;    // byte address inside the TCM
+    word_t      addr;   // byte address inside the TCM
     logic [3:0] strb;
     word_t      wdata;
   } tcm_req_t;
@@ -304,7 +304,7 @@ package dor_pkg;
   typedef struct packed {
     logic  valid;
     word_t rdata;
-    logic  ecc_err;      // uncorrectable
+    logic  ecc_err;  // uncorrectable
   } tcm_rsp_t;
 
 
@@ -312,8 +312,8 @@ package dor_pkg;
   localparam word_t TimerBlockBase = DevBase + 32'h0000_3000;
   localparam word_t CntCycleLoAddr = TimerBlockBase + 32'h00;
   localparam word_t CntCycleHiAddr = TimerBlockBase + 32'h04;
-  localparam word_t CntTimeLoAddr  = TimerBlockBase + 32'h08;
-  localparam word_t CntTimeHiAddr  = TimerBlockBase + 32'h0C;
+  localparam word_t CntTimeLoAddr = TimerBlockBase + 32'h08;
+  localparam word_t CntTimeHiAddr = TimerBlockBase + 32'h0C;
 
   // AHB-Lite manager request from the data path; every transfer gets one response
   typedef struct packed {
@@ -321,25 +321,25 @@ package dor_pkg;
     logic  write;
     word_t addr;
     size_e size;
-    word_t wdata;      // in its byte lanes
+    word_t wdata;  // in its byte lanes
   } ahb_req_t;
 
   typedef struct packed {
     logic  valid;
     word_t rdata;
-    logic  err;        // error response or data-phase timeout
+    logic  err;    // error response or data-phase timeout
   } ahb_rsp_t;
 
   // Retry and rollback rewind of the epoch controller, store buffer and log
   typedef struct packed {
     logic valid;
-    logic rollback;    // 0: retry to tag, 1: rollback to the oldest unverified epoch
-    tag_t tag;         // first tag to be executed again
+    logic rollback;  // 0: retry to tag, 1: rollback to the oldest unverified epoch
+    tag_t tag;       // first tag to be executed again
   } rewind_t;
 
   // Configuration from the system register block
   typedef struct packed {
-    logic        core_run;      // the core complex leaves reset once the host sets this
+    logic        core_run;           // the core complex leaves reset once the host sets this
     logic        ckpt_enable;
     logic [4:0]  sb_watermark;
     logic [15:0] itcm_scrub_period;
@@ -368,8 +368,8 @@ package dor_pkg;
   typedef struct packed {
     core_inj_t   core_main;
     core_inj_t   core_checker;
-    bit_inj_t    comparator;   // flips a bit of the checker's compared retire data
-    bit_inj_t    itcm;         // flips a bit of the next ITCM write
+    bit_inj_t    comparator;    // flips a bit of the checker's compared retire data
+    bit_inj_t    itcm;          // flips a bit of the next ITCM write
     bit_inj_t    dtcm;
     ckpt_inj_t   ckpt;
     sensor_inj_t sensor;
@@ -412,26 +412,23 @@ package dor_pkg;
 
   typedef struct packed {
     logic  valid;
-    word_t detail;   // PC or address
+    word_t detail;  // PC or address
   } err_event_t;
 
   // Hardwired minimum class of each source
   function automatic err_class_e err_min_class(err_src_e src);
     unique case (src)
-      ERR_RESIDUE:       return ECLS_RETRY;
+      ERR_RESIDUE: return ECLS_RETRY;
       ERR_RETRY_LIMIT,
       ERR_LOCKSTEP,
       ERR_VCOPY_PARITY,
       ERR_ITCM_UE_FETCH,
       ERR_DTCM_UE_LOAD,
-      ERR_SB_UNCOMMIT:   return ECLS_ROLLBACK;
-      ERR_CKPT_RESTORE,
-      ERR_REPLAY_DIV,
-      ERR_LOG_PARITY,
-      ERR_SB_COMMIT,
-      ERR_WDOG,
-      ERR_ROLLBACK_FAIL: return ECLS_RESET;
-      default:           return ECLS_LOG;
+      ERR_SB_UNCOMMIT:
+      return ECLS_ROLLBACK;
+      ERR_CKPT_RESTORE, ERR_REPLAY_DIV, ERR_LOG_PARITY, ERR_SB_COMMIT, ERR_WDOG, ERR_ROLLBACK_FAIL:
+      return ECLS_RESET;
+      default: return ECLS_LOG;
     endcase
   endfunction
 

@@ -9,25 +9,25 @@ module dor_checkpoint
   import dor_pkg::*;
   import dor_recovery_pkg::*;
 (
-    input logic clk_i,
-    input logic rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-    input  retire_t    vret_i,
-    input  csr_state_t csr_i,
-    input  tag_event_t commit_i,
+  input  retire_t    vret_i,
+  input  csr_state_t csr_i,
+  input  tag_event_t commit_i,
 
-    input  logic     src_ckpt_i,
-    input  logic     restore_valid_i,
-    input  logic     reload_i,
-    output restore_t restore_o,
-    output logic     src_bad_o,
-    output tag_t     ckpt_tag_o,
+  input  logic     src_ckpt_i,
+  input  logic     restore_valid_i,
+  input  logic     reload_i,
+  output restore_t restore_o,
+  output logic     src_bad_o,
+  output tag_t     ckpt_tag_o,
 
-    input ckpt_inj_t inj_i,
+  input ckpt_inj_t inj_i,
 
-    output err_event_t vcopy_err_o,
-    output err_event_t walk_err_o,
-    output logic       close_req_o
+  output err_event_t vcopy_err_o,
+  output err_event_t walk_err_o,
+  output logic       close_req_o
 );
 
   localparam int unsigned RegIdxW = $clog2(NumCkptRegs);

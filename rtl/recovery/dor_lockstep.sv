@@ -10,29 +10,29 @@ module dor_lockstep
   import dor_pkg::*;
   import dor_recovery_pkg::*;
 #(
-    parameter bit          Lockstep      = 1'b1,
-    parameter int unsigned ReqWaitCycles = 64,
-    parameter int unsigned CsrSettle     = 2
+  parameter bit          Lockstep      = 1'b1,
+  parameter int unsigned ReqWaitCycles = 64,
+  parameter int unsigned CsrSettle     = 2
 ) (
-    input logic clk_i,
-    input logic rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-    // Without a checker only the handshake and restart bits are read
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  core_in_t  m_in_i,
-    /* verilator lint_on UNUSEDSIGNAL */
-    output core_in_t  c_in_o,
-    output logic      c_rst_no,
-    input  core_out_t m_out_i,
-    input  core_out_t c_out_i,
-    input  bit_inj_t  inj_i,
+  // Without a checker only the handshake and restart bits are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  core_in_t  m_in_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+  output core_in_t  c_in_o,
+  output logic      c_rst_no,
+  input  core_out_t m_out_i,
+  input  core_out_t c_out_i,
+  input  bit_inj_t  inj_i,
 
-    output retire_t    vret_o,
-    output tag_event_t match_o,
-    output tag_event_t flag_o,
-    output word_t      flag_pc_o,
-    output logic       csr_ok_o,
-    output err_event_t mismatch_o
+  output retire_t    vret_o,
+  output tag_event_t match_o,
+  output tag_event_t flag_o,
+  output word_t      flag_pc_o,
+  output logic       csr_ok_o,
+  output err_event_t mismatch_o
 );
 
   localparam int unsigned WaitW = $clog2(ReqWaitCycles + 1);

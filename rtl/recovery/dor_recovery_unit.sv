@@ -5,39 +5,39 @@ module dor_recovery_unit
   import dor_pkg::*;
   import dor_recovery_pkg::*;
 #(
-    parameter bit Lockstep = dor_build_pkg::DefaultBuild == dor_build_pkg::BUILD_LARGE,
-    parameter int unsigned RetryMax = 2,
-    parameter int unsigned RetryWaitLimit = 16,
-    parameter int unsigned RollbackWaitLimit = 255
+  parameter bit Lockstep = dor_build_pkg::DefaultBuild == dor_build_pkg::BUILD_LARGE,
+  parameter int unsigned RetryMax = 2,
+  parameter int unsigned RetryWaitLimit = 16,
+  parameter int unsigned RollbackWaitLimit = 255
 ) (
-    input logic clk_i,
-    input logic rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-    input retire_t    vret_i,
-    input csr_state_t m_csr_i,
-    input csr_state_t c_csr_i,
-    input logic       all_verified_i,
-    input tag_event_t flag_i,
-    input word_t      flag_pc_i,
-    input tag_event_t commit_i,
-    input logic       ckpt_valid_i,
-    input logic       loads_idle_i,
-    input logic       rollback_req_i,
-    input ckpt_inj_t  inj_i,
+  input retire_t    vret_i,
+  input csr_state_t m_csr_i,
+  input csr_state_t c_csr_i,
+  input logic       all_verified_i,
+  input tag_event_t flag_i,
+  input word_t      flag_pc_i,
+  input tag_event_t commit_i,
+  input logic       ckpt_valid_i,
+  input logic       loads_idle_i,
+  input logic       rollback_req_i,
+  input ckpt_inj_t  inj_i,
 
-    output logic     flush_o,
-    output restore_t restore_o,
-    output logic     restart_o,
-    output rewind_t  rewind_o,
-    output logic     rollback_done_o,
-    output logic     busy_o,
-    output logic     ckpt_close_req_o,
+  output logic     flush_o,
+  output restore_t restore_o,
+  output logic     restart_o,
+  output rewind_t  rewind_o,
+  output logic     rollback_done_o,
+  output logic     busy_o,
+  output logic     ckpt_close_req_o,
 
-    output err_event_t err_residue_o,
-    output err_event_t err_retry_limit_o,
-    output err_event_t err_vcopy_parity_o,
-    output err_event_t err_ckpt_walk_o,
-    output err_event_t err_ckpt_restore_o
+  output err_event_t err_residue_o,
+  output err_event_t err_retry_limit_o,
+  output err_event_t err_vcopy_parity_o,
+  output err_event_t err_ckpt_walk_o,
+  output err_event_t err_ckpt_restore_o
 );
 
   logic retry_flush;
@@ -71,64 +71,64 @@ module dor_recovery_unit
   assign abort_retry = rollback_busy || (rollback_req_i && ckpt_valid_i);
 
   dor_checkpoint u_checkpoint (
-      .clk_i,
-      .rst_ni,
-      .vret_i,
-      .csr_i          (capture_csr),
-      .commit_i,
-      .src_ckpt_i     (rollback_busy),
-      .restore_valid_i(retry_restore || rollback_restore),
-      .reload_i       (rollback_reload),
-      .restore_o,
-      .src_bad_o      (src_bad),
-      .ckpt_tag_o     (ckpt_tag),
-      .inj_i,
-      .vcopy_err_o    (walk_vcopy_err),
-      .walk_err_o     (err_ckpt_walk_o),
-      .close_req_o    (ckpt_close_req_o)
+    .clk_i,
+    .rst_ni,
+    .vret_i,
+    .csr_i          (capture_csr),
+    .commit_i,
+    .src_ckpt_i     (rollback_busy),
+    .restore_valid_i(retry_restore || rollback_restore),
+    .reload_i       (rollback_reload),
+    .restore_o,
+    .src_bad_o      (src_bad),
+    .ckpt_tag_o     (ckpt_tag),
+    .inj_i,
+    .vcopy_err_o    (walk_vcopy_err),
+    .walk_err_o     (err_ckpt_walk_o),
+    .close_req_o    (ckpt_close_req_o)
   );
 
   dor_retry_ctrl #(
-      .RetryMax (RetryMax),
-      .WaitLimit(RetryWaitLimit)
+    .RetryMax (RetryMax),
+    .WaitLimit(RetryWaitLimit)
   ) u_retry (
-      .clk_i,
-      .rst_ni,
-      .flag_i,
-      .flag_pc_i,
-      .vret_i,
-      .loads_idle_i,
-      .abort_i        (abort_retry),
-      .restore_i      (restore_o),
-      .src_bad_i      (src_bad),
-      .flush_o        (retry_flush),
-      .restore_valid_o(retry_restore),
-      .restart_o      (retry_restart),
-      .rewind_o       (retry_rewind),
-      .busy_o         (retry_busy),
-      .err_residue_o,
-      .err_limit_o    (err_retry_limit_o),
-      .err_vcopy_o    (retry_vcopy_err)
+    .clk_i,
+    .rst_ni,
+    .flag_i,
+    .flag_pc_i,
+    .vret_i,
+    .loads_idle_i,
+    .abort_i        (abort_retry),
+    .restore_i      (restore_o),
+    .src_bad_i      (src_bad),
+    .flush_o        (retry_flush),
+    .restore_valid_o(retry_restore),
+    .restart_o      (retry_restart),
+    .rewind_o       (retry_rewind),
+    .busy_o         (retry_busy),
+    .err_residue_o,
+    .err_limit_o    (err_retry_limit_o),
+    .err_vcopy_o    (retry_vcopy_err)
   );
 
   dor_rollback_ctrl #(
-      .WaitLimit(RollbackWaitLimit)
+    .WaitLimit(RollbackWaitLimit)
   ) u_rollback (
-      .clk_i,
-      .rst_ni,
-      .rollback_req_i,
-      .ckpt_valid_i,
-      .loads_idle_i,
-      .src_bad_i      (src_bad),
-      .ckpt_tag_i     (ckpt_tag),
-      .flush_o        (rollback_flush),
-      .restore_valid_o(rollback_restore),
-      .reload_o       (rollback_reload),
-      .restart_o      (rollback_restart),
-      .rewind_o       (rollback_rewind),
-      .busy_o         (rollback_busy),
-      .done_o         (rollback_done_o),
-      .err_restore_o  (err_ckpt_restore_o)
+    .clk_i,
+    .rst_ni,
+    .rollback_req_i,
+    .ckpt_valid_i,
+    .loads_idle_i,
+    .src_bad_i      (src_bad),
+    .ckpt_tag_i     (ckpt_tag),
+    .flush_o        (rollback_flush),
+    .restore_valid_o(rollback_restore),
+    .reload_o       (rollback_reload),
+    .restart_o      (rollback_restart),
+    .rewind_o       (rollback_rewind),
+    .busy_o         (rollback_busy),
+    .done_o         (rollback_done_o),
+    .err_restore_o  (err_ckpt_restore_o)
   );
 
   assign flush_o = retry_flush || rollback_flush;

@@ -9,29 +9,29 @@ module dor_retry_ctrl
   import dor_pkg::*;
   import dor_recovery_pkg::*;
 #(
-    parameter int unsigned RetryMax  = 2,
-    parameter int unsigned WaitLimit = 16
+  parameter int unsigned RetryMax  = 2,
+  parameter int unsigned WaitLimit = 16
 ) (
-    input logic clk_i,
-    input logic rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-    input tag_event_t flag_i,
-    input word_t      flag_pc_i,
-    input retire_t    vret_i,
-    input logic       loads_idle_i,
-    input logic       abort_i,
-    input restore_t   restore_i,
-    input logic       src_bad_i,
+  input tag_event_t flag_i,
+  input word_t      flag_pc_i,
+  input retire_t    vret_i,
+  input logic       loads_idle_i,
+  input logic       abort_i,
+  input restore_t   restore_i,
+  input logic       src_bad_i,
 
-    output logic    flush_o,
-    output logic    restore_valid_o,
-    output logic    restart_o,
-    output rewind_t rewind_o,
-    output logic    busy_o,
+  output logic    flush_o,
+  output logic    restore_valid_o,
+  output logic    restart_o,
+  output rewind_t rewind_o,
+  output logic    busy_o,
 
-    output err_event_t err_residue_o,
-    output err_event_t err_limit_o,
-    output err_event_t err_vcopy_o
+  output err_event_t err_residue_o,
+  output err_event_t err_limit_o,
+  output err_event_t err_vcopy_o
 );
 
   localparam int unsigned CountW = $clog2(RetryMax + 2);

@@ -9,25 +9,25 @@ module dor_rollback_ctrl
   import dor_pkg::*;
   import dor_recovery_pkg::*;
 #(
-    parameter int unsigned WaitLimit = 255
+  parameter int unsigned WaitLimit = 255
 ) (
-    input logic clk_i,
-    input logic rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-    input logic rollback_req_i,
-    input logic ckpt_valid_i,
-    input logic loads_idle_i,
-    input logic src_bad_i,
-    input tag_t ckpt_tag_i,
+  input logic rollback_req_i,
+  input logic ckpt_valid_i,
+  input logic loads_idle_i,
+  input logic src_bad_i,
+  input tag_t ckpt_tag_i,
 
-    output logic       flush_o,
-    output logic       restore_valid_o,
-    output logic       reload_o,
-    output logic       restart_o,
-    output rewind_t    rewind_o,
-    output logic       busy_o,
-    output logic       done_o,
-    output err_event_t err_restore_o
+  output logic       flush_o,
+  output logic       restore_valid_o,
+  output logic       reload_o,
+  output logic       restart_o,
+  output rewind_t    rewind_o,
+  output logic       busy_o,
+  output logic       done_o,
+  output err_event_t err_restore_o
 );
 
   localparam int unsigned WaitW = $clog2(WaitLimit + 1);

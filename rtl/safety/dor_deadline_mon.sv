@@ -7,16 +7,16 @@
 module dor_deadline_mon
   import dor_pkg::*;
 (
-    input  logic       clk_i,
-    input  logic       rst_ni,
-    input  logic       enable_i,
-    input  logic       done_i,
-    input  logic       tick_i,
-    input  logic       core_reset_i,
-    output word_t      misses_o,
-    output word_t      cycles_o,
-    output word_t      last_o,
-    output err_event_t err_o
+  input  logic       clk_i,
+  input  logic       rst_ni,
+  input  logic       enable_i,
+  input  logic       done_i,
+  input  logic       tick_i,
+  input  logic       core_reset_i,
+  output word_t      misses_o,
+  output word_t      cycles_o,
+  output word_t      last_o,
+  output err_event_t err_o
 );
 
   logic  armed_q;

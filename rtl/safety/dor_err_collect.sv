@@ -9,18 +9,18 @@ module dor_err_collect
   import dor_pkg::*;
   import dor_safety_pkg::*;
 (
-    input  logic                                        clk_i,
-    input  logic                                        rst_ni,
-    input  err_event_t   [NumErrSrc-1:0]                err_i,
-    input  logic         [    TimeW-1:0]                time_i,
-    input  err_class_e   [NumErrSrc-1:0]                class_i,
-    input  logic         [NumErrSrc-1:0]                sticky_clear_i,
-    output class_event_t                                class_event_o,
-    output log_event_t                                  log_event_o,
-    output logic         [SrcCountW-1:0]                lost_o,
-    output logic         [NumErrSrc-1:0]                sticky_o,
-    output logic         [NumErrSrc-1:0]                pending_o,
-    output logic         [NumErrSrc-1:0][ErrCountW-1:0] count_o
+  input  logic                                        clk_i,
+  input  logic                                        rst_ni,
+  input  err_event_t   [NumErrSrc-1:0]                err_i,
+  input  logic         [    TimeW-1:0]                time_i,
+  input  err_class_e   [NumErrSrc-1:0]                class_i,
+  input  logic         [NumErrSrc-1:0]                sticky_clear_i,
+  output class_event_t                                class_event_o,
+  output log_event_t                                  log_event_o,
+  output logic         [SrcCountW-1:0]                lost_o,
+  output logic         [NumErrSrc-1:0]                sticky_o,
+  output logic         [NumErrSrc-1:0]                pending_o,
+  output logic         [NumErrSrc-1:0][ErrCountW-1:0] count_o
 );
 
   localparam int unsigned NumClasses = 5;

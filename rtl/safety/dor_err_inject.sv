@@ -5,15 +5,15 @@ module dor_err_inject
   import dor_pkg::*;
   import dor_safety_pkg::*;
 (
-    input  logic       clk_i,
-    input  logic       rst_ni,
-    input  logic       enable_i,
-    input  inj_sel_t   sel_i,
-    input  logic       fire_i,
-    input  logic       event_i,
-    input  word_t      event_detail_i,
-    output inj_bus_t   inj_o,
-    output err_event_t err_o
+  input  logic       clk_i,
+  input  logic       rst_ni,
+  input  logic       enable_i,
+  input  inj_sel_t   sel_i,
+  input  logic       fire_i,
+  input  logic       event_i,
+  input  word_t      event_detail_i,
+  output inj_bus_t   inj_o,
+  output err_event_t err_o
 );
 
   logic      fire;

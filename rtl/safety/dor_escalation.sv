@@ -10,25 +10,25 @@ module dor_escalation
   import dor_pkg::*;
   import dor_safety_pkg::*;
 (
-    input  logic                           clk_i,
-    input  logic                           rst_ni,
-    input  class_event_t                   class_event_i,
-    input  logic                           ckpt_valid_i,
-    input  tag_event_t                     commit_i,
-    input  logic                           rollback_done_i,
-    input  logic         [   SbCountW-1:0] released_pending_i,
-    input  logic         [DrainBoundW-1:0] drain_bound_i,
-    input  word_t                          reboot_window_i,
-    input  logic                           safe_release_i,
-    output logic                           rollback_req_o,
-    output logic                           core_reset_req_o,
-    output logic                           safe_mode_o,
-    output logic                           reset_start_o,
-    output err_event_t                     fail_event_o,
-    output err_event_t                     drop_event_o,
-    output esc_state_e                     state_o,
-    output logic                           await_commit_o,
-    output logic                           in_window_o
+  input  logic                           clk_i,
+  input  logic                           rst_ni,
+  input  class_event_t                   class_event_i,
+  input  logic                           ckpt_valid_i,
+  input  tag_event_t                     commit_i,
+  input  logic                           rollback_done_i,
+  input  logic         [   SbCountW-1:0] released_pending_i,
+  input  logic         [DrainBoundW-1:0] drain_bound_i,
+  input  word_t                          reboot_window_i,
+  input  logic                           safe_release_i,
+  output logic                           rollback_req_o,
+  output logic                           core_reset_req_o,
+  output logic                           safe_mode_o,
+  output logic                           reset_start_o,
+  output err_event_t                     fail_event_o,
+  output err_event_t                     drop_event_o,
+  output esc_state_e                     state_o,
+  output logic                           await_commit_o,
+  output logic                           in_window_o
 );
 
   // Core complex held in reset this long before release

@@ -8,17 +8,17 @@ module dor_fault_log
   import dor_pkg::*;
   import dor_safety_pkg::*;
 (
-    input  logic                          clk_i,
-    input  logic                          rst_ni,
-    input  log_event_t                    event_i,
-    input  logic       [   SrcCountW-1:0] lost_i,
-    input  logic                          clear_i,
-    input  logic       [FaultLogIdxW-1:0] rd_index_i,
-    output log_entry_t                    rd_entry_o,
-    output logic       [FaultLogIdxW-1:0] write_index_o,
-    output logic       [  FaultLogIdxW:0] fill_o,
-    output word_t                         wraps_o,
-    output word_t                         lost_count_o
+  input  logic                          clk_i,
+  input  logic                          rst_ni,
+  input  log_event_t                    event_i,
+  input  logic       [   SrcCountW-1:0] lost_i,
+  input  logic                          clear_i,
+  input  logic       [FaultLogIdxW-1:0] rd_index_i,
+  output log_entry_t                    rd_entry_o,
+  output logic       [FaultLogIdxW-1:0] write_index_o,
+  output logic       [  FaultLogIdxW:0] fill_o,
+  output word_t                         wraps_o,
+  output word_t                         lost_count_o
 );
 
   localparam logic [FaultLogIdxW:0] FullFill = (FaultLogIdxW + 1)'(FaultLogDepth);
@@ -79,29 +79,29 @@ module dor_fault_log
   assign write_entry.stamp  = event_i.stamp;
 
   dor_log_ram #(
-      .Depth(FaultLogDepth),
-      .Width(InfoW)
+    .Depth(FaultLogDepth),
+    .Width(InfoW)
   ) u_info_ram (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .we_i   (event_i.valid),
-      .waddr_i(base_index),
-      .wdata_i(write_entry[$bits(log_entry_t)-1:XLEN]),
-      .raddr_i(rd_index_i),
-      .rdata_o(read_entry[$bits(log_entry_t)-1:XLEN])
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .we_i   (event_i.valid),
+    .waddr_i(base_index),
+    .wdata_i(write_entry[$bits(log_entry_t)-1:XLEN]),
+    .raddr_i(rd_index_i),
+    .rdata_o(read_entry[$bits(log_entry_t)-1:XLEN])
   );
 
   dor_log_ram #(
-      .Depth(FaultLogDepth),
-      .Width(XLEN)
+    .Depth(FaultLogDepth),
+    .Width(XLEN)
   ) u_stamp_ram (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .we_i   (event_i.valid),
-      .waddr_i(base_index),
-      .wdata_i(write_entry.stamp),
-      .raddr_i(rd_index_i),
-      .rdata_o(read_entry.stamp)
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .we_i   (event_i.valid),
+    .waddr_i(base_index),
+    .wdata_i(write_entry.stamp),
+    .raddr_i(rd_index_i),
+    .rdata_o(read_entry.stamp)
   );
 
   assign rd_entry_o    = ({1'b0, rd_index_i} < fill_q) ? read_entry : '0;

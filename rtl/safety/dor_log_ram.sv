@@ -2,17 +2,17 @@
 `include "dor_assert.svh"
 
 module dor_log_ram #(
-    parameter  int unsigned Depth = 64,
-    parameter  int unsigned Width = 32,
-    localparam int unsigned AddrW = $clog2(Depth)
+  parameter  int unsigned Depth = 64,
+  parameter  int unsigned Width = 32,
+  localparam int unsigned AddrW = $clog2(Depth)
 ) (
-    input  logic             clk_i,
-    input  logic             rst_ni,
-    input  logic             we_i,
-    input  logic [AddrW-1:0] waddr_i,
-    input  logic [Width-1:0] wdata_i,
-    input  logic [AddrW-1:0] raddr_i,
-    output logic [Width-1:0] rdata_o
+  input  logic             clk_i,
+  input  logic             rst_ni,
+  input  logic             we_i,
+  input  logic [AddrW-1:0] waddr_i,
+  input  logic [Width-1:0] wdata_i,
+  input  logic [AddrW-1:0] raddr_i,
+  output logic [Width-1:0] rdata_o
 );
 
   // Contents are data, not control, and are left without reset like a macro

@@ -9,53 +9,53 @@ module dor_safety_regs
   import dor_build_pkg::*;
   import dor_safety_pkg::*;
 #(
-    parameter build_e Build = DefaultBuild
+  parameter build_e Build = DefaultBuild
 ) (
-    input  logic     clk_i,
-    input  logic     rst_ni,
-    input  reg_req_t reg_req_i,
-    output reg_rsp_t reg_rsp_o,
+  input  logic     clk_i,
+  input  logic     rst_ni,
+  input  reg_req_t reg_req_i,
+  output reg_rsp_t reg_rsp_o,
 
-    // Ladder and collector status
-    input esc_state_e                                  state_i,
-    input logic                                        await_commit_i,
-    input logic                                        in_window_i,
-    input class_event_t                                class_event_i,
-    input logic         [NumErrSrc-1:0]                sticky_i,
-    input logic         [NumErrSrc-1:0]                pending_i,
-    input logic         [NumErrSrc-1:0][ErrCountW-1:0] count_i,
+  // Ladder and collector status
+  input esc_state_e                                  state_i,
+  input logic                                        await_commit_i,
+  input logic                                        in_window_i,
+  input class_event_t                                class_event_i,
+  input logic         [NumErrSrc-1:0]                sticky_i,
+  input logic         [NumErrSrc-1:0]                pending_i,
+  input logic         [NumErrSrc-1:0][ErrCountW-1:0] count_i,
 
-    // Watchdog, deadline monitor and log status
-    input word_t                         wdog_count_i,
-    input word_t                         dl_misses_i,
-    input word_t                         dl_cycles_i,
-    input word_t                         dl_last_i,
-    input logic       [FaultLogIdxW-1:0] log_write_index_i,
-    input logic       [  FaultLogIdxW:0] log_fill_i,
-    input word_t                         log_wraps_i,
-    input word_t                         log_lost_i,
-    input log_entry_t                    log_entry_i,
+  // Watchdog, deadline monitor and log status
+  input word_t                         wdog_count_i,
+  input word_t                         dl_misses_i,
+  input word_t                         dl_cycles_i,
+  input word_t                         dl_last_i,
+  input logic       [FaultLogIdxW-1:0] log_write_index_i,
+  input logic       [  FaultLogIdxW:0] log_fill_i,
+  input word_t                         log_wraps_i,
+  input word_t                         log_lost_i,
+  input log_entry_t                    log_entry_i,
 
-    // Configuration and strobes
-    output err_class_e [   NumErrSrc-1:0] class_o,
-    output logic       [   NumErrSrc-1:0] sticky_clear_o,
-    output logic       [ DrainBoundW-1:0] drain_bound_o,
-    output word_t                         reboot_window_o,
-    output logic                          safe_release_o,
-    output wdog_cfg_t                     wdog_cfg_o,
-    output logic                          kick_o,
-    output logic                          kick_key_ok_o,
-    output logic                          dl_enable_o,
-    output logic                          dl_done_o,
-    output logic                          inj_enable_o,
-    output inj_sel_t                      inj_sel_o,
-    output logic                          inj_fire_o,
-    output logic                          inj_event_o,
-    output word_t                         inj_event_detail_o,
-    output logic                          log_clear_o,
-    output logic       [FaultLogIdxW-1:0] log_rd_index_o,
-    output logic                          fault_o,
-    output logic                          irq_o
+  // Configuration and strobes
+  output err_class_e [   NumErrSrc-1:0] class_o,
+  output logic       [   NumErrSrc-1:0] sticky_clear_o,
+  output logic       [ DrainBoundW-1:0] drain_bound_o,
+  output word_t                         reboot_window_o,
+  output logic                          safe_release_o,
+  output wdog_cfg_t                     wdog_cfg_o,
+  output logic                          kick_o,
+  output logic                          kick_key_ok_o,
+  output logic                          dl_enable_o,
+  output logic                          dl_done_o,
+  output logic                          inj_enable_o,
+  output inj_sel_t                      inj_sel_o,
+  output logic                          inj_fire_o,
+  output logic                          inj_event_o,
+  output word_t                         inj_event_detail_o,
+  output logic                          log_clear_o,
+  output logic       [FaultLogIdxW-1:0] log_rd_index_o,
+  output logic                          fault_o,
+  output logic                          irq_o
 );
 
   localparam int unsigned SrcIdxLsb = 2;

@@ -9,26 +9,26 @@ module dor_safety_unit
   import dor_build_pkg::*;
   import dor_safety_pkg::*;
 #(
-    parameter build_e Build = DefaultBuild
+  parameter build_e Build = DefaultBuild
 ) (
-    input  logic                       clk_i,
-    input  logic                       rst_ni,
-    input  reg_req_t                   reg_req_i,
-    output reg_rsp_t                   reg_rsp_o,
-    input  err_event_t [NumErrSrc-1:0] err_i,
-    input  logic       [    TimeW-1:0] time_i,
-    input  logic                       tick_i,
-    input  logic                       ckpt_valid_i,
-    input  tag_event_t                 commit_i,
-    input  logic                       rollback_done_i,
-    input  logic       [ SbCountW-1:0] released_pending_i,
-    output logic                       rollback_req_o,
-    output logic                       core_reset_req_o,
-    output logic                       safe_mode_o,
-    output inj_bus_t                   inj_o,
-    output logic                       fault_o,
-    output logic                       irq_o,
-    output logic                       core_reset_start_o
+  input  logic                       clk_i,
+  input  logic                       rst_ni,
+  input  reg_req_t                   reg_req_i,
+  output reg_rsp_t                   reg_rsp_o,
+  input  err_event_t [NumErrSrc-1:0] err_i,
+  input  logic       [    TimeW-1:0] time_i,
+  input  logic                       tick_i,
+  input  logic                       ckpt_valid_i,
+  input  tag_event_t                 commit_i,
+  input  logic                       rollback_done_i,
+  input  logic       [ SbCountW-1:0] released_pending_i,
+  output logic                       rollback_req_o,
+  output logic                       core_reset_req_o,
+  output logic                       safe_mode_o,
+  output inj_bus_t                   inj_o,
+  output logic                       fault_o,
+  output logic                       irq_o,
+  output logic                       core_reset_start_o
 );
 
   // Sources raised inside the safety manager
@@ -87,139 +87,139 @@ module dor_safety_unit
   log_entry_t                                     log_entry;
 
   dor_safety_regs #(
-      .Build(Build)
+    .Build(Build)
   ) u_regs (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .reg_req_i         (reg_req_i),
-      .reg_rsp_o         (reg_rsp_o),
-      .state_i           (esc_state),
-      .await_commit_i    (await_commit),
-      .in_window_i       (in_window),
-      .class_event_i     (class_event),
-      .sticky_i          (sticky),
-      .pending_i         (pending),
-      .count_i           (counts),
-      .wdog_count_i      (wdog_count),
-      .dl_misses_i       (dl_misses),
-      .dl_cycles_i       (dl_cycles),
-      .dl_last_i         (dl_last),
-      .log_write_index_i (log_write_index),
-      .log_fill_i        (log_fill),
-      .log_wraps_i       (log_wraps),
-      .log_lost_i        (log_lost_count),
-      .log_entry_i       (log_entry),
-      .class_o           (class_cfg),
-      .sticky_clear_o    (sticky_clear),
-      .drain_bound_o     (drain_bound),
-      .reboot_window_o   (reboot_window),
-      .safe_release_o    (safe_release),
-      .wdog_cfg_o        (wdog_cfg),
-      .kick_o            (kick),
-      .kick_key_ok_o     (kick_key_ok),
-      .dl_enable_o       (dl_enable),
-      .dl_done_o         (dl_done),
-      .inj_enable_o      (inj_enable),
-      .inj_sel_o         (inj_sel),
-      .inj_fire_o        (inj_fire),
-      .inj_event_o       (inj_event),
-      .inj_event_detail_o(inj_event_detail),
-      .log_clear_o       (log_clear),
-      .log_rd_index_o    (log_rd_index),
-      .fault_o           (fault_o),
-      .irq_o             (irq_o)
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .reg_req_i         (reg_req_i),
+    .reg_rsp_o         (reg_rsp_o),
+    .state_i           (esc_state),
+    .await_commit_i    (await_commit),
+    .in_window_i       (in_window),
+    .class_event_i     (class_event),
+    .sticky_i          (sticky),
+    .pending_i         (pending),
+    .count_i           (counts),
+    .wdog_count_i      (wdog_count),
+    .dl_misses_i       (dl_misses),
+    .dl_cycles_i       (dl_cycles),
+    .dl_last_i         (dl_last),
+    .log_write_index_i (log_write_index),
+    .log_fill_i        (log_fill),
+    .log_wraps_i       (log_wraps),
+    .log_lost_i        (log_lost_count),
+    .log_entry_i       (log_entry),
+    .class_o           (class_cfg),
+    .sticky_clear_o    (sticky_clear),
+    .drain_bound_o     (drain_bound),
+    .reboot_window_o   (reboot_window),
+    .safe_release_o    (safe_release),
+    .wdog_cfg_o        (wdog_cfg),
+    .kick_o            (kick),
+    .kick_key_ok_o     (kick_key_ok),
+    .dl_enable_o       (dl_enable),
+    .dl_done_o         (dl_done),
+    .inj_enable_o      (inj_enable),
+    .inj_sel_o         (inj_sel),
+    .inj_fire_o        (inj_fire),
+    .inj_event_o       (inj_event),
+    .inj_event_detail_o(inj_event_detail),
+    .log_clear_o       (log_clear),
+    .log_rd_index_o    (log_rd_index),
+    .fault_o           (fault_o),
+    .irq_o             (irq_o)
   );
 
   // Classification
   dor_err_collect u_collect (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .err_i         (events),
-      .time_i        (time_i),
-      .class_i       (class_cfg),
-      .sticky_clear_i(sticky_clear),
-      .class_event_o (class_event),
-      .log_event_o   (log_event),
-      .lost_o        (log_lost),
-      .sticky_o      (sticky),
-      .pending_o     (pending),
-      .count_o       (counts)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .err_i         (events),
+    .time_i        (time_i),
+    .class_i       (class_cfg),
+    .sticky_clear_i(sticky_clear),
+    .class_event_o (class_event),
+    .log_event_o   (log_event),
+    .lost_o        (log_lost),
+    .sticky_o      (sticky),
+    .pending_o     (pending),
+    .count_o       (counts)
   );
 
   // Ladder
   dor_escalation u_escalation (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .class_event_i     (class_event),
-      .ckpt_valid_i      (ckpt_valid_i),
-      .commit_i          (commit_i),
-      .rollback_done_i   (rollback_done_i),
-      .released_pending_i(released_pending_i),
-      .drain_bound_i     (drain_bound),
-      .reboot_window_i   (reboot_window),
-      .safe_release_i    (safe_release),
-      .rollback_req_o    (rollback_req_o),
-      .core_reset_req_o  (core_reset_req_o),
-      .safe_mode_o       (safe_mode_o),
-      .reset_start_o     (core_reset_start_o),
-      .fail_event_o      (fail_event),
-      .drop_event_o      (drop_event),
-      .state_o           (esc_state),
-      .await_commit_o    (await_commit),
-      .in_window_o       (in_window)
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .class_event_i     (class_event),
+    .ckpt_valid_i      (ckpt_valid_i),
+    .commit_i          (commit_i),
+    .rollback_done_i   (rollback_done_i),
+    .released_pending_i(released_pending_i),
+    .drain_bound_i     (drain_bound),
+    .reboot_window_i   (reboot_window),
+    .safe_release_i    (safe_release),
+    .rollback_req_o    (rollback_req_o),
+    .core_reset_req_o  (core_reset_req_o),
+    .safe_mode_o       (safe_mode_o),
+    .reset_start_o     (core_reset_start_o),
+    .fail_event_o      (fail_event),
+    .drop_event_o      (drop_event),
+    .state_o           (esc_state),
+    .await_commit_o    (await_commit),
+    .in_window_o       (in_window)
   );
 
   // Fault log
   dor_fault_log u_log (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .event_i      (log_event),
-      .lost_i       (log_lost),
-      .clear_i      (log_clear),
-      .rd_index_i   (log_rd_index),
-      .rd_entry_o   (log_entry),
-      .write_index_o(log_write_index),
-      .fill_o       (log_fill),
-      .wraps_o      (log_wraps),
-      .lost_count_o (log_lost_count)
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .event_i      (log_event),
+    .lost_i       (log_lost),
+    .clear_i      (log_clear),
+    .rd_index_i   (log_rd_index),
+    .rd_entry_o   (log_entry),
+    .write_index_o(log_write_index),
+    .fill_o       (log_fill),
+    .wraps_o      (log_wraps),
+    .lost_count_o (log_lost_count)
   );
 
   // Watchdog and deadline monitor
   dor_wdog u_wdog (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .cfg_i        (wdog_cfg),
-      .kick_i       (kick),
-      .kick_key_ok_i(kick_key_ok),
-      .core_reset_i (core_reset_req_o),
-      .count_o      (wdog_count),
-      .err_o        (wdog_event)
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .cfg_i        (wdog_cfg),
+    .kick_i       (kick),
+    .kick_key_ok_i(kick_key_ok),
+    .core_reset_i (core_reset_req_o),
+    .count_o      (wdog_count),
+    .err_o        (wdog_event)
   );
 
   dor_deadline_mon u_deadline (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .enable_i    (dl_enable),
-      .done_i      (dl_done),
-      .tick_i      (tick_i),
-      .core_reset_i(core_reset_req_o),
-      .misses_o    (dl_misses),
-      .cycles_o    (dl_cycles),
-      .last_o      (dl_last),
-      .err_o       (deadline_event)
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .enable_i    (dl_enable),
+    .done_i      (dl_done),
+    .tick_i      (tick_i),
+    .core_reset_i(core_reset_req_o),
+    .misses_o    (dl_misses),
+    .cycles_o    (dl_cycles),
+    .last_o      (dl_last),
+    .err_o       (deadline_event)
   );
 
   // Injection
   dor_err_inject u_inject (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .enable_i      (inj_enable),
-      .sel_i         (inj_sel),
-      .fire_i        (inj_fire),
-      .event_i       (inj_event),
-      .event_detail_i(inj_event_detail),
-      .inj_o         (inj_o),
-      .err_o         (inject_event)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .enable_i      (inj_enable),
+    .sel_i         (inj_sel),
+    .fire_i        (inj_fire),
+    .event_i       (inj_event),
+    .event_detail_i(inj_event_detail),
+    .inj_o         (inj_o),
+    .err_o         (inject_event)
   );
 
   // The sources raised here are never driven from outside

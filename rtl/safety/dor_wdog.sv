@@ -8,14 +8,14 @@ module dor_wdog
   import dor_pkg::*;
   import dor_safety_pkg::*;
 (
-    input  logic       clk_i,
-    input  logic       rst_ni,
-    input  wdog_cfg_t  cfg_i,
-    input  logic       kick_i,
-    input  logic       kick_key_ok_i,
-    input  logic       core_reset_i,
-    output word_t      count_o,
-    output err_event_t err_o
+  input  logic       clk_i,
+  input  logic       rst_ni,
+  input  wdog_cfg_t  cfg_i,
+  input  logic       kick_i,
+  input  logic       kick_key_ok_i,
+  input  logic       core_reset_i,
+  output word_t      count_o,
+  output err_event_t err_o
 );
 
   // Cause code in the top bits of the event detail

@@ -4,9 +4,9 @@
 module dor_crc16
   import dor_periph_pkg::*;
 (
-    input  crc16_t crc_i,
-    input  byte_t  data_i,
-    output crc16_t crc_o
+  input  crc16_t crc_i,
+  input  byte_t  data_i,
+  output crc16_t crc_o
 );
 
   always_comb begin

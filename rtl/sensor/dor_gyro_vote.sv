@@ -10,16 +10,16 @@ module dor_gyro_vote
   import dor_pkg::*;
   import dor_periph_pkg::*;
 #(
-    parameter int unsigned NumGyro = 3
+  parameter int unsigned NumGyro = 3
 ) (
-    input  logic                                               clk_i,
-    input  logic                                               rst_ni,
-    input  logic                                               start_i,
-    input  word_t                                              stamp_i,
-    input  logic         [NumGyro-1:0][NumAxes-1:0][AxisW-1:0] axis_i,
-    input  logic         [NumGyro-1:0][NumAxes-1:0]            good_i,
-    output vote_result_t                                       result_o,
-    output logic                                               valid_o
+  input  logic                                               clk_i,
+  input  logic                                               rst_ni,
+  input  logic                                               start_i,
+  input  word_t                                              stamp_i,
+  input  logic         [NumGyro-1:0][NumAxes-1:0][AxisW-1:0] axis_i,
+  input  logic         [NumGyro-1:0][NumAxes-1:0]            good_i,
+  output vote_result_t                                       result_o,
+  output logic                                               valid_o
 );
 
   localparam int unsigned VoteInputs = 3;

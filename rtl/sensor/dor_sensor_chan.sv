@@ -11,22 +11,22 @@ module dor_sensor_chan
   import dor_pkg::*;
   import dor_periph_pkg::*;
 (
-    input  logic                              clk_i,
-    input  logic                              rst_ni,
-    input  logic                              tick_i,
-    input  logic                              start_i,
-    input  word_t                             time_i,
-    input  logic                              done_i,
-    input  logic              [ SpiDataW-1:0] data_i,
-    input  logic              [SpiCountW-1:0] num_bytes_i,
-    input  sensor_check_cfg_t                 cfg_i,
-    input  logic                              inj_valid_i,
-    input  logic              [          5:0] inj_bit_i,
-    input  logic                              latch_i,
-    input  logic                              health_clear_i,
-    output sensor_sample_t                    sample_o,
-    output logic                              sample_valid_o,
-    output spi_health_t                       health_o
+  input  logic                              clk_i,
+  input  logic                              rst_ni,
+  input  logic                              tick_i,
+  input  logic                              start_i,
+  input  word_t                             time_i,
+  input  logic                              done_i,
+  input  logic              [ SpiDataW-1:0] data_i,
+  input  logic              [SpiCountW-1:0] num_bytes_i,
+  input  sensor_check_cfg_t                 cfg_i,
+  input  logic                              inj_valid_i,
+  input  logic              [          5:0] inj_bit_i,
+  input  logic                              latch_i,
+  input  logic                              health_clear_i,
+  output sensor_sample_t                    sample_o,
+  output logic                              sample_valid_o,
+  output spi_health_t                       health_o
 );
 
   localparam int unsigned DiffW = AxisW + 2;

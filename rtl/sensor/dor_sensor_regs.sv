@@ -11,30 +11,30 @@ module dor_sensor_regs
   import dor_pkg::*;
   import dor_periph_pkg::*;
 #(
-    parameter int unsigned NumSpi  = 4,
-    parameter int unsigned NumUart = 2
+  parameter int unsigned NumSpi  = 4,
+  parameter int unsigned NumUart = 2
 ) (
-    input  logic                              clk_i,
-    input  logic                              rst_ni,
-    input  reg_req_t                          reg_req_i,
-    output reg_rsp_t                          reg_rsp_o,
-    output logic              [   NumSpi-1:0] spi_enable_o,
-    output logic              [  NumUart-1:0] uart_enable_o,
-    output spi_cfg_t          [   NumSpi-1:0] spi_cfg_o,
-    output sensor_check_cfg_t [   NumSpi-1:0] check_cfg_o,
-    output uart_cfg_t         [  NumUart-1:0] uart_cfg_o,
-    output logic                              latch_o,
-    output logic              [   NumSpi-1:0] spi_health_clear_o,
-    output logic              [  NumUart-1:0] uart_health_clear_o,
-    output logic              [  NumUart-1:0] uart_count_clear_o,
-    input  logic              [   NumSpi-1:0] spi_busy_i,
-    input  sensor_sample_t    [   NumSpi-1:0] sample_i,
-    input  spi_health_t       [   NumSpi-1:0] spi_health_i,
-    input  vote_result_t                      vote_i,
-    input  logic              [FrameCntW-1:0] set_seq_i,
-    input  tracker_frame_t    [  NumUart-1:0] frame_i,
-    input  uart_health_t      [  NumUart-1:0] uart_health_i,
-    input  uart_count_t       [  NumUart-1:0] uart_count_i
+  input  logic                              clk_i,
+  input  logic                              rst_ni,
+  input  reg_req_t                          reg_req_i,
+  output reg_rsp_t                          reg_rsp_o,
+  output logic              [   NumSpi-1:0] spi_enable_o,
+  output logic              [  NumUart-1:0] uart_enable_o,
+  output spi_cfg_t          [   NumSpi-1:0] spi_cfg_o,
+  output sensor_check_cfg_t [   NumSpi-1:0] check_cfg_o,
+  output uart_cfg_t         [  NumUart-1:0] uart_cfg_o,
+  output logic                              latch_o,
+  output logic              [   NumSpi-1:0] spi_health_clear_o,
+  output logic              [  NumUart-1:0] uart_health_clear_o,
+  output logic              [  NumUart-1:0] uart_count_clear_o,
+  input  logic              [   NumSpi-1:0] spi_busy_i,
+  input  sensor_sample_t    [   NumSpi-1:0] sample_i,
+  input  spi_health_t       [   NumSpi-1:0] spi_health_i,
+  input  vote_result_t                      vote_i,
+  input  logic              [FrameCntW-1:0] set_seq_i,
+  input  tracker_frame_t    [  NumUart-1:0] frame_i,
+  input  uart_health_t      [  NumUart-1:0] uart_health_i,
+  input  uart_count_t       [  NumUart-1:0] uart_count_i
 );
 
   localparam int unsigned SpiChanW = 3;

@@ -10,24 +10,24 @@ module dor_sensor_unit
   import dor_pkg::*;
   import dor_periph_pkg::*;
 #(
-    parameter int unsigned NumSpi  = 4,
-    parameter int unsigned NumGyro = 3,
-    parameter int unsigned NumUart = 2
+  parameter int unsigned NumSpi  = 4,
+  parameter int unsigned NumGyro = 3,
+  parameter int unsigned NumUart = 2
 ) (
-    input  logic                      clk_i,
-    input  logic                      rst_ni,
-    input  logic                      tick_i,
-    input  word_t                     time_i,
-    input  reg_req_t                  reg_req_i,
-    output reg_rsp_t                  reg_rsp_o,
-    output logic        [ NumSpi-1:0] spi_sclk_o,
-    output logic        [ NumSpi-1:0] spi_cs_no,
-    output logic        [ NumSpi-1:0] spi_mosi_o,
-    input  logic        [ NumSpi-1:0] spi_miso_i,
-    input  logic        [NumUart-1:0] uart_rx_i,
-    input  sensor_inj_t               inj_i,
-    output logic                      irq_sample_o,
-    output logic                      irq_frame_o
+  input  logic                      clk_i,
+  input  logic                      rst_ni,
+  input  logic                      tick_i,
+  input  word_t                     time_i,
+  input  reg_req_t                  reg_req_i,
+  output reg_rsp_t                  reg_rsp_o,
+  output logic        [ NumSpi-1:0] spi_sclk_o,
+  output logic        [ NumSpi-1:0] spi_cs_no,
+  output logic        [ NumSpi-1:0] spi_mosi_o,
+  input  logic        [ NumSpi-1:0] spi_miso_i,
+  input  logic        [NumUart-1:0] uart_rx_i,
+  input  sensor_inj_t               inj_i,
+  output logic                      irq_sample_o,
+  output logic                      irq_frame_o
 );
 
   logic [NumSpi-1:0] spi_enable;
@@ -62,36 +62,36 @@ module dor_sensor_unit
     assign inj_hit = inj_i.valid && (32'(inj_i.channel) == c);
 
     dor_spi_mgr u_spi (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .start_i(spi_start[c]),
-        .cfg_i  (spi_cfg[c]),
-        .busy_o (spi_busy[c]),
-        .done_o (spi_done[c]),
-        .data_o (spi_data[c]),
-        .sclk_o (spi_sclk_o[c]),
-        .cs_no  (spi_cs_no[c]),
-        .mosi_o (spi_mosi_o[c]),
-        .miso_i (spi_miso_i[c])
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .start_i(spi_start[c]),
+      .cfg_i  (spi_cfg[c]),
+      .busy_o (spi_busy[c]),
+      .done_o (spi_done[c]),
+      .data_o (spi_data[c]),
+      .sclk_o (spi_sclk_o[c]),
+      .cs_no  (spi_cs_no[c]),
+      .mosi_o (spi_mosi_o[c]),
+      .miso_i (spi_miso_i[c])
     );
 
     dor_sensor_chan u_chan (
-        .clk_i         (clk_i),
-        .rst_ni        (rst_ni),
-        .tick_i        (tick_i),
-        .start_i       (spi_start[c]),
-        .time_i        (time_i),
-        .done_i        (spi_done[c]),
-        .data_i        (spi_data[c]),
-        .num_bytes_i   (spi_cfg[c].num_bytes),
-        .cfg_i         (check_cfg[c]),
-        .inj_valid_i   (inj_hit),
-        .inj_bit_i     (inj_i.bit_index),
-        .latch_i       (latch),
-        .health_clear_i(spi_health_clear[c]),
-        .sample_o      (sample[c]),
-        .sample_valid_o(sample_valid[c]),
-        .health_o      (spi_health[c])
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .tick_i        (tick_i),
+      .start_i       (spi_start[c]),
+      .time_i        (time_i),
+      .done_i        (spi_done[c]),
+      .data_i        (spi_data[c]),
+      .num_bytes_i   (spi_cfg[c].num_bytes),
+      .cfg_i         (check_cfg[c]),
+      .inj_valid_i   (inj_hit),
+      .inj_bit_i     (inj_i.bit_index),
+      .latch_i       (latch),
+      .health_clear_i(spi_health_clear[c]),
+      .sample_o      (sample[c]),
+      .sample_valid_o(sample_valid[c]),
+      .health_o      (spi_health[c])
     );
   end
 
@@ -140,16 +140,16 @@ module dor_sensor_unit
   end
 
   dor_gyro_vote #(
-      .NumGyro(NumGyro)
+    .NumGyro(NumGyro)
   ) u_vote (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .start_i (vote_start),
-      .stamp_i (set_stamp_q),
-      .axis_i  (gyro_axis),
-      .good_i  (gyro_good),
-      .result_o(vote),
-      .valid_o (vote_valid)
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .start_i (vote_start),
+    .stamp_i (set_stamp_q),
+    .axis_i  (gyro_axis),
+    .good_i  (gyro_good),
+    .result_o(vote),
+    .valid_o (vote_valid)
   );
 
   // Star-tracker receivers
@@ -165,75 +165,75 @@ module dor_sensor_unit
     assign inj_hit = inj_i.valid && (32'(inj_i.channel) == NumSpi + u);
 
     dor_sync #(
-        .Width     (1),
-        .ResetValue(1'b1)
+      .Width     (1),
+      .ResetValue(1'b1)
     ) u_rx_sync (
-        .clk_i (clk_i),
-        .rst_ni(rst_ni),
-        .d_i   (uart_rx_i[u]),
-        .q_o   (rx)
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (uart_rx_i[u]),
+      .q_o   (rx)
     );
 
     dor_uart_rx u_rx (
-        .clk_i        (clk_i),
-        .rst_ni       (rst_ni),
-        .enable_i     (uart_enable[u]),
-        .baud_div_i   (uart_cfg[u].baud_div),
-        .rx_i         (rx),
-        .start_o      (rx_start),
-        .busy_o       (rx_busy),
-        .byte_valid_o (byte_valid),
-        .framing_err_o(framing_err),
-        .byte_o       (rx_byte)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .enable_i     (uart_enable[u]),
+      .baud_div_i   (uart_cfg[u].baud_div),
+      .rx_i         (rx),
+      .start_o      (rx_start),
+      .busy_o       (rx_busy),
+      .byte_valid_o (byte_valid),
+      .framing_err_o(framing_err),
+      .byte_o       (rx_byte)
     );
 
     dor_tracker_frame u_frame (
-        .clk_i         (clk_i),
-        .rst_ni        (rst_ni),
-        .time_i        (time_i),
-        .start_i       (rx_start),
-        .rx_busy_i     (rx_busy),
-        .byte_valid_i  (byte_valid),
-        .framing_err_i (framing_err),
-        .byte_i        (rx_byte),
-        .gap_limit_i   (uart_cfg[u].gap_limit),
-        .inj_valid_i   (inj_hit),
-        .inj_bit_i     (inj_i.bit_index),
-        .latch_i       (latch),
-        .health_clear_i(uart_health_clear[u]),
-        .count_clear_i (uart_count_clear[u]),
-        .frame_o       (frame[u]),
-        .frame_done_o  (frame_done[u]),
-        .health_o      (uart_health[u]),
-        .count_o       (uart_count[u])
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .time_i        (time_i),
+      .start_i       (rx_start),
+      .rx_busy_i     (rx_busy),
+      .byte_valid_i  (byte_valid),
+      .framing_err_i (framing_err),
+      .byte_i        (rx_byte),
+      .gap_limit_i   (uart_cfg[u].gap_limit),
+      .inj_valid_i   (inj_hit),
+      .inj_bit_i     (inj_i.bit_index),
+      .latch_i       (latch),
+      .health_clear_i(uart_health_clear[u]),
+      .count_clear_i (uart_count_clear[u]),
+      .frame_o       (frame[u]),
+      .frame_done_o  (frame_done[u]),
+      .health_o      (uart_health[u]),
+      .count_o       (uart_count[u])
     );
   end
 
   dor_sensor_regs #(
-      .NumSpi (NumSpi),
-      .NumUart(NumUart)
+    .NumSpi (NumSpi),
+    .NumUart(NumUart)
   ) u_regs (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .reg_req_i          (reg_req_i),
-      .reg_rsp_o          (reg_rsp_o),
-      .spi_enable_o       (spi_enable),
-      .uart_enable_o      (uart_enable),
-      .spi_cfg_o          (spi_cfg),
-      .check_cfg_o        (check_cfg),
-      .uart_cfg_o         (uart_cfg),
-      .latch_o            (latch),
-      .spi_health_clear_o (spi_health_clear),
-      .uart_health_clear_o(uart_health_clear),
-      .uart_count_clear_o (uart_count_clear),
-      .spi_busy_i         (spi_busy),
-      .sample_i           (sample),
-      .spi_health_i       (spi_health),
-      .vote_i             (vote),
-      .set_seq_i          (set_seq_q),
-      .frame_i            (frame),
-      .uart_health_i      (uart_health),
-      .uart_count_i       (uart_count)
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .reg_req_i          (reg_req_i),
+    .reg_rsp_o          (reg_rsp_o),
+    .spi_enable_o       (spi_enable),
+    .uart_enable_o      (uart_enable),
+    .spi_cfg_o          (spi_cfg),
+    .check_cfg_o        (check_cfg),
+    .uart_cfg_o         (uart_cfg),
+    .latch_o            (latch),
+    .spi_health_clear_o (spi_health_clear),
+    .uart_health_clear_o(uart_health_clear),
+    .uart_count_clear_o (uart_count_clear),
+    .spi_busy_i         (spi_busy),
+    .sample_i           (sample),
+    .spi_health_i       (spi_health),
+    .vote_i             (vote),
+    .set_seq_i          (set_seq_q),
+    .frame_i            (frame),
+    .uart_health_i      (uart_health),
+    .uart_count_i       (uart_count)
   );
 
   // Interrupt pulses

@@ -9,17 +9,17 @@
 module dor_spi_mgr
   import dor_periph_pkg::*;
 (
-    input  logic                    clk_i,
-    input  logic                    rst_ni,
-    input  logic                    start_i,
-    input  spi_cfg_t                cfg_i,
-    output logic                    busy_o,
-    output logic                    done_o,
-    output logic     [SpiDataW-1:0] data_o,
-    output logic                    sclk_o,
-    output logic                    cs_no,
-    output logic                    mosi_o,
-    input  logic                    miso_i
+  input  logic                    clk_i,
+  input  logic                    rst_ni,
+  input  logic                    start_i,
+  input  spi_cfg_t                cfg_i,
+  output logic                    busy_o,
+  output logic                    done_o,
+  output logic     [SpiDataW-1:0] data_o,
+  output logic                    sclk_o,
+  output logic                    cs_no,
+  output logic                    mosi_o,
+  input  logic                    miso_i
 );
 
   localparam int unsigned BitCountW = $clog2((SpiMaxData + 1) * ByteW * 2 + 1);

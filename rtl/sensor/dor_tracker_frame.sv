@@ -11,24 +11,24 @@ module dor_tracker_frame
   import dor_pkg::*;
   import dor_periph_pkg::*;
 (
-    input  logic                      clk_i,
-    input  logic                      rst_ni,
-    input  word_t                     time_i,
-    input  logic                      start_i,
-    input  logic                      rx_busy_i,
-    input  logic                      byte_valid_i,
-    input  logic                      framing_err_i,
-    input  byte_t                     byte_i,
-    input  logic           [GapW-1:0] gap_limit_i,
-    input  logic                      inj_valid_i,
-    input  logic           [     5:0] inj_bit_i,
-    input  logic                      latch_i,
-    input  logic                      health_clear_i,
-    input  logic                      count_clear_i,
-    output tracker_frame_t            frame_o,
-    output logic                      frame_done_o,
-    output uart_health_t              health_o,
-    output uart_count_t               count_o
+  input  logic                      clk_i,
+  input  logic                      rst_ni,
+  input  word_t                     time_i,
+  input  logic                      start_i,
+  input  logic                      rx_busy_i,
+  input  logic                      byte_valid_i,
+  input  logic                      framing_err_i,
+  input  byte_t                     byte_i,
+  input  logic           [GapW-1:0] gap_limit_i,
+  input  logic                      inj_valid_i,
+  input  logic           [     5:0] inj_bit_i,
+  input  logic                      latch_i,
+  input  logic                      health_clear_i,
+  input  logic                      count_clear_i,
+  output tracker_frame_t            frame_o,
+  output logic                      frame_done_o,
+  output uart_health_t              health_o,
+  output uart_count_t               count_o
 );
 
   localparam int unsigned PosW = FrameLenW;
@@ -72,9 +72,9 @@ module dor_tracker_frame
   end
 
   dor_crc16 u_crc (
-      .crc_i (crc_q),
-      .data_i(data),
-      .crc_o (crc_next)
+    .crc_i (crc_q),
+    .data_i(data),
+    .crc_o (crc_next)
   );
 
   assign gap_expired = in_frame && (gap_q >= gap_limit_i);

@@ -9,16 +9,16 @@
 module dor_uart_rx
   import dor_periph_pkg::*;
 (
-    input  logic                 clk_i,
-    input  logic                 rst_ni,
-    input  logic                 enable_i,
-    input  logic  [BaudDivW-1:0] baud_div_i,
-    input  logic                 rx_i,
-    output logic                 start_o,
-    output logic                 busy_o,
-    output logic                 byte_valid_o,
-    output logic                 framing_err_o,
-    output byte_t                byte_o
+  input  logic                 clk_i,
+  input  logic                 rst_ni,
+  input  logic                 enable_i,
+  input  logic  [BaudDivW-1:0] baud_div_i,
+  input  logic                 rx_i,
+  output logic                 start_o,
+  output logic                 busy_o,
+  output logic                 byte_valid_o,
+  output logic                 framing_err_o,
+  output byte_t                byte_o
 );
 
   localparam int unsigned BitIdxW = 3;

@@ -7,70 +7,70 @@ module dor_dcls_top
   import dor_build_pkg::*;
 #(
   parameter build_e Build = DefaultBuild,
-  localparam int unsigned NumSpi   = num_spi(Build),
-  localparam int unsigned NumUart  = num_uart(Build),
+  localparam int unsigned NumSpi = num_spi(Build),
+  localparam int unsigned NumUart = num_uart(Build),
   localparam int unsigned NumWheel = num_wheels(Build),
-  localparam int unsigned NumMtqW  = port_width(num_mtq(Build))
+  localparam int unsigned NumMtqW = port_width(num_mtq(Build))
 ) (
-  input  logic                        clk_i,
-  input  logic                        rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // APB4 subordinate
-  input  logic                        psel_i,
-  input  logic                        penable_i,
-  input  logic                        pwrite_i,
-  input  logic [31:0]                 paddr_i,
-  input  logic [31:0]                 pwdata_i,
-  input  logic [3:0]                  pstrb_i,
-  input  logic [2:0]                  pprot_i,
-  output logic [31:0]                 prdata_o,
-  output logic                        pready_o,
-  output logic                        pslverr_o,
+  input  logic        psel_i,
+  input  logic        penable_i,
+  input  logic        pwrite_i,
+  input  logic [31:0] paddr_i,
+  input  logic [31:0] pwdata_i,
+  input  logic [ 3:0] pstrb_i,
+  input  logic [ 2:0] pprot_i,
+  output logic [31:0] prdata_o,
+  output logic        pready_o,
+  output logic        pslverr_o,
 
   // AHB-Lite manager
-  output logic [31:0]                 haddr_o,
-  output logic [1:0]                  htrans_o,
-  output logic                        hwrite_o,
-  output logic [2:0]                  hsize_o,
-  output logic [2:0]                  hburst_o,
-  output logic [3:0]                  hprot_o,
-  output logic                        hmastlock_o,
-  output logic [31:0]                 hwdata_o,
-  input  logic [31:0]                 hrdata_i,
-  input  logic                        hready_i,
-  input  logic                        hresp_i,
+  output logic [31:0] haddr_o,
+  output logic [ 1:0] htrans_o,
+  output logic        hwrite_o,
+  output logic [ 2:0] hsize_o,
+  output logic [ 2:0] hburst_o,
+  output logic [ 3:0] hprot_o,
+  output logic        hmastlock_o,
+  output logic [31:0] hwdata_o,
+  input  logic [31:0] hrdata_i,
+  input  logic        hready_i,
+  input  logic        hresp_i,
 
   // SPI sensor channels
-  output logic [NumSpi-1:0]           spi_sclk_o,
-  output logic [NumSpi-1:0]           spi_cs_no,
-  output logic [NumSpi-1:0]           spi_mosi_o,
-  input  logic [NumSpi-1:0]           spi_miso_i,
+  output logic [NumSpi-1:0] spi_sclk_o,
+  output logic [NumSpi-1:0] spi_cs_no,
+  output logic [NumSpi-1:0] spi_mosi_o,
+  input  logic [NumSpi-1:0] spi_miso_i,
 
   // Star-tracker UART receivers
-  input  logic [NumUart-1:0]          uart_rx_i,
+  input logic [NumUart-1:0] uart_rx_i,
 
   // Reaction wheels
-  output logic [NumWheel-1:0]         wheel_tx_o,
-  output logic [NumWheel-1:0]         wheel_inhibit_o,
+  output logic [NumWheel-1:0] wheel_tx_o,
+  output logic [NumWheel-1:0] wheel_inhibit_o,
 
   // Magnetorquer H-bridges: high and low gate of leg A, then of leg B
-  output logic [NumMtqW-1:0][3:0]     mtq_gate_o,
+  output logic [NumMtqW-1:0][3:0] mtq_gate_o,
 
   // External interrupts, VIC sources 16 to 31
-  input  logic [NumExtIrq-1:0]        irq_i,
+  input logic [NumExtIrq-1:0] irq_i,
 
   // Status
-  output logic                        safe_mode_o,
-  output logic                        core_reset_o,
-  output logic                        fault_o
+  output logic safe_mode_o,
+  output logic core_reset_o,
+  output logic fault_o
 );
 
-  localparam int unsigned NumCores  = num_cores(Build);
-  localparam bit          Lockstep  = (NumCores > 1);
+  localparam int unsigned NumCores = num_cores(Build);
+  localparam bit Lockstep = (NumCores > 1);
   localparam int unsigned ItcmBytes = itcm_bytes(Build);
   localparam int unsigned DtcmBytes = dtcm_bytes(Build);
-  localparam int unsigned NumGyro   = num_gyros(Build);
-  localparam int unsigned NumMtq    = num_mtq(Build);
+  localparam int unsigned NumGyro = num_gyros(Build);
+  localparam int unsigned NumMtq = num_mtq(Build);
 
   // Resets
   sys_cfg_t sys_cfg;
@@ -86,64 +86,64 @@ module dor_dcls_top
   assign core_hold = core_reset_req || !sys_cfg.core_run || !itcm_init_done || !dtcm_init_done;
 
   dor_rst_gen u_rst_gen (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_ni),
-    .core_reset_req_i (core_hold),
-    .por_rst_no       (por_rst_n),
-    .core_rst_no      (core_rst_n)
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .core_reset_req_i(core_hold),
+    .por_rst_no      (por_rst_n),
+    .core_rst_no     (core_rst_n)
   );
 
   // Core complex signals
-  core_in_t   main_in;
-  core_out_t  main_out;
-  core_out_t  checker_out;
-  restore_t   restore;
+  core_in_t                   main_in;
+  core_out_t                  main_out;
+  core_out_t                  checker_out;
+  restore_t                   restore;
   // The small build has no checker, so nothing reads its inputs or injection
   /* verilator lint_off UNUSEDSIGNAL */
-  core_in_t   checker_in;
-  restore_t   checker_restore;
-  logic       checker_rst_n;
-  inj_bus_t   inj;
+  core_in_t                   checker_in;
+  restore_t                   checker_restore;
+  logic                       checker_rst_n;
+  inj_bus_t                   inj;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Testbench-visible streams: verified retires, epoch commits and rewinds
-  retire_t    vret;
-  tag_event_t commit;
-  rewind_t    rewind;
+  retire_t                    vret;
+  tag_event_t                 commit;
+  rewind_t                    rewind;
 
-  tag_event_t match;
-  tag_event_t flag;
-  word_t      flag_pc;
-  logic       csr_ok;
+  tag_event_t                 match;
+  tag_event_t                 flag;
+  word_t                      flag_pc;
+  logic                       csr_ok;
   err_event_t [NumErrSrc-1:0] err_events;
 
-  logic [TimeW-1:0] timestamp;
-  logic       tick;
+  logic       [    TimeW-1:0] timestamp;
+  logic                       tick;
 
   // Main core
   dor_core #(
-    .Build (Build)
+    .Build(Build)
   ) u_core_main (
-    .clk_i          (clk_i),
-    .rst_ni         (core_rst_n),
-    .fetch_req_o    (main_out.fetch_req),
-    .fetch_ready_i  (main_in.fetch_ready),
-    .fetch_rsp_i    (main_in.fetch_rsp),
-    .dreq_o         (main_out.dreq),
-    .dreq_ready_i   (main_in.dreq_ready),
-    .drsp_i         (main_in.drsp),
-    .kill_o         (main_out.kill),
-    .retire_o       (main_out.retire),
-    .csr_o          (main_out.csr),
-    .sync_wait_o    (main_out.sync_wait),
-    .stall_i        (main_in.stall),
-    .flush_i        (main_in.flush),
-    .restore_i      (restore),
-    .restart_i      (main_in.restart),
-    .irq_i          (main_in.irq),
-    .all_verified_i (main_in.all_verified),
-    .drained_i      (main_in.drained),
-    .inj_i          (inj.core_main)
+    .clk_i         (clk_i),
+    .rst_ni        (core_rst_n),
+    .fetch_req_o   (main_out.fetch_req),
+    .fetch_ready_i (main_in.fetch_ready),
+    .fetch_rsp_i   (main_in.fetch_rsp),
+    .dreq_o        (main_out.dreq),
+    .dreq_ready_i  (main_in.dreq_ready),
+    .drsp_i        (main_in.drsp),
+    .kill_o        (main_out.kill),
+    .retire_o      (main_out.retire),
+    .csr_o         (main_out.csr),
+    .sync_wait_o   (main_out.sync_wait),
+    .stall_i       (main_in.stall),
+    .flush_i       (main_in.flush),
+    .restore_i     (restore),
+    .restart_i     (main_in.restart),
+    .irq_i         (main_in.irq),
+    .all_verified_i(main_in.all_verified),
+    .drained_i     (main_in.drained),
+    .inj_i         (inj.core_main)
   );
 
   // Checker core, fed through the two-cycle delay line
@@ -154,28 +154,28 @@ module dor_dcls_top
     end
 
     dor_core #(
-      .Build (Build)
+      .Build(Build)
     ) u_core_checker (
-      .clk_i          (clk_i),
-      .rst_ni         (checker_rst_n),
-      .fetch_req_o    (checker_out.fetch_req),
-      .fetch_ready_i  (checker_in.fetch_ready),
-      .fetch_rsp_i    (checker_in.fetch_rsp),
-      .dreq_o         (checker_out.dreq),
-      .dreq_ready_i   (checker_in.dreq_ready),
-      .drsp_i         (checker_in.drsp),
-      .kill_o         (checker_out.kill),
-      .retire_o       (checker_out.retire),
-      .csr_o          (checker_out.csr),
-      .sync_wait_o    (checker_out.sync_wait),
-      .stall_i        (checker_in.stall),
-      .flush_i        (checker_in.flush),
-      .restore_i      (checker_restore),
-      .restart_i      (checker_in.restart),
-      .irq_i          (checker_in.irq),
-      .all_verified_i (checker_in.all_verified),
-      .drained_i      (checker_in.drained),
-      .inj_i          (inj.core_checker)
+      .clk_i         (clk_i),
+      .rst_ni        (checker_rst_n),
+      .fetch_req_o   (checker_out.fetch_req),
+      .fetch_ready_i (checker_in.fetch_ready),
+      .fetch_rsp_i   (checker_in.fetch_rsp),
+      .dreq_o        (checker_out.dreq),
+      .dreq_ready_i  (checker_in.dreq_ready),
+      .drsp_i        (checker_in.drsp),
+      .kill_o        (checker_out.kill),
+      .retire_o      (checker_out.retire),
+      .csr_o         (checker_out.csr),
+      .sync_wait_o   (checker_out.sync_wait),
+      .stall_i       (checker_in.stall),
+      .flush_i       (checker_in.flush),
+      .restore_i     (checker_restore),
+      .restart_i     (checker_in.restart),
+      .irq_i         (checker_in.irq),
+      .all_verified_i(checker_in.all_verified),
+      .drained_i     (checker_in.drained),
+      .inj_i         (inj.core_checker)
     );
   end else begin : gen_no_checker
     assign checker_out     = '0;
@@ -183,133 +183,133 @@ module dor_dcls_top
   end
 
   dor_lockstep #(
-    .Lockstep (Lockstep)
+    .Lockstep(Lockstep)
   ) u_lockstep (
-    .clk_i      (clk_i),
-    .rst_ni     (core_rst_n),
-    .m_in_i     (main_in),
-    .c_in_o     (checker_in),
-    .c_rst_no   (checker_rst_n),
-    .m_out_i    (main_out),
-    .c_out_i    (checker_out),
-    .inj_i      (inj.comparator),
-    .vret_o     (vret),
-    .match_o    (match),
-    .flag_o     (flag),
-    .flag_pc_o  (flag_pc),
-    .csr_ok_o   (csr_ok),
-    .mismatch_o (err_events[ERR_LOCKSTEP])
+    .clk_i     (clk_i),
+    .rst_ni    (core_rst_n),
+    .m_in_i    (main_in),
+    .c_in_o    (checker_in),
+    .c_rst_no  (checker_rst_n),
+    .m_out_i   (main_out),
+    .c_out_i   (checker_out),
+    .inj_i     (inj.comparator),
+    .vret_o    (vret),
+    .match_o   (match),
+    .flag_o    (flag),
+    .flag_pc_o (flag_pc),
+    .csr_ok_o  (csr_ok),
+    .mismatch_o(err_events[ERR_LOCKSTEP])
   );
 
   // Epoch unit: store buffer, replay log and the data side of the main core
-  logic     core_flush;
-  logic     core_restart;
-  logic     rollback_req;
-  logic     rollback_done;
-  logic     recovery_busy;
-  logic     ckpt_close_req;
-  logic        all_verified;
-  logic        drained;
-  logic        epoch_stall;
-  logic        ckpt_valid;
-  logic        loads_idle;
-  logic        replay_active;
-  logic [4:0]  released_pending;
-  tcm_req_t    itcm_load_req;
-  logic        itcm_load_ready;
-  tcm_rsp_t    itcm_load_rsp;
-  tcm_req_t    dtcm_load_req;
-  logic        dtcm_load_ready;
-  tcm_rsp_t    dtcm_load_rsp;
-  tcm_req_t    itcm_drain_req;
-  logic        itcm_drain_ready;
-  tcm_req_t    dtcm_drain_req;
-  logic        dtcm_drain_ready;
-  reg_req_t    data_reg_req;
-  logic        data_reg_ready;
-  reg_rsp_t    data_reg_rsp;
-  ahb_req_t    ahb_req;
-  logic        ahb_ready;
-  ahb_rsp_t    ahb_rsp;
-  logic        dreq_ready;
-  drsp_t       drsp;
+  logic           core_flush;
+  logic           core_restart;
+  logic           rollback_req;
+  logic           rollback_done;
+  logic           recovery_busy;
+  logic           ckpt_close_req;
+  logic           all_verified;
+  logic           drained;
+  logic           epoch_stall;
+  logic           ckpt_valid;
+  logic           loads_idle;
+  logic           replay_active;
+  logic     [4:0] released_pending;
+  tcm_req_t       itcm_load_req;
+  logic           itcm_load_ready;
+  tcm_rsp_t       itcm_load_rsp;
+  tcm_req_t       dtcm_load_req;
+  logic           dtcm_load_ready;
+  tcm_rsp_t       dtcm_load_rsp;
+  tcm_req_t       itcm_drain_req;
+  logic           itcm_drain_ready;
+  tcm_req_t       dtcm_drain_req;
+  logic           dtcm_drain_ready;
+  reg_req_t       data_reg_req;
+  logic           data_reg_ready;
+  reg_rsp_t       data_reg_rsp;
+  ahb_req_t       ahb_req;
+  logic           ahb_ready;
+  ahb_rsp_t       ahb_rsp;
+  logic           dreq_ready;
+  drsp_t          drsp;
 
   dor_epoch_unit #(
-    .ItcmBytes (ItcmBytes),
-    .DtcmBytes (DtcmBytes)
+    .ItcmBytes(ItcmBytes),
+    .DtcmBytes(DtcmBytes)
   ) u_epoch_unit (
-    .clk_i              (clk_i),
-    .rst_ni             (core_rst_n),
-    .dreq_i             (main_out.dreq),
-    .dreq_ready_o       (dreq_ready),
-    .drsp_o             (drsp),
-    .kill_i             (main_out.kill),
-    .retire_i           (main_out.retire),
-    .sync_wait_i        (main_out.sync_wait),
-    .close_req_i        (ckpt_close_req),
-    .match_i            (match),
-    .vret_i             (vret),
-    .csr_ok_i           (csr_ok),
-    .rewind_i           (rewind),
-    .cfg_i              (sys_cfg),
-    .all_verified_o     (all_verified),
-    .drained_o          (drained),
-    .stall_o            (epoch_stall),
-    .commit_o           (commit),
-    .ckpt_valid_o       (ckpt_valid),
-    .loads_idle_o       (loads_idle),
-    .replay_active_o    (replay_active),
-    .released_pending_o (released_pending),
-    .itcm_load_req_o    (itcm_load_req),
-    .itcm_load_ready_i  (itcm_load_ready),
-    .itcm_load_rsp_i    (itcm_load_rsp),
-    .dtcm_load_req_o    (dtcm_load_req),
-    .dtcm_load_ready_i  (dtcm_load_ready),
-    .dtcm_load_rsp_i    (dtcm_load_rsp),
-    .itcm_drain_req_o   (itcm_drain_req),
-    .itcm_drain_ready_i (itcm_drain_ready),
-    .dtcm_drain_req_o   (dtcm_drain_req),
-    .dtcm_drain_ready_i (dtcm_drain_ready),
-    .reg_req_o          (data_reg_req),
-    .reg_ready_i        (data_reg_ready),
-    .reg_rsp_i          (data_reg_rsp),
-    .ahb_req_o          (ahb_req),
-    .ahb_ready_i        (ahb_ready),
-    .ahb_rsp_i          (ahb_rsp),
-    .err_replay_o       (err_events[ERR_REPLAY_DIV]),
-    .err_log_parity_o   (err_events[ERR_LOG_PARITY]),
-    .err_sb_uncommit_o  (err_events[ERR_SB_UNCOMMIT]),
-    .err_sb_commit_o    (err_events[ERR_SB_COMMIT])
+    .clk_i             (clk_i),
+    .rst_ni            (core_rst_n),
+    .dreq_i            (main_out.dreq),
+    .dreq_ready_o      (dreq_ready),
+    .drsp_o            (drsp),
+    .kill_i            (main_out.kill),
+    .retire_i          (main_out.retire),
+    .sync_wait_i       (main_out.sync_wait),
+    .close_req_i       (ckpt_close_req),
+    .match_i           (match),
+    .vret_i            (vret),
+    .csr_ok_i          (csr_ok),
+    .rewind_i          (rewind),
+    .cfg_i             (sys_cfg),
+    .all_verified_o    (all_verified),
+    .drained_o         (drained),
+    .stall_o           (epoch_stall),
+    .commit_o          (commit),
+    .ckpt_valid_o      (ckpt_valid),
+    .loads_idle_o      (loads_idle),
+    .replay_active_o   (replay_active),
+    .released_pending_o(released_pending),
+    .itcm_load_req_o   (itcm_load_req),
+    .itcm_load_ready_i (itcm_load_ready),
+    .itcm_load_rsp_i   (itcm_load_rsp),
+    .dtcm_load_req_o   (dtcm_load_req),
+    .dtcm_load_ready_i (dtcm_load_ready),
+    .dtcm_load_rsp_i   (dtcm_load_rsp),
+    .itcm_drain_req_o  (itcm_drain_req),
+    .itcm_drain_ready_i(itcm_drain_ready),
+    .dtcm_drain_req_o  (dtcm_drain_req),
+    .dtcm_drain_ready_i(dtcm_drain_ready),
+    .reg_req_o         (data_reg_req),
+    .reg_ready_i       (data_reg_ready),
+    .reg_rsp_i         (data_reg_rsp),
+    .ahb_req_o         (ahb_req),
+    .ahb_ready_i       (ahb_ready),
+    .ahb_rsp_i         (ahb_rsp),
+    .err_replay_o      (err_events[ERR_REPLAY_DIV]),
+    .err_log_parity_o  (err_events[ERR_LOG_PARITY]),
+    .err_sb_uncommit_o (err_events[ERR_SB_UNCOMMIT]),
+    .err_sb_commit_o   (err_events[ERR_SB_COMMIT])
   );
 
   // Recovery: checkpoint, retry and rollback
 
   dor_recovery_unit u_recovery_unit (
-    .clk_i              (clk_i),
-    .rst_ni             (core_rst_n),
-    .vret_i             (vret),
-    .flag_i             (flag),
-    .flag_pc_i          (flag_pc),
-    .commit_i           (commit),
-    .ckpt_valid_i       (ckpt_valid),
-    .loads_idle_i       (loads_idle),
-    .all_verified_i     (all_verified),
-    .m_csr_i            (main_out.csr),
-    .c_csr_i            (checker_out.csr),
-    .rollback_req_i     (rollback_req),
-    .inj_i              (inj.ckpt),
-    .flush_o            (core_flush),
-    .restore_o          (restore),
-    .restart_o          (core_restart),
-    .rewind_o           (rewind),
-    .rollback_done_o    (rollback_done),
-    .busy_o             (recovery_busy),
-    .ckpt_close_req_o   (ckpt_close_req),
-    .err_residue_o      (err_events[ERR_RESIDUE]),
-    .err_retry_limit_o  (err_events[ERR_RETRY_LIMIT]),
-    .err_vcopy_parity_o (err_events[ERR_VCOPY_PARITY]),
-    .err_ckpt_walk_o    (err_events[ERR_CKPT_WALK]),
-    .err_ckpt_restore_o (err_events[ERR_CKPT_RESTORE])
+    .clk_i             (clk_i),
+    .rst_ni            (core_rst_n),
+    .vret_i            (vret),
+    .flag_i            (flag),
+    .flag_pc_i         (flag_pc),
+    .commit_i          (commit),
+    .ckpt_valid_i      (ckpt_valid),
+    .loads_idle_i      (loads_idle),
+    .all_verified_i    (all_verified),
+    .m_csr_i           (main_out.csr),
+    .c_csr_i           (checker_out.csr),
+    .rollback_req_i    (rollback_req),
+    .inj_i             (inj.ckpt),
+    .flush_o           (core_flush),
+    .restore_o         (restore),
+    .restart_o         (core_restart),
+    .rewind_o          (rewind),
+    .rollback_done_o   (rollback_done),
+    .busy_o            (recovery_busy),
+    .ckpt_close_req_o  (ckpt_close_req),
+    .err_residue_o     (err_events[ERR_RESIDUE]),
+    .err_retry_limit_o (err_events[ERR_RETRY_LIMIT]),
+    .err_vcopy_parity_o(err_events[ERR_VCOPY_PARITY]),
+    .err_ckpt_walk_o   (err_events[ERR_CKPT_WALK]),
+    .err_ckpt_restore_o(err_events[ERR_CKPT_RESTORE])
   );
 
   // Main core inputs
@@ -342,14 +342,14 @@ module dor_dcls_top
   end
 
   // TCMs
-  tcm_req_t itcm_apb_req;
-  logic     itcm_apb_ready;
-  tcm_rsp_t itcm_apb_rsp;
-  tcm_req_t dtcm_apb_req;
-  logic     dtcm_apb_ready;
-  tcm_rsp_t dtcm_apb_rsp;
-  logic     dtcm_fetch_ready_unused;
-  tcm_rsp_t dtcm_fetch_rsp_unused;
+  tcm_req_t   itcm_apb_req;
+  logic       itcm_apb_ready;
+  tcm_rsp_t   itcm_apb_rsp;
+  tcm_req_t   dtcm_apb_req;
+  logic       dtcm_apb_ready;
+  tcm_rsp_t   dtcm_apb_rsp;
+  logic       dtcm_fetch_ready_unused;
+  tcm_rsp_t   dtcm_fetch_rsp_unused;
   err_event_t itcm_err_ue_load;
   err_event_t itcm_err_ce;
   err_event_t itcm_err_scrub_ue;
@@ -359,181 +359,180 @@ module dor_dcls_top
   err_event_t dtcm_err_scrub_ue;
 
   dor_tcm #(
-    .Bytes    (ItcmBytes),
-    .HasFetch (1'b1),
-    .BaseAddr (ItcmBase)
+    .Bytes   (ItcmBytes),
+    .HasFetch(1'b1),
+    .BaseAddr(ItcmBase)
   ) u_itcm (
-    .clk_i          (clk_i),
-    .rst_ni         (por_rst_n),
-    .fetch_req_i    (fetch_req),
-    .fetch_ready_o  (fetch_ready),
-    .fetch_rsp_o    (fetch_rsp),
-    .load_req_i     (itcm_load_req),
-    .load_ready_o   (itcm_load_ready),
-    .load_rsp_o     (itcm_load_rsp),
-    .drain_req_i    (itcm_drain_req),
-    .drain_ready_o  (itcm_drain_ready),
-    .apb_req_i      (itcm_apb_req),
-    .apb_ready_o    (itcm_apb_ready),
-    .apb_rsp_o      (itcm_apb_rsp),
-    .scrub_period_i (sys_cfg.itcm_scrub_period),
-    .inj_i          (inj.itcm),
-    .err_ue_fetch_o (err_events[ERR_ITCM_UE_FETCH]),
-    .err_ue_load_o  (itcm_err_ue_load),
-    .err_ce_o       (itcm_err_ce),
-    .err_scrub_ue_o (itcm_err_scrub_ue),
-    .init_done_o    (itcm_init_done)
+    .clk_i         (clk_i),
+    .rst_ni        (por_rst_n),
+    .fetch_req_i   (fetch_req),
+    .fetch_ready_o (fetch_ready),
+    .fetch_rsp_o   (fetch_rsp),
+    .load_req_i    (itcm_load_req),
+    .load_ready_o  (itcm_load_ready),
+    .load_rsp_o    (itcm_load_rsp),
+    .drain_req_i   (itcm_drain_req),
+    .drain_ready_o (itcm_drain_ready),
+    .apb_req_i     (itcm_apb_req),
+    .apb_ready_o   (itcm_apb_ready),
+    .apb_rsp_o     (itcm_apb_rsp),
+    .scrub_period_i(sys_cfg.itcm_scrub_period),
+    .inj_i         (inj.itcm),
+    .err_ue_fetch_o(err_events[ERR_ITCM_UE_FETCH]),
+    .err_ue_load_o (itcm_err_ue_load),
+    .err_ce_o      (itcm_err_ce),
+    .err_scrub_ue_o(itcm_err_scrub_ue),
+    .init_done_o   (itcm_init_done)
   );
 
   dor_tcm #(
-    .Bytes    (DtcmBytes),
-    .HasFetch (1'b0),
-    .BaseAddr (DtcmBase)
+    .Bytes   (DtcmBytes),
+    .HasFetch(1'b0),
+    .BaseAddr(DtcmBase)
   ) u_dtcm (
-    .clk_i          (clk_i),
-    .rst_ni         (por_rst_n),
-    .fetch_req_i    ('0),
-    .fetch_ready_o  (dtcm_fetch_ready_unused),
-    .fetch_rsp_o    (dtcm_fetch_rsp_unused),
-    .load_req_i     (dtcm_load_req),
-    .load_ready_o   (dtcm_load_ready),
-    .load_rsp_o     (dtcm_load_rsp),
-    .drain_req_i    (dtcm_drain_req),
-    .drain_ready_o  (dtcm_drain_ready),
-    .apb_req_i      (dtcm_apb_req),
-    .apb_ready_o    (dtcm_apb_ready),
-    .apb_rsp_o      (dtcm_apb_rsp),
-    .scrub_period_i (sys_cfg.dtcm_scrub_period),
-    .inj_i          (inj.dtcm),
-    .err_ue_fetch_o (dtcm_err_ue_fetch_unused),
-    .err_ue_load_o  (dtcm_err_ue_load),
-    .err_ce_o       (dtcm_err_ce),
-    .err_scrub_ue_o (dtcm_err_scrub_ue),
-    .init_done_o    (dtcm_init_done)
+    .clk_i         (clk_i),
+    .rst_ni        (por_rst_n),
+    .fetch_req_i   ('0),
+    .fetch_ready_o (dtcm_fetch_ready_unused),
+    .fetch_rsp_o   (dtcm_fetch_rsp_unused),
+    .load_req_i    (dtcm_load_req),
+    .load_ready_o  (dtcm_load_ready),
+    .load_rsp_o    (dtcm_load_rsp),
+    .drain_req_i   (dtcm_drain_req),
+    .drain_ready_o (dtcm_drain_ready),
+    .apb_req_i     (dtcm_apb_req),
+    .apb_ready_o   (dtcm_apb_ready),
+    .apb_rsp_o     (dtcm_apb_rsp),
+    .scrub_period_i(sys_cfg.dtcm_scrub_period),
+    .inj_i         (inj.dtcm),
+    .err_ue_fetch_o(dtcm_err_ue_fetch_unused),
+    .err_ue_load_o (dtcm_err_ue_load),
+    .err_ce_o      (dtcm_err_ce),
+    .err_scrub_ue_o(dtcm_err_scrub_ue),
+    .init_done_o   (dtcm_init_done)
   );
 
   // Both TCMs report through one source each; the ITCM wins a same-cycle tie
 
   assign err_events[ERR_DTCM_UE_LOAD] = itcm_err_ue_load.valid ? itcm_err_ue_load : dtcm_err_ue_load;
-  assign err_events[ERR_TCM_CE]       = itcm_err_ce.valid ? itcm_err_ce : dtcm_err_ce;
-  assign err_events[ERR_SCRUB_UE]     = itcm_err_scrub_ue.valid ? itcm_err_scrub_ue
-                                                                : dtcm_err_scrub_ue;
+  assign err_events[ERR_TCM_CE] = itcm_err_ce.valid ? itcm_err_ce : dtcm_err_ce;
+  assign err_events[ERR_SCRUB_UE] = itcm_err_scrub_ue.valid ? itcm_err_scrub_ue : dtcm_err_scrub_ue;
 
   // Buses
-  reg_req_t apb_reg_req;
-  logic     apb_reg_ready;
-  reg_rsp_t apb_reg_rsp;
+  reg_req_t                    apb_reg_req;
+  logic                        apb_reg_ready;
+  reg_rsp_t                    apb_reg_rsp;
   reg_req_t [NumDevBlocks-1:0] block_req;
   reg_rsp_t [NumDevBlocks-1:0] block_rsp;
 
   dor_apb_sub #(
-    .ItcmBytes (ItcmBytes),
-    .DtcmBytes (DtcmBytes)
+    .ItcmBytes(ItcmBytes),
+    .DtcmBytes(DtcmBytes)
   ) u_apb_sub (
-    .clk_i        (clk_i),
-    .rst_ni       (por_rst_n),
-    .psel_i       (psel_i),
-    .penable_i    (penable_i),
-    .pwrite_i     (pwrite_i),
-    .paddr_i      (paddr_i),
-    .pwdata_i     (pwdata_i),
-    .pstrb_i      (pstrb_i),
-    .pprot_i      (pprot_i),
-    .prdata_o     (prdata_o),
-    .pready_o     (pready_o),
-    .pslverr_o    (pslverr_o),
-    .itcm_req_o   (itcm_apb_req),
-    .itcm_ready_i (itcm_apb_ready),
-    .itcm_rsp_i   (itcm_apb_rsp),
-    .dtcm_req_o   (dtcm_apb_req),
-    .dtcm_ready_i (dtcm_apb_ready),
-    .dtcm_rsp_i   (dtcm_apb_rsp),
-    .reg_req_o    (apb_reg_req),
-    .reg_ready_i  (apb_reg_ready),
-    .reg_rsp_i    (apb_reg_rsp)
+    .clk_i       (clk_i),
+    .rst_ni      (por_rst_n),
+    .psel_i      (psel_i),
+    .penable_i   (penable_i),
+    .pwrite_i    (pwrite_i),
+    .paddr_i     (paddr_i),
+    .pwdata_i    (pwdata_i),
+    .pstrb_i     (pstrb_i),
+    .pprot_i     (pprot_i),
+    .prdata_o    (prdata_o),
+    .pready_o    (pready_o),
+    .pslverr_o   (pslverr_o),
+    .itcm_req_o  (itcm_apb_req),
+    .itcm_ready_i(itcm_apb_ready),
+    .itcm_rsp_i  (itcm_apb_rsp),
+    .dtcm_req_o  (dtcm_apb_req),
+    .dtcm_ready_i(dtcm_apb_ready),
+    .dtcm_rsp_i  (dtcm_apb_rsp),
+    .reg_req_o   (apb_reg_req),
+    .reg_ready_i (apb_reg_ready),
+    .reg_rsp_i   (apb_reg_rsp)
   );
 
   dor_regbus u_regbus (
-    .clk_i        (clk_i),
-    .rst_ni       (por_rst_n),
-    .data_req_i   (data_reg_req),
-    .data_ready_o (data_reg_ready),
-    .data_rsp_o   (data_reg_rsp),
-    .apb_req_i    (apb_reg_req),
-    .apb_ready_o  (apb_reg_ready),
-    .apb_rsp_o    (apb_reg_rsp),
-    .block_req_o  (block_req),
-    .block_rsp_i  (block_rsp)
+    .clk_i       (clk_i),
+    .rst_ni      (por_rst_n),
+    .data_req_i  (data_reg_req),
+    .data_ready_o(data_reg_ready),
+    .data_rsp_o  (data_reg_rsp),
+    .apb_req_i   (apb_reg_req),
+    .apb_ready_o (apb_reg_ready),
+    .apb_rsp_o   (apb_reg_rsp),
+    .block_req_o (block_req),
+    .block_rsp_i (block_rsp)
   );
 
   dor_ahb_mgr u_ahb_mgr (
-    .clk_i         (clk_i),
-    .rst_ni        (core_rst_n),
-    .req_i         (ahb_req),
-    .ready_o       (ahb_ready),
-    .rsp_o         (ahb_rsp),
-    .timeout_i     (sys_cfg.ahb_timeout),
-    .haddr_o       (haddr_o),
-    .htrans_o      (htrans_o),
-    .hwrite_o      (hwrite_o),
-    .hsize_o       (hsize_o),
-    .hburst_o      (hburst_o),
-    .hprot_o       (hprot_o),
-    .hmastlock_o   (hmastlock_o),
-    .hwdata_o      (hwdata_o),
-    .hrdata_i      (hrdata_i),
-    .hready_i      (hready_i),
-    .hresp_i       (hresp_i),
-    .err_store_o   (err_events[ERR_AHB_STORE]),
-    .err_timeout_o (err_events[ERR_AHB_TIMEOUT])
+    .clk_i        (clk_i),
+    .rst_ni       (core_rst_n),
+    .req_i        (ahb_req),
+    .ready_o      (ahb_ready),
+    .rsp_o        (ahb_rsp),
+    .timeout_i    (sys_cfg.ahb_timeout),
+    .haddr_o      (haddr_o),
+    .htrans_o     (htrans_o),
+    .hwrite_o     (hwrite_o),
+    .hsize_o      (hsize_o),
+    .hburst_o     (hburst_o),
+    .hprot_o      (hprot_o),
+    .hmastlock_o  (hmastlock_o),
+    .hwdata_o     (hwdata_o),
+    .hrdata_i     (hrdata_i),
+    .hready_i     (hready_i),
+    .hresp_i      (hresp_i),
+    .err_store_o  (err_events[ERR_AHB_STORE]),
+    .err_timeout_o(err_events[ERR_AHB_TIMEOUT])
   );
 
   // Interrupts
   logic [NumExtIrq-1:0] irq_sync;
-  logic [NumIrq-1:0]    irq_sources;
+  logic [   NumIrq-1:0] irq_sources;
   logic                 irq_sample;
   logic                 irq_frame;
   logic                 irq_actuator;
   logic                 irq_safety;
 
   dor_sync #(
-    .Width (NumExtIrq)
+    .Width(NumExtIrq)
   ) u_irq_sync (
-    .clk_i  (clk_i),
-    .rst_ni (por_rst_n),
-    .d_i    (irq_i),
-    .q_o    (irq_sync)
+    .clk_i (clk_i),
+    .rst_ni(por_rst_n),
+    .d_i   (irq_i),
+    .q_o   (irq_sync)
   );
 
   always_comb begin
-    irq_sources     = '0;
-    irq_sources[0]  = tick;
-    irq_sources[1]  = irq_sample;
-    irq_sources[2]  = irq_frame;
-    irq_sources[3]  = irq_actuator;
-    irq_sources[4]  = irq_safety;
-    irq_sources[5]  = err_events[ERR_AHB_STORE].valid;
+    irq_sources                            = '0;
+    irq_sources[0]                         = tick;
+    irq_sources[1]                         = irq_sample;
+    irq_sources[2]                         = irq_frame;
+    irq_sources[3]                         = irq_actuator;
+    irq_sources[4]                         = irq_safety;
+    irq_sources[5]                         = err_events[ERR_AHB_STORE].valid;
     irq_sources[NumIrq-1:NumIrq-NumExtIrq] = irq_sync;
   end
 
   dor_vic u_vic (
-    .clk_i     (clk_i),
-    .rst_ni    (por_rst_n),
-    .reg_req_i (block_req[DEV_VIC]),
-    .reg_rsp_o (block_rsp[DEV_VIC]),
-    .src_i     (irq_sources),
-    .vret_i    (vret),
-    .mask_i    (replay_active),
-    .irq_o     (irq)
+    .clk_i    (clk_i),
+    .rst_ni   (por_rst_n),
+    .reg_req_i(block_req[DEV_VIC]),
+    .reg_rsp_o(block_rsp[DEV_VIC]),
+    .src_i    (irq_sources),
+    .vret_i   (vret),
+    .mask_i   (replay_active),
+    .irq_o    (irq)
   );
 
   dor_cycle_timer u_cycle_timer (
-    .clk_i     (clk_i),
-    .rst_ni    (por_rst_n),
-    .reg_req_i (block_req[DEV_TIMER]),
-    .reg_rsp_o (block_rsp[DEV_TIMER]),
-    .tick_o    (tick),
-    .time_o    (timestamp)
+    .clk_i    (clk_i),
+    .rst_ni   (por_rst_n),
+    .reg_req_i(block_req[DEV_TIMER]),
+    .reg_rsp_o(block_rsp[DEV_TIMER]),
+    .tick_o   (tick),
+    .time_o   (timestamp)
   );
 
   // Safety manager and system registers
@@ -542,82 +541,82 @@ module dor_dcls_top
   logic core_reset_start;
 
   dor_safety_unit #(
-    .Build (Build)
+    .Build(Build)
   ) u_safety_unit (
-    .clk_i              (clk_i),
-    .rst_ni             (por_rst_n),
-    .reg_req_i          (block_req[DEV_SAFETY]),
-    .reg_rsp_o          (block_rsp[DEV_SAFETY]),
-    .err_i              (err_events),
-    .time_i             (timestamp),
-    .tick_i             (tick),
-    .ckpt_valid_i       (ckpt_valid),
-    .commit_i           (commit),
-    .rollback_done_i    (rollback_done),
-    .released_pending_i (released_pending),
-    .rollback_req_o     (rollback_req),
-    .core_reset_req_o   (core_reset_req),
-    .safe_mode_o        (safe_mode),
-    .inj_o              (inj),
-    .fault_o            (fault),
-    .irq_o              (irq_safety),
-    .core_reset_start_o (core_reset_start)
+    .clk_i             (clk_i),
+    .rst_ni            (por_rst_n),
+    .reg_req_i         (block_req[DEV_SAFETY]),
+    .reg_rsp_o         (block_rsp[DEV_SAFETY]),
+    .err_i             (err_events),
+    .time_i            (timestamp),
+    .tick_i            (tick),
+    .ckpt_valid_i      (ckpt_valid),
+    .commit_i          (commit),
+    .rollback_done_i   (rollback_done),
+    .released_pending_i(released_pending),
+    .rollback_req_o    (rollback_req),
+    .core_reset_req_o  (core_reset_req),
+    .safe_mode_o       (safe_mode),
+    .inj_o             (inj),
+    .fault_o           (fault),
+    .irq_o             (irq_safety),
+    .core_reset_start_o(core_reset_start)
   );
 
   dor_sys_regs #(
-    .Build (Build)
+    .Build(Build)
   ) u_sys_regs (
-    .clk_i           (clk_i),
-    .rst_ni          (por_rst_n),
-    .reg_req_i       (block_req[DEV_SYS]),
-    .reg_rsp_o       (block_rsp[DEV_SYS]),
-    .retry_i         (err_events[ERR_RESIDUE].valid),
-    .rollback_i      (rollback_req),
-    .core_reset_i    (core_reset_start),
-    .epoch_commit_i  (commit.valid),
-    .safe_mode_i     (safe_mode),
-    .core_in_reset_i (!core_rst_n),
-    .fault_i         (fault),
-    .recovering_i    (recovery_busy),
-    .sys_cfg_o       (sys_cfg)
+    .clk_i          (clk_i),
+    .rst_ni         (por_rst_n),
+    .reg_req_i      (block_req[DEV_SYS]),
+    .reg_rsp_o      (block_rsp[DEV_SYS]),
+    .retry_i        (err_events[ERR_RESIDUE].valid),
+    .rollback_i     (rollback_req),
+    .core_reset_i   (core_reset_start),
+    .epoch_commit_i (commit.valid),
+    .safe_mode_i    (safe_mode),
+    .core_in_reset_i(!core_rst_n),
+    .fault_i        (fault),
+    .recovering_i   (recovery_busy),
+    .sys_cfg_o      (sys_cfg)
   );
 
   // Periphery
   dor_sensor_unit #(
-    .NumSpi  (NumSpi),
-    .NumGyro (NumGyro),
-    .NumUart (NumUart)
+    .NumSpi (NumSpi),
+    .NumGyro(NumGyro),
+    .NumUart(NumUart)
   ) u_sensor_unit (
-    .clk_i        (clk_i),
-    .rst_ni       (por_rst_n),
-    .tick_i       (tick),
-    .time_i       (timestamp),
-    .reg_req_i    (block_req[DEV_SENSOR]),
-    .reg_rsp_o    (block_rsp[DEV_SENSOR]),
-    .spi_sclk_o   (spi_sclk_o),
-    .spi_cs_no    (spi_cs_no),
-    .spi_mosi_o   (spi_mosi_o),
-    .spi_miso_i   (spi_miso_i),
-    .uart_rx_i    (uart_rx_i),
-    .inj_i        (inj.sensor),
-    .irq_sample_o (irq_sample),
-    .irq_frame_o  (irq_frame)
+    .clk_i       (clk_i),
+    .rst_ni      (por_rst_n),
+    .tick_i      (tick),
+    .time_i      (timestamp),
+    .reg_req_i   (block_req[DEV_SENSOR]),
+    .reg_rsp_o   (block_rsp[DEV_SENSOR]),
+    .spi_sclk_o  (spi_sclk_o),
+    .spi_cs_no   (spi_cs_no),
+    .spi_mosi_o  (spi_mosi_o),
+    .spi_miso_i  (spi_miso_i),
+    .uart_rx_i   (uart_rx_i),
+    .inj_i       (inj.sensor),
+    .irq_sample_o(irq_sample),
+    .irq_frame_o (irq_frame)
   );
 
   dor_actuator_unit #(
-    .NumWheel (NumWheel),
-    .NumMtq   (NumMtq)
+    .NumWheel(NumWheel),
+    .NumMtq  (NumMtq)
   ) u_actuator_unit (
-    .clk_i           (clk_i),
-    .rst_ni          (por_rst_n),
-    .reg_req_i       (block_req[DEV_ACTUATOR]),
-    .reg_rsp_o       (block_rsp[DEV_ACTUATOR]),
-    .safe_mode_i     (safe_mode),
-    .wheel_tx_o      (wheel_tx_o),
-    .wheel_inhibit_o (wheel_inhibit_o),
-    .mtq_gate_o      (mtq_gate_o),
-    .err_o           (err_events[ERR_ACT_CHECK]),
-    .irq_o           (irq_actuator)
+    .clk_i          (clk_i),
+    .rst_ni         (por_rst_n),
+    .reg_req_i      (block_req[DEV_ACTUATOR]),
+    .reg_rsp_o      (block_rsp[DEV_ACTUATOR]),
+    .safe_mode_i    (safe_mode),
+    .wheel_tx_o     (wheel_tx_o),
+    .wheel_inhibit_o(wheel_inhibit_o),
+    .mtq_gate_o     (mtq_gate_o),
+    .err_o          (err_events[ERR_ACT_CHECK]),
+    .irq_o          (irq_actuator)
   );
 
   // Sources raised inside the safety manager itself
@@ -628,9 +627,9 @@ module dor_dcls_top
   assign err_events[ERR_INJECT]        = '0;
 
   // Status
-  assign safe_mode_o  = safe_mode;
-  assign core_reset_o = !core_rst_n;
-  assign fault_o      = fault;
+  assign safe_mode_o                   = safe_mode;
+  assign core_reset_o                  = !core_rst_n;
+  assign fault_o                       = fault;
 
   `DOR_ASSERT_KNOWN(safe_mode_known, safe_mode_o, clk_i, por_rst_n)
   `DOR_ASSERT(inhibit_in_safe_mode, safe_mode_o |-> &wheel_inhibit_o, clk_i, por_rst_n)
