@@ -13,7 +13,7 @@ TESTS :=
 KNOWN_FAILURES :=
 include $(sort $(wildcard dv/*/unit.mk))
 
-.PHONY: all lint test elab model clean lint-mutant $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: all lint test elab model formal mutants format clean lint-mutant $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint test elab
 
@@ -45,6 +45,20 @@ lint-mutant:
 
 model:
 	$(MAKE) -C model
+
+formal:
+	$(MAKE) -C formal
+
+# Planted bugs of the units whose own tests pass; MUTANT_WAIVED lists survivors with a reason
+# in the planted-bug table
+MUTANT_UNITS  ?= core mem epoch recovery bus safety sensor actuator
+MUTANT_WAIVED ?=
+mutants:
+	@MUTANT_UNITS="$(MUTANT_UNITS)" MUTANT_WAIVED="$(MUTANT_WAIVED)" BUILD_DIR=$(BUILD_DIR) \
+	  bash dv/mutants/run.sh
+
+format:
+	verible-verilog-format --flagfile=rtl/verible_format.flags --inplace $(wildcard rtl/*/*.sv)
 
 clean:
 	rm -rf $(BUILD_DIR)
