@@ -4,6 +4,7 @@ BUILDS    := large small
 SEED      ?= 1
 
 include tools/tools.mk
+include tools/synth.mk
 
 VERILATOR ?= verilator
 SLANG     ?= slang

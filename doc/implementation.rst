@@ -1,0 +1,461 @@
+Implementation
+==============
+
+Doric-DCLS is implemented on IHP SG13G2 with one 64 MHz clock (15.625 ns). Setup is timed at the
+slow corner (1.08 V, 125 C) and hold at the fast corner (1.32 V, -40 C). Both TCMs are built from
+the PDK's SRAM macros ``RM_IHPSG13_1P_8192x32_c4`` (data) and
+``RM_IHPSG13_1P_4096x8_c3_bm_bist`` (check bits), which ``dor_sram_wrap`` selects when
+``SYNTHESIS`` is defined. The README in ``tools/`` lists the tool behind each step and its
+version.
+
+Synthesis
+---------
+
+How to run it
+~~~~~~~~~~~~~
+
+``make synth`` synthesizes ``dor_dcls_top`` of the large build against the slow-corner Liberty of
+the standard cells and both macros, with the technology and cell LEF for the wire estimate.
+``make synth BUILD=small`` does the same for the small build. ``make synth-units`` synthesizes
+every design unit on its own, and ``make synth-dor_core`` (or any other unit name) one unit.
+The units and the small build's parameters are listed in ``syn/units.mk``. Each run writes into
+``build/synth/<build>/<module>/``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - File
+     - Contents
+   * - ``netlist.v``
+     - Flat gate-level netlist
+   * - ``summary.txt``
+     - Cells, registers, area, the ten worst paths (start, end, slack, cells on the path) and
+       the layout estimate
+   * - ``timing.rpt``
+     - The ten worst setup paths in full
+   * - ``estimate.txt``
+     - The latest paths of each kind by the layout estimate, and the largest operators
+   * - ``cells.txt``, ``endpoints.txt``
+     - Cell usage, and the 200 worst endpoints
+
+Constraints
+~~~~~~~~~~~
+
+All runs read one constraint file, ``syn/dor_dcls_top.sdc``. It sets the 15.625 ns clock with
+0.25 ns of uncertainty, gives every data input and output a maximum external delay of 40 % of
+the period (6.25 ns) and a minimum of 0.5 ns, loads every output with 20 fF and drives every
+input from ``sg13g2_buf_4``. The reset input is asynchronous and synchronized inside the block,
+so paths from ``rst_ni`` are false.
+
+Unit runs apply the same file to the unit's own ports. A unit port is therefore given 40 % of
+the period outside the unit, whatever sits behind it at the top level. This is pessimistic where
+the neighbour drives or samples the port from a register, and it cannot see a path that runs
+combinationally through two units. Those paths are timed only by the top-level run. The same
+holds for reset release: a unit's reset port is false, so the recovery checks from the reset
+synchronizer and from the core complex's registered reset are timed only in the top.
+
+Reading the slack figures
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Synthesis gives two setup figures, and they differ a lot on large blocks.
+
+* The layout estimate places the netlist roughly and adds wires, a clock tree and port buffers.
+  Synthesis sizes the logic against it, so this is the figure we judge a netlist by.
+* The netlist slack in ``summary.txt`` and ``timing.rpt`` times the netlist as written, with an
+  ideal clock, wire loads from fan-out alone and no repair. It is useful to find deep logic, but
+  it is pessimistic. On the top it reports -4.19 ns on a sensor-unit health counter path that
+  closes with 3.8 ns to spare in the unit's layout.
+
+Layout (below) is the sign-off figure.
+
+Results
+~~~~~~~
+
+Large build, ``make synth`` and ``make synth-units``. Area is in square micrometres and includes
+the SRAM macros.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 12 12 14 17 17
+
+   * - Module
+     - Cells
+     - Registers
+     - Area
+     - Estimated slack (ns)
+     - Netlist slack (ns)
+   * - ``dor_dcls_top``
+     - 231,985
+     - 32,123
+     - 8,362,724
+     - 0.10
+     - -4.19
+   * - ``dor_core``
+     - 35,837
+     - 3,024
+     - 464,125
+     - -3.37
+     - -3.29
+   * - ``dor_lockstep``
+     - 4,615
+     - 2,266
+     - 137,430
+     - 0.00
+     - -0.29
+   * - ``dor_recovery_unit``
+     - 39,596
+     - 3,600
+     - 518,689
+     - 0.05
+     - 0.07
+   * - ``dor_epoch_unit``
+     - 31,705
+     - 4,750
+     - 484,790
+     - 0.08
+     - -0.33
+   * - ``dor_tcm`` (64 KiB, six macros)
+     - 2,092
+     - 218
+     - 2,493,486
+     - 0.36
+     - 0.13
+   * - ``dor_safety_unit``
+     - 34,029
+     - 8,279
+     - 654,854
+     - 0.13
+     - -1.57
+   * - ``dor_sensor_unit``
+     - 24,521
+     - 4,785
+     - 420,097
+     - 0.10
+     - -0.96
+   * - ``dor_actuator_unit``
+     - 9,644
+     - 1,197
+     - 137,903
+     - 0.02
+     - -1.27
+
+Small build, ``make synth BUILD=small`` and ``make synth-units BUILD=small``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 12 12 14 17 17
+
+   * - Module
+     - Cells
+     - Registers
+     - Area
+     - Estimated slack (ns)
+     - Netlist slack (ns)
+   * - ``dor_dcls_top``
+     - 169,778
+     - 23,988
+     - 4,998,047
+     - 0.14
+     - -3.11
+   * - ``dor_core``
+     - 36,102
+     - 3,024
+     - 466,203
+     - -3.04
+     - -3.26
+   * - ``dor_lockstep`` (no comparator)
+     - 704
+     - 256
+     - 16,605
+     - 5.00
+     - 5.26
+   * - ``dor_recovery_unit``
+     - 39,596
+     - 3,600
+     - 518,689
+     - 0.05
+     - 0.07
+   * - ``dor_epoch_unit``
+     - 31,642
+     - 4,750
+     - 482,186
+     - 0.00
+     - -0.26
+   * - ``dor_tcm`` (32 KiB, three macros)
+     - 1,937
+     - 215
+     - 1,259,328
+     - 0.07
+     - -0.82
+   * - ``dor_safety_unit``
+     - 35,029
+     - 8,279
+     - 657,795
+     - 0.08
+     - -1.77
+   * - ``dor_sensor_unit``
+     - 12,348
+     - 2,538
+     - 214,929
+     - 0.02
+     - -0.31
+   * - ``dor_actuator_unit``
+     - 2,876
+     - 398
+     - 42,974
+     - 0.11
+     - -0.34
+
+The top-level netlist of either build meets the clock by the layout estimate. Its latest paths
+run from the checker core's load-response count through the operand bypass into its multiplier
+(0.10 ns to spare), from the data router's ``head_q`` through the load response into
+``u_core_main.mem_q`` (0.28 ns), and through the wheel slew limit of ``u_actuator_unit``
+(0.29 ns).
+
+Failing paths
+~~~~~~~~~~~~~
+
+Only ``dor_core`` misses the clock. The table lists its failing paths after layout at the slow
+corner. The cell counts include the port buffers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 8 12 32
+
+   * - Start
+     - End
+     - Cells
+     - Slack (ns)
+     - What the path does
+   * - ``drsp_i`` (load data)
+     - ``dreq_o`` bit 0 (``addr_ok``)
+     - 39
+     - -1.94
+     - Load data bypassed into EX, then the address and operand residue checks
+   * - ``drsp_i`` (load data)
+     - ``dreq_o`` bit 82 (``valid``)
+     - 38
+     - -1.93
+     - Issue of a load that waited for the previous load's data
+   * - ``drsp_i`` (load data)
+     - ``retire_o`` bits 73 and 74 (write-data residue)
+     - 22
+     - -0.88
+     - Residue of the load result, formed in the cycle the load retires
+   * - ``drsp_i`` (``err``)
+     - ``retire_o`` bits 136 to 146 (next PC)
+     - 25
+     - -0.61
+     - Next PC of a load that takes an access fault
+   * - ``u_csr.state_q[225]`` (``pmpaddr``)
+     - ``fetch_req_o`` bit 32 (``valid``)
+     - 45
+     - -0.40
+     - PMP match of the fetch address gating the fetch request
+   * - ``drsp_i`` (load data)
+     - ``mem_q[0]``
+     - 60
+     - -0.34
+     - Load data through the bypass into the MEM-stage register
+
+The first four rows and the last start at the load response port. With the unit constraints the
+response arrives 6.25 ns into the cycle and a request must leave by about 9.1 ns, so less than
+3 ns are left for logic that takes about 5 ns. At the top level ``drsp`` comes from the epoch
+unit's data router and ``dreq`` goes back into it, so the first two rows close a loop of router,
+core and store-buffer lookup within one cycle. The top-level estimate meets every path, this loop
+included, but no layout has timed it yet. Registering ``addr_ok`` and the load residue after the
+bypass, or checking the request residue from the operands before the bypass, would remove the
+port-to-port path. The PMP path reaches the ITCM request at the top level, where the TCM's
+arbitration and the macro's address setup follow it.
+
+The core's register-to-register paths meet the clock after layout. The worst are
+``u_fetch.head_q`` to ``ex_q`` (decode into EX, 50 cells, 0.52 ns to spare) and
+``u_mul.partial_low_q`` to ``wb_q`` (multiplier sum into writeback, 74 cells, 0.56 ns).
+
+Synthesis warns that ``dor_checkpoint`` reads ``copy.csr`` at an index that can pass the end of
+the vector (the parity walker and the fault injector). Simulation gives x there while the netlist
+gives any value. The reads are guarded by the entry range, so no reachable state is affected, but
+an explicit bound on the index would remove the warning.
+
+Layout
+------
+
+``make pnr`` takes each unit in ``PNR_UNITS`` (``syn/units.mk``) from a fresh netlist through
+OpenROAD-flow-scripts on the ihp-sg13g2 platform, with the router in place of OpenROAD, to GDS.
+``make pnr-dor_tcm`` runs one unit and ``BUILD=small`` the small build. The top is about 232,000
+cells, above the specification's limit of 40,000 cells for one layout run, so the flow runs unit
+by unit from one configuration (``syn/orfs/config.mk``) and one constraint file. Results go
+to ``build/pnr/<build>/<unit>/``, with ``summary.txt`` holding the figures below. ``make pnr`` is
+not part of CI.
+
+The set-up follows the platform's defaults, with these additions:
+
+* corners ``slow`` and ``fast``, each with the macros' Liberty of the same corner;
+* a hold margin of 0.2 ns, so hold repair works at both corners;
+* a macro power grid (``syn/orfs/pdn.tcl``), in which horizontal Metal5 straps cross the vertical
+  Metal4 pins of ``VDD!``, ``VDDARRAY!`` and ``VSS!`` and are tied up to the core's TopMetal1
+  straps;
+* standard-cell rows cut 6 um clear of each macro (``syn/orfs/tapcell.tcl``). With the
+  platform's default a rail segment under the 8192x32 macro had no via up to the straps;
+* filler cells only, because decap cells break rule M1.b beside the macros;
+* for ``dor_tcm``, a fixed die (2,600 by 1,500 um for 64 KiB, 2,100 by 900 um for 32 KiB) with
+  20 um macro halos, and the macro placer choosing the macro positions.
+
+The per-corner slacks in the table come from a separate static timing run on the final netlist
+and its extracted parasitics (``syn/orfs/corner_timing.tcl``). Large build unless stated.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 12 9 9 9 9 9 9
+
+   * - Unit
+     - Instances
+     - Core area (um2)
+     - Nets unrouted
+     - Router DRC
+     - Setup slow (ns)
+     - Hold slow (ns)
+     - Setup fast (ns)
+     - Hold fast (ns)
+   * - ``dor_core``
+     - 44,939
+     - 1,156,310
+     - 0
+     - 0
+     - -1.94
+     - 0.45
+     - 0.96
+     - 0.19
+   * - ``dor_lockstep``
+     - 10,166
+     - 340,889
+     - 0
+     - 0
+     - 2.47
+     - 0.21
+     - 6.50
+     - 0.18
+   * - ``dor_recovery_unit``
+     - 49,724
+     - 1,295,430
+     - 0
+     - 0
+     - 1.06
+     - 0.34
+     - 2.16
+     - 0.18
+   * - ``dor_epoch_unit``
+     - 40,337
+     - 1,206,520
+     - 0
+     - 0
+     - 0.85
+     - 0.36
+     - 2.06
+     - 0.17
+   * - ``dor_tcm`` (64 KiB)
+     - 3,397
+     - 3,648,000
+     - 0
+     - 0
+     - 0.57
+     - 0.13
+     - 1.97
+     - 0.17
+   * - ``dor_tcm`` (32 KiB, small)
+     - 2,870
+     - 1,711,480
+     - 0
+     - 0
+     - 0.80
+     - 0.15
+     - 2.06
+     - 0.15
+   * - ``dor_safety_unit``
+     - 49,947
+     - 1,634,360
+     - 0
+     - 0
+     - 2.14
+     - 0.27
+     - 6.36
+     - 0.17
+   * - ``dor_sensor_unit``
+     - 32,039
+     - 1,045,420
+     - 0
+     - 0
+     - 3.81
+     - 0.31
+     - 7.05
+     - 0.16
+   * - ``dor_actuator_unit``
+     - 11,578
+     - 341,448
+     - 0
+     - 0
+     - 2.19
+     - 0.23
+     - 2.60
+     - 0.16
+
+Instances include the buffers, clock tree and tie cells that layout adds, but not fill cells.
+Every unit routes with no DRC violation and no antenna violation. Every unit but ``dor_core``
+meets setup and hold at both corners. The core misses setup at the slow corner by 1.94 ns on the
+paths described above. Each unit took one to three minutes on eight cores.
+
+Equivalence
+-----------
+
+``make equiv`` proves the synthesized netlist of each unit in ``EQUIV_UNITS`` equal to its RTL,
+with synthesis writing its inner stages as hints for the proof. ``make equiv-dor_core`` runs
+one unit, and ``make equiv-routed-dor_tcm`` proves the routed netlist that ``make pnr-dor_tcm``
+left. Macros are compared at their pins. Registers are matched freely rather than one to one,
+and the result holds from every power-up state of the netlist.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Unit
+     - Synthesized netlist
+     - Routed netlist
+   * - ``dor_core``
+     - proved
+     - proved
+   * - ``dor_lockstep``
+     - proved
+     - not run
+   * - ``dor_recovery_unit``
+     - proved
+     - not run
+   * - ``dor_epoch_unit``
+     - proved
+     - not run
+   * - ``dor_tcm`` (64 KiB)
+     - proved
+     - proved
+   * - ``dor_safety_unit``
+     - proved
+     - not run
+   * - ``dor_sensor_unit``
+     - proved
+     - not run
+   * - ``dor_actuator_unit``
+     - proved
+     - proved
+
+Each proof took under a minute.
+
+What was not run
+----------------
+
+* Layout of the whole top, which is too large for one flow run. The units are laid out
+  separately, so paths between units are timed only by the top-level synthesis estimate.
+* KLayout DRC and LVS on the merged GDS. The router's own DRC count is the only physical check
+  so far.
+* Simulation of the synthesized netlist (one top-level test, and leaving reset from unknown
+  state with every control output known).
+* Equivalence of the routed netlists of the lockstep, recovery, epoch, safety and sensor units,
+  and of any small-build netlist.
