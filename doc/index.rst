@@ -1,0 +1,14 @@
+Doric-DCLS
+==========
+
+.. toctree::
+   :maxdepth: 2
+
+   design
+   interface
+   design_review
+   protocol_model
+   verification
+   formal
+   coverage
+   implementation
