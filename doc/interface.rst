@@ -198,7 +198,45 @@ The device region holds one 4 KiB block per unit.
      - Wheel commands, magnetorquer duties, limits and release.
 
 An access to an unpopulated block or offset answers with an error (an access fault for the core,
-PSLVERR for the APB).
+PSLVERR for the APB). Every register answers one cycle after the register fabric presents the
+request. The register tables, with offsets, fields, access, reset values and side effects, are
+part of this interface and stand in the chapter of each block:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Register tables
+     - C header
+   * - SYS
+     - :doc:`units/system`, section System registers
+     - ``sw/include/dor_sys.h``
+   * - SAFETY
+     - :doc:`units/safety`, section Registers
+     - ``sw/include/dor_safety.h``
+   * - VIC
+     - :doc:`units/system`, section Interrupt controller
+     - ``sw/include/dor_vic.h``
+   * - TIMER
+     - :doc:`units/system`, section Control-cycle timer
+     - ``sw/include/dor_timer.h``
+   * - SENSOR
+     - :doc:`units/sensor`, section Registers
+     - ``sw/include/dor_sensor.h``
+   * - ACTUATOR
+     - :doc:`units/actuator`, section Registers
+     - ``sw/include/dor_actuator.h``
+
+``sw/include/dor_regs.h`` holds the block bases and includes the six block headers.
+
+Start-up
+--------
+
+After ``rst_ni`` is released, both TCMs clear their arrays to the all-zero codeword, which takes
+8,192 cycles. Until then every TCM access from the APB waits (``pready_o`` low). Register
+accesses are served at once. The core complex stays in reset until the TCMs are clear and the
+host has written 1 to SYS.RUN (offset 0x024), so the host loads the program image over the APB
+first and then sets RUN. Only an APB write changes RUN.
 
 Interrupts
 ----------
@@ -276,5 +314,9 @@ give the cycle-level detail.
        granted between its read and its write.
    * - Core load and core fetch on the ITCM
      - The load is served first. The fetch waits.
-   * - APB read of a word with a drain in flight
-     - Either the old or the new word is returned, never a mixture.
+   * - Any read of a TCM word with a write in flight
+     - Every access sees all writes granted before it, in grant order. A read granted while a
+       read-modify-write or correction rewrite of the word is under way gets the new data.
+   * - Host and core both starting a TCM or register access in one cycle
+     - The core side is served first. The APB waits, but never more than the hold-off bound of
+       its target (21 cycles at a TCM, 16 at the register fabric).
