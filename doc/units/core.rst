@@ -70,9 +70,11 @@ two-entry shift register, because its response arrives exactly two cycles after
 acceptance. The returned parcels go into an eight-entry buffer. Decode takes
 one parcel for a compressed instruction and two for a 32-bit one, so a 32-bit
 instruction that starts in the second half of a word costs nothing extra when
-both words are already in the buffer. A fetch outside the ITCM or refused by the
-PMP is not sent. The buffer receives faulting parcels in its place and the
-instruction traps when it reaches decode.
+both words are already in the buffer. A fetch outside the ITCM is not sent. A
+fetch that the PMP refuses is sent all the same, because the PMP compare is too
+slow to gate the request, and its word is dropped when it returns. In both cases
+the buffer receives faulting parcels and the instruction traps when it reaches
+decode.
 
 ID expands, decodes, reads the register file and, when nothing holds it, issues
 the instruction into EX. An instruction gets its tag when it enters EX. Tags are
@@ -86,7 +88,10 @@ it is done. The multiplier takes its operands in EX and delivers in MEM.
 
 WB formats load data (alignment, sign extension, fresh residue), writes the
 register file and drives ``retire_o``. It also takes traps, writes CSRs and
-redirects fetch after every serializing instruction.
+redirects fetch after every serializing instruction. The residue of a loaded
+value is the sum of the residues of the bytes it takes from the word, since sign
+fill adds 2^32 - 2^8 or 2^32 - 2^16, and both are 0 modulo 3. It is formed from
+the raw response in parallel with the alignment, to keep it short.
 
 Hazards
 -------
@@ -96,14 +101,24 @@ register read in ID in the same cycle. While EX holds, it keeps capturing its
 bypassed operands, so a producer may leave the pipeline under a waiting
 consumer. Two kinds of producer need a stall of the consumer.
 
-=================================  ========================================
+=================================  ==============================================
 Producer in EX                     Cost to the next dependent instruction
-=================================  ========================================
+=================================  ==============================================
 ALU, shift, jump link, CSR read    none
-load, counter CSR read             one cycle (more while the load is waiting)
+load, counter CSR read             one cycle, two for an address operand
+                                   (more while the load is waiting)
 multiply                           one cycle
 divide                             EX held for about 20 cycles
-=================================  ========================================
+=================================  ==============================================
+
+The address operands are the base register of a load, a store or jalr and the
+data register of a store. They are never bypassed from a load in WB, because the
+load response arrives too late in the cycle for a data request or a jump target
+to depend on it. Such a consumer waits one more cycle in EX and then takes the
+loaded value from its own operand register. For example, ``lw a0, 0(a1)``
+followed by ``add a2, a0, a3`` stalls the add for one cycle, while
+``lw a0, 0(a1)`` followed by ``lw a2, 4(a0)`` or ``sw a0, 0(a4)`` stalls the
+second instruction for two.
 
 A taken branch or jump leaves four empty cycles in EX: one to send the new
 fetch address, two of fetch latency and one to write the buffer.
@@ -172,9 +187,13 @@ with ``addr_ok`` 0 is still issued, so that the request stream stays regular,
 and the outside squashes it. Store data is replicated across the byte lanes
 (a byte store of 0x5A gives ``wdata`` 0x5A5A_5A5A with one strobe set).
 
-At most two loads are outstanding. A load is counted from its issue until its
-response is used in WB, and responses still owed to killed loads count as well.
-Responses arriving before their load reaches WB wait in a two-entry queue. A
+At most two loads are outstanding. A load is counted from its issue until the
+cycle after its response arrives, and responses still owed to killed loads count
+as well. The request valid therefore never depends on ``drsp_i``, at the price
+of one cycle in a run of back-to-back loads (every third load waits). Responses
+arriving before their load reaches WB wait in a two-entry queue, and so does a
+response with ``err`` set. The load access fault is taken from the queue in the
+following cycle at the earliest. A
 load from a device region (or a counter CSR read) sets ``dev_read`` in its
 bundle and may take any number of cycles, during which it waits in WB and holds
 everything younger. An uncorrectable response (``drsp.ecc_err``) is never
@@ -184,8 +203,8 @@ uncorrectable fetch parcel stays in decode until ``flush_i``.
 After a residue flag the core issues no device load until the next flush,
 because the flagged instruction will be retried and a device read cannot be
 undone. A load or store that is younger than a load still waiting for its
-response can be issued before that response reports a bus error. It is then
-voided by ``kill_o``.
+response can be issued before that load traps on a bus error, including in the
+cycle the error arrives. It is then voided by ``kill_o``.
 
 Residue checks
 --------------
@@ -303,6 +322,7 @@ Deviations
   the instruction's address plus 2 when only its second half faults.
 * A store or load younger than a load whose bus error is still to come can be
   issued and is then voided by ``kill_o`` (see Loads and stores).
+* A fetch refused by the PMP reaches the ITCM, although its word is never used.
 
 Verification
 ------------
@@ -340,18 +360,42 @@ small_system          the system program in the small build
 Timing
 ------
 
-Synthesis of ``dor_core`` alone on the slow corner of SG13G2 (1.08 V, 125 C)
-meets the 15.625 ns clock with 0.07 ns to spare by the synthesis estimate of the
-layout. The constraints were 0.25 ns of clock uncertainty, 6.25 ns (40 % of the
-period) on every input and output, and 1.5 ns on ``fetch_rsp_i`` and ``drsp_i``,
-which leave TCM registers. The longest paths are:
+The core is laid out on its own (``make pnr-dor_core``) with the project
+constraints: 0.25 ns of clock uncertainty and 6.25 ns (40 % of the period) of
+external delay on every input and output, ``drsp_i`` included. Less than 3 ns
+are left between an input and an output, so the load response may only reach
+registers and the loaded value and valid of ``retire_o``. Three choices keep it
+off the other outputs:
 
-* a MEM or WB result through the EX bypass, the address adder, the region and
-  PMP checks to the valid bit of ``dreq_o``;
-* load data on ``drsp_i`` through load formatting and the same path, or through
-  the branch compare to the fetch address register;
-* ``all_verified_i`` through the trap decision to ``retire_o``.
+* address and store-data operands are never bypassed from a load in WB (see
+  Hazards), so ``dreq_o`` depends on registers only;
+* the load slot count and the load access fault use the response queue, not the
+  port, which also keeps ``kill_o`` and the trap fields of ``retire_o`` off it;
+* the residue of a load is summed from byte residues of the raw word, in
+  parallel with the alignment.
 
-A fetch request is not withdrawn in the cycle of a redirect, and the data request
-payload is not gated by its valid bit, because either would put the branch or
-fault decision on an output. The core has not been placed and routed on its own.
+The PMP result of a fetch only marks the returning word, so the ``pmpaddr``
+compare no longer gates ``fetch_req_o``. After layout the core meets the clock
+at both corners.
+
+======================  ===========  ==========
+Corner                  Setup slack  Hold slack
+======================  ===========  ==========
+slow (1.08 V, 125 C)    0.54 ns      0.32 ns
+fast (1.32 V, -40 C)    1.94 ns      0.18 ns
+======================  ===========  ==========
+
+The worst paths at the slow corner are:
+
+* ``drsp_i`` through the byte residues to the residue of ``retire_o.wdata``
+  (0.54 ns);
+* ``drsp_i`` through the WB bypass, the ALU and its residue checks into the
+  flag of ``mem_q`` (0.55 ns);
+* ``drsp_i`` through the WB bypass into the multiplier's partial products
+  (0.72 ns);
+* ``all_verified_i`` through the trap decision to ``retire_o`` (0.85 ns).
+
+The worst register-to-register path runs from the multiplier's partial products
+into ``wb_q`` with 1.94 ns to spare. A fetch request is not withdrawn in the
+cycle of a redirect, and the data request payload is not gated by its valid bit,
+because either would put the branch or fault decision on an output.

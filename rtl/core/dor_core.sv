@@ -254,10 +254,17 @@ module dor_core #(
   logic wb_fwd_ok;
   logic wb_data_avail;
   logic [1:0] dep_wait_op;
+  logic [1:0] agu_wait_op;
+  logic ex_agu_unit;
+  logic agu_dep_wait;
   logic ex_dep_wait;
   logic mem_long_hit;
   rword_t fwd_a;
   rword_t fwd_b;
+  rword_t agu_a;
+  rword_t agu_b;
+  logic agu_a_err;
+  logic agu_b_err;
   rword_t pc_word;
   rword_t imm_word;
   rword_t alu_a;
@@ -290,33 +297,48 @@ module dor_core #(
   // Operand bypass, youngest producer first
   always_comb begin
     rword_t sources[2];
+    rword_t agu_sources[2];
     reg_addr_t names[2];
     logic uses[2];
-    sources = '{ex_q.rs1, ex_q.rs2};
-    names   = '{ex_q.op.rs1, ex_q.op.rs2};
-    uses    = '{ex_q.op.use_rs1, ex_q.op.use_rs2};
+    sources      = '{ex_q.rs1, ex_q.rs2};
+    agu_sources  = '{ex_q.rs1, ex_q.rs2};
+    names        = '{ex_q.op.rs1, ex_q.op.rs2};
+    uses         = '{ex_q.op.use_rs1, ex_q.op.use_rs2};
     mem_long_hit = 1'b0;
     for (int i = 0; i < 2; i++) begin
       dep_wait_op[i] = 1'b0;
+      agu_wait_op[i] = 1'b0;
       if (mem_fwd_ok && (mem_q.rd == names[i])) begin
         sources[i]     = mem_q.result;
+        agu_sources[i] = mem_q.result;
         dep_wait_op[i] = uses[i] && (mem_q.is_load || mem_q.is_mul);
+        agu_wait_op[i] = dep_wait_op[i];
         mem_long_hit   = mem_long_hit || dep_wait_op[i];
       end else if (wb_fwd_ok && (wb_q.rd == names[i])) begin
         sources[i]     = wb_wdata;
+        agu_sources[i] = wb_q.result;
         dep_wait_op[i] = uses[i] && !wb_data_avail;
+        agu_wait_op[i] = uses[i] && wb_q.is_load;
       end
     end
     fwd_a = sources[0];
     fwd_b = sources[1];
+    agu_a = agu_sources[0];
+    agu_b = agu_sources[1];
   end
 
-  assign ex_dep_wait = ex_q.valid && (dep_wait_op != '0);
+  // Address and store-data operands never come from the load response port, which arrives too
+  // late for a request in the same cycle. Such a consumer waits one cycle in EX and takes the
+  // loaded value from its own operand register.
+  assign ex_agu_unit = (ex_q.op.unit == UNIT_LOAD) || (ex_q.op.unit == UNIT_STORE) ||
+                       (ex_q.op.unit == UNIT_JALR);
+  assign agu_dep_wait = ex_q.valid && (agu_wait_op != '0);
+  assign ex_dep_wait = ex_agu_unit ? agu_dep_wait : (ex_q.valid && (dep_wait_op != '0));
 
-  assign pc_word  = '{value: ex_q.op.pc, residue: ex_q.pc_res};
+  assign pc_word = '{value: ex_q.op.pc, residue: ex_q.pc_res};
   assign imm_word = '{value: ex_q.op.imm, residue: ex_q.imm_res};
-  assign alu_a    = ex_q.op.opa_pc ? pc_word : fwd_a;
-  assign alu_b    = ex_q.op.opb_imm ? imm_word : fwd_b;
+  assign alu_a = ex_q.op.opa_pc ? pc_word : fwd_a;
+  assign alu_b = ex_q.op.opb_imm ? imm_word : fwd_b;
 
   dor_res_check #(
     .W(XLEN)
@@ -330,6 +352,20 @@ module dor_core #(
   ) u_rs2_check (
     .word_i(fwd_b),
     .err_o (rs2_err)
+  );
+
+  dor_res_check #(
+    .W(XLEN)
+  ) u_agu_a_check (
+    .word_i(agu_a),
+    .err_o (agu_a_err)
+  );
+
+  dor_res_check #(
+    .W(XLEN)
+  ) u_agu_b_check (
+    .word_i(agu_b),
+    .err_o (agu_b_err)
   );
 
   dor_alu #(
@@ -454,6 +490,8 @@ module dor_core #(
   logic [LoadCntW:0] loads_busy;
   logic load_slot_ok;
   logic wb_load_waiting;
+  logic rsp_held;
+  load_rsp_t rsp_fifo_head;
   logic wb_load_err_now;
   logic hard_block;
   logic flag_block;
@@ -463,7 +501,8 @@ module dor_core #(
   logic ex_exc;
   exc_code_e ex_exc_code;
   word_t ex_tval;
-  load_rsp_t wb_rsp;
+  word_t wb_rdata;
+  logic wb_ecc_err;
 
   assign is_load     = (ex_q.op.unit == UNIT_LOAD);
   assign is_store    = (ex_q.op.unit == UNIT_STORE);
@@ -476,7 +515,7 @@ module dor_core #(
     .ItcmBytes(ItcmBytes),
     .DtcmBytes(DtcmBytes)
   ) u_lsu (
-    .base_i          (agu_base_pc ? pc_word : fwd_a),
+    .base_i          (agu_base_pc ? pc_word : agu_a),
     .offset_i        (imm_word),
     .sum_o           (agu_sum),
     .add_err_o       (agu_err),
@@ -485,7 +524,7 @@ module dor_core #(
     .counter_i       (csr_counter),
     .counter_addr_i  (csr_counter_addr),
     .size_i          (csr_counter ? SIZE_WORD : ex_q.op.mem_size),
-    .store_data_i    (fwd_b.value),
+    .store_data_i    (agu_b.value),
     .priv_i          (data_priv),
     .pmpcfg_i        (csr.pmpcfg),
     .pmpaddr_i       (csr.pmpaddr),
@@ -498,7 +537,7 @@ module dor_core #(
     .device_o        (mem_device),
     .fault_o         (lsu_fault),
     .fault_code_o    (lsu_fault_code),
-    .rdata_i         (wb_rsp.rdata),
+    .rdata_i         (wb_rdata),
     .rdata_offset_i  (wb_q.addr_low),
     .rdata_size_i    (wb_q.mem_size),
     .rdata_unsigned_i(wb_q.load_unsigned),
@@ -520,8 +559,9 @@ module dor_core #(
     end
   end
 
-  // Loads still owed a response or holding a slot
-  assign wb_load_waiting = wb_q.valid && wb_q.is_load && !(wb_data_avail && !wb_rsp.ecc_err);
+  // Loads still owed a response or holding a slot. A response that arrives in this cycle is
+  // not counted yet, to keep the response port off the request valid.
+  assign wb_load_waiting = wb_q.valid && wb_q.is_load && !(rsp_held && !rsp_fifo_head.ecc_err);
   assign loads_busy = (LoadCntW + 1)'(mem_q.valid && mem_q.is_load) +
                       (LoadCntW + 1)'(wb_load_waiting) + (LoadCntW + 1)'(discard_q);
   assign load_slot_ok = loads_busy < (LoadCntW + 1)'(MaxLoads);
@@ -531,21 +571,22 @@ module dor_core #(
                       wb_load_err_now || halted_q || flush_i;
   assign flag_block = (mem_q.valid && mem_q.res_err) || (wb_q.valid && wb_q.res_err) || flag_seen_q;
 
-  assign dreq_valid = ex_mem && !ex_fault && !ex_issued_q && !ex_dep_wait && !hard_block &&
+  assign dreq_valid = ex_mem && !ex_fault && !ex_issued_q && !agu_dep_wait && !hard_block &&
                       (!load_like || load_slot_ok) &&
                       !(flag_block && load_like && (mem_device || csr_counter));
   assign dreq_accept = dreq_valid && dreq_ready_i;
 
   // The payload is not gated by valid, to keep the fault checks off the address path
   always_comb begin
-    dreq_o.valid   = dreq_valid;
-    dreq_o.write   = is_store;
-    dreq_o.addr    = mem_addr;
-    dreq_o.size    = csr_counter ? SIZE_WORD : ex_q.op.mem_size;
-    dreq_o.strb    = mem_strb;
-    dreq_o.wdata   = mem_wdata;
-    dreq_o.tag     = ex_q.tag;
-    dreq_o.addr_ok = !(addr_err || (ex_q.op.use_rs1 && rs1_err) || (ex_q.op.use_rs2 && rs2_err));
+    dreq_o.valid = dreq_valid;
+    dreq_o.write = is_store;
+    dreq_o.addr = mem_addr;
+    dreq_o.size = csr_counter ? SIZE_WORD : ex_q.op.mem_size;
+    dreq_o.strb = mem_strb;
+    dreq_o.wdata = mem_wdata;
+    dreq_o.tag = ex_q.tag;
+    dreq_o.addr_ok = !(addr_err || (ex_q.op.use_rs1 && agu_a_err) ||
+                       (ex_q.op.use_rs2 && agu_b_err));
   end
 
   // Branch resolution
@@ -642,13 +683,15 @@ module dor_core #(
   assign rsp_arrive_live = drsp_i.valid && (discard_q == '0);
   assign rsp_arrive_stale = drsp_i.valid && (discard_q != '0);
 
-  assign wb_rsp = (rsp_count_q != '0) ? rsp_fifo_q[rsp_head_q] : '{
-          rdata: drsp_i.rdata,
-          err: drsp_i.err,
-          ecc_err: drsp_i.ecc_err
-      };
-  assign wb_data_avail = !wb_q.is_load || (rsp_count_q != '0) || rsp_arrive_live;
-  assign wb_load_err_now = wb_q.valid && wb_q.is_load && wb_data_avail && wb_rsp.err;
+  assign rsp_held = (rsp_count_q != '0);
+  assign rsp_fifo_head = rsp_fifo_q[rsp_head_q];
+  assign wb_rdata = rsp_held ? rsp_fifo_head.rdata : drsp_i.rdata;
+  assign wb_ecc_err = rsp_held ? rsp_fifo_head.ecc_err : drsp_i.ecc_err;
+
+  // A bus error is queued first and trapped on in the next cycle, so that neither the trap nor
+  // the request block depends on the response port
+  assign wb_data_avail = !wb_q.is_load || rsp_held || (rsp_arrive_live && !drsp_i.err);
+  assign wb_load_err_now = wb_q.valid && wb_q.is_load && rsp_held && rsp_fifo_head.err;
 
   assign wb_exc = wb_q.exc || wb_load_err_now;
   assign wb_exc_code = wb_q.exc ? wb_q.exc_code : EXC_LOAD_FAULT;
@@ -656,7 +699,7 @@ module dor_core #(
 
   assign trap_take = wb_q.valid && wb_exc && !retired_q && all_verified_i && !flush_i && !halted_q;
   assign wb_complete = wb_q.valid && !flush_i &&
-                       (wb_exc ? trap_take : (wb_data_avail && !(wb_q.is_load && wb_rsp.ecc_err)));
+                       (wb_exc ? trap_take : (wb_data_avail && !(wb_q.is_load && wb_ecc_err)));
   assign normal_retire = wb_complete && !wb_exc;
   assign wb_consume = wb_complete && wb_q.is_load;
 
@@ -1017,7 +1060,11 @@ module dor_core #(
       ResidueLegal,
       retire_o.valid && retire_o.rd_we && !retire_o.res_err |-> retire_o.wdata.residue == residue32(
       retire_o.wdata.value))
+  // An address or store-data operand is never taken from a load in WB
+  `DOR_ASSERT(AguNotFromLoad, ex_q.valid && ex_agu_unit && ex_advance |-> agu_wait_op == '0)
+  `DOR_ASSERT(TrapNotFromPort, trap_take |-> wb_q.exc || (rsp_held && rsp_fifo_head.err))
   `DOR_COVER(LoadUseStall, load_use && id_valid)
+  `DOR_COVER(AguLoadWait, ex_q.valid && ex_agu_unit && wb_q.valid && wb_q.is_load && agu_dep_wait)
   `DOR_COVER(DivHeld, div_busy && ex_q.valid)
 
 endmodule

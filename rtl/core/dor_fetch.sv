@@ -3,8 +3,8 @@
 // parcels in an eight-entry buffer, from which decode takes one parcel for a compressed
 // instruction or two for a 32-bit one, wherever it starts. Each request is tracked in a shift
 // register as long as the fixed fetch latency, so after a redirect the responses still in
-// flight are recognised and dropped. Fetches outside the ITCM or refused by the PMP are not
-// issued and come back as faulting parcels instead.
+// flight are recognised and dropped. Fetches outside the ITCM are not issued, and they and
+// fetches refused by the PMP come back as faulting parcels.
 `include "dor_assert.svh"
 
 module dor_fetch #(
@@ -76,7 +76,7 @@ module dor_fetch #(
   logic room;
   logic want;
   logic running_q;
-  logic local_fault;
+  logic region_fault;
   logic pmp_allow;
   logic issue;
   pending_t arriving;
@@ -120,11 +120,13 @@ module dor_fetch #(
     .allow_o  (pmp_allow)
   );
 
-  assign local_fault = (addr_region(fetch_addr_q, ItcmBytes, 0) != REGION_ITCM) || !pmp_allow;
+  assign region_fault = addr_region(fetch_addr_q, ItcmBytes, 0) != REGION_ITCM;
 
-  assign fetch_req_o.valid = want && !local_fault;
+  // A fetch that the PMP refuses is still sent and its word is dropped on return. The PMP
+  // compare is too slow to gate the request valid.
+  assign fetch_req_o.valid = want && !region_fault;
   assign fetch_req_o.addr = fetch_addr_q;
-  assign issue = want && (local_fault || fetch_ready_i);
+  assign issue = want && (region_fault || fetch_ready_i);
 
   // Response side
   assign arriving = pend_q[Latency-1];
@@ -182,9 +184,14 @@ module dor_fetch #(
     end
 
     if (issue) begin
-      pend_d[0]    = '{awaited: !local_fault, live: 1'b1, fault: local_fault, skip_low: skip_q};
+      pend_d[0] = '{
+          awaited: !region_fault,
+          live: 1'b1,
+          fault: region_fault || !pmp_allow,
+          skip_low: skip_q
+      };
       fetch_addr_d = fetch_addr_q + WordBytes;
-      skip_d       = 1'b0;
+      skip_d = 1'b0;
     end
 
     if (redirect_i || clear_i) begin

@@ -43,9 +43,11 @@ module dor_lsu #(
 
   import dor_pkg::*;
   import dor_core_pipe_pkg::*;
+  import dor_res_pkg::*;
 
   localparam int unsigned ByteW = 8;
   localparam int unsigned HalfW = 16;
+  localparam int unsigned LanesPerWord = XLEN / ByteW;
 
   rword_t sum;
   rword_t flipped_sum;
@@ -56,6 +58,9 @@ module dor_lsu #(
   word_t load_value;
   word_t shifted;
   res_t load_res;
+  res_t [LanesPerWord-1:0] lane_res;
+  res_t [LanesPerWord-1:0] lane_sel;
+  logic [LanesPerWord-1:0] lane_used;
 
   // Address adder
   dor_res_add #(
@@ -151,12 +156,30 @@ module dor_lsu #(
     endcase
   end
 
-  dor_res_gen #(
-    .W(XLEN)
-  ) u_load_res (
-    .value_i  (load_value),
-    .residue_o(load_res)
-  );
+  // Sign fill adds 2^32 - 2^8 or 2^32 - 2^16, both 0 mod 3, so the residue of a loaded value is
+  // the sum of the residues of its own bytes. We take it from the raw word to keep the shifter
+  // and the sign fill off the residue path.
+  for (genvar i = 0; i < LanesPerWord; i++) begin : gen_lane_res
+    dor_res_gen #(
+      .W(ByteW)
+    ) u_lane_res (
+      .value_i  (rdata_i[ByteW*i+:ByteW]),
+      .residue_o(lane_res[i])
+    );
+  end
+
+  always_comb begin
+    unique case (rdata_size_i)
+      SIZE_BYTE: lane_used = LanesPerWord'(1) << rdata_offset_i;
+      SIZE_HALF: lane_used = rdata_offset_i[1] ? 4'b1100 : 4'b0011;
+      default:   lane_used = '1;
+    endcase
+    for (int i = 0; i < LanesPerWord; i++) begin
+      lane_sel[i] = lane_used[i] ? lane_res[i] : ResZero;
+    end
+  end
+
+  assign load_res = res_add(res_add(lane_sel[0], lane_sel[1]), res_add(lane_sel[2], lane_sel[3]));
 
   assign load_result_o = '{value: load_value, residue: load_res};
 
