@@ -213,65 +213,53 @@ run from the checker core's load-response count through the operand bypass into 
 ``u_core_main.mem_q`` (0.28 ns), and through the wheel slew limit of ``u_actuator_unit``
 (0.29 ns).
 
-Failing paths
-~~~~~~~~~~~~~
+Core paths
+~~~~~~~~~~
 
-Only ``dor_core`` misses the clock. The table lists its failing paths after layout at the slow
-corner. The cell counts include the port buffers.
+The first layout of ``dor_core`` missed setup at the slow corner by 1.94 ns. The failing paths
+started at the load response port: load data bypassed into EX and through the address and
+operand residue checks to ``dreq_o``, the residue of the load result formed in the retire
+cycle, the next PC of a load access fault, and the PMP match of the fetch address gating the
+fetch request. At the top level the first two also closed a loop through the data router.
+
+The RTL was changed rather than the clock. A load, store or jalr no longer takes its base (or
+store data) from a load in WB but waits one cycle and reads its own operand register, the load
+residue is summed from the residues of the bytes taken from the raw word, the load access fault
+traps from the registered response queue, and the PMP result marks a refused fetch when its word
+returns instead of gating the request. ``dreq_o``, ``kill_o`` and the trap fields of ``retire_o``
+no longer depend on ``drsp_i``. After the change (``make pnr-dor_core``) the worst paths at the
+slow corner are:
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 26 8 12 32
 
    * - Start
      - End
      - Cells
      - Slack (ns)
-     - What the path does
-   * - ``drsp_i`` (load data)
-     - ``dreq_o`` bit 0 (``addr_ok``)
-     - 39
-     - -1.94
-     - Load data bypassed into EX, then the address and operand residue checks
-   * - ``drsp_i`` (load data)
-     - ``dreq_o`` bit 82 (``valid``)
-     - 38
-     - -1.93
-     - Issue of a load that waited for the previous load's data
-   * - ``drsp_i`` (load data)
-     - ``retire_o`` bits 73 and 74 (write-data residue)
-     - 22
-     - -0.88
-     - Residue of the load result, formed in the cycle the load retires
-   * - ``drsp_i`` (``err``)
-     - ``retire_o`` bits 136 to 146 (next PC)
-     - 25
-     - -0.61
-     - Next PC of a load that takes an access fault
-   * - ``u_csr.state_q[225]`` (``pmpaddr``)
-     - ``fetch_req_o`` bit 32 (``valid``)
-     - 45
-     - -0.40
-     - PMP match of the fetch address gating the fetch request
-   * - ``drsp_i`` (load data)
+   * - ``drsp_i``
+     - ``retire_o`` bit 73 (load residue)
+     - 23
+     - 0.544
+   * - ``drsp_i``
      - ``mem_q[0]``
-     - 60
-     - -0.34
-     - Load data through the bypass into the MEM-stage register
+     - 54
+     - 0.547
+   * - ``drsp_i``
+     - ``retire_o`` bit 74
+     - 18
+     - 0.658
+   * - ``drsp_i``
+     - ``u_mul`` partial products
+     - 46 to 49
+     - 0.72 to 0.84
+   * - ``all_verified_i``
+     - ``retire_o`` bit 135
+     - 12
+     - 0.854
 
-The first four rows and the last start at the load response port. With the unit constraints the
-response arrives 6.25 ns into the cycle and a request must leave by about 9.1 ns, so less than
-3 ns are left for logic that takes about 5 ns. At the top level ``drsp`` comes from the epoch
-unit's data router and ``dreq`` goes back into it, so the first two rows close a loop of router,
-core and store-buffer lookup within one cycle. The top-level estimate meets every path, this loop
-included, but no layout has timed it yet. Registering ``addr_ok`` and the load residue after the
-bypass, or checking the request residue from the operands before the bypass, would remove the
-port-to-port path. The PMP path reaches the ITCM request at the top level, where the TCM's
-arbitration and the macro's address setup follow it.
-
-The core's register-to-register paths meet the clock after layout. The worst are
-``u_fetch.head_q`` to ``ex_q`` (decode into EX, 50 cells, 0.52 ns to spare) and
-``u_mul.partial_low_q`` to ``wb_q`` (multiplier sum into writeback, 74 cells, 0.56 ns).
+The worst register-to-register path of the core after the change is ``u_mul.partial_low_q`` to
+``wb_q`` (multiplier sum into writeback, 1.94 ns to spare).
 
 Synthesis warns that ``dor_checkpoint`` reads ``copy.csr`` at an index that can pass the end of
 the vector (the parity walker and the fault injector). Simulation gives x there while the netlist
@@ -319,14 +307,14 @@ and its extracted parasitics (``syn/orfs/corner_timing.tcl``). Large build unles
      - Setup fast (ns)
      - Hold fast (ns)
    * - ``dor_core``
-     - 44,939
-     - 1,156,310
+     - 44,013
+     - not recorded
      - 0
      - 0
-     - -1.94
-     - 0.45
-     - 0.96
-     - 0.19
+     - 0.544
+     - 0.319
+     - 1.941
+     - 0.177
    * - ``dor_lockstep``
      - 10,166
      - 340,889
@@ -401,9 +389,9 @@ and its extracted parasitics (``syn/orfs/corner_timing.tcl``). Large build unles
      - 0.16
 
 Instances include the buffers, clock tree and tie cells that layout adds, but not fill cells.
-Every unit routes with no DRC violation and no antenna violation. Every unit but ``dor_core``
-meets setup and hold at both corners. The core misses setup at the slow corner by 1.94 ns on the
-paths described above. Each unit took one to three minutes on eight cores.
+Every unit routes with no DRC violation and no antenna violation, and every unit meets setup
+and hold at both corners. The ``dor_core`` row is the layout after the core paths above were
+fixed. Each unit took one to three minutes on eight cores.
 
 Equivalence
 -----------
