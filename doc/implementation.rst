@@ -411,7 +411,7 @@ and the result holds from every power-up state of the netlist.
      - Routed netlist
    * - ``dor_core``
      - proved
-     - proved
+     - not re-run after the core timing change
    * - ``dor_lockstep``
      - proved
      - not run
@@ -434,7 +434,10 @@ and the result holds from every power-up state of the netlist.
      - proved
      - proved
 
-Each proof took under a minute.
+Each proof took under a minute. The synthesized-netlist column was run last on the RTL of this
+release (``make equiv EQUIV_UNITS="dor_core dor_lockstep dor_recovery_unit dor_epoch_unit dor_tcm
+dor_safety_unit dor_sensor_unit dor_actuator_unit"``). The routed ``dor_tcm`` and
+``dor_actuator_unit`` proofs were run on layouts of RTL that has not changed since.
 
 What was not run
 ----------------
