@@ -589,9 +589,22 @@ module tb_arith;
   // Short asynchronous reset between two clock edges
   task automatic pulse_reset();
     resets++;
+`ifdef VERILATOR
+    // Disable iff is sampled only at clock edges here, so assertions are held off over the
+    // pulse and the next edge
+    $assertkill;
+`endif
     rst_n = 1'b0;
     #2;
     rst_n = 1'b1;
+`ifdef VERILATOR
+    fork
+      begin
+        @(posedge clk);
+        #1 $asserton;
+      end
+    join_none
+`endif
   endtask
 
   // Watchdog

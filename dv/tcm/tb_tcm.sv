@@ -35,7 +35,9 @@ module tb_tcm #(
   typedef logic [StoredW-1:0] stored_t;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  // Reset falls at time zero, so two-state simulators see the edge too
+  logic rst_n = 1'b1;
+  initial rst_n = 1'b0;
   always #7.8125 clk = ~clk;
 
   tcm_req_t    fetch_req, load_req, drain_req, apb_req;

@@ -1,0 +1,92 @@
+#!/usr/bin/env bash
+# Builds every testbench under Verilator with coverage, runs the tests, merges and reports.
+# Arguments: the test names. COV_DIR is the output folder.
+set -uo pipefail
+: "${COV_DIR:?}"
+jobs=${JOBS:-$(nproc)}
+export COV_DIR
+rm -rf "$COV_DIR"
+mkdir -p "$COV_DIR/obj"
+failed=0
+
+# Plan: every test target records its build without running. One make builds the programs
+# that several tests share, so no two tests write the same image at once.
+if ! BUILD_DIR="$COV_DIR/tests" COV_STEP=plan \
+  make -k -s --no-print-directory -j "$jobs" $(printf 'test-%s ' "$@") > "$COV_DIR/plan.log" 2>&1; then
+  cat "$COV_DIR/plan.log"
+  echo "FAILED: coverage plan"
+  exit 1
+fi
+
+# Builds
+vl_root=$(verilator --getenv VERILATOR_ROOT)
+build_one() {
+  local key=$1 filelist=$2 top=$3 params=$4
+  local obj=$COV_DIR/obj/$key
+  local start=$SECONDS
+  local objects=()
+  mkdir -p "$obj"
+  {
+    bash dv/coverage/flatten.sh "$filelist" > "$obj/all.f" &&
+      grep -v '\.c$' "$obj/all.f" > "$obj/sources.f" &&
+      for source in $(grep '\.c$' "$obj/all.f"); do
+        objects+=("$PWD/$obj/$(basename "$source" .c).o")
+        ${CC:-cc} -std=c99 -O2 -I"$vl_root/include/vltstd" -c -o "${objects[-1]}" "$source" || exit 1
+      done &&
+      # Warnings do not stop the build: lint runs on the RTL with -Wall elsewhere, and the
+      # testbenches write design registers from outside to plant faults (MULTIDRIVEN).
+      # The model is compiled at -O1 because the top-level testbench's scenario coroutines
+      # take six minutes to compile at the default -Os, and -O0 runs four times slower.
+      verilator --binary --timing --assert --coverage-line --coverage-user \
+        --timescale 1ns/1ps -Wno-fatal -j "${VL_JOBS:-4}" \
+        -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" \
+        --Mdir "$obj" -f "$obj/sources.f" --top-module "$top" $params \
+        ${objects[@]+"${objects[@]}"} -o "V$top"
+  } > "$obj/build.log" 2>&1
+  local rc=$?
+  if [ $rc -ne 0 ]; then
+    grep -m 20 -E '%Error|error:' "$obj/build.log"
+    echo "FAILED: coverage build $key, log $obj/build.log"
+    return 1
+  fi
+  echo "built $key in $((SECONDS - start)) s"
+}
+export -f build_one
+export vl_root
+
+# The top-level builds take longest, so they start first
+sort -u "$COV_DIR/plan.txt" |
+  awk -F'\t' '{ print ($3 == "tb_dcls_top" ? 0 : $3 == "tb_core" ? 1 : 2) "\t" $0 }' |
+  sort -s -k1,1n | cut -f2- > "$COV_DIR/builds.txt"
+if ! tr '\t' '\n' < "$COV_DIR/builds.txt" |
+  xargs -d '\n' -n 4 -P "$jobs" bash -c 'build_one "$@"' _; then
+  failed=1
+fi
+
+# Runs: the same targets, seeds and arguments as the test suite
+if ! TESTS="$*" KNOWN_FAILURES="" BUILD_DIR="$COV_DIR/tests" COV_STEP=run JOBS="$jobs" \
+  bash dv/run_tests.sh > "$COV_DIR/runs.txt" 2>&1; then
+  failed=1
+fi
+cat "$COV_DIR/runs.txt"
+
+# Merge and report
+mapfile -t data < <(find "$COV_DIR/tests" -name coverage.dat | sort)
+if [ ${#data[@]} -eq 0 ]; then
+  echo "FAILED: no coverage data"
+  exit 1
+fi
+verilator_coverage --write "$COV_DIR/merged.dat" "${data[@]}" &&
+  verilator_coverage --write-info "$COV_DIR/merged.info" "$COV_DIR/merged.dat" &&
+  verilator_coverage --annotate "$COV_DIR/annotated" --annotate-min 1 "$COV_DIR/merged.dat" \
+    > /dev/null || failed=1
+find "$COV_DIR/annotated" -type f ! -name 'dor_*' -delete 2> /dev/null
+awk -f dv/coverage/report.awk dv/coverage/exclusions.txt "$COV_DIR/merged.info" \
+  > "$COV_DIR/report.txt" || failed=1
+awk -f dv/coverage/covers.awk "$COV_DIR/merged.dat" >> "$COV_DIR/report.txt" || failed=1
+cat "$COV_DIR/report.txt"
+
+if [ $failed -ne 0 ]; then
+  echo "FAILED: coverage (a build or a test failed)"
+  exit 1
+fi

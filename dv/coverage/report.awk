@@ -1,0 +1,143 @@
+# Line and branch coverage per RTL file from a merged lcov file, after the exclusions.
+# Usage: awk -f report.awk EXCLUSIONS MERGED.info
+BEGIN {
+  target = 90
+}
+
+# Exclusions: a file, or a file and a line range (file:first-last), then the reason
+FNR == NR {
+  if ($0 ~ /^[[:space:]]*(#|$)/) next
+  spec = $1
+  reason = $0
+  sub(/^[[:space:]]*[^[:space:]]+[[:space:]]+/, "", reason)
+  count = ++exclusions
+  excl_file[count] = spec
+  excl_first[count] = 0
+  excl_last[count] = 1e9
+  if (spec ~ /:[0-9]+(-[0-9]+)?$/) {
+    excl_file[count] = substr(spec, 1, index(spec, ":") - 1)
+    range = substr(spec, index(spec, ":") + 1)
+    split(range, bounds, "-")
+    excl_first[count] = bounds[1]
+    excl_last[count] = (2 in bounds) ? bounds[2] : bounds[1]
+  }
+  excl_reason[count] = reason
+  next
+}
+
+/^SF:/ {
+  file = substr($0, 4)
+  sub(/^\.\//, "", file)
+  in_rtl = (file ~ /^rtl\//)
+  next
+}
+
+!in_rtl {
+  next
+}
+
+/^DA:/ {
+  split(substr($0, 4), field, ",")
+  id = file SUBSEP field[1]
+  if (!(id in line_hits)) line_hits[id] = 0
+  line_hits[id] += field[2]
+  files[file] = 1
+  next
+}
+
+/^BRDA:/ {
+  split(substr($0, 6), field, ",")
+  id = file SUBSEP field[1] SUBSEP field[2] SUBSEP field[3]
+  if (!(id in branch_hits)) branch_hits[id] = 0
+  branch_hits[id] += (field[4] == "-") ? 0 : field[4]
+  files[file] = 1
+  next
+}
+
+function excluded(name, line,    i) {
+  for (i = 1; i <= exclusions; i++) {
+    if (excl_file[i] == name && line >= excl_first[i] && line <= excl_last[i]) {
+      used[i] = 1
+      return 1
+    }
+  }
+  return 0
+}
+
+function percent(hit, total) {
+  return total ? sprintf("%5.1f %%", 100 * hit / total) : "    -  "
+}
+
+END {
+  for (id in line_hits) {
+    split(id, part, SUBSEP)
+    if (excluded(part[1], part[2])) {
+      excluded_lines++
+      continue
+    }
+    lines[part[1]]++
+    if (line_hits[id] > 0) lines_hit[part[1]]++
+    if (line_hits[id] == 0) missed[part[1]] = missed[part[1]] " " part[2]
+  }
+  for (id in branch_hits) {
+    split(id, part, SUBSEP)
+    if (excluded(part[1], part[2])) {
+      excluded_branches++
+      continue
+    }
+    branches[part[1]]++
+    if (branch_hits[id] > 0) branches_hit[part[1]]++
+  }
+
+  count = 0
+  for (name in files) sorted[++count] = name
+  for (i = 2; i <= count; i++) {
+    name = sorted[i]
+    for (j = i - 1; j >= 1 && sorted[j] > name; j--) sorted[j + 1] = sorted[j]
+    sorted[j + 1] = name
+  }
+
+  printf "RTL line and branch coverage (Verilator, merged over every test)\n\n"
+  printf "%-36s %13s %19s\n", "File", "Lines", "Branches"
+  for (i = 1; i <= count; i++) {
+    name = sorted[i]
+    if (!lines[name] && !branches[name]) continue
+    printf "%-36s %7d/%-5d%s %6d/%-5d%s\n", name, lines_hit[name], lines[name],
+      percent(lines_hit[name], lines[name]), branches_hit[name], branches[name],
+      percent(branches_hit[name], branches[name])
+    unit = name
+    sub(/\/[^\/]*$/, "", unit)
+    unit_lines[unit] += lines[name]
+    unit_lines_hit[unit] += lines_hit[name]
+    unit_branches[unit] += branches[name]
+    unit_branches_hit[unit] += branches_hit[name]
+    total_lines += lines[name]
+    total_lines_hit += lines_hit[name]
+    total_branches += branches[name]
+    total_branches_hit += branches_hit[name]
+  }
+  printf "%-36s %7d/%-5d%s %6d/%-5d%s\n\n", "Total", total_lines_hit, total_lines,
+    percent(total_lines_hit, total_lines), total_branches_hit, total_branches,
+    percent(total_branches_hit, total_branches)
+
+  printf "%-36s %13s %19s\n", "Folder", "Lines", "Branches"
+  for (i = 1; i <= count; i++) {
+    unit = sorted[i]
+    sub(/\/[^\/]*$/, "", unit)
+    if (unit == last_unit || !(unit in unit_lines)) continue
+    last_unit = unit
+    printf "%-36s %7d/%-5d%s %6d/%-5d%s\n", unit, unit_lines_hit[unit], unit_lines[unit],
+      percent(unit_lines_hit[unit], unit_lines[unit]), unit_branches_hit[unit],
+      unit_branches[unit], percent(unit_branches_hit[unit], unit_branches[unit])
+  }
+  printf "\n"
+
+  line_pct = total_lines ? 100 * total_lines_hit / total_lines : 0
+  branch_pct = total_branches ? 100 * total_branches_hit / total_branches : 0
+  printf "Target %d %%: lines %s, branches %s\n", target,
+    (line_pct >= target ? "met" : "MISSED"), (branch_pct >= target ? "met" : "MISSED")
+  printf "Excluded: %d lines and %d branches\n", excluded_lines, excluded_branches
+  for (i = 1; i <= exclusions; i++) {
+    if (!used[i]) printf "  exclusion matched nothing: %s\n", excl_file[i]
+  }
+}
