@@ -10,3 +10,9 @@ rtl/epoch/dor_io_log.sv
 rtl/epoch/dor_data_router.sv
 rtl/epoch/dor_epoch_unit.sv
 dv/epoch/tb_epoch_unit.sv
+-Iformal/epoch
+formal/epoch/fv_sb_check.sv
+formal/epoch/fv_log_check.sv
+formal/epoch/fv_ctrl_check.sv
+formal/epoch/fv_dr01_check.sv
+dv/epoch/tb_epoch_bind.sv

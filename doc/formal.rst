@@ -1,0 +1,158 @@
+Formal proofs
+=============
+
+The proofs check the parts of the design that random simulation reaches least often: ordering,
+nothing lost or duplicated, exclusive use of an entry and progress within a bound. They run with
+SymbiYosys on Yosys, which reads the RTL through ``read_slang``. ``make formal`` runs every folder
+under ``formal/`` that holds a ``.sby`` file, through the folder's own Makefile where it has one,
+and fails if any proof fails or does not finish.
+
+Every property is written once, in a checker module, through the ``FV_CHECK`` macro. Under
+``FORMAL`` the macro gives an immediate assertion, which the proofs use. Otherwise it gives a
+concurrent assertion, and ``dv/epoch/tb_epoch_bind.sv`` binds the same checkers into the RTL of the
+epoch unit, so every unit test of the unit runs them in the simulator.
+
+Epoch unit
+----------
+
+The epoch unit is proved at a reduced size. We do not copy the shared package. Each proof runs
+``sed`` over it in the proof's own work folder, and the RTL is read unchanged.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Constant
+     - Shipped
+     - Proofs
+   * - ``TagW``
+     - 10
+     - 6
+   * - ``EpochLen``
+     - 128
+     - 8
+   * - ``SbDepth``
+     - 16
+     - 4
+   * - ``LogDepth``
+     - 32
+     - 4
+
+Store and log data are narrowed to four free bits, and store addresses to three, which is enough
+to tell every entry apart. The rest of each word is zero.
+
+The units are driven by a model of the main core, the lockstep and recovery
+(``fv_core_model``) that chooses every event freely within these rules:
+
+- tags are consecutive, at most three instructions are in flight and retire in order, and no
+  instruction is issued while ``stall_o`` or ``sync_wait_i`` is high;
+- a serializing instruction is issued only when every older instruction is verified, and nothing
+  younger is issued until it is verified;
+- verification follows retirement in tag order and never lags more than 16 tags behind issue;
+- a kill voids every unretired instruction, except that a device read that has already left is
+  never killed;
+- a retry restarts at the first unverified tag and a rollback at the tag after the last commit,
+  both with nothing in flight;
+- a device read leaves when it is the oldest instruction and every older one is verified. It
+  appends to the log, or during a replay takes its own entry. A re-executed tag is the same
+  instruction, so a tag with a logged read is issued again as a device read.
+
+Each checker keeps a reference model written from the unit description: a FIFO of accepted
+stores with their retire and release state, and a list of logged reads with a replay pointer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Checks
+   * - ``SbDrainReleased_P``
+     - a store leaves only when it was released (by a commit, or by its verification with
+       checkpointing off)
+   * - ``SbDrainInOrder_P``
+     - the offered store is the oldest accepted store, with its address, strobes, size, target
+       and data unchanged, so every store drains exactly once and in order
+   * - ``SbSquashYoungest_P``
+     - a kill, retry or rollback removes exactly the unreleased entries it covers, and they are
+       the youngest
+   * - ``SbFree_P``, ``SbFull_P``, ``SbEmpty_P``
+     - the occupancy equals the reference count
+   * - ``LogAppendRoom_P``
+     - reads are appended only at the tail, outside a replay, with room left
+   * - ``LogReplayActive_P``
+     - a replay is active exactly while reference entries remain to be replayed; after a retry
+       these start at the first entry at or after the retry tag, after a rollback at the head
+   * - ``LogReplayTaken_P``, ``LogReplayValue_P``
+     - a replayed read gets the next logged value and ``err``, in append order
+   * - ``LogFreeVerified_P``
+     - a release frees only entries whose read was verified
+   * - ``LogKeepsUnreleased_P``
+     - the log never frees more entries than the release covers
+   * - ``CtrlTwoEpochs_P``
+     - with checkpointing on, the closed epochs plus a non-empty open epoch never exceed two
+   * - ``CtrlCommitVerified_P``
+     - a commit names a verified instruction, with ``csr_ok_i`` high
+   * - ``CtrlCommitAdvances_P``
+     - each commit names a later tag than the previous one
+   * - ``CtrlReleaseVerified_P``, ``CtrlReleaseAtCommit_P``, ``CtrlCommitReleases_P``
+     - releases name verified tags only, happen at a commit with the commit tag, and without a
+       commit only with checkpointing off
+   * - ``Dr01LoadProgress_P``
+     - a device load is read from its device within 12 cycles of its acceptance, while
+       verification and the targets keep up (DR-01)
+
+The DR-01 proof runs the whole ``dor_epoch_unit`` with a core that issues device stores, device
+loads and register instructions one at a time, a lockstep that sends each match and verifies each
+instruction two to six cycles late, and a register fabric that is always ready and answers in one
+cycle. Checkpointing is on or off for the whole run. In the simulator the same bound applies only
+while no instruction has waited more than six cycles for verification, ``csr_ok_i`` is high, no
+kill or rewind is seen, every target is ready and no other load or AHB transfer is outstanding.
+The count restarts whenever one of these fails. With a bound of 8 the proof finds a wait of 8
+cycles (a load behind a device store whose epoch must first close and commit), so 12 leaves four
+cycles of margin for the match and verification spread.
+
+Results
+-------
+
+Every proof is a bounded model check from reset with ``smtbmc`` and Bitwuzla. A depth of N means
+that no property fails in the first N cycles after reset. Run times are wall-clock times of
+``make formal`` on an eight-core machine while the residue proofs ran beside it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Units
+     - Properties
+     - Depth
+     - Run time
+   * - ``formal/epoch/epoch.sby``
+     - ``dor_epoch_ctrl``, ``dor_io_log``
+     - ``Ctrl*``, ``Log*``
+     - 16
+     - 4 min 37 s
+   * - ``formal/epoch/sb.sby``
+     - ``dor_store_buffer``
+     - ``Sb*``
+     - 12
+     - 1 min 16 s
+   * - ``formal/epoch/dr01.sby``
+     - ``dor_epoch_unit``
+     - ``Dr01LoadProgress_P``
+     - 24
+     - 1 min 1 s
+
+None of these is a full proof. ``abc pdr`` ran for about fourteen minutes on the epoch harness
+without converging, and k-induction has not been tried, since it would need invariants that tie
+the reference models to the RTL state. The store-buffer proof slows steeply past its depth (the
+step to 14 alone took several minutes), and forwarding lookups are left out of it because they
+change no entry when nothing is corrupted. The store buffer gets releases of any verified tag
+rather than those of the epoch controller, so its proof covers every release pattern the
+controller can produce. In the epoch proof, the store-buffer free count is a free input.
+
+The checkers run bound into all seventeen epoch unit tests and hold there
+(``make test TESTS="epoch_random epoch_mix epoch_stress"`` and the rest of the epoch tests).
+
+Other proofs
+------------
+
+``formal/residue`` holds the 8-bit residue proofs of the core's arithmetic units and
+``formal/tcm`` the TCM proofs. They are described with their units.

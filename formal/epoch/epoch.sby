@@ -1,0 +1,26 @@
+[options]
+mode bmc
+depth 16
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+exec -- sed -f reduce.sed dor_pkg.sv > dor_pkg_reduced.sv
+read_slang -D SYNTHESIS -D FORMAL -I. --top fv_epoch dor_pkg_reduced.sv dor_mem_pkg.sv dor_epoch_pkg.sv dor_epoch_ctrl.sv dor_io_log.sv fv_core_model.sv fv_ctrl_check.sv fv_log_check.sv fv_epoch.sv
+prep -top fv_epoch
+async2sync
+
+[files]
+reduce.sed
+fv_epoch_prop.svh
+../../rtl/include/dor_assert.svh
+../../rtl/pkg/dor_pkg.sv
+../../rtl/pkg/dor_mem_pkg.sv
+../../rtl/pkg/dor_epoch_pkg.sv
+../../rtl/epoch/dor_epoch_ctrl.sv
+../../rtl/epoch/dor_io_log.sv
+fv_core_model.sv
+fv_ctrl_check.sv
+fv_log_check.sv
+fv_epoch.sv

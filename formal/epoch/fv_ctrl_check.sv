@@ -1,0 +1,79 @@
+// Epoch controller properties: two unverified epochs at most, commits and releases only verified
+`include "fv_epoch_prop.svh"
+
+module fv_ctrl_check
+  import dor_pkg::*;
+  import dor_epoch_pkg::*;
+(
+  input logic clk_i,
+  input logic rst_ni,
+
+  // verilator lint_off UNUSEDSIGNAL
+  input retire_t    retire_i,
+  input retire_t    vret_i,
+  input release_t   release_o,
+  input rewind_t    rewind_i,
+  // verilator lint_on UNUSEDSIGNAL
+  input logic       csr_ok_i,
+  input tag_event_t commit_o,
+
+  // Controller state
+  input logic                 mode_q,
+  input logic                 retire_counted,
+  input logic [EpochCntW-1:0] count_q,
+  input logic [          1:0] closed_count_q
+);
+
+  // Last verified tag as seen on the verified stream
+  logic verified_any_q;
+  tag_t verified_last_q;
+  logic verified_any;
+  tag_t verified_last;
+  logic committed_any_q;
+  tag_t committed_last_q;
+
+  assign verified_any  = verified_any_q || vret_i.valid;
+  assign verified_last = vret_i.valid ? vret_i.tag : verified_last_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      verified_any_q <= 1'b0;
+      verified_last_q <= '0;
+      committed_any_q <= 1'b0;
+      committed_last_q <= '0;
+    end else begin
+      verified_any_q  <= verified_any;
+      verified_last_q <= verified_last;
+      if (commit_o.valid) begin
+        committed_any_q  <= 1'b1;
+        committed_last_q <= commit_o.tag;
+      end
+      if (rewind_i.valid) begin
+        verified_last_q <= rewind_i.tag - tag_t'(1);
+      end
+    end
+  end
+
+  // Unverified epochs: the closed ones and a non-empty open one
+  logic [1:0] open_used;
+  logic [2:0] unverified_epochs;
+
+  assign open_used = 2'((count_q != '0) || retire_counted);
+  assign unverified_epochs = 3'(closed_count_q) + 3'(open_used);
+
+  `FV_CHECK(CtrlTwoEpochs_P, !mode_q || (unverified_epochs <= 3'd2))
+
+  // A commit names a verified instruction, later than the previous commit
+  `FV_CHECK(CtrlCommitVerified_P, !commit_o.valid ||
+            (csr_ok_i && verified_any && tag_ge(verified_last, commit_o.tag)))
+  `FV_CHECK(CtrlCommitAdvances_P, !(commit_o.valid && committed_any_q) ||
+            !tag_ge(committed_last_q, commit_o.tag))
+
+  // Stores and log entries are released by a commit, or by verification with checkpointing off
+  `FV_CHECK(CtrlReleaseVerified_P, !release_o.valid ||
+            (csr_ok_i && verified_any && tag_ge(verified_last, release_o.tag)))
+  `FV_CHECK(CtrlReleaseAtCommit_P, !release_o.valid || (release_o.epoch ?
+            (commit_o.valid && (commit_o.tag == release_o.tag)) : !mode_q))
+  `FV_CHECK(CtrlCommitReleases_P, !commit_o.valid || (release_o.valid && release_o.epoch))
+
+endmodule
