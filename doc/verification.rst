@@ -90,6 +90,14 @@ clean. A program ends by storing its result to 0x8000_0000 on the AHB device reg
 means pass and any other value is a failure code (the test number shifted left by 8 for the
 assembly tests).
 
+The core complex stays in reset after power-on until the host sets ``SYS.RUN``, so the testbench
+loads the image over the APB first and then writes that bit. The control law takes its register
+offsets from the block headers. It runs once per sample set (VIC source 1) rather than once per
+tick, so its snapshot latch never races the SPI reads of the same tick. Its rate gain is written
+as 45/3 with the divisor kept in data, so every step executes a real division by a multiple of 3.
+``control_short`` (twelve periods of 6,000 cycles) and ``control_bench`` (sixteen steps back to
+back) are built from the same source for the fault runs and the overhead measurement.
+
 Testbench
 ---------
 
@@ -102,8 +110,8 @@ Testbench
    * - Model
      - Behaviour
    * - APB host
-     - Blocking read and write tasks. Loads the ITCM image and, unless ``+no_fill``, writes every
-       other TCM word with zero so that no word is read with undefined check bits.
+     - Blocking read and write tasks. Loads the ITCM image once the TCMs have cleared themselves
+       after reset (8,192 cycles). With ``+fill`` it also writes every other TCM word with zero.
    * - AHB subordinate
      - Memory, the result mailbox, a device at 0x8000_0100 whose every read returns the next
        value of a counter, random wait states, an address range with error responses and an
@@ -133,12 +141,52 @@ Testbench
        regions are released at commit and must then appear on the AHB pins in the same order
        with the same address, strobes and data. A write that appears earlier fails the test.
 
-The plant runs 320 times faster than chip time. It takes a step every 640 cycles, which is
-3.2 ms of plant time, and a control period of 20,000 cycles is 0.1 s of plant time. The control
+The plant runs 640 times faster than chip time. It takes a step every 640 cycles, which is
+6.4 ms of plant time, and a control period of 10,000 cycles is 0.1 s of plant time. The control
 law closes the loop at a natural frequency of about 1 rad/s with damping near 0.9, so a
-ten-degree slew settles within about 50 periods (one million cycles).
+ten-degree slew settles within about 50 periods (half a million cycles).
 
-Every test has a cycle watchdog (``+max_cycles``) that fails it.
+Every test has a cycle watchdog (``+max_cycles``) that fails it. A test chooses its scenario with
+``+test=NAME``. Checkpointing is turned off by register before the cores start with
+``+ckpt_off``.
+
+The testbench also checks the safe pattern in every cycle: while ``safe_mode_o`` is high every
+wheel is inhibited and every gate is low, the wheel lines are idle in the cycle it rises, and the
+core complex is in reset from the third cycle on. ``HTRANS`` must be IDLE while the core complex
+is in reset (after its first cycle), and ``PREADY`` must stay low during the power-on reset.
+
+Recovery model
+--------------
+
+The transaction-level model (``dor_recovery_model`` in ``dv/tb/dor_tlm_pkg.sv``) holds the
+escalation ladder of the safety manager as the architecture and the safety manager's description
+give it: the class of every source (the hardwired minimum, raised by a test through ``CLASS``),
+the states run, rollback, drain, hold and safe, the checkpoint-valid and commit-since-rollback
+conditions, the reboot window and the checkpoint enable. It predicts the fault log entry by entry
+(source, class and the detail bits that the specification fixes), the number of retries,
+rollbacks and core resets, and the safe-mode entry.
+
+The model takes three kinds of input. The test tells it what it planted (a flip in a core result,
+a comparator flip, an event through ``INJ_EVENT``) and what that must cause by the specification
+(an AHB timeout, a late watchdog). The testbench feeds it the transactions of the recovery path:
+every retry and rollback on the rewind stream, every epoch commit, and the release of a core
+reset on ``core_reset_o``. From these it decides what the ladder must do next, for example that a
+rollback-class error before the first commit after a rollback must become ``ERR_ROLLBACK_FAIL``
+and a core reset, or safe mode inside the reboot window.
+
+A few rules are fixed in the model and checked by it. A planted result flip must give exactly one
+retry and no other. One instruction is retried at most twice. With a stuck fault the third flag
+on an instruction is predicted as ``ERR_RETRY_LIMIT``. The third flag may also appear in the log
+as a residue flag, so residue entries are counted within a range, while every other entry must
+match in order. Events lost because their source was still pending (``LOG_LOST``) excuse
+missing residue entries only. Safe mode must follow the event that caused it within one to four
+cycles, which is checked against the entry's timestamp after the timer has been calibrated with
+one host read of ``CYCLE_LO``.
+
+The expected wheel stream is built from the committed stores to the actuator block that the
+reference model produced: every ``RELEASE`` gives one frame per wheel with the staged command.
+The fault runs also compare the wheel streams with those of a fault-free run of the same program
+and seed.
 
 Test plan
 ---------
@@ -162,21 +210,182 @@ Test plan
        residue of every written value is correct.
      - Each instruction class retired, each trap cause, compressed and misaligned 32-bit
        instructions, loads and stores in ITCM and DTCM.
-   * - ``top_isa_mem_ahb_wait_large``
+   * - ``top_isa_mem_ahb_wait_<build>``
      - The same with 0 to 7 random AHB wait states.
      - Back-to-back AHB transfers with waits.
-   * - ``top_control_large``, ``top_control_small``
-     - The control law holds the plant through sixty periods of a ten-degree slew about z and
-       ends within 0.5 degrees of the target. No wheel frame has a bad CRC, every wheel is
-       commanded, and no torquer shoots through.
-     - Tick interrupt entry, device loads of the voted rates and tracker frame, wheel commands
-       and release, watchdog kick and deadline report.
+   * - ``top_control_<build>``
+     - The control law holds the plant through sixty periods of a ten-degree slew (about z in
+       the large build, about x in the small build, which has two wheels) and ends within
+       0.5 degrees of the target. No wheel frame has a bad CRC, every wheel is commanded, no
+       torquer shoots through, and the fault log stays empty.
+     - Sample-set interrupt entry, device loads of the voted rates and tracker frame, wheel
+       commands and release, watchdog kick and deadline report.
+   * - ``top_poll_<build>``, ``top_poll_ckpt_off_<build>``
+     - DR-01: 48 rounds of a device store followed at once by a load of the same register (SAFETY,
+       VIC and an AHB device), with checkpointing on and off. The program passes within 400
+       cycles a round on average, the log is empty, and the cycles per round are reported.
+     - Device load behind a buffered device store, epoch close on a waiting load.
+   * - ``top_irq_retry_ckpt_off_<build>``
+     - DR-02: an ALU flip 40 cycles into every tick handler with checkpointing off. Each flip
+       gives one retry, no rollback, the handler result and the interrupted code are right, and
+       the log matches the model.
+     - Retry inside a handler, ``mret`` after a retry, CSRs reloaded from the verified copy.
+   * - ``top_hready_<build>``
+     - DR-03: a released store whose data phase never ends. The log must read AHB timeout, late
+       watchdog, dropped stores, late watchdog, and safe mode must come one watchdog timeout
+       after the reboot.
+     - AHB timeout, bounded drain with a drop, reset-class error in the reboot window.
+   * - ``top_irq_upset_<build>``
+     - DR-05: ten flips from 30 cycles before to 10 cycles after a tick entry, alternating
+       comparator flips (rollback) and ALU flips (retry) in the large build, ALU flips in the
+       small build. Verified interrupt entries, handler runs and ``PERIOD_COUNT`` agree.
+     - Retry and rollback of an interrupt entry, edge pending bit kept until the verified entry.
+   * - ``top_itcm_patch_<build>``
+     - DR-08: four patches of a function in the ITCM, each behind twelve AHB stores with 16 to
+       40 wait states, then ``fence.i`` and a call that must return the new value.
+     - ``fence.i`` waiting for the drain, fetch of patched code.
+   * - ``top_safe_frame_<build>``
+     - DR-09: safe mode through ``INJ_EVENT`` with ``ERR_INJECT`` raised to safe, 1,500 cycles
+       into a wheel frame. Inhibit, idle lines and gates in the same cycle, a zero frame after
+       it, no bad CRC, the log entry, and the time from the host write.
+     - Frame cut, zero safe frame, class raise.
+   * - ``top_ahb_errors_<build>``
+     - A load answered with ERROR traps precisely (cause 5, ``mtval`` the address, destination
+       unchanged). A store answered with ERROR retires, is logged as ``ERR_AHB_STORE`` with its
+       address and raises VIC source 5.
+     - Precise load fault, imprecise store error, store-error interrupt.
+   * - ``top_apb_race_<build>``
+     - The host writes and reads its own DTCM words, reads the core's DTCM words (never older
+       than the last value seen), reads the ITCM image and writes a VIC register while the core
+       runs stores, loads and register accesses of its own.
+     - APB and core on one TCM and one register block at once.
+   * - ``top_wdog_<build>``
+     - An early kick, a wrong key and no kick, each a core reset (reboot window off), then two
+       missed deadlines. Log entries with their causes and miss counts, ``SYS.CORE_RESETS``,
+       and the late expiry one timeout after the reboot.
+     - Every watchdog cause, deadline arming and misses, reboot into the next phase.
+   * - ``top_reset_por_<build>``
+     - Power-on reset 3,000 cycles into mixed traffic, with a host read of ``SYS.ID`` that starts
+       in reset and is served after it. The ITCM keeps its image, ``SYS.RUN`` is cleared, and the
+       program passes after a second start.
+     - Power-on reset alone in mid-traffic, first-cycle access.
+   * - ``top_reset_core_<build>``
+     - Core reset alone (``ERR_INJECT`` raised to the reset class) in mid-traffic. Host reads
+       during the reset and in the first cycle after it, no AHB transfer during it, the program
+       passes after the reboot, the log and ``SYS.CORE_RESETS`` match.
+     - Core reset alone in mid-traffic, first-cycle access.
+   * - ``top_random_init_<build>``
+     - ``isa_alu`` started from a random initial state of every flop.
+     - Reset of every control flop.
+   * - ``top_overhead_<build>``
+     - Sixteen control steps timed with checkpointing on and again with it off by register. The
+       ratio must not exceed 1.04.
+     - Use case 2 overhead target.
+   * - ``top_uc1_<build>``
+     - Use case 1 in CI: a fault-free run of ``control_short`` with fixed sensor inputs writes the
+       wheel streams, then a run with six flips (ALU, multiplier, divider results and register
+       entries, random bit of value or residue) must match them and the reference model, with at
+       least 99 % of flips recovered without rollback.
+     - Flips in each unit during the control law.
+   * - ``top_uc3_<build>``
+     - Use case 3: the ALU flip fired without a break from the host, which behaves as a stuck
+       adder bit. Retries, rollback, core reset and safe mode as the model predicts, the log
+       exact, the safe pattern within 2,000 cycles of the onset.
+     - The whole ladder from one permanent fault.
+   * - ``top_uc4_<build>``
+     - Use case 4, driven from the host with the core complex held in reset: 40 sample sets of noisy gyros with
+       a spike, a stuck run and a dropout, and tracker frames of which every fourth has a bad
+       CRC. Vote within 1 LSB and vote kind, good axes and stale flag of every gyro after every
+       set, health counters and frame counters against the model, stale within two periods.
+     - Range, rate and stuck checks, median, mean and single votes, stale entry and recovery.
+
+``make campaign-uc1`` runs the full use-case-1 campaign outside CI: 200 runs of ten flips on each
+build against the fault-free streams of ``top_uc1_<build>``, with a summary line per build and
+the escapes listed by kind.
+
+Every figure that a test measures is printed on a line beginning ``MEASURE``.
+
+What was run
+------------
+
+Every top-level test was run on both builds with seed 1. 47 of the 52 pass. The figures below
+are from those runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Result
+   * - ``top_<program>_<build>``
+     - The five ISA programs pass in both builds. ``exc_traps`` fails in both (see below).
+   * - ``top_control_<build>``
+     - Attitude error after 6 s of plant time: 0.154 degrees (large), 0.069 degrees (small).
+   * - ``top_poll_*``
+     - 48 rounds in 2,277 cycles (large) and 1,987 (small), about 47 cycles a round, the same
+       with checkpointing off.
+   * - ``top_irq_retry_ckpt_off_<build>``
+     - 8 flips, 8 retries, no rollback, 8 interrupt entries.
+   * - ``top_hready_<build>``
+     - Log as predicted (AHB timeout, late watchdog at count 4,000, 16 stores dropped, late
+       watchdog). Safe mode 4 cycles after the second expiry.
+   * - ``top_irq_upset_<build>``
+     - Large: 5 retries and 5 rollbacks. Small: 10 retries. 12 ticks, 12 verified entries,
+       12 handler runs.
+   * - ``top_safe_frame_<build>``
+     - Safe pattern 7 cycles after the host write that raised the event.
+   * - ``top_wdog_<build>``
+     - Three watchdog causes and two deadline misses as predicted. The late expiry came 19,999
+       cycles after the reboot (timeout 20,000).
+   * - ``top_overhead_<build>``
+     - 16 control steps in 6,500 cycles with checkpointing and 6,420 without (ratio 1.0125,
+       large), 5,435 and 5,426 (ratio 1.0017, small). Target 1.04.
+   * - ``top_uc1_<build>``, ``top_checker_flips_large``
+     - 6 flips each, 4 retried, 2 register flips never read again, no rollback, wheel streams
+       equal to the fault-free run.
+   * - ``make campaign-uc1``
+     - Small build: 2,000 flips, 1,716 retried, 284 register flips never read again, none rolled
+       back, every run passes. Large build: 1,970 flips (nine runs ended before their tenth
+       flip), 1,607 retried, 286 never read, 77 rolled back or reset, 96.1 % without rollback
+       against the 99 % target. 63 of its 200 runs fail.
+   * - ``top_ckpt_switch_large``
+     - The mismatch came before the first commit after the switch: one core reset, no rollback.
+   * - ``top_uc3_<build>``
+     - Log and ladder as predicted: three flags and the retry limit, rollback, retry limit again
+       before a commit (rollback fail), core reset, then retry limit and rollback fail in the
+       reboot window. Safe pattern 108 cycles after the first flagged result. The large build
+       fails on an assertion of the checker core's fetch unit during the recovery.
+   * - ``top_uc4_<build>``
+     - 40 sample sets, no vote differing from the model, 5 of 5 bad frames counted, the gyro
+       stale at the second tick of its dropout.
+
+Three CI tests fail on the design and two on the tool settings, and the large build misses the
+use-case-1 target:
+
+* ``top_exc_traps_<build>``: with ``mstatus.MPRV`` set and ``MPP`` at U, an M-mode ``lw`` of a
+  word that PMP entry 0 denies to U mode (test 57) completes instead of taking a load access
+  fault.
+* ``top_uc3_large``: the assertion ``ResponseOnTime`` of the checker core's fetch unit fails three
+  times around the rollback and the core reset.
+* The use-case-1 campaign on the large build (not in CI): in the runs examined (seeds 101, 116
+  and 198) a retried flip in the main core is followed about 16 cycles later by ``ERR_LOCKSTEP``
+  at the same or the next instruction, which rolls back, and in seed 116 a second mismatch
+  before the next commit resets the core. The assertions of both cores' load units (lane
+  residues against the formatted load) and of the checker's fetch unit fail in some runs, and
+  ten runs hang.
+* ``top_random_init_<build>``: the tool settings do not yet give the simulator option for a
+  random initial state.
+
+The specification leaves two points open, and the tests follow the design where it chose:
+``INJ_EVENT`` raises ``ERR_INJECT`` only while ``INJ_ENABLE`` is set, and the flag count of an
+instruction survives a rollback, so its next flag after the rollback is a hard fault at once.
+The interface description says that a power-on reset leaves the TCM contents alone, while the
+TCM description clears both arrays after every reset. The power-on reset test follows the TCM
+description and loads the image again.
 
 Not yet run
 -----------
 
-The top-level tests are in the suite but could not be run, because the top did not yet elaborate
-with its units. The sensor and actuator register headers did not exist yet, so the control law
-uses offsets taken from the unit packages and must be moved onto the headers. The tests named in
-the design review, the fault-injection campaigns of the use cases and the transaction-level model
-of epoch, retry and escalation are not written yet.
+The use-case-2 campaign (flips in random flops of either core) needs hierarchical names of core
+flops, which this testbench does not use, and is not written. The use-case-6 slew with upsets and
+the DR-07 race at the top level are not written either.

@@ -19,6 +19,7 @@ module dor_ahb_sub
     logic [31:0] data;
     logic [3:0]  strb;
     int unsigned cycle;
+    bit          err;
   } write_t;
 
   // Settings, changed by the test
@@ -68,12 +69,21 @@ module dor_ahb_sub
     return 32'h0000_0000;
   endfunction
 
+  // Testbench access to the model
+  function automatic void poke(logic [31:0] addr, logic [31:0] data);
+    memory[addr[31:2]] = data;
+  endfunction
+
+  function automatic void clear_mailbox();
+    mailbox_written = 1'b0;
+  endfunction
+
   function automatic bit in_error_range(logic [31:0] addr);
     return addr >= error_lo && addr <= error_hi;
   endfunction
 
   // Address and data phases
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       phase <= IDLE;
       hready_o <= 1'b1;
@@ -96,7 +106,7 @@ module dor_ahb_sub
             if (strb[b]) old_word[8*b+:8] = hwdata_i[8*b+:8];
           end
           memory[data_addr[31:2]] = old_word;
-          writes.push_back('{addr: data_addr, data: hwdata_i, strb: strb, cycle: cycle});
+          writes.push_back('{addr: data_addr, data: hwdata_i, strb: strb, cycle: cycle, err: 1'b0});
           write_count++;
           if (data_addr == MailboxAddr) begin
             mailbox_written = 1'b1;
@@ -109,6 +119,12 @@ module dor_ahb_sub
         phase <= IDLE;
       end
       if (phase == ERROR_SECOND) phase <= IDLE;
+
+      // A write answered with ERROR still left the manager; its data is on the bus now
+      if (phase == ERROR_FIRST && data_write) begin
+        writes.push_back('{addr: data_addr, data: hwdata_i, strb: lanes(data_addr, data_size),
+                           cycle: cycle, err: 1'b1});
+      end
 
       // New address phase
       if (hready_o && htrans_i[1]) begin

@@ -32,6 +32,14 @@ module dor_scoreboard
   mismatch_t pending[$];
   store_t pending_stores[$];
   store_t released_stores[$];
+
+  // Committed stores to the actuator block, in program order, for the expected wheel stream
+  store_t pending_act[$];
+  store_t committed_act[$];
+
+  // Set by a test whose stores may be dropped by a core reset or a hung bus
+  bit allow_unsent = 1'b0;
+  int unsigned dropped_stores;
   int unsigned errors;
   int unsigned retired;
   int unsigned commits;
@@ -63,10 +71,17 @@ module dor_scoreboard
     while (pending_stores.size() > 0 && covered(pending_stores[0].tag, tag)) begin
       released_stores.push_back(pending_stores.pop_front());
     end
+    while (pending_act.size() > 0 && covered(pending_act[0].tag, tag)) begin
+      committed_act.push_back(pending_act.pop_front());
+    end
   endfunction
 
   function automatic bit is_ahb(logic [31:0] addr);
     return addr >= AhbMemBase;
+  endfunction
+
+  function automatic bit is_actuator(logic [31:0] addr);
+    return addr[31:12] == 20'h20005;
   endfunction
 
   // ecall and ebreak may be reported as a system instruction or as a trap entry
@@ -126,6 +141,10 @@ module dor_scoreboard
       pending_stores.push_back('{tag: ret.tag, addr: rec[RecStoreAddr],
                                  data: rec[RecStoreData], strb: 4'(rec[RecStoreStrb])});
     end
+    if (rec_flag(rec, FlagStore) && is_actuator(rec[RecStoreAddr])) begin
+      pending_act.push_back('{tag: ret.tag, addr: rec[RecStoreAddr],
+                              data: rec[RecStoreData], strb: 4'(rec[RecStoreStrb])});
+    end
     if (ckpt_off) begin
       void'(dor_iss_dpi_commit(32'(ret.tag)));
       finalize_upto(ret.tag);
@@ -135,6 +154,7 @@ module dor_scoreboard
   // A write seen on the AHB pins must be the oldest released store
   function automatic void check_ahb_write(logic [31:0] addr, logic [31:0] data, logic [3:0] strb);
     store_t expected;
+    if (released_stores.size() == 0 && allow_unsent) return;
     if (released_stores.size() == 0) begin
       report($sformatf("AHB write %08h=%08h left before its epoch committed", addr, data));
       return;
@@ -161,6 +181,7 @@ module dor_scoreboard
           discarded += pending.size();
           pending.delete();
           pending_stores.delete();
+          pending_act.delete();
         end
       end else begin
         if (vret_i.valid) check_retire(vret_i);
@@ -177,6 +198,7 @@ module dor_scoreboard
           discarded += pending.size();
           pending.delete();
           pending_stores.delete();
+          pending_act.delete();
         end else if (rewind_i.valid) begin
           retries++;
         end
@@ -184,20 +206,37 @@ module dor_scoreboard
     end
   end
 
-  // The core complex restarts from the reset vector with the memories as they are
+  // The core complex restarts from the reset vector with the memories as they are. Released
+  // stores that a bounded drain gave up on never reach the bus.
   always @(posedge core_reset_i) begin
     if (enable) begin
       core_resets++;
       void'(dor_iss_dpi_rollback());
       dor_iss_dpi_reset();
+      if (allow_unsent) begin
+        dropped_stores += released_stores.size();
+        released_stores.delete();
+      end
     end
   end
+
+  // Power-on reset in mid-run: undrained stores are lost and the model restarts
+  function automatic void power_on_reset();
+    void'(dor_iss_dpi_rollback());
+    dor_iss_dpi_reset();
+    discarded += pending.size();
+    pending.delete();
+    pending_stores.delete();
+    pending_act.delete();
+    dropped_stores += released_stores.size();
+    released_stores.delete();
+  endfunction
 
   function automatic void final_check();
     if (pending.size() > 0) begin
       $display("scoreboard: %0d entries never committed", pending.size());
     end
-    if (released_stores.size() > 0) begin
+    if (released_stores.size() > 0 && !allow_unsent) begin
       report($sformatf("%0d committed AHB stores never reached the bus", released_stores.size()));
     end
     $display("scoreboard: %0d retired, %0d commits, %0d rollbacks, %0d retries, %0d traps, %0d interrupts, %0d device reads, %0d core resets, %0d errors",

@@ -24,6 +24,7 @@ module dor_wheel_model
   int unsigned wrong_wheel;
   int unsigned bad_sync;
   int unsigned inhibited_cycles;
+  int unsigned cut_frames;
   shortint commands[$];
 
   byte unsigned frame[$];
@@ -84,6 +85,16 @@ module dor_wheel_model
 
   // A frame cut short by safe mode leaves a stub that the next sync restarts
   always @(posedge inhibit_i) frame.delete();
+
+  // A line idle for 16 bit times ends any partial frame
+  int unsigned idle_cycles;
+  always @(posedge clk_i) begin
+    idle_cycles = rx_i ? idle_cycles + 1 : 0;
+    if (idle_cycles == 16 * cycles_per_bit && frame.size() > 0) begin
+      cut_frames++;
+      frame.delete();
+    end
+  end
 
   always @(posedge clk_i) if (inhibit_i) inhibited_cycles++;
 

@@ -1,6 +1,8 @@
 -Irtl/include
+-Idv/tb
 dv/ref/dor_iss_pkg.sv
 dv/tb/dor_tb_pkg.sv
+dv/tb/dor_tlm_pkg.sv
 dv/tb/dor_apb_host.sv
 dv/tb/dor_ahb_sub.sv
 dv/tb/dor_spi_sensor.sv

@@ -7,6 +7,7 @@ module tb_dcls_top;
   import dor_build_pkg::*;
   import dor_tb_pkg::*;
   import dor_iss_pkg::*;
+  import dor_tlm_pkg::*;
 
   localparam build_e Build = DefaultBuild;
   localparam int unsigned NumSpi = num_spi(Build);
@@ -22,7 +23,7 @@ module tb_dcls_top;
   // Plant scale: one plant step every PlantStepCycles, and plant time runs TimeScale times
   // faster than chip time so that a slew fits a short simulation
   localparam int unsigned PlantStepCycles = 640;
-  localparam real TimeScale = 320.0;
+  localparam real TimeScale = 640.0;
   localparam real CycleSeconds = 15.625e-9;
 
   logic clk;
@@ -277,21 +278,40 @@ module tb_dcls_top;
 
   // Test sequence
   string program_path;
+  string test_name = "program";
   int unsigned max_cycles = 2_000_000;
+  int unsigned ahb_wait_min = 0;
   int unsigned ahb_wait_max = 0;
   real tolerance_deg = 0.5;
   bit closed_loop;
   bit fill;
+  bit ckpt_off;
   bit passed;
+  bit ends_by_testbench;
+  bit run_done;
+  int unsigned test_errors;
+
+  dor_recovery_model model = new();
+
+  function automatic void fail(string text);
+    test_errors++;
+    $error("%s", text);
+  endfunction
+
+`include "tb_dcls_scenarios.svh"
 
   initial begin
     rst_n = 1'b0;
     irq = '0;
     if (!$value$plusargs("prog=%s", program_path)) $fatal(1, "no +prog=IMAGE given");
+    void'($value$plusargs("test=%s", test_name));
     void'($value$plusargs("max_cycles=%d", max_cycles));
+    void'($value$plusargs("ahb_wait_min=%d", ahb_wait_min));
     void'($value$plusargs("ahb_wait_max=%d", ahb_wait_max));
     closed_loop = $test$plusargs("plant");
-    fill = !$test$plusargs("no_fill");
+    fill = $test$plusargs("fill");
+    ckpt_off = $test$plusargs("ckpt_off");
+    ahb.wait_min = ahb_wait_min;
     ahb.wait_max = ahb_wait_max;
 
     if (!dor_iss_dpi_init(Build == BUILD_SMALL)) $fatal(1, "reference model did not start");
@@ -301,12 +321,21 @@ module tb_dcls_top;
 
     repeat (20) @(posedge clk);
     rst_n <= 1'b1;
-    load_image(program_path, fill);
+    por_done = 1'b1;
+
+    // Host-only tests keep the core complex in reset, which is where software must be while
+    // the host latches sensor snapshots
+    if (test_name != "sensors") load_image(program_path, fill);
+    calibrate_time();
+    configure();
     scoreboard.enable = 1'b1;
+    if (test_name != "sensors") start_cores();
 
     if (closed_loop) begin
-      // Slew of ten degrees about z, as the control law commands
-      target = '{0.99619470, 0.0, 0.0, 0.08715574};
+      // Slew of ten degrees about z, or about x with fewer than three wheels, as the control law
+      // commands
+      if (NumWheel >= 3) target = '{0.99619470, 0.0, 0.0, 0.08715574};
+      else target = '{0.99619470, 0.08715574, 0.0, 0.0};
       plant.reset_state('{1.0, 0.0, 0.0, 0.0}, '{0.0, 0.0, 0.0});
       fork
         run_plant();
@@ -315,22 +344,40 @@ module tb_dcls_top;
     end
 
     fork
-      wait (ahb.mailbox_written);
+      begin
+        fork
+          run_scenario();
+        join_none
+        if (ends_by_testbench) wait (run_done);
+        else wait (ahb.mailbox_written);
+      end
       begin
         repeat (max_cycles) @(posedge clk);
-        $error("cycle watchdog: no result after %0d cycles", max_cycles);
+        fail($sformatf("cycle watchdog: no result after %0d cycles", max_cycles));
       end
     join_any
+
+    // Let a host transfer in flight finish first, so that no scenario is stopped holding the bus
+    fork
+      apb_lock.get();
+      repeat (25000) @(posedge clk);
+    join_any
     disable fork;
+    apb_lock = new(1);
     repeat (200) @(posedge clk);
 
     scoreboard.final_check();
-    passed = ahb.mailbox_written && ahb.mailbox_value == MailboxPass && scoreboard.errors == 0;
+    finish_scenario();
+    model.report();
+    foreach (model.errors[i]) fail($sformatf("model: %s", model.errors[i]));
+    passed = (ends_by_testbench || (ahb.mailbox_written && ahb.mailbox_value == MailboxPass)) &&
+             scoreboard.errors == 0 && test_errors == 0;
     if (ahb.mailbox_written && ahb.mailbox_value != MailboxPass) begin
-      $error("program reported failure code %08h", ahb.mailbox_value);
+      fail($sformatf("program reported failure code %08h", ahb.mailbox_value));
+      passed = 1'b0;
     end
     if (closed_loop) begin
-      real error_deg = plant.angle_to(target);
+      automatic real error_deg = plant.angle_to(target);
       $display("plant: %0.1f s, attitude error %0.4f deg, rates %0.5f %0.5f %0.5f rad/s",
                plant.time_s, error_deg, plant.omega[0], plant.omega[1], plant.omega[2]);
       for (int w = 0; w < NumWheel && w < 3; w++) check_wheel(w);

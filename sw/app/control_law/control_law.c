@@ -4,36 +4,31 @@
 #include "dor_regs.h"
 #include "dor_rt.h"
 
-// Sensor and actuator offsets until their block headers are in place
-#ifndef DOR_SENSOR_CTRL
-#define DOR_SENSOR_CTRL 0x000u
-#define DOR_SENSOR_CTRL_LATCH (1u << 31)
-#define DOR_SENSOR_VOTE_XY 0x010u
-#define DOR_SENSOR_VOTE_Z 0x014u
-#define DOR_SENSOR_UART_DATA(ch) (0x440u + ((ch) << 7))
+#ifndef CONTROL_PERIOD_CYCLES
+#define CONTROL_PERIOD_CYCLES 10000u
 #endif
-#ifndef DOR_ACTUATOR_RELEASE
-#define DOR_ACTUATOR_RELEASE 0x000u
-#define DOR_ACTUATOR_WHEEL_CMD(w) (0x100u + ((w) << 4))
-#endif
-
-#define CONTROL_PERIOD_CYCLES 20000u
+#ifndef CONTROL_CYCLES
 #define CONTROL_CYCLES 60u
+#endif
 #define NUM_AXES 3
 
-// Gains in wheel counts per Q15 quaternion unit and per gyro LSB
+// Gains in wheel counts per Q15 quaternion unit and per gyro LSB; the rate gain is
+// RATE_GAIN / rate_gain_den = 15
 #define KP 5
-#define KD 15
+#define RATE_GAIN 45
 #define CMD_LIMIT 32767
 
-// Target: ten degrees about z, Q15, scalar first
-static const int32_t target[4] = {32643, 0, 0, 2856};
+// Kept in data so that the divide is really executed, with a divisor that is a multiple of 3
+int32_t rate_gain_den = 3;
+
+// Target: ten degrees about z, or about x where the build has fewer than three wheels; Q15,
+// scalar first
+static const int32_t target_z[4] = {32643, 0, 0, 2856};
+static const int32_t target_x[4] = {32643, 2856, 0, 0};
+static const int32_t *target = target_z;
+static uint32_t wheels;
 
 static volatile uint32_t ticks;
-
-static int32_t sext16(uint32_t value) {
-  return (int32_t)(int16_t)(value & 0xFFFFu);
-}
 
 static int32_t saturate(int32_t value) {
   if (value > CMD_LIMIT) return CMD_LIMIT;
@@ -51,11 +46,18 @@ static void attitude_error(const int32_t *measured, int32_t *error) {
   error[3] = (t[0] * m[3] - t[1] * m[2] + t[2] * m[1] - t[3] * m[0]) >> 15;
 }
 
+// Payload byte 4k sits in bits 7:0 of snapshot word k; each Q15 value is high byte first
 static void read_tracker(int32_t *quaternion) {
-  const volatile uint8_t *payload =
-      (const volatile uint8_t *)(DOR_SENSOR_BASE + DOR_SENSOR_UART_DATA(0));
+  uint32_t words[2];
+  for (int k = 0; k < 2; k++) {
+    words[k] = reg_read(DOR_SENSOR_BASE + DOR_SENSOR_UART(0, DOR_SENSOR_UART_SNAP_DATA(k)));
+  }
   for (int i = 0; i < 4; i++) {
-    quaternion[i] = (int32_t)(int16_t)((payload[2 * i] << 8) | payload[2 * i + 1]);
+    uint32_t word = words[i / 2];
+    uint32_t shift = 16u * (i % 2);
+    uint32_t high = (word >> shift) & 0xFFu;
+    uint32_t low = (word >> (shift + 8u)) & 0xFFu;
+    quaternion[i] = (int32_t)(int16_t)((high << 8) | low);
   }
 }
 
@@ -66,20 +68,20 @@ static void control_step(void) {
   uint32_t pair;
 
   // Consistent snapshot of the voted rates and the last tracker frame
-  reg_write(DOR_SENSOR_BASE + DOR_SENSOR_CTRL,
-            reg_read(DOR_SENSOR_BASE + DOR_SENSOR_CTRL) | DOR_SENSOR_CTRL_LATCH);
+  (void)reg_read(DOR_SENSOR_BASE + DOR_SENSOR_SNAP_LATCH);
   pair = reg_read(DOR_SENSOR_BASE + DOR_SENSOR_VOTE_XY);
-  rate[0] = sext16(pair);
-  rate[1] = sext16(pair >> 16);
-  rate[2] = sext16(reg_read(DOR_SENSOR_BASE + DOR_SENSOR_VOTE_Z));
+  rate[0] = DOR_SENSOR_LOW16(pair);
+  rate[1] = DOR_SENSOR_HIGH16(pair);
+  rate[2] = DOR_SENSOR_LOW16(reg_read(DOR_SENSOR_BASE + DOR_SENSOR_VOTE_Z));
   read_tracker(measured);
   attitude_error(measured, error);
 
   // Wheel torque opposes the wanted body torque
-  for (int axis = 0; axis < NUM_AXES; axis++) {
+  for (uint32_t axis = 0; axis < NUM_AXES && axis < wheels; axis++) {
     int32_t pointing = (error[0] >= 0) ? error[axis + 1] : -error[axis + 1];
-    int32_t body = -(KP * pointing) - KD * rate[axis];
-    reg_write(DOR_ACTUATOR_BASE + DOR_ACTUATOR_WHEEL_CMD(axis), (uint32_t)saturate(-body));
+    int32_t body = -(KP * pointing) - (RATE_GAIN * rate[axis]) / rate_gain_den;
+    reg_write(DOR_ACTUATOR_BASE + DOR_ACTUATOR_WHEEL(axis, DOR_ACTUATOR_CMD),
+              (uint32_t)saturate(-body) & 0xFFFFu);
   }
   reg_write(DOR_ACTUATOR_BASE + DOR_ACTUATOR_RELEASE, 1u);
 
@@ -87,19 +89,34 @@ static void control_step(void) {
   reg_write(DOR_SAFETY_BASE + DOR_SAFETY_DL_DONE, 1u);
 }
 
+// The sample set of a tick is complete when this interrupt arrives, so the latch below never
+// races the SPI reads
 void __attribute__((interrupt("machine"), aligned(4))) control_trap(void) {
   uint32_t cause = csr_read(mcause);
-  if (cause != DOR_IRQ_MCAUSE(DOR_IRQ_TICK)) dor_exit((cause << 8) | 0xEEu);
+  if (cause != DOR_IRQ_MCAUSE(DOR_IRQ_SENSOR_SET)) dor_exit((cause << 8) | 0xEEu);
   ticks++;
 }
 
+// Every gyro, the magnetometer and the first tracker channel
+static void sensor_setup(void) {
+  uint32_t channels = reg_read(DOR_SYS_BASE + DOR_SYS_CHANNELS);
+  wheels = DOR_SYS_CHANNELS_WHEEL(channels);
+  if (wheels < NUM_AXES) target = target_x;
+  uint32_t enable = DOR_SENSOR_CTRL_UART_EN(0);
+  for (uint32_t c = 0; c < DOR_SYS_CHANNELS_SPI(channels); c++) enable |= DOR_SENSOR_CTRL_SPI_EN(c);
+  reg_write(DOR_SENSOR_BASE + DOR_SENSOR_CTRL, enable);
+}
+
+#ifndef CONTROL_OWN_MAIN
 int main(void) {
   uint32_t done = 0;
+
+  sensor_setup();
 
   csr_write(mtvec, (uint32_t)&control_trap);
   reg_write(DOR_TIMER_BASE + DOR_TIMER_PERIOD, CONTROL_PERIOD_CYCLES);
   reg_write(DOR_TIMER_BASE + DOR_TIMER_CTRL, DOR_TIMER_CTRL_ENABLE);
-  reg_write(DOR_VIC_BASE + DOR_VIC_ENABLE, 1u << DOR_IRQ_TICK);
+  reg_write(DOR_VIC_BASE + DOR_VIC_ENABLE, 1u << DOR_IRQ_SENSOR_SET);
   csr_set(mie, MIE_MEIE);
   irq_enable();
 
@@ -110,3 +127,4 @@ int main(void) {
   }
   return (int)DOR_PASS;
 }
+#endif

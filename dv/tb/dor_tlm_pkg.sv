@@ -1,0 +1,295 @@
+// Transaction-level model of retry, rollback and escalation, for the top-level fault tests
+package dor_tlm_pkg;
+  import dor_pkg::*;
+
+  typedef enum int {
+    LADDER_RUN,
+    LADDER_ROLLBACK,
+    LADDER_DRAIN,
+    LADDER_HOLD,
+    LADDER_SAFE
+  } ladder_e;
+
+  // One fault-log entry as predicted or as read back over the APB
+  typedef struct {
+    err_src_e    src;
+    err_class_e  cls;
+    logic [31:0] detail;
+    logic [31:0] detail_mask;   // bits of detail that the prediction fixes
+    logic [31:0] stamp;
+    int unsigned seq;
+  } log_entry_t;
+
+  // Rollback-fail detail bits
+  localparam logic [31:0] FailNoCkpt = 32'h1;
+  localparam logic [31:0] FailNoCommit = 32'h2;
+
+  // Cycles from the edge that samples an error to safe_mode_o, with one cycle of slack for the
+  // register stage that feeds the safety manager
+  localparam int unsigned SafeLatencyMin = 1;
+  localparam int unsigned SafeLatencyMax = 4;
+
+  localparam int unsigned FlagsPerRetryLimit = 3;
+
+  function automatic string source_name(err_src_e src);
+    return src.name();
+  endfunction
+
+  class dor_recovery_model;
+    // Configuration, as the test writes it into the SAFETY and SYS blocks
+    err_class_e  source_class[NumErrSrc];
+    longint unsigned reboot_window = 64'h0100_0000;
+    bit          ckpt_enable = 1'b1;
+    bit          stuck_fault;        // the flip comes back on every re-execution
+
+    // Ladder state
+    ladder_e     state = LADDER_RUN;
+    bit          ckpt_valid;
+    bit          commit_since_rollback = 1'b1;
+    bit          window_open;
+    longint unsigned window_end;
+    bit          enable_pending;     // checkpointing switched on, first commit not yet seen
+
+    // Predictions and counts
+    log_entry_t  expected[$];
+    int unsigned retries;
+    int unsigned rollbacks;
+    int unsigned core_resets;
+    int unsigned retry_limits;
+    int unsigned safe_entries;
+    longint unsigned safe_cycle;      // cycle of the event that entered safe mode
+    int unsigned flags_by_tag[int unsigned];
+    bit          hard_tags[int unsigned];
+    int unsigned pending_injections;
+    int unsigned unmatched_retries;
+    string       errors[$];
+
+    function new();
+      foreach (source_class[s]) source_class[s] = err_min_class(err_src_e'(s));
+    endfunction
+
+    function automatic void error(string text);
+      errors.push_back(text);
+    endfunction
+
+    // CLASS[s] write: raised above the minimum, never below it, values above safe are safe
+    function automatic void set_class(err_src_e src, int unsigned value);
+      err_class_e floor_class = err_min_class(src);
+      if (value > int'(ECLS_SAFE)) source_class[src] = ECLS_SAFE;
+      else if (value < int'(floor_class)) source_class[src] = floor_class;
+      else source_class[src] = err_class_e'(value);
+    endfunction
+
+    function automatic void expect_entry(err_src_e src, logic [31:0] detail,
+                                         logic [31:0] detail_mask);
+      log_entry_t entry;
+      entry.src = src;
+      entry.cls = source_class[src];
+      entry.detail = detail;
+      entry.detail_mask = detail_mask;
+      expected.push_back(entry);
+    endfunction
+
+    function automatic void enter_safe(longint unsigned cycle);
+      if (state != LADDER_SAFE) begin
+        state = LADDER_SAFE;
+        safe_entries++;
+        safe_cycle = cycle;
+      end
+    endfunction
+
+    // An error event reaches the safety manager
+    function automatic void raise(err_src_e src, logic [31:0] detail, logic [31:0] detail_mask,
+                                  longint unsigned cycle);
+      err_class_e cls = source_class[src];
+      expect_entry(src, detail, detail_mask);
+      unique case (cls)
+        ECLS_LOG, ECLS_RETRY: ;
+        ECLS_ROLLBACK: begin
+          if (state == LADDER_RUN) begin
+            if (ckpt_valid && commit_since_rollback && !enable_pending) begin
+              state = LADDER_ROLLBACK;
+              rollbacks++;
+              commit_since_rollback = 1'b0;
+            end else begin
+              raise(ERR_ROLLBACK_FAIL, (ckpt_valid && !enable_pending ? 32'h0 : FailNoCkpt) |
+                    (commit_since_rollback ? 32'h0 : FailNoCommit),
+                    FailNoCkpt | FailNoCommit, cycle);
+            end
+          end else if (state == LADDER_ROLLBACK) begin
+            raise(ERR_ROLLBACK_FAIL, FailNoCommit, FailNoCommit, cycle);
+          end
+        end
+        ECLS_RESET: begin
+          if (state inside {LADDER_DRAIN, LADDER_HOLD}) enter_safe(cycle);
+          else if (state == LADDER_SAFE) ;
+          else if (window_open && cycle < window_end) enter_safe(cycle);
+          else begin
+            state = LADDER_DRAIN;
+            core_resets++;
+          end
+        end
+        ECLS_SAFE: enter_safe(cycle);
+        default: error($sformatf("class %0d of %s out of range", cls, src.name()));
+      endcase
+    endfunction
+
+    // A rollback-class source injected directly, for example a comparator flip
+    function automatic void lockstep_mismatch(longint unsigned cycle);
+      raise(ERR_LOCKSTEP, '0, '0, cycle);
+    endfunction
+
+    // A flip planted in a core result: one residue flag and one retry are expected
+    function automatic void inject_result();
+      pending_injections++;
+    endfunction
+
+    // A retry seen on the rewind stream. Two retries of one instruction are the most there can
+    // be: with a stuck fault the third execution is flagged again, and that flag is the hard
+    // fault, which is never retried.
+    function automatic void retry(tag_t tag, longint unsigned cycle);
+      int unsigned key = int'(tag);
+      if (state inside {LADDER_HOLD, LADDER_SAFE}) return;
+      retries++;
+      if (pending_injections > 0) pending_injections--;
+      else if (!stuck_fault) unmatched_retries++;
+      expect_entry(ERR_RESIDUE, '0, '0);
+      if (!flags_by_tag.exists(key)) flags_by_tag[key] = 0;
+      flags_by_tag[key]++;
+      if (flags_by_tag[key] >= FlagsPerRetryLimit) begin
+        error($sformatf("instruction with tag %0d retried a third time", key));
+      end else if (stuck_fault && flags_by_tag[key] == FlagsPerRetryLimit - 1) begin
+        retry_limits++;
+        hard_tags[key] = 1'b1;
+        raise(ERR_RETRY_LIMIT, '0, '0, cycle);
+      end
+    endfunction
+
+    function automatic void verified(tag_t tag);
+      flags_by_tag.delete(int'(tag));
+      hard_tags.delete(int'(tag));
+    endfunction
+
+    // Flag counts are kept across a rollback, because the instruction has still not verified.
+    // With a stuck fault, the instruction that reached the limit is flagged again as soon as it
+    // is re-executed, and that flag is at once a hard fault again.
+    function automatic void rollback_seen(longint unsigned cycle);
+      if (state != LADDER_ROLLBACK) error("rollback on the rewind stream that the model did not order");
+      if (stuck_fault && hard_tags.size() > 0) begin
+        retry_limits++;
+        raise(ERR_RETRY_LIMIT, '0, '0, cycle);
+      end
+    endfunction
+
+    function automatic void restarted();
+      if (state == LADDER_ROLLBACK) state = LADDER_RUN;
+    endfunction
+
+    function automatic void commit();
+      if (state != LADDER_RUN) return;
+      commit_since_rollback = 1'b1;
+      if (ckpt_enable) begin
+        ckpt_valid = 1'b1;
+        enable_pending = 1'b0;
+      end else begin
+        ckpt_valid = 1'b0;
+      end
+    endfunction
+
+    function automatic void set_ckpt_enable(bit enable);
+      if (enable && !ckpt_enable) enable_pending = 1'b1;
+      ckpt_enable = enable;
+    endfunction
+
+    // Drain ends: stores left behind are dropped and logged
+    function automatic void drain_end(bit dropped);
+      if (state != LADDER_DRAIN) return;
+      if (dropped) expect_entry(ERR_STORE_DROP, '0, '0);
+      state = LADDER_HOLD;
+    endfunction
+
+    // core_reset_o falls: the core complex reboots and the reboot window opens
+    function automatic void core_reset_released(longint unsigned cycle);
+      if (state == LADDER_SAFE) error("core reset released in safe mode");
+      state = LADDER_RUN;
+      ckpt_valid = 1'b0;
+      commit_since_rollback = 1'b1;
+      enable_pending = 1'b0;
+      window_open = reboot_window != 0;
+      window_end = cycle + reboot_window;
+      flags_by_tag.delete();
+      hard_tags.delete();
+      pending_injections = 0;
+    endfunction
+
+    function automatic void power_on_reset();
+      state = LADDER_RUN;
+      ckpt_valid = 1'b0;
+      commit_since_rollback = 1'b1;
+      window_open = 1'b0;
+      enable_pending = 1'b0;
+      flags_by_tag.delete();
+      hard_tags.delete();
+      pending_injections = 0;
+      expected.delete();
+      foreach (source_class[s]) source_class[s] = err_min_class(err_src_e'(s));
+    endfunction
+
+    // Entries that the model fixes exactly, in order; residue flags are counted instead
+    function automatic void significant(ref log_entry_t entries[$], output log_entry_t kept[$],
+                                        output int unsigned residues);
+      kept.delete();
+      residues = 0;
+      foreach (entries[i]) begin
+        if (entries[i].src == ERR_RESIDUE) residues++;
+        else kept.push_back(entries[i]);
+      end
+    endfunction
+
+    // Compare the log read back with the prediction. lost is LOG_LOST, which excuses missing
+    // residue entries only.
+    function automatic int unsigned compare_log(log_entry_t seen[$], int unsigned lost);
+      log_entry_t want[$];
+      log_entry_t got[$];
+      int unsigned want_residues;
+      int unsigned got_residues;
+      int unsigned mismatches = 0;
+      significant(expected, want, want_residues);
+      significant(seen, got, got_residues);
+      if (got.size() != want.size()) begin
+        error($sformatf("fault log holds %0d entries besides residue flags, the model predicts %0d",
+                        got.size(), want.size()));
+        mismatches++;
+      end
+      for (int i = 0; i < want.size() && i < got.size(); i++) begin
+        if (got[i].src != want[i].src || got[i].cls != want[i].cls ||
+            ((got[i].detail ^ want[i].detail) & want[i].detail_mask) != 0) begin
+          error($sformatf("fault log entry %0d: %s class %0d detail %08h, predicted %s class %0d detail %08h/%08h",
+                          i, got[i].src.name(), got[i].cls, got[i].detail, want[i].src.name(),
+                          want[i].cls, want[i].detail, want[i].detail_mask));
+          mismatches++;
+        end
+      end
+      // The third flag on one instruction may be logged as a residue flag as well
+      if (got_residues + lost < want_residues || got_residues > want_residues + retry_limits) begin
+        error($sformatf("fault log holds %0d residue flags (%0d lost), the model predicts %0d to %0d",
+                        got_residues, lost, want_residues, want_residues + retry_limits));
+        mismatches++;
+      end
+      foreach (seen[i]) begin
+        if (seen[i].src == ERR_RESIDUE && seen[i].cls != source_class[ERR_RESIDUE]) begin
+          error($sformatf("residue flag logged with class %0d", seen[i].cls));
+          mismatches++;
+        end
+      end
+      return mismatches;
+    endfunction
+
+    function automatic void report();
+      $display("model: %0d retries, %0d retry limits, %0d rollbacks, %0d core resets, %0d safe-mode entries, %0d log entries predicted",
+               retries, retry_limits, rollbacks, core_resets, safe_entries, expected.size());
+    endfunction
+
+  endclass
+
+endpackage
