@@ -44,3 +44,6 @@ tools-check:
 	@for tool in $(SIM) $(SYNTH); do \
 	  command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; \
 	done
+
+# $(call sim_random_init,SEED,MODULE): start MODULE's state from random two-state values
+sim_random_init = --two-state=random:$(1) --two-state-module $(2)
