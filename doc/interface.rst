@@ -272,7 +272,8 @@ Resets
 ------
 
 ``rst_ni`` is the power-on reset. It resets every flop of the block, including the safety manager,
-the fault log and the peripherals. The contents of the TCM arrays are not reset.
+the fault log and the peripherals. After every power-on reset the TCMs clear their arrays to the
+all-zero codeword, so the program image must be loaded again (see Start-up).
 
 The core-complex reset is internal. The safety manager asserts it for a core reset and holds it
 through safe mode. It resets both cores, the lockstep comparator, the checkpoint, the epoch

@@ -175,7 +175,8 @@ Fault injection
 
 With ``INJ_ENABLE`` set, a write of 1 to ``INJ_FIRE`` sends one single-cycle request on
 ``inj_o`` to the target chosen in ``INJ_SEL``. A write to ``INJ_EVENT`` raises ``ERR_INJECT``
-with the written value as detail, which tests the log and the ladder from software.
+with the written value as detail, which tests the log and the ladder from software. Both need
+``INJ_ENABLE``: without it a write to ``INJ_FIRE`` or ``INJ_EVENT`` has no effect.
 
 .. list-table::
    :header-rows: 1
