@@ -50,13 +50,14 @@ model:
 formal:
 	$(MAKE) -C formal
 
-# Planted bugs of the units whose own tests pass; MUTANT_WAIVED lists survivors with a reason
-# in the planted-bug table
-MUTANT_UNITS  ?= core mem epoch recovery bus safety sensor actuator
-MUTANT_WAIVED ?=
+# Planted bugs of the units whose own tests pass. Survivors proved equivalent to the original
+# and waived survivors are listed, each with its reason, in dv/mutants/README.rst.
+MUTANT_UNITS      ?= core mem epoch recovery bus safety sensor actuator
+MUTANT_EQUIVALENT ?= M01 M05 M23
+MUTANT_WAIVED     ?=
 mutants:
-	@MUTANT_UNITS="$(MUTANT_UNITS)" MUTANT_WAIVED="$(MUTANT_WAIVED)" BUILD_DIR=$(BUILD_DIR) \
-	  bash dv/mutants/run.sh
+	@MUTANT_UNITS="$(MUTANT_UNITS)" MUTANT_EQUIVALENT="$(MUTANT_EQUIVALENT)" \
+	  MUTANT_WAIVED="$(MUTANT_WAIVED)" BUILD_DIR=$(BUILD_DIR) bash dv/mutants/run.sh
 
 format:
 	verible-verilog-format --flagfile=rtl/verible_format.flags --inplace $(wildcard rtl/*/*.sv)

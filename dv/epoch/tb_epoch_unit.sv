@@ -124,6 +124,7 @@ module tb_epoch_unit;
   bit    check_commit = 1'b1;
   string pattern = "random";
   bit    diverge = 0;
+  int    sb_mark = 4;
 
   // ---------------------------------------------------------------------------
   // Program and reference model
@@ -285,6 +286,11 @@ module tb_epoch_unit;
           rec.addr = 32'h1000_0100 + 4 * (p - 4);
           rec.strb = 4'hf;
         end
+      end
+      "sbmark": begin
+        // one store every third instruction, so each store retires before the next is issued
+        if (p % 3 == 0) make_mem_op(rec, K_STORE, 32'h1000_0100 + 4 * ((p / 3) % 8));
+        else rec.kind = K_ALU;
       end
       "sbuncommit": begin
         if (p == 2) rec.kind = K_SERIAL;
@@ -891,6 +897,12 @@ module tb_epoch_unit;
       if (committed_p >= 0 && p - committed_p > EpochLen && ckpt_valid) begin
         fail($sformatf("epoch of %0d instructions", p - committed_p));
       end
+      // With verification far behind, the first epoch ends at the store that leaves
+      // sb_mark entries free
+      if (pattern == "sbmark" && commits == 0 && p != exp_store_p[SbDepth-sb_mark-1]) begin
+        fail($sformatf("first commit at p %0d, expected the store at p %0d", p,
+                       exp_store_p[SbDepth-sb_mark-1]));
+      end
       committed_p = p;
       commits++;
     end
@@ -1127,6 +1139,7 @@ module tb_epoch_unit;
       return;
     end
     if (reset_cycle > 0 && resets_done != 1) fail("the reset did not happen");
+    if (pattern == "sbmark" && commits == 0) fail("no commit");
     if (pattern == "sbuncommit") begin
       if (n_err_uncommit < 1) fail("no unreleased store-buffer error reported");
       if (rollbacks != 1) fail("no rollback after the unreleased error");
@@ -1251,6 +1264,14 @@ module tb_epoch_unit;
         n_insn = 60;
         drain_block = 1;
       end
+      "sb_watermark": begin
+        pattern = "sbmark";
+        n_insn = 150;
+        sb_mark = 6;
+        pct_issue = 100;
+        lag_min = 150;
+        lag_max = 150;
+      end
       "sb_uncommit_err": begin
         pattern = "sbuncommit";
         n_insn = 40;
@@ -1267,7 +1288,7 @@ module tb_epoch_unit;
     configure();
     cfg = '0;
     cfg.ckpt_enable = ckpt_on;
-    cfg.sb_watermark = 5'd4;
+    cfg.sb_watermark = 5'(sb_mark);
     dreq = '0;
     retire = '0;
     vret = '0;

@@ -2,7 +2,8 @@
 
 EPOCH_TB := dv/epoch/tb_epoch_unit.f
 EPOCH_TESTS := random mix stress off long_epochs log_fill sbfull_lag dr01_on dr01_off \
-  case3_rollback case3_retry replay_div replay_verified sb_commit_err sb_commit_parity sb_uncommit_err reset
+  case3_rollback case3_retry replay_div replay_verified sb_commit_err sb_commit_parity \
+  sb_uncommit_err sb_watermark reset
 
 TESTS += $(addprefix epoch_,$(EPOCH_TESTS))
 
@@ -27,4 +28,5 @@ $(eval $(call epoch_test,replay_verified,1))
 $(eval $(call epoch_test,sb_commit_err,1))
 $(eval $(call epoch_test,sb_commit_parity,1))
 $(eval $(call epoch_test,sb_uncommit_err,1))
+$(eval $(call epoch_test,sb_watermark,1))
 $(eval $(call epoch_test,reset,2))

@@ -7,6 +7,7 @@ cd "$(dirname "$0")/../.."
 table=dv/mutants/mutants.tsv
 work=$PWD/${BUILD_DIR:-build}/mutants
 waived=" ${MUTANT_WAIVED:-} "
+equivalent=" ${MUTANT_EQUIVALENT:-} "
 units=" ${MUTANT_UNITS:-} "
 jobs=${JOBS:-$(nproc)}
 rm -rf "$work"
@@ -16,7 +17,7 @@ run_row() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 tests=$6
   local copy="$work/$id"
   mkdir -p "$copy"
-  cp -r Makefile rtl dv sw tools "$copy"/
+  cp -r Makefile rtl dv sw tools syn "$copy"/
 
   # The recorded line, or the nearest line with the same text if edits have moved it
   local found
@@ -79,7 +80,9 @@ for result in "$work"/*/result; do
     killed) killed=$((killed + 1)) ;;
     survived)
       survived=$((survived + 1))
-      if [[ "$waived" != *" $id "* ]]; then
+      if [[ "$equivalent" == *" $id "* ]]; then
+        verdict="equivalent"
+      elif [[ "$waived" != *" $id "* ]]; then
         status=1
         verdict=SURVIVED
       else
@@ -90,5 +93,5 @@ for result in "$work"/*/result; do
   esac
   printf '%-4s %-18s %-40s %s\n' "$id" "$verdict" "$place" "${test:-}"
 done
-echo "mutants: $killed killed, $survived survived, $other not built or line gone"
+echo "mutants: $killed killed, $survived survived (proved equivalent or waived ones included), $other not built or line gone"
 exit $status

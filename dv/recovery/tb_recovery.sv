@@ -218,6 +218,23 @@ module tb_recovery;
     check({what, " tag"}, int'(last_restore.tag), int'(from_ckpt ? ckpt_tag : next_tag));
   endtask
 
+  // Plant one flipped bit in an entry of either copy and let the walker go round once
+  task automatic walk_flip(string what, int entry, logic to_vcopy);
+    reset_all();
+    repeat (3) retire_one(1'b0);
+    retire_one(1'b1);
+    inj.valid = 1'b1;
+    inj.entry = 6'(entry);
+    inj.bit_index = {to_vcopy, 5'd7};
+    @(posedge clk);
+    #1 inj = '0;
+    repeat (NumEntries + 2) @(posedge clk);
+    #1;
+    check({what, " verified copy errors"}, int'(vcopy_errs > 0), int'(to_vcopy));
+    check({what, " checkpoint errors"}, int'(walk_errs > 0), int'(!to_vcopy));
+    check({what, " close request"}, int'(close_req), int'(!to_vcopy));
+  endtask
+
   initial begin
     cycle = 0;
     clear_counts();
@@ -309,6 +326,25 @@ module tb_recovery;
     @(posedge clk);
     #1;
     check("close request after commit", int'(close_req), 0);
+
+    // Clean copies: one whole walk reports nothing, and every report is a known value
+    reset_all();
+    retire_one(1'b1);
+    repeat (NumEntries + 2) begin
+      @(posedge clk);
+      #1;
+      if (err_walk.valid !== 1'b0 || err_vcopy.valid !== 1'b0 || close_req !== 1'b0) begin
+        $error("walker reports %b/%b/%b on clean copies", err_walk.valid, err_vcopy.valid,
+               close_req);
+      end
+    end
+
+    // Every kind of entry is walked: the last register, the PC and the CSR words
+    walk_flip("x31 in the checkpoint", EntryPc - 1, 1'b0);
+    walk_flip("PC in the checkpoint", EntryPc, 1'b0);
+    walk_flip("PC in the verified copy", EntryPc, 1'b1);
+    walk_flip("first CSR word in the checkpoint", EntryCsr0, 1'b0);
+    walk_flip("last CSR word in the verified copy", NumEntries - 1, 1'b1);
 
     // Upset in the checkpoint found at the restore
     reset_all();
