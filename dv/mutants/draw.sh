@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Draws planted-bug lines from the RTL once and appends them to mutants.tsv.
-# Usage: draw.sh COUNT SEED   (half the rows from control lines, half from datapath lines)
+# Usage: draw.sh COUNT SEED [KIND]   (half the rows from control lines, half from datapath
+# lines, or all of one KIND)
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 count=${1:?count}
@@ -52,10 +53,14 @@ pick() {
   done | awk -F'\t' '!seen[$2 FS $3]++' | head -n "$n"
 }
 
-{
-  pick control "$control" "$half"
-  pick datapath "$datapath" "$((count - half))" "$control"
-} > build_draw.tmp
+case "${3:-both}" in
+  control) pick control "$control" "$count" ;;
+  datapath) pick datapath "$datapath" "$count" "$control" ;;
+  *)
+    pick control "$control" "$half"
+    pick datapath "$datapath" "$((count - half))" "$control"
+    ;;
+esac > build_draw.tmp
 
 # Unit tests that must catch a planted bug in each file
 test_for() {
@@ -88,7 +93,7 @@ if [ ! -f "$table" ]; then
   echo "# Deliberate test bugs: each row is one planted fault, applied only to a copy of the tree by run.sh" > "$table"
   printf 'id\tkind\tfile\tline\told\tnew\ttest\n' >> "$table"
 fi
-start=$(($(grep -c '^M' "$table") + 1))
+start=$(($(awk -F'\t' '/^M/ { id = substr($1, 2) + 0; if (id > max) max = id } END { print max + 0 }' "$table") + 1))
 n=$start
 while IFS=$'\t' read -r kind file line old new; do
   printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\n' "$n" "$kind" "$file" "$line" "$old" "$new" \
