@@ -17,7 +17,7 @@ run_row() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 tests=$6
   local copy="$work/$id"
   mkdir -p "$copy"
-  cp -r Makefile rtl dv sw tools syn "$copy"/
+  cp -r Makefile rtl dv sw tools syn formal "$copy"/
 
   # The recorded line, or the nearest line with the same text if edits have moved it
   local found
@@ -42,7 +42,12 @@ PY
   local test
   for test in ${tests//,/ }; do
     if ! make -s -C "$copy" "test-$test" BUILD_DIR="$copy/build" > "$copy/$test.log" 2>&1; then
-      echo "$id killed $file:$found $test" > "$copy/result"
+      # A testbench that does not compile is no kill
+      if grep -qE '^[^ ]+:[0-9]+: error:' "$copy/$test.log"; then
+        echo "$id no-build $file:$found $test" > "$copy/result"
+      else
+        echo "$id killed $file:$found $test" > "$copy/result"
+      fi
       return
     fi
   done
