@@ -28,9 +28,8 @@ written yet (``planned``).
      - Critical
      - Any instruction that has to wait for an epoch commit (a device load behind a buffered
        device store, fence, fence.i) closes the open epoch at the last retired instruction.
-     - Epoch unit test of store-then-poll with checkpointing on and off, and a progress
-       assertion on the waiting load. Top-level store-then-poll test.
-     - planned
+     - Epoch unit tests ``epoch_dr01_on`` and ``epoch_dr01_off``, the bounded DR-01 progress proof (``make formal``), top-level ``top_poll_*`` and ``top_poll_ckpt_off_*``.
+     - passes
    * - DR-02
      - With checkpointing disabled, an interrupt entry writes mepc and mstatus, and a residue
        flip in the handler causes a retry that reloads CSRs from a stale epoch checkpoint. Both
@@ -41,9 +40,8 @@ written yet (``planned``).
        retry reloads from it. The enable bit takes effect at an epoch commit, the first commit
        after enabling writes the whole checkpoint, and until then a rollback-class error
        escalates to a core reset.
-     - Top-level retry inside an interrupt handler with checkpointing off, and a lockstep
-       mismatch right after checkpointing is switched on.
-     - planned
+     - Top-level ``top_irq_retry_ckpt_off_*`` and ``top_ckpt_switch_large``.
+     - passes
    * - DR-03
      - A telemetry device holds HREADY low during a released store. The store buffer fills, a
        watchdog expiry requests a core reset, and the reset waits forever for the drain, so safe
@@ -52,9 +50,8 @@ written yet (``planned``).
      - The AHB manager reports a data-phase timeout as an error. A core reset waits a bounded
        time for the drain, then drops and logs what remains. A reset-class error while a reset
        is pending goes to safe mode, which needs no drain.
-     - AHB manager unit test with a stuck HREADY, and a top-level test checking the fault log and
-       the time to safe mode.
-     - planned
+     - AHB manager test ``ahb_timeout``, ``safety_ladder_drain``, top-level ``top_hready_*`` (fault log and safe-mode entry time checked).
+     - passes
    * - DR-04
      - An upset in the checker core's multiplier. The main core retires the instruction
        unflagged, the checker retires it flagged, and the comparator treats the difference as a
@@ -64,18 +61,15 @@ written yet (``planned``).
      - Retire bundles carry tags. A flagged bundle from either core starts a retry and is never
        a mismatch, and compares stop from the flagged tag until both cores restart. The retry
        rewinds the epoch controller, store buffer and log to the flagged tag.
-     - Lockstep unit test with flagged checker bundles. Fault-injection run with flips in the
-       checker core only (zero rollbacks expected), including a flip on the last instruction of
-       an epoch.
-     - planned
+     - Lockstep unit test ``lockstep`` (flagged bundles from either core), top-level ``top_checker_flips_large`` (flips in checker results, no rollback).
+     - passes
    * - DR-05
      - The VIC cleared an edge interrupt's pending bit when the core entered the handler, before
        the entry was verified. A retry or rollback of the entry lost the control tick.
      - Serious
      - The pending bit is cleared by the verified retire bundle of the interrupt entry.
-     - VIC unit test. Top-level test with an upset forced on an interrupt entry, checking that
-       the tick is taken once.
-     - planned
+     - VIC test ``vic_ack``, top-level ``top_irq_upset_*``.
+     - passes
    * - DR-06
      - Fault-free ``srai`` of a negative value and signed division (-7 / 2) failed the residue
        relations as first written, so correct code was flagged and escalated to safe mode.
@@ -83,9 +77,8 @@ written yet (``planned``).
      - Arithmetic right shifts add the residue of the sign fill. The divider checks magnitudes
        before the sign fix-up and checks the fix-up separately. The formal proof also shows that
        fault-free operation is never flagged.
-     - 8-bit formal proof in both directions. Random signed operand tests of every ALU, shift,
-       multiply and divide operation with zero flags expected.
-     - planned
+     - Residue proofs at 8 bits in both directions (``make formal``), ``arith_*`` random signed operand tests.
+     - passes
    * - DR-07
      - A correctable DTCM word is read by the scrubber or a load, a released store to the same
        word drains, and then the correction rewrite puts the old corrected value back over it.
@@ -93,9 +86,8 @@ written yet (``planned``).
      - Critical
      - Rewrites and read-modify-writes hold the word from read to write, and a correction
        rewrite is dropped if another write to the word was granted in between.
-     - TCM unit test racing a store drain against the scrubber and a demand read on a word with
-       a planted single-bit error.
-     - planned
+     - TCM test ``tcm_race`` and the DR-07 assertions in ``dor_tcm``. The bounded check in ``formal/tcm`` does not finish, and no top-level race test is written yet.
+     - passes (unit), proof undecided
    * - DR-08
      - A store patches the ITCM, then fence.i and a jump to the patched code. fence.i waited
        only for verification, so the old instruction was fetched while the store was still
@@ -103,17 +95,16 @@ written yet (``planned``).
      - Serious
      - fence and fence.i wait until every older store has drained, and close the epoch as in
        DR-01.
-     - Top-level ITCM patch behind slow AHB stores, then fence.i and execution of the patch.
-     - planned
+     - Top-level ``top_itcm_patch_*``.
+     - passes
    * - DR-09
      - A wheel frame at 1 Mbaud is seven characters, about 4,500 cycles, so no frame-based safe
        pattern could reach a wheel within the 2,000-cycle deadline.
      - Critical
      - Each wheel has an inhibit output asserted in the cycle safe mode is entered. The frame
        in flight is aborted at once and zero-torque frames follow. Gate outputs go low.
-     - Actuator unit test of safe mode with a frame in flight. Use-case 3 test measuring fault
-       onset to inhibit and gates.
-     - planned
+     - Actuator test ``act_safe``, top-level ``top_safe_frame_*`` and ``top_uc3_*``. ``top_uc3_large`` fails on a checker-core assertion (known issues).
+     - passes except ``top_uc3_large``
    * - DR-10
      - The residue checks missed a quotient flip when the divisor is a multiple of 3, a flipped
        multiplier operand when the other operand is a multiple of 3, and a flipped shift amount.
@@ -121,9 +112,8 @@ written yet (``planned``).
      - Critical
      - Every register operand's residue is checked on every read. The divider sums its
        quotient's residue from the radix-4 digits and compares it with the final quotient.
-     - 8-bit formal proof including register and quotient flips. Use-case-1 campaign with
-       divisors that are multiples of 3.
-     - planned
+     - Residue proofs at 8 bits with register, result and quotient flips (``make formal``), ``arith_div`` with divisors that are multiples of 3, use-case-1 runs ``top_uc1_*`` and ``make campaign-uc1`` on a control law that divides by 3.
+     - proof and tests pass, large-build campaign below target
    * - DR-11
      - A flip in mstatus.MIE or mtvec of the core that feeds the checkpoint was copied into the
        checkpoint at the next commit. A later rollback loaded it into both cores, which then
@@ -131,9 +121,8 @@ written yet (``planned``).
      - Serious
      - At every checkpoint capture the CSR states of both cores are compared, and a difference
        is a lockstep mismatch.
-     - Lockstep unit test with a CSR difference at a commit. Use-case-2 campaign with flips in
-       CSR flops.
-     - planned
+     - Lockstep unit test ``lockstep`` (CSR difference at a commit). The use-case-2 campaign with flips in CSR flops is not written.
+     - passes (unit)
    * - SR-1
      - A flipped mtvec in the main core reaches the epoch checkpoint, because the registered CSR
        compare reports the mismatch one cycle after the capture it should have prevented. The
@@ -141,8 +130,8 @@ written yet (``planned``).
      - Serious
      - The commit, the checkpoint capture and the store release wait for the CSR compare of
        that instant. A mismatch leaves the previous checkpoint intact.
-     - Lockstep unit test with a CSR difference at a commit, checking that no commit follows.
-     - planned
+     - Lockstep unit test ``lockstep`` (a CSR difference keeps ``csr_ok`` low, so no commit follows), epoch-control proof (a commit needs ``csr_ok``).
+     - passes
    * - SR-2
      - A bit of a released wheel command flips in the actuator unit's registers after the limit
        check. The CRC is computed over the flipped value, so the wheel accepts a wrong torque.
@@ -150,8 +139,8 @@ written yet (``planned``).
      - Commands and duties carry check bits from the register write through limiting to the
        serializer and the PWM. A check failure aborts the frame or turns the torquer's gates
        off, and is reported.
-     - Actuator unit test with a planted flip in a stored command.
-     - planned
+     - Actuator tests ``act_check`` and ``act_small_check``.
+     - passes
    * - SR-3
      - A rollback while a device read waits on AHB wait states. The read's value returns to a
        flushed pipeline, the re-executed load finds no log entry and reads the device again, so
@@ -159,8 +148,8 @@ written yet (``planned``).
      - Serious
      - Recovery waits until no load is outstanding, and the replay log records a device read
        when its response arrives, so the re-executed load takes the logged value.
-     - Epoch unit test of a rollback with a device read outstanding.
-     - planned
+     - Epoch unit tests ``epoch_case3_rollback`` and ``epoch_case3_retry``.
+     - passes
    * - SR-4
      - The address of a released store-buffer entry flips. A load of that address misses the
        entry and both cores agree on the stale word. A rollback cannot help, because the
@@ -169,8 +158,8 @@ written yet (``planned``).
      - Parity of every valid entry is checked on each load lookup and at drain. An error in an
        unreleased entry is rollback class. In a released entry it blocks every younger store and
        forces a core reset.
-     - Epoch unit test with a parity error planted in a released entry.
-     - planned
+     - Epoch unit tests ``epoch_sb_commit_err`` and ``epoch_sb_commit_parity``, ``epoch_sb_uncommit_err``.
+     - passes
    * - SR-5
      - A flipped base register in the checker core makes its load request differ. The request
        mismatch is registered before the residue flag arrives with the retire bundle, so the
@@ -179,8 +168,8 @@ written yet (``planned``).
      - A request mismatch is held, with device reads and commits blocked, until the retire
        bundle of the instruction that made the request arrives. A flagged bundle means retry.
        Otherwise the mismatch is raised.
-     - Lockstep unit test of a request mismatch followed by a flagged retire bundle.
-     - planned
+     - Lockstep unit test ``lockstep`` (request mismatch followed by a flagged and by an unflagged retire).
+     - passes
    * - SR-6
      - In the small build, an upset in the address adder turns a status read into a read of a
        device FIFO before the residue check of the load has run. The FIFO pops and the later
@@ -188,5 +177,5 @@ written yet (``planned``).
      - Serious
      - A device read is issued only when its address and operand residue checks have passed
        and every older instruction is verified.
-     - Epoch unit test of a device read with a failed address check (never issued).
-     - planned
+     - Epoch unit random tests, which present requests with a failed address check, and the assertion ``DeviceReadGated_A``.
+     - passes
