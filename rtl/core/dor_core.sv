@@ -8,7 +8,12 @@
 `include "dor_assert.svh"
 
 module dor_core #(
-  parameter dor_build_pkg::build_e Build = dor_build_pkg::DefaultBuild
+  parameter dor_build_pkg::build_e Build           = dor_build_pkg::DefaultBuild,
+  // The checker core sees the main core's responses two cycles late. Once the two cores
+  // diverge after a fault, those responses no longer follow the checker's own requests, and
+  // the lockstep compare, not this core, reports it. Set only on the checker instance to turn
+  // off the assertions on the fetch and load response protocol.
+  parameter bit                    LockstepChecker = 1'b0
 ) (
   input  logic                clk_i,
   input  logic                rst_ni,
@@ -117,7 +122,8 @@ module dor_core #(
   logic issue;
 
   dor_fetch #(
-    .ItcmBytes(ItcmBytes)
+    .ItcmBytes     (ItcmBytes),
+    .CheckResponses(!LockstepChecker)
   ) u_fetch (
     .clk_i,
     .rst_ni,
@@ -909,10 +915,16 @@ module dor_core #(
                       (LoadCntW + 1)'(wb_q.valid && wb_q.is_load);
   assign arrived = (LoadCntW + 1)'(rsp_count_q) + (LoadCntW + 1)'(rsp_arrive_live);
 
+  // Restores come only once the fabric has no load left, so we clear the count there. The
+  // checker may have counted loads of its own that the main core never issued, and without
+  // this it would wait for their responses after a retry and fall out of step.
   always_comb begin
     discard_d = discard_q - LoadCntW'(rsp_arrive_stale);
     if (kill_all) begin
       discard_d = discard_d + LoadCntW'(live_loads - arrived);
+    end
+    if (restore_i.valid) begin
+      discard_d = '0;
     end
   end
 
@@ -937,7 +949,7 @@ module dor_core #(
           ecc_err: drsp_i.ecc_err
       };
     end
-    if (kill_all) begin
+    if (kill_all || restore_i.valid) begin
       rsp_head_d  = 1'b0;
       rsp_count_d = '0;
     end
@@ -1046,7 +1058,10 @@ module dor_core #(
       dreq_o.valid && !dreq_ready_i && !kill_all |=> dreq_o.valid || hard_block || flag_block)
   `DOR_ASSERT(MulResultReady, mem_q.valid && mem_q.is_mul |-> mul_out_valid)
   `DOR_ASSERT(LoadsBounded, live_loads + (LoadCntW + 1)'(discard_q) <= (LoadCntW + 1)'(MaxLoads))
-  `DOR_ASSERT(NoStaleResponse, !(drsp_i.valid && (discard_q == '0) && (live_loads == '0)))
+  if (!LockstepChecker) begin : gen_response_checks
+    `DOR_ASSERT(NoStaleResponse, !(drsp_i.valid && (discard_q == '0) && (live_loads == '0)))
+    `DOR_ASSERT(RestoreWithLoadsIdle, restore_i.valid |-> (discard_q == '0) && !drsp_i.valid)
+  end
   `DOR_ASSERT(FifoBound, rsp_count_q <= LoadCntW'(MaxLoads))
   // A load or multiply in MEM has no result yet, so its consumer must wait in EX
   `DOR_ASSERT(NoLongBypassInEx, ex_q.valid && mem_long_hit |-> !ex_advance)

@@ -8,7 +8,8 @@
 `include "dor_assert.svh"
 
 module dor_fetch #(
-  parameter int unsigned ItcmBytes = 65536
+  parameter int unsigned ItcmBytes      = 65536,
+  parameter bit          CheckResponses = 1'b1
 ) (
   input  logic                                                                  clk_i,
   input  logic                                                                  rst_ni,
@@ -228,7 +229,12 @@ module dor_fetch #(
     end
   end
 
-  `DOR_ASSERT(ResponseOnTime, fetch_rsp_i.valid == arriving.awaited)
+  if (CheckResponses) begin : gen_response_checks
+    `DOR_ASSERT(ResponseOnTime, fetch_rsp_i.valid == arriving.awaited)
+  end else begin : gen_no_response_checks
+    logic unused_response;
+    assign unused_response = ^{fetch_rsp_i.valid, arriving.awaited};
+  end
   `DOR_ASSERT(BufferBound, count_q <= CountW'(BufDepth))
   `DOR_ASSERT(PopOnlyValid, !(consume_i && !id_valid_o))
   `DOR_ASSERT_KNOWN(RequestKnown, fetch_req_o.valid)

@@ -122,7 +122,10 @@ module dor_lockstep
 
       ret_diff = (ret_m.valid != ret_c.valid) || (ret_c.valid && (ret_m != ret_c));
 
-      ctrl_diff = (main_d.kill != chk.kill) || (main_d.sync_wait != chk.sync_wait);
+      // the kill tag follows the issue point and means nothing without valid
+      ctrl_diff = (main_d.kill.valid != chk.kill.valid) ||
+                  (chk.kill.valid && (main_d.kill.tag != chk.kill.tag)) ||
+                  (main_d.sync_wait != chk.sync_wait);
       csr_diff = main_d.csr != chk.csr;
     end
 

@@ -154,7 +154,8 @@ module dor_dcls_top
     end
 
     dor_core #(
-      .Build(Build)
+      .Build          (Build),
+      .LockstepChecker(1'b1)
     ) u_core_checker (
       .clk_i         (clk_i),
       .rst_ni        (checker_rst_n),
