@@ -287,6 +287,11 @@ Test plan
        entries, random bit of value or residue) must match them and the reference model, with at
        least 99 % of flips recovered without rollback.
      - Flips in each unit during the control law.
+   * - ``top_uc2_large``
+     - Use case 2 in CI: a fault-free run of ``control_short`` writes the wheel stream and the AHB
+       writes, then a run with eight flops flipped in either core must reproduce both, match the
+       reference model, and resume commits less than 400 cycles after each detection.
+     - Flop upsets caught by lockstep or the residue checks, rollback and retry latency.
    * - ``top_uc3_<build>``
      - Use case 3: the ALU flip fired without a break from the host, which behaves as a stuck
        adder bit. Retries, rollback, core reset and safe mode as the model predicts, the log
@@ -302,6 +307,23 @@ Test plan
 ``make campaign-uc1`` runs the full use-case-1 campaign outside CI: 200 runs of ten flips on each
 build against the fault-free streams of ``top_uc1_<build>``, with a summary line per build and
 the escapes listed by kind.
+
+The use-case-2 runs flip one flop of the main or the checker core once per control step, at a
+random point in the first 800 cycles after the sample-set interrupt. The flop is drawn from a list
+of 50 state registers of the core (the EX, MEM and WB stage registers, tag and sequencing flags,
+the load response FIFO, the fetch buffer, its pointers, PC and pending fetches, the register file,
+the CSR state, and the multiplier and divider state), and then one bit of it. The testbench forces
+the flipped value at the falling edge and releases it 1 ps later, so the flop keeps it until the
+next rising edge loads the flop again. Which error a flip raises cannot be known in advance, so
+the recovery model is fed every error event that reaches the safety manager and predicts the
+ladder and the fault log from those.
+
+The latency of a flip runs from its first error event to the first epoch commit after the rewind
+that follows (a retry, a rollback or a core reset). After each flip the wheel frames and AHB writes
+seen so far are compared with the fault-free run, and a difference, or a new scoreboard error, is
+reported as an escape with the flop, the bit, the cycle and what was seen. ``make campaign-uc2``
+runs 150 runs of ten flips outside CI and prints the median and worst latency over every
+detected flip.
 
 Every figure that a test measures is printed on a line beginning ``MEASURE``.
 
@@ -348,6 +370,15 @@ are from those runs.
        back, every run passes. Large build: 1,970 flips (nine runs ended before their tenth
        flip), 1,607 retried, 286 never read, 77 rolled back or reset, 96.1 % without rollback
        against the 99 % target. 63 of its 200 runs fail.
+   * - ``top_uc2_large``
+     - 8 flips, 3 detected (one ``ERR_LOCKSTEP`` rolled back after 186 cycles, two residue
+       flags retried after 83 cycles each), 5 without an error event, streams equal to the
+       fault-free run.
+   * - ``make campaign-uc2``
+     - Partial: 33 of the 150 runs finished, with 323 flips. 76 raised an error (67 lockstep
+       mismatches rolled back, 6 residue flags retried, 2 mismatches ending in a core reset, one
+       rewound without a commit), and 74 of them resumed commits. Latency median 186 cycles,
+       worst 237 (targets 200 and 400). 10 of the 33 runs fail, 6 of them with an escape.
    * - ``top_ckpt_switch_large``
      - The mismatch came before the first commit after the switch: one core reset, no rollback.
    * - ``top_uc3_<build>``
@@ -359,8 +390,8 @@ are from those runs.
      - 40 sample sets, no vote differing from the model, 5 of 5 bad frames counted, the gyro
        stale at the second tick of its dropout.
 
-Three CI tests fail on the design and two on the tool settings, and the large build misses the
-use-case-1 target:
+Three CI tests fail on the design and two on the tool settings, the large build misses the
+use-case-1 target, and use case 2 has escapes:
 
 * ``top_exc_traps_<build>``: with ``mstatus.MPRV`` set and ``MPP`` at U, an M-mode ``lw`` of a
   word that PMP entry 0 denies to U mode (test 57) completes instead of taking a load access
@@ -373,6 +404,16 @@ use-case-1 target:
   before the next commit resets the core. The assertions of both cores' load units (lane
   residues against the formatted load) and of the checker's fetch unit fail in some runs, and
   ten runs hang.
+* The use-case-2 campaign on the large build (not in CI) has escapes. A flip of the checker's
+  ``tag_q`` (bit 8, seed 21), the main core's ``tag_q`` (bit 9, seed 5) or the checker's
+  ``rsp_count_q`` (bit 1, seed 7) is rolled back, and the program then takes a misaligned load
+  trap and stores failure code 0x4EE, while the main core's assertions ``NoStaleResponse`` and
+  ``RestoreWithLoadsIdle`` and both cores' ``LoadsBounded`` fail. Seed 4 ends the same way with no
+  error event for any of its flips. A flip of the checker's ``after_serial_q`` (seed 36) changed
+  wheel 0 frame 4 (6,810 against 6,200 in the fault-free run), and one of the main core's
+  ``u_fetch.count_q`` (bit 3, seed 27) gave a commit that differs from the reference model.
+  A flip of the checker's ``u_fetch.fetch_addr_q`` (bit 12, seed 10) raised a mismatch that was
+  rewound without any later commit, and the run hit its cycle watchdog.
 * ``top_random_init_<build>``: the tool settings do not yet give the simulator option for a
   random initial state.
 
@@ -386,6 +427,5 @@ description and loads the image again.
 Not yet run
 -----------
 
-The use-case-2 campaign (flips in random flops of either core) needs hierarchical names of core
-flops, which this testbench does not use, and is not written. The use-case-6 slew with upsets and
+The full use-case-2 campaign has not been run to its end. The use-case-6 slew with upsets and
 the DR-07 race at the top level are not written either.

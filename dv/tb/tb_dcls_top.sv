@@ -299,6 +299,7 @@ module tb_dcls_top;
   endfunction
 
 `include "tb_dcls_scenarios.svh"
+`include "tb_uc2_flips.svh"
 
   initial begin
     rst_n = 1'b0;
@@ -346,7 +347,8 @@ module tb_dcls_top;
     fork
       begin
         fork
-          run_scenario();
+          if (test_name == "uc2") scenario_uc2();
+          else run_scenario();
         join_none
         if (ends_by_testbench) wait (run_done);
         else wait (ahb.mailbox_written);
@@ -367,7 +369,8 @@ module tb_dcls_top;
     repeat (200) @(posedge clk);
 
     scoreboard.final_check();
-    finish_scenario();
+    if (test_name == "uc2") finish_uc2();
+    else finish_scenario();
     model.report();
     foreach (model.errors[i]) fail($sformatf("model: %s", model.errors[i]));
     passed = (ends_by_testbench || (ahb.mailbox_written && ahb.mailbox_value == MailboxPass)) &&

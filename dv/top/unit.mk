@@ -108,3 +108,46 @@ test-top_ckpt_switch_large: $(SW_DIR)/traffic/traffic.hex
 TESTS += top_checker_flips_large
 test-top_checker_flips_large: $(SW_DIR)/control_short/control_short.hex $(TOP_DIR)/uc1_large/golden.txt
 	$(call sim_run,dv/top/tb_large.f,tb_dcls_top,1,+prog=$< +test=uc1 +flips=6 +flip_target=1 +stream_in=$(TOP_DIR)/uc1_large/golden.txt +max_cycles=300000,$(TOP_DIR)/checker_flips_large)
+
+# Use case 2: flops of either core flipped during the control law. A fault-free run writes the
+# wheel and AHB streams, and every run with flips must reproduce them.
+UC2_DIR := $(TOP_DIR)/uc2_large
+UC2_PROGRAM := $(SW_DIR)/control_short/control_short.hex
+UC2_ARGS = +test=uc2 +stream_in=$(UC2_DIR)/golden_wheel.txt +ahb_in=$(UC2_DIR)/golden_ahb.txt +max_cycles=300000
+
+$(UC2_DIR)/golden_wheel.txt: $(UC2_PROGRAM)
+	$(call sim_run,dv/top/tb_large.f,tb_dcls_top,1,+prog=$< +test=uc2 +flips=0 +stream_out=$@ +ahb_out=$(UC2_DIR)/golden_ahb.txt +max_cycles=300000,$(UC2_DIR)/golden)
+
+TESTS += top_uc2_large
+test-top_uc2_large: $(UC2_PROGRAM) $(UC2_DIR)/golden_wheel.txt
+	$(call sim_run,dv/top/tb_large.f,tb_dcls_top,1,+prog=$< +flips=8 $(UC2_ARGS),$(UC2_DIR)/ci)
+
+# The full campaign, outside CI: 150 runs of 10 flips. The median and worst case are taken
+# over every flip that raised an error.
+UC2_RUNS := $(shell seq 1 150)
+define uc2_campaign_run
+.PHONY: uc2-run-$(1)
+uc2-run-$(1): $(UC2_PROGRAM) $(UC2_DIR)/golden_wheel.txt
+	$$(call sim_run,dv/top/tb_large.f,tb_dcls_top,$(1),+prog=$(UC2_PROGRAM) +flips=10 $(UC2_ARGS),$(TOP_DIR)/uc2_campaign/run_$(1))
+endef
+$(foreach run,$(UC2_RUNS),$(eval $(call uc2_campaign_run,$(run))))
+
+.PHONY: campaign-uc2 uc2-campaign-runs
+uc2-campaign-runs: $(foreach run,$(UC2_RUNS),uc2-run-$(run))
+
+campaign-uc2:
+	-@$(MAKE) --no-print-directory -k uc2-campaign-runs
+	@grep -h '^MEASURE uc2 flip' $(TOP_DIR)/uc2_campaign/run_*/sim.log | \
+	  awk '{ n++; if ($$NF >= 0) print $$NF > "/dev/stderr"; else silent++ } \
+	    END { printf "MEASURE campaign-uc2: %d flips, %d without an error event\n", n, silent }' \
+	  2> $(TOP_DIR)/uc2_campaign/latencies.txt
+	@sort -n $(TOP_DIR)/uc2_campaign/latencies.txt | \
+	  awk -v median_target=200 -v worst_target=400 '{ value[NR] = $$1 } \
+	    END { if (NR == 0) { print "no flip was detected"; exit 1 } \
+	          median = value[int(NR / 2) + 1]; worst = value[NR]; \
+	          printf "MEASURE campaign-uc2: %d recoveries, latency median %d worst %d cycles (targets %d and %d)\n", \
+	                 NR, median, worst, median_target, worst_target; \
+	          if (median >= median_target || worst >= worst_target) exit 1 }'
+	@grep -h 'uc2 escape' $(TOP_DIR)/uc2_campaign/run_*/sim.log | sed 's/^.*uc2 escape/uc2 escape/' || true
+	@echo "$$(grep -L '^TEST PASSED' $(TOP_DIR)/uc2_campaign/run_*/sim.log | wc -l) runs failed"
+	@! grep -L '^TEST PASSED' $(TOP_DIR)/uc2_campaign/run_*/sim.log | grep -q .

@@ -1,0 +1,364 @@
+// Use case 2 scenario of tb_dcls_top: single flop upsets in either core during the control law
+
+  // A flop is picked from the list below, then a bit of it, so narrow control flops are hit as
+  // often as wide data registers. The flip is a force at the falling edge released 1 ps later,
+  // so the flop holds the wrong value until the next rising edge loads it again.
+  localparam int unsigned FlipWordW = 2048;
+  localparam int unsigned Uc2Flops = 50;
+  localparam int unsigned Uc2StepOffset = 800;
+  localparam int unsigned Uc2Window = 3000;
+  localparam int unsigned Uc2WorstTarget = 400;
+  localparam int unsigned Uc2MedianTarget = 200;
+
+  logic [FlipWordW-1:0] flip_word;
+
+`define UC2_FLIP(PATH, NAME) \
+    begin \
+      name = NAME; \
+      bit_index = seed % $bits(PATH); \
+      flip_word = FlipWordW'(PATH) ^ (FlipWordW'(1) << bit_index); \
+      force PATH = flip_word; \
+      #1ps; \
+      release PATH; \
+    end
+
+`define UC2_FLOPS(CORE) \
+      0: `UC2_FLIP(CORE.ex_q, "ex_q") \
+      1: `UC2_FLIP(CORE.mem_q, "mem_q") \
+      2: `UC2_FLIP(CORE.wb_q, "wb_q") \
+      3: `UC2_FLIP(CORE.tag_q, "tag_q") \
+      4: `UC2_FLIP(CORE.halted_q, "halted_q") \
+      5: `UC2_FLIP(CORE.after_serial_q, "after_serial_q") \
+      6: `UC2_FLIP(CORE.retired_q, "retired_q") \
+      7: `UC2_FLIP(CORE.wfi_q, "wfi_q") \
+      8: `UC2_FLIP(CORE.flag_seen_q, "flag_seen_q") \
+      9: `UC2_FLIP(CORE.ex_issued_q, "ex_issued_q") \
+      10: `UC2_FLIP(CORE.div_started_q, "div_started_q") \
+      11: `UC2_FLIP(CORE.div_done_q, "div_done_q") \
+      12: `UC2_FLIP(CORE.div_result_q, "div_result_q") \
+      13: `UC2_FLIP(CORE.div_err_q, "div_err_q") \
+      14: `UC2_FLIP(CORE.discard_q, "discard_q") \
+      15: `UC2_FLIP(CORE.rsp_fifo_q, "rsp_fifo_q") \
+      16: `UC2_FLIP(CORE.rsp_head_q, "rsp_head_q") \
+      17: `UC2_FLIP(CORE.rsp_count_q, "rsp_count_q") \
+      18: `UC2_FLIP(CORE.u_fetch.buf_q, "u_fetch.buf_q") \
+      19: `UC2_FLIP(CORE.u_fetch.head_q, "u_fetch.head_q") \
+      20: `UC2_FLIP(CORE.u_fetch.count_q, "u_fetch.count_q") \
+      21: `UC2_FLIP(CORE.u_fetch.pc_q, "u_fetch.pc_q") \
+      22: `UC2_FLIP(CORE.u_fetch.fetch_addr_q, "u_fetch.fetch_addr_q") \
+      23: `UC2_FLIP(CORE.u_fetch.skip_q, "u_fetch.skip_q") \
+      24: `UC2_FLIP(CORE.u_fetch.pend_q, "u_fetch.pend_q") \
+      25: `UC2_FLIP(CORE.u_fetch.running_q, "u_fetch.running_q") \
+      26: `UC2_FLIP(CORE.u_regfile.regs_q, "u_regfile.regs_q") \
+      27: `UC2_FLIP(CORE.u_csr.state_q, "u_csr.state_q") \
+      28: `UC2_FLIP(CORE.u_mul.valid_q, "u_mul.valid_q") \
+      29: `UC2_FLIP(CORE.u_mul.partial_low_q, "u_mul.partial_low_q") \
+      30: `UC2_FLIP(CORE.u_mul.partial_high_q, "u_mul.partial_high_q") \
+      31: `UC2_FLIP(CORE.u_mul.a_neg_q, "u_mul.a_neg_q") \
+      32: `UC2_FLIP(CORE.u_mul.b_neg_q, "u_mul.b_neg_q") \
+      33: `UC2_FLIP(CORE.u_mul.product_neg_q, "u_mul.product_neg_q") \
+      34: `UC2_FLIP(CORE.u_mul.high_half_q, "u_mul.high_half_q") \
+      35: `UC2_FLIP(CORE.u_mul.operand_err_q, "u_mul.operand_err_q") \
+      36: `UC2_FLIP(CORE.u_div.count_q, "u_div.count_q") \
+      37: `UC2_FLIP(CORE.u_div.dividend_q, "u_div.dividend_q") \
+      38: `UC2_FLIP(CORE.u_div.want_remainder_q, "u_div.want_remainder_q") \
+      39: `UC2_FLIP(CORE.u_div.quotient_neg_q, "u_div.quotient_neg_q") \
+      40: `UC2_FLIP(CORE.u_div.remainder_neg_q, "u_div.remainder_neg_q") \
+      41: `UC2_FLIP(CORE.u_div.div_zero_q, "u_div.div_zero_q") \
+      42: `UC2_FLIP(CORE.u_div.overflow_q, "u_div.overflow_q") \
+      43: `UC2_FLIP(CORE.u_div.operand_err_q, "u_div.operand_err_q") \
+      44: `UC2_FLIP(CORE.u_div.divisor_q, "u_div.divisor_q") \
+      45: `UC2_FLIP(CORE.u_div.divisor3_q, "u_div.divisor3_q") \
+      46: `UC2_FLIP(CORE.u_div.work_q, "u_div.work_q") \
+      47: `UC2_FLIP(CORE.u_div.remainder_q, "u_div.remainder_q") \
+      48: `UC2_FLIP(CORE.u_div.result_q, "u_div.result_q") \
+      49: `UC2_FLIP(CORE.u_div.err_q, "u_div.err_q")
+
+  // Flip one bit of flop index in core 0 (main) or 1 (checker); seed picks the bit
+  task automatic flip_flop(int unsigned core, int unsigned index, int unsigned seed,
+                           output string name, output int unsigned bit_index);
+    name = "";
+    bit_index = 0;
+    if (core == 0) begin
+      case (index)
+        `UC2_FLOPS(dut.u_core_main)
+        default: ;
+      endcase
+    end
+`ifndef DOR_BUILD_SMALL
+    else begin
+      case (index)
+        `UC2_FLOPS(dut.gen_checker.u_core_checker)
+        default: ;
+      endcase
+    end
+`endif
+    if (name == "") fail($sformatf("no flop %0d in core %0d", index, core));
+  endtask
+
+`undef UC2_FLOPS
+`undef UC2_FLIP
+
+  // One flip and what the design did with it
+  typedef struct {
+    int unsigned core;
+    string       flop;
+    int unsigned bit_index;
+    longint      flip_cycle;
+    longint      detect_cycle;
+    err_src_e    detect_src;
+    longint      rewind_cycle;
+    bit          rollback;
+    bit          core_reset;
+    longint      resume_cycle;
+  } uc2_flip_t;
+
+  uc2_flip_t uc2_flips[$];
+  uc2_flip_t uc2_now;
+  bit uc2_armed;
+  int unsigned uc2_escapes;
+  int unsigned uc2_slow;
+  longint uc2_latencies[$];
+
+  function automatic string core_name(int unsigned core);
+    return (core == 0) ? "main" : "checker";
+  endfunction
+
+  // Error events into the recovery model, in source order, as the safety manager sees them.
+  // Which error a flop upset raises cannot be predicted, so the model follows the events and
+  // predicts the ladder, the rollbacks and the fault log from them. Residue flags reach the
+  // model through the retries on the rewind stream.
+  always @(posedge clk) begin
+    if (test_name == "uc2" && rst_n && por_done && scoreboard.enable && !core_reset) begin
+      for (int s = 0; s < NumErrSrc; s++) begin
+        if (dut.err_events[s].valid && err_src_e'(s) != ERR_RESIDUE) begin
+          model.raise(err_src_e'(s), dut.err_events[s].detail, '1, cycle);
+        end
+      end
+    end
+  end
+
+  // Detection, rewind and the first commit after it, for the flip in progress
+  always @(posedge clk) begin
+    if (uc2_armed && rst_n) begin
+      if (uc2_now.detect_cycle < 0 && !core_reset) begin
+        for (int s = NumErrSrc - 1; s >= 0; s--) begin
+          if (dut.err_events[s].valid) begin
+            uc2_now.detect_cycle = cycle;
+            uc2_now.detect_src = err_src_e'(s);
+          end
+        end
+      end
+      if (core_reset && uc2_now.rewind_cycle < 0) begin
+        uc2_now.core_reset = 1'b1;
+        uc2_now.rewind_cycle = cycle;
+      end
+      if (uc2_now.detect_cycle >= 0 && uc2_now.rewind_cycle < 0 && dut.rewind.valid) begin
+        uc2_now.rewind_cycle = cycle;
+        uc2_now.rollback = dut.rewind.rollback;
+      end
+      if (uc2_now.rewind_cycle >= 0 && uc2_now.resume_cycle < 0 && cycle > uc2_now.rewind_cycle &&
+          !core_reset && dut.commit.valid) begin
+        uc2_now.resume_cycle = cycle;
+      end
+    end
+  end
+
+  // Fault-free streams of the golden run: wheel commands come from the use-case-1 code, AHB
+  // writes are kept here as address, data and strobes
+  shortint uc2_golden_wheel[NumWheel][$];
+  logic [31:0] uc2_golden_ahb[$][3];
+  bit uc2_have_golden;
+
+  task automatic uc2_read_golden(string wheel_path, string ahb_path);
+    int fd;
+    int w;
+    int value;
+    logic [31:0] addr;
+    logic [31:0] data;
+    logic [31:0] strb;
+    fd = $fopen(wheel_path, "r");
+    if (fd == 0) begin
+      fail($sformatf("no fault-free wheel stream in %s", wheel_path));
+      return;
+    end
+    while ($fscanf(fd, "%d %d", w, value) == 2) uc2_golden_wheel[w].push_back(shortint'(value));
+    $fclose(fd);
+    fd = $fopen(ahb_path, "r");
+    if (fd == 0) begin
+      fail($sformatf("no fault-free AHB writes in %s", ahb_path));
+      return;
+    end
+    while ($fscanf(fd, "%h %h %h", addr, data, strb) == 3) uc2_golden_ahb.push_back('{addr, data, strb});
+    $fclose(fd);
+    uc2_have_golden = 1'b1;
+  endtask
+
+  task automatic uc2_write_ahb(string path);
+    int fd = $fopen(path, "w");
+    if (fd == 0) $fatal(1, "cannot write %s", path);
+    foreach (ahb.writes[i]) begin
+      $fdisplay(fd, "%08h %08h %1h", ahb.writes[i].addr, ahb.writes[i].data, ahb.writes[i].strb);
+    end
+    $fclose(fd);
+  endtask
+
+  // First difference between what the pins carried so far and the golden run, or ""
+  function automatic string uc2_difference(bit complete);
+    for (int w = 0; w < NumWheel; w++) begin
+      shortint seen[$];
+      wheel_commands(w, seen);
+      foreach (seen[i]) begin
+        if (i >= uc2_golden_wheel[w].size()) return $sformatf("wheel %0d frame %0d beyond the golden %0d", w, i, uc2_golden_wheel[w].size());
+        if (seen[i] != uc2_golden_wheel[w][i]) begin
+          return $sformatf("wheel %0d frame %0d command %0d, golden %0d", w, i, seen[i], uc2_golden_wheel[w][i]);
+        end
+      end
+      if (complete && seen.size() != uc2_golden_wheel[w].size()) begin
+        return $sformatf("wheel %0d received %0d frames, golden %0d", w, seen.size(), uc2_golden_wheel[w].size());
+      end
+      if (wheel_crc_errors(w) != 0) return $sformatf("wheel %0d saw %0d bad CRCs", w, wheel_crc_errors(w));
+    end
+    foreach (ahb.writes[i]) begin
+      if (i >= uc2_golden_ahb.size()) return $sformatf("AHB write %0d to %08h beyond the golden %0d", i, ahb.writes[i].addr, uc2_golden_ahb.size());
+      if (ahb.writes[i].addr != uc2_golden_ahb[i][0] || ahb.writes[i].data != uc2_golden_ahb[i][1] ||
+          32'(ahb.writes[i].strb) != uc2_golden_ahb[i][2]) begin
+        return $sformatf("AHB write %0d %08h=%08h (%b), golden %08h=%08h", i, ahb.writes[i].addr,
+                         ahb.writes[i].data, ahb.writes[i].strb, uc2_golden_ahb[i][0], uc2_golden_ahb[i][1]);
+      end
+    end
+    if (complete && ahb.writes.size() != uc2_golden_ahb.size()) begin
+      return $sformatf("%0d AHB writes, golden %0d", ahb.writes.size(), uc2_golden_ahb.size());
+    end
+    return "";
+  endfunction
+
+  // One flip per control step, at a random point of its first cycles, then a wait until the
+  // commits have resumed or the window has passed
+  task automatic scenario_uc2();
+    string wheel_path;
+    string ahb_path;
+    int unsigned core_limit = (Build == BUILD_LARGE) ? 1 : 0;
+    if ($value$plusargs("stream_in=%s", wheel_path) && $value$plusargs("ahb_in=%s", ahb_path)) begin
+      uc2_read_golden(wheel_path, ahb_path);
+    end else if (flips_wanted > 0) begin
+      fail("flips without +stream_in and +ahb_in to compare with");
+    end
+    fork
+      run_fixed_sensors();
+    join_none
+    wait_irq_entry();
+    for (int i = 0; i < flips_wanted && !ahb.mailbox_written; i++) begin
+      int unsigned core = $urandom_range(core_limit);
+      int unsigned index = $urandom_range(Uc2Flops - 1);
+      int unsigned seed = $urandom();
+      int unsigned errors_before;
+      string seen;
+
+      wait_irq_entry();
+      repeat ($urandom_range(Uc2StepOffset)) @(posedge clk);
+      if (ahb.mailbox_written) break;
+      errors_before = scoreboard.errors;
+      uc2_now = '{core: core, flop: "", bit_index: 0, flip_cycle: 0, detect_cycle: -1,
+                  detect_src: ERR_RESIDUE, rewind_cycle: -1, rollback: 1'b0, core_reset: 1'b0,
+                  resume_cycle: -1};
+      @(negedge clk);
+      uc2_now.flip_cycle = cycle;
+      uc2_armed = 1'b1;
+      flip_flop(core, index, seed, uc2_now.flop, uc2_now.bit_index);
+
+      while (cycle < uc2_now.flip_cycle + Uc2Window && uc2_now.resume_cycle < 0) @(posedge clk);
+      repeat (20) @(posedge clk);
+      uc2_armed = 1'b0;
+      uc2_report(i, uc2_now);
+
+      // Any new difference on the pins or from the scoreboard belongs to this flip
+      if (uc2_escaped(errors_before)) break;
+    end
+
+    // A flip can also surface after its window, when the program fails or ends
+    wait (ahb.mailbox_written);
+    if (uc2_escapes == 0 && uc2_flips.size() > 0) void'(uc2_escaped(0));
+  endtask
+
+  function automatic bit uc2_escaped(int unsigned errors_before);
+    string seen = uc2_have_golden ? uc2_difference(1'b0) : "";
+    if (seen == "" && scoreboard.errors != errors_before) seen = "scoreboard found a difference to the reference model";
+    if (seen == "") return 1'b0;
+    uc2_escapes++;
+    fail($sformatf("uc2 escape: %s core %s bit %0d cycle %0d: %s", uc2_now.flop,
+                   core_name(uc2_now.core), uc2_now.bit_index, uc2_now.flip_cycle, seen));
+    return 1'b1;
+  endfunction
+
+  function automatic void uc2_report(int unsigned number, uc2_flip_t flip);
+    string outcome;
+    longint latency = -1;
+    uc2_flips.push_back(flip);
+    if (flip.detect_cycle < 0 && !flip.core_reset) outcome = "no error event";
+    else if (flip.rewind_cycle < 0) outcome = "detected, never rewound";
+    else if (flip.resume_cycle < 0) outcome = "rewound, no commit within the window";
+    else begin
+      latency = flip.resume_cycle - flip.detect_cycle;
+      outcome = flip.core_reset ? "core reset" : flip.rollback ? "rolled back" : "retried";
+    end
+    if (flip.detect_cycle >= 0) begin
+      outcome = $sformatf("%s %0d cycles after the flip, %s", flip.detect_src.name(),
+                          flip.detect_cycle - flip.flip_cycle, outcome);
+    end
+    $display("MEASURE uc2 flip %0d: core %s %s bit %0d at cycle %0d, %s, latency %0d", number,
+             core_name(flip.core), flip.flop, flip.bit_index, flip.flip_cycle, outcome, latency);
+    if (latency >= 0) uc2_latencies.push_back(latency);
+    if (flip.detect_cycle >= 0 && latency < 0) begin
+      fail($sformatf("flip %0d (%s core %s bit %0d): %s", number, flip.flop, core_name(flip.core),
+                     flip.bit_index, outcome));
+    end
+    if (latency >= longint'(Uc2WorstTarget)) begin
+      uc2_slow++;
+      fail($sformatf("flip %0d (%s core %s bit %0d): commit resumed %0d cycles after detection (target under %0d)",
+                     number, flip.flop, core_name(flip.core), flip.bit_index, latency, Uc2WorstTarget));
+    end
+  endfunction
+
+  // Checks after the run: whole streams, the fault log and the latency summary
+  task automatic finish_uc2();
+    log_entry_t entries[$];
+    string path;
+    string seen;
+    longint sorted[$];
+    longint median = -1;
+    longint worst = -1;
+    int unsigned detected = 0;
+    int unsigned rolled_back = 0;
+    int unsigned retried = 0;
+    int unsigned resets = 0;
+
+    repeat (6000) @(posedge clk);
+    foreach (uc2_flips[i]) begin
+      if (uc2_flips[i].detect_cycle >= 0) detected++;
+      if (uc2_flips[i].core_reset) resets++;
+      else if (uc2_flips[i].rewind_cycle >= 0 && uc2_flips[i].rollback) rolled_back++;
+      else if (uc2_flips[i].rewind_cycle >= 0) retried++;
+    end
+    sorted = uc2_latencies;
+    sorted.sort();
+    if (sorted.size() > 0) begin
+      median = sorted[sorted.size() / 2];
+      worst = sorted[$];
+    end
+    $display("MEASURE uc2: %0d flips, %0d detected, %0d rolled back, %0d retried, %0d core resets, %0d without an event, %0d escapes, latency median %0d worst %0d cycles (targets %0d and %0d)",
+             uc2_flips.size(), detected, rolled_back, retried, resets, uc2_flips.size() - detected,
+             uc2_escapes, median, worst, Uc2MedianTarget, Uc2WorstTarget);
+    if (uc2_flips.size() != flips_wanted) begin
+      fail($sformatf("%0d of %0d flips planted before the program ended", uc2_flips.size(), flips_wanted));
+    end
+
+    if ($value$plusargs("stream_out=%s", path)) write_stream(path);
+    if ($value$plusargs("ahb_out=%s", path)) uc2_write_ahb(path);
+    if (uc2_have_golden) begin
+      seen = uc2_difference(1'b1);
+      if (seen != "") fail($sformatf("streams differ from the fault-free run: %s", seen));
+    end
+    check_wheel_streams();
+    check_fault_log(entries);
+  endtask
