@@ -80,6 +80,7 @@ struct dor_iss {
   int irq_pending;
   unsigned irq_id;
   int load_fault;
+  int load_fault_armed;  // the design reported a bus error on this step's load
 
   journal_entry_t *journal;
   unsigned journal_head;
@@ -765,8 +766,7 @@ static void execute(dor_iss_t *iss, uint32_t insn, unsigned len, dor_commit_t *r
       if (funct3 == 3 || funct3 > 5) goto illegal;
       rec->cls = DOR_CLS_LOAD;
       if (!data_check(iss, addr, size, ACC_LOAD, trap)) break;
-      if (iss->load_fault) {
-        iss->load_fault = 0;
+      if (iss->load_fault_armed) {
         raise(trap, DOR_EXC_LOAD_FAULT, addr);
         break;
       }
@@ -1014,6 +1014,10 @@ void dor_iss_step(dor_iss_t *iss, uint32_t tag, dor_commit_t *rec) {
 
   memset(rec, 0, sizeof *rec);
   rec->pc = a->pc;
+
+  // A reported bus error applies to this step only, also when the model finds a fault itself
+  iss->load_fault_armed = iss->load_fault;
+  iss->load_fault = 0;
 
   // Interrupt entry as taken by the design
   if (iss->irq_pending) {
