@@ -33,6 +33,7 @@ ELAB_OURS  ?= $(foreach model,RM_IHPSG13_1P_core_behavioral_bm_bist RM_IHPSG13_1
 
 # $(call elab_run,FILELIST,TOP,LOG)
 define elab_run
+	@test -n "$(PDK_ROOT)" || { echo "FAILED: PDK_ROOT is not set, the SRAM macro models are needed"; exit 1; }
 	@mkdir -p $(dir $(3))
 	@$(SYNTH) lint --top $(2) $(ELAB_FLAGS) $(ELAB_OURS) -f $(1) > $(3) 2>&1; \
 	  rc=$$?; tail -n 20 $(3); \
