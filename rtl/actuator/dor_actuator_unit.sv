@@ -212,10 +212,11 @@ module dor_actuator_unit
     end
   end
 
-  // Safe pattern on the pins
-  assign wheel_tx_o      = wheel_tx;
+  // Safe pattern on the pins. Reset forces idle lines and open gates by its level as well, so
+  // the pins are safe from the first instant of reset, not from the first clock edge.
+  assign wheel_tx_o      = wheel_tx | {NumWheel{!rst_ni}};
   assign wheel_inhibit_o = {NumWheel{safe_mode_i}};
-  assign mtq_gate_o      = safe_mode_i ? '0 : mtq_gate;
+  assign mtq_gate_o      = (safe_mode_i || !rst_ni) ? '0 : mtq_gate;
   assign err_o           = err_q;
   assign irq_o           = irq_q;
 
@@ -223,6 +224,8 @@ module dor_actuator_unit
   `DOR_ASSERT_INIT(TorquersFit_A, NumMtq <= MaxMtq)
   `DOR_ASSERT(InhibitWithSafeMode_A, safe_mode_i |-> &wheel_inhibit_o)
   `DOR_ASSERT(GatesLowInSafeMode_A, safe_mode_i |-> mtq_gate_o == '0)
+  `DOR_ASSERT(GatesLowInReset_A, !rst_ni |-> mtq_gate_o == '0, clk_i, 1'b1)
+  `DOR_ASSERT(LinesIdleInReset_A, !rst_ni |-> &wheel_tx_o, clk_i, 1'b1)
   `DOR_ASSERT(ErrorPickOneHot_A, $onehot0(err_pick))
   `DOR_ASSERT(ErrorNotLost_A, check_err != '0 |=> err_q.valid)
 

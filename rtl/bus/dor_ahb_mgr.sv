@@ -99,7 +99,9 @@ module dor_ahb_mgr
   assign timeout = data_valid_q && !data_dropped_q && !hready_i && (timeout_i != '0)
                    && (wait_q + 1'b1 >= timeout_i);
 
-  // Not ready in reset or in the cycle after it
+  // Not ready in reset or in the cycle after it. Ready and HTRANS are also gated by the reset
+  // level itself, because a flop whose reset is already low at start-up holds its start value
+  // until the first clock edge in simulation.
   logic active_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -110,7 +112,7 @@ module dor_ahb_mgr
     end
   end
 
-  assign ready_o = active_q && !skid_valid_q && !blocked_q;
+  assign ready_o = rst_ni && active_q && !skid_valid_q && !blocked_q;
 
   // Skid buffer and address phase. A request accepted in the timeout cycle is answered with
   // the others and never issued.
@@ -133,12 +135,18 @@ module dor_ahb_mgr
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (accept && !addr_free) begin
-      skid_q <= request;
-    end
-    if (addr_free && !timeout) begin
-      addr_q <= skid_valid_q ? skid_q : request;
+  // The address phase drives the bus pins, so it is reset like the valid bits
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      skid_q <= '0;
+      addr_q <= '0;
+    end else begin
+      if (accept && !addr_free) begin
+        skid_q <= request;
+      end
+      if (addr_free && !timeout) begin
+        addr_q <= skid_valid_q ? skid_q : request;
+      end
     end
   end
 
@@ -210,7 +218,7 @@ module dor_ahb_mgr
 
   // Bus outputs
   assign haddr_o       = addr_q.addr;
-  assign htrans_o      = addr_valid_q ? HtransNonseq : HtransIdle;
+  assign htrans_o      = (rst_ni && addr_valid_q) ? HtransNonseq : HtransIdle;
   assign hwrite_o      = addr_q.write;
   assign hsize_o       = {1'b0, addr_q.size};
   assign hburst_o      = HburstSingle;
@@ -240,6 +248,7 @@ module dor_ahb_mgr
   `DOR_ASSERT(a_idle_in_reset, !rst_ni |-> htrans_o !== HtransNonseq, clk_i, 1'b1)
   `DOR_ASSERT(a_owed_bounded, owed_q <= OwedW'(2))
   `DOR_ASSERT_KNOWN(a_htrans_known, htrans_o)
+  `DOR_ASSERT_KNOWN(a_control_known, {hwrite_o, hsize_o})
   `DOR_ASSERT_KNOWN(a_rsp_known, rsp_o.valid)
   `DOR_COVER(c_pipelined, addr_done && data_done)
   `DOR_COVER(c_timeout, timeout)
