@@ -15,7 +15,6 @@ KNOWN_FAILURES :=
 include $(sort $(wildcard dv/*/unit.mk))
 
 # Failing tests kept in the suite; each stands in the README's known issues with its reason
-KNOWN_FAILURES += top_random_init_large top_random_init_small
 
 .PHONY: all lint test elab model formal mutants format clean lint-mutant $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 

@@ -302,8 +302,11 @@ module tb_dcls_top;
 `include "tb_uc2_flips.svh"
 
   initial begin
-    rst_n = 1'b0;
+    // Power comes up with the reset released and the reset then falls, so every flop sees the
+    // asserting edge whatever state it started in
+    rst_n = 1'b1;
     irq = '0;
+    #1 rst_n = 1'b0;
     if (!$value$plusargs("prog=%s", program_path)) $fatal(1, "no +prog=IMAGE given");
     void'($value$plusargs("test=%s", test_name));
     void'($value$plusargs("max_cycles=%d", max_cycles));
