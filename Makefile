@@ -37,8 +37,10 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 
 # Every test runs as test-NAME; the runner counts passes and failures and
 # excuses only the failures listed in KNOWN_FAILURES.
+# The test programs are built once up front, so parallel tests never write the same image
 test:
 	@mkdir -p $(BUILD_DIR)
+	@$(MAKE) -s --no-print-directory sw
 	@TESTS="$(TESTS)" KNOWN_FAILURES="$(KNOWN_FAILURES)" BUILD_DIR=$(BUILD_DIR) \
 	  bash dv/run_tests.sh
 

@@ -26,7 +26,8 @@ sw_sources = $(SW_COMMON_SRC) $(if $(filter $(1),$(SW_ASM_TESTS)),sw/tests/$(1).
 define sw_program
 $(SW_DIR)/$(1)/$(1).elf: $(call sw_sources,$(1)) $(SW_DEPS)
 	@mkdir -p $$(dir $$@)
-	$(RV_CC) $(RV_CFLAGS) -Tsw/common/link.ld -o $$@ $(call sw_sources,$(1)) $(RV_LDFLAGS)
+	$(RV_CC) $(RV_CFLAGS) -Tsw/common/link.ld -o $$@.tmp $(call sw_sources,$(1)) $(RV_LDFLAGS)
+	@mv $$@.tmp $$@
 
 $(SW_DIR)/qemu/$(1).elf: $(call sw_sources,$(1)) $(SW_DEPS)
 	@mkdir -p $$(dir $$@)
@@ -36,9 +37,11 @@ $(foreach prog,$(SW_PROGRAMS),$(eval $(call sw_program,$(prog))))
 
 # One little-endian word per line for the loaders
 %.hex: %.elf
-	$(RV_OBJCOPY) -O binary $< $*.bin
-	@truncate -s %4 $*.bin
-	@od -An -v -tx4 -w4 $*.bin | tr -d ' ' > $@
+	$(RV_OBJCOPY) -O binary $< $*.bin.tmp
+	@truncate -s %4 $*.bin.tmp
+	@od -An -v -tx4 -w4 $*.bin.tmp | tr -d ' ' > $@.tmp
+	@mv $*.bin.tmp $*.bin
+	@mv $@.tmp $@
 
 .PHONY: sw
 sw: $(foreach prog,$(SW_PROGRAMS),$(SW_DIR)/$(prog)/$(prog).hex)
