@@ -92,9 +92,10 @@ module tb_recovery;
       if (restore.valid) begin
         restores <= restores + 1;
         last_restore <= restore;
-        last_rewind <= rewind;
         restore_cycle <= cycle;
       end
+      // the rewind comes two cycles ahead of its restore
+      if (rewind.valid) last_rewind <= rewind;
       if (restart) begin
         restarts <= restarts + 1;
         restart_cycle <= cycle;

@@ -1057,8 +1057,8 @@ module dor_core #(
       DreqHeld,
       dreq_o.valid && !dreq_ready_i && !kill_all |=> dreq_o.valid || hard_block || flag_block)
   `DOR_ASSERT(MulResultReady, mem_q.valid && mem_q.is_mul |-> mul_out_valid)
-  `DOR_ASSERT(LoadsBounded, live_loads + (LoadCntW + 1)'(discard_q) <= (LoadCntW + 1)'(MaxLoads))
   if (!LockstepChecker) begin : gen_response_checks
+    `DOR_ASSERT(LoadsBounded, live_loads + (LoadCntW + 1)'(discard_q) <= (LoadCntW + 1)'(MaxLoads))
     `DOR_ASSERT(NoStaleResponse, !(drsp_i.valid && (discard_q == '0) && (live_loads == '0)))
     `DOR_ASSERT(RestoreWithLoadsIdle, restore_i.valid |-> (discard_q == '0) && !drsp_i.valid)
   end

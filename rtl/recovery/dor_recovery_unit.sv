@@ -144,7 +144,7 @@ module dor_recovery_unit
   end
 
   `DOR_ASSERT(OneSequencer, !(retry_restore && rollback_restore))
-  `DOR_ASSERT(RestoreWithRewind, restore_o.valid |-> rewind_o.valid)
+  `DOR_ASSERT(RestoreAfterRewind, restore_o.valid |-> $past(rewind_o.valid, 2))
   `DOR_ASSERT_KNOWN(FlushKnown, flush_o)
 
 endmodule

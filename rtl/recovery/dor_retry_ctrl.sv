@@ -41,6 +41,7 @@ module dor_retry_ctrl
     RETRY_IDLE,
     RETRY_WAIT,
     RETRY_CHECK,
+    RETRY_SETTLE,
     RETRY_RESTORE,
     RETRY_RESTART,
     RETRY_HOLD
@@ -94,7 +95,14 @@ module dor_retry_ctrl
           state_d = RETRY_CHECK;
         end
       end
+      // Rewind two cycles ahead of the restore: a device load voided by the rewind is
+      // answered in the next cycle, and that answer must reach the flushed core before the
+      // restore clears its response queue
       RETRY_CHECK: begin
+        rewind_o.valid = 1'b1;
+        state_d = RETRY_SETTLE;
+      end
+      RETRY_SETTLE: begin
         state_d = RETRY_RESTORE;
       end
       RETRY_RESTORE: begin
@@ -102,7 +110,6 @@ module dor_retry_ctrl
           state_d = RETRY_IDLE;
         end else begin
           restore_valid_o = 1'b1;
-          rewind_o.valid = 1'b1;
           state_d = RETRY_RESTART;
         end
       end

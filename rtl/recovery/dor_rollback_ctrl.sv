@@ -39,6 +39,7 @@ module dor_rollback_ctrl
     ROLLBACK_IDLE,
     ROLLBACK_WAIT,
     ROLLBACK_CHECK,
+    ROLLBACK_SETTLE,
     ROLLBACK_RESTORE,
     ROLLBACK_RESTART,
     ROLLBACK_HOLD
@@ -78,7 +79,14 @@ module dor_rollback_ctrl
           state_d = ROLLBACK_IDLE;
         end
       end
+      // Rewind two cycles ahead of the restore: a device load voided by the rewind is
+      // answered in the next cycle, and that answer must reach the flushed core before the
+      // restore clears its response queue
       ROLLBACK_CHECK: begin
+        rewind_o.valid = 1'b1;
+        state_d = ROLLBACK_SETTLE;
+      end
+      ROLLBACK_SETTLE: begin
         state_d = ROLLBACK_RESTORE;
       end
       ROLLBACK_RESTORE: begin
@@ -89,7 +97,6 @@ module dor_rollback_ctrl
         end else begin
           restore_valid_o = 1'b1;
           reload_o = 1'b1;
-          rewind_o.valid = 1'b1;
           state_d = ROLLBACK_RESTART;
         end
       end
