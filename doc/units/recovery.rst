@@ -76,10 +76,14 @@ A retry runs in these steps:
    loads are idle and the flush has passed the delay line. If the checker flags an older
    tag meanwhile, the retry moves to it. After 16 cycles the wait ends with
    ``ERR_RETRY_LIMIT``.
-#. One cycle checks the parity of the whole verified copy. If it fails, the sequencer
-   reports ``ERR_VCOPY_PARITY`` and stops, and the safety manager rolls back.
-#. ``restore_o.valid`` and ``rewind_o`` (``rollback`` low, ``tag`` the flagged tag) are
-   pulsed together. The restore data stays still for three cycles.
+#. One cycle checks the parity of the whole verified copy, and ``rewind_o`` (``rollback``
+   low, ``tag`` the flagged tag) is pulsed in it.
+#. One cycle lets the epoch unit answer any device load that the rewind voided. The answer
+   must reach the flushed core before the restore clears the core's response queue, or it
+   would be taken as the data of the first load after the restart.
+#. ``restore_o.valid`` is pulsed, unless the parity check failed, in which case the
+   sequencer reports ``ERR_VCOPY_PARITY`` and stops and the safety manager rolls back. The
+   restore data stays still for three cycles.
 #. ``restart_o`` is pulsed in the next cycle. Compares resume with it.
 
 The main core's restore reaches the checker two cycles later through the delay line,
@@ -89,7 +93,7 @@ rollback.
 
 Example: with tags 40 to 45 retired in the main core, the checker flags 42 at cycle
 *t*. ``flag_o`` shows 42 at *t* + 1, ``flush_o`` rises at *t* + 2, 41 is already
-verified, and the restore goes out at about *t* + 6 with tag 42 and the verified copy as
+verified, and the restore goes out at about *t* + 7 with tag 42 and the verified copy as
 of 41.
 
 Request mismatch
@@ -113,9 +117,9 @@ Rollback
 ``rollback_req_i`` starts a rollback only while ``ckpt_valid_i`` is high. Otherwise
 nothing happens and the safety manager escalates to a core reset. The sequencer flushes,
 waits for ``loads_idle_i`` (up to 255 cycles), checks the parity of the whole epoch
-checkpoint, then pulses ``restore_o.valid`` with the checkpoint, reloads the verified copy
-from it, pulses ``rewind_o`` with ``rollback`` high and the checkpoint's next tag,
-restarts, and pulses ``rollback_done_o``. A parity error at the check, or a wait that runs
+checkpoint while it pulses ``rewind_o`` with ``rollback`` high and the checkpoint's next tag,
+waits one cycle as the retry does, then pulses ``restore_o.valid`` with the checkpoint,
+reloads the verified copy from it, restarts, and pulses ``rollback_done_o``. A parity error at the check, or a wait that runs
 out, raises ``ERR_CKPT_RESTORE`` (detail: the checkpoint tag, or all ones for the wait)
 and no restore is issued.
 
