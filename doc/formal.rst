@@ -151,6 +151,87 @@ controller can produce. In the epoch proof, the store-buffer free count is a fre
 The checkers run bound into all seventeen epoch unit tests and hold there
 (``make test TESTS="epoch_random epoch_mix epoch_stress"`` and the rest of the epoch tests).
 
+TCM
+---
+
+The TCM proof checks the rule of design review DR-07 on an 8-word ``dor_tcm`` (two data macros
+of 4 rows, four check macros of 2 rows, a 2-bit scrub period). A plain array stands in for the
+SRAM wrapper and starts from unconstrained contents, so the clearing after reset is part of the
+proof. The load, fetch, drain and APB ports are free apart from the port rules (reads on the read
+ports, drain and APB requests held until granted), and so are the scrub period and fault
+injection.
+
+The harness watches one word, chosen freely at reset and then held. It keeps a reference value of
+that word, zero after clearing, and merges every granted drain or APB write into it in grant
+order. Every read of the word that is granted at a port must return the reference value of its
+grant cycle, two cycles later, with ``ecc_err`` low. This covers both halves of the rule. A
+correction rewrite that landed on a write granted after its read would show up as an old value
+at the next read, and a read granted behind a write, including a sub-word store that is still in
+its write-back, must return that write.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Checks
+   * - ``a_dr07_read_sees_writes``
+     - a read of the watched word returns every write granted before it, corrected
+   * - ``a_one_grant``
+     - at most one port is granted per cycle, so grant order is well defined
+   * - ``a_idle_while_clearing``
+     - no port is ready before ``init_done_o``
+   * - ``a_clear_cycles``
+     - clearing takes exactly 4 cycles at this size
+
+Three reductions keep the solver on the control logic:
+
+- Write data bytes are 0x00 or 0xFF, one free bit per byte. The code is linear, so whether a
+  read finds a single error, and therefore every rewrite decision, depends on the flipped bit and
+  not on the data. Two values per byte still tell any two writes apart.
+- The encoder and decoder are replaced by stand-ins (``fv_secded_enc.sv``, ``fv_secded_dec.sv``)
+  that take the majority of each byte and compute the check bits from the four byte values. With the
+  shipped code the solver had to show again at every step that the decoder undoes the encoder
+  through the memory, which is parity reasoning that SAT solvers handle badly. With narrowed
+  data but the shipped code, the check still slowed to about a minute a step past step 10.
+- At most one flip is injected per run, so the watched word never holds more than one bad bit.
+  Double errors and poisoned write-backs are left to the unit tests.
+
+A second proof, ``codec.sby``, ties the stand-ins to the RTL. For all 16 spread words and each of
+the 39 single flips or no flip, the shipped ``dor_secded_enc`` gives the stand-in's check bits,
+and ``dor_secded_dec`` gives the same corrected data and single-error flag as the stand-in, with
+no double-error flag. It is a complete check of every case.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Kind
+     - Depth
+     - Run time
+   * - ``formal/tcm/codec.sby``
+     - complete (combinational)
+     - all inputs
+     - 3 s
+   * - ``formal/tcm/tcm.sby``
+     - bounded, ``abc bmc3``
+     - 18 steps
+     - 2 min
+
+The depth counts clock cycles from reset. Cycle 0 is reset, cycles 1 to 4 clear the array and
+the first request can be granted in cycle 5, which leaves thirteen cycles of traffic. The shortest
+DR-07 race needs about seven (a write that carries the flip, a read, a whole-word store granted
+before the rewrite and a second read). To check that the property bites, we ran the proof on
+copies of ``dor_tcm`` changed in the work folder. Without the rewrite drop it fails at step 11,
+without the hold of a whole-word write behind a read-modify-write at step 10, and without the
+forward from the write-back register at step 8.
+
+The proof is bounded, not complete. ``abc pdr`` ran for about four minutes at frame 8 without
+converging. k-induction to a depth of 12, tried before the reductions, failed its induction step,
+as expected without helper invariants that tie the memory contents to the reference value. Each
+further step about triples the run time (step 16 alone took 20 s and step 17 about 70 s), so the
+proof stops at 18 steps. A ``timeout`` of 10 minutes in ``tcm.sby`` turns a proof that slows down
+after a change into a failure rather than a hang.
+
 Other proofs
 ------------
 

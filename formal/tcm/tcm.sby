@@ -1,15 +1,13 @@
-[tasks]
-bmc
-
 [options]
-bmc: mode bmc
-bmc: depth 18
+mode bmc
+depth 18
+timeout 600
 
 [engines]
-smtbmc yices
+abc bmc3
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL -I. --top fv_tcm dor_pkg.sv dor_mem_pkg.sv dor_secded_enc.sv dor_secded_dec.sv fv_sram_wrap.sv dor_scrubber.sv dor_tcm.sv fv_tcm.sv
+read_slang -D SYNTHESIS -D FORMAL -I. --top fv_tcm dor_pkg.sv dor_mem_pkg.sv fv_codec_pkg.sv fv_secded_enc.sv fv_secded_dec.sv fv_sram_wrap.sv dor_scrubber.sv dor_tcm.sv fv_tcm.sv
 prep -top fv_tcm
 async2sync
 
@@ -17,9 +15,10 @@ async2sync
 ../../rtl/include/dor_assert.svh
 ../../rtl/pkg/dor_pkg.sv
 ../../rtl/pkg/dor_mem_pkg.sv
-../../rtl/mem/dor_secded_enc.sv
-../../rtl/mem/dor_secded_dec.sv
 ../../rtl/mem/dor_scrubber.sv
 ../../rtl/mem/dor_tcm.sv
+fv_codec_pkg.sv
+fv_secded_enc.sv
+fv_secded_dec.sv
 fv_sram_wrap.sv
 fv_tcm.sv
