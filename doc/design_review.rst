@@ -86,8 +86,9 @@ written yet (``planned``).
      - Critical
      - Rewrites and read-modify-writes hold the word from read to write, and a correction
        rewrite is dropped if another write to the word was granted in between.
-     - TCM test ``tcm_race`` and the DR-07 assertions in ``dor_tcm``. The bounded check in ``formal/tcm`` does not finish, and no top-level race test is written yet.
-     - passes (unit), proof undecided
+     - TCM test ``tcm_race``, the DR-07 assertions in ``dor_tcm``, and the bounded check in
+       ``formal/tcm`` (depth 18). No top-level race test is written yet.
+     - passes
    * - DR-08
      - A store patches the ITCM, then fence.i and a jump to the patched code. fence.i waited
        only for verification, so the old instruction was fetched while the store was still

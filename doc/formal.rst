@@ -235,5 +235,5 @@ after a change into a failure rather than a hang.
 Other proofs
 ------------
 
-``formal/residue`` holds the 8-bit residue proofs of the core's arithmetic units and
-``formal/tcm`` the TCM proofs. They are described with their units.
+``formal/residue`` holds the 8-bit residue proofs of the core's arithmetic units, which are
+described in the residue chapter. The TCM check has its own section above.

@@ -424,6 +424,61 @@ The interface description says that a power-on reset leaves the TCM contents alo
 TCM description clears both arrays after every reset. The power-on reset test follows the TCM
 description and loads the image again.
 
+Use case 7
+----------
+
+The residue checks of the ALU and the multiplier are measured by stuck-at fault simulation of
+their netlists with kyupy 0.0.5, over the operands that the control law really uses. ``make
+faultsim`` runs the whole flow. It is not part of CI, because it takes about 12 minutes on eight
+cores. kyupy runs in pure Python, since Numba is not installed with it.
+
+The operands come from the closed-loop test of the large build. ``make faultsim-trace`` reruns
+``control_law`` with the plant and binds a small hook into the core, which writes the operation
+and both operand values of every ALU operation (branch compares included) and every multiply
+that leaves EX in the main core. The trace is generated under ``build/faultsim`` and is not
+committed. The run gave 6,307 ALU operations (1,390 distinct) and 960 multiplies (283
+distinct). The control law only uses MUL, so the high-half forms never appear.
+
+Each unit is synthesized on its own at W = 32 with the project's synthesis flow. kyupy reads
+that netlist as it is: the script builds kyupy's cell descriptions from the functions in the
+SG13G2 Liberty file, with a flip-flop's asynchronous clear folded into its D input. We did not
+use a Yosys netlist of simple gates, because the synthesized one is what is taped out.
+Identifiers that contain ``$`` are renamed first, since kyupy's parser rejects them.
+
+The fault list holds stuck-at-0 and stuck-at-1 on every cell output and every input port except
+the clock, uncollapsed. Before any fault is simulated, the fault-free netlist must match a
+reference written from the RISC-V definitions on every vector (value, residue, compares and
+``err_o`` low), otherwise the target fails. The multiplier takes two cycles per vector. In the
+first, the operands are applied with ``valid_i`` set on top of the fault-free register state of
+the previous vector, and the next state is captured. In the second, that state is loaded into
+the stage registers and the product stage is read. The fault is present in both cycles.
+
+A fault is output-visible when some vector changes the 32-bit value of ``result_o`` (with
+``valid_o`` set, for the multiplier). It is flagged when ``err_o`` is 1 on such a vector. We
+also count the faults that the operand check at the next read would catch, where the value is
+wrong and the residue beside it does not match.
+
+==========  =====  ======  ==============  ================  =======  ========================
+Unit        Cells  Faults  Output-visible  Flagged (err_o)   Ratio    With next operand check
+==========  =====  ======  ==============  ================  =======  ========================
+ALU         1818   3780    1843            1396              75.75%   98.53%
+Multiplier  5467   11082   3879            3690              95.13%   98.43%
+==========  =====  ======  ==============  ================  =======  ========================
+
+Neither unit reaches 97% with ``err_o`` alone, so ``make faultsim`` fails. Nearly all of the
+unflagged faults sit on cells outside the fan-in cone of ``err_o`` (403 of 447 in the ALU and
+all 189 in the multiplier). These are the result select behind the checks, the operation
+multiplexer of the ALU and the half select of the multiplier. Such a fault leaves the predicted
+residue beside a wrong value, which the operand check flags at the next read, and with that
+check counted both units pass. Of the other 44 ALU faults, 7 are on ``op_i``. They select
+another operation, whose residue then matches the wrong value, so no check can see them. Most
+of the remaining 37 change only the ADD or SUB result on the trace and have not been analysed
+further. Many faults also raise ``err_o`` on vectors whose value is correct, which costs a
+retry but no wrong result.
+
+Fan-out branch faults, the high-half multiplies, the shifter and the divider were not
+simulated.
+
 Not yet run
 -----------
 

@@ -349,15 +349,8 @@ write to it was granted. Both fire in ``tcm_race`` when the rewrite drop is remo
 Proof
 -----
 
-``make formal-tcm`` runs a SymbiYosys bounded check of an 8-word TCM (two data macros of 4 rows,
-four check macros of 2 rows) with a plain array in place of the macros, starting from
-unconstrained contents. Every input is free apart from the port rules (reads on the read ports,
-drain and APB held until granted). Fault injection is free, so single-bit errors reach the
-correction path. The harness checks the port form of the DR-07 rule above, that no port is ready
-before ``init_done_o`` and that clearing takes exactly 4 cycles at this size.
-
-The check runs to a depth of 18 cycles, which covers reset, clearing and a stale rewrite behind
-an injected flip (about 12 cycles). It does not finish at present: the solver needs about 90 s
-for step 9 and slows down with each step after that, so the proof counts as failing until the data
-path of the harness is reduced.
-
+``make formal`` runs a bounded check of the DR-07 rule in ``formal/tcm`` on an 8-word TCM with
+a plain array in place of the macros. It watches one freely chosen word and requires every read
+of it to return all writes granted before it, in grant order, so a correction rewrite over a
+newer write fails the check. It passes to a depth of 18 cycles. The harness, its reductions and
+run time are described in the TCM section of the proofs chapter (``doc/formal.rst``).
