@@ -1,0 +1,3 @@
+-f dv/top/tb_large.f
+dv/faultsim/dor_fs_trace.sv
+dv/faultsim/dor_fs_bind.sv
