@@ -104,8 +104,8 @@ written yet (``planned``).
      - Critical
      - Each wheel has an inhibit output asserted in the cycle safe mode is entered. The frame
        in flight is aborted at once and zero-torque frames follow. Gate outputs go low.
-     - Actuator test ``act_safe``, top-level ``top_safe_frame_*`` and ``top_uc3_*``. ``top_uc3_large`` fails on a checker-core assertion (known issues).
-     - passes except ``top_uc3_large``
+     - Actuator test ``act_safe``, top-level ``top_safe_frame_*`` and ``top_uc3_*``.
+     - passes
    * - DR-10
      - The residue checks missed a quotient flip when the divisor is a multiple of 3, a flipped
        multiplier operand when the other operand is a multiple of 3, and a flipped shift amount.
@@ -114,7 +114,7 @@ written yet (``planned``).
      - Every register operand's residue is checked on every read. The divider sums its
        quotient's residue from the radix-4 digits and compares it with the final quotient.
      - Residue proofs at 8 bits with register, result and quotient flips (``make formal``), ``arith_div`` with divisors that are multiples of 3, use-case-1 runs ``top_uc1_*`` and ``make campaign-uc1`` on a control law that divides by 3.
-     - proof and tests pass, large-build campaign below target
+     - passes (campaign: 99.80 % large, 100 % small)
    * - DR-11
      - A flip in mstatus.MIE or mtvec of the core that feeds the checkpoint was copied into the
        checkpoint at the next commit. A later rollback loaded it into both cores, which then
