@@ -46,6 +46,7 @@ rtl/bus/dor_cycle_timer.sv
 rtl/bus/dor_regbus.sv
 rtl/bus/dor_rst_gen.sv
 rtl/bus/dor_sync.sv
+rtl/bus/dor_reg_rsp.sv
 rtl/bus/dor_sys_regs.sv
 rtl/bus/dor_vic.sv
 rtl/epoch/dor_data_router.sv

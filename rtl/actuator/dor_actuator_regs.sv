@@ -42,7 +42,6 @@ module dor_actuator_regs
 
   // Request decode
   reg_off_t offset;
-  logic is_read;
   logic is_write;
   logic write_allowed;
   logic in_wheel;
@@ -53,7 +52,6 @@ module dor_actuator_regs
 
   assign offset        = reg_req_i.addr[RegOffW-1:0];
   assign unused_addr   = ^reg_req_i.addr[RegAddrBits-1:RegOffW];
-  assign is_read       = reg_req_i.valid && !reg_req_i.write;
   assign is_write      = reg_req_i.valid && reg_req_i.write;
   assign write_allowed = is_write && (reg_req_i.src == REG_SRC_DRAIN);
   assign in_wheel      = (offset[RegOffW-1:PageLsb] == ActWheelBase[RegOffW-1:PageLsb]);
@@ -219,19 +217,15 @@ module dor_actuator_regs
     end
   end
 
-  reg_rsp_t rsp_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rsp_q <= '0;
-    end else begin
-      rsp_q.valid <= reg_req_i.valid;
-      rsp_q.rdata <= is_read ? rdata : '0;
-      rsp_q.err   <= reg_req_i.valid && (!mapped || (is_write && !write_allowed));
-    end
-  end
-
-  assign reg_rsp_o      = rsp_q;
+  dor_reg_rsp u_reg_rsp (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .valid_i(reg_req_i.valid),
+    .write_i(reg_req_i.write),
+    .rdata_i(rdata),
+    .err_i  (!mapped || (is_write && !write_allowed)),
+    .rsp_o  (reg_rsp_o)
+  );
   assign release_o      = release_write;
   assign baud_div_o     = baud_div_q;
   assign wheel_staged_o = wheel_staged_q;

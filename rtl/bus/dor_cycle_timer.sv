@@ -130,19 +130,15 @@ module dor_cycle_timer
   end
 
   // Response one cycle after the request
-  reg_rsp_t rsp_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rsp_q <= '0;
-    end else begin
-      rsp_q.valid <= reg_req_i.valid;
-      rsp_q.err   <= reg_req_i.valid && rd_err;
-      rsp_q.rdata <= (reg_req_i.valid && !reg_req_i.write) ? rd_data : '0;
-    end
-  end
-
-  assign reg_rsp_o = rsp_q;
+  dor_reg_rsp u_reg_rsp (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .valid_i(reg_req_i.valid),
+    .write_i(reg_req_i.write),
+    .rdata_i(rd_data),
+    .err_i  (rd_err),
+    .rsp_o  (reg_rsp_o)
+  );
 
   logic unused_bits;
   assign unused_bits = ^{reg_req_i.addr[RegAddrBits-1:RegOffW], reg_req_i.addr[1:0],

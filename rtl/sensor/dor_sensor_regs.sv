@@ -296,19 +296,15 @@ module dor_sensor_regs
     end
   end
 
-  reg_rsp_t rsp_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rsp_q <= '0;
-    end else begin
-      rsp_q.valid <= reg_req_i.valid;
-      rsp_q.rdata <= is_read ? rdata : '0;
-      rsp_q.err   <= reg_req_i.valid && !mapped;
-    end
-  end
-
-  assign reg_rsp_o = rsp_q;
+  dor_reg_rsp u_reg_rsp (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .valid_i(reg_req_i.valid),
+    .write_i(reg_req_i.write),
+    .rdata_i(rdata),
+    .err_i  (!mapped),
+    .rsp_o  (reg_rsp_o)
+  );
 
   `DOR_ASSERT(ResponseOneCycleLater_A, reg_req_i.valid |=> reg_rsp_o.valid)
   `DOR_ASSERT(NoResponseWithoutRequest_A, !reg_req_i.valid |=> !reg_rsp_o.valid)
