@@ -391,7 +391,10 @@ and its extracted parasitics (``syn/orfs/corner_timing.tcl``). Large build unles
 Instances include the buffers, clock tree and tie cells that layout adds, but not fill cells.
 Every unit routes with no DRC violation and no antenna violation, and every unit meets setup
 and hold at both corners. The ``dor_core`` row is the layout after the core paths above were
-fixed. Each unit took one to three minutes on eight cores.
+fixed. Each unit took one to three minutes on eight cores. The layouts of the other units were not
+re-run after the last RTL changes: the retry and rollback rewind timing, the kill-tag compare of
+the lockstep, the reset gating of the actuator outputs, and the response stage shared by the
+register blocks. The synthesized netlists of all eight units were proved equal to the final RTL.
 
 Equivalence
 -----------
