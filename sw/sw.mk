@@ -14,8 +14,7 @@ SW_DIR := $(BUILD_DIR)/sw
 
 # Assembly tests run on every model; C programs need the devices
 SW_ASM_TESTS := isa_alu isa_muldiv isa_branch isa_mem isa_rvc exc_traps
-SW_C_PROGS   := control_law control_short control_bench dr_poll irq_retry hready_stuck irq_count \
-                itcm_patch safe_frame ahb_errors apb_race wdog_phases traffic idle
+SW_C_PROGS   := $(sort $(notdir $(wildcard sw/app/*)))
 SW_PROGRAMS  := $(SW_ASM_TESTS) $(SW_C_PROGS)
 
 SW_COMMON_SRC := sw/common/crt0.S sw/common/dor_rt.c

@@ -348,6 +348,7 @@
       default: ;
     endcase
     if (test_name inside {"uc3", "sensors"}) ends_by_testbench = 1'b1;
+    configure_groups();
   endtask
 
   // Scenario threads, started with the cores
@@ -368,7 +369,11 @@
       "ckpt_switch": scenario_ckpt_switch();
       "sensors": scenario_sensors();
       "program", "poll", "itcm_patch", "random_init": ;
-      default: fail($sformatf("unknown test %s", test_name));
+      default: begin
+        bit handled;
+        run_groups(handled);
+        if (!handled) fail($sformatf("unknown test %s", test_name));
+      end
     endcase
   endtask
 
@@ -737,7 +742,7 @@
         check_wheel_streams();
         check_fault_log(entries);
       end
-      default: ;
+      default: finish_groups();
     endcase
   endtask
 

@@ -300,6 +300,7 @@ module tb_dcls_top;
 
 `include "tb_dcls_scenarios.svh"
 `include "tb_uc2_flips.svh"
+`include "tb_dcls_groups.svh"
 
   initial begin
     // Power comes up with the reset released and the reset then falls, so every flop sees the

@@ -1,0 +1,29 @@
+// Scenario groups of tb_dcls_top kept in files of their own. Each group's tasks act only on
+// the test names it owns; the run task sets handled for those.
+
+`include "tb_scn_escapes.svh"
+`include "tb_scn_recovery.svh"
+`include "tb_scn_sensors.svh"
+`include "tb_scn_loop.svh"
+
+  task automatic configure_groups();
+    escapes_configure();
+    recovery_configure();
+    sensors_configure();
+    loop_configure();
+  endtask
+
+  task automatic run_groups(output bit handled);
+    handled = 1'b0;
+    if (!handled) escapes_run(handled);
+    if (!handled) recovery_run(handled);
+    if (!handled) sensors_run(handled);
+    if (!handled) loop_run(handled);
+  endtask
+
+  task automatic finish_groups();
+    escapes_finish();
+    recovery_finish();
+    sensors_finish();
+    loop_finish();
+  endtask

@@ -1,0 +1,20 @@
+// Closed loop with upsets
+
+  task automatic loop_configure();
+    case (test_name)
+      default: ;
+    endcase
+  endtask
+
+  task automatic loop_run(output bit handled);
+    handled = 1'b1;
+    case (test_name)
+      default: handled = 1'b0;
+    endcase
+  endtask
+
+  task automatic loop_finish();
+    case (test_name)
+      default: ;
+    endcase
+  endtask
