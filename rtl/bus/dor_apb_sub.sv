@@ -1,8 +1,8 @@
 // APB4 subordinate for the host: TCM image loading and device registers.
 // We decode each transfer with the core's memory map, pass it to the ITCM, the DTCM or the
 // register fabric and end the access phase once the target has answered. Unmapped and AHB
-// addresses end at once with PSLVERR. PREADY is a register, so it stays low in reset and in the
-// first cycle after it.
+// addresses end at once with PSLVERR. PREADY comes from the state register and is also gated by
+// the reset, so it stays low in reset and in the first cycle after it.
 `include "dor_assert.svh"
 
 module dor_apb_sub
@@ -199,7 +199,7 @@ module dor_apb_sub
     };
   end
 
-  assign pready_o  = (state_q == ST_DONE);
+  assign pready_o  = rst_ni && (state_q == ST_DONE);
   assign pslverr_o = pready_o && slverr_q;
   assign prdata_o  = rdata_q;
 

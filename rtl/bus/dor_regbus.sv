@@ -43,7 +43,9 @@ module dor_regbus
   block_id_t             block;
   logic                  block_present;
 
-  // Neither side is ready in reset or in the cycle after it
+  // Neither side is ready in reset or in the cycle after it. The reset also gates ready
+  // directly, because a flop that powers up set and never sees a reset edge would otherwise
+  // open the port until the first clock.
   logic                  active_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -55,8 +57,8 @@ module dor_regbus
   end
 
   assign apb_urgent   = apb_req_i.valid && (apb_wait_q >= WaitW'(ApbMaxWait));
-  assign data_ready_o = active_q && !apb_urgent;
-  assign apb_ready_o  = active_q && (!data_req_i.valid || apb_urgent);
+  assign data_ready_o = rst_ni && active_q && !apb_urgent;
+  assign apb_ready_o  = rst_ni && active_q && (!data_req_i.valid || apb_urgent);
   assign grant_data   = data_req_i.valid && data_ready_o;
   assign grant_apb    = apb_req_i.valid && apb_ready_o;
 

@@ -183,8 +183,10 @@ module dor_tcm
 
   assign init_done_o = !init_busy_q;
 
+  // The reset blocks every port by itself, so a clearing flag that powers up low cannot open
+  // them before the first clock
   assign wb_active = s2_valid_q && s2_wb_q;
-  assign blocked = wb_active || init_busy_q;
+  assign blocked = !rst_ni || wb_active || init_busy_q;
   assign wb_data = s2_rmw_q ? merge_bytes(s2_rdata_q, s2_wdata_q, s2_strb_q) : s2_rdata_q;
 
   // Requests
