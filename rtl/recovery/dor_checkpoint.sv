@@ -72,7 +72,11 @@ module dor_checkpoint
     end else if (32'(index) == EntryPc) begin
       bad = ^{copy.pc, copy.tag, copy.pc_par};
     end else if (32'(index) < NumEntries) begin
-      bad = ^{copy.csr[(32'(index)-EntryCsr0)*XLEN+:XLEN], copy.csr_par[32'(index)-EntryCsr0]};
+      for (int w = 0; w < CsrWords; w++) begin
+        if (32'(index) == EntryCsr0 + w) begin
+          bad = ^{copy.csr[w*XLEN+:XLEN], copy.csr_par[w]};
+        end
+      end
     end
     return bad;
   endfunction
@@ -100,8 +104,11 @@ module dor_checkpoint
     end else if (32'(entry) == EntryPc) begin
       result.pc[bit_index] = !copy.pc[bit_index];
     end else if (32'(entry) < NumEntries) begin
-      result.csr[(32'(entry)-EntryCsr0)*XLEN+32'(bit_index)] =
-          !copy.csr[(32'(entry)-EntryCsr0)*XLEN+32'(bit_index)];
+      for (int w = 0; w < CsrWords; w++) begin
+        if (32'(entry) == EntryCsr0 + w) begin
+          result.csr[w*XLEN+32'(bit_index)] = !copy.csr[w*XLEN+32'(bit_index)];
+        end
+      end
     end
     return result;
   endfunction
