@@ -55,6 +55,9 @@ Parameters and ports
    * - ``fetch_req_i``, ``fetch_ready_o``, ``fetch_rsp_o``
      - ``tcm_req_t``, ``tcm_rsp_t``
      - instruction fetch, reads only (ITCM)
+   * - ``fetch_denied_i``
+     - 1 bit
+     - the PMP refuses the fetch on ``fetch_req_i`` in this cycle (tied low on the DTCM)
    * - ``load_req_i``, ``load_ready_o``, ``load_rsp_o``
      - ``tcm_req_t``, ``tcm_rsp_t``
      - core loads, reads only
@@ -220,6 +223,17 @@ Errors
      - none
      - single errors rewritten
      - ``ERR_TCM_CE`` or ``err_scrub_ue_o``
+   * - Any error on a fetch granted with ``fetch_denied_i`` high
+     - as for any fetch, and dropped by the core
+     - unchanged
+     - none
+
+A fetch that the PMP refuses is still granted and reads the macros, because the core sends it
+before its PMP compare is done and that compare is too slow to hold back the grant. The top
+repeats the compare on the fetch address and drives ``fetch_denied_i``, which is only registered
+with the grant. The refused word then raises no event and gets no correction rewrite, so an
+instruction that never executes leaves no trace in the fault log. The scrubber still reports the
+word on its next pass.
 
 An uncorrectable word only becomes good again by a whole-word write. ``err_scrub_ue_o`` carries
 every uncorrectable word that no core port received. The top connects it to ``ERR_SCRUB_UE``.

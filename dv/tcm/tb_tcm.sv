@@ -59,6 +59,7 @@ module tb_tcm #(
     .clk_i         (clk),
     .rst_ni        (rst_n),
     .fetch_req_i   (fetch_req),
+    .fetch_denied_i(1'b0),
     .fetch_ready_o (fetch_ready),
     .fetch_rsp_o   (fetch_rsp),
     .load_req_i    (load_req),

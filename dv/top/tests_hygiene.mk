@@ -17,3 +17,12 @@ test-top_random_init_$(1)_s$(2): $(SW_DIR)/isa_alu/isa_alu.hex
 	$$(call sim_run,dv/top/tb_$(1).f,tb_dcls_top,$(2),+prog=$$< +test=random_init +max_cycles=400000 $$(call sim_random_init,$(2),dor_dcls_top),$(HYGIENE_DIR)/random_init_$(1)_s$(2))
 endef
 $(foreach b,large small,$(foreach seed,$(RANDOM_INIT_SEEDS),$(eval $(call top_random_init_seed_test,$(b),$(seed)))))
+
+# A U-mode fetch from a PMP-denied ITCM word that holds an uncorrectable error: the instruction
+# access fault is taken and nothing reaches the fault log
+define top_pmp_fetch_test
+TESTS += top_pmp_fetch_ue_$(1)
+test-top_pmp_fetch_ue_$(1): $(SW_DIR)/pmp_fetch/pmp_fetch.hex
+	$$(call sim_run,dv/top/tb_$(1).f,tb_dcls_top,1,+prog=$$< +test=pmp_fetch_ue +max_cycles=200000,$(HYGIENE_DIR)/pmp_fetch_ue_$(1))
+endef
+$(foreach b,large small,$(eval $(call top_pmp_fetch_test,$(b))))

@@ -61,6 +61,7 @@ module fv_tcm
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
     .fetch_req_i   (fetch_req_i),
+    .fetch_denied_i(1'b0),
     .fetch_ready_o (fetch_ready),
     .fetch_rsp_o   (fetch_rsp),
     .load_req_i    (load_req_i),

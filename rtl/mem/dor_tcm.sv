@@ -28,6 +28,7 @@ module dor_tcm
   // Instruction fetch, ITCM only; read ports ignore the write fields
   /* verilator lint_off UNUSEDSIGNAL */
   input  tcm_req_t fetch_req_i,
+  input  logic     fetch_denied_i,
   output logic     fetch_ready_o,
   output tcm_rsp_t fetch_rsp_o,
 
@@ -144,6 +145,7 @@ module dor_tcm
 
   // Stage 1: macro read in flight
   logic                     s1_valid_q;
+  logic                     s1_denied_q;
   tcm_src_e                 s1_src_q;
   logic                     s1_rmw_q;
   tcm_word_t                s1_word_q;
@@ -162,6 +164,7 @@ module dor_tcm
   logic                     s2_poison_q;
   logic                     s2_fix_q;
   logic                     s2_ue_q;
+  logic                     s2_denied_q;
 
   logic                     wb_active;
   word_t                    wb_data;
@@ -428,12 +431,16 @@ module dor_tcm
     );
   end
 
-  // Stage 1 registers
+  // Stage 1 registers. The PMP verdict of a fetch comes too late to hold back the grant, so a
+  // refused fetch still reads the macro. It is only marked here, and the mark keeps its word
+  // from raising an error event or a correction rewrite.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s1_valid_q <= 1'b0;
+      s1_valid_q  <= 1'b0;
+      s1_denied_q <= 1'b0;
     end else begin
-      s1_valid_q <= grant_any && !grant_full_write;
+      s1_valid_q  <= grant_any && !grant_full_write;
+      s1_denied_q <= grant_fetch && fetch_denied_i;
     end
   end
 
@@ -486,12 +493,14 @@ module dor_tcm
       s2_poison_q <= 1'b0;
       s2_fix_q    <= 1'b0;
       s2_ue_q     <= 1'b0;
+      s2_denied_q <= 1'b0;
     end else begin
       s2_valid_q  <= s1_valid_q;
-      s2_wb_q     <= s1_valid_q && (s1_rmw_q || (s1_ce && !overwritten));
+      s2_wb_q     <= s1_valid_q && (s1_rmw_q || (s1_ce && !overwritten && !s1_denied_q));
       s2_poison_q <= s1_valid_q && s1_rmw_q && s1_ue;
-      s2_fix_q    <= s1_valid_q && s1_ce && (s1_rmw_q || !overwritten);
+      s2_fix_q    <= s1_valid_q && s1_ce && (s1_rmw_q || !overwritten) && !s1_denied_q;
       s2_ue_q     <= s1_valid_q && s1_ue;
+      s2_denied_q <= s1_valid_q && s1_denied_q;
     end
   end
 
@@ -536,7 +545,7 @@ module dor_tcm
           detail: s2_addr
       };
   assign err_ue_fetch_o = '{
-          valid: s2_read && s2_ue_q && (s2_src_q == TCM_SRC_FETCH),
+          valid: s2_read && s2_ue_q && (s2_src_q == TCM_SRC_FETCH) && !s2_denied_q,
           detail: s2_addr
       };
   assign err_scrub_ue_o = '{
@@ -560,6 +569,8 @@ module dor_tcm
   `DOR_ASSERT(a_apb_not_ready_in_reset, !rst_ni |-> apb_ready_o !== 1'b1, clk_i, 1'b1)
   `DOR_ASSERT(a_load_is_read, load_req_i.valid |-> !load_req_i.write)
   `DOR_ASSERT(a_fetch_is_read, fetch_req_i.valid |-> !fetch_req_i.write)
+  `DOR_ASSERT(a_denied_is_fetch, s1_denied_q |-> s1_valid_q && (s1_src_q == TCM_SRC_FETCH))
+  `DOR_ASSERT(a_denied_no_event, s2_denied_q |-> !err_ue_fetch_o.valid && !err_ce_o.valid && !s2_wb_q)
   `DOR_ASSERT(a_drain_is_write, drain_req_i.valid |-> drain_req_i.write && (|drain_req_i.strb))
   `DOR_ASSERT(a_apb_write_has_strobe, apb_req_i.valid && apb_req_i.write |-> (|apb_req_i.strb))
   `DOR_ASSERT(a_drain_stable, drain_req_i.valid && !drain_ready_o |=> $stable(drain_req_i))

@@ -325,6 +325,20 @@ module dor_dcls_top
     fetch_req.addr  = main_out.fetch_req.addr;
   end
 
+  // The core sends fetches that its PMP refuses, because the compare cannot gate the request in
+  // time. We repeat the check here and hand the verdict to the ITCM, which registers it and keeps
+  // a refused word from raising an error event.
+  logic fetch_allow;
+
+  dor_pmp u_fetch_pmp (
+    .addr_i   (main_out.fetch_req.addr),
+    .access_i (dor_core_pipe_pkg::ACCESS_FETCH),
+    .priv_i   (main_out.csr.priv),
+    .pmpcfg_i (main_out.csr.pmpcfg),
+    .pmpaddr_i(main_out.csr.pmpaddr),
+    .allow_o  (fetch_allow)
+  );
+
   always_comb begin
     main_in                   = '0;
     main_in.fetch_ready       = fetch_ready;
@@ -367,6 +381,7 @@ module dor_dcls_top
     .clk_i         (clk_i),
     .rst_ni        (por_rst_n),
     .fetch_req_i   (fetch_req),
+    .fetch_denied_i(!fetch_allow),
     .fetch_ready_o (fetch_ready),
     .fetch_rsp_o   (fetch_rsp),
     .load_req_i    (itcm_load_req),
@@ -394,6 +409,7 @@ module dor_dcls_top
     .clk_i         (clk_i),
     .rst_ni        (por_rst_n),
     .fetch_req_i   ('0),
+    .fetch_denied_i(1'b0),
     .fetch_ready_o (dtcm_fetch_ready_unused),
     .fetch_rsp_o   (dtcm_fetch_rsp_unused),
     .load_req_i    (dtcm_load_req),
