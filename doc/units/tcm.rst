@@ -351,9 +351,12 @@ words with no access in flight, so the reference stays exact.
    * - ``tcm_init``, ``tcm_small_init``
      - no loading: one full scrub pass of the cleared array, then 6,000 cycles of traffic with
        sub-word stores over the whole array, with no error event allowed
+   * - ``tcm_denied``
+     - 16 single and 8 double errors fetched with ``fetch_denied_i`` high: correct responses, no
+       event and no rewrite; then fetched again without it: every word corrected or reported
 
-All ten pass (``make test TESTS="tcm_secded tcm_random tcm_race tcm_holdoff tcm_scrub tcm_reset
-tcm_init tcm_small_random tcm_small_reset tcm_small_init"``).
+All eleven pass (``make test TESTS="tcm_secded tcm_random tcm_race tcm_holdoff tcm_scrub tcm_reset
+tcm_init tcm_denied tcm_small_random tcm_small_reset tcm_small_init"``).
 
 The RTL carries the DR-07 rule as two assertions. At the ports, a read granted two cycles after a
 whole-word write to the same word, with no write in between, must return that write with

@@ -41,6 +41,7 @@ module tb_tcm #(
   always #7.8125 clk = ~clk;
 
   tcm_req_t    fetch_req, load_req, drain_req, apb_req;
+  logic        fetch_denied;
   logic        fetch_ready, load_ready, drain_ready, apb_ready;
   tcm_rsp_t    fetch_rsp, load_rsp, apb_rsp;
   logic [15:0] scrub_period;
@@ -59,7 +60,7 @@ module tb_tcm #(
     .clk_i         (clk),
     .rst_ni        (rst_n),
     .fetch_req_i   (fetch_req),
-    .fetch_denied_i(1'b0),
+    .fetch_denied_i(fetch_denied),
     .fetch_ready_o (fetch_ready),
     .fetch_rsp_o   (fetch_rsp),
     .load_req_i    (load_req),
@@ -364,6 +365,7 @@ module tb_tcm #(
   // Stimulus helpers
   task automatic idle_ports();
     fetch_req <= '0;
+    fetch_denied <= 1'b0;
     load_req  <= '0;
     drain_req <= '0;
     apb_req   <= '0;
@@ -808,6 +810,63 @@ module tb_tcm #(
   endtask
 
   // Cleared array under traffic: sub-word stores and scrubbing meet only good zero words
+  // Refused fetches: answered as usual, but no event and no correction rewrite
+  task automatic fetch_words(int words[$], bit denied);
+    foreach (words[i]) begin
+      @(posedge clk);
+      fetch_req <= read_req(words[i]);
+      fetch_denied <= denied;
+      do @(posedge clk); while (!fetch_ready);
+      fetch_req <= '0;
+      fetch_denied <= 1'b0;
+    end
+    repeat (6) @(posedge clk);
+  endtask
+
+  task automatic test_denied();
+    int singles[$];
+    int doubles[$];
+    int fetch_ue_before;
+    for (int n = 0; n < 24; n++) begin
+      int word;
+      do word = $urandom_range(Words - 1); while (planted[word]);
+      if (n % 3 == 2) begin
+        plant_double(word);
+        doubles.push_back(word);
+      end else begin
+        plant_single(word, $urandom_range(StoredW - 1));
+        singles.push_back(word);
+      end
+    end
+    fetch_words(singles, 1'b1);
+    fetch_words(doubles, 1'b1);
+    if (ce_events.size() != 0 || fetch_ue_events != 0) begin
+      fail($sformatf("refused fetches raised %0d corrected and %0d uncorrectable events",
+                     ce_events.size(), fetch_ue_events));
+    end
+    foreach (singles[i]) begin
+      stored_t value;
+      bd_peek(singles[i], value);
+      if (value === encode(ref_data[singles[i]])) begin
+        fail($sformatf("word %0d rewritten after a refused fetch", singles[i]));
+      end
+    end
+
+    // The same words fetched with the PMP's consent
+    fetch_ue_before = fetch_ue_events;
+    fetch_words(singles, 1'b0);
+    fetch_words(doubles, 1'b0);
+    foreach (singles[i]) begin
+      if (!ce_events.exists(singles[i])) fail($sformatf("word %0d not corrected", singles[i]));
+    end
+    if (fetch_ue_events - fetch_ue_before != doubles.size()) begin
+      fail($sformatf("%0d uncorrectable fetch events for %0d double errors",
+                     fetch_ue_events - fetch_ue_before, doubles.size()));
+    end
+    $display("denied: %0d singles and %0d doubles fetched refused, then allowed", singles.size(),
+             doubles.size());
+  endtask
+
   task automatic test_init();
     // One scrub pass alone, then traffic with scrubbing
     scrub_period <= 16'd1;
@@ -848,6 +907,7 @@ module tb_tcm #(
       "holdoff": test_holdoff();
       "reset":   test_reset();
       "init":    test_init();
+      "denied":  test_denied();
       default:   fail($sformatf("unknown test %s", test));
     endcase
     repeat (10) @(posedge clk);

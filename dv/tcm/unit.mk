@@ -1,6 +1,6 @@
 # TCM unit tests
 
-TESTS += tcm_secded tcm_random tcm_race tcm_holdoff tcm_scrub tcm_reset tcm_init
+TESTS += tcm_secded tcm_random tcm_race tcm_holdoff tcm_scrub tcm_reset tcm_init tcm_denied
 TESTS += tcm_small_random tcm_small_reset tcm_small_init
 
 test-tcm_secded:
@@ -23,6 +23,9 @@ test-tcm_reset:
 
 test-tcm_init:
 	$(call sim_run,dv/tcm/tb_tcm.f,tb_tcm,1,+test=init,$(BUILD_DIR)/tcm/init)
+
+test-tcm_denied:
+	$(call sim_run,dv/tcm/tb_tcm.f,tb_tcm,1,+test=denied,$(BUILD_DIR)/tcm/denied)
 
 # Small build: 32 KiB, no fetch port
 test-tcm_small_random:
