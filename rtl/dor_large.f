@@ -34,6 +34,7 @@ rtl/mem/dor_scrubber.sv
 rtl/mem/dor_secded_dec.sv
 rtl/mem/dor_secded_enc.sv
 rtl/mem/dor_sram_wrap.sv
+rtl/mem/dor_tcm_arb.sv
 rtl/mem/dor_tcm.sv
 rtl/actuator/dor_act_limit.sv
 rtl/actuator/dor_actuator_regs.sv
@@ -49,6 +50,8 @@ rtl/bus/dor_sync.sv
 rtl/bus/dor_reg_rsp.sv
 rtl/bus/dor_sys_regs.sv
 rtl/bus/dor_vic.sv
+rtl/epoch/dor_router_match.sv
+rtl/epoch/dor_router_issue.sv
 rtl/epoch/dor_data_router.sv
 rtl/epoch/dor_epoch_ctrl.sv
 rtl/epoch/dor_epoch_unit.sv

@@ -13,6 +13,9 @@ four modules:
 - ``dor_io_log`` is the 32-entry replay log of device reads;
 - ``dor_data_router`` takes the core's requests, sends loads to the TCMs, the register fabric
   and the AHB manager, gates device loads, and shares the register and AHB ports with the drain.
+  Two parts of it are modules of their own: ``dor_router_match`` queues the requests that wait
+  for their lockstep compare, and ``dor_router_issue`` drives the register, AHB and TCM drain
+  ports and keeps the order of the AHB transfers.
 
 The unit is on the core-complex reset. It has no registers of its own. Checkpointing and the
 store-buffer watermark come from the system register block through ``cfg_i``.

@@ -118,7 +118,8 @@ in cycle 13.
 Arbitration
 -----------
 
-Requests are served by fixed priority: load, fetch, drain, APB, scrubber. Each of the drain, the
+The arbiter is a module of its own (``dor_tcm_arb``). Requests are served by fixed priority:
+load, fetch, drain, APB, scrubber. Each of the drain, the
 APB port and the scrubber counts the cycles it has waited. Once a count reaches its limit, that
 requester is urgent and goes ahead of the core ports, and no other request is granted until it
 has been served (drain first, then APB, then scrubber, if several are urgent). The core ports

@@ -64,6 +64,6 @@ bind dor_epoch_unit fv_dr01_check #(
   .dtcm_drain_ready_i(dtcm_drain_ready_i),
   .replay_active_o   (replay_active_o),
   .loads_idle_o      (loads_idle_o),
-  .ahb_idle_i        (u_data_router.ahb_count_q == '0),
+  .ahb_idle_i        (u_data_router.u_issue.ahb_count_q == '0),
   .device_load_i     (u_data_router.req_device)
 );

@@ -7,6 +7,8 @@ rtl/mem/dor_secded_dec.sv
 rtl/epoch/dor_epoch_ctrl.sv
 rtl/epoch/dor_store_buffer.sv
 rtl/epoch/dor_io_log.sv
+rtl/epoch/dor_router_match.sv
+rtl/epoch/dor_router_issue.sv
 rtl/epoch/dor_data_router.sv
 rtl/epoch/dor_epoch_unit.sv
 dv/epoch/tb_epoch_unit.sv

@@ -6,5 +6,6 @@ rtl/mem/dor_secded_dec.sv
 rtl/mem/dor_sram_model.sv
 rtl/mem/dor_sram_wrap.sv
 rtl/mem/dor_scrubber.sv
+rtl/mem/dor_tcm_arb.sv
 rtl/mem/dor_tcm.sv
 dv/tcm/tb_tcm.sv

@@ -62,10 +62,6 @@ module dor_data_router
   output logic wait_commit_o
 );
 
-  localparam int unsigned AhbDepth = 4;
-  localparam int unsigned AhbPtrW = $clog2(AhbDepth) + 1;
-  localparam int unsigned MatchDepth = 8;
-  localparam int unsigned MatchPtrW = $clog2(MatchDepth) + 1;
   localparam word_t TcmOffsetMask = 32'h0FFF_FFFF;
 
   typedef logic [$clog2(NumLoadSlots)-1:0] slot_idx_t;
@@ -95,18 +91,6 @@ module dor_data_router
     word_t               fwd_data;
     logic                fwd_err;
   } slot_t;
-
-  typedef struct packed {
-    logic      load;
-    slot_idx_t slot;
-  } ahb_tag_t;
-
-  typedef struct packed {
-    tag_t      tag;
-    slot_idx_t slot;
-    logic      device;
-    logic      dead;
-  } match_wait_t;
 
   // Request decode
   region_e req_region;
@@ -195,97 +179,30 @@ module dor_data_router
     end
   end
 
-  // Requests waiting for their compare. The match stream follows request
-  // order, so we pair each match with the oldest waiting request. A tag alone
-  // is not enough, because a killed request and its reissue share a tag and
-  // the stale match can arrive after the reissue.
-  logic [MatchPtrW-1:0] match_rd_q, match_rd_d;
-  logic [MatchPtrW-2:0] match_next_idx;
-  logic [MatchPtrW-1:0] match_wr_q, match_wr_d;
-  match_wait_t [MatchDepth-1:0] match_fifo_q, match_fifo_d;
-  logic        [MatchPtrW-1:0] match_count;
-  logic                        match_push;
-  logic                        match_first;
-  logic                        match_second;
-  logic                        match_hit;
-  slot_idx_t                   match_slot;
-  match_wait_t                 match_head;
-  match_wait_t                 match_next;
+  // Requests waiting for their compare
+  logic      match_push;
+  logic      match_device;
+  logic      match_hit;
+  slot_idx_t match_slot;
 
-  assign match_count = match_wr_q - match_rd_q;
-  assign match_full = (match_count == MatchPtrW'(MatchDepth));
-  assign match_push = dreq_i.valid && dreq_ready_o && dreq_i.addr_ok;
-  assign match_head = match_fifo_q[match_rd_q[MatchPtrW-2:0]];
-  assign match_next_idx = match_rd_q[MatchPtrW-2:0] + 1'b1;
-  assign match_next = match_fifo_q[match_next_idx];
+  assign match_push   = dreq_i.valid && dreq_ready_o && dreq_i.addr_ok;
+  assign match_device = req_device && !dreq_i.write;
 
-  // After a rewind every match is stale until the first new request is queued: the
-  // checker's last request before its flush is compared before the restarted core can
-  // issue again, so matches of the new requests always come after that push.
-  logic match_stale_q;
-  logic match_live;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      match_stale_q <= 1'b0;
-    end else if (rewind_i) begin
-      match_stale_q <= 1'b1;
-    end else if (match_push) begin
-      match_stale_q <= 1'b0;
-    end
-  end
-
-  assign match_live = match_i.valid && !match_stale_q && !rewind_i;
-
-  // A request whose compare failed never gets a match, so one entry may be skipped
-  assign match_first = match_live && (match_count != '0) && (match_head.tag == match_i.tag);
-  assign match_second = match_live && !match_first && (match_count > MatchPtrW'(1)) &&
-      (match_next.tag == match_i.tag);
-  assign match_hit = (match_first && match_head.device && !match_head.dead) ||
-      (match_second && match_next.device && !match_next.dead);
-  assign match_slot = match_first ? match_head.slot : match_next.slot;
-
-  always_comb begin
-    match_fifo_d = match_fifo_q;
-    match_rd_d   = match_rd_q;
-    match_wr_d   = match_wr_q;
-    if (match_first) begin
-      match_rd_d = match_rd_q + MatchPtrW'(1);
-    end else if (match_second) begin
-      match_rd_d = match_rd_q + MatchPtrW'(2);
-    end
-
-    // Killed requests keep their place until their match drains. A rewind empties the
-    // queue, because the lockstep stops matching from the flagged tag.
-    for (int i = 0; i < MatchDepth; i++) begin
-      if (kill_i.valid && tag_ge(match_fifo_q[i].tag, kill_i.tag)) begin
-        match_fifo_d[i].dead = 1'b1;
-      end
-    end
-    if (rewind_i) begin
-      match_rd_d = match_wr_q;
-    end
-
-    if (match_push) begin
-      match_fifo_d[match_wr_q[MatchPtrW-2:0]].tag = dreq_i.tag;
-      match_fifo_d[match_wr_q[MatchPtrW-2:0]].slot = alloc_q;
-      match_fifo_d[match_wr_q[MatchPtrW-2:0]].device = req_device && !dreq_i.write;
-      match_fifo_d[match_wr_q[MatchPtrW-2:0]].dead = store_squash;
-      match_wr_d = match_wr_q + MatchPtrW'(1);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      match_fifo_q <= '0;
-      match_rd_q   <= '0;
-      match_wr_q   <= '0;
-    end else begin
-      match_fifo_q <= match_fifo_d;
-      match_rd_q   <= match_rd_d;
-      match_wr_q   <= match_wr_d;
-    end
-  end
+  dor_router_match u_match (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .push_i       (match_push),
+    .push_tag_i   (dreq_i.tag),
+    .push_slot_i  (alloc_q),
+    .push_device_i(match_device),
+    .push_dead_i  (store_squash),
+    .kill_i       (kill_i),
+    .rewind_i     (rewind_i),
+    .match_i      (match_i),
+    .full_o       (match_full),
+    .hit_o        (match_hit),
+    .slot_o       (match_slot)
+  );
 
   // Device load gate at the head slot
   // The head and issue views read only some slot fields
@@ -313,29 +230,27 @@ module dor_data_router
       (((head.older_dev & sb_device_unreleased_i) != '0) ||
        (!log_replay_active_i && log_full_i));
 
-  // Issue to the register fabric and the AHB port
+  // Issue to the register fabric and the AHB port; a load offered and not taken stays
   logic      issue_valid;
   slot_idx_t issue_slot;
   // verilator lint_off UNUSEDSIGNAL
   slot_t     issue;
   // verilator lint_on UNUSEDSIGNAL
-  logic      ahb_full;
-  logic      reg_load;
-  logic      ahb_load;
-  logic      reg_drain;
-  logic      ahb_drain;
-  logic      ahb_accept;
-  logic ahb_hold_drain_q, ahb_hold_drain_d;
-  logic reg_hold_drain_q, reg_hold_drain_d;
-  logic issue_hold_q, issue_hold_d;
-  slot_idx_t issue_hold_slot_q;
+  logic      issue_hold;
+  slot_idx_t issue_hold_slot;
+  logic      load_offer;
+  logic      load_taken;
+  logic      reg_done;
+  slot_idx_t reg_done_slot;
+  logic      ahb_done;
+  slot_idx_t ahb_done_slot;
 
   always_comb begin
     issue_valid = 1'b0;
     issue_slot  = head_q;
-    if (issue_hold_q) begin
+    if (issue_hold) begin
       issue_valid = 1'b1;
-      issue_slot  = issue_hold_slot_q;
+      issue_slot  = issue_hold_slot;
     end else if (slot_valid_q[head_q] && (slot_q[head_q].state == SLOT_ISSUE)) begin
       issue_valid = 1'b1;
     end else if (slot_valid_q[other] && (slot_q[other].state == SLOT_ISSUE)) begin
@@ -345,128 +260,35 @@ module dor_data_router
   end
   assign issue = slot_q[issue_slot];
 
-  logic [AhbPtrW-1:0] ahb_count_q;
-  assign ahb_full  = (ahb_count_q == AhbPtrW'(AhbDepth));
-
-  assign reg_load  = issue_valid && (issue.target == TGT_REG) && !reg_hold_drain_q;
-  assign ahb_load  = issue_valid && (issue.target == TGT_AHB) && !ahb_full && !ahb_hold_drain_q;
-  assign reg_drain = sb_drain_i.valid && (sb_drain_i.target == TGT_REG) && !reg_load;
-  assign ahb_drain = sb_drain_i.valid && (sb_drain_i.target == TGT_AHB) && !ahb_load && !ahb_full;
-
-  always_comb begin
-    reg_req_o = '0;
-    if (reg_load) begin
-      reg_req_o.valid = 1'b1;
-      reg_req_o.addr  = issue.addr[RegAddrBits-1:0];
-      reg_req_o.strb  = size_strb(issue.size, issue.addr[1:0]);
-      reg_req_o.src   = REG_SRC_CORE;
-    end else if (reg_drain) begin
-      reg_req_o.valid = 1'b1;
-      reg_req_o.write = 1'b1;
-      reg_req_o.addr  = sb_drain_i.addr[RegAddrBits-1:0];
-      reg_req_o.wdata = sb_drain_i.wdata;
-      reg_req_o.strb  = sb_drain_i.strb;
-      reg_req_o.src   = REG_SRC_DRAIN;
-    end
-  end
-
-  always_comb begin
-    ahb_req_o = '0;
-    if (ahb_load) begin
-      ahb_req_o.valid = 1'b1;
-      ahb_req_o.addr  = issue.addr;
-      ahb_req_o.size  = issue.size;
-    end else if (ahb_drain) begin
-      ahb_req_o.valid = 1'b1;
-      ahb_req_o.write = 1'b1;
-      ahb_req_o.addr  = sb_drain_i.addr;
-      ahb_req_o.size  = sb_drain_i.size;
-      ahb_req_o.wdata = sb_drain_i.wdata;
-    end
-  end
-
-  assign ahb_accept = ahb_req_o.valid && ahb_ready_i;
-
-  // An offer stays on its port until it is taken
-  assign reg_hold_drain_d = reg_drain && !reg_ready_i;
-  assign ahb_hold_drain_d = ahb_drain && !ahb_ready_i;
-  assign issue_hold_d = (reg_load && !reg_ready_i) || (ahb_load && !ahb_ready_i);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      reg_hold_drain_q <= 1'b0;
-      ahb_hold_drain_q <= 1'b0;
-      issue_hold_q <= 1'b0;
-      issue_hold_slot_q <= '0;
-    end else begin
-      reg_hold_drain_q <= reg_hold_drain_d;
-      ahb_hold_drain_q <= ahb_hold_drain_d;
-      issue_hold_q <= issue_hold_d;
-      issue_hold_slot_q <= issue_slot;
-    end
-  end
-
-  // Drains to the TCMs
-  always_comb begin
-    itcm_drain_req_o = '0;
-    itcm_drain_req_o.valid = sb_drain_i.valid && (sb_drain_i.target == TGT_ITCM);
-    itcm_drain_req_o.write = 1'b1;
-    itcm_drain_req_o.addr = {sb_drain_i.addr[XLEN-1:2], 2'b00} & TcmOffsetMask;
-    itcm_drain_req_o.strb = sb_drain_i.strb;
-    itcm_drain_req_o.wdata = sb_drain_i.wdata;
-    dtcm_drain_req_o = itcm_drain_req_o;
-    dtcm_drain_req_o.valid = sb_drain_i.valid && (sb_drain_i.target == TGT_DTCM);
-  end
-
-  // A store to no region was faulted by the core, so it is dropped here
-  assign sb_drain_accept_o = (itcm_drain_req_o.valid && itcm_drain_ready_i) ||
-      (dtcm_drain_req_o.valid && dtcm_drain_ready_i) ||
-      (reg_drain && reg_ready_i) || (ahb_drain && ahb_ready_i) ||
-      (sb_drain_i.valid && (sb_drain_i.target == TGT_NONE));
-
-  // Order of AHB transfers for the responses
-  ahb_tag_t [AhbDepth-1:0] ahb_fifo_q;
-  logic     [ AhbPtrW-1:0] ahb_rd_q;
-  logic     [ AhbPtrW-1:0] ahb_wr_q;
-  ahb_tag_t                ahb_first;
-
-  assign ahb_count_q = ahb_wr_q - ahb_rd_q;
-
-  // Responses to requests made before a reset of this unit are ignored
-  logic ahb_rsp_valid;
-  assign ahb_rsp_valid = ahb_rsp_i.valid && (ahb_count_q != '0);
-  assign ahb_first = ahb_fifo_q[ahb_rd_q[AhbPtrW-2:0]];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ahb_fifo_q <= '0;
-      ahb_rd_q   <= '0;
-      ahb_wr_q   <= '0;
-    end else begin
-      if (ahb_accept) begin
-        ahb_fifo_q[ahb_wr_q[AhbPtrW-2:0]].load <= ahb_load;
-        ahb_fifo_q[ahb_wr_q[AhbPtrW-2:0]].slot <= issue_slot;
-        ahb_wr_q <= ahb_wr_q + AhbPtrW'(1);
-      end
-      if (ahb_rsp_valid) begin
-        ahb_rd_q <= ahb_rd_q + AhbPtrW'(1);
-      end
-    end
-  end
-
-  // Register fabric answers one cycle after the request
-  logic      reg_pend_q;
-  slot_idx_t reg_pend_slot_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      reg_pend_q <= 1'b0;
-      reg_pend_slot_q <= '0;
-    end else begin
-      reg_pend_q <= reg_load && reg_ready_i;
-      reg_pend_slot_q <= issue_slot;
-    end
-  end
+  dor_router_issue u_issue (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .issue_valid_i     (issue_valid),
+    .issue_slot_i      (issue_slot),
+    .issue_target_i    (issue.target),
+    .issue_addr_i      (issue.addr),
+    .issue_size_i      (issue.size),
+    .issue_hold_o      (issue_hold),
+    .issue_hold_slot_o (issue_hold_slot),
+    .load_offer_o      (load_offer),
+    .load_taken_o      (load_taken),
+    .sb_drain_i        (sb_drain_i),
+    .sb_drain_accept_o (sb_drain_accept_o),
+    .itcm_drain_req_o  (itcm_drain_req_o),
+    .itcm_drain_ready_i(itcm_drain_ready_i),
+    .dtcm_drain_req_o  (dtcm_drain_req_o),
+    .dtcm_drain_ready_i(dtcm_drain_ready_i),
+    .reg_req_o         (reg_req_o),
+    .reg_ready_i       (reg_ready_i),
+    .reg_rsp_valid_i   (reg_rsp_i.valid),
+    .ahb_req_o         (ahb_req_o),
+    .ahb_ready_i       (ahb_ready_i),
+    .ahb_rsp_valid_i   (ahb_rsp_i.valid),
+    .reg_done_o        (reg_done),
+    .reg_done_slot_o   (reg_done_slot),
+    .ahb_done_o        (ahb_done),
+    .ahb_done_slot_o   (ahb_done_slot)
+  );
 
   // Completions
   logic [NumLoadSlots-1:0] slot_busy;
@@ -512,15 +334,15 @@ module dor_data_router
       complete_data[dtcm_slot] = dtcm_load_rsp_i.rdata;
       complete_ecc[dtcm_slot] = dtcm_load_rsp_i.ecc_err;
     end
-    if (reg_pend_q && reg_rsp_i.valid) begin
-      complete[reg_pend_slot_q] = 1'b1;
-      complete_data[reg_pend_slot_q] = reg_rsp_i.rdata;
-      complete_err[reg_pend_slot_q] = reg_rsp_i.err;
+    if (reg_done) begin
+      complete[reg_done_slot] = 1'b1;
+      complete_data[reg_done_slot] = reg_rsp_i.rdata;
+      complete_err[reg_done_slot] = reg_rsp_i.err;
     end
-    if (ahb_rsp_valid && ahb_first.load) begin
-      complete[ahb_first.slot] = 1'b1;
-      complete_data[ahb_first.slot] = ahb_rsp_i.rdata;
-      complete_err[ahb_first.slot] = ahb_rsp_i.err;
+    if (ahb_done) begin
+      complete[ahb_done_slot] = 1'b1;
+      complete_data[ahb_done_slot] = ahb_rsp_i.rdata;
+      complete_err[ahb_done_slot] = ahb_rsp_i.err;
     end
   end
 
@@ -607,7 +429,7 @@ module dor_data_router
     end
 
     // Issued
-    if ((reg_load && reg_ready_i) || (ahb_load && ahb_ready_i)) begin
+    if (load_taken) begin
       slot_d[issue_slot].state = SLOT_BUSY;
     end
 
@@ -674,14 +496,12 @@ module dor_data_router
   end
 
   // Assertions
-  `DOR_COVER(StaleMatch_C, match_first && match_head.dead)
   `DOR_COVER(ReplayTaken_C, replay_take)
   `DOR_COVER(DeviceWaitsForCommit_C, wait_commit_o)
   `DOR_COVER(ForwardMerged_C, deliver && (head.fwd_mask != '0))
-  `DOR_COVER(DrainHeldOnPort_C, reg_hold_drain_q || ahb_hold_drain_q)
   logic issue_to_device;
 
-  assign issue_to_device = (reg_load || ahb_load) && issue.device;
+  assign issue_to_device = load_offer && issue.device;
 
   `DOR_ASSERT(
       DeviceReadGated_A,
@@ -689,13 +509,7 @@ module dor_data_router
   `DOR_ASSERT(DeviceReadAtHead_A, issue_to_device |-> (issue_slot == head_q))
   `DOR_ASSERT(NoAppendInReplay_A, log_append_o.valid |-> !log_replay_active_i)
   `DOR_ASSERT(OneLogAppend_A, $onehot0(log_candidate))
-  `DOR_ASSERT(MatchFifoBounded_A, match_count <= MatchPtrW'(MatchDepth))
-  `DOR_ASSERT(MatchExpected_A, match_live |-> (match_count != '0))
-  `DOR_ASSERT(AhbFifoBounded_A, ahb_count_q <= AhbPtrW'(AhbDepth))
-  `DOR_ASSERT(RegRspOnTime_A, reg_pend_q |-> reg_rsp_i.valid)
   `DOR_ASSERT(CompleteBusy_A, (complete & ~slot_busy) == '0)
-  `DOR_ASSERT(RegOfferHeld_A, (reg_req_o.valid && !reg_ready_i) |=> reg_req_o.valid)
-  `DOR_ASSERT(AhbOfferHeld_A, (ahb_req_o.valid && !ahb_ready_i) |=> $stable(ahb_req_o))
   `DOR_ASSERT_KNOWN(DrspValidKnown_A, drsp_o.valid)
   `DOR_ASSERT_KNOWN(ReadyKnown_A, dreq_ready_o)
 

@@ -78,14 +78,7 @@ module dor_tcm
   // Clearing writes one row of every data macro per cycle
   localparam int unsigned InitCycles = DataDepth;
 
-  // Hold-off counters count a little past their limit so the bound assertions can see it
-  localparam int unsigned DrainBound = DrainMaxWait + 2;
-  localparam int unsigned ApbBound = ApbMaxWait + 5;
-  localparam int unsigned ScrubBound = ScrubMaxWait + 8;
-  localparam int unsigned WaitW = $clog2(ScrubBound + ApbBound + DrainBound + 2);
-
   typedef logic [WordAddrW-1:0] tcm_word_t;
-  typedef logic [WaitW-1:0] wait_t;
 
   typedef logic [DataAddrW-1:0] init_row_t;
 
@@ -192,116 +185,56 @@ module dor_tcm
   assign blocked = !rst_ni || wb_active || init_busy_q;
   assign wb_data = s2_rmw_q ? merge_bytes(s2_rdata_q, s2_wdata_q, s2_strb_q) : s2_rdata_q;
 
-  // Requests
-  logic load_valid;
-  logic fetch_valid;
-  logic drain_valid;
-  logic apb_valid;
-  logic scrub_valid;
-  logic drain_full;
-  logic apb_full;
-  logic drain_hold;
-  logic apb_hold;
-  logic drain_cand;
-  logic apb_cand;
-  tcm_word_t scrub_word;
-  tcm_word_t drain_word;
-  tcm_word_t apb_word;
 
-  assign load_valid = load_req_i.valid;
-  assign fetch_valid = HasFetch && fetch_req_i.valid;
-  assign drain_valid = drain_req_i.valid;
-  assign apb_valid = apb_req_i.valid;
-
-  assign drain_word = word_of(drain_req_i.addr);
-  assign apb_word = word_of(apb_req_i.addr);
-  assign drain_full = (&drain_req_i.strb);
-  assign apb_full = apb_req_i.write && (&apb_req_i.strb);
-
-  // A whole-word write waits while a read-modify-write of its word is in stage 1, because
-  // the merged write-back would land after it and undo it.
-  assign drain_hold = drain_full && s1_valid_q && s1_rmw_q && (s1_word_q == drain_word);
-  assign apb_hold = apb_full && s1_valid_q && s1_rmw_q && (s1_word_q == apb_word);
-
-  assign drain_cand = drain_valid && !drain_hold;
-  assign apb_cand = apb_valid && !apb_hold;
-
-  // Hold-off limits
-  wait_t drain_wait_q;
-  wait_t apb_wait_q;
-  wait_t scrub_wait_q;
-  logic  drain_urgent;
-  logic  apb_urgent;
-  logic  scrub_urgent;
-  logic  any_urgent;
-
-  assign drain_urgent = drain_valid && (drain_wait_q >= wait_t'(DrainMaxWait));
-  assign apb_urgent   = apb_valid && (apb_wait_q >= wait_t'(ApbMaxWait));
-  assign scrub_urgent = scrub_valid && (scrub_wait_q >= wait_t'(ScrubMaxWait));
-  assign any_urgent   = drain_urgent || apb_urgent || scrub_urgent;
-
-  // Arbitration; ready means granted if valid
-  logic scrub_ready;
-  logic grant_load;
-  logic grant_fetch;
-  logic grant_drain;
-  logic grant_apb;
-  logic grant_scrub;
-  logic grant_any;
-
-  assign load_ready_o = !blocked && !any_urgent;
-  assign fetch_ready_o = HasFetch && load_ready_o && !load_valid;
-  assign drain_ready_o = !blocked && !drain_hold
-                         && ((drain_wait_q >= wait_t'(DrainMaxWait))
-                             || (!apb_urgent && !scrub_urgent && !load_valid && !fetch_valid));
-  assign apb_ready_o   = !blocked && !apb_hold && !drain_urgent
-                         && ((apb_wait_q >= wait_t'(ApbMaxWait))
-                             || (!scrub_urgent && !load_valid && !fetch_valid && !drain_cand));
-  assign scrub_ready   = !blocked && !drain_urgent && !apb_urgent
-                         && ((scrub_wait_q >= wait_t'(ScrubMaxWait))
-                             || (!load_valid && !fetch_valid && !drain_cand && !apb_cand));
-
-  assign grant_load = load_valid && load_ready_o;
-  assign grant_fetch = fetch_valid && fetch_ready_o;
-  assign grant_drain = drain_valid && drain_ready_o;
-  assign grant_apb = apb_valid && apb_ready_o;
-  assign grant_scrub = scrub_valid && scrub_ready;
-  assign grant_any = grant_load || grant_fetch || grant_drain || grant_apb || grant_scrub;
-
-  // Granted access
+  // Arbitration
+  logic                     scrub_valid;
+  tcm_word_t                scrub_word;
+  logic                     grant_scrub;
+  logic                     grant_fetch;
+  logic                     grant_any;
   tcm_word_t                grant_word;
   word_t                    grant_wdata;
   logic      [NumBytes-1:0] grant_strb;
   tcm_src_e                 grant_src;
   logic                     grant_full_write;
   logic                     grant_rmw;
+  logic                     rmw_pending;
 
-  always_comb begin
-    grant_word  = scrub_word;
-    grant_wdata = drain_req_i.wdata;
-    grant_strb  = drain_req_i.strb;
-    grant_src   = TCM_SRC_SCRUB;
-    grant_rmw   = 1'b0;
-    if (grant_load) begin
-      grant_word = word_of(load_req_i.addr);
-      grant_src  = TCM_SRC_LOAD;
-    end else if (grant_fetch) begin
-      grant_word = word_of(fetch_req_i.addr);
-      grant_src  = TCM_SRC_FETCH;
-    end else if (grant_drain) begin
-      grant_word = drain_word;
-      grant_src  = TCM_SRC_DRAIN;
-      grant_rmw  = !drain_full;
-    end else if (grant_apb) begin
-      grant_word  = apb_word;
-      grant_wdata = apb_req_i.wdata;
-      grant_strb  = apb_req_i.strb;
-      grant_src   = TCM_SRC_APB;
-      grant_rmw   = apb_req_i.write && !apb_full;
-    end
-  end
+  assign rmw_pending = s1_valid_q && s1_rmw_q;
 
-  assign grant_full_write = (grant_drain && drain_full) || (grant_apb && apb_full);
+  dor_tcm_arb #(
+    .Words       (Words),
+    .HasFetch    (HasFetch),
+    .DrainMaxWait(DrainMaxWait),
+    .ApbMaxWait  (ApbMaxWait),
+    .ScrubMaxWait(ScrubMaxWait)
+  ) u_arb (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .load_req_i        (load_req_i),
+    .fetch_req_i       (fetch_req_i),
+    .load_ready_o      (load_ready_o),
+    .fetch_ready_o     (fetch_ready_o),
+    .drain_req_i       (drain_req_i),
+    .drain_ready_o     (drain_ready_o),
+    .apb_req_i         (apb_req_i),
+    .apb_ready_o       (apb_ready_o),
+    .scrub_valid_i     (scrub_valid),
+    .scrub_word_i      (scrub_word),
+    .scrub_grant_o     (grant_scrub),
+    .blocked_i         (blocked),
+    .clearing_i        (init_busy_q),
+    .rmw_pending_i     (rmw_pending),
+    .rmw_word_i        (s1_word_q),
+    .grant_any_o       (grant_any),
+    .grant_fetch_o     (grant_fetch),
+    .grant_word_o      (grant_word),
+    .grant_wdata_o     (grant_wdata),
+    .grant_strb_o      (grant_strb),
+    .grant_src_o       (grant_src),
+    .grant_rmw_o       (grant_rmw),
+    .grant_full_write_o(grant_full_write)
+  );
 
   // Scrubber, stopped until the array is clear
   logic [PeriodW-1:0] scrub_period;
@@ -319,22 +252,6 @@ module dor_tcm
     .req_o   (scrub_valid),
     .word_o  (scrub_word)
   );
-
-  // Hold-off counters
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      drain_wait_q <= '0;
-      apb_wait_q   <= '0;
-      scrub_wait_q <= '0;
-    end else if (!init_busy_q) begin
-      drain_wait_q <= (drain_valid && !grant_drain && !(&drain_wait_q)) ? drain_wait_q + 1'b1
-                    : (drain_valid && !grant_drain) ? drain_wait_q : '0;
-      apb_wait_q   <= (apb_valid && !grant_apb && !(&apb_wait_q)) ? apb_wait_q + 1'b1
-                    : (apb_valid && !grant_apb) ? apb_wait_q : '0;
-      scrub_wait_q <= (scrub_valid && !grant_scrub && !(&scrub_wait_q)) ? scrub_wait_q + 1'b1
-                    : (scrub_valid && !grant_scrub) ? scrub_wait_q : '0;
-    end
-  end
 
   // Fault injection: flip one stored bit of the next write
   logic                       inj_pending_q;
@@ -560,8 +477,6 @@ module dor_tcm
       };
 
   // Requests and grants
-  `DOR_ASSERT(a_grant_onehot, $onehot0(
-                                  {grant_load, grant_fetch, grant_drain, grant_apb, grant_scrub}))
   `DOR_ASSERT(a_no_grant_during_write_back, wb_active |-> !grant_any)
   `DOR_ASSERT(a_load_not_ready_in_reset, !rst_ni |-> load_ready_o !== 1'b1, clk_i, 1'b1)
   `DOR_ASSERT(a_fetch_not_ready_in_reset, !rst_ni |-> fetch_ready_o !== 1'b1, clk_i, 1'b1)
@@ -570,28 +485,22 @@ module dor_tcm
   `DOR_ASSERT(a_load_is_read, load_req_i.valid |-> !load_req_i.write)
   `DOR_ASSERT(a_fetch_is_read, fetch_req_i.valid |-> !fetch_req_i.write)
   `DOR_ASSERT(a_denied_is_fetch, s1_denied_q |-> s1_valid_q && (s1_src_q == TCM_SRC_FETCH))
-  `DOR_ASSERT(a_denied_no_event, s2_denied_q |-> !err_ue_fetch_o.valid && !err_ce_o.valid && !s2_wb_q)
+  `DOR_ASSERT(a_denied_no_event,
+              s2_denied_q |-> !err_ue_fetch_o.valid && !err_ce_o.valid && !s2_wb_q)
   `DOR_ASSERT(a_drain_is_write, drain_req_i.valid |-> drain_req_i.write && (|drain_req_i.strb))
   `DOR_ASSERT(a_apb_write_has_strobe, apb_req_i.valid && apb_req_i.write |-> (|apb_req_i.strb))
-  `DOR_ASSERT(a_drain_stable, drain_req_i.valid && !drain_ready_o |=> $stable(drain_req_i))
-  `DOR_ASSERT(a_apb_stable, apb_req_i.valid && !apb_ready_o |=> $stable(apb_req_i))
 
   if (!HasFetch) begin : g_no_fetch
     `DOR_ASSERT(a_no_fetch_port, !fetch_ready_o && !fetch_rsp_o.valid)
   end
 
   // Fixed read latency
-  `DOR_ASSERT(a_load_latency, grant_load |-> ##2 load_rsp_o.valid)
+  `DOR_ASSERT(a_load_latency, load_req_i.valid && load_ready_o |-> ##2 load_rsp_o.valid)
   `DOR_ASSERT(a_fetch_latency, grant_fetch |-> ##2 fetch_rsp_o.valid)
-  `DOR_ASSERT(a_apb_read_latency, grant_apb && !apb_req_i.write |-> ##2 apb_rsp_o.valid)
-
-  // Hold-off bounds
-  `DOR_ASSERT(a_drain_bound, drain_wait_q <= wait_t'(DrainBound))
-  `DOR_ASSERT(a_apb_bound, apb_wait_q <= wait_t'(ApbBound))
-  `DOR_ASSERT(a_scrub_bound, scrub_wait_q <= wait_t'(ScrubBound))
+  `DOR_ASSERT(a_apb_read_latency,
+              apb_req_i.valid && apb_ready_o && !apb_req_i.write |-> ##2 apb_rsp_o.valid)
 
   // Word held from read-modify-write read to write-back
-  `DOR_ASSERT(a_rmw_hold, s1_valid_q && s1_rmw_q && grant_full_write |-> grant_word != s1_word_q)
   `DOR_ASSERT(a_rmw_writes_back, s1_valid_q && s1_rmw_q |=> wb_active)
 
   // Power-on clearing
@@ -650,11 +559,8 @@ module dor_tcm
                                              (port_write_word))))
 `endif
 
-  `DOR_ASSERT_KNOWN(a_load_ready_known, load_ready_o)
-  `DOR_ASSERT_KNOWN(a_drain_ready_known, drain_ready_o)
   `DOR_ASSERT_KNOWN(a_rsp_valid_known, {load_rsp_o.valid, fetch_rsp_o.valid, apb_rsp_o.valid})
   `DOR_COVER(c_forward, s1_valid_q && forward)
   `DOR_COVER(c_rewrite_dropped, s1_valid_q && s1_ce && !s1_rmw_q && overwritten)
-  `DOR_COVER(c_drain_urgent, grant_drain && drain_urgent)
 
 endmodule
