@@ -36,6 +36,7 @@ rtl/mem/dor_secded_enc.sv
 rtl/mem/dor_sram_wrap.sv
 rtl/mem/dor_tcm_arb.sv
 rtl/mem/dor_tcm.sv
+rtl/mem/dor_tcm_err_merge.sv
 rtl/actuator/dor_act_limit.sv
 rtl/actuator/dor_actuator_regs.sv
 rtl/actuator/dor_actuator_unit.sv

@@ -70,6 +70,9 @@ Parameters and ports
    * - ``scrub_period_i``
      - 16 bits
      - cycles between scrub reads, 0 stops the scrubber
+   * - ``scrub_hold_i``
+     - 1 bit
+     - a waiting scrub request is not granted
    * - ``inj_i``
      - ``bit_inj_t``
      - flip stored bit ``bit_index`` (0 to 38) of the next write
@@ -237,7 +240,17 @@ instruction that never executes leaves no trace in the fault log. The scrubber s
 word on its next pass.
 
 An uncorrectable word only becomes good again by a whole-word write. ``err_scrub_ue_o`` carries
-every uncorrectable word that no core port received. The top connects it to ``ERR_SCRUB_UE``.
+every uncorrectable word that no core port received.
+
+The safety manager has one source each for corrected words (``ERR_TCM_CE``), uncorrectable
+loads (``ERR_DTCM_UE_LOAD``) and uncorrectable words met elsewhere (``ERR_SCRUB_UE``), and both
+TCMs report to them. The top merges the two outputs of each kind in ``dor_tcm_err_merge``. An
+event passes in its own cycle when nothing waits. Events that meet in one cycle, for example two
+scrubbers rewriting a word each, queue with the ITCM's first and leave one a cycle, so each is
+counted and logged. While an event waits, ``scrub_hold_i`` holds both scrubbers, which keeps a run
+of scrub events from outgrowing the queue of four. Without the scrubbers a TCM raises a corrected
+event at most twice in four cycles, because every one comes with a write-back cycle, and one core
+load a cycle reaches only one TCM, so the load events never meet.
 
 Scrubber
 --------
@@ -352,6 +365,9 @@ words with no access in flight, so the reference stays exact.
    * - ``tcm_init``, ``tcm_small_init``
      - no loading: one full scrub pass of the cleared array, then 6,000 cycles of traffic with
        sub-word stores over the whole array, with no error event allowed
+   * - ``top_tcm_ce_pair_large``, ``top_tcm_ce_pair_small``
+     - top level: both scrubbers at period 1 and 20 pairs of single-bit errors met in one cycle;
+       ``COUNT[ERR_TCM_CE]`` must be 40 and the log must hold each address once
    * - ``tcm_denied``
      - 16 single and 8 double errors fetched with ``fetch_denied_i`` high: correct responses, no
        event and no rewrite; then fetched again without it: every word corrected or reported

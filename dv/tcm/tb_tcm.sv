@@ -72,6 +72,7 @@ module tb_tcm #(
     .apb_ready_o   (apb_ready),
     .apb_rsp_o     (apb_rsp),
     .scrub_period_i(scrub_period),
+    .scrub_hold_i  (1'b0),
     .inj_i         (inj),
     .err_ue_fetch_o(err_ue_fetch),
     .err_ue_load_o (err_ue_load),

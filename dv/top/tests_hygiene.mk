@@ -26,3 +26,11 @@ test-top_pmp_fetch_ue_$(1): $(SW_DIR)/pmp_fetch/pmp_fetch.hex
 	$$(call sim_run,dv/top/tb_$(1).f,tb_dcls_top,1,+prog=$$< +test=pmp_fetch_ue +max_cycles=200000,$(HYGIENE_DIR)/pmp_fetch_ue_$(1))
 endef
 $(foreach b,large small,$(eval $(call top_pmp_fetch_test,$(b))))
+
+# Corrected errors of both TCMs rewritten in the same cycle: each is counted and logged once
+define top_ce_pair_test
+TESTS += top_tcm_ce_pair_$(1)
+test-top_tcm_ce_pair_$(1): $(SW_DIR)/idle/idle.hex
+	$$(call sim_run,dv/top/tb_$(1).f,tb_dcls_top,1,+prog=$$< +test=tcm_ce_pair +max_cycles=100000,$(HYGIENE_DIR)/tcm_ce_pair_$(1))
+endef
+$(foreach b,large small,$(eval $(call top_ce_pair_test,$(b))))

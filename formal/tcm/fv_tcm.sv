@@ -73,6 +73,7 @@ module fv_tcm
     .apb_ready_o   (apb_ready),
     .apb_rsp_o     (apb_rsp),
     .scrub_period_i(scrub_period_i),
+    .scrub_hold_i  (1'b0),
     .inj_i         (inj_i),
     .err_ue_fetch_o(unused_ue_fetch),
     .err_ue_load_o (unused_ue_load),

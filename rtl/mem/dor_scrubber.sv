@@ -49,7 +49,8 @@ module dor_scrubber #(
   end
 
   `DOR_ASSERT(a_grant_only_on_request, grant_i |-> req_o)
-  `DOR_ASSERT(a_request_held, req_o && !grant_i && $stable(period_i) |=> req_o)
+  // A new period can take back a waiting request in the cycle it arrives
+  `DOR_ASSERT(a_request_held, req_o && !grant_i ##1 $stable(period_i) |-> req_o)
   `DOR_ASSERT_KNOWN(a_request_known, req_o)
 
 endmodule

@@ -48,6 +48,7 @@ module dor_tcm
   output tcm_rsp_t apb_rsp_o,
 
   input logic     [PeriodW-1:0] scrub_period_i,
+  input logic                   scrub_hold_i,
   input bit_inj_t               inj_i,
 
   output err_event_t err_ue_fetch_o,
@@ -199,8 +200,12 @@ module dor_tcm
   logic                     grant_full_write;
   logic                     grant_rmw;
   logic                     rmw_pending;
+  logic                     scrub_offer;
 
   assign rmw_pending = s1_valid_q && s1_rmw_q;
+
+  // A held scrub request stays up and is not granted
+  assign scrub_offer = scrub_valid && !scrub_hold_i;
 
   dor_tcm_arb #(
     .Words       (Words),
@@ -219,7 +224,7 @@ module dor_tcm
     .drain_ready_o     (drain_ready_o),
     .apb_req_i         (apb_req_i),
     .apb_ready_o       (apb_ready_o),
-    .scrub_valid_i     (scrub_valid),
+    .scrub_valid_i     (scrub_offer),
     .scrub_word_i      (scrub_word),
     .scrub_grant_o     (grant_scrub),
     .blocked_i         (blocked),

@@ -372,6 +372,7 @@ module dor_dcls_top
   err_event_t dtcm_err_ue_load;
   err_event_t dtcm_err_ce;
   err_event_t dtcm_err_scrub_ue;
+  logic       scrub_hold;
 
   dor_tcm #(
     .Bytes   (ItcmBytes),
@@ -393,6 +394,7 @@ module dor_dcls_top
     .apb_ready_o   (itcm_apb_ready),
     .apb_rsp_o     (itcm_apb_rsp),
     .scrub_period_i(sys_cfg.itcm_scrub_period),
+    .scrub_hold_i  (scrub_hold),
     .inj_i         (inj.itcm),
     .err_ue_fetch_o(err_events[ERR_ITCM_UE_FETCH]),
     .err_ue_load_o (itcm_err_ue_load),
@@ -421,6 +423,7 @@ module dor_dcls_top
     .apb_ready_o   (dtcm_apb_ready),
     .apb_rsp_o     (dtcm_apb_rsp),
     .scrub_period_i(sys_cfg.dtcm_scrub_period),
+    .scrub_hold_i  (scrub_hold),
     .inj_i         (inj.dtcm),
     .err_ue_fetch_o(dtcm_err_ue_fetch_unused),
     .err_ue_load_o (dtcm_err_ue_load),
@@ -429,11 +432,45 @@ module dor_dcls_top
     .init_done_o   (dtcm_init_done)
   );
 
-  // Both TCMs report through one source each; the ITCM wins a same-cycle tie
+  // Both TCMs report through one source each. Events of one cycle queue and leave one a cycle,
+  // and the scrubbers pause while any event waits.
+  logic load_ue_backlog;
+  logic ce_backlog;
+  logic scrub_ue_backlog;
 
-  assign err_events[ERR_DTCM_UE_LOAD] = itcm_err_ue_load.valid ? itcm_err_ue_load : dtcm_err_ue_load;
-  assign err_events[ERR_TCM_CE] = itcm_err_ce.valid ? itcm_err_ce : dtcm_err_ce;
-  assign err_events[ERR_SCRUB_UE] = itcm_err_scrub_ue.valid ? itcm_err_scrub_ue : dtcm_err_scrub_ue;
+  dor_tcm_err_merge #(
+    .Depth(1)
+  ) u_merge_ue_load (
+    .clk_i    (clk_i),
+    .rst_ni   (por_rst_n),
+    .itcm_i   (itcm_err_ue_load),
+    .dtcm_i   (dtcm_err_ue_load),
+    .event_o  (err_events[ERR_DTCM_UE_LOAD]),
+    .backlog_o(load_ue_backlog)
+  );
+
+  dor_tcm_err_merge u_merge_ce (
+    .clk_i    (clk_i),
+    .rst_ni   (por_rst_n),
+    .itcm_i   (itcm_err_ce),
+    .dtcm_i   (dtcm_err_ce),
+    .event_o  (err_events[ERR_TCM_CE]),
+    .backlog_o(ce_backlog)
+  );
+
+  dor_tcm_err_merge u_merge_scrub_ue (
+    .clk_i    (clk_i),
+    .rst_ni   (por_rst_n),
+    .itcm_i   (itcm_err_scrub_ue),
+    .dtcm_i   (dtcm_err_scrub_ue),
+    .event_o  (err_events[ERR_SCRUB_UE]),
+    .backlog_o(scrub_ue_backlog)
+  );
+
+  assign scrub_hold = load_ue_backlog || ce_backlog || scrub_ue_backlog;
+
+  // One core load a cycle reaches only one TCM, so their load events never meet
+  `DOR_ASSERT(LoadUeApart, !(itcm_err_ue_load.valid && dtcm_err_ue_load.valid), clk_i, por_rst_n)
 
   // Buses
   reg_req_t                    apb_reg_req;
