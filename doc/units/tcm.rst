@@ -365,6 +365,9 @@ words with no access in flight, so the reference stays exact.
    * - ``tcm_init``, ``tcm_small_init``
      - no loading: one full scrub pass of the cleared array, then 6,000 cycles of traffic with
        sub-word stores over the whole array, with no error event allowed
+   * - ``tcm_err_merge``
+     - ``dor_tcm_err_merge`` alone: 20,000 cycles of random events from both TCMs at 30 and 70 %,
+       about a quarter of them in pairs, each checked in arrival order against a reference queue
    * - ``top_tcm_ce_pair_large``, ``top_tcm_ce_pair_small``
      - top level: both scrubbers at period 1 and 20 pairs of single-bit errors met in one cycle;
        ``COUNT[ERR_TCM_CE]`` must be 40 and the log must hold each address once

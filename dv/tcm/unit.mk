@@ -1,7 +1,7 @@
 # TCM unit tests
 
 TESTS += tcm_secded tcm_random tcm_race tcm_holdoff tcm_scrub tcm_reset tcm_init tcm_denied
-TESTS += tcm_small_random tcm_small_reset tcm_small_init
+TESTS += tcm_small_random tcm_small_reset tcm_small_init tcm_err_merge
 
 test-tcm_secded:
 	$(call sim_run,dv/tcm/tb_tcm.f,tb_tcm,1,+test=secded,$(BUILD_DIR)/tcm/secded)
@@ -36,6 +36,10 @@ test-tcm_small_reset:
 
 test-tcm_small_init:
 	$(call sim_run,dv/tcm/tb_tcm_small.f,tb_tcm_small,2,+test=init,$(BUILD_DIR)/tcm/small_init)
+
+# Error events of both TCMs onto one source
+test-tcm_err_merge:
+	$(call sim_run,dv/tcm/tb_tcm_err_merge.f,tb_tcm_err_merge,1,,$(BUILD_DIR)/tcm/err_merge)
 
 # DR-07 proof on a reduced-size TCM; not part of TESTS
 .PHONY: formal-tcm
