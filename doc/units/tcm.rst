@@ -375,8 +375,9 @@ words with no access in flight, so the reference stays exact.
      - 16 single and 8 double errors fetched with ``fetch_denied_i`` high: correct responses, no
        event and no rewrite; then fetched again without it: every word corrected or reported
 
-All eleven pass (``make test TESTS="tcm_secded tcm_random tcm_race tcm_holdoff tcm_scrub tcm_reset
-tcm_init tcm_denied tcm_small_random tcm_small_reset tcm_small_init"``).
+All twelve unit tests pass (``make test TESTS="tcm_secded tcm_random tcm_race tcm_holdoff
+tcm_scrub tcm_reset tcm_init tcm_denied tcm_small_random tcm_small_reset tcm_small_init
+tcm_err_merge"``), and so do both top-level tests.
 
 The RTL carries the DR-07 rule as two assertions. At the ports, a read granted two cycles after a
 whole-word write to the same word, with no write in between, must return that write with
