@@ -10,6 +10,8 @@
   localparam int unsigned HygienePairWords = 20;
   localparam int unsigned HygieneSafeLow = 512;
   localparam int unsigned HygieneSafeHigh = 4096;
+  localparam logic [31:0] HygieneItcmScrub = SysBase + 32'h018;
+  localparam logic [31:0] HygieneDtcmScrub = SysBase + 32'h01C;
 
   logic [31:0] hygiene_pair_addrs[$];
   int unsigned hygiene_pair_meets;
@@ -30,8 +32,8 @@
   // With both scrubbers at period 1, a flip planted in each scrubbed word just before the macro
   // read of a cycle in which both scrubbers are granted gives two rewrites in one cycle
   task automatic hygiene_ce_pair();
-    host_write(SysBase + 32'h018, 32'd1);
-    host_write(SysBase + 32'h01C, 32'd1);
+    host_write(HygieneItcmScrub, 32'd1);
+    host_write(HygieneDtcmScrub, 32'd1);
     fork
       forever begin
         @(posedge clk);
@@ -54,8 +56,8 @@
       end
     end
     repeat (20) @(posedge clk);
-    host_write(SysBase + 32'h018, 32'd0);
-    host_write(SysBase + 32'h01C, 32'd0);
+    host_write(HygieneItcmScrub, 32'd0);
+    host_write(HygieneDtcmScrub, 32'd0);
     run_done = 1'b1;
   endtask
 
