@@ -104,9 +104,11 @@ sub-word write passes ``PSTRB`` on, and the TCM turns it into a read-modify-writ
 ``PSTRB`` zero to a mapped address changes nothing and ends without error. ``PPROT`` is not
 checked.
 
-``PREADY`` comes from a register and is low in reset and in the first cycle after it. A
-transfer that the host started while reset was held is served once reset ends. The subordinate
-is on the power-on reset.
+``PREADY`` comes from a register and is low in reset and in the first cycle after it. It is also
+gated by the reset itself, because a state register that powers up in the DONE state and sees no
+falling reset edge (the power-on reset can come up already low) would otherwise signal a transfer
+end before the first clock. A transfer that the host started while reset was held is served once
+reset ends. The subordinate is on the power-on reset.
 
 Register fabric
 ---------------
@@ -135,7 +137,8 @@ the last block is answered by the fabric with ``err`` set and zero data, one cyc
 
 The data side has priority and is ready in every cycle unless the APB has waited
 ``ApbMaxWait`` (16) cycles, in which case the APB goes first for one cycle. Neither side is ready
-in reset or in the first cycle after it. The fabric is on the power-on reset.
+in reset or in the first cycle after it, and both ready outputs are gated by the reset itself for
+the reason given for ``PREADY``. The fabric is on the power-on reset.
 
 When the data side and the APB meet on one register in the same cycle, the data side goes first
 and the APB access is granted in a later cycle. An APB write therefore lands after a data-side
