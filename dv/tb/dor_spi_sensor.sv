@@ -15,11 +15,14 @@ module dor_spi_sensor #(
   real  noise_lsb = 0.0;
   bit   stuck = 1'b0;
   bit   dropout = 1'b0;
+  bit   [2:0] stuck_axes = '0;
+  bit   [2:0] dropout_axes = '0;
   int   spike_axis = -1;
   shortint spike_value = 16'sh7000;
 
   // Observations
   shortint sent[3];
+  shortint received[3];
   bit      sent_bad;
   byte unsigned command;
   int unsigned transfers;
@@ -38,14 +41,15 @@ module dor_spi_sensor #(
   // Frame the sample when chip select falls
   always @(negedge cs_ni) begin
     automatic shortint axis[3];
-    automatic bit bad = dropout || stuck || spike_axis >= 0;
+    automatic bit bad = dropout || stuck || spike_axis >= 0 || stuck_axes != 0 || dropout_axes != 0;
     for (int a = 0; a < 3; a++) begin
       automatic int jitter = (noise_lsb > 0.0) ? $rtoi(($urandom_range(2000) / 1000.0 - 1.0) * noise_lsb) : 0;
-      axis[a] = stuck ? sent[a] : shortint'(quantize(value[a]) + jitter);
+      axis[a] = (stuck || stuck_axes[a]) ? sent[a] : shortint'(quantize(value[a]) + jitter);
       if (a == spike_axis) axis[a] = spike_value;
     end
     spike_axis = -1;
     sent = axis;
+    foreach (received[a]) received[a] = (dropout || dropout_axes[a]) ? -16'sd1 : axis[a];
     sent_bad = bad;
     stream[0] = 8'hFF;
     for (int a = 0; a < 3; a++) begin
@@ -63,6 +67,7 @@ module dor_spi_sensor #(
 
   function automatic logic out_bit(int unsigned index);
     if (dropout || index >= 72) return 1'b1;
+    if (index >= 8 && index < 56 && dropout_axes[(index - 8) / 16]) return 1'b1;
     return stream[index/8][7-index%8];
   endfunction
 

@@ -9,6 +9,12 @@ module dor_uart_tracker
   int unsigned cycles_per_bit = CyclesPerBit;
   int unsigned frames_sent;
   int unsigned frames_corrupted;
+  int unsigned frames_truncated;
+  int unsigned frame_start;
+  int unsigned edges;
+
+  always @(posedge clk_i) edges++;
+
 
   initial tx_o = 1'b1;
 
@@ -40,6 +46,33 @@ module dor_uart_tracker
     foreach (body[i]) send_byte(body[i]);
     send_byte(crc[15:8]);
     send_byte(crc[7:0]);
+    frames_sent++;
+  endtask
+
+  // Any payload; crc_flip is XORed into the CRC, and a frame cut after cut_after bytes (counting
+  // the sync byte) leaves the line idle in mid-frame. cut_after of 0 sends the whole frame.
+  task automatic send_frame(byte unsigned payload[$], logic [15:0] crc_flip,
+                            int unsigned cut_after);
+    byte unsigned bytes[$];
+    byte unsigned body[$];
+    logic [15:0] crc;
+    body.push_back(payload.size());
+    foreach (payload[i]) body.push_back(payload[i]);
+    crc = crc16(body) ^ crc_flip;
+    bytes.push_back(TrackerSync);
+    foreach (body[i]) bytes.push_back(body[i]);
+    bytes.push_back(crc[15:8]);
+    bytes.push_back(crc[7:0]);
+    if (cut_after != 0 && cut_after < bytes.size()) begin
+      bytes = bytes[0:cut_after-1];
+      frames_truncated++;
+    end else if (crc_flip != 0) begin
+      frames_corrupted++;
+    end
+    // Start on a falling clock edge, so the rising-edge count that stamps it is never in a race
+    @(negedge clk_i);
+    frame_start = edges;
+    foreach (bytes[i]) send_byte(bytes[i]);
     frames_sent++;
   endtask
 
