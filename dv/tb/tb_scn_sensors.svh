@@ -640,9 +640,489 @@
     check_fault_log(entries);
   endtask
 
+  // Use case 5: upsets in the TCM arrays, planted through the SRAM models' test access. Single
+  // flips must be corrected and rewritten within one scrub pass; uncorrectable words go up the
+  // ladder as the safety manager's description gives it.
+  localparam int unsigned Uc5ScrubPeriod = 2;
+  localparam int unsigned Uc5HoldOff = 40;
+  localparam int unsigned DataDepth = 8192;
+  localparam int unsigned CheckDepth = 4096;
+
+  typedef struct {
+    bit          dtcm;
+    int unsigned word;
+    int unsigned bit_index;
+    longint      planted;
+    longint      rewritten;
+  } uc5_flip_t;
+
+  logic [31:0] uc5_symbols[string];
+  uc5_flip_t uc5_flips[$];
+  longint uc5_pass[2];
+  longint uc5_time_offset;
+  int unsigned uc5_ue_events;
+  int unsigned uc5_ue_word;
+  bit uc5_ue_dtcm;
+  logic [38:0] uc5_ue_original;
+  int unsigned uc5_rollbacks_before_reset;
+  logic [31:0] uc5_reboot_pc = '1;
+  bit uc5_done;
+
+  function automatic bit uc5_test();
+    return test_name inside {"uc5_scrub", "uc5_scrub_pair", "uc5_itcm_ue", "uc5_dtcm_ue"};
+  endfunction
+
+  // Symbol table of the program, as nm prints it
+  task automatic uc5_read_symbols();
+    string path;
+    int fd;
+    logic [31:0] value;
+    string kind;
+    string name;
+    if (!$value$plusargs("syms=%s", path)) begin
+      fail("no +syms=FILE given");
+      return;
+    end
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      fail($sformatf("cannot read %s", path));
+      return;
+    end
+    while ($fscanf(fd, "%h %s %s", value, kind, name) == 3) uc5_symbols[name] = value;
+    $fclose(fd);
+  endtask
+
+  function automatic logic [31:0] uc5_symbol(string name);
+    if (!uc5_symbols.exists(name)) begin
+      fail($sformatf("symbol %s not in the program", name));
+      return '0;
+    end
+    return uc5_symbols[name];
+  endfunction
+
+  // Stored word w of a TCM: check bits above data bits. Macros are reached by constant indices.
+  function automatic logic [38:0] uc5_peek(bit dtcm, int unsigned w);
+    logic [31:0] data = 'x;
+    logic [7:0] check = 'x;
+    logic [12:0] row = 13'(w % DataDepth);
+    logic [11:0] check_row = 12'(w % CheckDepth);
+    case ({dtcm, 2'(w / DataDepth)})
+      3'b000: data = dut.u_itcm.g_data[0].u_sram.u_model.peek(row);
+      3'b100: data = dut.u_dtcm.g_data[0].u_sram.u_model.peek(row);
+`ifndef DOR_BUILD_SMALL
+      3'b001: data = dut.u_itcm.g_data[1].u_sram.u_model.peek(row);
+      3'b101: data = dut.u_dtcm.g_data[1].u_sram.u_model.peek(row);
+`endif
+      default: ;
+    endcase
+    case ({dtcm, 2'(w / CheckDepth)})
+      3'b000: check = dut.u_itcm.g_check[0].u_sram.u_model.peek(check_row);
+      3'b001: check = dut.u_itcm.g_check[1].u_sram.u_model.peek(check_row);
+      3'b100: check = dut.u_dtcm.g_check[0].u_sram.u_model.peek(check_row);
+      3'b101: check = dut.u_dtcm.g_check[1].u_sram.u_model.peek(check_row);
+`ifndef DOR_BUILD_SMALL
+      3'b010: check = dut.u_itcm.g_check[2].u_sram.u_model.peek(check_row);
+      3'b011: check = dut.u_itcm.g_check[3].u_sram.u_model.peek(check_row);
+      3'b110: check = dut.u_dtcm.g_check[2].u_sram.u_model.peek(check_row);
+      3'b111: check = dut.u_dtcm.g_check[3].u_sram.u_model.peek(check_row);
+`endif
+      default: ;
+    endcase
+    return {check[6:0], data};
+  endfunction
+
+  // Stored bit 0 to 31 is a data bit, 32 to 38 a check bit
+  task automatic uc5_flip_bit(bit dtcm, int unsigned w, int unsigned bit_index);
+    logic [12:0] row = 13'(w % DataDepth);
+    logic [11:0] check_row = 12'(w % CheckDepth);
+    logic [4:0] data_bit = 5'(bit_index);
+    logic [2:0] check_bit = 3'(bit_index - 32);
+    if (bit_index < 32) begin
+      case ({dtcm, 2'(w / DataDepth)})
+        3'b000: dut.u_itcm.g_data[0].u_sram.u_model.flip_bit(row, data_bit);
+        3'b100: dut.u_dtcm.g_data[0].u_sram.u_model.flip_bit(row, data_bit);
+`ifndef DOR_BUILD_SMALL
+        3'b001: dut.u_itcm.g_data[1].u_sram.u_model.flip_bit(row, data_bit);
+        3'b101: dut.u_dtcm.g_data[1].u_sram.u_model.flip_bit(row, data_bit);
+`endif
+        default: fail($sformatf("no data macro for word %0d", w));
+      endcase
+    end else begin
+      case ({dtcm, 2'(w / CheckDepth)})
+        3'b000: dut.u_itcm.g_check[0].u_sram.u_model.flip_bit(check_row, check_bit);
+        3'b001: dut.u_itcm.g_check[1].u_sram.u_model.flip_bit(check_row, check_bit);
+        3'b100: dut.u_dtcm.g_check[0].u_sram.u_model.flip_bit(check_row, check_bit);
+        3'b101: dut.u_dtcm.g_check[1].u_sram.u_model.flip_bit(check_row, check_bit);
+`ifndef DOR_BUILD_SMALL
+        3'b010: dut.u_itcm.g_check[2].u_sram.u_model.flip_bit(check_row, check_bit);
+        3'b011: dut.u_itcm.g_check[3].u_sram.u_model.flip_bit(check_row, check_bit);
+        3'b110: dut.u_dtcm.g_check[2].u_sram.u_model.flip_bit(check_row, check_bit);
+        3'b111: dut.u_dtcm.g_check[3].u_sram.u_model.flip_bit(check_row, check_bit);
+`endif
+        default: fail($sformatf("no check macro for word %0d", w));
+      endcase
+    end
+  endtask
+
+  function automatic int unsigned uc5_words(bit dtcm);
+    return dtcm ? DtcmWords : ItcmWords;
+  endfunction
+
+  function automatic logic [31:0] uc5_address(bit dtcm, int unsigned w);
+    return (dtcm ? DtcmBase : ItcmBase) | (32'(w) << 2);
+  endfunction
+
+  // Longest pass by the scrubber's rate rule, and the write-back two cycles after the last read
+  function automatic longint uc5_pass_bound(bit dtcm);
+    return longint'(uc5_words(dtcm)) * (Uc5ScrubPeriod + Uc5HoldOff);
+  endfunction
+
+  // One single flip, planted between clock edges, and the cycle its word holds the original code
+  // again. The model expects one corrected-error event for it.
+  task automatic uc5_single_flip(bit dtcm, int unsigned w, int unsigned bit_index);
+    uc5_flip_t flip;
+    logic [38:0] original;
+    longint limit = 2 * uc5_pass_bound(dtcm);
+    @(negedge clk);
+    original = uc5_peek(dtcm, w);
+    flip.dtcm = dtcm;
+    flip.word = w;
+    flip.bit_index = bit_index;
+    flip.planted = cycle;
+    uc5_flip_bit(dtcm, w, bit_index);
+    if (uc5_peek(dtcm, w) != (original ^ (39'h1 << bit_index))) begin
+      fail($sformatf("flip of bit %0d at %08h did not land", bit_index, uc5_address(dtcm, w)));
+    end
+    do @(negedge clk); while (uc5_peek(dtcm, w) != original && cycle - flip.planted < limit);
+    if (uc5_peek(dtcm, w) != original) begin
+      fail($sformatf("bit %0d at %08h not rewritten within %0d cycles", bit_index,
+                     uc5_address(dtcm, w), limit));
+      flip.rewritten = -1;
+    end else begin
+      // The rewrite landed at the last rising edge, which the testbench counted as this cycle
+      flip.rewritten = cycle;
+      model.raise(ERR_TCM_CE, uc5_address(dtcm, w), '1, cycle);
+    end
+    uc5_flips.push_back(flip);
+  endtask
+
+  // Words that only the scrubber reads: past the image in the ITCM, and in the DTCM past the bss
+  // and clear of the stack
+  function automatic int unsigned uc5_unused_word(bit dtcm);
+    if (!dtcm) begin
+      int unsigned image_words = (uc5_symbol("__data_load") + 32'h100) >> 2;
+      return $urandom_range(ItcmWords - 1, image_words);
+    end else begin
+      int unsigned low = ((uc5_symbol("__bss_end") - DtcmBase) >> 2) + 64;
+      int unsigned high = ((uc5_symbol("__stack_top") - DtcmBase) >> 2) - 1024;
+      if (DtcmWords > 8192 && $urandom_range(1)) return $urandom_range(DtcmWords - 1, 8192);
+      return $urandom_range(high, low);
+    end
+  endfunction
+
+  // Words that the control law reads in every step: its code, and its initialised data, which
+  // it never writes after start-up
+  function automatic int unsigned uc5_read_word(bit dtcm);
+    if (!dtcm) return $urandom_range((uc5_symbol("__data_load") >> 2) - 1, uc5_symbol("main") >> 2);
+    return $urandom_range((uc5_symbol("__data_end") - DtcmBase) / 4 - 1,
+                          (uc5_symbol("__data_start") - DtcmBase) / 4);
+  endfunction
+
+  task automatic scenario_uc5_scrub();
+    int unsigned kinds[$];
+    wait_irq_entry();
+    @(negedge clk);
+    uc5_time_offset = longint'(dut.timestamp) - longint'(cycle);
+
+    // Pass length: the same unused word flipped again just after its rewrite
+    for (int dtcm = 0; dtcm < 2; dtcm++) begin
+      int unsigned w = uc5_unused_word(dtcm);
+      uc5_single_flip(dtcm, w, $urandom_range(38));
+      uc5_single_flip(dtcm, w, $urandom_range(38));
+      uc5_pass[dtcm] = uc5_flips[$].rewritten - uc5_flips[$-1].rewritten;
+    end
+
+    // Code and data read by the law and unused words, data and check bits, in both memories
+    for (int dtcm = 0; dtcm < 2; dtcm++) begin
+      for (int kind = 0; kind < 4; kind++) kinds.push_back(4 * dtcm + kind);
+      for (int extra = 0; extra < 3; extra++) kinds.push_back(4 * dtcm + $urandom_range(3));
+    end
+    kinds.shuffle();
+    foreach (kinds[i]) begin
+      bit dtcm = kinds[i] >= 4;
+      bit read_word = kinds[i][0];
+      bit check_bit = kinds[i][1];
+      int unsigned w = read_word ? uc5_read_word(dtcm) : uc5_unused_word(dtcm);
+      repeat ($urandom_range(3000)) @(posedge clk);
+      if (ahb.mailbox_written) break;
+      uc5_single_flip(dtcm, w, check_bit ? $urandom_range(38, 32) : $urandom_range(31));
+    end
+    uc5_done = !ahb.mailbox_written;
+  endtask
+
+  // Single flips in both memories that their scrubbers reach in the same cycle. With the core
+  // asleep both walk unhindered; the distance ahead of the DTCM scrubber is corrected after each
+  // try by the difference of the two rewrites.
+  int unsigned uc5_pairs_together;
+
+  task automatic scenario_uc5_scrub_pair();
+    int itcm_lead = 300;
+    int dtcm_lead = 300;
+    repeat (20000) @(posedge clk);
+    @(negedge clk);
+    uc5_time_offset = longint'(dut.timestamp) - longint'(cycle);
+    for (int attempt = 0; attempt < 24 && uc5_pairs_together < 3; attempt++) begin
+      int unsigned word[2];
+      logic [38:0] original[2];
+      longint planted;
+      longint rewritten[2] = '{-1, -1};
+      @(negedge clk);
+      word[0] = (int'(dut.u_itcm.u_scrubber.word_o) + itcm_lead) % ItcmWords;
+      word[1] = (int'(dut.u_dtcm.u_scrubber.word_o) + dtcm_lead) % DtcmWords;
+      if (word[0] < 128) begin
+        word[0] += 128;
+        itcm_lead += 128;
+      end
+      for (int dtcm = 0; dtcm < 2; dtcm++) begin
+        original[dtcm] = uc5_peek(dtcm, word[dtcm]);
+        uc5_flip_bit(dtcm, word[dtcm], $urandom_range(38));
+      end
+      planted = cycle;
+      while ((rewritten[0] < 0 || rewritten[1] < 0) && cycle - planted < 4 * uc5_pass_bound(0)) begin
+        @(negedge clk);
+        for (int dtcm = 0; dtcm < 2; dtcm++) begin
+          if (rewritten[dtcm] < 0 && uc5_peek(dtcm, word[dtcm]) == original[dtcm]) rewritten[dtcm] = cycle;
+        end
+      end
+      for (int dtcm = 0; dtcm < 2; dtcm++) begin
+        uc5_flip_t flip;
+        flip.dtcm = dtcm;
+        flip.word = word[dtcm];
+        flip.planted = planted;
+        flip.rewritten = rewritten[dtcm];
+        uc5_flips.push_back(flip);
+        if (rewritten[dtcm] < 0) fail($sformatf("%08h not rewritten", uc5_address(dtcm, word[dtcm])));
+      end
+      $display("uc5 pair: ITCM %08h rewritten %0d cycles after the flip, DTCM %08h after %0d",
+               uc5_address(0, word[0]), rewritten[0] - planted, uc5_address(1, word[1]),
+               rewritten[1] - planted);
+      if (rewritten[0] < 0 || rewritten[1] < 0) break;
+      if (rewritten[0] == rewritten[1]) uc5_pairs_together++;
+      else begin
+        real per_word = real'(rewritten[1] - planted) / real'(dtcm_lead);
+        dtcm_lead += $rtoi(real'(rewritten[0] - rewritten[1]) / per_word);
+        if (rewritten[0] - rewritten[1] > 0 && $rtoi(real'(rewritten[0] - rewritten[1]) / per_word) == 0) dtcm_lead++;
+        if (rewritten[0] - rewritten[1] < 0 && $rtoi(real'(rewritten[0] - rewritten[1]) / per_word) == 0) dtcm_lead--;
+      end
+      repeat (100) @(posedge clk);
+    end
+    uc5_done = 1'b1;
+    run_done = 1'b1;
+  endtask
+
+  // Error events into the recovery model, which predicts the ladder and the log from them. Only
+  // the planted word may raise an event, and only of its own kind.
+  always @(posedge clk) begin
+    if (test_name inside {"uc5_itcm_ue", "uc5_dtcm_ue"} && rst_n && por_done && scoreboard.enable &&
+        !core_reset) begin
+      for (int s = 0; s < NumErrSrc; s++) begin
+        if (dut.err_events[s].valid && err_src_e'(s) != ERR_RESIDUE) begin
+          model.raise(err_src_e'(s), dut.err_events[s].detail, '1, cycle);
+          if (err_src_e'(s) == (uc5_ue_dtcm ? ERR_DTCM_UE_LOAD : ERR_ITCM_UE_FETCH) &&
+              dut.err_events[s].detail == uc5_address(uc5_ue_dtcm, uc5_ue_word)) begin
+            uc5_ue_events++;
+          end
+          else fail($sformatf("unexpected %s, detail %08h", err_src_e'(s), dut.err_events[s].detail));
+        end
+      end
+    end
+  end
+
+  always @(posedge core_reset) begin
+    if (uc5_test() && por_done && rst_n && core_reset_fall.size() == 0) begin
+      uc5_rollbacks_before_reset = rollbacks_seen;
+    end
+  end
+
+  // First verified retire after a reboot
+  always @(posedge clk) begin
+    if (uc5_test() && core_reset_fall.size() > 0 && uc5_reboot_pc === '1 && dut.vret.valid) begin
+      uc5_reboot_pc = dut.vret.pc;
+    end
+  end
+
+  // An uncorrectable word planted while the core sleeps between two steps, so its next fetch or
+  // load is in the step after
+  task automatic uc5_plant_double(bit dtcm, int unsigned w);
+    int unsigned first = $urandom_range(38);
+    int unsigned second = (first + $urandom_range(38, 1)) % 39;
+    @(negedge clk);
+    uc5_ue_dtcm = dtcm;
+    uc5_ue_word = w;
+    uc5_ue_original = uc5_peek(dtcm, w);
+    uc5_flip_bit(dtcm, w, first);
+    uc5_flip_bit(dtcm, w, second);
+    $display("uc5: bits %0d and %0d of %08h flipped at cycle %0d", first, second, uc5_address(dtcm, w), cycle);
+  endtask
+
+  task automatic scenario_uc5_itcm_ue();
+    logic [31:0] pc = '0;
+    int unsigned count = 0;
+    fork
+      run_fixed_sensors();
+    join_none
+
+    // A word of the control step, thirty instructions into it
+    wait_irq_entry();
+    wait_irq_entry();
+    while (count < 30) begin
+      @(posedge clk);
+      if (dut.vret.valid && dut.vret.pc >= uc5_symbol("main")) begin
+        count++;
+        pc = dut.vret.pc;
+      end
+    end
+    repeat (2500) @(posedge clk);
+    uc5_plant_double(0, pc >> 2);
+    wait (safe_mode);
+    repeat (20) @(posedge clk);
+    uc5_done = 1'b1;
+    run_done = 1'b1;
+  endtask
+
+  task automatic scenario_uc5_dtcm_ue();
+    fork
+      run_fixed_sensors();
+    join_none
+    wait_irq_entry();
+    wait_irq_entry();
+    repeat (2500) @(posedge clk);
+    uc5_plant_double(1, (uc5_symbol("rate_gain_den") - DtcmBase) >> 2);
+    uc5_done = 1'b1;
+  endtask
+
+  task automatic finish_uc5_scrub();
+    log_entry_t entries[$];
+    logic [31:0] value;
+    longint worst[2] = '{0, 0};
+    int unsigned count[2] = '{0, 0};
+    int unsigned index = 0;
+    if (!uc5_done) fail("the program ended before every flip was planted and rewritten");
+    foreach (uc5_flips[i]) begin
+      longint took = uc5_flips[i].rewritten - uc5_flips[i].planted;
+      if (uc5_flips[i].rewritten < 0) continue;
+      count[uc5_flips[i].dtcm]++;
+      if (took > worst[uc5_flips[i].dtcm]) worst[uc5_flips[i].dtcm] = took;
+    end
+    for (int dtcm = 0; dtcm < 2; dtcm++) begin
+      string name = dtcm ? "DTCM" : "ITCM";
+      longint fastest = longint'(uc5_words(dtcm)) * Uc5ScrubPeriod;
+      $display("MEASURE uc5_scrub %s: %0d flips, pass %0d cycles (%0d unhindered, at most %0d), worst flip to rewrite %0d cycles (bound %0d)",
+               name, count[dtcm], uc5_pass[dtcm], fastest, uc5_pass_bound(dtcm), worst[dtcm],
+               uc5_pass_bound(dtcm) + TcmLatency);
+      if (uc5_pass[dtcm] < fastest || uc5_pass[dtcm] > uc5_pass_bound(dtcm)) begin
+        fail($sformatf("%s pass of %0d cycles off the rate rule", name, uc5_pass[dtcm]));
+      end
+      if (worst[dtcm] > uc5_pass_bound(dtcm) + TcmLatency) fail($sformatf("%s flip rewritten later than one pass", name));
+    end
+    check_fault_log(entries);
+    host_read(SafCountBase + 4 * int'(ERR_TCM_CE), value);
+    if (value != uc5_flips.size()) fail($sformatf("COUNT[ERR_TCM_CE] is %0d, %0d flips planted", value, uc5_flips.size()));
+    host_read(SafLogLost, value);
+    if (value != 0) fail($sformatf("LOG_LOST is %0d", value));
+    host_read(SafetyBase + 32'h008, value);
+    if (value != 32'h1 << ERR_TCM_CE) fail($sformatf("STICKY is %08h, only ERR_TCM_CE expected", value));
+    check_counter(SysRollbacks, 0, "SYS.ROLLBACKS");
+    check_counter(SysCoreResets, 0, "SYS.CORE_RESETS");
+    // Each entry is stamped in the cycle its rewrite landed
+    foreach (entries[i]) begin
+      if (entries[i].src == ERR_TCM_CE && index < uc5_flips.size()) begin
+        longint stamp = longint'(entries[i].stamp) - uc5_time_offset;
+        if (stamp < uc5_flips[index].rewritten - 2 || stamp > uc5_flips[index].rewritten + 1) begin
+          fail($sformatf("log entry %0d stamped at cycle %0d, the word was rewritten at %0d", i, stamp,
+                         uc5_flips[index].rewritten));
+        end
+        index++;
+      end
+    end
+  endtask
+
+  task automatic finish_uc5_pair();
+    log_entry_t entries[$];
+    int unsigned lost;
+    logic [31:0] value;
+    int unsigned together = uc5_pairs_together;
+    read_fault_log(entries, lost);
+    foreach (entries[i]) $display("log %2d: %s detail %08h", i, entries[i].src.name(), entries[i].detail);
+    host_read(SafCountBase + 4 * int'(ERR_TCM_CE), value);
+    $display("MEASURE uc5_scrub_pair: %0d flips, %0d pairs rewritten in one cycle, COUNT[ERR_TCM_CE] %0d, %0d log entries, %0d lost",
+             uc5_flips.size(), together, value, entries.size(), lost);
+    if (together == 0) fail("no pair of rewrites fell in one cycle");
+    if (value != uc5_flips.size()) fail($sformatf("COUNT[ERR_TCM_CE] is %0d, %0d words corrected", value, uc5_flips.size()));
+    if (entries.size() + lost != uc5_flips.size()) fail("corrected words neither logged nor counted as lost");
+    foreach (uc5_flips[i]) begin
+      bit found = 1'b0;
+      foreach (entries[e]) if (entries[e].src == ERR_TCM_CE && entries[e].detail == uc5_address(uc5_flips[i].dtcm, uc5_flips[i].word)) found = 1'b1;
+      if (!found && lost == 0) fail($sformatf("no log entry for %08h", uc5_address(uc5_flips[i].dtcm, uc5_flips[i].word)));
+    end
+  endtask
+
+  task automatic finish_uc5_ue();
+    log_entry_t entries[$];
+    check_fault_log(entries);
+    $display("MEASURE %s: %0d events of the planted word, %0d rollbacks before the core reset, %0d rollbacks, %0d reboots, safe mode %s, reboot at %08h",
+             test_name, uc5_ue_events, uc5_rollbacks_before_reset, rollbacks_seen, core_reset_fall.size(),
+             safe_rise >= 0 ? "entered" : "not entered", uc5_reboot_pc);
+    if (uc5_ue_events == 0) fail("the planted word raised no event");
+    if (uc5_rollbacks_before_reset == 0) fail("no rollback before the core reset");
+    if (core_reset_fall.size() != 1) fail($sformatf("%0d reboots, one expected", core_reset_fall.size()));
+    if (uc5_reboot_pc !== ItcmBase) fail($sformatf("reboot retired %08h first, not the reset vector", uc5_reboot_pc));
+    check_counter(SysRollbacks, model.rollbacks, "SYS.ROLLBACKS");
+    check_counter(SysCoreResets, model.core_resets, "SYS.CORE_RESETS");
+    check_counter(SafCountBase + 4 * int'(uc5_ue_dtcm ? ERR_DTCM_UE_LOAD : ERR_ITCM_UE_FETCH), uc5_ue_events,
+                  "COUNT of the planted word's source");
+    if (test_name == "uc5_itcm_ue") begin
+      // The word is still bad after the reboot: its first fetch rolls back, the second is a
+      // rollback failure, and that reset-class error inside the reboot window is safe mode
+      if (model.safe_entries != 1 || safe_rise < 0) fail("safe mode not entered after the reboot");
+      if (entries.size() > 0 && safe_rise >= 0) begin
+        longint latency = safe_rise - (longint'(entries[$].stamp) - time_offset);
+        $display("MEASURE uc5_itcm_ue: safe mode %0d cycles after %s", latency, entries[$].src.name());
+      end
+      if (!fault) fail("fault summary low in safe mode");
+    end else begin
+      // The start-up code copies the data section again, which rewrites the word whole
+      if (safe_rise >= 0) fail("safe mode entered");
+      if (!uc5_done) fail("the program ended before the word was planted");
+      if (uc5_peek(1, uc5_ue_word) !== uc5_ue_original) begin
+        fail($sformatf("DTCM word holds %010h after the reboot, %010h before the flips",
+                       uc5_peek(1, uc5_ue_word), uc5_ue_original));
+      end
+    end
+  endtask
+
   task automatic sensors_configure();
     case (test_name)
       "uc4_random": ends_by_testbench = 1'b1;
+      "uc5_scrub": begin
+        uc5_read_symbols();
+        host_write(SysBase + 32'h018, Uc5ScrubPeriod);
+        host_write(SysBase + 32'h01C, Uc5ScrubPeriod);
+      end
+      // Period 1, so that both scrubbers read in every cycle and never differ in phase
+      "uc5_scrub_pair": begin
+        ends_by_testbench = 1'b1;
+        host_write(SysBase + 32'h018, 32'h1);
+        host_write(SysBase + 32'h01C, 32'h1);
+      end
+      // The scrubbers are stopped, so an uncorrectable word is reported only by the core port
+      // that reads it and the log stays predictable
+      "uc5_itcm_ue", "uc5_dtcm_ue": begin
+        uc5_read_symbols();
+        if (test_name == "uc5_itcm_ue") ends_by_testbench = 1'b1;
+        host_write(SysBase + 32'h018, 32'h0);
+        host_write(SysBase + 32'h01C, 32'h0);
+      end
       default: ;
     endcase
   endtask
@@ -651,6 +1131,10 @@
     handled = 1'b1;
     case (test_name)
       "uc4_random": scenario_uc4_random();
+      "uc5_scrub": scenario_uc5_scrub();
+      "uc5_scrub_pair": scenario_uc5_scrub_pair();
+      "uc5_itcm_ue": scenario_uc5_itcm_ue();
+      "uc5_dtcm_ue": scenario_uc5_dtcm_ue();
       default: handled = 1'b0;
     endcase
   endtask
@@ -658,6 +1142,9 @@
   task automatic sensors_finish();
     case (test_name)
       "uc4_random": finish_uc4_random();
+      "uc5_scrub": finish_uc5_scrub();
+      "uc5_scrub_pair": finish_uc5_pair();
+      "uc5_itcm_ue", "uc5_dtcm_ue": finish_uc5_ue();
       default: ;
     endcase
   endtask
