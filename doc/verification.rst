@@ -303,6 +303,33 @@ Test plan
        CRC. Vote within 1 LSB and vote kind, good axes and stale flag of every gyro after every
        set, health counters and frame counters against the model, stale within two periods.
      - Range, rate and stuck checks, median, mean and single votes, stale entry and recovery.
+   * - ``top_uc4_random_s<seed>_<build>``
+     - Use case 4 on seeds 1 to 3, cores asleep: 48 sample sets of noisy gyros and magnetometer
+       with spikes, stuck axes and dropouts of a whole channel or of single axes at random ticks,
+       two gyros faulty at once, and on every tracker receiver good, CRC-corrupted, cut and missing
+       frames. Every snapshot register, health and frame counter, vote and stamp against the model
+       after every set.
+     - Every fault kind on every channel, several faulty gyros, frame timeout, not-fresh frame
+       data.
+   * - ``top_uc5_scrub_<build>``
+     - Use case 5: 18 single flips, data and check bits, in code, data and unused words of both
+       TCMs while the control law closes the loop, scrub period 2. Each word rewritten within one
+       pass, the pass length within the rate rule, one ``ERR_TCM_CE`` entry per flip stamped at its
+       rewrite, ``COUNT`` and ``STICKY``.
+     - Correction on fetch, on load and by the scrubber.
+   * - ``top_uc5_scrub_pair_<build>``
+     - Single flips in the ITCM and the DTCM that both scrubbers rewrite in one cycle. Every
+       rewrite counted, and logged or counted as lost.
+     - Coincident corrected errors of the two memories.
+   * - ``top_uc5_itcm_ue_<build>``
+     - An uncorrectable word of the control step, fetched again after its rollback. Rollback
+       failure, core reset, reboot at the reset vector, then the same again inside the reboot
+       window and safe mode. Log against the model, ``SYS`` and ``COUNT`` registers.
+     - Uncorrectable fetch at every rung of the ladder.
+   * - ``top_uc5_dtcm_ue_<build>``
+     - An uncorrectable data word read by a load in every step. Rollback, rollback failure and core
+       reset, after which the start-up copy rewrites the word and the program passes.
+     - Uncorrectable load, repair by a whole-word store.
 
 ``make campaign-uc1`` runs the full use-case-1 campaign outside CI: 200 runs of ten flips on each
 build against the fault-free streams of ``top_uc1_<build>``, with a summary line per build and
