@@ -803,6 +803,8 @@
       flip.rewritten = cycle;
       model.raise(ERR_TCM_CE, uc5_address(dtcm, w), '1, cycle);
     end
+    $display("uc5 flip: bit %0d of %08h at cycle %0d, rewritten %0d cycles later", bit_index,
+             uc5_address(dtcm, w), flip.planted, flip.rewritten - flip.planted);
     uc5_flips.push_back(flip);
   endtask
 
