@@ -599,7 +599,7 @@
       uc4_send_slot(k);
     end
 
-    // Last frames and their verdicts
+    // Latch once more for the last slot's frames
     repeat (Uc4Period) @(posedge clk);
     host_read(SensorBase + 32'h008, seq);
     uc4_check_trackers(uc4_ticks);
@@ -630,8 +630,8 @@
     end
     $display("MEASURE uc4_random faults (spike/stuck/dropout/axis dropout):%s, %0d ticks with two or more faulty gyros",
              faults, uc4_multi_fault_ticks);
-    $display("MEASURE uc4_random: %0d sample sets, max vote error %0d LSB (limit 1), %0d bad frames sent, %0d counted, stale after at most %0d tick periods over %0d runs, tracker data flagged not fresh within %0d frame period (limit 2), frame stamps %0d to %0d cycles after the edge",
-             uc4_ticks, uc4_max_vote_error, sent_bad, counted_bad, uc4_worst_stale_delay,
+    $display("MEASURE uc4_random: %0d sample sets, max vote error %0d LSB (limit 1), %0d bad frames sent, %0d counted, %0d missing, stale after at most %0d tick periods over %0d runs, tracker data flagged not fresh within %0d frame period (limit 2), frame stamps %0d to %0d cycles after the edge",
+             uc4_ticks, uc4_max_vote_error, sent_bad, counted_bad, missing, uc4_worst_stale_delay,
              uc4_stale_runs, uc4_worst_frame_delay, uc4_stamp_min, uc4_stamp_max);
     if (sent_bad != counted_bad) fail("bad frames sent and counted differ");
     if (uc4_stale_runs == 0) fail("no run of bad samples reached the stale flag");
