@@ -16,8 +16,6 @@ include $(sort $(wildcard dv/*/unit.mk) $(wildcard dv/top/tests_*.mk))
 
 # Failing tests kept in the suite; each stands in the README's known issues with its reason
 
-# Corrected-error events of the ITCM and the DTCM in one cycle are counted and logged once
-KNOWN_FAILURES += top_uc5_scrub_pair_large top_uc5_scrub_pair_small
 
 .PHONY: all lint test elab model formal mutants format clean lint-mutant $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
