@@ -1,0 +1,12 @@
+# Corner cases of recovery on both builds, where the case exists in the build
+
+CORNER_BOTH := rb_flip rb_second vcopy_retry ckpt_restore replay_read irq_reexec div dr11_ckpt sb_full tcm_race
+CORNER_LARGE := dr04_last dr11_csr
+
+corner_program = $(if $(filter dr04_last,$(1)),epoch_edge,$(if $(filter sb_full,$(1)),sb_burst,$(if $(filter tcm_race,$(1)),tcm_race,corner_mix)))
+
+# Device reads wait on the AHB long enough for a rollback to meet one in its data phase
+corner_args = +max_cycles=400000 $(if $(filter replay_read irq_reexec,$(1)),+ahb_wait_min=12 +ahb_wait_max=24,$(if $(filter sb_full,$(1)),+ahb_wait_min=4 +ahb_wait_max=12,))
+
+$(foreach t,$(CORNER_BOTH),$(foreach b,$(TOP_BUILDS),$(eval $(call top_test,$(t),$(b),$(call corner_program,$(t)),$(t),$(call corner_args,$(t))))))
+$(foreach t,$(CORNER_LARGE),$(eval $(call top_test,$(t),large,$(call corner_program,$(t)),$(t),$(call corner_args,$(t)))))
