@@ -291,7 +291,7 @@
           end
         end
       end
-      model.raise(ERR_CKPT_RESTORE, '0, '0, cycle);
+      model.raise(ERR_CKPT_RESTORE, 32'(tag_t'(rc_last_commit_tag + 1'b1)), 32'((1 << TagW) - 1), cycle);
       rc_count_hit(restore_event >= 0 && rc_last_commit == commit_before && rc_phase == RC_ROLLBACK ||
                    restore_event >= 0 && core_reset,
                    "epoch-checkpoint parity error at the rollback restore");
@@ -511,6 +511,9 @@
 `ifndef DOR_BUILD_SMALL
         if (core == 1) busy_at_flush = dut.gen_checker.u_core_checker.u_div.busy_o;
 `endif
+        @(posedge clk);
+        $display("div: %s core mismatch at cycle %0d, rollback request %0d, flush %0d with the divider busy %0b",
+                 core_name(core), start, rc_rollback_req, cycle - 1, busy_at_flush);
         rc_count_hit(busy_at_flush && rc_rollback_req >= start,
                      $sformatf("mismatch while the %s core divides", core_name(core)));
       end
