@@ -525,6 +525,7 @@
   task automatic scn_dr04_last();
     for (int round = 0; round < 6; round++) begin
       tag_t fence_tag;
+      tag_t commit_tag;
       longint start;
       longint limit;
       bit committed = 1'b0;
@@ -538,12 +539,15 @@
       limit = cycle + RcWaitLimit;
       while (!committed && cycle < limit) begin
         @(posedge clk);
-        if (dut.commit.valid && rc_tag_after(dut.commit.tag, fence_tag)) committed = 1'b1;
+        if (dut.commit.valid && rc_tag_after(dut.commit.tag, fence_tag)) begin
+          committed = 1'b1;
+          commit_tag = dut.commit.tag;
+        end
       end
-      $display("dr04_last %0d: fence tag %0d, retry at tag %0d, commit at tag %0d", round,
-               fence_tag, rc_retry_tag, rc_last_commit_tag);
+      $display("dr04_last %0d: fence tag %0d, retry at tag %0d, next commit at tag %0d", round,
+               fence_tag, rc_retry_tag, commit_tag);
       rc_count_hit(tag_t'(rc_retry_tag - fence_tag) == 128 && committed &&
-                   rc_last_commit_tag == rc_retry_tag, "checker flip on the 128th instruction");
+                   commit_tag == rc_retry_tag, "checker flip on the 128th instruction");
       repeat (50) @(posedge clk);
     end
   endtask
@@ -654,23 +658,27 @@
   // the next DTCM write, which is the program's first store to the word in each round.
   localparam int unsigned RcRaceRounds = 32;
   int unsigned rc_races;
+  int unsigned rc_word_races;
   int unsigned rc_corrections;
-  longint rc_load_grant = -1;
-  logic [31:0] rc_race_addr;
+  longint rc_load_at[logic [29:0]];
 
   always @(posedge clk) begin
     if (test_name == "tcm_race" && rst_n && por_done && !core_reset) begin
-      if (dut.dtcm_load_req.valid && dut.dtcm_load_ready) begin
-        rc_load_grant = cycle;
-        rc_race_addr = dut.dtcm_load_req.addr;
-      end
+      if (dut.dtcm_load_req.valid && dut.dtcm_load_ready) rc_load_at[dut.dtcm_load_req.addr[31:2]] = cycle;
+      // How many reads find the error depends on where the drain falls, so the corrections that
+      // occur are fed to the model, which keeps the rest of the log exact
       if (dut.err_events[ERR_TCM_CE].valid) begin
         rc_corrections++;
         model.raise(ERR_TCM_CE, dut.err_events[ERR_TCM_CE].detail, '0, cycle);
       end
       if (dut.dtcm_drain_req.valid && dut.dtcm_drain_ready && dut.dtcm_drain_req.write &&
-          dut.dtcm_drain_req.addr[31:2] == rc_race_addr[31:2] && cycle - rc_load_grant inside {[1:2]}) begin
+          rc_load_at.exists(dut.dtcm_drain_req.addr[31:2]) &&
+          cycle - rc_load_at[dut.dtcm_drain_req.addr[31:2]] inside {[1:2]}) begin
         rc_races++;
+        if (&dut.dtcm_drain_req.strb) rc_word_races++;
+        $display("tcm_race: drain to %08h (strobes %b) granted %0d cycles after a load of the word",
+                 dut.dtcm_drain_req.addr, dut.dtcm_drain_req.strb,
+                 cycle - rc_load_at[dut.dtcm_drain_req.addr[31:2]]);
       end
     end
   end
@@ -780,7 +788,8 @@
         $display("MEASURE tcm_race: %0d of %0d rounds with the drain granted between the read and its rewrite",
                  rc_races, RcRaceRounds);
         $display("MEASURE tcm_race: %0d corrected reads", rc_corrections);
-        if (rc_races == 0) fail("no drain met a correction rewrite");
+        if (rc_word_races == 0) fail("no whole-word drain met a correction rewrite");
+        if (rc_races == rc_word_races) fail("no read-modify-write drain met a correction rewrite");
         if (rc_corrections < RcRaceRounds / 2) fail("fewer corrected reads than rounds with a load first");
       end
       default: ;
