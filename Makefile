@@ -15,6 +15,10 @@ KNOWN_FAILURES :=
 include $(sort $(wildcard dv/*/unit.mk)) $(sort $(wildcard dv/top/tests_*.mk))
 
 # Failing tests kept in the suite; each stands in the README's known issues with its reason
+# top_dr11_vcopy_*: a flipped CSR word of the verified copy takes fresh parity and is never reported
+KNOWN_FAILURES += top_dr11_vcopy_large top_dr11_vcopy_small
+# top_vcopy_commit_*: a verified-copy flip copied into the checkpoint by a commit ends in a core reset
+KNOWN_FAILURES += top_vcopy_commit_large top_vcopy_commit_small
 
 .PHONY: all lint test elab model formal mutants format clean lint-mutant $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 

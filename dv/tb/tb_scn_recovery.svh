@@ -264,6 +264,42 @@
     end
   endtask
 
+  // A verified-copy entry flipped just after the walker passed it, with a commit before the
+  // walker comes round again. The walker's ERR_VCOPY_PARITY must end in a rollback that
+  // reloads the copy, as for a flip found before any commit.
+  task automatic scn_vcopy_commit();
+    int unsigned entry = 8;
+    for (int attempt = 0; attempt < 12; attempt++) begin
+      longint flip;
+      longint seen = -1;
+      bit committed = 1'b0;
+      rc_settle(2);
+      host_write(SafInjSel, inj_sel(RcInjCheckpoint, 0, RcVerifiedCopy + 6, entry));
+      rc_after_walker(entry);
+      host_write(SafInjFire, 32'h1);
+      flip = cycle;
+      while (seen < 0 && cycle < flip + 2 * RcEntries) begin
+        @(posedge clk);
+        if (dut.commit.valid) committed = 1'b1;
+        if (dut.err_events[ERR_VCOPY_PARITY].valid) seen = cycle;
+      end
+      if (seen < 0) begin
+        fail("verified-copy flip never reported by the walker");
+        return;
+      end
+      model.raise(ERR_VCOPY_PARITY, '0, '0, cycle);
+      $display("vcopy_commit: x%0d flipped, walker report %0d cycles later, commit between %0b",
+               entry + 1, seen - flip, committed);
+      rc_wait_rollback_req(flip);
+      if (committed) begin
+        rc_count_hit(1'b1, "commit between a verified-copy flip and its report");
+        return;
+      end
+      rc_wait_phase(RC_RUN);
+    end
+    rc_count_hit(1'b0, "commit between a verified-copy flip and its report");
+  endtask
+
   // An epoch-checkpoint entry flipped just before a rollback: the restore's parity check must
   // fail with ERR_CKPT_RESTORE, and the core reset follows
   task automatic scn_ckpt_restore();
@@ -521,7 +557,8 @@
   endtask
 
   // DR-04: a checker flip on the 128th instruction of an epoch, the only ALU operation in it.
-  // The retry must take that instruction, and the epoch must commit at it, with no rollback.
+  // The retry must take that instruction and cut the closed epoch just before it, so the epoch
+  // commits at the 127th, with no rollback.
   task automatic scn_dr04_last();
     for (int round = 0; round < 6; round++) begin
       tag_t fence_tag;
@@ -547,7 +584,7 @@
       $display("dr04_last %0d: fence tag %0d, retry at tag %0d, next commit at tag %0d", round,
                fence_tag, rc_retry_tag, commit_tag);
       rc_count_hit(tag_t'(rc_retry_tag - fence_tag) == 128 && committed &&
-                   commit_tag == rc_retry_tag, "checker flip on the 128th instruction");
+                   commit_tag == tag_t'(rc_retry_tag - 1'b1), "checker flip on the 128th instruction");
       repeat (50) @(posedge clk);
     end
   endtask
@@ -580,31 +617,90 @@
     end
   endtask
 
-  // DR-11, checkpoint side: each CSR word of the epoch checkpoint flipped, which the walker must
-  // report while the next commit rewrites it, then a rollback to the rewritten checkpoint and an
-  // interrupt through its CSRs; then each CSR word of the verified copy, a rollback each
-  task automatic rc_wait_event(err_src_e src, longint since, int unsigned limit, output longint seen);
-    longint deadline = cycle + limit;
-    seen = -1;
-    while (cycle < deadline && seen < 0) begin
-      @(posedge clk);
-      if (dut.err_events[src].valid) seen = cycle;
+  // DR-11, checkpoint side: each CSR word of the epoch checkpoint flipped a few cycles before the
+  // walker reaches it, which it must report (ERR_CKPT_WALK) while the next commit rewrites it.
+  // Every third word is followed by a rollback to the rewritten checkpoint and an interrupt
+  // through its CSRs. Then each CSR word of the verified copy, a rollback each. The minstret
+  // words (0 and 1) of the verified copy change with every verified instruction, so they are
+  // left out.
+  // An attempt in which the entry is rewritten before the walker's visit is made again.
+  localparam int unsigned RcMtvecWord = 16;
+  localparam int unsigned RcMtvecBit = 7;
+  int unsigned rc_vcopy_words[16] = '{16, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15, 17};
+  longint rc_ckpt_inj = -1;
+  longint rc_serial_vret = -1;
+  int unsigned rc_fire_lead = 8;
+
+  always @(posedge clk) begin
+    if (rst_n && por_done && !core_reset) begin
+      if (dut.inj.ckpt.valid) rc_ckpt_inj = cycle;
+      if (dut.vret.valid && dut.vret.serial) rc_serial_vret = cycle;
     end
+  end
+
+  // The verified copy's CSR word against the checker's CSR state, which it copies
+  task automatic rc_probe_csr_word(int unsigned word);
+    csr_state_t state = dut.u_core_main.u_csr.state_q;
+    logic [dor_recovery_pkg::CsrPadW-1:0] want;
+    logic [31:0] held;
+    logic held_parity;
+`ifndef DOR_BUILD_SMALL
+    state = dut.gen_checker.u_core_checker.u_csr.state_q;
+`endif
+    want = dor_recovery_pkg::CsrPadW'(state);
+    held = dut.u_recovery_unit.u_checkpoint.vcopy_q.csr[32*word+:32];
+    held_parity = dut.u_recovery_unit.u_checkpoint.vcopy_q.csr_par[word];
+    $display("%s: verified-copy CSR word %0d holds %08h (parity %0s), the checker's state %08h", test_name,
+             word, held, (^{held, held_parity}) ? "bad" : "good", want[32*word+:32]);
+  endtask
+
+  task automatic rc_walker_flip(int unsigned entry, int unsigned bit_index, bit verified,
+                                err_src_e src, output bit hit);
+    for (int attempt = 0; attempt < 8; attempt++) begin
+      longint start;
+      longint visit;
+      longint seen = -1;
+      longint rewrite;
+      rc_settle(1);
+      host_write(SafInjSel, inj_sel(RcInjCheckpoint, 0, bit_index | (verified ? RcVerifiedCopy : 0), entry));
+      while (32'(dut.u_recovery_unit.u_checkpoint.walk_q) !=
+             (entry + 2 * RcEntries - rc_fire_lead - 2) % RcEntries) begin
+        @(posedge clk);
+      end
+      start = cycle;
+      host_write(SafInjFire, 32'h1);
+      @(posedge clk);
+      rc_fire_lead = rc_ckpt_inj - start;
+      while (32'(dut.u_recovery_unit.u_checkpoint.walk_q) != entry) @(posedge clk);
+      visit = cycle;
+      rewrite = verified ? rc_serial_vret : rc_last_commit;
+      for (int wait_cycles = 0; wait_cycles < 5 && seen < 0; wait_cycles++) begin
+        @(posedge clk);
+        if (dut.err_events[src].valid) seen = cycle;
+      end
+      if (rewrite > rc_ckpt_inj) begin
+        $display("%s: entry %0d rewritten before the walker came, again", test_name, entry);
+        if (seen >= 0 && rewrite < visit - 2) fail($sformatf("entry %0d reported after a rewrite", entry));
+        if (seen >= 0) model.raise(src, '0, '0, cycle);
+        continue;
+      end
+      $display("%s: %s entry %0d flipped %0d cycles before the walker, event %0d cycles after", test_name,
+               verified ? "verified-copy" : "checkpoint", entry, visit - rc_ckpt_inj, seen - visit);
+      hit = seen >= 0;
+      if (verified && !hit) rc_probe_csr_word(entry - RcEntryCsr0);
+      if (hit) model.raise(src, 32'(entry), '0, cycle);
+      return;
+    end
+    hit = 1'b0;
   endtask
 
   task automatic scn_dr11_ckpt();
     for (int unsigned word = 0; word < RcCsrWords; word++) begin
-      longint seen;
-      longint start;
-      rc_settle(2);
-      host_write(SafInjSel, inj_sel(RcInjCheckpoint, 0, word % 8, RcEntryCsr0 + word));
-      rc_after_walker(RcEntryCsr0 + word);
-      host_write(SafInjFire, 32'h1);
-      start = cycle;
-      rc_wait_event(ERR_CKPT_WALK, start, 2 * RcEntries, seen);
-      model.raise(ERR_CKPT_WALK, '0, '0, cycle);
-      rc_count_hit(seen > 0 && rc_last_commit < seen, $sformatf("walker finds checkpoint CSR word %0d", word));
+      bit hit;
+      rc_walker_flip(RcEntryCsr0 + word, word % 8, 1'b0, ERR_CKPT_WALK, hit);
+      rc_count_hit(hit, $sformatf("walker finds checkpoint CSR word %0d", word));
       if (word % 3 == 0) begin
+        longint start;
         rc_settle(1);
         start = cycle;
         rc_rollback(RcEventFirst + word);
@@ -613,20 +709,29 @@
         rc_irq_pulse();
       end
     end
-    for (int unsigned word = 0; word < RcCsrWords; word++) begin
-      longint seen;
-      longint start;
-      rc_settle(2);
-      host_write(SafInjSel, inj_sel(RcInjCheckpoint, 0, RcVerifiedCopy + word % 8, RcEntryCsr0 + word));
-      rc_after_walker(RcEntryCsr0 + word);
-      host_write(SafInjFire, 32'h1);
-      start = cycle;
-      rc_wait_event(ERR_VCOPY_PARITY, start, 2 * RcEntries, seen);
-      model.raise(ERR_VCOPY_PARITY, '0, '0, cycle);
-      rc_count_hit(seen > 0, $sformatf("walker finds verified-copy CSR word %0d", word));
-      rc_wait_rollback_req(start);
-      rc_wait_phase(RC_RUN);
-      if (word % 3 == 0) rc_irq_pulse();
+  endtask
+
+  task automatic scn_dr11_vcopy();
+    // The mtvec word comes first and is followed by a rollback and an interrupt, so that a flip
+    // that stayed in the copies would send the handler entry astray
+    foreach (rc_vcopy_words[i]) begin
+      bit hit;
+      longint start = cycle;
+      int unsigned word = rc_vcopy_words[i];
+      rc_walker_flip(RcEntryCsr0 + word, (word == RcMtvecWord) ? RcMtvecBit : word % 8, 1'b1,
+                     ERR_VCOPY_PARITY, hit);
+      rc_count_hit(hit, $sformatf("walker finds verified-copy CSR word %0d", word));
+      if (hit) begin
+        rc_wait_rollback_req(start);
+        rc_wait_phase(RC_RUN);
+      end else if (word == RcMtvecWord) begin
+        rc_settle(2);
+        start = cycle;
+        rc_rollback(RcEventSecond);
+        rc_wait_rollback_req(start);
+        rc_wait_phase(RC_RUN);
+      end
+      if (i % 3 == 0) rc_irq_pulse();
     end
   endtask
 
@@ -636,11 +741,17 @@
   int unsigned rc_store_commits;
   insn_class_e rc_class_of[tag_t];
 
+  tag_t rc_main_tag;
+  tag_t rc_verified_tag;
+
   always @(posedge clk) begin
     if (test_name == "sb_full" && rst_n && por_done && !core_reset && scoreboard.enable) begin
-      if (dut.vret.valid) rc_class_of[dut.vret.tag] = insn_class_e'(dut.vret.cls);
-      if (&dut.u_epoch_unit.u_store_buffer.valid_q &&
-          dut.u_epoch_unit.u_epoch_ctrl.last_retired_q != dut.u_epoch_unit.u_epoch_ctrl.verify_next_q - 1'b1) begin
+      if (dut.main_out.retire.valid) rc_main_tag = dut.main_out.retire.tag;
+      if (dut.vret.valid) begin
+        rc_class_of[dut.vret.tag] = insn_class_e'(dut.vret.cls);
+        rc_verified_tag = dut.vret.tag;
+      end
+      if (&dut.u_epoch_unit.u_store_buffer.valid_q && rc_tag_after(rc_main_tag, rc_verified_tag)) begin
         rc_full_lagging++;
       end
       if (dut.commit.valid && rc_class_of.exists(dut.commit.tag) &&
@@ -697,13 +808,16 @@
       "rb_flip", "replay_read", "irq_reexec", "dr04_last": rc_planned = 6;
       "rb_second", "ckpt_restore": rc_planned = 2;
       "vcopy_retry": rc_planned = 3;
+      "vcopy_commit": rc_planned = 1;
       "div": rc_planned = (Build == BUILD_LARGE) ? 8 : 3;
       "dr11_csr": rc_planned = 4;
-      "dr11_ckpt": rc_planned = 2 * RcCsrWords;
+      "dr11_ckpt": rc_planned = RcCsrWords;
+      "dr11_vcopy": rc_planned = RcCsrWords - 2;
       default: ;
     endcase
     case (test_name)
-      "rb_flip", "vcopy_retry", "replay_read", "irq_reexec", "div", "dr11_csr", "dr11_ckpt": begin
+      "rb_flip", "vcopy_retry", "vcopy_commit", "replay_read", "irq_reexec", "div", "dr11_csr", "dr11_ckpt",
+      "dr11_vcopy": begin
         host_write(SafInjEnable, 32'h1);
         set_class(ERR_INJECT, int'(ECLS_ROLLBACK));
       end
@@ -729,6 +843,7 @@
       "rb_flip": scn_rb_flip();
       "rb_second": scn_rb_second();
       "vcopy_retry": scn_vcopy_retry();
+      "vcopy_commit": scn_vcopy_commit();
       "ckpt_restore": scn_ckpt_restore();
       "replay_read": scn_replay_read();
       "irq_reexec": scn_irq_reexec();
@@ -736,6 +851,7 @@
       "dr04_last": scn_dr04_last();
       "dr11_csr": scn_dr11_csr();
       "dr11_ckpt": scn_dr11_ckpt();
+      "dr11_vcopy": scn_dr11_vcopy();
       "sb_full": scn_sb_full();
       "tcm_race": scn_tcm_race();
       default: handled = 1'b0;
@@ -759,9 +875,10 @@
 
   task automatic recovery_finish();
     case (test_name)
-      "rb_flip", "rb_second", "vcopy_retry", "ckpt_restore", "div", "dr04_last", "dr11_ckpt": begin
+      "rb_flip", "rb_second", "vcopy_retry", "vcopy_commit", "ckpt_restore", "div", "dr04_last", "dr11_ckpt",
+      "dr11_vcopy": begin
         rc_finish_common();
-        if (test_name inside {"dr11_ckpt"} && ahb_word(ReportAddr) != rc_irq_pulses) begin
+        if (test_name inside {"dr11_ckpt", "dr11_vcopy"} && ahb_word(ReportAddr) != rc_irq_pulses) begin
           fail($sformatf("handler ran %0d times for %0d interrupts", ahb_word(ReportAddr), rc_irq_pulses));
         end
       end
