@@ -36,6 +36,8 @@
   rc_phase_e rc_core_inj_phase;
   longint rc_core_restart_after_retry = -1;
   int unsigned rc_irq_pulses;
+  int unsigned rc_restores;
+  longint rc_flag = -1;
   int unsigned rc_hits;
   int unsigned rc_wanted;
   int unsigned rc_planned;
@@ -66,6 +68,8 @@
         rc_last_commit = cycle;
         rc_last_commit_tag = dut.commit.tag;
       end
+      if (dut.restore.valid) rc_restores++;
+      if (dut.flag.valid) rc_flag = cycle;
       if (dut.inj.core_main.valid || dut.inj.core_checker.valid) begin
         rc_core_inj = cycle;
         rc_core_inj_phase = rc_phase;
@@ -179,6 +183,59 @@
                    "flip during the re-execution");
       rc_wait_retry(rc_core_inj, "flip during the re-execution");
     end
+  endtask
+
+  // A rollback request while a retry runs: the flip is fired just ahead of the rollback-class
+  // event, so its flag starts a retry that the rollback overtakes. The flag is logged, only one
+  // restore goes out, and a retry that had already rewound stays counted.
+  int unsigned rc_retries_dropped;
+
+  // Into the arithmetic loop, where an ALU flip applies at once, away from the divisions and
+  // the device read of each round
+  task automatic rc_wait_alu_run();
+    int unsigned run = 0;
+    do @(posedge clk); while (!(dut.vret.valid && dut.vret.dev_read));
+    while (run < 16) begin
+      @(posedge clk);
+      if (dut.vret.valid) run = (dut.vret.cls inside {CLS_ALU, CLS_BRANCH}) ? run + 1 : 0;
+    end
+  endtask
+
+  task automatic scn_rb_meet();
+    int unsigned hits = 0;
+    for (int attempt = 0; attempt < 8 && hits < 3; attempt++) begin
+      longint start;
+      int unsigned restores;
+      int unsigned retries_before = model.retries;
+      bit overtaken;
+      rc_settle(3);
+      host_write(SafInjSel, inj_sel(InjCoreMain, int'(INJ_ALU), 5 + 6 * attempt, 0));
+      rc_wait_alu_run();
+      start = cycle;
+      host_write(SafInjFire, 32'h1);
+      model.inject_result();
+      restores = rc_restores;
+      rc_rollback(RcEventFirst + 32 + attempt);
+      rc_wait_rollback_req(start);
+      rc_wait_phase(RC_RUN);
+      repeat (50) @(posedge clk);
+      overtaken = rc_flag > start && rc_flag <= rc_rollback_req && rc_rollback_req - rc_flag < 16;
+      if (overtaken && model.retries == retries_before) begin
+        model.pending_injections--;
+        model.expect_entry(ERR_RESIDUE, '0, '0);
+        rc_retries_dropped++;
+      end
+      // A flip applied to a result that the rollback's flush then dropped leaves no trace
+      if (rc_flag < start && model.retries == retries_before) model.pending_injections--;
+      $display("rb_meet %0d: write at %0d, flip at %0d, flag at %0d, rollback request at %0d, %0s, %0d restores",
+               attempt, start, rc_core_inj, rc_flag, rc_rollback_req,
+               (model.retries == retries_before) ? "no retry rewind" : "retry rewound", rc_restores - restores);
+      if (!overtaken) continue;
+      hits++;
+      if (rc_restores - restores != 1) fail($sformatf("%0d restores for one rollback over a retry", rc_restores - restores));
+      rc_count_hit(1'b1, "rollback request while a retry runs");
+    end
+    if (hits < 3) rc_count_hit(1'b0, "rollback request while a retry runs");
   endtask
 
   // A second rollback-class event while the rollback is under way, and another during the
@@ -809,6 +866,7 @@
       "rb_second", "ckpt_restore": rc_planned = 2;
       "vcopy_retry": rc_planned = 3;
       "vcopy_commit": rc_planned = 1;
+      "rb_meet": rc_planned = 3;
       "div": rc_planned = (Build == BUILD_LARGE) ? 8 : 3;
       "dr11_csr": rc_planned = 4;
       "dr11_ckpt": rc_planned = RcCsrWords;
@@ -816,7 +874,7 @@
       default: ;
     endcase
     case (test_name)
-      "rb_flip", "vcopy_retry", "vcopy_commit", "replay_read", "irq_reexec", "div", "dr11_csr", "dr11_ckpt",
+      "rb_flip", "rb_meet", "vcopy_retry", "vcopy_commit", "replay_read", "irq_reexec", "div", "dr11_csr", "dr11_ckpt",
       "dr11_vcopy": begin
         host_write(SafInjEnable, 32'h1);
         set_class(ERR_INJECT, int'(ECLS_ROLLBACK));
@@ -842,6 +900,7 @@
     case (test_name)
       "rb_flip": scn_rb_flip();
       "rb_second": scn_rb_second();
+      "rb_meet": scn_rb_meet();
       "vcopy_retry": scn_vcopy_retry();
       "vcopy_commit": scn_vcopy_commit();
       "ckpt_restore": scn_ckpt_restore();
@@ -868,14 +927,15 @@
     if (model.pending_injections != 0) fail($sformatf("%0d flips were never retried", model.pending_injections));
     if (model.unmatched_retries != 0) fail("retry without a planted flip");
     check_fault_log(entries);
-    check_counter(SysRetries, model.retries, "SYS.RETRIES");
+    // A retry that a rollback overtook before its rewind has started, and the counter keeps it
+    check_counter(SysRetries, model.retries + rc_retries_dropped, "SYS.RETRIES");
     check_counter(SysRollbacks, model.rollbacks, "SYS.ROLLBACKS");
     check_counter(SysCoreResets, model.core_resets, "SYS.CORE_RESETS");
   endtask
 
   task automatic recovery_finish();
     case (test_name)
-      "rb_flip", "rb_second", "vcopy_retry", "vcopy_commit", "ckpt_restore", "div", "dr04_last", "dr11_ckpt",
+      "rb_flip", "rb_meet", "rb_second", "vcopy_retry", "vcopy_commit", "ckpt_restore", "div", "dr04_last", "dr11_ckpt",
       "dr11_vcopy": begin
         rc_finish_common();
         if (test_name inside {"dr11_ckpt", "dr11_vcopy"} && ahb_word(ReportAddr) != rc_irq_pulses) begin

@@ -1,6 +1,6 @@
 # Corner cases of recovery on both builds, where the case exists in the build
 
-CORNER_BOTH := rb_flip rb_second vcopy_retry vcopy_commit ckpt_restore replay_read irq_reexec div dr11_ckpt dr11_vcopy sb_full tcm_race
+CORNER_BOTH := rb_flip rb_meet rb_second vcopy_retry vcopy_commit ckpt_restore replay_read irq_reexec div dr11_ckpt dr11_vcopy sb_full tcm_race
 CORNER_LARGE := dr04_last dr11_csr
 
 corner_program = $(if $(filter dr04_last,$(1)),epoch_edge,$(if $(filter sb_full,$(1)),sb_burst,$(if $(filter tcm_race,$(1)),tcm_race,corner_mix)))
