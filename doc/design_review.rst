@@ -61,7 +61,7 @@ written yet (``planned``).
      - Retire bundles carry tags. A flagged bundle from either core starts a retry and is never
        a mismatch, and compares stop from the flagged tag until both cores restart. The retry
        rewinds the epoch controller, store buffer and log to the flagged tag.
-     - Lockstep unit test ``lockstep`` (flagged bundles from either core), top-level ``top_checker_flips_large`` (flips in checker results, no rollback).
+     - Lockstep unit test ``lockstep`` (flagged bundles from either core), top-level ``top_checker_flips_large`` (flips in checker results, no rollback) and ``top_dr04_last_large`` (checker flip on the 128th instruction of an epoch).
      - passes
    * - DR-05
      - The VIC cleared an edge interrupt's pending bit when the core entered the handler, before
@@ -86,8 +86,10 @@ written yet (``planned``).
      - Critical
      - Rewrites and read-modify-writes hold the word from read to write, and a correction
        rewrite is dropped if another write to the word was granted in between.
-     - TCM test ``tcm_race``, the DR-07 assertions in ``dor_tcm``, and the bounded check in
-       ``formal/tcm`` (depth 18). No top-level race test is written yet.
+     - TCM test ``tcm_race``, the DR-07 assertions in ``dor_tcm``, the bounded check in
+       ``formal/tcm`` (depth 18), and top-level ``top_tcm_race_<build>`` (whole-word and
+       byte drains granted between a demand read's correction and its rewrite). The scrubber
+       side is not raced at the top level.
      - passes
    * - DR-08
      - A store patches the ITCM, then fence.i and a jump to the patched code. fence.i waited
@@ -122,8 +124,8 @@ written yet (``planned``).
      - Serious
      - At every checkpoint capture the CSR states of both cores are compared, and a difference
        is a lockstep mismatch.
-     - Lockstep unit test ``lockstep`` (CSR difference at a commit). The use-case-2 campaign with flips in CSR flops is not written.
-     - passes (unit)
+     - Lockstep unit test ``lockstep`` (CSR difference at a commit), top-level ``top_dr11_csr_large`` (mstatus.MIE and mtvec of either core flipped mid-epoch), ``top_dr11_ckpt_<build>`` (every CSR word of the epoch checkpoint) and ``top_dr11_vcopy_<build>`` (CSR words of the verified copy).
+     - fails (verified copy: the flip is kept with good parity and reaches both cores)
    * - SR-1
      - A flipped mtvec in the main core reaches the epoch checkpoint, because the registered CSR
        compare reports the mismatch one cycle after the capture it should have prevented. The

@@ -303,6 +303,55 @@ Test plan
        CRC. Vote within 1 LSB and vote kind, good axes and stale flag of every gyro after every
        set, health counters and frame counters against the model, stale within two periods.
      - Range, rate and stuck checks, median, mean and single votes, stale entry and recovery.
+   * - ``top_rb_flip_<build>``, ``top_rb_meet_<build>``, ``top_rb_second_<build>``
+     - An ALU flip landing while a rollback restores and during the re-execution (one retry
+       each), a flag that a rollback request overtakes (one restore), and a second
+       rollback-class event in either phase (``ERR_ROLLBACK_FAIL``, core reset).
+     - Upsets during a rollback.
+   * - ``top_vcopy_retry_<build>``, ``top_ckpt_restore_<build>``
+     - A verified-copy register flipped just before a retry (``ERR_VCOPY_PARITY``, rollback),
+       and an epoch-checkpoint entry flipped just before a rollback (``ERR_CKPT_RESTORE`` with
+       the checkpoint's tag, core reset).
+     - Parity checks at the retry reload and the rollback restore.
+   * - ``top_vcopy_commit_<build>``
+     - A verified-copy flip that a commit reaches before the walker must still end in a
+       rollback. Fails: the checkpoint takes the bad entry and the core is reset.
+     - Verified-copy upset across a commit.
+   * - ``top_replay_read_<build>``
+     - Rollbacks over a verified device read and over one waiting for its AHB response. The
+       re-executed load gets the device's value and the device is read once per load.
+     - Replay after a rollback, a read outstanding at the rewind.
+   * - ``top_irq_reexec_<build>``
+     - An interrupt raised during the replay of a rolled-back epoch is entered after the
+       replayed load, one raised after a retry is entered once, and the handler count matches.
+     - Interrupt masking while replaying, interrupts during re-execution.
+   * - ``top_div_<build>``
+     - A flip of the divider's working register in mid-iteration, in either core, is retried at
+       the division. A CSR difference raised while a core divides rolls back with the divider
+       busy (large build).
+     - Flush of a running division, divider checks.
+   * - ``top_sb_full_<build>``
+     - Bursts of 24 AHB stores with the watermark at zero and slow drains. The buffer fills
+       while stores wait for verification, epochs end at a store, and the AHB writes match.
+     - Epoch closed by a full store buffer while verification lags.
+   * - ``top_tcm_race_<build>``
+     - DR-07: stores to a DTCM word with a planted single-bit error, then a load after 0 to 7
+       nops. Whole-word and byte drains granted between the load's read and its rewrite, and
+       the stored value survives.
+     - Drain against a demand-read correction.
+   * - ``top_dr04_last_large``
+     - DR-04: a checker flip on the 128th instruction of an epoch is retried at that
+       instruction, the epoch commits at the 127th, and nothing rolls back.
+     - Flag on the last instruction of a full epoch.
+   * - ``top_dr11_csr_large``
+     - DR-11: mstatus.MIE and mtvec of either core flipped mid-epoch. Each is a lockstep
+       mismatch and a rollback with no commit in between, and interrupts after it enter right.
+     - CSR flops of both cores.
+   * - ``top_dr11_ckpt_<build>``, ``top_dr11_vcopy_<build>``
+     - DR-11: every CSR word of the epoch checkpoint (``ERR_CKPT_WALK``) and of the verified
+       copy (``ERR_VCOPY_PARITY``, rollback) flipped just before the walker's visit. The
+       verified-copy test fails: the flip is kept with good parity.
+     - CSR entries of both copies.
 
 ``make campaign-uc1`` runs the full use-case-1 campaign outside CI: 200 runs of ten flips on each
 build against the fault-free streams of ``top_uc1_<build>``, with a summary line per build and
@@ -420,6 +469,7 @@ use-case-1 target, and use case 2 has escapes:
 The specification leaves two points open, and the tests follow the design where it chose:
 ``INJ_EVENT`` raises ``ERR_INJECT`` only while ``INJ_ENABLE`` is set, and the flag count of an
 instruction survives a rollback, so its next flag after the rollback is a hard fault at once.
+A retry that a rollback request overtakes before its rewind is counted in ``SYS.RETRIES``.
 The interface description says that a power-on reset leaves the TCM contents alone, while the
 TCM description clears both arrays after every reset. The power-on reset test follows the TCM
 description and loads the image again.
@@ -482,5 +532,5 @@ simulated.
 Not yet run
 -----------
 
-The full use-case-2 campaign has not been run to its end. The use-case-6 slew with upsets and
-the DR-07 race at the top level are not written either.
+The full use-case-2 campaign has not been run to its end. The use-case-6 slew with upsets is
+not written either, and the scrubber side of the DR-07 race is not raced at the top level.
