@@ -29,7 +29,6 @@
   longint rc_restart = -1;
   longint rc_retry_rewind = -1;
   tag_t rc_retry_tag;
-  longint rc_rollback_rewind = -1;
   longint rc_last_commit = -1;
   tag_t rc_last_commit_tag;
   longint rc_core_inj = -1;
@@ -50,7 +49,6 @@
         rc_phase = RC_ROLLBACK;
         rc_rollback_req = cycle;
       end
-      if (dut.rewind.valid && dut.rewind.rollback) rc_rollback_rewind = cycle;
       if (dut.rewind.valid && !dut.rewind.rollback) begin
         rc_retry_rewind = cycle;
         rc_retry_tag = dut.rewind.tag;
@@ -82,11 +80,7 @@
     return diff != '0 && !diff[TagW-1];
   endfunction
 
-  task automatic rc_wait_cycle(longint deadline);
-    while (cycle < deadline) @(posedge clk);
-  endtask
-
-  // Wait deadline the ladder may roll back again: running, a checkpoint, and a few commits since
+  // Wait until the ladder may roll back again: running, a checkpoint, and a few commits since
   task automatic rc_settle(int unsigned commits);
     int unsigned seen = 0;
     while (seen < commits || model.state != LADDER_RUN || !model.commit_since_rollback ||
@@ -127,7 +121,7 @@
     end
   endtask
 
-  // The checkpoint walker visits the same entry of both copies each cycle. Waiting deadline it has
+  // The checkpoint walker visits the same entry of both copies each cycle. Waiting until it has
   // just passed an entry gives a flip there a whole round before the walker meets it.
   task automatic rc_after_walker(int unsigned entry);
     logic [31:0] position;
@@ -185,9 +179,6 @@
     end
   endtask
 
-  // A rollback request while a retry runs: the flip is fired just ahead of the rollback-class
-  // event, so its flag starts a retry that the rollback overtakes. The flag is logged, only one
-  // restore goes out, and a retry that had already rewound stays counted.
   int unsigned rc_retries_dropped;
 
   // Into the arithmetic loop, where an ALU flip applies at once, away from the divisions and
@@ -201,6 +192,9 @@
     end
   endtask
 
+  // A rollback request while a retry runs: the flip is fired just ahead of the rollback-class
+  // event, so its flag starts a retry that the rollback overtakes. The flag is logged, only one
+  // restore goes out, and the dropped retry still counts in SYS.RETRIES.
   task automatic scn_rb_meet();
     int unsigned hits = 0;
     for (int attempt = 0; attempt < 8 && hits < 3; attempt++) begin
@@ -362,7 +356,6 @@
   task automatic scn_ckpt_restore();
     int unsigned entries[2] = '{RcEntryPc, RcEntryCsr0 + 4};
     foreach (entries[i]) begin
-      longint flip;
       longint restore_event = -1;
       longint commit_before;
       rc_settle(3);
@@ -371,7 +364,6 @@
       rc_after_walker(entries[i]);
       commit_before = rc_last_commit;
       host_write(SafInjFire, 32'h1);
-      flip = cycle;
       rc_rollback(RcEventFirst + i);
       begin
         longint limit = cycle + 400;
@@ -385,8 +377,7 @@
         end
       end
       model.raise(ERR_CKPT_RESTORE, 32'(tag_t'(rc_last_commit_tag + 1'b1)), 32'((1 << TagW) - 1), cycle);
-      rc_count_hit(restore_event >= 0 && rc_last_commit == commit_before && rc_phase == RC_ROLLBACK ||
-                   restore_event >= 0 && core_reset,
+      rc_count_hit(restore_event >= 0 && rc_last_commit == commit_before,
                    "epoch-checkpoint parity error at the rollback restore");
       wait (core_reset_fall.size() == i + 1);
     end
@@ -443,10 +434,8 @@
       rc_count_hit(ahb.fifo_pops == pops && !dut.loads_idle, "rollback while the device read is outstanding");
       rc_wait_rollback_req(start);
       begin
-        tag_t first_tag;
         logic [31:0] first_value;
         do @(posedge clk); while (!(dut.vret.valid && dut.vret.dev_read));
-        first_tag = dut.vret.tag;
         first_value = dut.vret.wdata.value;
         if (first_value != 32'hF1F0_0000 + pops) begin
           fail($sformatf("outstanding read: first device load after the rollback got %08h, the device gave %08h",
@@ -818,9 +807,6 @@
     end
   end
 
-  task automatic scn_sb_full();
-  endtask
-
   // DR-07 at the top: the program stores to a DTCM word with a single-bit error and loads it
   // after 0 to 15 nops, so the drain meets the load's correction rewrite. The flip is armed on
   // the next DTCM write, which is the program's first store to the word in each round.
@@ -911,7 +897,7 @@
       "dr11_csr": scn_dr11_csr();
       "dr11_ckpt": scn_dr11_ckpt();
       "dr11_vcopy": scn_dr11_vcopy();
-      "sb_full": scn_sb_full();
+      "sb_full": ;
       "tcm_race": scn_tcm_race();
       default: handled = 1'b0;
     endcase
