@@ -145,12 +145,14 @@
   endtask
 
   // Upsets during a rollback: an ALU flip that lands while the restore is under way and one
-  // that lands during the re-execution. Each must be retried once, after the rollback.
+  // that lands during the re-execution. Each must be retried once, after the rollback. The last
+  // round of the large build flips the checker.
   task automatic scn_rb_flip();
     for (int round = 0; round < 3; round++) begin
       longint start;
+      int unsigned target = (Build == BUILD_LARGE && round == 2) ? InjCoreChecker : InjCoreMain;
       rc_settle(3);
-      host_write(SafInjSel, inj_sel(InjCoreMain, int'(INJ_ALU), 4 + 7 * round, 0));
+      host_write(SafInjSel, inj_sel(target, int'(INJ_ALU), 4 + 7 * round, 0));
       start = cycle;
       rc_rollback(RcEventFirst + round);
       rc_wait_rollback_req(start);
@@ -164,7 +166,7 @@
       rc_wait_retry(rc_core_inj, "flip during the restore");
 
       rc_settle(3);
-      host_write(SafInjSel, inj_sel(InjCoreMain, int'(INJ_ALU), 9 + 5 * round, 0));
+      host_write(SafInjSel, inj_sel(target, int'(INJ_ALU), 9 + 5 * round, 0));
       rc_rollback(RcEventFirst + 16 + round);
       rc_wait_phase(RC_REEXEC);
       rc_wait_vrets(2);
