@@ -88,8 +88,8 @@ written yet (``planned``).
        rewrite is dropped if another write to the word was granted in between.
      - TCM test ``tcm_race``, the DR-07 assertions in ``dor_tcm``, the bounded check in
        ``formal/tcm`` (depth 18), and top-level ``top_tcm_race_<build>`` (whole-word and
-       byte drains granted between a demand read's correction and its rewrite). The scrubber
-       side is not raced at the top level.
+       byte drains granted between a demand read's correction and its rewrite) and
+       ``top_tcm_scrub_race_<build>`` (drains offered between a scrub read and its rewrite).
      - passes
    * - DR-08
      - A store patches the ITCM, then fence.i and a jump to the patched code. fence.i waited

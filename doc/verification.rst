@@ -339,6 +339,11 @@ Test plan
        nops. Whole-word and byte drains granted between the load's read and its rewrite, and
        the stored value survives.
      - Drain against a demand-read correction.
+   * - ``top_tcm_scrub_race_<build>``
+     - DR-07: the scrubber at one word a cycle comes by a DTCM word with a planted single-bit
+       error just as a store to it is released. Drains offered between the scrub read and its
+       rewrite, and the stored value survives.
+     - Drain against a scrub correction.
    * - ``top_dr04_last_large``
      - DR-04: a checker flip on the 128th instruction of an epoch is retried at that
        instruction, the epoch commits at the 127th, and nothing rolls back.
@@ -533,4 +538,4 @@ Not yet run
 -----------
 
 The full use-case-2 campaign has not been run to its end. The use-case-6 slew with upsets is
-not written either, and the scrubber side of the DR-07 race is not raced at the top level.
+not written either.

@@ -848,6 +848,67 @@
     end
   endtask
 
+  // DR-07 with the scrubber: the testbench names a DTCM word a little ahead of the scrubber,
+  // arms a flip of the program's first store to it, and releases the second store when the
+  // scrubber is a few words short of it, so that in some rounds the drain is offered between the
+  // scrub read and its rewrite.
+  localparam int unsigned CornerScrubRounds = 24;
+  localparam logic [31:0] CornerScrubTarget = 32'h8000_0084;
+  localparam int unsigned CornerScrubFirst = 1024;
+  localparam int unsigned CornerScrubLast = 6144;
+  localparam logic [31:0] CornerDtcmScrub = SysBase + 32'h01C;
+  localparam int unsigned CornerScrubLead = (Build == BUILD_LARGE) ? 16 : 12;
+  longint corner_scrub_at[logic [29:0]];
+  longint corner_ce_at[logic [29:0]];
+  logic [29:0] corner_raced_words[$];
+  int unsigned corner_scrub_races;
+  int unsigned corner_scrub_logged;
+
+  always @(posedge clk) begin
+    if (test_name == "tcm_scrub_race" && rst_n && por_done && !core_reset) begin
+      if (dut.u_dtcm.u_scrubber.req_o && dut.u_dtcm.u_scrubber.grant_i) begin
+        corner_scrub_at[30'(dut.u_dtcm.u_scrubber.word_o)] = cycle;
+      end
+      if (dut.err_events[ERR_TCM_CE].valid) begin
+        corner_corrections++;
+        corner_ce_at[30'((dut.err_events[ERR_TCM_CE].detail - DtcmBase) >> 2)] = cycle;
+        model.raise(ERR_TCM_CE, dut.err_events[ERR_TCM_CE].detail, '0, cycle);
+      end
+      // The drain may be granted at once or held behind the rewrite; either way it is offered
+      // while the correction of its word is under way
+      if (dut.dtcm_drain_req.valid && dut.dtcm_drain_req.write &&
+          corner_scrub_at.exists(dut.dtcm_drain_req.addr[31:2]) &&
+          cycle - corner_scrub_at[dut.dtcm_drain_req.addr[31:2]] inside {[1:2]} &&
+          (corner_raced_words.size() == 0 || corner_raced_words[$] != dut.dtcm_drain_req.addr[31:2])) begin
+        corner_raced_words.push_back(dut.dtcm_drain_req.addr[31:2]);
+        $display("tcm_scrub_race: drain to %08h offered %0d cycles after the scrub read of the word",
+                 dut.dtcm_drain_req.addr, cycle - corner_scrub_at[dut.dtcm_drain_req.addr[31:2]]);
+      end
+    end
+  end
+
+  function automatic int unsigned corner_scrub_word();
+    return 32'(dut.u_dtcm.u_scrubber.word_o);
+  endfunction
+
+  task automatic recovery_tcm_scrub_race();
+    for (int unsigned round = 1; round <= CornerScrubRounds; round++) begin
+      int unsigned target;
+      wait (ahb_write_index(MarkerAddr, 2 * round - 1) >= 0);
+      while (!(corner_scrub_word() inside {[CornerScrubFirst:CornerScrubLast - 500]})) @(posedge clk);
+      // The program polls about every ten cycles, so the word is moved by one from round to
+      // round to vary where the scrub read falls against the poll that sees the release
+      target = corner_scrub_word() + 300 + round % 10;
+      ahb.poke(CornerScrubTarget, DtcmBase + 4 * target);
+      host_write(SafInjSel, inj_sel(CornerInjDtcm, 0, (3 * round) % 32, 0));
+      host_write(SafInjFire, 32'h1);
+      ahb.poke(32'h8000_0080, 2 * round - 1);
+      wait (ahb_write_index(MarkerAddr, 2 * round) >= 0);
+      while (corner_scrub_word() != target - CornerScrubLead) @(posedge clk);
+      ahb.poke(32'h8000_0080, 2 * round);
+    end
+  endtask
+
   task automatic recovery_configure();
     case (test_name)
       "rb_flip", "replay_read", "irq_reexec", "dr04_last": corner_planned = 6;
@@ -879,6 +940,11 @@
         host_write(SafInjEnable, 32'h1);
         host_write(CornerSbWatermark, 32'd15);
       end
+      "tcm_scrub_race": begin
+        host_write(SafInjEnable, 32'h1);
+        host_write(CornerSbWatermark, 32'd15);
+        host_write(CornerDtcmScrub, 32'd1);
+      end
       default: ;
     endcase
   endtask
@@ -901,6 +967,7 @@
       "dr11_vcopy": recovery_dr11_vcopy();
       "sb_full": ;
       "tcm_race": recovery_tcm_race();
+      "tcm_scrub_race": recovery_tcm_scrub_race();
       default: handled = 1'b0;
     endcase
   endtask
@@ -947,6 +1014,19 @@
                  corner_full_lagging, corner_store_commits);
         if (corner_full_lagging == 0) fail("the store buffer never filled while verification lagged");
         if (corner_store_commits == 0) fail("no epoch closed at a store");
+      end
+      "tcm_scrub_race": begin
+        // The scrub read found the planted error, since nothing read the word after the plant;
+        // whether the dropped rewrite still logs ERR_TCM_CE is reported, not checked
+        foreach (corner_raced_words[i]) begin
+          logic [29:0] word = corner_raced_words[i];
+          corner_scrub_races++;
+          if (corner_ce_at.exists(word) && corner_ce_at[word] >= corner_scrub_at[word]) corner_scrub_logged++;
+        end
+        corner_finish_common();
+        $display("MEASURE tcm_scrub_race: %0d of %0d rounds with the drain offered between the scrub read and its rewrite (%0d of them logged ERR_TCM_CE), %0d corrected reads",
+                 corner_scrub_races, CornerScrubRounds, corner_scrub_logged, corner_corrections);
+        if (corner_scrub_races == 0) fail("no drain met a scrub correction");
       end
       "tcm_race": begin
         corner_finish_common();
