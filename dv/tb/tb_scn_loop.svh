@@ -1,20 +1,151 @@
 // Closed loop with upsets
 
+  // Upsets come at random gaps of 1 to 19,999 cycles, one per 10,000 cycles on average, from
+  // the start of the cores to the end of the program. The end attitude is taken at a fixed
+  // plant step after the program has ended, so runs of different length compare at one time.
+  localparam int unsigned LoopMeanGap = 10_000;
+  localparam int unsigned LoopEndStep = 950;
+  localparam real LoopToleranceDeg = 0.01;
+
+  typedef enum int unsigned {
+    UPSET_ALU,
+    UPSET_SHIFT,
+    UPSET_MUL,
+    UPSET_DIV,
+    UPSET_REGFILE,
+    UPSET_FLOP,
+    NumUpsetKinds
+  } loop_upset_e;
+
+  bit loop_fault_free;
+  int unsigned loop_upsets[NumUpsetKinds];
+  int unsigned loop_upset_total;
+  real loop_end_q[4];
+  int unsigned loop_end_step;
+  longint loop_mailbox_step = -1;
+
+  function automatic bit loop_test();
+    return test_name == "loop";
+  endfunction
+
   task automatic loop_configure();
-    case (test_name)
-      default: ;
-    endcase
+    if (!loop_test()) return;
+    loop_fault_free = $test$plusargs("fault_free");
+    ends_by_testbench = 1'b1;
+    if (!closed_loop) fail("the loop test needs +plant");
+    host_write(SafInjEnable, 32'h1);
+  endtask
+
+  // Error events into the recovery model, as in the use-case-2 runs: the model follows what the
+  // safety manager saw and predicts the ladder and the fault log from it
+  always @(posedge clk) begin
+    if (loop_test() && rst_n && por_done && scoreboard.enable && !core_reset) begin
+      for (int s = 0; s < NumErrSrc; s++) begin
+        if (dut.err_events[s].valid && err_src_e'(s) != ERR_RESIDUE) begin
+          model.raise(err_src_e'(s), dut.err_events[s].detail, '1, cycle);
+        end
+      end
+    end
+  end
+
+  task automatic loop_upset();
+    int unsigned core_limit = (Build == BUILD_LARGE) ? 1 : 0;
+    int unsigned core = $urandom_range(core_limit);
+    loop_upset_e kind = loop_upset_e'($urandom_range(NumUpsetKinds - 1));
+    inj_unit_e units[UPSET_REGFILE+1] = '{INJ_ALU, INJ_SHIFT, INJ_MUL, INJ_DIV, INJ_REGFILE};
+    string flop;
+    int unsigned bit_index;
+
+    if (kind == UPSET_FLOP) begin
+      @(negedge clk);
+      flip_flop(core, $urandom_range(Uc2Flops - 1), $urandom(), flop, bit_index);
+    end else begin
+      fire_injection(inj_sel((core == 0) ? InjCoreMain : InjCoreChecker, int'(units[kind]), $urandom_range(33), $urandom_range(31, 1)));
+    end
+    loop_upsets[kind]++;
+    loop_upset_total++;
+  endtask
+
+  task automatic loop_upsets_until_end();
+    forever begin
+      repeat ($urandom_range(2 * LoopMeanGap - 1, 1)) @(posedge clk);
+      if (ahb.mailbox_written) break;
+      loop_upset();
+    end
   endtask
 
   task automatic loop_run(output bit handled);
     handled = 1'b1;
-    case (test_name)
-      default: handled = 1'b0;
-    endcase
+    if (!loop_test()) begin
+      handled = 1'b0;
+      return;
+    end
+    if (!loop_fault_free) begin
+      fork
+        loop_upsets_until_end();
+      join_none
+    end
+    wait (ahb.mailbox_written);
+    loop_mailbox_step = plant.steps;
+    if (plant.steps >= LoopEndStep) fail($sformatf("program ended at plant step %0d, after the comparison point %0d", plant.steps, LoopEndStep));
+    wait (plant.steps >= LoopEndStep);
+    loop_end_q = plant.q;
+    loop_end_step = plant.steps;
+    run_done = 1'b1;
   endtask
 
+  task automatic loop_write_attitude(string path);
+    int fd = $fopen(path, "w");
+    if (fd == 0) $fatal(1, "cannot write %s", path);
+    $fdisplay(fd, "%0d %.15f %.15f %.15f %.15f", loop_end_step, loop_end_q[0], loop_end_q[1],
+              loop_end_q[2], loop_end_q[3]);
+    $fclose(fd);
+  endtask
+
+  // Angle between the end attitude and the fault-free one, or -1 when that cannot be read
+  function automatic real loop_deviation(string path);
+    int fd = $fopen(path, "r");
+    int step;
+    real golden[4];
+    if (fd == 0) begin
+      fail($sformatf("no fault-free end attitude in %s", path));
+      return -1.0;
+    end
+    if ($fscanf(fd, "%d %f %f %f %f", step, golden[0], golden[1], golden[2], golden[3]) != 5) begin
+      $fclose(fd);
+      fail($sformatf("unreadable fault-free end attitude in %s", path));
+      return -1.0;
+    end
+    $fclose(fd);
+    if (step != int'(loop_end_step)) begin
+      fail($sformatf("end attitude taken at plant step %0d, the fault-free one at %0d", loop_end_step, step));
+      return -1.0;
+    end
+    return plant.angle_to(golden);
+  endfunction
+
   task automatic loop_finish();
-    case (test_name)
-      default: ;
-    endcase
+    log_entry_t entries[$];
+    string path;
+    real deviation = -1.0;
+    if (!loop_test()) return;
+    $display("MEASURE uc6 upsets: %0d in all, %0d ALU, %0d shifter, %0d multiplier, %0d divider, %0d register file, %0d core flops; %0d retries, %0d rollbacks, %0d core resets",
+             loop_upset_total, loop_upsets[UPSET_ALU], loop_upsets[UPSET_SHIFT], loop_upsets[UPSET_MUL],
+             loop_upsets[UPSET_DIV], loop_upsets[UPSET_REGFILE], loop_upsets[UPSET_FLOP],
+             model.retries, rollbacks_seen, core_resets_seen);
+    if ($value$plusargs("attitude_out=%s", path)) loop_write_attitude(path);
+    if ($value$plusargs("attitude_in=%s", path)) begin
+      deviation = loop_deviation(path);
+      if (deviation >= 0.0) begin
+        $display("MEASURE uc6: end attitude %0.6f deg from the fault-free run at plant step %0d (target %0.2f deg), program ended at step %0d",
+                 deviation, loop_end_step, LoopToleranceDeg, loop_mailbox_step);
+        if (deviation > LoopToleranceDeg) begin
+          fail($sformatf("end attitude %0.6f deg from the fault-free run, more than %0.2f deg", deviation, LoopToleranceDeg));
+        end
+      end
+    end else if (!loop_fault_free) begin
+      fail("upsets without +attitude_in to compare with");
+    end
+    check_wheel_streams();
+    check_fault_log(entries);
   endtask

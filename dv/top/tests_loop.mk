@@ -1,0 +1,48 @@
+# Use case 6: the slew of the control law against the plant with one upset per 10,000 cycles on
+# average. A fault-free run of each build writes its end attitude, and every run with upsets
+# must end within 0.01 degree of it.
+# This file is read ahead of dv/top/unit.mk, so it sets up what it needs itself
+include sw/sw.mk
+UC6_DIR := $(BUILD_DIR)/top
+UC6_BUILDS := large small
+UC6_PROGRAM := $(SW_DIR)/control_law/control_law.hex
+UC6_ARGS := +test=loop +plant +max_cycles=800000
+
+define top_uc6_test
+$(UC6_DIR)/uc6_$(1)/golden.txt: $(UC6_PROGRAM)
+	$$(call sim_run,dv/top/tb_$(1).f,tb_dcls_top,1,+prog=$$< $(UC6_ARGS) +fault_free +attitude_out=$$@,$(UC6_DIR)/uc6_$(1)/golden)
+
+TESTS += top_uc6_$(1)
+test-top_uc6_$(1): $(UC6_PROGRAM) $(UC6_DIR)/uc6_$(1)/golden.txt
+	$$(call sim_run,dv/top/tb_$(1).f,tb_dcls_top,1,+prog=$$< $(UC6_ARGS) +attitude_in=$(UC6_DIR)/uc6_$(1)/golden.txt,$(UC6_DIR)/uc6_$(1)/ci)
+endef
+$(foreach b,$(UC6_BUILDS),$(eval $(call top_uc6_test,$(b))))
+
+# The campaign, outside CI: 30 seeds on each build. The figure of a build is the largest
+# deviation over its runs.
+UC6_RUNS := $(shell seq 1 30)
+define uc6_campaign_run
+.PHONY: uc6-run-$(1)-$(2)
+uc6-run-$(1)-$(2): $(UC6_PROGRAM) $(UC6_DIR)/uc6_$(1)/golden.txt
+	$$(call sim_run,dv/top/tb_$(1).f,tb_dcls_top,$(2),+prog=$(UC6_PROGRAM) $(UC6_ARGS) +attitude_in=$(UC6_DIR)/uc6_$(1)/golden.txt,$(UC6_DIR)/uc6_campaign_$(1)/run_$(2))
+endef
+$(foreach b,$(UC6_BUILDS),$(foreach run,$(UC6_RUNS),$(eval $(call uc6_campaign_run,$(b),$(run)))))
+
+.PHONY: campaign-uc6 uc6-campaign-runs
+uc6-campaign-runs: $(foreach b,$(UC6_BUILDS),$(foreach run,$(UC6_RUNS),uc6-run-$(b)-$(run)))
+
+# A run without a deviation line counts as failed, never as zero
+campaign-uc6:
+	-@$(MAKE) --no-print-directory -k uc6-campaign-runs
+	@for b in $(UC6_BUILDS); do \
+	  for log in $(UC6_DIR)/uc6_campaign_$$b/run_*/sim.log; do \
+	    grep -h '^MEASURE uc6 upsets' $$log | tr -d ',;' | awk '{ print "upsets", $$4, $$21, $$23, $$25 }'; \
+	    grep -h '^MEASURE uc6: end attitude' $$log | awk '{ print "deviation", $$5 }'; \
+	  done | awk -v build=$$b -v runs=$(words $(UC6_RUNS)) \
+	    '$$1 == "upsets" { upsets += $$2; retries += $$3; rollbacks += $$4; resets += $$5 } \
+	     $$1 == "deviation" { n++; if ($$2 > worst) worst = $$2; total += $$2 } \
+	     END { printf "MEASURE campaign-uc6 %s: %d of %d runs compared, %d upsets, %d retries, %d rollbacks, %d core resets, end attitude mean %.6f worst %.6f deg from the fault-free run (target 0.01)\n", \
+	           build, n, runs, upsets, retries, rollbacks, resets, n ? total / n : 0, worst }'; \
+	  echo "$$b: $$(grep -L '^TEST PASSED' $(UC6_DIR)/uc6_campaign_$$b/run_*/sim.log | wc -l) runs failed"; \
+	done
+	@! grep -L '^TEST PASSED' $(UC6_DIR)/uc6_campaign_*/run_*/sim.log | grep -q .
