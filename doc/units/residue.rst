@@ -83,6 +83,13 @@ SLTU return 0 or 1 with that value as its residue. ``dor_res_add`` is the same
 adder for load and store addresses and the next PC. An immediate or PC operand
 is given its residue by ``dor_res_gen`` in the pipeline.
 
+Every checked result carries its own correct residue, so a fault that makes the
+result select pick another operation (XOR in place of OR, say) would pass every
+residue check. The operation codes of ``alu_op_e`` therefore have even parity
+(ADD is 0000, SUB 0011, XOR 0101 and so on), and the ALU flags any code of odd
+parity. A single stuck or flipped bit of ``op_i``, or of the operation field in
+the EX stage register, then raises ``err_o``.
+
 Logic operations
 ----------------
 
@@ -266,7 +273,8 @@ definition. Flips are free one-hot masks. A harness checks:
 * a flip of one bit of an internal value fed to the unit's ``_chk`` module is
   flagged: any of the three logic forms, the shift result or the shifted-out
   bits, either product half, and the quotient or remainder magnitude before
-  the fix-up.
+  the fix-up;
+* a flip of any single bit of the ALU's operation code is flagged.
 
 =========  =================  ==========================  =================
 Harness    Unit               Method                      Run time

@@ -13,7 +13,8 @@ module fv_alu #(
   input logic                  [W+1:0] b_flip_i,
   input logic                  [W+1:0] result_flip_i,
   input logic                  [W-1:0] form_flip_i,
-  input logic                  [  1:0] form_sel_i
+  input logic                  [  1:0] form_sel_i,
+  input logic                  [  3:0] op_flip_i
 );
 
   import dor_core_pkg::*;
@@ -35,6 +36,9 @@ module fv_alu #(
   logic b_flip_err;
   logic result_flip_err;
   logic form_flip_err;
+  logic [W+1:0] unused_op_result;
+  cmp_t unused_cmp_op;
+  logic op_flip_err;
   logic [1:0] unused_res_x;
   logic [1:0] unused_res_n;
   logic [1:0] unused_res_o;
@@ -51,6 +55,7 @@ module fv_alu #(
   `FV_ASSUME(BFlipOneHot, `FV_ONEHOT(b_flip_i))
   `FV_ASSUME(ResultFlipOneHot, `FV_ONEHOT(result_flip_i))
   `FV_ASSUME(FormFlipOneHot, `FV_ONEHOT(form_flip_i))
+  `FV_ASSUME(OpFlipOneHot, `FV_ONEHOT(op_flip_i))
 
   dor_alu #(
     .W(W)
@@ -137,5 +142,19 @@ module fv_alu #(
   );
 
   `FV_ASSERT(FormFlipFlagged, form_flip_err)
+
+  // A flip on the operation code
+  dor_alu #(
+    .W(W)
+  ) u_op_flip (
+    .op_i    (alu_op_e'(op_i ^ op_flip_i)),
+    .a_i     (a_word),
+    .b_i     (b_word),
+    .result_o(unused_op_result),
+    .cmp_o   (unused_cmp_op),
+    .err_o   (op_flip_err)
+  );
+
+  `FV_ASSERT(OpFlipFlagged, op_flip_err)
 
 endmodule

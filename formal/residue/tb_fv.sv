@@ -49,6 +49,8 @@ module tb_fv;
   logic [W+1:0] alu_result_flip;
   logic [W-1:0] alu_form_flip;
   logic [1:0] alu_form_sel;
+  logic [3:0] alu_op_flip;
+  alu_op_e alu_ops[8] = '{ALU_ADD, ALU_SUB, ALU_XOR, ALU_OR, ALU_AND, ALU_SLT, ALU_SLTU, ALU_PASS_B};
 
   shift_op_e shift_op;
   logic [W+1:0] shift_a_flip;
@@ -93,7 +95,8 @@ module tb_fv;
 
   // Inputs change away from the sampling edge
   always @(negedge clk) begin
-    alu_op <= alu_op_e'($urandom_range(7));
+    alu_op <= alu_ops[$urandom_range(7)];
+    alu_op_flip <= 4'(1) << $urandom_range(3);
     alu_a_flip <= flip_word();
     alu_b_flip <= flip_word();
     alu_result_flip <= flip_word();
@@ -143,7 +146,8 @@ module tb_fv;
     .b_flip_i     (alu_b_flip),
     .result_flip_i(alu_result_flip),
     .form_flip_i  (alu_form_flip),
-    .form_sel_i   (alu_form_sel)
+    .form_sel_i   (alu_form_sel),
+    .op_flip_i    (alu_op_flip)
   );
 
   fv_shift #(

@@ -1,7 +1,8 @@
 // Integer ALU with mod-3 residue checking. We run the adder, the subtractor and all three
 // logic forms on every operation and check each of them, so a fault anywhere in the unit is
 // flagged whatever the opcode. Compares and SLT/SLTU come from the checked subtractor, and
-// the result leaves with its predicted residue.
+// the result leaves with its predicted residue. The operation codes have even parity, so a
+// fault on the operation input that would pick another checked result is flagged as well.
 `include "dor_assert.svh"
 
 module dor_alu #(
@@ -27,6 +28,7 @@ module dor_alu #(
 
   logic a_err;
   logic b_err;
+  logic op_err;
 
   logic [W-1:0] sum;
   logic unused_sum_carry;
@@ -65,6 +67,9 @@ module dor_alu #(
     .word_i(b_i),
     .err_o (b_err)
   );
+
+  // Operation code check
+  assign op_err = ^op_i;
 
   // Adder and subtractor
   dor_res_addsub #(
@@ -139,7 +144,7 @@ module dor_alu #(
     if (op_i == ALU_PASS_B) begin
       err_o = b_err;
     end else begin
-      err_o = a_err | b_err | add_err | sub_err | logic_err;
+      err_o = a_err | b_err | add_err | sub_err | logic_err | op_err;
     end
   end
 

@@ -1,15 +1,17 @@
 // Core-internal operation codes shared by the pipeline and its functional units
 package dor_core_pkg;
 
+  // Every ALU code has even parity, so a single bit upset or stuck line on the way to the ALU
+  // gives an odd code, which the ALU flags
   typedef enum logic [3:0] {
-    ALU_ADD = 4'd0,
-    ALU_SUB = 4'd1,
-    ALU_XOR = 4'd2,
-    ALU_OR = 4'd3,
-    ALU_AND = 4'd4,
-    ALU_SLT = 4'd5,
-    ALU_SLTU = 4'd6,
-    ALU_PASS_B = 4'd7  // lui, csr write data
+    ALU_ADD = 4'b0000,
+    ALU_SUB = 4'b0011,
+    ALU_XOR = 4'b0101,
+    ALU_OR = 4'b0110,
+    ALU_AND = 4'b1001,
+    ALU_SLT = 4'b1010,
+    ALU_SLTU = 4'b1100,
+    ALU_PASS_B = 4'b1111  // lui, csr write data
   } alu_op_e;
 
   typedef enum logic [1:0] {
