@@ -15,8 +15,15 @@ RES_W = 2
 WORD_MASK = (1 << W) - 1
 REQUIRED_RATIO = 0.97
 
-ALU_OPS = {"add": 0, "sub": 1, "xor": 2, "or": 3, "and": 4, "slt": 5, "sltu": 6, "pass_b": 7}
+# Codes of dor_core_pkg. A mismatch with the RTL shows up as a failed fault-free check.
+ALU_OPS = {"add": 0b0000, "sub": 0b0011, "xor": 0b0101, "or": 0b0110, "and": 0b1001,
+           "slt": 0b1010, "sltu": 0b1100, "pass_b": 0b1111}
+SHIFT_OPS = {"sll": 0, "srl": 1, "sra": 2}
 MUL_OPS = {"mul": 0, "mulh": 1, "mulhsu": 2, "mulhu": 3}
+DIV_OPS = {"div": 0, "divu": 1, "rem": 2, "remu": 3}
+
+# The divider answers 20 cycles after its start; a faulty one gets twice that
+DIV_CYCLES = 40
 
 
 # Liberty cells as kyupy primitives
@@ -222,18 +229,26 @@ def alu_reference(op, a, b):
     diff = (a - b) & WORD_MASK
     lt = int(to_signed(a) < to_signed(b))
     ltu = int(a < b)
-    results = [
-        (a + b) & WORD_MASK,
-        diff,
-        a ^ b,
-        a | b,
-        a & b,
-        lt,
-        ltu,
-        b,
-    ]
+    results = {
+        ALU_OPS["add"]: (a + b) & WORD_MASK,
+        ALU_OPS["sub"]: diff,
+        ALU_OPS["xor"]: a ^ b,
+        ALU_OPS["or"]: a | b,
+        ALU_OPS["and"]: a & b,
+        ALU_OPS["slt"]: lt,
+        ALU_OPS["sltu"]: ltu,
+        ALU_OPS["pass_b"]: b,
+    }
     cmp_bits = (int(a == b) << 2) | (lt << 1) | ltu
     return results[op], cmp_bits
+
+
+def shift_reference(op, a, amount):
+    if op == SHIFT_OPS["sll"]:
+        return (a << amount) & WORD_MASK
+    if op == SHIFT_OPS["srl"]:
+        return a >> amount
+    return (to_signed(a) >> amount) & WORD_MASK
 
 
 def mul_reference(op, a, b):
@@ -241,6 +256,22 @@ def mul_reference(op, a, b):
     signed_b = to_signed(b) if op == MUL_OPS["mulh"] else b
     product = (signed_a * signed_b) & ((1 << (2 * W)) - 1)
     return product & WORD_MASK if op == MUL_OPS["mul"] else product >> W
+
+
+def div_reference(op, a, b):
+    signed = op in (DIV_OPS["div"], DIV_OPS["rem"])
+    remainder = op in (DIV_OPS["rem"], DIV_OPS["remu"])
+    n = to_signed(a) if signed else a
+    d = to_signed(b) if signed else b
+    if d == 0:
+        return a if remainder else WORD_MASK
+    if signed and n == -(1 << (W - 1)) and d == -1:
+        return 0 if remainder else a
+    quotient = abs(n) // abs(d)
+    if (n < 0) != (d < 0):
+        quotient = -quotient
+    value = n - quotient * d if remainder else quotient
+    return value & WORD_MASK
 
 
 def word(value):
@@ -262,6 +293,7 @@ class Harness:
             self.ports[node.name] = position
         self.state = list(range(len(circuit.io_nodes), len(circuit.s_nodes)))
         self.nbytes = self.sim.s.shape[-1]
+        self.packed = {}
 
     def pack(self, bits):
         packed = np.packbits(np.asarray(bits, dtype=np.uint8), bitorder="little")
@@ -273,10 +305,21 @@ class Harness:
         return np.unpackbits(packed, bitorder="little")[: self.count].astype(bool)
 
     def set_bus(self, name, width, values):
-        values = np.asarray(values, dtype=object)
-        for bit in range(width):
-            bits = [(int(v) >> bit) & 1 for v in values]
-            self.set_port("%s[%d]" % (name, bit) if width > 1 else name, bits)
+        # Stimulus is packed once per list of values, since it is applied for every fault
+        cached = self.packed.get((name, id(values)))
+        if cached is None:
+            numbers = np.asarray([int(v) for v in values], dtype=np.uint64)
+            rows = []
+            for bit in range(width):
+                port = "%s[%d]" % (name, bit) if width > 1 else name
+                if port not in self.ports:
+                    raise KeyError("netlist has no port %s" % port)
+                bits = ((numbers >> np.uint64(bit)) & np.uint64(1)).astype(np.uint8)
+                rows.append((self.ports[port], self.pack(bits)))
+            cached = (values, rows)
+            self.packed[(name, id(values))] = cached
+        for position, packed in cached[1]:
+            self.sim.s[0, position, 0] = packed
 
     def set_port(self, name, bits):
         if name not in self.ports:
@@ -284,10 +327,10 @@ class Harness:
         self.sim.s[0, self.ports[name], 0] = self.pack(bits)
 
     def get_bus(self, name, width):
-        values = np.zeros(self.count, dtype=object)
+        values = np.zeros(self.count, dtype=np.uint64)
         for bit in range(width):
             port = "%s[%d]" % (name, bit) if width > 1 else name
-            values += self.unpack(self.sim.s[1, self.ports[port], 0]).astype(object) << bit
+            values |= self.unpack(self.sim.s[1, self.ports[port], 0]).astype(np.uint64) << np.uint64(bit)
         return values
 
     def propagate(self, fault):
@@ -301,19 +344,17 @@ class Harness:
         self.sim.c_to_s()
 
 
-class AluRun:
-    inputs = (("op_i", 4), ("a_i", W + RES_W), ("b_i", W + RES_W))
+class CombRun:
+    """Combinational unit: every vector in one pass. Ports are (name, width, vector field)."""
 
-    def __init__(self, circuit, vectors):
+    def __init__(self, circuit, vectors, ports, has_cmp):
         self.harness = Harness(circuit, vectors)
-        self.stimulus = {
-            "op_i": [v[0] for v in vectors],
-            "a_i": [word(v[1]) for v in vectors],
-            "b_i": [word(v[2]) for v in vectors],
-        }
+        self.ports = ports
+        self.has_cmp = has_cmp
+        self.stimulus = {name: [encode(v) for v in vectors] for name, _, encode in ports}
 
     def apply(self, forced_port=None):
-        for name, width in self.inputs:
+        for name, width, _ in self.ports:
             self.harness.set_bus(name, width, self.stimulus[name])
         if forced_port is not None:
             port, value = forced_port
@@ -322,47 +363,43 @@ class AluRun:
     def run(self, fault=None, forced_port=None):
         self.apply(forced_port)
         self.harness.propagate(fault)
-        result = self.harness.get_bus("result_o", W + RES_W)
+        count = self.harness.count
         return {
-            "result": result,
-            "cmp": self.harness.get_bus("cmp_o", 3),
+            "result": self.harness.get_bus("result_o", W + RES_W),
+            "cmp": self.harness.get_bus("cmp_o", 3) if self.has_cmp else np.zeros(count, dtype=np.uint64),
             "err": self.harness.get_bus("err_o", 1),
-            "valid": np.ones(self.harness.count, dtype=bool),
+            "valid": np.ones(count, dtype=bool),
         }
 
 
-class MulRun:
-    """Two cycles per vector: the first loads the stage registers from the operands on top of
-    the fault-free state of the previous vector, the second reads the product stage."""
+def alu_run(circuit, vectors):
+    ports = (("op_i", 4, lambda v: v[0]), ("a_i", W + RES_W, lambda v: word(v[1])),
+             ("b_i", W + RES_W, lambda v: word(v[2])))
+    return CombRun(circuit, vectors, ports, True)
+
+
+def shift_run(circuit, vectors):
+    ports = (("op_i", 2, lambda v: v[0]), ("a_i", W + RES_W, lambda v: word(v[1])),
+             ("shamt_i", 5, lambda v: v[2]))
+    return CombRun(circuit, vectors, ports, False)
+
+
+class SeqRun:
+    """Clocked unit. The stage registers are pseudo inputs and outputs of the netlist, so one
+    cycle is one pass that loads the state, applies the inputs and reads the next state."""
+
+    widths = {"a_i": W + RES_W, "b_i": W + RES_W, "op_i": 2}
 
     def __init__(self, circuit, vectors):
         self.harness = Harness(circuit, vectors)
-        self.vectors = vectors
-        count = len(vectors)
-        self.load = {
-            "op_i": [v[0] for v in vectors],
-            "a_i": [word(v[1]) for v in vectors],
-            "b_i": [word(v[2]) for v in vectors],
-            "valid_i": [1] * count,
-            "hold_i": [0] * count,
-            "flush_i": [0] * count,
-            "rst_ni": [1] * count,
-            "clk_i": [0] * count,
-        }
-        self.drain = dict(self.load, valid_i=[0] * count)
-        self.previous_state = None
-        good = self.cycle(self.load, None, None, None)
-        # Shift the fault-free stage state by one vector: vector k starts from vector k-1
-        self.previous_state = np.roll(good, 1, axis=-1)
-        self.previous_state[:, 0] = 0
+        self.count = len(vectors)
 
     def set_inputs(self, values, forced_port):
         for name, bits in values.items():
-            width = W + RES_W if name in ("a_i", "b_i") else (2 if name == "op_i" else 1)
-            self.harness.set_bus(name, width, bits)
+            self.harness.set_bus(name, self.widths.get(name, 1), bits)
         if forced_port is not None:
             port, value = forced_port
-            self.harness.set_port(port, [value] * self.harness.count)
+            self.harness.set_port(port, [value] * self.count)
 
     def cycle(self, values, state, fault, forced_port):
         sim = self.harness.sim
@@ -373,20 +410,82 @@ class MulRun:
         return self.unpack_state(sim.s[1, self.harness.state, 0])
 
     def pack_state(self, state):
-        return np.stack([self.harness.pack(row) for row in state])
+        packed = np.packbits(state.astype(np.uint8), axis=-1, bitorder="little")
+        out = np.zeros((state.shape[0], self.harness.nbytes), dtype=np.uint8)
+        out[:, : packed.shape[-1]] = packed
+        return out
 
     def unpack_state(self, packed):
-        return np.stack([self.harness.unpack(row) for row in packed])
+        return np.unpackbits(packed, axis=-1, bitorder="little")[:, : self.count].astype(bool)
+
+    def operands(self, vectors):
+        return {
+            "op_i": [v[0] for v in vectors],
+            "a_i": [word(v[1]) for v in vectors],
+            "b_i": [word(v[2]) for v in vectors],
+            "rst_ni": [1] * len(vectors),
+            "clk_i": [0] * len(vectors),
+        }
+
+
+class MulRun(SeqRun):
+    """Two cycles per vector: the first loads the stage registers from the operands on top of
+    the fault-free state of the previous vector, the second reads the product stage."""
+
+    def __init__(self, circuit, vectors):
+        super().__init__(circuit, vectors)
+        count = len(vectors)
+        self.load = dict(self.operands(vectors), valid_i=[1] * count, hold_i=[0] * count,
+                         flush_i=[0] * count)
+        self.drain = dict(self.load, valid_i=[0] * count)
+        self.previous_state = None
+        good = self.cycle(self.load, None, None, None)
+        # Shift the fault-free stage state by one vector: vector k starts from vector k-1
+        self.previous_state = np.roll(good, 1, axis=-1)
+        self.previous_state[:, 0] = 0
 
     def run(self, fault=None, forced_port=None):
         loaded = self.cycle(self.load, self.previous_state, fault, forced_port)
         self.cycle(self.drain, loaded, fault, forced_port)
         return {
             "result": self.harness.get_bus("result_o", W + RES_W),
-            "cmp": np.zeros(self.harness.count, dtype=object),
+            "cmp": np.zeros(self.count, dtype=np.uint64),
             "err": self.harness.get_bus("err_o", 1),
             "valid": self.harness.get_bus("valid_o", 1).astype(bool),
         }
+
+
+class DivRun(SeqRun):
+    """From the reset state, start_i in the first cycle with the operands held, as the core
+    holds them, then cycles until done_o. Each vector is read in its first done cycle; a vector
+    that never sees done_o within DIV_CYCLES counts as a hang."""
+
+    def __init__(self, circuit, vectors):
+        super().__init__(circuit, vectors)
+        count = len(vectors)
+        self.start = dict(self.operands(vectors), start_i=[1] * count, flush_i=[0] * count)
+        self.step = dict(self.start, start_i=[0] * count)
+        self.state_width = len(self.harness.state)
+
+    def run(self, fault=None, forced_port=None):
+        state = np.zeros((self.state_width, self.count), dtype=bool)
+        result = np.zeros(self.count, dtype=np.uint64)
+        err = np.zeros(self.count, dtype=np.uint64)
+        done = np.zeros(self.count, dtype=bool)
+        for cycle in range(DIV_CYCLES):
+            state = self.cycle(self.start if cycle == 0 else self.step, state, fault, forced_port)
+            now = self.harness.get_bus("done_o", 1).astype(bool) & ~done
+            if now.any():
+                result[now] = self.harness.get_bus("result_o", W + RES_W)[now]
+                err[now] = self.harness.get_bus("err_o", 1)[now]
+                done |= now
+            if done.all():
+                break
+        return {"result": result, "cmp": np.zeros(self.count, dtype=np.uint64), "err": err,
+                "valid": np.ones(self.count, dtype=bool), "hang": ~done}
+
+
+RUNNERS = {"alu": alu_run, "shift": shift_run, "mul": MulRun, "div": DivRun}
 
 
 # Fault classification
@@ -396,12 +495,19 @@ _worker = {}
 
 def init_worker(unit, netlist, liberty, vectors):
     circuit, _, _ = load_netlist(netlist, liberty)
-    run = AluRun(circuit, vectors) if unit == "alu" else MulRun(circuit, vectors)
+    run = RUNNERS[unit](circuit, vectors)
     _worker["run"] = run
     _worker["good"] = run.run()
 
 
+def residue_off(results):
+    return (results & np.uint64(3)) != ((results >> np.uint64(RES_W)) % np.uint64(3))
+
+
 def classify(fault):
+    """A wrong value counts as flagged before commit when the unit raises err_o on it or when
+    its residue does not match it, which the writeback result check flags before the value is
+    written. A hang has no value to check."""
     kind, site, value = fault
     run = _worker["run"]
     good = _worker["good"]
@@ -410,20 +516,20 @@ def classify(fault):
     else:
         seen = run.run(forced_port=(site, value))
     observed = good["valid"]
-    value_diff = ((seen["result"] >> RES_W) != (good["result"] >> RES_W)) & observed
+    hang = seen.get("hang", np.zeros(len(observed), dtype=bool)) & observed
+    shift = np.uint64(RES_W)
+    value_diff = ((seen["result"] >> shift) != (good["result"] >> shift)) & observed & ~hang
     other_diff = ((seen["result"] != good["result"]) | (seen["cmp"] != good["cmp"])) & observed
-    flagged = value_diff & (seen["err"] == 1)
-    # A wrong value whose outgoing residue does not match it fails the next operand check
-    residue_off = np.array(
-        [int(r) & 3 != (int(r) >> RES_W) % 3 for r in seen["result"]], dtype=bool
-    )
-    caught_later = value_diff & ((seen["err"] == 1) | residue_off)
+    own = value_diff & (seen["err"] == 1)
+    flagged = value_diff & ((seen["err"] == 1) | residue_off(seen["result"]))
     return {
-        "visible": bool(value_diff.any()),
+        "visible": bool(value_diff.any() or hang.any()),
+        "own": bool(own.any()),
         "flagged": bool(flagged.any()),
-        "caught_later": bool(caught_later.any()),
-        "other_only": bool(other_diff.any() and not value_diff.any()),
-        "false_alarm": bool(((seen["err"] == 1) & ~value_diff & observed).any()),
+        "every": bool(value_diff.any() and (flagged == value_diff).all() and not hang.any()),
+        "hang": bool(hang.any()),
+        "other_only": bool(other_diff.any() and not value_diff.any() and not hang.any()),
+        "false_alarm": bool(((seen["err"] == 1) & ~value_diff & observed & ~hang).any()),
     }
 
 
@@ -437,31 +543,40 @@ def fault_list(circuit, fault_lines):
     return faults
 
 
+def expected_result(unit, vector):
+    op, a, b = vector
+    if unit == "alu":
+        return alu_reference(op, a, b)
+    if unit == "shift":
+        return shift_reference(op, a, b), 0
+    if unit == "mul":
+        return mul_reference(op, a, b), 0
+    return div_reference(op, a, b), 0
+
+
 def check_fault_free(unit, run, vectors):
     good = run.run()
     errors = 0
-    for index, (op, a, b) in enumerate(vectors):
-        if unit == "alu":
-            value, cmp_bits = alu_reference(op, a, b)
-            expected = word(value) if op != ALU_OPS["pass_b"] else word(b)
-            ok = good["result"][index] == expected and good["cmp"][index] == cmp_bits
-        else:
-            expected = word(mul_reference(op, a, b))
-            ok = good["result"][index] == expected and good["valid"][index]
-        ok = ok and good["err"][index] == 0
+    for index, vector in enumerate(vectors):
+        value, cmp_bits = expected_result(unit, vector)
+        expected = word(value)
+        ok = good["result"][index] == expected and good["cmp"][index] == cmp_bits
+        ok = ok and good["valid"][index] and good["err"][index] == 0
+        ok = ok and not good.get("hang", np.zeros(len(vectors), dtype=bool))[index]
         if not ok:
             errors += 1
             if errors <= 5:
                 print(
                     "ERROR: %s fault-free op %d a %08x b %08x: result %09x err %d, expected %09x"
-                    % (unit, op, a, b, good["result"][index], good["err"][index], expected)
+                    % (unit, vector[0], vector[1], vector[2], int(good["result"][index]),
+                       int(good["err"][index]), expected)
                 )
     return errors
 
 
 def simulate(unit, netlist, liberty, vectors, jobs):
     circuit, fault_lines, cell_count = load_netlist(netlist, liberty)
-    run = AluRun(circuit, vectors) if unit == "alu" else MulRun(circuit, vectors)
+    run = RUNNERS[unit](circuit, vectors)
     if check_fault_free(unit, run, vectors):
         raise SystemExit("FAILED: the fault-free %s netlist does not match the reference" % unit)
     faults = fault_list(circuit, fault_lines)
@@ -470,10 +585,11 @@ def simulate(unit, netlist, liberty, vectors, jobs):
     ) as pool:
         outcomes = pool.map(classify, faults, chunksize=16)
     summary = {"cells": cell_count, "faults": len(faults)}
-    for key in ("visible", "flagged", "caught_later", "other_only", "false_alarm"):
+    for key in ("visible", "own", "flagged", "every", "hang", "other_only", "false_alarm"):
         summary[key] = sum(o[key] for o in outcomes)
     summary["unflagged"] = [
-        "%s %s sa%d" % (kind, describe(fault_lines, kind, site), value)
+        "%s %s sa%d%s" % (kind, describe(fault_lines, kind, site), value,
+                          " (hang)" if o["hang"] else "")
         for (kind, site, value), o in zip(faults, outcomes)
         if o["visible"] and not o["flagged"]
     ]
@@ -493,7 +609,7 @@ def describe(fault_lines, kind, site):
 
 
 def read_trace(path):
-    units = {"alu": [], "mul": []}
+    units = {"alu": [], "mul": [], "shift": [], "div": []}
     with open(path) as handle:
         for line in handle:
             fields = line.split()
@@ -507,39 +623,64 @@ def unique(vectors):
     return list(dict.fromkeys(vectors))
 
 
+def every_form(vectors, forms):
+    """Every form of a unit over the distinct operand pairs that the trace gave it, so forms
+    that the program never uses are simulated on its operands too."""
+    pairs = unique((a, b) for _, a, b in vectors)
+    return [(op, a, b) for op in sorted(forms.values()) for a, b in pairs]
+
+
+UNITS = (
+    ("alu", "ALU", None),
+    ("shift", "shifter", SHIFT_OPS),
+    ("mul", "multiplier", MUL_OPS),
+    ("div", "divider", DIV_OPS),
+)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--liberty", required=True)
     parser.add_argument("--alu", required=True)
+    parser.add_argument("--shift", required=True)
     parser.add_argument("--mul", required=True)
+    parser.add_argument("--div", required=True)
     parser.add_argument("--trace", required=True)
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--report", required=True)
+    parser.add_argument("--units", default="alu,shift,mul,div",
+                        help="comma-separated subset of alu, shift, mul and div")
     args = parser.parse_args()
 
     trace = read_trace(args.trace)
+    netlists = {"alu": args.alu, "shift": args.shift, "mul": args.mul, "div": args.div}
     failed = False
     report = []
-    for unit, netlist in (("alu", args.alu), ("mul", args.mul)):
-        vectors = unique(trace[unit])
-        if not vectors:
-            raise SystemExit("FAILED: the trace holds no %s operations" % unit)
-        summary = simulate(unit, netlist, args.liberty, vectors, args.jobs)
+    chosen = args.units.split(",")
+    for unit, title, forms in UNITS:
+        if unit not in chosen:
+            continue
+        if not trace[unit]:
+            raise SystemExit("FAILED: the trace holds no %s operations" % title)
+        vectors = unique(trace[unit]) if forms is None else every_form(trace[unit], forms)
+        summary = simulate(unit, netlists[unit], args.liberty, vectors, args.jobs)
         visible = summary["visible"]
         ratio = summary["flagged"] / visible if visible else 0.0
-        later = summary["caught_later"] / visible if visible else 0.0
+        own = summary["own"] / visible if visible else 0.0
+        every = summary["every"] / visible if visible else 0.0
         print(
-            "MEASURE uc7: %s %d cells, %d trace operations (%d distinct), %d stuck-at faults, "
-            "%d output-visible, %d flagged by err_o, ratio %.2f%% (required %.0f%%)"
-            % (unit, summary["cells"], len(trace[unit]), len(vectors), summary["faults"],
+            "MEASURE uc7: %s %d cells, %d trace operations, %d vectors, %d stuck-at faults, "
+            "%d output-visible, %d flagged before commit, ratio %.2f%% (required %.0f%%)"
+            % (title, summary["cells"], len(trace[unit]), len(vectors), summary["faults"],
                visible, summary["flagged"], 100 * ratio, 100 * REQUIRED_RATIO)
         )
         print(
-            "MEASURE uc7: %s flagged by err_o or at the next operand check %.2f%%, "
-            "%d faults change only the residue bits or compares, %d raise err_o on a correct value"
-            % (unit, 100 * later, summary["other_only"], summary["false_alarm"])
+            "MEASURE uc7: %s by its own err_o alone %.2f%%, every wrong value flagged %.2f%%, "
+            "%d hang, %d change only the residue bits or compares, %d raise err_o on a correct value"
+            % (title, 100 * own, 100 * every, summary["hang"], summary["other_only"],
+               summary["false_alarm"])
         )
-        report.append("%s: %r" % (unit, {k: v for k, v in summary.items() if k != "unflagged"}))
+        report.append("%s: %r" % (title, {k: v for k, v in summary.items() if k != "unflagged"}))
         report += ["  unflagged %s" % name for name in summary["unflagged"]]
         if visible == 0 or ratio < REQUIRED_RATIO:
             failed = True
