@@ -18,6 +18,7 @@
   } loop_upset_e;
 
   bit loop_fault_free;
+  bit loop_no_flops;
   int unsigned loop_upsets[NumUpsetKinds];
   int unsigned loop_upset_total;
   real loop_end_q[4];
@@ -31,6 +32,7 @@
   task automatic loop_configure();
     if (!loop_test()) return;
     loop_fault_free = $test$plusargs("fault_free");
+    loop_no_flops = $test$plusargs("no_flops");
     ends_by_testbench = 1'b1;
     if (!closed_loop) fail("the loop test needs +plant");
     host_write(SafInjEnable, 32'h1);
@@ -51,7 +53,7 @@
   task automatic loop_upset();
     int unsigned core_limit = (Build == BUILD_LARGE) ? 1 : 0;
     int unsigned core = $urandom_range(core_limit);
-    loop_upset_e kind = loop_upset_e'($urandom_range(NumUpsetKinds - 1));
+    loop_upset_e kind = loop_upset_e'($urandom_range(loop_no_flops ? UPSET_REGFILE : UPSET_FLOP));
     inj_unit_e units[UPSET_REGFILE+1] = '{INJ_ALU, INJ_SHIFT, INJ_MUL, INJ_DIV, INJ_REGFILE};
     string flop;
     int unsigned bit_index;
@@ -59,8 +61,17 @@
     if (kind == UPSET_FLOP) begin
       @(negedge clk);
       flip_flop(core, $urandom_range(Uc2Flops - 1), $urandom(), flop, bit_index);
+      $display("uc6 upset %0d at cycle %0d: core %s flop %s bit %0d", loop_upset_total, cycle,
+               core_name(core), flop, bit_index);
     end else begin
-      fire_injection(inj_sel((core == 0) ? InjCoreMain : InjCoreChecker, int'(units[kind]), $urandom_range(33), $urandom_range(31, 1)));
+      int unsigned reg_index;
+      bit_index = $urandom_range(33);
+      reg_index = $urandom_range(31, 1);
+      $display("uc6 upset %0d at cycle %0d: core %s %s bit %0d%s", loop_upset_total, cycle,
+               core_name(core), units[kind].name(), bit_index,
+               (kind == UPSET_REGFILE) ? $sformatf(" x%0d", reg_index) : "");
+      fire_injection(inj_sel((core == 0) ? InjCoreMain : InjCoreChecker, int'(units[kind]),
+                             bit_index, reg_index));
     end
     loop_upsets[kind]++;
     loop_upset_total++;

@@ -19,12 +19,15 @@ endef
 $(foreach b,$(UC6_BUILDS),$(eval $(call top_uc6_test,$(b))))
 
 # The campaign, outside CI: 30 seeds on each build. The figure of a build is the largest
-# deviation over its runs.
+# deviation over its runs. UC6_EXTRA=+no_flops leaves the flop flips out, to tell the kinds of
+# upset apart, and UC6_CAMPAIGN names the folder of the runs.
 UC6_RUNS := $(shell seq 1 30)
+UC6_EXTRA ?=
+UC6_CAMPAIGN ?= uc6_campaign
 define uc6_campaign_run
 .PHONY: uc6-run-$(1)-$(2)
 uc6-run-$(1)-$(2): $(UC6_PROGRAM) $(UC6_DIR)/uc6_$(1)/golden.txt
-	$$(call sim_run,dv/top/tb_$(1).f,tb_dcls_top,$(2),+prog=$(UC6_PROGRAM) $(UC6_ARGS) +attitude_in=$(UC6_DIR)/uc6_$(1)/golden.txt,$(UC6_DIR)/uc6_campaign_$(1)/run_$(2))
+	$$(call sim_run,dv/top/tb_$(1).f,tb_dcls_top,$(2),+prog=$(UC6_PROGRAM) $(UC6_ARGS) $(UC6_EXTRA) +attitude_in=$(UC6_DIR)/uc6_$(1)/golden.txt,$(UC6_DIR)/$(UC6_CAMPAIGN)_$(1)/run_$(2))
 endef
 $(foreach b,$(UC6_BUILDS),$(foreach run,$(UC6_RUNS),$(eval $(call uc6_campaign_run,$(b),$(run)))))
 
@@ -35,7 +38,7 @@ uc6-campaign-runs: $(foreach b,$(UC6_BUILDS),$(foreach run,$(UC6_RUNS),uc6-run-$
 campaign-uc6:
 	-@$(MAKE) --no-print-directory -k uc6-campaign-runs
 	@for b in $(UC6_BUILDS); do \
-	  for log in $(UC6_DIR)/uc6_campaign_$$b/run_*/sim.log; do \
+	  for log in $(UC6_DIR)/$(UC6_CAMPAIGN)_$$b/run_*/sim.log; do \
 	    grep -h '^MEASURE uc6 upsets' $$log | tr -d ',;' | awk '{ print "upsets", $$4, $$21, $$23, $$25 }'; \
 	    grep -h '^MEASURE uc6: end attitude' $$log | awk '{ print "deviation", $$5 }'; \
 	  done | awk -v build=$$b -v runs=$(words $(UC6_RUNS)) \
@@ -43,6 +46,6 @@ campaign-uc6:
 	     $$1 == "deviation" { n++; if ($$2 > worst) worst = $$2; total += $$2 } \
 	     END { printf "MEASURE campaign-uc6 %s: %d of %d runs compared, %d upsets, %d retries, %d rollbacks, %d core resets, end attitude mean %.6f worst %.6f deg from the fault-free run (target 0.01)\n", \
 	           build, n, runs, upsets, retries, rollbacks, resets, n ? total / n : 0, worst }'; \
-	  echo "$$b: $$(grep -L '^TEST PASSED' $(UC6_DIR)/uc6_campaign_$$b/run_*/sim.log | wc -l) runs failed"; \
+	  echo "$$b: $$(grep -L '^TEST PASSED' $(UC6_DIR)/$(UC6_CAMPAIGN)_$$b/run_*/sim.log | wc -l) runs failed"; \
 	done
-	@! grep -L '^TEST PASSED' $(UC6_DIR)/uc6_campaign_*/run_*/sim.log | grep -q .
+	@! grep -L '^TEST PASSED' $(UC6_DIR)/$(UC6_CAMPAIGN)_*/run_*/sim.log | grep -q .
