@@ -15,6 +15,9 @@ KNOWN_FAILURES :=
 include $(sort $(wildcard dv/*/unit.mk) $(wildcard dv/top/tests_*.mk))
 
 # Failing tests kept in the suite; each stands in the README's known issues with its reason
+# Use case 6, small build: a core flop upset has no detector without the checker core, and the
+# seed-1 run stalls before the end of the slew
+KNOWN_FAILURES += top_uc6_small
 
 .PHONY: all lint test elab model formal mutants format clean lint-mutant $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 

@@ -39,16 +39,20 @@
   endtask
 
   // Error events into the recovery model, as in the use-case-2 runs: the model follows what the
-  // safety manager saw and predicts the ladder and the fault log from it
-  always @(posedge clk) begin
-    if (loop_test() && rst_n && por_done && scoreboard.enable && !core_reset) begin
-      for (int s = 0; s < NumErrSrc; s++) begin
-        if (dut.err_events[s].valid && err_src_e'(s) != ERR_RESIDUE) begin
-          model.raise(err_src_e'(s), dut.err_events[s].detail, '1, cycle);
+  // safety manager saw and predicts the ladder and the fault log from it. This runs as a thread
+  // of the test rather than a static process, so that the other tests keep their random streams.
+  task automatic loop_follow_errors();
+    forever begin
+      @(posedge clk);
+      if (rst_n && por_done && scoreboard.enable && !core_reset) begin
+        for (int s = 0; s < NumErrSrc; s++) begin
+          if (dut.err_events[s].valid && err_src_e'(s) != ERR_RESIDUE) begin
+            model.raise(err_src_e'(s), dut.err_events[s].detail, '1, cycle);
+          end
         end
       end
     end
-  end
+  endtask
 
   task automatic loop_upset();
     int unsigned core_limit = (Build == BUILD_LARGE) ? 1 : 0;
@@ -91,6 +95,9 @@
       handled = 1'b0;
       return;
     end
+    fork
+      loop_follow_errors();
+    join_none
     if (!loop_fault_free) begin
       fork
         loop_upsets_until_end();
