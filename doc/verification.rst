@@ -297,6 +297,13 @@ Test plan
        adder bit. Retries, rollback, core reset and safe mode as the model predicts, the log
        exact, the safe pattern within 2,000 cycles of the onset.
      - The whole ladder from one permanent fault.
+   * - ``top_uc6_<build>``
+     - Use case 6 in CI: a fault-free run of ``control_law`` with the plant writes the end
+       attitude, then a run with one upset per 10,000 cycles on average (results of the ALU,
+       shifter, multiplier and divider, register entries, core flops, in either core of the
+       large build) must end within 0.01 degree of it, with the wheel streams, the reference
+       model and the fault log as for use case 2.
+     - The closed loop under a steady upset rate.
    * - ``top_uc4_<build>``
      - Use case 4, driven from the host with the core complex held in reset: 40 sample sets of noisy gyros with
        a spike, a stuck run and a dropout, and tracker frames of which every fourth has a bad
@@ -307,6 +314,17 @@ Test plan
 ``make campaign-uc1`` runs the full use-case-1 campaign outside CI: 200 runs of ten flips on each
 build against the fault-free streams of ``top_uc1_<build>``, with a summary line per build and
 the escapes listed by kind.
+
+The use-case-6 runs draw the gap to the next upset uniformly from 1 to 19,999 cycles, from the
+start of the cores until the program has ended, and the kind of upset uniformly from six: a flip
+of the next result of the ALU, the shifter, the multiplier or the divider, or of a register entry
+(each through ``INJ_SEL`` and ``INJ_FIRE``, random bit of value or residue), or a flop flip as in
+the use-case-2 runs below. In the large build each upset picks the main or the checker core at
+random. Runs of different length are compared at one time: the end attitude is the plant's
+quaternion at plant step 950 (608,000 cycles after the start), and the program must have ended
+before then. The deviation is the rotation angle between that quaternion and the fault-free one.
+``make campaign-uc6`` runs 30 seeds on each build outside CI and prints the mean and worst
+deviation of each build.
 
 The use-case-2 runs flip one flop of the main or the checker core once per control step, at a
 random point in the first 800 cycles after the sample-set interrupt. The flop is drawn from a list
@@ -384,8 +402,15 @@ are from those runs.
    * - ``top_uc3_<build>``
      - Log and ladder as predicted: three flags and the retry limit, rollback, retry limit again
        before a commit (rollback fail), core reset, then retry limit and rollback fail in the
-       reboot window. Safe pattern 108 cycles after the first flagged result. The large build
-       fails on an assertion of the checker core's fetch unit during the recovery.
+       reboot window. Safe pattern 113 cycles after the first flagged result in both builds.
+   * - ``top_uc6_<build>``
+     - Seed 1. Large build: 69 upsets, 52 retried, 3 rollbacks, end attitude 0.000003 degrees
+       from the fault-free run. Small build: fails (see below).
+   * - ``make campaign-uc6``
+     - Large build: 29 of 30 runs pass, 1,843 upsets, 1,334 retries, 62 rollbacks, no core
+       reset. End attitude within 0.00032 degrees of the fault-free run in every run that
+       reached the comparison (mean 0.00002). Small build: 20 of 30 runs fail, and the worst of
+       the 16 runs that reached the comparison is 21 degrees off.
    * - ``top_uc4_<build>``
      - 40 sample sets, no vote differing from the model, 5 of 5 bad frames counted, the gyro
        stale at the second tick of its dropout.
@@ -396,8 +421,6 @@ use-case-1 target, and use case 2 has escapes:
 * ``top_exc_traps_<build>``: with ``mstatus.MPRV`` set and ``MPP`` at U, an M-mode ``lw`` of a
   word that PMP entry 0 denies to U mode (test 57) completes instead of taking a load access
   fault.
-* ``top_uc3_large``: the assertion ``ResponseOnTime`` of the checker core's fetch unit fails three
-  times around the rollback and the core reset.
 * The use-case-1 campaign on the large build (not in CI): in the runs examined (seeds 101, 116
   and 198) a retried flip in the main core is followed about 16 cycles later by ``ERR_LOCKSTEP``
   at the same or the next instruction, which rolls back, and in seed 116 a second mismatch
@@ -414,6 +437,15 @@ use-case-1 target, and use case 2 has escapes:
   ``u_fetch.count_q`` (bit 3, seed 27) gave a commit that differs from the reference model.
   A flip of the checker's ``u_fetch.fetch_addr_q`` (bit 12, seed 10) raised a mismatch that was
   rewound without any later commit, and the run hit its cycle watchdog.
+* ``top_uc6_small`` and the use-case-6 campaign on the small build (not in CI, 20 of 30 runs
+  fail). In the runs examined a core flop flip raises no error event and the single core stalls
+  or a wrong value or PC reaches the verified stream. In the CI run a flip of ``halted_q``
+  (cycle 205,982) stops the core after 19 of the 60 control steps, and the cycle watchdog ends
+  the run. Others are flips of ``u_fetch.pc_q``, ``rsp_count_q``, ``tag_q`` and ``mem_q``. The
+  small build has no checker core, so such an upset has no detector.
+* The use-case-6 campaign on the large build: seed 9 stalls after 9 control steps (around
+  cycle 95,000) with no error event until an ``ERR_LOCKSTEP`` at cycle 749,053, and the cycle
+  watchdog ends it. The upset that stalled it has not been found.
 * ``top_random_init_<build>``: the tool settings do not yet give the simulator option for a
   random initial state.
 
@@ -427,17 +459,23 @@ description and loads the image again.
 Use case 7
 ----------
 
-The residue checks of the ALU and the multiplier are measured by stuck-at fault simulation of
-their netlists with kyupy 0.0.5, over the operands that the control law really uses. ``make
-faultsim`` runs the whole flow. It is not part of CI, because it takes about 12 minutes on eight
-cores. kyupy runs in pure Python, since Numba is not installed with it.
+The residue checks of the ALU, the shifter, the multiplier and the divider are measured by
+stuck-at fault simulation of their netlists with kyupy 0.0.5, over the operands that the control
+law really uses. ``make faultsim`` runs the whole flow outside CI. kyupy runs with Numba 0.68.1,
+which is installed with it in the same virtual environment, and the flow then takes about
+20 minutes with two jobs.
 
 The operands come from the closed-loop test of the large build. ``make faultsim-trace`` reruns
 ``control_law`` with the plant and binds a small hook into the core, which writes the operation
-and both operand values of every ALU operation (branch compares included) and every multiply
-that leaves EX in the main core. The trace is generated under ``build/faultsim`` and is not
-committed. The run gave 6,307 ALU operations (1,390 distinct) and 960 multiplies (283
-distinct). The control law only uses MUL, so the high-half forms never appear.
+and both operands of every ALU operation (branch compares included), every shift and every
+multiply that leaves EX in the main core, and of every divide started there. The trace is
+generated under ``build/faultsim`` and is not committed. The run gave 6,307 ALU operations
+(1,390 distinct), 3,305 shifts, 960 multiplies and 180 divides. The control law uses only MUL
+and DIV, which would leave the other forms unsimulated. The shifter, the multiplier and the
+divider therefore run every one of their forms over the distinct operand pairs that the trace
+gave them (1,040 shift pairs for SLL, SRL and SRA, 283 multiply pairs for MUL, MULH, MULHSU and
+MULHU, and 58 divide pairs for DIV, DIVU, REM and REMU). The ALU runs the traced operations as
+they are.
 
 Each unit is synthesized on its own at W = 32 with the project's synthesis flow. kyupy reads
 that netlist as it is: the script builds kyupy's cell descriptions from the functions in the
@@ -451,36 +489,63 @@ reference written from the RISC-V definitions on every vector (value, residue, c
 ``err_o`` low), otherwise the target fails. The multiplier takes two cycles per vector. In the
 first, the operands are applied with ``valid_i`` set on top of the fault-free register state of
 the previous vector, and the next state is captured. In the second, that state is loaded into
-the stage registers and the product stage is read. The fault is present in both cycles.
+the stage registers and the product stage is read. The divider starts from its reset state with
+``start_i`` in the first cycle and the operands held, as the core holds them, and each vector is
+read in its first cycle with ``done_o`` (cycle 20 when fault-free). A vector without ``done_o``
+within 40 cycles is a hang. The fault is present in every cycle.
 
 A fault is output-visible when some vector changes the 32-bit value of ``result_o`` (with
-``valid_o`` set, for the multiplier). It is flagged when ``err_o`` is 1 on such a vector. We
-also count the faults that the operand check at the next read would catch, where the value is
-wrong and the residue beside it does not match.
+``valid_o`` set, for the multiplier) or hangs the divider. It counts as flagged before commit
+when, on some vector with a wrong value, either of the two checks on the result's way to the
+register file sees it:
 
-==========  =====  ======  ==============  ================  =======  ========================
-Unit        Cells  Faults  Output-visible  Flagged (err_o)   Ratio    With next operand check
-==========  =====  ======  ==============  ================  =======  ========================
-ALU         1818   3780    1843            1396              75.75%   98.53%
-Multiplier  5467   11082   3879            3690              95.13%   98.43%
-==========  =====  ======  ==============  ================  =======  ========================
+* the unit's own ``err_o``, which marks the instruction in EX (MEM for the multiplier);
+* the writeback result check (``u_result_check`` of ``dor_core``), which checks the residue
+  beside every result that is not a load in WB and marks the instruction before it retires, so
+  the value is never written. Between the unit and WB the result only passes the stage
+  registers. In the simulation this check is the residue of ``result_o`` compared with its value.
 
-Neither unit reaches 97% with ``err_o`` alone, so ``make faultsim`` fails. Nearly all of the
-unflagged faults sit on cells outside the fan-in cone of ``err_o`` (403 of 447 in the ALU and
-all 189 in the multiplier). These are the result select behind the checks, the operation
-multiplexer of the ALU and the half select of the multiplier. Such a fault leaves the predicted
-residue beside a wrong value, which the operand check flags at the next read, and with that
-check counted both units pass. Of the other 44 ALU faults, 7 are on ``op_i``. They select
-another operation, whose residue then matches the wrong value, so no check can see them. Most
-of the remaining 37 change only the ADD or SUB result on the trace and have not been analysed
-further. Many faults also raise ``err_o`` on vectors whose value is correct, which costs a
-retry but no wrong result.
+These two are the only checks on that path. The operand check at the next read is not counted,
+and neither is the lockstep compare of the large build. A hang is never counted as flagged,
+although a watchdog or the lockstep would see it.
 
-Fan-out branch faults, the high-half multiplies, the shifter and the divider were not
-simulated.
+==========  =====  ======  ========  ==============  =================  ===============
+Unit        Cells  Faults  Vectors   Output-visible  Own ``err_o``      Before commit
+==========  =====  ======  ========  ==============  =================  ===============
+ALU         1758   3660    1,390     1713            76.59%             99.18%
+Shifter     953    1988    3,120     892             96.86%             98.21%
+Multiplier  5467   11082   1,132     6329            93.35%             95.54%
+Divider     2649   5444    232       2472            87.94%             94.26%
+==========  =====  ======  ========  ==============  =================  ===============
+
+The target is 97% of the output-visible faults of each unit flagged before commit. The ALU and
+the shifter meet it. The multiplier and the divider do not, so ``make faultsim`` fails.
+
+The ALU's operation codes have even parity and the ALU flags an odd code (see the residue
+checker's description). Before that change 7 faults on ``op_i`` picked another operation, whose
+residue then matched the wrong value. They are now flagged by ``err_o``.
+
+A fault that is not flagged leaves a wrong value with a matching residue beside it, and no check
+in the unit sees the difference. In the multiplier these are 282 faults. Two are on ``high_half_q`` and four on ``op_i``; the others
+are unnamed cells, and for 11 of them every unflagged wrong value equals the result of another
+multiply form. The rest have not been analysed further. In the divider 65 of the 142 unflagged
+faults hang it (the state and count registers, ``rst_ni``, ``start_i`` and ``flush_i``), and
+without them the divider reaches 96.80%. Others are on ``op_i`` and on the form and sign
+registers (``want_remainder_q``, ``quotient_neg_q``, ``remainder_neg_q``), where 17 faults
+give exactly another form's result, and on the upper bits of ``divisor_q`` stuck at 1. With the
+divisor 3 of the trace that last fault gives quotient 0 and remainder n, which satisfy
+``q d + r = n`` modulo 3 and pass the range check against the faulty divisor. Closing these
+needs changes in ``dor_mul`` and ``dor_div`` themselves (a check code on the operation and the
+form flags as in the ALU, and a residue check of the stored divisor), which were not made.
+
+The script also gives, for each unit, the share of faults whose every wrong value is flagged,
+which is lower (85% for the ALU, 78% for the shifter, 81% for the multiplier). Such a fault is
+flagged on some operands and passes a wrong value on others, which the target as stated does not
+count. Many faults also raise ``err_o`` on vectors whose value is correct, which costs a retry
+but no wrong result. Fan-out branch faults were not simulated.
 
 Not yet run
 -----------
 
-The full use-case-2 campaign has not been run to its end. The use-case-6 slew with upsets and
-the DR-07 race at the top level are not written either.
+The full use-case-2 campaign has not been run to its end. The DR-07 race at the top level is
+not written either.
