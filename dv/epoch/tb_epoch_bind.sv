@@ -11,7 +11,17 @@ bind dor_store_buffer fv_sb_check u_fv_sb_check (
   .kill_i        (kill_i),
   .rewind_i      (rewind_i),
   .drain_o       (drain_o),
-  .drain_accept_i(drain_accept_i)
+  .drain_accept_i(drain_accept_i),
+  .head_q        (head_q),
+  .tail_q        (tail_q),
+  .valid_q       (valid_q),
+  .retired_q     (retired_q),
+  .released_q    (released_q),
+  .bad_q         (bad_q),
+  .parity_q      (parity_q),
+  .meta_q        (meta_q),
+  .data_q        (data_q),
+  .check_q       (check_q)
 );
 
 bind dor_io_log fv_log_check u_fv_log_check (

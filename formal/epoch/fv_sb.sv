@@ -84,6 +84,8 @@ module fv_sb
 
   // Core model; a rollback restarts after the last release
   logic push_go;
+  logic hold;
+  tag_t release_base;
   tag_t issue_tag;
   logic unused_append;
   logic unused_take;
@@ -104,7 +106,7 @@ module fv_sb
     .verify_i          (verify_i),
     .retry_i           (retry_i),
     .rollback_i        (rollback_i),
-    .hold_i            (1'b0),
+    .hold_i            (hold),
     .stall_i           (stall_i),
     .sb_full_i         (sb_full),
     .replay_active_i   (1'b0),
@@ -139,6 +141,13 @@ module fv_sb
     push.wdata = word_t'(store_data_i);
   end
 
+  // Issue stops two epochs past the last release, as the epoch controller stalls it. Without
+  // this a store could stay unreleased until the tags wrap around.
+  localparam int unsigned ReleaseSpan = 2 * EpochLen;
+
+  assign release_base = released_any_q ? released_tag_q : ResetTag - tag_t'(1);
+  assign hold = ((issue_tag - release_base) > tag_t'(ReleaseSpan));
+
   // Release up to a verified tag, never behind the previous release
   tag_t release_tag;
 
@@ -164,12 +173,14 @@ module fv_sb
     assume (rst_ni == started_q);
     assume (!drain_accept_i || sb_drain.valid);
     assume (!release_i || ((verify_tag != ResetTag) || released_any_q));
-    assume (!release_i || !released_any_q || tag_ge(release_tag, released_tag_q));
+    assume (!release_i || tag_ge(release_tag, release_base));
     assume (!release_i || !rewind.valid);
   end
 
   // Properties
-  fv_sb_check u_sb_check (
+  fv_sb_check #(
+    .CheckIntact(1'b1)
+  ) u_sb_check (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
     .push_i        (push),
@@ -181,7 +192,50 @@ module fv_sb
     .kill_i        (kill),
     .rewind_i      (rewind),
     .drain_o       (sb_drain),
-    .drain_accept_i(drain_accept_i)
+    .drain_accept_i(drain_accept_i),
+    .head_q        (u_store_buffer.head_q),
+    .tail_q        (u_store_buffer.tail_q),
+    .valid_q       (u_store_buffer.valid_q),
+    .retired_q     (u_store_buffer.retired_q),
+    .released_q    (u_store_buffer.released_q),
+    .bad_q         (u_store_buffer.bad_q),
+    .parity_q      (u_store_buffer.parity_q),
+    .meta_q        (u_store_buffer.meta_q),
+    .data_q        (u_store_buffer.data_q),
+    .check_q       (u_store_buffer.check_q)
   );
+
+  // Harness invariants for the induction: tags counted from the last release
+  function automatic tag_t since_base(tag_t tag);
+    return tag - release_base - tag_t'(1);
+  endfunction
+
+  logic core_ordered;
+  logic [SbDepth-1:0] entry_in_flight;
+
+  assign core_ordered =
+      (since_base(u_core.verify_tag_q) <= since_base(u_core.retire_tag_q)) &&
+      (since_base(u_core.retire_tag_q) <= since_base(u_core.issue_tag_q)) &&
+      (since_base(u_core.issue_tag_q) <= tag_t'(ReleaseSpan)) &&
+      ((u_core.issue_tag_q - u_core.retire_tag_q) <= tag_t'(3)) &&
+      !u_core.serial_open_q && (u_core.flight_device_q == '0);
+
+  always_comb begin
+    tag_t tag;
+    for (int i = 0; i < SbDepth; i++) begin
+      tag = u_sb_check.ref_meta_q[i].tag;
+      entry_in_flight[i] = !u_sb_check.ref_valid_q[i] || u_sb_check.ref_released_q[i] || (
+          (since_base(tag) < since_base(u_core.issue_tag_q)) &&
+          (u_sb_check.ref_retired_q[i] == (since_base(tag) < since_base(u_core.retire_tag_q))) &&
+          (u_sb_check.ref_retired_q[i] || u_core.flight_store_q[tag[1:0]]));
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      CoreOrdered_P: assert (core_ordered);
+      EntryInFlight_P: assert (&entry_in_flight);
+    end
+  end
 
 endmodule

@@ -4,7 +4,10 @@
 module fv_sb_check
   import dor_pkg::*;
   import dor_epoch_pkg::*;
-(
+#(
+  // Entry codes stay intact only without fault injection, which the unit tests use
+  parameter bit CheckIntact = 1'b0
+) (
   input logic clk_i,
   input logic rst_ni,
 
@@ -19,7 +22,19 @@ module fv_sb_check
   input kill_t                    kill_i,
   input rewind_t                  rewind_i,
   input sb_drain_t                drain_o,
-  input logic                     drain_accept_i
+  input logic                     drain_accept_i,
+
+  // Buffer state
+  input logic     [ SbPtrW-1:0]              head_q,
+  input logic     [ SbPtrW-1:0]              tail_q,
+  input logic     [SbDepth-1:0]              valid_q,
+  input logic     [SbDepth-1:0]              retired_q,
+  input logic     [SbDepth-1:0]              released_q,
+  input logic     [SbDepth-1:0]              bad_q,
+  input logic     [SbDepth-1:0]              parity_q,
+  input sb_meta_t [SbDepth-1:0]              meta_q,
+  input word_t    [SbDepth-1:0]              data_q,
+  input logic     [SbDepth-1:0][TcmEccW-1:0] check_q
 );
 
   typedef logic [SbIdxW-1:0] idx_t;
@@ -108,6 +123,7 @@ module fv_sb_check
 
   // Only released stores drain, each exactly once, in order and unchanged
   `FV_CHECK(SbDrainReleased_P, !drain_accept_i || (ref_valid_q[head_idx] && ref_released_q[head_idx]))
+  `FV_CHECK(SbStageReleased_P, !drain_o.valid || (ref_valid_q[head_idx] && ref_released_q[head_idx]))
   `FV_CHECK(SbDrainInOrder_P, !drain_o.valid || (ref_valid_q[head_idx] && drain_match))
 
   // Squash takes exactly the youngest unreleased entries
@@ -117,5 +133,49 @@ module fv_sb_check
   `FV_CHECK(SbFree_P, free_o == SbPtrW'(SbDepth) - ref_count)
   `FV_CHECK(SbFull_P, full_o == (ref_count == SbPtrW'(SbDepth)))
   `FV_CHECK(SbEmpty_P, empty_o == (ref_count == '0))
+
+  // Buffer state against the reference, for the induction
+  logic [SbDepth-1:0] in_window;
+  logic [SbDepth-1:0] entry_intact;
+  logic [SbDepth-1:0] entry_same;
+  logic [SbDepth-1:0] entry_ordered;
+  logic [SbDepth-1:0][TcmEccW-1:0] entry_check;
+
+  for (genvar i = 0; i < SbDepth; i++) begin : g_entry
+    dor_secded_enc u_entry_enc (
+      .data_i (data_q[i]),
+      .check_o(entry_check[i])
+    );
+  end
+
+  always_comb begin
+    idx_t age;
+    idx_t older;
+    for (int i = 0; i < SbDepth; i++) begin
+      age = idx_t'(i) - ref_head_q[SbIdxW-1:0];
+      older = idx_t'(i) - idx_t'(1);
+      in_window[i] = ({1'b0, age} < ref_count);
+      entry_intact[i] = !bad_q[i] && (parity_q[i] == ^meta_q[i]) && (check_q[i] == entry_check[i]);
+      entry_same[i] = (meta_q[i] == ref_meta_q[i]) && (data_q[i] == ref_data_q[i]);
+      // Released entries are retired, and neither is younger than an entry that is not
+      entry_ordered[i] = !ref_valid_q[i] || ((ref_retired_q[i] || !ref_released_q[i]) && ((age == '0) ||
+          ((ref_released_q[older] || !ref_released_q[i]) &&
+           (ref_retired_q[older] || !ref_retired_q[i]) &&
+           (ref_released_q[older] || ((ref_meta_q[i].tag != ref_meta_q[older].tag) &&
+                                      tag_ge(ref_meta_q[i].tag, ref_meta_q[older].tag))))));
+    end
+  end
+
+  `FV_CHECK(SbCountBounded_P, ref_count <= SbPtrW'(SbDepth))
+  `FV_CHECK(SbPointers_P, (head_q == ref_head_q) && (tail_q == ref_tail_q))
+  `FV_CHECK(SbValidWindow_P, (valid_q == ref_valid_q) && (ref_valid_q == in_window))
+  `FV_CHECK(SbFlags_P, ((released_q & valid_q) == (ref_released_q & ref_valid_q)) &&
+            ((retired_q & valid_q) == (ref_retired_q & ref_valid_q)))
+  `FV_CHECK(SbEntrySame_P, (valid_q & entry_intact & ~entry_same) == '0)
+  `FV_CHECK(SbEntryOrder_P, &entry_ordered)
+
+  if (CheckIntact) begin : g_intact
+    `FV_CHECK(SbEntryIntact_P, (valid_q & ~entry_intact) == '0)
+  end
 
 endmodule

@@ -1,6 +1,7 @@
 [options]
-mode bmc
-depth 12
+mode prove
+depth 4
+timeout 600
 
 [engines]
 smtbmc bitwuzla
