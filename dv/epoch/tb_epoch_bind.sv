@@ -49,7 +49,9 @@ bind dor_epoch_ctrl fv_ctrl_check u_fv_ctrl_check (
   .mode_q        (mode_q),
   .retire_counted(retire_counted),
   .count_q       (count_q),
-  .closed_count_q(closed_count_q)
+  .closed_count_q(closed_count_q),
+  .verify_next_q (verify_next_q),
+  .ctrl_verified_any_q(verified_any_q)
 );
 
 bind dor_epoch_unit fv_dr01_check #(

@@ -21,7 +21,9 @@ module fv_ctrl_check
   input logic                 mode_q,
   input logic                 retire_counted,
   input logic [EpochCntW-1:0] count_q,
-  input logic [          1:0] closed_count_q
+  input logic [          1:0] closed_count_q,
+  input tag_t                 verify_next_q,
+  input logic                 ctrl_verified_any_q
 );
 
   // Last verified tag as seen on the verified stream
@@ -44,9 +46,11 @@ module fv_ctrl_check
     end else begin
       verified_any_q  <= verified_any;
       verified_last_q <= verified_last;
-      if (commit_o.valid) begin
+      // Releases with checkpointing off count too, or a commit after a long stretch without
+      // epochs would be compared with a tag that has since wrapped around
+      if (release_o.valid) begin
         committed_any_q  <= 1'b1;
-        committed_last_q <= commit_o.tag;
+        committed_last_q <= release_o.tag;
       end
       if (rewind_i.valid) begin
         verified_last_q <= rewind_i.tag - tag_t'(1);
@@ -61,9 +65,13 @@ module fv_ctrl_check
   assign open_used = 2'((count_q != '0) || retire_counted);
   assign unverified_epochs = 3'(closed_count_q) + 3'(open_used);
 
+  // The controller's verify position follows the verified stream
+  `FV_CHECK(CtrlVerifyNext_P, (ctrl_verified_any_q == verified_any_q) &&
+            (!verified_any_q || (verify_next_q == verified_last_q + tag_t'(1))))
+
   `FV_CHECK(CtrlTwoEpochs_P, !mode_q || (unverified_epochs <= 3'd2))
 
-  // A commit names a verified instruction, later than the previous commit
+  // A commit names a verified instruction, later than the previous commit or release
   `FV_CHECK(CtrlCommitVerified_P, !commit_o.valid ||
             (csr_ok_i && verified_any && tag_ge(verified_last, commit_o.tag)))
   `FV_CHECK(CtrlCommitAdvances_P, !(commit_o.valid && committed_any_q) ||

@@ -207,7 +207,9 @@ module fv_epoch
     .mode_q        (u_epoch_ctrl.mode_q),
     .retire_counted(u_epoch_ctrl.retire_counted),
     .count_q       (u_epoch_ctrl.count_q),
-    .closed_count_q(u_epoch_ctrl.closed_count_q)
+    .closed_count_q(u_epoch_ctrl.closed_count_q),
+    .verify_next_q (u_epoch_ctrl.verify_next_q),
+    .ctrl_verified_any_q(u_epoch_ctrl.verified_any_q)
   );
 
   fv_log_check u_log_check (
