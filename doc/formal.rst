@@ -59,14 +59,19 @@ The units are driven by a model of the main core, the lockstep and recovery
 Each checker keeps a reference model written from the unit description: a FIFO of accepted
 stores with their retire and release state, and a list of logged reads with a replay pointer.
 
+The store-buffer proof gets releases of any verified tag, but issue stops once the issue tag is
+more than two epochs (16 tags) past the last release, as the epoch controller stalls it when two
+epochs are closed. Without this rule a store could wait unreleased until the tags wrapped
+around, which the controller never allows.
+
 .. list-table::
    :header-rows: 1
 
    * - Property
      - Checks
-   * - ``SbDrainReleased_P``
-     - a store leaves only when it was released (by a commit, or by its verification with
-       checkpointing off)
+   * - ``SbDrainReleased_P``, ``SbStageReleased_P``
+     - a store is offered and leaves only when it was released (by a commit, or by its
+       verification with checkpointing off)
    * - ``SbDrainInOrder_P``
      - the offered store is the oldest accepted store, with its address, strobes, size, target
        and data unchanged, so every store drains exactly once and in order
@@ -75,6 +80,18 @@ stores with their retire and release state, and a list of logged reads with a re
        the youngest
    * - ``SbFree_P``, ``SbFull_P``, ``SbEmpty_P``
      - the occupancy equals the reference count
+   * - ``SbCountBounded_P``, ``SbPointers_P``, ``SbValidWindow_P``
+     - the head and tail pointers equal the reference ones, and the valid entries are exactly
+       those between them
+   * - ``SbFlags_P``, ``SbEntrySame_P``
+     - every valid entry has the reference retire and release state, and an intact entry holds
+       the reference address, strobes, size, target, tag and data
+   * - ``SbEntryOrder_P``
+     - released entries are retired, released and retired entries are never younger than ones
+       that are not, and the tags of unreleased entries rise from head to tail
+   * - ``SbEntryIntact_P``
+     - every valid entry has good address parity, check bits that match its data and no error
+       mark (proof only, see below)
    * - ``LogAppendRoom_P``
      - reads are appended only at the tail, outside a replay, with room left
    * - ``LogReplayActive_P``
@@ -91,7 +108,10 @@ stores with their retire and release state, and a list of logged reads with a re
    * - ``CtrlCommitVerified_P``
      - a commit names a verified instruction, with ``csr_ok_i`` high
    * - ``CtrlCommitAdvances_P``
-     - each commit names a later tag than the previous one
+     - each commit names a later tag than the previous commit or release (a release with
+       checkpointing off counts, so tags cannot wrap around between two commits)
+   * - ``CtrlVerifyNext_P``
+     - the controller's next verify tag follows the verified stream, also across rewinds
    * - ``CtrlReleaseVerified_P``, ``CtrlReleaseAtCommit_P``, ``CtrlCommitReleases_P``
      - releases name verified tags only, happen at a commit with the commit tag, and without a
        commit only with checkpointing off
@@ -112,9 +132,28 @@ cycles of margin for the match and verification spread.
 Results
 -------
 
-Every proof is a bounded model check from reset with ``smtbmc`` and Bitwuzla. A depth of N means
-that no property fails in the first N cycles after reset. Run times are wall-clock times of
-``make formal`` on an eight-core machine while the residue proofs ran beside it.
+The store-buffer proof is complete. It is a k-induction (``mode prove``) with ``smtbmc`` and
+Bitwuzla at a depth of 4, so every ``Sb*`` property holds in every reachable state, not only in
+the first cycles. The induction needs the invariants ``SbCountBounded_P`` to ``SbEntryIntact_P``
+above, which tie the buffer to the reference FIFO, and two of the harness itself that tie the
+reference to the core model (``CoreOrdered_P`` and ``EntryInFlight_P`` in ``fv_sb.sv``):
+
+- the verify, retire and issue tags are in that order, at most 16 tags past the last release,
+  with at most three instructions in flight;
+- every unreleased entry has a tag between the last release and the issue tag, it is marked
+  retired exactly when its tag is below the retire tag, and the core still knows an unretired
+  one as a store.
+
+``SbEntryIntact_P`` holds only while nothing corrupts the buffer, so the unit tests that
+inject faults would break it. The checker takes a parameter (``CheckIntact``) that only the
+proof sets, and ``SbEntrySame_P`` compares only intact entries for the same reason. The harness
+invariants need the core model and are not bound into the unit tests either.
+
+The other two proofs are bounded model checks from reset with ``smtbmc`` and Bitwuzla. A depth
+of N means that no property fails in the first N cycles after reset. The run times below are
+wall-clock times on an eight-core machine that other jobs loaded to an average of 60 to 75
+runnable processes, so they are several times those of an idle machine. Under that load the
+TCM proof also ran into its 10-minute timeout after 16 of its 18 steps.
 
 .. list-table::
    :header-rows: 1
@@ -122,33 +161,51 @@ that no property fails in the first N cycles after reset. Run times are wall-clo
    * - Proof
      - Units
      - Properties
+     - Kind
      - Depth
      - Run time
-   * - ``formal/epoch/epoch.sby``
-     - ``dor_epoch_ctrl``, ``dor_io_log``
-     - ``Ctrl*``, ``Log*``
-     - 16
-     - 4 min 37 s
    * - ``formal/epoch/sb.sby``
      - ``dor_store_buffer``
      - ``Sb*``
-     - 12
-     - 1 min 16 s
+     - complete, k-induction
+     - 4
+     - 7 min 0 s
+   * - ``formal/epoch/epoch.sby``
+     - ``dor_epoch_ctrl``, ``dor_io_log``
+     - ``Ctrl*``, ``Log*``
+     - bounded
+     - 16
+     - 12 min 2 s
    * - ``formal/epoch/dr01.sby``
      - ``dor_epoch_unit``
      - ``Dr01LoadProgress_P``
+     - bounded
      - 24
-     - 1 min 1 s
+     - 2 min 28 s
 
-None of these is a full proof. ``abc pdr`` ran for about fourteen minutes on the epoch harness
-without converging, and k-induction has not been tried, since it would need invariants that tie
-the reference models to the RTL state. The store-buffer proof slows steeply past its depth (the
-step to 14 alone took several minutes), and forwarding lookups are left out of it because they
-change no entry when nothing is corrupted. The store buffer gets releases of any verified tag
-rather than those of the epoch controller, so its proof covers every release pattern the
-controller can produce. In the epoch proof, the store-buffer free count is a free input.
+The epoch and DR-01 proofs are not complete. ``abc pdr`` ran for fifteen minutes on each of the
+three harnesses without converging (it stopped at frame 8 on the epoch harness, frame 14 on the
+DR-01 harness and frame 9 on the store buffer). A k-induction of the epoch harness at depth 6,
+with the log properties left out, first failed on ``CtrlReleaseVerified_P``. It got past that
+property once ``CtrlVerifyNext_P`` was added, and then failed on ``CtrlCommitAdvances_P``, which
+would need invariants over the tags of the closed epochs. A complete proof of these two
+harnesses needs invariants that tie the log's head, verify, replay and tail pointers and the
+controller's epoch counts and marks to the reference list and the core model, in the way the
+store-buffer proof does, and those are not written yet. Their depths are what fits the run
+time. The epoch proof took 4 min 37 s for its 16 cycles in an earlier run beside the residue
+proofs, and its last steps take the longest. The DR-01 proof reaches the longest wait it found (8 cycles) well
+within its 24 cycles.
 
-The checkers run bound into all seventeen epoch unit tests and hold there
+Forwarding lookups are left out of the store-buffer proof because they change no entry when
+nothing is corrupted. The store buffer gets releases of any verified tag rather than those of
+the epoch controller, so its proof covers every release pattern the controller can produce. In
+the epoch proof, the store-buffer free count is a free input. The rule that no store leaves
+before its epoch commits is thus complete on the store-buffer side (``SbDrainReleased_P``) and
+bounded on the controller side (``CtrlReleaseAtCommit_P``). Actuator writes that leave the buffer
+as device stores fall under the same properties, but no proof follows them from the router to
+the actuator unit.
+
+The checkers run bound into all eighteen epoch unit tests and hold there
 (``make test TESTS="epoch_random epoch_mix epoch_stress"`` and the rest of the epoch tests).
 
 TCM
