@@ -193,8 +193,8 @@ harnesses needs invariants that tie the log's head, verify, replay and tail poin
 controller's epoch counts and marks to the reference list and the core model, in the way the
 store-buffer proof does, and those are not written yet. Their depths are what fits the run
 time. The epoch proof took 4 min 37 s for its 16 cycles in an earlier run beside the residue
-proofs, and its last steps take the longest. The DR-01 proof reaches the longest wait it found (8 cycles) well
-within its 24 cycles.
+proofs, and its last steps take the longest. The DR-01 proof reaches the longest wait it found
+(8 cycles) well within its 24 cycles.
 
 Forwarding lookups are left out of the store-buffer proof because they change no entry when
 nothing is corrupted. The store buffer gets releases of any verified tag rather than those of

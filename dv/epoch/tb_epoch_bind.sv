@@ -38,19 +38,19 @@ bind dor_io_log fv_log_check u_fv_log_check (
 );
 
 bind dor_epoch_ctrl fv_ctrl_check u_fv_ctrl_check (
-  .clk_i         (clk_i),
-  .rst_ni        (rst_ni),
-  .retire_i      (retire_i),
-  .vret_i        (vret_i),
-  .release_o     (release_o),
-  .csr_ok_i      (csr_ok_i),
-  .rewind_i      (rewind_i),
-  .commit_o      (commit_o),
-  .mode_q        (mode_q),
-  .retire_counted(retire_counted),
-  .count_q       (count_q),
-  .closed_count_q(closed_count_q),
-  .verify_next_q (verify_next_q),
+  .clk_i              (clk_i),
+  .rst_ni             (rst_ni),
+  .retire_i           (retire_i),
+  .vret_i             (vret_i),
+  .release_o          (release_o),
+  .csr_ok_i           (csr_ok_i),
+  .rewind_i           (rewind_i),
+  .commit_o           (commit_o),
+  .mode_q             (mode_q),
+  .retire_counted     (retire_counted),
+  .count_q            (count_q),
+  .closed_count_q     (closed_count_q),
+  .verify_next_q      (verify_next_q),
   .ctrl_verified_any_q(verified_any_q)
 );
 

@@ -196,19 +196,19 @@ module fv_epoch
 
   // Properties
   fv_ctrl_check u_ctrl_check (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .retire_i      (retire),
-    .vret_i        (vret),
-    .release_o     (release_event),
-    .csr_ok_i      (csr_ok_i),
-    .rewind_i      (rewind),
-    .commit_o      (commit),
-    .mode_q        (u_epoch_ctrl.mode_q),
-    .retire_counted(u_epoch_ctrl.retire_counted),
-    .count_q       (u_epoch_ctrl.count_q),
-    .closed_count_q(u_epoch_ctrl.closed_count_q),
-    .verify_next_q (u_epoch_ctrl.verify_next_q),
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .retire_i           (retire),
+    .vret_i             (vret),
+    .release_o          (release_event),
+    .csr_ok_i           (csr_ok_i),
+    .rewind_i           (rewind),
+    .commit_o           (commit),
+    .mode_q             (u_epoch_ctrl.mode_q),
+    .retire_counted     (u_epoch_ctrl.retire_counted),
+    .count_q            (u_epoch_ctrl.count_q),
+    .closed_count_q     (u_epoch_ctrl.closed_count_q),
+    .verify_next_q      (u_epoch_ctrl.verify_next_q),
     .ctrl_verified_any_q(u_epoch_ctrl.verified_any_q)
   );
 

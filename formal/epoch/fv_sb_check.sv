@@ -123,7 +123,8 @@ module fv_sb_check
 
   // Only released stores drain, each exactly once, in order and unchanged
   `FV_CHECK(SbDrainReleased_P, !drain_accept_i || (ref_valid_q[head_idx] && ref_released_q[head_idx]))
-  `FV_CHECK(SbStageReleased_P, !drain_o.valid || (ref_valid_q[head_idx] && ref_released_q[head_idx]))
+  `FV_CHECK(SbStageReleased_P, !drain_o.valid ||
+            (ref_valid_q[head_idx] && ref_released_q[head_idx]))
   `FV_CHECK(SbDrainInOrder_P, !drain_o.valid || (ref_valid_q[head_idx] && drain_match))
 
   // Squash takes exactly the youngest unreleased entries
@@ -158,11 +159,13 @@ module fv_sb_check
       entry_intact[i] = !bad_q[i] && (parity_q[i] == ^meta_q[i]) && (check_q[i] == entry_check[i]);
       entry_same[i] = (meta_q[i] == ref_meta_q[i]) && (data_q[i] == ref_data_q[i]);
       // Released entries are retired, and neither is younger than an entry that is not
-      entry_ordered[i] = !ref_valid_q[i] || ((ref_retired_q[i] || !ref_released_q[i]) && ((age == '0) ||
-          ((ref_released_q[older] || !ref_released_q[i]) &&
-           (ref_retired_q[older] || !ref_retired_q[i]) &&
-           (ref_released_q[older] || ((ref_meta_q[i].tag != ref_meta_q[older].tag) &&
-                                      tag_ge(ref_meta_q[i].tag, ref_meta_q[older].tag))))));
+      entry_ordered[i] = !ref_valid_q[i] || (
+          (ref_retired_q[i] || !ref_released_q[i]) &&
+          ((age == '0) ||
+           ((ref_released_q[older] || !ref_released_q[i]) &&
+            (ref_retired_q[older] || !ref_retired_q[i]) &&
+            (ref_released_q[older] || ((ref_meta_q[i].tag != ref_meta_q[older].tag) &&
+                                       tag_ge(ref_meta_q[i].tag, ref_meta_q[older].tag))))));
     end
   end
 
