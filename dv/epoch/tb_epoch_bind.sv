@@ -11,7 +11,17 @@ bind dor_store_buffer fv_sb_check u_fv_sb_check (
   .kill_i        (kill_i),
   .rewind_i      (rewind_i),
   .drain_o       (drain_o),
-  .drain_accept_i(drain_accept_i)
+  .drain_accept_i(drain_accept_i),
+  .head_q        (head_q),
+  .tail_q        (tail_q),
+  .valid_q       (valid_q),
+  .retired_q     (retired_q),
+  .released_q    (released_q),
+  .bad_q         (bad_q),
+  .parity_q      (parity_q),
+  .meta_q        (meta_q),
+  .data_q        (data_q),
+  .check_q       (check_q)
 );
 
 bind dor_io_log fv_log_check u_fv_log_check (
@@ -28,18 +38,20 @@ bind dor_io_log fv_log_check u_fv_log_check (
 );
 
 bind dor_epoch_ctrl fv_ctrl_check u_fv_ctrl_check (
-  .clk_i         (clk_i),
-  .rst_ni        (rst_ni),
-  .retire_i      (retire_i),
-  .vret_i        (vret_i),
-  .release_o     (release_o),
-  .csr_ok_i      (csr_ok_i),
-  .rewind_i      (rewind_i),
-  .commit_o      (commit_o),
-  .mode_q        (mode_q),
-  .retire_counted(retire_counted),
-  .count_q       (count_q),
-  .closed_count_q(closed_count_q)
+  .clk_i              (clk_i),
+  .rst_ni             (rst_ni),
+  .retire_i           (retire_i),
+  .vret_i             (vret_i),
+  .release_o          (release_o),
+  .csr_ok_i           (csr_ok_i),
+  .rewind_i           (rewind_i),
+  .commit_o           (commit_o),
+  .mode_q             (mode_q),
+  .retire_counted     (retire_counted),
+  .count_q            (count_q),
+  .closed_count_q     (closed_count_q),
+  .verify_next_q      (verify_next_q),
+  .ctrl_verified_any_q(verified_any_q)
 );
 
 bind dor_epoch_unit fv_dr01_check #(
