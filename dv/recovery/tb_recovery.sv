@@ -301,6 +301,34 @@ module tb_recovery;
     check("rollback done", dones, 1);
     check_restore("rollback over retry", 1'b1);
 
+    // A rollback clears the flag count, so the re-executed instruction is retried again
+    reset_all();
+    repeat (3) retire_one(1'b0);
+    retire_one(1'b1);
+    repeat (2) retire_one(1'b0);
+    clear_counts();
+    repeat (3) begin
+      raise_flag(next_tag);
+      wait_idle();
+    end
+    check("retries before the limit", restores, 2);
+    check("limit before the rollback", limits, 1);
+    rollback_req = 1'b1;
+    @(posedge clk);
+    #1 rollback_req = 1'b0;
+    wait_idle();
+    check_restore("rollback after the limit", 1'b1);
+    ref_regs = ckpt_regs;
+    ref_pc   = ckpt_pc;
+    next_tag = ckpt_tag;
+    repeat (2) retire_one(1'b0);
+    clear_counts();
+    raise_flag(next_tag);
+    wait_idle();
+    check("retry after the rollback", restores, 1);
+    check("limit after the rollback", limits, 0);
+    check_restore("retry after the limit and rollback", 1'b0);
+
     // No rollback without a checkpoint
     reset_all();
     retire_one(1'b0);

@@ -170,15 +170,14 @@ package dor_tlm_pkg;
       hard_tags.delete(int'(tag));
     endfunction
 
-    // Flag counts are kept across a rollback, because the instruction has still not verified.
-    // With a stuck fault, the instruction that reached the limit is flagged again as soon as it
-    // is re-executed, and that flag is at once a hard fault again.
+    // A rollback clears the flag counts, as the retry controller does, so the instruction that
+    // reached the limit is retried again after it
     function automatic void rollback_seen(longint unsigned cycle);
-      if (state != LADDER_ROLLBACK) error("rollback on the rewind stream that the model did not order");
-      if (stuck_fault && hard_tags.size() > 0) begin
-        retry_limits++;
-        raise(ERR_RETRY_LIMIT, '0, '0, cycle);
+      if (state != LADDER_ROLLBACK) begin
+        error($sformatf("rollback on the rewind stream at cycle %0d that the model did not order", cycle));
       end
+      flags_by_tag.delete();
+      hard_tags.delete();
     endfunction
 
     function automatic void restarted();

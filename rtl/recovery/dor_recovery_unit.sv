@@ -100,6 +100,7 @@ module dor_recovery_unit
     .loads_idle_i,
     .abort_i        (abort_retry),
     .restore_i      (restore_o),
+    .rollback_i     (rollback_restore),
     .src_bad_i      (src_bad),
     .flush_o        (retry_flush),
     .restore_valid_o(retry_restore),

@@ -4,7 +4,8 @@
 // On a flag we flush the main core at once, wait until every older instruction is
 // verified and the loads have drained, then reload both cores from the verified copy,
 // rewind the epoch unit to the flagged tag and restart. A third flag on the same tag
-// before it verifies is reported as a hard fault instead of being retried.
+// before it verifies is reported as a hard fault instead of being retried. A rollback
+// clears the count, so the re-executed instruction gets its two retries again.
 module dor_retry_ctrl
   import dor_pkg::*;
   import dor_recovery_pkg::*;
@@ -21,6 +22,7 @@ module dor_retry_ctrl
   input logic       loads_idle_i,
   input logic       abort_i,
   input restore_t   restore_i,
+  input logic       rollback_i,
   input logic       src_bad_i,
 
   output logic    flush_o,
@@ -164,7 +166,9 @@ module dor_retry_ctrl
       end
 
       // Flags per instruction
-      if (new_flag) begin
+      if (rollback_i) begin
+        count_q <= '0;
+      end else if (new_flag) begin
         flag_pc_q <= flag_pc_i;
         if (same_tag) begin
           if (!at_limit) begin
@@ -201,6 +205,7 @@ module dor_retry_ctrl
       WaitBounded,
       ((state_q == RETRY_WAIT) && (wait_q == WaitW'(WaitLimit))) |=> (state_q != RETRY_WAIT))
   `DOR_ASSERT(NoFlushWhileRestoring, restore_valid_o |-> !flush_o)
+  `DOR_ASSERT(RollbackClearsCount, rollback_i |=> (count_q == '0))
   `DOR_COVER(CoverLimit, err_limit_o.valid)
 
 endmodule
