@@ -703,7 +703,10 @@ module dor_core #(
   assign wb_exc_code = wb_q.exc ? wb_q.exc_code : EXC_LOAD_FAULT;
   assign wb_tval = wb_q.tval;
 
-  assign trap_take = wb_q.valid && wb_exc && !retired_q && all_verified_i && !flush_i && !halted_q;
+  // A flagged instruction will be retried, so it traps at once instead of waiting for the older
+  // ones to verify. Waiting would hold its flag back behind the other core's unflagged retire.
+  assign trap_take = wb_q.valid && wb_exc && (wb_q.res_err || (!retired_q && all_verified_i)) &&
+                     !flush_i && !halted_q;
   assign wb_complete = wb_q.valid && !flush_i &&
                        (wb_exc ? trap_take : (wb_data_avail && !(wb_q.is_load && wb_ecc_err)));
   assign normal_retire = wb_complete && !wb_exc;
