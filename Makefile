@@ -12,7 +12,8 @@ LINT_WAIVERS := rtl/lint_waivers.vlt
 
 TESTS :=
 KNOWN_FAILURES :=
-include $(sort $(wildcard dv/*/unit.mk) $(wildcard dv/top/tests_*.mk))
+# Test lists after the unit files, whose macros they call
+include $(sort $(wildcard dv/*/unit.mk)) $(sort $(wildcard dv/top/tests_*.mk))
 
 # Failing tests kept in the suite; each stands in the README's known issues with its reason
 

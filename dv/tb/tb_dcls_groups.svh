@@ -5,12 +5,14 @@
 `include "tb_scn_recovery.svh"
 `include "tb_scn_sensors.svh"
 `include "tb_scn_loop.svh"
+`include "tb_scn_retrycount.svh"
 
   task automatic configure_groups();
     escapes_configure();
     recovery_configure();
     sensors_configure();
     loop_configure();
+    retrycount_configure();
   endtask
 
   task automatic run_groups(output bit handled);
@@ -19,6 +21,7 @@
     if (!handled) recovery_run(handled);
     if (!handled) sensors_run(handled);
     if (!handled) loop_run(handled);
+    if (!handled) retrycount_run(handled);
   endtask
 
   task automatic finish_groups();
@@ -26,4 +29,5 @@
     recovery_finish();
     sensors_finish();
     loop_finish();
+    retrycount_finish();
   endtask
