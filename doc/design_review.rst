@@ -5,7 +5,8 @@ The architecture was reviewed before design work began by reviewers who had no p
 worked from the requirements and the plan alone. Each finding below is a concrete failing case
 worked through the plan. The fix is now part of the architecture, and the last column names the
 test or run that covers it. A second review of the plan (entries SR-1 to SR-6) followed once the
-unit interfaces were fixed.
+unit interfaces were fixed. Entries RC-1 and RC-2 were found after the recovery RTL was
+built, by the use-case-1 campaign and by comparison with the protocol model.
 
 The status column says whether the covering test exists and passes on the current design
 (``passes``), exists and fails (``fails``, listed in the known issues of the README), or is not
@@ -179,4 +180,24 @@ written yet (``planned``).
      - A device read is issued only when its address and operand residue checks have passed
        and every older instruction is verified.
      - Epoch unit random tests, which present requests with a failed address check, and the assertion ``DeviceReadGated_A``.
+     - passes
+   * - RC-1
+     - A register-file flip in the base register of a store moves its address out of every
+       region (use case 1, large build, seed 183). The operand check flags the store, which
+       also faults, and its trap waited in WB until every older instruction was verified. The
+       flag reached the comparator a cycle after the other core's unflagged retire of the same
+       instruction, so the lockstep saw a mismatch and rolled back.
+     - Serious
+     - A flagged instruction takes its trap as soon as it reaches WB, without waiting for
+       verification. The retry undoes the trap.
+     - Top-level ``top_flag_fault_large``, ``top_flag_fault_small`` and ``top_flag_fault_checker_large``, the use-case-1 campaign.
+     - passes
+   * - RC-2
+     - An instruction flagged three times reaches the retry limit and the safety manager rolls
+       back. Its flag count survived the rollback, so its first flag after the rollback was a
+       hard fault at once, and with no commit since the rollback the ladder reset the core.
+     - Serious
+     - The restore of a rollback clears the retry count, as the cycle-level protocol model
+       does.
+     - Recovery unit test ``recovery``, top-level ``top_retry_count_large`` and ``top_retry_count_small``.
      - passes

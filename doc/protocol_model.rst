@@ -127,8 +127,8 @@ repeats it, or the top-level test it asks for.
        retries before the limit.
      - model only
 
-Two more decisions were made while writing the models. The retry count survives a
-rollback, so a permanent fault reaches the retry limit again on its first flag after
-the rollback. A rollback request that arrives during a retry cancels the retry, and a
+Two more decisions were made while writing the models. A rollback clears the retry
+count, so the instruction that reached the limit gets its two retries again, and a
+permanent fault reaches the limit a second time before the ladder escalates. A rollback request that arrives during a retry cancels the retry, and a
 second request during a rollback is ignored, because the safety manager escalates an
 error before the first commit after a rollback on its own.

@@ -175,7 +175,8 @@ rollback-class error before the first commit after a rollback must become ``ERR_
 and a core reset, or safe mode inside the reboot window.
 
 A few rules are fixed in the model and checked by it. A planted result flip must give exactly one
-retry and no other. One instruction is retried at most twice. With a stuck fault the third flag
+retry and no other. One instruction is retried at most twice, and a rollback clears its count
+as it does in the retry sequencer. With a stuck fault the third flag
 on an instruction is predicted as ``ERR_RETRY_LIMIT``. The third flag may also appear in the log
 as a residue flag, so residue entries are counted within a range, while every other entry must
 match in order. Events lost because their source was still pending (``LOG_LOST``) excuse
@@ -297,6 +298,16 @@ Test plan
        adder bit. Retries, rollback, core reset and safe mode as the model predicts, the log
        exact, the safe pattern within 2,000 cycles of the onset.
      - The whole ladder from one permanent fault.
+   * - ``top_retry_count_<build>``
+     - RC-2: the program's only division is flagged three times (two retries, the retry limit,
+       a rollback), then once more. The last flag must be retried, on the same tag, with no core
+       reset, and the log must match the model.
+     - Retry count cleared by a rollback.
+   * - ``top_flag_fault_<build>``, ``top_flag_fault_checker_large``
+     - RC-1: bit 23 of a store loop's base register is flipped in the main core (both builds) or
+       in the checker, so the flagged store also faults. One flagged trap, one retry, no
+       rollback, and the log matches the model.
+     - Operand flag on an instruction that also faults.
    * - ``top_uc4_<build>``
      - Use case 4, driven from the host with the core complex held in reset: 40 sample sets of noisy gyros with
        a spike, a stuck run and a dropout, and tracker frames of which every fourth has a bad
@@ -382,9 +393,10 @@ are from those runs.
    * - ``top_ckpt_switch_large``
      - The mismatch came before the first commit after the switch: one core reset, no rollback.
    * - ``top_uc3_<build>``
-     - Log and ladder as predicted: three flags and the retry limit, rollback, retry limit again
-       before a commit (rollback fail), core reset, then retry limit and rollback fail in the
-       reboot window. Safe pattern 108 cycles after the first flagged result. The large build
+     - Log and ladder as predicted: three flags and the retry limit, rollback, two more retries
+       and the retry limit before a commit (rollback fail), core reset, then two retries, the
+       retry limit and rollback fail in the reboot window. Safe pattern 145 cycles after the
+       first flagged result. The large build
        fails on an assertion of the checker core's fetch unit during the recovery.
    * - ``top_uc4_<build>``
      - 40 sample sets, no vote differing from the model, 5 of 5 bad frames counted, the gyro

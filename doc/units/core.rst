@@ -141,7 +141,10 @@ CSR access) and a load access fault from ``drsp_i.err`` travel to WB with the
 instruction. While such an instruction is in MEM or WB nothing new is issued and
 no data request leaves EX. In WB it waits until no retire happened in the
 previous cycle and ``all_verified_i`` is 1, and then the trap is taken in one
-cycle:
+cycle. A flagged instruction does not wait: it will be retried, and waiting would let
+the other core's unflagged retire of the same instruction reach the comparator ahead
+of the flag. This happens when an upset base register moves an address out of every
+region. The trap then takes effect as below, and the retry undoes it:
 
 * ``retire_o`` carries the trap entry with the faulting instruction's tag,
   ``cls`` CLS_TRAP, ``npc`` the handler, ``cause`` and ``tval``;

@@ -88,8 +88,9 @@ A retry runs in these steps:
 
 The main core's restore reaches the checker two cycles later through the delay line,
 while the data is still held. A third flag on the same tag before that tag is verified
-is not retried. The sequencer reports ``ERR_RETRY_LIMIT`` instead. The count survives a
-rollback.
+is not retried. The sequencer reports ``ERR_RETRY_LIMIT`` instead. The restore of a rollback
+clears the count, so an instruction that reached the limit is retried twice more after the
+rollback before it is a hard fault again.
 
 Example: with tags 40 to 45 retired in the main core, the checker flags 42 at cycle
 *t*. ``flag_o`` shows 42 at *t* + 1, ``flush_o`` rises at *t* + 2, 41 is already
@@ -279,7 +280,8 @@ Verification
      - The same testbench without a checker: clean run and a main-core flag
    * - ``recovery``
      - Retry against a reference register model, the third flag, rollback and a retry
-       after it, rollback during a retry, rollback without a checkpoint, walker errors in
+       after it, three flags on one instruction then a rollback and one more flag (retried),
+       rollback during a retry, rollback without a checkpoint, walker errors in
        both copies, a checkpoint parity error at the restore
 
 Each runs with ``make test-NAME``, and all three pass.
