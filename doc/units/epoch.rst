@@ -135,6 +135,14 @@ with checkpointing off. Released entries drain in order through a one-entry outp
 ITCM, DTCM, register fabric or AHB port, one per cycle while the target is ready. An entry stays
 in the buffer, and visible to loads, until its target accepts it.
 
+Before an entry enters the output stage, the drain checks it once more without looking at its
+released flag. The buffer keeps the last committed tag in a register of its own, taken from
+every release (with checkpointing off, the last verified tag), and the entry's tag must be at or
+before it. The tag is covered by the address parity, which the same check requires. An entry that
+fails is blocked and reported as ``ERR_SB_COMMIT``, so an upset that sets the released flag of an
+unverified store cannot let it out. For example, a store with tag 300 whose flag flips while the
+last commit was tag 280 stays at the head of the buffer and the safety manager resets the core.
+
 An unreleased entry is squashed by ``kill_i`` when it has not retired and its tag is at or after
 the kill tag, by a retry when its tag is at or after the rewind tag, and by every rollback.
 Released entries are never squashed. A store that arrives in the cycle of a kill that covers it,
@@ -241,7 +249,8 @@ Errors
      - Effect in the unit
    * - ``ERR_SB_COMMIT`` (reset class)
      - a released entry shows bad address parity or an uncorrectable word, at a lookup, at the
-       drain or at a forward, or a bad entry is released
+       drain or at a forward, a bad entry is released, or an entry reaches the drain with a tag
+       after the last committed tag
      - the entry is blocked, so it and every younger store stay in the buffer
    * - ``ERR_SB_UNCOMMIT`` (rollback class)
      - the same in an unreleased entry
@@ -349,11 +358,15 @@ memory contents. Commits must advance, follow verification and hold while ``csr_
    * - ``epoch_sb_uncommit_err``
      - an address bit flipped in an unreleased store, then a load: ``ERR_SB_UNCOMMIT``, the load
        gets ``ecc_err``, a rollback squashes the entry and the program completes correctly
+   * - ``epoch_sb_early_release``
+     - the released flag of the oldest unverified store forced on: one ``ERR_SB_COMMIT`` naming
+       it, and nothing drains from it on
    * - ``epoch_reset``
      - a reset in mid-traffic, no requests in reset, stale target responses after it, a request
        in the first cycle after it, then a new program from the memory left behind
 
 Concurrent assertions in the RTL check, among others, that only released entries drain, that
+an entry on the drain port has a tag at or before the last committed one, that
 squashed entries are the youngest, that the FIFO pointers agree with the valid bits, that no
 instruction retires into a third epoch, that a closed epoch never holds an unretired instruction,
 that device reads obey the issue rule, and that nothing is appended to the log during a replay.

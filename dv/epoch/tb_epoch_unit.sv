@@ -292,6 +292,11 @@ module tb_epoch_unit;
         if (p % 3 == 0) make_mem_op(rec, K_STORE, 32'h1000_0100 + 4 * ((p / 3) % 8));
         else rec.kind = K_ALU;
       end
+      "sbearly": begin
+        if (p == 2) rec.kind = K_SERIAL;
+        else if (p >= 4 && p < 8) make_mem_op(rec, K_STORE, 32'h1000_0100 + 4 * (p - 4));
+        else rec.kind = K_ALU;
+      end
       "sbuncommit": begin
         if (p == 2) rec.kind = K_SERIAL;
         else if (p >= 4 && p < 8) make_mem_op(rec, K_STORE, 32'h1000_0100 + 4 * (p - 4));
@@ -952,8 +957,10 @@ module tb_epoch_unit;
   bit injected = 0;
   int inject_cycle = -1;
   int case3_p = -1;
+  int early_drain_idx = -1;
   sb_meta_t [SbDepth-1:0] forced_meta;
   word_t [SbDepth-1:0] forced_data;
+  logic [SbDepth-1:0] forced_released;
 
   function automatic bit inject_allows_issue();
     if (pattern == "sbuncommit" && p_issue == 8 && !injected) return 0;
@@ -1009,6 +1016,19 @@ module tb_epoch_unit;
       injected = 1;
       inject_cycle = cycle;
       drain_block = 0;
+    end
+    // Released flag of the oldest store set long before its epoch commits
+    if (pattern == "sbearly" && !injected && dut.u_store_buffer.count >= 2 &&
+        released_pending == 0) begin
+      idx = dut.u_store_buffer.head_q % SbDepth;
+      forced_released = dut.u_store_buffer.released_q;
+      forced_released[idx] = 1'b1;
+      force dut.u_store_buffer.released_q = forced_released;
+      #0.1;
+      release dut.u_store_buffer.released_q;
+      injected = 1;
+      inject_cycle = cycle;
+      early_drain_idx = drain_idx;
     end
     // Address parity error in the youngest unreleased store
     if (pattern == "sbuncommit" && !injected && p_issue == 8 &&
@@ -1113,7 +1133,7 @@ module tb_epoch_unit;
   // ---------------------------------------------------------------------------
   // Main loop
   function automatic bit finished();
-    if (pattern == "sberr") return (inject_cycle >= 0 && cycle > inject_cycle + 300);
+    if (pattern inside {"sberr", "sbearly"}) return (inject_cycle >= 0 && cycle > inject_cycle + 300);
     if (pattern == "case3" && diverge) return (injected && n_err_replay > 0 && cycle > 400);
     return (p_issue >= n_insn && fly.size() == 0 && !presenting && rec_state == REC_IDLE &&
             verified_p == n_insn - 1 && drained && loads_idle && discard_cnt == 0 &&
@@ -1131,6 +1151,21 @@ module tb_epoch_unit;
       if (drain_idx != 3) fail($sformatf("%0d stores drained past a bad entry, expected 3",
                                          drain_idx));
       if (drained) fail("store buffer empty although a bad entry blocks it");
+      return;
+    end
+    if (pattern == "sbearly") begin
+      if (n_err_commit != 1) fail($sformatf("%0d store-buffer commit errors, expected 1",
+                                            n_err_commit));
+      if (n_err_uncommit != 0) fail("the early store was reported as unreleased");
+      if (err_commit_detail != prog[exp_store_p[early_drain_idx]].addr) begin
+        fail($sformatf("commit error names %h, expected %h", err_commit_detail,
+                       prog[exp_store_p[early_drain_idx]].addr));
+      end
+      if (drain_idx != early_drain_idx) begin
+        fail($sformatf("%0d stores drained, the early one is store %0d", drain_idx,
+                       early_drain_idx));
+      end
+      if (drained) fail("store buffer empty although the early store blocks it");
       return;
     end
     if (pattern == "case3" && diverge) begin
@@ -1263,6 +1298,12 @@ module tb_epoch_unit;
         pattern = "sberr";
         n_insn = 60;
         drain_block = 1;
+      end
+      "sb_early_release": begin
+        pattern = "sbearly";
+        n_insn = 40;
+        lag_min = 40;
+        lag_max = 40;
       end
       "sb_watermark": begin
         pattern = "sbmark";

@@ -3,7 +3,7 @@
 EPOCH_TB := dv/epoch/tb_epoch_unit.f
 EPOCH_TESTS := random mix stress off long_epochs log_fill sbfull_lag dr01_on dr01_off \
   case3_rollback case3_retry replay_div replay_verified sb_commit_err sb_commit_parity \
-  sb_uncommit_err sb_watermark reset
+  sb_uncommit_err sb_early_release sb_watermark reset
 
 TESTS += $(addprefix epoch_,$(EPOCH_TESTS))
 
@@ -28,5 +28,6 @@ $(eval $(call epoch_test,replay_verified,1))
 $(eval $(call epoch_test,sb_commit_err,1))
 $(eval $(call epoch_test,sb_commit_parity,1))
 $(eval $(call epoch_test,sb_uncommit_err,1))
+$(eval $(call epoch_test,sb_early_release,1))
 $(eval $(call epoch_test,sb_watermark,1))
 $(eval $(call epoch_test,reset,2))

@@ -111,6 +111,17 @@ module dor_store_buffer
     end
   end
 
+  // Last committed tag, kept apart from the released flags. Reset leaves it just before tag 0.
+  tag_t commit_tag_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_tag_q <= '1;
+    end else if (release_i.valid) begin
+      commit_tag_q <= release_i.tag;
+    end
+  end
+
   // Drain candidate: the head, or the entry behind the one in the output stage
   logic ostage_valid_q, ostage_valid_d;
   sb_drain_t ostage_q, ostage_d;
@@ -122,6 +133,7 @@ module dor_store_buffer
   word_t              cand_data;
   logic               cand_single;
   logic               cand_double;
+  logic               cand_early;
   idx_t               head_idx;
 
   assign head_idx = head_q[SbIdxW-1:0];
@@ -138,7 +150,9 @@ module dor_store_buffer
     .double_o(cand_double)
   );
 
-  assign cand_bad = cand_ready && (cand_double || parity_err[cand_idx]);
+  // the tag is trusted only with good parity, which the same check requires
+  assign cand_early = !tag_ge(commit_tag_q, meta_q[cand_idx].tag);
+  assign cand_bad = cand_ready && (cand_double || parity_err[cand_idx] || cand_early);
   assign ostage_load = cand_ready && !cand_bad && (!ostage_valid_q || drain_accept_i);
 
   always_comb begin
@@ -368,6 +382,7 @@ module dor_store_buffer
   `DOR_ASSERT(CountBounded_A, count <= SbPtrW'(SbDepth))
   `DOR_ASSERT(PushNotFull_A, push_i.valid |-> !full_o)
   `DOR_ASSERT(DrainReleased_A, drain_o.valid |-> valid_q[head_idx] && released_q[head_idx])
+  `DOR_ASSERT(DrainCommitted_A, drain_o.valid |-> tag_ge(commit_tag_q, meta_q[head_idx].tag))
   `DOR_ASSERT(DrainOnlyOffered_A, drain_accept_i |-> drain_o.valid)
   `DOR_ASSERT(DrainIsHead_A, drain_o.valid |-> (drain_o.addr[XLEN-1:2] == meta_q[head_idx].waddr))
   `DOR_ASSERT(SquashUnreleased_A, (squash & released_q) == '0)
