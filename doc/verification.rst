@@ -308,6 +308,11 @@ Test plan
        in the checker, so the flagged store also faults. One flagged trap, one retry, no
        rollback, and the log matches the model.
      - Operand flag on an instruction that also faults.
+   * - ``top_flag_fault_load_<build>``, ``top_flag_fault_load_checker_large``,
+       ``top_flag_fault_ahb_large``
+     - The same on a load loop's base register, whose load is answered with a bus error. With
+       bit 30 instead the load goes to AHB memory and takes its wait states, with no trap.
+     - Operand flag on a load that faults or waits longer than in the other core.
    * - ``top_uc4_<build>``
      - Use case 4, driven from the host with the core complex held in reset: 40 sample sets of noisy gyros with
        a spike, a stuck run and a dropout, and tracker frames of which every fourth has a bad

@@ -51,14 +51,18 @@
     wait (flags_seen == 4);
   endtask
 
-  // Bit 23 of the store loop's base register moves the address out of every region, so the
-  // flagged store also faults
-  localparam int unsigned BaseRegister = 18;
+  // Bit 23 of a loop's base register moves the address out of every region, so the flagged
+  // store or load also faults. Bit 30 moves it to AHB memory instead.
+  localparam int unsigned StoreBase = 18;
+  localparam int unsigned LoadBase = 20;
 
   task automatic scenario_flag_fault();
-    wait (ahb_write_index(MarkerAddr, 32'h1) >= 0);
+    bit load_loop = $test$plusargs("flip_load");
+    int unsigned bit_index = 23;
+    void'($value$plusargs("flip_bit=%d", bit_index));
+    wait (ahb_write_index(MarkerAddr, load_loop ? 32'h2 : 32'h1) >= 0);
     repeat (500) @(posedge clk);
-    fire_injection(inj_sel(flip_target, int'(INJ_REGFILE), 23, BaseRegister));
+    fire_injection(inj_sel(flip_target, int'(INJ_REGFILE), bit_index, load_loop ? LoadBase : StoreBase));
     model.inject_result();
   endtask
 
@@ -89,7 +93,7 @@
       "flag_fault": begin
         $display("MEASURE flag_fault: %0d flags, %0d flagged traps, %0d retries, %0d rollbacks",
                  flags_seen, flagged_traps, model.retries, rollbacks_seen);
-        if (flagged_traps == 0) fail("the upset base address did not fault");
+        if (flagged_traps == 0 && !$test$plusargs("flip_bit")) fail("the upset base address did not fault");
         if (model.pending_injections != 0) fail("the flip was never retried");
         if (model.unmatched_retries != 0) fail("retry without a planted flip");
         if (rollbacks_seen != 0 || core_resets_seen != 0) fail("the flagged store was not retried in place");

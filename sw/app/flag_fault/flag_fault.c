@@ -1,13 +1,14 @@
-// A store loop whose base register the testbench upsets
+// A store loop and a load loop whose base registers the testbench upsets
 #include "dor_top.h"
 
 static volatile uint32_t slots[8];
 
 int main(void) {
-  reg_write(DOR_MARKER, 1u);
+  uint32_t sum = 0;
 
   // s2 holds the base and is read by the store alone. The store follows a run of plain
   // instructions, so the ones before it are still unverified when it reaches writeback.
+  reg_write(DOR_MARKER, 1u);
   asm volatile(
       "  mv   s2, %[base]\n"
       "  li   s3, 4000\n"
@@ -25,7 +26,28 @@ int main(void) {
       : [base] "r"(&slots[3])
       : "s2", "s3", "t0", "t1", "memory");
 
+  // The same with a load through s4
+  reg_write(DOR_MARKER, 2u);
+  asm volatile(
+      "  mv   s4, %[base]\n"
+      "  li   s3, 4000\n"
+      "2:\n"
+      "  xor  t0, t0, s3\n"
+      "  slli t1, t0, 3\n"
+      "  add  t0, t0, t1\n"
+      "  srli t1, t0, 7\n"
+      "  xor  t0, t0, t1\n"
+      "  addi t0, t0, 5\n"
+      "  lw   t1, 0(s4)\n"
+      "  add  %[sum], %[sum], t1\n"
+      "  addi s3, s3, -1\n"
+      "  bnez s3, 2b\n"
+      : [sum] "+r"(sum)
+      : [base] "r"(&slots[3])
+      : "s3", "s4", "t0", "t1", "memory");
+
   report(0, slots[3]);
-  if (slots[3] != 1u) DOR_FAIL(1);
+  report(1, sum);
+  if (slots[3] != 1u || sum != 4000u) DOR_FAIL(1);
   return (int)DOR_PASS;
 }
