@@ -49,7 +49,10 @@ verified retire of the same tag arrive together, the checkpoint takes the update
 
 Every entry carries even parity: the 31 registers (34 bits each), the PC with its tag,
 and the CSR state in 18 words of 32 bits. A walker checks one entry of each copy per
-cycle, so it goes round both copies every 50 cycles.
+cycle, so it goes round both copies every 50 cycles. The count step of ``minstret``
+updates each word's parity by the bits that changed instead of recomputing it, so an upset
+that is already in a CSR word keeps its bad parity until the walker reaches it. Only a
+serializing bundle, which brings the whole CSR state from the core, writes fresh parity.
 
 CSR compare and the commit
 --------------------------
@@ -281,6 +284,7 @@ Verification
    * - ``recovery``
      - Retry against a reference register model, the third flag, rollback and a retry
        after it, three flags on one instruction then a rollback and one more flag (retried),
+       an upset CSR word of the verified copy that must survive count steps until the walker,
        rollback during a retry, rollback without a checkpoint, walker errors in
        both copies, a checkpoint parity error at the restore
 

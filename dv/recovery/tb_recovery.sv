@@ -375,6 +375,18 @@ module tb_recovery;
     walk_flip("first CSR word in the checkpoint", EntryCsr0, 1'b0);
     walk_flip("last CSR word in the verified copy", NumEntries - 1, 1'b1);
 
+    // An upset CSR word of the verified copy stays bad through count steps
+    reset_all();
+    retire_one(1'b1);
+    clear_counts();
+    inj.valid = 1'b1;
+    inj.entry = 6'(EntryCsr0 + 16);
+    inj.bit_index = {1'b1, 5'd4};
+    @(posedge clk);
+    #1 inj = '0;
+    repeat (NumEntries + 2) retire_one(1'b0);
+    check("verified copy errors after count steps", int'(vcopy_errs > 0), 1);
+
     // Upset in the checkpoint found at the restore
     reset_all();
     retire_one(1'b1);

@@ -111,14 +111,16 @@ module dor_checkpoint
   logic cinj;
   csr_state_t csr_next;
   csr_state_t csr_held;
+  logic [CsrPadW-1:0] csr_delta;
 
   assign vinj = inj_i.valid && inj_i.bit_index[InjCopyBit];
   assign cinj = inj_i.valid && !inj_i.bit_index[InjCopyBit];
   assign csr_held = csr_state_t'(vcopy_q.csr[CsrBits-1:0]);
 
   always_comb begin
-    vcopy_d  = vcopy_q;
-    csr_next = csr_held;
+    vcopy_d   = vcopy_q;
+    csr_next  = csr_held;
+    csr_delta = '0;
 
     if (reload_i) begin
       vcopy_d = ckpt_q;
@@ -131,15 +133,20 @@ module dor_checkpoint
       vcopy_d.tag = vret_i.tag + tag_t'(1);
       vcopy_d.pc_par = ^{vret_i.npc, vret_i.tag + tag_t'(1)};
 
-      // CSRs change only at serializing bundles; the count follows every other one
+      // CSRs change only at serializing bundles; the count follows every other one. A count
+      // step updates each word's parity by the bits that changed, so an upset already in the
+      // copy keeps its bad parity until the walker finds it.
       if (vret_i.serial) begin
         csr_next = csr_i;
-      end else begin
-        csr_next.minstret = csr_held.minstret + 64'(1);
-      end
-      if (vret_i.serial || !is_entry(vret_i.cls)) begin
         vcopy_d.csr = csr_pad(csr_next);
         vcopy_d.csr_par = csr_parity(csr_next);
+      end else if (!is_entry(vret_i.cls)) begin
+        csr_next.minstret = csr_held.minstret + 64'(1);
+        vcopy_d.csr = csr_pad(csr_next);
+        csr_delta = vcopy_q.csr ^ vcopy_d.csr;
+        for (int w = 0; w < CsrWords; w++) begin
+          vcopy_d.csr_par[w] = vcopy_q.csr_par[w] ^ (^csr_delta[w*XLEN+:XLEN]);
+        end
       end
     end
 
