@@ -382,10 +382,9 @@ are from those runs.
      - 6 flips each, 4 retried, 2 register flips never read again, no rollback, wheel streams
        equal to the fault-free run.
    * - ``make campaign-uc1``
-     - Small build: 2,000 flips, 1,716 retried, 284 register flips never read again, none rolled
-       back, every run passes. Large build: 1,970 flips (nine runs ended before their tenth
-       flip), 1,607 retried, 286 never read, 77 rolled back or reset, 96.1 % without rollback
-       against the 99 % target. 63 of its 200 runs fail.
+     - Large build: 2,000 flips, 1,680 retried, 320 register flips never read again, none rolled
+       back or reset, 100 % without rollback (target 99 %). Small build: 2,000 flips, 1,687
+       retried, 313 never read, none rolled back, 100 %. Every one of the 400 runs passes.
    * - ``top_uc2_large``
      - 8 flips, 3 detected (one ``ERR_LOCKSTEP`` rolled back after 186 cycles, two residue
        flags retried after 83 cycles each), 5 without an error event, streams equal to the
