@@ -4,18 +4,23 @@
   tag_t flag_tags[$];
   int unsigned flagged_traps;
 
-  // Residue flags from the lockstep, and flagged trap retires of the core that holds the flip
-  always @(posedge clk) begin
-    if (rst_n && por_done && !core_reset && test_name inside {"retry_count", "flag_fault"}) begin
-      retire_t flagged;
-      if (dut.flag.valid) begin
-        flags_seen++;
-        flag_tags.push_back(dut.flag.tag);
+  // Residue flags from the lockstep, and flagged trap retires of the core that holds the flip.
+  // A thread of these tests alone, since a static process would shift the random streams of
+  // every other test.
+  task automatic watch_flags();
+    forever begin
+      @(posedge clk);
+      if (rst_n && por_done && !core_reset) begin
+        retire_t flagged;
+        if (dut.flag.valid) begin
+          flags_seen++;
+          flag_tags.push_back(dut.flag.tag);
+        end
+        flagged = (flip_target == InjCoreChecker) ? dut.checker_out.retire : dut.main_out.retire;
+        if (flagged.valid && flagged.res_err && flagged.cls == CLS_TRAP) flagged_traps++;
       end
-      flagged = (flip_target == InjCoreChecker) ? dut.checker_out.retire : dut.main_out.retire;
-      if (flagged.valid && flagged.res_err && flagged.cls == CLS_TRAP) flagged_traps++;
     end
-  end
+  endtask
 
   task automatic retrycount_configure();
     case (test_name)
@@ -26,6 +31,11 @@
 
   task automatic retrycount_run(output bit handled);
     handled = 1'b1;
+    if (test_name inside {"retry_count", "flag_fault"}) begin
+      fork
+        watch_flags();
+      join_none
+    end
     case (test_name)
       "retry_count": scenario_retry_count();
       "flag_fault": scenario_flag_fault();
