@@ -12,6 +12,7 @@ LINT_WAIVERS := rtl/lint_waivers.vlt
 
 TESTS :=
 KNOWN_FAILURES :=
+# Test lists after the unit files, whose macros they call
 include $(sort $(wildcard dv/*/unit.mk)) $(sort $(wildcard dv/top/tests_*.mk))
 
 # Failing tests kept in the suite; each stands in the README's known issues with its reason

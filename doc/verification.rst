@@ -175,7 +175,8 @@ rollback-class error before the first commit after a rollback must become ``ERR_
 and a core reset, or safe mode inside the reboot window.
 
 A few rules are fixed in the model and checked by it. A planted result flip must give exactly one
-retry and no other. One instruction is retried at most twice. With a stuck fault the third flag
+retry and no other. One instruction is retried at most twice, and a rollback clears its count
+as it does in the retry sequencer. With a stuck fault the third flag
 on an instruction is predicted as ``ERR_RETRY_LIMIT``. The third flag may also appear in the log
 as a residue flag, so residue entries are counted within a range, while every other entry must
 match in order. Events lost because their source was still pending (``LOG_LOST``) excuse
@@ -304,6 +305,21 @@ Test plan
        large build) must end within 0.01 degree of it, with the wheel streams, the reference
        model and the fault log as for use case 2.
      - The closed loop under a steady upset rate.
+   * - ``top_retry_count_<build>``
+     - RC-2: the program's only division is flagged three times (two retries, the retry limit,
+       a rollback), then once more. The last flag must be retried, on the same tag, with no core
+       reset, and the log must match the model.
+     - Retry count cleared by a rollback.
+   * - ``top_flag_fault_<build>``, ``top_flag_fault_checker_large``
+     - RC-1: bit 23 of a store loop's base register is flipped in the main core (both builds) or
+       in the checker, so the flagged store also faults. One flagged trap, one retry, no
+       rollback, and the log matches the model.
+     - Operand flag on an instruction that also faults.
+   * - ``top_flag_fault_load_<build>``, ``top_flag_fault_load_checker_large``,
+       ``top_flag_fault_ahb_large``
+     - The same on a load loop's base register, whose load is answered with a bus error. With
+       bit 30 instead the load goes to AHB memory and takes its wait states, with no trap.
+     - Operand flag on a load that faults or waits longer than in the other core.
    * - ``top_uc4_<build>``
      - Use case 4, driven from the host with the core complex held in reset: 40 sample sets of noisy gyros with
        a spike, a stuck run and a dropout, and tracker frames of which every fourth has a bad
@@ -465,10 +481,9 @@ are from those runs.
      - 6 flips each, 4 retried, 2 register flips never read again, no rollback, wheel streams
        equal to the fault-free run.
    * - ``make campaign-uc1``
-     - Small build: 2,000 flips, 1,716 retried, 284 register flips never read again, none rolled
-       back, every run passes. Large build: 1,970 flips (nine runs ended before their tenth
-       flip), 1,607 retried, 286 never read, 77 rolled back or reset, 96.1 % without rollback
-       against the 99 % target. 63 of its 200 runs fail.
+     - Large build: 2,000 flips, 1,680 retried, 320 register flips never read again, none rolled
+       back or reset, 100 % without rollback (target 99 %). Small build: 2,000 flips, 1,687
+       retried, 313 never read, none rolled back, 100 %. Every one of the 400 runs passes.
    * - ``top_uc2_large``
      - 8 flips, 3 detected (one ``ERR_LOCKSTEP`` rolled back after 186 cycles, two residue
        flags retried after 83 cycles each), 5 without an error event, streams equal to the
@@ -481,9 +496,10 @@ are from those runs.
    * - ``top_ckpt_switch_large``
      - The mismatch came before the first commit after the switch: one core reset, no rollback.
    * - ``top_uc3_<build>``
-     - Log and ladder as predicted: three flags and the retry limit, rollback, retry limit again
-       before a commit (rollback fail), core reset, then retry limit and rollback fail in the
-       reboot window. Safe pattern 113 cycles after the first flagged result in both builds.
+     - Log and ladder as predicted: three flags and the retry limit, rollback, two more retries
+       and the retry limit before a commit (rollback fail), core reset, then two retries, the
+       retry limit and rollback fail in the reboot window. Safe pattern 145 cycles after the
+       first flagged result in both builds.
    * - ``top_uc6_<build>``
      - Seed 1. Large build: 69 upsets, 52 retried, 3 rollbacks, end attitude 0.000003 degrees
        from the fault-free run. Small build: fails (see below).

@@ -49,7 +49,10 @@ verified retire of the same tag arrive together, the checkpoint takes the update
 
 Every entry carries even parity: the 31 registers (34 bits each), the PC with its tag,
 and the CSR state in 18 words of 32 bits. A walker checks one entry of each copy per
-cycle, so it goes round both copies every 50 cycles.
+cycle, so it goes round both copies every 50 cycles. The count step of ``minstret``
+updates each word's parity by the bits that changed instead of recomputing it, so an upset
+that is already in a CSR word keeps its bad parity until the walker reaches it. Only a
+serializing bundle, which brings the whole CSR state from the core, writes fresh parity.
 
 CSR compare and the commit
 --------------------------
@@ -88,8 +91,9 @@ A retry runs in these steps:
 
 The main core's restore reaches the checker two cycles later through the delay line,
 while the data is still held. A third flag on the same tag before that tag is verified
-is not retried. The sequencer reports ``ERR_RETRY_LIMIT`` instead. The count survives a
-rollback.
+is not retried. The sequencer reports ``ERR_RETRY_LIMIT`` instead. The restore of a rollback
+clears the count, so an instruction that reached the limit is retried twice more after the
+rollback before it is a hard fault again.
 
 Example: with tags 40 to 45 retired in the main core, the checker flags 42 at cycle
 *t*. ``flag_o`` shows 42 at *t* + 1, ``flush_o`` rises at *t* + 2, 41 is already
@@ -279,7 +283,9 @@ Verification
      - The same testbench without a checker: clean run and a main-core flag
    * - ``recovery``
      - Retry against a reference register model, the third flag, rollback and a retry
-       after it, rollback during a retry, rollback without a checkpoint, walker errors in
+       after it, three flags on one instruction then a rollback and one more flag (retried),
+       an upset CSR word of the verified copy that must survive count steps until the walker,
+       rollback during a retry, rollback without a checkpoint, walker errors in
        both copies, a checkpoint parity error at the restore
 
 Each runs with ``make test-NAME``, and all three pass.

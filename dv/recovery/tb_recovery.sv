@@ -301,6 +301,34 @@ module tb_recovery;
     check("rollback done", dones, 1);
     check_restore("rollback over retry", 1'b1);
 
+    // A rollback clears the flag count, so the re-executed instruction is retried again
+    reset_all();
+    repeat (3) retire_one(1'b0);
+    retire_one(1'b1);
+    repeat (2) retire_one(1'b0);
+    clear_counts();
+    repeat (3) begin
+      raise_flag(next_tag);
+      wait_idle();
+    end
+    check("retries before the limit", restores, 2);
+    check("limit before the rollback", limits, 1);
+    rollback_req = 1'b1;
+    @(posedge clk);
+    #1 rollback_req = 1'b0;
+    wait_idle();
+    check_restore("rollback after the limit", 1'b1);
+    ref_regs = ckpt_regs;
+    ref_pc   = ckpt_pc;
+    next_tag = ckpt_tag;
+    repeat (2) retire_one(1'b0);
+    clear_counts();
+    raise_flag(next_tag);
+    wait_idle();
+    check("retry after the rollback", restores, 1);
+    check("limit after the rollback", limits, 0);
+    check_restore("retry after the limit and rollback", 1'b0);
+
     // No rollback without a checkpoint
     reset_all();
     retire_one(1'b0);
@@ -346,6 +374,18 @@ module tb_recovery;
     walk_flip("PC in the verified copy", EntryPc, 1'b1);
     walk_flip("first CSR word in the checkpoint", EntryCsr0, 1'b0);
     walk_flip("last CSR word in the verified copy", NumEntries - 1, 1'b1);
+
+    // An upset CSR word of the verified copy stays bad through count steps
+    reset_all();
+    retire_one(1'b1);
+    clear_counts();
+    inj.valid = 1'b1;
+    inj.entry = 6'(EntryCsr0 + 16);
+    inj.bit_index = {1'b1, 5'd4};
+    @(posedge clk);
+    #1 inj = '0;
+    repeat (NumEntries + 2) retire_one(1'b0);
+    check("verified copy errors after count steps", int'(vcopy_errs > 0), 1);
 
     // Upset in the checkpoint found at the restore
     reset_all();

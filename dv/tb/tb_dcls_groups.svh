@@ -6,6 +6,7 @@
 `include "tb_scn_sensors.svh"
 `include "tb_scn_loop.svh"
 `include "tb_scn_hygiene.svh"
+`include "tb_scn_retrycount.svh"
 
   task automatic configure_groups();
     escapes_configure();
@@ -13,6 +14,7 @@
     sensors_configure();
     loop_configure();
     hygiene_configure();
+    retrycount_configure();
   endtask
 
   task automatic run_groups(output bit handled);
@@ -22,6 +24,7 @@
     if (!handled) sensors_run(handled);
     if (!handled) loop_run(handled);
     if (!handled) hygiene_run(handled);
+    if (!handled) retrycount_run(handled);
   endtask
 
   task automatic finish_groups();
@@ -30,4 +33,5 @@
     sensors_finish();
     loop_finish();
     hygiene_finish();
+    retrycount_finish();
   endtask
