@@ -1023,6 +1023,8 @@ module tb_epoch_unit;
       idx = dut.u_store_buffer.head_q % SbDepth;
       forced_released = dut.u_store_buffer.released_q;
       forced_released[idx] = 1'b1;
+      // The bound checker's flag model cannot follow a planted flag, so it is switched off
+      $assertoff(0, dut.u_store_buffer.u_fv_sb_check.SbFlags_P);
       force dut.u_store_buffer.released_q = forced_released;
       #0.1;
       release dut.u_store_buffer.released_q;
