@@ -12,7 +12,7 @@ LINT_WAIVERS := rtl/lint_waivers.vlt
 
 TESTS :=
 KNOWN_FAILURES :=
-include $(sort $(wildcard dv/*/unit.mk) $(wildcard dv/top/tests_*.mk))
+include $(sort $(wildcard dv/*/unit.mk)) $(sort $(wildcard dv/top/tests_*.mk))
 
 # Failing tests kept in the suite; each stands in the README's known issues with its reason
 

@@ -1,20 +1,124 @@
-// Directed tests of lockstep and recovery escapes
+// Directed tests of lockstep and recovery escapes, each replaying flop upsets of the use-case-2
+// campaign during the short control law
+
+  // One upset: core 0 (main) or 1 (checker), flop index of flip_flop(), bit, and the time as
+  // cycles after the verified entry of a control-step interrupt
+  typedef struct {
+    int unsigned core;
+    int unsigned index;
+    int unsigned bit_index;
+    int unsigned step;
+    int unsigned offset;
+  } esc_flip_t;
+
+  localparam int unsigned EscFlopTag = 3;
+  localparam int unsigned EscFlopHalted = 4;
+  localparam int unsigned EscFlopFlagSeen = 8;
+  localparam int unsigned EscFlopRspCount = 17;
+  localparam int unsigned EscFlopFetchAddr = 22;
+  localparam int unsigned EscFlopFetchPend = 24;
+
+  esc_flip_t esc_plan[$];
+  int unsigned esc_steps;
+  longint esc_step_cycle[$];
+  int unsigned esc_resets_before;
+
+  function automatic bit escapes_owns(string name);
+    return name inside {"fetch_hold_addr", "fetch_hold_pend", "idle_upset_halt", "idle_upset_fetch",
+                        "idle_upset_tag"};
+  endfunction
+
+  // Flips of the campaign runs that escaped. The first upset of each idle_upset case lands
+  // after the control step, while the core waits for the next tick.
+  function automatic void escapes_plan(string name);
+    case (name)
+      "fetch_hold_addr": esc_plan = '{'{0, EscFlopFetchAddr, 9, 9, 454}};
+      "fetch_hold_pend": esc_plan = '{'{0, EscFlopFetchPend, 2, 7, 241}};
+      "idle_upset_halt": begin
+        esc_plan = '{'{0, EscFlopFlagSeen, 0, 4, 708}, '{1, EscFlopHalted, 0, 5, 282}};
+      end
+      "idle_upset_fetch": begin
+        esc_plan = '{'{0, EscFlopFlagSeen, 0, 5, 755}, '{1, EscFlopFetchAddr, 3, 6, 188}};
+      end
+      "idle_upset_tag": begin
+        esc_plan = '{'{1, EscFlopRspCount, 1, 7, 514}, '{0, EscFlopTag, 6, 8, 76}};
+      end
+      default: esc_plan = {};
+    endcase
+  endfunction
+
+  // Error events into the recovery model, and the control-step interrupt entries
+  task automatic escapes_monitor();
+    forever begin
+      @(posedge clk);
+      if (rst_n && por_done && !core_reset) begin
+        for (int s = 0; s < NumErrSrc; s++) begin
+          if (dut.err_events[s].valid && err_src_e'(s) != ERR_RESIDUE) begin
+            model.raise(err_src_e'(s), dut.err_events[s].detail, '1, cycle);
+          end
+        end
+      end
+      if (dut.vret.valid && dut.vret.cls == CLS_IRQ) begin
+        esc_steps++;
+        esc_step_cycle.push_back(cycle);
+      end
+    end
+  endtask
+
+  // The force lands on the falling edge, as in the campaign
+  task automatic escapes_plant(esc_flip_t flip);
+    string name;
+    int unsigned bit_index;
+    wait (esc_steps >= flip.step);
+    while (cycle < esc_step_cycle[flip.step-1] + flip.offset) @(posedge clk);
+    @(negedge clk);
+    flip_flop(flip.core, flip.index, flip.bit_index, name, bit_index);
+    $display("escapes: %s of the %s core, bit %0d, flipped at cycle %0d", name,
+             (flip.core == 0) ? "main" : "checker", bit_index, cycle);
+  endtask
+
+  task automatic scenario_escapes();
+    string wheel_path;
+    string ahb_path;
+    if ($value$plusargs("stream_in=%s", wheel_path) && $value$plusargs("ahb_in=%s", ahb_path)) begin
+      uc2_read_golden(wheel_path, ahb_path);
+    end else begin
+      fail("no fault-free wheel and AHB streams to compare with");
+    end
+    esc_resets_before = core_resets_seen;
+    fork
+      run_fixed_sensors();
+      escapes_monitor();
+    join_none
+    foreach (esc_plan[i]) escapes_plant(esc_plan[i]);
+    wait (ahb.mailbox_written);
+  endtask
+
+  // Every upset must be recovered without a core reset, whose reboot would lose a control step
+  task automatic escapes_check();
+    log_entry_t entries[$];
+    string seen;
+    repeat (6000) @(posedge clk);
+    $display("MEASURE %s: %0d rollbacks, %0d core resets", test_name, rollbacks_seen,
+             core_resets_seen - esc_resets_before);
+    if (core_resets_seen != esc_resets_before) fail("the upsets ended in a core reset");
+    if (uc2_have_golden) begin
+      seen = uc2_difference(1'b1);
+      if (seen != "") fail($sformatf("streams differ from the fault-free run: %s", seen));
+    end
+    check_wheel_streams();
+    check_fault_log(entries);
+  endtask
 
   task automatic escapes_configure();
-    case (test_name)
-      default: ;
-    endcase
+    if (escapes_owns(test_name)) escapes_plan(test_name);
   endtask
 
   task automatic escapes_run(output bit handled);
-    handled = 1'b1;
-    case (test_name)
-      default: handled = 1'b0;
-    endcase
+    handled = escapes_owns(test_name);
+    if (handled) scenario_escapes();
   endtask
 
   task automatic escapes_finish();
-    case (test_name)
-      default: ;
-    endcase
+    if (escapes_owns(test_name)) escapes_check();
   endtask

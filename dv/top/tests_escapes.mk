@@ -1,0 +1,16 @@
+# Escapes of the use-case-2 campaign, replayed as directed tests on the large build. Each run must
+# reproduce the fault-free wheel and AHB streams of the campaign.
+ESC_GOLDEN := $(BUILD_DIR)/top/uc2_large
+ESC_ARGS := +stream_in=$(ESC_GOLDEN)/golden_wheel.txt +ahb_in=$(ESC_GOLDEN)/golden_ahb.txt +max_cycles=300000
+ESC_TESTS := fetch_hold_addr fetch_hold_pend idle_upset_halt idle_upset_fetch idle_upset_tag
+
+# Retires verified while a fetch mismatch was held
+$(eval $(call top_test,fetch_hold_addr,large,control_short,fetch_hold_addr,$(ESC_ARGS)))
+$(eval $(call top_test,fetch_hold_pend,large,control_short,fetch_hold_pend,$(ESC_ARGS)))
+
+# An upset in the idle wait shows at the next step, and a second upset follows its rollback
+$(eval $(call top_test,idle_upset_halt,large,control_short,idle_upset_halt,$(ESC_ARGS)))
+$(eval $(call top_test,idle_upset_fetch,large,control_short,idle_upset_fetch,$(ESC_ARGS)))
+$(eval $(call top_test,idle_upset_tag,large,control_short,idle_upset_tag,$(ESC_ARGS)))
+
+$(foreach test,$(ESC_TESTS),$(eval test-top_$(test)_large: $(ESC_GOLDEN)/golden_wheel.txt))
