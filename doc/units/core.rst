@@ -44,7 +44,8 @@ Port                      Direction  Meaning
 ``dreq_o``                out        load or store from EX with the instruction's tag
 ``dreq_ready_i``          in         data request accepted when valid and ready
 ``drsp_i``                in         load response, in order, two or more cycles later
-``kill_o``                out        the core flushed itself for a trap or interrupt
+``kill_o``                out        the core flushed itself for a trap or interrupt;
+                                     outside a kill the tag is the next issue tag plus one
 ``retire_o``              out        one bundle per retired instruction or entry
 ``csr_o``                 out        current CSR state
 ``sync_wait_o``           out        a fence or fence.i waits in decode for ``drained_i``

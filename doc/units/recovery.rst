@@ -104,8 +104,19 @@ retires. If either core's bundle for it is flagged, the result is a retry and no
 mismatch. If it retires unflagged, or 64 cycles pass, ``ERR_LOCKSTEP`` is raised (detail:
 the main core's address). While the mismatch is held no request is matched, and the tag
 and every younger one stay unverified, so the epoch holding it cannot commit. Older
-instructions are verified as usual. A fetch mismatch has no tag. It is settled by any
-flag within 64 cycles, and otherwise raises ``ERR_LOCKSTEP``.
+instructions are verified as usual.
+
+A fetch mismatch has no tag of its own, so it is held with the next issue tag of the two
+cores (the older one). Every instruction built from the word of that fetch issues later
+and gets this tag or a younger one. The hold then works as for a data request, except that
+any flag within 64 cycles settles it. For example, when the main core's fetch address is
+upset and it fetches the word at 0x0088 in place of 0x0288, the checker receives the same
+wrong word through the delay line, so both cores retire the same wrong instructions. They
+match, but the first of them is at or after the held tag and raises ``ERR_LOCKSTEP``
+instead of being verified.
+
+A second request mismatch while one is held joins it, and the older tag is kept. A data
+mismatch that joins a fetch mismatch is settled only by a flag at or before its tag.
 
 The core must retire an instruction whose request had ``addr_ok`` low, flagged, even
 when the request is a device read that will never be matched. Otherwise the wait runs

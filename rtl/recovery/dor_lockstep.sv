@@ -4,8 +4,10 @@
 // We delay every fabric input of the main core by two cycles for the checker and
 // compare the main core's outputs, delayed by the same two cycles, with the
 // checker's in one registered stage. A residue flag from either core suppresses
-// compares from the flagged tag until the main core restarts, so it ends in a retry;
-// a request mismatch is held until the responsible retire shows whether it was flagged.
+// compares from the flagged tag until the main core restarts, so it ends in a retry.
+// A request mismatch is held until a flag explains it, and while it is held no
+// instruction at or after its tag is verified. A fetch has no tag of its own, so it is
+// bound by the next issue tag, since every instruction built from its word issues later.
 module dor_lockstep
   import dor_pkg::*;
   import dor_recovery_pkg::*;
@@ -199,6 +201,16 @@ module dor_lockstep
     word_t mismatch_detail;
     tag_t  req_tag;
 
+    // Outside a kill the kill tag is the next issue tag plus one, in both cores
+    tag_t  fetch_tag;
+    tag_t  new_tag;
+    tag_t  main_issue_tag;
+    tag_t  chk_issue_tag;
+
+    assign main_issue_tag = main_d.kill.tag - tag_t'(1);
+    assign chk_issue_tag = chk.kill.tag - tag_t'(1);
+    assign fetch_tag = tag_older(main_issue_tag, chk_issue_tag) ? main_issue_tag : chk_issue_tag;
+
     always_comb begin
       req_tag = chk.dreq.valid ? chk.dreq.tag : main_d.dreq.tag;
       ret_any = (main_d.retire.valid || chk.retire.valid) && cmp_en;
@@ -218,9 +230,7 @@ module dor_lockstep
       if (ret_any && !ret_skip && !halted_q) begin
         if (ret_diff) begin
           ret_bad = 1'b1;
-        end else if (pend_valid_q && !pend_fetch_q && tag_at_or_after(
-                chk.retire.tag, pend_tag_q
-            )) begin
+        end else if (pend_valid_q && tag_at_or_after(chk.retire.tag, pend_tag_q)) begin
           ret_bad = 1'b1;
         end else begin
           verify = 1'b1;
@@ -250,6 +260,15 @@ module dor_lockstep
         verify = 1'b0;
       end
       mismatch_detail = ret_bad ? main_d.retire.pc : pend_expire ? pend_detail_q : main_d.retire.pc;
+
+      // a second request mismatch joins the held one, which keeps the older tag
+      new_tag = req_tag;
+      if (!req_bad || (fetch_bad && tag_older(fetch_tag, req_tag))) begin
+        new_tag = fetch_tag;
+      end
+      if (pend_valid_q && tag_older(pend_tag_q, new_tag)) begin
+        new_tag = pend_tag_q;
+      end
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -281,14 +300,17 @@ module dor_lockstep
         sup_valid_q <= sup_valid;
         sup_tag_q   <= sup_tag;
 
-        // Held request mismatch
+        // Held request mismatch. A held data mismatch is only settled by a flag at or
+        // before its tag, even when a fetch mismatch joins it.
         if (restart_now || pend_hit_flag || mismatch) begin
           pend_valid_q <= 1'b0;
-        end else if (!pend_valid_q && (req_bad || fetch_bad)) begin
+        end else if (req_bad || fetch_bad) begin
           pend_valid_q <= 1'b1;
-          pend_fetch_q <= !req_bad;
-          pend_tag_q <= req_tag;
-          pend_detail_q <= req_bad ? main_d.dreq.addr : main_d.fetch_req.addr;
+          pend_fetch_q <= (pend_fetch_q || !pend_valid_q) && !req_bad;
+          pend_tag_q <= new_tag;
+          if (!pend_valid_q) begin
+            pend_detail_q <= req_bad ? main_d.dreq.addr : main_d.fetch_req.addr;
+          end
         end
         if (!pend_valid_q) begin
           pend_wait_q <= '0;
