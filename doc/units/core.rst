@@ -305,7 +305,10 @@ These rules are what the rest of the design must give the core.
 
 * ``all_verified_i`` may lag a retire by one cycle. It must be 0 from the second
   cycle after a retire until that retire is verified.
-* ``restore_i`` follows ``flush_i`` and precedes ``restart_i``.
+* ``restore_i`` follows ``flush_i`` and precedes ``restart_i``. No response may be owed to
+  a killed load after the restore. The last one may arrive in the restore cycle, where the
+  core drops it. For example, a rollback that voids two device loads answers them in the two
+  cycles after its rewind, the second together with the restore.
 * A data request that has been offered may be withdrawn before it is accepted
   when an older instruction traps or is flagged, or on a flush. A fetch request
   may be withdrawn on a redirect. The payload of ``dreq_o`` is only meaningful

@@ -1060,7 +1060,8 @@ module dor_core #(
   if (!LockstepChecker) begin : gen_response_checks
     `DOR_ASSERT(LoadsBounded, live_loads + (LoadCntW + 1)'(discard_q) <= (LoadCntW + 1)'(MaxLoads))
     `DOR_ASSERT(NoStaleResponse, !(drsp_i.valid && (discard_q == '0) && (live_loads == '0)))
-    `DOR_ASSERT(RestoreWithLoadsIdle, restore_i.valid |-> (discard_q == '0) && !drsp_i.valid)
+    // The answer to a second voided load may arrive with the restore and is dropped as stale
+    `DOR_ASSERT(RestoreWithLoadsIdle, restore_i.valid |-> discard_q == LoadCntW'(drsp_i.valid))
   end
   `DOR_ASSERT(FifoBound, rsp_count_q <= LoadCntW'(MaxLoads))
   // A load or multiply in MEM has no result yet, so its consumer must wait in EX
