@@ -5,7 +5,8 @@ The architecture was reviewed before design work began by reviewers who had no p
 worked from the requirements and the plan alone. Each finding below is a concrete failing case
 worked through the plan. The fix is now part of the architecture, and the last column names the
 test or run that covers it. A second review of the plan (entries SR-1 to SR-6) followed once the
-unit interfaces were fixed.
+unit interfaces were fixed. Entries ES-1 to ES-5 are escapes of the use-case-2 fault campaign
+on the built design, each replayed by a directed test.
 
 The status column says whether the covering test exists and passes on the current design
 (``passes``), exists and fails (``fails``, listed in the known issues of the README), or is not
@@ -180,3 +181,55 @@ written yet (``planned``).
        and every older instruction is verified.
      - Epoch unit random tests, which present requests with a failed address check, and the assertion ``DeviceReadGated_A``.
      - passes
+   * - ES-1
+     - The main core's fetch address is upset (campaign seed 49). The checker receives the
+       words of the wrong address through the delay line, so both cores retire the same wrong
+       instructions. The fetch mismatch was held 64 cycles without a tag, and the wrong
+       instructions were verified and committed meanwhile. No wheel frame went wrong before
+       the run stopped, but the committed state differed from the reference model.
+     - Critical
+     - A held fetch mismatch takes the older next issue tag of the two cores, and an unflagged
+       retire at or after it is a mismatch, as for a held data request.
+     - Top-level ``top_fetch_hold_addr_large``.
+     - passes
+   * - ES-2
+     - A pending-fetch flag of the main core is upset (campaign seed 95), so the main core
+       takes a word into its buffer that it never fetched. As in ES-1 both cores retire the
+       same wrong instructions, including a trap, and they were verified and committed.
+     - Critical
+     - As ES-1.
+     - Top-level ``top_fetch_hold_pend_large``.
+     - passes
+   * - ES-3
+     - Campaign seed 36. An upset of the main core's ``flag_seen_q`` while it sleeps after the
+       control step makes it refuse device loads. Nothing shows until the next tick, about
+       5,400 cycles later, when the first device read mismatches and a rollback follows. The
+       next campaign upset (the checker's ``halted_q``) comes before the first commit after
+       that rollback, so the ladder resets the core complex. The reboot loses the control step
+       in progress and restarts the control loop. The wheels then receive the frames of later
+       control steps with their correct values, so the wrong command is a frame of another
+       control step, not a corrupted frame. The upset named in the campaign report
+       (``after_serial_q``) is not needed.
+     - Critical
+     - Proposed: each core exports a signature of its control state, which the lockstep
+       compares every cycle and holds like a fetch mismatch, so an upset in the idle wait is
+       found within 66 cycles. Waits for its design review.
+     - Top-level ``top_idle_upset_halt_large``.
+     - fails
+   * - ES-4
+     - Campaign seed 72. As ES-3, with the same idle upset and a second upset of the checker's
+       fetch address. The upset named in the campaign report (the checker's fetch
+       ``head_q``) is not needed. The wheels receive frames of later control steps.
+     - Critical
+     - As ES-3.
+     - Top-level ``top_idle_upset_fetch_large``.
+     - fails
+   * - ES-5
+     - Campaign seed 145. As ES-3, with an idle upset of the checker's response count (the
+       next load takes a stale response) and a second upset of the main core's tag counter.
+       The upset named in the campaign report (the main core's ``halted_q``) is not needed.
+       The wheels receive frames of later control steps.
+     - Critical
+     - As ES-3.
+     - Top-level ``top_idle_upset_tag_large``.
+     - fails
