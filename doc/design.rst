@@ -47,7 +47,7 @@ ITCM at address 0.
 Both cores execute the same instruction stream. The checker receives every input of the main core
 two cycles later, through ``dor_lockstep``, so its outputs are the main core's outputs two cycles
 late. The lockstep compares the main core's delayed fetch requests, data requests and retire
-bundles with the checker's. An instruction is verified when the checker has retired it, every
+bundles with the checker's, and every cycle a signature of each core's control state. An instruction is verified when the checker has retired it, every
 request and its retire bundle matched, and neither core flagged a residue error. In the small
 build there is no checker, and an instruction is verified when it retires unflagged.
 

@@ -57,6 +57,7 @@ Port                      Direction  Meaning
 ``all_verified_i``        in         every retired instruction has been verified
 ``drained_i``             in         the store buffer is empty
 ``inj_i``                 in         fault injection request
+``state_sig_o``           out        signature of the control state, for the lockstep
 ========================  =========  ===================================================
 
 The core has one parameter, ``Build``, which sets the ITCM and DTCM sizes used
@@ -240,6 +241,24 @@ file, the CSRs, the PC and the tag counter in one cycle, and ``restart_i`` start
 fetching at the restored PC. An instruction that is executed again gets its
 original tag back, since the restore carries it. A wfi that was sleeping is not
 resumed after a restart.
+
+Control-state signature
+-----------------------
+
+``state_sig_o`` is a registered 32-bit XOR fold of the control state. Two cores that see the
+same inputs have the same signature, and the lockstep compares them. Bit *i* of the covered
+state goes to bit *i* mod 28. The flops that decide which fields count (the stage valid bits
+and the fetch buffer's head and count) fold into bits 28 to 31 instead, which nothing else
+uses. An upset of one of them changes its own bit there, whatever entries it moves in or out,
+so any single upset of a covered flop changes the signature. The signature covers ``halted_q``, ``wfi_q``, ``flag_seen_q``, ``ex_issued_q``, the divider's
+started and done flags, the discard and response-queue counts, the tag counter, the stage
+valid bits with the tag of each valid stage, and in fetch the PC, the fetch address, the
+skip flag, the buffer pointers and the buffer entries that hold parcels. Data values are left
+out because the residue checks cover them, and so are the injection registers, which differ
+between the cores by design. Flops that are rewritten every cycle or cleared whenever the
+core is idle (``retired_q``, ``after_serial_q``, the pending-fetch shift register) are left out
+too, since an upset there shows in the covered state or in a retire a few cycles later, or not
+at all.
 
 CSRs
 ----

@@ -23,7 +23,23 @@ Every cycle the comparator checks the delayed main core against the checker:
 * data requests (valid, write, address, size, strobes, write data and tag);
 * retire bundles, every field except the residue flag, valid included;
 * the kill event and ``sync_wait``;
-* the whole CSR state.
+* the whole CSR state;
+* the signature of each core's control state (``m_sig_i``, ``c_sig_i``).
+
+The signature covers the core state that can hold a wrong value while nothing else shows it,
+for instance while the cores sleep in ``wfi`` between control steps. Without it an upset there
+is found only when the next tick wakes the cores, thousands of cycles later, and a second upset
+before the first commit after that rollback resets the core complex.
+
+A signature difference is held like a fetch mismatch (see Request mismatch), because a residue
+error can make it legitimately, for example a flagged branch whose target differs between the
+cores. Unlike a request mismatch it is dropped in the first cycle the signatures agree again,
+since many control flops, the signature registers among them, heal within a cycle. It raises
+``ERR_LOCKSTEP`` at an unflagged retire at or after its tag, or after 64 consecutive cycles of
+difference with no flag. In the second case the detail is 0x3000_0000 plus the low 16 bits of
+the main core's fetch address. That address is unmapped, so the fault log tells it from a
+request mismatch. During the idle wait no flag comes and nothing retires, so an upset there is
+reported 66 cycles after it happens.
 
 A retire is verified when both bundles agree, neither is flagged and nothing else
 differed in that cycle. It then appears on ``vret_o`` one cycle after the checker
@@ -187,6 +203,9 @@ Ports
    * - ``inj_i``
      - bit_inj_t
      - Flips bit ``bit_index`` of the checker's next compared retire data
+   * - ``m_sig_i``, ``c_sig_i``
+     - logic [31:0]
+     - Control-state signatures of the main core and the checker
    * - ``restore_tag_i``
      - tag_t
      - Tag of the restore bus, read when the restore reaches the checker

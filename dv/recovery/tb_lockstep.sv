@@ -37,6 +37,8 @@ module tb_lockstep;
       .m_out_i      (m_out),
       .c_out_i      (c_out),
       .inj_i        (inj),
+      .m_sig_i      ('0),
+      .c_sig_i      ('0),
       .vret_o       (vret),
       .match_o      (match),
       .flag_o       (flag),

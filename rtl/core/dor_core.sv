@@ -13,7 +13,8 @@ module dor_core #(
   // diverge after a fault, those responses no longer follow the checker's own requests, and
   // the lockstep compare, not this core, reports it. Set only on the checker instance to turn
   // off the assertions on the fetch and load response protocol.
-  parameter bit                    LockstepChecker = 1'b0
+  parameter bit                    LockstepChecker = 1'b0,
+  parameter int unsigned           StateSigW       = 32
 ) (
   input  logic                clk_i,
   input  logic                rst_ni,
@@ -34,7 +35,8 @@ module dor_core #(
   input  dor_pkg::irq_req_t   irq_i,
   input  logic                all_verified_i,
   input  logic                drained_i,
-  input  dor_pkg::core_inj_t  inj_i
+  input  dor_pkg::core_inj_t  inj_i,
+  output logic [StateSigW-1:0] state_sig_o
 );
 
   import dor_pkg::*;
@@ -48,6 +50,8 @@ module dor_core #(
   localparam rword_t RwordTwo = '{value: 32'd2, residue: 2'd2};
   localparam rword_t RwordFour = '{value: 32'd4, residue: 2'd1};
   localparam int unsigned InjUnits = 5;
+  localparam int unsigned StateGateW = 4;
+  localparam int unsigned DataSigW = StateSigW - StateGateW;
 
   typedef enum logic [2:0] {
     PEND_ALU   = 3'd0,
@@ -120,10 +124,13 @@ module dor_core #(
   word_t fetch_target;
   logic fetch_clear;
   logic issue;
+  logic [StateSigW-1:0] fetch_sig;
 
   dor_fetch #(
     .ItcmBytes     (ItcmBytes),
-    .CheckResponses(!LockstepChecker)
+    .CheckResponses(!LockstepChecker),
+    .StateSigW     (StateSigW),
+    .StateGateW    (StateGateW)
   ) u_fetch (
     .clk_i,
     .rst_ni,
@@ -144,7 +151,8 @@ module dor_core #(
     .id_fault_o     (id_fault),
     .id_fault_addr_o(id_fault_addr),
     .id_ecc_o       (id_ecc),
-    .consume_i      (issue)
+    .consume_i      (issue),
+    .state_sig_o    (fetch_sig)
   );
 
   dor_rvc_expand u_rvc (
@@ -1051,6 +1059,68 @@ module dor_core #(
       end
     end
   end
+
+  // Control-state signature for the lockstep, registered. It holds the state that can keep a
+  // wrong value while the core sleeps, and no data values, which the residue checks cover. The
+  // stage valid bits fold into the top bits with the fetch pointers, apart from the tags they
+  // gate.
+  typedef struct packed {
+    logic                halted;
+    logic                wfi;
+    logic                flag_seen;
+    logic                ex_issued;
+    logic                div_started;
+    logic                div_done;
+    logic [LoadCntW-1:0] discard;
+    logic                rsp_head;
+    logic [LoadCntW-1:0] rsp_count;
+    tag_t                tag;
+    tag_t                ex_tag;
+    tag_t                mem_tag;
+    tag_t                wb_tag;
+  } core_state_t;
+
+  core_state_t state;
+  logic [2:0] stage_valid;
+  logic [StateSigW-1:0] state_sig_d;
+  logic [StateSigW-1:0] state_sig_q;
+
+  assign state = '{
+          halted: halted_q,
+          wfi: wfi_q,
+          flag_seen: flag_seen_q,
+          ex_issued: ex_issued_q,
+          div_started: div_started_q,
+          div_done: div_done_q,
+          discard: discard_q,
+          rsp_head: rsp_head_q,
+          rsp_count: rsp_count_q,
+          tag: tag_q,
+          ex_tag: ex_q.valid ? ex_q.tag : '0,
+          mem_tag: mem_q.valid ? mem_q.tag : '0,
+          wb_tag: wb_q.valid ? wb_q.tag : '0
+      };
+  assign stage_valid = {ex_q.valid, mem_q.valid, wb_q.valid};
+
+  always_comb begin
+    state_sig_d = fetch_sig;
+    for (int i = 0; i < $bits(state); i++) begin
+      state_sig_d[i%DataSigW] ^= state[i];
+    end
+    for (int i = 0; i < $bits(stage_valid); i++) begin
+      state_sig_d[DataSigW+i%StateGateW] ^= stage_valid[i];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_sig_q <= '0;
+    end else begin
+      state_sig_q <= state_sig_d;
+    end
+  end
+
+  assign state_sig_o = state_sig_q;
 
   // Handshakes and invariants
   `DOR_ASSERT(

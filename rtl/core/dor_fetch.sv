@@ -9,7 +9,9 @@
 
 module dor_fetch #(
   parameter int unsigned ItcmBytes      = 65536,
-  parameter bit          CheckResponses = 1'b1
+  parameter bit          CheckResponses = 1'b1,
+  parameter int unsigned StateSigW      = 32,
+  parameter int unsigned StateGateW     = 4
 ) (
   input  logic                                                                  clk_i,
   input  logic                                                                  rst_ni,
@@ -30,7 +32,8 @@ module dor_fetch #(
   output logic                                                                  id_fault_o,
   output dor_pkg::word_t                                                        id_fault_addr_o,
   output logic                                                                  id_ecc_o,
-  input  logic                                                                  consume_i
+  input  logic                                                                  consume_i,
+  output logic                [                   StateSigW-1:0]                    state_sig_o
 );
 
   import dor_pkg::*;
@@ -226,6 +229,49 @@ module dor_fetch #(
       fetch_addr_q <= fetch_addr_d;
       skip_q       <= skip_d;
       pend_q       <= pend_d;
+    end
+  end
+
+  // State signature for the lockstep. Buffer entries outside head to head + count are dead and
+  // left out, so an upset there stays harmless; the fetches in flight show in the buffer a
+  // cycle later. The pointers fold into the top bits, which no buffer entry uses, so an upset
+  // of a pointer cannot be cancelled by the entries it moves in or out of the live set.
+  localparam int unsigned DataSigW = StateSigW - StateGateW;
+
+  typedef struct packed {
+    word_t pc;
+    word_t fetch_addr;
+    logic  skip;
+  } fetch_state_t;
+
+  fetch_state_t state;
+  logic [PtrW+CountW-1:0] gate;
+  parcel_t [BufDepth-1:0] live_buf;
+  logic [$bits(live_buf)-1:0] live_bits;
+
+  assign state = '{pc: pc_q, fetch_addr: fetch_addr_q, skip: skip_q};
+  assign gate = {head_q, count_q};
+
+  always_comb begin
+    for (int i = 0; i < BufDepth; i++) begin
+      logic [PtrW-1:0] age;
+      age = PtrW'(i) - head_q;
+      live_buf[i] = (CountW'(age) < count_q) ? buf_q[i] : '0;
+    end
+  end
+
+  assign live_bits = live_buf;
+
+  always_comb begin
+    state_sig_o = '0;
+    for (int i = 0; i < $bits(state); i++) begin
+      state_sig_o[i%DataSigW] ^= state[i];
+    end
+    for (int i = 0; i < $bits(live_bits); i++) begin
+      state_sig_o[i%DataSigW] ^= live_bits[i];
+    end
+    for (int i = 0; i < $bits(gate); i++) begin
+      state_sig_o[DataSigW+i%StateGateW] ^= gate[i];
     end
   end
 

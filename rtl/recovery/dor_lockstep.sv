@@ -8,13 +8,16 @@
 // A request mismatch is held until a flag explains it, and while it is held no
 // instruction at or after its tag is verified. A fetch has no tag of its own, so it is
 // bound by the next issue tag, since every instruction built from its word issues later.
+// A difference of the cores' control-state signatures is bound the same way, but only
+// for as long as it lasts, because many upsets of control state heal in a cycle.
 module dor_lockstep
   import dor_pkg::*;
   import dor_recovery_pkg::*;
 #(
   parameter bit          Lockstep      = 1'b1,
   parameter int unsigned ReqWaitCycles = 64,
-  parameter int unsigned CsrSettle     = 2
+  parameter int unsigned CsrSettle     = 2,
+  parameter int unsigned StateSigW     = 32
 ) (
   input logic clk_i,
   input logic rst_ni,
@@ -29,6 +32,10 @@ module dor_lockstep
   input  core_out_t c_out_i,
   input  bit_inj_t  inj_i,
 
+  // Control-state signatures of the two cores
+  input logic [StateSigW-1:0] m_sig_i,
+  input logic [StateSigW-1:0] c_sig_i,
+
   output retire_t    vret_o,
   output tag_event_t match_o,
   output tag_event_t flag_o,
@@ -38,12 +45,14 @@ module dor_lockstep
 );
 
   localparam int unsigned WaitW = $clog2(ReqWaitCycles + 1);
+  localparam word_t SigDetailBase = 32'h3000_0000;
   localparam int unsigned SettleW = $clog2(CsrSettle + 1);
 
   if (Lockstep) begin : gen_lockstep
 
     core_in_t   [Stagger-1:0] in_q;
     core_out_t  [Stagger-1:0] out_q;
+    logic       [Stagger-1:0][StateSigW-1:0] sig_q;
     logic       [Stagger-1:0] crst_q;
     logic                     cmp_en;
     core_out_t                main_d;
@@ -59,6 +68,10 @@ module dor_lockstep
     logic       [  WaitW-1:0] pend_wait_q;
     word_t                    pend_detail_q;
     logic                     quiet_q;
+    logic                     sig_pend_q;
+    tag_t                     sig_tag_q;
+    logic       [  WaitW-1:0] sig_wait_q;
+    word_t                    sig_detail_q;
     logic       [SettleW-1:0] settle_q;
     logic                     csr_eq_q;
 
@@ -73,10 +86,12 @@ module dor_lockstep
       if (!rst_ni) begin
         in_q   <= '0;
         out_q  <= '0;
+        sig_q  <= '0;
         crst_q <= '0;
       end else begin
         in_q   <= {in_q[Stagger-2:0], m_in_i};
         out_q  <= {out_q[Stagger-2:0], m_out_i};
+        sig_q  <= {sig_q[Stagger-2:0], m_sig_i};
         crst_q <= {crst_q[Stagger-2:0], 1'b1};
       end
     end
@@ -102,6 +117,7 @@ module dor_lockstep
     logic ret_diff;
     logic ctrl_diff;
     logic csr_diff;
+    logic sig_diff;
     retire_t ret_m;
     retire_t ret_c;
 
@@ -129,6 +145,7 @@ module dor_lockstep
                   (chk.kill.valid && (main_d.kill.tag != chk.kill.tag)) ||
                   (main_d.sync_wait != chk.sync_wait);
       csr_diff = main_d.csr != chk.csr;
+      sig_diff = sig_q[Stagger-1] != c_sig_i;
     end
 
     // Suppression after a flag
@@ -193,6 +210,8 @@ module dor_lockstep
     logic  req_skip;
     logic  req_bad;
     logic  fetch_bad;
+    logic  sig_bad;
+    logic  sig_expire;
     logic  pend_hit_flag;
     logic  pend_expire;
     logic  match_ok;
@@ -232,6 +251,8 @@ module dor_lockstep
           ret_bad = 1'b1;
         end else if (pend_valid_q && tag_at_or_after(chk.retire.tag, pend_tag_q)) begin
           ret_bad = 1'b1;
+        end else if (sig_pend_q && tag_at_or_after(chk.retire.tag, sig_tag_q)) begin
+          ret_bad = 1'b1;
         end else begin
           verify = 1'b1;
         end
@@ -241,15 +262,17 @@ module dor_lockstep
           ((main_d.dreq.valid || chk.dreq.valid) && covered(sup_valid, sup_tag, req_tag));
       req_bad = dreq_diff && !req_skip;
       fetch_bad = fetch_diff && cmp_en && !halted_q && !quiet_q;
+      sig_bad = sig_diff && cmp_en && !halted_q && !quiet_q;
+      sig_expire = sig_pend_q && (sig_wait_q == WaitW'(ReqWaitCycles)) && !flag_now;
 
       // One match per accepted request; the epoch unit also waits for every older
       // instruction to be verified before a device read leaves
       match_ok = chk.dreq.valid && c_in_o.dreq_ready && !dreq_diff && !req_skip &&
-                 !pend_valid_q && main_d.dreq.addr_ok && chk.dreq.addr_ok;
+                 !pend_valid_q && !sig_pend_q && main_d.dreq.addr_ok && chk.dreq.addr_ok;
 
       csr_bad = csr_diff && cmp_en && !halted_q && !quiet_q && !flag_now;
 
-      mismatch = ret_bad || csr_bad || pend_expire ||
+      mismatch = ret_bad || csr_bad || pend_expire || sig_expire ||
                  (ctrl_diff && cmp_en && !halted_q && !quiet_q && !flag_now);
       if (pend_hit_flag) begin
         mismatch = ret_bad && !ret_skip;
@@ -259,7 +282,12 @@ module dor_lockstep
       if (mismatch) begin
         verify = 1'b0;
       end
-      mismatch_detail = ret_bad ? main_d.retire.pc : pend_expire ? pend_detail_q : main_d.retire.pc;
+      mismatch_detail = main_d.retire.pc;
+      if (!ret_bad && pend_expire) begin
+        mismatch_detail = pend_detail_q;
+      end else if (!ret_bad && sig_expire) begin
+        mismatch_detail = sig_detail_q;
+      end
 
       // a second request mismatch joins the held one, which keeps the older tag
       new_tag = req_tag;
@@ -283,6 +311,10 @@ module dor_lockstep
         pend_wait_q <= '0;
         pend_detail_q <= '0;
         quiet_q <= 1'b0;
+        sig_pend_q <= 1'b0;
+        sig_tag_q <= '0;
+        sig_wait_q <= '0;
+        sig_detail_q <= '0;
         settle_q <= '0;
         csr_eq_q <= 1'b0;
         vret_q <= '0;
@@ -316,6 +348,22 @@ module dor_lockstep
           pend_wait_q <= '0;
         end else begin
           pend_wait_q <= pend_wait_q + WaitW'(1);
+        end
+
+        // Held signature difference, dropped in the first cycle the signatures agree. The
+        // detail is an unmapped address (0x3000_0000 plus the low half of the main core's
+        // fetch address), so the log tells it from a request mismatch.
+        if (restart_now || mismatch || flag_now || !sig_bad) begin
+          sig_pend_q <= 1'b0;
+        end else if (!sig_pend_q) begin
+          sig_pend_q <= 1'b1;
+          sig_tag_q <= fetch_tag;
+          sig_detail_q <= SigDetailBase | {16'd0, main_d.fetch_req.addr[15:0]};
+        end
+        if (!sig_pend_q) begin
+          sig_wait_q <= '0;
+        end else begin
+          sig_wait_q <= sig_wait_q + WaitW'(1);
         end
 
         if (restart_now) begin
@@ -367,6 +415,7 @@ module dor_lockstep
     `DOR_ASSERT(NoVerifyFlagged, verify |-> !chk.retire.res_err && !main_d.retire.res_err)
     `DOR_ASSERT(OneOutcome, !(vret_q.valid && mismatch_q.valid))
     `DOR_ASSERT(PendBounded, pend_valid_q |-> pend_wait_q <= WaitW'(ReqWaitCycles))
+    `DOR_ASSERT(SigPendBounded, sig_pend_q |-> sig_wait_q <= WaitW'(ReqWaitCycles))
     `DOR_ASSERT_KNOWN(MismatchKnown, mismatch_o.valid)
     `DOR_COVER(CoverCheckerFlag, flag_chk && !flag_main)
     `DOR_COVER(CoverPendRetry, pend_hit_flag)
@@ -436,7 +485,7 @@ module dor_lockstep
     assign c_rst_no = 1'b0;
 
     logic unused;
-    assign unused = ^{c_out_i, inj_i, m_in_i.fetch_ready, m_in_i.fetch_rsp, m_in_i.dreq_ready,
+    assign unused = ^{c_out_i, inj_i, m_sig_i, c_sig_i, m_in_i.fetch_ready, m_in_i.fetch_rsp, m_in_i.dreq_ready,
                       m_in_i.drsp, m_in_i.stall, m_in_i.flush, m_in_i.irq, m_in_i.all_verified,
                       m_in_i.drained, m_out_i.fetch_req, m_out_i.kill, m_out_i.csr,
                       m_out_i.sync_wait, m_out_i.dreq.write, m_out_i.dreq.addr,

@@ -67,6 +67,7 @@ module dor_dcls_top
 
   localparam int unsigned NumCores = num_cores(Build);
   localparam bit Lockstep = (NumCores > 1);
+  localparam int unsigned StateSigW = 32;
   localparam int unsigned ItcmBytes = itcm_bytes(Build);
   localparam int unsigned DtcmBytes = dtcm_bytes(Build);
   localparam int unsigned NumGyro = num_gyros(Build);
@@ -97,6 +98,8 @@ module dor_dcls_top
   core_in_t                   main_in;
   core_out_t                  main_out;
   core_out_t                  checker_out;
+  logic       [StateSigW-1:0] main_sig;
+  logic       [StateSigW-1:0] checker_sig;
   restore_t                   restore;
   // The small build has no checker, so nothing reads its inputs or injection
   /* verilator lint_off UNUSEDSIGNAL */
@@ -122,7 +125,8 @@ module dor_dcls_top
 
   // Main core
   dor_core #(
-    .Build(Build)
+    .Build    (Build),
+    .StateSigW(StateSigW)
   ) u_core_main (
     .clk_i         (clk_i),
     .rst_ni        (core_rst_n),
@@ -143,7 +147,8 @@ module dor_dcls_top
     .irq_i         (main_in.irq),
     .all_verified_i(main_in.all_verified),
     .drained_i     (main_in.drained),
-    .inj_i         (inj.core_main)
+    .inj_i         (inj.core_main),
+    .state_sig_o   (main_sig)
   );
 
   // Checker core, fed through the two-cycle delay line
@@ -155,7 +160,8 @@ module dor_dcls_top
 
     dor_core #(
       .Build          (Build),
-      .LockstepChecker(1'b1)
+      .LockstepChecker(1'b1),
+      .StateSigW      (StateSigW)
     ) u_core_checker (
       .clk_i         (clk_i),
       .rst_ni        (checker_rst_n),
@@ -176,15 +182,18 @@ module dor_dcls_top
       .irq_i         (checker_in.irq),
       .all_verified_i(checker_in.all_verified),
       .drained_i     (checker_in.drained),
-      .inj_i         (inj.core_checker)
+      .inj_i         (inj.core_checker),
+      .state_sig_o   (checker_sig)
     );
   end else begin : gen_no_checker
     assign checker_out     = '0;
     assign checker_restore = '0;
+    assign checker_sig     = '0;
   end
 
   dor_lockstep #(
-    .Lockstep(Lockstep)
+    .Lockstep (Lockstep),
+    .StateSigW(StateSigW)
   ) u_lockstep (
     .clk_i     (clk_i),
     .rst_ni    (core_rst_n),
@@ -194,6 +203,8 @@ module dor_dcls_top
     .m_out_i   (main_out),
     .c_out_i   (checker_out),
     .inj_i     (inj.comparator),
+    .m_sig_i   (main_sig),
+    .c_sig_i   (checker_sig),
     .vret_o    (vret),
     .match_o   (match),
     .flag_o    (flag),
