@@ -15,9 +15,6 @@ KNOWN_FAILURES :=
 include $(sort $(wildcard dv/*/unit.mk)) $(sort $(wildcard dv/top/tests_*.mk))
 
 # Failing tests kept in the suite; each stands in the README's known issues with its reason
-# An upset in the idle wait is found only at the next control step, where a second upset
-# before the first commit after its rollback resets the core complex
-KNOWN_FAILURES += top_idle_upset_halt_large top_idle_upset_fetch_large top_idle_upset_tag_large
 
 .PHONY: all lint test elab model formal mutants format clean lint-mutant $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 

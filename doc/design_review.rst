@@ -211,11 +211,14 @@ written yet (``planned``).
        control step, not a corrupted frame. The upset named in the campaign report
        (``after_serial_q``) is not needed.
      - Critical
-     - Proposed: each core exports a signature of its control state, which the lockstep
-       compares every cycle and holds like a fetch mismatch, so an upset in the idle wait is
-       found within 66 cycles. Waits for its design review.
-     - Top-level ``top_idle_upset_halt_large``.
-     - fails
+     - Each core exports a signature of its control state, which the lockstep compares every
+       cycle and holds like a fetch mismatch for as long as it differs, so an upset in the idle
+       wait is found within 66 cycles and rolled back in its own control step. Reviewed before
+       it was built.
+     - Top-level ``top_idle_upset_halt_large``, and ``top_idle_serial_upset_large``,
+       ``top_idle_signature_upset_large`` (upsets that heal at once cost no rollback) and
+       ``top_idle_count_upset_large`` (an upset of the fetch count is caught).
+     - passes
    * - ES-4
      - Campaign seed 72. As ES-3, with the same idle upset and a second upset of the checker's
        fetch address. The upset named in the campaign report (the checker's fetch
@@ -223,7 +226,7 @@ written yet (``planned``).
      - Critical
      - As ES-3.
      - Top-level ``top_idle_upset_fetch_large``.
-     - fails
+     - passes
    * - ES-5
      - Campaign seed 145. As ES-3, with an idle upset of the checker's response count (the
        next load takes a stale response) and a second upset of the main core's tag counter.
@@ -232,4 +235,4 @@ written yet (``planned``).
      - Critical
      - As ES-3.
      - Top-level ``top_idle_upset_tag_large``.
-     - fails
+     - passes

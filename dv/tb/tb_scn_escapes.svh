@@ -15,34 +15,58 @@
   localparam int unsigned EscFlopHalted = 4;
   localparam int unsigned EscFlopFlagSeen = 8;
   localparam int unsigned EscFlopRspCount = 17;
+  localparam int unsigned EscFlopSerial = 5;
+  localparam int unsigned EscFlopFetchCount = 20;
   localparam int unsigned EscFlopFetchAddr = 22;
   localparam int unsigned EscFlopFetchPend = 24;
 
+  // Signature flops, outside the campaign's list: the core's register and the comparator's
+  // delay line
+  localparam int unsigned EscFlopSignature = 100;
+  localparam int unsigned EscFlopSigDelay = 101;
+
   esc_flip_t esc_plan[$];
+  int unsigned esc_rollbacks_expected;
   int unsigned esc_steps;
   longint esc_step_cycle[$];
   int unsigned esc_resets_before;
 
   function automatic bit escapes_owns(string name);
     return name inside {"fetch_hold_addr", "fetch_hold_pend", "idle_upset_halt", "idle_upset_fetch",
-                        "idle_upset_tag"};
+                        "idle_upset_tag", "idle_serial_upset", "idle_signature_upset",
+                        "idle_count_upset"};
   endfunction
 
-  // Flips of the campaign runs that escaped. The first upset of each idle_upset case lands
-  // after the control step, while the core waits for the next tick.
+  // Flips of the campaign runs that escaped, each with the rollbacks it must cost. The first
+  // upset of each idle_upset case lands after the control step, while the cores wait for the
+  // next tick. The last three cases upset flops there that heal at once, which must cost
+  // nothing, and the fetch count, which must be caught.
   function automatic void escapes_plan(string name);
+    esc_rollbacks_expected = 1;
     case (name)
       "fetch_hold_addr": esc_plan = '{'{0, EscFlopFetchAddr, 9, 9, 454}};
       "fetch_hold_pend": esc_plan = '{'{0, EscFlopFetchPend, 2, 7, 241}};
       "idle_upset_halt": begin
         esc_plan = '{'{0, EscFlopFlagSeen, 0, 4, 708}, '{1, EscFlopHalted, 0, 5, 282}};
+        esc_rollbacks_expected = 2;
       end
       "idle_upset_fetch": begin
         esc_plan = '{'{0, EscFlopFlagSeen, 0, 5, 755}, '{1, EscFlopFetchAddr, 3, 6, 188}};
+        esc_rollbacks_expected = 2;
       end
       "idle_upset_tag": begin
         esc_plan = '{'{1, EscFlopRspCount, 1, 7, 514}, '{0, EscFlopTag, 6, 8, 76}};
+        esc_rollbacks_expected = 2;
       end
+      "idle_serial_upset": begin
+        esc_plan = '{'{1, EscFlopSerial, 0, 4, 708}};
+        esc_rollbacks_expected = 0;
+      end
+      "idle_signature_upset": begin
+        esc_plan = '{'{1, EscFlopSignature, 5, 4, 708}, '{0, EscFlopSigDelay, 17, 5, 755}};
+        esc_rollbacks_expected = 0;
+      end
+      "idle_count_upset": esc_plan = '{'{1, EscFlopFetchCount, 0, 4, 708}};
       default: esc_plan = {};
     endcase
   endfunction
@@ -65,14 +89,36 @@
     end
   endtask
 
+  logic [31:0] esc_word;
+
   // The force lands on the falling edge, as in the campaign
   task automatic escapes_plant(esc_flip_t flip);
     string name;
-    int unsigned bit_index;
+    int unsigned bit_index = flip.bit_index;
     wait (esc_steps >= flip.step);
     while (cycle < esc_step_cycle[flip.step-1] + flip.offset) @(posedge clk);
     @(negedge clk);
-    flip_flop(flip.core, flip.index, flip.bit_index, name, bit_index);
+    case (flip.index)
+      EscFlopSignature: begin
+        name = "state_sig_q";
+`ifndef DOR_BUILD_SMALL
+        esc_word = dut.gen_checker.u_core_checker.state_sig_q ^ (32'd1 << bit_index);
+        force dut.gen_checker.u_core_checker.state_sig_q = esc_word;
+        #1ps;
+        release dut.gen_checker.u_core_checker.state_sig_q;
+`endif
+      end
+      EscFlopSigDelay: begin
+        name = "lockstep sig_q[1]";
+`ifndef DOR_BUILD_SMALL
+        esc_word = dut.u_lockstep.gen_lockstep.sig_q[1] ^ (32'd1 << bit_index);
+        force dut.u_lockstep.gen_lockstep.sig_q[1] = esc_word;
+        #1ps;
+        release dut.u_lockstep.gen_lockstep.sig_q[1];
+`endif
+      end
+      default: flip_flop(flip.core, flip.index, flip.bit_index, name, bit_index);
+    endcase
     $display("escapes: %s of the %s core, bit %0d, flipped at cycle %0d", name,
              (flip.core == 0) ? "main" : "checker", bit_index, cycle);
   endtask
@@ -99,9 +145,10 @@
     log_entry_t entries[$];
     string seen;
     repeat (6000) @(posedge clk);
-    $display("MEASURE %s: %0d rollbacks, %0d core resets", test_name, rollbacks_seen,
-             core_resets_seen - esc_resets_before);
+    $display("MEASURE %s: %0d rollbacks (%0d expected), %0d core resets", test_name,
+             rollbacks_seen, esc_rollbacks_expected, core_resets_seen - esc_resets_before);
     if (core_resets_seen != esc_resets_before) fail("the upsets ended in a core reset");
+    if (rollbacks_seen != esc_rollbacks_expected) fail("the upsets cost another number of rollbacks");
     if (uc2_have_golden) begin
       seen = uc2_difference(1'b1);
       if (seen != "") fail($sformatf("streams differ from the fault-free run: %s", seen));
