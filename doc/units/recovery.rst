@@ -39,7 +39,9 @@ since many control flops, the signature registers among them, heal within a cycl
 difference with no flag. In the second case the detail is 0x3000_0000 plus the low 16 bits of
 the main core's fetch address. That address is unmapped, so the fault log tells it from a
 request mismatch. During the idle wait no flag comes and nothing retires, so an upset there is
-reported 66 cycles after it happens.
+reported 66 cycles after it happens. A held signature difference does not withhold request
+matches, because it may heal without a recovery, and a device read whose only match was
+withheld would wait for ever.
 
 A retire is verified when both bundles agree, neither is flagged and nothing else
 differed in that cycle. It then appears on ``vret_o`` one cycle after the checker

@@ -16,6 +16,7 @@
   localparam int unsigned EscFlopFlagSeen = 8;
   localparam int unsigned EscFlopRspCount = 17;
   localparam int unsigned EscFlopSerial = 5;
+  localparam int unsigned EscFlopIssued = 9;
   localparam int unsigned EscFlopFetchCount = 20;
   localparam int unsigned EscFlopFetchAddr = 22;
   localparam int unsigned EscFlopFetchPend = 24;
@@ -34,7 +35,7 @@
   function automatic bit escapes_owns(string name);
     return name inside {"fetch_hold_addr", "fetch_hold_pend", "idle_upset_halt", "idle_upset_fetch",
                         "idle_upset_tag", "idle_serial_upset", "idle_signature_upset",
-                        "idle_count_upset"};
+                        "idle_count_upset", "signature_heal_match"};
   endfunction
 
   // Flips of the campaign runs that escaped, each with the rollbacks it must cost. The first
@@ -67,6 +68,13 @@
         esc_rollbacks_expected = 0;
       end
       "idle_count_upset": esc_plan = '{'{1, EscFlopFetchCount, 0, 4, 708}};
+
+      // The main core's issued flag stays set into an empty EX for two cycles, and the
+      // signatures differ while two device loads are matched
+      "signature_heal_match": begin
+        esc_plan = '{'{0, EscFlopIssued, 0, 6, 78}};
+        esc_rollbacks_expected = 0;
+      end
       default: esc_plan = {};
     endcase
   endfunction

@@ -266,9 +266,11 @@ module dor_lockstep
       sig_expire = sig_pend_q && (sig_wait_q == WaitW'(ReqWaitCycles)) && !flag_now;
 
       // One match per accepted request; the epoch unit also waits for every older
-      // instruction to be verified before a device read leaves
+      // instruction to be verified before a device read leaves. A held signature difference
+      // does not withhold it: the difference may heal without a recovery, and a lost match
+      // would leave the device read waiting for ever.
       match_ok = chk.dreq.valid && c_in_o.dreq_ready && !dreq_diff && !req_skip &&
-                 !pend_valid_q && !sig_pend_q && main_d.dreq.addr_ok && chk.dreq.addr_ok;
+                 !pend_valid_q && main_d.dreq.addr_ok && chk.dreq.addr_ok;
 
       csr_bad = csr_diff && cmp_en && !halted_q && !quiet_q && !flag_now;
 
