@@ -44,7 +44,8 @@ Port                      Direction  Meaning
 ``dreq_o``                out        load or store from EX with the instruction's tag
 ``dreq_ready_i``          in         data request accepted when valid and ready
 ``drsp_i``                in         load response, in order, two or more cycles later
-``kill_o``                out        the core flushed itself for a trap or interrupt
+``kill_o``                out        the core flushed itself for a trap or interrupt;
+                                     outside a kill the tag is the next issue tag plus one
 ``retire_o``              out        one bundle per retired instruction or entry
 ``csr_o``                 out        current CSR state
 ``sync_wait_o``           out        a fence or fence.i waits in decode for ``drained_i``
@@ -56,6 +57,7 @@ Port                      Direction  Meaning
 ``all_verified_i``        in         every retired instruction has been verified
 ``drained_i``             in         the store buffer is empty
 ``inj_i``                 in         fault injection request
+``state_sig_o``           out        signature of the control state, for the lockstep
 ========================  =========  ===================================================
 
 The core has one parameter, ``Build``, which sets the ITCM and DTCM sizes used
@@ -243,6 +245,24 @@ fetching at the restored PC. An instruction that is executed again gets its
 original tag back, since the restore carries it. A wfi that was sleeping is not
 resumed after a restart.
 
+Control-state signature
+-----------------------
+
+``state_sig_o`` is a registered 32-bit XOR fold of the control state. Two cores that see the
+same inputs have the same signature, and the lockstep compares them. Bit *i* of the covered
+state goes to bit *i* mod 28. The flops that decide which fields count (the stage valid bits
+and the fetch buffer's head and count) fold into bits 28 to 31 instead, which nothing else
+uses. An upset of one of them changes its own bit there, whatever entries it moves in or out,
+so any single upset of a covered flop changes the signature. The signature covers ``halted_q``, ``wfi_q``, ``flag_seen_q``, ``ex_issued_q``, the divider's
+started and done flags, the discard and response-queue counts, the tag counter, the stage
+valid bits with the tag of each valid stage, and in fetch the PC, the fetch address, the
+skip flag, the buffer pointers and the buffer entries that hold parcels. Data values are left
+out because the residue checks cover them, and so are the injection registers, which differ
+between the cores by design. Flops that are rewritten every cycle or cleared whenever the
+core is idle (``retired_q``, ``after_serial_q``, the pending-fetch shift register) are left out
+too, since an upset there shows in the covered state or in a retire a few cycles later, or not
+at all.
+
 CSRs
 ----
 
@@ -307,7 +327,10 @@ These rules are what the rest of the design must give the core.
 
 * ``all_verified_i`` may lag a retire by one cycle. It must be 0 from the second
   cycle after a retire until that retire is verified.
-* ``restore_i`` follows ``flush_i`` and precedes ``restart_i``.
+* ``restore_i`` follows ``flush_i`` and precedes ``restart_i``. No response may be owed to
+  a killed load after the restore. The last one may arrive in the restore cycle, where the
+  core drops it. For example, a rollback that voids two device loads answers them in the two
+  cycles after its rewind, the second together with the restore.
 * A data request that has been offered may be withdrawn before it is accepted
   when an older instruction traps or is flagged, or on a flush. A fetch request
   may be withdrawn on a redirect. The payload of ``dreq_o`` is only meaningful

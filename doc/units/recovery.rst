@@ -23,7 +23,25 @@ Every cycle the comparator checks the delayed main core against the checker:
 * data requests (valid, write, address, size, strobes, write data and tag);
 * retire bundles, every field except the residue flag, valid included;
 * the kill event and ``sync_wait``;
-* the whole CSR state.
+* the whole CSR state;
+* the signature of each core's control state (``m_sig_i``, ``c_sig_i``).
+
+The signature covers the core state that can hold a wrong value while nothing else shows it,
+for instance while the cores sleep in ``wfi`` between control steps. Without it an upset there
+is found only when the next tick wakes the cores, thousands of cycles later, and a second upset
+before the first commit after that rollback resets the core complex.
+
+A signature difference is held like a fetch mismatch (see Request mismatch), because a residue
+error can make it legitimately, for example a flagged branch whose target differs between the
+cores. Unlike a request mismatch it is dropped in the first cycle the signatures agree again,
+since many control flops, the signature registers among them, heal within a cycle. It raises
+``ERR_LOCKSTEP`` at an unflagged retire at or after its tag, or after 64 consecutive cycles of
+difference with no flag. In the second case the detail is 0x3000_0000 plus the low 16 bits of
+the main core's fetch address. That address is unmapped, so the fault log tells it from a
+request mismatch. During the idle wait no flag comes and nothing retires, so an upset there is
+reported 66 cycles after it happens. A held signature difference does not withhold request
+matches, because it may heal without a recovery, and a device read whose only match was
+withheld would wait for ever.
 
 A retire is verified when both bundles agree, neither is flagged and nothing else
 differed in that cycle. It then appears on ``vret_o`` one cycle after the checker
@@ -108,8 +126,19 @@ retires. If either core's bundle for it is flagged, the result is a retry and no
 mismatch. If it retires unflagged, or 64 cycles pass, ``ERR_LOCKSTEP`` is raised (detail:
 the main core's address). While the mismatch is held no request is matched, and the tag
 and every younger one stay unverified, so the epoch holding it cannot commit. Older
-instructions are verified as usual. A fetch mismatch has no tag. It is settled by any
-flag within 64 cycles, and otherwise raises ``ERR_LOCKSTEP``.
+instructions are verified as usual.
+
+A fetch mismatch has no tag of its own, so it is held with the next issue tag of the two
+cores (the older one). Every instruction built from the word of that fetch issues later
+and gets this tag or a younger one. The hold then works as for a data request, except that
+any flag within 64 cycles settles it. For example, when the main core's fetch address is
+upset and it fetches the word at 0x0088 in place of 0x0288, the checker receives the same
+wrong word through the delay line, so both cores retire the same wrong instructions. They
+match, but the first of them is at or after the held tag and raises ``ERR_LOCKSTEP``
+instead of being verified.
+
+A second request mismatch while one is held joins it, and the older tag is kept. A data
+mismatch that joins a fetch mismatch is settled only by a flag at or before its tag.
 
 The core must retire an instruction whose request had ``addr_ok`` low, flagged, even
 when the request is a device read that will never be matched. Otherwise the wait runs
@@ -180,6 +209,9 @@ Ports
    * - ``inj_i``
      - bit_inj_t
      - Flips bit ``bit_index`` of the checker's next compared retire data
+   * - ``m_sig_i``, ``c_sig_i``
+     - logic [31:0]
+     - Control-state signatures of the main core and the checker
    * - ``restore_tag_i``
      - tag_t
      - Tag of the restore bus, read when the restore reaches the checker
