@@ -172,6 +172,12 @@
     return -1;
   endfunction
 
+  // Under Verilator a wait wakes only on the variables named in its expression, never on those
+  // read inside a called function, so we look once a cycle
+  task automatic wait_ahb_write(logic [31:0] addr, logic [31:0] data);
+    while (ahb_write_index(addr, data) < 0) @(posedge clk);
+  endtask
+
   function automatic logic [31:0] ahb_word(logic [31:0] addr);
     return ahb.memory.exists(addr[31:2]) ? ahb.memory[addr[31:2]] : 32'h0;
   endfunction
@@ -452,7 +458,7 @@
   task automatic scenario_apb_race();
     logic [31:0] slot_seen[16];
     foreach (slot_seen[i]) slot_seen[i] = 0;
-    wait (ahb_write_index(MarkerAddr, 32'h1) >= 0);
+    wait_ahb_write(MarkerAddr, 32'h1);
     while (ahb_write_index(MarkerAddr, 32'h2) < 0) begin
       int unsigned j = $urandom_range(63);
       int unsigned slot = $urandom_range(15);
@@ -550,7 +556,7 @@
 
   // Fault-free control steps with checkpointing on and then off
   task automatic scenario_overhead();
-    wait (ahb_write_index(MarkerAddr, 32'h1) >= 0);
+    wait_ahb_write(MarkerAddr, 32'h1);
     host_write(SysCkptCtrl, 32'h0);
     scoreboard.ckpt_off = 1'b1;
     model.set_ckpt_enable(1'b0);
