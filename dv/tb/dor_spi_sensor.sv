@@ -5,7 +5,7 @@ module dor_spi_sensor #(
   input  logic sclk_i,
   input  logic cs_ni,
   input  logic mosi_i,
-  output logic miso_o
+  output wire  miso_o
 );
 
   // Settings, changed by the test
@@ -27,6 +27,13 @@ module dor_spi_sensor #(
 
   logic [7:0] stream[0:8];
   int unsigned bit_count;
+
+  // MISO has one driver only. Verilator resolves a tristate variable that several processes
+  // write as one driver per process, so a one left by the chip-select process would stick.
+  logic miso_q;
+  logic miso_enable;
+
+  assign miso_o = miso_enable ? miso_q : 1'bz;
 
   function automatic shortint quantize(real amount);
     real scaled = amount * LsbPerUnit;
@@ -58,7 +65,10 @@ module dor_spi_sensor #(
     command = 0;
     transfers++;
     if (bad) bad_transfers++;
-    if (!cpha) miso_o = dropout ? 1'b1 : stream[0][7];
+    if (!cpha) begin
+      miso_q = dropout ? 1'b1 : stream[0][7];
+      miso_enable = 1'b1;
+    end
   end
 
   function automatic logic out_bit(int unsigned index);
@@ -75,13 +85,14 @@ module dor_spi_sensor #(
         if (bit_count < 8) command = {command[6:0], mosi_i};
         bit_count++;
       end else begin
-        miso_o = out_bit(bit_count);
+        miso_q = out_bit(bit_count);
+        miso_enable = 1'b1;
       end
     end
   end
 
-  always @(posedge cs_ni) miso_o = 1'bz;
+  always @(posedge cs_ni) miso_enable = 1'b0;
 
-  initial miso_o = 1'bz;
+  initial miso_enable = 1'b0;
 
 endmodule
