@@ -919,9 +919,12 @@
     end
     kind = votes.size();
     case (votes.size())
+      // The median is picked by compares, because the queue sort of Verilator 5.052 orders
+      // negative ints after positive ones
       3: begin
-        votes.sort();
-        value = shortint'(votes[1]);
+        int low = (votes[0] < votes[1]) ? votes[0] : votes[1];
+        int high = (votes[0] < votes[1]) ? votes[1] : votes[0];
+        value = shortint'((votes[2] < low) ? low : (votes[2] > high) ? high : votes[2]);
       end
       2: value = shortint'((votes[0] + votes[1]) >>> 1);
       1: value = shortint'(votes[0]);
