@@ -28,7 +28,7 @@ build_one() {
   mkdir -p "$obj"
   {
     bash dv/coverage/flatten.sh "$filelist" > "$obj/all.f" &&
-      grep -v '\.c$' "$obj/all.f" > "$obj/sources.f" &&
+      bash dv/coverage/with_covers.sh "$obj/all.f" > "$obj/sources.f" &&
       for source in $(grep '\.c$' "$obj/all.f"); do
         objects+=("$PWD/$obj/$(basename "$source" .c).o")
         ${CC:-cc} -std=c99 -O2 -I"$vl_root/include/vltstd" -c -o "${objects[-1]}" "$source" || exit 1
@@ -70,23 +70,69 @@ if ! TESTS="$*" KNOWN_FAILURES="" BUILD_DIR="$COV_DIR/tests" COV_STEP=run JOBS="
 fi
 cat "$COV_DIR/runs.txt"
 
-# Merge and report
+# Merge: all tests, and apart the top-level tests of each build and the unit tests
 mapfile -t data < <(find "$COV_DIR/tests" -name coverage.dat | sort)
 if [ ${#data[@]} -eq 0 ]; then
   echo "FAILED: no coverage data"
   exit 1
 fi
-verilator_coverage --write "$COV_DIR/merged.dat" "${data[@]}" &&
-  verilator_coverage --write-info "$COV_DIR/merged.info" "$COV_DIR/merged.dat" &&
-  verilator_coverage --annotate "$COV_DIR/annotated" --annotate-min 1 "$COV_DIR/merged.dat" \
-    > /dev/null || failed=1
+large=()
+small=()
+unit=()
+for dat in "${data[@]}"; do
+  key=$(cat "$(dirname "$dat")/build.key" 2> /dev/null) || {
+    echo "FAILED: no build key beside $dat"
+    exit 1
+  }
+  case $key in
+    dv_top_tb_large*) large+=("$dat") ;;
+    dv_top_tb_small*) small+=("$dat") ;;
+    *) unit+=("$dat") ;;
+  esac
+done
+merge() {
+  local name=$1
+  shift
+  verilator_coverage --write "$COV_DIR/$name.dat" "$@" &&
+    verilator_coverage --write-info "$COV_DIR/$name.info" "$COV_DIR/$name.dat"
+}
+merge merged "${data[@]}" || failed=1
+verilator_coverage --annotate "$COV_DIR/annotated" --annotate-min 1 "$COV_DIR/merged.dat" \
+  > /dev/null || failed=1
 find "$COV_DIR/annotated" -type f ! -name 'dor_*' -delete 2> /dev/null
-awk -f dv/coverage/report.awk dv/coverage/exclusions.txt "$COV_DIR/merged.info" \
-  > "$COV_DIR/report.txt" || failed=1
-awk -f dv/coverage/covers.awk "$COV_DIR/merged.dat" >> "$COV_DIR/report.txt" || failed=1
+if [ ${#unit[@]} -gt 0 ]; then
+  merge unit "${unit[@]}" || failed=1
+else
+  : > "$COV_DIR/unit.info"
+fi
+
+# Reports: line and branch coverage of each build, then the cover points
+: > "$COV_DIR/report.txt"
+for build in large small; do
+  if [ "$build" = large ]; then
+    runs=(${large[@]+"${large[@]}"})
+  else
+    runs=(${small[@]+"${small[@]}"})
+  fi
+  if [ ${#runs[@]} -eq 0 ]; then
+    echo "FAILED: no top-level test of the $build build passed, so it has no coverage" |
+      tee -a "$COV_DIR/report.txt"
+    failed=1
+    continue
+  fi
+  merge "$build" "${runs[@]}" || failed=1
+  awk -v build="$build" -f dv/coverage/report.awk dv/coverage/exclusions.txt \
+    "$COV_DIR/$build.info" "$COV_DIR/unit.info" > "$COV_DIR/report_$build.txt" || failed=1
+  cat "$COV_DIR/report_$build.txt" >> "$COV_DIR/report.txt"
+  echo >> "$COV_DIR/report.txt"
+done
+awk -f dv/coverage/covers.awk dv/coverage/cover/points.txt "$COV_DIR/merged.dat" \
+  >> "$COV_DIR/report.txt" || failed=1
 cat "$COV_DIR/report.txt"
+grep -h '^Target' "$COV_DIR"/report_*.txt 2> /dev/null
 
 if [ $failed -ne 0 ]; then
-  echo "FAILED: coverage (a build or a test failed)"
+  echo "FAILED: coverage (a build or test failed, a build is under 90 %, or a cover point of the test plan was not hit)"
   exit 1
 fi
+echo "coverage target met"

@@ -1,11 +1,17 @@
-# Line and branch coverage per RTL file from a merged lcov file, after the exclusions.
-# Usage: awk -f report.awk EXCLUSIONS MERGED.info
+# Line and branch coverage of one build per RTL file, after the exclusions. The points are those
+# of the build's own top-level tests, and the unit tests add their hits on the same lines.
+# Usage: awk -v build=NAME -f report.awk EXCLUSIONS BUILD.info [UNIT.info]
+# Exits 1 when lines or branches are under the target.
 BEGIN {
   target = 90
 }
 
+FNR == 1 {
+  section++
+}
+
 # Exclusions: a file, or a file and a line range (file:first-last), then the reason
-FNR == NR {
+section == 1 {
   if ($0 ~ /^[[:space:]]*(#|$)/) next
   spec = $1
   reason = $0
@@ -39,6 +45,7 @@ FNR == NR {
 /^DA:/ {
   split(substr($0, 4), field, ",")
   id = file SUBSEP field[1]
+  if (section > 2 && !(id in line_hits)) next
   if (!(id in line_hits)) line_hits[id] = 0
   line_hits[id] += field[2]
   files[file] = 1
@@ -48,6 +55,7 @@ FNR == NR {
 /^BRDA:/ {
   split(substr($0, 6), field, ",")
   id = file SUBSEP field[1] SUBSEP field[2] SUBSEP field[3]
+  if (section > 2 && !(id in branch_hits)) next
   if (!(id in branch_hits)) branch_hits[id] = 0
   branch_hits[id] += (field[4] == "-") ? 0 : field[4]
   files[file] = 1
@@ -97,7 +105,7 @@ END {
     sorted[j + 1] = name
   }
 
-  printf "RTL line and branch coverage (Verilator, merged over every test)\n\n"
+  printf "RTL line and branch coverage of the %s build\n\n", build
   printf "%-36s %13s %19s\n", "File", "Lines", "Branches"
   for (i = 1; i <= count; i++) {
     name = sorted[i]
@@ -134,10 +142,12 @@ END {
 
   line_pct = total_lines ? 100 * total_lines_hit / total_lines : 0
   branch_pct = total_branches ? 100 * total_branches_hit / total_branches : 0
-  printf "Target %d %%: lines %s, branches %s\n", target,
-    (line_pct >= target ? "met" : "MISSED"), (branch_pct >= target ? "met" : "MISSED")
+  printf "Target %d %% in the %s build: lines %.1f %% %s, branches %.1f %% %s\n", target, build,
+    line_pct, (line_pct >= target ? "met" : "MISSED"), branch_pct,
+    (branch_pct >= target ? "met" : "MISSED")
   printf "Excluded: %d lines and %d branches\n", excluded_lines, excluded_branches
   for (i = 1; i <= exclusions; i++) {
     if (!used[i]) printf "  exclusion matched nothing: %s\n", excl_file[i]
   }
+  if (total_lines == 0 || total_branches == 0 || line_pct < target || branch_pct < target) exit 1
 }

@@ -37,13 +37,14 @@ case $step in
       exit 1
     fi
     mkdir -p "$workdir"
+    echo "$key" > "$workdir/build.key"
     rc=0
     # Variables start at zero, except in the top-level testbench. There the TCMs and peripherals
     # are reset through the reset synchronizer, whose output would sit at zero from time zero
     # without ever falling, so four-state variables start at all ones instead.
     init=0
     [ "$top" = tb_dcls_top ] && init=1
-    timeout "${COV_TIMEOUT:-900}" "$binary" "+verilator+rand+reset+$init" "+verilator+seed+$seed" \
+    timeout "${COV_TIMEOUT:-3600}" "$binary" "+verilator+rand+reset+$init" "+verilator+seed+$seed" \
       "+verilator+coverage+file+$workdir/coverage.dat" ${plusargs[@]+"${plusargs[@]}"} \
       > "$workdir/sim.log" 2>&1 || rc=$?
     if [ $rc -ne 0 ] || ! grep -q '^TEST PASSED' "$workdir/sim.log"; then
