@@ -5,7 +5,13 @@ set -uo pipefail
 : "${COV_DIR:?}"
 jobs=${JOBS:-$(nproc)}
 export COV_DIR
-rm -rf "$COV_DIR"
+# COV_KEEP=1 keeps the builds of an earlier run, and each is made again only when one of its
+# sources is newer
+if [ "${COV_KEEP:-0}" = 1 ]; then
+  find "$COV_DIR" -mindepth 1 -maxdepth 1 ! -name obj -exec rm -rf {} +
+else
+  rm -rf "$COV_DIR"
+fi
 mkdir -p "$COV_DIR/obj"
 failed=0
 
@@ -25,6 +31,13 @@ build_one() {
   local obj=$COV_DIR/obj/$key
   local start=$SECONDS
   local objects=()
+  if [ "${COV_KEEP:-0}" = 1 ] && [ -x "$obj/V$top" ] && [ -f "$obj/all.f" ] &&
+    [ -z "$(find $(grep -v '^[-+]' "$obj/all.f") $(sed -n 's/^-I//p' "$obj/all.f") dv/coverage/cover \
+      -newer "$obj/V$top" 2> /dev/null)" ]; then
+    echo "kept $key"
+    return 0
+  fi
+  rm -rf "$obj"
   mkdir -p "$obj"
   {
     bash dv/coverage/flatten.sh "$filelist" > "$obj/all.f" &&
@@ -64,7 +77,9 @@ if ! tr '\t' '\n' < "$COV_DIR/builds.txt" |
 fi
 
 # Runs: the same targets, seeds and arguments as the test suite
-if ! TESTS="$*" KNOWN_FAILURES="" BUILD_DIR="$COV_DIR/tests" COV_STEP=run JOBS="$jobs" \
+# The top-level tests take longest, so they start first
+ordered=$(printf '%s\n' "$@" | awk '{ print (/^top_/ ? 0 : 1) "\t" $0 }' | sort -s -k1,1n | cut -f2)
+if ! TESTS="$ordered" KNOWN_FAILURES="" BUILD_DIR="$COV_DIR/tests" COV_STEP=run JOBS="$jobs" \
   bash dv/run_tests.sh > "$COV_DIR/runs.txt" 2>&1; then
   failed=1
 fi
