@@ -2,24 +2,31 @@ Coverage
 ========
 
 The simulator that runs the test suite counts no line or branch coverage, so ``make coverage``
-runs the same tests a second time under Verilator 5.052 and measures line and branch coverage of
-the RTL there. The target is 90 % of the lines and of the branches under ``rtl/``, merged over
-every test. Testbench code is not counted.
+runs every test of the suite a second time under Verilator 5.052. The run measures line and
+branch coverage of the RTL for each build and counts the cover points of the test plan. It is
+part of CI, after the other steps, and it fails when a build or a test fails, when either build
+is under 90 % of its lines or of its branches, or when a cover point of the test plan is not hit.
 
 How the run works
 -----------------
 
-``make coverage`` takes every test of ``TESTS`` except the few listed under `Tests not run`_.
-Each test target is made twice with its own recipe, so the file list, top module, seed and
-plusargs are exactly those of ``make test``. In the first pass every target only records which
-Verilator build it needs (file list, top and parameter overrides such as ``-GLockstep=0``), and
-the programs that the tests load are compiled once. The builds then run in parallel, the
-top-level ones first because they take longest. In the second pass every target runs its test on
-its build. A test passes as in the suite, on exit 0 and a line beginning ``TEST PASSED``, and only
-the data of passing tests is merged.
+``make coverage`` takes every test of ``TESTS``. Each test target is made twice with its own
+recipe, so the file list, top module, seed and plusargs are exactly those of ``make test``. In
+the first pass every target only records which Verilator build it needs (file list, top and
+parameter overrides such as ``-GLockstep=0``), and the programs that the tests load are compiled
+once. The builds then run in parallel, the top-level ones first because they take longest. In
+the second pass every target runs its test on its build. A test passes as in the suite, on exit 0
+and a line beginning ``TEST PASSED``, and only the data of passing tests is merged.
 
-The target fails when a build fails, a test fails or its pass line is missing. It prints the
-totals against the 90 % target and does not fail on a miss.
+The two random-state tests (``top_random_init_<build>``) get Verilator's random reset of every
+variable in place of the simulator's option, with the seed of the test. The tests of the
+reference model alone (``iss_*``) run too, although they contain no RTL.
+
+Coverage is reported for each build on its own. The points of a build are the line and branch
+points of its top-level model, so code that a build does not elaborate is not counted against
+it. A point is hit when a top-level test of that build or a unit test reaches the same line of
+the same RTL file. The unit testbenches instantiate the units with their own parameters, and a
+unit test that reaches a line proves the line works, whichever build the line is later used in.
 
 .. list-table::
    :header-rows: 1
@@ -28,21 +35,30 @@ totals against the 90 % target and does not fail on a miss.
    * - Output under ``build/coverage``
      - Contents
    * - ``report.txt``
-     - Line and branch coverage per RTL file, per folder and in total, the exclusions applied and
-       the hits of every cover property in the RTL.
+     - Line and branch coverage per RTL file and folder for each build, the exclusions applied,
+       the hits of the test plan's cover points and of the cover properties in the RTL.
+   * - ``report_large.txt``, ``report_small.txt``
+     - The coverage of one build. The line beginning ``Target`` gives the verdict.
    * - ``annotated/``
-     - Every RTL source with the count of each line; a line that was never reached is marked
-       with ``%``.
-   * - ``merged.dat``, ``merged.info``
-     - The merged data, in Verilator's format and as an lcov file.
+     - Every RTL source with the count of each line over all tests; a line that was never
+       reached is marked with ``%``.
+   * - ``merged.dat``, ``large.dat``, ``small.dat``, ``unit.dat`` and their ``.info`` files
+     - The merged data of all tests, of the top-level tests of each build and of the unit
+       tests, in Verilator's format and as lcov files.
    * - ``runs.txt``, ``tests/``
-     - The pass or fail line of every test, and each test's log and data.
+     - The pass or fail line of every test, and each test's log, data and build key.
    * - ``obj/<build>/build.log``
      - The log of each Verilator build.
 
-The scripts are in ``dv/coverage``. The variables ``COV_TESTS`` (the tests to run) and ``JOBS``
-(parallel builds and runs, the number of cores by default) can be set on the make command line,
-for example ``make coverage COV_TESTS="tcm_random tcm_race"``.
+The scripts are in ``dv/coverage``. The variables ``COV_TESTS`` (the tests to run), ``JOBS``
+(parallel builds and runs, the number of cores by default), ``VL_JOBS`` (compile jobs of one
+build, 4 by default) and ``COV_TIMEOUT`` (wall-clock limit of one test, 3,600 s by default) can
+be set on the make command line, for example ``make coverage COV_TESTS="tcm_random tcm_race"``.
+With ``COV_KEEP=1`` the builds of the last run are kept, and a build is made again only when one
+of its files, or a file in one of its include folders, is newer than its model. That saves the
+ten minutes of the top-level builds while a testbench is being debugged.
+A run of a few tests still fails at the end, because one build then has no top-level data, but
+the results of those tests are in ``runs.txt``.
 
 Build and run options
 ---------------------
@@ -69,42 +85,56 @@ Build and run options
        minutes to compile at Verilator's default ``-Os``. At ``-O0`` the model runs four times
        slower.
    * - ``+verilator+rand+reset+1``
-     - Top-level testbench only. Four-state variables start at all ones in place of X. The
-       TCMs and peripherals are reset through the reset synchronizer, and with Verilator's
-       default zeros its output would be low from time zero without ever falling, so those
-       flops would not be reset before the first clock edge and the assertions that check the
-       ports in reset would fail on that edge. The unit testbenches drive their reset directly
-       and start at zero, because some of their models misbehave when they start at all ones.
+     - Top-level testbench only. Four-state variables start at all ones in place of X
+       (two-state ones start at zero, as the language requires). The unit testbenches start at
+       zero, because some of their models misbehave when they start at all ones.
    * - ``+verilator+seed+<seed>``
      - The seed of the test target.
 
 The C sources in a file list (the reference model and its DPI-C layer) are compiled as C
 objects first and linked into the model, because Verilator would compile them as C++.
 
-Two testbenches were changed so that they run under Verilator and still pass in the simulator:
+Testbench code for both simulators
+----------------------------------
 
-* ``tb_tcm`` declared its reset low, so it never had a falling edge in a two-state simulator.
-  It now starts high and falls at time zero.
-* ``tb_arith`` pulses the reset between two clock edges. Verilator evaluates ``disable iff``
-  only at clock edges, so an assertion attempt that started before the pulse was checked
-  against the state after it (``HoldKeepsResult`` of the multiplier). Under Verilator only,
-  the pulse kills the attempts under way with ``$assertkill`` and turns the assertions back on
-  just after the next clock edge.
-
-Tests not run
--------------
+Verilator schedules and resolves a few constructs differently from the simulator. Each case
+below made a test fail under Verilator only, and each was fixed in the testbench. New testbench
+code should avoid them.
 
 .. list-table::
    :header-rows: 1
-   :widths: 35 65
+   :widths: 30 70
 
-   * - Test
-     - Reason
-   * - ``iss_isa``, ``iss_rollback_mem``, ``iss_rollback_traps``
-     - They run the reference model alone and contain no RTL.
-   * - ``top_random_init_large``, ``top_random_init_small``
-     - They start from a random state through the simulator's own option, which has no
-       counterpart in this run. Their program is the one of ``top_isa_alu_<build>``.
+   * - Construct
+     - What happens under Verilator, and the fix
+   * - ``wait`` on a function call, such as ``wait (ahb_write_index(addr, data) >= 0)``
+     - The wait is sensitive only to the variables named in its expression, not to those the
+       function reads, so it never wakes. ``top_apb_race_<build>`` and ``top_overhead_<build>``
+       waited for the program's first marker write for ever. The scenarios now poll once a
+       cycle (``wait_ahb_write``).
+   * - A tristate variable written by several processes
+     - The SPI sensor model set ``miso_o`` to ``z`` and to data from three ``always`` blocks.
+       Verilator treats each block as a driver of its own and ORs them, so a one put out at
+       chip select stuck, and every gyro read all ones. The unit judged every sample dead, so
+       ``top_uc4_<build>`` saw no vote and the control law in ``top_control_<build>`` flew
+       without rates (8.9 and 21.4 degrees off). MISO now has one continuous assignment from a
+       data bit and an enable.
+   * - ``sort()`` of a queue of ``int``
+     - Verilator 5.052 orders negative values after positive ones. The median vote of the
+       sensor model was wrong whenever the three gyros differed in sign, and
+       ``top_uc4_large`` failed at sample set 16. The median is now picked by compares.
+   * - Variables without an initial value
+     - Four-state variables of the testbench start at all ones instead of X. Two-state ones
+       start at zero in both simulators.
+
+Two earlier changes serve the same purpose. ``tb_tcm`` starts its reset high and lowers it at
+time zero, so the reset has a falling edge in a two-state simulator. ``tb_arith`` pulses its
+reset between two clock edges, and Verilator evaluates ``disable iff`` only at clock edges, so
+under Verilator only the pulse kills the assertion attempts under way with ``$assertkill`` and
+turns the assertions back on after the next edge.
+
+None of the differences came from the RTL. No dependence of the RTL on X or initial values was
+found, and no RTL file was changed.
 
 Exclusions
 ----------
@@ -125,93 +155,101 @@ names any exclusion that no longer matches a point.
 Assertions and cover properties create no line or branch points, so no exclusion is needed for
 them.
 
+Cover points of the test plan
+-----------------------------
+
+The cover points that the test plan in the verification document gives for the recovery path
+are written as ``cover property`` statements in small modules under ``dv/coverage/cover``. They are bound into
+the RTL (``dor_cov_bind.sv``), so no RTL file changes, and only the coverage builds read them.
+Every build reads the bind file, and a bind whose target module is not in a build is ignored, so
+a unit test of the safety manager or the epoch unit counts as well as a top-level test. The
+bound modules import the RTL packages, so a unit build gets every RTL package ahead of its own
+files (``with_covers.sh``).
+
+``dv/coverage/cover/points.txt`` lists every cover point that must be hit, with what it stands
+for. The report sums the hits of each over instances and tests, and a point that is missing from
+the data or has no hit fails the target by name.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 22 50
+
+   * - Group
+     - Bound into
+     - Points
+   * - Error sources
+     - ``dor_err_collect``
+     - An event of each of the 22 sources at the safety manager's input.
+   * - Ladder steps
+     - ``dor_escalation``
+     - Run to rollback, rollback done, rollback refused or failed, run to drain, drain bound
+       reached with a drop, drain to hold, hold released, safe mode entered, keyed release.
+   * - Recovery kinds
+     - ``dor_dcls_top``
+     - Retry and rollback on the rewind stream, the start of a core reset, the rise of safe
+       mode.
+   * - Upset during rollback
+     - ``dor_escalation``
+     - An error event while the ladder waits for a rollback to finish.
+   * - Parity error in the shadow copy
+     - ``dor_checkpoint``
+     - A parity error in the epoch checkpoint, found by the walker or by a restore from it.
+   * - I/O read re-executed after rollback
+     - ``dor_io_log``
+     - A logged device value taken by a replayed load while the last rewind was a rollback.
+   * - Interrupt during re-execution
+     - ``dor_dcls_top``
+     - A verified interrupt entry between a rollback and the first commit after it.
+   * - Mismatch mid-division
+     - ``dor_dcls_top``
+     - A lockstep mismatch while the main core's divider is busy.
+   * - Store-buffer-full close while the checker lags
+     - ``dor_epoch_ctrl``
+     - A store that reaches the store-buffer watermark while an older closed epoch still waits
+       for its verification, so the close is deferred.
+   * - Full and empty buffers
+     - ``dor_store_buffer``, ``dor_io_log``
+     - Store buffer full, store buffer drained empty, replay log full, replay log emptied.
+
+The cover properties in the RTL (``DOR_COVER``) are listed in the report too, for information.
+They do not fail the target.
+
 Results
 -------
 
-The figures below are from the last complete run of ``make coverage``. In that run every test
-started at all ones, and the unit tests of the actuator, the AHB manager and the APB subordinate
-failed under that start. They now start at zero, as in the table above. The ``tb_arith`` build
-also failed in that run, before its fix. The data of the 140 passing tests was merged, and the
-target failed because of the failing tests.
+The complete run with the cover modules has not finished yet. On a shared machine under heavy
+load its 25 builds took 33 minutes with four in parallel (the two top-level models about 10
+minutes each), and a top-level test took 1 to 15 minutes. The figures below merge the 46
+top-level tests that had finished (23 of each build, among them every test that failed under
+Verilator before the fixes above), with no unit test yet. None of those tests failed.
 
 .. list-table::
    :header-rows: 1
    :widths: 40 30 30
 
-   * - RTL folder
+   * - Build
      - Lines
      - Branches
-   * - ``rtl/actuator``
-     - 277 of 333 (83.2 %)
-     - 281 of 344 (81.7 %)
-   * - ``rtl/bus``
-     - 408 of 421 (96.9 %)
-     - 388 of 406 (95.6 %)
-   * - ``rtl/core``
-     - 939 of 945 (99.4 %)
-     - 1,090 of 1,099 (99.2 %)
-   * - ``rtl/epoch``
-     - 573 of 587 (97.6 %)
-     - 665 of 684 (97.2 %)
-   * - ``rtl/mem``
-     - 150 of 155 (96.8 %)
-     - 187 of 195 (95.9 %)
-   * - ``rtl/recovery``
-     - 405 of 414 (97.8 %)
-     - 464 of 478 (97.1 %)
-   * - ``rtl/safety``
-     - 405 of 417 (97.1 %)
-     - 476 of 489 (97.3 %)
-   * - ``rtl/sensor``
-     - 550 of 559 (98.4 %)
-     - 626 of 641 (97.7 %)
-   * - ``rtl/top``
-     - 34 of 34 (100 %)
-     - 5 of 6 (83.3 %)
-   * - Total
-     - 3,741 of 3,865 (96.8 %)
-     - 4,182 of 4,342 (96.3 %)
+   * - Large
+     - 3,561 of 3,837 (92.8 %)
+     - 1,701 of 1,814 (93.8 %)
+   * - Small
+     - 3,337 of 3,665 (91.1 %)
+     - 1,306 of 1,432 (91.2 %)
 
-Both totals meet the 90 % target. The actuator folder is low because its unit tests were missing
-from that run.
+28 of the 45 cover points of the test plan were hit by those tests. The 13 error sources that
+only the unit tests raise (retry limit, verified-copy and checkpoint parity, the TCM errors,
+replay divergence, log parity, the store-buffer check errors and the actuator check), the keyed
+release of safe mode, an upset during rollback, a parity error in the shadow copy and a mismatch
+mid-division were not hit yet.
 
 Known issues
 ------------
 
-Under Verilator these top-level tests fail although they pass in the simulator, so
-``make coverage`` fails. Each needs a look at the testbench's scheduling under Verilator before
-it is listed elsewhere.
+``make coverage`` fails until every cover point of the test plan is hit. A mismatch in the
+middle of a division and an upset while a rollback is under way need top-level tests that are
+not written yet, and the other points above wait for the unit tests of the full run.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 35 65
-
-   * - Test
-     - Seen under Verilator
-   * - ``top_apb_race_<build>``
-     - The testbench reports that the host made no transfer while the core ran.
-   * - ``top_control_<build>``
-     - The attitude error at the end is 8.7 degrees in the large build (limit 0.5).
-   * - ``top_overhead_<build>``
-     - The cycle watchdog expires after 400,000 cycles with no result.
-   * - ``top_uc3_large``
-     - ``ResponseOnTime`` of the checker core's fetch unit fails.
-   * - ``top_uc4_<build>``
-     - The voted rate of the first tick does not match the model (kind 0 against 3).
-
-``top_exc_traps_<build>`` fails in the simulator as well, with scoreboard mismatches on the
-access-fault traps, and fails here in the same way.
-
-Cover points
-------------
-
-The test plan in the verification document names its cover points in words. Those that exist in
-the RTL as cover properties (``DOR_COVER``) are counted by this run, and their hits are listed at
-the end of ``report.txt``. No testbench has a covergroup yet.
-
-Four of the 29 cover properties were not hit in that run: ``EarlyStall_C`` of the epoch
-controller, ``DrainCorrected_C`` and ``ForwardCorrected_C`` of the store buffer (a corrected
-single-bit error in a buffered store while it drains or forwards), and ``RollbackTimedOut`` of the
-escalation ladder. The cover points of the test plan that are not written as cover properties
-(instruction classes, trap causes, vote kinds and the like) are checked by the tests themselves
-and are not counted here.
+The run takes far longer than the rest of CI. Most of the time goes into the top-level models
+(two builds of about four CPU minutes each) and the top-level tests. Verilator also compiles its
+own run-time library again for each of the 25 builds.
