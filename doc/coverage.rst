@@ -133,8 +133,8 @@ reset between two clock edges, and Verilator evaluates ``disable iff`` only at c
 under Verilator only the pulse kills the assertion attempts under way with ``$assertkill`` and
 turns the assertions back on after the next edge.
 
-None of the differences came from the RTL. No dependence of the RTL on X or initial values was
-found, and no RTL file was changed.
+None of these differences came from the RTL, and no RTL file was changed. The random-state test
+of the large build still fails under Verilator (see `Known issues`_).
 
 Exclusions
 ----------
@@ -220,8 +220,9 @@ Results
 The complete run with the cover modules has not finished yet. On a shared machine under heavy
 load its 25 builds took 33 minutes with four in parallel (the two top-level models about 10
 minutes each), and a top-level test took 1 to 15 minutes. The figures below merge the 46
-top-level tests that had finished (23 of each build, among them every test that failed under
-Verilator before the fixes above), with no unit test yet. None of those tests failed.
+top-level tests that had passed (23 of each build, among them every test that failed under
+Verilator before the fixes above), with no unit test yet. Of the 46 top-level tests that had
+finished, only ``top_random_init_large`` failed (see `Known issues`_).
 
 .. list-table::
    :header-rows: 1
@@ -245,6 +246,14 @@ mid-division were not hit yet.
 
 Known issues
 ------------
+
+``top_random_init_large`` fails under Verilator's random reset with the assertion
+``BufferBound`` of the checker core's fetch unit at the first clock edge. The checker's reset
+comes from a flop of the lockstep unit (``crst_q``), which is reset by the registered core reset.
+When that core reset starts low it never falls, so ``crst_q`` keeps its random value until the
+first clock edge, and the checker's fetch counter is checked against its bound out of reset. In
+silicon the asynchronous reset acts on its level, so this looks like a start-up artefact of the
+simulation, but it is not settled.
 
 ``make coverage`` fails until every cover point of the test plan is hit. A mismatch in the
 middle of a division and an upset while a rollback is under way need top-level tests that are
