@@ -217,12 +217,10 @@ They do not fail the target.
 Results
 -------
 
-The complete run with the cover modules has not finished yet. On a shared machine under heavy
-load its 25 builds took 33 minutes with four in parallel (the two top-level models about 10
-minutes each), and a top-level test took 1 to 15 minutes. The figures below merge the 46
-top-level tests that had passed (23 of each build, among them every test that failed under
-Verilator before the fixes above), with no unit test yet. Of the 46 top-level tests that had
-finished, only ``top_random_init_large`` failed (see `Known issues`_).
+The complete run took 65 minutes with four builds or tests in parallel on a shared, heavily
+loaded machine, and 56 CPU minutes, with seven of the 25 builds kept from an earlier run (the
+two top-level models take about four CPU minutes each). 179 of the 180 tests passed, and
+``top_random_init_large`` failed (see `Known issues`_).
 
 .. list-table::
    :header-rows: 1
@@ -232,17 +230,15 @@ finished, only ``top_random_init_large`` failed (see `Known issues`_).
      - Lines
      - Branches
    * - Large
-     - 3,561 of 3,837 (92.8 %)
-     - 1,701 of 1,814 (93.8 %)
+     - 3,769 of 3,837 (98.2 %)
+     - 1,781 of 1,814 (98.2 %)
    * - Small
-     - 3,337 of 3,665 (91.1 %)
-     - 1,306 of 1,432 (91.2 %)
+     - 3,602 of 3,665 (98.3 %)
+     - 1,404 of 1,432 (98.0 %)
 
-28 of the 45 cover points of the test plan were hit by those tests. The 13 error sources that
-only the unit tests raise (retry limit, verified-copy and checkpoint parity, the TCM errors,
-replay divergence, log parity, the store-buffer check errors and the actuator check), the keyed
-release of safe mode, an upset during rollback, a parity error in the shadow copy and a mismatch
-mid-division were not hit yet.
+44 of the 45 cover points of the test plan were hit. A lockstep mismatch in the middle of a
+division (``MismatchMidDivision_C``) was not. Of the cover properties in the RTL, ``EarlyStall_C``,
+``DrainCorrected_C``, ``ForwardCorrected_C`` and ``RollbackTimedOut`` were not hit.
 
 Known issues
 ------------
@@ -256,8 +252,7 @@ silicon the asynchronous reset acts on its level, so this looks like a start-up 
 simulation, but it is not settled.
 
 ``make coverage`` fails until every cover point of the test plan is hit. A mismatch in the
-middle of a division and an upset while a rollback is under way need top-level tests that are
-not written yet, and the other points above wait for the unit tests of the full run.
+middle of a division needs a top-level test that is not written yet.
 
 The run takes far longer than the rest of CI. Most of the time goes into the top-level models
 (two builds of about four CPU minutes each) and the top-level tests. Verilator also compiles its
