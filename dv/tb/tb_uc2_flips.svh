@@ -1,10 +1,14 @@
-// Use case 2 scenario of tb_dcls_top: single flop upsets in either core during the control law
+// Use case 2 scenario of tb_dcls_top: single flop upsets during the control law
 
-  // A flop is picked from the list below, then a bit of it, so narrow control flops are hit as
-  // often as wide data registers. The flip is a force at the falling edge released 1 ps later,
-  // so the flop holds the wrong value until the next rising edge loads it again.
+  // A flip is a force at the falling edge released 1 ps later, so the flop holds the wrong
+  // value until the next rising edge loads it again. Bits are drawn from one of three
+  // populations (+uc2_population): every flop bit of both cores (core, the default), the control
+  // flops of the units outside the cores that decide what leaves the block, one unit after the
+  // other drawn with equal weight (block), or the earlier list of 50 core registers (legacy),
+  // which keeps old seeds flipping the same flops.
   localparam int unsigned FlipWordW = 2048;
   localparam int unsigned Uc2Flops = 50;
+  localparam int unsigned Uc2CoreUnits = 2;
   localparam int unsigned Uc2StepOffset = 800;
   localparam int unsigned Uc2Window = 3000;
   localparam int unsigned Uc2WorstTarget = 400;
@@ -12,6 +16,29 @@
 
   logic [FlipWordW-1:0] flip_word;
 
+  // Register table of the populations, generated from the elaborated design. An enum register
+  // takes the flipped word through a cast to its own type.
+`define FLOP_FLIP_AS(PATH, NAME, WIDTH, VALUE) \
+    begin \
+      name = NAME; \
+      if ($bits(PATH) != WIDTH) begin \
+        fail($sformatf("%s is %0d bits wide, the flop list says %0d: regenerate it", NAME, $bits(PATH), WIDTH)); \
+      end \
+      flip_word = FlipWordW'(PATH) ^ (FlipWordW'(1) << bit_index); \
+      force PATH = VALUE; \
+      #1ps; \
+      release PATH; \
+    end
+`define FLOP_FLIP(PATH, NAME, WIDTH) `FLOP_FLIP_AS(PATH, NAME, WIDTH, flip_word)
+`define FLOP_FLIP_ENUM(PATH, NAME, WIDTH) `FLOP_FLIP_AS(PATH, NAME, WIDTH, type(PATH)'(flip_word))
+
+`include "tb_uc2_flops.svh"
+
+`undef FLOP_FLIP_ENUM
+`undef FLOP_FLIP
+`undef FLOP_FLIP_AS
+
+  // Earlier hand-picked list
 `define UC2_FLIP(PATH, NAME) \
     begin \
       name = NAME; \
@@ -99,10 +126,40 @@
 `undef UC2_FLOPS
 `undef UC2_FLIP
 
+  // Flip population bit bit_number: the run holding it gives the register and the bit
+  task automatic flip_population_bit(int unsigned bit_number, output string unit,
+                                     output string flop, output string field,
+                                     output int unsigned bit_index);
+    int unsigned low = 0;
+    int unsigned high = FlopRuns - 1;
+    while (low < high) begin
+      int unsigned middle = (low + high + 1) / 2;
+      if (FlopRunStart[middle] <= bit_number) low = middle;
+      else high = middle - 1;
+    end
+    bit_index = FlopRunFirst[low] + (bit_number - FlopRunStart[low]);
+    field = flop_run_field(low);
+    unit = flop_unit_name(flop_register_unit(FlopRunRegister[low]));
+    flip_register(FlopRunRegister[low], bit_index, flop);
+    if (flop == "") fail($sformatf("population bit %0d names no register of this build", bit_number));
+  endtask
+
+  // Population bit of the next flip; the block population weighs its units equally
+  function automatic int unsigned uc2_draw_bit(string population);
+    int unsigned unit;
+    if (population == "block") begin
+      unit = Uc2CoreUnits + $urandom_range(FlopUnits - Uc2CoreUnits - 1);
+      return FlopUnitBase[unit] + $urandom_range(FlopUnitBits[unit] - 1);
+    end
+    unit = (Build == BUILD_LARGE) ? Uc2CoreUnits - 1 : 0;
+    return $urandom_range(FlopUnitBase[unit] + FlopUnitBits[unit] - 1);
+  endfunction
+
   // One flip and what the design did with it
   typedef struct {
-    int unsigned core;
+    string       unit;
     string       flop;
+    string       field;
     int unsigned bit_index;
     longint      flip_cycle;
     longint      detect_cycle;
@@ -119,10 +176,6 @@
   int unsigned uc2_escapes;
   int unsigned uc2_slow;
   longint uc2_latencies[$];
-
-  function automatic string core_name(int unsigned core);
-    return (core == 0) ? "main" : "checker";
-  endfunction
 
   // Error events into the recovery model, in source order, as the safety manager sees them.
   // Which error a flop upset raises cannot be predicted, so the model follows the events and
@@ -238,7 +291,13 @@
   task automatic scenario_uc2();
     string wheel_path;
     string ahb_path;
+    string population = "core";
     int unsigned core_limit = (Build == BUILD_LARGE) ? 1 : 0;
+    void'($value$plusargs("uc2_population=%s", population));
+    if (population != "core" && population != "block" && population != "legacy") begin
+      fail($sformatf("unknown flip population %s", population));
+      return;
+    end
     if ($value$plusargs("stream_in=%s", wheel_path) && $value$plusargs("ahb_in=%s", ahb_path)) begin
       uc2_read_golden(wheel_path, ahb_path);
     end else if (flips_wanted > 0) begin
@@ -249,23 +308,39 @@
     join_none
     wait_irq_entry();
     for (int i = 0; i < flips_wanted && !ahb.mailbox_written; i++) begin
-      int unsigned core = $urandom_range(core_limit);
-      int unsigned index = $urandom_range(Uc2Flops - 1);
-      int unsigned seed = $urandom();
+      int unsigned core = 0;
+      int unsigned index = 0;
+      int unsigned seed = 0;
+      int unsigned bit_number = 0;
       int unsigned errors_before;
-      string seen;
+
+      // The legacy draws come in their old order, so old seeds repeat their flips
+      if (population == "legacy") begin
+        core = $urandom_range(core_limit);
+        index = $urandom_range(Uc2Flops - 1);
+        seed = $urandom();
+      end else begin
+        bit_number = uc2_draw_bit(population);
+      end
 
       wait_irq_entry();
       repeat ($urandom_range(Uc2StepOffset)) @(posedge clk);
       if (ahb.mailbox_written) break;
       errors_before = scoreboard.errors;
-      uc2_now = '{core: core, flop: "", bit_index: 0, flip_cycle: 0, detect_cycle: -1,
+      uc2_now = '{unit: "", flop: "", field: "", bit_index: 0, flip_cycle: 0, detect_cycle: -1,
                   detect_src: ERR_RESIDUE, rewind_cycle: -1, rollback: 1'b0, core_reset: 1'b0,
                   resume_cycle: -1};
       @(negedge clk);
       uc2_now.flip_cycle = cycle;
       uc2_armed = 1'b1;
-      flip_flop(core, index, seed, uc2_now.flop, uc2_now.bit_index);
+      if (population == "legacy") begin
+        uc2_now.unit = (core == 0) ? "main" : "checker";
+        flip_flop(core, index, seed, uc2_now.flop, uc2_now.bit_index);
+        uc2_now.field = uc2_now.flop;
+      end else begin
+        flip_population_bit(bit_number, uc2_now.unit, uc2_now.flop, uc2_now.field,
+                            uc2_now.bit_index);
+      end
 
       while (cycle < uc2_now.flip_cycle + Uc2Window && uc2_now.resume_cycle < 0) @(posedge clk);
       repeat (20) @(posedge clk);
@@ -273,21 +348,26 @@
       uc2_report(i, uc2_now);
 
       // Any new difference on the pins or from the scoreboard belongs to this flip
-      if (uc2_escaped(errors_before)) break;
+      if (uc2_escaped(i, errors_before, 1'b0)) break;
     end
 
-    // A flip can also surface after its window, when the program fails or ends
+    // A flip can also surface after its window, when the program fails or ends. It is charged
+    // to the last flip, and the escape line says so.
     wait (ahb.mailbox_written);
-    if (uc2_escapes == 0 && uc2_flips.size() > 0) void'(uc2_escaped(0));
+    if (uc2_escapes == 0 && uc2_flips.size() > 0) void'(uc2_escaped(uc2_flips.size() - 1, 0, 1'b1));
   endtask
 
-  function automatic bit uc2_escaped(int unsigned errors_before);
+  function automatic string uc2_flip_name(uc2_flip_t flip);
+    return $sformatf("%s %s bit %0d field %s", flip.unit, flip.flop, flip.bit_index, flip.field);
+  endfunction
+
+  function automatic bit uc2_escaped(int unsigned number, int unsigned errors_before, bit late);
     string seen = uc2_have_golden ? uc2_difference(1'b0) : "";
     if (seen == "" && scoreboard.errors != errors_before) seen = "scoreboard found a difference to the reference model";
     if (seen == "") return 1'b0;
     uc2_escapes++;
-    fail($sformatf("uc2 escape: %s core %s bit %0d cycle %0d: %s", uc2_now.flop,
-                   core_name(uc2_now.core), uc2_now.bit_index, uc2_now.flip_cycle, seen));
+    fail($sformatf("uc2 escape%s: flip %0d %s cycle %0d: %s", late ? " after the last window" : "",
+                   number, uc2_flip_name(uc2_now), uc2_now.flip_cycle, seen));
     return 1'b1;
   endfunction
 
@@ -306,17 +386,16 @@
       outcome = $sformatf("%s %0d cycles after the flip, %s", flip.detect_src.name(),
                           flip.detect_cycle - flip.flip_cycle, outcome);
     end
-    $display("MEASURE uc2 flip %0d: core %s %s bit %0d at cycle %0d, %s, latency %0d", number,
-             core_name(flip.core), flip.flop, flip.bit_index, flip.flip_cycle, outcome, latency);
+    $display("MEASURE uc2 flip %0d: %s at cycle %0d, %s, latency %0d", number, uc2_flip_name(flip),
+             flip.flip_cycle, outcome, latency);
     if (latency >= 0) uc2_latencies.push_back(latency);
     if (flip.detect_cycle >= 0 && latency < 0) begin
-      fail($sformatf("flip %0d (%s core %s bit %0d): %s", number, flip.flop, core_name(flip.core),
-                     flip.bit_index, outcome));
+      fail($sformatf("flip %0d (%s): %s", number, uc2_flip_name(flip), outcome));
     end
     if (latency >= longint'(Uc2WorstTarget)) begin
       uc2_slow++;
-      fail($sformatf("flip %0d (%s core %s bit %0d): commit resumed %0d cycles after detection (target under %0d)",
-                     number, flip.flop, core_name(flip.core), flip.bit_index, latency, Uc2WorstTarget));
+      fail($sformatf("flip %0d (%s): commit resumed %0d cycles after detection (target under %0d)",
+                     number, uc2_flip_name(flip), latency, Uc2WorstTarget));
     end
   endfunction
 

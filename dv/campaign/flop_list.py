@@ -1,0 +1,298 @@
+#!/usr/bin/env python3
+"""Flip populations of the use-case-2 campaigns, read from the elaborated large build."""
+
+import argparse
+import json
+import os
+import re
+import subprocess
+import sys
+import tempfile
+
+# Both cores, every flop bit
+CORES = [
+    ("main", "u_core_main"),
+    ("checker", "gen_checker.u_core_checker"),
+]
+
+# Units outside the cores whose flops decide what leaves the block. The store buffer's data
+# words with their check bits and the checkpoint's two register images are storage, not
+# control, and are left out.
+BLOCK_UNITS = [
+    ("epoch_ctrl", "u_epoch_unit.u_epoch_ctrl", []),
+    ("store_buffer", "u_epoch_unit.u_store_buffer", ["data_q", "check_q"]),
+    ("lockstep", "u_lockstep", []),
+    ("retry", "u_recovery_unit.u_retry", []),
+    ("rollback", "u_recovery_unit.u_rollback", []),
+    ("checkpoint", "u_recovery_unit.u_checkpoint", ["ckpt_q", "vcopy_q"]),
+    ("data_router", "u_epoch_unit.u_data_router", []),
+    ("actuator", "u_actuator_unit", []),
+]
+
+# The SRAM macros hold no flops of interest, so synthesis reads empty boxes with their ports
+MACRO_STUBS = """
+module RM_IHPSG13_1P_8192x32_c4 (
+  input logic A_CLK, A_MEN, A_WEN, A_REN, A_DLY,
+  input logic [12:0] A_ADDR,
+  input logic [31:0] A_DIN,
+  output logic [31:0] A_DOUT
+);
+endmodule
+
+module RM_IHPSG13_1P_4096x8_c3_bm_bist (
+  input logic A_CLK, A_MEN, A_WEN, A_REN, A_DLY,
+  input logic [11:0] A_ADDR,
+  input logic [7:0] A_DIN, A_BM,
+  output logic [7:0] A_DOUT,
+  input logic A_BIST_CLK, A_BIST_EN, A_BIST_MEN, A_BIST_WEN, A_BIST_REN,
+  input logic [11:0] A_BIST_ADDR,
+  input logic [7:0] A_BIST_DIN, A_BIST_BM
+);
+endmodule
+"""
+
+FLIP_WORD_BITS = 2048
+FLOP_CELLS = re.compile(r"^\$(a|s|al|)dff(e|sr|sre)?$")
+PLAIN_PATH = re.compile(r"^[A-Za-z_][A-Za-z0-9_]*(\[[0-9]+\])?(\.[A-Za-z_][A-Za-z0-9_]*(\[[0-9]+\])?)*$")
+
+
+def elaborate(filelist, top, json_path, log_path):
+    with tempfile.NamedTemporaryFile("w", suffix=".sv", delete=False) as stub:
+        stub.write(MACRO_STUBS)
+    script = (
+        f"read_slang --empty-blackboxes --ignore-assertions -f {filelist} {stub.name} --top {top}; "
+        f"proc; opt_clean; write_json {json_path}"
+    )
+    with open(log_path, "w") as log:
+        result = subprocess.run(["yosys", "-m", "slang", "-p", script], stdout=log, stderr=subprocess.STDOUT)
+    os.unlink(stub.name)
+    if result.returncode != 0:
+        sys.exit(f"elaboration failed, see {log_path}")
+
+
+def enum_names(filelist):
+    """Names of the enum typedefs declared in the design's sources."""
+    names = set()
+    for line in open(filelist):
+        source = line.strip()
+        if source.endswith(".sv"):
+            text = open(source).read()
+            names.update(re.findall(r"typedef\s+enum\b[^;]*?\}\s*(\w+)\s*;", text, re.S))
+    return names
+
+
+def enum_registers(filelist, top, work):
+    """Every variable of the compiled design, and whether its type is an enum."""
+    ast_path = os.path.join(work, "ast.json")
+    result = subprocess.run(["slang", "-q", "-f", filelist, "--top", top, "--ast-json", ast_path],
+                            stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL)
+    if result.returncode != 0:
+        sys.exit("slang could not compile the design")
+    with open(ast_path) as source:
+        ast = json.load(source)
+    enums = enum_names(filelist)
+
+    # Identical instance bodies are written once and referenced by address afterwards
+    bodies = {}
+
+    def collect(node):
+        if isinstance(node, dict):
+            if node.get("kind") == "InstanceBody":
+                bodies[str(node["addr"])] = node
+            for value in node.values():
+                collect(value)
+        elif isinstance(node, list):
+            for value in node:
+                collect(value)
+
+    # A declared type is written as its address and its scoped name
+    def is_enum(type_name):
+        words = str(type_name).split(" ")
+        if len(words) != 2 or not words[0].isdigit():
+            return False
+        return re.split(r"::|\.", words[1])[-1] in enums
+
+    variables = {}
+
+    def walk(node, path):
+        if isinstance(node, list):
+            for value in node:
+                walk(value, path)
+            return
+        if not isinstance(node, dict):
+            return
+        kind = node.get("kind")
+        if kind == "Instance":
+            body = node.get("body", {})
+            if isinstance(body, str):
+                body = bodies[body.split(" ")[0]]
+            walk(body.get("members", []), path + [node["name"]])
+        elif kind == "GenerateBlockArray":
+            blocks = [m for m in node.get("members", []) if m.get("kind") == "GenerateBlock"]
+            for index, block in enumerate(blocks):
+                walk(block.get("members", []), path + [f"{node['name']}[{index}]"])
+        elif kind == "GenerateBlock":
+            if not node.get("isUninstantiated"):
+                walk(node.get("members", []), path + [node["name"]])
+        elif kind == "Variable":
+            variables[".".join(path[1:] + [node["name"]])] = is_enum(node.get("type"))
+        else:
+            for key in ("members", "body"):
+                if key in node and not isinstance(node[key], str):
+                    walk(node[key], path)
+
+    collect(ast)
+    walk(ast["design"], [])
+    return variables
+
+
+def flop_runs(design, top):
+    """Contiguous runs of flop bits as (register, field, first bit, bits, register width)."""
+    module = design["modules"][top]
+    nets = module["netnames"]
+    runs = []
+    for cell_name, cell in module["cells"].items():
+        if not FLOP_CELLS.match(cell["type"]):
+            continue
+        if not cell_name.startswith("$driver$"):
+            sys.exit(f"flop cell without a driver name: {cell_name}")
+        name = cell_name[len("$driver$"):]
+        q_bits = cell["connections"]["Q"]
+
+        # The register is the shortest prefix of the cell's name that holds every Q bit, so a
+        # field of a struct is flipped through its whole variable
+        register = None
+        for cut in [i for i, c in enumerate(name) if c in ".["] + [len(name)]:
+            prefix = name[:cut]
+            if prefix in nets and all(b in nets[prefix]["bits"] for b in q_bits):
+                register = prefix
+                break
+        if register is None:
+            sys.exit(f"no register holds the flop bits of {name}")
+        if not PLAIN_PATH.match(register):
+            sys.exit(f"register {register} cannot be named from the testbench")
+        field = name[len(register):].lstrip(".") or register.split(".")[-1]
+        position = {b: i for i, b in enumerate(nets[register]["bits"])}
+        width = len(nets[register]["bits"])
+        bits = sorted(position[b] for b in q_bits)
+        start = bits[0]
+        for previous, current in zip(bits, bits[1:] + [None]):
+            if current != previous + 1:
+                runs.append((register, field, start, previous - start + 1, width))
+                start = current
+    return runs
+
+
+def population(runs, prefix, excluded):
+    chosen = []
+    for register, field, first, count, width in runs:
+        if not register.startswith(prefix + "."):
+            continue
+        local = register[len(prefix) + 1:]
+        if local in excluded:
+            continue
+        chosen.append((local, field, first, count, width))
+    return sorted(chosen)
+
+
+def write_svh(path, units, enums, generator_command):
+    registers = []
+    register_index = {}
+    rows = []
+    unit_base = []
+    total = 0
+    for unit, prefix, entries in units:
+        unit_base.append((unit, total, sum(e[3] for e in entries)))
+        for local, field, first, count, width in entries:
+            key = (prefix, local)
+            if key not in register_index:
+                if width > FLIP_WORD_BITS:
+                    sys.exit(f"{prefix}.{local} is wider than the flip word")
+                register_index[key] = len(registers)
+                registers.append((unit, prefix, local, width))
+            rows.append((total, register_index[key], first, field))
+            total += count
+
+    def array(values):
+        lines = []
+        for i in range(0, len(values), 12):
+            lines.append("    " + ", ".join(str(v) for v in values[i:i + 12]))
+        return "'{\n" + ",\n".join(lines) + "\n  }"
+
+    with open(path, "w") as out:
+        out.write(f"// Generated by dv/campaign/flop_list.py ({generator_command}); do not edit\n\n")
+        out.write(f"  localparam int unsigned FlopUnits = {len(unit_base)};\n")
+        out.write(f"  localparam int unsigned FlopRuns = {len(rows)};\n")
+        out.write(f"  localparam int unsigned FlopBits = {total};\n")
+        out.write(f"  localparam int unsigned FlopUnitBase[FlopUnits] = {array([b for _, b, _ in unit_base])};\n")
+        out.write(f"  localparam int unsigned FlopUnitBits[FlopUnits] = {array([n for _, _, n in unit_base])};\n")
+        out.write(f"  localparam int unsigned FlopRunStart[FlopRuns] = {array([r[0] for r in rows])};\n")
+        out.write(f"  localparam int unsigned FlopRunRegister[FlopRuns] = {array([r[1] for r in rows])};\n")
+        out.write(f"  localparam int unsigned FlopRunFirst[FlopRuns] = {array([r[2] for r in rows])};\n\n")
+
+        out.write("  function automatic string flop_unit_name(int unsigned unit);\n")
+        out.write("    case (unit)\n")
+        for i, (unit, _, _) in enumerate(unit_base):
+            out.write(f'      {i}: return "{unit}";\n')
+        out.write('      default: return "";\n    endcase\n  endfunction\n\n')
+
+        out.write("  function automatic string flop_run_field(int unsigned run);\n")
+        out.write("    case (run)\n")
+        for i, row in enumerate(rows):
+            out.write(f'      {i}: return "{row[3]}";\n')
+        out.write('      default: return "";\n    endcase\n  endfunction\n\n')
+
+        out.write("  function automatic int unsigned flop_register_unit(int unsigned register);\n")
+        out.write("    case (register)\n")
+        for i, (unit, _, _, _) in enumerate(registers):
+            out.write(f"      {i}: return {[u for u, _, _ in unit_base].index(unit)};\n")
+        out.write("      default: return FlopUnits;\n    endcase\n  endfunction\n\n")
+
+        # Only the large build holds every register of the list
+        out.write("  task automatic flip_register(int unsigned register, int unsigned bit_index, output string name);\n")
+        out.write('    name = "";\n')
+        out.write("`ifndef DOR_BUILD_SMALL\n")
+        out.write("    case (register)\n")
+        for i, (_, prefix, local, width) in enumerate(registers):
+            macro = "FLOP_FLIP_ENUM" if enums[f"{prefix}.{local}"] else "FLOP_FLIP"
+            out.write(f'      {i}: `{macro}(dut.{prefix}.{local}, "{local}", {width})\n')
+        out.write("      default: ;\n    endcase\n`endif\n  endtask\n")
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--filelist", default="rtl/dor_large.f")
+    parser.add_argument("--top", default="dor_dcls_top")
+    parser.add_argument("--work", required=True, help="folder for the netlist and the log")
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args()
+
+    os.makedirs(args.work, exist_ok=True)
+    json_path = os.path.join(args.work, "flops.json")
+    elaborate(args.filelist, args.top, json_path, os.path.join(args.work, "flops.log"))
+    with open(json_path) as source:
+        design = json.load(source)
+    runs = flop_runs(design, args.top)
+
+    units = []
+    for unit, prefix in CORES:
+        units.append((unit, prefix, population(runs, prefix, [])))
+    for unit, prefix, excluded in BLOCK_UNITS:
+        units.append((unit, prefix, population(runs, prefix, excluded)))
+    # Enum registers need a cast to take the flipped word
+    variables = enum_registers(args.filelist, args.top, args.work)
+    enums = {}
+    for unit, prefix, entries in units:
+        if not entries:
+            sys.exit(f"no flops found in {unit} ({prefix})")
+        for local, _, _, _, _ in entries:
+            name = f"{prefix}.{local}"
+            if name not in variables:
+                sys.exit(f"{name} is not a variable of the compiled design")
+            enums[name] = variables[name]
+        print(f"{unit:13s} {sum(e[3] for e in entries):6d} bits in {len({e[0] for e in entries}):4d} registers")
+    write_svh(args.out, units, enums, f"{os.path.basename(args.filelist)}, top {args.top}")
+
+
+if __name__ == "__main__":
+    main()
