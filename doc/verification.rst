@@ -289,9 +289,17 @@ Test plan
      - Flips in each unit during the control law.
    * - ``top_uc2_large``
      - Use case 2 in CI: a fault-free run of ``control_short`` writes the wheel stream and the AHB
-       writes, then a run with eight flops flipped in either core must reproduce both, match the
-       reference model, and resume commits less than 400 cycles after each detection.
+       writes, then a run with eight flop bits flipped, drawn from every flop of both cores, must
+       reproduce both, match the reference model, and resume commits less than 400 cycles after
+       each detection.
      - Flop upsets caught by lockstep or the residue checks, rollback and retry latency.
+   * - ``top_uc2_legacy<seed>_large``
+     - The same with ten flips from the earlier list of 50 core registers, on the five seeds that
+       escaped with it (36, 72, 145, 49 and 95).
+     - The known escapes stay in CI until they are fixed.
+   * - ``top_uc2_flop_list``
+     - The flip list is generated again from the design and must equal the committed one.
+     - A register added, removed or resized without ``make flop-list``.
    * - ``top_uc3_<build>``
      - Use case 3: the ALU flip fired without a break from the host, which behaves as a stuck
        adder bit. Retries, rollback, core reset and safe mode as the model predicts, the log
@@ -308,22 +316,35 @@ Test plan
 build against the fault-free streams of ``top_uc1_<build>``, with a summary line per build and
 the escapes listed by kind.
 
-The use-case-2 runs flip one flop of the main or the checker core once per control step, at a
-random point in the first 800 cycles after the sample-set interrupt. The flop is drawn from a list
-of 50 state registers of the core (the EX, MEM and WB stage registers, tag and sequencing flags,
-the load response FIFO, the fetch buffer, its pointers, PC and pending fetches, the register file,
-the CSR state, and the multiplier and divider state), and then one bit of it. The testbench forces
-the flipped value at the falling edge and releases it 1 ps later, so the flop keeps it until the
-next rising edge loads the flop again. Which error a flip raises cannot be known in advance, so
-the recovery model is fed every error event that reaches the safety manager and predicts the
-ladder and the fault log from those.
+The use-case-2 runs flip one flop bit once per control step, at a random point in the first 800
+cycles after the sample-set interrupt. The bit is drawn uniformly from every flop bit of both
+cores, 3,037 bits in each, as synthesis sees them after elaboration (``make flop-list`` writes the
+list, ``dv/tb/tb_uc2_flops.svh``, from the synthesis front end and names each struct field). The
+fetch, CSR (with the PMP registers), multiplier, divider, register file and the core's own
+pipeline and sequencing registers hold flops; the decoder, the load/store unit, the PMP checker
+and the residue logic hold none. ``+uc2_population=legacy`` draws from the earlier list of 50
+registers instead, in its old order, so its seeds flip the same flops as before.
+
+The testbench forces the flipped value at the falling edge and releases it 1 ps later, so the
+flop keeps it until the next rising edge loads the flop again. Which error a flip raises cannot
+be known in advance, so the recovery model is fed every error event that reaches the safety
+manager and predicts the ladder and the fault log from those.
 
 The latency of a flip runs from its first error event to the first epoch commit after the rewind
 that follows (a retry, a rollback or a core reset). After each flip the wheel frames and AHB writes
 seen so far are compared with the fault-free run, and a difference, or a new scoreboard error, is
-reported as an escape with the flop, the bit, the cycle and what was seen. ``make campaign-uc2``
-runs 150 runs of ten flips outside CI and prints the median and worst latency over every
-detected flip.
+reported as an escape with the flop, the bit, the cycle and what was seen. A difference that shows
+only after the last flip's window is charged to the last flip. ``make campaign-uc2`` runs 520
+runs of ten flips outside CI (run N on seed N, at least 5,000 flips) and prints the outcome per
+register group, the median and worst latency over every recovery, and the escapes. It fails on any
+escape, a missed latency target, fewer than 5,000 flips, or a run that failed or did not finish.
+
+``make campaign-block`` flips the control flops outside the cores that decide what leaves the
+block: the epoch controller, the store buffer without its data words and their check bits, the
+lockstep comparator, the retry and rollback sequencers, the checkpoint without its two register
+images, the data router and the actuator unit. Each flip picks one of these eight units with
+equal weight and then a bit of it, four flips a run, 160 runs. There is no target. The results and
+the protection of every flop that corrupted an output are in *Fault report*.
 
 Every figure that a test measures is printed on a line beginning ``MEASURE``.
 

@@ -18,6 +18,9 @@ ESCAPE = re.compile(
     r"uc2 escape( after the last window)?: flip (\d+) (\S+) (\S+) bit (\d+) field (\S+) cycle (\d+): (.*)$"
 )
 RUN_END = re.compile(r"^MEASURE uc2: (\d+) flips")
+ASSERTION = re.compile(r"^ERROR: \S+: (\S+): assertion \S+ failed")
+TIME = re.compile(r"^\s+Time: (\d+)")
+CLOCK_PS = 15625
 OUTCOMES = ["no error event", "retried", "rolled back", "core reset", "detected, never rewound",
             "rewound, no commit within the window"]
 COLUMNS = ["no event", "retried", "rolled back", "core reset", "unrecovered", "escapes"]
@@ -71,6 +74,7 @@ def read_runs(run_dir, seeds, population):
     flips = []
     escapes = []
     problems = []
+    assertions = []
     for seed in seeds:
         log_path = os.path.join(run_dir, f"run_{seed}", "sim.log")
         if not os.path.exists(log_path):
@@ -80,7 +84,14 @@ def read_runs(run_dir, seeds, population):
         finished = any(RUN_END.match(line) for line in lines)
         passed = "TEST PASSED" in lines
         run_escapes = []
-        for line in lines:
+        run_flips = []
+        for index, line in enumerate(lines):
+            match = ASSERTION.match(line)
+            if match:
+                time = TIME.match(lines[index + 1]) if index + 1 < len(lines) else None
+                cycle = int(time.group(1)) // CLOCK_PS if time else -1
+                assertions.append({"seed": seed, "name": match.group(1), "cycle": cycle, "flips": run_flips})
+                continue
             match = FLIP.match(line)
             if match:
                 number, unit, register, bit, field, cycle, outcome, latency = match.groups()
@@ -91,6 +102,7 @@ def read_runs(run_dir, seeds, population):
                 flips.append({"seed": seed, "number": int(number), "unit": unit, "register": register,
                               "bit": int(bit), "field": field, "cycle": int(cycle), "kind": kind,
                               "detail": outcome, "latency": int(latency)})
+                run_flips.append(flips[-1])
                 continue
             match = ESCAPE.search(line)
             if match:
@@ -106,7 +118,7 @@ def read_runs(run_dir, seeds, population):
         elif not passed and not run_escapes:
             errors = [line.strip() for line in lines if "rror" in line and "uc2 escape" not in line]
             problems.append((seed, "failed without an escape: " + (errors[0] if errors else "no error line")))
-    return flips, escapes, problems
+    return flips, escapes, problems, assertions
 
 
 def table(title, rows, bits):
@@ -131,13 +143,15 @@ def main():
 
     first, last = (int(v) for v in args.seeds.split(":"))
     seeds = list(range(first, last + 1))
-    flips, escapes, problems = read_runs(args.dir, seeds, args.population)
+    flips, escapes, problems, assertions = read_runs(args.dir, seeds, args.population)
 
     register_bits = population_bits(args.flops) if args.population != "legacy" else Counter()
     group_bits = Counter()
     module_bits = Counter()
     unit_bits = Counter()
     for (unit, register), count in register_bits.items():
+        if (unit in CORE_UNITS) != (args.population != "block"):
+            continue
         module, _ = group_of(unit, register, args.population)
         group_bits[group_of(unit, register, args.population)] += count
         module_bits[module] += count
@@ -164,6 +178,9 @@ def main():
         lines += table("module", by_module, module_bits)
         lines.append("")
     lines += table("module/register", by_group, group_bits)
+    missed = sorted(set(group_bits) - set(by_group))
+    if missed:
+        lines.append(f"{len(missed)} register groups drew no flip: " + ", ".join("/".join(g) for g in missed))
     lines.append("")
 
     latencies = [f["latency"] for f in flips if f["latency"] >= 0]
@@ -194,6 +211,16 @@ def main():
         late = " (after the last window, charged to the last flip)" if e["late"] else ""
         lines.append(f"escape: seed {e['seed']} flip {e['number']} {e['unit']} {e['register']} bit {e['bit']} "
                      f"field {e['field']} cycle {e['cycle']}{late}: {e['seen']}")
+    # An assertion of the design is charged to the last flip planted before it fired
+    for a in assertions:
+        before = [f for f in a["flips"] if f["cycle"] <= a["cycle"]]
+        last = before[-1] if before else None
+        if last is None:
+            lines.append(f"assertion {a['name']} at cycle {a['cycle']} of seed {a['seed']} before any flip")
+        else:
+            lines.append(f"assertion {a['name']} at cycle {a['cycle']} of seed {a['seed']}, "
+                         f"{a['cycle'] - last['cycle']} cycles after flip {last['number']} {last['unit']} "
+                         f"{last['register']} bit {last['bit']} field {last['field']} ({last['kind']})")
     for seed, problem in problems:
         lines.append(f"run {seed}: {problem}")
     failed_runs = sum(1 for seed in seeds
