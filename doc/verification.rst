@@ -343,7 +343,7 @@ escape, a missed latency target, fewer than 5,000 flips, or a run that failed or
 block: the epoch controller, the store buffer without its data words and their check bits, the
 lockstep comparator, the retry and rollback sequencers, the checkpoint without its two register
 images, the data router and the actuator unit. Each flip picks one of these eight units with
-equal weight and then a bit of it, four flips a run, 160 runs. There is no target. The results and
+equal weight and then a bit of it, eight flips a run, 80 runs. There is no target. The results and
 the protection of every flop that corrupted an output are in *Fault report*.
 
 Every figure that a test measures is printed on a line beginning ``MEASURE``.

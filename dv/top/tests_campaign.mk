@@ -46,11 +46,11 @@ $(foreach seed,$(UC2_LEGACY_SEEDS),$(eval $(call uc2_legacy_test,$(seed))))
 
 # The campaigns, outside CI. campaign-uc2 draws from every flop bit of both cores, run N on
 # seed N with ten flips; UC2_POPULATION=legacy replays the earlier list. campaign-block draws
-# from the control flops outside the cores that decide what leaves the block, four flips a run.
+# from the control flops outside the cores that decide what leaves the block, eight flips a run.
 UC2_POPULATION ?= core
 UC2_RUNS       ?= 520
 UC2_MIN_FLIPS  ?= 5000
-BLOCK_RUNS     ?= 160
+BLOCK_RUNS     ?= 80
 BLOCK_MIN_FLIPS ?= 500
 
 UC2_CAMPAIGN_DIR   := $(BUILD_DIR)/top/uc2_campaign
@@ -66,7 +66,7 @@ $(foreach run,$(shell seq 1 $(UC2_RUNS)),$(eval $(call uc2_campaign_run,$(run)))
 define block_campaign_run
 .PHONY: block-run-$(1)
 block-run-$(1): $(UC2_PROGRAM) $(UC2_DIR)/golden_wheel.txt
-	$$(call sim_run,dv/top/tb_large.f,tb_dcls_top,$(1),+prog=$(UC2_PROGRAM) +flips=4 +uc2_population=block $(UC2_ARGS),$(BLOCK_CAMPAIGN_DIR)/run_$(1))
+	$$(call sim_run,dv/top/tb_large.f,tb_dcls_top,$(1),+prog=$(UC2_PROGRAM) +flips=8 +uc2_population=block $(UC2_ARGS),$(BLOCK_CAMPAIGN_DIR)/run_$(1))
 endef
 $(foreach run,$(shell seq 1 $(BLOCK_RUNS)),$(eval $(call block_campaign_run,$(run))))
 
