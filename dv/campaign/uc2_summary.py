@@ -23,7 +23,7 @@ TIME = re.compile(r"^\s+Time: (\d+)")
 CLOCK_PS = 15625
 OUTCOMES = ["no error event", "retried", "rolled back", "core reset", "detected, never rewound",
             "rewound, no commit within the window"]
-COLUMNS = ["no event", "retried", "rolled back", "core reset", "unrecovered", "escapes"]
+COLUMNS = ["no event", "retried", "rolled back", "core reset", "no rewind", "no resume", "escapes", "hangs"]
 CORE_UNITS = ("main", "checker")
 
 
@@ -75,6 +75,7 @@ def read_runs(run_dir, seeds, population):
     escapes = []
     problems = []
     assertions = []
+    hangs = []
     for seed in seeds:
         log_path = os.path.join(run_dir, f"run_{seed}", "sim.log")
         if not os.path.exists(log_path):
@@ -113,12 +114,17 @@ def read_runs(run_dir, seeds, population):
             elif "uc2 escape" in line:
                 problems.append((seed, f"unparsed escape: {line}"))
         escapes.extend(run_escapes)
+
+        # A program that never ends stopped at the last flip, because the next flip waits for
+        # a control tick
+        if any("cycle watchdog" in line for line in lines) and run_flips:
+            hangs.append(run_flips[-1])
         if not finished:
             problems.append((seed, "no closing MEASURE line: the run crashed or timed out"))
         elif not passed and not run_escapes:
-            errors = [line.strip() for line in lines if "rror" in line and "uc2 escape" not in line]
+            errors = [line.strip() for line in lines if line.startswith("ERROR:") and "uc2 escape" not in line]
             problems.append((seed, "failed without an escape: " + (errors[0] if errors else "no error line")))
-    return flips, escapes, problems, assertions
+    return flips, escapes, problems, assertions, hangs
 
 
 def table(title, rows, bits):
@@ -143,7 +149,7 @@ def main():
 
     first, last = (int(v) for v in args.seeds.split(":"))
     seeds = list(range(first, last + 1))
-    flips, escapes, problems, assertions = read_runs(args.dir, seeds, args.population)
+    flips, escapes, problems, assertions, hangs = read_runs(args.dir, seeds, args.population)
 
     register_bits = population_bits(args.flops) if args.population != "legacy" else Counter()
     group_bits = Counter()
@@ -162,14 +168,16 @@ def main():
     by_module = defaultdict(Counter)
     by_unit = defaultdict(Counter)
     for flip in flips:
-        column = {"no error event": "no event", "detected, never rewound": "unrecovered",
-                  "rewound, no commit within the window": "unrecovered"}.get(flip["kind"], flip["kind"])
+        column = {"no error event": "no event", "detected, never rewound": "no rewind",
+                  "rewound, no commit within the window": "no resume"}.get(flip["kind"], flip["kind"])
         group = group_of(flip["unit"], flip["register"], args.population)
         for counter in (by_group[group], by_module[group[0]], by_unit[flip["unit"]]):
             counter["flips"] += 1
             counter[column] += 1
             if (flip["seed"], flip["number"]) in escaped:
                 counter["escapes"] += 1
+            if any(h is flip for h in hangs):
+                counter["hangs"] += 1
 
     lines = []
     lines += table("unit", by_unit, unit_bits)
@@ -207,10 +215,18 @@ def main():
         lines.append(f"only {len(flips)} flips, at least {args.min_flips} wanted")
         failed = True
 
+    # A core reset reboots the program, so a later difference may come from the reboot
     for e in escapes:
         late = " (after the last window, charged to the last flip)" if e["late"] else ""
+        resets = [f["number"] for f in flips
+                  if f["seed"] == e["seed"] and f["number"] < e["number"] and f["kind"] == "core reset"]
+        if resets:
+            late += f" (after the core reset of flip {resets[0]})"
         lines.append(f"escape: seed {e['seed']} flip {e['number']} {e['unit']} {e['register']} bit {e['bit']} "
                      f"field {e['field']} cycle {e['cycle']}{late}: {e['seen']}")
+    for h in hangs:
+        lines.append(f"hang: seed {h['seed']} flip {h['number']} {h['unit']} {h['register']} bit {h['bit']} "
+                     f"field {h['field']} cycle {h['cycle']} ({h['kind']}): the program never ended")
     # An assertion of the design is charged to the last flip planted before it fired
     for a in assertions:
         before = [f for f in a["flips"] if f["cycle"] <= a["cycle"]]
@@ -233,7 +249,7 @@ def main():
     print(report)
     with open(os.path.join(args.dir, "summary.txt"), "w") as out:
         out.write(report + "\n")
-    if failed or escapes or problems or failed_runs:
+    if failed or escapes or hangs or problems or failed_runs:
         sys.exit(1)
 
 

@@ -16,6 +16,11 @@
 
   logic [FlipWordW-1:0] flip_word;
 
+  // With +uc2_only=N every draw and wait of the run is kept but only flip N is applied, so a
+  // difference can be charged to that one flip
+  bit uc2_dry;
+  int uc2_only = -1;
+
   // Register table of the populations, generated from the elaborated design. An enum register
   // takes the flipped word through a cast to its own type.
 `define FLOP_FLIP_AS(PATH, NAME, WIDTH, VALUE) \
@@ -25,9 +30,9 @@
         fail($sformatf("%s is %0d bits wide, the flop list says %0d: regenerate it", NAME, $bits(PATH), WIDTH)); \
       end \
       flip_word = FlipWordW'(PATH) ^ (FlipWordW'(1) << bit_index); \
-      force PATH = VALUE; \
+      if (!uc2_dry) force PATH = VALUE; \
       #1ps; \
-      release PATH; \
+      if (!uc2_dry) release PATH; \
     end
 `define FLOP_FLIP(PATH, NAME, WIDTH) `FLOP_FLIP_AS(PATH, NAME, WIDTH, flip_word)
 `define FLOP_FLIP_ENUM(PATH, NAME, WIDTH) `FLOP_FLIP_AS(PATH, NAME, WIDTH, type(PATH)'(flip_word))
@@ -44,9 +49,9 @@
       name = NAME; \
       bit_index = seed % $bits(PATH); \
       flip_word = FlipWordW'(PATH) ^ (FlipWordW'(1) << bit_index); \
-      force PATH = flip_word; \
+      if (!uc2_dry) force PATH = flip_word; \
       #1ps; \
-      release PATH; \
+      if (!uc2_dry) release PATH; \
     end
 
 `define UC2_FLOPS(CORE) \
@@ -294,6 +299,7 @@
     string population = "core";
     int unsigned core_limit = (Build == BUILD_LARGE) ? 1 : 0;
     void'($value$plusargs("uc2_population=%s", population));
+    void'($value$plusargs("uc2_only=%d", uc2_only));
     if (population != "core" && population != "block" && population != "legacy") begin
       fail($sformatf("unknown flip population %s", population));
       return;
@@ -333,6 +339,7 @@
       @(negedge clk);
       uc2_now.flip_cycle = cycle;
       uc2_armed = 1'b1;
+      uc2_dry = (uc2_only >= 0) && (i != uc2_only);
       if (population == "legacy") begin
         uc2_now.unit = (core == 0) ? "main" : "checker";
         flip_flop(core, index, seed, uc2_now.flop, uc2_now.bit_index);
@@ -345,7 +352,8 @@
       while (cycle < uc2_now.flip_cycle + Uc2Window && uc2_now.resume_cycle < 0) @(posedge clk);
       repeat (20) @(posedge clk);
       uc2_armed = 1'b0;
-      uc2_report(i, uc2_now);
+      if (uc2_dry) $display("uc2 flip %0d not applied: %s", i, uc2_flip_name(uc2_now));
+      else uc2_report(i, uc2_now);
 
       // Any new difference on the pins or from the scoreboard belongs to this flip
       if (uc2_escaped(i, errors_before, 1'b0)) break;
@@ -428,7 +436,7 @@
     $display("MEASURE uc2: %0d flips, %0d detected, %0d rolled back, %0d retried, %0d core resets, %0d without an event, %0d escapes, latency median %0d worst %0d cycles (targets %0d and %0d)",
              uc2_flips.size(), detected, rolled_back, retried, resets, uc2_flips.size() - detected,
              uc2_escapes, median, worst, Uc2MedianTarget, Uc2WorstTarget);
-    if (uc2_flips.size() != flips_wanted) begin
+    if (uc2_only < 0 && uc2_flips.size() != flips_wanted) begin
       fail($sformatf("%0d of %0d flips planted before the program ended", uc2_flips.size(), flips_wanted));
     end
 
