@@ -86,3 +86,10 @@ campaign-block:
 	-@$(MAKE) --no-print-directory -k block-campaign-runs > /dev/null 2>&1
 	python3 dv/campaign/uc2_summary.py --dir $(BLOCK_CAMPAIGN_DIR) --seeds 1:$(BLOCK_RUNS) \
 	  --population block --min-flips $(BLOCK_MIN_FLIPS)
+
+# One flip of a campaign run replayed alone: every draw and wait of the run is kept and only
+# flip FLIP is applied, for example make uc2-replay POPULATION=block SEED=16 FLIP=1
+POPULATION ?= core
+.PHONY: uc2-replay
+uc2-replay: $(UC2_PROGRAM) $(UC2_DIR)/golden_wheel.txt
+	$(call sim_run,dv/top/tb_large.f,tb_dcls_top,$(SEED),+prog=$(UC2_PROGRAM) +flips=$(shell echo $$(($(FLIP) + 1))) +uc2_population=$(POPULATION) +uc2_only=$(FLIP) $(UC2_ARGS),$(BUILD_DIR)/top/uc2_replay/$(POPULATION)_$(SEED)_$(FLIP))
