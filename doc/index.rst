@@ -9,6 +9,7 @@ Doric-DCLS
    design_review
    protocol_model
    verification
+   fault_report
    formal
    coverage
    implementation

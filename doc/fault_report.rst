@@ -1,0 +1,354 @@
+Fault report
+============
+
+In the large build the two cores check each other. The checker runs two cycles behind the main
+core, the comparator checks every request, retire and CSR state of the pair, the residue checks
+flag arithmetic and register upsets, and the recovery unit retries or rolls back what they find.
+An upset in a flop of either core is therefore caught before its effect is verified, or it is
+masked. The flops outside the cores are another matter. Stores, device writes, wheel frames and
+torquer gates pass through the epoch controller, the store buffer, the data router, the
+comparator itself, the retry and rollback sequencers, the checkpoint and the actuator unit, and
+the comparator does not see their state. Some of those flops carry parity or check bits, most
+carry none.
+
+This report gives what the flop-upset campaigns found for both groups of flops, and it names
+every flop outside the cores whose upset corrupted an output, with the protection it has.
+
+Small build
+-----------
+
+The small build has no checker core and no comparator. Arithmetic and register-file upsets are
+still caught by the residue checks and retried, but control-logic upsets in the core are covered
+only by the watchdog, which catches them when they stop the program from kicking it.
+``STATUS.WDOG_ONLY`` reads 1 in that build to record this. The campaigns below were run on the
+large build only.
+
+How the campaigns run
+---------------------
+
+The flops are listed from the elaborated design. ``make flop-list`` has the synthesis front end
+read the large build, keeps the flip-flops that remain after process lowering and a clean-up of
+unused logic, and writes ``dv/tb/tb_uc2_flops.svh``. A struct register is flipped through its
+whole variable, and the list keeps the name of the field each bit belongs to. Bits that
+synthesis removes (two bits of each fetch unit's pending-fetch queue) are not in the list.
+
+.. list-table:: Flip populations
+   :header-rows: 1
+
+   * - Population
+     - Instance
+     - Flop bits
+     - Registers
+   * - core, main
+     - ``u_core_main``
+     - 3,037
+     - 58
+   * - core, checker
+     - ``gen_checker.u_core_checker``
+     - 3,037
+     - 58
+   * - epoch controller
+     - ``u_epoch_unit.u_epoch_ctrl``
+     - 107
+     - 11
+   * - store buffer, without ``data_q`` and ``check_q``
+     - ``u_epoch_unit.u_store_buffer``
+     - 1,085
+     - 16
+   * - lockstep comparator
+     - ``u_lockstep``
+     - 2,166
+     - 20
+   * - retry sequencer
+     - ``u_recovery_unit.u_retry``
+     - 171
+     - 10
+   * - rollback sequencer
+     - ``u_recovery_unit.u_rollback``
+     - 44
+     - 3
+   * - checkpoint, without ``ckpt_q`` and ``vcopy_q``
+     - ``u_recovery_unit.u_checkpoint``
+     - 74
+     - 5
+   * - data router
+     - ``u_epoch_unit.u_data_router``
+     - 419
+     - 19
+   * - actuator unit
+     - ``u_actuator_unit``
+     - 1,235
+     - 125
+
+The store buffer's data words are left out because SECDED corrects them, and the checkpoint's
+two register images because each entry carries parity that a walker checks every 50 cycles. The
+replay log is not in the population.
+
+Each run executes ``control_short`` with fixed sensor inputs and flips one bit per control step,
+at a random point in the first 800 cycles after the sample-set interrupt. The flipped value is
+forced at the falling edge and released 1 ps later. After a window of 3,000 cycles, or when
+commits have resumed, the wheel frames and AHB writes seen so far are compared with a fault-free
+run, and the verified retire stream is compared with the reference model throughout. The first
+difference is an escape, and the run stops flipping there. A core bit is drawn uniformly from the
+6,074 bits of both cores. A bit outside the cores is drawn by picking one of the eight units with
+equal weight and then a bit of it, so the small sequencers get as many flips as the wide units.
+
+A difference that shows only at a later control step is first charged to the flip that was last
+planted. Every difference named below was therefore replayed with only that one flip applied
+(``make uc2-replay``, which keeps every draw and wait of the run) and counts only where it
+appeared again. A run that never ends is charged in the same way, and the replay decides.
+
+Core flops
+----------
+
+``make campaign-uc2`` draws from every flop bit of both cores. The table gives the outcome per
+module of the core, both cores together. A flip without an error event was masked, or is still
+latent when its window ends (a register-file entry that is read later, for example). The latency
+runs from the first error event to the first epoch commit after the rewind.
+
+The figures below are from the first 271 of the 520 runs (2,694 flips). Latency over the 984
+recoveries: median 127 cycles, worst 238 (targets under 200 and 400). The stop in the table is
+the register-file flip of seed 63, which the summary charges to the run's last flip.
+
+.. list-table:: Core flips by module, both cores
+   :header-rows: 1
+
+   * - Module
+     - Flop bits
+     - Flips
+     - No error event
+     - Retried
+     - Rolled back
+     - Core reset
+     - Escapes
+     - Stops
+   * - pipeline and sequencing
+     - 1,758
+     - 766
+     - 602
+     - 69
+     - 95
+     - 0
+     - 0
+     - 1
+   * - CSR and PMP
+     - 1,110
+     - 493
+     - 1
+     - 0
+     - 492
+     - 0
+     - 0
+     - 0
+   * - divider
+     - 436
+     - 200
+     - 192
+     - 8
+     - 0
+     - 0
+     - 0
+     - 0
+   * - fetch
+     - 446
+     - 184
+     - 116
+     - 1
+     - 67
+     - 0
+     - 2
+     - 0
+   * - multiplier
+     - 216
+     - 102
+     - 97
+     - 5
+     - 0
+     - 0
+     - 0
+     - 0
+   * - register file
+     - 2,108
+     - 949
+     - 702
+     - 232
+     - 15
+     - 0
+     - 0
+     - 1
+   * - all
+     - 6,074
+     - 2,694
+     - 1,710
+     - 315
+     - 669
+     - 0
+     - 2
+     - 2
+
+Escapes of the core population:
+
+* A flip of the main core's ``u_fetch.fetch_addr_q`` (bit 14 in seed 7, bit 3 in seed 40) lets
+  instructions from the wrong address be verified: the verified stream jumps to the interrupt
+  vector (0x138) where the reference model goes on, and only 69 cycles later a lockstep mismatch
+  rolls back. The flip is the same as the known escape of seed 49 on the earlier list.
+* A flip of the checker's register-file entry x25 (seed 63, bit 816) stops verification with no
+  error event, and the program never ends. The replay of that flip alone stops the same way. The
+  run's last flip, which the campaign line names, passes alone.
+
+Flops outside the cores
+-----------------------
+
+``make campaign-block`` ran 80 runs with 554 flips. Most flips in these units meet an idle or
+empty structure and change nothing. The table counts, per unit, the flips whose own effect, in a
+replay with no other flip, changed what left the block: a wheel frame or AHB write that differs
+from the fault-free run, a verified retire that differs from the reference model, or a program
+that stopped.
+
+.. list-table:: Flips outside the cores, by unit
+   :header-rows: 1
+
+   * - Unit
+     - Flips
+     - No error event
+     - Retried, rolled back or reset
+     - Error event, no rewind
+     - Output changed by the flip alone
+   * - epoch controller
+     - 84
+     - 83
+     - 0
+     - 1
+     - 14 (the program stops)
+   * - store buffer
+     - 66
+     - 52
+     - 12
+     - 2
+     - 7
+   * - lockstep comparator
+     - 70
+     - 23
+     - 47
+     - 0
+     - 1
+   * - retry sequencer
+     - 71
+     - 67
+     - 1
+     - 3
+     - 0
+   * - rollback sequencer
+     - 54
+     - 51
+     - 1
+     - 2
+     - 4
+   * - checkpoint
+     - 63
+     - 61
+     - 1
+     - 1
+     - 0
+   * - data router
+     - 81
+     - 81
+     - 0
+     - 0
+     - 1 (the program stops)
+   * - actuator unit
+     - 65
+     - 55
+     - 0
+     - 10
+     - 7
+
+"Error event, no rewind" is an event that the recovery unit does not act on, such as
+``ERR_ACT_CHECK`` from the actuator unit, or a flip of the ``valid`` bit of an error register,
+which reports an error that never happened. The lockstep comparator's own delay lines are
+compared, so most of its flips end in a rollback, as they should.
+
+Every flop whose flip changed an output on its own is listed below with the protection it has.
+"Silent" means that no error event was raised in the block. The program of the campaign does not
+enable the watchdog, so a stopped program ran into the testbench's cycle limit. With the watchdog
+enabled it would be expected to end in a late-kick event and a core reset, which was not run.
+
+.. list-table:: Flops outside the cores whose flip changed an output
+   :header-rows: 1
+   :widths: 26 8 30 36
+
+   * - Flop (field)
+     - Flips
+     - What left the block
+     - Protection
+   * - ``u_epoch_ctrl.outstanding_q``
+     - 13
+     - Silent. The program stops after 4 to 7 of its 12 control steps (three flips replayed alone).
+     - None. The count of retired but unverified instructions decides ``all_verified_o`` and the
+       epoch length.
+   * - ``u_epoch_ctrl.open_first_q``
+     - 1
+     - Silent. The program stops after 7 control steps.
+     - None. A retire counts into the open epoch only from this tag on, so the epoch stops
+       growing and never closes.
+   * - ``u_data_router.ahb_rd_q``
+     - 1
+     - Silent. A flip of the AHB queue's read pointer, and the program stops before its mailbox
+       write.
+     - None.
+   * - ``u_store_buffer.head_q``
+     - 3
+     - Silent. Twice the program stops, once a wheel command is lost and the following frames
+       are one step late (wheel 0 frame 4 sends 6,810 for 6,200).
+     - None. The pointers are checked only by simulation assertions
+       (``ValidMatchesPointers_A``, ``CountBounded_A``).
+   * - ``u_store_buffer.meta_q`` (``tag``)
+     - 1
+     - Silent. The program stops.
+     - Address parity covers the tag, but the retire, squash and release decisions compare the
+       tag without testing it. Parity is tested at a load lookup, at the drain and at a forward.
+   * - ``u_store_buffer.meta_q`` (``strb``)
+     - 1
+     - ``ERR_SB_COMMIT`` at the drain, core reset, and the rebooted program's commands differ
+       from the fault-free run.
+     - Address parity, which caught it.
+   * - ``u_store_buffer.bad_q``, ``u_store_buffer.err_commit_o`` (``valid``)
+     - 2
+     - A false ``ERR_SB_COMMIT`` and a core reset, then the rebooted program's commands.
+     - None. A single flip reports an error that did not happen.
+   * - ``u_rollback.state_q``
+     - 3
+     - Silent. The cores are reloaded from the checkpoint without a rewind of the epoch unit, so
+       the verified stream repeats older instructions and device reads (twice), or the program
+       stops (once).
+     - None. The state register has no encoding check.
+   * - ``u_rollback.err_restore_o`` (``valid``)
+     - 1
+     - A false ``ERR_CKPT_RESTORE`` and a core reset, then the rebooted program's commands.
+     - None.
+   * - ``u_lockstep.vret_q`` (``npc``)
+     - 1
+     - Silent. A verified retire carries a wrong next PC, which the verified copy takes. No
+       rollback followed in the run, so the pins were not affected.
+     - None. The register lies after the compare.
+   * - ``u_actuator_unit`` ``u_limit.applied_q``
+     - 4
+     - ``ERR_ACT_CHECK``, then a frame with command 0 at the next release, as designed.
+     - Two check bits, one parity bit per byte, tested at the release.
+   * - ``u_actuator_unit`` ``u_tx.shift_q``
+     - 1
+     - Silent. The wheel accepts a frame with command -2,805 where the fault-free run sends 170.
+     - None in the block. The command's parity is tested when a byte enters the shifter, not
+       while it shifts out.
+   * - ``u_actuator_unit`` ``u_tx.crc_q``
+     - 1
+     - Silent in the block. The wheel rejects the frame for its CRC, so one command is lost.
+     - The CRC itself, checked only by the wheel.
+   * - ``u_actuator_unit`` ``u_tx.pending_q``
+     - 1
+     - Silent. The wheel gets one frame twice, so every later command arrives a step late.
+     - None.
+
+One difference was not reproduced by any single flip that was replayed: a verified retire that
+differs from the reference model in run 76, whose flips 2, 5 and 7 pass alone. It is not in the
+table, and flips 0, 1, 3, 4 and 6 of that run were not replayed.
