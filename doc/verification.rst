@@ -392,14 +392,16 @@ are from those runs.
        flip), 1,607 retried, 286 never read, 77 rolled back or reset, 96.1 % without rollback
        against the 99 % target. 63 of its 200 runs fail.
    * - ``top_uc2_large``
-     - 8 flips, 3 detected (one ``ERR_LOCKSTEP`` rolled back after 186 cycles, two residue
-       flags retried after 83 cycles each), 5 without an error event, streams equal to the
-       fault-free run.
-   * - ``make campaign-uc2``
-     - Partial: 33 of the 150 runs finished, with 323 flips. 76 raised an error (67 lockstep
-       mismatches rolled back, 6 residue flags retried, 2 mismatches ending in a core reset, one
-       rewound without a commit), and 74 of them resumed commits. Latency median 186 cycles,
-       worst 237 (targets 200 and 400). 10 of the 33 runs fail, 6 of them with an escape.
+     - 8 flips of the whole core population, 2 detected (a residue flag retried after 40 cycles,
+       a checker ``pmpcfg`` flip rolled back after 31), 6 without an error event, streams equal
+       to the fault-free run. The checkpoint assertion ``CommitAligned`` fails once, after a
+       retried register-file flip, which does not fail the run.
+   * - ``top_uc2_legacy<seed>_large``
+     - Seeds 36 and 72 repeat their flips and escapes of the earlier campaign exactly (checker
+       ``after_serial_q``, wheel 0 frame 4 command 6,810 against 6,200; checker
+       ``u_fetch.head_q``, wheel 0 frame 5 command 5,250 against 6,810).
+   * - ``make campaign-uc2``, ``make campaign-block``
+     - See *Fault report*.
    * - ``top_ckpt_switch_large``
      - The mismatch came before the first commit after the switch: one core reset, no rollback.
    * - ``top_uc3_<build>``
@@ -425,16 +427,9 @@ use-case-1 target, and use case 2 has escapes:
   before the next commit resets the core. The assertions of both cores' load units (lane
   residues against the formatted load) and of the checker's fetch unit fail in some runs, and
   ten runs hang.
-* The use-case-2 campaign on the large build (not in CI) has escapes. A flip of the checker's
-  ``tag_q`` (bit 8, seed 21), the main core's ``tag_q`` (bit 9, seed 5) or the checker's
-  ``rsp_count_q`` (bit 1, seed 7) is rolled back, and the program then takes a misaligned load
-  trap and stores failure code 0x4EE, while the main core's assertions ``NoStaleResponse`` and
-  ``RestoreWithLoadsIdle`` and both cores' ``LoadsBounded`` fail. Seed 4 ends the same way with no
-  error event for any of its flips. A flip of the checker's ``after_serial_q`` (seed 36) changed
-  wheel 0 frame 4 (6,810 against 6,200 in the fault-free run), and one of the main core's
-  ``u_fetch.count_q`` (bit 3, seed 27) gave a commit that differs from the reference model.
-  A flip of the checker's ``u_fetch.fetch_addr_q`` (bit 12, seed 10) raised a mismatch that was
-  rewound without any later commit, and the run hit its cycle watchdog.
+* The use-case-2 campaigns on the large build (not in CI) have escapes in the core and outside
+  it. They are listed in *Fault report*. Design assertions that fail during a run do not fail it,
+  so the campaign summary lists them separately.
 * ``top_random_init_<build>``: the tool settings do not yet give the simulator option for a
   random initial state.
 
