@@ -18,6 +18,7 @@ include $(sort $(wildcard dv/*/unit.mk) $(wildcard dv/top/tests_*.mk))
 KNOWN_FAILURES += top_uc2_legacy36_large top_uc2_legacy72_large top_uc2_legacy145_large \
                   top_uc2_legacy49_large top_uc2_legacy95_large
 
+
 .PHONY: all lint test elab model formal mutants format clean lint-mutant $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint test elab

@@ -55,6 +55,9 @@ Parameters and ports
    * - ``fetch_req_i``, ``fetch_ready_o``, ``fetch_rsp_o``
      - ``tcm_req_t``, ``tcm_rsp_t``
      - instruction fetch, reads only (ITCM)
+   * - ``fetch_denied_i``
+     - 1 bit
+     - the PMP refuses the fetch on ``fetch_req_i`` in this cycle (tied low on the DTCM)
    * - ``load_req_i``, ``load_ready_o``, ``load_rsp_o``
      - ``tcm_req_t``, ``tcm_rsp_t``
      - core loads, reads only
@@ -67,6 +70,9 @@ Parameters and ports
    * - ``scrub_period_i``
      - 16 bits
      - cycles between scrub reads, 0 stops the scrubber
+   * - ``scrub_hold_i``
+     - 1 bit
+     - a waiting scrub request is not granted
    * - ``inj_i``
      - ``bit_inj_t``
      - flip stored bit ``bit_index`` (0 to 38) of the next write
@@ -115,7 +121,8 @@ in cycle 13.
 Arbitration
 -----------
 
-Requests are served by fixed priority: load, fetch, drain, APB, scrubber. Each of the drain, the
+The arbiter is a module of its own (``dor_tcm_arb``). Requests are served by fixed priority:
+load, fetch, drain, APB, scrubber. Each of the drain, the
 APB port and the scrubber counts the cycles it has waited. Once a count reaches its limit, that
 requester is urgent and goes ahead of the core ports, and no other request is granted until it
 has been served (drain first, then APB, then scrubber, if several are urgent). The core ports
@@ -220,9 +227,30 @@ Errors
      - none
      - single errors rewritten
      - ``ERR_TCM_CE`` or ``err_scrub_ue_o``
+   * - Any error on a fetch granted with ``fetch_denied_i`` high
+     - as for any fetch, and dropped by the core
+     - unchanged
+     - none
+
+A fetch that the PMP refuses is still granted and reads the macros, because the core sends it
+before its PMP compare is done and that compare is too slow to hold back the grant. The top
+repeats the compare on the fetch address and drives ``fetch_denied_i``, which is only registered
+with the grant. The refused word then raises no event and gets no correction rewrite, so an
+instruction that never executes leaves no trace in the fault log. The scrubber still reports the
+word on its next pass.
 
 An uncorrectable word only becomes good again by a whole-word write. ``err_scrub_ue_o`` carries
-every uncorrectable word that no core port received. The top connects it to ``ERR_SCRUB_UE``.
+every uncorrectable word that no core port received.
+
+The safety manager has one source each for corrected words (``ERR_TCM_CE``), uncorrectable
+loads (``ERR_DTCM_UE_LOAD``) and uncorrectable words met elsewhere (``ERR_SCRUB_UE``), and both
+TCMs report to them. The top merges the two outputs of each kind in ``dor_tcm_err_merge``. An
+event passes in its own cycle when nothing waits. Events that meet in one cycle, for example two
+scrubbers rewriting a word each, queue with the ITCM's first and leave one a cycle, so each is
+counted and logged. While an event waits, ``scrub_hold_i`` holds both scrubbers, which keeps a run
+of scrub events from outgrowing the queue of four. Without the scrubbers a TCM raises a corrected
+event at most twice in four cycles, because every one comes with a write-back cycle, and one core
+load a cycle reaches only one TCM, so the load events never meet.
 
 Scrubber
 --------
@@ -337,9 +365,19 @@ words with no access in flight, so the reference stays exact.
    * - ``tcm_init``, ``tcm_small_init``
      - no loading: one full scrub pass of the cleared array, then 6,000 cycles of traffic with
        sub-word stores over the whole array, with no error event allowed
+   * - ``tcm_err_merge``
+     - ``dor_tcm_err_merge`` alone: 20,000 cycles of random events from both TCMs at 30 and 70 %,
+       about a quarter of them in pairs, each checked in arrival order against a reference queue
+   * - ``top_tcm_ce_pair_large``, ``top_tcm_ce_pair_small``
+     - top level: both scrubbers at period 1 and 20 pairs of single-bit errors met in one cycle;
+       ``COUNT[ERR_TCM_CE]`` must be 40 and the log must hold each address once
+   * - ``tcm_denied``
+     - 16 single and 8 double errors fetched with ``fetch_denied_i`` high: correct responses, no
+       event and no rewrite; then fetched again without it: every word corrected or reported
 
-All ten pass (``make test TESTS="tcm_secded tcm_random tcm_race tcm_holdoff tcm_scrub tcm_reset
-tcm_init tcm_small_random tcm_small_reset tcm_small_init"``).
+All twelve unit tests pass (``make test TESTS="tcm_secded tcm_random tcm_race tcm_holdoff
+tcm_scrub tcm_reset tcm_init tcm_denied tcm_small_random tcm_small_reset tcm_small_init
+tcm_err_merge"``), and so do both top-level tests.
 
 The RTL carries the DR-07 rule as two assertions. At the ports, a read granted two cycles after a
 whole-word write to the same word, with no write in between, must return that write with

@@ -325,6 +325,20 @@ module dor_dcls_top
     fetch_req.addr  = main_out.fetch_req.addr;
   end
 
+  // The core sends fetches that its PMP refuses, because the compare cannot gate the request in
+  // time. We repeat the check here and hand the verdict to the ITCM, which registers it and keeps
+  // a refused word from raising an error event.
+  logic fetch_allow;
+
+  dor_pmp u_fetch_pmp (
+    .addr_i   (main_out.fetch_req.addr),
+    .access_i (dor_core_pipe_pkg::ACCESS_FETCH),
+    .priv_i   (main_out.csr.priv),
+    .pmpcfg_i (main_out.csr.pmpcfg),
+    .pmpaddr_i(main_out.csr.pmpaddr),
+    .allow_o  (fetch_allow)
+  );
+
   always_comb begin
     main_in                   = '0;
     main_in.fetch_ready       = fetch_ready;
@@ -358,6 +372,7 @@ module dor_dcls_top
   err_event_t dtcm_err_ue_load;
   err_event_t dtcm_err_ce;
   err_event_t dtcm_err_scrub_ue;
+  logic       scrub_hold;
 
   dor_tcm #(
     .Bytes   (ItcmBytes),
@@ -367,6 +382,7 @@ module dor_dcls_top
     .clk_i         (clk_i),
     .rst_ni        (por_rst_n),
     .fetch_req_i   (fetch_req),
+    .fetch_denied_i(!fetch_allow),
     .fetch_ready_o (fetch_ready),
     .fetch_rsp_o   (fetch_rsp),
     .load_req_i    (itcm_load_req),
@@ -378,6 +394,7 @@ module dor_dcls_top
     .apb_ready_o   (itcm_apb_ready),
     .apb_rsp_o     (itcm_apb_rsp),
     .scrub_period_i(sys_cfg.itcm_scrub_period),
+    .scrub_hold_i  (scrub_hold),
     .inj_i         (inj.itcm),
     .err_ue_fetch_o(err_events[ERR_ITCM_UE_FETCH]),
     .err_ue_load_o (itcm_err_ue_load),
@@ -394,6 +411,7 @@ module dor_dcls_top
     .clk_i         (clk_i),
     .rst_ni        (por_rst_n),
     .fetch_req_i   ('0),
+    .fetch_denied_i(1'b0),
     .fetch_ready_o (dtcm_fetch_ready_unused),
     .fetch_rsp_o   (dtcm_fetch_rsp_unused),
     .load_req_i    (dtcm_load_req),
@@ -405,6 +423,7 @@ module dor_dcls_top
     .apb_ready_o   (dtcm_apb_ready),
     .apb_rsp_o     (dtcm_apb_rsp),
     .scrub_period_i(sys_cfg.dtcm_scrub_period),
+    .scrub_hold_i  (scrub_hold),
     .inj_i         (inj.dtcm),
     .err_ue_fetch_o(dtcm_err_ue_fetch_unused),
     .err_ue_load_o (dtcm_err_ue_load),
@@ -413,11 +432,45 @@ module dor_dcls_top
     .init_done_o   (dtcm_init_done)
   );
 
-  // Both TCMs report through one source each; the ITCM wins a same-cycle tie
+  // Both TCMs report through one source each. Events of one cycle queue and leave one a cycle,
+  // and the scrubbers pause while any event waits.
+  logic load_ue_backlog;
+  logic ce_backlog;
+  logic scrub_ue_backlog;
 
-  assign err_events[ERR_DTCM_UE_LOAD] = itcm_err_ue_load.valid ? itcm_err_ue_load : dtcm_err_ue_load;
-  assign err_events[ERR_TCM_CE] = itcm_err_ce.valid ? itcm_err_ce : dtcm_err_ce;
-  assign err_events[ERR_SCRUB_UE] = itcm_err_scrub_ue.valid ? itcm_err_scrub_ue : dtcm_err_scrub_ue;
+  dor_tcm_err_merge #(
+    .Depth(1)
+  ) u_merge_ue_load (
+    .clk_i    (clk_i),
+    .rst_ni   (por_rst_n),
+    .itcm_i   (itcm_err_ue_load),
+    .dtcm_i   (dtcm_err_ue_load),
+    .event_o  (err_events[ERR_DTCM_UE_LOAD]),
+    .backlog_o(load_ue_backlog)
+  );
+
+  dor_tcm_err_merge u_merge_ce (
+    .clk_i    (clk_i),
+    .rst_ni   (por_rst_n),
+    .itcm_i   (itcm_err_ce),
+    .dtcm_i   (dtcm_err_ce),
+    .event_o  (err_events[ERR_TCM_CE]),
+    .backlog_o(ce_backlog)
+  );
+
+  dor_tcm_err_merge u_merge_scrub_ue (
+    .clk_i    (clk_i),
+    .rst_ni   (por_rst_n),
+    .itcm_i   (itcm_err_scrub_ue),
+    .dtcm_i   (dtcm_err_scrub_ue),
+    .event_o  (err_events[ERR_SCRUB_UE]),
+    .backlog_o(scrub_ue_backlog)
+  );
+
+  assign scrub_hold = load_ue_backlog || ce_backlog || scrub_ue_backlog;
+
+  // One core load a cycle reaches only one TCM, so their load events never meet
+  `DOR_ASSERT(LoadUeApart, !(itcm_err_ue_load.valid && dtcm_err_ue_load.valid), clk_i, por_rst_n)
 
   // Buses
   reg_req_t                    apb_reg_req;
