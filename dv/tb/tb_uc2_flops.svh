@@ -80,14 +80,14 @@
     9338, 9339, 9343, 9348, 9380, 9385, 9386, 9387, 9397, 9398, 9400, 9432,
     9434, 9444, 9476, 9477, 9509, 9510, 9542, 9543, 9575, 9585, 9595, 9598,
     9603, 9635, 9636, 9639, 9647, 9648, 9649, 9681, 9682, 9714, 9715, 9721,
-    9722, 9723, 9724, 9725, 9726, 9727, 9728, 9729, 9730, 9733, 9736, 9737,
-    9738, 9739, 9740, 9741, 9742, 9743, 9744, 9745, 9755, 9756, 9757, 9758,
-    9768, 9769, 9770, 9771, 9781, 9782, 9783, 9784, 9794, 9795, 9796, 9797,
-    9807, 9808, 9809, 9810, 9820, 9821, 9822, 9823, 9833, 9834, 9835, 9836,
-    9846, 9850, 9851, 9855, 9856, 9857, 9858, 9890, 9891, 9923, 9924, 9925,
-    9926, 9958, 9959, 9963, 9964, 9980, 9982, 9984, 9994, 9997, 9998, 10030,
-    10031, 10063, 10064, 10065, 10066, 10098, 10099, 10103, 10104, 10120, 10122, 10124,
-    10134, 10137, 10138, 10140, 10141, 10149, 10181, 10182, 10184, 10200, 10201, 10202,
+    9722, 9723, 9724, 9725, 9757, 9758, 9790, 9791, 9792, 9793, 9825, 9826,
+    9830, 9831, 9847, 9849, 9851, 9861, 9864, 9865, 9897, 9898, 9930, 9931,
+    9932, 9933, 9965, 9966, 9970, 9971, 9987, 9989, 9991, 10001, 10004, 10005,
+    10007, 10008, 10009, 10010, 10011, 10012, 10013, 10014, 10015, 10016, 10019, 10022,
+    10023, 10024, 10025, 10026, 10027, 10028, 10029, 10030, 10040, 10041, 10042, 10043,
+    10053, 10054, 10055, 10056, 10066, 10067, 10068, 10069, 10079, 10080, 10081, 10082,
+    10092, 10093, 10094, 10095, 10105, 10106, 10107, 10108, 10118, 10119, 10120, 10121,
+    10131, 10135, 10136, 10140, 10141, 10149, 10181, 10182, 10184, 10200, 10201, 10202,
     10203, 10204, 10220, 10222, 10238, 10239, 10240, 10241, 10242, 10243, 10251, 10259,
     10261, 10277, 10278, 10279, 10280, 10281, 10297, 10299, 10315, 10316, 10317, 10318,
     10319, 10320, 10328, 10336, 10338, 10354, 10355, 10356, 10357, 10358, 10374, 10376,
@@ -175,14 +175,14 @@
     161, 162, 162, 162, 162, 162, 162, 162, 162, 162, 162, 163,
     164, 165, 165, 166, 166, 167, 167, 168, 169, 170, 171, 172,
     173, 173, 174, 175, 176, 177, 178, 178, 179, 179, 180, 181,
-    181, 181, 181, 181, 181, 181, 181, 182, 183, 184, 185, 186,
-    187, 188, 189, 190, 191, 191, 191, 191, 191, 191, 191, 191,
-    191, 191, 191, 191, 191, 191, 191, 191, 191, 191, 191, 191,
-    191, 191, 191, 191, 191, 191, 191, 191, 191, 191, 191, 191,
-    192, 193, 194, 195, 196, 197, 198, 198, 198, 198, 198, 198,
-    198, 198, 198, 198, 198, 198, 198, 198, 198, 198, 198, 198,
-    198, 198, 198, 198, 198, 198, 198, 198, 198, 198, 198, 198,
-    198, 198, 199, 200, 201, 202, 202, 203, 203, 204, 205, 206,
+    182, 183, 184, 185, 185, 185, 185, 185, 185, 185, 185, 185,
+    185, 185, 185, 185, 185, 185, 185, 185, 185, 185, 185, 185,
+    185, 185, 185, 185, 185, 185, 185, 185, 185, 185, 185, 186,
+    187, 187, 187, 187, 187, 187, 187, 187, 188, 189, 190, 191,
+    192, 193, 194, 195, 196, 196, 196, 196, 196, 196, 196, 196,
+    196, 196, 196, 196, 196, 196, 196, 196, 196, 196, 196, 196,
+    196, 196, 196, 196, 196, 196, 196, 196, 196, 196, 196, 196,
+    197, 198, 199, 200, 201, 202, 202, 203, 203, 204, 205, 206,
     207, 208, 209, 209, 210, 211, 211, 212, 212, 213, 213, 214,
     214, 215, 216, 217, 218, 219, 220, 220, 221, 222, 222, 223,
     223, 224, 224, 225, 225, 226, 227, 228, 229, 230, 231, 231,
@@ -269,15 +269,15 @@
     1622, 1504, 1506, 875, 0, 0, 0, 0, 0, 0, 0, 0,
     0, 113, 1, 117, 108, 107, 70, 181, 191, 73, 75, 0,
     0, 0, 32, 0, 32, 0, 32, 0, 0, 0, 0, 0,
-    0, 32, 0, 0, 0, 0, 0, 32, 0, 32, 0, 1,
-    0, 3, 2, 5, 4, 7, 6, 0, 0, 0, 0, 0,
+    0, 32, 0, 0, 0, 0, 0, 32, 0, 32, 0, 0,
+    0, 0, 0, 102, 89, 39, 134, 37, 38, 1, 0, 33,
+    88, 71, 100, 138, 90, 135, 87, 242, 229, 179, 274, 177,
+    178, 141, 140, 173, 228, 211, 240, 278, 230, 275, 227, 0,
+    1, 0, 3, 2, 5, 4, 7, 6, 0, 0, 0, 0,
     0, 0, 0, 0, 0, 1, 2, 3, 13, 14, 15, 16,
     26, 27, 28, 29, 39, 40, 41, 42, 52, 53, 54, 55,
     65, 66, 67, 68, 78, 79, 80, 81, 91, 92, 93, 94,
-    0, 0, 0, 0, 0, 0, 102, 89, 39, 134, 37, 38,
-    1, 0, 33, 88, 71, 100, 138, 90, 135, 87, 242, 229,
-    179, 274, 177, 178, 141, 140, 173, 228, 211, 240, 278, 230,
-    275, 227, 0, 0, 0, 0, 32, 0, 2, 0, 0, 0,
+    0, 0, 0, 0, 0, 0, 32, 0, 2, 0, 0, 0,
     0, 0, 0, 2, 0, 0, 1, 0, 1, 0, 8, 0,
     2, 0, 0, 0, 0, 0, 0, 2, 0, 0, 1, 0,
     1, 0, 8, 0, 2, 0, 0, 0, 0, 0, 0, 2,
@@ -1152,94 +1152,94 @@
       836: return "detail";
       837: return "valid";
       838: return "walk_q";
-      839: return "[0].load";
-      840: return "[0].slot";
-      841: return "[1].load";
-      842: return "[1].slot";
-      843: return "[2].load";
-      844: return "[2].slot";
-      845: return "[3].load";
-      846: return "[3].slot";
-      847: return "ahb_hold_drain_q";
-      848: return "ahb_rd_q";
-      849: return "ahb_wr_q";
-      850: return "alloc_q";
-      851: return "head_q";
-      852: return "issue_hold_q";
-      853: return "issue_hold_slot_q";
-      854: return "lk_slot_q";
-      855: return "lk_valid_q";
-      856: return "[0].dead";
-      857: return "[0].device";
-      858: return "[0].slot";
-      859: return "[0].tag";
-      860: return "[1].dead";
-      861: return "[1].device";
-      862: return "[1].slot";
-      863: return "[1].tag";
-      864: return "[2].dead";
-      865: return "[2].device";
-      866: return "[2].slot";
-      867: return "[2].tag";
-      868: return "[3].dead";
-      869: return "[3].device";
-      870: return "[3].slot";
-      871: return "[3].tag";
-      872: return "[4].dead";
-      873: return "[4].device";
-      874: return "[4].slot";
-      875: return "[4].tag";
-      876: return "[5].dead";
-      877: return "[5].device";
-      878: return "[5].slot";
-      879: return "[5].tag";
-      880: return "[6].dead";
-      881: return "[6].device";
-      882: return "[6].slot";
-      883: return "[6].tag";
-      884: return "[7].dead";
-      885: return "[7].device";
-      886: return "[7].slot";
-      887: return "[7].tag";
-      888: return "match_rd_q";
-      889: return "match_stale_q";
-      890: return "match_wr_q";
-      891: return "reg_hold_drain_q";
-      892: return "reg_pend_q";
-      893: return "reg_pend_slot_q";
-      894: return "[0].addr";
-      895: return "[0].addr_ok";
-      896: return "[0].data";
-      897: return "[0].device";
-      898: return "[0].ecc_err";
-      899: return "[0].err";
-      900: return "[0].fwd_data";
-      901: return "[0].fwd_err";
-      902: return "[0].fwd_mask";
-      903: return "[0].matched";
-      904: return "[0].older_dev";
-      905: return "[0].size";
-      906: return "[0].state";
-      907: return "[0].tag";
-      908: return "[0].target";
-      909: return "[0].young";
-      910: return "[1].addr";
-      911: return "[1].addr_ok";
-      912: return "[1].data";
-      913: return "[1].device";
-      914: return "[1].ecc_err";
-      915: return "[1].err";
-      916: return "[1].fwd_data";
-      917: return "[1].fwd_err";
-      918: return "[1].fwd_mask";
-      919: return "[1].matched";
-      920: return "[1].older_dev";
-      921: return "[1].size";
-      922: return "[1].state";
-      923: return "[1].tag";
-      924: return "[1].target";
-      925: return "[1].young";
-      926: return "slot_valid_q";
+      839: return "alloc_q";
+      840: return "head_q";
+      841: return "lk_slot_q";
+      842: return "lk_valid_q";
+      843: return "[0].addr";
+      844: return "[0].addr_ok";
+      845: return "[0].data";
+      846: return "[0].device";
+      847: return "[0].ecc_err";
+      848: return "[0].err";
+      849: return "[0].fwd_data";
+      850: return "[0].fwd_err";
+      851: return "[0].fwd_mask";
+      852: return "[0].matched";
+      853: return "[0].older_dev";
+      854: return "[0].size";
+      855: return "[0].state";
+      856: return "[0].tag";
+      857: return "[0].target";
+      858: return "[0].young";
+      859: return "[1].addr";
+      860: return "[1].addr_ok";
+      861: return "[1].data";
+      862: return "[1].device";
+      863: return "[1].ecc_err";
+      864: return "[1].err";
+      865: return "[1].fwd_data";
+      866: return "[1].fwd_err";
+      867: return "[1].fwd_mask";
+      868: return "[1].matched";
+      869: return "[1].older_dev";
+      870: return "[1].size";
+      871: return "[1].state";
+      872: return "[1].tag";
+      873: return "[1].target";
+      874: return "[1].young";
+      875: return "slot_valid_q";
+      876: return "[0].load";
+      877: return "[0].slot";
+      878: return "[1].load";
+      879: return "[1].slot";
+      880: return "[2].load";
+      881: return "[2].slot";
+      882: return "[3].load";
+      883: return "[3].slot";
+      884: return "ahb_hold_drain_q";
+      885: return "ahb_rd_q";
+      886: return "ahb_wr_q";
+      887: return "issue_hold_q";
+      888: return "issue_hold_slot_q";
+      889: return "reg_hold_drain_q";
+      890: return "reg_pend_q";
+      891: return "reg_pend_slot_q";
+      892: return "[0].dead";
+      893: return "[0].device";
+      894: return "[0].slot";
+      895: return "[0].tag";
+      896: return "[1].dead";
+      897: return "[1].device";
+      898: return "[1].slot";
+      899: return "[1].tag";
+      900: return "[2].dead";
+      901: return "[2].device";
+      902: return "[2].slot";
+      903: return "[2].tag";
+      904: return "[3].dead";
+      905: return "[3].device";
+      906: return "[3].slot";
+      907: return "[3].tag";
+      908: return "[4].dead";
+      909: return "[4].device";
+      910: return "[4].slot";
+      911: return "[4].tag";
+      912: return "[5].dead";
+      913: return "[5].device";
+      914: return "[5].slot";
+      915: return "[5].tag";
+      916: return "[6].dead";
+      917: return "[6].device";
+      918: return "[6].slot";
+      919: return "[6].tag";
+      920: return "[7].dead";
+      921: return "[7].device";
+      922: return "[7].slot";
+      923: return "[7].tag";
+      924: return "match_rd_q";
+      925: return "match_stale_q";
+      926: return "match_wr_q";
       927: return "any_busy_q";
       928: return "err_pending_q";
       929: return "detail";
@@ -1940,25 +1940,25 @@
       178: `FLOP_FLIP(dut.u_recovery_unit.u_checkpoint.vcopy_err_q, "vcopy_err_q", 33)
       179: `FLOP_FLIP(dut.u_recovery_unit.u_checkpoint.walk_err_q, "walk_err_q", 33)
       180: `FLOP_FLIP(dut.u_recovery_unit.u_checkpoint.walk_q, "walk_q", 6)
-      181: `FLOP_FLIP(dut.u_epoch_unit.u_data_router.ahb_fifo_q, "ahb_fifo_q", 8)
-      182: `FLOP_FLIP(dut.u_epoch_unit.u_data_router.ahb_hold_drain_q, "ahb_hold_drain_q", 1)
-      183: `FLOP_FLIP(dut.u_epoch_unit.u_data_router.ahb_rd_q, "ahb_rd_q", 3)
-      184: `FLOP_FLIP(dut.u_epoch_unit.u_data_router.ahb_wr_q, "ahb_wr_q", 3)
-      185: `FLOP_FLIP(dut.u_epoch_unit.u_data_router.alloc_q, "alloc_q", 1)
-      186: `FLOP_FLIP(dut.u_epoch_unit.u_data_router.head_q, "head_q", 1)
-      187: `FLOP_FLIP(dut.u_epoch_unit.u_data_router.issue_hold_q, "issue_hold_q", 1)
-      188: `FLOP_FLIP(dut.u_epoch_unit.u_data_router.issue_hold_slot_q, "issue_hold_slot_q", 1)
-      189: `FLOP_FLIP(dut.u_epoch_unit.u_data_router.lk_slot_q, "lk_slot_q", 1)
-      190: `FLOP_FLIP(dut.u_epoch_unit.u_data_router.lk_valid_q, "lk_valid_q", 1)
-      191: `FLOP_FLIP(dut.u_epoch_unit.u_data_router.match_fifo_q, "match_fifo_q", 104)
-      192: `FLOP_FLIP(dut.u_epoch_unit.u_data_router.match_rd_q, "match_rd_q", 4)
-      193: `FLOP_FLIP(dut.u_epoch_unit.u_data_router.match_stale_q, "match_stale_q", 1)
-      194: `FLOP_FLIP(dut.u_epoch_unit.u_data_router.match_wr_q, "match_wr_q", 4)
-      195: `FLOP_FLIP(dut.u_epoch_unit.u_data_router.reg_hold_drain_q, "reg_hold_drain_q", 1)
-      196: `FLOP_FLIP(dut.u_epoch_unit.u_data_router.reg_pend_q, "reg_pend_q", 1)
-      197: `FLOP_FLIP(dut.u_epoch_unit.u_data_router.reg_pend_slot_q, "reg_pend_slot_q", 1)
-      198: `FLOP_FLIP(dut.u_epoch_unit.u_data_router.slot_q, "slot_q", 280)
-      199: `FLOP_FLIP(dut.u_epoch_unit.u_data_router.slot_valid_q, "slot_valid_q", 2)
+      181: `FLOP_FLIP(dut.u_epoch_unit.u_data_router.alloc_q, "alloc_q", 1)
+      182: `FLOP_FLIP(dut.u_epoch_unit.u_data_router.head_q, "head_q", 1)
+      183: `FLOP_FLIP(dut.u_epoch_unit.u_data_router.lk_slot_q, "lk_slot_q", 1)
+      184: `FLOP_FLIP(dut.u_epoch_unit.u_data_router.lk_valid_q, "lk_valid_q", 1)
+      185: `FLOP_FLIP(dut.u_epoch_unit.u_data_router.slot_q, "slot_q", 280)
+      186: `FLOP_FLIP(dut.u_epoch_unit.u_data_router.slot_valid_q, "slot_valid_q", 2)
+      187: `FLOP_FLIP(dut.u_epoch_unit.u_data_router.u_issue.ahb_fifo_q, "u_issue.ahb_fifo_q", 8)
+      188: `FLOP_FLIP(dut.u_epoch_unit.u_data_router.u_issue.ahb_hold_drain_q, "u_issue.ahb_hold_drain_q", 1)
+      189: `FLOP_FLIP(dut.u_epoch_unit.u_data_router.u_issue.ahb_rd_q, "u_issue.ahb_rd_q", 3)
+      190: `FLOP_FLIP(dut.u_epoch_unit.u_data_router.u_issue.ahb_wr_q, "u_issue.ahb_wr_q", 3)
+      191: `FLOP_FLIP(dut.u_epoch_unit.u_data_router.u_issue.issue_hold_q, "u_issue.issue_hold_q", 1)
+      192: `FLOP_FLIP(dut.u_epoch_unit.u_data_router.u_issue.issue_hold_slot_q, "u_issue.issue_hold_slot_q", 1)
+      193: `FLOP_FLIP(dut.u_epoch_unit.u_data_router.u_issue.reg_hold_drain_q, "u_issue.reg_hold_drain_q", 1)
+      194: `FLOP_FLIP(dut.u_epoch_unit.u_data_router.u_issue.reg_pend_q, "u_issue.reg_pend_q", 1)
+      195: `FLOP_FLIP(dut.u_epoch_unit.u_data_router.u_issue.reg_pend_slot_q, "u_issue.reg_pend_slot_q", 1)
+      196: `FLOP_FLIP(dut.u_epoch_unit.u_data_router.u_match.match_fifo_q, "u_match.match_fifo_q", 104)
+      197: `FLOP_FLIP(dut.u_epoch_unit.u_data_router.u_match.match_rd_q, "u_match.match_rd_q", 4)
+      198: `FLOP_FLIP(dut.u_epoch_unit.u_data_router.u_match.match_stale_q, "u_match.match_stale_q", 1)
+      199: `FLOP_FLIP(dut.u_epoch_unit.u_data_router.u_match.match_wr_q, "u_match.match_wr_q", 4)
       200: `FLOP_FLIP(dut.u_actuator_unit.any_busy_q, "any_busy_q", 1)
       201: `FLOP_FLIP(dut.u_actuator_unit.err_pending_q, "err_pending_q", 8)
       202: `FLOP_FLIP(dut.u_actuator_unit.err_q, "err_q", 33)
