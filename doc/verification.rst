@@ -421,8 +421,8 @@ are from those runs.
    * - ``top_uc2_large``
      - 8 flips of the whole core population, 2 detected (a residue flag retried after 40 cycles,
        a checker ``pmpcfg`` flip rolled back after 31), 6 without an error event, streams equal
-       to the fault-free run. The checkpoint assertion ``CommitAligned`` fails once, after a
-       retried register-file flip, which does not fail the run.
+       to the fault-free run. It fails: the checkpoint assertion ``CommitAligned`` fires after a
+       retried flip of the main core's x28.
    * - ``top_uc2_legacy<seed>_large``
      - Seeds 36 and 72 repeat their flips and escapes of the earlier campaign exactly (checker
        ``after_serial_q``, wheel 0 frame 4 command 6,810 against 6,200; checker
@@ -455,8 +455,9 @@ use-case-1 target, and use case 2 has escapes:
   residues against the formatted load) and of the checker's fetch unit fail in some runs, and
   ten runs hang.
 * The use-case-2 campaigns on the large build (not in CI) have escapes in the core and outside
-  it. They are listed in *Fault report*. Design assertions that fail during a run do not fail it,
-  so the campaign summary lists them separately.
+  it. They are listed in *Fault report*. A design assertion that fails during a run fails it
+  through the simulator's exit status, and the campaign summary lists each one with the flip
+  before it.
 * ``top_random_init_<build>``: the tool settings do not yet give the simulator option for a
   random initial state.
 

@@ -239,8 +239,11 @@ def main():
                          f"{last['register']} bit {last['bit']} field {last['field']} ({last['kind']})")
     for seed, problem in problems:
         lines.append(f"run {seed}: {problem}")
+    # A failed design assertion fails the run as well, through the simulator's exit status
+    asserted = {a["seed"] for a in assertions}
     failed_runs = sum(1 for seed in seeds
-                      if not os.path.exists(os.path.join(args.dir, f"run_{seed}", "sim.log"))
+                      if seed in asserted
+                      or not os.path.exists(os.path.join(args.dir, f"run_{seed}", "sim.log"))
                       or "TEST PASSED" not in open(os.path.join(args.dir, f"run_{seed}", "sim.log"),
                                                    errors="replace").read().splitlines())
     lines.append(f"{failed_runs} of {len(seeds)} runs failed")
