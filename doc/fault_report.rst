@@ -106,9 +106,51 @@ module of the core, both cores together. A flip without an error event was maske
 latent when its window ends (a register-file entry that is read later, for example). The latency
 runs from the first error event to the first epoch commit after the rewind.
 
-The figures below are from the first 271 of the 520 runs (2,694 flips). Latency over the 984
-recoveries: median 127 cycles, worst 238 (targets under 200 and 400). The stop in the table is
-the register-file flip of seed 63, which the summary charges to the run's last flip.
+353 runs ran on the design of main commit 3ee70bd and 167 more on main 5e640ff, whose
+changes (data router split, TCM arbiter, checkpoint entry check, fetch PMP check at the top) leave
+the cores untouched. Together the 520 runs planted 5,163 flips.
+
+.. list-table:: Use-case-2 figures
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - 3ee70bd, 353 runs
+     - 5e640ff, 167 runs
+     - Both
+   * - Flips
+     - at least 5,000
+     - 3,497
+     - 1,666
+     - 5,163
+   * - Recoveries (retried, rolled back)
+     -
+     - 1,272 (407, 865)
+     - 599 (191, 407, one core reset)
+     - 1,871 (598, 1,272)
+   * - Detection to resumed commit, median
+     - under 200 cycles
+     - 146
+     - 161
+     - 146
+   * - Detection to resumed commit, worst
+     - under 400 cycles
+     - 238
+     - 238
+     - 238
+   * - Wheel frames or AHB writes that differ
+     - zero
+     - 0 wrong, 3 runs stopped
+     - 1, after a core reset
+     - 1, and 3 stops
+   * - Verified retires that differ from the reference model
+     - zero
+     - 4
+     - 0
+     - 4
+
+One flip ended in a core reset (68 cycles). Retries took 103 cycles at the median and
+235 at worst, rollbacks 187 and 238.
 
 .. list-table:: Core flips by module, both cores
    :header-rows: 1
@@ -124,67 +166,71 @@ the register-file flip of seed 63, which the summary charges to the run's last f
      - Stops
    * - pipeline and sequencing
      - 1,758
-     - 766
-     - 602
-     - 69
-     - 95
-     - 0
+     - 1,500
+     - 1,202
+     - 129
+     - 169
      - 0
      - 1
+     - 2
    * - CSR and PMP
      - 1,110
-     - 493
+     - 950
      - 1
      - 0
-     - 492
-     - 0
+     - 948
+     - 1
      - 0
      - 0
    * - divider
      - 436
-     - 200
-     - 192
-     - 8
-     - 0
+     - 376
+     - 359
+     - 15
+     - 2
      - 0
      - 0
      - 0
    * - fetch
      - 446
-     - 184
-     - 116
-     - 1
-     - 67
+     - 343
+     - 218
+     - 3
+     - 122
      - 0
-     - 2
+     - 4
      - 0
    * - multiplier
      - 216
-     - 102
-     - 97
-     - 5
+     - 188
+     - 182
+     - 6
      - 0
      - 0
      - 0
      - 0
    * - register file
      - 2,108
-     - 949
-     - 702
-     - 232
-     - 15
+     - 1,806
+     - 1,330
+     - 445
+     - 31
      - 0
      - 0
      - 1
    * - all
      - 6,074
-     - 2,694
-     - 1,710
-     - 315
-     - 669
-     - 0
-     - 2
-     - 2
+     - 5,163
+     - 3,292
+     - 598
+     - 1,272
+     - 1
+     - 5
+     - 3
+
+The stops in the table are charged to each run's last flip. For seed 63 the replay moved it from
+the pipeline to the register file (see below), so one stop counted under "pipeline and
+sequencing" belongs to the register file.
 
 Escapes of the core population:
 
@@ -192,14 +238,23 @@ Escapes of the core population:
   instructions from the wrong address be verified: the verified stream jumps to the interrupt
   vector (0x138) where the reference model goes on, and only 69 cycles later a lockstep mismatch
   rolls back. The flip is the same as the known escape of seed 49 on the earlier list.
+* The same escape in seeds 321 (bit 8) and 349 (bit 10).
 * A flip of the checker's register-file entry x25 (seed 63, bit 816) stops verification with no
   error event, and the program never ends. The replay of that flip alone stops the same way. The
-  run's last flip, which the campaign line names, passes alone.
+  run's last flip, which the campaign line names, passes alone. Seed 263 (x25, bit 817) stops in
+  the same way. Seed 283 stops after a checker ``ex_q`` flip (``op.rs1``), which was not replayed.
+* Seed 517: a main-core ``minstret`` flip is caught as a lockstep mismatch and ends in a core
+  reset, and the rebooted program's wheel 0 frame 4 sends 6,810 where the fault-free run sends
+  6,200. The difference comes from the reboot, which the pass criterion does not allow for.
+* The checkpoint assertion ``CommitAligned`` fires after retried flips of the main core's x28
+  (seeds 1, 62, 82, 124, 160 and others), and the main core's ``RestoreWithLoadsIdle`` after flips
+  of the checker's x26. These runs fail on the assertion, and no output differed in them.
 
 Flops outside the cores
 -----------------------
 
-``make campaign-block`` ran 80 runs with 554 flips. Most flips in these units meet an idle or
+``make campaign-block`` ran 80 runs with 554 flips, on the design before the data router was
+split into its issue and match modules (``ahb_rd_q`` below is now ``u_issue.ahb_rd_q``). Most flips in these units meet an idle or
 empty structure and change nothing. The table counts, per unit, the flips whose own effect, in a
 replay with no other flip, changed what left the block: a wheel frame or AHB write that differs
 from the fault-free run, a verified retire that differs from the reference model, or a program

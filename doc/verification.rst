@@ -526,5 +526,4 @@ simulated.
 Not yet run
 -----------
 
-The full use-case-2 campaign has not been run to its end. The use-case-6 slew with upsets and
-the DR-07 race at the top level are not written either.
+The use-case-6 slew with upsets and the DR-07 race at the top level are not written.
