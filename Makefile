@@ -15,8 +15,8 @@ KNOWN_FAILURES :=
 include $(sort $(wildcard dv/*/unit.mk) $(wildcard dv/top/tests_*.mk))
 
 # Failing tests kept in the suite; each stands in the README's known issues with its reason
-KNOWN_FAILURES += top_uc2_large top_uc2_legacy36_large top_uc2_legacy72_large \
-                  top_uc2_legacy145_large top_uc2_legacy49_large top_uc2_legacy95_large
+KNOWN_FAILURES += top_uc2_legacy36_large top_uc2_legacy72_large top_uc2_legacy145_large \
+                  top_uc2_legacy49_large top_uc2_legacy95_large
 
 
 .PHONY: all lint test elab model formal mutants format clean lint-mutant $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))

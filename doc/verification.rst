@@ -419,14 +419,15 @@ are from those runs.
        flip), 1,607 retried, 286 never read, 77 rolled back or reset, 96.1 % without rollback
        against the 99 % target. 63 of its 200 runs fail.
    * - ``top_uc2_large``
-     - 8 flips of the whole core population, 2 detected (a residue flag retried after 40 cycles,
-       a checker ``pmpcfg`` flip rolled back after 31), 6 without an error event, streams equal
-       to the fault-free run. It fails: the checkpoint assertion ``CommitAligned`` fires after a
-       retried flip of the main core's x28.
+     - On main 5e640ff: 8 flips of the whole core population, 3 detected (two ``pmpcfg`` and
+       ``pmpaddr`` flips rolled back after 61 and 31 cycles, a register-file flip retried after
+       98), 5 without an error event, streams equal to the fault-free run. On 3ee70bd the same
+       seed drew other flips and failed on ``CommitAligned``.
    * - ``top_uc2_legacy<seed>_large``
-     - Seeds 36 and 72 repeat their flips and escapes of the earlier campaign exactly (checker
-       ``after_serial_q``, wheel 0 frame 4 command 6,810 against 6,200; checker
-       ``u_fetch.head_q``, wheel 0 frame 5 command 5,250 against 6,810).
+     - On 3ee70bd seeds 36 and 72 repeated the flips and escapes of the earlier campaign
+       exactly. On 5e640ff seed 36 draws other flips and passes, because the testbench's random
+       sequence follows the design's process structure, so these tests no longer replay the
+       five escapes once the design changes.
    * - ``make campaign-uc2``, ``make campaign-block``
      - See *Fault report*.
    * - ``top_ckpt_switch_large``
