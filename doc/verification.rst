@@ -290,9 +290,17 @@ Test plan
      - Flips in each unit during the control law.
    * - ``top_uc2_large``
      - Use case 2 in CI: a fault-free run of ``control_short`` writes the wheel stream and the AHB
-       writes, then a run with eight flops flipped in either core must reproduce both, match the
-       reference model, and resume commits less than 400 cycles after each detection.
+       writes, then a run with eight flop bits flipped, drawn from every flop of both cores, must
+       reproduce both, match the reference model, and resume commits less than 400 cycles after
+       each detection.
      - Flop upsets caught by lockstep or the residue checks, rollback and retry latency.
+   * - ``top_uc2_legacy<seed>_large``
+     - The same with ten flips from the earlier list of 50 core registers, on the five seeds that
+       escaped with it (36, 72, 145, 49 and 95).
+     - The known escapes stay in CI until they are fixed.
+   * - ``top_uc2_flop_list``
+     - The flip list is generated again from the design and must equal the committed one.
+     - A register added, removed or resized without ``make flop-list``.
    * - ``top_uc3_<build>``
      - Use case 3: the ALU flip fired without a break from the host, which behaves as a stuck
        adder bit. Retries, rollback, core reset and safe mode as the model predicts, the log
@@ -423,22 +431,35 @@ before then. The deviation is the rotation angle between that quaternion and the
 ``make campaign-uc6`` runs 30 seeds on each build outside CI and prints the mean and worst
 deviation of each build.
 
-The use-case-2 runs flip one flop of the main or the checker core once per control step, at a
-random point in the first 800 cycles after the sample-set interrupt. The flop is drawn from a list
-of 50 state registers of the core (the EX, MEM and WB stage registers, tag and sequencing flags,
-the load response FIFO, the fetch buffer, its pointers, PC and pending fetches, the register file,
-the CSR state, and the multiplier and divider state), and then one bit of it. The testbench forces
-the flipped value at the falling edge and releases it 1 ps later, so the flop keeps it until the
-next rising edge loads the flop again. Which error a flip raises cannot be known in advance, so
-the recovery model is fed every error event that reaches the safety manager and predicts the
-ladder and the fault log from those.
+The use-case-2 runs flip one flop bit once per control step, at a random point in the first 800
+cycles after the sample-set interrupt. The bit is drawn uniformly from every flop bit of both
+cores, 3,037 bits in each, as synthesis sees them after elaboration (``make flop-list`` writes the
+list, ``dv/tb/tb_uc2_flops.svh``, from the synthesis front end and names each struct field). The
+fetch, CSR (with the PMP registers), multiplier, divider, register file and the core's own
+pipeline and sequencing registers hold flops; the decoder, the load/store unit, the PMP checker
+and the residue logic hold none. ``+uc2_population=legacy`` draws from the earlier list of 50
+registers instead, in its old order, so its seeds flip the same flops as before.
+
+The testbench forces the flipped value at the falling edge and releases it 1 ps later, so the
+flop keeps it until the next rising edge loads the flop again. Which error a flip raises cannot
+be known in advance, so the recovery model is fed every error event that reaches the safety
+manager and predicts the ladder and the fault log from those.
 
 The latency of a flip runs from its first error event to the first epoch commit after the rewind
 that follows (a retry, a rollback or a core reset). After each flip the wheel frames and AHB writes
 seen so far are compared with the fault-free run, and a difference, or a new scoreboard error, is
-reported as an escape with the flop, the bit, the cycle and what was seen. ``make campaign-uc2``
-runs 150 runs of ten flips outside CI and prints the median and worst latency over every
-detected flip.
+reported as an escape with the flop, the bit, the cycle and what was seen. A difference that shows
+only after the last flip's window is charged to the last flip. ``make campaign-uc2`` runs 520
+runs of ten flips outside CI (run N on seed N, at least 5,000 flips) and prints the outcome per
+register group, the median and worst latency over every recovery, and the escapes. It fails on any
+escape, a missed latency target, fewer than 5,000 flips, or a run that failed or did not finish.
+
+``make campaign-block`` flips the control flops outside the cores that decide what leaves the
+block: the epoch controller, the store buffer without its data words and their check bits, the
+lockstep comparator, the retry and rollback sequencers, the checkpoint without its two register
+images, the data router and the actuator unit. Each flip picks one of these eight units with
+equal weight and then a bit of it, eight flips a run, 80 runs. There is no target. The results and
+the protection of every flop that corrupted an output are in *Fault report*.
 
 Every figure that a test measures is printed on a line beginning ``MEASURE``.
 
@@ -485,14 +506,17 @@ are from those runs.
        back or reset, 100 % without rollback (target 99 %). Small build: 2,000 flips, 1,687
        retried, 313 never read, none rolled back, 100 %. Every one of the 400 runs passes.
    * - ``top_uc2_large``
-     - 8 flips, 3 detected (one ``ERR_LOCKSTEP`` rolled back after 186 cycles, two residue
-       flags retried after 83 cycles each), 5 without an error event, streams equal to the
-       fault-free run.
-   * - ``make campaign-uc2``
-     - Partial: 33 of the 150 runs finished, with 323 flips. 76 raised an error (67 lockstep
-       mismatches rolled back, 6 residue flags retried, 2 mismatches ending in a core reset, one
-       rewound without a commit), and 74 of them resumed commits. Latency median 186 cycles,
-       worst 237 (targets 200 and 400). 10 of the 33 runs fail, 6 of them with an escape.
+     - On main 5e640ff: 8 flips of the whole core population, 3 detected (two ``pmpcfg`` and
+       ``pmpaddr`` flips rolled back after 61 and 31 cycles, a register-file flip retried after
+       98), 5 without an error event, streams equal to the fault-free run. On 3ee70bd the same
+       seed drew other flips and failed on ``CommitAligned``.
+   * - ``top_uc2_legacy<seed>_large``
+     - On 3ee70bd seeds 36 and 72 repeated the flips and escapes of the earlier campaign
+       exactly. On 5e640ff seed 36 draws other flips and passes, because the testbench's random
+       sequence follows the design's process structure, so these tests no longer replay the
+       five escapes once the design changes.
+   * - ``make campaign-uc2``, ``make campaign-block``
+     - See *Fault report*.
    * - ``top_ckpt_switch_large``
      - The mismatch came before the first commit after the switch: one core reset, no rollback.
    * - ``top_uc3_<build>``
@@ -524,16 +548,10 @@ use-case-1 target, and use case 2 has escapes:
   before the next commit resets the core. The assertions of both cores' load units (lane
   residues against the formatted load) and of the checker's fetch unit fail in some runs, and
   ten runs hang.
-* The use-case-2 campaign on the large build (not in CI) has escapes. A flip of the checker's
-  ``tag_q`` (bit 8, seed 21), the main core's ``tag_q`` (bit 9, seed 5) or the checker's
-  ``rsp_count_q`` (bit 1, seed 7) is rolled back, and the program then takes a misaligned load
-  trap and stores failure code 0x4EE, while the main core's assertions ``NoStaleResponse`` and
-  ``RestoreWithLoadsIdle`` and both cores' ``LoadsBounded`` fail. Seed 4 ends the same way with no
-  error event for any of its flips. A flip of the checker's ``after_serial_q`` (seed 36) changed
-  wheel 0 frame 4 (6,810 against 6,200 in the fault-free run), and one of the main core's
-  ``u_fetch.count_q`` (bit 3, seed 27) gave a commit that differs from the reference model.
-  A flip of the checker's ``u_fetch.fetch_addr_q`` (bit 12, seed 10) raised a mismatch that was
-  rewound without any later commit, and the run hit its cycle watchdog.
+* The use-case-2 campaigns on the large build (not in CI) have escapes in the core and outside
+  it. They are listed in *Fault report*. A design assertion that fails during a run fails it
+  through the simulator's exit status, and the campaign summary lists each one with the flip
+  before it.
 * ``top_uc6_small`` and the use-case-6 campaign on the small build (not in CI, 20 of 30 runs
   fail). In the runs examined a core flop flip raises no error event and the single core stalls
   or a wrong value or PC reaches the verified stream. In the CI run a flip of ``halted_q``
