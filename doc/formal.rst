@@ -152,8 +152,10 @@ invariants need the core model and are not bound into the unit tests either.
 The other two proofs are bounded model checks from reset with ``smtbmc`` and Bitwuzla. A depth
 of N means that no property fails in the first N cycles after reset. The run times below are
 wall-clock times on an eight-core machine that other jobs loaded to an average of 60 to 75
-runnable processes, so they are several times those of an idle machine. Under that load the
-TCM proof also ran into its 10-minute timeout after 16 of its 18 steps.
+runnable processes, so they are several times those of an idle machine. They come from
+``make -j3 -C formal/epoch formal``, which took 9 min 39 s in all. Under that load the TCM proof
+once ran into its 10-minute timeout after 16 of its 18 steps, and passed in 9 min 14 s when run
+again.
 
 .. list-table::
    :header-rows: 1
@@ -169,19 +171,19 @@ TCM proof also ran into its 10-minute timeout after 16 of its 18 steps.
      - ``Sb*``
      - complete, k-induction
      - 4
-     - 7 min 0 s
+     - 7 min 5 s
    * - ``formal/epoch/epoch.sby``
      - ``dor_epoch_ctrl``, ``dor_io_log``
      - ``Ctrl*``, ``Log*``
      - bounded
      - 16
-     - 12 min 2 s
+     - 9 min 37 s
    * - ``formal/epoch/dr01.sby``
      - ``dor_epoch_unit``
      - ``Dr01LoadProgress_P``
      - bounded
      - 24
-     - 2 min 28 s
+     - 6 min 11 s
 
 The epoch and DR-01 proofs are not complete. ``abc pdr`` ran for fifteen minutes on each of the
 three harnesses without converging (it stopped at frame 8 on the epoch harness, frame 14 on the
