@@ -302,6 +302,16 @@ module tb_dcls_top;
 `include "tb_uc2_flips.svh"
 `include "tb_dcls_groups.svh"
 
+  // Assertions start after the second clock edge. Before the first edge a flop whose
+  // asynchronous reset net starts low sees no edge and keeps its random start value in
+  // simulation, although silicon holds it in reset, so an assertion sampled there reads state
+  // that never exists.
+  initial begin
+    $assertoff;
+    repeat (2) @(posedge clk);
+    $asserton;
+  end
+
   initial begin
     // Power comes up with the reset released and the reset then falls, so every flop sees the
     // asserting edge whatever state it started in

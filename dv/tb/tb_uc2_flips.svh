@@ -365,6 +365,10 @@
     if (uc2_escapes == 0 && uc2_flips.size() > 0) void'(uc2_escaped(uc2_flips.size() - 1, 0, 1'b1));
   endtask
 
+  function automatic string core_name(int unsigned core);
+    return (core == 0) ? "main" : "checker";
+  endfunction
+
   function automatic string uc2_flip_name(uc2_flip_t flip);
     return $sformatf("%s %s bit %0d field %s", flip.unit, flip.flop, flip.bit_index, flip.field);
   endfunction
