@@ -302,22 +302,17 @@ module tb_dcls_top;
 `include "tb_uc2_flips.svh"
 `include "tb_dcls_groups.svh"
 
-  // Assertions start after the second clock edge. Before the first edge a flop whose
-  // asynchronous reset net starts low sees no edge and keeps its random start value in
-  // simulation, although silicon holds it in reset, so an assertion sampled there reads state
-  // that never exists.
-  initial begin
-    $assertoff;
-    repeat (2) @(posedge clk);
-    $asserton;
-  end
-
   initial begin
     // Power comes up with the reset released and the reset then falls, so every flop sees the
     // asserting edge whatever state it started in
     rst_n = 1'b1;
     irq = '0;
     #1 rst_n = 1'b0;
+    // Assertions are held off through the power-on reset. Before the first clock edge a flop
+    // whose asynchronous reset net starts low sees no edge and keeps its random start value in
+    // simulation, although silicon holds it in reset, so an assertion sampled there would read
+    // state that never exists.
+    $assertoff;
     if (!$value$plusargs("prog=%s", program_path)) $fatal(1, "no +prog=IMAGE given");
     void'($value$plusargs("test=%s", test_name));
     void'($value$plusargs("max_cycles=%d", max_cycles));
@@ -335,6 +330,7 @@ module tb_dcls_top;
     end
 
     repeat (20) @(posedge clk);
+    $asserton;
     rst_n <= 1'b1;
     por_done = 1'b1;
 
