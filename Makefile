@@ -16,13 +16,10 @@ KNOWN_FAILURES :=
 include $(sort $(wildcard dv/*/unit.mk)) $(sort $(wildcard dv/top/tests_*.mk))
 
 # Failing tests kept in the suite; each stands in the README's known issues with its reason
-# top_dr11_vcopy_*: a flipped CSR word of the verified copy takes fresh parity and is never reported
-KNOWN_FAILURES += top_dr11_vcopy_large top_dr11_vcopy_small
+# top_dr11_vcopy_small: a flipped CSR word of the verified copy is carried into the checkpoint
+KNOWN_FAILURES += top_dr11_vcopy_small
 # top_vcopy_commit_*: a verified-copy flip copied into the checkpoint by a commit ends in a core reset
 KNOWN_FAILURES += top_vcopy_commit_large top_vcopy_commit_small
-# Use case 2, the five escapes of the earlier flop list replayed by seed
-KNOWN_FAILURES += top_uc2_legacy36_large top_uc2_legacy72_large top_uc2_legacy145_large \
-                  top_uc2_legacy49_large top_uc2_legacy95_large
 
 # Use case 6, small build: a core flop upset has no detector without the checker core, and the
 # seed-1 run stalls before the end of the slew
