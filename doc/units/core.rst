@@ -348,7 +348,9 @@ Deviations
   the instruction's address plus 2 when only its second half faults.
 * A store or load younger than a load whose bus error is still to come can be
   issued and is then voided by ``kill_o`` (see Loads and stores).
-* A fetch refused by the PMP reaches the ITCM, although its word is never used.
+* A fetch refused by the PMP still reads the ITCM, although its word is never used. The top
+  repeats the fetch PMP check, so such a read raises no error event and causes no correction
+  rewrite.
 
 Verification
 ------------
