@@ -1,8 +1,7 @@
 # Use case 2: flops flipped during the control law of the large build
 #
 # A fault-free run writes the wheel and AHB streams, and every run with flips must reproduce
-# them and match the reference model. This file is read ahead of dv/top/unit.mk, so it names
-# its own folders instead of using that file's variables and macros.
+# them and match the reference model. The file names its own folders and rules.
 include sw/sw.mk
 
 UC2_DIR       := $(BUILD_DIR)/top/uc2_large
@@ -14,8 +13,9 @@ UC2_FLOP_LIST := dv/tb/tb_uc2_flops.svh
 UC2_GOLDEN_TMP := $(UC2_DIR)/golden.$(shell echo $$PPID)
 $(UC2_DIR)/golden_wheel.txt: $(UC2_PROGRAM) $(wildcard rtl/*/*.sv rtl/*/*.svh rtl/*.f dv/tb/* dv/ref/*)
 	$(call sim_run,dv/top/tb_large.f,tb_dcls_top,1,+prog=$< +test=uc2 +flips=0 +stream_out=$(UC2_GOLDEN_TMP)/wheel.txt +ahb_out=$(UC2_GOLDEN_TMP)/ahb.txt +max_cycles=300000,$(UC2_GOLDEN_TMP))
-	@mv $(UC2_GOLDEN_TMP)/ahb.txt $(UC2_DIR)/golden_ahb.txt
-	@mv $(UC2_GOLDEN_TMP)/wheel.txt $@
+	@if [ "$(COV_STEP)" != plan ]; then \
+	  mv $(UC2_GOLDEN_TMP)/ahb.txt $(UC2_DIR)/golden_ahb.txt && mv $(UC2_GOLDEN_TMP)/wheel.txt $@; \
+	fi
 	@rm -rf $(UC2_GOLDEN_TMP)
 
 # Flip populations from the elaborated design
