@@ -347,7 +347,17 @@
       enable |= 32'h1 << c;
     end
     for (int u = 0; u < NumUart; u++) begin
-      uc4_rx[u] = '{default: '0};
+      // Field by field: Verilator cannot assign a default pattern to the payload queue
+      uc4_rx[u].good_frames = 0;
+      uc4_rx[u].crc_errors = 0;
+      uc4_rx[u].timeouts = 0;
+      uc4_rx[u].sent_crc = 0;
+      uc4_rx[u].sent_cut = 0;
+      uc4_rx[u].missing = 0;
+      uc4_rx[u].valid = 1'b0;
+      uc4_rx[u].fresh = 1'b0;
+      uc4_rx[u].payload.delete();
+      uc4_rx[u].start_cycle = 0;
       enable |= 32'h100 << u;
     end
     host_write(SensorBase, enable);
