@@ -1,7 +1,9 @@
 # Line and branch coverage of the RTL and the test plan's cover points under Verilator; runs
 # every test of TESTS, adds none
 COV_DIR ?= $(BUILD_DIR)/coverage
-COV_TESTS ?= $(TESTS)
+# Tests listed as known failures are left out here as in make test; their data would not be
+# merged anyway, because only passing runs count
+COV_TESTS ?= $(filter-out $(KNOWN_FAILURES),$(TESTS))
 
 .PHONY: coverage
 coverage:
