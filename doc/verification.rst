@@ -466,111 +466,28 @@ Every figure that a test measures is printed on a line beginning ``MEASURE``.
 What was run
 ------------
 
-Every top-level test was run on both builds with seed 1. 47 of the 52 pass. The figures below
-are from those runs.
+Every test of the suite was run on both builds with its fixed seed, in the simulator of the suite
+(``make test``) and under Verilator (``make coverage``). The tests listed as known failures in the
+``Makefile`` fail on the design and stand in the README's known issues, each with its reason.
+Every other test passes. The measured figures of the use cases, with the make target that
+measured each, are kept in one place, the results table of the README.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
+The campaigns run outside CI. ``make campaign-uc1`` ran 200 runs of ten flips on each build.
+``make campaign-uc2`` ran 160 runs (1,600 flips over every flop bit of both cores) on the design
+before the late commit was added, and an earlier 520-run campaign (5,163 flips) on the design
+before the lockstep fixes of ES-1 to ES-5. ``make campaign-block`` ran 80 runs on that earlier
+design. ``make campaign-uc6`` ran 30 runs on each build before the lockstep and epoch changes
+were merged. Their results are in the README and in *Fault report*. A design assertion that
+fires during a campaign run fails the run through the simulator's exit status. In the 160-run
+campaign nine runs failed that way: seven on assertions of the upset core's own fetch, CSR or
+load-response logic after an upset of that same logic, and two on the checkpoint's
+``CommitAligned`` (the late commit, which the last change fixes).
 
-   * - Test
-     - Result
-   * - ``top_<program>_<build>``
-     - The five ISA programs pass in both builds. ``exc_traps`` fails in both (see below).
-   * - ``top_control_<build>``
-     - Attitude error after 6 s of plant time: 0.154 degrees (large), 0.069 degrees (small).
-   * - ``top_poll_*``
-     - 48 rounds in 2,277 cycles (large) and 1,987 (small), about 47 cycles a round, the same
-       with checkpointing off.
-   * - ``top_irq_retry_ckpt_off_<build>``
-     - 8 flips, 8 retries, no rollback, 8 interrupt entries.
-   * - ``top_hready_<build>``
-     - Log as predicted (AHB timeout, late watchdog at count 4,000, 16 stores dropped, late
-       watchdog). Safe mode 4 cycles after the second expiry.
-   * - ``top_irq_upset_<build>``
-     - Large: 5 retries and 5 rollbacks. Small: 10 retries. 12 ticks, 12 verified entries,
-       12 handler runs.
-   * - ``top_safe_frame_<build>``
-     - Safe pattern 7 cycles after the host write that raised the event.
-   * - ``top_wdog_<build>``
-     - Three watchdog causes and two deadline misses as predicted. The late expiry came 19,999
-       cycles after the reboot (timeout 20,000).
-   * - ``top_overhead_<build>``
-     - 16 control steps in 6,500 cycles with checkpointing and 6,420 without (ratio 1.0125,
-       large), 5,435 and 5,426 (ratio 1.0017, small). Target 1.04.
-   * - ``top_uc1_<build>``, ``top_checker_flips_large``
-     - 6 flips each, 4 retried, 2 register flips never read again, no rollback, wheel streams
-       equal to the fault-free run.
-   * - ``make campaign-uc1``
-     - Large build: 2,000 flips, 1,680 retried, 320 register flips never read again, none rolled
-       back or reset, 100 % without rollback (target 99 %). Small build: 2,000 flips, 1,687
-       retried, 313 never read, none rolled back, 100 %. Every one of the 400 runs passes.
-   * - ``top_uc2_large``
-     - On main 5e640ff: 8 flips of the whole core population, 3 detected (two ``pmpcfg`` and
-       ``pmpaddr`` flips rolled back after 61 and 31 cycles, a register-file flip retried after
-       98), 5 without an error event, streams equal to the fault-free run. On 3ee70bd the same
-       seed drew other flips and failed on ``CommitAligned``.
-   * - ``top_uc2_legacy<seed>_large``
-     - On 3ee70bd seeds 36 and 72 repeated the flips and escapes of the earlier campaign
-       exactly. On 5e640ff seed 36 draws other flips and passes, because the testbench's random
-       sequence follows the design's process structure, so these tests no longer replay the
-       five escapes once the design changes.
-   * - ``make campaign-uc2``, ``make campaign-block``
-     - See *Fault report*.
-   * - ``top_ckpt_switch_large``
-     - The mismatch came before the first commit after the switch: one core reset, no rollback.
-   * - ``top_uc3_<build>``
-     - Log and ladder as predicted: three flags and the retry limit, rollback, two more retries
-       and the retry limit before a commit (rollback fail), core reset, then two retries, the
-       retry limit and rollback fail in the reboot window. Safe pattern 145 cycles after the
-       first flagged result in both builds.
-   * - ``top_uc6_<build>``
-     - Seed 1. Large build: 69 upsets, 52 retried, 3 rollbacks, end attitude 0.000003 degrees
-       from the fault-free run. Small build: fails (see below).
-   * - ``make campaign-uc6``
-     - Large build: 29 of 30 runs pass, 1,843 upsets, 1,334 retries, 62 rollbacks, no core
-       reset. End attitude within 0.00032 degrees of the fault-free run in every run that
-       reached the comparison (mean 0.00002). Small build: 20 of 30 runs fail, and the worst of
-       the 16 runs that reached the comparison is 21 degrees off.
-   * - ``top_uc4_<build>``
-     - 40 sample sets, no vote differing from the model, 5 of 5 bad frames counted, the gyro
-       stale at the second tick of its dropout.
-
-Three CI tests fail on the design and two on the tool settings, the large build misses the
-use-case-1 target, and use case 2 has escapes:
-
-* ``top_exc_traps_<build>``: with ``mstatus.MPRV`` set and ``MPP`` at U, an M-mode ``lw`` of a
-  word that PMP entry 0 denies to U mode (test 57) completes instead of taking a load access
-  fault.
-* The use-case-1 campaign on the large build (not in CI): in the runs examined (seeds 101, 116
-  and 198) a retried flip in the main core is followed about 16 cycles later by ``ERR_LOCKSTEP``
-  at the same or the next instruction, which rolls back, and in seed 116 a second mismatch
-  before the next commit resets the core. The assertions of both cores' load units (lane
-  residues against the formatted load) and of the checker's fetch unit fail in some runs, and
-  ten runs hang.
-* The use-case-2 campaigns on the large build (not in CI) have escapes in the core and outside
-  it. They are listed in *Fault report*. A design assertion that fails during a run fails it
-  through the simulator's exit status, and the campaign summary lists each one with the flip
-  before it.
-* ``top_uc6_small`` and the use-case-6 campaign on the small build (not in CI, 20 of 30 runs
-  fail). In the runs examined a core flop flip raises no error event and the single core stalls
-  or a wrong value or PC reaches the verified stream. In the CI run a flip of ``halted_q``
-  (cycle 205,982) stops the core after 19 of the 60 control steps, and the cycle watchdog ends
-  the run. Others are flips of ``u_fetch.pc_q``, ``rsp_count_q``, ``tag_q`` and ``mem_q``. The
-  small build has no checker core, so such an upset has no detector.
-* The use-case-6 campaign on the large build: seed 9 stalls after 9 control steps (around
-  cycle 95,000) with no error event until an ``ERR_LOCKSTEP`` at cycle 749,053, and the cycle
-  watchdog ends it. The upset that stalled it has not been found.
-* ``top_random_init_<build>``: the tool settings do not yet give the simulator option for a
-  random initial state.
-
-The specification leaves two points open, and the tests follow the design where it chose:
-``INJ_EVENT`` raises ``ERR_INJECT`` only while ``INJ_ENABLE`` is set, and the flag count of an
-instruction survives a rollback, so its next flag after the rollback is a hard fault at once.
-A retry that a rollback request overtakes before its rewind is counted in ``SYS.RETRIES``.
-The interface description says that a power-on reset leaves the TCM contents alone, while the
-TCM description clears both arrays after every reset. The power-on reset test follows the TCM
-description and loads the image again.
+The specification leaves some points open, and the tests follow the design where it chose:
+``INJ_EVENT`` raises ``ERR_INJECT`` only while ``INJ_ENABLE`` is set, and a retry that a rollback
+request overtakes before its rewind is counted in ``SYS.RETRIES``. The interface description says
+that a power-on reset leaves the TCM contents alone, while the TCM description clears both arrays
+after every reset. The power-on reset test follows the TCM description and loads the image again.
 
 Use case 7
 ----------
