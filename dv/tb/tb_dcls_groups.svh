@@ -7,6 +7,7 @@
 `include "tb_scn_loop.svh"
 `include "tb_scn_hygiene.svh"
 `include "tb_scn_retrycount.svh"
+`include "tb_scn_latecommit.svh"
 
   task automatic configure_groups();
     escapes_configure();
@@ -15,6 +16,7 @@
     loop_configure();
     hygiene_configure();
     retrycount_configure();
+    latecommit_configure();
   endtask
 
   task automatic run_groups(output bit handled);
@@ -25,6 +27,7 @@
     if (!handled) loop_run(handled);
     if (!handled) hygiene_run(handled);
     if (!handled) retrycount_run(handled);
+    if (!handled) latecommit_run(handled);
   endtask
 
   task automatic finish_groups();
@@ -34,4 +37,5 @@
     loop_finish();
     hygiene_finish();
     retrycount_finish();
+    latecommit_finish();
   endtask
