@@ -77,11 +77,15 @@ module fv_ctrl_check
   `FV_CHECK(CtrlCommitAdvances_P, !(commit_o.valid && committed_any_q) ||
             !tag_ge(committed_last_q, commit_o.tag))
 
-  // Stores and log entries are released by a commit, or by verification with checkpointing off
+  // Stores and log entries are released by a commit, or by verification with checkpointing off.
+  // A commit without a log mark is a late one and names the newest verified tag.
   `FV_CHECK(CtrlReleaseVerified_P, !release_o.valid ||
             (csr_ok_i && verified_any && tag_ge(verified_last, release_o.tag)))
   `FV_CHECK(CtrlReleaseAtCommit_P, !release_o.valid || (release_o.epoch ?
-            (commit_o.valid && (commit_o.tag == release_o.tag)) : !mode_q))
-  `FV_CHECK(CtrlCommitReleases_P, !commit_o.valid || (release_o.valid && release_o.epoch))
+            (commit_o.valid && (commit_o.tag == release_o.tag)) :
+            (!mode_q || (commit_o.valid && (commit_o.tag == release_o.tag) &&
+                         (commit_o.tag == verified_last)))))
+  `FV_CHECK(CtrlCommitReleases_P, !commit_o.valid ||
+            (release_o.valid && (release_o.tag == commit_o.tag)))
 
 endmodule

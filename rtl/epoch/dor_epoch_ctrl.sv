@@ -114,14 +114,24 @@ module dor_epoch_ctrl
   // Commit of the oldest closed epoch
   logic oldest_done;
   logic commit;
+  logic late_commit;
+  tag_t commit_tag;
 
   assign oldest_done = (closed_count_q != 2'd0) && verified_any_d && tag_ge(
       verified_tag, closed_q[0].last
   );
   assign commit = mode_q && oldest_done && csr_ok_i && !rewind_i.valid;
 
+  // A commit held by csr_ok while the verified stream went on (a flag that stops the compares
+  // comes before the checker reaches the epoch end) is late. It commits at the newest verified
+  // tag, because the verified copy has already moved past the epoch end and every instruction
+  // up to that tag is verified. Its release has no log mark, so the log frees what it has
+  // verified.
+  assign late_commit = commit && (verified_tag != closed_q[0].last);
+  assign commit_tag = late_commit ? verified_tag : closed_q[0].last;
+
   assign commit_o.valid = commit;
-  assign commit_o.tag = closed_q[0].last;
+  assign commit_o.tag = commit_tag;
 
   // Release with checkpointing off follows every verified instruction
   logic insn_commit;
@@ -131,8 +141,8 @@ module dor_epoch_ctrl
     release_o = '0;
     if (commit) begin
       release_o.valid = 1'b1;
-      release_o.tag = closed_q[0].last;
-      release_o.epoch = 1'b1;
+      release_o.tag = commit_tag;
+      release_o.epoch = !late_commit;
       release_o.log_ptr = closed_q[0].log_ptr;
     end else if (!mode_q && verified_any_d && csr_ok_i && !rewind_i.valid) begin
       release_o.valid = 1'b1;
@@ -175,8 +185,27 @@ module dor_epoch_ctrl
       mode_d = ckpt_enable_i;
       ckpt_valid_d = ckpt_enable_i;
     end
+    // A late commit also covers the verified part of the epochs behind it. In a commit cycle
+    // only a counted retire can close, and its tag is never verified yet, so the epoch pushed
+    // below is never empty.
+    if (late_commit) begin
+      if ((closed_count_q == 2'd2) && tag_ge(verified_tag, closed_q[1].last)) begin
+        closed_count_d = 2'd0;
+      end else if ((closed_count_q == 2'd2) && tag_ge(verified_tag, closed_q[1].first)) begin
+        closed_d[0].first = verified_tag + tag_t'(1);
+      end
+      if (tag_ge(verified_tag, open_first_q)) begin
+        open_first_d = verified_tag + tag_t'(1);
+        if (count_d > EpochCntW'(open_first_d - open_first_q)) begin
+          count_d = count_d - EpochCntW'(open_first_d - open_first_q);
+        end else begin
+          count_d = '0;
+        end
+      end
+    end
+
     if (close_now) begin
-      closed_d[closed_count_d[0]].first = open_first_q;
+      closed_d[closed_count_d[0]].first = open_first_d;
       closed_d[closed_count_d[0]].last = close_tag;
       closed_d[closed_count_d[0]].log_ptr = log_mark_i;
       closed_count_d = closed_count_d + 2'd1;
@@ -279,6 +308,8 @@ module dor_epoch_ctrl
   `DOR_COVER(WaitClose_C, wait_close && !defer_q)
   `DOR_COVER(EarlyStall_C, stall_o && (closed_count_q == 2'd1))
   `DOR_COVER(CommitHeld_C, oldest_done && !csr_ok_i)
+  `DOR_COVER(LateCommit_C, late_commit)
+  `DOR_COVER(LateCommitCoversNext_C, late_commit && (closed_count_q == 2'd2))
   `DOR_COVER(RetryCutsEpoch_C, rewind_i.valid && !rewind_i.rollback && (closed_count_q != 2'd0))
   `DOR_ASSERT(ClosedBounded_A, closed_count_q <= 2'd2)
   `DOR_ASSERT(NoThirdEpoch_A, (closed_count_q == 2'd2) |-> !retire_counted)

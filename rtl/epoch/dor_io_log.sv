@@ -109,7 +109,7 @@ module dor_io_log
     end
 
     if (release_i.valid) begin
-      head_d = release_i.epoch ? release_i.log_ptr : verify_q;
+      head_d = release_i.epoch ? release_i.log_ptr : verify_d;
     end
 
     // Retry starts replay at the first unverified instruction, rollback at the
@@ -193,6 +193,10 @@ module dor_io_log
   `DOR_ASSERT(
       ReleaseInsideVerified_A,
       (release_i.valid && release_i.epoch) |-> ((release_i.log_ptr - head_q) <= (verify_d - head_q)))
+  // A release without a mark frees every verified entry and no other
+  `DOR_ASSERT(ReleaseAtVerify_A,
+              (release_i.valid && !release_i.epoch && (verify_d != replay_q)) |-> !tag_ge(
+              release_i.tag, entry_q[verify_d[LogIdxW-1:0]].tag))
   `DOR_ASSERT_KNOWN(ReplayActiveKnown_A, replay_active_o)
 
 endmodule
