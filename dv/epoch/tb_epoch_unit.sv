@@ -112,6 +112,7 @@ module tb_epoch_unit;
   int    lag_min = 1;
   int    lag_max = 6;
   int    pct_csr_low = 0;
+  int    csr_low_max = 6;
   int    pct_rollback = 0;
   int    pct_mode_toggle = 0;
   int    pct_tcm_ready = 90;
@@ -662,7 +663,7 @@ module tb_epoch_unit;
     if (csr_low_left > 0) begin
       csr_low_left--;
     end else if (pct_csr_low > 0 && $urandom_range(0, 999) < pct_csr_low) begin
-      csr_low_left = $urandom_range(1, 6);
+      csr_low_left = $urandom_range(1, csr_low_max);
     end
     csr_ok = (csr_low_left == 0);
     if (vq.size() > 0 && vq[0].ready <= cycle && vq[0].p < stop_p && !rewind.valid) begin
@@ -671,7 +672,9 @@ module tb_epoch_unit;
       if (verified_p > max_verified_p) max_verified_p = verified_p;
       void'(vq.pop_front());
     end
-    if (test_name == "replay_verified" && verified_p >= 4 && verified_p < 9 && rollbacks == 0) begin
+    // The CSR compare holds every commit after the epoch end at p 4 until the rollback. A
+    // shorter hold would let the commit that follows it cover the device load at p 8.
+    if (test_name == "replay_verified" && verified_p >= 5 && rollbacks == 0) begin
       csr_ok = 1'b0;
     end
 
@@ -1226,6 +1229,19 @@ module tb_epoch_unit;
         pct_trap = 2;
         pct_flag = 2;
         pct_addr_bad = 3;
+        check_commit = 0;
+      end
+      // Long CSR holds over short epochs: late commits over one and two closed epochs
+      "late_commit": begin
+        n_insn = 3000;
+        pct_store = 40;
+        pct_device = 30;
+        lag_max = 12;
+        pct_drain_ready = 20;
+        pct_rollback = 3;
+        pct_csr_low = 15;
+        csr_low_max = 60;
+        sb_mark = 8;
         check_commit = 0;
       end
       "off": begin

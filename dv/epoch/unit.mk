@@ -3,7 +3,7 @@
 EPOCH_TB := dv/epoch/tb_epoch_unit.f
 EPOCH_TESTS := random mix stress off long_epochs log_fill sbfull_lag dr01_on dr01_off \
   case3_rollback case3_retry replay_div replay_verified sb_commit_err sb_commit_parity \
-  sb_uncommit_err sb_early_release sb_watermark reset
+  sb_uncommit_err sb_early_release sb_watermark reset late_commit
 
 TESTS += $(addprefix epoch_,$(EPOCH_TESTS))
 
@@ -15,6 +15,7 @@ endef
 $(eval $(call epoch_test,random,1))
 $(eval $(call epoch_test,mix,3))
 $(eval $(call epoch_test,stress,10))
+$(eval $(call epoch_test,late_commit,1))
 $(eval $(call epoch_test,off,1))
 $(eval $(call epoch_test,long_epochs,1))
 $(eval $(call epoch_test,log_fill,1))
