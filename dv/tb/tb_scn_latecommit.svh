@@ -45,6 +45,16 @@
     end
   endtask
 
+  // At the top a held commit can only come from a main-core flag two places after the epoch
+  // end, so a late commit finds one closed epoch, no verified retire in its cycle and the verified
+  // stream one past the end. The controller's other late-commit cases are covered by its unit
+  // test alone, and a change that makes them reachable here must be covered at the top first.
+  LateCommitShape: assert property (@(posedge clk) disable iff (!rst_n || !por_done)
+      dut.u_epoch_unit.u_epoch_ctrl.late_commit |->
+          (dut.u_epoch_unit.u_epoch_ctrl.closed_count_q == 2'd1) && !dut.vret.valid &&
+          (dut.commit.tag == dut.u_epoch_unit.u_epoch_ctrl.closed_q[0].last + tag_t'(1)))
+    else fail($sformatf("late commit at cycle %0d outside the one case reachable at the top", cycle));
+
   task automatic latecommit_configure();
   endtask
 
