@@ -6,7 +6,9 @@ worked from the requirements and the plan alone. Each finding below is a concret
 worked through the plan. The fix is now part of the architecture, and the last column names the
 test or run that covers it. A second review of the plan (entries SR-1 to SR-6) followed once the
 unit interfaces were fixed. Entries RC-1 and RC-2 were found after the recovery RTL was
-built, by the use-case-1 campaign and by comparison with the protocol model.
+built, by the use-case-1 campaign and by comparison with the protocol model. LC-1 was found by
+reading the checkpoint and epoch controller RTL, and then seen as the checkpoint assertion
+``CommitAligned`` in use-case-2 runs.
 
 The status column says whether the covering test exists and passes on the current design
 (``passes``), exists and fails (``fails``, listed in the known issues of the README), or is not
@@ -202,4 +204,18 @@ written yet (``planned``).
      - The restore of a rollback clears the retry count, as the cycle-level protocol model
        does.
      - Recovery unit test ``recovery``, top-level ``top_retry_count_large`` and ``top_retry_count_small``.
+     - passes
+   * - LC-1
+     - An epoch closes at tag L, and the main core flags L + 2 before the checker has verified
+       L. ``csr_ok`` is low from the flag until the restart, so the commit of L is held while
+       L + 1 is still verified. After the restart the commit named L but the checkpoint took the
+       verified copy as of L + 1, with stores and log entries released only up to L. A rollback
+       to it squashed the store of L + 1, whose effect the restored registers already held, and
+       replayed the log one entry early.
+     - Serious
+     - A commit that the verified stream has overtaken is taken at the newest verified tag. It
+       releases the stores up to that tag, frees the verified log entries, and cuts the epochs
+       behind it at that tag.
+     - Top-level ``top_late_commit_large``, epoch unit tests ``epoch_mix``, ``epoch_stress`` and
+       ``epoch_replay_verified``, the epoch controller properties of the bounded epoch proof.
      - passes

@@ -114,7 +114,8 @@ around, which the controller never allows.
      - the controller's next verify tag follows the verified stream, also across rewinds
    * - ``CtrlReleaseVerified_P``, ``CtrlReleaseAtCommit_P``, ``CtrlCommitReleases_P``
      - releases name verified tags only, happen at a commit with the commit tag, and without a
-       commit only with checkpointing off
+       commit only with checkpointing off. A commit whose release has no log mark is a late one
+       and names the newest verified tag.
    * - ``Dr01LoadProgress_P``
      - a device load is read from its device within 12 cycles of its acceptance, while
        verification and the targets keep up (DR-01)

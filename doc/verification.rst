@@ -310,6 +310,15 @@ Test plan
        a rollback), then once more. The last flag must be retried, on the same tag, with no core
        reset, and the log must match the model.
      - Retry count cleared by a rollback.
+   * - ``top_late_commit_large``
+     - LC-1: s5 is flipped in the main core's register file two to five instructions after an
+       epoch end, in a loop whose instructions mostly read it. Where the commit of that epoch is
+       held while the verified stream goes past it, a checker CSR upset after the next commit
+       rolls back to the checkpoint it wrote. Every commit takes the verified copy of its own
+       tag, the retired stream matches the ISS, the program's value chain through the DTCM and its
+       sum of FIFO pops check out, and the log matches the model. The test fails when no round
+       holds a commit.
+     - Commit held by a flag while older instructions are still verified.
    * - ``top_flag_fault_<build>``, ``top_flag_fault_checker_large``
      - RC-1: bit 23 of a store loop's base register is flipped in the main core (both builds) or
        in the checker, so the flagged store also faults. One flagged trap, one retry, no

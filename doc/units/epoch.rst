@@ -106,6 +106,26 @@ An epoch commits in the cycle its last instruction arrives on ``vret_i`` with ``
 While ``csr_ok_i`` is low the commit is held. At the commit ``commit_o`` carries the last tag, the
 stores of the epoch are released and its log entries are freed.
 
+A held commit can be overtaken by the verified stream. The main core may flag an instruction
+two places after an epoch end before the checker has verified that end. ``csr_ok_i`` is then
+low from the flag until the checker restarts, while the retry still waits for every instruction
+before the flagged one to be verified. By the time the commit can go ahead, the verified copy
+has moved past the epoch end, so the commit is taken at the newest verified tag instead. Every
+instruction up to that tag is verified, so this late commit is an ordinary commit of a longer
+stretch. ``commit_o`` and the release carry the verified tag, and the stores up to it are
+released. There is no log mark at that tag, so the release goes out with ``epoch`` low, as with
+checkpointing off, and the log frees its verified entries. A closed epoch that ends at or before
+the tag is dropped, one that holds the tag now starts after it, and the open epoch is cut the
+same way with its count reduced by the instructions taken off.
+
+Example: the epoch 300 to 427 closes, and the main core flags 429 before the checker has
+verified 427. Verification goes on to 428 while the commit is held, the retry restarts the cores
+at 429, and when ``csr_ok_i`` rises again the commit carries tag 428. The open epoch, which
+began at 428, begins at 429. Had the commit carried 427, the checkpoint would still have taken
+the verified copy as of 428, but with stores and log entries released only up to 427. A rollback
+to it would then have squashed a store of 428 that the restored registers already reflect, and
+replayed the log from an entry of 428 to the device loads from 429 on.
+
 ``ckpt_enable`` takes effect at a commit. With checkpointing off there are no epochs:
 ``commit_o`` stays low, ``stall_o`` stays low, and every verified instruction releases its stores
 and frees its log entries in the same cycle (again only while ``csr_ok_i`` is high). When the bit
@@ -227,7 +247,8 @@ pointers:
    * - Pointer
      - Points at
    * - head
-     - first entry of the oldest unverified epoch (moves at a commit)
+     - first entry of the oldest unverified epoch (moves at a commit to the epoch's mark, and
+       to the verify pointer at a late commit or with checkpointing off)
    * - verify
      - first entry of an unverified instruction (follows ``vret_i``, one entry a cycle)
    * - replay
@@ -349,7 +370,7 @@ memory contents. Commits must advance, follow verification and hold while ``csr_
      - an AHB device read with 20 wait states, recovery requested while it is outstanding; the
        re-executed load takes the logged value and the device is read once
    * - ``epoch_replay_verified``
-     - a device load verified in an epoch whose commit is held by ``csr_ok_i``, then a rollback
+     - a device load verified in an epoch whose commit is held by ``csr_ok_i`` until a rollback
    * - ``epoch_replay_div``
      - the re-executed device load reads another address: one ``ERR_REPLAY_DIV``, no second
        device read

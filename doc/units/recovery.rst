@@ -65,6 +65,12 @@ never reaches the epoch checkpoint. No younger instruction can be verified in th
 cycles, because younger instructions wait in decode until the serializing one is
 verified. A CSR difference raises ``ERR_LOCKSTEP`` in the cycle after it appears.
 
+The hold from a flag is different, because older instructions are still verified during it
+(the retry waits for them). A commit that falls due in that window is taken after the restart,
+when the verified copy may already be past the epoch end. The epoch unit then commits at the
+newest verified tag (*Epoch unit*, "Epochs"), so the checkpoint always takes the
+verified copy as of the commit tag and ``CommitAligned`` holds.
+
 Retry
 -----
 
@@ -223,7 +229,8 @@ Ports
      - From the lockstep
    * - ``commit_i``
      - tag_event_t
-     - Last tag of the committed epoch
+     - Tag of the last instruction the checkpoint takes: the epoch's last tag, or the newest
+       verified tag at a late commit
    * - ``ckpt_valid_i``, ``loads_idle_i``
      - logic
      - From the epoch unit
