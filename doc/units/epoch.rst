@@ -371,6 +371,9 @@ memory contents. Commits must advance, follow verification and hold while ``csr_
        re-executed load takes the logged value and the device is read once
    * - ``epoch_replay_verified``
      - a device load verified in an epoch whose commit is held by ``csr_ok_i`` until a rollback
+   * - ``epoch_late_commit``
+     - ``csr_ok_i`` held low for up to 60 cycles over short epochs, with rollbacks: late commits
+       over one and two closed epochs, memory and device reads as for the random tests
    * - ``epoch_replay_div``
      - the re-executed device load reads another address: one ``ERR_REPLAY_DIV``, no second
        device read
