@@ -216,6 +216,7 @@ written yet (``planned``).
      - A commit that the verified stream has overtaken is taken at the newest verified tag. It
        releases the stores up to that tag, frees the verified log entries, and cuts the epochs
        behind it at that tag.
-     - Top-level ``top_late_commit_large``, epoch unit tests ``epoch_mix``, ``epoch_stress`` and
-       ``epoch_replay_verified``, the epoch controller properties of the bounded epoch proof.
+     - Top-level ``top_late_commit_large``, epoch unit tests ``epoch_late_commit``,
+       ``epoch_mix``, ``epoch_stress`` and ``epoch_replay_verified``, the epoch controller
+       properties of the bounded epoch proof.
      - passes
