@@ -8,9 +8,8 @@ test or run that covers it. A second review of the plan (entries SR-1 to SR-6) f
 unit interfaces were fixed. Entries RC-1 and RC-2 were found after the recovery RTL was
 built, by the use-case-1 campaign and by comparison with the protocol model. Entries ES-1 to
 ES-5 are escapes of the use-case-2 fault campaign on the built design, each replayed by a
-directed test. LC-1 was found by
-reading the checkpoint and epoch controller RTL, and then seen as the checkpoint assertion
-``CommitAligned`` in use-case-2 runs.
+directed test. LC-1 was found by reading the checkpoint and epoch controller RTL, and then seen
+as the checkpoint assertion ``CommitAligned`` in use-case-2 runs.
 
 The status column says whether the covering test exists and passes on the current design
 (``passes``), exists and fails (``fails``, listed in the known issues of the README), or is not
