@@ -106,6 +106,15 @@ module of the core, both cores together. A flip without an error event was maske
 latent when its window ends (a register-file entry that is read later, for example). The latency
 runs from the first error event to the first epoch commit after the rewind.
 
+The campaign was run again for 160 runs (1,600 flips) on the design with the lockstep fixes
+ES-1 to ES-5 of the design review, just before the late commit (LC-1) was added. It gave no
+escape and no hang: 599 flips raised an error event, 188 were retried (latency median 84 cycles,
+worst 235) and 411 rolled back (median 187, worst 238), 109 and 238 cycles over all recoveries.
+Nine runs failed on design assertions: seven of the upset core's own fetch, CSR or response
+logic after an upset of that logic, and two on ``CommitAligned`` after a retried register-file
+flip, the late commit that LC-1 fixes. Every CSR flip was rolled back. The figures below are
+from the earlier, longer campaign on the design before those fixes.
+
 353 runs ran on the design of main commit 3ee70bd and 167 more on main 5e640ff, whose
 changes (data router split, TCM arbiter, checkpoint entry check, fetch PMP check at the top) leave
 the cores untouched. Together the 520 runs planted 5,163 flips.
