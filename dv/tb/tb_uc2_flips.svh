@@ -349,8 +349,11 @@
                             uc2_now.bit_index);
       end
 
+      uc2_core_assertions(uc2_now.unit, 1'b0);
+
       while (cycle < uc2_now.flip_cycle + Uc2Window && uc2_now.resume_cycle < 0) @(posedge clk);
       repeat (20) @(posedge clk);
+      uc2_core_assertions(uc2_now.unit, 1'b1);
       uc2_armed = 1'b0;
       if (uc2_dry) $display("uc2 flip %0d not applied: %s", i, uc2_flip_name(uc2_now));
       else uc2_report(i, uc2_now);
@@ -363,6 +366,22 @@
     // to the last flip, and the escape line says so.
     wait (ahb.mailbox_written);
     if (uc2_escapes == 0 && uc2_flips.size() > 0) void'(uc2_escaped(uc2_flips.size() - 1, 0, 1'b1));
+  endtask
+
+  // The upset core's own assertions check invariants of the very state the flip corrupts, so
+  // they pause from the flip until the core has been recovered or the window has passed. Every
+  // other unit's assertions stay on.
+  task automatic uc2_core_assertions(string unit, bit enable);
+    if (unit == "main") begin
+      if (enable) $asserton(0, dut.u_core_main);
+      else $assertoff(0, dut.u_core_main);
+    end
+`ifndef DOR_BUILD_SMALL
+    if (unit == "checker") begin
+      if (enable) $asserton(0, dut.gen_checker.u_core_checker);
+      else $assertoff(0, dut.gen_checker.u_core_checker);
+    end
+`endif
   endtask
 
   function automatic string core_name(int unsigned core);
