@@ -89,6 +89,9 @@ around, which the controller never allows.
    * - ``SbEntryOrder_P``
      - released entries are retired, released and retired entries are never younger than ones
        that are not, and the tags of unreleased entries rise from head to tail
+   * - ``SbEntryCommitted_P``
+     - every released entry has a tag at or before the committed tag that the drain stage checks
+       it against, so the drain never blocks a good released store as early
    * - ``SbEntryIntact_P``
      - every valid entry has good address parity, check bits that match its data and no error
        mark (proof only, see below)
@@ -135,14 +138,28 @@ Results
 The store-buffer proof is complete. It is a k-induction (``mode prove``) with ``smtbmc`` and
 Bitwuzla at a depth of 4, so every ``Sb*`` property holds in every reachable state, not only in
 the first cycles. The induction needs the invariants ``SbCountBounded_P`` to ``SbEntryIntact_P``
-above, which tie the buffer to the reference FIFO, and two of the harness itself that tie the
-reference to the core model (``CoreOrdered_P`` and ``EntryInFlight_P`` in ``fv_sb.sv``):
+above, which tie the buffer to the reference FIFO, and three of the harness itself that tie the
+reference and the buffer to the core model (``CoreOrdered_P``, ``EntryInFlight_P`` and
+``CommitTag_P`` in ``fv_sb.sv``):
 
 - the verify, retire and issue tags are in that order, at most 16 tags past the last release,
   with at most three instructions in flight;
 - every unreleased entry has a tag between the last release and the issue tag, it is marked
   retired exactly when its tag is below the retire tag, and the core still knows an unretired
-  one as a store.
+  one as a store;
+- the buffer's committed tag (``commit_tag_q``) is the tag of the last release, or the tag just
+  before the reset tag if nothing was released yet.
+
+The drain stage blocks an entry whose tag is after the committed tag, and it compares tags modulo
+the tag space. A released store that stays in the buffer while later releases move the committed
+tag more than half the tag space (512 tags shipped, 32 in the proof) past it therefore looks
+early, and is blocked and reported as ``ERR_SB_COMMIT``. The harness assumes that this never
+happens, that is, every release keeps the tag of each released store still in the buffer at or
+before the new committed tag. Without the assumption the induction fails on ``SbEntryIntact_P``
+from such a state. We expect that state to be reachable from reset, because nothing stops
+releases while the drain is not accepted, but no trace from reset was run to show it. We did not find a bound in the RTL on how long a released store may wait
+for its target, so the assumption rests on the drain keeping up, which no proof or test here
+shows.
 
 ``SbEntryIntact_P`` holds only while nothing corrupts the buffer, so the unit tests that
 inject faults would break it. The checker takes a parameter (``CheckIntact``) that only the
@@ -155,7 +172,8 @@ wall-clock times on an eight-core machine that other jobs loaded to an average o
 runnable processes, so they are several times those of an idle machine. They come from
 ``make -j3 -C formal/epoch formal``, which took 9 min 39 s in all. Under that load the TCM proof
 once ran into its 10-minute timeout after 16 of its 18 steps, and passed in 9 min 14 s when run
-again.
+again. The store-buffer time is from a later run of that proof alone, at a load average of
+about 25.
 
 .. list-table::
    :header-rows: 1
@@ -171,7 +189,7 @@ again.
      - ``Sb*``
      - complete, k-induction
      - 4
-     - 7 min 5 s
+     - 3 min 18 s
    * - ``formal/epoch/epoch.sby``
      - ``dor_epoch_ctrl``, ``dor_io_log``
      - ``Ctrl*``, ``Log*``
@@ -200,7 +218,8 @@ proofs, and its last steps take the longest. The DR-01 proof reaches the longest
 
 Forwarding lookups are left out of the store-buffer proof because they change no entry when
 nothing is corrupted. The store buffer gets releases of any verified tag rather than those of
-the epoch controller, so its proof covers every release pattern the controller can produce. In
+the epoch controller, so its proof covers every release pattern the controller can produce,
+except a release that passes a waiting released store by half the tag space (see above). In
 the epoch proof, the store-buffer free count is a free input. The rule that no store leaves
 before its epoch commits is thus complete on the store-buffer side (``SbDrainReleased_P``) and
 bounded on the controller side (``CtrlReleaseAtCommit_P``). Actuator writes that leave the buffer
