@@ -3,9 +3,11 @@ Coverage
 
 The simulator that runs the test suite counts no line or branch coverage, so ``make coverage``
 runs every test of the suite a second time under Verilator 5.052. The run measures line and
-branch coverage of the RTL for each build and counts the cover points of the test plan. It is
-part of CI, after the other steps, and it fails when a build or a test fails, when either build
-is under 90 % of its lines or of its branches, or when a cover point of the test plan is not hit.
+branch coverage of the RTL for each build and counts the cover points of the test plan. It
+fails when a build or a test fails, when either build is under 90 % of its lines or of its
+branches, or when a cover point of the test plan is not hit. Tests listed as known failures are
+left out, as in ``make test``. The run is not yet part of CI, because it has not yet passed whole
+on the current design and takes longer than the rest of CI together.
 
 How the run works
 -----------------
