@@ -253,8 +253,9 @@ first clock edge, and the checker's fetch counter is checked against its bound o
 silicon the asynchronous reset acts on its level, so this looks like a start-up artefact of the
 simulation, but it is not settled.
 
-``make coverage`` fails until every cover point of the test plan is hit. A mismatch in the
-middle of a division needs a top-level test that is not written yet.
+``make coverage`` fails until every cover point of the test plan is hit. In the last complete
+run the mismatch in the middle of a division was not hit; that run predates the ``top_div``
+tests, and whether they hit it under Verilator was not run.
 
 The run takes far longer than the rest of CI. Most of the time goes into the top-level models
 (two builds of about four CPU minutes each) and the top-level tests. Verilator also compiles its
