@@ -586,15 +586,14 @@ module tb_tcm #(
     if (ce_events.size() == 0 || scrub_ue_events.size() == 0) fail("no error events seen");
   endtask
 
-  // Scrubber repairs every single flip within one pass and reports doubles
-  task automatic test_scrub();
-    int singles[$];
-    int doubles[$];
-    int pass_cycles;
-    for (int n = 0; n < 40; n++) begin
+  // Flips in count fresh words, a double flip in every period-th one and a single in the rest
+  task automatic plant_mix(int count, int period, output int singles[$], output int doubles[$]);
+    singles.delete();
+    doubles.delete();
+    for (int n = 0; n < count; n++) begin
       int word;
       do word = $urandom_range(Words - 1); while (planted[word]);
-      if (n % 4 == 3) begin
+      if (n % period == period - 1) begin
         plant_double(word);
         doubles.push_back(word);
       end else begin
@@ -602,6 +601,14 @@ module tb_tcm #(
         singles.push_back(word);
       end
     end
+  endtask
+
+  // Scrubber repairs every single flip within one pass and reports doubles
+  task automatic test_scrub();
+    int singles[$];
+    int doubles[$];
+    int pass_cycles;
+    plant_mix(40, 4, singles, doubles);
     // One pass at period 2 under light load traffic; the bound covers hold-off
     pass_cycles = Words * (2 + 1) + 64;
     @(posedge clk);
@@ -828,17 +835,7 @@ module tb_tcm #(
     int singles[$];
     int doubles[$];
     int fetch_ue_before;
-    for (int n = 0; n < 24; n++) begin
-      int word;
-      do word = $urandom_range(Words - 1); while (planted[word]);
-      if (n % 3 == 2) begin
-        plant_double(word);
-        doubles.push_back(word);
-      end else begin
-        plant_single(word, $urandom_range(StoredW - 1));
-        singles.push_back(word);
-      end
-    end
+    plant_mix(24, 3, singles, doubles);
     fetch_words(singles, 1'b1);
     fetch_words(doubles, 1'b1);
     if (ce_events.size() != 0 || fetch_ue_events != 0) begin
