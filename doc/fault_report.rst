@@ -30,7 +30,10 @@ The flops are listed from the elaborated design. ``make flop-list`` has the synt
 read the large build, keeps the flip-flops that remain after process lowering and a clean-up of
 unused logic, and writes ``dv/tb/tb_uc2_flops.svh``. A struct register is flipped through its
 whole variable, and the list keeps the name of the field each bit belongs to. Bits that
-synthesis removes (two bits of each fetch unit's pending-fetch queue) are not in the list.
+synthesis removes (two bits of each fetch unit's pending-fetch queue) are not in the list. The
+table gives the list of the current design. Each campaign below ran on the list of the design
+named with it, and the cores' control-state signature register (``state_sig_q``) has been part
+of the core population since the signature compare was added.
 
 .. list-table:: Flip populations
    :header-rows: 1
@@ -41,24 +44,24 @@ synthesis removes (two bits of each fetch unit's pending-fetch queue) are not in
      - Registers
    * - core, main
      - ``u_core_main``
-     - 3,037
-     - 58
+     - 3,069
+     - 59
    * - core, checker
      - ``gen_checker.u_core_checker``
-     - 3,037
-     - 58
+     - 3,069
+     - 59
    * - epoch controller
      - ``u_epoch_unit.u_epoch_ctrl``
      - 107
      - 11
    * - store buffer, without ``data_q`` and ``check_q``
      - ``u_epoch_unit.u_store_buffer``
-     - 1,085
-     - 16
+     - 1,095
+     - 17
    * - lockstep comparator
      - ``u_lockstep``
-     - 2,166
-     - 20
+     - 2,280
+     - 25
    * - retry sequencer
      - ``u_recovery_unit.u_retry``
      - 171
@@ -90,7 +93,7 @@ forced at the falling edge and released 1 ps later. After a window of 3,000 cycl
 commits have resumed, the wheel frames and AHB writes seen so far are compared with a fault-free
 run, and the verified retire stream is compared with the reference model throughout. The first
 difference is an escape, and the run stops flipping there. A core bit is drawn uniformly from the
-6,074 bits of both cores. A bit outside the cores is drawn by picking one of the eight units with
+6,138 bits of both cores. A bit outside the cores is drawn by picking one of the eight units with
 equal weight and then a bit of it, so the small sequencers get as many flips as the wide units.
 
 A difference that shows only at a later control step is first charged to the flip that was last
@@ -105,6 +108,179 @@ Core flops
 module of the core, both cores together. A flip without an error event was masked, or is still
 latent when its window ends (a register-file entry that is read later, for example). The latency
 runs from the first error event to the first epoch commit after the rewind.
+
+The campaign was last run on main commit af03475, the design with the lockstep fixes ES-1 to ES-5
+of the design review and the late commit (LC-1), for 208 of its 520 runs (2,080 flips). The
+remaining runs did not fit in the time the shared machine left, so the 5,000 flips of the target
+were not reached.
+
+.. list-table:: Use-case-2 figures, main af03475
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Measured
+   * - Flips
+     - at least 5,000
+     - 2,080 in 208 runs
+   * - Recoveries (retried, rolled back, core reset)
+     -
+     - 766 (236, 530, 0)
+   * - Detection to resumed commit, median
+     - under 200 cycles
+     - 108
+   * - Detection to resumed commit, worst
+     - under 400 cycles
+     - 238
+   * - Wheel frames or AHB writes that differ, or verified retires that differ from the
+       reference model
+     - zero
+     - 0
+   * - Runs that stopped
+     - zero
+     - 0
+
+Retries took 84 cycles at the median and 235 at worst, rollbacks 187 and 238. Every flip that
+raised an error event was recovered within its window. No run failed on a design assertion.
+
+.. list-table:: Core flips by module, both cores, main af03475
+   :header-rows: 1
+
+   * - Module
+     - Flop bits
+     - Flips
+     - No error event
+     - Retried
+     - Rolled back
+     - Core reset
+     - Not resumed
+     - Escapes
+     - Stops
+   * - pipeline and sequencing
+     - 1,822
+     - 626
+     - 509
+     - 50
+     - 67
+     - 0
+     - 0
+     - 0
+     - 0
+   * - CSR and PMP
+     - 1,110
+     - 357
+     - 0
+     - 0
+     - 357
+     - 0
+     - 0
+     - 0
+     - 0
+   * - divider
+     - 436
+     - 154
+     - 149
+     - 2
+     - 3
+     - 0
+     - 0
+     - 0
+     - 0
+   * - fetch
+     - 446
+     - 133
+     - 32
+     - 1
+     - 100
+     - 0
+     - 0
+     - 0
+     - 0
+   * - multiplier
+     - 216
+     - 88
+     - 84
+     - 4
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+   * - register file
+     - 2,108
+     - 722
+     - 540
+     - 179
+     - 3
+     - 0
+     - 0
+     - 0
+     - 0
+   * - all
+     - 6,138
+     - 2,080
+     - 1,314
+     - 236
+     - 530
+     - 0
+     - 0
+     - 0
+     - 0
+
+Every CSR flip was rolled back, because the CSR compare sees the two cores differ within a few
+cycles. The campaign draws bits uniformly, so many one-bit and two-bit registers drew no flip in
+these runs.
+
+Replays of the earlier escapes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Two results of the earlier 5,163-flip campaign (below) had not been run on the current design:
+the core reset of seed 517 and the stop after a checker x25 flip. Campaign seeds do not repeat
+their flips after a testbench change, so each was rebuilt as a directed test
+(``dv/top/tests_replay.mk``) that plants the same core, register and bit at the cycle of the
+campaign run, counted from the verified entry of the same control step. The earlier runs were
+first repeated on their own commits, which gave the flips' exact cycles and showed that the core
+reset of seed 517 needed two of its flips.
+
+.. list-table:: Directed replays on main af03475
+   :header-rows: 1
+   :widths: 24 28 36 12
+
+   * - Test
+     - Flips
+     - What the design did
+     - Result
+   * - ``top_replay_minstret_large``
+     - main ``minstret`` bit 16, cycle 40,271
+     - ``ERR_LOCKSTEP`` 4 cycles later, rolled back, commit 187 cycles after detection, streams
+       equal to the fault-free run
+     - passes
+   * - ``top_replay_minstret_rollback_large``
+     - checker x26 bit 862 at cycle 34,259, then the flip above
+     - The x26 flip is caught at the next step's first device load and rolled back. The
+       ``minstret`` mismatch comes before the first commit after that rollback, so
+       ``ERR_ROLLBACK_FAIL`` resets the core complex, and the reboot sends wheel 0 frame 4 as
+       6,810 for 6,200.
+     - fails, known failure
+   * - ``top_replay_x25_bit0_large``
+     - checker x25 bit 816 (residue bit 0) at cycle 70,380
+     - No error event. Both cores stop before the load from x25 at the start of the next step,
+       and wheel 0 gets 10 of its 12 frames.
+     - fails, known failure
+   * - ``top_replay_x25_bit1_large``
+     - checker x25 bit 817 (residue bit 1) at cycle 76,729
+     - The same stop one step later, 11 of 12 frames.
+     - fails, known failure
+
+Seed 517's core reset is therefore no single-upset escape. It is the ladder's rule for a second
+rollback-class error before the first commit after a rollback, reached here by upsets 6,000
+cycles apart, because the x26 upset lies latent until the next step reads the register. The x25
+stop is a single-upset escape of the current design. x25 holds the address of a sensor register
+that the program reads once a step, and neither core retires that load. The program does not
+enable the watchdog, which would be expected to end the stop in a core reset; that was not run.
+
+Earlier runs
+~~~~~~~~~~~~
 
 The campaign was run again for 160 runs (1,600 flips) on the design with the lockstep fixes
 ES-1 to ES-5 of the design review, just before the late commit (LC-1) was added. It gave no
@@ -161,7 +337,7 @@ the cores untouched. Together the 520 runs planted 5,163 flips.
 One flip ended in a core reset (68 cycles). Retries took 103 cycles at the median and
 235 at worst, rollbacks 187 and 238.
 
-.. list-table:: Core flips by module, both cores
+.. list-table:: Core flips by module, both cores, 3ee70bd and 5e640ff
    :header-rows: 1
 
    * - Module
@@ -254,7 +430,8 @@ Escapes of the core population:
   the same way. Seed 283 stops after a checker ``ex_q`` flip (``op.rs1``), which was not replayed.
 * Seed 517: a main-core ``minstret`` flip is caught as a lockstep mismatch and ends in a core
   reset, and the rebooted program's wheel 0 frame 4 sends 6,810 where the fault-free run sends
-  6,200. The difference comes from the reboot, which the pass criterion does not allow for.
+  6,200. The difference comes from the reboot, which the pass criterion does not allow for. The
+  replay above shows that the core reset needs the run's earlier checker x26 flip as well.
 * The checkpoint assertion ``CommitAligned`` fires after retried flips of the main core's x28
   (seeds 1, 62, 82, 124, 160 and others), and the main core's ``RestoreWithLoadsIdle`` after flips
   of the checker's x26. These runs fail on the assertion, and no output differed in them.
