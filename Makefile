@@ -28,9 +28,6 @@ KNOWN_FAILURES += top_uc6_small
 # top_replay_minstret_rollback_large: a second upset before the first commit after a rollback
 # fails the rollback (ladder rule), and the core reset's reboot changes a later wheel command
 KNOWN_FAILURES += top_replay_minstret_rollback_large
-# top_replay_x25_bit*: a checker x25 residue upset stops both cores at the next device load of
-# that address with no error event
-KNOWN_FAILURES += top_replay_x25_bit0_large top_replay_x25_bit1_large
 
 .PHONY: all lint test elab model formal mutants format clean lint-mutant $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 

@@ -276,3 +276,16 @@ written yet (``planned``).
        ``epoch_mix``, ``epoch_stress`` and ``epoch_replay_verified``, the epoch controller
        properties of the bounded epoch proof.
      - passes
+   * - HG-1
+     - Campaign replay. An upset of a residue bit of the checker's x25, which holds a device
+       address, is found at the next load from it. The checker's request carries ``addr_ok``
+       low and is never matched, so the main core's device read waits in the data router for
+       a match. The checker waits for the main core's response, which its inputs repeat two
+       cycles later, so neither core retires the flagged load and no error is raised. Both
+       cores stop.
+     - Critical
+     - ``addr_ok`` is compared like the other request fields. A difference is held as a
+       request mismatch, and as the checker's load cannot retire, the hold runs out after 64
+       cycles and ``ERR_LOCKSTEP`` rolls the pair back.
+     - Top-level ``top_replay_x25_bit0_large``, ``top_replay_x25_bit1_large``.
+     - passes

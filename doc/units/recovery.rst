@@ -150,6 +150,12 @@ The core must retire an instruction whose request had ``addr_ok`` low, flagged, 
 when the request is a device read that will never be matched. Otherwise the wait runs
 out and the retry becomes a rollback.
 
+``addr_ok`` is one of the compared request fields. This matters for a device read whose
+address operand fails its check in the checker alone. The checker's response is the main
+core's response delayed, and the main core's read waits for a match that cannot come, so
+the checker never retires the flagged load. The held mismatch then runs out after 64 cycles
+and ends in ``ERR_LOCKSTEP`` and a rollback, where the pair would otherwise stop.
+
 Rollback
 --------
 

@@ -132,6 +132,7 @@ module dor_lockstep
 
       dreq_diff = (main_d.dreq.valid != chk.dreq.valid) ||
                   (chk.dreq.valid && ((main_d.dreq.write != chk.dreq.write) ||
+                                      (main_d.dreq.addr_ok != chk.dreq.addr_ok) ||
                                       (main_d.dreq.addr != chk.dreq.addr) ||
                                       (main_d.dreq.size != chk.dreq.size) ||
                                       (main_d.dreq.strb != chk.dreq.strb) ||
