@@ -16,13 +16,6 @@ KNOWN_FAILURES :=
 include $(sort $(wildcard dv/*/unit.mk)) $(sort $(wildcard dv/top/tests_*.mk))
 
 # Failing tests kept in the suite; each stands in the README's known issues with its reason
-# top_dr11_vcopy_small: a flipped CSR word of the verified copy is carried into the checkpoint
-KNOWN_FAILURES += top_dr11_vcopy_small
-# top_vcopy_commit_*: a verified-copy flip copied into the checkpoint by a commit ends in a core reset
-KNOWN_FAILURES += top_vcopy_commit_large top_vcopy_commit_small
-# top_vcopy_held_*, top_vcopy_walk_*: a commit that falls due while the verified copy fails its
-# parity takes the bad copy into the checkpoint
-KNOWN_FAILURES += top_vcopy_held_large top_vcopy_held_small top_vcopy_walk_large top_vcopy_walk_small
 
 # Use case 6, small build: a core flop upset has no detector without the checker core, and the
 # seed-1 run stalls before the end of the slew

@@ -27,6 +27,7 @@ module tb_epoch_unit;
   tag_event_t match;
   retire_t    vret;
   logic       csr_ok;
+  logic       vcopy_ok;
   rewind_t    rewind;
   sys_cfg_t   cfg;
   logic       all_verified;
@@ -64,12 +65,14 @@ module tb_epoch_unit;
     .match_i            (match),
     .vret_i             (vret),
     .csr_ok_i           (csr_ok),
+    .vcopy_ok_i         (vcopy_ok),
     .rewind_i           (rewind),
     .cfg_i              (cfg),
     .all_verified_o     (all_verified),
     .drained_o          (drained),
     .stall_o            (stall),
     .commit_o           (commit),
+    .commit_ready_o     (),
     .ckpt_valid_o       (ckpt_valid),
     .loads_idle_o       (loads_idle),
     .replay_active_o    (replay_active),
@@ -510,6 +513,7 @@ module tb_epoch_unit;
   int    rec_p;
   int    rec_wait;
   int    csr_low_left = 0;
+  int    vcopy_low_left = 0;
   int    last_vq_ready = 0;
   int    last_mq_ready = 0;
   bit    drain_block = 0;
@@ -666,6 +670,14 @@ module tb_epoch_unit;
       csr_low_left = $urandom_range(1, csr_low_max);
     end
     csr_ok = (csr_low_left == 0);
+    // A bad verified copy holds commits in the same tests, and never the release with
+    // checkpointing off
+    if (vcopy_low_left > 0) begin
+      vcopy_low_left--;
+    end else if (pct_csr_low > 0 && $urandom_range(0, 999) < pct_csr_low) begin
+      vcopy_low_left = $urandom_range(1, csr_low_max);
+    end
+    vcopy_ok = (vcopy_low_left == 0);
     if (vq.size() > 0 && vq[0].ready <= cycle && vq[0].p < stop_p && !rewind.valid) begin
       vret = retire_bundle(vq[0].p, 1'b0);
       verified_p = vq[0].p;
@@ -902,6 +914,7 @@ module tb_epoch_unit;
       if (p <= committed_p) fail($sformatf("commit p %0d not after %0d", p, committed_p));
       if (p > max_verified_p) fail($sformatf("commit p %0d ahead of verification", p));
       if (!csr_ok) fail("commit while the CSR states disagree");
+      if (!vcopy_ok) fail("commit while the verified copy is bad");
       if (committed_p >= 0 && p - committed_p > EpochLen && ckpt_valid) begin
         fail($sformatf("epoch of %0d instructions", p - committed_p));
       end
@@ -1356,6 +1369,7 @@ module tb_epoch_unit;
     match = '0;
     sync_wait = 1'b0;
     csr_ok = 1'b1;
+    vcopy_ok = 1'b1;
     itcm_load_ready = 1'b0;
     dtcm_load_ready = 1'b0;
     itcm_drain_ready = 1'b0;

@@ -15,7 +15,10 @@ module tb_recovery;
   csr_state_t csr;
   tag_event_t flag;
   word_t      flag_pc;
+  tag_event_t commit_req;
   tag_event_t commit;
+  logic       commit_ready;
+  logic       vcopy_ok;
   logic       ckpt_valid;
   logic       loads_idle;
   logic       rollback_req;
@@ -43,6 +46,7 @@ module tb_recovery;
       .flag_i            (flag),
       .flag_pc_i         (flag_pc),
       .commit_i          (commit),
+      .commit_ready_i    (commit_ready),
       .ckpt_valid_i      (ckpt_valid),
       .loads_idle_i      (loads_idle),
       .rollback_req_i    (rollback_req),
@@ -54,12 +58,18 @@ module tb_recovery;
       .rollback_done_o   (rollback_done),
       .busy_o            (busy),
       .ckpt_close_req_o  (close_req),
+      .vcopy_ok_o        (vcopy_ok),
       .err_residue_o     (err_residue),
       .err_retry_limit_o (err_limit),
       .err_vcopy_parity_o(err_vcopy),
       .err_ckpt_walk_o   (err_walk),
       .err_ckpt_restore_o(err_restore)
   );
+
+  // The epoch unit's gate: a commit that is ready goes out only while the copy is good
+  assign commit_ready = commit_req.valid;
+  assign commit.valid = commit_req.valid && vcopy_ok;
+  assign commit.tag = commit_req.tag;
 
   // Reference model of the architectural state, written from the retire stream
   rword_t ref_regs[NumCkptRegs];
@@ -79,6 +89,7 @@ module tb_recovery;
   int walk_errs;
   int restore_errs;
   int dones;
+  word_t last_vcopy_detail;
   restore_t last_restore;
   rewind_t last_rewind;
   int restore_cycle;
@@ -102,7 +113,10 @@ module tb_recovery;
       end
       if (err_residue.valid) residues <= residues + 1;
       if (err_limit.valid) limits <= limits + 1;
-      if (err_vcopy.valid) vcopy_errs <= vcopy_errs + 1;
+      if (err_vcopy.valid) begin
+        vcopy_errs <= vcopy_errs + 1;
+        last_vcopy_detail <= err_vcopy.detail;
+      end
       if (err_walk.valid) walk_errs <= walk_errs + 1;
       if (err_restore.valid) restore_errs <= restore_errs + 1;
       if (rollback_done) dones <= dones + 1;
@@ -127,7 +141,7 @@ module tb_recovery;
     csr.priv = PRIV_M;
     flag = '0;
     flag_pc = '0;
-    commit = '0;
+    commit_req = '0;
     ckpt_valid = 1'b0;
     loads_idle = 1'b1;
     rollback_req = 1'b0;
@@ -170,10 +184,12 @@ module tb_recovery;
     ref_regs[rd-1] = value;
     ref_pc = ref_pc + 4;
     next_tag = next_tag + 1;
-    commit = '0;
+    commit_req = '0;
     if (with_commit) begin
-      commit.valid = 1'b1;
-      commit.tag = vret.tag;
+      commit_req.valid = 1'b1;
+      commit_req.tag = vret.tag;
+    end
+    if (with_commit && vcopy_ok) begin
       ckpt_regs = ref_regs;
       ckpt_pc = ref_pc;
       ckpt_tag = next_tag;
@@ -181,7 +197,15 @@ module tb_recovery;
     end
     @(posedge clk);
     #1 vret = '0;
-    commit = '0;
+    commit_req = '0;
+  endtask
+
+  task automatic plant_vcopy(int entry, int bit_index);
+    inj.valid = 1'b1;
+    inj.entry = 6'(entry);
+    inj.bit_index = 6'd32 + 6'(bit_index);
+    @(posedge clk);
+    #1 inj = '0;
   endtask
 
   task automatic raise_flag(tag_t tag);
@@ -402,7 +426,7 @@ module tb_recovery;
     check("restore refused", restores, 0);
     check("restore error", restore_errs, 1);
 
-    // Upset in the verified copy: the walker reports it and a retry refuses it
+    // Upset in the verified copy: the retry's restore check refuses it and reports the tag
     reset_all();
     repeat (4) retire_one(1'b0);
     inj.valid = 1'b1;
@@ -414,6 +438,105 @@ module tb_recovery;
     wait_idle();
     check("retry refused", restores, 0);
     check("verified copy error", int'(vcopy_errs > 0), 1);
+    check("retry detail", int'(last_vcopy_detail), 32'h0002_0000 + int'(next_tag));
+
+    // The retry's report stands for the upset: the walker and a due commit stay quiet after it
+    clear_counts();
+    repeat (NumEntries + 2) @(posedge clk);
+    retire_one(1'b1);
+    #1;
+    check("one report after a refused retry", vcopy_errs, 0);
+    check("commit held after a refused retry", int'(vcopy_ok), 0);
+
+    // A commit that falls due over a bad copy is held, reported once with the entry, and stays
+    // held after the program writes the entry again, until the rollback reloads the copy
+    reset_all();
+    repeat (3) retire_one(1'b0);
+    retire_one(1'b1);
+    repeat (2) retire_one(1'b0);
+    clear_counts();
+    plant_vcopy(10, 3);
+    retire_one(1'b1);
+    repeat (2) @(posedge clk);
+    #1;
+    check("commit-held reports", vcopy_errs, 1);
+    check("commit-held detail", int'(last_vcopy_detail), 32'h0001_0000 + 10);
+    check("commit held", int'(vcopy_ok), 0);
+    // x11 is written by the retire of tag 10 + 31k; heal it and go round the walker
+    while (int'(next_tag) % 31 != 10) retire_one(1'b0);
+    retire_one(1'b1);
+    repeat (NumEntries + 2) @(posedge clk);
+    #1;
+    check("reports after the entry healed", vcopy_errs, 1);
+    check("commit held after the entry healed", int'(vcopy_ok), 0);
+    rollback_req = 1'b1;
+    @(posedge clk);
+    #1 rollback_req = 1'b0;
+    wait_idle();
+    check("rollback over a held commit", dones, 1);
+    check_restore("rollback over a held commit", 1'b1);
+    check("commit free after the reload", int'(vcopy_ok), 1);
+    ref_regs = ckpt_regs;
+    ref_pc   = ckpt_pc;
+    next_tag = ckpt_tag;
+    clear_counts();
+    retire_one(1'b1);
+    repeat (NumEntries + 2) @(posedge clk);
+    #1;
+    check("reports after the reload", vcopy_errs, 0);
+
+    // The walker finds the copy first: one report, and a later due commit is held without one
+    reset_all();
+    retire_one(1'b1);
+    clear_counts();
+    plant_vcopy(EntryPc, 6);
+    repeat (NumEntries + 2) @(posedge clk);
+    retire_one(1'b1);
+    repeat (NumEntries + 2) @(posedge clk);
+    #1;
+    check("walker reports", vcopy_errs, 1);
+    check("walker detail", int'(last_vcopy_detail), EntryPc);
+    check("commit held after the walker", int'(vcopy_ok), 0);
+
+    // An upset of the hold flag itself, with a good copy, is reported and cleared by the reload
+    reset_all();
+    retire_one(1'b1);
+    clear_counts();
+    @(negedge clk);
+    force dut.u_checkpoint.vcopy_bad_q = 1'b1;
+    #1 release dut.u_checkpoint.vcopy_bad_q;
+    repeat (3) @(posedge clk);
+    #1;
+    check("flag upset reports", vcopy_errs, 1);
+    check("flag upset detail", int'(last_vcopy_detail), 32'h0004_0000);
+    check("commit held by the flag upset", int'(vcopy_ok), 0);
+    rollback_req = 1'b1;
+    @(posedge clk);
+    #1 rollback_req = 1'b0;
+    wait_idle();
+    check("rollback after the flag upset", dones, 1);
+    check("commit free after the flag upset", int'(vcopy_ok), 1);
+
+    // A copy found bad while a rollback runs is left to its reload, without a report
+    reset_all();
+    repeat (2) retire_one(1'b0);
+    retire_one(1'b1);
+    clear_counts();
+    loads_idle = 1'b0;
+    rollback_req = 1'b1;
+    @(posedge clk);
+    #1 rollback_req = 1'b0;
+    plant_vcopy(EntryCsr0 + 3, 2);
+    commit_req.valid = 1'b1;
+    commit_req.tag = next_tag - 1;
+    @(posedge clk);
+    #1 commit_req = '0;
+    repeat (NumEntries + 2) @(posedge clk);
+    #1 loads_idle = 1'b1;
+    wait_idle();
+    check("no report during a rollback", vcopy_errs, 0);
+    check("rollback over a bad copy", dones, 1);
+    check("commit free after that rollback", int'(vcopy_ok), 1);
 
     $display("TEST PASSED");
     $finish;

@@ -317,15 +317,17 @@
     end
   endtask
 
-  // A verified-copy entry flipped just after the walker passed it, with a commit before the
-  // walker comes round again. The walker's ERR_VCOPY_PARITY must end in a rollback that
-  // reloads the copy, as for a flip found before any commit.
+  // A verified-copy entry flipped just after the walker passed it, with a commit falling due
+  // before the walker comes round again. The commit must be held, and ERR_VCOPY_PARITY must end
+  // in a rollback that reloads the copy from the older checkpoint, as for a flip found before
+  // any commit.
   task automatic recovery_vcopy_commit();
     int unsigned entry = 8;
     for (int attempt = 0; attempt < 12; attempt++) begin
       longint flip;
       longint seen = -1;
-      bit committed = 1'b0;
+      longint committed = -1;
+      bit due = 1'b0;
       corner_settle(2);
       host_write(SafInjSel, inj_sel(CornerInjCheckpoint, 0, CornerVerifiedCopy + 6, entry));
       corner_after_walker(entry);
@@ -333,24 +335,29 @@
       flip = cycle;
       while (seen < 0 && cycle < flip + 2 * CornerEntries) begin
         @(posedge clk);
-        if (dut.commit.valid) committed = 1'b1;
+        if (dut.u_epoch_unit.u_epoch_ctrl.commit_ready) due = 1'b1;
+        if (dut.commit.valid && committed < 0) committed = cycle;
         if (dut.err_events[ERR_VCOPY_PARITY].valid) seen = cycle;
       end
       if (seen < 0) begin
-        fail("verified-copy flip never reported by the walker");
+        fail("verified-copy flip never reported");
         return;
       end
-      model.raise(ERR_VCOPY_PARITY, '0, '0, cycle);
-      $display("vcopy_commit: x%0d flipped, walker report %0d cycles later, commit between %0b",
-               entry + 1, seen - flip, committed);
+      // A copy found bad by a due commit names the entry with bit 16 set, the walker the entry
+      model.raise(ERR_VCOPY_PARITY, (due ? 32'h0001_0000 : 32'h0) | entry, '1, cycle);
+      $display("vcopy_commit: x%0d flipped, report %0d cycles later, commit due between %0b, detail %08h",
+               entry + 1, seen - flip, due, dut.err_events[ERR_VCOPY_PARITY].detail);
       corner_wait_rollback_req(flip);
-      if (committed) begin
-        corner_count_hit(1'b1, "commit between a verified-copy flip and its report");
+      if (committed >= 0 && committed < corner_rollback_req) begin
+        fail($sformatf("commit %0d cycles after a verified-copy flip, before the rollback", committed - flip));
+      end
+      if (due) begin
+        corner_count_hit(1'b1, "commit due between a verified-copy flip and its report");
         return;
       end
       corner_wait_phase(CORNER_RUN);
     end
-    corner_count_hit(1'b0, "commit between a verified-copy flip and its report");
+    corner_count_hit(1'b0, "commit due between a verified-copy flip and its report");
   endtask
 
   // An epoch-checkpoint entry flipped just before a rollback: the restore's parity check must

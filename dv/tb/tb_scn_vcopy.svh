@@ -105,9 +105,14 @@
   // After a flip: a report is a rollback-class event for the model; wait for the recovery
   task automatic vcopy_after_flip(longint flip);
     longint limit = flip + 2 * CornerEntries + 20;
+    bit by_commit;
     while (cycle < limit && vcopy_first_report < 0) @(posedge clk);
     if (vcopy_first_report >= 0) begin
-      model.raise(ERR_VCOPY_PARITY, '0, '0, vcopy_first_report);
+      // A due commit that met the bad copy first names the entry with bit 16 set
+      by_commit = vcopy_first_due >= 0 && vcopy_due_bad &&
+                    (vcopy_first_visit < 0 || vcopy_first_due <= vcopy_first_visit);
+      model.raise(ERR_VCOPY_PARITY, (by_commit ? 32'h0001_0000 : 32'h0) | vcopy_entry, '1,
+                  vcopy_first_report);
       corner_wait_rollback_req(flip);
       corner_wait_phase(CORNER_RUN);
     end
@@ -170,6 +175,31 @@
       corner_wait_phase(CORNER_RUN);
     end
     if (hits == 0) corner_count_hit(1'b0, "commit due over a bad verified copy");
+    vcopy_flag_upset();
+  endtask
+
+  // An upset of the hold flag itself, with a good copy: it must be reported and rolled back
+  // like a bad copy, not hold the commits until the watchdog
+  task automatic vcopy_flag_upset();
+    longint start;
+    longint seen = -1;
+    corner_settle(2);
+    @(negedge clk);
+    force dut.u_recovery_unit.u_checkpoint.vcopy_bad_q = 1'b1;
+    #1 release dut.u_recovery_unit.u_checkpoint.vcopy_bad_q;
+    start = cycle;
+    while (seen < 0 && cycle < start + 20) begin
+      @(posedge clk);
+      if (dut.err_events[ERR_VCOPY_PARITY].valid) seen = cycle;
+    end
+    $display("vcopy_held: hold flag upset, report %0d cycles later", seen - start);
+    corner_count_hit(seen >= 0, "hold flag upset reported");
+    if (seen >= 0) model.raise(ERR_VCOPY_PARITY, 32'h0004_0000, '1, seen);
+    corner_wait_rollback_req(start);
+    if (corner_rollback_req - start > 12) begin
+      fail($sformatf("rollback %0d cycles after a hold flag upset", corner_rollback_req - start));
+    end
+    corner_wait_phase(CORNER_RUN);
   endtask
 
   // Case B: x14, which the spin loop writes every few cycles, flipped two cycles before the
@@ -222,7 +252,7 @@
   task automatic vcopy_configure();
     case (test_name)
       "vcopy_held", "vcopy_walk": begin
-        corner_planned = 1;
+        corner_planned = (test_name == "vcopy_held") ? 2 : 1;
         host_write(SafInjEnable, 32'h1);
         set_class(ERR_INJECT, int'(ECLS_ROLLBACK));
       end

@@ -15,6 +15,7 @@ module fv_ctrl_check
   input rewind_t    rewind_i,
   // verilator lint_on UNUSEDSIGNAL
   input logic       csr_ok_i,
+  input logic       vcopy_ok_i,
   input tag_event_t commit_o,
 
   // Controller state
@@ -73,7 +74,7 @@ module fv_ctrl_check
 
   // A commit names a verified instruction, later than the previous commit or release
   `FV_CHECK(CtrlCommitVerified_P, !commit_o.valid ||
-            (csr_ok_i && verified_any && tag_ge(verified_last, commit_o.tag)))
+            (csr_ok_i && vcopy_ok_i && verified_any && tag_ge(verified_last, commit_o.tag)))
   `FV_CHECK(CtrlCommitAdvances_P, !(commit_o.valid && committed_any_q) ||
             !tag_ge(committed_last_q, commit_o.tag))
 
@@ -85,6 +86,9 @@ module fv_ctrl_check
             (commit_o.valid && (commit_o.tag == release_o.tag)) :
             (!mode_q || (commit_o.valid && (commit_o.tag == release_o.tag) &&
                          (commit_o.tag == verified_last)))))
+  // With checkpointing off the verified copy has no say in the release
+  `FV_CHECK(CtrlOffReleaseFree_P, mode_q || !(verified_any && csr_ok_i && !rewind_i.valid) ||
+            release_o.valid)
   `FV_CHECK(CtrlCommitReleases_P, !commit_o.valid ||
             (release_o.valid && (release_o.tag == commit_o.tag)))
 

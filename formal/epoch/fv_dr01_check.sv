@@ -23,6 +23,7 @@ module fv_dr01_check
   // verilator lint_on UNUSEDSIGNAL
   input logic     dreq_ready_o,
   input logic     csr_ok_i,
+  input logic     vcopy_ok_i,
   input logic     reg_ready_i,
   input logic     ahb_ready_i,
   input logic     itcm_drain_ready_i,
@@ -76,7 +77,7 @@ module fv_dr01_check
   end
 
   logic keep_up;
-  assign keep_up = lag_ok && csr_ok_i && !kill_i.valid && !rewind_i.valid && reg_ready_i &&
+  assign keep_up = lag_ok && csr_ok_i && vcopy_ok_i && !kill_i.valid && !rewind_i.valid && reg_ready_i &&
       ahb_ready_i && ahb_idle_i && loads_idle_o && itcm_drain_ready_i && dtcm_drain_ready_i;
 
   // Cycles since the oldest waiting device load was accepted

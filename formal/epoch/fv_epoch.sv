@@ -18,6 +18,7 @@ module fv_epoch
   input logic rollback_i,
   input logic sync_wait_i,
   input logic csr_ok_i,
+  input logic vcopy_ok_i,
 
   // Store buffer and router side
   input logic [SbPtrW-1:0] sb_free_i,
@@ -66,6 +67,7 @@ module fv_epoch
     .retire_i      (retire),
     .vret_i        (vret),
     .csr_ok_i      (csr_ok_i),
+    .vcopy_ok_i    (vcopy_ok_i),
     .rewind_i      (rewind),
     .ckpt_enable_i (ckpt_enable_i),
     .sb_watermark_i(sb_watermark_i),
@@ -77,6 +79,7 @@ module fv_epoch
     .all_verified_o(all_verified),
     .stall_o       (stall),
     .commit_o      (commit),
+    .commit_ready_o(),
     .ckpt_valid_o  (ckpt_valid),
     .release_o     (release_event),
     .verified_o    (verified),
@@ -202,6 +205,7 @@ module fv_epoch
     .vret_i             (vret),
     .release_o          (release_event),
     .csr_ok_i           (csr_ok_i),
+    .vcopy_ok_i         (vcopy_ok_i),
     .rewind_i           (rewind),
     .commit_o           (commit),
     .mode_q             (u_epoch_ctrl.mode_q),

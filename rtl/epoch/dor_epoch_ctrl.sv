@@ -17,6 +17,7 @@ module dor_epoch_ctrl
   input retire_t       vret_i,
   // verilator lint_on UNUSEDSIGNAL
   input logic          csr_ok_i,
+  input logic          vcopy_ok_i,
   input rewind_t       rewind_i,
   input logic          ckpt_enable_i,
   input logic    [4:0] sb_watermark_i,
@@ -30,6 +31,7 @@ module dor_epoch_ctrl
   output logic       all_verified_o,
   output logic       stall_o,
   output tag_event_t commit_o,
+  output logic       commit_ready_o,
   output logic       ckpt_valid_o,
   output release_t   release_o,
   output tag_event_t verified_o,
@@ -113,6 +115,7 @@ module dor_epoch_ctrl
 
   // Commit of the oldest closed epoch
   logic oldest_done;
+  logic commit_ready;
   logic commit;
   logic late_commit;
   tag_t commit_tag;
@@ -120,7 +123,11 @@ module dor_epoch_ctrl
   assign oldest_done = (closed_count_q != 2'd0) && verified_any_d && tag_ge(
       verified_tag, closed_q[0].last
   );
-  assign commit = mode_q && oldest_done && csr_ok_i && !rewind_i.valid;
+  assign commit_ready = mode_q && oldest_done && csr_ok_i && !rewind_i.valid;
+
+  // A verified copy that fails its parity holds the commit. The checkpoint then keeps the
+  // refusal until the rollback reloads the copy, so a commit held here never fires late.
+  assign commit = commit_ready && vcopy_ok_i;
 
   // A commit held by csr_ok while the verified stream went on (a flag that stops the compares
   // comes before the checker reaches the epoch end) is late. It commits at the newest verified
@@ -132,6 +139,7 @@ module dor_epoch_ctrl
 
   assign commit_o.valid = commit;
   assign commit_o.tag = commit_tag;
+  assign commit_ready_o = commit_ready;
 
   // Release with checkpointing off follows every verified instruction
   logic insn_commit;
@@ -308,9 +316,11 @@ module dor_epoch_ctrl
   `DOR_COVER(WaitClose_C, wait_close && !defer_q)
   `DOR_COVER(EarlyStall_C, stall_o && (closed_count_q == 2'd1))
   `DOR_COVER(CommitHeld_C, oldest_done && !csr_ok_i)
+  `DOR_COVER(CommitHeldByCopy_C, commit_ready && !vcopy_ok_i)
   `DOR_COVER(LateCommit_C, late_commit)
   `DOR_COVER(LateCommitCoversNext_C, late_commit && (closed_count_q == 2'd2))
   `DOR_COVER(RetryCutsEpoch_C, rewind_i.valid && !rewind_i.rollback && (closed_count_q != 2'd0))
+  `DOR_ASSERT(CommitNeedsCopy_A, commit_o.valid |-> vcopy_ok_i)
   `DOR_ASSERT(ClosedBounded_A, closed_count_q <= 2'd2)
   `DOR_ASSERT(NoThirdEpoch_A, (closed_count_q == 2'd2) |-> !retire_counted)
   `DOR_ASSERT(NoCloseOverflow_A, close_now |-> (closed_count_q < 2'd2) || commit)

@@ -22,6 +22,7 @@ module dor_epoch_unit
   input tag_event_t match_i,
   input retire_t    vret_i,
   input logic       csr_ok_i,
+  input logic       vcopy_ok_i,
   input rewind_t    rewind_i,
   // The scrub periods and the AHB timeout belong to other units
   // verilator lint_off UNUSEDSIGNAL
@@ -32,6 +33,7 @@ module dor_epoch_unit
   output logic                    drained_o,
   output logic                    stall_o,
   output tag_event_t              commit_o,
+  output logic                    commit_ready_o,
   output logic                    ckpt_valid_o,
   output logic                    loads_idle_o,
   output logic                    replay_active_o,
@@ -76,6 +78,7 @@ module dor_epoch_unit
     .retire_i      (retire_i),
     .vret_i        (vret_i),
     .csr_ok_i      (csr_ok_i),
+    .vcopy_ok_i    (vcopy_ok_i),
     .rewind_i      (rewind_i),
     .ckpt_enable_i (cfg_i.ckpt_enable),
     .sb_watermark_i(cfg_i.sb_watermark),
@@ -87,6 +90,7 @@ module dor_epoch_unit
     .all_verified_o(all_verified_o),
     .stall_o       (stall_o),
     .commit_o      (commit_o),
+    .commit_ready_o(commit_ready_o),
     .ckpt_valid_o  (ckpt_valid_o),
     .release_o     (release_event),
     .verified_o    (verified),

@@ -19,6 +19,13 @@ package dor_recovery_pkg;
   // Injection: bit 5 of the bit index picks the verified copy, bits 4:0 the bit
   localparam int unsigned InjCopyBit = 5;
 
+  // ERR_VCOPY_PARITY detail: the walker gives the bare entry, a ready commit this bit and the
+  // lowest bad entry, the retry's restore check this bit and the flagged tag, and a hold flag
+  // found set with no bad entry seen gives this value alone
+  localparam word_t VcopyDetailCommit = 32'h0001_0000;
+  localparam word_t VcopyDetailRetry = 32'h0002_0000;
+  localparam word_t VcopyDetailFlag = 32'h0004_0000;
+
   // a is older than b, for tags that are less than half the tag space apart
   function automatic logic tag_older(tag_t a, tag_t b);
     tag_t diff;

@@ -5,6 +5,8 @@
 // follows every verified retire bundle and feeds a retry; the epoch checkpoint takes the
 // whole verified copy at each commit and feeds a rollback. A background walker checks
 // one entry of each copy per cycle, and a restore checks the whole source the cycle before.
+// The whole verified copy is also checked every cycle: a bad copy holds the commit, and once
+// it has held one, or the walker or a retry has found it bad, the hold stays until the reload.
 module dor_checkpoint
   import dor_pkg::*;
   import dor_recovery_pkg::*;
@@ -15,6 +17,8 @@ module dor_checkpoint
   input  retire_t    vret_i,
   input  csr_state_t csr_i,
   input  tag_event_t commit_i,
+  input  logic       commit_ready_i,
+  output logic       vcopy_ok_o,
 
   input  logic     src_ckpt_i,
   input  logic     restore_valid_i,
@@ -25,6 +29,9 @@ module dor_checkpoint
 
   input ckpt_inj_t inj_i,
 
+  input  logic       retry_found_i,
+  input  logic       rollback_active_i,
+  output logic       vcopy_bad_o,
   output err_event_t vcopy_err_o,
   output err_event_t walk_err_o,
   output logic       close_req_o
@@ -47,7 +54,6 @@ module dor_checkpoint
   copy_t vcopy_d;
   copy_t ckpt_q;
   copy_t ckpt_d;
-  copy_t src;
 
   // Reset state: registers zero, the reset vector, machine mode
   function automatic copy_t reset_copy();
@@ -81,16 +87,20 @@ module dor_checkpoint
     return bad;
   endfunction
 
-  function automatic logic copy_bad(copy_t copy);
-    logic bad;
-    bad = ^{copy.pc, copy.tag, copy.pc_par};
+  function automatic logic [NumEntries-1:0] entries_bad(copy_t copy);
+    logic [NumEntries-1:0] bad;
     for (int r = 0; r < NumCkptRegs; r++) begin
-      bad |= ^{copy.regs[r], copy.regs_par[r]};
+      bad[r] = ^{copy.regs[r], copy.regs_par[r]};
     end
+    bad[EntryPc] = ^{copy.pc, copy.tag, copy.pc_par};
     for (int w = 0; w < CsrWords; w++) begin
-      bad |= ^{copy.csr[w*XLEN+:XLEN], copy.csr_par[w]};
+      bad[EntryCsr0+w] = ^{copy.csr[w*XLEN+:XLEN], copy.csr_par[w]};
     end
     return bad;
+  endfunction
+
+  function automatic logic copy_bad(copy_t copy);
+    return |entries_bad(copy);
   endfunction
 
   // Planted flip of one stored bit
@@ -114,6 +124,7 @@ module dor_checkpoint
   endfunction
 
   // Verified copy update
+  copy_t vcopy_next;
   logic vinj;
   logic cinj;
   csr_state_t csr_next;
@@ -125,40 +136,45 @@ module dor_checkpoint
   assign csr_held = csr_state_t'(vcopy_q.csr[CsrBits-1:0]);
 
   always_comb begin
-    vcopy_d   = vcopy_q;
-    csr_next  = csr_held;
-    csr_delta = '0;
+    vcopy_next = vcopy_q;
+    csr_next   = csr_held;
+    csr_delta  = '0;
 
     if (reload_i) begin
-      vcopy_d = ckpt_q;
+      vcopy_next = ckpt_q;
     end else if (vret_i.valid) begin
       if (vret_i.rd_we && (vret_i.rd != '0)) begin
-        vcopy_d.regs[vret_i.rd-reg_addr_t'(1)] = vret_i.wdata;
-        vcopy_d.regs_par[vret_i.rd-reg_addr_t'(1)] = ^vret_i.wdata;
+        vcopy_next.regs[vret_i.rd-reg_addr_t'(1)] = vret_i.wdata;
+        vcopy_next.regs_par[vret_i.rd-reg_addr_t'(1)] = ^vret_i.wdata;
       end
-      vcopy_d.pc = vret_i.npc;
-      vcopy_d.tag = vret_i.tag + tag_t'(1);
-      vcopy_d.pc_par = ^{vret_i.npc, vret_i.tag + tag_t'(1)};
+      vcopy_next.pc = vret_i.npc;
+      vcopy_next.tag = vret_i.tag + tag_t'(1);
+      vcopy_next.pc_par = ^{vret_i.npc, vret_i.tag + tag_t'(1)};
 
       // CSRs change only at serializing bundles; the count follows every other one. A count
       // step updates each word's parity by the bits that changed, so an upset already in the
       // copy keeps its bad parity until the walker finds it.
       if (vret_i.serial) begin
         csr_next = csr_i;
-        vcopy_d.csr = csr_pad(csr_next);
-        vcopy_d.csr_par = csr_parity(csr_next);
+        vcopy_next.csr = csr_pad(csr_next);
+        vcopy_next.csr_par = csr_parity(csr_next);
       end else if (!is_entry(vret_i.cls)) begin
         csr_next.minstret = csr_held.minstret + 64'(1);
-        vcopy_d.csr = csr_pad(csr_next);
-        csr_delta = vcopy_q.csr ^ vcopy_d.csr;
+        vcopy_next.csr = csr_pad(csr_next);
+        csr_delta = vcopy_q.csr ^ vcopy_next.csr;
         for (int w = 0; w < CsrWords; w++) begin
-          vcopy_d.csr_par[w] = vcopy_q.csr_par[w] ^ (^csr_delta[w*XLEN+:XLEN]);
+          vcopy_next.csr_par[w] = vcopy_q.csr_par[w] ^ (^csr_delta[w*XLEN+:XLEN]);
         end
       end
     end
+  end
 
+  // A planted flip models an upset of the stored copy, so a commit in the same cycle takes
+  // the value without it
+  always_comb begin
+    vcopy_d = vcopy_next;
     if (vinj) begin
-      vcopy_d = flip(vcopy_d, inj_i.entry, inj_i.bit_index[4:0]);
+      vcopy_d = flip(vcopy_next, inj_i.entry, inj_i.bit_index[4:0]);
     end
   end
 
@@ -172,7 +188,7 @@ module dor_checkpoint
   always_comb begin
     ckpt_d = ckpt_q;
     if (commit_now) begin
-      ckpt_d = vcopy_d;
+      ckpt_d = vcopy_next;
     end else if (commit_late) begin
       ckpt_d = vcopy_q;
     end
@@ -181,17 +197,29 @@ module dor_checkpoint
     end
   end
 
-  // Restore source and its whole-copy check
+  // Whole-copy checks. The restore registers the one of its source.
+  logic [NumEntries-1:0] vcopy_entries_bad;
+  logic vcopy_bad_now;
+  logic ckpt_bad_now;
   logic src_bad_q;
 
-  assign src = src_ckpt_i ? ckpt_q : vcopy_q;
+  assign vcopy_entries_bad = entries_bad(vcopy_q);
+  assign vcopy_bad_now = |vcopy_entries_bad;
+  assign ckpt_bad_now = copy_bad(ckpt_q);
 
   always_comb begin
     restore_o.valid = restore_valid_i;
-    restore_o.regs = src.regs;
-    restore_o.csr = csr_state_t'(src.csr[CsrBits-1:0]);
-    restore_o.pc = src.pc;
-    restore_o.tag = src.tag;
+    if (src_ckpt_i) begin
+      restore_o.regs = ckpt_q.regs;
+      restore_o.csr  = csr_state_t'(ckpt_q.csr[CsrBits-1:0]);
+      restore_o.pc   = ckpt_q.pc;
+      restore_o.tag  = ckpt_q.tag;
+    end else begin
+      restore_o.regs = vcopy_q.regs;
+      restore_o.csr  = csr_state_t'(vcopy_q.csr[CsrBits-1:0]);
+      restore_o.pc   = vcopy_q.pc;
+      restore_o.tag  = vcopy_q.tag;
+    end
   end
 
   // Walker
@@ -199,25 +227,70 @@ module dor_checkpoint
   logic vwalk_bad;
   logic cwalk_bad;
   logic close_q;
-  err_event_t vcopy_err_q;
   err_event_t walk_err_q;
 
   assign vwalk_bad = entry_bad(vcopy_q, walk_q);
   assign cwalk_bad = entry_bad(ckpt_q, walk_q);
+
+  // Bad verified copy. The flag holds the commit until the reload, because a commit taken after
+  // the bad entry is written again would capture a copy younger than its epoch. The report
+  // follows the flag rather than what set it, so an upset of the flag itself is reported and
+  // rolled back too. The retry's restore check reports on its own and only sets the flag.
+  // Nothing is reported while a rollback runs, since its reload repairs the copy anyway and a
+  // second rollback-class event would turn it into a core reset. A flag that the rollback has
+  // not cleared is reported once it ends.
+  logic vcopy_bad_q;
+  logic reported_q;
+  logic found_q;
+  logic found_commit_q;
+  logic [EntryIdxW-1:0] found_entry_q;
+  logic found_walk;
+  logic found_commit;
+  logic found_new;
+  logic report_kept;
+  logic [EntryIdxW-1:0] first_bad;
+
+  assign found_walk = vwalk_bad && !reload_i;
+  assign found_commit = vcopy_bad_now && commit_ready_i && !reload_i;
+  assign found_new = (found_walk || found_commit) && !vcopy_bad_q && !retry_found_i;
+
+  always_comb begin
+    first_bad = '0;
+    for (int e = NumEntries - 1; e >= 0; e--) begin
+      if (vcopy_entries_bad[e]) begin
+        first_bad = EntryIdxW'(e);
+      end
+    end
+  end
+
+  always_comb begin
+    vcopy_err_o.valid  = vcopy_bad_q && !reported_q && !rollback_active_i;
+    vcopy_err_o.detail = VcopyDetailFlag;
+    if (found_q) begin
+      vcopy_err_o.detail = (found_commit_q ? VcopyDetailCommit : '0) | word_t'(found_entry_q);
+    end
+  end
+
+  // An upset of reported_q alone clears in the next cycle
+  assign report_kept = vcopy_bad_q && (reported_q || vcopy_err_o.valid);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       vcopy_q <= reset_copy();
       ckpt_q <= reset_copy();
       src_bad_q <= 1'b0;
+      vcopy_bad_q <= 1'b0;
+      reported_q <= 1'b0;
+      found_q <= 1'b0;
+      found_commit_q <= 1'b0;
+      found_entry_q <= '0;
       walk_q <= '0;
       close_q <= 1'b0;
-      vcopy_err_q <= '0;
       walk_err_q <= '0;
     end else begin
       vcopy_q <= vcopy_d;
       ckpt_q <= ckpt_d;
-      src_bad_q <= copy_bad(src);
+      src_bad_q <= src_ckpt_i ? ckpt_bad_now : vcopy_bad_now;
 
       if (32'(walk_q) == NumEntries - 1) begin
         walk_q <= '0;
@@ -226,10 +299,22 @@ module dor_checkpoint
       end
 
       // a reloaded verified copy is checked again by the walker before it is used
-      vcopy_err_q.valid  <= vwalk_bad && !reload_i;
-      vcopy_err_q.detail <= word_t'(walk_q);
-      walk_err_q.valid   <= cwalk_bad;
-      walk_err_q.detail  <= word_t'(walk_q);
+      if (reload_i) begin
+        vcopy_bad_q <= 1'b0;
+      end else if (found_walk || found_commit || retry_found_i) begin
+        vcopy_bad_q <= 1'b1;
+      end
+      reported_q <= !reload_i && (retry_found_i || report_kept);
+      if (reload_i) begin
+        found_q <= 1'b0;
+      end else if (found_new) begin
+        found_q <= 1'b1;
+        found_commit_q <= found_commit;
+        found_entry_q <= found_commit ? first_bad : walk_q;
+      end
+
+      walk_err_q.valid  <= cwalk_bad;
+      walk_err_q.detail <= word_t'(walk_q);
 
       if (commit_i.valid) begin
         close_q <= 1'b0;
@@ -243,14 +328,19 @@ module dor_checkpoint
   assign unused = ^{vret_i.pc, vret_i.store, vret_i.dev_read, vret_i.cause, vret_i.tval,
                     vret_i.irq_id, vret_i.res_err};
 
+  assign vcopy_ok_o = !vcopy_bad_q && !vcopy_bad_now;
+  assign vcopy_bad_o = vcopy_bad_q;
   assign src_bad_o = src_bad_q;
   assign ckpt_tag_o = ckpt_q.tag;
-  assign vcopy_err_o = vcopy_err_q;
   assign walk_err_o = walk_err_q;
   assign close_req_o = close_q;
 
   // The commit captures exactly the state of its last instruction
   `DOR_ASSERT(CommitAligned, commit_late |-> (vcopy_q.tag == commit_i.tag + tag_t'(1)))
+  `DOR_ASSERT(CommitCopyGood, commit_i.valid |-> vcopy_ok_o)
+  `DOR_ASSERT(HeldUntilReload, vcopy_bad_q && !reload_i |=> vcopy_bad_q)
+  `DOR_ASSERT(OneReportPerFlag, vcopy_err_o.valid |=> !vcopy_err_o.valid)
+  `DOR_COVER(CoverCommitHeld, found_commit && !vcopy_bad_q)
   `DOR_ASSERT(NoWriteWhileRestoring, restore_valid_i |-> !vret_i.valid && !commit_i.valid)
   `DOR_ASSERT_KNOWN(SrcBadKnown, src_bad_o)
   `DOR_COVER(CoverWalkerHit, cwalk_bad)

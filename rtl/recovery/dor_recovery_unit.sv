@@ -20,6 +20,7 @@ module dor_recovery_unit
   input tag_event_t flag_i,
   input word_t      flag_pc_i,
   input tag_event_t commit_i,
+  input logic       commit_ready_i,
   input logic       ckpt_valid_i,
   input logic       loads_idle_i,
   input logic       rollback_req_i,
@@ -32,6 +33,7 @@ module dor_recovery_unit
   output logic     rollback_done_o,
   output logic     busy_o,
   output logic     ckpt_close_req_o,
+  output logic     vcopy_ok_o,
 
   output err_event_t err_residue_o,
   output err_event_t err_retry_limit_o,
@@ -56,6 +58,7 @@ module dor_recovery_unit
 
   logic src_bad;
   tag_t ckpt_tag;
+  logic vcopy_bad;
   err_event_t walk_vcopy_err;
 
   // CSR capture source: the checker as of its verified retire, or the main core alone
@@ -74,18 +77,23 @@ module dor_recovery_unit
     .clk_i,
     .rst_ni,
     .vret_i,
-    .csr_i          (capture_csr),
+    .csr_i            (capture_csr),
     .commit_i,
-    .src_ckpt_i     (rollback_busy),
-    .restore_valid_i(retry_restore || rollback_restore),
-    .reload_i       (rollback_reload),
+    .commit_ready_i,
+    .vcopy_ok_o,
+    .src_ckpt_i       (rollback_busy),
+    .restore_valid_i  (retry_restore || rollback_restore),
+    .reload_i         (rollback_reload),
     .restore_o,
-    .src_bad_o      (src_bad),
-    .ckpt_tag_o     (ckpt_tag),
+    .src_bad_o        (src_bad),
+    .ckpt_tag_o       (ckpt_tag),
     .inj_i,
-    .vcopy_err_o    (walk_vcopy_err),
-    .walk_err_o     (err_ckpt_walk_o),
-    .close_req_o    (ckpt_close_req_o)
+    .retry_found_i    (retry_vcopy_err.valid),
+    .rollback_active_i(abort_retry),
+    .vcopy_bad_o      (vcopy_bad),
+    .vcopy_err_o      (walk_vcopy_err),
+    .walk_err_o       (err_ckpt_walk_o),
+    .close_req_o      (ckpt_close_req_o)
   );
 
   dor_retry_ctrl #(
@@ -137,9 +145,11 @@ module dor_recovery_unit
   assign rewind_o = rollback_rewind.valid ? rollback_rewind : retry_rewind;
   assign busy_o = retry_busy || rollback_busy;
 
+  // One report per bad copy: the retry's restore check reports only while the checkpoint has
+  // not, and in the same cycle the two are one event
   always_comb begin
     err_vcopy_parity_o = walk_vcopy_err;
-    if (retry_vcopy_err.valid) begin
+    if (retry_vcopy_err.valid && !vcopy_bad) begin
       err_vcopy_parity_o = retry_vcopy_err;
     end
   end

@@ -188,7 +188,7 @@ module dor_retry_ctrl
                            ((state_q == RETRY_WAIT) && (state_d == RETRY_IDLE) && !abort_i);
       err_limit_o.detail <= new_flag ? flag_pc_i : flag_pc_q;
       err_vcopy_o.valid <= (state_q == RETRY_RESTORE) && src_bad_i && !abort_i;
-      err_vcopy_o.detail <= word_t'(flag_tag_q);
+      err_vcopy_o.detail <= VcopyDetailRetry | word_t'(flag_tag_q);
     end
   end
 

@@ -220,6 +220,8 @@ module dor_dcls_top
   logic           rollback_done;
   logic           recovery_busy;
   logic           ckpt_close_req;
+  logic           commit_ready;
+  logic           vcopy_ok;
   logic           all_verified;
   logic           drained;
   logic           epoch_stall;
@@ -262,12 +264,14 @@ module dor_dcls_top
     .match_i           (match),
     .vret_i            (vret),
     .csr_ok_i          (csr_ok),
+    .vcopy_ok_i        (vcopy_ok),
     .rewind_i          (rewind),
     .cfg_i             (sys_cfg),
     .all_verified_o    (all_verified),
     .drained_o         (drained),
     .stall_o           (epoch_stall),
     .commit_o          (commit),
+    .commit_ready_o    (commit_ready),
     .ckpt_valid_o      (ckpt_valid),
     .loads_idle_o      (loads_idle),
     .replay_active_o   (replay_active),
@@ -303,6 +307,7 @@ module dor_dcls_top
     .flag_i            (flag),
     .flag_pc_i         (flag_pc),
     .commit_i          (commit),
+    .commit_ready_i    (commit_ready),
     .ckpt_valid_i      (ckpt_valid),
     .loads_idle_i      (loads_idle),
     .all_verified_i    (all_verified),
@@ -317,6 +322,7 @@ module dor_dcls_top
     .rollback_done_o   (rollback_done),
     .busy_o            (recovery_busy),
     .ckpt_close_req_o  (ckpt_close_req),
+    .vcopy_ok_o        (vcopy_ok),
     .err_residue_o     (err_events[ERR_RESIDUE]),
     .err_retry_limit_o (err_events[ERR_RETRY_LIMIT]),
     .err_vcopy_parity_o(err_events[ERR_VCOPY_PARITY]),
