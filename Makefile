@@ -17,6 +17,10 @@ include $(sort $(wildcard dv/*/unit.mk)) $(sort $(wildcard dv/top/tests_*.mk))
 
 # Failing tests kept in the suite; each stands in the README's known issues with its reason
 
+# top_vcopy_irq_*: a commit held over the epoch of an interrupt entry ends in a rollback that undoes
+# the entry after the VIC acknowledged it, so the interrupt is lost
+KNOWN_FAILURES += top_vcopy_irq_large top_vcopy_irq_small
+
 # Use case 6, small build: a core flop upset has no detector without the checker core, and the
 # seed-1 run stalls before the end of the slew
 KNOWN_FAILURES += top_uc6_small

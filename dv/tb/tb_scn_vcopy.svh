@@ -33,7 +33,7 @@
   always @(posedge clk) begin
     if (!rst_n || !por_done || core_reset) begin
       vcopy_due_q <= 1'b0;
-    end else if (test_name inside {"vcopy_held", "vcopy_walk"}) begin
+    end else if (test_name inside {"vcopy_held", "vcopy_walk", "vcopy_irq"}) begin
       vcopy_due_q <= vcopy_due;
       if (vcopy_due && !vcopy_due_q && corner_phase == CORNER_RUN) vcopy_due_at.push_back(cycle);
       if (dut.inj.ckpt.valid) begin
@@ -249,9 +249,45 @@
     if (hits == 0) corner_count_hit(1'b0, "commit due between the walker's report and the rollback");
   endtask
 
+  // A hold over the epoch that ends at an interrupt entry: the hold flag is upset as the main
+  // core retires the entry, so the entry's epoch is held when the checker verifies it and the
+  // rollback then undoes an entry that the VIC has already acknowledged. The handler must still
+  // run once per interrupt.
+  task automatic vcopy_irq();
+    int unsigned hits = 0;
+    for (int round = 0; round < 3; round++) begin
+      longint entry_at = -1;
+      longint verified_at = -1;
+      longint start;
+      corner_settle(3);
+      fork
+        corner_irq_pulse();
+        begin
+          do @(posedge clk); while (!(dut.main_out.retire.valid && dut.main_out.retire.cls == CLS_IRQ));
+          entry_at = cycle;
+          @(negedge clk);
+          force dut.u_recovery_unit.u_checkpoint.vcopy_bad_q = 1'b1;
+          #1 release dut.u_recovery_unit.u_checkpoint.vcopy_bad_q;
+        end
+      join
+      start = cycle;
+      while (cycle < start + 20 && corner_rollback_req < entry_at) begin
+        @(posedge clk);
+        if (dut.vret.valid && dut.vret.cls == CLS_IRQ) verified_at = cycle;
+        if (dut.err_events[ERR_VCOPY_PARITY].valid) model.raise(ERR_VCOPY_PARITY, 32'h0004_0000, '1, cycle);
+      end
+      corner_wait_rollback_req(entry_at);
+      $display("vcopy_irq %0d: entry retired at %0d, verified at %0d, rollback at %0d", round, entry_at,
+               verified_at, corner_rollback_req);
+      if (verified_at >= 0 && verified_at <= corner_rollback_req) hits++;
+      corner_wait_phase(CORNER_RUN);
+    end
+    corner_count_hit(hits > 0, "interrupt entry verified in a held epoch");
+  endtask
+
   task automatic vcopy_configure();
     case (test_name)
-      "vcopy_held", "vcopy_walk": begin
+      "vcopy_held", "vcopy_walk", "vcopy_irq": begin
         corner_planned = (test_name == "vcopy_held") ? 2 : 1;
         host_write(SafInjEnable, 32'h1);
         set_class(ERR_INJECT, int'(ECLS_ROLLBACK));
@@ -265,14 +301,18 @@
     case (test_name)
       "vcopy_held": vcopy_held();
       "vcopy_walk": vcopy_walk();
+      "vcopy_irq": vcopy_irq();
       default: handled = 1'b0;
     endcase
   endtask
 
   task automatic vcopy_finish();
     case (test_name)
-      "vcopy_held", "vcopy_walk": begin
+      "vcopy_held", "vcopy_walk", "vcopy_irq": begin
         corner_finish_common();
+        if (ahb_word(ReportAddr) != corner_irq_pulses) begin
+          fail($sformatf("handler ran %0d times for %0d interrupts", ahb_word(ReportAddr), corner_irq_pulses));
+        end
         $display("MEASURE %s: %0d device reads for %0d loads", test_name, ahb.fifo_pops, ahb_word(ReportAddr + 8) + 1);
         if (ahb.fifo_pops != ahb_word(ReportAddr + 8) + 1) begin
           fail($sformatf("device read %0d times for %0d loads", ahb.fifo_pops, ahb_word(ReportAddr + 8) + 1));
