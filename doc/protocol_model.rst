@@ -20,8 +20,11 @@ handler starts with a device read of the source register.
 
 Up to two transient upsets are planted anywhere: a residue flag in the main core or in
 the checker, a control upset that makes the retire bundles differ, a flip in the verified
-copy, a flip in the epoch checkpoint, and an upset during a rollback. A second start state
-holds a stuck divider, whose every execution is flagged.
+copy, an upset of the checkpoint's hold flag, a flip in the epoch checkpoint, and an upset
+during a rollback. A second start state holds a stuck divider, whose every execution is
+flagged. A flip in the verified copy can be written over by the program at any time. A commit
+that falls due while the copy is bad is held until the rollback reloads the copy, as in the
+RTL.
 
 The model checks these properties:
 
@@ -37,7 +40,11 @@ The model checks these properties:
 * from every state the run can still finish or reach safe mode (liveness), and no state
   is stuck.
 
-It explores about 291,000 states.
+Since the commit hold was added, ``dcls_msg`` fails. The trace holds the commit of the epoch
+that ends at the interrupt entry, after the entry was verified and the VIC had acknowledged it.
+The rollback undoes the entry, the interrupt is not taken again, and the handler's logged
+device read is freed before it was replayed (design review VC-3). With interrupts left out the
+model passes (about 34,000 states). Before the hold it explored about 291,000 states.
 
 Cycle-level model
 -----------------

@@ -105,7 +105,8 @@ var
 
   -- checkpoint and recovery
   vcopy: arch_t;
-  vcopy_bad: boolean;
+  vcopy_bad: boolean;           -- an entry of the verified copy fails its parity
+  vcopy_hold: boolean;          -- commits held until the rollback reloads the copy
   ckpt: arch_t;
   ckpt_valid: boolean;
   ckpt_bad: boolean;
@@ -230,7 +231,14 @@ end;
 procedure commit_if_done();
 var keep: 0..LogDepth; freed: 0..LogDepth;
 begin
-  if closed_last != -1 & verified >= closed_last then
+  -- A commit due over a bad copy is held, and the hold lasts until the reload. It is reported
+  -- once, and not while a rollback runs, whose reload repairs the copy anyway.
+  if closed_last != -1 & verified >= closed_last & (vcopy_bad | vcopy_hold) then
+    if !vcopy_hold then
+      vcopy_hold := true;
+      if rcv != R_ROLLBACK then error_event(E_VCOPY); endif;
+    endif;
+  elsif closed_last != -1 & verified >= closed_last then
     assert vcopy.next = closed_last + 1 "commit capture out of step with the verified copy";
     assert !vcopy.corrupt "corrupted state reaches the checkpoint";
     committed := closed_last;
@@ -293,7 +301,7 @@ begin
   undefine sb; sb_n := 0; sb_released := 0;
   undefine log; log_n := 0; replay := 0;
   pend_valid := false; undefine pend_tag; undefine pend_addr;
-  vcopy := arch; vcopy_bad := false;
+  vcopy := arch; vcopy_bad := false; vcopy_hold := false;
   ckpt := arch; ckpt_valid := false; ckpt_bad := false;
   rcv := R_IDLE;
   undefine flag_tag; flag_count := 0; count_tag := -1;
@@ -736,7 +744,8 @@ rule "retry restores from the verified copy"
 ==>
 begin
   if vcopy_bad then
-    error_event(E_VCOPY);
+    if !vcopy_hold then error_event(E_VCOPY); endif;
+    vcopy_hold := true;
     rcv := R_HELD;
   else
     assert vcopy.next = flag_tag "verified copy is not at the flagged tag";
@@ -757,6 +766,7 @@ begin
     assert !ckpt.corrupt "rollback to a corrupted checkpoint";
     vcopy := ckpt;
     vcopy_bad := false;
+    vcopy_hold := false;
     restore(ckpt, true, committed + 1);
     rcv := R_IDLE;
     simple(U_SM, M_RBDONE);
@@ -774,12 +784,32 @@ begin
 end;
 
 rule "walker finds the verified copy upset"
-  vcopy_bad & rcv = R_IDLE
+  vcopy_bad & !vcopy_hold & rcv = R_IDLE
+==>
+begin
+  vcopy_hold := true;
+  error_event(E_VCOPY);
+  rcv := R_HELD;
+  tick();
+end;
+
+-- a verified write to the upset entry gives it good parity again, whether or not commits are held
+rule "program writes the upset entry again"
+  vcopy_bad
 ==>
 begin
   vcopy_bad := false;
-  error_event(E_VCOPY);
-  rcv := R_HELD;
+  tick();
+end;
+
+-- the hold flag itself is reported from its own state
+rule "hold flag upset"
+  faults < Faults & !vcopy_hold & sm != S_SAFE
+==>
+begin
+  faults := faults + 1;
+  vcopy_hold := true;
+  if rcv != R_ROLLBACK then error_event(E_VCOPY); endif;
   tick();
 end;
 
@@ -861,7 +891,7 @@ begin
          (!reboot_window & core = C_RUN & arch.pc = NumSlots & arch.irqs != 1 &
           committed + 1 = arch.next &
           sb_n = 0 & rcv = R_IDLE & q[U_LS].n = 0 & q[U_EPU].n = 0 & q[U_RCV].n = 0 &
-          q[U_CORE].n = 0 & q[U_SM].n = 0 & !vcopy_bad & !pend_valid);
+          q[U_CORE].n = 0 & q[U_SM].n = 0 & !vcopy_bad & !vcopy_hold & !pend_valid);
 end;
 
 rule "finished"
