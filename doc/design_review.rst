@@ -9,7 +9,10 @@ unit interfaces were fixed. Entries RC-1 and RC-2 were found after the recovery 
 built, by the use-case-1 campaign and by comparison with the protocol model. Entries ES-1 to
 ES-5 are escapes of the use-case-2 fault campaign on the built design, each replayed by a
 directed test. LC-1 was found by reading the checkpoint and epoch controller RTL, and then seen
-as the checkpoint assertion ``CommitAligned`` in use-case-2 runs.
+as the checkpoint assertion ``CommitAligned`` in use-case-2 runs. VC-1 and VC-2 were found by
+directed top-level tests of the verified copy, and the second case of VC-2 by the review of a
+first fix that held the commit only while the copy failed its parity. VC-3 was found by the
+protocol model once it held commits over a bad copy.
 
 The status column says whether the covering test exists and passes on the current design
 (``passes``), exists and fails (``fails``, listed in the known issues of the README), or is not
@@ -129,7 +132,7 @@ written yet (``planned``).
      - At every checkpoint capture the CSR states of both cores are compared, and a difference
        is a lockstep mismatch.
      - Lockstep unit test ``lockstep`` (CSR difference at a commit), top-level ``top_dr11_csr_large`` (mstatus.MIE and mtvec of either core flipped mid-epoch), ``top_dr11_ckpt_<build>`` (every CSR word of the epoch checkpoint) and ``top_dr11_vcopy_<build>`` (CSR words of the verified copy).
-     - fails (verified copy: the flip is kept with good parity and reaches both cores)
+     - passes
    * - SR-1
      - A flipped mtvec in the main core reaches the epoch checkpoint, because the registered CSR
        compare reports the mismatch one cycle after the capture it should have prevented. The
@@ -276,3 +279,52 @@ written yet (``planned``).
        ``epoch_mix``, ``epoch_stress`` and ``epoch_replay_verified``, the epoch controller
        properties of the bounded epoch proof.
      - passes
+   * - VC-1
+     - An upset of the verified copy lands just after the walker has passed the entry, and an
+       epoch commit falls due before the walker comes round again (one round is 50 cycles,
+       commits come every 100 to 200). The commit copies the bad entry into the epoch
+       checkpoint, the rollback that the walker's report then starts fails its restore check,
+       and the core complex is reset, which loses a control step.
+     - Serious
+     - The whole verified copy is checked every cycle, and a commit that falls due while it
+       fails is held. The refusal is final until the rollback reloads the copy, and
+       ``ERR_VCOPY_PARITY`` is raised in the next cycle, so the ladder rolls back at once. The
+       report follows the hold flag, so an upset of the flag itself is rolled back too instead
+       of holding every commit until the watchdog.
+     - Top-level ``top_vcopy_commit_<build>`` and ``top_vcopy_held_<build>`` (with a rollback to
+       the first commit after the recovery, and an upset of the hold flag), recovery unit test
+       ``recovery``, epoch unit tests
+       ``epoch_mix`` and ``epoch_stress``, ``CtrlCommitVerified_P`` of the bounded epoch proof.
+     - passes
+   * - VC-2
+     - The walker reports a verified-copy upset, and an epoch falls due in the few cycles before
+       the rollback's rewind (two in the small build, where the verified stream trails the
+       retire by one cycle). The commit took the bad copy, and the rollback ended in a core
+       reset (``top_dr11_vcopy_small``). A hold that ended as soon as the program wrote the bad
+       register again would instead commit a copy younger than its epoch. A rollback to it then
+       squashes a verified store that the restored registers already reflect, so a wheel command
+       is lost.
+     - Critical
+     - As VC-1. The walker's report and a failed retry check also set the flag, so a commit is
+       never taken between a report and the reload. One upset gives exactly one
+       ``ERR_VCOPY_PARITY``, so a rollback under way never sees a second rollback-class event.
+     - Top-level ``top_vcopy_walk_<build>`` (in the large build the program writes the
+       register again during the hold) and ``top_dr11_vcopy_<build>``, recovery unit test
+       ``recovery``.
+     - passes
+   * - VC-3
+     - An interrupt entry is serializing, so its epoch ends at the entry and normally commits two
+       cycles after the checker verifies it. The VIC clears an edge source's pending bit when
+       the entry is verified. If the commit of that epoch is held by a bad verified copy (or
+       the hold flag is upset), the rollback undoes an entry that the VIC has already
+       acknowledged, and the interrupt is never taken again. If the handler has read a device
+       meanwhile, the logged read is left in the replay log, and the first device load after
+       the rollback takes it. A rollback-class event in the two cycles between verification and
+       commit does the same.
+     - Serious
+     - Not built. The VIC would keep the source pending until the commit that covers the entry
+       (with checkpointing on), and the rewind would have to drop the handler's log entries.
+       Both are outside the recovery unit.
+     - Top-level ``top_vcopy_irq_<build>`` (hold flag upset as the main core retires the entry),
+       the protocol model ``dcls_msg`` (``make model``).
+     - fails

@@ -109,7 +109,10 @@ around, which the controller never allows.
    * - ``CtrlTwoEpochs_P``
      - with checkpointing on, the closed epochs plus a non-empty open epoch never exceed two
    * - ``CtrlCommitVerified_P``
-     - a commit names a verified instruction, with ``csr_ok_i`` high
+     - a commit names a verified instruction, with ``csr_ok_i`` and ``vcopy_ok_i`` high
+   * - ``CtrlOffReleaseFree_P``
+     - with checkpointing off, every verified position with ``csr_ok_i`` high releases, whatever
+       ``vcopy_ok_i``
    * - ``CtrlCommitAdvances_P``
      - each commit names a later tag than the previous commit or release (a release with
        checkpointing off counts, so tags cannot wrap around between two commits)
@@ -127,8 +130,8 @@ The DR-01 proof runs the whole ``dor_epoch_unit`` with a core that issues device
 loads and register instructions one at a time, a lockstep that sends each match and verifies each
 instruction two to six cycles late, and a register fabric that is always ready and answers in one
 cycle. Checkpointing is on or off for the whole run. In the simulator the same bound applies only
-while no instruction has waited more than six cycles for verification, ``csr_ok_i`` is high, no
-kill or rewind is seen, every target is ready and no other load or AHB transfer is outstanding.
+while no instruction has waited more than six cycles for verification, ``csr_ok_i`` and
+``vcopy_ok_i`` are high (the proof ties both high), no kill or rewind is seen, every target is ready and no other load or AHB transfer is outstanding.
 The count restarts whenever one of these fails. With a bound of 8 the proof finds a wait of 8
 cycles (a load behind a device store whose epoch must first close and commit), so 12 leaves four
 cycles of margin for the match and verification spread.

@@ -213,6 +213,20 @@ run from the checker core's load-response count through the operand bypass into 
 ``u_core_main.mem_q`` (0.28 ns), and through the wheel slew limit of ``u_actuator_unit``
 (0.29 ns).
 
+The hold of a commit over a bad verified copy adds a path that crosses the top twice: from
+``vcopy_q`` through the whole-copy parity tree to the recovery unit's ``vcopy_ok_o``, into the
+epoch controller's commit, and back to the checkpoint's capture select and to the release of
+the store buffer and the log. Unit runs cannot time it, because each gives its ports 40 % of the
+period. ``make synth`` was run again for both builds with the hold in place (only the top, not
+the units or the table above). The layout estimate meets the clock with 0.04 ns to spare in the
+large build (the data router's ``head_q`` into ``u_core_main.mem_q``) and 0.03 ns in the
+small one (``u_core_main.mem_q`` into the ITCM check macro's data input). The hold
+path is not among the four latest paths that the estimate reports, so its estimated slack is at
+least that much, but it was not reported on its own. The netlist timing (ideal clock, no repair)
+puts a checkpoint path among its ten worst: from ``minstret`` in ``vcopy_q`` to ``ckpt_q``, at
+-5.07 ns over 61 cells (large) and -4.50 ns over 60 cells (small). The layout of the units was
+not rerun.
+
 Core paths
 ~~~~~~~~~~
 

@@ -381,9 +381,25 @@ Test plan
        the checkpoint's tag, core reset).
      - Parity checks at the retry reload and the rollback restore.
    * - ``top_vcopy_commit_<build>``
-     - A verified-copy flip that a commit reaches before the walker must still end in a
-       rollback. Fails: the checkpoint takes the bad entry and the core is reset.
+     - A verified-copy flip of a register the program never writes, with a commit falling due
+       before the walker's visit. The commit is held, ``ERR_VCOPY_PARITY`` names the entry with
+       bit 16 set, and the rollback reloads the copy without a core reset.
      - Verified-copy upset across a commit.
+   * - ``top_vcopy_held_<build>``, ``top_vcopy_walk_<build>``
+     - Verified-copy flips of registers the program writes (x16 once a round, x14 in the spin
+       loop), timed from the walker and from the commits the program's rounds repeat. In the
+       first a commit falls due before the walker's visit and before the program writes x16
+       again, and a rollback-class event follows the first commit after the recovery. In the
+       second the commit falls due between the walker's report and the rollback. No commit
+       between the flip and the rollback, one ``ERR_VCOPY_PARITY``, no core reset, and the
+       device read once per load. The first test ends with an upset of the hold flag over a
+       good copy, which must be reported (detail 0x0004_0000) and rolled back within 12 cycles.
+     - Verified-copy upset held across the ladder latency.
+   * - ``top_vcopy_irq_<build>``
+     - The hold flag is upset as the main core retires an interrupt entry, so the entry's epoch
+       is held and rolled back. The handler must still run once per interrupt. Fails: the VIC
+       has acknowledged the verified entry, and the interrupt is lost.
+     - Hold over an interrupt entry.
    * - ``top_replay_read_<build>``
      - Rollbacks over a verified device read and over one waiting for its AHB response. The
        re-executed load gets the device's value and the device is read once per load.
@@ -421,8 +437,7 @@ Test plan
      - CSR flops of both cores.
    * - ``top_dr11_ckpt_<build>``, ``top_dr11_vcopy_<build>``
      - DR-11: every CSR word of the epoch checkpoint (``ERR_CKPT_WALK``) and of the verified
-       copy (``ERR_VCOPY_PARITY``, rollback) flipped just before the walker's visit. The
-       verified-copy test fails: the flip is kept with good parity.
+       copy (``ERR_VCOPY_PARITY``, rollback) flipped just before the walker's visit.
      - CSR entries of both copies.
 
 ``make campaign-uc1`` runs the full use-case-1 campaign outside CI: 200 runs of ten flips on each

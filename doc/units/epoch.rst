@@ -41,6 +41,9 @@ Ports
    * - ``vret_i``, ``csr_ok_i``
      - ``retire_t``
      - lockstep: verified retire stream in tag order, CSR states agree
+   * - ``vcopy_ok_i``
+     - logic
+     - recovery: the verified copy may be taken by a commit
    * - ``rewind_i``
      - ``rewind_t``
      - recovery: retry to a tag or rollback to the oldest unverified epoch
@@ -53,6 +56,9 @@ Ports
    * - ``commit_o``, ``ckpt_valid_o``
      - ``tag_event_t``, logic
      - to the checkpoint: epoch commit with its last tag, the epoch checkpoint is whole
+   * - ``commit_ready_o``
+     - logic
+     - to the checkpoint: a commit would go out now if ``vcopy_ok_i`` were high
    * - ``loads_idle_o``, ``replay_active_o``
      - logic
      - to recovery and the VIC: no load at a target, replay entries remain
@@ -102,9 +108,13 @@ pending they do not close at once. The request is kept and the open epoch closes
 retired instruction as soon as the older epoch commits. A waiting instruction is handled the same
 way. ``stall_o`` is also high while two epochs are closed.
 
-An epoch commits in the cycle its last instruction arrives on ``vret_i`` with ``csr_ok_i`` high.
-While ``csr_ok_i`` is low the commit is held. At the commit ``commit_o`` carries the last tag, the
-stores of the epoch are released and its log entries are freed.
+An epoch commits in the cycle its last instruction arrives on ``vret_i`` with ``csr_ok_i`` and
+``vcopy_ok_i`` high. While either is low the commit is held. At the commit ``commit_o`` carries
+the last tag, the stores of the epoch are released and its log entries are freed.
+``commit_ready_o`` is high whenever a commit would go out but for ``vcopy_ok_i``. The
+checkpoint uses it to make a refusal for a bad verified copy final, so such a hold ends only
+with the rollback's rewind (*Lockstep comparator and recovery*, "A bad verified copy and the
+commit").
 
 A held commit can be overtaken by the verified stream. The main core may flag an instruction
 two places after an epoch end before the checker has verified that end. ``csr_ok_i`` is then
@@ -128,7 +138,8 @@ replayed the log from an entry of 428 to the device loads from 429 on.
 
 ``ckpt_enable`` takes effect at a commit. With checkpointing off there are no epochs:
 ``commit_o`` stays low, ``stall_o`` stays low, and every verified instruction releases its stores
-and frees its log entries in the same cycle (again only while ``csr_ok_i`` is high). When the bit
+and frees its log entries in the same cycle (again only while ``csr_ok_i`` is high, whatever
+``vcopy_ok_i``). When the bit
 is set again, it takes effect at the next verified instruction, and the instructions retired
 after it open the first epoch. ``ckpt_valid_o`` is low after reset, low while checkpointing is
 off, and rises at the first commit after checkpointing is on.
@@ -338,7 +349,8 @@ load against the value the device gave for it, each drain against the next store
 (address, strobes, data), that no store drains before it is verified (or, with checkpointing
 always on, committed), that each device load is read once, in order, after its match, after every
 older instruction is verified and after every older device store has drained, and the final
-memory contents. Commits must advance, follow verification and hold while ``csr_ok_i`` is low.
+memory contents. Commits must advance, follow verification and hold while ``csr_ok_i`` or
+``vcopy_ok_i`` is low.
 
 .. list-table::
    :header-rows: 1
@@ -348,8 +360,8 @@ memory contents. Commits must advance, follow verification and hold while ``csr_
    * - ``epoch_random``
      - 2,000 random instructions with traps, flagged instructions and ``addr_ok`` faults
    * - ``epoch_mix``
-     - 3,000 instructions with rollbacks, checkpointing switched on and off, ``csr_ok_i`` low
-       for short spells
+     - 3,000 instructions with rollbacks, checkpointing switched on and off, ``csr_ok_i`` and
+       ``vcopy_ok_i`` low for short spells
    * - ``epoch_stress``
      - as ``epoch_mix`` with 40% device accesses, slow drains, AHB waits and a verification lag
        of up to 40 cycles

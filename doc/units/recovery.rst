@@ -72,6 +72,9 @@ updates each word's parity by the bits that changed instead of recomputing it, s
 that is already in a CSR word keeps its bad parity until the walker reaches it. Only a
 serializing bundle, which brings the whole CSR state from the core, writes fresh parity.
 
+The whole verified copy is also checked every cycle, and ``vcopy_ok_o`` tells the epoch unit
+whether a commit may take it (see below).
+
 CSR compare and the commit
 --------------------------
 
@@ -88,6 +91,72 @@ The hold from a flag is different, because older instructions are still verified
 when the verified copy may already be past the epoch end. The epoch unit then commits at the
 newest verified tag (*Epoch unit*, "Epochs"), so the checkpoint always takes the
 verified copy as of the commit tag and ``CommitAligned`` holds.
+
+A bad verified copy and the commit
+----------------------------------
+
+An upset of the verified copy must never reach the epoch checkpoint, because parity cannot
+correct it and the commit would overwrite the only good copy. The walker alone is too slow for
+this: it visits an entry once in 50 cycles, and commits come every 100 to 200 cycles, so an
+upset just behind the walker often meets a commit first. We therefore check the parity of the
+whole verified copy combinationally every cycle, and the epoch unit commits only while
+``vcopy_ok_o`` is high.
+
+A commit that has been refused for the copy must stay refused until a rollback. If it went ahead
+once the program had written the bad register again, it would take a copy younger than its
+epoch. The checkpoint therefore keeps a sticky flag, set when
+
+* a commit is ready (``commit_ready_i``) while the whole-copy check fails,
+* the walker finds an entry of the verified copy bad, or
+* the retry's restore check fails.
+
+The flag holds ``vcopy_ok_o`` low and is cleared only when the rollback reloads the copy, or by
+the core-complex reset. ``ERR_VCOPY_PARITY`` is raised in the first cycle the flag is set, so one
+cycle after the finding, and not again until the reload. The report follows the flag itself, so
+an upset of the flag with a good copy is reported and rolled back like a bad copy instead of
+holding the commits until the watchdog. When the retry's restore check finds the copy bad, the
+retry's own report stands for the upset. While a rollback is requested or under way nothing is
+reported, because its reload repairs the copy anyway and a second rollback-class event would
+turn it into a core reset. A flag that the rollback leaves set is reported when it ends. One
+upset thus gives one ``ERR_VCOPY_PARITY``.
+
+The class of ``ERR_VCOPY_PARITY`` cannot be set below rollback, so the ladder answers within a
+few cycles. It either rolls back, and the reload clears the flag, or it refuses the rollback (no
+checkpoint, or no commit since the last rollback) and resets the core complex. A held commit
+therefore never waits for the walker or for the program.
+
+.. list-table:: ``ERR_VCOPY_PARITY`` detail
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Found by
+     - Detail
+   * - the walker
+     - the entry (0 to 30 for x1 to x31, 31 for the PC, 32 to 49 for the CSR words)
+   * - a ready commit
+     - 0x0001_0000 plus the lowest bad entry
+   * - the retry's restore check
+     - 0x0002_0000 plus the flagged tag
+   * - none (the flag was found set without a finding)
+     - 0x0004_0000
+
+For example, x16 flips just after the walker has passed entry 15, and the epoch that ends 20
+cycles later falls due. The commit is held in that cycle and ``ERR_VCOPY_PARITY`` with detail
+0x0001_000F follows in the next. The rollback restarts the cores from the older checkpoint and
+reloads the verified copy from it, and the held epoch is executed again.
+
+With checkpointing off, the copy does not hold the release of verified instructions. There is
+no checkpoint to protect, and the walker's report becomes a core reset because the rollback is
+refused.
+
+The check narrows the window in which an upset can reach the checkpoint but does not close
+it. An upset of a copy flop late in a commit cycle, after the check has settled, is still
+captured, because the path from the copy through the check to the commit is longer than the
+path from the copy to the checkpoint's data input. Both copies then hold the upset, and the
+rollback that follows the report fails its restore check (``ERR_CKPT_RESTORE``), which ends in
+a core reset. The exposure per commit is about the difference of the two paths out of the
+15.6 ns cycle. It has not been measured, because the top has not been synthesized with this
+path.
 
 Retry
 -----
@@ -109,8 +178,8 @@ A retry runs in these steps:
    must reach the flushed core before the restore clears the core's response queue, or it
    would be taken as the data of the first load after the restart.
 #. ``restore_o.valid`` is pulsed, unless the parity check failed, in which case the
-   sequencer reports ``ERR_VCOPY_PARITY`` and stops and the safety manager rolls back. The
-   restore data stays still for three cycles.
+   sequencer reports ``ERR_VCOPY_PARITY`` (unless the copy was already reported) and stops and
+   the safety manager rolls back. The restore data stays still for three cycles.
 #. ``restart_o`` is pulsed in the next cycle. Compares resume with it.
 
 The main core's restore reaches the checker two cycles later through the delay line,
@@ -182,11 +251,18 @@ Where requests meet
      - The checkpoint takes the verified copy including that retire.
    * - Injection and a write to the same entry
      - The write happens first and the flip is applied on top.
+   * - Verified-copy injection and a commit in the same cycle
+     - The commit takes the copy without the flip, as for an upset of the stored copy.
    * - Walker finds the epoch checkpoint bad
      - ``ERR_CKPT_WALK`` and ``ckpt_close_req_o`` until the next commit rewrites the
        copy.
    * - Walker finds the verified copy bad
-     - ``ERR_VCOPY_PARITY`` (rollback class). The rollback reloads the copy.
+     - ``ERR_VCOPY_PARITY`` (rollback class), and commits are held. The rollback reloads the
+       copy.
+   * - Commit ready while the verified copy is bad
+     - The commit is held until the reload, and ``ERR_VCOPY_PARITY`` is raised once.
+   * - Verified copy found bad while a rollback is requested or under way
+     - No report. The commits stay held and the rollback's reload clears the flag.
 
 Ports
 -----
@@ -263,6 +339,9 @@ Ports
      - tag_event_t
      - Tag of the last instruction the checkpoint takes: the epoch's last tag, or the newest
        verified tag at a late commit
+   * - ``commit_ready_i``
+     - logic
+     - From the epoch unit: a commit would go out but for ``vcopy_ok_o``
    * - ``ckpt_valid_i``, ``loads_idle_i``
      - logic
      - From the epoch unit
@@ -289,21 +368,29 @@ Ports
    * - ``ckpt_close_req_o``
      - logic
      - Asks the epoch unit to close the open epoch
+   * - ``vcopy_ok_o``
+     - logic
+     - The verified copy passes its parity and has not been found bad since the last reload,
+       so a commit may take it
    * - ``err_*_o``
      - err_event_t
      - ``ERR_RESIDUE``, ``ERR_RETRY_LIMIT``, ``ERR_VCOPY_PARITY``, ``ERR_CKPT_WALK``,
        ``ERR_CKPT_RESTORE``
 
-The unit has no registers of its own. Injection comes from the safety manager's
+The unit has no software-visible registers. Injection comes from the safety manager's
 registers.
 
 Timing
 ------
 
 The restore bus comes straight from the copy registers through one 2:1 multiplexer, so
-loading 31 registers of 34 bits and the CSR state takes one cycle. The whole-copy parity
-tree is on the cycle before the restore, and its result is registered. The comparator's
-widest path is an equality over about 900 bits followed by the tag decisions.
+loading 31 registers of 34 bits and the CSR state takes one cycle. Each copy has its own
+whole-copy parity tree (1,722 bits, about six XOR levels per entry and three OR levels). The
+restore registers the result of its source in the cycle before the restore. The verified
+copy's tree also feeds ``vcopy_ok_o`` without a register, and through the epoch unit it reaches
+the commit, the release and the checkpoint's capture select in the same cycle. That path
+crosses the top from one unit to the other and back. The comparator's widest path is an
+equality over about 900 bits followed by the tag decisions.
 
 Verification
 ------------
@@ -325,6 +412,8 @@ Verification
        after it, three flags on one instruction then a rollback and one more flag (retried),
        an upset CSR word of the verified copy that must survive count steps until the walker,
        rollback during a retry, rollback without a checkpoint, walker errors in
-       both copies, a checkpoint parity error at the restore
+       both copies, a checkpoint parity error at the restore, a commit held over a bad
+       verified copy (one report, held after the entry is written again, free after the
+       reload), and one report when the retry or the walker finds the copy first
 
 Each runs with ``make test-NAME``, and all three pass.
