@@ -8,12 +8,12 @@
 
   // A commit falls due when the oldest closed epoch is verified, csr_ok is high and no rewind
   // runs. Read from the epoch controller, so the cycle is known even where the commit is held.
-  logic vcopy_due;
-  logic vcopy_due_q;
-  longint vcopy_due_at[$];
+  function automatic bit vcopy_due();
+    return dut.u_epoch_unit.u_epoch_ctrl.mode_q && dut.u_epoch_unit.u_epoch_ctrl.oldest_done &&
+           dut.csr_ok && !dut.rewind.valid;
+  endfunction
 
-  assign vcopy_due = dut.u_epoch_unit.u_epoch_ctrl.mode_q && dut.u_epoch_unit.u_epoch_ctrl.oldest_done &&
-                     dut.csr_ok && !dut.rewind.valid;
+  longint vcopy_due_at[$];
 
   // What follows a planted flip, each the first cycle after it
   int unsigned vcopy_entry;
@@ -30,12 +30,18 @@
     return dut.u_recovery_unit.u_checkpoint.copy_bad(dut.u_recovery_unit.u_checkpoint.vcopy_q);
   endfunction
 
-  always @(posedge clk) begin
-    if (!rst_n || !por_done || core_reset) begin
-      vcopy_due_q <= 1'b0;
-    end else if (test_name inside {"vcopy_held", "vcopy_walk", "vcopy_irq"}) begin
-      vcopy_due_q <= vcopy_due;
-      if (vcopy_due && !vcopy_due_q && corner_phase == CORNER_RUN) vcopy_due_at.push_back(cycle);
+  // A thread of the test rather than a static process, so that the other tests keep their
+  // random streams
+  task automatic vcopy_watch();
+    bit due_before = 1'b0;
+    forever begin
+      @(posedge clk);
+      if (!rst_n || !por_done || core_reset) begin
+        due_before = 1'b0;
+        continue;
+      end
+      if (vcopy_due() && !due_before && corner_phase == CORNER_RUN) vcopy_due_at.push_back(cycle);
+      due_before = vcopy_due();
       if (dut.inj.ckpt.valid) begin
         vcopy_flip_at = cycle;
         vcopy_first_due = -1;
@@ -46,11 +52,12 @@
         vcopy_first_rewind = -1;
         vcopy_due_bad = 1'b0;
       end else if (vcopy_flip_at >= 0) begin
-        if (vcopy_due && vcopy_first_due < 0) begin
+        if (vcopy_due() && vcopy_first_due < 0) begin
           vcopy_first_due = cycle;
           vcopy_due_bad = vcopy_bad_now();
         end
-        if (dut.vret.valid && dut.vret.rd_we && 32'(dut.vret.rd) == vcopy_entry + 1 && vcopy_first_write < 0) begin
+        if (dut.vret.valid && dut.vret.rd_we && 32'(dut.vret.rd) == vcopy_entry + 1 &&
+            vcopy_first_write < 0) begin
           vcopy_first_write = cycle;
         end
         if (32'(dut.u_recovery_unit.u_checkpoint.walk_q) == vcopy_entry && vcopy_first_visit < 0) begin
@@ -61,7 +68,7 @@
         if (dut.rewind.valid && dut.rewind.rollback && vcopy_first_rewind < 0) vcopy_first_rewind = cycle;
       end
     end
-  end
+  endtask
 
   // The program repeats the same rounds, so with no recovery in between the gaps between
   // commits repeat with a period of two. We predict the next due cycles from the last three.
@@ -298,6 +305,11 @@
 
   task automatic vcopy_run(output bit handled);
     handled = 1'b1;
+    if (test_name inside {"vcopy_held", "vcopy_walk", "vcopy_irq"}) begin
+      fork
+        vcopy_watch();
+      join_none
+    end
     case (test_name)
       "vcopy_held": vcopy_held();
       "vcopy_walk": vcopy_walk();
