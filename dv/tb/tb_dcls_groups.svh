@@ -9,6 +9,7 @@
 `include "tb_scn_retrycount.svh"
 `include "tb_scn_latecommit.svh"
 `include "tb_scn_replay.svh"
+`include "tb_scn_vcopy.svh"
 
   task automatic configure_groups();
     escapes_configure();
@@ -19,6 +20,7 @@
     retrycount_configure();
     latecommit_configure();
     replay_configure();
+    vcopy_configure();
   endtask
 
   task automatic run_groups(output bit handled);
@@ -31,6 +33,7 @@
     if (!handled) retrycount_run(handled);
     if (!handled) latecommit_run(handled);
     if (!handled) replay_run(handled);
+    if (!handled) vcopy_run(handled);
   endtask
 
   task automatic finish_groups();
@@ -42,4 +45,5 @@
     retrycount_finish();
     latecommit_finish();
     replay_finish();
+    vcopy_finish();
   endtask
