@@ -17,6 +17,8 @@
   int unsigned replay_steps;
   longint replay_event_cycle[$];
   int unsigned replay_resets_before;
+  int unsigned replay_reads;
+  localparam int unsigned ReplayReadsShown = 24;
 
   // Last retire of the verified stream, the main core and the checker, for the case reports
   typedef struct {
@@ -28,11 +30,12 @@
 
   function automatic bit replay_owns(string name);
     return name inside {"replay_minstret", "replay_minstret_rollback", "replay_x25_bit0",
-                        "replay_x25_bit1"};
+                        "replay_x25_bit1", "replay_pmpaddr"};
   endfunction
 
   // Flips of the earlier full-population campaign at their own cycles: seed 517 flips 2 and 3,
-  // seed 63 flip 8 and seed 263 flip 9. The first minstret case keeps only the second flip.
+  // seed 63 flip 8 and seed 263 flip 9. The first minstret case keeps only the second flip. The
+  // pmpaddr flip is flip 0 of seed 250 in the campaign on main af03475.
   function automatic void replay_plan_of(string name);
     case (name)
       "replay_minstret": replay_plan = '{'{"main", "u_csr.state_q", 16, 5, 199}};
@@ -42,6 +45,7 @@
       end
       "replay_x25_bit0": replay_plan = '{'{"checker", "u_regfile.regs_q", 816, 10, 308}};
       "replay_x25_bit1": replay_plan = '{'{"checker", "u_regfile.regs_q", 817, 11, 657}};
+      "replay_pmpaddr": replay_plan = '{'{"checker", "u_csr.state_q", 291, 2, 0}};
       default: replay_plan = {};
     endcase
   endfunction
@@ -79,6 +83,11 @@
         end
         if (dut.flag.valid) $display("replay: residue flag on tag %0d at cycle %0d", dut.flag.tag, cycle);
         if (dut.vret.valid) replay_last[0] = '{dut.vret.tag, dut.vret.pc, cycle};
+        if (dut.vret.valid && dut.vret.dev_read && uc2_flips.size() + uc2_armed > 0 && replay_reads < ReplayReadsShown) begin
+          $display("replay: verified device read tag %0d pc %08h value %08h at cycle %0d", dut.vret.tag,
+                   dut.vret.pc, dut.vret.wdata.value, cycle);
+          replay_reads++;
+        end
         if (dut.main_out.retire.valid) replay_last[1] = '{dut.main_out.retire.tag, dut.main_out.retire.pc, cycle};
         if (dut.checker_out.retire.valid) begin
           replay_last[2] = '{dut.checker_out.retire.tag, dut.checker_out.retire.pc, cycle};
@@ -103,10 +112,13 @@
     @(negedge clk);
     uc2_now.flip_cycle = cycle;
     uc2_armed = 1'b1;
+    // +replay_dry keeps every wait and plants nothing, for a fault-free run to compare with
+    uc2_dry = $test$plusargs("replay_dry");
     flip_population_bit(replay_population[number], uc2_now.unit, uc2_now.flop, uc2_now.field,
                         uc2_now.bit_index);
     $display("replay: flip %0d in step %0d, offset %0d, at cycle %0d", number, flip.step,
              flip.offset, cycle);
+    uc2_dry = 1'b0;
     uc2_core_assertions(uc2_now.unit, 1'b0);
 
     while (cycle < uc2_now.flip_cycle + Uc2Window && uc2_now.resume_cycle < 0) @(posedge clk);

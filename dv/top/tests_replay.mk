@@ -1,8 +1,8 @@
-# Upsets of the earlier use-case-2 campaign, replayed alone on the large build against the
-# fault-free wheel and AHB streams of the campaign
+# Upsets of the use-case-2 campaigns, replayed on the large build against the fault-free wheel and
+# AHB streams of the campaign
 REPLAY_GOLDEN := $(BUILD_DIR)/top/uc2_large
 REPLAY_ARGS := +stream_in=$(REPLAY_GOLDEN)/golden_wheel.txt +ahb_in=$(REPLAY_GOLDEN)/golden_ahb.txt +max_cycles=300000
-REPLAY_TESTS := replay_minstret replay_minstret_rollback replay_x25_bit0 replay_x25_bit1
+REPLAY_TESTS := replay_minstret replay_minstret_rollback replay_x25_bit0 replay_x25_bit1 replay_pmpaddr
 
 # A main-core minstret upset, alone and in the step whose start was rolled back for a checker
 # register-file upset
@@ -12,5 +12,9 @@ $(eval $(call top_test,replay_minstret_rollback,large,control_short,replay_minst
 # The checker's x25, a device address the program reads once a step, upset in either residue bit
 $(eval $(call top_test,replay_x25_bit0,large,control_short,replay_x25_bit0,$(REPLAY_ARGS)))
 $(eval $(call top_test,replay_x25_bit1,large,control_short,replay_x25_bit1,$(REPLAY_ARGS)))
+
+# Seed 250 of the campaign on main af03475: a checker pmpaddr upset at a control-step entry is
+# rolled back, and a later wheel command differs
+$(eval $(call top_test,replay_pmpaddr,large,control_short,replay_pmpaddr,$(REPLAY_ARGS)))
 
 $(foreach test,$(REPLAY_TESTS),$(eval test-top_$(test)_large: $(REPLAY_GOLDEN)/golden_wheel.txt))
