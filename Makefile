@@ -32,7 +32,7 @@ KNOWN_FAILURES += top_replay_minstret_rollback_large
 # that address with no error event
 KNOWN_FAILURES += top_replay_x25_bit0_large top_replay_x25_bit1_large
 # top_replay_pmpaddr_large: a rollback two cycles after a verified control-step entry loses that
-# step's control work, so every later wheel command is one step late
+# step's control work, so the wheel commands fall one step behind
 KNOWN_FAILURES += top_replay_pmpaddr_large
 
 .PHONY: all lint test elab model formal mutants format clean lint-mutant $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))

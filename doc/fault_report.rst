@@ -110,7 +110,7 @@ latent when its window ends (a register-file entry that is read later, for examp
 runs from the first error event to the first epoch commit after the rewind.
 
 The campaign was last run on main commit af03475, the design with the lockstep fixes ES-1 to ES-5
-of the design review and the late commit (LC-1), for 208 of its 520 runs (2,080 flips). The
+of the design review and the late commit (LC-1), for 288 of its 520 runs (2,873 flips). The
 remaining runs did not fit in the time the shared machine left, so the 5,000 flips of the target
 were not reached.
 
@@ -122,26 +122,27 @@ were not reached.
      - Measured
    * - Flips
      - at least 5,000
-     - 2,080 in 208 runs
+     - 2,873 in 288 runs
    * - Recoveries (retried, rolled back, core reset)
      -
-     - 766 (236, 530, 0)
+     - 1,058 (316, 742, 0)
    * - Detection to resumed commit, median
      - under 200 cycles
-     - 108
+     - 126
    * - Detection to resumed commit, worst
      - under 400 cycles
      - 238
    * - Wheel frames or AHB writes that differ, or verified retires that differ from the
        reference model
      - zero
-     - 0
+     - 1
    * - Runs that stopped
      - zero
      - 0
 
-Retries took 84 cycles at the median and 235 at worst, rollbacks 187 and 238. Every flip that
-raised an error event was recovered within its window. No run failed on a design assertion.
+Retries took 91 cycles at the median and 235 at worst, rollbacks 187 and 238. Every flip that
+raised an error event was recovered within its window. No run failed on a design assertion. 1 runs
+failed.
 
 .. list-table:: Core flips by module, both cores, main af03475
    :header-rows: 1
@@ -158,49 +159,49 @@ raised an error event was recovered within its window. No run failed on a design
      - Stops
    * - pipeline and sequencing
      - 1,822
-     - 626
-     - 509
-     - 50
-     - 67
+     - 867
+     - 708
+     - 66
+     - 93
      - 0
      - 0
      - 0
      - 0
    * - CSR and PMP
      - 1,110
-     - 357
+     - 500
      - 0
      - 0
-     - 357
+     - 500
      - 0
      - 0
-     - 0
+     - 1
      - 0
    * - divider
      - 436
-     - 154
-     - 149
-     - 2
-     - 3
+     - 224
+     - 214
+     - 6
+     - 4
      - 0
      - 0
      - 0
      - 0
    * - fetch
      - 446
-     - 133
-     - 32
+     - 188
+     - 47
      - 1
-     - 100
+     - 140
      - 0
      - 0
      - 0
      - 0
    * - multiplier
      - 216
-     - 88
-     - 84
-     - 4
+     - 116
+     - 111
+     - 5
      - 0
      - 0
      - 0
@@ -208,28 +209,38 @@ raised an error event was recovered within its window. No run failed on a design
      - 0
    * - register file
      - 2,108
-     - 722
-     - 540
-     - 179
-     - 3
+     - 978
+     - 735
+     - 238
+     - 5
      - 0
      - 0
      - 0
      - 0
    * - all
      - 6,138
-     - 2,080
-     - 1,314
-     - 236
-     - 530
+     - 2,873
+     - 1,815
+     - 316
+     - 742
      - 0
      - 0
-     - 0
+     - 1
      - 0
 
 Every CSR flip was rolled back, because the CSR compare sees the two cores differ within a few
 cycles. The campaign draws bits uniformly, so many one-bit and two-bit registers drew no flip in
 these runs.
+
+The one escape is seed 250. Its campaign line names flip 2, but the replay of each flip alone
+(``make uc2-replay``) puts it on flip 0, also a ``pmpaddr[7]`` bit of the checker, so the table
+is right as it stands. That flip lands one cycle after the verified interrupt entry of control
+step 2. The lockstep mismatch follows 2 cycles later and is rolled back within 31 cycles, but
+step 2's control work never runs afterwards: its five device reads are missing from the verified
+stream, and the wheel commands fall one step behind (wheel 0 frame 1 sends 2,955, the
+fault-free frame 2, for 1,935). The reference model follows the verified stream and sees no
+difference. ``top_replay_pmpaddr_large`` plants the flip alone at its cycle and fails the same
+way.
 
 Replays of the earlier escapes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
