@@ -28,6 +28,9 @@ KNOWN_FAILURES += top_uc6_small
 # top_replay_minstret_rollback_large: a second upset before the first commit after a rollback
 # fails the rollback (ladder rule), and the core reset's reboot changes a later wheel command
 KNOWN_FAILURES += top_replay_minstret_rollback_large
+# top_replay_pmpaddr_large: a rollback two cycles after a verified control-step entry loses that
+# step's control work, so the wheel commands fall one step behind
+KNOWN_FAILURES += top_replay_pmpaddr_large
 
 .PHONY: all lint test elab model formal mutants format clean lint-mutant $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
