@@ -28,6 +28,8 @@ rtl/core/dor_pmp.sv
 rtl/core/dor_csr.sv
 rtl/core/dor_lsu.sv
 rtl/core/dor_fetch.sv
+rtl/core/dor_core_ex.sv
+rtl/core/dor_core_wb.sv
 rtl/core/dor_core.sv
 rtl/mem/dor_sram_model.sv
 rtl/mem/dor_scrubber.sv

@@ -23,4 +23,6 @@ rtl/core/dor_pmp.sv
 rtl/core/dor_csr.sv
 rtl/core/dor_lsu.sv
 rtl/core/dor_fetch.sv
+rtl/core/dor_core_ex.sv
+rtl/core/dor_core_wb.sv
 rtl/core/dor_core.sv

@@ -580,7 +580,7 @@ module tb_core;
         end
 
         // Flushes at fixed intervals, in the middle of a divide, for a retry and after an ECC error
-        if (dut.div_busy) div_busy_seen++;
+        if (dut.u_ex.div_busy) div_busy_seen++;
         else div_busy_seen = 0;
         flush   <= 1'b0;
         restart <= 1'b0;
@@ -589,7 +589,7 @@ module tb_core;
             if (retry_wanted || (ecc_flush_due && cycle >= ecc_cycle + 20) ||
               (flush_every != 0 && cycle % flush_every == 0) ||
               (flush_on_div != 0 && div_busy_seen == flush_on_div && div_aborts < 3)) begin
-              if (dut.div_busy) div_aborts++;
+              if (dut.u_ex.div_busy) div_aborts++;
               flush <= 1'b1;
               flushes++;
               retry_wanted = 1'b0;

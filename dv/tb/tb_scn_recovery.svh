@@ -500,9 +500,9 @@
     int unsigned busy = 0;
     while (busy < 8) begin
       @(posedge clk);
-      if (core == 0) busy = dut.u_core_main.u_div.busy_o ? busy + 1 : 0;
+      if (core == 0) busy = dut.u_core_main.u_ex.u_div.busy_o ? busy + 1 : 0;
 `ifndef DOR_BUILD_SMALL
-      else busy = dut.gen_checker.u_core_checker.u_div.busy_o ? busy + 1 : 0;
+      else busy = dut.gen_checker.u_core_checker.u_ex.u_div.busy_o ? busy + 1 : 0;
 `endif
     end
     @(negedge clk);
@@ -514,17 +514,17 @@
 
   task automatic corner_flip_div(int unsigned core, int unsigned bit_index);
     if (core == 0) begin
-      corner_force_word = dut.u_core_main.u_div.work_q ^ (32'h1 << bit_index);
-      force dut.u_core_main.u_div.work_q = corner_force_word;
+      corner_force_word = dut.u_core_main.u_ex.u_div.work_q ^ (32'h1 << bit_index);
+      force dut.u_core_main.u_ex.u_div.work_q = corner_force_word;
       #1ps;
-      release dut.u_core_main.u_div.work_q;
+      release dut.u_core_main.u_ex.u_div.work_q;
     end
 `ifndef DOR_BUILD_SMALL
     else begin
-      corner_force_word = dut.gen_checker.u_core_checker.u_div.work_q ^ (32'h1 << bit_index);
-      force dut.gen_checker.u_core_checker.u_div.work_q = corner_force_word;
+      corner_force_word = dut.gen_checker.u_core_checker.u_ex.u_div.work_q ^ (32'h1 << bit_index);
+      force dut.gen_checker.u_core_checker.u_ex.u_div.work_q = corner_force_word;
       #1ps;
-      release dut.gen_checker.u_core_checker.u_div.work_q;
+      release dut.gen_checker.u_core_checker.u_ex.u_div.work_q;
     end
 `endif
   endtask
@@ -591,9 +591,9 @@
         corner_flip_csr(core, "mscratch", 7 + core);
         model.lockstep_mismatch(cycle);
         do @(posedge clk); while (!dut.core_flush && cycle < start + 200);
-        busy_at_flush = dut.u_core_main.u_div.busy_o;
+        busy_at_flush = dut.u_core_main.u_ex.u_div.busy_o;
 `ifndef DOR_BUILD_SMALL
-        if (core == 1) busy_at_flush = dut.gen_checker.u_core_checker.u_div.busy_o;
+        if (core == 1) busy_at_flush = dut.gen_checker.u_core_checker.u_ex.u_div.busy_o;
 `endif
         @(posedge clk);
         $display("div: %s core mismatch at cycle %0d, rollback request %0d, flush %0d with the divider busy %0b",

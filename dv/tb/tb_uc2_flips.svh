@@ -55,24 +55,24 @@
     end
 
 `define UC2_FLOPS(CORE) \
-      0: `UC2_FLIP(CORE.ex_q, "ex_q") \
-      1: `UC2_FLIP(CORE.mem_q, "mem_q") \
-      2: `UC2_FLIP(CORE.wb_q, "wb_q") \
+      0: `UC2_FLIP(CORE.u_ex.ex_q, "ex_q") \
+      1: `UC2_FLIP(CORE.u_wb.mem_q, "mem_q") \
+      2: `UC2_FLIP(CORE.u_wb.wb_q, "wb_q") \
       3: `UC2_FLIP(CORE.tag_q, "tag_q") \
       4: `UC2_FLIP(CORE.halted_q, "halted_q") \
       5: `UC2_FLIP(CORE.after_serial_q, "after_serial_q") \
-      6: `UC2_FLIP(CORE.retired_q, "retired_q") \
+      6: `UC2_FLIP(CORE.u_wb.retired_q, "retired_q") \
       7: `UC2_FLIP(CORE.wfi_q, "wfi_q") \
-      8: `UC2_FLIP(CORE.flag_seen_q, "flag_seen_q") \
-      9: `UC2_FLIP(CORE.ex_issued_q, "ex_issued_q") \
-      10: `UC2_FLIP(CORE.div_started_q, "div_started_q") \
-      11: `UC2_FLIP(CORE.div_done_q, "div_done_q") \
-      12: `UC2_FLIP(CORE.div_result_q, "div_result_q") \
-      13: `UC2_FLIP(CORE.div_err_q, "div_err_q") \
-      14: `UC2_FLIP(CORE.discard_q, "discard_q") \
-      15: `UC2_FLIP(CORE.rsp_fifo_q, "rsp_fifo_q") \
-      16: `UC2_FLIP(CORE.rsp_head_q, "rsp_head_q") \
-      17: `UC2_FLIP(CORE.rsp_count_q, "rsp_count_q") \
+      8: `UC2_FLIP(CORE.u_wb.flag_seen_q, "flag_seen_q") \
+      9: `UC2_FLIP(CORE.u_ex.ex_issued_q, "ex_issued_q") \
+      10: `UC2_FLIP(CORE.u_ex.div_started_q, "div_started_q") \
+      11: `UC2_FLIP(CORE.u_ex.div_done_q, "div_done_q") \
+      12: `UC2_FLIP(CORE.u_ex.div_result_q, "div_result_q") \
+      13: `UC2_FLIP(CORE.u_ex.div_err_q, "div_err_q") \
+      14: `UC2_FLIP(CORE.u_wb.discard_q, "discard_q") \
+      15: `UC2_FLIP(CORE.u_wb.rsp_fifo_q, "rsp_fifo_q") \
+      16: `UC2_FLIP(CORE.u_wb.rsp_head_q, "rsp_head_q") \
+      17: `UC2_FLIP(CORE.u_wb.rsp_count_q, "rsp_count_q") \
       18: `UC2_FLIP(CORE.u_fetch.buf_q, "u_fetch.buf_q") \
       19: `UC2_FLIP(CORE.u_fetch.head_q, "u_fetch.head_q") \
       20: `UC2_FLIP(CORE.u_fetch.count_q, "u_fetch.count_q") \
@@ -83,28 +83,28 @@
       25: `UC2_FLIP(CORE.u_fetch.running_q, "u_fetch.running_q") \
       26: `UC2_FLIP(CORE.u_regfile.regs_q, "u_regfile.regs_q") \
       27: `UC2_FLIP(CORE.u_csr.state_q, "u_csr.state_q") \
-      28: `UC2_FLIP(CORE.u_mul.valid_q, "u_mul.valid_q") \
-      29: `UC2_FLIP(CORE.u_mul.partial_low_q, "u_mul.partial_low_q") \
-      30: `UC2_FLIP(CORE.u_mul.partial_high_q, "u_mul.partial_high_q") \
-      31: `UC2_FLIP(CORE.u_mul.a_neg_q, "u_mul.a_neg_q") \
-      32: `UC2_FLIP(CORE.u_mul.b_neg_q, "u_mul.b_neg_q") \
-      33: `UC2_FLIP(CORE.u_mul.product_neg_q, "u_mul.product_neg_q") \
-      34: `UC2_FLIP(CORE.u_mul.high_half_q, "u_mul.high_half_q") \
-      35: `UC2_FLIP(CORE.u_mul.operand_err_q, "u_mul.operand_err_q") \
-      36: `UC2_FLIP(CORE.u_div.count_q, "u_div.count_q") \
-      37: `UC2_FLIP(CORE.u_div.dividend_q, "u_div.dividend_q") \
-      38: `UC2_FLIP(CORE.u_div.want_remainder_q, "u_div.want_remainder_q") \
-      39: `UC2_FLIP(CORE.u_div.quotient_neg_q, "u_div.quotient_neg_q") \
-      40: `UC2_FLIP(CORE.u_div.remainder_neg_q, "u_div.remainder_neg_q") \
-      41: `UC2_FLIP(CORE.u_div.div_zero_q, "u_div.div_zero_q") \
-      42: `UC2_FLIP(CORE.u_div.overflow_q, "u_div.overflow_q") \
-      43: `UC2_FLIP(CORE.u_div.operand_err_q, "u_div.operand_err_q") \
-      44: `UC2_FLIP(CORE.u_div.divisor_q, "u_div.divisor_q") \
-      45: `UC2_FLIP(CORE.u_div.divisor3_q, "u_div.divisor3_q") \
-      46: `UC2_FLIP(CORE.u_div.work_q, "u_div.work_q") \
-      47: `UC2_FLIP(CORE.u_div.remainder_q, "u_div.remainder_q") \
-      48: `UC2_FLIP(CORE.u_div.result_q, "u_div.result_q") \
-      49: `UC2_FLIP(CORE.u_div.err_q, "u_div.err_q")
+      28: `UC2_FLIP(CORE.u_ex.u_mul.valid_q, "u_mul.valid_q") \
+      29: `UC2_FLIP(CORE.u_ex.u_mul.partial_low_q, "u_mul.partial_low_q") \
+      30: `UC2_FLIP(CORE.u_ex.u_mul.partial_high_q, "u_mul.partial_high_q") \
+      31: `UC2_FLIP(CORE.u_ex.u_mul.a_neg_q, "u_mul.a_neg_q") \
+      32: `UC2_FLIP(CORE.u_ex.u_mul.b_neg_q, "u_mul.b_neg_q") \
+      33: `UC2_FLIP(CORE.u_ex.u_mul.product_neg_q, "u_mul.product_neg_q") \
+      34: `UC2_FLIP(CORE.u_ex.u_mul.high_half_q, "u_mul.high_half_q") \
+      35: `UC2_FLIP(CORE.u_ex.u_mul.operand_err_q, "u_mul.operand_err_q") \
+      36: `UC2_FLIP(CORE.u_ex.u_div.count_q, "u_div.count_q") \
+      37: `UC2_FLIP(CORE.u_ex.u_div.dividend_q, "u_div.dividend_q") \
+      38: `UC2_FLIP(CORE.u_ex.u_div.want_remainder_q, "u_div.want_remainder_q") \
+      39: `UC2_FLIP(CORE.u_ex.u_div.quotient_neg_q, "u_div.quotient_neg_q") \
+      40: `UC2_FLIP(CORE.u_ex.u_div.remainder_neg_q, "u_div.remainder_neg_q") \
+      41: `UC2_FLIP(CORE.u_ex.u_div.div_zero_q, "u_div.div_zero_q") \
+      42: `UC2_FLIP(CORE.u_ex.u_div.overflow_q, "u_div.overflow_q") \
+      43: `UC2_FLIP(CORE.u_ex.u_div.operand_err_q, "u_div.operand_err_q") \
+      44: `UC2_FLIP(CORE.u_ex.u_div.divisor_q, "u_div.divisor_q") \
+      45: `UC2_FLIP(CORE.u_ex.u_div.divisor3_q, "u_div.divisor3_q") \
+      46: `UC2_FLIP(CORE.u_ex.u_div.work_q, "u_div.work_q") \
+      47: `UC2_FLIP(CORE.u_ex.u_div.remainder_q, "u_div.remainder_q") \
+      48: `UC2_FLIP(CORE.u_ex.u_div.result_q, "u_div.result_q") \
+      49: `UC2_FLIP(CORE.u_ex.u_div.err_q, "u_div.err_q")
 
   // Flip one bit of flop index in core 0 (main) or 1 (checker); seed picks the bit
   task automatic flip_flop(int unsigned core, int unsigned index, int unsigned seed,

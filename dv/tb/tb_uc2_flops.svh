@@ -10,45 +10,45 @@
     3069, 3069, 107, 1095, 2280, 171, 44, 74, 419, 1235
   };
   localparam int unsigned FlopRunStart[FlopRuns] = '{
-    0, 1, 3, 4, 5, 7, 39, 40, 41, 42, 48, 50,
-    54, 57, 61, 62, 74, 75, 77, 78, 80, 81, 85, 117,
-    149, 150, 152, 154, 155, 156, 188, 193, 194, 199, 204, 205,
-    207, 210, 242, 246, 247, 248, 250, 252, 284, 286, 318, 328,
-    329, 330, 331, 337, 343, 349, 355, 361, 366, 368, 372, 384,
-    416, 417, 418, 419, 423, 424, 425, 426, 428, 460, 492, 497,
-    498, 499, 501, 533, 534, 535, 538, 548, 580, 581, 582, 584,
-    585, 586, 618, 619, 620, 652, 653, 685, 695, 727, 730, 762,
-    763, 827, 859, 860, 861, 863, 864, 896, 928, 960, 992, 1024,
-    1056, 1088, 1120, 1152, 1184, 1192, 1200, 1208, 1216, 1224, 1232, 1240,
-    1248, 1250, 1254, 1256, 1257, 1259, 1293, 1327, 1329, 1361, 1362, 1363,
-    1364, 1365, 1366, 1398, 1432, 1435, 1436, 1468, 1484, 1485, 1486, 1502,
-    1503, 1504, 1520, 1521, 1522, 1538, 1539, 1540, 1556, 1557, 1558, 1574,
-    1575, 1576, 1592, 1593, 1594, 1610, 1611, 1612, 1616, 1648, 1651, 1683,
-    1684, 1685, 1686, 1687, 1688, 1689, 1690, 1691, 1692, 1694, 1695, 1697,
-    1698, 1699, 1747, 1797, 1798, 1799, 1833, 1867, 1901, 1935, 1969, 2003,
-    2037, 2071, 2105, 2139, 2173, 2207, 2241, 2275, 2309, 2343, 2377, 2411,
-    2445, 2479, 2513, 2547, 2581, 2615, 2649, 2683, 2717, 2751, 2785, 2819,
+    0, 1, 2, 8, 14, 20, 26, 32, 37, 69, 79, 111,
+    114, 146, 147, 211, 243, 244, 245, 247, 248, 280, 312, 344,
+    376, 408, 440, 472, 504, 536, 568, 576, 584, 592, 600, 608,
+    616, 624, 632, 634, 635, 636, 638, 670, 671, 672, 673, 679,
+    681, 685, 688, 692, 693, 705, 706, 708, 709, 711, 712, 716,
+    748, 780, 781, 783, 785, 786, 787, 819, 824, 825, 830, 835,
+    836, 838, 841, 873, 877, 878, 879, 881, 883, 915, 917, 949,
+    959, 960, 964, 966, 967, 969, 1003, 1037, 1039, 1071, 1072, 1073,
+    1074, 1075, 1076, 1108, 1142, 1145, 1146, 1178, 1179, 1181, 1182, 1184,
+    1185, 1186, 1234, 1284, 1285, 1286, 1302, 1303, 1304, 1320, 1321, 1322,
+    1338, 1339, 1340, 1356, 1357, 1358, 1374, 1375, 1376, 1392, 1393, 1394,
+    1410, 1411, 1412, 1428, 1429, 1430, 1434, 1466, 1469, 1501, 1502, 1503,
+    1504, 1505, 1506, 1507, 1508, 1509, 1543, 1577, 1611, 1645, 1679, 1713,
+    1747, 1781, 1815, 1849, 1883, 1917, 1951, 1985, 2019, 2053, 2087, 2121,
+    2155, 2189, 2223, 2257, 2291, 2325, 2359, 2393, 2427, 2461, 2495, 2529,
+    2563, 2565, 2566, 2568, 2572, 2584, 2616, 2617, 2618, 2619, 2623, 2624,
+    2625, 2626, 2628, 2660, 2692, 2697, 2698, 2699, 2701, 2733, 2734, 2735,
+    2738, 2748, 2780, 2781, 2782, 2784, 2785, 2786, 2818, 2819, 2820, 2852,
     2853, 2855, 2859, 2871, 2903, 2904, 2905, 2906, 2910, 2911, 2912, 2913,
     2915, 2947, 2979, 2984, 2985, 2986, 2988, 3020, 3021, 3022, 3025, 3035,
-    3067, 3068, 3069, 3070, 3072, 3073, 3074, 3076, 3108, 3109, 3110, 3111,
-    3117, 3119, 3123, 3126, 3130, 3131, 3143, 3144, 3146, 3147, 3149, 3150,
-    3154, 3186, 3218, 3219, 3221, 3223, 3224, 3225, 3257, 3262, 3263, 3268,
-    3273, 3274, 3276, 3279, 3311, 3315, 3316, 3317, 3319, 3321, 3353, 3355,
-    3387, 3397, 3398, 3399, 3400, 3406, 3412, 3418, 3424, 3430, 3435, 3437,
-    3441, 3453, 3485, 3486, 3487, 3488, 3492, 3493, 3494, 3495, 3497, 3529,
-    3561, 3566, 3567, 3568, 3570, 3602, 3603, 3604, 3607, 3617, 3649, 3650,
-    3651, 3653, 3654, 3655, 3687, 3688, 3689, 3721, 3722, 3754, 3764, 3796,
-    3799, 3831, 3832, 3896, 3928, 3929, 3930, 3932, 3933, 3965, 3997, 4029,
-    4061, 4093, 4125, 4157, 4189, 4221, 4253, 4261, 4269, 4277, 4285, 4293,
-    4301, 4309, 4317, 4319, 4323, 4325, 4326, 4328, 4362, 4396, 4398, 4430,
-    4431, 4432, 4433, 4434, 4435, 4467, 4501, 4504, 4505, 4537, 4553, 4554,
-    4555, 4571, 4572, 4573, 4589, 4590, 4591, 4607, 4608, 4609, 4625, 4626,
-    4627, 4643, 4644, 4645, 4661, 4662, 4663, 4679, 4680, 4681, 4685, 4717,
-    4720, 4752, 4753, 4754, 4755, 4756, 4757, 4758, 4759, 4760, 4761, 4763,
-    4764, 4766, 4767, 4768, 4816, 4866, 4867, 4868, 4902, 4936, 4970, 5004,
-    5038, 5072, 5106, 5140, 5174, 5208, 5242, 5276, 5310, 5344, 5378, 5412,
-    5446, 5480, 5514, 5548, 5582, 5616, 5650, 5684, 5718, 5752, 5786, 5820,
-    5854, 5888, 5922, 5924, 5928, 5940, 5972, 5973, 5974, 5975, 5979, 5980,
+    3067, 3068, 3069, 3070, 3071, 3077, 3083, 3089, 3095, 3101, 3106, 3138,
+    3148, 3180, 3183, 3215, 3216, 3280, 3312, 3313, 3314, 3316, 3317, 3349,
+    3381, 3413, 3445, 3477, 3509, 3541, 3573, 3605, 3637, 3645, 3653, 3661,
+    3669, 3677, 3685, 3693, 3701, 3703, 3704, 3705, 3707, 3739, 3740, 3741,
+    3742, 3748, 3750, 3754, 3757, 3761, 3762, 3774, 3775, 3777, 3778, 3780,
+    3781, 3785, 3817, 3849, 3850, 3852, 3854, 3855, 3856, 3888, 3893, 3894,
+    3899, 3904, 3905, 3907, 3910, 3942, 3946, 3947, 3948, 3950, 3952, 3984,
+    3986, 4018, 4028, 4029, 4033, 4035, 4036, 4038, 4072, 4106, 4108, 4140,
+    4141, 4142, 4143, 4144, 4145, 4177, 4211, 4214, 4215, 4247, 4248, 4250,
+    4251, 4253, 4254, 4255, 4303, 4353, 4354, 4355, 4371, 4372, 4373, 4389,
+    4390, 4391, 4407, 4408, 4409, 4425, 4426, 4427, 4443, 4444, 4445, 4461,
+    4462, 4463, 4479, 4480, 4481, 4497, 4498, 4499, 4503, 4535, 4538, 4570,
+    4571, 4572, 4573, 4574, 4575, 4576, 4577, 4578, 4612, 4646, 4680, 4714,
+    4748, 4782, 4816, 4850, 4884, 4918, 4952, 4986, 5020, 5054, 5088, 5122,
+    5156, 5190, 5224, 5258, 5292, 5326, 5360, 5394, 5428, 5462, 5496, 5530,
+    5564, 5598, 5632, 5634, 5635, 5637, 5641, 5653, 5685, 5686, 5687, 5688,
+    5692, 5693, 5694, 5695, 5697, 5729, 5761, 5766, 5767, 5768, 5770, 5802,
+    5803, 5804, 5807, 5817, 5849, 5850, 5851, 5853, 5854, 5855, 5887, 5888,
+    5889, 5921, 5922, 5924, 5928, 5940, 5972, 5973, 5974, 5975, 5979, 5980,
     5981, 5982, 5984, 6016, 6048, 6053, 6054, 6055, 6057, 6089, 6090, 6091,
     6094, 6104, 6136, 6137, 6138, 6139, 6141, 6151, 6161, 6167, 6177, 6187,
     6193, 6201, 6202, 6212, 6213, 6223, 6234, 6235, 6245, 6261, 6271, 6303,
@@ -105,45 +105,45 @@
     11427, 11443, 11459, 11475, 11491, 11493, 11509, 11511, 11527, 11529, 11545, 11547
   };
   localparam int unsigned FlopRunRegister[FlopRuns] = '{
-    0, 1, 2, 3, 4, 4, 5, 6, 7, 7, 7, 7,
-    7, 7, 7, 7, 7, 7, 7, 7, 7, 7, 7, 7,
-    7, 7, 7, 7, 7, 7, 7, 7, 7, 7, 7, 7,
-    7, 7, 7, 7, 7, 7, 7, 7, 7, 7, 7, 7,
-    8, 9, 10, 10, 10, 10, 10, 11, 12, 12, 12, 12,
+    0, 1, 2, 2, 2, 2, 2, 3, 4, 5, 6, 6,
+    6, 6, 6, 6, 6, 6, 6, 6, 6, 6, 6, 6,
+    6, 6, 6, 6, 6, 6, 6, 6, 6, 6, 6, 6,
+    6, 6, 6, 7, 8, 9, 9, 10, 11, 12, 12, 12,
     12, 12, 12, 12, 12, 12, 12, 12, 12, 12, 12, 12,
-    12, 12, 12, 12, 12, 12, 12, 12, 12, 13, 14, 15,
-    15, 15, 15, 15, 15, 16, 17, 18, 19, 19, 19, 19,
-    19, 19, 19, 19, 19, 19, 19, 19, 19, 19, 19, 19,
-    19, 19, 19, 19, 19, 19, 19, 19, 19, 19, 19, 19,
-    19, 20, 21, 22, 23, 24, 25, 26, 27, 28, 29, 30,
-    31, 32, 33, 34, 35, 36, 37, 38, 38, 38, 38, 38,
-    38, 38, 38, 38, 38, 38, 38, 38, 38, 38, 38, 38,
-    38, 38, 38, 38, 38, 38, 38, 39, 40, 41, 42, 43,
-    43, 43, 43, 43, 43, 44, 45, 46, 47, 48, 49, 50,
-    51, 52, 53, 54, 55, 56, 56, 56, 56, 56, 56, 56,
-    56, 56, 56, 56, 56, 56, 56, 56, 56, 56, 56, 56,
-    56, 56, 56, 56, 56, 56, 56, 56, 56, 56, 56, 56,
+    12, 12, 12, 12, 12, 12, 12, 12, 12, 12, 12, 12,
+    12, 12, 12, 12, 12, 12, 12, 12, 12, 12, 12, 12,
+    12, 13, 14, 15, 16, 17, 18, 19, 20, 21, 22, 23,
+    24, 25, 26, 27, 28, 29, 30, 31, 32, 33, 34, 35,
+    36, 37, 38, 39, 40, 41, 41, 41, 41, 41, 41, 41,
+    41, 41, 41, 41, 41, 41, 41, 41, 41, 41, 41, 41,
+    41, 41, 41, 41, 41, 42, 43, 44, 45, 46, 46, 46,
+    46, 46, 46, 47, 48, 49, 49, 49, 49, 49, 49, 49,
+    49, 49, 49, 49, 49, 49, 49, 49, 49, 49, 49, 49,
+    49, 49, 49, 49, 49, 49, 49, 49, 49, 49, 49, 49,
+    50, 51, 52, 52, 52, 52, 52, 52, 52, 52, 52, 52,
+    52, 52, 52, 52, 52, 52, 52, 52, 52, 52, 52, 52,
+    52, 52, 52, 53, 54, 55, 55, 55, 55, 55, 55, 56,
     57, 57, 57, 57, 57, 57, 57, 57, 57, 57, 57, 57,
     57, 57, 57, 57, 57, 57, 57, 57, 57, 57, 57, 57,
-    57, 58, 59, 60, 61, 62, 63, 63, 64, 65, 66, 66,
-    66, 66, 66, 66, 66, 66, 66, 66, 66, 66, 66, 66,
-    66, 66, 66, 66, 66, 66, 66, 66, 66, 66, 66, 66,
-    66, 66, 66, 66, 66, 66, 66, 66, 66, 66, 66, 66,
-    66, 66, 67, 68, 69, 69, 69, 69, 69, 70, 71, 71,
+    57, 58, 59, 60, 61, 61, 61, 61, 61, 62, 63, 64,
+    65, 65, 65, 65, 65, 65, 65, 65, 65, 65, 65, 65,
+    65, 65, 65, 65, 65, 65, 65, 65, 65, 65, 65, 65,
+    65, 65, 65, 65, 65, 66, 67, 68, 68, 69, 70, 71,
     71, 71, 71, 71, 71, 71, 71, 71, 71, 71, 71, 71,
-    71, 71, 71, 71, 71, 71, 71, 71, 71, 71, 71, 72,
-    73, 74, 74, 74, 74, 74, 74, 75, 76, 77, 78, 78,
-    78, 78, 78, 78, 78, 78, 78, 78, 78, 78, 78, 78,
-    78, 78, 78, 78, 78, 78, 78, 78, 78, 78, 78, 78,
-    78, 78, 78, 79, 80, 81, 82, 83, 84, 85, 86, 87,
-    88, 89, 90, 91, 92, 93, 94, 95, 96, 97, 97, 97,
-    97, 97, 97, 97, 97, 97, 97, 97, 97, 97, 97, 97,
-    97, 97, 97, 97, 97, 97, 97, 97, 97, 98, 99, 100,
-    101, 102, 102, 102, 102, 102, 102, 103, 104, 105, 106, 107,
-    108, 109, 110, 111, 112, 113, 114, 115, 115, 115, 115, 115,
-    115, 115, 115, 115, 115, 115, 115, 115, 115, 115, 115, 115,
-    115, 115, 115, 115, 115, 115, 115, 115, 115, 115, 115, 115,
-    115, 115, 116, 116, 116, 116, 116, 116, 116, 116, 116, 116,
+    71, 71, 71, 71, 71, 71, 71, 71, 71, 71, 71, 71,
+    71, 71, 71, 71, 71, 71, 71, 71, 71, 71, 71, 71,
+    71, 71, 71, 72, 73, 74, 75, 76, 77, 78, 79, 80,
+    81, 82, 83, 84, 85, 86, 87, 88, 89, 90, 91, 92,
+    93, 94, 95, 96, 97, 98, 99, 100, 100, 100, 100, 100,
+    100, 100, 100, 100, 100, 100, 100, 100, 100, 100, 100, 100,
+    100, 100, 100, 100, 100, 100, 100, 101, 102, 103, 104, 105,
+    105, 105, 105, 105, 105, 106, 107, 108, 108, 108, 108, 108,
+    108, 108, 108, 108, 108, 108, 108, 108, 108, 108, 108, 108,
+    108, 108, 108, 108, 108, 108, 108, 108, 108, 108, 108, 108,
+    108, 108, 109, 110, 111, 111, 111, 111, 111, 111, 111, 111,
+    111, 111, 111, 111, 111, 111, 111, 111, 111, 111, 111, 111,
+    111, 111, 111, 111, 111, 112, 113, 114, 114, 114, 114, 114,
+    114, 115, 116, 116, 116, 116, 116, 116, 116, 116, 116, 116,
     116, 116, 116, 116, 116, 116, 116, 116, 116, 116, 116, 116,
     116, 116, 116, 117, 118, 119, 120, 120, 120, 120, 120, 120,
     121, 122, 123, 124, 125, 126, 127, 128, 129, 130, 131, 131,
@@ -200,45 +200,45 @@
     331, 331, 331, 331, 332, 332, 332, 332, 332, 332, 332, 332
   };
   localparam int unsigned FlopRunFirst[FlopRuns] = '{
-    0, 0, 0, 0, 0, 2, 0, 0, 6, 0, 9, 210,
-    201, 214, 254, 130, 143, 144, 142, 204, 125, 121, 167, 222,
-    146, 147, 206, 200, 199, 255, 152, 149, 162, 157, 126, 208,
-    127, 89, 218, 151, 150, 7, 45, 47, 11, 13, 79, 287,
-    0, 0, 0, 6, 12, 18, 24, 0, 89, 136, 70, 38,
-    82, 87, 37, 33, 95, 94, 91, 92, 140, 172, 131, 130,
-    0, 96, 98, 86, 88, 83, 204, 1, 214, 0, 0, 0,
-    1, 2, 34, 35, 36, 0, 0, 0, 419, 384, 451, 547,
-    0, 483, 552, 551, 549, 548, 387, 515, 64, 96, 128, 160,
-    192, 224, 256, 288, 320, 328, 336, 344, 352, 360, 368, 376,
-    553, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0,
+    0, 0, 0, 6, 12, 18, 24, 0, 0, 0, 419, 384,
+    451, 547, 0, 483, 552, 551, 549, 548, 387, 515, 64, 96,
+    128, 160, 192, 224, 256, 288, 320, 328, 336, 344, 352, 360,
+    368, 376, 553, 0, 0, 0, 2, 0, 0, 6, 0, 9,
+    210, 201, 214, 254, 130, 143, 144, 142, 204, 125, 121, 167,
+    222, 146, 147, 206, 200, 199, 255, 152, 149, 162, 157, 126,
+    208, 127, 89, 218, 151, 150, 7, 45, 47, 11, 13, 79,
+    287, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0,
+    0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0,
+    0, 0, 0, 0, 0, 2, 0, 1, 20, 18, 19, 38,
+    36, 37, 56, 54, 55, 74, 72, 73, 92, 90, 91, 110,
+    108, 109, 128, 126, 127, 0, 0, 0, 0, 1, 2, 0,
+    5, 6, 4, 0, 0, 306, 340, 374, 408, 442, 476, 510,
+    544, 578, 612, 0, 646, 680, 714, 748, 782, 816, 850, 884,
+    918, 952, 34, 986, 1020, 68, 102, 136, 170, 204, 238, 272,
+    0, 0, 89, 136, 70, 38, 82, 87, 37, 33, 95, 94,
+    91, 92, 140, 172, 131, 130, 0, 96, 98, 86, 88, 83,
+    204, 1, 214, 0, 0, 0, 1, 2, 34, 35, 36, 0,
+    89, 136, 70, 38, 82, 87, 37, 33, 95, 94, 91, 92,
+    140, 172, 131, 130, 0, 96, 98, 86, 88, 83, 204, 1,
+    214, 0, 0, 0, 0, 6, 12, 18, 24, 0, 0, 0,
+    419, 384, 451, 547, 0, 483, 552, 551, 549, 548, 387, 515,
+    64, 96, 128, 160, 192, 224, 256, 288, 320, 328, 336, 344,
+    352, 360, 368, 376, 553, 0, 0, 0, 2, 0, 0, 6,
+    0, 9, 210, 201, 214, 254, 130, 143, 144, 142, 204, 125,
+    121, 167, 222, 146, 147, 206, 200, 199, 255, 152, 149, 162,
+    157, 126, 208, 127, 89, 218, 151, 150, 7, 45, 47, 11,
+    13, 79, 287, 0, 0, 0, 0, 0, 0, 0, 0, 0,
+    0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0,
     0, 0, 0, 0, 0, 0, 0, 2, 0, 1, 20, 18,
     19, 38, 36, 37, 56, 54, 55, 74, 72, 73, 92, 90,
     91, 110, 108, 109, 128, 126, 127, 0, 0, 0, 0, 1,
-    2, 0, 5, 6, 4, 0, 0, 0, 0, 0, 0, 0,
-    0, 0, 0, 0, 0, 306, 340, 374, 408, 442, 476, 510,
-    544, 578, 612, 0, 646, 680, 714, 748, 782, 816, 850, 884,
-    918, 952, 34, 986, 1020, 68, 102, 136, 170, 204, 238, 272,
-    89, 136, 70, 38, 82, 87, 37, 33, 95, 94, 91, 92,
-    140, 172, 131, 130, 0, 96, 98, 86, 88, 83, 204, 1,
-    214, 0, 0, 0, 0, 0, 0, 2, 0, 0, 6, 0,
-    9, 210, 201, 214, 254, 130, 143, 144, 142, 204, 125, 121,
-    167, 222, 146, 147, 206, 200, 199, 255, 152, 149, 162, 157,
-    126, 208, 127, 89, 218, 151, 150, 7, 45, 47, 11, 13,
-    79, 287, 0, 0, 0, 6, 12, 18, 24, 0, 89, 136,
-    70, 38, 82, 87, 37, 33, 95, 94, 91, 92, 140, 172,
-    131, 130, 0, 96, 98, 86, 88, 83, 204, 1, 214, 0,
-    0, 0, 1, 2, 34, 35, 36, 0, 0, 0, 419, 384,
-    451, 547, 0, 483, 552, 551, 549, 548, 387, 515, 64, 96,
-    128, 160, 192, 224, 256, 288, 320, 328, 336, 344, 352, 360,
-    368, 376, 553, 0, 0, 0, 0, 0, 0, 0, 0, 0,
-    0, 0, 0, 0, 0, 0, 0, 0, 0, 2, 0, 1,
-    20, 18, 19, 38, 36, 37, 56, 54, 55, 74, 72, 73,
-    92, 90, 91, 110, 108, 109, 128, 126, 127, 0, 0, 0,
-    0, 1, 2, 0, 5, 6, 4, 0, 0, 0, 0, 0,
-    0, 0, 0, 0, 0, 0, 0, 306, 340, 374, 408, 442,
+    2, 0, 5, 6, 4, 0, 0, 306, 340, 374, 408, 442,
     476, 510, 544, 578, 612, 0, 646, 680, 714, 748, 782, 816,
     850, 884, 918, 952, 34, 986, 1020, 68, 102, 136, 170, 204,
-    238, 272, 89, 136, 70, 38, 82, 87, 37, 33, 95, 94,
+    238, 272, 0, 0, 89, 136, 70, 38, 82, 87, 37, 33,
+    95, 94, 91, 92, 140, 172, 131, 130, 0, 96, 98, 86,
+    88, 83, 204, 1, 214, 0, 0, 0, 1, 2, 34, 35,
+    36, 0, 89, 136, 70, 38, 82, 87, 37, 33, 95, 94,
     91, 92, 140, 172, 131, 130, 0, 96, 98, 86, 88, 83,
     204, 1, 214, 0, 0, 0, 16, 6, 0, 42, 32, 26,
     0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 32,
@@ -314,221 +314,221 @@
   function automatic string flop_run_field(int unsigned run);
     case (run)
       0: return "after_serial_q";
-      1: return "discard_q";
-      2: return "div_done_q";
-      3: return "div_err_q";
-      4: return "residue";
-      5: return "value";
-      6: return "div_started_q";
-      7: return "ex_issued_q";
-      8: return "addr_flip";
-      9: return "addr_flip_bit";
-      10: return "imm_res";
-      11: return "op.alu_op";
-      12: return "op.branch_op";
-      13: return "op.cls";
-      14: return "op.compressed";
-      15: return "op.csr_addr";
-      16: return "op.csr_imm";
-      17: return "op.csr_op";
-      18: return "op.csr_write";
-      19: return "op.div_op";
-      20: return "op.exc";
-      21: return "op.exc_code";
-      22: return "op.imm";
-      23: return "op.insn";
-      24: return "op.load_unsigned";
-      25: return "op.mem_size";
-      26: return "op.mul_op";
-      27: return "op.opa_pc";
-      28: return "op.opb_imm";
-      29: return "op.pc";
-      30: return "op.rd";
-      31: return "op.rd_we";
-      32: return "op.rs1";
-      33: return "op.rs2";
-      34: return "op.serial";
-      35: return "op.shift_op";
-      36: return "op.sys_op";
-      37: return "op.tval";
-      38: return "op.unit";
-      39: return "op.use_rs1";
-      40: return "op.use_rs2";
-      41: return "pc_res";
-      42: return "rs1.residue";
-      43: return "rs1.value";
-      44: return "rs2.residue";
-      45: return "rs2.value";
-      46: return "tag";
-      47: return "valid";
-      48: return "flag_seen_q";
-      49: return "halted_q";
-      50: return "[0]";
-      51: return "[1]";
-      52: return "[2]";
-      53: return "[3]";
-      54: return "[4]";
-      55: return "inj_pend_q";
-      56: return "addr_low";
-      57: return "cls";
-      58: return "csr_addr";
-      59: return "csr_wdata";
-      60: return "csr_write";
-      61: return "dev_read";
-      62: return "exc";
-      63: return "exc_code";
-      64: return "is_load";
-      65: return "is_mul";
-      66: return "load_unsigned";
-      67: return "mem_size";
-      68: return "npc";
-      69: return "pc";
-      70: return "rd";
-      71: return "rd_we";
-      72: return "res_err";
-      73: return "result.residue";
-      74: return "result.value";
-      75: return "serial";
-      76: return "store";
-      77: return "sys_op";
-      78: return "tag";
-      79: return "tval";
-      80: return "valid";
-      81: return "retired_q";
-      82: return "rsp_count_q";
-      83: return "[0].ecc_err";
-      84: return "[0].err";
-      85: return "[0].rdata";
-      86: return "[1].ecc_err";
-      87: return "[1].err";
-      88: return "[1].rdata";
-      89: return "rsp_head_q";
-      90: return "state_sig_q";
-      91: return "tag_q";
-      92: return "mcause";
-      93: return "mcounteren";
-      94: return "mepc";
-      95: return "mie_meie";
-      96: return "minstret";
-      97: return "mscratch";
-      98: return "mstatus_mie";
-      99: return "mstatus_mpie";
-      100: return "mstatus_mpp";
-      101: return "mstatus_mprv";
-      102: return "mtval";
-      103: return "mtvec";
-      104: return "pmpaddr[0]";
-      105: return "pmpaddr[1]";
-      106: return "pmpaddr[2]";
-      107: return "pmpaddr[3]";
-      108: return "pmpaddr[4]";
-      109: return "pmpaddr[5]";
-      110: return "pmpaddr[6]";
-      111: return "pmpaddr[7]";
-      112: return "pmpcfg[0]";
-      113: return "pmpcfg[1]";
-      114: return "pmpcfg[2]";
-      115: return "pmpcfg[3]";
-      116: return "pmpcfg[4]";
-      117: return "pmpcfg[5]";
-      118: return "pmpcfg[6]";
-      119: return "pmpcfg[7]";
-      120: return "priv";
-      121: return "count_q";
-      122: return "digit_sum_q";
-      123: return "div_zero_q";
-      124: return "dividend_magnitude_res_q";
-      125: return "dividend_q";
-      126: return "divisor3_q";
-      127: return "divisor_magnitude_res_q";
-      128: return "divisor_q";
-      129: return "err_q";
-      130: return "operand_err_q";
-      131: return "overflow_q";
-      132: return "quotient_neg_q";
-      133: return "remainder_neg_q";
-      134: return "remainder_q";
-      135: return "result_q";
-      136: return "state_q";
-      137: return "want_remainder_q";
-      138: return "work_q";
-      139: return "[0].data";
-      140: return "[0].ecc";
-      141: return "[0].err";
-      142: return "[1].data";
-      143: return "[1].ecc";
-      144: return "[1].err";
-      145: return "[2].data";
-      146: return "[2].ecc";
-      147: return "[2].err";
-      148: return "[3].data";
-      149: return "[3].ecc";
-      150: return "[3].err";
-      151: return "[4].data";
-      152: return "[4].ecc";
-      153: return "[4].err";
-      154: return "[5].data";
-      155: return "[5].ecc";
-      156: return "[5].err";
-      157: return "[6].data";
-      158: return "[6].ecc";
-      159: return "[6].err";
-      160: return "[7].data";
-      161: return "[7].ecc";
-      162: return "[7].err";
-      163: return "count_q";
-      164: return "fetch_addr_q";
-      165: return "head_q";
-      166: return "pc_q";
-      167: return "[0].fault";
-      168: return "[0].live";
-      169: return "[0].skip_low";
-      170: return "[1].fault";
-      171: return "[1].live";
-      172: return "[1].skip_low";
-      173: return "running_q";
-      174: return "skip_q";
-      175: return "a_neg_q";
-      176: return "a_res_q";
-      177: return "b_neg_q";
-      178: return "b_res_q";
-      179: return "high_half_q";
-      180: return "operand_err_q";
-      181: return "partial_high_q";
-      182: return "partial_low_q";
-      183: return "product_neg_q";
-      184: return "valid_q";
-      185: return "[10]";
-      186: return "[11]";
-      187: return "[12]";
-      188: return "[13]";
-      189: return "[14]";
-      190: return "[15]";
-      191: return "[16]";
-      192: return "[17]";
-      193: return "[18]";
-      194: return "[19]";
-      195: return "[1]";
-      196: return "[20]";
-      197: return "[21]";
-      198: return "[22]";
-      199: return "[23]";
-      200: return "[24]";
-      201: return "[25]";
-      202: return "[26]";
-      203: return "[27]";
-      204: return "[28]";
-      205: return "[29]";
-      206: return "[2]";
-      207: return "[30]";
-      208: return "[31]";
-      209: return "[3]";
-      210: return "[4]";
-      211: return "[5]";
-      212: return "[6]";
-      213: return "[7]";
-      214: return "[8]";
-      215: return "[9]";
+      1: return "halted_q";
+      2: return "[0]";
+      3: return "[1]";
+      4: return "[2]";
+      5: return "[3]";
+      6: return "[4]";
+      7: return "inj_pend_q";
+      8: return "state_sig_q";
+      9: return "tag_q";
+      10: return "mcause";
+      11: return "mcounteren";
+      12: return "mepc";
+      13: return "mie_meie";
+      14: return "minstret";
+      15: return "mscratch";
+      16: return "mstatus_mie";
+      17: return "mstatus_mpie";
+      18: return "mstatus_mpp";
+      19: return "mstatus_mprv";
+      20: return "mtval";
+      21: return "mtvec";
+      22: return "pmpaddr[0]";
+      23: return "pmpaddr[1]";
+      24: return "pmpaddr[2]";
+      25: return "pmpaddr[3]";
+      26: return "pmpaddr[4]";
+      27: return "pmpaddr[5]";
+      28: return "pmpaddr[6]";
+      29: return "pmpaddr[7]";
+      30: return "pmpcfg[0]";
+      31: return "pmpcfg[1]";
+      32: return "pmpcfg[2]";
+      33: return "pmpcfg[3]";
+      34: return "pmpcfg[4]";
+      35: return "pmpcfg[5]";
+      36: return "pmpcfg[6]";
+      37: return "pmpcfg[7]";
+      38: return "priv";
+      39: return "div_done_q";
+      40: return "div_err_q";
+      41: return "residue";
+      42: return "value";
+      43: return "div_started_q";
+      44: return "ex_issued_q";
+      45: return "addr_flip";
+      46: return "addr_flip_bit";
+      47: return "imm_res";
+      48: return "op.alu_op";
+      49: return "op.branch_op";
+      50: return "op.cls";
+      51: return "op.compressed";
+      52: return "op.csr_addr";
+      53: return "op.csr_imm";
+      54: return "op.csr_op";
+      55: return "op.csr_write";
+      56: return "op.div_op";
+      57: return "op.exc";
+      58: return "op.exc_code";
+      59: return "op.imm";
+      60: return "op.insn";
+      61: return "op.load_unsigned";
+      62: return "op.mem_size";
+      63: return "op.mul_op";
+      64: return "op.opa_pc";
+      65: return "op.opb_imm";
+      66: return "op.pc";
+      67: return "op.rd";
+      68: return "op.rd_we";
+      69: return "op.rs1";
+      70: return "op.rs2";
+      71: return "op.serial";
+      72: return "op.shift_op";
+      73: return "op.sys_op";
+      74: return "op.tval";
+      75: return "op.unit";
+      76: return "op.use_rs1";
+      77: return "op.use_rs2";
+      78: return "pc_res";
+      79: return "rs1.residue";
+      80: return "rs1.value";
+      81: return "rs2.residue";
+      82: return "rs2.value";
+      83: return "tag";
+      84: return "valid";
+      85: return "count_q";
+      86: return "digit_sum_q";
+      87: return "div_zero_q";
+      88: return "dividend_magnitude_res_q";
+      89: return "dividend_q";
+      90: return "divisor3_q";
+      91: return "divisor_magnitude_res_q";
+      92: return "divisor_q";
+      93: return "err_q";
+      94: return "operand_err_q";
+      95: return "overflow_q";
+      96: return "quotient_neg_q";
+      97: return "remainder_neg_q";
+      98: return "remainder_q";
+      99: return "result_q";
+      100: return "state_q";
+      101: return "want_remainder_q";
+      102: return "work_q";
+      103: return "a_neg_q";
+      104: return "a_res_q";
+      105: return "b_neg_q";
+      106: return "b_res_q";
+      107: return "high_half_q";
+      108: return "operand_err_q";
+      109: return "partial_high_q";
+      110: return "partial_low_q";
+      111: return "product_neg_q";
+      112: return "valid_q";
+      113: return "[0].data";
+      114: return "[0].ecc";
+      115: return "[0].err";
+      116: return "[1].data";
+      117: return "[1].ecc";
+      118: return "[1].err";
+      119: return "[2].data";
+      120: return "[2].ecc";
+      121: return "[2].err";
+      122: return "[3].data";
+      123: return "[3].ecc";
+      124: return "[3].err";
+      125: return "[4].data";
+      126: return "[4].ecc";
+      127: return "[4].err";
+      128: return "[5].data";
+      129: return "[5].ecc";
+      130: return "[5].err";
+      131: return "[6].data";
+      132: return "[6].ecc";
+      133: return "[6].err";
+      134: return "[7].data";
+      135: return "[7].ecc";
+      136: return "[7].err";
+      137: return "count_q";
+      138: return "fetch_addr_q";
+      139: return "head_q";
+      140: return "pc_q";
+      141: return "[0].fault";
+      142: return "[0].live";
+      143: return "[0].skip_low";
+      144: return "[1].fault";
+      145: return "[1].live";
+      146: return "[1].skip_low";
+      147: return "running_q";
+      148: return "skip_q";
+      149: return "[10]";
+      150: return "[11]";
+      151: return "[12]";
+      152: return "[13]";
+      153: return "[14]";
+      154: return "[15]";
+      155: return "[16]";
+      156: return "[17]";
+      157: return "[18]";
+      158: return "[19]";
+      159: return "[1]";
+      160: return "[20]";
+      161: return "[21]";
+      162: return "[22]";
+      163: return "[23]";
+      164: return "[24]";
+      165: return "[25]";
+      166: return "[26]";
+      167: return "[27]";
+      168: return "[28]";
+      169: return "[29]";
+      170: return "[2]";
+      171: return "[30]";
+      172: return "[31]";
+      173: return "[3]";
+      174: return "[4]";
+      175: return "[5]";
+      176: return "[6]";
+      177: return "[7]";
+      178: return "[8]";
+      179: return "[9]";
+      180: return "discard_q";
+      181: return "flag_seen_q";
+      182: return "addr_low";
+      183: return "cls";
+      184: return "csr_addr";
+      185: return "csr_wdata";
+      186: return "csr_write";
+      187: return "dev_read";
+      188: return "exc";
+      189: return "exc_code";
+      190: return "is_load";
+      191: return "is_mul";
+      192: return "load_unsigned";
+      193: return "mem_size";
+      194: return "npc";
+      195: return "pc";
+      196: return "rd";
+      197: return "rd_we";
+      198: return "res_err";
+      199: return "result.residue";
+      200: return "result.value";
+      201: return "serial";
+      202: return "store";
+      203: return "sys_op";
+      204: return "tag";
+      205: return "tval";
+      206: return "valid";
+      207: return "retired_q";
+      208: return "rsp_count_q";
+      209: return "[0].ecc_err";
+      210: return "[0].err";
+      211: return "[0].rdata";
+      212: return "[1].ecc_err";
+      213: return "[1].err";
+      214: return "[1].rdata";
+      215: return "rsp_head_q";
       216: return "addr_low";
       217: return "cls";
       218: return "csr_addr";
@@ -556,221 +556,221 @@
       240: return "valid";
       241: return "wfi_q";
       242: return "after_serial_q";
-      243: return "discard_q";
-      244: return "div_done_q";
-      245: return "div_err_q";
-      246: return "residue";
-      247: return "value";
-      248: return "div_started_q";
-      249: return "ex_issued_q";
-      250: return "addr_flip";
-      251: return "addr_flip_bit";
-      252: return "imm_res";
-      253: return "op.alu_op";
-      254: return "op.branch_op";
-      255: return "op.cls";
-      256: return "op.compressed";
-      257: return "op.csr_addr";
-      258: return "op.csr_imm";
-      259: return "op.csr_op";
-      260: return "op.csr_write";
-      261: return "op.div_op";
-      262: return "op.exc";
-      263: return "op.exc_code";
-      264: return "op.imm";
-      265: return "op.insn";
-      266: return "op.load_unsigned";
-      267: return "op.mem_size";
-      268: return "op.mul_op";
-      269: return "op.opa_pc";
-      270: return "op.opb_imm";
-      271: return "op.pc";
-      272: return "op.rd";
-      273: return "op.rd_we";
-      274: return "op.rs1";
-      275: return "op.rs2";
-      276: return "op.serial";
-      277: return "op.shift_op";
-      278: return "op.sys_op";
-      279: return "op.tval";
-      280: return "op.unit";
-      281: return "op.use_rs1";
-      282: return "op.use_rs2";
-      283: return "pc_res";
-      284: return "rs1.residue";
-      285: return "rs1.value";
-      286: return "rs2.residue";
-      287: return "rs2.value";
-      288: return "tag";
-      289: return "valid";
-      290: return "flag_seen_q";
-      291: return "halted_q";
-      292: return "[0]";
-      293: return "[1]";
-      294: return "[2]";
-      295: return "[3]";
-      296: return "[4]";
-      297: return "inj_pend_q";
-      298: return "addr_low";
-      299: return "cls";
-      300: return "csr_addr";
-      301: return "csr_wdata";
-      302: return "csr_write";
-      303: return "dev_read";
-      304: return "exc";
-      305: return "exc_code";
-      306: return "is_load";
-      307: return "is_mul";
-      308: return "load_unsigned";
-      309: return "mem_size";
-      310: return "npc";
-      311: return "pc";
-      312: return "rd";
-      313: return "rd_we";
-      314: return "res_err";
-      315: return "result.residue";
-      316: return "result.value";
-      317: return "serial";
-      318: return "store";
-      319: return "sys_op";
-      320: return "tag";
-      321: return "tval";
-      322: return "valid";
-      323: return "retired_q";
-      324: return "rsp_count_q";
-      325: return "[0].ecc_err";
-      326: return "[0].err";
-      327: return "[0].rdata";
-      328: return "[1].ecc_err";
-      329: return "[1].err";
-      330: return "[1].rdata";
-      331: return "rsp_head_q";
-      332: return "state_sig_q";
-      333: return "tag_q";
-      334: return "mcause";
-      335: return "mcounteren";
-      336: return "mepc";
-      337: return "mie_meie";
-      338: return "minstret";
-      339: return "mscratch";
-      340: return "mstatus_mie";
-      341: return "mstatus_mpie";
-      342: return "mstatus_mpp";
-      343: return "mstatus_mprv";
-      344: return "mtval";
-      345: return "mtvec";
-      346: return "pmpaddr[0]";
-      347: return "pmpaddr[1]";
-      348: return "pmpaddr[2]";
-      349: return "pmpaddr[3]";
-      350: return "pmpaddr[4]";
-      351: return "pmpaddr[5]";
-      352: return "pmpaddr[6]";
-      353: return "pmpaddr[7]";
-      354: return "pmpcfg[0]";
-      355: return "pmpcfg[1]";
-      356: return "pmpcfg[2]";
-      357: return "pmpcfg[3]";
-      358: return "pmpcfg[4]";
-      359: return "pmpcfg[5]";
-      360: return "pmpcfg[6]";
-      361: return "pmpcfg[7]";
-      362: return "priv";
-      363: return "count_q";
-      364: return "digit_sum_q";
-      365: return "div_zero_q";
-      366: return "dividend_magnitude_res_q";
-      367: return "dividend_q";
-      368: return "divisor3_q";
-      369: return "divisor_magnitude_res_q";
-      370: return "divisor_q";
-      371: return "err_q";
-      372: return "operand_err_q";
-      373: return "overflow_q";
-      374: return "quotient_neg_q";
-      375: return "remainder_neg_q";
-      376: return "remainder_q";
-      377: return "result_q";
-      378: return "state_q";
-      379: return "want_remainder_q";
-      380: return "work_q";
-      381: return "[0].data";
-      382: return "[0].ecc";
-      383: return "[0].err";
-      384: return "[1].data";
-      385: return "[1].ecc";
-      386: return "[1].err";
-      387: return "[2].data";
-      388: return "[2].ecc";
-      389: return "[2].err";
-      390: return "[3].data";
-      391: return "[3].ecc";
-      392: return "[3].err";
-      393: return "[4].data";
-      394: return "[4].ecc";
-      395: return "[4].err";
-      396: return "[5].data";
-      397: return "[5].ecc";
-      398: return "[5].err";
-      399: return "[6].data";
-      400: return "[6].ecc";
-      401: return "[6].err";
-      402: return "[7].data";
-      403: return "[7].ecc";
-      404: return "[7].err";
-      405: return "count_q";
-      406: return "fetch_addr_q";
-      407: return "head_q";
-      408: return "pc_q";
-      409: return "[0].fault";
-      410: return "[0].live";
-      411: return "[0].skip_low";
-      412: return "[1].fault";
-      413: return "[1].live";
-      414: return "[1].skip_low";
-      415: return "running_q";
-      416: return "skip_q";
-      417: return "a_neg_q";
-      418: return "a_res_q";
-      419: return "b_neg_q";
-      420: return "b_res_q";
-      421: return "high_half_q";
-      422: return "operand_err_q";
-      423: return "partial_high_q";
-      424: return "partial_low_q";
-      425: return "product_neg_q";
-      426: return "valid_q";
-      427: return "[10]";
-      428: return "[11]";
-      429: return "[12]";
-      430: return "[13]";
-      431: return "[14]";
-      432: return "[15]";
-      433: return "[16]";
-      434: return "[17]";
-      435: return "[18]";
-      436: return "[19]";
-      437: return "[1]";
-      438: return "[20]";
-      439: return "[21]";
-      440: return "[22]";
-      441: return "[23]";
-      442: return "[24]";
-      443: return "[25]";
-      444: return "[26]";
-      445: return "[27]";
-      446: return "[28]";
-      447: return "[29]";
-      448: return "[2]";
-      449: return "[30]";
-      450: return "[31]";
-      451: return "[3]";
-      452: return "[4]";
-      453: return "[5]";
-      454: return "[6]";
-      455: return "[7]";
-      456: return "[8]";
-      457: return "[9]";
+      243: return "halted_q";
+      244: return "[0]";
+      245: return "[1]";
+      246: return "[2]";
+      247: return "[3]";
+      248: return "[4]";
+      249: return "inj_pend_q";
+      250: return "state_sig_q";
+      251: return "tag_q";
+      252: return "mcause";
+      253: return "mcounteren";
+      254: return "mepc";
+      255: return "mie_meie";
+      256: return "minstret";
+      257: return "mscratch";
+      258: return "mstatus_mie";
+      259: return "mstatus_mpie";
+      260: return "mstatus_mpp";
+      261: return "mstatus_mprv";
+      262: return "mtval";
+      263: return "mtvec";
+      264: return "pmpaddr[0]";
+      265: return "pmpaddr[1]";
+      266: return "pmpaddr[2]";
+      267: return "pmpaddr[3]";
+      268: return "pmpaddr[4]";
+      269: return "pmpaddr[5]";
+      270: return "pmpaddr[6]";
+      271: return "pmpaddr[7]";
+      272: return "pmpcfg[0]";
+      273: return "pmpcfg[1]";
+      274: return "pmpcfg[2]";
+      275: return "pmpcfg[3]";
+      276: return "pmpcfg[4]";
+      277: return "pmpcfg[5]";
+      278: return "pmpcfg[6]";
+      279: return "pmpcfg[7]";
+      280: return "priv";
+      281: return "div_done_q";
+      282: return "div_err_q";
+      283: return "residue";
+      284: return "value";
+      285: return "div_started_q";
+      286: return "ex_issued_q";
+      287: return "addr_flip";
+      288: return "addr_flip_bit";
+      289: return "imm_res";
+      290: return "op.alu_op";
+      291: return "op.branch_op";
+      292: return "op.cls";
+      293: return "op.compressed";
+      294: return "op.csr_addr";
+      295: return "op.csr_imm";
+      296: return "op.csr_op";
+      297: return "op.csr_write";
+      298: return "op.div_op";
+      299: return "op.exc";
+      300: return "op.exc_code";
+      301: return "op.imm";
+      302: return "op.insn";
+      303: return "op.load_unsigned";
+      304: return "op.mem_size";
+      305: return "op.mul_op";
+      306: return "op.opa_pc";
+      307: return "op.opb_imm";
+      308: return "op.pc";
+      309: return "op.rd";
+      310: return "op.rd_we";
+      311: return "op.rs1";
+      312: return "op.rs2";
+      313: return "op.serial";
+      314: return "op.shift_op";
+      315: return "op.sys_op";
+      316: return "op.tval";
+      317: return "op.unit";
+      318: return "op.use_rs1";
+      319: return "op.use_rs2";
+      320: return "pc_res";
+      321: return "rs1.residue";
+      322: return "rs1.value";
+      323: return "rs2.residue";
+      324: return "rs2.value";
+      325: return "tag";
+      326: return "valid";
+      327: return "count_q";
+      328: return "digit_sum_q";
+      329: return "div_zero_q";
+      330: return "dividend_magnitude_res_q";
+      331: return "dividend_q";
+      332: return "divisor3_q";
+      333: return "divisor_magnitude_res_q";
+      334: return "divisor_q";
+      335: return "err_q";
+      336: return "operand_err_q";
+      337: return "overflow_q";
+      338: return "quotient_neg_q";
+      339: return "remainder_neg_q";
+      340: return "remainder_q";
+      341: return "result_q";
+      342: return "state_q";
+      343: return "want_remainder_q";
+      344: return "work_q";
+      345: return "a_neg_q";
+      346: return "a_res_q";
+      347: return "b_neg_q";
+      348: return "b_res_q";
+      349: return "high_half_q";
+      350: return "operand_err_q";
+      351: return "partial_high_q";
+      352: return "partial_low_q";
+      353: return "product_neg_q";
+      354: return "valid_q";
+      355: return "[0].data";
+      356: return "[0].ecc";
+      357: return "[0].err";
+      358: return "[1].data";
+      359: return "[1].ecc";
+      360: return "[1].err";
+      361: return "[2].data";
+      362: return "[2].ecc";
+      363: return "[2].err";
+      364: return "[3].data";
+      365: return "[3].ecc";
+      366: return "[3].err";
+      367: return "[4].data";
+      368: return "[4].ecc";
+      369: return "[4].err";
+      370: return "[5].data";
+      371: return "[5].ecc";
+      372: return "[5].err";
+      373: return "[6].data";
+      374: return "[6].ecc";
+      375: return "[6].err";
+      376: return "[7].data";
+      377: return "[7].ecc";
+      378: return "[7].err";
+      379: return "count_q";
+      380: return "fetch_addr_q";
+      381: return "head_q";
+      382: return "pc_q";
+      383: return "[0].fault";
+      384: return "[0].live";
+      385: return "[0].skip_low";
+      386: return "[1].fault";
+      387: return "[1].live";
+      388: return "[1].skip_low";
+      389: return "running_q";
+      390: return "skip_q";
+      391: return "[10]";
+      392: return "[11]";
+      393: return "[12]";
+      394: return "[13]";
+      395: return "[14]";
+      396: return "[15]";
+      397: return "[16]";
+      398: return "[17]";
+      399: return "[18]";
+      400: return "[19]";
+      401: return "[1]";
+      402: return "[20]";
+      403: return "[21]";
+      404: return "[22]";
+      405: return "[23]";
+      406: return "[24]";
+      407: return "[25]";
+      408: return "[26]";
+      409: return "[27]";
+      410: return "[28]";
+      411: return "[29]";
+      412: return "[2]";
+      413: return "[30]";
+      414: return "[31]";
+      415: return "[3]";
+      416: return "[4]";
+      417: return "[5]";
+      418: return "[6]";
+      419: return "[7]";
+      420: return "[8]";
+      421: return "[9]";
+      422: return "discard_q";
+      423: return "flag_seen_q";
+      424: return "addr_low";
+      425: return "cls";
+      426: return "csr_addr";
+      427: return "csr_wdata";
+      428: return "csr_write";
+      429: return "dev_read";
+      430: return "exc";
+      431: return "exc_code";
+      432: return "is_load";
+      433: return "is_mul";
+      434: return "load_unsigned";
+      435: return "mem_size";
+      436: return "npc";
+      437: return "pc";
+      438: return "rd";
+      439: return "rd_we";
+      440: return "res_err";
+      441: return "result.residue";
+      442: return "result.value";
+      443: return "serial";
+      444: return "store";
+      445: return "sys_op";
+      446: return "tag";
+      447: return "tval";
+      448: return "valid";
+      449: return "retired_q";
+      450: return "rsp_count_q";
+      451: return "[0].ecc_err";
+      452: return "[0].err";
+      453: return "[0].rdata";
+      454: return "[1].ecc_err";
+      455: return "[1].err";
+      456: return "[1].rdata";
+      457: return "rsp_head_q";
       458: return "addr_low";
       459: return "cls";
       460: return "csr_addr";
@@ -1777,122 +1777,122 @@
 `ifndef DOR_BUILD_SMALL
     case (register)
       0: `FLOP_FLIP(dut.u_core_main.after_serial_q, "after_serial_q", 1)
-      1: `FLOP_FLIP(dut.u_core_main.discard_q, "discard_q", 2)
-      2: `FLOP_FLIP(dut.u_core_main.div_done_q, "div_done_q", 1)
-      3: `FLOP_FLIP(dut.u_core_main.div_err_q, "div_err_q", 1)
-      4: `FLOP_FLIP(dut.u_core_main.div_result_q, "div_result_q", 34)
-      5: `FLOP_FLIP(dut.u_core_main.div_started_q, "div_started_q", 1)
-      6: `FLOP_FLIP(dut.u_core_main.ex_issued_q, "ex_issued_q", 1)
-      7: `FLOP_FLIP(dut.u_core_main.ex_q, "ex_q", 288)
-      8: `FLOP_FLIP(dut.u_core_main.flag_seen_q, "flag_seen_q", 1)
-      9: `FLOP_FLIP(dut.u_core_main.halted_q, "halted_q", 1)
-      10: `FLOP_FLIP(dut.u_core_main.inj_bit_q, "inj_bit_q", 30)
-      11: `FLOP_FLIP(dut.u_core_main.inj_pend_q, "inj_pend_q", 5)
-      12: `FLOP_FLIP(dut.u_core_main.mem_q, "mem_q", 215)
-      13: `FLOP_FLIP(dut.u_core_main.retired_q, "retired_q", 1)
-      14: `FLOP_FLIP(dut.u_core_main.rsp_count_q, "rsp_count_q", 2)
-      15: `FLOP_FLIP(dut.u_core_main.rsp_fifo_q, "rsp_fifo_q", 68)
-      16: `FLOP_FLIP(dut.u_core_main.rsp_head_q, "rsp_head_q", 1)
-      17: `FLOP_FLIP(dut.u_core_main.state_sig_q, "state_sig_q", 32)
-      18: `FLOP_FLIP(dut.u_core_main.tag_q, "tag_q", 10)
-      19: `FLOP_FLIP(dut.u_core_main.u_csr.state_q, "u_csr.state_q", 555)
-      20: `FLOP_FLIP(dut.u_core_main.u_div.count_q, "u_div.count_q", 4)
-      21: `FLOP_FLIP(dut.u_core_main.u_div.digit_sum_q, "u_div.digit_sum_q", 2)
-      22: `FLOP_FLIP(dut.u_core_main.u_div.div_zero_q, "u_div.div_zero_q", 1)
-      23: `FLOP_FLIP(dut.u_core_main.u_div.dividend_magnitude_res_q, "u_div.dividend_magnitude_res_q", 2)
-      24: `FLOP_FLIP(dut.u_core_main.u_div.dividend_q, "u_div.dividend_q", 34)
-      25: `FLOP_FLIP(dut.u_core_main.u_div.divisor3_q, "u_div.divisor3_q", 34)
-      26: `FLOP_FLIP(dut.u_core_main.u_div.divisor_magnitude_res_q, "u_div.divisor_magnitude_res_q", 2)
-      27: `FLOP_FLIP(dut.u_core_main.u_div.divisor_q, "u_div.divisor_q", 32)
-      28: `FLOP_FLIP(dut.u_core_main.u_div.err_q, "u_div.err_q", 1)
-      29: `FLOP_FLIP(dut.u_core_main.u_div.operand_err_q, "u_div.operand_err_q", 1)
-      30: `FLOP_FLIP(dut.u_core_main.u_div.overflow_q, "u_div.overflow_q", 1)
-      31: `FLOP_FLIP(dut.u_core_main.u_div.quotient_neg_q, "u_div.quotient_neg_q", 1)
-      32: `FLOP_FLIP(dut.u_core_main.u_div.remainder_neg_q, "u_div.remainder_neg_q", 1)
-      33: `FLOP_FLIP(dut.u_core_main.u_div.remainder_q, "u_div.remainder_q", 32)
-      34: `FLOP_FLIP(dut.u_core_main.u_div.result_q, "u_div.result_q", 34)
-      35: `FLOP_FLIP_ENUM(dut.u_core_main.u_div.state_q, "u_div.state_q", 3)
-      36: `FLOP_FLIP(dut.u_core_main.u_div.want_remainder_q, "u_div.want_remainder_q", 1)
-      37: `FLOP_FLIP(dut.u_core_main.u_div.work_q, "u_div.work_q", 32)
-      38: `FLOP_FLIP(dut.u_core_main.u_fetch.buf_q, "u_fetch.buf_q", 144)
-      39: `FLOP_FLIP(dut.u_core_main.u_fetch.count_q, "u_fetch.count_q", 4)
-      40: `FLOP_FLIP(dut.u_core_main.u_fetch.fetch_addr_q, "u_fetch.fetch_addr_q", 32)
-      41: `FLOP_FLIP(dut.u_core_main.u_fetch.head_q, "u_fetch.head_q", 3)
-      42: `FLOP_FLIP(dut.u_core_main.u_fetch.pc_q, "u_fetch.pc_q", 32)
-      43: `FLOP_FLIP(dut.u_core_main.u_fetch.pend_q, "u_fetch.pend_q", 8)
-      44: `FLOP_FLIP(dut.u_core_main.u_fetch.running_q, "u_fetch.running_q", 1)
-      45: `FLOP_FLIP(dut.u_core_main.u_fetch.skip_q, "u_fetch.skip_q", 1)
-      46: `FLOP_FLIP(dut.u_core_main.u_mul.a_neg_q, "u_mul.a_neg_q", 1)
-      47: `FLOP_FLIP(dut.u_core_main.u_mul.a_res_q, "u_mul.a_res_q", 2)
-      48: `FLOP_FLIP(dut.u_core_main.u_mul.b_neg_q, "u_mul.b_neg_q", 1)
-      49: `FLOP_FLIP(dut.u_core_main.u_mul.b_res_q, "u_mul.b_res_q", 2)
-      50: `FLOP_FLIP(dut.u_core_main.u_mul.high_half_q, "u_mul.high_half_q", 1)
-      51: `FLOP_FLIP(dut.u_core_main.u_mul.operand_err_q, "u_mul.operand_err_q", 1)
-      52: `FLOP_FLIP(dut.u_core_main.u_mul.partial_high_q, "u_mul.partial_high_q", 48)
-      53: `FLOP_FLIP(dut.u_core_main.u_mul.partial_low_q, "u_mul.partial_low_q", 50)
-      54: `FLOP_FLIP(dut.u_core_main.u_mul.product_neg_q, "u_mul.product_neg_q", 1)
-      55: `FLOP_FLIP(dut.u_core_main.u_mul.valid_q, "u_mul.valid_q", 1)
-      56: `FLOP_FLIP(dut.u_core_main.u_regfile.regs_q, "u_regfile.regs_q", 1054)
-      57: `FLOP_FLIP(dut.u_core_main.wb_q, "wb_q", 215)
+      1: `FLOP_FLIP(dut.u_core_main.halted_q, "halted_q", 1)
+      2: `FLOP_FLIP(dut.u_core_main.inj_bit_q, "inj_bit_q", 30)
+      3: `FLOP_FLIP(dut.u_core_main.inj_pend_q, "inj_pend_q", 5)
+      4: `FLOP_FLIP(dut.u_core_main.state_sig_q, "state_sig_q", 32)
+      5: `FLOP_FLIP(dut.u_core_main.tag_q, "tag_q", 10)
+      6: `FLOP_FLIP(dut.u_core_main.u_csr.state_q, "u_csr.state_q", 555)
+      7: `FLOP_FLIP(dut.u_core_main.u_ex.div_done_q, "u_ex.div_done_q", 1)
+      8: `FLOP_FLIP(dut.u_core_main.u_ex.div_err_q, "u_ex.div_err_q", 1)
+      9: `FLOP_FLIP(dut.u_core_main.u_ex.div_result_q, "u_ex.div_result_q", 34)
+      10: `FLOP_FLIP(dut.u_core_main.u_ex.div_started_q, "u_ex.div_started_q", 1)
+      11: `FLOP_FLIP(dut.u_core_main.u_ex.ex_issued_q, "u_ex.ex_issued_q", 1)
+      12: `FLOP_FLIP(dut.u_core_main.u_ex.ex_q, "u_ex.ex_q", 288)
+      13: `FLOP_FLIP(dut.u_core_main.u_ex.u_div.count_q, "u_ex.u_div.count_q", 4)
+      14: `FLOP_FLIP(dut.u_core_main.u_ex.u_div.digit_sum_q, "u_ex.u_div.digit_sum_q", 2)
+      15: `FLOP_FLIP(dut.u_core_main.u_ex.u_div.div_zero_q, "u_ex.u_div.div_zero_q", 1)
+      16: `FLOP_FLIP(dut.u_core_main.u_ex.u_div.dividend_magnitude_res_q, "u_ex.u_div.dividend_magnitude_res_q", 2)
+      17: `FLOP_FLIP(dut.u_core_main.u_ex.u_div.dividend_q, "u_ex.u_div.dividend_q", 34)
+      18: `FLOP_FLIP(dut.u_core_main.u_ex.u_div.divisor3_q, "u_ex.u_div.divisor3_q", 34)
+      19: `FLOP_FLIP(dut.u_core_main.u_ex.u_div.divisor_magnitude_res_q, "u_ex.u_div.divisor_magnitude_res_q", 2)
+      20: `FLOP_FLIP(dut.u_core_main.u_ex.u_div.divisor_q, "u_ex.u_div.divisor_q", 32)
+      21: `FLOP_FLIP(dut.u_core_main.u_ex.u_div.err_q, "u_ex.u_div.err_q", 1)
+      22: `FLOP_FLIP(dut.u_core_main.u_ex.u_div.operand_err_q, "u_ex.u_div.operand_err_q", 1)
+      23: `FLOP_FLIP(dut.u_core_main.u_ex.u_div.overflow_q, "u_ex.u_div.overflow_q", 1)
+      24: `FLOP_FLIP(dut.u_core_main.u_ex.u_div.quotient_neg_q, "u_ex.u_div.quotient_neg_q", 1)
+      25: `FLOP_FLIP(dut.u_core_main.u_ex.u_div.remainder_neg_q, "u_ex.u_div.remainder_neg_q", 1)
+      26: `FLOP_FLIP(dut.u_core_main.u_ex.u_div.remainder_q, "u_ex.u_div.remainder_q", 32)
+      27: `FLOP_FLIP(dut.u_core_main.u_ex.u_div.result_q, "u_ex.u_div.result_q", 34)
+      28: `FLOP_FLIP_ENUM(dut.u_core_main.u_ex.u_div.state_q, "u_ex.u_div.state_q", 3)
+      29: `FLOP_FLIP(dut.u_core_main.u_ex.u_div.want_remainder_q, "u_ex.u_div.want_remainder_q", 1)
+      30: `FLOP_FLIP(dut.u_core_main.u_ex.u_div.work_q, "u_ex.u_div.work_q", 32)
+      31: `FLOP_FLIP(dut.u_core_main.u_ex.u_mul.a_neg_q, "u_ex.u_mul.a_neg_q", 1)
+      32: `FLOP_FLIP(dut.u_core_main.u_ex.u_mul.a_res_q, "u_ex.u_mul.a_res_q", 2)
+      33: `FLOP_FLIP(dut.u_core_main.u_ex.u_mul.b_neg_q, "u_ex.u_mul.b_neg_q", 1)
+      34: `FLOP_FLIP(dut.u_core_main.u_ex.u_mul.b_res_q, "u_ex.u_mul.b_res_q", 2)
+      35: `FLOP_FLIP(dut.u_core_main.u_ex.u_mul.high_half_q, "u_ex.u_mul.high_half_q", 1)
+      36: `FLOP_FLIP(dut.u_core_main.u_ex.u_mul.operand_err_q, "u_ex.u_mul.operand_err_q", 1)
+      37: `FLOP_FLIP(dut.u_core_main.u_ex.u_mul.partial_high_q, "u_ex.u_mul.partial_high_q", 48)
+      38: `FLOP_FLIP(dut.u_core_main.u_ex.u_mul.partial_low_q, "u_ex.u_mul.partial_low_q", 50)
+      39: `FLOP_FLIP(dut.u_core_main.u_ex.u_mul.product_neg_q, "u_ex.u_mul.product_neg_q", 1)
+      40: `FLOP_FLIP(dut.u_core_main.u_ex.u_mul.valid_q, "u_ex.u_mul.valid_q", 1)
+      41: `FLOP_FLIP(dut.u_core_main.u_fetch.buf_q, "u_fetch.buf_q", 144)
+      42: `FLOP_FLIP(dut.u_core_main.u_fetch.count_q, "u_fetch.count_q", 4)
+      43: `FLOP_FLIP(dut.u_core_main.u_fetch.fetch_addr_q, "u_fetch.fetch_addr_q", 32)
+      44: `FLOP_FLIP(dut.u_core_main.u_fetch.head_q, "u_fetch.head_q", 3)
+      45: `FLOP_FLIP(dut.u_core_main.u_fetch.pc_q, "u_fetch.pc_q", 32)
+      46: `FLOP_FLIP(dut.u_core_main.u_fetch.pend_q, "u_fetch.pend_q", 8)
+      47: `FLOP_FLIP(dut.u_core_main.u_fetch.running_q, "u_fetch.running_q", 1)
+      48: `FLOP_FLIP(dut.u_core_main.u_fetch.skip_q, "u_fetch.skip_q", 1)
+      49: `FLOP_FLIP(dut.u_core_main.u_regfile.regs_q, "u_regfile.regs_q", 1054)
+      50: `FLOP_FLIP(dut.u_core_main.u_wb.discard_q, "u_wb.discard_q", 2)
+      51: `FLOP_FLIP(dut.u_core_main.u_wb.flag_seen_q, "u_wb.flag_seen_q", 1)
+      52: `FLOP_FLIP(dut.u_core_main.u_wb.mem_q, "u_wb.mem_q", 215)
+      53: `FLOP_FLIP(dut.u_core_main.u_wb.retired_q, "u_wb.retired_q", 1)
+      54: `FLOP_FLIP(dut.u_core_main.u_wb.rsp_count_q, "u_wb.rsp_count_q", 2)
+      55: `FLOP_FLIP(dut.u_core_main.u_wb.rsp_fifo_q, "u_wb.rsp_fifo_q", 68)
+      56: `FLOP_FLIP(dut.u_core_main.u_wb.rsp_head_q, "u_wb.rsp_head_q", 1)
+      57: `FLOP_FLIP(dut.u_core_main.u_wb.wb_q, "u_wb.wb_q", 215)
       58: `FLOP_FLIP(dut.u_core_main.wfi_q, "wfi_q", 1)
       59: `FLOP_FLIP(dut.gen_checker.u_core_checker.after_serial_q, "after_serial_q", 1)
-      60: `FLOP_FLIP(dut.gen_checker.u_core_checker.discard_q, "discard_q", 2)
-      61: `FLOP_FLIP(dut.gen_checker.u_core_checker.div_done_q, "div_done_q", 1)
-      62: `FLOP_FLIP(dut.gen_checker.u_core_checker.div_err_q, "div_err_q", 1)
-      63: `FLOP_FLIP(dut.gen_checker.u_core_checker.div_result_q, "div_result_q", 34)
-      64: `FLOP_FLIP(dut.gen_checker.u_core_checker.div_started_q, "div_started_q", 1)
-      65: `FLOP_FLIP(dut.gen_checker.u_core_checker.ex_issued_q, "ex_issued_q", 1)
-      66: `FLOP_FLIP(dut.gen_checker.u_core_checker.ex_q, "ex_q", 288)
-      67: `FLOP_FLIP(dut.gen_checker.u_core_checker.flag_seen_q, "flag_seen_q", 1)
-      68: `FLOP_FLIP(dut.gen_checker.u_core_checker.halted_q, "halted_q", 1)
-      69: `FLOP_FLIP(dut.gen_checker.u_core_checker.inj_bit_q, "inj_bit_q", 30)
-      70: `FLOP_FLIP(dut.gen_checker.u_core_checker.inj_pend_q, "inj_pend_q", 5)
-      71: `FLOP_FLIP(dut.gen_checker.u_core_checker.mem_q, "mem_q", 215)
-      72: `FLOP_FLIP(dut.gen_checker.u_core_checker.retired_q, "retired_q", 1)
-      73: `FLOP_FLIP(dut.gen_checker.u_core_checker.rsp_count_q, "rsp_count_q", 2)
-      74: `FLOP_FLIP(dut.gen_checker.u_core_checker.rsp_fifo_q, "rsp_fifo_q", 68)
-      75: `FLOP_FLIP(dut.gen_checker.u_core_checker.rsp_head_q, "rsp_head_q", 1)
-      76: `FLOP_FLIP(dut.gen_checker.u_core_checker.state_sig_q, "state_sig_q", 32)
-      77: `FLOP_FLIP(dut.gen_checker.u_core_checker.tag_q, "tag_q", 10)
-      78: `FLOP_FLIP(dut.gen_checker.u_core_checker.u_csr.state_q, "u_csr.state_q", 555)
-      79: `FLOP_FLIP(dut.gen_checker.u_core_checker.u_div.count_q, "u_div.count_q", 4)
-      80: `FLOP_FLIP(dut.gen_checker.u_core_checker.u_div.digit_sum_q, "u_div.digit_sum_q", 2)
-      81: `FLOP_FLIP(dut.gen_checker.u_core_checker.u_div.div_zero_q, "u_div.div_zero_q", 1)
-      82: `FLOP_FLIP(dut.gen_checker.u_core_checker.u_div.dividend_magnitude_res_q, "u_div.dividend_magnitude_res_q", 2)
-      83: `FLOP_FLIP(dut.gen_checker.u_core_checker.u_div.dividend_q, "u_div.dividend_q", 34)
-      84: `FLOP_FLIP(dut.gen_checker.u_core_checker.u_div.divisor3_q, "u_div.divisor3_q", 34)
-      85: `FLOP_FLIP(dut.gen_checker.u_core_checker.u_div.divisor_magnitude_res_q, "u_div.divisor_magnitude_res_q", 2)
-      86: `FLOP_FLIP(dut.gen_checker.u_core_checker.u_div.divisor_q, "u_div.divisor_q", 32)
-      87: `FLOP_FLIP(dut.gen_checker.u_core_checker.u_div.err_q, "u_div.err_q", 1)
-      88: `FLOP_FLIP(dut.gen_checker.u_core_checker.u_div.operand_err_q, "u_div.operand_err_q", 1)
-      89: `FLOP_FLIP(dut.gen_checker.u_core_checker.u_div.overflow_q, "u_div.overflow_q", 1)
-      90: `FLOP_FLIP(dut.gen_checker.u_core_checker.u_div.quotient_neg_q, "u_div.quotient_neg_q", 1)
-      91: `FLOP_FLIP(dut.gen_checker.u_core_checker.u_div.remainder_neg_q, "u_div.remainder_neg_q", 1)
-      92: `FLOP_FLIP(dut.gen_checker.u_core_checker.u_div.remainder_q, "u_div.remainder_q", 32)
-      93: `FLOP_FLIP(dut.gen_checker.u_core_checker.u_div.result_q, "u_div.result_q", 34)
-      94: `FLOP_FLIP_ENUM(dut.gen_checker.u_core_checker.u_div.state_q, "u_div.state_q", 3)
-      95: `FLOP_FLIP(dut.gen_checker.u_core_checker.u_div.want_remainder_q, "u_div.want_remainder_q", 1)
-      96: `FLOP_FLIP(dut.gen_checker.u_core_checker.u_div.work_q, "u_div.work_q", 32)
-      97: `FLOP_FLIP(dut.gen_checker.u_core_checker.u_fetch.buf_q, "u_fetch.buf_q", 144)
-      98: `FLOP_FLIP(dut.gen_checker.u_core_checker.u_fetch.count_q, "u_fetch.count_q", 4)
-      99: `FLOP_FLIP(dut.gen_checker.u_core_checker.u_fetch.fetch_addr_q, "u_fetch.fetch_addr_q", 32)
-      100: `FLOP_FLIP(dut.gen_checker.u_core_checker.u_fetch.head_q, "u_fetch.head_q", 3)
-      101: `FLOP_FLIP(dut.gen_checker.u_core_checker.u_fetch.pc_q, "u_fetch.pc_q", 32)
-      102: `FLOP_FLIP(dut.gen_checker.u_core_checker.u_fetch.pend_q, "u_fetch.pend_q", 8)
-      103: `FLOP_FLIP(dut.gen_checker.u_core_checker.u_fetch.running_q, "u_fetch.running_q", 1)
-      104: `FLOP_FLIP(dut.gen_checker.u_core_checker.u_fetch.skip_q, "u_fetch.skip_q", 1)
-      105: `FLOP_FLIP(dut.gen_checker.u_core_checker.u_mul.a_neg_q, "u_mul.a_neg_q", 1)
-      106: `FLOP_FLIP(dut.gen_checker.u_core_checker.u_mul.a_res_q, "u_mul.a_res_q", 2)
-      107: `FLOP_FLIP(dut.gen_checker.u_core_checker.u_mul.b_neg_q, "u_mul.b_neg_q", 1)
-      108: `FLOP_FLIP(dut.gen_checker.u_core_checker.u_mul.b_res_q, "u_mul.b_res_q", 2)
-      109: `FLOP_FLIP(dut.gen_checker.u_core_checker.u_mul.high_half_q, "u_mul.high_half_q", 1)
-      110: `FLOP_FLIP(dut.gen_checker.u_core_checker.u_mul.operand_err_q, "u_mul.operand_err_q", 1)
-      111: `FLOP_FLIP(dut.gen_checker.u_core_checker.u_mul.partial_high_q, "u_mul.partial_high_q", 48)
-      112: `FLOP_FLIP(dut.gen_checker.u_core_checker.u_mul.partial_low_q, "u_mul.partial_low_q", 50)
-      113: `FLOP_FLIP(dut.gen_checker.u_core_checker.u_mul.product_neg_q, "u_mul.product_neg_q", 1)
-      114: `FLOP_FLIP(dut.gen_checker.u_core_checker.u_mul.valid_q, "u_mul.valid_q", 1)
-      115: `FLOP_FLIP(dut.gen_checker.u_core_checker.u_regfile.regs_q, "u_regfile.regs_q", 1054)
-      116: `FLOP_FLIP(dut.gen_checker.u_core_checker.wb_q, "wb_q", 215)
+      60: `FLOP_FLIP(dut.gen_checker.u_core_checker.halted_q, "halted_q", 1)
+      61: `FLOP_FLIP(dut.gen_checker.u_core_checker.inj_bit_q, "inj_bit_q", 30)
+      62: `FLOP_FLIP(dut.gen_checker.u_core_checker.inj_pend_q, "inj_pend_q", 5)
+      63: `FLOP_FLIP(dut.gen_checker.u_core_checker.state_sig_q, "state_sig_q", 32)
+      64: `FLOP_FLIP(dut.gen_checker.u_core_checker.tag_q, "tag_q", 10)
+      65: `FLOP_FLIP(dut.gen_checker.u_core_checker.u_csr.state_q, "u_csr.state_q", 555)
+      66: `FLOP_FLIP(dut.gen_checker.u_core_checker.u_ex.div_done_q, "u_ex.div_done_q", 1)
+      67: `FLOP_FLIP(dut.gen_checker.u_core_checker.u_ex.div_err_q, "u_ex.div_err_q", 1)
+      68: `FLOP_FLIP(dut.gen_checker.u_core_checker.u_ex.div_result_q, "u_ex.div_result_q", 34)
+      69: `FLOP_FLIP(dut.gen_checker.u_core_checker.u_ex.div_started_q, "u_ex.div_started_q", 1)
+      70: `FLOP_FLIP(dut.gen_checker.u_core_checker.u_ex.ex_issued_q, "u_ex.ex_issued_q", 1)
+      71: `FLOP_FLIP(dut.gen_checker.u_core_checker.u_ex.ex_q, "u_ex.ex_q", 288)
+      72: `FLOP_FLIP(dut.gen_checker.u_core_checker.u_ex.u_div.count_q, "u_ex.u_div.count_q", 4)
+      73: `FLOP_FLIP(dut.gen_checker.u_core_checker.u_ex.u_div.digit_sum_q, "u_ex.u_div.digit_sum_q", 2)
+      74: `FLOP_FLIP(dut.gen_checker.u_core_checker.u_ex.u_div.div_zero_q, "u_ex.u_div.div_zero_q", 1)
+      75: `FLOP_FLIP(dut.gen_checker.u_core_checker.u_ex.u_div.dividend_magnitude_res_q, "u_ex.u_div.dividend_magnitude_res_q", 2)
+      76: `FLOP_FLIP(dut.gen_checker.u_core_checker.u_ex.u_div.dividend_q, "u_ex.u_div.dividend_q", 34)
+      77: `FLOP_FLIP(dut.gen_checker.u_core_checker.u_ex.u_div.divisor3_q, "u_ex.u_div.divisor3_q", 34)
+      78: `FLOP_FLIP(dut.gen_checker.u_core_checker.u_ex.u_div.divisor_magnitude_res_q, "u_ex.u_div.divisor_magnitude_res_q", 2)
+      79: `FLOP_FLIP(dut.gen_checker.u_core_checker.u_ex.u_div.divisor_q, "u_ex.u_div.divisor_q", 32)
+      80: `FLOP_FLIP(dut.gen_checker.u_core_checker.u_ex.u_div.err_q, "u_ex.u_div.err_q", 1)
+      81: `FLOP_FLIP(dut.gen_checker.u_core_checker.u_ex.u_div.operand_err_q, "u_ex.u_div.operand_err_q", 1)
+      82: `FLOP_FLIP(dut.gen_checker.u_core_checker.u_ex.u_div.overflow_q, "u_ex.u_div.overflow_q", 1)
+      83: `FLOP_FLIP(dut.gen_checker.u_core_checker.u_ex.u_div.quotient_neg_q, "u_ex.u_div.quotient_neg_q", 1)
+      84: `FLOP_FLIP(dut.gen_checker.u_core_checker.u_ex.u_div.remainder_neg_q, "u_ex.u_div.remainder_neg_q", 1)
+      85: `FLOP_FLIP(dut.gen_checker.u_core_checker.u_ex.u_div.remainder_q, "u_ex.u_div.remainder_q", 32)
+      86: `FLOP_FLIP(dut.gen_checker.u_core_checker.u_ex.u_div.result_q, "u_ex.u_div.result_q", 34)
+      87: `FLOP_FLIP_ENUM(dut.gen_checker.u_core_checker.u_ex.u_div.state_q, "u_ex.u_div.state_q", 3)
+      88: `FLOP_FLIP(dut.gen_checker.u_core_checker.u_ex.u_div.want_remainder_q, "u_ex.u_div.want_remainder_q", 1)
+      89: `FLOP_FLIP(dut.gen_checker.u_core_checker.u_ex.u_div.work_q, "u_ex.u_div.work_q", 32)
+      90: `FLOP_FLIP(dut.gen_checker.u_core_checker.u_ex.u_mul.a_neg_q, "u_ex.u_mul.a_neg_q", 1)
+      91: `FLOP_FLIP(dut.gen_checker.u_core_checker.u_ex.u_mul.a_res_q, "u_ex.u_mul.a_res_q", 2)
+      92: `FLOP_FLIP(dut.gen_checker.u_core_checker.u_ex.u_mul.b_neg_q, "u_ex.u_mul.b_neg_q", 1)
+      93: `FLOP_FLIP(dut.gen_checker.u_core_checker.u_ex.u_mul.b_res_q, "u_ex.u_mul.b_res_q", 2)
+      94: `FLOP_FLIP(dut.gen_checker.u_core_checker.u_ex.u_mul.high_half_q, "u_ex.u_mul.high_half_q", 1)
+      95: `FLOP_FLIP(dut.gen_checker.u_core_checker.u_ex.u_mul.operand_err_q, "u_ex.u_mul.operand_err_q", 1)
+      96: `FLOP_FLIP(dut.gen_checker.u_core_checker.u_ex.u_mul.partial_high_q, "u_ex.u_mul.partial_high_q", 48)
+      97: `FLOP_FLIP(dut.gen_checker.u_core_checker.u_ex.u_mul.partial_low_q, "u_ex.u_mul.partial_low_q", 50)
+      98: `FLOP_FLIP(dut.gen_checker.u_core_checker.u_ex.u_mul.product_neg_q, "u_ex.u_mul.product_neg_q", 1)
+      99: `FLOP_FLIP(dut.gen_checker.u_core_checker.u_ex.u_mul.valid_q, "u_ex.u_mul.valid_q", 1)
+      100: `FLOP_FLIP(dut.gen_checker.u_core_checker.u_fetch.buf_q, "u_fetch.buf_q", 144)
+      101: `FLOP_FLIP(dut.gen_checker.u_core_checker.u_fetch.count_q, "u_fetch.count_q", 4)
+      102: `FLOP_FLIP(dut.gen_checker.u_core_checker.u_fetch.fetch_addr_q, "u_fetch.fetch_addr_q", 32)
+      103: `FLOP_FLIP(dut.gen_checker.u_core_checker.u_fetch.head_q, "u_fetch.head_q", 3)
+      104: `FLOP_FLIP(dut.gen_checker.u_core_checker.u_fetch.pc_q, "u_fetch.pc_q", 32)
+      105: `FLOP_FLIP(dut.gen_checker.u_core_checker.u_fetch.pend_q, "u_fetch.pend_q", 8)
+      106: `FLOP_FLIP(dut.gen_checker.u_core_checker.u_fetch.running_q, "u_fetch.running_q", 1)
+      107: `FLOP_FLIP(dut.gen_checker.u_core_checker.u_fetch.skip_q, "u_fetch.skip_q", 1)
+      108: `FLOP_FLIP(dut.gen_checker.u_core_checker.u_regfile.regs_q, "u_regfile.regs_q", 1054)
+      109: `FLOP_FLIP(dut.gen_checker.u_core_checker.u_wb.discard_q, "u_wb.discard_q", 2)
+      110: `FLOP_FLIP(dut.gen_checker.u_core_checker.u_wb.flag_seen_q, "u_wb.flag_seen_q", 1)
+      111: `FLOP_FLIP(dut.gen_checker.u_core_checker.u_wb.mem_q, "u_wb.mem_q", 215)
+      112: `FLOP_FLIP(dut.gen_checker.u_core_checker.u_wb.retired_q, "u_wb.retired_q", 1)
+      113: `FLOP_FLIP(dut.gen_checker.u_core_checker.u_wb.rsp_count_q, "u_wb.rsp_count_q", 2)
+      114: `FLOP_FLIP(dut.gen_checker.u_core_checker.u_wb.rsp_fifo_q, "u_wb.rsp_fifo_q", 68)
+      115: `FLOP_FLIP(dut.gen_checker.u_core_checker.u_wb.rsp_head_q, "u_wb.rsp_head_q", 1)
+      116: `FLOP_FLIP(dut.gen_checker.u_core_checker.u_wb.wb_q, "u_wb.wb_q", 215)
       117: `FLOP_FLIP(dut.gen_checker.u_core_checker.wfi_q, "wfi_q", 1)
       118: `FLOP_FLIP(dut.u_epoch_unit.u_epoch_ctrl.ckpt_valid_q, "ckpt_valid_q", 1)
       119: `FLOP_FLIP(dut.u_epoch_unit.u_epoch_ctrl.closed_count_q, "closed_count_q", 2)

@@ -189,4 +189,46 @@ package dor_core_pipe_pkg;
     logic                res_err;
   } late_stage_t;
 
+  // Loads in flight between the data port and WB
+  localparam int unsigned MaxLoads = 2;
+  localparam int unsigned LoadCntW = 2;
+
+  // Control flops of EX that the lockstep signature covers
+  typedef struct packed {
+    logic issued;
+    logic div_started;
+    logic div_done;
+  } ex_ctrl_t;
+
+  // Pending result upsets of fault injection, one slot per unit
+  localparam int unsigned InjUnits = 5;
+  localparam int unsigned InjBitW = 6;
+
+  typedef enum logic [2:0] {
+    PEND_ALU   = 3'd0,
+    PEND_SHIFT = 3'd1,
+    PEND_MUL   = 3'd2,
+    PEND_DIV   = 3'd3,
+    PEND_ADDR  = 3'd4
+  } inj_slot_e;
+
+  // Interrupt entry that issue hands to writeback
+  typedef struct packed {
+    logic              take;
+    tag_t              tag;
+    word_t             pc;
+    word_t             cause;
+    logic [IrqIdW-1:0] id;
+  } irq_entry_t;
+
+  // A pending upset of the next result of one unit
+  typedef struct packed {
+    logic               pending;
+    logic [InjBitW-1:0] index;
+  } result_flip_t;
+
+  function automatic rword_t flip_bit(rword_t word, result_flip_t flip);
+    return word ^ ((flip.pending && (32'(flip.index) < RWordW)) ? (RWordW'(1) << flip.index) : '0);
+  endfunction
+
 endpackage
