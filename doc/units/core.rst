@@ -18,7 +18,12 @@ The core is split into these modules.
 ==================  ==========================================================
 Module              Contents
 ==================  ==========================================================
-``dor_core``        pipeline registers, hazards, bypass, traps, retire bundle
+``dor_core``        the modules below, issue control and hazards, tag
+                    counter, fetch redirection, control-state signature
+``dor_core_ex``     EX stage register, bypass, execute units, data request,
+                    branch resolution, the entry handed to MEM
+``dor_core_wb``     MEM and WB stage registers, load response queue, traps,
+                    retire bundle and kill
 ``dor_fetch``       word fetch, eight-parcel realignment buffer
 ``dor_rvc_expand``  compressed to 32-bit expansion
 ``dor_decode``      decode into the control word of ``dor_core_pipe_pkg``
@@ -29,6 +34,12 @@ Module              Contents
 ``dor_alu``         ALU with its residue checks (likewise ``dor_shifter``,
                     ``dor_mul``, ``dor_div`` and the ``dor_res_*`` helpers)
 ==================  ==========================================================
+
+The stage modules keep the register names of the pipeline, so a testbench reaches
+them one level down, for example ``u_ex.ex_q``, ``u_ex.u_div.work_q`` or
+``u_wb.rsp_fifo_q`` inside a core. The LSU sits in EX for its address path and
+also formats the load data of WB. The CSRs stay at the top, since EX reads them
+and WB writes them.
 
 Ports
 -----
