@@ -23,6 +23,7 @@ cp -r rtl "$work/gate/"
 row=$(awk -F'\t' -v id="$id" '$1 == id' dv/mutants/mutants.tsv)
 [ -n "$row" ] || { echo "$id is not in the table"; exit 1; }
 python3 - "$work/gate" "$row" "$module" "${miter:+rename}" <<'PY'
+import re
 import sys
 copy, row, module, rename = sys.argv[1:5]
 _, _, path, _, old, new, _ = row.split('\t')
@@ -31,12 +32,20 @@ hits = [i for i, line in enumerate(text) if line == old]
 if not hits:
     sys.exit(f'line not found in {path}')
 text[hits[0]] = new
-text = '\n'.join(text)
+open(f'{copy}/{path}', 'w').write('\n'.join(text))
 if rename:
-    # The miter holds both versions, so the mutated one gets its own name
-    text = text.replace(f'module {module} ', f'module {module}_mutant ', 1)
-    text = text.replace(f'module {module}\n', f'module {module}_mutant\n', 1)
-open(f'{copy}/{path}', 'w').write(text)
+    # The miter holds both versions, so the mutated module gets its own name, and so does the
+    # proved module above it when the bug sits in one of its stages (same folder)
+    folder = f'{copy}/{path.rsplit("/", 1)[0]}'
+    sub = re.search(r'^module\s+(\w+)', open(f'{copy}/{path}').read(), re.M).group(1)
+    names = [module] if sub == module else [module, sub]
+    for name in names:
+        source = f'{folder}/{name}.sv'
+        text = open(source).read()
+        for other in names:
+            text = re.sub(rf'^(module\s+){other}\b', rf'\g<1>{other}_mutant', text, flags=re.M)
+            text = re.sub(rf'^(\s+){other}(\s+#\(|\s+u_)', rf'\g<1>{other}_mutant\2', text, flags=re.M)
+        open(source, 'w').write(text)
 PY
 for side in gold gate; do
   grep -v 'dor_dcls_top\|dor_sram_model' rtl/dor_large.f |
@@ -73,6 +82,10 @@ fi
 # without a reset start at zero in both copies.
 cp "$work/gold.f" miter.f
 grep "/$module.sv\$" "$work/gate.f" >> miter.f
+mutated=$(awk -F'\t' -v id="$id" '$1 == id { print $3 }' "$root/dv/mutants/mutants.tsv")
+if [ "$(basename "$mutated")" != "$module.sv" ]; then
+  echo "$work/gate/$mutated" >> miter.f
+fi
 echo "$here/$miter.sv" >> miter.f
 cat > miter.ys <<YS
 read_slang -D SYNTHESIS -D FORMAL -f miter.f --top $miter
