@@ -26,6 +26,7 @@ module dor_wheel_model
   int unsigned inhibited_cycles;
   int unsigned cut_frames;
   shortint commands[$];
+  byte unsigned sequences[$];
 
   byte unsigned frame[$];
 
@@ -77,6 +78,7 @@ module dor_wheel_model
         command = {frame[2], frame[3]};
         last_sequence = frame[4];
         commands.push_back(command);
+        sequences.push_back(last_sequence);
         good_frames++;
       end
       frame.delete();

@@ -8,6 +8,7 @@
 `include "tb_scn_hygiene.svh"
 `include "tb_scn_retrycount.svh"
 `include "tb_scn_latecommit.svh"
+`include "tb_scn_wheeltx.svh"
 
   task automatic configure_groups();
     escapes_configure();
@@ -17,6 +18,7 @@
     hygiene_configure();
     retrycount_configure();
     latecommit_configure();
+    wheeltx_configure();
   endtask
 
   task automatic run_groups(output bit handled);
@@ -28,6 +30,7 @@
     if (!handled) hygiene_run(handled);
     if (!handled) retrycount_run(handled);
     if (!handled) latecommit_run(handled);
+    if (!handled) wheeltx_run(handled);
   endtask
 
   task automatic finish_groups();
@@ -38,4 +41,5 @@
     hygiene_finish();
     retrycount_finish();
     latecommit_finish();
+    wheeltx_finish();
   endtask
