@@ -670,6 +670,116 @@ module tb_actuator;
 `endif
   endtask
 
+  // One bit of a transmitter flop of wheel 0 flipped between two clock edges, as an upset would
+  logic [15:0] upset_word;
+
+  task automatic upset_wheel0(string flop, int unsigned bit_index);
+    @(negedge clk);
+    upset_word = 16'd1 << bit_index;
+    case (flop)
+      "shift": begin
+        upset_word = upset_word ^ 16'(dut.gen_wheel[0].u_tx.shift_q);
+        force dut.gen_wheel[0].u_tx.shift_q = upset_word[9:0];
+        #1 release dut.gen_wheel[0].u_tx.shift_q;
+      end
+      "crc": begin
+        upset_word = upset_word ^ dut.gen_wheel[0].u_tx.crc_q;
+        force dut.gen_wheel[0].u_tx.crc_q = upset_word;
+        #1 release dut.gen_wheel[0].u_tx.crc_q;
+      end
+      "baud": begin
+        upset_word = upset_word ^ 16'(dut.gen_wheel[0].u_tx.baud_q);
+        force dut.gen_wheel[0].u_tx.baud_q = upset_word[11:0];
+        #1 release dut.gen_wheel[0].u_tx.baud_q;
+      end
+      "frame_seq": begin
+        upset_word = upset_word ^ 16'(dut.gen_wheel[0].u_tx.frame_seq_q);
+        force dut.gen_wheel[0].u_tx.frame_seq_q = upset_word[7:0];
+        #1 release dut.gen_wheel[0].u_tx.frame_seq_q;
+      end
+      "seq": begin
+        upset_word = upset_word ^ 16'(dut.gen_wheel[0].u_tx.seq_q);
+        force dut.gen_wheel[0].u_tx.seq_q = upset_word[7:0];
+        #1 release dut.gen_wheel[0].u_tx.seq_q;
+      end
+      "pending": begin
+        upset_word[0] = !dut.gen_wheel[0].u_tx.pending_q;
+        force dut.gen_wheel[0].u_tx.pending_q = upset_word[0];
+        #1 release dut.gen_wheel[0].u_tx.pending_q;
+      end
+      default: fail($sformatf("no flop %s to flip", flop));
+    endcase
+  endtask
+
+  // Upsets of the transmitter's own state: the frame in flight is cut and reported, nothing
+  // wrong reaches the wheel, and a queued frame waits for the idle gap
+  task automatic test_upset();
+    string in_frame[4] = '{"shift", "crc", "baud", "frame_seq"};
+    int unsigned bits[4] = '{6, 11, 10, 2};
+    int counts[NumWheel];
+    int expected_err[$];
+    int unsigned flip_cycle;
+    frame_t queued;
+    expected_err = '{0};
+
+    // A flip in the frame in flight, during the command's high byte
+    foreach (in_frame[k]) begin
+      for (int w = 0; w < NumWheel; w++) wr(wheel_reg(w, ActChanCmd), word_t'(100 * (k + 1) + w));
+      wr(ActRelease, 32'h1);
+      repeat (25 * bit_time) @(posedge clk);
+      upset_wheel0(in_frame[k], bits[k]);
+      for (int w = 0; w < NumWheel; w++) counts[w] = (w == 0) ? 0 : 1;
+      wait_frames(counts, 20 * 70 * bit_time);
+      wait_idle();
+      repeat (14 * bit_time) @(posedge clk);
+      if (frames[0].size() != 0) fail($sformatf("wheel 0: frame left after a %s upset", in_frame[k]));
+      if (stubs[0] != k + 1) fail($sformatf("wheel 0: frame not cut after a %s upset", in_frame[k]));
+      for (int w = 1; w < NumWheel; w++) check_frame(w, 100 * (k + 1) + w, k);
+      expect_errors(expected_err);
+    end
+
+    // A pending flag set by an upset sends nothing
+    upset_wheel0("pending", 0);
+    repeat (3 * 70 * bit_time) @(posedge clk);
+    if (frames[0].size() != 0) fail("wheel 0: frame sent by an upset pending flag");
+    expect_errors(expected_err);
+
+    // An upset sequence number is reported, and the count goes on from it
+    upset_wheel0("seq", 4);
+    expect_errors(expected_err);
+    for (int w = 0; w < NumWheel; w++) wr(wheel_reg(w, ActChanCmd), word_t'(-7 - w));
+    wr(ActRelease, 32'h1);
+    for (int w = 0; w < NumWheel; w++) counts[w] = 1;
+    wait_frames(counts, 20 * 70 * bit_time);
+    wait_idle();
+    check_frame(0, -7, 4 ^ 16);
+    for (int w = 1; w < NumWheel; w++) check_frame(w, -7 - w, 4);
+
+    // A release queued behind a cut frame goes out whole after the gap
+    for (int w = 0; w < NumWheel; w++) wr(wheel_reg(w, ActChanCmd), word_t'(900 + w));
+    wr(ActRelease, 32'h1);
+    repeat (5 * bit_time) @(posedge clk);
+    wr(ActRelease, 32'h1);
+    repeat (20 * bit_time) @(posedge clk);
+    upset_wheel0("shift", 3);
+    flip_cycle = cycle;
+    for (int w = 0; w < NumWheel; w++) counts[w] = (w == 0) ? 1 : 2;
+    wait_frames(counts, 30 * 70 * bit_time);
+    wait_idle();
+    queued = frames[0][0];
+    if (queued.start_cycle < flip_cycle + SafeGapBits * bit_time) begin
+      fail($sformatf("wheel 0: queued frame started %0d cycles after the cut, gap %0d",
+                     queued.start_cycle - flip_cycle, SafeGapBits * bit_time));
+    end
+    check_frame(0, 900, (4 ^ 16) + 2);
+    for (int w = 1; w < NumWheel; w++) begin
+      check_frame(w, 900 + w, 5);
+      check_frame(w, 900 + w, 6);
+    end
+    if (stubs[0] != in_frame.size() + 1) fail("wheel 0: the frame before the queued one was not cut");
+    expect_errors(expected_err);
+  endtask
+
   // Power-on reset in the middle of a frame, and an access in its first cycle
   task automatic test_reset();
     word_t value;
@@ -756,10 +866,13 @@ module tb_actuator;
       "pwm":    test_pwm();
       "check":  test_check();
       "reset":  test_reset();
+      "upset":  test_upset();
       default:  fail($sformatf("unknown test %s", test_name));
     endcase
 
-    if (err_details.size() != 0 && test_name != "check") fail("unexpected check errors");
+    if (err_details.size() != 0 && !(test_name inside {"check", "upset"})) begin
+      fail("unexpected check errors");
+    end
     if (errors == 0) $display("TEST PASSED %s", test_name);
     else $display("TEST FAILED %s: %0d errors", test_name, errors);
     $finish;

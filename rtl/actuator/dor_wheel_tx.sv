@@ -1,12 +1,15 @@
 // Wheel command frame transmitter, 8N1 at a programmable bit time.
 //
 // A frame is sync, wheel number, command high and low, sequence number and the
-// CRC-16 over the four bytes between sync and CRC. We check the parity of the
-// command when the frame starts and of each command byte when it is loaded into
-// the shifter, and abort the frame on a mismatch. A send request during a frame
-// is kept for one more frame, which takes the command applied at its start.
-// Safe mode cuts the frame in flight at once and, after an idle gap, sends one
-// frame with command zero.
+// CRC-16 over the four bytes between sync and CRC. The command's check bits are
+// tested when the frame starts and when each command byte enters the shifter.
+// The shifter, the CRC, the sequence numbers and the frame control state each
+// carry a parity bit and the pending flag a second copy, all checked every
+// cycle. A failed check cuts the frame, holds the line idle for a gap so that
+// the wheel drops the stub, and raises check_err_o. A send request during a
+// frame is kept for one more frame, which takes the command applied at its
+// start. Safe mode cuts the frame in flight at once and, after the same gap,
+// sends one frame with command zero.
 `include "dor_assert.svh"
 
 module dor_wheel_tx
@@ -60,6 +63,7 @@ module dor_wheel_tx
   crc16_t crc_q, crc_d;
   crc16_t crc_next;
   logic pending_q, pending_d;
+  logic pending_copy_q;
   logic safe_frame_q, safe_frame_d;
   logic safe_done_q, safe_done_d;
   logic safe_entry;
@@ -71,10 +75,35 @@ module dor_wheel_tx
   logic next_byte_ok;
   logic start_frame;
   act_word_t start_cmd;
+  logic cut;
 
-  assign bit_time   = (baud_div_i < BaudDivW'(BaudDivMin)) ? BaudDivW'(BaudDivMin) : baud_div_i;
-  assign bit_end    = (baud_q == bit_time - 1'b1);
+  // Check bits of the transmitter's own state
+  logic shift_parity_q;
+  logic crc_parity_q;
+  logic seq_parity_q;
+  logic frame_seq_parity_q, frame_seq_parity_d;
+  logic control_parity_q, control_parity_d;
+  logic shift_ok;
+  logic crc_ok;
+  logic crc_live;
+  logic seq_ok;
+  logic control_ok;
+  logic pending_ok;
+  logic frame_ok;
+
+  assign bit_time = (baud_div_i < BaudDivW'(BaudDivMin)) ? BaudDivW'(BaudDivMin) : baud_div_i;
+  assign bit_end = (baud_q == bit_time - 1'b1);
   assign safe_entry = safe_mode_i && !safe_frame_q && !safe_done_q;
+
+  // State checks. The CRC matters until its low byte is in the shifter.
+  assign shift_ok = (^shift_q) == shift_parity_q;
+  assign crc_ok = (^crc_q) == crc_parity_q;
+  assign crc_live = (state_q == TX_FRAME) && (byte_idx_q != BYTE_CRC_LOW);
+  assign seq_ok = (^seq_q) == seq_parity_q;
+  assign pending_ok = pending_q == pending_copy_q;
+  assign control_ok = (^{state_q, byte_idx_q, bit_idx_q, baud_q, gap_q, safe_frame_q})
+      == control_parity_q;
+  assign frame_ok = control_ok && (shift_ok || (state_q != TX_FRAME)) && (crc_ok || !crc_live);
 
   // Byte to load after the current one
   always_comb begin
@@ -90,7 +119,10 @@ module dor_wheel_tx
         next_byte    = frame_cmd_q.value[ByteW-1:0];
         next_byte_ok = (^next_byte) == frame_cmd_q.check[0];
       end
-      BYTE_SEQ:      next_byte = frame_seq_q;
+      BYTE_SEQ: begin
+        next_byte    = frame_seq_q;
+        next_byte_ok = (^next_byte) == frame_seq_parity_q;
+      end
       BYTE_CRC_HIGH: next_byte = crc_q[Crc16W-1:ByteW];
       BYTE_CRC_LOW:  next_byte = crc_q[ByteW-1:0];
       default:       next_byte = WheelSync;
@@ -104,23 +136,25 @@ module dor_wheel_tx
   );
 
   always_comb begin
-    state_d      = state_q;
-    byte_idx_d   = byte_idx_q;
-    bit_idx_d    = bit_idx_q;
-    baud_d       = baud_q;
-    gap_d        = gap_q;
-    shift_d      = shift_q;
-    frame_cmd_d  = frame_cmd_q;
-    seq_d        = seq_q;
-    frame_seq_d  = frame_seq_q;
-    crc_d        = crc_q;
-    pending_d    = pending_q || (send_i && !safe_mode_i);
-    safe_frame_d = safe_frame_q;
-    safe_done_d  = safe_done_q && safe_mode_i;
-    done_d       = 1'b0;
-    check_err_d  = 1'b0;
-    start_frame  = 1'b0;
-    start_cmd    = safe_frame_q ? ActZero : command_i;
+    state_d            = state_q;
+    byte_idx_d         = byte_idx_q;
+    bit_idx_d          = bit_idx_q;
+    baud_d             = baud_q;
+    gap_d              = gap_q;
+    shift_d            = shift_q;
+    frame_cmd_d        = frame_cmd_q;
+    seq_d              = seq_q;
+    frame_seq_d        = frame_seq_q;
+    frame_seq_parity_d = frame_seq_parity_q;
+    crc_d              = crc_q;
+    pending_d          = (pending_q && pending_ok) || (send_i && !safe_mode_i);
+    safe_frame_d       = safe_frame_q;
+    safe_done_d        = safe_done_q && safe_mode_i;
+    done_d             = 1'b0;
+    check_err_d        = !pending_ok || !seq_ok;
+    start_frame        = 1'b0;
+    cut                = !frame_ok;
+    start_cmd          = safe_frame_q ? ActZero : command_i;
 
     unique case (state_q)
       TX_IDLE: begin
@@ -140,7 +174,11 @@ module dor_wheel_tx
           baud_d = '0;
           gap_d  = gap_q - 1'b1;
           if (gap_q == GapIdxW'(1)) begin
-            start_frame = 1'b1;
+            if (safe_frame_q) begin
+              start_frame = 1'b1;
+            end else begin
+              state_d = TX_IDLE;
+            end
           end
         end
       end
@@ -159,9 +197,7 @@ module dor_wheel_tx
               safe_done_d  = safe_frame_q && safe_mode_i;
               safe_frame_d = 1'b0;
             end else if (!next_byte_ok) begin
-              state_d      = TX_IDLE;
-              check_err_d  = 1'b1;
-              safe_frame_d = 1'b0;
+              cut = 1'b1;
             end else begin
               byte_idx_d = frame_byte_e'(byte_idx_q + 1'b1);
               shift_d    = {1'b1, next_byte, 1'b0};
@@ -177,15 +213,30 @@ module dor_wheel_tx
     endcase
 
     if (start_frame) begin
-      state_d     = TX_FRAME;
-      byte_idx_d  = BYTE_SYNC;
-      bit_idx_d   = '0;
-      baud_d      = '0;
-      shift_d     = {1'b1, WheelSync, 1'b0};
-      frame_cmd_d = start_cmd;
-      frame_seq_d = seq_q;
-      seq_d       = seq_q + 1'b1;
-      crc_d       = Crc16Init;
+      state_d            = TX_FRAME;
+      byte_idx_d         = BYTE_SYNC;
+      bit_idx_d          = '0;
+      baud_d             = '0;
+      shift_d            = {1'b1, WheelSync, 1'b0};
+      frame_cmd_d        = start_cmd;
+      frame_seq_d        = seq_q;
+      frame_seq_parity_d = ^seq_q;
+      seq_d              = seq_q + 1'b1;
+      crc_d              = Crc16Init;
+    end
+
+    // A failed check ends the frame like safe mode does: the line idles for the gap, so the
+    // wheel drops what it has, and a frame still pending waits for the gap's end
+    if (cut) begin
+      state_d      = TX_GAP;
+      gap_d        = GapIdxW'(SafeGapBits);
+      baud_d       = '0;
+      bit_idx_d    = '0;
+      byte_idx_d   = BYTE_SYNC;
+      shift_d      = '1;
+      safe_frame_d = safe_mode_i;
+      check_err_d  = 1'b1;
+      done_d       = 1'b0;
     end
 
     // Safe mode drops the frame in flight and queues the zero frame behind a gap
@@ -199,41 +250,55 @@ module dor_wheel_tx
       check_err_d  = 1'b0;
       done_d       = 1'b0;
     end
+
+    control_parity_d = ^{state_d, byte_idx_d, bit_idx_d, baud_d, gap_d, safe_frame_d};
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q      <= TX_IDLE;
-      byte_idx_q   <= BYTE_SYNC;
-      bit_idx_q    <= '0;
-      baud_q       <= '0;
-      gap_q        <= '0;
-      shift_q      <= '1;
-      frame_cmd_q  <= ActZero;
-      seq_q        <= '0;
-      frame_seq_q  <= '0;
-      crc_q        <= Crc16Init;
-      pending_q    <= 1'b0;
-      safe_frame_q <= 1'b0;
-      safe_done_q  <= 1'b0;
-      done_q       <= 1'b0;
-      check_err_q  <= 1'b0;
+      state_q            <= TX_IDLE;
+      byte_idx_q         <= BYTE_SYNC;
+      bit_idx_q          <= '0;
+      baud_q             <= '0;
+      gap_q              <= '0;
+      shift_q            <= '1;
+      frame_cmd_q        <= ActZero;
+      seq_q              <= '0;
+      frame_seq_q        <= '0;
+      crc_q              <= Crc16Init;
+      pending_q          <= 1'b0;
+      pending_copy_q     <= 1'b0;
+      shift_parity_q     <= ^{CharBits{1'b1}};
+      crc_parity_q       <= ^Crc16Init;
+      seq_parity_q       <= 1'b0;
+      frame_seq_parity_q <= 1'b0;
+      control_parity_q   <= 1'b0;
+      safe_frame_q       <= 1'b0;
+      safe_done_q        <= 1'b0;
+      done_q             <= 1'b0;
+      check_err_q        <= 1'b0;
     end else begin
-      state_q      <= state_d;
-      byte_idx_q   <= byte_idx_d;
-      bit_idx_q    <= bit_idx_d;
-      baud_q       <= baud_d;
-      gap_q        <= gap_d;
-      shift_q      <= shift_d;
-      frame_cmd_q  <= frame_cmd_d;
-      seq_q        <= seq_d;
-      frame_seq_q  <= frame_seq_d;
-      crc_q        <= crc_d;
-      pending_q    <= pending_d;
-      safe_frame_q <= safe_frame_d;
-      safe_done_q  <= safe_done_d;
-      done_q       <= done_d;
-      check_err_q  <= check_err_d;
+      state_q            <= state_d;
+      byte_idx_q         <= byte_idx_d;
+      bit_idx_q          <= bit_idx_d;
+      baud_q             <= baud_d;
+      gap_q              <= gap_d;
+      shift_q            <= shift_d;
+      frame_cmd_q        <= frame_cmd_d;
+      seq_q              <= seq_d;
+      frame_seq_q        <= frame_seq_d;
+      crc_q              <= crc_d;
+      pending_q          <= pending_d;
+      pending_copy_q     <= pending_d;
+      shift_parity_q     <= ^shift_d;
+      crc_parity_q       <= ^crc_d;
+      seq_parity_q       <= ^seq_d;
+      frame_seq_parity_q <= frame_seq_parity_d;
+      control_parity_q   <= control_parity_d;
+      safe_frame_q       <= safe_frame_d;
+      safe_done_q        <= safe_done_d;
+      done_q             <= done_d;
+      check_err_q        <= check_err_d;
     end
   end
 
@@ -248,6 +313,9 @@ module dor_wheel_tx
   `DOR_ASSERT(SafeLineIdleAtOnce_A, safe_mode_i && !safe_frame_q |-> tx_o)
   `DOR_ASSERT(SafeFrameIsZero_A, state_q == TX_FRAME && safe_frame_q |-> frame_cmd_q == ActZero)
   `DOR_ASSERT(IdleLineHigh_A, state_q != TX_FRAME |-> tx_o)
+  `DOR_ASSERT(FailedCheckCuts_A, !frame_ok && !safe_entry |=> state_q == TX_GAP && check_err_o)
+  `DOR_ASSERT(CutGapEndsIdle_A,
+              state_q == TX_GAP && !safe_frame_q && !safe_mode_i |=> state_q != TX_FRAME)
   `DOR_ASSERT(NoSendInSafeMode_A, safe_mode_i && state_q == TX_FRAME |-> safe_frame_q || !$past
                                   (safe_mode_i))
 
