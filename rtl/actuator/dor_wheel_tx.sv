@@ -4,7 +4,7 @@
 // CRC-16 over the four bytes between sync and CRC. The command's check bits are
 // tested when the frame starts and when each command byte enters the shifter.
 // The shifter, the CRC, the sequence numbers and the frame control state each
-// carry a parity bit and the pending flag a second copy, all checked every
+// carry a parity bit and the pending flag an inverted copy, all checked every
 // cycle. A failed check cuts the frame, holds the line idle for a gap so that
 // the wheel drops the stub, and raises check_err_o. A send request during a
 // frame is kept for one more frame, which takes the command applied at its
@@ -63,7 +63,8 @@ module dor_wheel_tx
   crc16_t crc_q, crc_d;
   crc16_t crc_next;
   logic pending_q, pending_d;
-  logic pending_copy_q;
+  // Synthesis joins a flop with its copy, also with an inverted one, unless the copy is kept
+  (* keep *) logic not_pending_q;
   logic safe_frame_q, safe_frame_d;
   logic safe_done_q, safe_done_d;
   logic safe_entry;
@@ -100,7 +101,7 @@ module dor_wheel_tx
   assign crc_ok = (^crc_q) == crc_parity_q;
   assign crc_live = (state_q == TX_FRAME) && (byte_idx_q != BYTE_CRC_LOW);
   assign seq_ok = (^seq_q) == seq_parity_q;
-  assign pending_ok = pending_q == pending_copy_q;
+  assign pending_ok = pending_q != not_pending_q;
   assign control_ok = (^{state_q, byte_idx_q, bit_idx_q, baud_q, gap_q, safe_frame_q})
       == control_parity_q;
   assign frame_ok = control_ok && (shift_ok || (state_q != TX_FRAME)) && (crc_ok || !crc_live);
@@ -267,7 +268,7 @@ module dor_wheel_tx
       frame_seq_q        <= '0;
       crc_q              <= Crc16Init;
       pending_q          <= 1'b0;
-      pending_copy_q     <= 1'b0;
+      not_pending_q      <= 1'b1;
       shift_parity_q     <= ^{CharBits{1'b1}};
       crc_parity_q       <= ^Crc16Init;
       seq_parity_q       <= 1'b0;
@@ -289,7 +290,7 @@ module dor_wheel_tx
       frame_seq_q        <= frame_seq_d;
       crc_q              <= crc_d;
       pending_q          <= pending_d;
-      pending_copy_q     <= pending_d;
+      not_pending_q      <= !pending_d;
       shift_parity_q     <= ^shift_d;
       crc_parity_q       <= ^crc_d;
       seq_parity_q       <= ^seq_d;
