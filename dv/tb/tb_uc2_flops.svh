@@ -1325,7 +1325,7 @@
       1003: return "frame_seq_parity_q";
       1004: return "frame_seq_q";
       1005: return "gap_q";
-      1006: return "pending_copy_q";
+      1006: return "not_pending_q";
       1007: return "pending_q";
       1008: return "safe_done_q";
       1009: return "safe_frame_q";
@@ -1352,7 +1352,7 @@
       1030: return "frame_seq_parity_q";
       1031: return "frame_seq_q";
       1032: return "gap_q";
-      1033: return "pending_copy_q";
+      1033: return "not_pending_q";
       1034: return "pending_q";
       1035: return "safe_done_q";
       1036: return "safe_frame_q";
@@ -1379,7 +1379,7 @@
       1057: return "frame_seq_parity_q";
       1058: return "frame_seq_q";
       1059: return "gap_q";
-      1060: return "pending_copy_q";
+      1060: return "not_pending_q";
       1061: return "pending_q";
       1062: return "safe_done_q";
       1063: return "safe_frame_q";
@@ -1406,7 +1406,7 @@
       1084: return "frame_seq_parity_q";
       1085: return "frame_seq_q";
       1086: return "gap_q";
-      1087: return "pending_copy_q";
+      1087: return "not_pending_q";
       1088: return "pending_q";
       1089: return "safe_done_q";
       1090: return "safe_frame_q";
@@ -2090,7 +2090,7 @@
       257: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[0].u_tx.frame_seq_parity_q, "gen_wheel[0].u_tx.frame_seq_parity_q", 1)
       258: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[0].u_tx.frame_seq_q, "gen_wheel[0].u_tx.frame_seq_q", 8)
       259: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[0].u_tx.gap_q, "gen_wheel[0].u_tx.gap_q", 6)
-      260: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[0].u_tx.pending_copy_q, "gen_wheel[0].u_tx.pending_copy_q", 1)
+      260: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[0].u_tx.not_pending_q, "gen_wheel[0].u_tx.not_pending_q", 1)
       261: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[0].u_tx.pending_q, "gen_wheel[0].u_tx.pending_q", 1)
       262: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[0].u_tx.safe_done_q, "gen_wheel[0].u_tx.safe_done_q", 1)
       263: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[0].u_tx.safe_frame_q, "gen_wheel[0].u_tx.safe_frame_q", 1)
@@ -2115,7 +2115,7 @@
       282: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[1].u_tx.frame_seq_parity_q, "gen_wheel[1].u_tx.frame_seq_parity_q", 1)
       283: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[1].u_tx.frame_seq_q, "gen_wheel[1].u_tx.frame_seq_q", 8)
       284: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[1].u_tx.gap_q, "gen_wheel[1].u_tx.gap_q", 6)
-      285: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[1].u_tx.pending_copy_q, "gen_wheel[1].u_tx.pending_copy_q", 1)
+      285: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[1].u_tx.not_pending_q, "gen_wheel[1].u_tx.not_pending_q", 1)
       286: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[1].u_tx.pending_q, "gen_wheel[1].u_tx.pending_q", 1)
       287: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[1].u_tx.safe_done_q, "gen_wheel[1].u_tx.safe_done_q", 1)
       288: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[1].u_tx.safe_frame_q, "gen_wheel[1].u_tx.safe_frame_q", 1)
@@ -2140,7 +2140,7 @@
       307: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[2].u_tx.frame_seq_parity_q, "gen_wheel[2].u_tx.frame_seq_parity_q", 1)
       308: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[2].u_tx.frame_seq_q, "gen_wheel[2].u_tx.frame_seq_q", 8)
       309: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[2].u_tx.gap_q, "gen_wheel[2].u_tx.gap_q", 6)
-      310: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[2].u_tx.pending_copy_q, "gen_wheel[2].u_tx.pending_copy_q", 1)
+      310: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[2].u_tx.not_pending_q, "gen_wheel[2].u_tx.not_pending_q", 1)
       311: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[2].u_tx.pending_q, "gen_wheel[2].u_tx.pending_q", 1)
       312: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[2].u_tx.safe_done_q, "gen_wheel[2].u_tx.safe_done_q", 1)
       313: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[2].u_tx.safe_frame_q, "gen_wheel[2].u_tx.safe_frame_q", 1)
@@ -2165,7 +2165,7 @@
       332: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[3].u_tx.frame_seq_parity_q, "gen_wheel[3].u_tx.frame_seq_parity_q", 1)
       333: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[3].u_tx.frame_seq_q, "gen_wheel[3].u_tx.frame_seq_q", 8)
       334: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[3].u_tx.gap_q, "gen_wheel[3].u_tx.gap_q", 6)
-      335: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[3].u_tx.pending_copy_q, "gen_wheel[3].u_tx.pending_copy_q", 1)
+      335: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[3].u_tx.not_pending_q, "gen_wheel[3].u_tx.not_pending_q", 1)
       336: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[3].u_tx.pending_q, "gen_wheel[3].u_tx.pending_q", 1)
       337: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[3].u_tx.safe_done_q, "gen_wheel[3].u_tx.safe_done_q", 1)
       338: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[3].u_tx.safe_frame_q, "gen_wheel[3].u_tx.safe_frame_q", 1)
