@@ -9,7 +9,8 @@ unit interfaces were fixed. Entries RC-1 and RC-2 were found after the recovery 
 built, by the use-case-1 campaign and by comparison with the protocol model. Entries ES-1 to
 ES-5 are escapes of the use-case-2 fault campaign on the built design, each replayed by a
 directed test. LC-1 was found by reading the checkpoint and epoch controller RTL, and then seen
-as the checkpoint assertion ``CommitAligned`` in use-case-2 runs.
+as the checkpoint assertion ``CommitAligned`` in use-case-2 runs. WT-1 to WT-3 are upsets of the
+wheel transmitter found by the campaign over the flops outside the cores.
 
 The status column says whether the covering test exists and passes on the current design
 (``passes``), exists and fails (``fails``, listed in the known issues of the README), or is not
@@ -275,4 +276,37 @@ written yet (``planned``).
      - Top-level ``top_late_commit_large``, epoch unit tests ``epoch_late_commit``,
        ``epoch_mix``, ``epoch_stress`` and ``epoch_replay_verified``, the epoch controller
        properties of the bounded epoch proof.
+     - passes
+   * - WT-1
+     - One bit of a wheel transmitter's shift register is upset during a frame. A data bit
+       gives the wheel a frame with a bad CRC, and a start or stop bit a framing error, so the
+       wheel drops the frame and its command is lost with no error in the block. The campaign
+       compared the wheel's commands by position and read the next frame (-2,805) as a wrong
+       command in place of the lost one (170). No upset gave a frame with a good CRC and a
+       wrong command.
+     - Serious
+     - The shift register carries a parity bit that is tested every cycle. A failure cuts the
+       frame, holds the line idle for 32 bit times and raises ``ERR_ACT_CHECK``, so software
+       can release the command again.
+     - Top-level ``top_wheeltx_shift_stop_large``, ``top_wheeltx_shift_data_large`` and
+       ``top_wheeltx_shift_start_large``, actuator tests ``act_upset`` and ``act_small_upset``.
+     - passes
+   * - WT-2
+     - The transmitter's CRC register is upset during a frame. The frame goes out with a wrong
+       CRC, the wheel rejects it, and the command is lost with no error in the block. An upset
+       of the frame state (counters, state, gap) loses a frame in the same way.
+     - Serious
+     - As WT-1, with one parity bit for the CRC register and one for the frame state.
+     - Top-level ``top_wheeltx_crc_large``, actuator tests ``act_upset`` and
+       ``act_small_upset``.
+     - passes
+   * - WT-3
+     - The transmitter's pending flag is set by an upset. The wheel receives the applied command
+       a second time, and the next release waits behind that frame, so later commands arrive
+       late.
+     - Serious
+     - The flag has an inverted copy, kept through synthesis. When the two disagree the queued
+       frame is dropped and ``ERR_ACT_CHECK`` is raised.
+     - Top-level ``top_wheeltx_pending_large``, actuator tests ``act_upset`` and
+       ``act_small_upset``.
      - passes

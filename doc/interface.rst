@@ -106,7 +106,10 @@ Every port is synchronous to ``clk_i`` except ``rst_ni``, ``uart_rx_i``, ``spi_m
    * - ``wheel_tx_o``
      - out
      - ``NumWheel``
-     - Wheel command UART transmit lines, idle high.
+     - Wheel command UART transmit lines, idle high. A frame that fails a check inside the block
+       is cut short and followed by at least 32 idle bit times, and is reported as
+       ``ERR_ACT_CHECK`` with the wheel number, so that software can release the command again.
+       A wheel must drop a partial frame after 16 idle bit times.
    * - ``wheel_inhibit_o``
      - out
      - ``NumWheel``

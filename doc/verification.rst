@@ -424,6 +424,14 @@ Test plan
        copy (``ERR_VCOPY_PARITY``, rollback) flipped just before the walker's visit. The
        verified-copy test fails: the flip is kept with good parity.
      - CSR entries of both copies.
+   * - ``top_wheeltx_shift_stop_large``, ``top_wheeltx_shift_data_large``,
+       ``top_wheeltx_shift_start_large``, ``top_wheeltx_crc_large``, ``top_wheeltx_pending_large``
+     - WT-1 to WT-3: one bit of wheel 1's shift register (stop, data or start bit of the
+       command's high byte), CRC register or pending flag flipped in or just after its seventh
+       frame of ``control_short``. Every wheel accepts the committed commands less the cut frame,
+       under consecutive sequence numbers less the cut one, with no bad CRC, and exactly one
+       ``ERR_ACT_CHECK`` names wheel 1. The log matches the model.
+     - Upsets of the wheel transmitter's own state.
 
 ``make campaign-uc1`` runs the full use-case-1 campaign outside CI: 200 runs of ten flips on each
 build against the fault-free streams of ``top_uc1_<build>``, with a summary line per build and

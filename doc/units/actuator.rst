@@ -124,7 +124,7 @@ Limiter, at release    staged value and applied value     applied value set to
                                                           zero with good check bits
 Wheel, frame start     applied command                    no frame is sent
 Wheel, byte load       command byte of the frame copy     frame cut at once, line
-                       before it enters the shifter       idle
+                       before it enters the shifter       idle for the gap
 Torquer, every cycle   duty held for the period           every gate off until the
                                                           period ends
 =====================  =================================  ========================
@@ -137,6 +137,62 @@ wrong until software writes it again. A corrupted applied command stops the
 frames of its wheel, with one error for each frame refused, until the next
 release finds it and replaces it with zero. A cut frame is rejected by the
 wheel because it is short.
+
+Transmitter state
+~~~~~~~~~~~~~~~~~
+
+The wheel transmitter checks its own flops as well, because an upset there
+changes what the wheel gets without touching the command. For example, one
+flipped data bit of the shift register sends a frame whose CRC the wheel
+rejects, and a flipped start or stop bit makes the wheel drop the frame for a
+framing error. Each register below is written together with its check bit, and
+every check is tested in every cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Check bit
+     - Tested
+   * - shift register
+     - parity
+     - while a frame is sent
+   * - CRC register
+     - parity
+     - until the CRC low byte is in the shift register
+   * - frame state: state, byte and bit counters, bit-time counter, gap counter, safe-frame flag
+     - one parity bit over all of them
+     - always
+   * - pending flag
+     - inverted copy
+     - always
+   * - sequence number
+     - parity
+     - always
+   * - sequence number of the frame
+     - parity, taken at the frame start
+     - when its byte enters the shift register
+
+A failed check of the shift register, the CRC or the frame state cuts the
+frame, as a failed command check does. The line goes high in the next cycle
+and stays idle for 32 bit times, the gap of safe mode, so the wheel drops the
+stub under its 16-bit-time rule before anything else is sent. A frame that was
+queued starts only after the gap, and in safe mode the zero frame follows it.
+A corrupted bit can therefore reach the line only in the cycle of the upset
+itself, and a wheel never accepts a frame that an upset has changed.
+
+When the pending flag and its copy disagree, the queued frame is dropped, so
+an upset can neither add a frame nor delay the next release behind one. A
+release in the same cycle still counts. A failed check of the sequence number
+cuts nothing: the count goes on from the upset value, so the wheel sees a gap
+in the numbers and a correct command.
+
+Every failed check raises ``err_o`` with the wheel number and sets its bit in
+``CHECK_ERR``, as above. The command of a cut frame is lost, and software that
+sees the error releases the command again. An upset of a flop that did not
+matter at that moment, such as the bit-time counter of an idle wheel, is
+reported all the same. The pending copy is stored inverted and marked to be
+kept, because synthesis otherwise joins it with the flag.
 
 Safe mode
 ---------
@@ -232,6 +288,10 @@ check    planted flips in a staged command, a frame copy, an applied command
          and a held duty; error details and outputs
 reset    power-on reset during a frame, access in the first cycle after reset,
          sequence restarting at zero
+upset    flips in wheel 0's shift register, CRC, bit-time counter and frame
+         sequence number during a frame, and in its pending flag and sequence
+         number while idle; cut frames, errors, the sequence number going on
+         after its upset, a queued frame sent whole after the gap
 =======  =====================================================================
 
 In the safe test the inhibit lines and the idle TX level appear in the cycle
