@@ -77,8 +77,8 @@ synthesis removes (two bits of each fetch unit's pending-fetch queue) are not in
      - 19
    * - actuator unit
      - ``u_actuator_unit``
-     - 1,235
-     - 125
+     - 1,259 (1,235 before the transmitter checks)
+     - 149 (125)
 
 The store buffer's data words are left out because SECDED corrects them, and the checkpoint's
 two register images because each entry carries parity that a walker checks every 50 cycles. The
@@ -320,12 +320,18 @@ that stopped.
      - 0
      - 0
      - 1 (the program stops)
-   * - actuator unit
-     - 65
-     - 55
+   * - actuator unit (rerun)
+     - 73
+     - 51
      - 0
-     - 10
-     - 7
+     - 22
+     - 8, each with ``ERR_ACT_CHECK``
+
+The actuator row comes from a rerun of ``make campaign-block`` (80 runs, 569 flips in all) on the
+design with the wheel transmitter's state checks. In the earlier run the unit drew 65 flips, 55
+without an error event, 10 with one, and 7 changed an output on their own, three of them with no
+error event (the transmitter rows below). Seeds do not draw the same flips in the two runs,
+because the flop list changed.
 
 "Error event, no rewind" is an event that the recovery unit does not act on, such as
 ``ERR_ACT_CHECK`` from the actuator unit, or a flip of the ``valid`` bit of an error register,
@@ -401,17 +407,41 @@ enabled it would be expected to end in a late-kick event and a core reset, which
      - Two check bits, one parity bit per byte, tested at the release.
    * - ``u_actuator_unit`` ``u_tx.shift_q``
      - 1
-     - Silent. The wheel accepts a frame with command -2,805 where the fault-free run sends 170.
-     - None in the block. The command's parity is tested when a byte enters the shifter, not
-       while it shifts out.
+     - Silent. The wheel drops the frame of 170 (a bad CRC or a framing error), and the
+       comparison by position then read the next frame (-2,805) in its place. The wheel never
+       accepted a wrong command (design review WT-1).
+     - None in that run. A parity bit tested every cycle now cuts the frame and raises
+       ``ERR_ACT_CHECK`` (``top_wheeltx_shift_*_large``).
    * - ``u_actuator_unit`` ``u_tx.crc_q``
      - 1
      - Silent in the block. The wheel rejects the frame for its CRC, so one command is lost.
-     - The CRC itself, checked only by the wheel.
+     - The CRC itself, checked only by the wheel, in that run. A parity bit now cuts the frame
+       and raises ``ERR_ACT_CHECK`` (WT-2, ``top_wheeltx_crc_large``).
    * - ``u_actuator_unit`` ``u_tx.pending_q``
      - 1
-     - Silent. The wheel gets one frame twice, so every later command arrives a step late.
-     - None.
+     - Silent. The wheel gets one frame twice, and the frames after it wait behind it.
+     - None in that run. An inverted copy now drops the extra frame and raises
+       ``ERR_ACT_CHECK`` (WT-3, ``top_wheeltx_pending_large``).
+
+In the rerun with the transmitter checks, 22 actuator flips raised ``ERR_ACT_CHECK``, and no
+actuator flip without an event was followed by a difference on the pins. The 14 flips with an
+event that concern a wheel were replayed alone:
+
+* Seven transmitter upsets (shift register, CRC, bit counter, frame copies of the command and
+  of the sequence number) cut a frame, which the wheel then lacks.
+* Five hit the frame state when it did not matter and were reported with nothing lost.
+* An upset of a wheel's applied command gave that wheel command 0 at the next release, as
+  designed.
+* An upset of wheel 3's staged command was reported at each of the five releases left, because
+  the program never writes that command.
+
+The other eight flips with an event hit staged, applied and held torquer duties, which act on
+the gates, and the campaign does not compare the gates. Two escapes of the rerun are charged to
+actuator flips. Seed 30's flip 4 (a staged command that the program then overwrote) changes
+nothing alone, and the frame that its escape names was cut by flip 2 (``crc_q``) with
+``ERR_ACT_CHECK``. Seed 45's flip 7 (the bit counter) cut one of wheel 2's frames with
+``ERR_ACT_CHECK``. The campaign fails every run with an event that no rewind follows, so these
+runs fail by its rule.
 
 One difference was not reproduced by any single flip that was replayed: a verified retire that
 differs from the reference model in run 76, whose flips 2, 5 and 7 pass alone. It is not in the
