@@ -13,6 +13,8 @@ as the checkpoint assertion ``CommitAligned`` in use-case-2 runs. VC-1 and VC-2 
 directed top-level tests of the verified copy, and the second case of VC-2 by the review of a
 first fix that held the commit only while the copy failed its parity. VC-3 was found by the
 protocol model once it held commits over a bad copy.
+as the checkpoint assertion ``CommitAligned`` in use-case-2 runs. WT-1 to WT-3 are upsets of the
+wheel transmitter found by the campaign over the flops outside the cores.
 
 The status column says whether the covering test exists and passes on the current design
 (``passes``), exists and fails (``fails``, listed in the known issues of the README), or is not
@@ -341,3 +343,36 @@ written yet (``planned``).
      - Top-level ``top_vcopy_irq_<build>`` (hold flag upset as the main core retires the entry),
        the protocol model ``dcls_msg`` (``make model``).
      - fails
+   * - WT-1
+     - One bit of a wheel transmitter's shift register is upset during a frame. A data bit
+       gives the wheel a frame with a bad CRC, and a start or stop bit a framing error, so the
+       wheel drops the frame and its command is lost with no error in the block. The campaign
+       compared the wheel's commands by position and read the next frame (-2,805) as a wrong
+       command in place of the lost one (170). No upset gave a frame with a good CRC and a
+       wrong command.
+     - Serious
+     - The shift register carries a parity bit that is tested every cycle. A failure cuts the
+       frame, holds the line idle for 32 bit times and raises ``ERR_ACT_CHECK``, so software
+       can release the command again.
+     - Top-level ``top_wheeltx_shift_stop_large``, ``top_wheeltx_shift_data_large`` and
+       ``top_wheeltx_shift_start_large``, actuator tests ``act_upset`` and ``act_small_upset``.
+     - passes
+   * - WT-2
+     - The transmitter's CRC register is upset during a frame. The frame goes out with a wrong
+       CRC, the wheel rejects it, and the command is lost with no error in the block. An upset
+       of the frame state (counters, state, gap) loses a frame in the same way.
+     - Serious
+     - As WT-1, with one parity bit for the CRC register and one for the frame state.
+     - Top-level ``top_wheeltx_crc_large``, actuator tests ``act_upset`` and
+       ``act_small_upset``.
+     - passes
+   * - WT-3
+     - The transmitter's pending flag is set by an upset. The wheel receives the applied command
+       a second time, and the next release waits behind that frame, so later commands arrive
+       late.
+     - Serious
+     - The flag has an inverted copy, kept through synthesis. When the two disagree the queued
+       frame is dropped and ``ERR_ACT_CHECK`` is raised.
+     - Top-level ``top_wheeltx_pending_large``, actuator tests ``act_upset`` and
+       ``act_small_upset``.
+     - passes

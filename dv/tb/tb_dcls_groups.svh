@@ -10,6 +10,7 @@
 `include "tb_scn_latecommit.svh"
 `include "tb_scn_replay.svh"
 `include "tb_scn_vcopy.svh"
+`include "tb_scn_wheeltx.svh"
 
   task automatic configure_groups();
     escapes_configure();
@@ -21,6 +22,7 @@
     latecommit_configure();
     replay_configure();
     vcopy_configure();
+    wheeltx_configure();
   endtask
 
   task automatic run_groups(output bit handled);
@@ -34,6 +36,7 @@
     if (!handled) latecommit_run(handled);
     if (!handled) replay_run(handled);
     if (!handled) vcopy_run(handled);
+    if (!handled) wheeltx_run(handled);
   endtask
 
   task automatic finish_groups();
@@ -46,4 +49,5 @@
     latecommit_finish();
     replay_finish();
     vcopy_finish();
+    wheeltx_finish();
   endtask
