@@ -7,6 +7,10 @@
   localparam int unsigned LoopEndStep = 950;
   localparam real LoopToleranceDeg = 0.01;
 
+  // The slew program sets the reboot window to four of its 10,000-cycle control periods, so a
+  // watchdog expiry later than that is a new upset and gets a core reset of its own
+  localparam logic [31:0] LoopRebootWindow = 32'd40_000;
+
   typedef enum int unsigned {
     UPSET_ALU,
     UPSET_SHIFT,
@@ -21,6 +25,7 @@
   bit loop_no_flops;
   int unsigned loop_upsets[NumUpsetKinds];
   int unsigned loop_upset_total;
+  int unsigned loop_wdog_bites;
   real loop_end_q[4];
   int unsigned loop_end_step;
   longint loop_mailbox_step = -1;
@@ -36,6 +41,7 @@
     ends_by_testbench = 1'b1;
     if (!closed_loop) fail("the loop test needs +plant");
     host_write(SafInjEnable, 32'h1);
+    model.reboot_window = LoopRebootWindow;
   endtask
 
   // Error events into the recovery model, as in the use-case-2 runs: the model follows what the
@@ -47,9 +53,61 @@
       if (rst_n && por_done && scoreboard.enable && !core_reset) begin
         for (int s = 0; s < NumErrSrc; s++) begin
           if (dut.err_events[s].valid && err_src_e'(s) != ERR_RESIDUE) begin
+            $display("uc6 event at cycle %0d: %s detail %08h", cycle, err_src_e'(s).name(),
+                     dut.err_events[s].detail);
             model.raise(err_src_e'(s), dut.err_events[s].detail, '1, cycle);
           end
         end
+      end
+    end
+  endtask
+
+  // The watchdog as the specification gives it, fed by the program's drained writes to the SAFETY
+  // block. ERR_WDOG is raised inside the safety manager and never shows among the error inputs,
+  // so its expiries reach the recovery model from here.
+  task automatic loop_watchdog();
+    localparam logic [RegAddrBits-1:0] CtrlOffset = RegAddrBits'(SafWdogCtrl);
+    localparam logic [RegAddrBits-1:0] WindowOffset = RegAddrBits'(SafWdogWindow);
+    localparam logic [RegAddrBits-1:0] TimeoutOffset = RegAddrBits'(SafWdogTimeout);
+    localparam logic [RegAddrBits-1:0] KickOffset = RegAddrBits'(SafetyBase + 32'h03C);
+    localparam logic [31:0] KickKey = 32'h4B1C_4B1C;
+    bit enable = 1'b0;
+    logic [31:0] window = '0;
+    logic [31:0] timeout = 32'h0100_0000;
+    logic [31:0] count = '0;
+    forever begin
+      reg_req_t request;
+      @(posedge clk);
+      request = dut.u_epoch_unit.reg_req_o;
+      if (!rst_n || !por_done || core_reset) begin
+        count = '0;
+        continue;
+      end
+      if (enable) count++;
+      if (request.valid && dut.u_epoch_unit.reg_ready_i && request.write &&
+          request.src == REG_SRC_DRAIN) begin
+        unique case (request.addr)
+          CtrlOffset: enable = request.wdata[0];
+          WindowOffset: window = request.wdata;
+          TimeoutOffset: timeout = request.wdata;
+          KickOffset: begin
+            if (enable && (request.wdata != KickKey || count < window)) begin
+              $display("uc6 watchdog at cycle %0d: %s kick at count %0d", cycle,
+                       (request.wdata != KickKey) ? "wrong-key" : "early", count);
+              loop_wdog_bites++;
+              model.raise(ERR_WDOG, (request.wdata != KickKey) ? 32'hC000_0000 : 32'h4000_0000,
+                          32'hC000_0000, cycle);
+            end
+            count = '0;
+          end
+          default: ;
+        endcase
+      end
+      if (enable && count >= timeout) begin
+        $display("uc6 watchdog at cycle %0d: expired after %0d cycles", cycle, count);
+        loop_wdog_bites++;
+        model.raise(ERR_WDOG, 32'h8000_0000 | timeout, '1, cycle);
+        count = '0;
       end
     end
   endtask
@@ -97,6 +155,7 @@
     end
     fork
       loop_follow_errors();
+      loop_watchdog();
     join_none
     if (!loop_fault_free) begin
       fork
@@ -144,13 +203,26 @@
 
   task automatic loop_finish();
     log_entry_t entries[$];
+    shortint frames[$];
+    logic [31:0] reboot_window;
+    logic [31:0] wdog_enable;
     string path;
     real deviation = -1.0;
     if (!loop_test()) return;
-    $display("MEASURE uc6 upsets: %0d in all, %0d ALU, %0d shifter, %0d multiplier, %0d divider, %0d register file, %0d core flops; %0d retries, %0d rollbacks, %0d core resets",
+    wheel_commands(0, frames);
+    $display("MEASURE uc6 upsets: %0d in all, %0d ALU, %0d shifter, %0d multiplier, %0d divider, %0d register file, %0d core flops; %0d retries, %0d rollbacks, %0d core resets, %0d watchdog expiries, %0d frames to wheel 0, safe mode %0d",
              loop_upset_total, loop_upsets[UPSET_ALU], loop_upsets[UPSET_SHIFT], loop_upsets[UPSET_MUL],
              loop_upsets[UPSET_DIV], loop_upsets[UPSET_REGFILE], loop_upsets[UPSET_FLOP],
-             model.retries, rollbacks_seen, core_resets_seen);
+             model.retries, rollbacks_seen, core_resets_seen, loop_wdog_bites, frames.size(),
+             safe_rise >= 0);
+
+    // The recovery model takes the program's reboot window on trust, so check it was set
+    host_read(SafRebootWindow, reboot_window);
+    host_read(SafWdogCtrl, wdog_enable);
+    if (reboot_window != LoopRebootWindow) begin
+      fail($sformatf("REBOOT_WINDOW reads %0d, the model uses %0d", reboot_window, LoopRebootWindow));
+    end
+    if (wdog_enable[0] != 1'b1) fail("the program left the watchdog off");
     if ($value$plusargs("attitude_out=%s", path)) loop_write_attitude(path);
     if ($value$plusargs("attitude_in=%s", path)) begin
       deviation = loop_deviation(path);

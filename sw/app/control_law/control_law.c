@@ -61,6 +61,15 @@ static void read_tracker(int32_t *quaternion) {
   }
 }
 
+// A program with the watchdog on kicks only inside the window. After a core reset the count
+// starts again from zero, and the first step can come well before the window opens.
+static void watchdog_kick(void) {
+#ifdef CONTROL_WDOG_WINDOW
+  if (reg_read(DOR_SAFETY_BASE + DOR_SAFETY_WDOG_COUNT) < CONTROL_WDOG_WINDOW) return;
+#endif
+  reg_write(DOR_SAFETY_BASE + DOR_SAFETY_WDOG_KICK, DOR_SAFETY_WDOG_KEY);
+}
+
 static void control_step(void) {
   int32_t rate[NUM_AXES];
   int32_t measured[4];
@@ -85,7 +94,7 @@ static void control_step(void) {
   }
   reg_write(DOR_ACTUATOR_BASE + DOR_ACTUATOR_RELEASE, 1u);
 
-  reg_write(DOR_SAFETY_BASE + DOR_SAFETY_WDOG_KICK, DOR_SAFETY_WDOG_KEY);
+  watchdog_kick();
   reg_write(DOR_SAFETY_BASE + DOR_SAFETY_DL_DONE, 1u);
 }
 
