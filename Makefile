@@ -24,6 +24,9 @@ KNOWN_FAILURES += top_vcopy_commit_large top_vcopy_commit_small
 # Use case 6, small build: a core flop upset has no detector without the checker core, and the
 # seed-1 run stalls before the end of the slew
 KNOWN_FAILURES += top_uc6_small
+# top_uc6_reg_hang_large: a checker register flip in the address of a device load stops both
+# cores with no error event, and only the watchdog ends it
+KNOWN_FAILURES += top_uc6_reg_hang_large
 
 .PHONY: all lint test elab model formal mutants format clean lint-mutant $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 

@@ -10,6 +10,7 @@
   // The slew program sets the reboot window to four of its 10,000-cycle control periods, so a
   // watchdog expiry later than that is a new upset and gets a core reset of its own
   localparam logic [31:0] LoopRebootWindow = 32'd40_000;
+  localparam int unsigned LoopWdogTimeout = 20_000;
 
   typedef enum int unsigned {
     UPSET_ALU,
@@ -75,10 +76,16 @@
     logic [31:0] window = '0;
     logic [31:0] timeout = 32'h0100_0000;
     logic [31:0] count = '0;
+    logic [31:0] last_pc = '0;
+    int unsigned last_retire = 0;
     forever begin
       reg_req_t request;
       @(posedge clk);
       request = dut.u_epoch_unit.reg_req_o;
+      if (dut.vret.valid) begin
+        last_pc = dut.vret.pc;
+        last_retire = cycle;
+      end
       if (!rst_n || !por_done || core_reset) begin
         count = '0;
         continue;
@@ -104,7 +111,8 @@
         endcase
       end
       if (enable && count >= timeout) begin
-        $display("uc6 watchdog at cycle %0d: expired after %0d cycles", cycle, count);
+        $display("uc6 watchdog at cycle %0d: expired after %0d cycles, last verified retire pc %08h at cycle %0d",
+                 cycle, count, last_pc, last_retire);
         loop_wdog_bites++;
         model.raise(ERR_WDOG, 32'h8000_0000 | timeout, '1, cycle);
         count = '0;
@@ -112,31 +120,66 @@
     end
   endtask
 
+  // As in the use-case-2 runs, the upset core's own assertions pause from a flop flip until the
+  // first commit after a rollback or core reset, or until the window has passed with none. The
+  // small build's window also covers a watchdog expiry, its only detector of a stopped core.
+  int unsigned loop_paused[2];
+
+  task automatic loop_pause_assertions(int unsigned core);
+    int unsigned start = cycle;
+    int unsigned window = (Build == BUILD_LARGE) ? Uc2Window : LoopWdogTimeout + Uc2Window;
+    int unsigned recoveries = rollbacks_seen + core_resets_seen;
+    if (loop_paused[core]++ == 0) uc2_core_assertions(core_name(core), 1'b0);
+    while (cycle < start + window && rollbacks_seen + core_resets_seen == recoveries) begin
+      @(posedge clk);
+    end
+    if (rollbacks_seen + core_resets_seen != recoveries) begin
+      do @(posedge clk); while (!(dut.commit.valid && !core_reset));
+    end
+    repeat (20) @(posedge clk);
+    if (--loop_paused[core] == 0) uc2_core_assertions(core_name(core), 1'b1);
+  endtask
+
+  task automatic loop_flip_flop(int unsigned core, int unsigned index, int unsigned seed);
+    string flop;
+    int unsigned bit_index;
+    flip_flop(core, index, seed, flop, bit_index);
+    fork
+      loop_pause_assertions(core);
+    join_none
+    $display("uc6 upset %0d at cycle %0d: core %s flop %s bit %0d", loop_upset_total, cycle,
+             core_name(core), flop, bit_index);
+    loop_upsets[UPSET_FLOP]++;
+    loop_upset_total++;
+  endtask
+
+  task automatic loop_inject(int unsigned core, loop_upset_e kind, int unsigned bit_index,
+                             int unsigned reg_index);
+    inj_unit_e units[UPSET_REGFILE+1] = '{INJ_ALU, INJ_SHIFT, INJ_MUL, INJ_DIV, INJ_REGFILE};
+    $display("uc6 upset %0d at cycle %0d: core %s %s bit %0d%s", loop_upset_total, cycle,
+             core_name(core), units[kind].name(), bit_index,
+             (kind == UPSET_REGFILE) ? $sformatf(" x%0d", reg_index) : "");
+    loop_upsets[kind]++;
+    loop_upset_total++;
+    fire_injection(inj_sel((core == 0) ? InjCoreMain : InjCoreChecker, int'(units[kind]),
+                           bit_index, reg_index));
+  endtask
+
   task automatic loop_upset();
     int unsigned core_limit = (Build == BUILD_LARGE) ? 1 : 0;
     int unsigned core = $urandom_range(core_limit);
     loop_upset_e kind = loop_upset_e'($urandom_range(loop_no_flops ? UPSET_REGFILE : UPSET_FLOP));
-    inj_unit_e units[UPSET_REGFILE+1] = '{INJ_ALU, INJ_SHIFT, INJ_MUL, INJ_DIV, INJ_REGFILE};
-    string flop;
-    int unsigned bit_index;
 
     if (kind == UPSET_FLOP) begin
+      int unsigned index;
       @(negedge clk);
-      flip_flop(core, $urandom_range(Uc2Flops - 1), $urandom(), flop, bit_index);
-      $display("uc6 upset %0d at cycle %0d: core %s flop %s bit %0d", loop_upset_total, cycle,
-               core_name(core), flop, bit_index);
+      index = $urandom_range(Uc2Flops - 1);
+      loop_flip_flop(core, index, $urandom());
     end else begin
-      int unsigned reg_index;
-      bit_index = $urandom_range(33);
-      reg_index = $urandom_range(31, 1);
-      $display("uc6 upset %0d at cycle %0d: core %s %s bit %0d%s", loop_upset_total, cycle,
-               core_name(core), units[kind].name(), bit_index,
-               (kind == UPSET_REGFILE) ? $sformatf(" x%0d", reg_index) : "");
-      fire_injection(inj_sel((core == 0) ? InjCoreMain : InjCoreChecker, int'(units[kind]),
-                             bit_index, reg_index));
+      int unsigned bit_index = $urandom_range(33);
+      int unsigned reg_index = $urandom_range(31, 1);
+      loop_inject(core, kind, bit_index, reg_index);
     end
-    loop_upsets[kind]++;
-    loop_upset_total++;
   endtask
 
   task automatic loop_upsets_until_end();
@@ -144,6 +187,77 @@
       repeat ($urandom_range(2 * LoopMeanGap - 1, 1)) @(posedge clk);
       if (ahb.mailbox_written) break;
       loop_upset();
+    end
+  endtask
+
+  // Directed replay of upsets that a campaign run logged, in cycle order, one plusarg each:
+  // +uc6_upset0=CYCLE:CORE:WHAT:BIT with CORE main or checker and WHAT a flop name as the log
+  // prints it, one of ALU, SHIFT, MUL, DIV, or xN for a register entry. Nothing else is drawn.
+  function automatic void loop_split(string text, output string fields[$]);
+    int start = 0;
+    fields.delete();
+    for (int i = 0; i <= text.len(); i++) begin
+      if (i == text.len() || text[i] == ":") begin
+        fields.push_back(text.substr(start, i - 1));
+        start = i + 1;
+      end
+    end
+  endfunction
+
+  task automatic loop_flop_index(int unsigned core, string name, output int index);
+    string found;
+    int unsigned bit_index;
+    index = -1;
+    uc2_dry = 1'b1;
+    for (int i = 0; i < int'(Uc2Flops) && index < 0; i++) begin
+      flip_flop(core, i, 0, found, bit_index);
+      if (found == name) index = i;
+    end
+    uc2_dry = 1'b0;
+  endtask
+
+  task automatic loop_replay();
+    for (int n = 0; ; n++) begin
+      string spec;
+      string fields[$];
+      int unsigned at;
+      int unsigned core;
+      int unsigned bit_index;
+      if (!$value$plusargs($sformatf("uc6_upset%0d=%%s", n), spec)) break;
+      loop_split(spec, fields);
+      if (fields.size() != 4 || !(fields[1] inside {"main", "checker"})) begin
+        fail($sformatf("unreadable upset %s", spec));
+        return;
+      end
+      at = fields[0].atoi();
+      core = (fields[1] == "main") ? 0 : 1;
+      bit_index = fields[3].atoi();
+      if (core > 0 && Build != BUILD_LARGE) begin
+        fail($sformatf("upset %s names the checker core, which this build lacks", spec));
+        return;
+      end
+      if (cycle >= at) fail($sformatf("upset %s comes after the one before it", spec));
+      wait (cycle >= at);
+      case (fields[2])
+        "ALU": loop_inject(core, UPSET_ALU, bit_index, 0);
+        "SHIFT": loop_inject(core, UPSET_SHIFT, bit_index, 0);
+        "MUL": loop_inject(core, UPSET_MUL, bit_index, 0);
+        "DIV": loop_inject(core, UPSET_DIV, bit_index, 0);
+        default: begin
+          int index;
+          if (fields[2][0] == "x") begin
+            loop_inject(core, UPSET_REGFILE, bit_index, fields[2].substr(1, fields[2].len() - 1).atoi());
+          end else begin
+            loop_flop_index(core, fields[2], index);
+            if (index < 0) begin
+              fail($sformatf("no flop %s in the upset list", fields[2]));
+              return;
+            end
+            @(negedge clk);
+            loop_flip_flop(core, index, bit_index);
+          end
+        end
+      endcase
     end
   endtask
 
@@ -159,7 +273,8 @@
     join_none
     if (!loop_fault_free) begin
       fork
-        loop_upsets_until_end();
+        if ($test$plusargs("uc6_upset0=")) loop_replay();
+        else loop_upsets_until_end();
       join_none
     end
     wait (ahb.mailbox_written);
@@ -235,6 +350,15 @@
       end
     end else if (!loop_fault_free) begin
       fail("upsets without +attitude_in to compare with");
+    end
+
+    // A directed replay of upsets that retry or rollback must recover
+    if ($test$plusargs("uc6_recover")) begin
+      if (core_resets_seen > 0 || loop_wdog_bites > 0 || safe_rise >= 0) begin
+        fail($sformatf("%0d core resets and %0d watchdog expiries where retry or rollback must recover",
+                       core_resets_seen, loop_wdog_bites));
+      end
+      if (model.retries + rollbacks_seen == 0) fail("no retry and no rollback after the upsets");
     end
     check_wheel_streams();
     check_fault_log(entries);

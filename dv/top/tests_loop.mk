@@ -19,6 +19,13 @@ test-top_uc6_$(1): $(UC6_PROGRAM) $(UC6_DIR)/uc6_$(1)/golden.txt
 endef
 $(foreach b,$(UC6_BUILDS),$(eval $(call top_uc6_test,$(b))))
 
+# A flip of bit 0 of the checker's x24, which holds the timer's tick-count address in the
+# program's main loop, stops the program with no error event (campaign run 5, large build). Retry
+# or rollback must recover it, with no watchdog expiry or core reset.
+TESTS += top_uc6_reg_hang_large
+test-top_uc6_reg_hang_large: $(UC6_PROGRAM) $(UC6_DIR)/uc6_large/golden.txt
+	$(call sim_run,dv/top/tb_large.f,tb_dcls_top,1,+prog=$(UC6_PROGRAM) $(UC6_ARGS) +attitude_in=$(UC6_DIR)/uc6_large/golden.txt +uc6_recover +uc6_upset0=371917:checker:x24:0,$(UC6_DIR)/uc6_reg_hang_large)
+
 # The campaign, outside CI: 30 seeds on each build. The figure of a build is the largest
 # deviation over its runs. UC6_EXTRA=+no_flops leaves the flop flips out, to tell the kinds of
 # upset apart, and UC6_CAMPAIGN names the folder of the runs.
