@@ -307,12 +307,19 @@ Test plan
        exact, the safe pattern within 2,000 cycles of the onset.
      - The whole ladder from one permanent fault.
    * - ``top_uc6_<build>``
-     - Use case 6 in CI: a fault-free run of ``control_law`` with the plant writes the end
-       attitude, then a run with one upset per 10,000 cycles on average (results of the ALU,
-       shifter, multiplier and divider, register entries, core flops, in either core of the
-       large build) must end within 0.01 degree of it, with the wheel streams, the reference
-       model and the fault log as for use case 2.
-     - The closed loop under a steady upset rate.
+     - Use case 6 in CI: a fault-free run of ``control_slew`` (the control law with the watchdog
+       on) with the plant writes the end attitude, then a run with one upset per 10,000 cycles on
+       average (results of the ALU, shifter, multiplier and divider, register entries, core
+       flops, in either core of the large build) must end within 0.01 degree of it, with the
+       wheel streams, the reference model and the fault log as for use case 2.
+     - The closed loop under a steady upset rate, including a watchdog expiry, core reset and
+       resumed slew.
+   * - ``top_uc6_reg_hang_large``
+     - The stall of the use-case-6 campaign replayed alone: bit 0 of the checker's x24, which
+       holds the address of ``PERIOD_COUNT`` in the main loop, is flipped between two control
+       steps. A retry or a rollback must recover it, with no watchdog expiry and no core reset.
+     - A device load whose address differs only in the checker, which today stops both cores
+       with no error event (known failure).
    * - ``top_retry_count_<build>``
      - RC-2: the program's only division is flagged three times (two retries, the retry limit,
        a rollback), then once more. The last flag must be retried, on the same tag, with no core
@@ -432,13 +439,40 @@ the escapes listed by kind.
 The use-case-6 runs draw the gap to the next upset uniformly from 1 to 19,999 cycles, from the
 start of the cores until the program has ended, and the kind of upset uniformly from six: a flip
 of the next result of the ALU, the shifter, the multiplier or the divider, or of a register entry
-(each through ``INJ_SEL`` and ``INJ_FIRE``, random bit of value or residue), or a flop flip as in
-the use-case-2 runs below. In the large build each upset picks the main or the checker core at
-random. Runs of different length are compared at one time: the end attitude is the plant's
-quaternion at plant step 950 (608,000 cycles after the start), and the program must have ended
-before then. The deviation is the rotation angle between that quaternion and the fault-free one.
-``make campaign-uc6`` runs 30 seeds on each build outside CI and prints the mean and worst
-deviation of each build.
+(each through ``INJ_SEL`` and ``INJ_FIRE``, random bit of value or residue), or a flip of one bit
+of a core register from the earlier list of 50 (the registers of ``+uc2_population=legacy``). In
+the large build each upset picks the main or the checker core at random. Runs of different
+length are compared at one time: the end attitude is the plant's quaternion at plant step 950
+(608,000 cycles after the start), and the program must have ended before then. The deviation is
+the rotation angle between that quaternion and the fault-free one.
+
+The program, ``control_slew``, runs the control law of ``control_law`` in the main loop a flight
+program would have. At start it sets the watchdog window to half a control period (5,000
+cycles), the timeout to two periods and ``REBOOT_WINDOW`` to four, so a reset-class error soon
+after a reboot still ends in safe mode while a later one gets a core reset of its own. It kicks
+once per control step, and only when ``WDOG_COUNT`` has reached the window, because the count
+starts again from zero at a reboot and a pending sample-set interrupt can bring the first step
+early. Steps are numbered by ``TIMER.PERIOD_COUNT``, which a core reset leaves alone together
+with the rest of the timer, the VIC and the safety manager. A program that finds the timer
+already running has been rebooted. It keeps the configuration and takes up the slew at the
+period under way, so it ends after the same tick as the fault-free run. The step that the reset
+interrupted is lost, unless its interrupt is still pending, in which case it is done at once.
+
+``ERR_WDOG`` is raised inside the safety manager, so the testbench keeps a watchdog of its own,
+built from the safety manager's description and fed by the program's drained writes to the
+SAFETY block. Its expiries and early or wrong-key kicks go to the recovery model, which also
+takes the program's reboot window. The run fails if ``REBOOT_WINDOW`` reads another value at the
+end or the watchdog is off. As in the use-case-2 runs, a flop flip pauses the upset core's own
+assertions until the first commit after a rollback or core reset, or until 3,000 cycles have
+passed with neither (23,000 in the small build, where only the watchdog sees a stopped core).
+
+``make campaign-uc6`` runs 30 seeds on each build outside CI (``UC6_CAMPAIGN_BUILDS`` picks one)
+and prints for each build the upsets by kind, the retries, rollbacks, core resets, watchdog
+expiries and runs in safe mode, and the mean and worst deviation. Every upset is logged with its
+cycle, core and name. ``+uc6_upset0=CYCLE:CORE:WHAT:BIT``, then ``uc6_upset1`` and so on, replays
+such a list with nothing drawn. WHAT is a flop name as logged, ``ALU``, ``SHIFT``, ``MUL``,
+``DIV``, or ``x`` with a register number, and ``+uc6_recover`` fails the replay on a watchdog
+expiry or a core reset.
 
 The use-case-2 runs flip one flop bit once per control step, at a random point in the first 800
 cycles after the sample-set interrupt. The bit is drawn uniformly from every flop bit of both
