@@ -7,9 +7,9 @@
   localparam int unsigned LoopEndStep = 950;
   localparam real LoopToleranceDeg = 0.01;
 
-  // The slew program sets the reboot window to four of its 10,000-cycle control periods, so a
-  // watchdog expiry later than that is a new upset and gets a core reset of its own
-  localparam logic [31:0] LoopRebootWindow = 32'd40_000;
+  // The slew program sets the reboot window to its watchdog timeout and a quarter of its
+  // 10,000-cycle control period, so an expiry after its first kick gets a core reset of its own
+  localparam logic [31:0] LoopRebootWindow = 32'd22_500;
   localparam int unsigned LoopWdogTimeout = 20_000;
 
   typedef enum int unsigned {
@@ -182,10 +182,17 @@
     end
   endtask
 
+  // The program has ended when it reports a pass. In the small build an upset can send the
+  // program into its exit with a failure code, after which the watchdog reboots it and the slew
+  // goes on, so such a report is counted and the upsets go on too.
+  function automatic bit loop_passed();
+    return ahb_write_index(MailboxAddr, MailboxPass) >= 0;
+  endfunction
+
   task automatic loop_upsets_until_end();
     forever begin
       repeat ($urandom_range(2 * LoopMeanGap - 1, 1)) @(posedge clk);
-      if (ahb.mailbox_written) break;
+      if (loop_passed()) break;
       loop_upset();
     end
   endtask
@@ -277,7 +284,7 @@
         else loop_upsets_until_end();
       join_none
     end
-    wait (ahb.mailbox_written);
+    wait_ahb_write(MailboxAddr, MailboxPass);
     loop_mailbox_step = plant.steps;
     if (plant.steps >= LoopEndStep) fail($sformatf("program ended at plant step %0d, after the comparison point %0d", plant.steps, LoopEndStep));
     wait (plant.steps >= LoopEndStep);
@@ -321,15 +328,22 @@
     shortint frames[$];
     logic [31:0] reboot_window;
     logic [31:0] wdog_enable;
+    int unsigned failure_exits = 0;
     string path;
     real deviation = -1.0;
     if (!loop_test()) return;
     wheel_commands(0, frames);
-    $display("MEASURE uc6 upsets: %0d in all, %0d ALU, %0d shifter, %0d multiplier, %0d divider, %0d register file, %0d core flops; %0d retries, %0d rollbacks, %0d core resets, %0d watchdog expiries, %0d frames to wheel 0, safe mode %0d",
+    foreach (ahb.writes[i]) begin
+      if (ahb.writes[i].addr == MailboxAddr && ahb.writes[i].data != MailboxPass) begin
+        $display("uc6 program exit with code %08h", ahb.writes[i].data);
+        failure_exits++;
+      end
+    end
+    $display("MEASURE uc6 upsets: %0d in all, %0d ALU, %0d shifter, %0d multiplier, %0d divider, %0d register file, %0d core flops; %0d retries, %0d rollbacks, %0d core resets, %0d watchdog expiries, %0d frames to wheel 0, safe mode %0d, %0d failure exits",
              loop_upset_total, loop_upsets[UPSET_ALU], loop_upsets[UPSET_SHIFT], loop_upsets[UPSET_MUL],
              loop_upsets[UPSET_DIV], loop_upsets[UPSET_REGFILE], loop_upsets[UPSET_FLOP],
              model.retries, rollbacks_seen, core_resets_seen, loop_wdog_bites, frames.size(),
-             safe_rise >= 0);
+             safe_rise >= 0, failure_exits);
 
     // The recovery model takes the program's reboot window on trust, so check it was set
     host_read(SafRebootWindow, reboot_window);

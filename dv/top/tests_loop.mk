@@ -41,22 +41,28 @@ endef
 $(foreach b,$(UC6_BUILDS),$(foreach run,$(UC6_RUNS),$(eval $(call uc6_campaign_run,$(b),$(run)))))
 
 .PHONY: campaign-uc6 uc6-campaign-runs
+UC6_LOGS = $(foreach b,$(UC6_CAMPAIGN_BUILDS),$(UC6_DIR)/$(UC6_CAMPAIGN)_$(b)/run_*/sim.log)
 uc6-campaign-runs: $(foreach b,$(UC6_CAMPAIGN_BUILDS),$(foreach run,$(UC6_RUNS),uc6-run-$(b)-$(run)))
 
-# A run without a deviation line counts as failed, never as zero. UC6_CAMPAIGN_BUILDS=small
-# runs one build only.
+# A run without a deviation line counts as failed, never as zero, and so does a run with an error
+# line, such as a design assertion. UC6_CAMPAIGN_BUILDS=small runs one build only, and
+# campaign-uc6-summary prints the figures of the runs already in the folders.
 campaign-uc6:
 	-@$(MAKE) --no-print-directory -k uc6-campaign-runs
+	@$(MAKE) --no-print-directory campaign-uc6-summary
+
+.PHONY: campaign-uc6-summary
+campaign-uc6-summary:
 	@for b in $(UC6_CAMPAIGN_BUILDS); do \
 	  for log in $(UC6_DIR)/$(UC6_CAMPAIGN)_$$b/run_*/sim.log; do \
 	    grep -h '^MEASURE uc6 upsets' $$log | tr -d ',;' | \
-	      awk '{ print "upsets", $$4, $$7, $$9, $$11, $$13, $$15, $$18, $$21, $$23, $$25, $$28, $$38 }'; \
+	      awk '{ print "upsets", $$4, $$7, $$9, $$11, $$13, $$15, $$18, $$21, $$23, $$25, $$28, $$38, $$39 + 0 }'; \
 	    grep -h '^MEASURE uc6: end attitude' $$log | awk '{ print "deviation", $$5 }'; \
 	  done | awk -v build=$$b -v runs=$(words $(UC6_RUNS)) \
 	    '$$1 == "upsets" { for (i = 2; i <= NF; i++) sum[i] += $$i } \
 	     $$1 == "deviation" { n++; if ($$2 > worst) worst = $$2; total += $$2 } \
-	     END { printf "MEASURE campaign-uc6 %s: %d of %d runs compared, %d upsets (%d ALU, %d shifter, %d multiplier, %d divider, %d register file, %d core flops), %d retries, %d rollbacks, %d core resets, %d watchdog expiries, %d runs in safe mode, end attitude mean %.6f worst %.6f deg from the fault-free run (target 0.01)\n", \
-	           build, n, runs, sum[2], sum[3], sum[4], sum[5], sum[6], sum[7], sum[8], sum[9], sum[10], sum[11], sum[12], sum[13], n ? total / n : 0, worst }'; \
-	  echo "$$b: $$(grep -L '^TEST PASSED' $(UC6_DIR)/$(UC6_CAMPAIGN)_$$b/run_*/sim.log | wc -l) runs failed"; \
+	     END { printf "MEASURE campaign-uc6 %s: %d of %d runs compared, %d upsets (%d ALU, %d shifter, %d multiplier, %d divider, %d register file, %d core flops), %d retries, %d rollbacks, %d core resets, %d watchdog expiries, %d runs in safe mode, %d failure exits, end attitude mean %.6f worst %.6f deg from the fault-free run (target 0.01)\n", \
+	           build, n, runs, sum[2], sum[3], sum[4], sum[5], sum[6], sum[7], sum[8], sum[9], sum[10], sum[11], sum[12], sum[13], sum[14], n ? total / n : 0, worst }'; \
+	  echo "$$b: $$( { grep -L '^TEST PASSED' $(UC6_DIR)/$(UC6_CAMPAIGN)_$$b/run_*/sim.log; grep -l '^ERROR' $(UC6_DIR)/$(UC6_CAMPAIGN)_$$b/run_*/sim.log; } | sort -u | wc -l) runs failed"; \
 	done
-	@! grep -L '^TEST PASSED' $(foreach b,$(UC6_CAMPAIGN_BUILDS),$(UC6_DIR)/$(UC6_CAMPAIGN)_$(b)/run_*/sim.log) | grep -q .
+	@! { grep -L '^TEST PASSED' $(UC6_LOGS); grep -l '^ERROR' $(UC6_LOGS); } | grep -q .

@@ -7,9 +7,10 @@
 // expires after two. A kick skipped early after a reboot still comes before the timeout.
 #define WDOG_TIMEOUT (2u * CONTROL_PERIOD_CYCLES)
 
-// A reset-class error this soon after a reboot means the program did not come up, so we go to
-// safe mode. Later ones are new upsets and get a core reset of their own.
-#define REBOOT_WINDOW (4u * CONTROL_PERIOD_CYCLES)
+// A rebooted program kicks as soon as the window opens, so an expiry inside the reboot window
+// means it never came up and we go to safe mode. An upset after that first kick expires later
+// and gets a core reset of its own.
+#define REBOOT_WINDOW (WDOG_TIMEOUT + CONTROL_WDOG_WINDOW / 2u)
 
 static void watchdog_setup(void) {
   reg_write(DOR_SAFETY_BASE + DOR_SAFETY_REBOOT_WINDOW, REBOOT_WINDOW);
@@ -33,6 +34,9 @@ int main(void) {
   if (resumed) {
     uint32_t period = reg_read(DOR_TIMER_BASE + DOR_TIMER_PERIOD_COUNT);
     done = (period > 0u) ? period - 1u : 0u;
+    while (reg_read(DOR_SAFETY_BASE + DOR_SAFETY_WDOG_COUNT) < CONTROL_WDOG_WINDOW) {
+    }
+    watchdog_kick();
   } else {
     watchdog_setup();
     reg_write(DOR_TIMER_BASE + DOR_TIMER_PERIOD, CONTROL_PERIOD_CYCLES);
