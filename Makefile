@@ -21,9 +21,6 @@ KNOWN_FAILURES += top_dr11_vcopy_small
 # top_vcopy_commit_*: a verified-copy flip copied into the checkpoint by a commit ends in a core reset
 KNOWN_FAILURES += top_vcopy_commit_large top_vcopy_commit_small
 
-# Use case 6, small build: a core flop upset has no detector without the checker core, and the
-# seed-1 run stalls before the end of the slew
-KNOWN_FAILURES += top_uc6_small
 # top_uc6_reg_hang_large: a checker register flip in the address of a device load stops both
 # cores with no error event, and only the watchdog ends it
 KNOWN_FAILURES += top_uc6_reg_hang_large

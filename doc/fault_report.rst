@@ -20,8 +20,12 @@ Small build
 The small build has no checker core and no comparator. Arithmetic and register-file upsets are
 still caught by the residue checks and retried, but control-logic upsets in the core are covered
 only by the watchdog, which catches them when they stop the program from kicking it.
-``STATUS.WDOG_ONLY`` reads 1 in that build to record this. The campaigns below were run on the
-large build only.
+``STATUS.WDOG_ONLY`` reads 1 in that build to record this. An upset that leaves the program
+running on a wrong path is not detected until it stops. In the use-case-6 campaign on the small
+build (``make campaign-uc6``, 286 core flop upsets in 30 runs) the watchdog expired 34 times,
+each time followed by a core reset and a resumed slew. In ten runs the program first ran a wrong
+path with no error event, seen only by the testbench's reference model. The campaigns below were
+run on the large build only.
 
 How the campaigns run
 ---------------------

@@ -448,21 +448,29 @@ the rotation angle between that quaternion and the fault-free one.
 
 The program, ``control_slew``, runs the control law of ``control_law`` in the main loop a flight
 program would have. At start it sets the watchdog window to half a control period (5,000
-cycles), the timeout to two periods and ``REBOOT_WINDOW`` to four, so a reset-class error soon
-after a reboot still ends in safe mode while a later one gets a core reset of its own. It kicks
-once per control step, and only when ``WDOG_COUNT`` has reached the window, because the count
-starts again from zero at a reboot and a pending sample-set interrupt can bring the first step
-early. Steps are numbered by ``TIMER.PERIOD_COUNT``, which a core reset leaves alone together
-with the rest of the timer, the VIC and the safety manager. A program that finds the timer
-already running has been rebooted. It keeps the configuration and takes up the slew at the
+cycles) and the timeout to two periods (20,000). It kicks once per control step, and only when
+``WDOG_COUNT`` has reached the window, because the count starts again from zero at a reboot and
+a pending sample-set interrupt can bring the first step early. Steps are numbered by
+``TIMER.PERIOD_COUNT``, which a core reset leaves alone together with the rest of the timer, the
+VIC and the safety manager. A program that finds the timer already running has been rebooted.
+It keeps the configuration, waits for the window and kicks, and then takes up the slew at the
 period under way, so it ends after the same tick as the fault-free run. The step that the reset
 interrupted is lost, unless its interrupt is still pending, in which case it is done at once.
+
+``REBOOT_WINDOW`` is set to the timeout and a quarter period (22,500 cycles). A rebooted program
+that never reaches its first kick expires 20,000 cycles after the release, inside the window, and
+safe mode follows. One that has kicked once expires no earlier than 25,000 cycles after the
+release, so a new upset after the reboot gets a core reset of its own. With a window of four
+periods, a second upset that stopped the program 10,000 cycles after a reboot sent the small
+build into safe mode, 1.58 degree off the fault-free run.
 
 ``ERR_WDOG`` is raised inside the safety manager, so the testbench keeps a watchdog of its own,
 built from the safety manager's description and fed by the program's drained writes to the
 SAFETY block. Its expiries and early or wrong-key kicks go to the recovery model, which also
 takes the program's reboot window. The run fails if ``REBOOT_WINDOW`` reads another value at the
-end or the watchdog is off. As in the use-case-2 runs, a flop flip pauses the upset core's own
+end or the watchdog is off. The program has ended when it reports a pass. A wild program in the
+small build can end in its exit with a failure code, and the watchdog then reboots it, so such
+a report is counted and the upsets go on. As in the use-case-2 runs, a flop flip pauses the upset core's own
 assertions until the first commit after a rollback or core reset, or until 3,000 cycles have
 passed with neither (23,000 in the small build, where only the watchdog sees a stopped core).
 
@@ -519,12 +527,51 @@ The campaigns run outside CI. ``make campaign-uc1`` ran 200 runs of ten flips on
 ``make campaign-uc2`` ran 160 runs (1,600 flips over every flop bit of both cores) on the design
 before the late commit was added, and an earlier 520-run campaign (5,163 flips) on the design
 before the lockstep fixes of ES-1 to ES-5. ``make campaign-block`` ran 80 runs on that earlier
-design. ``make campaign-uc6`` ran 30 runs on each build before the lockstep and epoch changes
-were merged. Their results are in the README and in *Fault report*. A design assertion that
+design. ``make campaign-uc6`` ran 30 runs on each build on the final design and program, with
+the results below. The results of the other campaigns are in the README and in *Fault report*. A design assertion that
 fires during a campaign run fails the run through the simulator's exit status. In the 160-run
 campaign nine runs failed that way: seven on assertions of the upset core's own fetch, CSR or
 load-response logic after an upset of that same logic, and two on the checkpoint's
 ``CommitAligned`` (the late commit, which the last change fixes).
+
+.. list-table:: Use case 6, ``make campaign-uc6``, 30 runs per build (target 0.01 degree)
+   :header-rows: 1
+
+   * - Figure
+     - Large
+     - Small
+   * - Upsets (ALU, shifter, multiplier, divider, register file, core flops)
+     - 1,748 (306, 306, 291, 290, 269, 286)
+     - 1,748 (306, 306, 291, 290, 269, 286)
+   * - Retries, rollbacks
+     - 1,312, 100
+     - 1,286, 0
+   * - Watchdog expiries, each followed by a core reset and a resumed slew
+     - 0
+     - 34
+   * - Failure exits of a wild program, runs in safe mode
+     - 0, 0
+     - 15, 0
+   * - End attitude from the fault-free run, mean and worst
+     - 0.000020 and 0.000312 degree
+     - 0.001491 and 0.007282 degree
+   * - Runs that failed a check
+     - 0
+     - 13
+
+Both builds draw the same upsets on the same seeds. Every run of both builds ended within the
+target, but 13 runs of the small build failed a check. In ten of them a core flop upset sent the
+program down a wrong path with no error event. Its retired values, and the wheel frames taken
+from them, differ from the reference model until the program stopped (15 exits with a failure
+code in all) and the watchdog rebooted it. Whether a wrong wheel command left the block was not
+checked, because the run keeps no fault-free wheel stream. In the other three only the epoch
+controller's assertions ``VerifiedInOrder_A`` and ``ClosedRetired_A`` failed, after an upset of
+the core's tag.
+
+An earlier pass of the large campaign (18 runs, before the assertion pause and the reboot kick)
+had one run that stopped with no error event, a checker register flip in the address of a device
+load that ``top_uc6_reg_hang_large`` replays. The watchdog ended it with a core reset, 0.0053
+degree off. Six more runs of that pass failed on the upset core's own assertions.
 
 The specification leaves some points open, and the tests follow the design where it chose:
 ``INJ_EVENT`` raises ``ERR_INJECT`` only while ``INJ_ENABLE`` is set, and a retry that a rollback
