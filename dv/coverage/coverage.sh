@@ -26,6 +26,8 @@ fi
 
 # Builds
 vl_root=$(verilator --getenv VERILATOR_ROOT)
+# The two top-level models build side by side and share the cores between them
+vl_jobs=${VL_JOBS:-$(((jobs + 1) / 2))}
 build_one() {
   local key=$1 filelist=$2 top=$3 params=$4
   local obj=$COV_DIR/obj/$key
@@ -48,13 +50,11 @@ build_one() {
       done &&
       # Warnings do not stop the build: lint runs on the RTL with -Wall elsewhere, and the
       # testbenches write design registers from outside to plant faults (MULTIDRIVEN).
-      # The model is compiled at -O1 because the top-level testbench's scenario coroutines
-      # take six minutes to compile at the default -Os, and -O0 runs four times slower.
-      verilator --binary --timing --assert --coverage-line --coverage-user \
-        --timescale 1ns/1ps -Wno-fatal -j "${VL_JOBS:-4}" \
-        -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" \
+      verilator --cc --exe --main --timing --assert --coverage-line --coverage-user \
+        --timescale 1ns/1ps -Wno-fatal -j "$vl_jobs" --output-groups 0 \
         --Mdir "$obj" -f "$obj/sources.f" --top-module "$top" $params \
-        ${objects[@]+"${objects[@]}"} -o "V$top"
+        ${objects[@]+"${objects[@]}"} -o "V$top" &&
+      bash dv/coverage/compile.sh "$obj" "V$top" "$vl_jobs"
   } > "$obj/build.log" 2>&1
   local rc=$?
   if [ $rc -ne 0 ]; then
@@ -65,7 +65,7 @@ build_one() {
   echo "built $key in $((SECONDS - start)) s"
 }
 export -f build_one
-export vl_root
+export vl_root vl_jobs
 
 # The top-level builds take longest, so they start first
 sort -u "$COV_DIR/plan.txt" |
