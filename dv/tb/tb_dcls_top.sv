@@ -202,13 +202,27 @@ module tb_dcls_top;
   // Image loading over APB
   logic [31:0] image[ItcmWords];
 
+  // The words are counted in the file. A two-state simulator reads no X from the entries that
+  // $readmemh leaves alone, so it would take the whole ITCM for the image and load all of it.
+  function automatic int unsigned image_words(string path);
+    int fd = $fopen(path, "r");
+    int unsigned words = 0;
+    string line;
+    logic [31:0] word;
+    if (fd == 0) $fatal(1, "cannot open program image %s", path);
+    while ($fgets(line, fd) > 0) if ($sscanf(line, "%h", word) == 1) words++;
+    $fclose(fd);
+    return words;
+  endfunction
+
   task automatic load_image(string path, bit fill);
     logic err;
-    int unsigned last = 0;
+    int unsigned last;
     foreach (image[i]) image[i] = 'x;
     $readmemh(path, image);
-    foreach (image[i]) if (!$isunknown(image[i])) last = i + 1;
+    last = image_words(path);
     if (last == 0) $fatal(1, "empty program image %s", path);
+    if (last > ItcmWords) $fatal(1, "program image %s is larger than the ITCM", path);
     for (int unsigned i = 0; i < (fill ? ItcmWords : last); i++) begin
       apb.write(ItcmBase + 4 * i, $isunknown(image[i]) ? 32'h0 : image[i], err);
       if (err) $fatal(1, "APB error writing ITCM word %0d", i);
