@@ -41,7 +41,8 @@ build_one() {
   fi
   rm -rf "$obj"
   mkdir -p "$obj"
-  {
+  local TIMEFORMAT='cpu %U %S'
+  { time {
     bash dv/coverage/flatten.sh "$filelist" > "$obj/all.f" &&
       bash dv/coverage/with_covers.sh "$obj/all.f" > "$obj/sources.f" &&
       for source in $(grep '\.c$' "$obj/all.f"); do
@@ -55,14 +56,15 @@ build_one() {
         --Mdir "$obj" -f "$obj/sources.f" --top-module "$top" $params \
         ${objects[@]+"${objects[@]}"} -o "V$top" &&
       bash dv/coverage/compile.sh "$obj" "V$top" "$vl_jobs"
-  } > "$obj/build.log" 2>&1
+  }; } > "$obj/build.log" 2>&1
   local rc=$?
   if [ $rc -ne 0 ]; then
     grep -m 20 -E '%Error|error:' "$obj/build.log"
     echo "FAILED: coverage build $key, log $obj/build.log"
     return 1
   fi
-  echo "built $key in $((SECONDS - start)) s"
+  echo "built $key in $((SECONDS - start)) s, $(awk '/^cpu /{ cpu = $2 + $3 } END { printf "%d", cpu }' \
+    "$obj/build.log") CPU s"
 }
 export -f build_one
 export vl_root vl_jobs
@@ -145,6 +147,7 @@ awk -f dv/coverage/covers.awk dv/coverage/cover/points.txt "$COV_DIR/merged.dat"
   >> "$COV_DIR/report.txt" || failed=1
 cat "$COV_DIR/report.txt"
 grep -h '^Target' "$COV_DIR"/report_*.txt 2> /dev/null
+echo "coverage run took $SECONDS s"
 
 if [ $failed -ne 0 ]; then
   echo "FAILED: coverage (a build or test failed, a build is under 90 %, or a cover point of the test plan was not hit)"
