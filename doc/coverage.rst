@@ -6,8 +6,7 @@ runs every test of the suite a second time under Verilator 5.052. The run measur
 branch coverage of the RTL for each build and counts the cover points of the test plan. It
 fails when a build or a test fails, when either build is under 90 % of its lines or of its
 branches, or when a cover point of the test plan is not hit. Tests listed as known failures are
-left out, as in ``make test``. The run is not yet part of CI, because it has not yet passed whole
-on the current design and takes longer than the rest of CI together.
+left out, as in ``make test``. CI runs it after the other targets.
 
 How the run works
 -----------------
@@ -54,11 +53,11 @@ unit test that reaches a line proves the line works, whichever build the line is
 
 The scripts are in ``dv/coverage``. The variables ``COV_TESTS`` (the tests to run), ``JOBS``
 (parallel builds and runs, the number of cores by default), ``VL_JOBS`` (compile jobs of one
-build, 4 by default) and ``COV_TIMEOUT`` (wall-clock limit of one test, 3,600 s by default) can
+build, half of ``JOBS`` by default) and ``COV_TIMEOUT`` (wall-clock limit of one test, 3,600 s by default) can
 be set on the make command line, for example ``make coverage COV_TESTS="tcm_random tcm_race"``.
 With ``COV_KEEP=1`` the builds of the last run are kept, and a build is made again only when one
-of its files, or a file in one of its include folders, is newer than its model. That saves the
-ten minutes of the top-level builds while a testbench is being debugged.
+of its files, or a file in one of its include folders, is newer than its model. With ccache, a top-level
+model that is made again takes the unchanged files from the cache.
 A run of a few tests still fails at the end, because one build then has no top-level data, but
 the results of those tests are in ``runs.txt``.
 
@@ -71,9 +70,10 @@ Build and run options
 
    * - Option
      - Reason
-   * - ``--binary --timing --assert``
+   * - ``--cc --exe --main --timing --assert``
      - The testbenches are timed SystemVerilog with their own clocks, and every concurrent
-       assertion stays on, as in the suite.
+       assertion stays on, as in the suite. Verilator only writes the model, and
+       ``compile.sh`` runs its make with the options below.
    * - ``--coverage-line --coverage-user``
      - Line and branch points, and the cover properties. Toggle coverage is not collected.
    * - ``--timescale 1ns/1ps``
@@ -82,10 +82,22 @@ Build and run options
      - Lint of the RTL is the job of ``make lint`` with ``-Wall``. Here the testbenches are
        compiled too, and they write design registers from outside to plant faults, which
        Verilator reports as MULTIDRIVEN.
-   * - C++ at ``-O1``
-     - The top-level testbench's scenario tasks become large coroutines that take about six
-       minutes to compile at Verilator's default ``-Os``. At ``-O0`` the model runs four times
-       slower.
+   * - C++ at ``-O1``, testbench coroutines at ``-O0``
+     - Verilator turns the timed processes of a testbench into coroutines, and the top-level
+       scenarios end up in one of about 88,000 lines, which takes six minutes to compile at
+       ``-O1`` and half a minute at ``-O0``. A generated file that holds coroutines and no part
+       of the model's evaluation is therefore compiled at ``-O0``, like the run-once code. The
+       rest stays at ``-O1``, because the model runs four times slower at ``-O0``.
+   * - ``--output-groups 0``
+     - Verilator would otherwise paste the generated files together in groups, and a group
+       would mix testbench coroutines with the model's evaluation.
+   * - ``-j`` and ``VL_JOBS``
+     - Compile jobs of one build, half of ``JOBS`` by default, so the two top-level models
+       build side by side on all cores.
+   * - ccache
+     - Used when it is installed (CI installs it). Verilator's run-time library is compiled
+       once for all builds instead of once for each, and a build that ``COV_KEEP=1`` makes again
+       after a testbench change takes the unchanged files from the cache.
    * - ``+verilator+rand+reset+1``
      - Top-level testbench only. Four-state variables start at all ones in place of X
        (two-state ones start at zero, as the language requires). The unit testbenches start at
@@ -128,6 +140,11 @@ code should avoid them.
    * - Variables without an initial value
      - Four-state variables of the testbench start at all ones instead of X. Two-state ones
        start at zero in both simulators.
+   * - ``$isunknown`` on memory entries that ``$readmemh`` did not write
+     - They are never X under Verilator. The top-level testbench took the last entry that was
+       not X as the end of the program image, so under Verilator every top-level test wrote the
+       whole ITCM (16,384 words, about 64,000 cycles) over APB before the program started. The
+       testbench now counts the words in the image file.
 
 Two earlier changes serve the same purpose. ``tb_tcm`` starts its reset high and lowers it at
 time zero, so the reset has a falling edge in a two-state simulator. ``tb_arith`` pulses its
@@ -135,8 +152,8 @@ reset between two clock edges, and Verilator evaluates ``disable iff`` only at c
 under Verilator only the pulse kills the assertion attempts under way with ``$assertkill`` and
 turns the assertions back on after the next edge.
 
-None of these differences came from the RTL, and no RTL file was changed. The random-state test
-of the large build still fails under Verilator (see `Known issues`_).
+None of these differences came from the RTL, and no RTL file was changed. The 18 random-state
+tests of both builds pass under Verilator's random reset.
 
 Exclusions
 ----------
@@ -219,16 +236,17 @@ They do not fail the target.
 Results
 -------
 
-The complete run took 65 minutes with four builds or tests in parallel on a shared, heavily
-loaded machine, and 56 CPU minutes, with seven of the 25 builds kept from an earlier run (the
-two top-level models take about four CPU minutes each). 179 of the 180 tests passed, and
-``top_random_init_large`` failed (see `Known issues`_).
+The last complete run predates most of the current tests and the build changes above. It took
+65 minutes with four builds or tests in parallel on a shared, heavily loaded machine, and 56 CPU
+minutes, with seven of the 25 builds kept from an earlier run. 179 of its 180 tests passed, and
+``top_random_init_large`` failed on an assertion sampled before the power-on reset had reached
+every flop (the testbench now holds assertions off through that reset).
 
 .. list-table::
    :header-rows: 1
    :widths: 40 30 30
 
-   * - Build
+   * - Build (last complete ``make coverage``)
      - Lines
      - Branches
    * - Large
@@ -238,25 +256,60 @@ two top-level models take about four CPU minutes each). 179 of the 180 tests pas
      - 3,602 of 3,665 (98.3 %)
      - 1,404 of 1,432 (98.0 %)
 
-44 of the 45 cover points of the test plan were hit. A lockstep mismatch in the middle of a
-division (``MismatchMidDivision_C``) was not. Of the cover properties in the RTL, ``EarlyStall_C``,
-``DrainCorrected_C``, ``ForwardCorrected_C`` and ``RollbackTimedOut`` were not hit.
+44 of the 45 cover points of the test plan were hit in that run. A lockstep mismatch in the middle
+of a division (``MismatchMidDivision_C``) was not, because the ``top_div`` tests did not exist yet.
+``top_div_large`` now hits it twice under Verilator, once for each core's mismatch. Of the cover
+properties in the RTL, ``EarlyStall_C``, ``DrainCorrected_C``, ``ForwardCorrected_C`` and
+``RollbackTimedOut`` were not hit.
+
+On the current design, ``make coverage`` has been run with all its builds and with a selection of
+the tests: the 18 random-state tests of both builds and the corner-case tests that carry cover
+points of the test plan. The whole suite has not yet been run under Verilator on this design,
+so there are no current line, branch or cover-point figures.
+
+Run time
+--------
+
+These times were measured on the shared eight-core machine while other jobs kept its load between
+40 and 140, so the CPU times are a better guide than the wall-clock times.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Step
+     - Before
+     - Now
+   * - Top-level model of the large build
+     - 804 CPU s (676 s with four compile jobs)
+     - about 450 CPU s
+   * - The file with the scenario coroutine
+     - 347 CPU s at ``-O1``
+     - 32 CPU s at ``-O0``
+   * - One unit model (``tb_actuator``)
+     - 57 CPU s
+     - 66 CPU s, because its files are no longer grouped
+   * - ``top_isa_alu_large``
+     - 52.7 CPU s
+     - 6.1 CPU s
+   * - The large model built a second time from the same sources, with ccache
+     - as the first
+     - 49 CPU s, of which 35 s are Verilator's own
+
+The top-level model no longer waits on one long compile, and its 90 files share the compile
+jobs. The largest saving in the test pass comes from the image length (see the table of
+testbench code above), because every top-level test used to spend about 64,000 cycles loading the
+ITCM. The 41 top-level tests run so far took 2 to 30 CPU s each under Verilator, and
+``top_div_large`` took the same time with the coroutines at ``-O0`` as with everything at
+``-O1`` (98 and 99 CPU s, with the old image load).
 
 Known issues
 ------------
 
-``top_random_init_large`` fails under Verilator's random reset with the assertion
-``BufferBound`` of the checker core's fetch unit at the first clock edge. The checker's reset
-comes from a flop of the lockstep unit (``crst_q``), which is reset by the registered core reset.
-When that core reset starts low it never falls, so ``crst_q`` keeps its random value until the
-first clock edge, and the checker's fetch counter is checked against its bound out of reset. In
-silicon the asynchronous reset acts on its level, so this looks like a start-up artefact of the
-simulation, but it is not settled.
+The run on the whole suite has not been timed on an idle machine, so whether coverage keeps CI
+near half an hour is not yet known. CI without coverage took 13.6 minutes.
 
-``make coverage`` fails until every cover point of the test plan is hit. In the last complete
-run the mismatch in the middle of a division was not hit; that run predates the ``top_div``
-tests, and whether they hit it under Verilator was not run.
-
-The run takes far longer than the rest of CI. Most of the time goes into the top-level models
-(two builds of about four CPU minutes each) and the top-level tests. Verilator also compiles its
-own run-time library again for each of the 25 builds.
+In a profile of ``top_div_large`` the model spent 11 to 15 % of its time reading forced
+variables (``VlForceVec``). The fault-injection scenarios ``force`` the flop registers of both
+cores, and Verilator then reads each of them through its force table in every evaluation of
+every test, whether the test forces anything or not.
