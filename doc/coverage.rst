@@ -266,10 +266,10 @@ On the current design, ``make coverage`` has been run with all its builds and wi
 36 top-level tests (``COV_TESTS``): the 18 random-state tests of both builds, the corner-case
 tests that carry cover points of the test plan, use cases 3 and 4, ``top_apb_race_large`` and
 ``top_overhead_large``. All 36 passed under Verilator, as did the first 31 top-level tests of the
-suite (the ISA programs, DR-01 polling, bus errors, HREADY, interrupt upsets, ITCM patch and safe
-frame) in a run that was stopped after them. The rest of the suite, the unit tests included, has
-not yet been run under Verilator on this design, so there are no current line, branch or
-cover-point figures.
+suite (the ISA programs, DR-01 polling, interrupt retry and upsets, bus errors, HREADY, APB race,
+ITCM patch and safe frame) in a run that was stopped after them. The rest of the suite, the unit
+tests included, has not yet been run under Verilator on this design, so there are no current
+line, branch or cover-point figures.
 
 Run time
 --------
