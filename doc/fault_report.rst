@@ -110,7 +110,7 @@ latent when its window ends (a register-file entry that is read later, for examp
 runs from the first error event to the first epoch commit after the rewind.
 
 The campaign was last run on main commit af03475, the design with the lockstep fixes ES-1 to ES-5
-of the design review and the late commit (LC-1), for 288 of its 520 runs (2,873 flips). The
+of the design review and the late commit (LC-1), for 371 of its 520 runs (3,699 flips). The
 remaining runs did not fit in the time the shared machine left, so the 5,000 flips of the target
 were not reached.
 
@@ -122,13 +122,13 @@ were not reached.
      - Measured
    * - Flips
      - at least 5,000
-     - 2,873 in 288 runs
+     - 3,699 in 371 runs
    * - Recoveries (retried, rolled back, core reset)
      -
-     - 1,058 (316, 742, 0)
+     - 1,394 (410, 984, 0)
    * - Detection to resumed commit, median
      - under 200 cycles
-     - 126
+     - 122
    * - Detection to resumed commit, worst
      - under 400 cycles
      - 238
@@ -138,11 +138,11 @@ were not reached.
      - 1
    * - Runs that stopped
      - zero
-     - 0
+     - 1
 
 Retries took 91 cycles at the median and 235 at worst, rollbacks 187 and 238. Every flip that
-raised an error event was recovered within its window. No run failed on a design assertion. 1 runs
-failed.
+raised an error event was recovered within its window. No run failed on a design assertion. Two
+runs failed, seeds 250 and 322 below.
 
 .. list-table:: Core flips by module, both cores, main af03475
    :header-rows: 1
@@ -159,29 +159,29 @@ failed.
      - Stops
    * - pipeline and sequencing
      - 1,822
-     - 867
-     - 708
-     - 66
-     - 93
+     - 1,074
+     - 869
+     - 75
+     - 130
      - 0
      - 0
      - 0
-     - 0
+     - 1
    * - CSR and PMP
      - 1,110
-     - 500
+     - 644
      - 0
      - 0
-     - 500
+     - 644
      - 0
      - 0
      - 1
      - 0
    * - divider
      - 436
-     - 224
-     - 214
-     - 6
+     - 287
+     - 274
+     - 9
      - 4
      - 0
      - 0
@@ -189,19 +189,19 @@ failed.
      - 0
    * - fetch
      - 446
-     - 188
-     - 47
-     - 1
-     - 140
+     - 263
+     - 60
+     - 2
+     - 201
      - 0
      - 0
      - 0
      - 0
    * - multiplier
      - 216
-     - 116
-     - 111
-     - 5
+     - 146
+     - 139
+     - 7
      - 0
      - 0
      - 0
@@ -209,9 +209,9 @@ failed.
      - 0
    * - register file
      - 2,108
-     - 978
-     - 735
-     - 238
+     - 1,285
+     - 963
+     - 317
      - 5
      - 0
      - 0
@@ -219,14 +219,14 @@ failed.
      - 0
    * - all
      - 6,138
-     - 2,873
-     - 1,815
-     - 316
-     - 742
+     - 3,699
+     - 2,305
+     - 410
+     - 984
      - 0
      - 0
      - 1
-     - 0
+     - 1
 
 Every CSR flip was rolled back, because the CSR compare sees the two cores differ within a few
 cycles. The campaign draws bits uniformly, so many one-bit and two-bit registers drew no flip in
@@ -241,6 +241,12 @@ stream, and the wheel commands fall one step behind (wheel 0 frame 1 sends 2,955
 fault-free frame 2, for 1,935). The reference model follows the verified stream and sees no
 difference. ``top_replay_pmpaddr_large`` plants the flip alone at its cycle and fails the same
 way.
+
+The one run that stopped is seed 322. Its campaign line charges the stop to its last flip, a
+``state_sig_q`` bit of the main core, so the table counts it under pipeline and sequencing. Flip 4
+of that run is the checker x25 flip of the replays below (bit 816, at cycle 46,159, before the
+step's read of x25), and its replay alone stops the same way, so the stop belongs to the register
+file.
 
 Replays of the earlier escapes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
