@@ -21,10 +21,6 @@ include $(sort $(wildcard dv/*/unit.mk)) $(sort $(wildcard dv/top/tests_*.mk))
 # the entry after the VIC acknowledged it, so the interrupt is lost
 KNOWN_FAILURES += top_vcopy_irq_large top_vcopy_irq_small
 
-# top_uc6_reg_hang_large: a checker register flip in the address of a device load stops both
-# cores with no error event, and only the watchdog ends it
-KNOWN_FAILURES += top_uc6_reg_hang_large
-
 # top_replay_minstret_rollback_large: a second upset before the first commit after a rollback
 # fails the rollback (ladder rule), and the core reset's reboot changes a later wheel command
 KNOWN_FAILURES += top_replay_minstret_rollback_large

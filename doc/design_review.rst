@@ -292,7 +292,8 @@ written yet (``planned``).
      - ``addr_ok`` is compared like the other request fields. A difference is held as a
        request mismatch, and as the checker's load cannot retire, the hold runs out after 64
        cycles and ``ERR_LOCKSTEP`` rolls the pair back.
-     - Top-level ``top_replay_x25_bit0_large``, ``top_replay_x25_bit1_large``.
+     - Top-level ``top_replay_x25_bit0_large``, ``top_replay_x25_bit1_large`` and
+       ``top_uc6_reg_hang_large`` (checker x24 upset in the closed loop).
      - passes
    * - VC-1
      - An upset of the verified copy lands just after the walker has passed the entry, and an
