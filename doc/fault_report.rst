@@ -286,19 +286,21 @@ reset of seed 517 needed two of its flips.
    * - ``top_replay_x25_bit0_large``
      - checker x25 bit 816 (residue bit 0) at cycle 70,380
      - No error event. Both cores stop before the load from x25 at the start of the next step,
-       and wheel 0 gets 10 of its 12 frames.
-     - fails, known failure
+       and wheel 0 gets 10 of its 12 frames. With the ``addr_ok`` compare (review row HG-1)
+       ``ERR_LOCKSTEP`` follows 64 cycles after the load and the pair is rolled back.
+     - passes since HG-1
    * - ``top_replay_x25_bit1_large``
      - checker x25 bit 817 (residue bit 1) at cycle 76,729
-     - The same stop one step later, 11 of 12 frames.
-     - fails, known failure
+     - The same stop one step later, 11 of 12 frames, before HG-1.
+     - passes since HG-1
 
 Seed 517's core reset is therefore no single-upset escape. It is the ladder's rule for a second
 rollback-class error before the first commit after a rollback, reached here by upsets 6,000
 cycles apart, because the x26 upset lies latent until the next step reads the register. The x25
-stop is a single-upset escape of the current design. x25 holds the address of a sensor register
-that the program reads once a step, and neither core retires that load. The program does not
-enable the watchdog, which would be expected to end the stop in a core reset; that was not run.
+stop was a single-upset escape. x25 holds the address of a sensor register that the program reads
+once a step, and neither core retired that load, because the checker's request failed its
+operand check and was never matched. The comparator now holds such a request as a mismatch
+(review row HG-1), and both replays end in a rollback. The campaign above ran before that change.
 
 Earlier runs
 ~~~~~~~~~~~~

@@ -318,8 +318,8 @@ Test plan
      - The stall of the use-case-6 campaign replayed alone: bit 0 of the checker's x24, which
        holds the address of ``PERIOD_COUNT`` in the main loop, is flipped between two control
        steps. A retry or a rollback must recover it, with no watchdog expiry and no core reset.
-     - A device load whose address differs only in the checker, which today stops both cores
-       with no error event (known failure).
+     - A device load whose address fails its check only in the checker. Before the ``addr_ok``
+       compare (review row HG-1) it stopped both cores with no error event.
    * - ``top_retry_count_<build>``
      - RC-2: the program's only division is flagged three times (two retries, the retry limit,
        a rollback), then once more. The last flag must be retried, on the same tag, with no core
