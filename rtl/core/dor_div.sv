@@ -1,8 +1,10 @@
 // Radix-4 divider with mod-3 residue checking. We divide magnitudes, two quotient bits per
 // cycle from three parallel compares against d, 2d and 3d, and set the signs in one fix-up
 // cycle. The magnitudes are checked against q d + r = n and the quotient against the sum of
-// its digits, and the fix-up gets a residue check of its own. A flush returns the unit to
-// idle in any cycle.
+// its digits, and the fix-up gets a residue check of its own. The fix-up predicts that
+// residue from a second copy of the operation and the signs, so a wrong form or sign flag
+// leaves a mismatch. A cycle counter runs beside the state machine, and either one ends the
+// division, flagged unless both agree. A flush returns the unit to idle in any cycle.
 `include "dor_assert.svh"
 
 module dor_div #(
@@ -29,6 +31,9 @@ module dor_div #(
   localparam int unsigned CountW = $clog2(Steps);
   localparam int unsigned PartW = W + 2;
   localparam logic [CountW-1:0] LastStep = CountW'(Steps - 1);
+  localparam int unsigned Cycles = Steps + 3;
+  localparam int unsigned TimerW = $clog2(Cycles + 1);
+  localparam logic [W-1:0] MinInt = {1'b1, {(W - 1) {1'b0}}};
 
   typedef enum logic [2:0] {
     DivIdle  = 3'd0,
@@ -42,6 +47,13 @@ module dor_div #(
   div_state_e state_d;
   logic [CountW-1:0] count_q;
   logic capture;
+  logic fsm_done;
+
+  // Cycle counter
+  logic [TimerW-1:0] timer_q;
+  logic timer_start;
+  logic timer_end;
+  logic sequence_err;
 
   // Operand capture
   logic [W-1:0] a_value;
@@ -65,6 +77,8 @@ module dor_div #(
   logic div_zero_q;
   logic overflow_q;
   logic operand_err_q;
+  div_op_e op_q;
+  logic b_top_q;
 
   // Recurrence
   logic [W-1:0] divisor_q;
@@ -85,7 +99,6 @@ module dor_div #(
   logic magnitude_err;
   logic range_err;
   logic [W-1:0] fix_magnitude;
-  dor_pkg::res_t fix_magnitude_res;
   logic fix_negate;
   logic [W-1:0] negated;
   logic negate_carry;
@@ -94,6 +107,20 @@ module dor_div #(
   dor_pkg::res_t fix_res_actual;
   logic [W+1:0] result_q;
   logic err_q;
+
+  // Form, sign and divisor checks
+  logic want_remainder_check;
+  logic signed_check;
+  logic a_neg_check;
+  logic b_neg_check;
+  logic zero_check;
+  logic overflow_check;
+  logic fix_negate_check;
+  dor_pkg::res_t check_magnitude_res;
+  logic form_err;
+  dor_pkg::res_t divisor_res;
+  dor_pkg::res_t divisor3_res;
+  logic divisor_err;
 
   assign a_value = a_i[W+1:ResW];
   assign a_res   = a_i[ResW-1:0];
@@ -113,7 +140,7 @@ module dor_div #(
       DivDone:  state_d = DivIdle;
       default:  state_d = DivIdle;
     endcase
-    if (flush_i) begin
+    if (flush_i || done_o) begin
       state_d = DivIdle;
     end
   end
@@ -132,8 +159,27 @@ module dor_div #(
     end
   end
 
-  assign busy_o = (state_q == DivSetup) || (state_q == DivStep) || (state_q == DivFixup);
-  assign done_o = (state_q == DivDone);
+  // The counter starts from its own idle state, so that a stuck state bit cannot keep it
+  // from running
+  assign timer_start = start_i & (timer_q == '0);
+  assign timer_end   = (timer_q == TimerW'(1));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      timer_q <= '0;
+    end else if (flush_i || done_o) begin
+      timer_q <= '0;
+    end else if (timer_start) begin
+      timer_q <= TimerW'(Cycles);
+    end else if (timer_q != '0) begin
+      timer_q <= timer_q - 1'b1;
+    end
+  end
+
+  assign fsm_done     = (state_q == DivDone);
+  assign sequence_err = fsm_done ^ timer_end;
+  assign busy_o       = (state_q == DivSetup) || (state_q == DivStep) || (state_q == DivFixup);
+  assign done_o       = fsm_done | timer_end;
 
   // Operand checks
   dor_res_check #(
@@ -168,6 +214,8 @@ module dor_div #(
       div_zero_q               <= (b_value == '0);
       overflow_q               <= signed_op & (a_value == {1'b1, {(W - 1) {1'b0}}}) & (&b_value);
       operand_err_q            <= a_err | b_err;
+      op_q                     <= op_i;
+      b_top_q                  <= b_value[W-1];
     end
   end
 
@@ -224,29 +272,55 @@ module dor_div #(
 
   // Sign fix-up, where -x = ~x + 1 has a carry-out only for x = 0
   assign fix_magnitude           = want_remainder_q ? remainder_q : work_q;
-  assign fix_magnitude_res       = want_remainder_q ? remainder_res : quotient_res;
   assign fix_negate              = want_remainder_q ? remainder_neg_q : quotient_neg_q;
   assign {negate_carry, negated} = {1'b0, ~fix_magnitude} + {{W{1'b0}}, 1'b1};
 
   always_comb begin
     if (div_zero_q && !want_remainder_q) begin
       fix_value = '1;
-      fix_res   = ResZero;
     end else if (div_zero_q) begin
       fix_value = dividend_q[W+1:ResW];
-      fix_res   = dividend_q[ResW-1:0];
     end else if (overflow_q && !want_remainder_q) begin
       fix_value = dividend_q[W+1:ResW];
-      fix_res   = dividend_q[ResW-1:0];
     end else if (overflow_q) begin
       fix_value = '0;
-      fix_res   = ResZero;
     end else if (fix_negate) begin
       fix_value = negated;
-      fix_res   = res_sub(res_sub(ResOne, fix_magnitude_res), res_of_bit(negate_carry));
     end else begin
       fix_value = fix_magnitude;
-      fix_res   = fix_magnitude_res;
+    end
+  end
+
+  // Second copy of the form and the signs, decoded again from the stored operation, the
+  // dividend and the divisor register
+  assign want_remainder_check = (op_q == DIV_REM) || (op_q == DIV_REMU);
+  assign signed_check = (op_q == DIV_DIV) || (op_q == DIV_REM);
+  assign a_neg_check = signed_check & dividend_q[W+1];
+  assign b_neg_check = signed_check & b_top_q;
+  assign zero_check = (divisor_q == '0);
+  assign overflow_check = b_neg_check & (dividend_q[W+1:ResW] == MinInt) & (divisor_q == W'(1));
+  assign fix_negate_check = want_remainder_check ? a_neg_check : (a_neg_check ^ b_neg_check);
+  assign check_magnitude_res = want_remainder_check ? remainder_res : quotient_res;
+
+  assign form_err = (want_remainder_q != want_remainder_check) |
+                    (quotient_neg_q != (a_neg_check ^ b_neg_check)) |
+                    (remainder_neg_q != a_neg_check) | (div_zero_q != zero_check) |
+                    (overflow_q != overflow_check);
+
+  // Predicted residue of the result, from the second copy
+  always_comb begin
+    if (zero_check && !want_remainder_check) begin
+      fix_res = ResZero;
+    end else if (zero_check) begin
+      fix_res = dividend_q[ResW-1:0];
+    end else if (overflow_check && !want_remainder_check) begin
+      fix_res = dividend_q[ResW-1:0];
+    end else if (overflow_check) begin
+      fix_res = ResZero;
+    end else if (fix_negate_check) begin
+      fix_res = res_sub(res_sub(ResOne, check_magnitude_res), res_of_bit(negate_carry));
+    end else begin
+      fix_res = check_magnitude_res;
     end
   end
 
@@ -261,20 +335,41 @@ module dor_div #(
   // remainder then ends out of range
   assign range_err = ~div_zero_q & (remainder_q >= divisor_q);
 
+  // Divisor registers. A stuck upper bit of d can give q = 0 and r = n, which pass both the
+  // relation and the range check, so d is checked against the residue predicted at capture
+  // and 3d against zero.
+  dor_res_gen #(
+    .W(W)
+  ) u_divisor_res (
+    .value_i  (divisor_q),
+    .residue_o(divisor_res)
+  );
+
+  dor_res_gen #(
+    .W(W + 2)
+  ) u_divisor3_res (
+    .value_i  (divisor3_q),
+    .residue_o(divisor3_res)
+  );
+
+  assign divisor_err = (divisor_res != divisor_magnitude_res_q) | (divisor3_res != ResZero);
+
   always_ff @(posedge clk_i) begin
     if (state_q == DivFixup) begin
       result_q <= {fix_value, fix_res};
-      err_q    <= operand_err_q | magnitude_err | range_err | (fix_res_actual != fix_res);
+      err_q    <= operand_err_q | magnitude_err | range_err | (fix_res_actual != fix_res) |
+                  form_err | divisor_err;
     end
   end
 
   assign result_o = result_q;
-  assign err_o    = done_o & err_q;
+  assign err_o    = done_o & (err_q | sequence_err);
 
   `DOR_ASSERT_INIT(WidthEven, (W % 2 == 0) && (W >= 4))
   `DOR_ASSERT_KNOWN(StatusKnown, {busy_o, done_o})
   `DOR_ASSERT(StartWhenIdle, start_i && !flush_i |-> state_q == DivIdle)
   `DOR_ASSERT(DoneIsPulse, done_o |=> !done_o)
+  `DOR_ASSERT(TimerMatchesState, (state_q == DivIdle) == (timer_q == '0))
   `DOR_ASSERT(DoneKnown, done_o |-> !$isunknown({result_o, err_o}))
   `DOR_ASSERT(FlushToIdle, flush_i |=> !busy_o && !done_o)
 

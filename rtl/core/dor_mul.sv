@@ -2,6 +2,8 @@
 // products, a times the low and the high half of b, and register them with the operand
 // residues and signs. In MEM we add them into the full 2W-bit product and check
 // res(hi) + res(lo) against res(a) res(b), corrected for signs, whichever half is returned.
+// The form and the signs also travel as a second copy of the operation, which MEM decodes
+// again to check the flags and to pick the returned residue.
 `include "dor_assert.svh"
 
 module dor_mul #(
@@ -43,6 +45,7 @@ module dor_mul #(
   logic signed [HalfW:0] b_high_ext;
   logic signed [PartialW-1:0] partial_low;
   logic signed [UpperKeepW-1:0] partial_high;
+  logic low_nonzero;
   logic load;
 
   // Stage registers
@@ -56,6 +59,10 @@ module dor_mul #(
   logic product_neg_q;
   logic high_half_q;
   logic operand_err_q;
+  mul_op_e op_q;
+  logic a_top_q;
+  logic b_top_q;
+  logic low_nonzero_q;
 
   // Stage two
   logic [ProductW-1:0] product;
@@ -64,6 +71,15 @@ module dor_mul #(
   dor_pkg::res_t hi_res;
   dor_pkg::res_t lo_res;
   logic relation_err;
+
+  // Form and sign checks
+  logic high_half_check;
+  logic a_signed_check;
+  logic a_neg_check;
+  logic b_neg_check;
+  logic form_err;
+  logic low_sign_err;
+  logic product_sign_err;
 
   assign a_value = a_i[W+1:ResW];
   assign b_value = b_i[W+1:ResW];
@@ -96,6 +112,7 @@ module dor_mul #(
   assign b_high_ext   = {b_neg, b_value[W-1:HalfW]};
   assign partial_low  = a_ext * b_low_ext;
   assign partial_high = a_ext * b_high_ext;
+  assign low_nonzero  = (b_value[HalfW-1:0] != '0);
 
   assign load         = valid_i & ~hold_i;
 
@@ -120,6 +137,10 @@ module dor_mul #(
       product_neg_q  <= product_neg;
       high_half_q    <= (op_i != MUL_MUL);
       operand_err_q  <= a_err | b_err;
+      op_q           <= op_i;
+      a_top_q        <= a_value[W-1];
+      b_top_q        <= b_value[W-1];
+      low_nonzero_q  <= low_nonzero;
     end
   end
 
@@ -144,9 +165,27 @@ module dor_mul #(
     .err_o        (relation_err)
   );
 
-  assign valid_o  = valid_q;
-  assign result_o = high_half_q ? {hi, hi_res} : {lo, lo_res};
-  assign err_o    = valid_q & (operand_err_q | relation_err);
+  // Form and sign checks
+  assign high_half_check = (op_q != MUL_MUL);
+  assign a_signed_check = (op_q == MUL_MULH) || (op_q == MUL_MULHSU);
+  assign a_neg_check = a_signed_check & a_top_q;
+  assign b_neg_check = (op_q == MUL_MULH) & b_top_q;
+  assign form_err        = (high_half_q != high_half_check) | (a_neg_q != a_neg_check) |
+                           (b_neg_q != b_neg_check);
+
+  // A fault that moves a partial product or the product across zero changes the 2^2W wrap,
+  // which is 1 modulo 3 and cancels an error of -2^k for even k. The signs are therefore
+  // checked against the operands. An unsigned product may fill all 2W bits, so its top bit
+  // is not a sign.
+  assign low_sign_err = partial_low_q[PartialW-1] != (a_neg_q & low_nonzero_q);
+  assign product_sign_err = a_signed_check & (hi[W-1] != product_neg_q);
+
+  // The value and its residue take their half from different copies of the form, so a wrong
+  // select leaves a residue that does not match
+  assign valid_o = valid_q;
+  assign result_o = {high_half_q ? hi : lo, high_half_check ? hi_res : lo_res};
+  assign err_o    = valid_q & (operand_err_q | relation_err | form_err | low_sign_err |
+                               product_sign_err);
 
   `DOR_ASSERT_INIT(WidthEven, W % 2 == 0)
   `DOR_ASSERT_KNOWN(ValidKnown, valid_o)
