@@ -405,6 +405,50 @@ module tb_arith;
     if (seen < Vectors) fail($sformatf("mul: only %0d results seen", seen));
   endtask
 
+  // One flag of the second stage inverted while the result is out
+  logic flipped_flag;
+
+  task automatic run_mul_flags();
+    int unsigned which;
+    for (int n = 0; n < 400; n++) begin
+      @(negedge clk);
+      mul_valid  = 1'b1;
+      mul_hold   = 1'b0;
+      mul_flush  = 1'b0;
+      mul_op     = mul_op_e'(n % 4);
+      mul_a      = make_word(pick_operand());
+      mul_b      = make_word(pick_operand());
+      mul_a_flip = mul_a;
+      mul_b_flip = mul_b;
+      @(negedge clk);
+      mul_valid = 1'b0;
+      which = $urandom_range(2);
+      unique case (which)
+        0: begin
+          flipped_flag = !u_mul.high_half_q;
+          force u_mul.high_half_q = flipped_flag;
+        end
+        1: begin
+          flipped_flag = !u_mul.a_neg_q;
+          force u_mul.a_neg_q = flipped_flag;
+        end
+        default: begin
+          flipped_flag = !u_mul.b_neg_q;
+          force u_mul.b_neg_q = flipped_flag;
+        end
+      endcase
+      #1;
+      flips++;
+      if (!mul_valid_out || !mul_err) begin
+        fail($sformatf("mul %s: flag %0d inverted in MEM not flagged", mul_op.name(), which));
+      end
+      release u_mul.high_half_q;
+      release u_mul.a_neg_q;
+      release u_mul.b_neg_q;
+    end
+    @(negedge clk);
+  endtask
+
   // Divider, a clean copy and one fed flipped operands
   logic div_start;
   div_op_e div_op;
@@ -497,6 +541,58 @@ module tb_arith;
     release u_div.remainder_q;
   endtask
 
+  // Inverts a form or sign flag, or flips a divisor bit, in the fix-up cycle
+  task automatic flip_flag();
+    int unsigned which;
+    which = $urandom_range(5);
+    wait (u_div.state_q == u_div.DivFixup);
+    unique case (which)
+      0: begin
+        flipped_flag = !u_div.want_remainder_q;
+        force u_div.want_remainder_q = flipped_flag;
+      end
+      1: begin
+        flipped_flag = !u_div.quotient_neg_q;
+        force u_div.quotient_neg_q = flipped_flag;
+      end
+      2: begin
+        flipped_flag = !u_div.remainder_neg_q;
+        force u_div.remainder_neg_q = flipped_flag;
+      end
+      3: begin
+        flipped_flag = !u_div.div_zero_q;
+        force u_div.div_zero_q = flipped_flag;
+      end
+      4: begin
+        flipped_flag = !u_div.overflow_q;
+        force u_div.overflow_q = flipped_flag;
+      end
+      default: begin
+        flipped_magnitude = u_div.divisor_q ^ (W'(1) << $urandom_range(W - 1));
+        force u_div.divisor_q = flipped_magnitude;
+      end
+    endcase
+    @(posedge clk);
+    #1;
+    release u_div.want_remainder_q;
+    release u_div.quotient_neg_q;
+    release u_div.remainder_neg_q;
+    release u_div.div_zero_q;
+    release u_div.overflow_q;
+    release u_div.divisor_q;
+  endtask
+
+  // Holds the step count at zero, so the state machine never leaves the steps and the cycle
+  // counter has to end the division
+  task automatic hold_count();
+    wait (u_div.state_q == u_div.DivStep);
+    force u_div.count_q = '0;
+    wait (div_done);
+    @(posedge clk);
+    #1;
+    release u_div.count_q;
+  endtask
+
   task automatic run_div();
     logic [W-1:0] a;
     logic [W-1:0] b;
@@ -553,9 +649,30 @@ module tb_arith;
           flip_magnitude(kind == 1);
         join_none
       end
+      if (kind == 4) begin
+        fork
+          flip_flag();
+        join_none
+      end
+      if (kind == 5) begin
+        fork
+          hold_count();
+        join_none
+      end
       while (!div_done) @(negedge clk);
       checks++;
-      if (kind == 1 || kind == 2) begin
+      if (kind == 4 || kind == 5) begin
+        flips++;
+        if (!div_err) begin
+          fail($sformatf(
+               "div %s a=%h b=%h: %s not flagged",
+               div_op.name(),
+               a,
+               b,
+               (kind == 4) ? "flag or divisor flip in the fix-up" : "stuck step count"
+               ));
+        end
+      end else if (kind == 1 || kind == 2) begin
         flips++;
         if (!div_err) begin
           fail($sformatf(
@@ -631,7 +748,10 @@ module tb_arith;
     if (test == "alu" || test == "all") run_alu();
     if (test == "shift" || test == "all") run_shift();
     if (test == "add" || test == "all") run_add();
-    if (test == "mul" || test == "all") run_mul();
+    if (test == "mul" || test == "all") begin
+      run_mul();
+      run_mul_flags();
+    end
     if (test == "div" || test == "all") run_div();
 
     $display("%0d results checked, %0d planted flips, %0d resets", checks, flips, resets);
