@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Stuck-at fault simulation of the ALU and multiplier netlists with kyupy."""
+"""Stuck-at fault simulation of the ALU, shifter, multiplier and divider netlists with kyupy."""
 
 import argparse
 import multiprocessing

@@ -34,6 +34,7 @@ module dor_div #(
   localparam int unsigned Cycles = Steps + 3;
   localparam int unsigned TimerW = $clog2(Cycles + 1);
   localparam logic [W-1:0] MinInt = {1'b1, {(W - 1) {1'b0}}};
+  localparam int unsigned Forms = 4;
 
   typedef enum logic [2:0] {
     DivIdle  = 3'd0,
@@ -77,7 +78,7 @@ module dor_div #(
   logic div_zero_q;
   logic overflow_q;
   logic operand_err_q;
-  div_op_e op_q;
+  logic [Forms-1:0] form_q;
   logic b_top_q;
 
   // Recurrence
@@ -109,6 +110,7 @@ module dor_div #(
   logic err_q;
 
   // Form, sign and divisor checks
+  logic form_onehot;
   logic want_remainder_check;
   logic signed_check;
   logic a_neg_check;
@@ -140,7 +142,7 @@ module dor_div #(
       DivDone:  state_d = DivIdle;
       default:  state_d = DivIdle;
     endcase
-    if (flush_i || done_o) begin
+    if (flush_i || timer_end) begin
       state_d = DivIdle;
     end
   end
@@ -159,15 +161,15 @@ module dor_div #(
     end
   end
 
-  // The counter starts from its own idle state, so that a stuck state bit cannot keep it
-  // from running
+  // The counter starts from its own idle state and is cleared by the state machine's done
+  // only, so that no single stuck net stops both
   assign timer_start = start_i & (timer_q == '0);
   assign timer_end   = (timer_q == TimerW'(1));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       timer_q <= '0;
-    end else if (flush_i || done_o) begin
+    end else if (flush_i || fsm_done) begin
       timer_q <= '0;
     end else if (timer_start) begin
       timer_q <= TimerW'(Cycles);
@@ -214,7 +216,7 @@ module dor_div #(
       div_zero_q               <= (b_value == '0);
       overflow_q               <= signed_op & (a_value == {1'b1, {(W - 1) {1'b0}}}) & (&b_value);
       operand_err_q            <= a_err | b_err;
-      op_q                     <= op_i;
+      form_q                   <= Forms'(1) << op_i;
       b_top_q                  <= b_value[W-1];
     end
   end
@@ -292,9 +294,12 @@ module dor_div #(
   end
 
   // Second copy of the form and the signs, decoded again from the stored operation, the
-  // dividend and the divisor register
-  assign want_remainder_check = (op_q == DIV_REM) || (op_q == DIV_REMU);
-  assign signed_check = (op_q == DIV_DIV) || (op_q == DIV_REM);
+  // dividend and the divisor register. The operation is kept one-hot, because a plain or
+  // inverted copy of its bits has the same input as want_remainder_q and synthesis merges the
+  // two flops.
+  assign form_onehot = (form_q != '0) && ((form_q & (form_q - 1'b1)) == '0);
+  assign want_remainder_check = form_q[DIV_REM] | form_q[DIV_REMU];
+  assign signed_check = form_q[DIV_DIV] | form_q[DIV_REM];
   assign a_neg_check = signed_check & dividend_q[W+1];
   assign b_neg_check = signed_check & b_top_q;
   assign zero_check = (divisor_q == '0);
@@ -302,7 +307,7 @@ module dor_div #(
   assign fix_negate_check = want_remainder_check ? a_neg_check : (a_neg_check ^ b_neg_check);
   assign check_magnitude_res = want_remainder_check ? remainder_res : quotient_res;
 
-  assign form_err = (want_remainder_q != want_remainder_check) |
+  assign form_err = ~form_onehot | (want_remainder_q != want_remainder_check) |
                     (quotient_neg_q != (a_neg_check ^ b_neg_check)) |
                     (remainder_neg_q != a_neg_check) | (div_zero_q != zero_check) |
                     (overflow_q != overflow_check);
@@ -357,8 +362,16 @@ module dor_div #(
   always_ff @(posedge clk_i) begin
     if (state_q == DivFixup) begin
       result_q <= {fix_value, fix_res};
-      err_q    <= operand_err_q | magnitude_err | range_err | (fix_res_actual != fix_res) |
-                  form_err | divisor_err;
+    end
+  end
+
+  // Reset, unlike the data registers, so that a fault that holds those at zero is still seen
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_q <= 1'b0;
+    end else if (state_q == DivFixup) begin
+      err_q <= operand_err_q | magnitude_err | range_err | (fix_res_actual != fix_res) | form_err |
+               divisor_err;
     end
   end
 
