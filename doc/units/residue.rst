@@ -157,6 +157,25 @@ registers them with the operand residues and sign bits. In MEM it adds them
 into the product and runs the check, so ``valid_o``, ``result_o`` and ``err_o``
 come one cycle after ``valid_i``.
 
+The relation cannot see two kinds of fault, so MEM runs further checks, all of
+which raise ``err_o``:
+
+* A fault on the form or sign flags (``high_half_q``, ``a_neg_q``, ``b_neg_q``)
+  gives another form's product, and the relation predicts that product's
+  residue just as well. The operation and the operand sign bits are therefore
+  registered a second time, decoded again in MEM and compared with the flags.
+  The returned value takes its half from ``high_half_q`` and its residue from
+  the second copy, so a fault on the select after the flop leaves a residue
+  that does not match.
+* A fault that moves a partial product or the product across zero changes the
+  number of times the hardware wraps by 2^64. The wrap is 1 modulo 3 and an
+  error of -2^k with k even is -1, so the two cancel. For example, a stuck
+  node that adds -2^30 to the product 0 yields 2^64 - 2^30, whose residue is 0
+  like the correct one. The sign bit of the low partial product must equal
+  ``a_neg`` and (b mod 2^16 not 0), and for MULH and MULHSU, whose products fit
+  in 64 signed bits, bit 63 of the product must equal p. An unsigned product
+  can fill all 64 bits, so its top bit is not checked.
+
 =============  =========  ================================================================
 Port           Direction  Meaning
 =============  =========  ================================================================
@@ -191,6 +210,18 @@ the input negation is caught as well. The checks are:
   but it leaves the remainder out of range.
 * The fix-up result matches its predicted residue. A negation is ``~x + 1``,
   whose residue is ``1 - res(x) - c``, with the carry-out c set only when x is 0.
+* The form and sign flags captured at the start (``want_remainder_q``,
+  ``quotient_neg_q``, ``remainder_neg_q``, ``div_zero_q``, ``overflow_q``)
+  equal a second copy, decoded in the fix-up cycle from the stored operation,
+  the sign bits of n and d and the divisor register. The fix-up value is
+  selected by the flags and its predicted residue by the second copy, so a
+  wrong selection also leaves a residue mismatch. The stored operation is
+  one-hot and must have exactly one bit set. A plain copy of the two op bits
+  would be merged by synthesis with ``want_remainder_q``, which has the same
+  input.
+* The divisor register matches the magnitude residue predicted at the start,
+  and 3d has residue 0. A stuck upper bit of d can otherwise give q = 0 and
+  r = n, which satisfy the relation and the range check.
 
 DIV negates the quotient when the signs differ, and REM gives the remainder
 the sign of the dividend. Division by zero and signed overflow are chosen
@@ -217,6 +248,13 @@ operands and their magnitudes are captured, one setup cycle that forms 3d, 16
 iterations, the fix-up cycle and the cycle of ``done_o``. ``flush_i`` returns
 the unit to idle in any cycle, and nothing is reported for an aborted
 division.
+
+A cycle counter runs beside the state machine. It is loaded with 19 when
+``start_i`` finds it at zero and counts down, and ``done_o`` is raised when it
+reaches 1 or when the state machine reaches its done state. Unless both happen
+in the same cycle, ``err_o`` is raised with ``done_o``, and both return to idle.
+A stuck state or step-count bit then ends in a flagged result that is retried,
+where it would otherwise have stalled the pipeline.
 
 =============  =========  ================================================================
 Port           Direction  Meaning
@@ -310,7 +348,11 @@ are multiples of 3, zero divisors and the overflow case). Every fault-free
 operation must leave ``err_o`` low, and every planted flip must be flagged:
 one bit of an operand word, one bit of the result word (through
 ``dor_res_check``), and, in the divider, one bit of the quotient or remainder
-register in the fix-up cycle. The multiplier and divider are also reset in
+register in the fix-up cycle. The multiplier test then inverts one form or sign
+flag in MEM for 400 operations. In the divider test a tenth of the divisions
+get an inverted form or sign flag or a flipped divisor bit in the fix-up cycle,
+and another tenth have the step count held at zero, so that the cycle counter
+must end them. The multiplier and divider are also reset in
 mid-operation, with a new operation in the first cycle after the reset.
 
 =================  =============================================================
@@ -330,4 +372,6 @@ Limits
 The residue code protects values, not decisions. The compare outputs, the
 SLT result bit and the shift amount are not covered by a residue. A fault
 that moves the divider's recurrence to a different but self-consistent path
-is covered only by the remainder range check.
+is covered only by the remainder range check. The ``op_i`` codes of the
+multiplier and the divider carry no check bit, so a stuck bit there gives
+another form's result with a matching residue.
