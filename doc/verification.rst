@@ -556,35 +556,72 @@ Unit        Cells  Faults  Vectors   Output-visible  Own ``err_o``      Before c
 ==========  =====  ======  ========  ==============  =================  ===============
 ALU         1758   3660    1,390     1713            76.59%             99.18%
 Shifter     953    1988    3,120     892             96.86%             98.21%
-Multiplier  5467   11082   1,132     6329            93.35%             95.54%
-Divider     2649   5444    232       2472            87.94%             94.26%
+Multiplier  5506   11160   1,132     6286            97.15%             99.32%
+Divider     2996   6138    232       2591            92.47%             99.19%
 ==========  =====  ======  ========  ==============  =================  ===============
 
-The target is 97% of the output-visible faults of each unit flagged before commit. The ALU and
-the shifter meet it. The multiplier and the divider do not, so ``make faultsim`` fails.
+The target is 97% of the output-visible faults of each unit flagged before commit, and every
+unit meets it. The ALU and shifter rows are from the run before the multiplier and divider
+changes, whose RTL the change did not touch (their netlists have the same cell counts). The
+multiplier row is the final RTL. The divider row is the first version of its change. The final
+divider (one-hot copy of the operation, ``err_q`` reset and the two sequencers cleared from
+separate nets, 3024 cells) was synthesized, but its fault simulation did not finish on the
+loaded machine, so ``make faultsim`` as a whole has not been run on the final RTL.
 
 The ALU's operation codes have even parity and the ALU flags an odd code (see the residue
 checker's description). Before that change 7 faults on ``op_i`` picked another operation, whose
 residue then matched the wrong value. They are now flagged by ``err_o``.
 
-A fault that is not flagged leaves a wrong value with a matching residue beside it, and no check
-in the unit sees the difference. In the multiplier these are 282 faults. Two are on ``high_half_q`` and four on ``op_i``; the others
-are unnamed cells, and for 11 of them every unflagged wrong value equals the result of another
-multiply form. The rest have not been analysed further. In the divider 65 of the 142 unflagged
-faults hang it (the state and count registers, ``rst_ni``, ``start_i`` and ``flush_i``), and
-without them the divider reaches 96.80%. Others are on ``op_i`` and on the form and sign
-registers (``want_remainder_q``, ``quotient_neg_q``, ``remainder_neg_q``), where 17 faults
-give exactly another form's result, and on the upper bits of ``divisor_q`` stuck at 1. With the
-divisor 3 of the trace that last fault gives quotient 0 and remainder n, which satisfy
-``q d + r = n`` modulo 3 and pass the range check against the faulty divisor. Closing these
-needs changes in ``dor_mul`` and ``dor_div`` themselves (a check code on the operation and the
-form flags as in the ALU, and a residue check of the stored divisor), which were not made.
+A fault that is not flagged leaves a wrong value with a matching residue beside it. Before the
+changes described below, the multiplier reached 95.54% (282 of 6329 faults unflagged) and the
+divider 94.26% (142 of 2472). We looked at each unflagged fault's wrong values and at the
+registers and ports in its cone, and found these groups:
+
+* Multiplier, 235 faults inside the partial-product arrays. Each moved a partial product or
+  the product across zero on the vectors where it showed. The extra wrap by 2^64 is 1 modulo 3
+  and cancelled the error, which was -2^k with k even. The multiplier now checks the sign of
+  the low partial product and, for MULH and MULHSU, the sign of the product.
+* Multiplier, 11 faults on ``high_half_q`` and on the sign logic behind ``op_i``, which gave
+  exactly another form's result. MEM now holds a second copy of the operation, checks the
+  flags against it and takes the returned residue from it.
+* Divider, 65 faults that hung it (state and count registers, ``rst_ni``, ``start_i``,
+  ``flush_i``). A cycle counter beside the state machine now ends every division, flagged
+  unless the two agree.
+* Divider, the form and sign registers (``want_remainder_q``, ``quotient_neg_q``,
+  ``remainder_neg_q``) and the capture logic in front of them, which gave another form's
+  result, and the upper bits of ``divisor_q`` stuck at 1. With the divisor 3 of the trace that
+  last fault gives quotient 0 and remainder n, which satisfy ``q d + r = n`` modulo 3 and pass
+  the range check. The fix-up now predicts its residue from a one-hot copy of the operation and
+  the operand signs, and the divisor register is checked against its predicted residue.
+
+The residue checker's description gives the checks themselves. The first version of the divider
+change kept a plain copy of the op bits, which synthesis merged with ``want_remainder_q``, and
+six faults on that shared flop stayed unflagged. The copy is now one-hot.
+
+These faults remain unflagged:
+
+* Multiplier, 43: the four stuck-at faults of ``op_i``, which give another form consistently,
+  ``valid_i`` stuck at 0 and ``hold_i`` stuck at 1 and one cell on the load enable, which leave
+  the previous operation in the stage, and 36 cells in the partial-product arrays whose errors
+  are multiples of 3 on every vector they reach (for example a constant 0x66C x 2^24 from a
+  node fed by b alone).
+* Divider, 21 in the first version: the four stuck-at faults of ``op_i``, six on the merged
+  copy of the op bits and its buffers, five hangs (``rst_ni`` stuck at 0, ``start_i`` stuck at
+  0, ``flush_i`` stuck at 1 and two cells of the clear term that the two sequencers then
+  shared), the tie cell that holds the reset of every data register high (stuck at 0 it clears
+  them all, ``err_q`` included, so the mismatches it leaves are never reported), and five cells
+  in the recurrence and its enables. The final version addresses the merged copy, the shared
+  clear term and the tie cell, which is nine faults, and has not been measured.
+
+The operation codes at ``op_i`` of both units carry no check bit, unlike the ALU's. Closing
+their faults would need a parity bit on the multiply and divide codes from the decoder.
 
 The script also gives, for each unit, the share of faults whose every wrong value is flagged,
-which is lower (85% for the ALU, 78% for the shifter, 81% for the multiplier). Such a fault is
-flagged on some operands and passes a wrong value on others, which the target as stated does not
-count. Many faults also raise ``err_o`` on vectors whose value is correct, which costs a retry
-but no wrong result. Fan-out branch faults were not simulated.
+which is lower (85% for the ALU, 78% for the shifter, 91.65% for the multiplier and 86.65% for
+the divider). Such a fault is flagged on some operands and passes a wrong value on
+others, which the target as stated does not count. Many faults also raise ``err_o`` on vectors
+whose value is correct, which costs a retry but no wrong result. Fan-out branch faults were not
+simulated.
 
 Not yet run
 -----------
