@@ -561,9 +561,8 @@ Divider     2996   6138    232       2591            92.47%             99.19%
 ==========  =====  ======  ========  ==============  =================  ===============
 
 The target is 97% of the output-visible faults of each unit flagged before commit, and every
-unit meets it. The ALU and shifter rows are from the run before the multiplier and divider
-changes, whose RTL the change did not touch (their netlists have the same cell counts). The
-multiplier row is the final RTL. The divider row is the first version of its change. The final
+unit meets it. The ALU and the shifter were run again with the multiplier and divider change
+and gave the same figures as before. The multiplier row is the final RTL. The divider row is the first version of its change. The final
 divider (one-hot copy of the operation, ``err_q`` reset and the two sequencers cleared from
 separate nets, 3024 cells) was synthesized, but its fault simulation did not finish on the
 loaded machine, so ``make faultsim`` as a whole has not been run on the final RTL.
