@@ -557,15 +557,14 @@ Unit        Cells  Faults  Vectors   Output-visible  Own ``err_o``      Before c
 ALU         1758   3660    1,390     1713            76.59%             99.18%
 Shifter     953    1988    3,120     892             96.86%             98.21%
 Multiplier  5506   11160   1,132     6286            97.15%             99.32%
-Divider     2996   6138    232       2591            92.47%             99.19%
+Divider     3024   6194    232       2543            92.76%             99.10%
 ==========  =====  ======  ========  ==============  =================  ===============
 
 The target is 97% of the output-visible faults of each unit flagged before commit, and every
 unit meets it. The ALU and the shifter were run again with the multiplier and divider change
-and gave the same figures as before. The multiplier row is the final RTL. The divider row is the first version of its change. The final
-divider (one-hot copy of the operation, ``err_q`` reset and the two sequencers cleared from
-separate nets, 3024 cells) was synthesized, but its fault simulation did not finish on the
-loaded machine, so ``make faultsim`` as a whole has not been run on the final RTL.
+and gave the same figures as before. The multiplier and divider rows are the final RTL, each
+unit run on its own with the script's ``--units`` option rather than by ``make faultsim`` as a
+whole.
 
 The ALU's operation codes have even parity and the ALU flags an odd code (see the residue
 checker's description). Before that change 7 faults on ``op_i`` picked another operation, whose
@@ -604,19 +603,18 @@ These faults remain unflagged:
   the previous operation in the stage, and 36 cells in the partial-product arrays whose errors
   are multiples of 3 on every vector they reach (for example a constant 0x66C x 2^24 from a
   node fed by b alone).
-* Divider, 21 in the first version: the four stuck-at faults of ``op_i``, six on the merged
-  copy of the op bits and its buffers, five hangs (``rst_ni`` stuck at 0, ``start_i`` stuck at
-  0, ``flush_i`` stuck at 1 and two cells of the clear term that the two sequencers then
-  shared), the tie cell that holds the reset of every data register high (stuck at 0 it clears
-  them all, ``err_q`` included, so the mismatches it leaves are never reported), and five cells
-  in the recurrence and its enables. The final version addresses the merged copy, the shared
-  clear term and the tie cell, which is nine faults, and has not been measured.
+* Divider, 23: the four stuck-at faults of ``op_i``, four hangs (``rst_ni`` stuck at 0,
+  ``start_i`` stuck at 0, ``flush_i`` stuck at 1 and one cell) and 15 cells that have not been
+  analysed. The first version of the change (99.19%, 21 unflagged) also left six faults on the
+  merged copy of the op bits, two cells of a clear term that both sequencers shared and the
+  tie cell that holds the reset of every data register high (stuck at 0 it cleared them all,
+  ``err_q`` included). The final version removes those causes.
 
 The operation codes at ``op_i`` of both units carry no check bit, unlike the ALU's. Closing
 their faults would need a parity bit on the multiply and divide codes from the decoder.
 
 The script also gives, for each unit, the share of faults whose every wrong value is flagged,
-which is lower (85% for the ALU, 78% for the shifter, 91.65% for the multiplier and 86.65% for
+which is lower (85% for the ALU, 78% for the shifter, 91.65% for the multiplier and 86.43% for
 the divider). Such a fault is flagged on some operands and passes a wrong value on
 others, which the target as stated does not count. Many faults also raise ``err_o`` on vectors
 whose value is correct, which costs a retry but no wrong result. Fan-out branch faults were not
