@@ -776,7 +776,7 @@ module tb_actuator;
       check_frame(w, 900 + w, 5);
       check_frame(w, 900 + w, 6);
     end
-    if (stubs[0] != in_frame.size() + 1) fail("wheel 0: the frame before the queued one was not cut");
+    if (stubs[0] != $size(in_frame) + 1) fail("wheel 0: the frame before the queued one was not cut");
     expect_errors(expected_err);
   endtask
 

@@ -53,8 +53,10 @@
       @(posedge clk);
       if (rst_n && por_done && scoreboard.enable && !core_reset) begin
         for (int s = 0; s < NumErrSrc; s++) begin
-          if (dut.err_events[s].valid && err_src_e'(s) != ERR_RESIDUE) begin
-            $display("uc6 event at cycle %0d: %s detail %08h", cycle, err_src_e'(s).name(),
+          err_src_e source;
+          source = err_src_e'(s);
+          if (dut.err_events[s].valid && source != ERR_RESIDUE) begin
+            $display("uc6 event at cycle %0d: %s detail %08h", cycle, source.name(),
                      dut.err_events[s].detail);
             model.raise(err_src_e'(s), dut.err_events[s].detail, '1, cycle);
           end

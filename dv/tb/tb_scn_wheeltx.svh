@@ -62,10 +62,12 @@
       @(posedge clk);
       if (rst_n && por_done && !core_reset) begin
         for (int s = 0; s < NumErrSrc; s++) begin
-          if (dut.err_events[s].valid && err_src_e'(s) != ERR_RESIDUE) begin
-            model.raise(err_src_e'(s), dut.err_events[s].detail, '1, cycle);
-            if (err_src_e'(s) != ERR_ACT_CHECK) begin
-              fail($sformatf("%s raised by a transmitter upset", err_src_e'(s).name()));
+          err_src_e source;
+          source = err_src_e'(s);
+          if (dut.err_events[s].valid && source != ERR_RESIDUE) begin
+            model.raise(source, dut.err_events[s].detail, '1, cycle);
+            if (source != ERR_ACT_CHECK) begin
+              fail($sformatf("%s raised by a transmitter upset", source.name()));
             end
           end
         end
