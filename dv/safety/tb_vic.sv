@@ -28,6 +28,8 @@ module tb_vic;
 
   logic     [NumIrq-1:0] src;
   retire_t               vret;
+  logic                  release_event;
+  rewind_t               rewind;
   logic                  mask;
   irq_req_t              irq;
 
@@ -38,6 +40,8 @@ module tb_vic;
       .reg_rsp_o(bfm.rsp),
       .src_i    (src),
       .vret_i   (vret),
+      .release_i(release_event),
+      .rewind_i (rewind),
       .mask_i   (mask),
       .irq_o    (irq)
   );
@@ -213,6 +217,88 @@ module tb_vic;
     bfm.expect_read(Active, 32'h0000_0000);
   endtask
 
+  task automatic pulse_release();
+    @(negedge clk);
+    release_event = 1'b1;
+    @(negedge clk);
+    release_event = 1'b0;
+  endtask
+
+  task automatic pulse_rollback();
+    @(negedge clk);
+    rewind          = '0;
+    rewind.valid    = 1'b1;
+    rewind.rollback = 1'b1;
+    @(negedge clk);
+    rewind = '0;
+  endtask
+
+  // An entry is final only at a release; a rollback before it makes the source pending again
+  task automatic test_rollback();
+    bfm.write(Enable, 32'h0000_0006);
+    write_prio(2, 3'd1);
+
+    // Entry undone by a rollback
+    bfm.write(PendSet, 32'h0000_0002);
+    retire(CLS_IRQ, 1);
+    cycles(1);
+    if (irq.valid) fail("source 1 presented after its verified entry");
+    pulse_rollback();
+    cycles(1);
+    if (!irq.valid || irq.id != 1) fail("undone entry not presented again after the rollback");
+    bfm.expect_read(Pending, 32'h0000_0002);
+
+    // Entry made final by a release, then a rollback
+    retire(CLS_IRQ, 1);
+    pulse_release();
+    pulse_rollback();
+    cycles(1);
+    if (irq.valid) fail("released entry presented again after a rollback");
+    bfm.expect_read(Pending, 32'h0000_0000);
+
+    // Release in the entry's own cycle covers it
+    bfm.write(PendSet, 32'h0000_0002);
+    @(negedge clk);
+    vret          = '0;
+    vret.valid    = 1'b1;
+    vret.cls      = CLS_IRQ;
+    vret.irq_id   = 1;
+    release_event = 1'b1;
+    @(negedge clk);
+    vret          = '0;
+    release_event = 1'b0;
+    pulse_rollback();
+    cycles(1);
+    if (irq.valid) fail("entry released in its own cycle presented again");
+
+    // Entry verified in the rollback's cycle is undone, and a retry undoes nothing
+    bfm.write(PendSet, 32'h0000_0006);
+    cycles(1);
+    if (!irq.valid || irq.id != 2) fail("higher priority source 2 did not win");
+    @(negedge clk);
+    vret            = '0;
+    vret.valid      = 1'b1;
+    vret.cls        = CLS_IRQ;
+    vret.irq_id     = 2;
+    rewind          = '0;
+    rewind.valid    = 1'b1;
+    rewind.rollback = 1'b1;
+    @(negedge clk);
+    vret   = '0;
+    rewind = '0;
+    cycles(1);
+    if (!irq.valid || irq.id != 2) fail("entry verified in the rollback cycle was acknowledged");
+    retire(CLS_IRQ, 2);
+    @(negedge clk);
+    rewind       = '0;
+    rewind.valid = 1'b1;
+    @(negedge clk);
+    rewind = '0;
+    cycles(1);
+    if (!irq.valid || irq.id != 1) fail("a retry made an acknowledged entry pending again");
+    bfm.expect_read(Pending, 32'h0000_0002);
+  endtask
+
   task automatic test_mask();
     bfm.write(Enable, 32'h8000_0000);
     bfm.write(PendSet, 32'h8000_0000);
@@ -273,6 +359,8 @@ module tb_vic;
   initial begin
     src           = '0;
     vret          = '0;
+    release_event = 1'b0;
+    rewind        = '0;
     mask          = 1'b0;
     errors        = 0;
     model_enable  = '0;
@@ -289,6 +377,7 @@ module tb_vic;
       "edge_level": test_edge_level();
       "ack":        test_ack();
       "mask":       test_mask();
+      "rollback":   test_rollback();
       "reset":      test_reset();
       default:      fail($sformatf("unknown test %s", test));
     endcase

@@ -1,8 +1,9 @@
 // Vectored interrupt controller: 32 sources with enable, a 3-bit priority and an
 // edge or level type. We present the highest-priority enabled pending source to
 // the core, lowest index first on a tie. An edge source stays pending until the
-// verified retire bundle of its interrupt entry arrives, so an entry that a retry
-// or rollback undoes is taken again.
+// verified retire bundle of its interrupt entry arrives. The entry becomes final at
+// the next release of the epoch unit, and a rollback before that sets the source
+// pending again, so the undone entry is taken again.
 `include "dor_assert.svh"
 
 module dor_vic
@@ -15,6 +16,8 @@ module dor_vic
   output reg_rsp_t              reg_rsp_o,
   input  logic     [NumIrq-1:0] src_i,
   input  retire_t               vret_i,
+  input  logic                  release_i,
+  input  rewind_t               rewind_i,
   input  logic                  mask_i,
   output irq_req_t              irq_o
 );
@@ -101,6 +104,10 @@ module dor_vic
   irq_vec_t ack_bits;
   irq_vec_t effective_q;
   irq_vec_t effective_d;
+  irq_vec_t unconfirmed_q;
+  irq_vec_t unconfirmed_d;
+  irq_vec_t undone_bits;
+  logic     rollback;
 
   assign rise = src_i & ~src_prev_q;
 
@@ -111,19 +118,35 @@ module dor_vic
     end
   end
 
-  assign set_bits    = (rise & edge_q) | ((wr_en && offset == PendSetOff) ? wr_bits : '0);
-  assign clear_bits  = ack_bits | ((wr_en && offset == PendClrOff) ? wr_bits : '0);
-  assign pending_d   = (pending_q & ~clear_bits) | set_bits;
+  // Entries verified since the last release. A release covers every entry verified up to
+  // its own cycle, because it always carries the newest verified tag. An entry verified in
+  // the cycle of a rollback is undone with the rest.
+  assign rollback = rewind_i.valid && rewind_i.rollback;
+  assign undone_bits = rollback ? unconfirmed_q : '0;
+
+  always_comb begin
+    unconfirmed_d = unconfirmed_q | ack_bits;
+    if (release_i || rollback) begin
+      unconfirmed_d = '0;
+    end
+  end
+
+  assign set_bits = (rise & edge_q) | undone_bits |
+      ((wr_en && offset == PendSetOff) ? wr_bits : '0);
+  assign clear_bits = (rollback ? '0 : ack_bits) | ((wr_en && offset == PendClrOff) ? wr_bits : '0);
+  assign pending_d = (pending_q & ~clear_bits) | set_bits;
   assign effective_q = pending_q | (src_i & ~edge_q);
   assign effective_d = pending_d | (src_i & ~edge_d);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      src_prev_q <= '0;
-      pending_q  <= '0;
+      src_prev_q    <= '0;
+      pending_q     <= '0;
+      unconfirmed_q <= '0;
     end else begin
-      src_prev_q <= src_i;
-      pending_q  <= pending_d;
+      src_prev_q    <= src_i;
+      pending_q     <= pending_d;
+      unconfirmed_q <= unconfirmed_d;
     end
   end
 
@@ -223,14 +246,16 @@ module dor_vic
   // Only the entry marker and the source number of a retire bundle matter here
   logic unused_bits;
   assign unused_bits = ^{reg_req_i.addr[RegAddrBits-1:RegOffW], reg_req_i.addr[1:0],
-                         reg_req_i.src, vret_i};
+                         reg_req_i.src, vret_i, rewind_i.tag};
 
   `DOR_ASSERT(RspFollowsReq, reg_req_i.valid |=> reg_rsp_o.valid)
   `DOR_ASSERT(RspOnlyAfterReq, !reg_req_i.valid |=> !reg_rsp_o.valid)
   `DOR_ASSERT(IrqMasked, mask_i |-> !irq_o.valid)
   `DOR_ASSERT(IrqIsEnabled, irq_valid_q |-> enable_q[irq_id_q])
   `DOR_ASSERT(EdgeIrqIsPending, irq_valid_q && edge_q[irq_id_q] |-> pending_q[irq_id_q])
+  `DOR_ASSERT(RollbackNotReleased, rollback |-> !release_i)
   `DOR_ASSERT_KNOWN(VretValidKnown, vret_i.valid)
+  `DOR_ASSERT_KNOWN(RewindValidKnown, rewind_i.valid)
   `DOR_ASSERT_KNOWN(IrqKnown, irq_o)
 
 endmodule

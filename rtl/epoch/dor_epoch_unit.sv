@@ -37,6 +37,7 @@ module dor_epoch_unit
   output logic                    ckpt_valid_o,
   output logic                    loads_idle_o,
   output logic                    replay_active_o,
+  output logic                    released_o,
   output logic       [SbPtrW-1:0] released_pending_o,
 
   output tcm_req_t itcm_load_req_o,
@@ -97,6 +98,8 @@ module dor_epoch_unit
     .verify_next_o (verify_next),
     .close_tag_o   (close_tag)
   );
+
+  assign released_o = release_event.valid;
 
   // Store buffer
   sb_push_t                  sb_push;

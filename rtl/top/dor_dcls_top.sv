@@ -228,6 +228,7 @@ module dor_dcls_top
   logic           ckpt_valid;
   logic           loads_idle;
   logic           replay_active;
+  logic           released;
   logic     [4:0] released_pending;
   tcm_req_t       itcm_load_req;
   logic           itcm_load_ready;
@@ -275,6 +276,7 @@ module dor_dcls_top
     .ckpt_valid_o      (ckpt_valid),
     .loads_idle_o      (loads_idle),
     .replay_active_o   (replay_active),
+    .released_o        (released),
     .released_pending_o(released_pending),
     .itcm_load_req_o   (itcm_load_req),
     .itcm_load_ready_i (itcm_load_ready),
@@ -593,6 +595,8 @@ module dor_dcls_top
     .reg_rsp_o(block_rsp[DEV_VIC]),
     .src_i    (irq_sources),
     .vret_i   (vret),
+    .release_i(released),
+    .rewind_i (rewind),
     .mask_i   (replay_active),
     .irq_o    (irq)
   );
