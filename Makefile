@@ -17,10 +17,6 @@ include $(sort $(wildcard dv/*/unit.mk)) $(sort $(wildcard dv/top/tests_*.mk))
 
 # Failing tests kept in the suite; each stands in the README's known issues with its reason
 
-# top_vcopy_irq_*: a commit held over the epoch of an interrupt entry ends in a rollback that undoes
-# the entry after the VIC acknowledged it, so the interrupt is lost
-KNOWN_FAILURES += top_vcopy_irq_large top_vcopy_irq_small
-
 # Use case 6, small build: a core flop upset has no detector without the checker core, and the
 # seed-1 run stalls before the end of the slew
 KNOWN_FAILURES += top_uc6_small
@@ -28,9 +24,6 @@ KNOWN_FAILURES += top_uc6_small
 # top_replay_minstret_rollback_large: a second upset before the first commit after a rollback
 # fails the rollback (ladder rule), and the core reset's reboot changes a later wheel command
 KNOWN_FAILURES += top_replay_minstret_rollback_large
-# top_replay_pmpaddr_large: a rollback two cycles after a verified control-step entry loses that
-# step's control work, so the wheel commands fall one step behind
-KNOWN_FAILURES += top_replay_pmpaddr_large
 
 .PHONY: all lint test elab model formal mutants format clean lint-mutant $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
