@@ -7,7 +7,7 @@ worked through the plan. The fix is now part of the architecture, and the last c
 test or run that covers it. A second review of the plan (entries SR-1 to SR-6) followed once the
 unit interfaces were fixed. Entries RC-1 and RC-2 were found after the recovery RTL was
 built, by the use-case-1 campaign and by comparison with the protocol model. Entries ES-1 to
-ES-5 are escapes of the use-case-2 fault campaign on the built design, each replayed by a
+ES-6 are escapes of the use-case-2 fault campaign on the built design, each replayed by a
 directed test. LC-1 was found by reading the checkpoint and epoch controller RTL, and then seen
 as the checkpoint assertion ``CommitAligned`` in use-case-2 runs. VC-1 and VC-2 were found by
 directed top-level tests of the verified copy, and the second case of VC-2 by the review of a
@@ -264,6 +264,20 @@ written yet (``planned``).
      - As ES-3.
      - Top-level ``top_idle_upset_tag_large``.
      - passes
+   * - ES-6
+     - Campaign seed 250. The checker's ``pmpaddr[7]`` is upset one cycle after the verified
+       interrupt entry of control step 2, so ``csr_ok`` falls before the entry's epoch commits,
+       and ``ERR_LOCKSTEP`` leads to a rollback to the epoch before the entry. The VIC had
+       cleared the sensor-set source at the entry's verification, so the restored wait loop
+       sleeps until the next tick. The entry is neither taken twice nor skipped half-way, and
+       the timer and the replay log play no part. The program then runs every later step on the
+       next tick's samples, so each wheel command comes one step late.
+     - Critical
+     - An interrupt entry is final only at the release that covers it. The VIC keeps the
+       sources acknowledged since the last release, and a rollback makes them pending again.
+       Reviewed before it was built, together with VC-3.
+     - Top-level ``top_replay_pmpaddr_large``, VIC unit test ``vic_rollback``.
+     - passes
    * - LC-1
      - An epoch closes at tag L, and the main core flags L + 2 before the checker has verified
        L. ``csr_ok`` is low from the flag until the restart, so the commit of L is held while
@@ -335,9 +349,13 @@ written yet (``planned``).
        the rollback takes it. A rollback-class event in the two cycles between verification and
        commit does the same.
      - Serious
-     - Not built. The VIC would keep the source pending until the commit that covers the entry
-       (with checkpointing on), and the rewind would have to drop the handler's log entries.
-       Both are outside the recovery unit.
-     - Top-level ``top_vcopy_irq_<build>`` (hold flag upset as the main core retires the entry),
-       the protocol model ``dcls_msg`` (``make model``).
+     - As ES-6 for the lost interrupt. The VIC still clears the source at the verified entry,
+       keeps it as unconfirmed until the next release of the epoch unit, and pends it again at
+       a rollback. A handler's device read before its first CSR access is not fixed, and
+       the interface forbids it for now. The planned fix makes such a read wait in the data
+       router until the entry's epoch has committed, so it is never logged in an undone
+       stretch.
+     - Top-level ``top_vcopy_irq_<build>`` (hold flag upset as the main core retires the entry,
+       handler without a device read), VIC unit test ``vic_rollback``. The protocol model
+       ``dcls_msg`` (``make model``) still has a handler read and fails on it.
      - fails

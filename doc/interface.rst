@@ -266,7 +266,19 @@ The VIC has 32 sources. Sources 0 to 15 are internal and 16 to 31 are ``irq_i[15
 An interrupt from source k enters the core with mcause 0x8000_0000 + 16 + k. In vectored mode
 the core jumps to mtvec.base + 4 (16 + k). Both mstatus.MIE (in M mode) and mie.MEIE must be set.
 The pending bit of an edge source is cleared only when the interrupt entry is verified, so an
-entry that is undone by a retry or rollback is taken again.
+entry that is undone by a retry is taken again. The entry becomes final at the next epoch commit
+(with checkpointing off, at its verification). A rollback before that commit makes the source
+pending again, so the undone entry is taken again after the replay. Two conditions apply.
+
+* A handler must not read a device, ``mcycle`` or ``time`` before its first CSR access. Such a
+  read is logged while the entry is not final, and after a rollback it stays in the replay log,
+  which holds the re-taken interrupt off. The main program's next device load then takes it, or
+  the core sleeps for good in a wait loop without device loads.
+* A second rise of the source between the entry's verification and the rollback merges with the
+  re-taken entry, as two rises before one entry do.
+
+A core reset keeps an unreleased entry pending if the rollback's rewind came before the restore
+failed, and loses it otherwise.
 
 Resets
 ------

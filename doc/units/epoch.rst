@@ -62,6 +62,10 @@ Ports
    * - ``loads_idle_o``, ``replay_active_o``
      - logic
      - to recovery and the VIC: no load at a target, replay entries remain
+   * - ``released_o``
+     - logic
+     - to the VIC: a release of stores and log entries (commit, or a verified instruction with
+       checkpointing off) goes out this cycle
    * - ``released_pending_o``
      - 5 bits
      - released stores not yet drained, for the core reset's drain wait

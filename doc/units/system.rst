@@ -20,9 +20,23 @@ enable bit, a 3-bit priority (7 is the highest) and a type, edge or level.
 
 An edge source becomes pending on a rising input and stays pending until the verified retire
 bundle of its interrupt entry arrives on ``vret_i`` (``cls == CLS_IRQ`` with its ``irq_id``). The
-core's own entry does not clear it, so an entry that a retry or rollback undoes is simply taken
-again. A level source is pending while its input is high, whatever is acknowledged. Software can
-set and clear pending bits through ``PEND_SET`` and ``PEND_CLR``.
+core's own entry does not clear it, so an entry that a retry undoes is simply taken again. A
+verified entry is not final yet, because a rollback returns to the last checkpoint and undoes
+everything verified since. The VIC therefore keeps the acknowledged sources in an unconfirmed
+set. The next release of the epoch unit (``release_i``, an epoch commit or, with checkpointing
+off, the release of a verified instruction) empties the set, since a release always covers
+every instruction verified up to its own cycle. A rollback rewind (``rewind_i`` with
+``rollback`` set) instead makes every source of the set pending again, and an entry verified in
+the rewind's own cycle is not acknowledged. The undone interrupt is then taken again once the
+replay is over.
+
+Example: the sensor-set entry of a control step is verified at cycle 100, and a checker CSR upset
+at 101 holds the commit that would have come at 102. The rollback returns to the epoch before the
+entry, source 1 is pending again, and the core takes the entry a second time after the restart
+instead of sleeping until the next tick.
+
+A level source is pending while its input is high, whatever is acknowledged. Software can set
+and clear pending bits through ``PEND_SET`` and ``PEND_CLR``.
 
 In every cycle the VIC picks the enabled pending source with the highest priority, the lowest
 index winning a tie, and registers it for ``irq_o``. The choice is made from the register values
@@ -59,6 +73,14 @@ bit in the cycle of an acknowledge or a ``PEND_CLR`` leaves the source pending.
      - in
      - ``retire_t``
      - verified retire stream
+   * - ``release_i``
+     - in
+     - logic
+     - epoch unit release: acknowledged entries are final
+   * - ``rewind_i``
+     - in
+     - ``rewind_t``
+     - rollback rewind: unconfirmed entries are pending again
    * - ``mask_i``
      - in
      - logic
