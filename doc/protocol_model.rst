@@ -40,10 +40,12 @@ The model checks these properties:
 * from every state the run can still finish or reach safe mode (liveness), and no state
   is stuck.
 
-Since the commit hold was added, ``dcls_msg`` fails. The trace holds the commit of the epoch
-that ends at the interrupt entry, after the entry was verified and the VIC had acknowledged it.
-The rollback undoes the entry, the interrupt is not taken again, and the handler's logged
-device read is freed before it was replayed (design review VC-3). With interrupts left out the
+Since the commit hold was added, ``dcls_msg`` fails. The VIC now pends an entry again when a
+rollback undoes it before its commit, as the RTL does, so the interrupt is no longer lost. The
+model still fails on the handler's own device read (design review VC-3). The trace holds the
+commit of the epoch that ends at the interrupt entry, the handler's read is logged, and after
+the rollback that entry holds the re-taken interrupt off, so the finished run's sum differs
+(invariant "finished run is exact", about 49,000 states explored). With interrupts left out the
 model passes (about 34,000 states). Before the hold it explored about 291,000 states.
 
 Cycle-level model

@@ -117,6 +117,8 @@ var
 
   -- outside world
   vic_pending: boolean;
+  vic_unconfirmed: boolean;     -- entry verified, not yet covered by a commit
+  vic_entry: tag_t;
   irq_raised: boolean;
   pops: array [addr_t] of 0..3;
   drained_last: -1..NumSlots;
@@ -242,6 +244,12 @@ begin
     assert vcopy.next = closed_last + 1 "commit capture out of step with the verified copy";
     assert !vcopy.corrupt "corrupted state reaches the checkpoint";
     committed := closed_last;
+    if vic_unconfirmed then
+      if vic_entry <= committed then
+        vic_unconfirmed := false;
+        undefine vic_entry;
+      endif;
+    endif;
     ckpt := vcopy;
     ckpt_valid := true;
     ckpt_bad := false;
@@ -307,6 +315,9 @@ begin
   undefine flag_tag; flag_count := 0; count_tag := -1;
   pops[ADDR_DEV] := 0; pops[ADDR_VIC] := 0;
   drained_last := -1;
+  -- the VIC is not reset, and the next release makes an unconfirmed entry final
+  vic_unconfirmed := false;
+  undefine vic_entry;
 end;
 
 procedure power_on(permanent: boolean);
@@ -318,6 +329,8 @@ begin
   stuck := permanent;
   faults := 0;
   vic_pending := false;
+  vic_unconfirmed := false;
+  undefine vic_entry;
   irq_raised := false;
   sm := S_RUN;
   reboot_window := false;
@@ -532,8 +545,13 @@ begin
       count_tag := -1;
       flag_count := 0;
     endif;
-    -- the VIC acknowledges a verified interrupt entry only
-    if m.cls = K_IRQ then vic_pending := false; endif;
+    -- the VIC acknowledges a verified interrupt entry only, and the entry becomes final at the
+    -- commit that covers it
+    if m.cls = K_IRQ then
+      vic_pending := false;
+      vic_unconfirmed := true;
+      vic_entry := m.tag;
+    endif;
     commit_if_done();
   endif;
   tick();
@@ -642,6 +660,12 @@ begin
     assert t = committed + 1 "rollback to a tag other than the checkpoint";
     closed_last := -1;
     verified := committed;
+    -- an undone entry is taken again
+    if vic_unconfirmed then
+      vic_pending := true;
+      vic_unconfirmed := false;
+      undefine vic_entry;
+    endif;
   elsif closed_last != -1 & t <= closed_last then
     -- the rest of a closed epoch is verified, so it commits at once
     if t = committed + 1 then closed_last := -1; else closed_last := t - 1; endif;
