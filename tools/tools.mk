@@ -19,6 +19,12 @@ define sim_run
 	  fi
 endef
 
+# Gate-level runs take the kit's cell models without their timing
+SIM_GATE_FLAGS ?= -nospecify
+
+# $(call gate_sim_run,FILELIST,TOP,SEED,ARGS,WORKDIR)
+gate_sim_run = $(call sim_run,$(1),$(2),$(3),$(SIM_GATE_FLAGS) $(4),$(5))
+
 # $(call sim_lint,FILELIST,TOP): parse and elaborate only
 define sim_lint
 	$(SIM) sim $(SIM_FLAGS) --lint-only -f $(1) --top $(2)
