@@ -12,8 +12,6 @@ UNIT_PARAMS_small_dor_tcm           := Bytes=32768
 UNIT_PARAMS_small_dor_sensor_unit   := NumSpi=2 NumGyro=1 NumUart=1
 UNIT_PARAMS_small_dor_actuator_unit := NumWheel=2 NumMtq=0
 
-# Units taken through layout by default: the largest logic, the macros and a small block
-PNR_UNITS ?= dor_actuator_unit dor_tcm dor_core
-
-# Unit whose netlist is proved against its RTL by default
-EQUIV_UNITS ?= dor_actuator_unit
+# Units taken through layout, and whose netlists are proved against their RTL
+PNR_UNITS   ?= $(SYNTH_UNITS)
+EQUIV_UNITS ?= $(SYNTH_UNITS)
