@@ -14,7 +14,7 @@ EQUIV_WALL_S  ?= 1200
 SYNTH_LIB_DIR  = $(PDK_ROOT)/ihp-sg13g2/libs.ref
 SYNTH_CELL_LIB = $(SYNTH_LIB_DIR)/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib
 
-.PHONY: synth synth-units pnr equiv
+.PHONY: synth synth-units pnr equiv equiv-routed
 
 # $(call synth_run,TOP,OUTDIR,PARAMS,EXTRA WORDS)
 # Writes netlist.v, timing.rpt (ten worst paths) and summary.txt into OUTDIR.
@@ -103,6 +103,8 @@ equiv-%:
 	$(call equiv_run,$*,$(EQUIV_DIR)/$*)
 
 # Routed netlist of a unit that make pnr has laid out
+equiv-routed: $(addprefix equiv-routed-,$(PNR_UNITS))
+
 equiv-routed-%:
 	@test -f $(PNR_DIR)/$*/results/ihp-sg13g2/$*/base/6_final.v || \
 	  { echo "FAILED: no routed netlist of $*, run make pnr-$* first"; exit 1; }
