@@ -9,7 +9,7 @@ GATE_MODELS = $(GATE_KIT)/sg13g2_stdcell/verilog/sg13g2_stdcell.v \
               $(GATE_KIT)/sg13g2_sram/verilog/RM_IHPSG13_1P_core_behavioral.v \
               $(GATE_KIT)/sg13g2_sram/verilog/RM_IHPSG13_1P_core_behavioral_bm_bist.v
 
-GATE_TESTS := safe_frame isa_alu
+GATE_TESTS := safe_frame $(SW_ASM_TESTS)
 
 .PHONY: gate-sim $(addprefix gate-,$(GATE_TESTS))
 gate-sim: $(addprefix gate-,$(GATE_TESTS))
@@ -31,6 +31,6 @@ gate-$(1): $(GATE_DIR)/files.f $(SW_DIR)/$(2)/$(2).hex
 	$$(call gate_sim_run,$(GATE_DIR)/files.f,tb_gate_top,1,+prog=$(SW_DIR)/$(2)/$(2).hex $(3),$(GATE_DIR)/$(1))
 endef
 
-# A safe-mode request while a wheel frame is on the line, and a self-checking ISA program
+# A safe-mode request while a wheel frame is on the line, and the self-checking ISA programs
 $(eval $(call gate_test,safe_frame,safe_frame,+test=safe_frame +max_cycles=200000))
-$(eval $(call gate_test,isa_alu,isa_alu,+test=program +max_cycles=200000))
+$(foreach prog,$(SW_ASM_TESTS),$(eval $(call gate_test,$(prog),$(prog),+test=program +max_cycles=200000)))
