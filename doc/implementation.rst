@@ -2,11 +2,14 @@ Implementation
 ==============
 
 Doric-DCLS is implemented on IHP SG13G2 with one 64 MHz clock (15.625 ns). Setup is timed at the
-slow corner (1.08 V, 125 C) and hold at the fast corner (1.32 V, -40 C). Both TCMs are built from
-the PDK's SRAM macros ``RM_IHPSG13_1P_8192x32_c4`` (data) and
-``RM_IHPSG13_1P_4096x8_c3_bm_bist`` (check bits), which ``dor_sram_wrap`` selects when
-``SYNTHESIS`` is defined. The README in ``tools/`` lists the tool behind each step and its
+slow corner (1.08 V, 125 C) and hold at the fast corner (1.32 V, -40 C), and layout reports both
+at both corners. Both TCMs are built from the PDK's SRAM macros ``RM_IHPSG13_1P_8192x32_c4``
+(data) and ``RM_IHPSG13_1P_4096x8_c3_bm_bist`` (check bits), which ``dor_sram_wrap`` selects
+when ``SYNTHESIS`` is defined. The README in ``tools/`` lists the tool behind each step and its
 version.
+
+Every figure below was taken on commit ``af03475``. The core, recovery and epoch units were still to
+change after it, so their rows will be taken again on the later RTL.
 
 Synthesis
 ---------
@@ -43,10 +46,11 @@ Constraints
 ~~~~~~~~~~~
 
 All runs read one constraint file, ``syn/dor_dcls_top.sdc``. It sets the 15.625 ns clock with
-0.25 ns of uncertainty, gives every data input and output a maximum external delay of 40 % of
-the period (6.25 ns) and a minimum of 0.5 ns, loads every output with 20 fF and drives every
-input from ``sg13g2_buf_4``. The reset input is asynchronous and synchronized inside the block,
-so paths from ``rst_ni`` are false.
+0.25 ns of uncertainty, gives every input and output other than the clock a maximum external
+delay of 40 % of the period (6.25 ns) and a separate minimum of 0.5 ns, loads every output with
+20 fF and drives every data input from ``sg13g2_buf_4``. The only timing exception is a false
+path from ``rst_ni``. The reset input is asynchronous and is synchronized inside the block, so
+its release is timed from the synchronizer onwards and the pin itself has no timed path.
 
 Unit runs apply the same file to the unit's own ports. A unit port is therefore given 40 % of
 the period outside the unit, whatever sits behind it at the top level. This is pessimistic where
@@ -63,68 +67,152 @@ Synthesis gives two setup figures, and they differ a lot on large blocks.
 * The layout estimate places the netlist roughly and adds wires, a clock tree and port buffers.
   Synthesis sizes the logic against it, so this is the figure we judge a netlist by.
 * The netlist slack in ``summary.txt`` and ``timing.rpt`` times the netlist as written, with an
-  ideal clock, wire loads from fan-out alone and no repair. It is useful to find deep logic, but
-  it is pessimistic. On the top it reports -4.19 ns on a sensor-unit health counter path that
-  closes with 3.8 ns to spare in the unit's layout.
+  ideal clock, wire loads from fan-out alone and no repair. It is useful to find deep logic, but it
+  is pessimistic. On the large top it reports -6.11 ns on the checker core's retired-instruction
+  counter (``minstret``, ``u_csr.state_q[0]`` to ``state_q[63]``, 61 cells), a path that stays
+  inside ``dor_core`` and meets the clock in the core's layout, where the worst register-to-register
+  path has 1.36 ns to spare.
 
 Layout (below) is the sign-off figure.
 
-Results
-~~~~~~~
+Whole top
+~~~~~~~~~
 
-Large build, ``make synth`` and ``make synth-units``. Area is in square micrometres and includes
+Both tops meet 64 MHz by the layout estimate, and synthesis did not relax the clock.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 14 14 18 17 17
+
+   * - Build
+     - Cells
+     - Registers
+     - Area (um2, with macros)
+     - Estimated slack (ns)
+     - Netlist slack (ns)
+   * - large
+     - 232,893
+     - 32,474
+     - 8,390,381
+     - 0.05
+     - -6.11
+   * - small
+     - 169,551
+     - 24,168
+     - 5,006,491
+     - 0.08
+     - -3.46
+
+The margins are thin. These are the latest paths of each top by the layout estimate, with the
+logic cells on each:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 34 38 8 12
+
+   * - Build
+     - Start
+     - End
+     - Cells
+     - Slack (ns)
+   * - large
+     - ``gen_checker.u_core_checker.rsp_count_q[1]``
+     - ``gen_checker.u_core_checker.u_mul.partial_low_q[48]``
+     - 72
+     - 0.053
+   * - large
+     - ``u_regbus.rsp_block_q[3]``
+     - ``u_core_main.ex_q[74]``
+     - 64
+     - 0.064
+   * - large
+     - ``u_regbus.rsp_block_q[3]``
+     - ``u_core_main.u_mul.partial_low_q[43]``
+     - 60
+     - 0.070
+   * - large
+     - ``u_core_main.ex_q[166]``
+     - ``A_MEN`` of ITCM check macro 1
+     - 61
+     - 0.078
+   * - small
+     - ``u_epoch_unit.u_data_router.head_q``
+     - ``u_core_main.mem_q[0]``
+     - 74
+     - 0.082
+   * - small
+     - ``u_epoch_unit.u_data_router.head_q``
+     - ``u_vic.irq_id_q[0]``
+     - 63
+     - 0.143
+   * - small
+     - ``u_core_main.wb_q[131]``
+     - ``A_DIN[3]`` of ITCM check macro 0
+     - 74
+     - 0.186
+   * - small
+     - ``u_epoch_unit.u_data_router.head_q``
+     - ``u_core_main.ex_q[59]``
+     - 66
+     - 0.190
+
+Every one of them crosses a unit boundary. The load response leaves the register blocks or the
+data router, passes the router's response mux and enters the core's operand bypass, its
+multiplier or its memory stage. The unit layouts cannot see these paths, so the top-level
+estimate is their only timing. The worst input path is ``hready_i`` into the AHB manager's
+address registers (2.14 ns large, 3.71 ns small) and the worst output path runs from the
+escalation state to the actuator pins (4.71 ns large, 5.03 ns small).
+
+Units
+~~~~~
+
+Every unit by its own run, with the same constraints. Area is in square micrometres and includes
 the SRAM macros.
 
 .. list-table::
    :header-rows: 1
    :widths: 28 12 12 14 17 17
 
-   * - Module
+   * - Module, large build
      - Cells
      - Registers
      - Area
      - Estimated slack (ns)
      - Netlist slack (ns)
-   * - ``dor_dcls_top``
-     - 231,985
-     - 32,123
-     - 8,362,724
-     - 0.10
-     - -4.19
    * - ``dor_core``
-     - 35,837
-     - 3,024
-     - 464,125
-     - -3.37
-     - -3.29
+     - 36,232
+     - 3,057
+     - 464,896
+     - -0.04
+     - -0.59
    * - ``dor_lockstep``
-     - 4,615
-     - 2,266
-     - 137,430
-     - 0.00
-     - -0.29
-   * - ``dor_recovery_unit``
-     - 39,596
-     - 3,600
-     - 518,689
+     - 5,041
+     - 2,365
+     - 145,532
      - 0.05
+     - -0.70
+   * - ``dor_recovery_unit``
+     - 38,854
+     - 3,600
+     - 515,054
      - 0.07
+     - -1.60
    * - ``dor_epoch_unit``
-     - 31,705
-     - 4,750
-     - 484,790
-     - 0.08
-     - -0.33
+     - 32,095
+     - 4,760
+     - 488,359
+     - 0.07
+     - -0.42
    * - ``dor_tcm`` (64 KiB, six macros)
-     - 2,092
-     - 218
-     - 2,493,486
-     - 0.36
-     - 0.13
+     - 2,063
+     - 220
+     - 2,493,395
+     - 0.07
+     - -0.38
    * - ``dor_safety_unit``
      - 34,029
      - 8,279
-     - 654,854
+     - 654,853
      - 0.13
      - -1.57
    * - ``dor_sensor_unit``
@@ -134,60 +222,52 @@ the SRAM macros.
      - 0.10
      - -0.96
    * - ``dor_actuator_unit``
-     - 9,644
+     - 9,736
      - 1,197
-     - 137,903
-     - 0.02
-     - -1.27
-
-Small build, ``make synth BUILD=small`` and ``make synth-units BUILD=small``:
+     - 138,457
+     - 0.01
+     - -1.49
 
 .. list-table::
    :header-rows: 1
    :widths: 28 12 12 14 17 17
 
-   * - Module
+   * - Module, small build
      - Cells
      - Registers
      - Area
      - Estimated slack (ns)
      - Netlist slack (ns)
-   * - ``dor_dcls_top``
-     - 169,778
-     - 23,988
-     - 4,998,047
-     - 0.14
-     - -3.11
    * - ``dor_core``
-     - 36,102
-     - 3,024
-     - 466,203
-     - -3.04
-     - -3.26
+     - 36,371
+     - 3,057
+     - 466,094
+     - 0.11
+     - -0.87
    * - ``dor_lockstep`` (no comparator)
-     - 704
+     - 708
      - 256
-     - 16,605
-     - 5.00
-     - 5.26
+     - 16,611
+     - 4.22
+     - 4.56
    * - ``dor_recovery_unit``
-     - 39,596
+     - 38,854
      - 3,600
-     - 518,689
-     - 0.05
+     - 515,054
      - 0.07
+     - -1.60
    * - ``dor_epoch_unit``
-     - 31,642
-     - 4,750
-     - 482,186
-     - 0.00
-     - -0.26
+     - 31,979
+     - 4,760
+     - 487,022
+     - 0.13
+     - 0.10
    * - ``dor_tcm`` (32 KiB, three macros)
-     - 1,937
-     - 215
-     - 1,259,328
-     - 0.07
-     - -0.82
+     - 1,945
+     - 217
+     - 1,259,608
+     - 0.08
+     - -0.13
    * - ``dor_safety_unit``
      - 35,029
      - 8,279
@@ -197,69 +277,26 @@ Small build, ``make synth BUILD=small`` and ``make synth-units BUILD=small``:
    * - ``dor_sensor_unit``
      - 12,348
      - 2,538
-     - 214,929
+     - 214,928
      - 0.02
      - -0.31
    * - ``dor_actuator_unit``
-     - 2,876
+     - 2,922
      - 398
-     - 42,974
-     - 0.11
-     - -0.34
-
-The top-level netlist of either build meets the clock by the layout estimate. Its latest paths
-run from the checker core's load-response count through the operand bypass into its multiplier
-(0.10 ns to spare), from the data router's ``head_q`` through the load response into
-``u_core_main.mem_q`` (0.28 ns), and through the wheel slew limit of ``u_actuator_unit``
-(0.29 ns).
+     - 43,289
+     - 1.12
+     - 0.49
 
 Core paths
 ~~~~~~~~~~
 
-The first layout of ``dor_core`` missed setup at the slow corner by 1.94 ns. The failing paths
-started at the load response port: load data bypassed into EX and through the address and
-operand residue checks to ``dreq_o``, the residue of the load result formed in the retire
-cycle, the next PC of a load access fault, and the PMP match of the fetch address gating the
-fetch request. At the top level the first two also closed a loop through the data router.
-
-The RTL was changed rather than the clock. A load, store or jalr no longer takes its base (or
-store data) from a load in WB but waits one cycle and reads its own operand register, the load
-residue is summed from the residues of the bytes taken from the raw word, the load access fault
-traps from the registered response queue, and the PMP result marks a refused fetch when its word
-returns instead of gating the request. ``dreq_o``, ``kill_o`` and the trap fields of ``retire_o``
-no longer depend on ``drsp_i``. After the change (``make pnr-dor_core``) the worst paths at the
-slow corner are:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Start
-     - End
-     - Cells
-     - Slack (ns)
-   * - ``drsp_i``
-     - ``retire_o`` bit 73 (load residue)
-     - 23
-     - 0.544
-   * - ``drsp_i``
-     - ``mem_q[0]``
-     - 54
-     - 0.547
-   * - ``drsp_i``
-     - ``retire_o`` bit 74
-     - 18
-     - 0.658
-   * - ``drsp_i``
-     - ``u_mul`` partial products
-     - 46 to 49
-     - 0.72 to 0.84
-   * - ``all_verified_i``
-     - ``retire_o`` bit 135
-     - 12
-     - 0.854
-
-The worst register-to-register path of the core after the change is ``u_mul.partial_low_q`` to
-``wb_q`` (multiplier sum into writeback, 1.94 ns to spare).
+The first layout of ``dor_core`` missed setup at the slow corner by 1.94 ns, on paths that started
+at the load response port. The RTL was changed rather than the clock. A load, store or jalr no
+longer takes its base (or store data) from a load in WB but waits one cycle, the load residue is
+summed from the residues of the bytes taken from the raw word, the load access fault traps from
+the registered response queue, and the PMP result marks a refused fetch when its word returns
+instead of gating the request. ``dreq_o``, ``kill_o`` and the trap fields of ``retire_o`` no
+longer depend on ``drsp_i``.
 
 Synthesis warns that ``dor_checkpoint`` reads ``copy.csr`` at an index that can pass the end of
 the vector (the parity walker and the fault injector). Simulation gives x there while the netlist
@@ -269,13 +306,13 @@ an explicit bound on the index would remove the warning.
 Layout
 ------
 
-``make pnr`` takes each unit in ``PNR_UNITS`` (``syn/units.mk``) from a fresh netlist through
-OpenROAD-flow-scripts on the ihp-sg13g2 platform, with the router in place of OpenROAD, to GDS.
-``make pnr-dor_tcm`` runs one unit and ``BUILD=small`` the small build. The top is about 232,000
-cells, above the specification's limit of 40,000 cells for one layout run, so the flow runs unit
-by unit from one configuration (``syn/orfs/config.mk``) and one constraint file. Results go
-to ``build/pnr/<build>/<unit>/``, with ``summary.txt`` holding the figures below. ``make pnr`` is
-not part of CI.
+``make pnr`` takes each unit in ``PNR_UNITS`` (``syn/units.mk``, every unit by default) from a
+fresh netlist through OpenROAD-flow-scripts on the ihp-sg13g2 platform, with the router in place
+of OpenROAD, to GDS. ``make pnr-dor_tcm`` runs one unit and ``BUILD=small`` the small build. The
+top is about 233,000 cells, above the specification's limit of 40,000 cells for one layout run,
+so the flow runs unit by unit from one configuration (``syn/orfs/config.mk``) and one constraint
+file. Results go to ``build/pnr/<build>/<unit>/``, with ``summary.txt`` holding the figures
+below. ``make pnr`` is not part of CI.
 
 The set-up follows the platform's defaults, with these additions:
 
@@ -290,166 +327,241 @@ The set-up follows the platform's defaults, with these additions:
 * for ``dor_tcm``, a fixed die (2,600 by 1,500 um for 64 KiB, 2,100 by 900 um for 32 KiB) with
   20 um macro halos, and the macro placer choosing the macro positions.
 
-The per-corner slacks in the table come from a separate static timing run on the final netlist
-and its extracted parasitics (``syn/orfs/corner_timing.tcl``). Large build unless stated.
+The per-corner slacks come from a separate static timing run on the final netlist and its
+extracted parasitics (``syn/orfs/corner_timing.tcl``). A net counts as routed when the final
+DEF gives it wiring, and every net with two or more pins is counted.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 10 12 9 9 9 9 9 9
+   :widths: 22 10 12 10 9 9 9 9 9
 
    * - Unit
      - Instances
      - Core area (um2)
-     - Nets unrouted
+     - Nets routed
      - Router DRC
      - Setup slow (ns)
      - Hold slow (ns)
      - Setup fast (ns)
      - Hold fast (ns)
    * - ``dor_core``
-     - 44,013
-     - not recorded
+     - 45,348
+     - 1,156,830
+     - 46,990 of 46,990
      - 0
-     - 0
-     - 0.544
-     - 0.319
-     - 1.941
-     - 0.177
+     - 0.288
+     - 0.444
+     - 1.835
+     - 0.167
    * - ``dor_lockstep``
-     - 10,166
-     - 340,889
+     - 10,872
+     - 362,343
+     - 12,716 of 12,716
      - 0
-     - 0
-     - 2.47
-     - 0.21
-     - 6.50
-     - 0.18
+     - 1.848
+     - 0.192
+     - 6.241
+     - 0.187
    * - ``dor_recovery_unit``
-     - 49,724
-     - 1,295,430
+     - 48,636
+     - 1,282,480
+     - 49,339 of 49,339
      - 0
-     - 0
-     - 1.06
-     - 0.34
-     - 2.16
-     - 0.18
+     - 0.952
+     - 0.369
+     - 2.092
+     - 0.181
    * - ``dor_epoch_unit``
-     - 40,337
-     - 1,206,520
+     - 41,151
+     - 1,219,610
+     - 41,438 of 41,438
      - 0
-     - 0
-     - 0.85
-     - 0.36
-     - 2.06
-     - 0.17
+     - 0.514
+     - 0.350
+     - 1.919
+     - 0.167
    * - ``dor_tcm`` (64 KiB)
-     - 3,397
+     - 3,473
      - 3,648,000
+     - 3,722 of 3,722
      - 0
-     - 0
-     - 0.57
-     - 0.13
-     - 1.97
-     - 0.17
-   * - ``dor_tcm`` (32 KiB, small)
-     - 2,870
-     - 1,711,480
-     - 0
-     - 0
-     - 0.80
-     - 0.15
-     - 2.06
-     - 0.15
+     - 0.533
+     - 0.226
+     - 1.947
+     - 0.114
    * - ``dor_safety_unit``
      - 49,947
      - 1,634,360
+     - 50,599 of 50,599
      - 0
-     - 0
-     - 2.14
-     - 0.27
-     - 6.36
-     - 0.17
+     - 2.137
+     - 0.265
+     - 6.358
+     - 0.165
    * - ``dor_sensor_unit``
-     - 32,039
+     - 32,294
      - 1,045,420
+     - 32,385 of 32,385
      - 0
-     - 0
-     - 3.81
-     - 0.31
-     - 7.05
-     - 0.16
+     - 3.896
+     - 0.261
+     - 7.168
+     - 0.158
    * - ``dor_actuator_unit``
-     - 11,578
-     - 341,448
+     - 11,725
+     - 344,509
+     - 11,780 of 11,780
      - 0
-     - 0
-     - 2.19
-     - 0.23
-     - 2.60
-     - 0.16
+     - 2.001
+     - 0.216
+     - 2.513
+     - 0.171
 
-Instances include the buffers, clock tree and tie cells that layout adds, but not fill cells.
-Every unit routes with no DRC violation and no antenna violation, and every unit meets setup
-and hold at both corners. The ``dor_core`` row is the layout after the core paths above were
-fixed. Each unit took one to three minutes on eight cores. The layouts of the other units were not
-re-run after the last RTL changes: the retry and rollback rewind timing, the kill-tag compare of
-the lockstep, the reset gating of the actuator outputs, and the response stage shared by the
-register blocks. The synthesized netlists of all eight units were proved equal to the final RTL.
+Instances include the buffers, clock tree and tie cells that layout adds, but not fill cells. Every
+unit of the large build routes every net, with no router DRC violation and no antenna violation, and
+meets setup and hold at both corners. The small-build rows are given where they were run.
+
+The worst setup path of each unit at the slow corner:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 30 34 6 8
+
+   * - Unit
+     - Start
+     - End
+     - Cells
+     - Slack (ns)
+   * - ``dor_core``
+     - ``flush_i``
+     - ``retire_o[136]``
+     - 16
+     - 0.288
+   * - ``dor_lockstep``
+     - ``m_out_i[739]``
+     - ``gen_lockstep.pend_tag_q[9]``
+     - 54
+     - 1.848
+   * - ``dor_recovery_unit``
+     - ``flag_i[10]``
+     - ``flush_o``
+     - 9
+     - 0.952
+   * - ``dor_epoch_unit``
+     - ``dreq_i[68]``
+     - ``dreq_ready_o``
+     - 14
+     - 0.514
+   * - ``dor_tcm`` (64 KiB, six macros)
+     - ``scrub_period_i[0]``
+     - ``apb_ready_o``
+     - 21
+     - 0.533
+   * - ``dor_safety_unit``
+     - ``reg_req_i[55]``
+     - ``u_log.lost_q[30]``
+     - 40
+     - 2.137
+   * - ``dor_sensor_unit``
+     - ``gen_spi[2].u_spi.cfg_q[11]``
+     - ``gen_spi[2].u_chan.health_q[30]``
+     - 67
+     - 3.896
+   * - ``dor_actuator_unit``
+     - ``safe_mode_i``
+     - ``wheel_tx_o[1]``
+     - 7
+     - 2.001
 
 Equivalence
 -----------
 
 ``make equiv`` proves the synthesized netlist of each unit in ``EQUIV_UNITS`` equal to its RTL,
 with synthesis writing its inner stages as hints for the proof. ``make equiv-dor_core`` runs
-one unit, and ``make equiv-routed-dor_tcm`` proves the routed netlist that ``make pnr-dor_tcm``
-left. Macros are compared at their pins. Registers are matched freely rather than one to one,
-and the result holds from every power-up state of the netlist.
+one unit. ``make equiv-routed`` proves the routed netlist of each unit that ``make pnr`` left,
+and ``make equiv-routed-dor_tcm`` one of them. Macros are compared at their pins. Registers are
+matched freely rather than one to one, and the result holds from every power-up state of the
+netlist.
 
 .. list-table::
    :header-rows: 1
    :widths: 40 30 30
 
-   * - Unit
+   * - Unit, large build
      - Synthesized netlist
      - Routed netlist
    * - ``dor_core``
      - proved
-     - not re-run after the core timing change
+     - proved
    * - ``dor_lockstep``
      - proved
-     - not run
+     - proved
    * - ``dor_recovery_unit``
      - proved
-     - not run
+     - proved
    * - ``dor_epoch_unit``
      - proved
-     - not run
+     - proved
    * - ``dor_tcm`` (64 KiB)
      - proved
      - proved
    * - ``dor_safety_unit``
      - proved
-     - not run
+     - proved
    * - ``dor_sensor_unit``
      - proved
-     - not run
+     - proved
    * - ``dor_actuator_unit``
      - proved
      - proved
 
-Each proof took under a minute. The synthesized-netlist column was run last on the RTL of this
-release (``make equiv EQUIV_UNITS="dor_core dor_lockstep dor_recovery_unit dor_epoch_unit dor_tcm
-dor_safety_unit dor_sensor_unit dor_actuator_unit"``). The routed ``dor_tcm`` and
-``dor_actuator_unit`` proofs were run on layouts of RTL that has not changed since.
+Each proof took under two minutes, most of it in synthesis. Both columns were run on the same RTL as
+the layouts above. The small build's netlists were not proved.
+
+Gate-level simulation
+---------------------
+
+``make gate-sim`` runs the synthesized netlist of the whole top (``make synth`` first) in the
+simulator with the PDK's Verilog models of the standard cells and of both SRAM macros, in their
+functional form and without timing. ``make gate-safe_frame`` runs one test, and ``BUILD=small``
+takes the small build's netlist. The testbench (``dv/gate/tb_gate_top.sv``) reaches the netlist
+at its pins alone. It loads the program over the APB, releases the cores and uses the device
+models of the RTL testbench.
+
+Every register, cell and macro word starts unknown, and the power-on reset falls at once with
+every input known. We check that the run really starts from X (some outputs must be unknown
+before the reset), and then sample every output mid-cycle from the first edge after the reset
+is released to the end of the test. An unknown bit on any of them fails the test. The outputs
+are the APB and AHB outputs, SPI clock, select and data, the wheel UART lines, wheel inhibit,
+the H-bridge gates, and ``safe_mode_o``, ``core_reset_o`` and ``fault_o``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 50 28
+
+   * - Test
+     - Stimulus and check
+     - Result
+   * - ``safe_frame``
+     - The ``safe_frame`` program streams wheel commands. 1,500 cycles after a wheel frame
+       starts, the host raises an injected event of class safe. Safe mode must follow within
+       200 cycles, with every wheel inhibited, every gate low, the wheel lines idle when it
+       rises and the core complex in reset two cycles later, and no wheel frame may carry a bad
+       CRC.
+     - passed, large and small
+   * - ``isa_alu``, ``isa_muldiv``, ``isa_branch``, ``isa_mem``, ``isa_rvc``, ``exc_traps``
+     - The self-checking ISA programs must write the pass value to the mailbox.
+     - all six passed, large and small
+
+The simulator read the kit's SRAM models, not the project's behavioural model. Each test took under
+a minute. About 140 output bits of the large build (115 of the small) were unknown before the reset,
+and none was unknown at any sample after its release.
 
 What was not run
 ----------------
 
 * Layout of the whole top, which is too large for one flow run. The units are laid out
   separately, so paths between units are timed only by the top-level synthesis estimate.
-* KLayout DRC and LVS on the merged GDS. The router's own DRC count is the only physical check
-  so far.
-* Simulation of the synthesized netlist (one top-level test, and leaving reset from unknown
-  state with every control output known).
-* Equivalence of the routed netlists of the lockstep, recovery, epoch, safety and sensor units,
-  and of any small-build netlist.
+* KLayout DRC and LVS on the GDS. The router's own DRC count is the only physical check.
+* Gate-level simulation with timing (SDF), and of the routed netlists.
+* Equivalence of any small-build netlist.
