@@ -46,3 +46,11 @@ ifeq ($(DESIGN_NAME),dor_tcm)
   export PLACE_DENSITY    = 0.30
   unexport CORE_UTILIZATION
 endif
+
+# Without its comparator the small build's lockstep is little more than its 2,272 ports, which
+# need a longer die edge than its cells would give
+ifeq ($(DESIGN_NAME)-$(DOR_BUILD),dor_lockstep-small)
+  export DIE_AREA  = 0 0 600 600
+  export CORE_AREA = 30 30 570 570
+  unexport CORE_UTILIZATION
+endif
