@@ -416,10 +416,83 @@ DEF gives it wiring, and every net with two or more pins is counted.
      - 0.216
      - 2.513
      - 0.171
+   * - ``dor_core``, small
+     - 45,863
+     - 1,162,450
+     - 47,555 of 47,555
+     - 0
+     - 0.414
+     - 0.416
+     - 1.906
+     - 0.159
+   * - ``dor_lockstep`` (no comparator), small
+     - 1,520
+     - 289,593
+     - 1,728 of 1,728
+     - 0
+     - 5.591
+     - 0.240
+     - 7.726
+     - 0.205
+   * - ``dor_recovery_unit``, small
+     - 48,303
+     - 1,282,480
+     - 49,005 of 49,005
+     - 0
+     - 1.233
+     - 0.412
+     - 2.204
+     - 0.165
+   * - ``dor_epoch_unit``, small
+     - 40,763
+     - 1,213,850
+     - 41,050 of 41,050
+     - 0
+     - 0.657
+     - 0.329
+     - 1.982
+     - 0.161
+   * - ``dor_tcm`` (32 KiB, small)
+     - 2,835
+     - 1,711,480
+     - 3,037 of 3,037
+     - 0
+     - 0.756
+     - 0.131
+     - 2.036
+     - 0.128
+   * - ``dor_safety_unit``, small
+     - 51,490
+     - 1,638,040
+     - 52,131 of 52,131
+     - 0
+     - 2.111
+     - 0.221
+     - 6.364
+     - 0.179
+   * - ``dor_sensor_unit``, small
+     - 16,465
+     - 534,373
+     - 16,562 of 16,562
+     - 0
+     - 4.139
+     - 0.229
+     - 7.206
+     - 0.179
+   * - ``dor_actuator_unit``, small
+     - 3,647
+     - 106,730
+     - 3,702 of 3,702
+     - 0
+     - 2.240
+     - 0.239
+     - 2.619
+     - 0.171
 
 Instances include the buffers, clock tree and tie cells that layout adds, but not fill cells. Every
-unit of the large build routes every net, with no router DRC violation and no antenna violation, and
-meets setup and hold at both corners. The small-build rows are given where they were run.
+unit of both builds routes every net, with no router DRC violation and no antenna violation, and
+meets setup and hold at both corners. Each layout took 2 to 10 minutes with eight threads on a
+shared machine.
 
 The worst setup path of each unit at the slow corner:
 
@@ -472,6 +545,46 @@ The worst setup path of each unit at the slow corner:
      - ``wheel_tx_o[1]``
      - 7
      - 2.001
+   * - ``dor_core``, small
+     - ``drsp_i[8]``
+     - ``retire_o[73]``
+     - 17
+     - 0.414
+   * - ``dor_lockstep`` (no comparator), small
+     - ``m_out_i[737]``
+     - ``gen_single.flag_pc_q[23]``
+     - 21
+     - 5.591
+   * - ``dor_recovery_unit``, small
+     - ``flag_i[10]``
+     - ``flush_o``
+     - 9
+     - 1.233
+   * - ``dor_epoch_unit``, small
+     - ``dreq_i[67]``
+     - ``dreq_ready_o``
+     - 10
+     - 0.657
+   * - ``dor_tcm`` (32 KiB, three macros), small
+     - ``scrub_period_i[0]``
+     - ``fetch_ready_o``
+     - 16
+     - 0.756
+   * - ``dor_safety_unit``, small
+     - ``reg_req_i[55]``
+     - ``u_log.lost_q[31]``
+     - 44
+     - 2.111
+   * - ``dor_sensor_unit``, small
+     - ``gen_spi[0].u_spi.cfg_q[11]``
+     - ``gen_spi[0].u_chan.health_q[30]``
+     - 58
+     - 4.139
+   * - ``dor_actuator_unit``, small
+     - ``safe_mode_i``
+     - ``wheel_tx_o[0]``
+     - 5
+     - 2.240
 
 Equivalence
 -----------
@@ -485,38 +598,56 @@ netlist.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 28 18 18 18 18
 
-   * - Unit, large build
-     - Synthesized netlist
-     - Routed netlist
+   * - Unit
+     - Synthesized, large
+     - Routed, large
+     - Synthesized, small
+     - Routed, small
    * - ``dor_core``
+     - proved
+     - proved
      - proved
      - proved
    * - ``dor_lockstep``
      - proved
      - proved
+     - proved
+     - proved
    * - ``dor_recovery_unit``
+     - proved
+     - proved
      - proved
      - proved
    * - ``dor_epoch_unit``
      - proved
      - proved
-   * - ``dor_tcm`` (64 KiB)
+     - proved
+     - proved
+   * - ``dor_tcm``
+     - proved
+     - proved
      - proved
      - proved
    * - ``dor_safety_unit``
      - proved
      - proved
+     - proved
+     - proved
    * - ``dor_sensor_unit``
+     - proved
+     - proved
      - proved
      - proved
    * - ``dor_actuator_unit``
      - proved
      - proved
+     - proved
+     - proved
 
-Each proof took under two minutes, most of it in synthesis. Both columns were run on the same RTL as
-the layouts above. The small build's netlists were not proved.
+Each proof took under two minutes, most of it in synthesis. Every proof was run on the same RTL as
+the layout of its row above.
 
 Gate-level simulation
 ---------------------
@@ -564,4 +695,3 @@ What was not run
   separately, so paths between units are timed only by the top-level synthesis estimate.
 * KLayout DRC and LVS on the GDS. The router's own DRC count is the only physical check.
 * Gate-level simulation with timing (SDF), and of the routed netlists.
-* Equivalence of any small-build netlist.
