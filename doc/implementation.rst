@@ -8,8 +8,9 @@ at both corners. Both TCMs are built from the PDK's SRAM macros ``RM_IHPSG13_1P_
 when ``SYNTHESIS`` is defined. The README in ``tools/`` lists the tool behind each step and its
 version.
 
-Every figure below was taken on commit ``af03475``. The core, recovery and epoch units were still to
-change after it, so their rows will be taken again on the later RTL.
+Every figure below was taken on commit ``af03475``. The core, recovery and epoch units were still
+being changed at the time, so their rows hold for that commit only and must be taken again on later
+RTL.
 
 Synthesis
 ---------
@@ -287,6 +288,11 @@ the SRAM macros.
      - 1.12
      - 0.49
 
+By the estimate, the large build's ``dor_core`` misses the clock by 0.04 ns on a path from
+``drsp_i`` to ``retire_o`` bit 73 (the load residue). Both ends are ports, so the path is given
+40 % of the period on each side. The core's layout meets the clock on it, and so does the top-level
+estimate, which follows the path into the units that take ``retire_o``.
+
 Core paths
 ~~~~~~~~~~
 
@@ -325,7 +331,9 @@ The set-up follows the platform's defaults, with these additions:
   platform's default a rail segment under the 8192x32 macro had no via up to the straps;
 * filler cells only, because decap cells break rule M1.b beside the macros;
 * for ``dor_tcm``, a fixed die (2,600 by 1,500 um for 64 KiB, 2,100 by 900 um for 32 KiB) with
-  20 um macro halos, and the macro placer choosing the macro positions.
+  20 um macro halos, and the macro placer choosing the macro positions;
+* for the small build's ``dor_lockstep``, a fixed die of 600 by 600 um, because its 2,272 ports
+  need a longer edge than its 700 cells would give.
 
 The per-corner slacks come from a separate static timing run on the final netlist and its
 extracted parasitics (``syn/orfs/corner_timing.tcl``). A net counts as routed when the final
