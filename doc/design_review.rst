@@ -9,7 +9,12 @@ unit interfaces were fixed. Entries RC-1 and RC-2 were found after the recovery 
 built, by the use-case-1 campaign and by comparison with the protocol model. Entries ES-1 to
 ES-5 are escapes of the use-case-2 fault campaign on the built design, each replayed by a
 directed test. LC-1 was found by reading the checkpoint and epoch controller RTL, and then seen
-as the checkpoint assertion ``CommitAligned`` in use-case-2 runs.
+as the checkpoint assertion ``CommitAligned`` in use-case-2 runs. VC-1 and VC-2 were found by
+directed top-level tests of the verified copy, and the second case of VC-2 by the review of a
+first fix that held the commit only while the copy failed its parity. VC-3 was found by the
+protocol model once it held commits over a bad copy.
+as the checkpoint assertion ``CommitAligned`` in use-case-2 runs. WT-1 to WT-3 are upsets of the
+wheel transmitter found by the campaign over the flops outside the cores.
 
 The status column says whether the covering test exists and passes on the current design
 (``passes``), exists and fails (``fails``, listed in the known issues of the README), or is not
@@ -129,7 +134,7 @@ written yet (``planned``).
      - At every checkpoint capture the CSR states of both cores are compared, and a difference
        is a lockstep mismatch.
      - Lockstep unit test ``lockstep`` (CSR difference at a commit), top-level ``top_dr11_csr_large`` (mstatus.MIE and mtvec of either core flipped mid-epoch), ``top_dr11_ckpt_<build>`` (every CSR word of the epoch checkpoint) and ``top_dr11_vcopy_<build>`` (CSR words of the verified copy).
-     - fails (verified copy: the flip is kept with good parity and reaches both cores)
+     - passes
    * - SR-1
      - A flipped mtvec in the main core reaches the epoch checkpoint, because the registered CSR
        compare reports the mismatch one cycle after the capture it should have prevented. The
@@ -275,4 +280,100 @@ written yet (``planned``).
      - Top-level ``top_late_commit_large``, epoch unit tests ``epoch_late_commit``,
        ``epoch_mix``, ``epoch_stress`` and ``epoch_replay_verified``, the epoch controller
        properties of the bounded epoch proof.
+     - passes
+   * - HG-1
+     - Campaign replay. An upset of a residue bit of the checker's x25, which holds a device
+       address, is found at the next load from it. The checker's request carries ``addr_ok``
+       low and is never matched, so the main core's device read waits in the data router for
+       a match. The checker waits for the main core's response, which its inputs repeat two
+       cycles later, so neither core retires the flagged load and no error is raised. Both
+       cores stop.
+     - Critical
+     - ``addr_ok`` is compared like the other request fields. A difference is held as a
+       request mismatch, and as the checker's load cannot retire, the hold runs out after 64
+       cycles and ``ERR_LOCKSTEP`` rolls the pair back.
+     - Top-level ``top_replay_x25_bit0_large``, ``top_replay_x25_bit1_large`` and
+       ``top_uc6_reg_hang_large`` (checker x24 upset in the closed loop).
+     - passes
+   * - VC-1
+     - An upset of the verified copy lands just after the walker has passed the entry, and an
+       epoch commit falls due before the walker comes round again (one round is 50 cycles,
+       commits come every 100 to 200). The commit copies the bad entry into the epoch
+       checkpoint, the rollback that the walker's report then starts fails its restore check,
+       and the core complex is reset, which loses a control step.
+     - Serious
+     - The whole verified copy is checked every cycle, and a commit that falls due while it
+       fails is held. The refusal is final until the rollback reloads the copy, and
+       ``ERR_VCOPY_PARITY`` is raised in the next cycle, so the ladder rolls back at once. The
+       report follows the hold flag, so an upset of the flag itself is rolled back too instead
+       of holding every commit until the watchdog.
+     - Top-level ``top_vcopy_commit_<build>`` and ``top_vcopy_held_<build>`` (with a rollback to
+       the first commit after the recovery, and an upset of the hold flag), recovery unit test
+       ``recovery``, epoch unit tests
+       ``epoch_mix`` and ``epoch_stress``, ``CtrlCommitVerified_P`` of the bounded epoch proof.
+     - passes
+   * - VC-2
+     - The walker reports a verified-copy upset, and an epoch falls due in the few cycles before
+       the rollback's rewind (two in the small build, where the verified stream trails the
+       retire by one cycle). The commit took the bad copy, and the rollback ended in a core
+       reset (``top_dr11_vcopy_small``). A hold that ended as soon as the program wrote the bad
+       register again would instead commit a copy younger than its epoch. A rollback to it then
+       squashes a verified store that the restored registers already reflect, so a wheel command
+       is lost.
+     - Critical
+     - As VC-1. The walker's report and a failed retry check also set the flag, so a commit is
+       never taken between a report and the reload. One upset gives exactly one
+       ``ERR_VCOPY_PARITY``, so a rollback under way never sees a second rollback-class event.
+     - Top-level ``top_vcopy_walk_<build>`` (in the large build the program writes the
+       register again during the hold) and ``top_dr11_vcopy_<build>``, recovery unit test
+       ``recovery``.
+     - passes
+   * - VC-3
+     - An interrupt entry is serializing, so its epoch ends at the entry and normally commits two
+       cycles after the checker verifies it. The VIC clears an edge source's pending bit when
+       the entry is verified. If the commit of that epoch is held by a bad verified copy (or
+       the hold flag is upset), the rollback undoes an entry that the VIC has already
+       acknowledged, and the interrupt is never taken again. If the handler has read a device
+       meanwhile, the logged read is left in the replay log, and the first device load after
+       the rollback takes it. A rollback-class event in the two cycles between verification and
+       commit does the same.
+     - Serious
+     - Not built. The VIC would keep the source pending until the commit that covers the entry
+       (with checkpointing on), and the rewind would have to drop the handler's log entries.
+       Both are outside the recovery unit.
+     - Top-level ``top_vcopy_irq_<build>`` (hold flag upset as the main core retires the entry),
+       the protocol model ``dcls_msg`` (``make model``).
+     - fails
+   * - WT-1
+     - One bit of a wheel transmitter's shift register is upset during a frame. A data bit
+       gives the wheel a frame with a bad CRC, and a start or stop bit a framing error, so the
+       wheel drops the frame and its command is lost with no error in the block. The campaign
+       compared the wheel's commands by position and read the next frame (-2,805) as a wrong
+       command in place of the lost one (170). No upset gave a frame with a good CRC and a
+       wrong command.
+     - Serious
+     - The shift register carries a parity bit that is tested every cycle. A failure cuts the
+       frame, holds the line idle for 32 bit times and raises ``ERR_ACT_CHECK``, so software
+       can release the command again.
+     - Top-level ``top_wheeltx_shift_stop_large``, ``top_wheeltx_shift_data_large`` and
+       ``top_wheeltx_shift_start_large``, actuator tests ``act_upset`` and ``act_small_upset``.
+     - passes
+   * - WT-2
+     - The transmitter's CRC register is upset during a frame. The frame goes out with a wrong
+       CRC, the wheel rejects it, and the command is lost with no error in the block. An upset
+       of the frame state (counters, state, gap) loses a frame in the same way.
+     - Serious
+     - As WT-1, with one parity bit for the CRC register and one for the frame state.
+     - Top-level ``top_wheeltx_crc_large``, actuator tests ``act_upset`` and
+       ``act_small_upset``.
+     - passes
+   * - WT-3
+     - The transmitter's pending flag is set by an upset. The wheel receives the applied command
+       a second time, and the next release waits behind that frame, so later commands arrive
+       late.
+     - Serious
+     - The flag has an inverted copy, kept through synthesis. When the two disagree the queued
+       frame is dropped and ``ERR_ACT_CHECK`` is raised.
+     - Top-level ``top_wheeltx_pending_large``, actuator tests ``act_upset`` and
+       ``act_small_upset``.
      - passes

@@ -20,8 +20,12 @@ Small build
 The small build has no checker core and no comparator. Arithmetic and register-file upsets are
 still caught by the residue checks and retried, but control-logic upsets in the core are covered
 only by the watchdog, which catches them when they stop the program from kicking it.
-``STATUS.WDOG_ONLY`` reads 1 in that build to record this. The campaigns below were run on the
-large build only.
+``STATUS.WDOG_ONLY`` reads 1 in that build to record this. An upset that leaves the program
+running on a wrong path is not detected until it stops. In the use-case-6 campaign on the small
+build (``make campaign-uc6``, 286 core flop upsets in 30 runs) the watchdog expired 34 times,
+each time followed by a core reset and a resumed slew. In ten runs the program first ran a wrong
+path with no error event, seen only by the testbench's reference model. The campaigns below were
+run on the large build only.
 
 How the campaigns run
 ---------------------
@@ -30,7 +34,10 @@ The flops are listed from the elaborated design. ``make flop-list`` has the synt
 read the large build, keeps the flip-flops that remain after process lowering and a clean-up of
 unused logic, and writes ``dv/tb/tb_uc2_flops.svh``. A struct register is flipped through its
 whole variable, and the list keeps the name of the field each bit belongs to. Bits that
-synthesis removes (two bits of each fetch unit's pending-fetch queue) are not in the list.
+synthesis removes (two bits of each fetch unit's pending-fetch queue) are not in the list. The
+table gives the list of the current design. Each campaign below ran on the list of the design
+named with it, and the cores' control-state signature register (``state_sig_q``) has been part
+of the core population since the signature compare was added.
 
 .. list-table:: Flip populations
    :header-rows: 1
@@ -41,24 +48,24 @@ synthesis removes (two bits of each fetch unit's pending-fetch queue) are not in
      - Registers
    * - core, main
      - ``u_core_main``
-     - 3,037
-     - 58
+     - 3,069
+     - 59
    * - core, checker
      - ``gen_checker.u_core_checker``
-     - 3,037
-     - 58
+     - 3,069
+     - 59
    * - epoch controller
      - ``u_epoch_unit.u_epoch_ctrl``
      - 107
      - 11
    * - store buffer, without ``data_q`` and ``check_q``
      - ``u_epoch_unit.u_store_buffer``
-     - 1,085
-     - 16
+     - 1,095
+     - 17
    * - lockstep comparator
      - ``u_lockstep``
-     - 2,166
-     - 20
+     - 2,280
+     - 25
    * - retry sequencer
      - ``u_recovery_unit.u_retry``
      - 171
@@ -77,8 +84,8 @@ synthesis removes (two bits of each fetch unit's pending-fetch queue) are not in
      - 19
    * - actuator unit
      - ``u_actuator_unit``
-     - 1,235
-     - 125
+     - 1,259 (1,235 before the transmitter checks)
+     - 149 (125)
 
 The store buffer's data words are left out because SECDED corrects them, and the checkpoint's
 two register images because each entry carries parity that a walker checks every 50 cycles. The
@@ -90,7 +97,7 @@ forced at the falling edge and released 1 ps later. After a window of 3,000 cycl
 commits have resumed, the wheel frames and AHB writes seen so far are compared with a fault-free
 run, and the verified retire stream is compared with the reference model throughout. The first
 difference is an escape, and the run stops flipping there. A core bit is drawn uniformly from the
-6,074 bits of both cores. A bit outside the cores is drawn by picking one of the eight units with
+6,138 bits of both cores. A bit outside the cores is drawn by picking one of the eight units with
 equal weight and then a bit of it, so the small sequencers get as many flips as the wide units.
 
 A difference that shows only at a later control step is first charged to the flip that was last
@@ -105,6 +112,198 @@ Core flops
 module of the core, both cores together. A flip without an error event was masked, or is still
 latent when its window ends (a register-file entry that is read later, for example). The latency
 runs from the first error event to the first epoch commit after the rewind.
+
+The campaign was last run on main commit af03475, the design with the lockstep fixes ES-1 to ES-5
+of the design review and the late commit (LC-1), for 371 of its 520 runs (3,699 flips). The
+remaining runs did not fit in the time the shared machine left, so the 5,000 flips of the target
+were not reached.
+
+.. list-table:: Use-case-2 figures, main af03475
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Measured
+   * - Flips
+     - at least 5,000
+     - 3,699 in 371 runs
+   * - Recoveries (retried, rolled back, core reset)
+     -
+     - 1,394 (410, 984, 0)
+   * - Detection to resumed commit, median
+     - under 200 cycles
+     - 122
+   * - Detection to resumed commit, worst
+     - under 400 cycles
+     - 238
+   * - Wheel frames or AHB writes that differ, or verified retires that differ from the
+       reference model
+     - zero
+     - 1
+   * - Runs that stopped
+     - zero
+     - 1
+
+Retries took 91 cycles at the median and 235 at worst, rollbacks 187 and 238. Every flip that
+raised an error event was recovered within its window. No run failed on a design assertion. Two
+runs failed, seeds 250 and 322 below.
+
+.. list-table:: Core flips by module, both cores, main af03475
+   :header-rows: 1
+
+   * - Module
+     - Flop bits
+     - Flips
+     - No error event
+     - Retried
+     - Rolled back
+     - Core reset
+     - Not resumed
+     - Escapes
+     - Stops
+   * - pipeline and sequencing
+     - 1,822
+     - 1,074
+     - 869
+     - 75
+     - 130
+     - 0
+     - 0
+     - 0
+     - 1
+   * - CSR and PMP
+     - 1,110
+     - 644
+     - 0
+     - 0
+     - 644
+     - 0
+     - 0
+     - 1
+     - 0
+   * - divider
+     - 436
+     - 287
+     - 274
+     - 9
+     - 4
+     - 0
+     - 0
+     - 0
+     - 0
+   * - fetch
+     - 446
+     - 263
+     - 60
+     - 2
+     - 201
+     - 0
+     - 0
+     - 0
+     - 0
+   * - multiplier
+     - 216
+     - 146
+     - 139
+     - 7
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+   * - register file
+     - 2,108
+     - 1,285
+     - 963
+     - 317
+     - 5
+     - 0
+     - 0
+     - 0
+     - 0
+   * - all
+     - 6,138
+     - 3,699
+     - 2,305
+     - 410
+     - 984
+     - 0
+     - 0
+     - 1
+     - 1
+
+Every CSR flip was rolled back, because the CSR compare sees the two cores differ within a few
+cycles. The campaign draws bits uniformly, so many one-bit and two-bit registers drew no flip in
+these runs.
+
+The one escape is seed 250. Its campaign line names flip 2, but the replay of each flip alone
+(``make uc2-replay``) puts it on flip 0, also a ``pmpaddr[7]`` bit of the checker, so the table
+is right as it stands. That flip lands one cycle after the verified interrupt entry of control
+step 2. The lockstep mismatch follows 2 cycles later and is rolled back within 31 cycles, but
+step 2's control work never runs afterwards: its five device reads are missing from the verified
+stream, and the wheel commands fall one step behind (wheel 0 frame 1 sends 2,955, the
+fault-free frame 2, for 1,935). The reference model follows the verified stream and sees no
+difference. ``top_replay_pmpaddr_large`` plants the flip alone at its cycle and fails the same
+way.
+
+The one run that stopped is seed 322. Its campaign line charges the stop to its last flip, a
+``state_sig_q`` bit of the main core, so the table counts it under pipeline and sequencing. Flip 4
+of that run is the checker x25 flip of the replays below (bit 816, at cycle 46,159, before the
+step's read of x25), and its replay alone stops the same way, so the stop belongs to the register
+file.
+
+Replays of the earlier escapes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Two results of the earlier 5,163-flip campaign (below) had not been run on the current design:
+the core reset of seed 517 and the stop after a checker x25 flip. Campaign seeds do not repeat
+their flips after a testbench change, so each was rebuilt as a directed test
+(``dv/top/tests_replay.mk``) that plants the same core, register and bit at the cycle of the
+campaign run, counted from the verified entry of the same control step. The earlier runs were
+first repeated on their own commits, which gave the flips' exact cycles and showed that the core
+reset of seed 517 needed two of its flips.
+
+.. list-table:: Directed replays on main af03475
+   :header-rows: 1
+   :widths: 24 28 36 12
+
+   * - Test
+     - Flips
+     - What the design did
+     - Result
+   * - ``top_replay_minstret_large``
+     - main ``minstret`` bit 16, cycle 40,271
+     - ``ERR_LOCKSTEP`` 4 cycles later, rolled back, commit 187 cycles after detection, streams
+       equal to the fault-free run
+     - passes
+   * - ``top_replay_minstret_rollback_large``
+     - checker x26 bit 862 at cycle 34,259, then the flip above
+     - The x26 flip is caught at the next step's first device load and rolled back. The
+       ``minstret`` mismatch comes before the first commit after that rollback, so
+       ``ERR_ROLLBACK_FAIL`` resets the core complex, and the reboot sends wheel 0 frame 4 as
+       6,810 for 6,200.
+     - fails, known failure
+   * - ``top_replay_x25_bit0_large``
+     - checker x25 bit 816 (residue bit 0) at cycle 70,380
+     - No error event. Both cores stop before the load from x25 at the start of the next step,
+       and wheel 0 gets 10 of its 12 frames. With the ``addr_ok`` compare (review row HG-1)
+       ``ERR_LOCKSTEP`` follows 64 cycles after the load and the pair is rolled back.
+     - passes since HG-1
+   * - ``top_replay_x25_bit1_large``
+     - checker x25 bit 817 (residue bit 1) at cycle 76,729
+     - The same stop one step later, 11 of 12 frames, before HG-1.
+     - passes since HG-1
+
+Seed 517's core reset is therefore no single-upset escape. It is the ladder's rule for a second
+rollback-class error before the first commit after a rollback, reached here by upsets 6,000
+cycles apart, because the x26 upset lies latent until the next step reads the register. The x25
+stop was a single-upset escape. x25 holds the address of a sensor register that the program reads
+once a step, and neither core retired that load, because the checker's request failed its
+operand check and was never matched. The comparator now holds such a request as a mismatch
+(review row HG-1), and both replays end in a rollback. The campaign above ran before that change.
+
+Earlier runs
+~~~~~~~~~~~~
 
 The campaign was run again for 160 runs (1,600 flips) on the design with the lockstep fixes
 ES-1 to ES-5 of the design review, just before the late commit (LC-1) was added. It gave no
@@ -161,7 +360,7 @@ the cores untouched. Together the 520 runs planted 5,163 flips.
 One flip ended in a core reset (68 cycles). Retries took 103 cycles at the median and
 235 at worst, rollbacks 187 and 238.
 
-.. list-table:: Core flips by module, both cores
+.. list-table:: Core flips by module, both cores, 3ee70bd and 5e640ff
    :header-rows: 1
 
    * - Module
@@ -254,7 +453,8 @@ Escapes of the core population:
   the same way. Seed 283 stops after a checker ``ex_q`` flip (``op.rs1``), which was not replayed.
 * Seed 517: a main-core ``minstret`` flip is caught as a lockstep mismatch and ends in a core
   reset, and the rebooted program's wheel 0 frame 4 sends 6,810 where the fault-free run sends
-  6,200. The difference comes from the reboot, which the pass criterion does not allow for.
+  6,200. The difference comes from the reboot, which the pass criterion does not allow for. The
+  replay above shows that the core reset needs the run's earlier checker x26 flip as well.
 * The checkpoint assertion ``CommitAligned`` fires after retried flips of the main core's x28
   (seeds 1, 62, 82, 124, 160 and others), and the main core's ``RestoreWithLoadsIdle`` after flips
   of the checker's x26. These runs fail on the assertion, and no output differed in them.
@@ -320,12 +520,18 @@ that stopped.
      - 0
      - 0
      - 1 (the program stops)
-   * - actuator unit
-     - 65
-     - 55
+   * - actuator unit (rerun)
+     - 73
+     - 51
      - 0
-     - 10
-     - 7
+     - 22
+     - 8, each with ``ERR_ACT_CHECK``
+
+The actuator row comes from a rerun of ``make campaign-block`` (80 runs, 569 flips in all) on the
+design with the wheel transmitter's state checks. In the earlier run the unit drew 65 flips, 55
+without an error event, 10 with one, and 7 changed an output on their own, three of them with no
+error event (the transmitter rows below). Seeds do not draw the same flips in the two runs,
+because the flop list changed.
 
 "Error event, no rewind" is an event that the recovery unit does not act on, such as
 ``ERR_ACT_CHECK`` from the actuator unit, or a flip of the ``valid`` bit of an error register,
@@ -401,17 +607,41 @@ enabled it would be expected to end in a late-kick event and a core reset, which
      - Two check bits, one parity bit per byte, tested at the release.
    * - ``u_actuator_unit`` ``u_tx.shift_q``
      - 1
-     - Silent. The wheel accepts a frame with command -2,805 where the fault-free run sends 170.
-     - None in the block. The command's parity is tested when a byte enters the shifter, not
-       while it shifts out.
+     - Silent. The wheel drops the frame of 170 (a bad CRC or a framing error), and the
+       comparison by position then read the next frame (-2,805) in its place. The wheel never
+       accepted a wrong command (design review WT-1).
+     - None in that run. A parity bit tested every cycle now cuts the frame and raises
+       ``ERR_ACT_CHECK`` (``top_wheeltx_shift_*_large``).
    * - ``u_actuator_unit`` ``u_tx.crc_q``
      - 1
      - Silent in the block. The wheel rejects the frame for its CRC, so one command is lost.
-     - The CRC itself, checked only by the wheel.
+     - The CRC itself, checked only by the wheel, in that run. A parity bit now cuts the frame
+       and raises ``ERR_ACT_CHECK`` (WT-2, ``top_wheeltx_crc_large``).
    * - ``u_actuator_unit`` ``u_tx.pending_q``
      - 1
-     - Silent. The wheel gets one frame twice, so every later command arrives a step late.
-     - None.
+     - Silent. The wheel gets one frame twice, and the frames after it wait behind it.
+     - None in that run. An inverted copy now drops the extra frame and raises
+       ``ERR_ACT_CHECK`` (WT-3, ``top_wheeltx_pending_large``).
+
+In the rerun with the transmitter checks, 22 actuator flips raised ``ERR_ACT_CHECK``, and no
+actuator flip without an event was followed by a difference on the pins. The 14 flips with an
+event that concern a wheel were replayed alone:
+
+* Seven transmitter upsets (shift register, CRC, bit counter, frame copies of the command and
+  of the sequence number) cut a frame, which the wheel then lacks.
+* Five hit the frame state when it did not matter and were reported with nothing lost.
+* An upset of a wheel's applied command gave that wheel command 0 at the next release, as
+  designed.
+* An upset of wheel 3's staged command was reported at each of the five releases left, because
+  the program never writes that command.
+
+The other eight flips with an event hit staged, applied and held torquer duties, which act on
+the gates, and the campaign does not compare the gates. Two escapes of the rerun are charged to
+actuator flips. Seed 30's flip 4 (a staged command that the program then overwrote) changes
+nothing alone, and the frame that its escape names was cut by flip 2 (``crc_q``) with
+``ERR_ACT_CHECK``. Seed 45's flip 7 (the bit counter) cut one of wheel 2's frames with
+``ERR_ACT_CHECK``. The campaign fails every run with an event that no rewind follows, so these
+runs fail by its rule.
 
 One difference was not reproduced by any single flip that was replayed: a verified retire that
 differs from the reference model in run 76, whose flips 2, 5 and 7 pass alone. It is not in the

@@ -307,12 +307,19 @@ Test plan
        exact, the safe pattern within 2,000 cycles of the onset.
      - The whole ladder from one permanent fault.
    * - ``top_uc6_<build>``
-     - Use case 6 in CI: a fault-free run of ``control_law`` with the plant writes the end
-       attitude, then a run with one upset per 10,000 cycles on average (results of the ALU,
-       shifter, multiplier and divider, register entries, core flops, in either core of the
-       large build) must end within 0.01 degree of it, with the wheel streams, the reference
-       model and the fault log as for use case 2.
-     - The closed loop under a steady upset rate.
+     - Use case 6 in CI: a fault-free run of ``control_slew`` (the control law with the watchdog
+       on) with the plant writes the end attitude, then a run with one upset per 10,000 cycles on
+       average (results of the ALU, shifter, multiplier and divider, register entries, core
+       flops, in either core of the large build) must end within 0.01 degree of it, with the
+       wheel streams, the reference model and the fault log as for use case 2.
+     - The closed loop under a steady upset rate, including a watchdog expiry, core reset and
+       resumed slew.
+   * - ``top_uc6_reg_hang_large``
+     - The stall of the use-case-6 campaign replayed alone: bit 0 of the checker's x24, which
+       holds the address of ``PERIOD_COUNT`` in the main loop, is flipped between two control
+       steps. A retry or a rollback must recover it, with no watchdog expiry and no core reset.
+     - A device load whose address fails its check only in the checker. Before the ``addr_ok``
+       compare (review row HG-1) it stopped both cores with no error event.
    * - ``top_retry_count_<build>``
      - RC-2: the program's only division is flagged three times (two retries, the retry limit,
        a rollback), then once more. The last flag must be retried, on the same tag, with no core
@@ -381,9 +388,25 @@ Test plan
        the checkpoint's tag, core reset).
      - Parity checks at the retry reload and the rollback restore.
    * - ``top_vcopy_commit_<build>``
-     - A verified-copy flip that a commit reaches before the walker must still end in a
-       rollback. Fails: the checkpoint takes the bad entry and the core is reset.
+     - A verified-copy flip of a register the program never writes, with a commit falling due
+       before the walker's visit. The commit is held, ``ERR_VCOPY_PARITY`` names the entry with
+       bit 16 set, and the rollback reloads the copy without a core reset.
      - Verified-copy upset across a commit.
+   * - ``top_vcopy_held_<build>``, ``top_vcopy_walk_<build>``
+     - Verified-copy flips of registers the program writes (x16 once a round, x14 in the spin
+       loop), timed from the walker and from the commits the program's rounds repeat. In the
+       first a commit falls due before the walker's visit and before the program writes x16
+       again, and a rollback-class event follows the first commit after the recovery. In the
+       second the commit falls due between the walker's report and the rollback. No commit
+       between the flip and the rollback, one ``ERR_VCOPY_PARITY``, no core reset, and the
+       device read once per load. The first test ends with an upset of the hold flag over a
+       good copy, which must be reported (detail 0x0004_0000) and rolled back within 12 cycles.
+     - Verified-copy upset held across the ladder latency.
+   * - ``top_vcopy_irq_<build>``
+     - The hold flag is upset as the main core retires an interrupt entry, so the entry's epoch
+       is held and rolled back. The handler must still run once per interrupt. Fails: the VIC
+       has acknowledged the verified entry, and the interrupt is lost.
+     - Hold over an interrupt entry.
    * - ``top_replay_read_<build>``
      - Rollbacks over a verified device read and over one waiting for its AHB response. The
        re-executed load gets the device's value and the device is read once per load.
@@ -421,9 +444,16 @@ Test plan
      - CSR flops of both cores.
    * - ``top_dr11_ckpt_<build>``, ``top_dr11_vcopy_<build>``
      - DR-11: every CSR word of the epoch checkpoint (``ERR_CKPT_WALK``) and of the verified
-       copy (``ERR_VCOPY_PARITY``, rollback) flipped just before the walker's visit. The
-       verified-copy test fails: the flip is kept with good parity.
+       copy (``ERR_VCOPY_PARITY``, rollback) flipped just before the walker's visit.
      - CSR entries of both copies.
+   * - ``top_wheeltx_shift_stop_large``, ``top_wheeltx_shift_data_large``,
+       ``top_wheeltx_shift_start_large``, ``top_wheeltx_crc_large``, ``top_wheeltx_pending_large``
+     - WT-1 to WT-3: one bit of wheel 1's shift register (stop, data or start bit of the
+       command's high byte), CRC register or pending flag flipped in or just after its seventh
+       frame of ``control_short``. Every wheel accepts the committed commands less the cut frame,
+       under consecutive sequence numbers less the cut one, with no bad CRC, and exactly one
+       ``ERR_ACT_CHECK`` names wheel 1. The log matches the model.
+     - Upsets of the wheel transmitter's own state.
 
 ``make campaign-uc1`` runs the full use-case-1 campaign outside CI: 200 runs of ten flips on each
 build against the fault-free streams of ``top_uc1_<build>``, with a summary line per build and
@@ -432,13 +462,48 @@ the escapes listed by kind.
 The use-case-6 runs draw the gap to the next upset uniformly from 1 to 19,999 cycles, from the
 start of the cores until the program has ended, and the kind of upset uniformly from six: a flip
 of the next result of the ALU, the shifter, the multiplier or the divider, or of a register entry
-(each through ``INJ_SEL`` and ``INJ_FIRE``, random bit of value or residue), or a flop flip as in
-the use-case-2 runs below. In the large build each upset picks the main or the checker core at
-random. Runs of different length are compared at one time: the end attitude is the plant's
-quaternion at plant step 950 (608,000 cycles after the start), and the program must have ended
-before then. The deviation is the rotation angle between that quaternion and the fault-free one.
-``make campaign-uc6`` runs 30 seeds on each build outside CI and prints the mean and worst
-deviation of each build.
+(each through ``INJ_SEL`` and ``INJ_FIRE``, random bit of value or residue), or a flip of one bit
+of a core register from the earlier list of 50 (the registers of ``+uc2_population=legacy``). In
+the large build each upset picks the main or the checker core at random. Runs of different
+length are compared at one time: the end attitude is the plant's quaternion at plant step 950
+(608,000 cycles after the start), and the program must have ended before then. The deviation is
+the rotation angle between that quaternion and the fault-free one.
+
+The program, ``control_slew``, runs the control law of ``control_law`` in the main loop a flight
+program would have. At start it sets the watchdog window to half a control period (5,000
+cycles) and the timeout to two periods (20,000). It kicks once per control step, and only when
+``WDOG_COUNT`` has reached the window, because the count starts again from zero at a reboot and
+a pending sample-set interrupt can bring the first step early. Steps are numbered by
+``TIMER.PERIOD_COUNT``, which a core reset leaves alone together with the rest of the timer, the
+VIC and the safety manager. A program that finds the timer already running has been rebooted.
+It keeps the configuration, waits for the window and kicks, and then takes up the slew at the
+period under way, so it ends after the same tick as the fault-free run. The step that the reset
+interrupted is lost, unless its interrupt is still pending, in which case it is done at once.
+
+``REBOOT_WINDOW`` is set to the timeout and a quarter period (22,500 cycles). A rebooted program
+that never reaches its first kick expires 20,000 cycles after the release, inside the window, and
+safe mode follows. One that has kicked once expires no earlier than 25,000 cycles after the
+release, so a new upset after the reboot gets a core reset of its own. With a window of four
+periods, a second upset that stopped the program 10,000 cycles after a reboot sent the small
+build into safe mode, 1.58 degree off the fault-free run.
+
+``ERR_WDOG`` is raised inside the safety manager, so the testbench keeps a watchdog of its own,
+built from the safety manager's description and fed by the program's drained writes to the
+SAFETY block. Its expiries and early or wrong-key kicks go to the recovery model, which also
+takes the program's reboot window. The run fails if ``REBOOT_WINDOW`` reads another value at the
+end or the watchdog is off. The program has ended when it reports a pass. A wild program in the
+small build can end in its exit with a failure code, and the watchdog then reboots it, so such
+a report is counted and the upsets go on. As in the use-case-2 runs, a flop flip pauses the upset core's own
+assertions until the first commit after a rollback or core reset, or until 3,000 cycles have
+passed with neither (23,000 in the small build, where only the watchdog sees a stopped core).
+
+``make campaign-uc6`` runs 30 seeds on each build outside CI (``UC6_CAMPAIGN_BUILDS`` picks one)
+and prints for each build the upsets by kind, the retries, rollbacks, core resets, watchdog
+expiries and runs in safe mode, and the mean and worst deviation. Every upset is logged with its
+cycle, core and name. ``+uc6_upset0=CYCLE:CORE:WHAT:BIT``, then ``uc6_upset1`` and so on, replays
+such a list with nothing drawn. WHAT is a flop name as logged, ``ALU``, ``SHIFT``, ``MUL``,
+``DIV``, or ``x`` with a register number, and ``+uc6_recover`` fails the replay on a watchdog
+expiry or a core reset.
 
 The use-case-2 runs flip one flop bit once per control step, at a random point in the first 800
 cycles after the sample-set interrupt. The bit is drawn uniformly from every flop bit of both
@@ -485,12 +550,51 @@ The campaigns run outside CI. ``make campaign-uc1`` ran 200 runs of ten flips on
 ``make campaign-uc2`` ran 160 runs (1,600 flips over every flop bit of both cores) on the design
 before the late commit was added, and an earlier 520-run campaign (5,163 flips) on the design
 before the lockstep fixes of ES-1 to ES-5. ``make campaign-block`` ran 80 runs on that earlier
-design. ``make campaign-uc6`` ran 30 runs on each build before the lockstep and epoch changes
-were merged. Their results are in the README and in *Fault report*. A design assertion that
+design. ``make campaign-uc6`` ran 30 runs on each build on the final design and program, with
+the results below. The results of the other campaigns are in the README and in *Fault report*. A design assertion that
 fires during a campaign run fails the run through the simulator's exit status. In the 160-run
 campaign nine runs failed that way: seven on assertions of the upset core's own fetch, CSR or
 load-response logic after an upset of that same logic, and two on the checkpoint's
 ``CommitAligned`` (the late commit, which the last change fixes).
+
+.. list-table:: Use case 6, ``make campaign-uc6``, 30 runs per build (target 0.01 degree)
+   :header-rows: 1
+
+   * - Figure
+     - Large
+     - Small
+   * - Upsets (ALU, shifter, multiplier, divider, register file, core flops)
+     - 1,748 (306, 306, 291, 290, 269, 286)
+     - 1,748 (306, 306, 291, 290, 269, 286)
+   * - Retries, rollbacks
+     - 1,312, 100
+     - 1,286, 0
+   * - Watchdog expiries, each followed by a core reset and a resumed slew
+     - 0
+     - 34
+   * - Failure exits of a wild program, runs in safe mode
+     - 0, 0
+     - 15, 0
+   * - End attitude from the fault-free run, mean and worst
+     - 0.000020 and 0.000312 degree
+     - 0.001491 and 0.007282 degree
+   * - Runs that failed a check
+     - 0
+     - 13
+
+Both builds draw the same upsets on the same seeds. Every run of both builds ended within the
+target, but 13 runs of the small build failed a check. In ten of them a core flop upset sent the
+program down a wrong path with no error event. Its retired values, and the wheel frames taken
+from them, differ from the reference model until the program stopped (15 exits with a failure
+code in all) and the watchdog rebooted it. Whether a wrong wheel command left the block was not
+checked, because the run keeps no fault-free wheel stream. In the other three only the epoch
+controller's assertions ``VerifiedInOrder_A`` and ``ClosedRetired_A`` failed, after an upset of
+the core's tag.
+
+An earlier pass of the large campaign (18 runs, before the assertion pause and the reboot kick)
+had one run that stopped with no error event, a checker register flip in the address of a device
+load that ``top_uc6_reg_hang_large`` replays. The watchdog ended it with a core reset, 0.0053
+degree off. Six more runs of that pass failed on the upset core's own assertions.
 
 The specification leaves some points open, and the tests follow the design where it chose:
 ``INJ_EVENT`` raises ``ERR_INJECT`` only while ``INJ_ENABLE`` is set, and a retry that a rollback

@@ -26,6 +26,8 @@ fi
 
 # Builds
 vl_root=$(verilator --getenv VERILATOR_ROOT)
+# The two top-level models build side by side and share the cores between them
+vl_jobs=${VL_JOBS:-$(((jobs + 1) / 2))}
 build_one() {
   local key=$1 filelist=$2 top=$3 params=$4
   local obj=$COV_DIR/obj/$key
@@ -39,7 +41,8 @@ build_one() {
   fi
   rm -rf "$obj"
   mkdir -p "$obj"
-  {
+  local TIMEFORMAT='cpu %U %S'
+  { time {
     bash dv/coverage/flatten.sh "$filelist" > "$obj/all.f" &&
       bash dv/coverage/with_covers.sh "$obj/all.f" > "$obj/sources.f" &&
       for source in $(grep '\.c$' "$obj/all.f"); do
@@ -48,24 +51,23 @@ build_one() {
       done &&
       # Warnings do not stop the build: lint runs on the RTL with -Wall elsewhere, and the
       # testbenches write design registers from outside to plant faults (MULTIDRIVEN).
-      # The model is compiled at -O1 because the top-level testbench's scenario coroutines
-      # take six minutes to compile at the default -Os, and -O0 runs four times slower.
-      verilator --binary --timing --assert --coverage-line --coverage-user \
-        --timescale 1ns/1ps -Wno-fatal -j "${VL_JOBS:-4}" \
-        -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" \
+      verilator --cc --exe --main --timing --assert --coverage-line --coverage-user \
+        --timescale 1ns/1ps -Wno-fatal -j "$vl_jobs" --output-groups 0 \
         --Mdir "$obj" -f "$obj/sources.f" --top-module "$top" $params \
-        ${objects[@]+"${objects[@]}"} -o "V$top"
-  } > "$obj/build.log" 2>&1
+        ${objects[@]+"${objects[@]}"} -o "V$top" &&
+      bash dv/coverage/compile.sh "$obj" "V$top" "$vl_jobs"
+  }; } > "$obj/build.log" 2>&1
   local rc=$?
   if [ $rc -ne 0 ]; then
     grep -m 20 -E '%Error|error:' "$obj/build.log"
     echo "FAILED: coverage build $key, log $obj/build.log"
     return 1
   fi
-  echo "built $key in $((SECONDS - start)) s"
+  echo "built $key in $((SECONDS - start)) s, $(awk '/^cpu /{ cpu = $2 + $3 } END { printf "%d", cpu }' \
+    "$obj/build.log") CPU s"
 }
 export -f build_one
-export vl_root
+export vl_root vl_jobs
 
 # The top-level builds take longest, so they start first
 sort -u "$COV_DIR/plan.txt" |
@@ -145,6 +147,7 @@ awk -f dv/coverage/covers.awk dv/coverage/cover/points.txt "$COV_DIR/merged.dat"
   >> "$COV_DIR/report.txt" || failed=1
 cat "$COV_DIR/report.txt"
 grep -h '^Target' "$COV_DIR"/report_*.txt 2> /dev/null
+echo "coverage run took $SECONDS s"
 
 if [ $failed -ne 0 ]; then
   echo "FAILED: coverage (a build or test failed, a build is under 90 %, or a cover point of the test plan was not hit)"

@@ -8,6 +8,9 @@
 `include "tb_scn_hygiene.svh"
 `include "tb_scn_retrycount.svh"
 `include "tb_scn_latecommit.svh"
+`include "tb_scn_replay.svh"
+`include "tb_scn_vcopy.svh"
+`include "tb_scn_wheeltx.svh"
 
   task automatic configure_groups();
     escapes_configure();
@@ -17,6 +20,9 @@
     hygiene_configure();
     retrycount_configure();
     latecommit_configure();
+    replay_configure();
+    vcopy_configure();
+    wheeltx_configure();
   endtask
 
   task automatic run_groups(output bit handled);
@@ -28,6 +34,9 @@
     if (!handled) hygiene_run(handled);
     if (!handled) retrycount_run(handled);
     if (!handled) latecommit_run(handled);
+    if (!handled) replay_run(handled);
+    if (!handled) vcopy_run(handled);
+    if (!handled) wheeltx_run(handled);
   endtask
 
   task automatic finish_groups();
@@ -38,4 +47,7 @@
     hygiene_finish();
     retrycount_finish();
     latecommit_finish();
+    replay_finish();
+    vcopy_finish();
+    wheeltx_finish();
   endtask

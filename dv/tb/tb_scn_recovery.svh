@@ -317,15 +317,17 @@
     end
   endtask
 
-  // A verified-copy entry flipped just after the walker passed it, with a commit before the
-  // walker comes round again. The walker's ERR_VCOPY_PARITY must end in a rollback that
-  // reloads the copy, as for a flip found before any commit.
+  // A verified-copy entry flipped just after the walker passed it, with a commit falling due
+  // before the walker comes round again. The commit must be held, and ERR_VCOPY_PARITY must end
+  // in a rollback that reloads the copy from the older checkpoint, as for a flip found before
+  // any commit.
   task automatic recovery_vcopy_commit();
     int unsigned entry = 8;
     for (int attempt = 0; attempt < 12; attempt++) begin
       longint flip;
       longint seen = -1;
-      bit committed = 1'b0;
+      longint committed = -1;
+      bit due = 1'b0;
       corner_settle(2);
       host_write(SafInjSel, inj_sel(CornerInjCheckpoint, 0, CornerVerifiedCopy + 6, entry));
       corner_after_walker(entry);
@@ -333,24 +335,29 @@
       flip = cycle;
       while (seen < 0 && cycle < flip + 2 * CornerEntries) begin
         @(posedge clk);
-        if (dut.commit.valid) committed = 1'b1;
+        if (dut.u_epoch_unit.u_epoch_ctrl.commit_ready) due = 1'b1;
+        if (dut.commit.valid && committed < 0) committed = cycle;
         if (dut.err_events[ERR_VCOPY_PARITY].valid) seen = cycle;
       end
       if (seen < 0) begin
-        fail("verified-copy flip never reported by the walker");
+        fail("verified-copy flip never reported");
         return;
       end
-      model.raise(ERR_VCOPY_PARITY, '0, '0, cycle);
-      $display("vcopy_commit: x%0d flipped, walker report %0d cycles later, commit between %0b",
-               entry + 1, seen - flip, committed);
+      // A copy found bad by a due commit names the entry with bit 16 set, the walker the entry
+      model.raise(ERR_VCOPY_PARITY, (due ? 32'h0001_0000 : 32'h0) | entry, '1, cycle);
+      $display("vcopy_commit: x%0d flipped, report %0d cycles later, commit due between %0b, detail %08h",
+               entry + 1, seen - flip, due, dut.err_events[ERR_VCOPY_PARITY].detail);
       corner_wait_rollback_req(flip);
-      if (committed) begin
-        corner_count_hit(1'b1, "commit between a verified-copy flip and its report");
+      if (committed >= 0 && committed < corner_rollback_req) begin
+        fail($sformatf("commit %0d cycles after a verified-copy flip, before the rollback", committed - flip));
+      end
+      if (due) begin
+        corner_count_hit(1'b1, "commit due between a verified-copy flip and its report");
         return;
       end
       corner_wait_phase(CORNER_RUN);
     end
-    corner_count_hit(1'b0, "commit between a verified-copy flip and its report");
+    corner_count_hit(1'b0, "commit due between a verified-copy flip and its report");
   endtask
 
   // An epoch-checkpoint entry flipped just before a rollback: the restore's parity check must
@@ -500,9 +507,9 @@
     int unsigned busy = 0;
     while (busy < 8) begin
       @(posedge clk);
-      if (core == 0) busy = dut.u_core_main.u_div.busy_o ? busy + 1 : 0;
+      if (core == 0) busy = dut.u_core_main.u_ex.u_div.busy_o ? busy + 1 : 0;
 `ifndef DOR_BUILD_SMALL
-      else busy = dut.gen_checker.u_core_checker.u_div.busy_o ? busy + 1 : 0;
+      else busy = dut.gen_checker.u_core_checker.u_ex.u_div.busy_o ? busy + 1 : 0;
 `endif
     end
     @(negedge clk);
@@ -514,17 +521,17 @@
 
   task automatic corner_flip_div(int unsigned core, int unsigned bit_index);
     if (core == 0) begin
-      corner_force_word = dut.u_core_main.u_div.work_q ^ (32'h1 << bit_index);
-      force dut.u_core_main.u_div.work_q = corner_force_word;
+      corner_force_word = dut.u_core_main.u_ex.u_div.work_q ^ (32'h1 << bit_index);
+      force dut.u_core_main.u_ex.u_div.work_q = corner_force_word;
       #1ps;
-      release dut.u_core_main.u_div.work_q;
+      release dut.u_core_main.u_ex.u_div.work_q;
     end
 `ifndef DOR_BUILD_SMALL
     else begin
-      corner_force_word = dut.gen_checker.u_core_checker.u_div.work_q ^ (32'h1 << bit_index);
-      force dut.gen_checker.u_core_checker.u_div.work_q = corner_force_word;
+      corner_force_word = dut.gen_checker.u_core_checker.u_ex.u_div.work_q ^ (32'h1 << bit_index);
+      force dut.gen_checker.u_core_checker.u_ex.u_div.work_q = corner_force_word;
       #1ps;
-      release dut.gen_checker.u_core_checker.u_div.work_q;
+      release dut.gen_checker.u_core_checker.u_ex.u_div.work_q;
     end
 `endif
   endtask
@@ -591,9 +598,9 @@
         corner_flip_csr(core, "mscratch", 7 + core);
         model.lockstep_mismatch(cycle);
         do @(posedge clk); while (!dut.core_flush && cycle < start + 200);
-        busy_at_flush = dut.u_core_main.u_div.busy_o;
+        busy_at_flush = dut.u_core_main.u_ex.u_div.busy_o;
 `ifndef DOR_BUILD_SMALL
-        if (core == 1) busy_at_flush = dut.gen_checker.u_core_checker.u_div.busy_o;
+        if (core == 1) busy_at_flush = dut.gen_checker.u_core_checker.u_ex.u_div.busy_o;
 `endif
         @(posedge clk);
         $display("div: %s core mismatch at cycle %0d, rollback request %0d, flush %0d with the divider busy %0b",
