@@ -8,9 +8,11 @@ at both corners. Both TCMs are built from the PDK's SRAM macros ``RM_IHPSG13_1P_
 when ``SYNTHESIS`` is defined. The README in ``tools/`` lists the tool behind each step and its
 version.
 
-Every figure below was taken on commit ``af03475``. The core, recovery and epoch units were still
-being changed at the time, so their rows hold for that commit only and must be taken again on later
-RTL.
+The tcm, safety and sensor units were laid out and proved on commit ``af03475``, and their RTL has
+not changed since. The large build's core, lockstep, recovery, epoch and actuator units, both whole
+tops and the gate-level runs were taken on commit ``01a3072``, which changed those five units. Every
+small-build unit was laid out and proved on ``af03475``, so for those five units the small-build
+rows predate the change.
 
 Synthesis
 ---------
@@ -69,10 +71,10 @@ Synthesis gives two setup figures, and they differ a lot on large blocks.
   Synthesis sizes the logic against it, so this is the figure we judge a netlist by.
 * The netlist slack in ``summary.txt`` and ``timing.rpt`` times the netlist as written, with an
   ideal clock, wire loads from fan-out alone and no repair. It is useful to find deep logic, but it
-  is pessimistic. On the large top it reports -6.11 ns on the checker core's retired-instruction
-  counter (``minstret``, ``u_csr.state_q[0]`` to ``state_q[63]``, 61 cells), a path that stays
-  inside ``dor_core`` and meets the clock in the core's layout, where the worst register-to-register
-  path has 1.36 ns to spare.
+  is pessimistic. On the large top it reports -5.08 ns from the verified copy into the checkpoint
+  (``u_checkpoint.vcopy_q`` to ``ckpt_q``, 56 cells), the commit hold path described below, and on
+  the small top -3.00 ns on a sensor-channel health counter that the sensor unit's layout meets with
+  4.1 ns to spare.
 
 Layout (below) is the sign-off figure.
 
@@ -92,17 +94,17 @@ Both tops meet 64 MHz by the layout estimate, and synthesis did not relax the cl
      - Estimated slack (ns)
      - Netlist slack (ns)
    * - large
-     - 232,893
-     - 32,474
-     - 8,390,381
-     - 0.05
-     - -6.11
+     - 236,034
+     - 32,542
+     - 8,429,744
+     - 0.25
+     - -5.08
    * - small
-     - 169,551
-     - 24,168
-     - 5,006,491
-     - 0.08
-     - -3.46
+     - 170,954
+     - 24,206
+     - 5,017,572
+     - 0.16
+     - -3.00
 
 The margins are thin. These are the latest paths of each top by the layout estimate, with the
 logic cells on each:
@@ -117,52 +119,52 @@ logic cells on each:
      - Cells
      - Slack (ns)
    * - large
-     - ``gen_checker.u_core_checker.rsp_count_q[1]``
-     - ``gen_checker.u_core_checker.u_mul.partial_low_q[48]``
-     - 72
-     - 0.053
-   * - large
-     - ``u_regbus.rsp_block_q[3]``
-     - ``u_core_main.ex_q[74]``
-     - 64
-     - 0.064
-   * - large
-     - ``u_regbus.rsp_block_q[3]``
-     - ``u_core_main.u_mul.partial_low_q[43]``
-     - 60
-     - 0.070
-   * - large
-     - ``u_core_main.ex_q[166]``
-     - ``A_MEN`` of ITCM check macro 1
-     - 61
-     - 0.078
-   * - small
-     - ``u_epoch_unit.u_data_router.head_q``
-     - ``u_core_main.mem_q[0]``
-     - 74
-     - 0.082
-   * - small
      - ``u_epoch_unit.u_data_router.head_q``
      - ``u_vic.irq_id_q[0]``
-     - 63
-     - 0.143
-   * - small
-     - ``u_core_main.wb_q[131]``
-     - ``A_DIN[3]`` of ITCM check macro 0
-     - 74
-     - 0.186
+     - 68
+     - 0.250
+   * - large
+     - ``u_core_main.u_wb.wb_q[134]``
+     - ``A_DIN[0]`` of ITCM check macro 2
+     - 69
+     - 0.319
+   * - large
+     - ``gen_checker.u_core_checker.u_wb.rsp_head_q``
+     - ``gen_checker.u_core_checker.u_wb.mem_q[0]``
+     - 73
+     - 0.319
+   * - large
+     - ``u_core_main.u_wb.wb_q[134]``
+     - ``u_epoch_unit.u_store_buffer.err_uncommit_o[19]``
+     - 73
+     - 0.341
    * - small
      - ``u_epoch_unit.u_data_router.head_q``
-     - ``u_core_main.ex_q[59]``
-     - 66
-     - 0.190
+     - ``u_core_main.u_wb.mem_q[0]``
+     - 69
+     - 0.159
+   * - small
+     - ``u_epoch_unit.u_data_router.head_q``
+     - ``u_core_main.u_ex.u_mul.partial_high_q[47]``
+     - 63
+     - 0.269
+   * - small
+     - ``u_epoch_unit.u_data_router.head_q``
+     - ``u_core_main.u_ex.ex_q[20]``
+     - 67
+     - 0.273
+   * - small
+     - ``u_core_main.u_wb.mem_q[135]``
+     - ``A_DIN[5]`` of ITCM check macro 0
+     - 70
+     - 0.273
 
-Every one of them crosses a unit boundary. The load response leaves the register blocks or the
-data router, passes the router's response mux and enters the core's operand bypass, its
-multiplier or its memory stage. The unit layouts cannot see these paths, so the top-level
-estimate is their only timing. The worst input path is ``hready_i`` into the AHB manager's
-address registers (2.14 ns large, 3.71 ns small) and the worst output path runs from the
-escalation state to the actuator pins (4.71 ns large, 5.03 ns small).
+The latest paths start at the data router's head pointer or at the cores' writeback stage and end in
+the VIC, the cores' memory stage and multiplier, the ITCM check macros and the store buffer. Where
+such a path crosses from one unit into another, the unit layouts cannot see it and the top-level
+estimate is its only timing. The worst input path is ``hready_i`` into the AHB manager's address
+queue (2.96 ns large, 1.31 ns small) and the worst output path runs from the escalation state to the
+actuator pins (4.52 ns large, 4.69 ns small).
 
 Units
 ~~~~~
@@ -187,23 +189,23 @@ the SRAM macros.
      - -0.04
      - -0.59
    * - ``dor_lockstep``
-     - 5,041
+     - 5,048
      - 2,365
-     - 145,532
-     - 0.05
-     - -0.70
+     - 145,461
+     - 0.00
+     - -0.95
    * - ``dor_recovery_unit``
-     - 38,854
-     - 3,600
-     - 515,054
+     - 38,956
+     - 3,610
+     - 519,512
      - 0.07
-     - -1.60
+     - -1.66
    * - ``dor_epoch_unit``
-     - 32,095
+     - 32,071
      - 4,760
-     - 488,359
-     - 0.07
-     - -0.42
+     - 487,911
+     - 0.05
+     - -0.36
    * - ``dor_tcm`` (64 KiB, six macros)
      - 2,063
      - 220
@@ -223,11 +225,11 @@ the SRAM macros.
      - 0.10
      - -0.96
    * - ``dor_actuator_unit``
-     - 9,736
-     - 1,197
-     - 138,457
-     - 0.01
-     - -1.49
+     - 10,359
+     - 1,221
+     - 147,065
+     - 0.00
+     - -1.41
 
 .. list-table::
    :header-rows: 1
@@ -288,24 +290,14 @@ the SRAM macros.
      - 1.12
      - 0.49
 
-By the estimate, the large build's ``dor_core`` misses the clock by 0.04 ns on a path from
-``drsp_i`` to ``retire_o`` bit 73 (the load residue). Both ends are ports, so the path is given
-40 % of the period on each side. The core's layout meets the clock on it, and so does the top-level
-estimate, which follows the path into the units that take ``retire_o``.
-
 The hold of a commit over a bad verified copy adds a path that crosses the top twice: from
-``vcopy_q`` through the whole-copy parity tree to the recovery unit's ``vcopy_ok_o``, into the
-epoch controller's commit, and back to the checkpoint's capture select and to the release of
-the store buffer and the log. Unit runs cannot time it, because each gives its ports 40 % of the
-period. ``make synth`` was run again for both builds with the hold in place (only the top, not
-the units or the table above). The layout estimate meets the clock with 0.04 ns to spare in the
-large build (the data router's ``head_q`` into ``u_core_main.mem_q``) and 0.03 ns in the
-small one (``u_core_main.mem_q`` into the ITCM check macro's data input). The hold
-path is not among the four latest paths that the estimate reports, so its estimated slack is at
-least that much, but it was not reported on its own. The netlist timing (ideal clock, no repair)
-puts a checkpoint path among its ten worst: from ``minstret`` in ``vcopy_q`` to ``ckpt_q``, at
--5.07 ns over 61 cells (large) and -4.50 ns over 60 cells (small). The layout of the units was
-not rerun.
+``vcopy_q`` through the whole-copy parity tree to the recovery unit's ``vcopy_ok_o``, into the epoch
+controller's commit, and back to the checkpoint's capture select and to the release of the store
+buffer and the log. The unit layouts give its ports 40 % of the period on each side, so only the
+top-level estimate times the whole path. It is not among the four latest paths that the estimate
+reports in either build, so it has at least 0.25 ns (large) and 0.16 ns (small) to spare, but it was
+not reported on its own. Inside the recovery unit's layout every register-to-register path has at
+least 3.17 ns to spare.
 
 Core paths
 ~~~~~~~~~~
@@ -376,23 +368,23 @@ DEF gives it wiring, and every net with two or more pins is counted.
      - 1.835
      - 0.167
    * - ``dor_lockstep``
-     - 10,872
-     - 362,343
-     - 12,716 of 12,716
+     - 10,839
+     - 362,054
+     - 12,677 of 12,677
      - 0
-     - 1.848
-     - 0.192
-     - 6.241
-     - 0.187
+     - 1.838
+     - 0.208
+     - 6.261
+     - 0.180
    * - ``dor_recovery_unit``
-     - 48,636
-     - 1,282,480
-     - 49,339 of 49,339
+     - 47,050
+     - 1,296,520
+     - 47,760 of 47,760
      - 0
-     - 0.952
-     - 0.369
-     - 2.092
-     - 0.181
+     - 1.184
+     - 0.372
+     - 2.182
+     - 0.169
    * - ``dor_epoch_unit``
      - 41,151
      - 1,219,610
@@ -430,14 +422,14 @@ DEF gives it wiring, and every net with two or more pins is counted.
      - 7.168
      - 0.158
    * - ``dor_actuator_unit``
-     - 11,725
-     - 344,509
-     - 11,780 of 11,780
+     - 12,281
+     - 366,654
+     - 12,336 of 12,336
      - 0
-     - 2.001
-     - 0.216
-     - 2.513
-     - 0.171
+     - 2.073
+     - 0.270
+     - 2.554
+     - 0.169
    * - ``dor_core``, small
      - 45,863
      - 1,162,450
@@ -516,6 +508,11 @@ unit of both builds routes every net, with no router DRC violation and no antenn
 meets setup and hold at both corners. Each layout took 2 to 10 minutes with eight threads on a
 shared machine.
 
+We ran the kit's KLayout DRC deck, without its extra rules, on the GDS of the small build's actuator
+unit (on ``af03475``). It reports the six global minimum-density rules alone (AFil.g and M1.j to
+M5.j, 35 % each), because the flow inserts no active or metal fill. Every other rule of the deck
+passed.
+
 The worst setup path of each unit at the slow corner:
 
 .. list-table::
@@ -533,15 +530,15 @@ The worst setup path of each unit at the slow corner:
      - 16
      - 0.288
    * - ``dor_lockstep``
-     - ``m_out_i[739]``
-     - ``gen_lockstep.pend_tag_q[9]``
-     - 54
-     - 1.848
+     - ``m_out_i[738]``
+     - ``gen_lockstep.pend_tag_q[7]``
+     - 51
+     - 1.838
    * - ``dor_recovery_unit``
-     - ``flag_i[10]``
+     - ``rollback_req_i``
      - ``flush_o``
-     - 9
-     - 0.952
+     - 11
+     - 1.184
    * - ``dor_epoch_unit``
      - ``dreq_i[68]``
      - ``dreq_ready_o``
@@ -564,9 +561,9 @@ The worst setup path of each unit at the slow corner:
      - 3.896
    * - ``dor_actuator_unit``
      - ``safe_mode_i``
-     - ``wheel_tx_o[1]``
+     - ``mtq_gate_o[6]``
      - 7
-     - 2.001
+     - 2.073
    * - ``dor_core``, small
      - ``drsp_i[8]``
      - ``retire_o[73]``
@@ -629,24 +626,24 @@ netlist.
      - Routed, small
    * - ``dor_core``
      - proved
-     - proved
-     - proved
-     - proved
+     - not run
+     - proved (``af03475``)
+     - proved (``af03475``)
    * - ``dor_lockstep``
      - proved
      - proved
-     - proved
-     - proved
+     - proved (``af03475``)
+     - proved (``af03475``)
    * - ``dor_recovery_unit``
      - proved
      - proved
-     - proved
-     - proved
+     - proved (``af03475``)
+     - proved (``af03475``)
    * - ``dor_epoch_unit``
      - proved
-     - proved
-     - proved
-     - proved
+     - not run
+     - proved (``af03475``)
+     - proved (``af03475``)
    * - ``dor_tcm``
      - proved
      - proved
@@ -665,8 +662,8 @@ netlist.
    * - ``dor_actuator_unit``
      - proved
      - proved
-     - proved
-     - proved
+     - proved (``af03475``)
+     - proved (``af03475``)
 
 Each proof took under two minutes, most of it in synthesis. Every proof was run on the same RTL as
 the layout of its row above.
@@ -715,5 +712,8 @@ What was not run
 
 * Layout of the whole top, which is too large for one flow run. The units are laid out
   separately, so paths between units are timed only by the top-level synthesis estimate.
-* KLayout DRC and LVS on the GDS. The router's own DRC count is the only physical check.
+* KLayout DRC on any GDS but the small build's actuator unit, KLayout DRC's extra rules, and
+  LVS. No metal or active fill is inserted, so the global density rules fail until it is.
 * Gate-level simulation with timing (SDF), and of the routed netlists.
+* Layout and proofs of the small build's core, lockstep, recovery, epoch and actuator units on
+  ``01a3072``. Their rows stand on ``af03475``.
