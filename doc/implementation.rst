@@ -10,9 +10,9 @@ version.
 
 The tcm, safety and sensor units were laid out and proved on commit ``af03475``, and their RTL has
 not changed since. The large build's core, lockstep, recovery, epoch and actuator units, both whole
-tops and the gate-level runs were taken on commit ``01a3072``, which changed those five units. Every
-small-build unit was laid out and proved on ``af03475``, so for those five units the small-build
-rows predate the change.
+tops and the gate-level runs were taken on commit ``01a3072``, which changed those five units. The
+small build's core, lockstep, recovery, epoch and actuator units were laid out and proved on
+``af03475`` only, so their rows predate the change.
 
 Synthesis
 ---------
@@ -183,11 +183,11 @@ the SRAM macros.
      - Estimated slack (ns)
      - Netlist slack (ns)
    * - ``dor_core``
-     - 36,232
-     - 3,057
-     - 464,896
-     - -0.04
-     - -0.59
+     - 36,514
+     - 3,072
+     - 467,800
+     - 0.10
+     - -0.96
    * - ``dor_lockstep``
      - 5,048
      - 2,365
@@ -359,14 +359,14 @@ DEF gives it wiring, and every net with two or more pins is counted.
      - Setup fast (ns)
      - Hold fast (ns)
    * - ``dor_core``
-     - 45,348
-     - 1,156,830
-     - 46,990 of 46,990
+     - 46,180
+     - 1,164,520
+     - 47,903 of 47,903
      - 0
-     - 0.288
-     - 0.444
-     - 1.835
-     - 0.167
+     - 0.253
+     - 0.438
+     - 1.842
+     - 0.170
    * - ``dor_lockstep``
      - 10,839
      - 362,054
@@ -386,14 +386,14 @@ DEF gives it wiring, and every net with two or more pins is counted.
      - 2.182
      - 0.169
    * - ``dor_epoch_unit``
-     - 41,151
-     - 1,219,610
-     - 41,438 of 41,438
+     - 40,627
+     - 1,214,910
+     - 40,922 of 40,922
      - 0
-     - 0.514
-     - 0.350
-     - 1.919
-     - 0.167
+     - 0.517
+     - 0.436
+     - 1.925
+     - 0.158
    * - ``dor_tcm`` (64 KiB)
      - 3,473
      - 3,648,000
@@ -525,10 +525,10 @@ The worst setup path of each unit at the slow corner:
      - Cells
      - Slack (ns)
    * - ``dor_core``
-     - ``flush_i``
-     - ``retire_o[136]``
-     - 16
-     - 0.288
+     - ``drsp_i[18]``
+     - ``retire_o[73]``
+     - 17
+     - 0.253
    * - ``dor_lockstep``
      - ``m_out_i[738]``
      - ``gen_lockstep.pend_tag_q[7]``
@@ -540,10 +540,10 @@ The worst setup path of each unit at the slow corner:
      - 11
      - 1.184
    * - ``dor_epoch_unit``
-     - ``dreq_i[68]``
+     - ``dreq_i[72]``
      - ``dreq_ready_o``
      - 14
-     - 0.514
+     - 0.517
    * - ``dor_tcm`` (64 KiB, six macros)
      - ``scrub_period_i[0]``
      - ``apb_ready_o``
@@ -626,7 +626,7 @@ netlist.
      - Routed, small
    * - ``dor_core``
      - proved
-     - not run
+     - proved
      - proved (``af03475``)
      - proved (``af03475``)
    * - ``dor_lockstep``
@@ -641,7 +641,7 @@ netlist.
      - proved (``af03475``)
    * - ``dor_epoch_unit``
      - proved
-     - not run
+     - proved
      - proved (``af03475``)
      - proved (``af03475``)
    * - ``dor_tcm``
@@ -715,5 +715,5 @@ What was not run
 * KLayout DRC on any GDS but the small build's actuator unit, KLayout DRC's extra rules, and
   LVS. No metal or active fill is inserted, so the global density rules fail until it is.
 * Gate-level simulation with timing (SDF), and of the routed netlists.
-* Layout and proofs of the small build's core, lockstep, recovery, epoch and actuator units on
-  ``01a3072``. Their rows stand on ``af03475``.
+* Layout of the small build's core, lockstep, recovery, epoch and actuator units on ``01a3072``,
+  and synthesized-netlist proofs of the five changed units' small builds on it.
