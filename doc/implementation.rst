@@ -11,8 +11,9 @@ version.
 The tcm, safety and sensor units were laid out and proved on commit ``af03475``, and their RTL has
 not changed since. The large build's core, lockstep, recovery, epoch and actuator units, both whole
 tops and the gate-level runs were taken on commit ``01a3072``, which changed those five units. The
-small build's core, lockstep, recovery, epoch and actuator units were laid out and proved on
-``af03475`` only, so their rows predate the change.
+small build's lockstep and actuator units were laid out on ``01a3072`` too. The small build's core,
+recovery and epoch units were laid out and proved on ``af03475`` only, so their rows predate the
+change.
 
 Synthesis
 ---------
@@ -284,11 +285,11 @@ the SRAM macros.
      - 0.02
      - -0.31
    * - ``dor_actuator_unit``
-     - 2,922
-     - 398
-     - 43,289
-     - 1.12
-     - 0.49
+     - 3,180
+     - 410
+     - 47,307
+     - 0.08
+     - -0.07
 
 The hold of a commit over a bad verified copy adds a path that crosses the top twice: from
 ``vcopy_q`` through the whole-copy parity tree to the recovery unit's ``vcopy_ok_o``, into the epoch
@@ -494,14 +495,14 @@ DEF gives it wiring, and every net with two or more pins is counted.
      - 7.206
      - 0.179
    * - ``dor_actuator_unit``, small
-     - 3,647
-     - 106,730
-     - 3,702 of 3,702
+     - 3,886
+     - 116,920
+     - 3,941 of 3,941
      - 0
-     - 2.240
-     - 0.239
-     - 2.619
-     - 0.171
+     - 2.331
+     - 0.214
+     - 2.653
+     - 0.178
 
 Instances include the buffers, clock tree and tie cells that layout adds, but not fill cells. Every
 unit of both builds routes every net, with no router DRC violation and no antenna violation, and
@@ -602,8 +603,8 @@ The worst setup path of each unit at the slow corner:
    * - ``dor_actuator_unit``, small
      - ``safe_mode_i``
      - ``wheel_tx_o[0]``
-     - 5
-     - 2.240
+     - 4
+     - 2.331
 
 Equivalence
 -----------
@@ -633,7 +634,7 @@ netlist.
      - proved
      - proved
      - proved (``af03475``)
-     - proved (``af03475``)
+     - proved
    * - ``dor_recovery_unit``
      - proved
      - proved
@@ -663,7 +664,7 @@ netlist.
      - proved
      - proved
      - proved (``af03475``)
-     - proved (``af03475``)
+     - proved
 
 Each proof took under two minutes, most of it in synthesis. Every proof was run on the same RTL as
 the layout of its row above.
@@ -715,5 +716,5 @@ What was not run
 * KLayout DRC on any GDS but the small build's actuator unit, KLayout DRC's extra rules, and
   LVS. No metal or active fill is inserted, so the global density rules fail until it is.
 * Gate-level simulation with timing (SDF), and of the routed netlists.
-* Layout of the small build's core, lockstep, recovery, epoch and actuator units on ``01a3072``,
+* Layout of the small build's core, recovery and epoch units on ``01a3072``,
   and synthesized-netlist proofs of the five changed units' small builds on it.
