@@ -11,8 +11,8 @@ version.
 The tcm, safety and sensor units were laid out and proved on commit ``af03475``, and their RTL has
 not changed since. The large build's core, lockstep, recovery, epoch and actuator units, both whole
 tops and the gate-level runs were taken on commit ``01a3072``, which changed those five units. The
-small build's lockstep and actuator units were laid out on ``01a3072`` too. The small build's core,
-recovery and epoch units were laid out and proved on ``af03475`` only, so their rows predate the
+small build's lockstep, epoch and actuator units were laid out on ``01a3072`` too. The small build's
+core and recovery units were laid out and proved on ``af03475`` only, so their rows predate the
 change.
 
 Synthesis
@@ -261,11 +261,11 @@ the SRAM macros.
      - 0.07
      - -1.60
    * - ``dor_epoch_unit``
-     - 31,979
+     - 31,994
      - 4,760
-     - 487,022
+     - 488,595
      - 0.13
-     - 0.10
+     - -0.20
    * - ``dor_tcm`` (32 KiB, three macros)
      - 1,945
      - 217
@@ -459,14 +459,14 @@ DEF gives it wiring, and every net with two or more pins is counted.
      - 2.204
      - 0.165
    * - ``dor_epoch_unit``, small
-     - 40,763
-     - 1,213,850
-     - 41,050 of 41,050
+     - 40,579
+     - 1,219,610
+     - 40,851 of 40,851
      - 0
-     - 0.657
-     - 0.329
-     - 1.982
-     - 0.161
+     - 0.648
+     - 0.261
+     - 1.988
+     - 0.164
    * - ``dor_tcm`` (32 KiB, small)
      - 2,835
      - 1,711,480
@@ -581,10 +581,10 @@ The worst setup path of each unit at the slow corner:
      - 9
      - 1.233
    * - ``dor_epoch_unit``, small
-     - ``dreq_i[67]``
+     - ``dreq_i[80]``
      - ``dreq_ready_o``
-     - 10
-     - 0.657
+     - 9
+     - 0.648
    * - ``dor_tcm`` (32 KiB, three macros), small
      - ``scrub_period_i[0]``
      - ``fetch_ready_o``
@@ -644,7 +644,7 @@ netlist.
      - proved
      - proved
      - proved (``af03475``)
-     - proved (``af03475``)
+     - proved
    * - ``dor_tcm``
      - proved
      - proved
@@ -716,5 +716,5 @@ What was not run
 * KLayout DRC on any GDS but the small build's actuator unit, KLayout DRC's extra rules, and
   LVS. No metal or active fill is inserted, so the global density rules fail until it is.
 * Gate-level simulation with timing (SDF), and of the routed netlists.
-* Layout of the small build's core, recovery and epoch units on ``01a3072``,
+* Layout of the small build's core and recovery units on ``01a3072``,
   and synthesized-netlist proofs of the five changed units' small builds on it.
