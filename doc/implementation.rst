@@ -11,9 +11,8 @@ version.
 The tcm, safety and sensor units were laid out and proved on commit ``af03475``, and their RTL has
 not changed since. The large build's core, lockstep, recovery, epoch and actuator units, both whole
 tops and the gate-level runs were taken on commit ``01a3072``, which changed those five units. The
-small build's lockstep, epoch and actuator units were laid out on ``01a3072`` too. The small build's
-core and recovery units were laid out and proved on ``af03475`` only, so their rows predate the
-change.
+small build's lockstep, recovery, epoch and actuator units were laid out on ``01a3072`` too. The
+small build's core unit was laid out and proved on ``af03475`` only, so its rows predate the change.
 
 Synthesis
 ---------
@@ -255,11 +254,11 @@ the SRAM macros.
      - 4.22
      - 4.56
    * - ``dor_recovery_unit``
-     - 38,854
-     - 3,600
-     - 515,054
+     - 38,956
+     - 3,610
+     - 519,512
      - 0.07
-     - -1.60
+     - -1.66
    * - ``dor_epoch_unit``
      - 31,994
      - 4,760
@@ -450,14 +449,14 @@ DEF gives it wiring, and every net with two or more pins is counted.
      - 7.726
      - 0.205
    * - ``dor_recovery_unit``, small
-     - 48,303
-     - 1,282,480
-     - 49,005 of 49,005
+     - 47,139
+     - 1,296,520
+     - 47,855 of 47,855
      - 0
-     - 1.233
-     - 0.412
-     - 2.204
-     - 0.165
+     - 1.022
+     - 0.451
+     - 2.120
+     - 0.170
    * - ``dor_epoch_unit``, small
      - 40,579
      - 1,219,610
@@ -576,10 +575,10 @@ The worst setup path of each unit at the slow corner:
      - 21
      - 5.591
    * - ``dor_recovery_unit``, small
-     - ``flag_i[10]``
+     - ``flag_i[3]``
      - ``flush_o``
      - 9
-     - 1.233
+     - 1.022
    * - ``dor_epoch_unit``, small
      - ``dreq_i[80]``
      - ``dreq_ready_o``
@@ -639,7 +638,7 @@ netlist.
      - proved
      - proved
      - proved (``af03475``)
-     - proved (``af03475``)
+     - proved
    * - ``dor_epoch_unit``
      - proved
      - proved
@@ -716,5 +715,5 @@ What was not run
 * KLayout DRC on any GDS but the small build's actuator unit, KLayout DRC's extra rules, and
   LVS. No metal or active fill is inserted, so the global density rules fail until it is.
 * Gate-level simulation with timing (SDF), and of the routed netlists.
-* Layout of the small build's core and recovery units on ``01a3072``,
+* Layout of the small build's core unit on ``01a3072``,
   and synthesized-netlist proofs of the five changed units' small builds on it.
