@@ -9,10 +9,8 @@ when ``SYNTHESIS`` is defined. The README in ``tools/`` lists the tool behind ea
 version.
 
 The tcm, safety and sensor units were laid out and proved on commit ``af03475``, and their RTL has
-not changed since. The large build's core, lockstep, recovery, epoch and actuator units, both whole
-tops and the gate-level runs were taken on commit ``01a3072``, which changed those five units. The
-small build's lockstep, recovery, epoch and actuator units were laid out on ``01a3072`` too. The
-small build's core unit was laid out and proved on ``af03475`` only, so its rows predate the change.
+not changed since. The core, lockstep, recovery, epoch and actuator units of both builds, both whole
+tops and the gate-level runs were taken on commit ``01a3072``, which changed those five units.
 
 Synthesis
 ---------
@@ -242,11 +240,11 @@ the SRAM macros.
      - Estimated slack (ns)
      - Netlist slack (ns)
    * - ``dor_core``
-     - 36,371
-     - 3,057
-     - 466,094
-     - 0.11
-     - -0.87
+     - 36,555
+     - 3,072
+     - 469,170
+     - 0.08
+     - -1.22
    * - ``dor_lockstep`` (no comparator)
      - 708
      - 256
@@ -431,14 +429,14 @@ DEF gives it wiring, and every net with two or more pins is counted.
      - 2.554
      - 0.169
    * - ``dor_core``, small
-     - 45,863
-     - 1,162,450
-     - 47,555 of 47,555
+     - 45,250
+     - 1,170,680
+     - 46,918 of 46,918
      - 0
-     - 0.414
-     - 0.416
-     - 1.906
-     - 0.159
+     - 0.561
+     - 0.357
+     - 1.942
+     - 0.173
    * - ``dor_lockstep`` (no comparator), small
      - 1,520
      - 289,593
@@ -567,8 +565,8 @@ The worst setup path of each unit at the slow corner:
    * - ``dor_core``, small
      - ``drsp_i[8]``
      - ``retire_o[73]``
-     - 17
-     - 0.414
+     - 18
+     - 0.561
    * - ``dor_lockstep`` (no comparator), small
      - ``m_out_i[737]``
      - ``gen_single.flag_pc_q[23]``
@@ -628,7 +626,7 @@ netlist.
      - proved
      - proved
      - proved (``af03475``)
-     - proved (``af03475``)
+     - proved
    * - ``dor_lockstep``
      - proved
      - proved
@@ -715,5 +713,4 @@ What was not run
 * KLayout DRC on any GDS but the small build's actuator unit, KLayout DRC's extra rules, and
   LVS. No metal or active fill is inserted, so the global density rules fail until it is.
 * Gate-level simulation with timing (SDF), and of the routed netlists.
-* Layout of the small build's core unit on ``01a3072``,
-  and synthesized-netlist proofs of the five changed units' small builds on it.
+* Synthesized-netlist proofs of the five changed units' small builds on ``01a3072``.
