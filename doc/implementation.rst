@@ -9,10 +9,8 @@ when ``SYNTHESIS`` is defined. The README in ``tools/`` lists the tool behind ea
 version.
 
 The tcm, safety and sensor units were laid out and proved on commit ``af03475``, and their RTL has
-not changed since. The large build's core, lockstep, recovery, epoch and actuator units, both whole
-tops and the gate-level runs were taken on commit ``01a3072``, which changed those five units. Every
-small-build unit was laid out and proved on ``af03475``, so for those five units the small-build
-rows predate the change.
+not changed since. The core, lockstep, recovery, epoch and actuator units of both builds, both whole
+tops and the gate-level runs were taken on commit ``01a3072``, which changed those five units.
 
 Synthesis
 ---------
@@ -183,11 +181,11 @@ the SRAM macros.
      - Estimated slack (ns)
      - Netlist slack (ns)
    * - ``dor_core``
-     - 36,232
-     - 3,057
-     - 464,896
-     - -0.04
-     - -0.59
+     - 36,514
+     - 3,072
+     - 467,800
+     - 0.10
+     - -0.96
    * - ``dor_lockstep``
      - 5,048
      - 2,365
@@ -242,11 +240,11 @@ the SRAM macros.
      - Estimated slack (ns)
      - Netlist slack (ns)
    * - ``dor_core``
-     - 36,371
-     - 3,057
-     - 466,094
-     - 0.11
-     - -0.87
+     - 36,555
+     - 3,072
+     - 469,170
+     - 0.08
+     - -1.22
    * - ``dor_lockstep`` (no comparator)
      - 708
      - 256
@@ -254,17 +252,17 @@ the SRAM macros.
      - 4.22
      - 4.56
    * - ``dor_recovery_unit``
-     - 38,854
-     - 3,600
-     - 515,054
+     - 38,956
+     - 3,610
+     - 519,512
      - 0.07
-     - -1.60
+     - -1.66
    * - ``dor_epoch_unit``
-     - 31,979
+     - 31,994
      - 4,760
-     - 487,022
+     - 488,595
      - 0.13
-     - 0.10
+     - -0.20
    * - ``dor_tcm`` (32 KiB, three macros)
      - 1,945
      - 217
@@ -284,11 +282,11 @@ the SRAM macros.
      - 0.02
      - -0.31
    * - ``dor_actuator_unit``
-     - 2,922
-     - 398
-     - 43,289
-     - 1.12
-     - 0.49
+     - 3,180
+     - 410
+     - 47,307
+     - 0.08
+     - -0.07
 
 The hold of a commit over a bad verified copy adds a path that crosses the top twice: from
 ``vcopy_q`` through the whole-copy parity tree to the recovery unit's ``vcopy_ok_o``, into the epoch
@@ -359,14 +357,14 @@ DEF gives it wiring, and every net with two or more pins is counted.
      - Setup fast (ns)
      - Hold fast (ns)
    * - ``dor_core``
-     - 45,348
-     - 1,156,830
-     - 46,990 of 46,990
+     - 46,180
+     - 1,164,520
+     - 47,903 of 47,903
      - 0
-     - 0.288
-     - 0.444
-     - 1.835
-     - 0.167
+     - 0.253
+     - 0.438
+     - 1.842
+     - 0.170
    * - ``dor_lockstep``
      - 10,839
      - 362,054
@@ -386,14 +384,14 @@ DEF gives it wiring, and every net with two or more pins is counted.
      - 2.182
      - 0.169
    * - ``dor_epoch_unit``
-     - 41,151
-     - 1,219,610
-     - 41,438 of 41,438
+     - 40,627
+     - 1,214,910
+     - 40,922 of 40,922
      - 0
-     - 0.514
-     - 0.350
-     - 1.919
-     - 0.167
+     - 0.517
+     - 0.436
+     - 1.925
+     - 0.158
    * - ``dor_tcm`` (64 KiB)
      - 3,473
      - 3,648,000
@@ -431,14 +429,14 @@ DEF gives it wiring, and every net with two or more pins is counted.
      - 2.554
      - 0.169
    * - ``dor_core``, small
-     - 45,863
-     - 1,162,450
-     - 47,555 of 47,555
+     - 45,250
+     - 1,170,680
+     - 46,918 of 46,918
      - 0
-     - 0.414
-     - 0.416
-     - 1.906
-     - 0.159
+     - 0.561
+     - 0.357
+     - 1.942
+     - 0.173
    * - ``dor_lockstep`` (no comparator), small
      - 1,520
      - 289,593
@@ -449,23 +447,23 @@ DEF gives it wiring, and every net with two or more pins is counted.
      - 7.726
      - 0.205
    * - ``dor_recovery_unit``, small
-     - 48,303
-     - 1,282,480
-     - 49,005 of 49,005
+     - 47,139
+     - 1,296,520
+     - 47,855 of 47,855
      - 0
-     - 1.233
-     - 0.412
-     - 2.204
-     - 0.165
+     - 1.022
+     - 0.451
+     - 2.120
+     - 0.170
    * - ``dor_epoch_unit``, small
-     - 40,763
-     - 1,213,850
-     - 41,050 of 41,050
+     - 40,579
+     - 1,219,610
+     - 40,851 of 40,851
      - 0
-     - 0.657
-     - 0.329
-     - 1.982
-     - 0.161
+     - 0.648
+     - 0.261
+     - 1.988
+     - 0.164
    * - ``dor_tcm`` (32 KiB, small)
      - 2,835
      - 1,711,480
@@ -494,14 +492,14 @@ DEF gives it wiring, and every net with two or more pins is counted.
      - 7.206
      - 0.179
    * - ``dor_actuator_unit``, small
-     - 3,647
-     - 106,730
-     - 3,702 of 3,702
+     - 3,886
+     - 116,920
+     - 3,941 of 3,941
      - 0
-     - 2.240
-     - 0.239
-     - 2.619
-     - 0.171
+     - 2.331
+     - 0.214
+     - 2.653
+     - 0.178
 
 Instances include the buffers, clock tree and tie cells that layout adds, but not fill cells. Every
 unit of both builds routes every net, with no router DRC violation and no antenna violation, and
@@ -525,10 +523,10 @@ The worst setup path of each unit at the slow corner:
      - Cells
      - Slack (ns)
    * - ``dor_core``
-     - ``flush_i``
-     - ``retire_o[136]``
-     - 16
-     - 0.288
+     - ``drsp_i[18]``
+     - ``retire_o[73]``
+     - 17
+     - 0.253
    * - ``dor_lockstep``
      - ``m_out_i[738]``
      - ``gen_lockstep.pend_tag_q[7]``
@@ -540,10 +538,10 @@ The worst setup path of each unit at the slow corner:
      - 11
      - 1.184
    * - ``dor_epoch_unit``
-     - ``dreq_i[68]``
+     - ``dreq_i[72]``
      - ``dreq_ready_o``
      - 14
-     - 0.514
+     - 0.517
    * - ``dor_tcm`` (64 KiB, six macros)
      - ``scrub_period_i[0]``
      - ``apb_ready_o``
@@ -567,23 +565,23 @@ The worst setup path of each unit at the slow corner:
    * - ``dor_core``, small
      - ``drsp_i[8]``
      - ``retire_o[73]``
-     - 17
-     - 0.414
+     - 18
+     - 0.561
    * - ``dor_lockstep`` (no comparator), small
      - ``m_out_i[737]``
      - ``gen_single.flag_pc_q[23]``
      - 21
      - 5.591
    * - ``dor_recovery_unit``, small
-     - ``flag_i[10]``
+     - ``flag_i[3]``
      - ``flush_o``
      - 9
-     - 1.233
+     - 1.022
    * - ``dor_epoch_unit``, small
-     - ``dreq_i[67]``
+     - ``dreq_i[80]``
      - ``dreq_ready_o``
-     - 10
-     - 0.657
+     - 9
+     - 0.648
    * - ``dor_tcm`` (32 KiB, three macros), small
      - ``scrub_period_i[0]``
      - ``fetch_ready_o``
@@ -602,8 +600,8 @@ The worst setup path of each unit at the slow corner:
    * - ``dor_actuator_unit``, small
      - ``safe_mode_i``
      - ``wheel_tx_o[0]``
-     - 5
-     - 2.240
+     - 4
+     - 2.331
 
 Equivalence
 -----------
@@ -626,24 +624,24 @@ netlist.
      - Routed, small
    * - ``dor_core``
      - proved
-     - not run
+     - proved
      - proved (``af03475``)
-     - proved (``af03475``)
+     - proved
    * - ``dor_lockstep``
      - proved
      - proved
      - proved (``af03475``)
-     - proved (``af03475``)
+     - proved
    * - ``dor_recovery_unit``
      - proved
      - proved
      - proved (``af03475``)
-     - proved (``af03475``)
+     - proved
    * - ``dor_epoch_unit``
      - proved
-     - not run
+     - proved
      - proved (``af03475``)
-     - proved (``af03475``)
+     - proved
    * - ``dor_tcm``
      - proved
      - proved
@@ -663,7 +661,7 @@ netlist.
      - proved
      - proved
      - proved (``af03475``)
-     - proved (``af03475``)
+     - proved
 
 Each proof took under two minutes, most of it in synthesis. Every proof was run on the same RTL as
 the layout of its row above.
@@ -715,5 +713,4 @@ What was not run
 * KLayout DRC on any GDS but the small build's actuator unit, KLayout DRC's extra rules, and
   LVS. No metal or active fill is inserted, so the global density rules fail until it is.
 * Gate-level simulation with timing (SDF), and of the routed netlists.
-* Layout and proofs of the small build's core, lockstep, recovery, epoch and actuator units on
-  ``01a3072``. Their rows stand on ``af03475``.
+* Synthesized-netlist proofs of the five changed units' small builds on ``01a3072``.
