@@ -6,7 +6,8 @@ runs every test of the suite a second time under Verilator 5.052. The run measur
 branch coverage of the RTL for each build and counts the cover points of the test plan. It
 fails when a build or a test fails, when either build is under 90 % of its lines or of its
 branches, or when a cover point of the test plan is not hit. Tests listed as known failures are
-left out, as in ``make test``. CI runs it after the other targets.
+left out, as in ``make test``. The run is not part of CI, because it does not fit CI's
+half-hour aim (see the known issues below).
 
 How the run works
 -----------------
@@ -95,7 +96,7 @@ Build and run options
      - Compile jobs of one build, half of ``JOBS`` by default, so the two top-level models
        build side by side on all cores.
    * - ccache
-     - Used when it is installed (CI installs it). Verilator's run-time library is compiled
+     - Used when it is installed (Debian package ccache). Verilator's run-time library is compiled
        once for all builds instead of once for each, and a build that ``COV_KEEP=1`` makes again
        after a testbench change takes the unchanged files from the cache.
    * - ``+verilator+rand+reset+1``
@@ -310,8 +311,12 @@ ITCM. The 41 top-level tests run so far took 2 to 30 CPU s each under Verilator,
 Known issues
 ------------
 
-The run on the whole suite has not been timed on an idle machine, so whether coverage keeps CI
-near half an hour is not yet known. CI without coverage took 13.6 minutes.
+The whole run is too long for CI. On the final design, with ``JOBS=8`` on a machine that was
+also running the rest of CI, the two top-level models took 458 s (small) and 717 s (large) to
+build, and the first 53 top-level tests took eight minutes, some of them over 400 s each. At that
+rate the suite alone takes about three quarters of an hour, and CI without coverage already takes
+about a quarter of an hour. Until the test pass is faster (the forced flop registers below are
+the largest known cost), ``make coverage`` runs outside CI.
 
 In a profile of ``top_div_large`` the model spent 11 to 15 % of its time reading forced
 variables (``VlForceVec``). The fault-injection scenarios ``force`` the flop registers of both
