@@ -9,8 +9,11 @@ when ``SYNTHESIS`` is defined. The README in ``tools/`` lists the tool behind ea
 version.
 
 The tcm, safety and sensor units were laid out and proved on commit ``af03475``, and their RTL has
-not changed since. The core, lockstep, recovery, epoch and actuator units of both builds, both whole
-tops and the gate-level runs were taken on commit ``01a3072``, which changed those five units.
+not changed since. The lockstep and actuator units of both builds, the large build's core and
+recovery unit, both whole tops and the gate-level runs were taken on commit ``01a3072``. The epoch
+unit of both builds and the small build's core and recovery unit were laid out and proved again on
+commit ``898c455``, which adds one output to the epoch unit and changes the VIC. The other units'
+RTL is the same on both commits.
 
 Synthesis
 ---------
@@ -79,7 +82,7 @@ Layout (below) is the sign-off figure.
 Whole top
 ~~~~~~~~~
 
-Both tops meet 64 MHz by the layout estimate, and synthesis did not relax the clock.
+Both tops meet 64 MHz by the layout estimate on ``01a3072``, and synthesis did not relax the clock.
 
 .. list-table::
    :header-rows: 1
@@ -199,11 +202,11 @@ the SRAM macros.
      - 0.07
      - -1.66
    * - ``dor_epoch_unit``
-     - 32,071
+     - 31,896
      - 4,760
-     - 487,911
+     - 486,091
      - 0.05
-     - -0.36
+     - -0.37
    * - ``dor_tcm`` (64 KiB, six macros)
      - 2,063
      - 220
@@ -258,11 +261,11 @@ the SRAM macros.
      - 0.07
      - -1.66
    * - ``dor_epoch_unit``
-     - 31,994
+     - 31,998
      - 4,760
-     - 488,595
-     - 0.13
-     - -0.20
+     - 487,984
+     - 0.08
+     - -0.59
    * - ``dor_tcm`` (32 KiB, three macros)
      - 1,945
      - 217
@@ -384,14 +387,14 @@ DEF gives it wiring, and every net with two or more pins is counted.
      - 2.182
      - 0.169
    * - ``dor_epoch_unit``
-     - 40,627
-     - 1,214,910
-     - 40,922 of 40,922
+     - 41,102
+     - 1,212,270
+     - 41,394 of 41,394
      - 0
-     - 0.517
-     - 0.436
-     - 1.925
-     - 0.158
+     - 0.647
+     - 0.360
+     - 1.968
+     - 0.176
    * - ``dor_tcm`` (64 KiB)
      - 3,473
      - 3,648,000
@@ -456,14 +459,14 @@ DEF gives it wiring, and every net with two or more pins is counted.
      - 2.120
      - 0.170
    * - ``dor_epoch_unit``, small
-     - 40,579
-     - 1,219,610
-     - 40,851 of 40,851
+     - 40,544
+     - 1,214,910
+     - 40,840 of 40,840
      - 0
-     - 0.648
-     - 0.261
-     - 1.988
-     - 0.164
+     - 0.530
+     - 0.358
+     - 1.927
+     - 0.175
    * - ``dor_tcm`` (32 KiB, small)
      - 2,835
      - 1,711,480
@@ -504,7 +507,8 @@ DEF gives it wiring, and every net with two or more pins is counted.
 Instances include the buffers, clock tree and tie cells that layout adds, but not fill cells. Every
 unit of both builds routes every net, with no router DRC violation and no antenna violation, and
 meets setup and hold at both corners. Each layout took 2 to 10 minutes with eight threads on a
-shared machine.
+shared machine. The reruns on ``898c455`` took 3 to 5 minutes each with six threads, and those of
+the small core and recovery unit, whose RTL had not changed, gave the same figures as before.
 
 We ran the kit's KLayout DRC deck, without its extra rules, on the GDS of the small build's actuator
 unit (on ``af03475``). It reports the six global minimum-density rules alone (AFil.g and M1.j to
@@ -540,8 +544,8 @@ The worst setup path of each unit at the slow corner:
    * - ``dor_epoch_unit``
      - ``dreq_i[72]``
      - ``dreq_ready_o``
-     - 14
-     - 0.517
+     - 13
+     - 0.647
    * - ``dor_tcm`` (64 KiB, six macros)
      - ``scrub_period_i[0]``
      - ``apb_ready_o``
@@ -578,10 +582,10 @@ The worst setup path of each unit at the slow corner:
      - 9
      - 1.022
    * - ``dor_epoch_unit``, small
-     - ``dreq_i[80]``
+     - ``dreq_i[72]``
      - ``dreq_ready_o``
-     - 9
-     - 0.648
+     - 12
+     - 0.530
    * - ``dor_tcm`` (32 KiB, three macros), small
      - ``scrub_period_i[0]``
      - ``fetch_ready_o``
@@ -625,7 +629,7 @@ netlist.
    * - ``dor_core``
      - proved
      - proved
-     - proved (``af03475``)
+     - proved
      - proved
    * - ``dor_lockstep``
      - proved
@@ -635,12 +639,12 @@ netlist.
    * - ``dor_recovery_unit``
      - proved
      - proved
-     - proved (``af03475``)
+     - proved
      - proved
    * - ``dor_epoch_unit``
      - proved
      - proved
-     - proved (``af03475``)
+     - proved
      - proved
    * - ``dor_tcm``
      - proved
@@ -663,8 +667,8 @@ netlist.
      - proved (``af03475``)
      - proved
 
-Each proof took under two minutes, most of it in synthesis. Every proof was run on the same RTL as
-the layout of its row above.
+Each proof took under two minutes, most of it in synthesis. Every proof without a commit in its
+cell was run on the same RTL as the layout of its row above.
 
 Gate-level simulation
 ---------------------
@@ -713,4 +717,7 @@ What was not run
 * KLayout DRC on any GDS but the small build's actuator unit, KLayout DRC's extra rules, and
   LVS. No metal or active fill is inserted, so the global density rules fail until it is.
 * Gate-level simulation with timing (SDF), and of the routed netlists.
-* Synthesized-netlist proofs of the five changed units' small builds on ``01a3072``.
+* Synthesized-netlist proofs of the small build's lockstep and actuator units on ``01a3072``.
+* Synthesis of either whole top, and the gate-level simulation, on ``898c455``. The VIC and the
+  top's wiring around it changed after ``01a3072``, so the whole-top figures, their latest paths
+  and the gate-level results are those of ``01a3072``.
