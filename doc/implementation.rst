@@ -10,10 +10,10 @@ version.
 
 The tcm, safety and sensor units were laid out and proved on commit ``af03475``, and their RTL has
 not changed since. The lockstep and actuator units of both builds, the large build's core and
-recovery unit, both whole tops and the gate-level runs were taken on commit ``01a3072``. The epoch
-unit of both builds and the small build's core and recovery unit were laid out and proved again on
-commit ``898c455``, which adds one output to the epoch unit and changes the VIC. The other units'
-RTL is the same on both commits.
+recovery unit and the gate-level runs were taken on commit ``01a3072``. The epoch unit of both
+builds and the small build's core and recovery unit were laid out and proved again, and both whole
+tops synthesized again, on commit ``898c455``, which adds one output to the epoch unit and changes
+the VIC. The other units' RTL is the same on both commits.
 
 Synthesis
 ---------
@@ -82,7 +82,7 @@ Layout (below) is the sign-off figure.
 Whole top
 ~~~~~~~~~
 
-Both tops meet 64 MHz by the layout estimate on ``01a3072``, and synthesis did not relax the clock.
+Both tops meet 64 MHz by the layout estimate on ``898c455``, and synthesis did not relax the clock.
 
 .. list-table::
    :header-rows: 1
@@ -95,77 +95,66 @@ Both tops meet 64 MHz by the layout estimate on ``01a3072``, and synthesis did n
      - Estimated slack (ns)
      - Netlist slack (ns)
    * - large
-     - 236,034
-     - 32,542
-     - 8,429,744
-     - 0.25
-     - -5.08
+     - 236,416
+     - 32,574
+     - 8,431,472
+     - 0.18
+     - -6.62
    * - small
-     - 170,954
-     - 24,206
-     - 5,017,572
-     - 0.16
-     - -3.00
+     - 171,504
+     - 24,238
+     - 5,019,346
+     - 0.10
+     - -3.26
 
-The margins are thin. These are the latest paths of each top by the layout estimate, with the
-logic cells on each:
+The margins are thin. These are the latest paths of each top by the layout estimate:
 
 .. list-table::
    :header-rows: 1
-   :widths: 8 34 38 8 12
+   :widths: 10 40 38 12
 
    * - Build
      - Start
      - End
-     - Cells
      - Slack (ns)
    * - large
      - ``u_epoch_unit.u_data_router.head_q``
+     - ``u_core_main.u_fetch.count_q[3]``
+     - 0.175
+   * - large
+     - ``u_epoch_unit.u_data_router.head_q``
+     - ``u_core_main.u_wb.mem_q[0]``
+     - 0.210
+   * - large
+     - ``u_epoch_unit.u_data_router.head_q``
      - ``u_vic.irq_id_q[0]``
-     - 68
-     - 0.250
+     - 0.244
    * - large
-     - ``u_core_main.u_wb.wb_q[134]``
-     - ``A_DIN[0]`` of ITCM check macro 2
-     - 69
-     - 0.319
-   * - large
-     - ``gen_checker.u_core_checker.u_wb.rsp_head_q``
-     - ``gen_checker.u_core_checker.u_wb.mem_q[0]``
-     - 73
-     - 0.319
-   * - large
-     - ``u_core_main.u_wb.wb_q[134]``
-     - ``u_epoch_unit.u_store_buffer.err_uncommit_o[19]``
-     - 73
-     - 0.341
+     - ``u_epoch_unit.u_data_router.head_q``
+     - ``u_lockstep.gen_lockstep.pend_tag_q[9]``
+     - 0.293
    * - small
      - ``u_epoch_unit.u_data_router.head_q``
      - ``u_core_main.u_wb.mem_q[0]``
-     - 69
-     - 0.159
+     - 0.105
    * - small
      - ``u_epoch_unit.u_data_router.head_q``
-     - ``u_core_main.u_ex.u_mul.partial_high_q[47]``
-     - 63
-     - 0.269
+     - ``u_core_main.u_ex.ex_q[37]``
+     - 0.333
+   * - small
+     - ``u_core_main.u_wb.mem_q[133]``
+     - ``A_DIN[0]`` of DTCM check macro 0
+     - 0.341
    * - small
      - ``u_epoch_unit.u_data_router.head_q``
-     - ``u_core_main.u_ex.ex_q[20]``
-     - 67
-     - 0.273
-   * - small
-     - ``u_core_main.u_wb.mem_q[135]``
-     - ``A_DIN[5]`` of ITCM check macro 0
-     - 70
-     - 0.273
+     - ``u_core_main.u_ex.u_mul.partial_low_q[47]``
+     - 0.342
 
 The latest paths start at the data router's head pointer or at the cores' writeback stage and end in
-the VIC, the cores' memory stage and multiplier, the ITCM check macros and the store buffer. Where
+the cores' fetch, memory and execute stages, the VIC, the lockstep and a DTCM check macro. Where
 such a path crosses from one unit into another, the unit layouts cannot see it and the top-level
 estimate is its only timing. The worst input path is ``hready_i`` into the AHB manager's address
-queue (2.96 ns large, 1.31 ns small) and the worst output path runs from the escalation state to the
-actuator pins (4.52 ns large, 4.69 ns small).
+queue (2.72 ns large, 2.93 ns small).
 
 Units
 ~~~~~
@@ -718,6 +707,5 @@ What was not run
   LVS. No metal or active fill is inserted, so the global density rules fail until it is.
 * Gate-level simulation with timing (SDF), and of the routed netlists.
 * Synthesized-netlist proofs of the small build's lockstep and actuator units on ``01a3072``.
-* Synthesis of either whole top, and the gate-level simulation, on ``898c455``. The VIC and the
-  top's wiring around it changed after ``01a3072``, so the whole-top figures, their latest paths
-  and the gate-level results are those of ``01a3072``.
+* The gate-level simulation on ``898c455``. The VIC and the top's wiring around it changed after
+  ``01a3072``, so the gate-level results are those of ``01a3072``.
