@@ -318,6 +318,11 @@ rate the suite alone takes about three quarters of an hour, and CI without cover
 about a quarter of an hour. Until the test pass is faster (the forced flop registers below are
 the largest known cost), ``make coverage`` runs outside CI.
 
+The partial run on the final design found 14 top-level tests that fail under Verilator and pass
+in the simulator of ``make test``: the six ``top_flag_fault_*`` tests, ``top_late_commit_large``,
+the four ``top_tcm_race_*`` and ``top_tcm_scrub_race_*`` tests and ``top_uc4_random_s{1,2,3}_large``.
+They are not yet analysed. 124 of the first 138 tests passed.
+
 In a profile of ``top_div_large`` the model spent 11 to 15 % of its time reading forced
 variables (``VlForceVec``). The fault-injection scenarios ``force`` the flop registers of both
 cores, and Verilator then reads each of them through its force table in every evaluation of
