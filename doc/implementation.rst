@@ -10,9 +10,10 @@ version.
 
 The tcm, safety and sensor units were laid out and proved on commit ``af03475``, and their RTL has
 not changed since. The lockstep and actuator units of both builds, the large build's core and
-recovery unit and the gate-level runs were taken on commit ``01a3072``. The epoch unit of both
-builds and the small build's core and recovery unit were laid out and proved again, and both whole
-tops synthesized again, on commit ``898c455``, which adds one output to the epoch unit and changes
+recovery unit and the gate-level runs of the ISA programs were taken on commit ``01a3072``. The
+epoch unit of both builds and the small build's core and recovery unit were laid out and proved
+again, both whole tops synthesized again and the gate-level ``safe_frame`` test run again on
+commit ``898c455``, which adds one output to the epoch unit and changes
 the VIC. The other units' RTL is the same on both commits.
 
 Synthesis
@@ -707,5 +708,6 @@ What was not run
   LVS. No metal or active fill is inserted, so the global density rules fail until it is.
 * Gate-level simulation with timing (SDF), and of the routed netlists.
 * Synthesized-netlist proofs of the small build's lockstep and actuator units on ``01a3072``.
-* The gate-level simulation on ``898c455``. The VIC and the top's wiring around it changed after
-  ``01a3072``, so the gate-level results are those of ``01a3072``.
+* The gate-level runs of the six ISA programs on ``898c455``. The VIC and the top's wiring around
+  it changed after ``01a3072``, so those results are from ``01a3072``. The ``safe_frame`` test
+  passed on the ``898c455`` netlists of both builds, with no output unknown after reset.
