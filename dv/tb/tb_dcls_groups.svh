@@ -11,6 +11,7 @@
 `include "tb_scn_replay.svh"
 `include "tb_scn_vcopy.svh"
 `include "tb_scn_wheeltx.svh"
+`include "tb_scn_sleep.svh"
 
   task automatic configure_groups();
     escapes_configure();
@@ -37,6 +38,7 @@
     if (!handled) replay_run(handled);
     if (!handled) vcopy_run(handled);
     if (!handled) wheeltx_run(handled);
+    if (!handled) sleep_run(handled);
   endtask
 
   task automatic finish_groups();
@@ -50,4 +52,5 @@
     replay_finish();
     vcopy_finish();
     wheeltx_finish();
+    sleep_finish();
   endtask
