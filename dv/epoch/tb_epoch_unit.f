@@ -2,6 +2,7 @@
 rtl/pkg/dor_pkg.sv
 rtl/pkg/dor_mem_pkg.sv
 rtl/pkg/dor_epoch_pkg.sv
+rtl/common/dor_tmr_reg.sv
 rtl/mem/dor_secded_enc.sv
 rtl/mem/dor_secded_dec.sv
 rtl/epoch/dor_epoch_ctrl.sv

@@ -7,7 +7,7 @@ smtbmc bitwuzla
 
 [script]
 exec -- sed -f reduce.sed dor_pkg.sv > dor_pkg_reduced.sv
-read_slang -D SYNTHESIS -D FORMAL -I. --top fv_epoch dor_pkg_reduced.sv dor_mem_pkg.sv dor_epoch_pkg.sv dor_epoch_ctrl.sv dor_io_log.sv fv_core_model.sv fv_ctrl_check.sv fv_log_check.sv fv_epoch.sv
+read_slang -D SYNTHESIS -D FORMAL -I. --top fv_epoch dor_pkg_reduced.sv dor_mem_pkg.sv dor_epoch_pkg.sv dor_tmr_reg.sv dor_epoch_ctrl.sv dor_io_log.sv fv_core_model.sv fv_ctrl_check.sv fv_log_check.sv fv_epoch.sv
 prep -top fv_epoch
 async2sync
 
@@ -18,6 +18,7 @@ fv_epoch_prop.svh
 ../../rtl/pkg/dor_pkg.sv
 ../../rtl/pkg/dor_mem_pkg.sv
 ../../rtl/pkg/dor_epoch_pkg.sv
+../../rtl/common/dor_tmr_reg.sv
 ../../rtl/epoch/dor_epoch_ctrl.sv
 ../../rtl/epoch/dor_io_log.sv
 fv_core_model.sv

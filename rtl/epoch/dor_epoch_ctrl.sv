@@ -46,6 +46,7 @@ module dor_epoch_ctrl
   } epoch_t;
 
   localparam int unsigned OutstandingW = TagW + 1;
+  localparam int unsigned ClosedW = $bits(epoch_t) * NumEpochs;
   localparam logic [EpochCntW-1:0] EpochLast = EpochCntW'(EpochLen - 1);
   localparam logic [EpochCntW-1:0] EpochNear = EpochCntW'(EpochLen - StallMargin);
 
@@ -277,33 +278,128 @@ module dor_epoch_ctrl
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      mode_q <= 1'b1;
-      ckpt_valid_q <= 1'b0;
-      count_q <= '0;
-      open_first_q <= ResetTag;
-      last_retired_q <= ResetTag - tag_t'(1);
-      verify_next_q <= ResetTag;
-      verified_any_q <= 1'b0;
-      outstanding_q <= '0;
-      closed_q <= '0;
-      closed_count_q <= 2'd0;
-      defer_q <= 1'b0;
-    end else begin
-      mode_q <= mode_d;
-      ckpt_valid_q <= ckpt_valid_d;
-      count_q <= count_d;
-      open_first_q <= open_first_d;
-      last_retired_q <= last_retired_d;
-      verify_next_q <= verify_next_d;
-      verified_any_q <= verified_any_d;
-      outstanding_q <= outstanding_d;
-      closed_q <= closed_d;
-      closed_count_q <= closed_count_d;
-      defer_q <= defer_d;
-    end
-  end
+  // Every control register is triplicated, because no compare or check bit watches this
+  // state and a single upset here stalls the pair or loses the epoch end.
+  dor_tmr_reg #(
+    .Width     ($bits(mode_q)),
+    .ResetValue(1'b1)
+  ) u_mode (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (mode_d),
+    .q_o   (mode_q)
+  );
+
+  dor_tmr_reg #(
+    .Width     ($bits(ckpt_valid_q)),
+    .ResetValue(1'b0)
+  ) u_ckpt_valid (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (ckpt_valid_d),
+    .q_o   (ckpt_valid_q)
+  );
+
+  dor_tmr_reg #(
+    .Width     ($bits(count_q)),
+    .ResetValue('0)
+  ) u_count (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (count_d),
+    .q_o   (count_q)
+  );
+
+  dor_tmr_reg #(
+    .Width     ($bits(open_first_q)),
+    .ResetValue(ResetTag)
+  ) u_open_first (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (open_first_d),
+    .q_o   (open_first_q)
+  );
+
+  dor_tmr_reg #(
+    .Width     ($bits(last_retired_q)),
+    .ResetValue(ResetTag - tag_t'(1))
+  ) u_last_retired (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (last_retired_d),
+    .q_o   (last_retired_q)
+  );
+
+  dor_tmr_reg #(
+    .Width     ($bits(verify_next_q)),
+    .ResetValue(ResetTag)
+  ) u_verify_next (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (verify_next_d),
+    .q_o   (verify_next_q)
+  );
+
+  dor_tmr_reg #(
+    .Width     ($bits(verified_any_q)),
+    .ResetValue(1'b0)
+  ) u_verified_any (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (verified_any_d),
+    .q_o   (verified_any_q)
+  );
+
+  dor_tmr_reg #(
+    .Width     ($bits(outstanding_q)),
+    .ResetValue('0)
+  ) u_outstanding (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (outstanding_d),
+    .q_o   (outstanding_q)
+  );
+
+  dor_tmr_reg #(
+    .Width     (ClosedW),
+    .ResetValue('0)
+  ) u_closed (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (ClosedW'(closed_d)),
+    .q_o   (closed_q)
+  );
+
+  dor_tmr_reg #(
+    .Width     ($bits(closed_count_q)),
+    .ResetValue(2'd0)
+  ) u_closed_count (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (closed_count_d),
+    .q_o   (closed_count_q)
+  );
+
+  dor_tmr_reg #(
+    .Width     ($bits(defer_q)),
+    .ResetValue(1'b0)
+  ) u_defer (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (defer_d),
+    .q_o   (defer_q)
+  );
 
   // Outputs
   assign stall_o = mode_q &&
