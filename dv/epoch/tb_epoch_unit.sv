@@ -1041,9 +1041,14 @@ module tb_epoch_unit;
       forced_released[idx] = 1'b1;
       // The bound checker's flag model cannot follow a planted flag, so it is switched off
       $assertoff(0, dut.u_store_buffer.u_fv_sb_check.SbFlags_P);
-      force dut.u_store_buffer.released_q = forced_released;
+      // The flags are triplicated, so all three copies take the planted flag
+      force dut.u_store_buffer.u_released.copy_a_q = forced_released;
+      force dut.u_store_buffer.u_released.copy_b_q = forced_released;
+      force dut.u_store_buffer.u_released.copy_c_q = forced_released;
       #0.1;
-      release dut.u_store_buffer.released_q;
+      release dut.u_store_buffer.u_released.copy_a_q;
+      release dut.u_store_buffer.u_released.copy_b_q;
+      release dut.u_store_buffer.u_released.copy_c_q;
       injected = 1;
       inject_cycle = cycle;
       early_drain_idx = drain_idx;

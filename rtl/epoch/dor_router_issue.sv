@@ -121,19 +121,51 @@ module dor_router_issue
   assign ahb_hold_drain_d = ahb_drain && !ahb_ready_i;
   assign issue_hold_d = (reg_load && !reg_ready_i) || (ahb_load && !ahb_ready_i);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      reg_hold_drain_q <= 1'b0;
-      ahb_hold_drain_q <= 1'b0;
-      issue_hold_q <= 1'b0;
-      issue_hold_slot_q <= '0;
-    end else begin
-      reg_hold_drain_q <= reg_hold_drain_d;
-      ahb_hold_drain_q <= ahb_hold_drain_d;
-      issue_hold_q <= issue_hold_d;
-      issue_hold_slot_q <= issue_slot_i;
-    end
-  end
+  // Every control register of the issue stage is triplicated, because a single upset here
+  // loses or repeats a bus transfer with no check to see it
+  dor_tmr_reg #(
+    .Width     ($bits(reg_hold_drain_q)),
+    .ResetValue(1'b0)
+  ) u_reg_hold_drain (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (reg_hold_drain_d),
+    .q_o   (reg_hold_drain_q)
+  );
+
+  dor_tmr_reg #(
+    .Width     ($bits(ahb_hold_drain_q)),
+    .ResetValue(1'b0)
+  ) u_ahb_hold_drain (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (ahb_hold_drain_d),
+    .q_o   (ahb_hold_drain_q)
+  );
+
+  dor_tmr_reg #(
+    .Width     ($bits(issue_hold_q)),
+    .ResetValue(1'b0)
+  ) u_issue_hold (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (issue_hold_d),
+    .q_o   (issue_hold_q)
+  );
+
+  dor_tmr_reg #(
+    .Width     ($bits(issue_hold_slot_q)),
+    .ResetValue('0)
+  ) u_issue_hold_slot (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (issue_slot_i),
+    .q_o   (issue_hold_slot_q)
+  );
 
   // Drains to the TCMs
   always_comb begin
@@ -166,22 +198,43 @@ module dor_router_issue
   assign ahb_rsp_valid = ahb_rsp_valid_i && (ahb_count_q != '0);
   assign ahb_first = ahb_fifo_q[ahb_rd_q[AhbPtrW-2:0]];
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ahb_fifo_q <= '0;
-      ahb_rd_q   <= '0;
-      ahb_wr_q   <= '0;
-    end else begin
-      if (ahb_accept) begin
-        ahb_fifo_q[ahb_wr_q[AhbPtrW-2:0]].load <= ahb_load;
-        ahb_fifo_q[ahb_wr_q[AhbPtrW-2:0]].slot <= issue_slot_i;
-        ahb_wr_q <= ahb_wr_q + AhbPtrW'(1);
-      end
-      if (ahb_rsp_valid) begin
-        ahb_rd_q <= ahb_rd_q + AhbPtrW'(1);
-      end
-    end
+  ahb_tag_t ahb_push;
+  assign ahb_push = '{load: ahb_load, slot: issue_slot_i};
+
+  for (genvar i = 0; i < AhbDepth; i++) begin : g_ahb_fifo
+    dor_tmr_reg #(
+      .Width     ($bits(ahb_tag_t)),
+      .ResetValue('0)
+    ) u_entry (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (ahb_accept && (ahb_wr_q[AhbPtrW-2:0] == (AhbPtrW - 1)'(i))),
+      .d_i   (ahb_push),
+      .q_o   (ahb_fifo_q[i])
+    );
   end
+
+  dor_tmr_reg #(
+    .Width     ($bits(ahb_wr_q)),
+    .ResetValue('0)
+  ) u_ahb_wr (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (ahb_accept),
+    .d_i   (ahb_wr_q + AhbPtrW'(1)),
+    .q_o   (ahb_wr_q)
+  );
+
+  dor_tmr_reg #(
+    .Width     ($bits(ahb_rd_q)),
+    .ResetValue('0)
+  ) u_ahb_rd (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (ahb_rsp_valid),
+    .d_i   (ahb_rd_q + AhbPtrW'(1)),
+    .q_o   (ahb_rd_q)
+  );
 
   assign ahb_done_o = ahb_rsp_valid && ahb_first.load;
   assign ahb_done_slot_o = ahb_first.slot;
@@ -190,15 +243,27 @@ module dor_router_issue
   logic      reg_pend_q;
   slot_idx_t reg_pend_slot_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      reg_pend_q <= 1'b0;
-      reg_pend_slot_q <= '0;
-    end else begin
-      reg_pend_q <= reg_load && reg_ready_i;
-      reg_pend_slot_q <= issue_slot_i;
-    end
-  end
+  dor_tmr_reg #(
+    .Width     ($bits(reg_pend_q)),
+    .ResetValue(1'b0)
+  ) u_reg_pend (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (reg_load && reg_ready_i),
+    .q_o   (reg_pend_q)
+  );
+
+  dor_tmr_reg #(
+    .Width     ($bits(reg_pend_slot_q)),
+    .ResetValue('0)
+  ) u_reg_pend_slot (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (issue_slot_i),
+    .q_o   (reg_pend_slot_q)
+  );
 
   assign reg_done_o = reg_pend_q && reg_rsp_valid_i;
   assign reg_done_slot_o = reg_pend_slot_q;

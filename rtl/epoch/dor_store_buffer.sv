@@ -94,19 +94,43 @@ module dor_store_buffer
   logic [SbDepth-1:0] retiring;
   logic [SbDepth-1:0] squash;
   logic [SbDepth-1:0] releasing;
+  logic [SbDepth-1:0] squash_by_tag;
+  logic [SbDepth-1:0] release_by_tag;
+  logic [SbDepth-1:0] tag_bad;
+  logic [SbDepth-1:0] younger_live;
   logic [ SbPtrW-1:0] squash_count;
 
+  assign tag_bad = parity_err & ~released_q;
+
   always_comb begin
-    squash_count = '0;
     for (int i = 0; i < SbDepth; i++) begin
       retiring[i] = valid_q[i] && retire_i.valid && retire_i.store &&
           (meta_q[i].tag == retire_i.tag);
-      squash[i] = valid_q[i] && !released_q[i] &&
+      squash_by_tag[i] = valid_q[i] && !released_q[i] &&
           ((kill_i.valid && !retired_q[i] && !retiring[i] &&
             tag_ge(meta_q[i].tag, kill_i.tag)) ||
           (rewind_i.valid && (rewind_i.rollback || tag_ge(meta_q[i].tag, rewind_i.tag))));
-      releasing[i] = valid_q[i] && !released_q[i] && release_i.valid &&
+      release_by_tag[i] = valid_q[i] && !released_q[i] && release_i.valid &&
           tag_ge(release_i.tag, meta_q[i].tag);
+    end
+  end
+
+  // An unreleased entry with bad address parity cannot trust its tag, so it takes the squash
+  // and release decisions of the next younger entry instead. Both decisions cut the buffer at
+  // one point, so the entry then stays on the right side of the cut and the pointers keep
+  // matching the valid bits until the rollback that its error event asks for.
+  always_comb begin
+    squash_count = '0;
+    for (int i = 0; i < SbDepth; i++) begin
+      idx_t younger;
+      younger = idx_t'(i + 1);
+      younger_live[i] = (younger != tail_idx) && valid_q[younger];
+      squash[i] = squash_by_tag[i];
+      releasing[i] = release_by_tag[i];
+      if (tag_bad[i] && younger_live[i]) begin
+        squash[i] = valid_q[i] && !released_q[i] && squash_by_tag[younger];
+        releasing[i] = valid_q[i] && !released_q[i] && release_by_tag[younger];
+      end
       squash_count = squash_count + SbPtrW'(squash[i]);
     end
   end
@@ -114,13 +138,16 @@ module dor_store_buffer
   // Last committed tag, kept apart from the released flags. Reset leaves it just before tag 0.
   tag_t commit_tag_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      commit_tag_q <= '1;
-    end else if (release_i.valid) begin
-      commit_tag_q <= release_i.tag;
-    end
-  end
+  dor_tmr_reg #(
+    .Width     ($bits(commit_tag_q)),
+    .ResetValue('1)
+  ) u_commit_tag (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (release_i.valid),
+    .d_i   (release_i.tag),
+    .q_o   (commit_tag_q)
+  );
 
   // Drain candidate: the head, or the entry behind the one in the output stage
   logic ostage_valid_q, ostage_valid_d;
@@ -172,12 +199,21 @@ module dor_store_buffer
     end
   end
 
+  dor_tmr_reg #(
+    .Width     ($bits(ostage_valid_q)),
+    .ResetValue(1'b0)
+  ) u_ostage_valid (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (ostage_valid_d),
+    .q_o   (ostage_valid_q)
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ostage_valid_q <= 1'b0;
       ostage_q <= '0;
     end else begin
-      ostage_valid_q <= ostage_valid_d;
       ostage_q <= ostage_d;
     end
   end
@@ -221,21 +257,49 @@ module dor_store_buffer
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lk_valid_q <= 1'b0;
-      lk_hit_q   <= '0;
-      lk_idx_q   <= '0;
-      lk_perr_q  <= 1'b0;
-    end else begin
-      lk_valid_q <= lookup_valid_i;
-      if (lookup_valid_i) begin
-        lk_hit_q  <= lane_hit;
-        lk_idx_q  <= lane_idx;
-        lk_perr_q <= |parity_err;
-      end
-    end
-  end
+  dor_tmr_reg #(
+    .Width     ($bits(lk_valid_q)),
+    .ResetValue(1'b0)
+  ) u_lk_valid (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (lookup_valid_i),
+    .q_o   (lk_valid_q)
+  );
+
+  dor_tmr_reg #(
+    .Width     ($bits(lk_hit_q)),
+    .ResetValue('0)
+  ) u_lk_hit (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (lookup_valid_i),
+    .d_i   (lane_hit),
+    .q_o   (lk_hit_q)
+  );
+
+  dor_tmr_reg #(
+    .Width     ($bits(lk_idx_q)),
+    .ResetValue('0)
+  ) u_lk_idx (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (lookup_valid_i),
+    .d_i   (lane_idx),
+    .q_o   (lk_idx_q)
+  );
+
+  dor_tmr_reg #(
+    .Width     ($bits(lk_perr_q)),
+    .ResetValue(1'b0)
+  ) u_lk_perr (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (lookup_valid_i),
+    .d_i   (|parity_err),
+    .q_o   (lk_perr_q)
+  );
 
   // Lookup, second cycle: correct the selected words
   word_t [NumLanes-1:0] fwd_word;
@@ -285,6 +349,7 @@ module dor_store_buffer
     if (lookup_valid_i) begin
       bad_d = bad_d | parity_err;
     end
+    bad_d = bad_d | tag_bad;
     if (cand_bad) begin
       bad_d[cand_idx] = 1'b1;
     end
@@ -301,23 +366,72 @@ module dor_store_buffer
     tail_d = tail_q - squash_count + SbPtrW'(push);
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      valid_q <= '0;
-      retired_q <= '0;
-      released_q <= '0;
-      bad_q <= '0;
-      head_q <= '0;
-      tail_q <= '0;
-    end else begin
-      valid_q <= valid_d;
-      retired_q <= retired_d;
-      released_q <= released_d;
-      bad_q <= bad_d;
-      head_q <= head_d;
-      tail_q <= tail_d;
-    end
-  end
+  // The flags and pointers decide what drains and when, and no check covers them
+  dor_tmr_reg #(
+    .Width     ($bits(valid_q)),
+    .ResetValue('0)
+  ) u_valid (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (valid_d),
+    .q_o   (valid_q)
+  );
+
+  dor_tmr_reg #(
+    .Width     ($bits(retired_q)),
+    .ResetValue('0)
+  ) u_retired (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (retired_d),
+    .q_o   (retired_q)
+  );
+
+  dor_tmr_reg #(
+    .Width     ($bits(released_q)),
+    .ResetValue('0)
+  ) u_released (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (released_d),
+    .q_o   (released_q)
+  );
+
+  dor_tmr_reg #(
+    .Width     ($bits(bad_q)),
+    .ResetValue('0)
+  ) u_bad (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (bad_d),
+    .q_o   (bad_q)
+  );
+
+  dor_tmr_reg #(
+    .Width     ($bits(head_q)),
+    .ResetValue('0)
+  ) u_head (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (head_d),
+    .q_o   (head_q)
+  );
+
+  dor_tmr_reg #(
+    .Width     ($bits(tail_q)),
+    .ResetValue('0)
+  ) u_tail (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (tail_d),
+    .q_o   (tail_q)
+  );
 
   // Status
   always_comb begin
@@ -355,15 +469,47 @@ module dor_store_buffer
     end
   end
 
+  // A flipped valid bit would report an error that never happened, so only the valid bits
+  // are triplicated. The detail is read only with a valid event.
+  logic  err_commit_valid;
+  logic  err_uncommit_valid;
+  word_t err_commit_detail_q;
+  word_t err_uncommit_detail_q;
+
+  dor_tmr_reg #(
+    .Width     (1),
+    .ResetValue(1'b0)
+  ) u_err_commit_valid (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (err_commit_d.valid),
+    .q_o   (err_commit_valid)
+  );
+
+  dor_tmr_reg #(
+    .Width     (1),
+    .ResetValue(1'b0)
+  ) u_err_uncommit_valid (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (err_uncommit_d.valid),
+    .q_o   (err_uncommit_valid)
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      err_commit_o   <= '0;
-      err_uncommit_o <= '0;
+      err_commit_detail_q   <= '0;
+      err_uncommit_detail_q <= '0;
     end else begin
-      err_commit_o   <= err_commit_d;
-      err_uncommit_o <= err_uncommit_d;
+      err_commit_detail_q   <= err_commit_d.detail;
+      err_uncommit_detail_q <= err_uncommit_d.detail;
     end
   end
+
+  assign err_commit_o   = '{valid: err_commit_valid, detail: err_commit_detail_q};
+  assign err_uncommit_o = '{valid: err_uncommit_valid, detail: err_uncommit_detail_q};
 
   // Squashed entries must be the youngest ones
   logic [SbDepth-1:0] squash_expected;
