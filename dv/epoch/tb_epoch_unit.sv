@@ -48,6 +48,8 @@ module tb_epoch_unit;
   logic       ahb_ready;
   ahb_rsp_t   ahb_rsp;
   err_event_t err_replay, err_log_parity, err_sb_uncommit, err_sb_commit;
+  logic       dut_commit_ready;
+  logic       dut_released;
 
   dor_epoch_unit #(
     .ItcmBytes (ItcmBytes),
@@ -72,10 +74,11 @@ module tb_epoch_unit;
     .drained_o          (drained),
     .stall_o            (stall),
     .commit_o           (commit),
-    .commit_ready_o     (),
+    .commit_ready_o     (dut_commit_ready),
     .ckpt_valid_o       (ckpt_valid),
     .loads_idle_o       (loads_idle),
     .replay_active_o    (replay_active),
+    .released_o         (dut_released),
     .released_pending_o (released_pending),
     .itcm_load_req_o    (itcm_load_req),
     .itcm_load_ready_i  (itcm_load_ready),
@@ -97,6 +100,75 @@ module tb_epoch_unit;
     .err_log_parity_o   (err_log_parity),
     .err_sb_uncommit_o  (err_sb_uncommit),
     .err_sb_commit_o    (err_sb_commit)
+  );
+
+  // Shadow unit on the same inputs, never upset. In the upset tests every output of the DUT
+  // must match it in every cycle.
+  logic       sh_dreq_ready;
+  drsp_t      sh_drsp;
+  logic       sh_all_verified;
+  logic       sh_drained;
+  logic       sh_stall;
+  tag_event_t sh_commit;
+  logic       sh_commit_ready;
+  logic       sh_ckpt_valid;
+  logic       sh_loads_idle;
+  logic       sh_replay_active;
+  logic       sh_released;
+  logic [SbPtrW-1:0] sh_released_pending;
+  tcm_req_t   sh_itcm_load_req, sh_dtcm_load_req, sh_itcm_drain_req, sh_dtcm_drain_req;
+  reg_req_t   sh_reg_req;
+  ahb_req_t   sh_ahb_req;
+  err_event_t sh_err_replay, sh_err_log_parity, sh_err_sb_uncommit, sh_err_sb_commit;
+  dor_epoch_unit #(
+    .ItcmBytes (ItcmBytes),
+    .DtcmBytes (DtcmBytes)
+  ) shadow (
+    .clk_i              (clk),
+    .rst_ni             (rst_n),
+    .dreq_i             (dreq),
+    .dreq_ready_o       (sh_dreq_ready),
+    .drsp_o             (sh_drsp),
+    .kill_i             (kill),
+    .retire_i           (retire),
+    .sync_wait_i        (sync_wait),
+    .close_req_i        (1'b0),
+    .match_i            (match),
+    .vret_i             (vret),
+    .csr_ok_i           (csr_ok),
+    .vcopy_ok_i         (vcopy_ok),
+    .rewind_i           (rewind),
+    .cfg_i              (cfg),
+    .all_verified_o     (sh_all_verified),
+    .drained_o          (sh_drained),
+    .stall_o            (sh_stall),
+    .commit_o           (sh_commit),
+    .commit_ready_o     (sh_commit_ready),
+    .ckpt_valid_o       (sh_ckpt_valid),
+    .loads_idle_o       (sh_loads_idle),
+    .replay_active_o    (sh_replay_active),
+    .released_o         (sh_released),
+    .released_pending_o (sh_released_pending),
+    .itcm_load_req_o    (sh_itcm_load_req),
+    .itcm_load_ready_i  (itcm_load_ready),
+    .itcm_load_rsp_i    (itcm_load_rsp),
+    .dtcm_load_req_o    (sh_dtcm_load_req),
+    .dtcm_load_ready_i  (dtcm_load_ready),
+    .dtcm_load_rsp_i    (dtcm_load_rsp),
+    .itcm_drain_req_o   (sh_itcm_drain_req),
+    .itcm_drain_ready_i (itcm_drain_ready),
+    .dtcm_drain_req_o   (sh_dtcm_drain_req),
+    .dtcm_drain_ready_i (dtcm_drain_ready),
+    .reg_req_o          (sh_reg_req),
+    .reg_ready_i        (reg_ready),
+    .reg_rsp_i          (reg_rsp),
+    .ahb_req_o          (sh_ahb_req),
+    .ahb_ready_i        (ahb_ready),
+    .ahb_rsp_i          (ahb_rsp),
+    .err_replay_o       (sh_err_replay),
+    .err_log_parity_o   (sh_err_log_parity),
+    .err_sb_uncommit_o  (sh_err_sb_uncommit),
+    .err_sb_commit_o    (sh_err_sb_commit)
   );
 
   // ---------------------------------------------------------------------------
@@ -367,6 +439,7 @@ module tb_epoch_unit;
   int    n_err_replay = 0;
   int    n_err_commit = 0;
   int    n_err_uncommit = 0;
+  int    first_uncommit_cycle = -1;
   int    n_err_parity = 0;
   word_t err_commit_detail;
   word_t dev_value[int];
@@ -931,6 +1004,7 @@ module tb_epoch_unit;
     // Error events
     if (err_replay.valid) n_err_replay++;
     if (err_log_parity.valid) n_err_parity++;
+    if (err_sb_uncommit.valid && n_err_uncommit == 0) first_uncommit_cycle = cycle;
     if (err_sb_uncommit.valid) n_err_uncommit++;
     if (err_sb_commit.valid) begin
       n_err_commit++;
@@ -1000,8 +1074,162 @@ module tb_epoch_unit;
     end
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Upsets of one copy of a triplicated register. The upset tests go through every register
+  // of one module in turn, three times, each time in another copy and bit.
+  typedef enum int {
+    UPSET_NONE,
+    UPSET_CTRL,
+    UPSET_SB,
+    UPSET_ISSUE
+  } upset_module_e;
+
+  localparam int UpsetPasses = 3;
+  localparam int UpsetSpacing = 40;
+
+  upset_module_e upset_module = UPSET_NONE;
+  int upset_done = 0;
+  int upset_landed = 0;
+  int upset_next_cycle = 0;
+  string upset_last = "";
+  int upset_last_cycle = -1;
+  logic [127:0] upset_word;
+  bit shadow_mismatch = 0;
+
+  function automatic int upset_registers(upset_module_e module_sel);
+    case (module_sel)
+      UPSET_CTRL: return 11;
+      UPSET_SB: return 14;
+      UPSET_ISSUE: return 12;
+      default: return 0;
+    endcase
+  endfunction
+
+`define TB_UPSET_COPY(INST, COPY) \
+      begin \
+        upset_word = 128'(INST.COPY) ^ (128'(1) << (bit_index % $bits(INST.COPY))); \
+        force INST.COPY = upset_word; \
+        #0.1; \
+        release INST.COPY; \
+      end
+
+`define TB_UPSET(INST, NAME) \
+      begin \
+        name = NAME; \
+        case (copy) \
+          0: `TB_UPSET_COPY(INST, copy_a_q) \
+          1: `TB_UPSET_COPY(INST, copy_b_q) \
+          default: `TB_UPSET_COPY(INST, copy_c_q) \
+        endcase \
+        landed = (INST.copy_a_q !== INST.copy_b_q) || (INST.copy_b_q !== INST.copy_c_q); \
+      end
+
+  task automatic upset_register(upset_module_e module_sel, int index, int copy, int bit_index,
+                                output string name, output bit landed);
+    name = "";
+    landed = 1'b0;
+    case (module_sel)
+      UPSET_CTRL: begin
+        case (index)
+          0: `TB_UPSET(dut.u_epoch_ctrl.u_mode, "mode_q")
+          1: `TB_UPSET(dut.u_epoch_ctrl.u_ckpt_valid, "ckpt_valid_q")
+          2: `TB_UPSET(dut.u_epoch_ctrl.u_count, "count_q")
+          3: `TB_UPSET(dut.u_epoch_ctrl.u_open_first, "open_first_q")
+          4: `TB_UPSET(dut.u_epoch_ctrl.u_last_retired, "last_retired_q")
+          5: `TB_UPSET(dut.u_epoch_ctrl.u_verify_next, "verify_next_q")
+          6: `TB_UPSET(dut.u_epoch_ctrl.u_verified_any, "verified_any_q")
+          7: `TB_UPSET(dut.u_epoch_ctrl.u_outstanding, "outstanding_q")
+          8: `TB_UPSET(dut.u_epoch_ctrl.u_closed, "closed_q")
+          9: `TB_UPSET(dut.u_epoch_ctrl.u_closed_count, "closed_count_q")
+          default: `TB_UPSET(dut.u_epoch_ctrl.u_defer, "defer_q")
+        endcase
+      end
+      UPSET_SB: begin
+        case (index)
+          0: `TB_UPSET(dut.u_store_buffer.u_valid, "valid_q")
+          1: `TB_UPSET(dut.u_store_buffer.u_retired, "retired_q")
+          2: `TB_UPSET(dut.u_store_buffer.u_released, "released_q")
+          3: `TB_UPSET(dut.u_store_buffer.u_bad, "bad_q")
+          4: `TB_UPSET(dut.u_store_buffer.u_head, "head_q")
+          5: `TB_UPSET(dut.u_store_buffer.u_tail, "tail_q")
+          6: `TB_UPSET(dut.u_store_buffer.u_commit_tag, "commit_tag_q")
+          7: `TB_UPSET(dut.u_store_buffer.u_ostage_valid, "ostage_valid_q")
+          8: `TB_UPSET(dut.u_store_buffer.u_lk_valid, "lk_valid_q")
+          9: `TB_UPSET(dut.u_store_buffer.u_lk_hit, "lk_hit_q")
+          10: `TB_UPSET(dut.u_store_buffer.u_lk_idx, "lk_idx_q")
+          11: `TB_UPSET(dut.u_store_buffer.u_lk_perr, "lk_perr_q")
+          12: `TB_UPSET(dut.u_store_buffer.u_err_commit_valid, "err_commit_o.valid")
+          default: `TB_UPSET(dut.u_store_buffer.u_err_uncommit_valid, "err_uncommit_o.valid")
+        endcase
+      end
+      UPSET_ISSUE: begin
+        case (index)
+          0: `TB_UPSET(dut.u_data_router.u_issue.u_ahb_rd, "ahb_rd_q")
+          1: `TB_UPSET(dut.u_data_router.u_issue.u_ahb_wr, "ahb_wr_q")
+          2: `TB_UPSET(dut.u_data_router.u_issue.g_ahb_fifo[0].u_entry, "ahb_fifo_q[0]")
+          3: `TB_UPSET(dut.u_data_router.u_issue.g_ahb_fifo[1].u_entry, "ahb_fifo_q[1]")
+          4: `TB_UPSET(dut.u_data_router.u_issue.g_ahb_fifo[2].u_entry, "ahb_fifo_q[2]")
+          5: `TB_UPSET(dut.u_data_router.u_issue.g_ahb_fifo[3].u_entry, "ahb_fifo_q[3]")
+          6: `TB_UPSET(dut.u_data_router.u_issue.u_reg_hold_drain, "reg_hold_drain_q")
+          7: `TB_UPSET(dut.u_data_router.u_issue.u_ahb_hold_drain, "ahb_hold_drain_q")
+          8: `TB_UPSET(dut.u_data_router.u_issue.u_issue_hold, "issue_hold_q")
+          9: `TB_UPSET(dut.u_data_router.u_issue.u_issue_hold_slot, "issue_hold_slot_q")
+          10: `TB_UPSET(dut.u_data_router.u_issue.u_reg_pend, "reg_pend_q")
+          default: `TB_UPSET(dut.u_data_router.u_issue.u_reg_pend_slot, "reg_pend_slot_q")
+        endcase
+      end
+      default: ;
+    endcase
+  endtask
+
+`undef TB_UPSET
+`undef TB_UPSET_COPY
+
+  // The unit is busy while instructions wait for verification or stores and loads are in
+  // flight. The issue stage's registers wait for a transfer in its AHB queue.
+  function automatic bit upset_busy();
+    if (upset_module == UPSET_ISSUE) return dut.u_data_router.u_issue.ahb_count_q != '0;
+    return !all_verified || !drained || !loads_idle;
+  endfunction
+
+  task automatic upset_step();
+    int total = upset_registers(upset_module) * UpsetPasses;
+    string name;
+    bit landed;
+    if (upset_module == UPSET_NONE || upset_done >= total) return;
+    if (cycle < upset_next_cycle || !rst_n || !upset_busy()) return;
+    upset_register(upset_module, upset_done % upset_registers(upset_module),
+                   upset_done / upset_registers(upset_module), $urandom_range(0, 127), name, landed);
+    if (landed) upset_landed++;
+    else fail($sformatf("upset of %s did not land", name));
+    upset_last = name;
+    upset_last_cycle = cycle;
+    upset_done++;
+    upset_next_cycle = cycle + UpsetSpacing;
+  endtask
+
+  // Outputs before each edge, after the inputs have settled
+  always @(posedge clk) begin
+    if (upset_module != UPSET_NONE && rst_n && !shadow_mismatch) begin
+      if ({dreq_ready, drsp, all_verified, drained, stall, commit, dut_commit_ready, ckpt_valid,
+           loads_idle, replay_active, dut_released, released_pending, itcm_load_req,
+           dtcm_load_req, itcm_drain_req, dtcm_drain_req, reg_req, ahb_req, err_replay,
+           err_log_parity, err_sb_uncommit, err_sb_commit} !==
+          {sh_dreq_ready, sh_drsp, sh_all_verified, sh_drained, sh_stall, sh_commit,
+           sh_commit_ready, sh_ckpt_valid, sh_loads_idle, sh_replay_active, sh_released,
+           sh_released_pending, sh_itcm_load_req, sh_dtcm_load_req, sh_itcm_drain_req,
+           sh_dtcm_drain_req, sh_reg_req, sh_ahb_req, sh_err_replay, sh_err_log_parity,
+           sh_err_sb_uncommit, sh_err_sb_commit}) begin
+        shadow_mismatch = 1'b1;
+        fail($sformatf("outputs differ from the shadow unit, last upset %s at cycle %0d",
+                       upset_last, upset_last_cycle));
+      end
+    end
+  end
+
   task automatic directed_step();
     int idx;
+    upset_step();
     // Rollback over a verified device load whose epoch has not committed
     if (test_name == "replay_verified" && rollbacks == 0 && rec_state == REC_IDLE &&
         verified_p >= 10 && committed_p == 4) begin
@@ -1058,7 +1286,15 @@ module tb_epoch_unit;
         dut.u_store_buffer.count == 4 && released_pending == 0) begin
       idx = (dut.u_store_buffer.tail_q + SbDepth - 1) % SbDepth;
       forced_meta = dut.u_store_buffer.meta_q;
-      forced_meta[idx].waddr[5] = !forced_meta[idx].waddr[5];
+      if (test_name == "sb_tag_parity") begin
+        // A tag bit of the second store, which the retire, squash and release decisions read.
+        // The bound checker's flag model follows the true tag, so it is switched off.
+        idx = (dut.u_store_buffer.head_q + 1) % SbDepth;
+        forced_meta[idx].tag[2] = !forced_meta[idx].tag[2];
+        $assertoff(0, dut.u_store_buffer.u_fv_sb_check.SbFlags_P);
+      end else begin
+        forced_meta[idx].waddr[5] = !forced_meta[idx].waddr[5];
+      end
       force dut.u_store_buffer.meta_q = forced_meta;
       #0.1;
       release dut.u_store_buffer.meta_q;
@@ -1164,6 +1400,11 @@ module tb_epoch_unit;
   endfunction
 
   task automatic final_checks();
+    if (upset_module != UPSET_NONE) begin
+      $display("upsets: %0d of %0d registers' copies flipped, %0d landed", upset_done,
+               upset_registers(upset_module) * UpsetPasses, upset_landed);
+      if (upset_done != upset_registers(upset_module) * UpsetPasses) fail("not every upset was planted");
+    end
     if (pattern == "sberr") begin
       if (n_err_commit != 1) fail($sformatf("%0d store-buffer commit errors, expected 1",
                                             n_err_commit));
@@ -1201,6 +1442,11 @@ module tb_epoch_unit;
     if (pattern == "sbuncommit") begin
       if (n_err_uncommit < 1) fail("no unreleased store-buffer error reported");
       if (rollbacks != 1) fail("no rollback after the unreleased error");
+      // Parity is tested at the decisions in every cycle, well before the held load's lookup
+      if (test_name == "sb_tag_parity" && (first_uncommit_cycle - inject_cycle > 3)) begin
+        fail($sformatf("unreleased error %0d cycles after the tag upset, expected at most 3",
+                       first_uncommit_cycle - inject_cycle));
+      end
     end
     if (pattern == "case3") begin
       if (case3_p < 0) fail("no device read was outstanding at the recovery");
@@ -1349,7 +1595,21 @@ module tb_epoch_unit;
         lag_min = 150;
         lag_max = 150;
       end
-      "sb_uncommit_err": begin
+      "upset_ctrl", "upset_sb", "upset_issue": begin
+        n_insn = 3000;
+        pct_device = 40;
+        lag_max = 40;
+        pct_drain_ready = 30;
+        pct_reg_ready = 50;
+        ahb_wait_max = 10;
+        pct_rollback = 3;
+        pct_csr_low = 20;
+        check_commit = 0;
+        if (test_name == "upset_ctrl") upset_module = UPSET_CTRL;
+        if (test_name == "upset_sb") upset_module = UPSET_SB;
+        if (test_name == "upset_issue") upset_module = UPSET_ISSUE;
+      end
+      "sb_uncommit_err", "sb_tag_parity": begin
         pattern = "sbuncommit";
         n_insn = 40;
         lag_min = 40;
@@ -1363,6 +1623,8 @@ module tb_epoch_unit;
 
   initial begin
     configure();
+    // The shadow unit only follows the DUT's inputs faithfully while their outputs match
+    if (upset_module == UPSET_NONE) $assertoff(0, shadow);
     cfg = '0;
     cfg.ckpt_enable = ckpt_on;
     cfg.sb_watermark = 5'(sb_mark);
