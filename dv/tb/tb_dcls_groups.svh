@@ -12,6 +12,7 @@
 `include "tb_scn_vcopy.svh"
 `include "tb_scn_wheeltx.svh"
 `include "tb_scn_sleep.svh"
+`include "tb_scn_hardep.svh"
 
   task automatic configure_groups();
     escapes_configure();
@@ -24,6 +25,7 @@
     replay_configure();
     vcopy_configure();
     wheeltx_configure();
+    hardep_configure();
   endtask
 
   task automatic run_groups(output bit handled);
@@ -39,6 +41,7 @@
     if (!handled) vcopy_run(handled);
     if (!handled) wheeltx_run(handled);
     if (!handled) sleep_run(handled);
+    if (!handled) hardep_run(handled);
   endtask
 
   task automatic finish_groups();
@@ -53,4 +56,5 @@
     vcopy_finish();
     wheeltx_finish();
     sleep_finish();
+    hardep_finish();
   endtask
