@@ -207,20 +207,14 @@ module dor_checkpoint
   assign vcopy_bad_now = |vcopy_entries_bad;
   assign ckpt_bad_now = copy_bad(ckpt_q);
 
-  always_comb begin
-    restore_o.valid = restore_valid_i;
-    if (src_ckpt_i) begin
-      restore_o.regs = ckpt_q.regs;
-      restore_o.csr  = csr_state_t'(ckpt_q.csr[CsrBits-1:0]);
-      restore_o.pc   = ckpt_q.pc;
-      restore_o.tag  = ckpt_q.tag;
-    end else begin
-      restore_o.regs = vcopy_q.regs;
-      restore_o.csr  = csr_state_t'(vcopy_q.csr[CsrBits-1:0]);
-      restore_o.pc   = vcopy_q.pc;
-      restore_o.tag  = vcopy_q.tag;
-    end
-  end
+  copy_t restore_src;
+
+  assign restore_src     = src_ckpt_i ? ckpt_q : vcopy_q;
+  assign restore_o.valid = restore_valid_i;
+  assign restore_o.regs  = restore_src.regs;
+  assign restore_o.csr   = csr_state_t'(restore_src.csr[CsrBits-1:0]);
+  assign restore_o.pc    = restore_src.pc;
+  assign restore_o.tag   = restore_src.tag;
 
   // Walker
   logic [EntryIdxW-1:0] walk_q;
@@ -326,7 +320,8 @@ module dor_checkpoint
 
   logic unused;
   assign unused = ^{vret_i.pc, vret_i.store, vret_i.dev_read, vret_i.cause, vret_i.tval,
-                    vret_i.irq_id, vret_i.res_err};
+                    vret_i.irq_id, vret_i.res_err, restore_src.regs_par, restore_src.pc_par,
+                    restore_src.csr[CsrPadW-1:CsrBits], restore_src.csr_par};
 
   assign vcopy_ok_o = !vcopy_bad_q && !vcopy_bad_now;
   assign vcopy_bad_o = vcopy_bad_q;
