@@ -271,7 +271,7 @@ module dor_lockstep
       // does not withhold it: the difference may heal without a recovery, and a lost match
       // would leave the device read waiting for ever.
       match_ok = chk.dreq.valid && c_in_o.dreq_ready && !dreq_diff && !req_skip &&
-                 !pend_valid_q && main_d.dreq.addr_ok && chk.dreq.addr_ok;
+                 !pend_valid_q && chk.dreq.addr_ok;
 
       csr_bad = csr_diff && cmp_en && !halted_q && !quiet_q && !flag_now;
 
