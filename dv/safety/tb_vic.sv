@@ -349,6 +349,73 @@ module tb_vic;
     if (irq.valid) fail("interrupt presented after reset");
   endtask
 
+  // Output trace, compared between runs with and without an upset of one copy of the state
+  typedef struct packed {
+    irq_req_t irq;
+    reg_rsp_t rsp;
+  } trace_t;
+
+  trace_t trace[$];
+  logic tracing = 1'b0;
+  int run_cycle;
+  int upset_at = -1;
+  localparam int unsigned StateW = 3 * NumIrq + 1 + IrqIdW;
+  logic [StateW-1:0] upset_word;
+
+  always @(posedge clk) begin
+    if (tracing) trace.push_back('{irq, bfm.rsp});
+  end
+
+  always @(negedge clk) begin
+    if (tracing) begin
+      run_cycle++;
+      if (run_cycle == upset_at) begin
+        upset_word = ~dut.u_state.copy_b_q;
+        force dut.u_state.copy_b_q = upset_word;
+        #1ps release dut.u_state.copy_b_q;
+      end
+    end
+  end
+
+  task automatic traced_rollback(int at);
+    rst_n = 1'b0;
+    cycles(3);
+    rst_n = 1'b1;
+    cycles(2);
+    trace.delete();
+    run_cycle = 0;
+    upset_at  = at;
+    tracing   = 1'b1;
+    test_rollback();
+    cycles(3);
+    tracing  = 1'b0;
+    upset_at = -1;
+  endtask
+
+  // Every bit of one copy flipped in each cycle of the rollback test in turn
+  task automatic test_upset();
+    trace_t clean[$];
+    int length;
+    traced_rollback(-1);
+    clean  = trace;
+    length = run_cycle;
+    for (int at = 1; at <= length; at++) begin
+      traced_rollback(at);
+      if (trace.size() != clean.size()) begin
+        fail($sformatf("upset in cycle %0d: %0d trace cycles, expected %0d", at, trace.size(),
+                       clean.size()));
+      end else begin
+        foreach (clean[i]) begin
+          if (trace[i] != clean[i]) begin
+            fail($sformatf("upset in cycle %0d: outputs differ in cycle %0d", at, i));
+            break;
+          end
+        end
+      end
+    end
+    if (length < 40) fail($sformatf("rollback test ran only %0d cycles", length));
+  endtask
+
   initial begin
     repeat (MaxCycles) @(posedge clk);
     $fatal(1, "cycle limit of %0d reached", MaxCycles);
@@ -379,6 +446,7 @@ module tb_vic;
       "mask":       test_mask();
       "rollback":   test_rollback();
       "reset":      test_reset();
+      "upset":      test_upset();
       default:      fail($sformatf("unknown test %s", test));
     endcase
 

@@ -3,7 +3,9 @@
 // the core, lowest index first on a tie. An edge source stays pending until the
 // verified retire bundle of its interrupt entry arrives. The entry becomes final at
 // the next release of the epoch unit, and a rollback before that sets the source
-// pending again, so the undone entry is taken again.
+// pending again, so the undone entry is taken again. Both cores take the same request,
+// so no compare sees an upset here, and the pending, unconfirmed and active state is
+// triplicated.
 `include "dor_assert.svh"
 
 module dor_vic
@@ -95,19 +97,31 @@ module dor_vic
   end
 
   // Pending bits
-  irq_vec_t src_prev_q;
-  irq_vec_t pending_q;
-  irq_vec_t pending_d;
-  irq_vec_t rise;
-  irq_vec_t set_bits;
-  irq_vec_t clear_bits;
-  irq_vec_t ack_bits;
-  irq_vec_t effective_q;
-  irq_vec_t effective_d;
-  irq_vec_t unconfirmed_q;
-  irq_vec_t unconfirmed_d;
-  irq_vec_t undone_bits;
-  logic     rollback;
+  typedef struct packed {
+    irq_vec_t          src_prev;
+    irq_vec_t          pending;
+    irq_vec_t          unconfirmed;
+    logic              irq_valid;
+    logic [IrqIdW-1:0] irq_id;
+  } state_t;
+
+  state_t                        state_q;
+  state_t                        state_d;
+  logic     [$bits(state_t)-1:0] state_bits;
+
+  irq_vec_t                      src_prev_q;
+  irq_vec_t                      pending_q;
+  irq_vec_t                      pending_d;
+  irq_vec_t                      rise;
+  irq_vec_t                      set_bits;
+  irq_vec_t                      clear_bits;
+  irq_vec_t                      ack_bits;
+  irq_vec_t                      effective_q;
+  irq_vec_t                      effective_d;
+  irq_vec_t                      unconfirmed_q;
+  irq_vec_t                      unconfirmed_d;
+  irq_vec_t                      undone_bits;
+  logic                          rollback;
 
   assign rise = src_i & ~src_prev_q;
 
@@ -138,17 +152,9 @@ module dor_vic
   assign effective_q = pending_q | (src_i & ~edge_q);
   assign effective_d = pending_d | (src_i & ~edge_d);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      src_prev_q    <= '0;
-      pending_q     <= '0;
-      unconfirmed_q <= '0;
-    end else begin
-      src_prev_q    <= src_i;
-      pending_q     <= pending_d;
-      unconfirmed_q <= unconfirmed_d;
-    end
-  end
+  assign src_prev_q = state_q.src_prev;
+  assign pending_q = state_q.pending;
+  assign unconfirmed_q = state_q.unconfirmed;
 
   // Selection by priority level, then lowest index
   irq_vec_t               request;
@@ -189,15 +195,30 @@ module dor_vic
   logic              irq_valid_q;
   logic [IrqIdW-1:0] irq_id_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      irq_valid_q <= 1'b0;
-      irq_id_q    <= '0;
-    end else begin
-      irq_valid_q <= any_request;
-      irq_id_q    <= winner_id;
-    end
+  assign irq_valid_q = state_q.irq_valid;
+  assign irq_id_q    = state_q.irq_id;
+
+  // Triplicated state
+  always_comb begin
+    state_d.src_prev    = src_i;
+    state_d.pending     = pending_d;
+    state_d.unconfirmed = unconfirmed_d;
+    state_d.irq_valid   = any_request;
+    state_d.irq_id      = winner_id;
   end
+
+  dor_tmr_reg #(
+    .Width     ($bits(state_t)),
+    .ResetValue('0)
+  ) u_state (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (state_d),
+    .q_o   (state_bits)
+  );
+
+  assign state_q = state_t'(state_bits);
 
   // Held off during replay so a handler never consumes a logged value
   assign irq_o.valid = irq_valid_q && !mask_i;
