@@ -4,7 +4,8 @@
 // On a rollback request we flush, wait for the outstanding loads, rewind the epoch
 // unit to the checkpoint and restore both cores and the verified copy from the epoch
 // checkpoint. A parity error in the checkpoint or a wait that runs past its limit ends
-// in ERR_CKPT_RESTORE, which the safety manager answers with a core reset.
+// in ERR_CKPT_RESTORE, which the safety manager answers with a core reset. No compare
+// watches this sequencer, so every flop of it is triplicated.
 module dor_rollback_ctrl
   import dor_pkg::*;
   import dor_recovery_pkg::*;
@@ -48,6 +49,7 @@ module dor_rollback_ctrl
   rollback_state_e state_q;
   rollback_state_e state_d;
   logic [WaitW-1:0] wait_q;
+  logic [WaitW-1:0] wait_d;
   logic fail;
   word_t fail_detail;
 
@@ -114,22 +116,68 @@ module dor_rollback_ctrl
     endcase
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      state_q <= ROLLBACK_IDLE;
-      wait_q <= '0;
-      err_restore_o <= '0;
-    end else begin
-      state_q <= state_d;
-      if (state_q != ROLLBACK_WAIT) begin
-        wait_q <= '0;
-      end else if (wait_q != WaitW'(WaitLimit)) begin
-        wait_q <= wait_q + WaitW'(1);
-      end
-      err_restore_o.valid  <= fail;
-      err_restore_o.detail <= fail_detail;
+  always_comb begin
+    wait_d = wait_q;
+    if (state_q != ROLLBACK_WAIT) begin
+      wait_d = '0;
+    end else if (wait_q != WaitW'(WaitLimit)) begin
+      wait_d = wait_q + WaitW'(1);
     end
   end
+
+  // Triplicated registers
+  logic [$bits(rollback_state_e)-1:0] state_bits;
+
+  dor_tmr_reg #(
+    .Width     ($bits(rollback_state_e)),
+    .ResetValue($bits(rollback_state_e)'(ROLLBACK_IDLE))
+  ) u_state (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (state_d),
+    .q_o   (state_bits)
+  );
+
+  assign state_q = rollback_state_e'(state_bits);
+
+  dor_tmr_reg #(
+    .Width     (WaitW),
+    .ResetValue('0)
+  ) u_wait (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (wait_d),
+    .q_o   (wait_q)
+  );
+
+  // The detail is read only with the valid bit, so it is left single
+  logic restore_valid;
+
+  dor_tmr_reg #(
+    .Width     (1),
+    .ResetValue(1'b0)
+  ) u_restore_valid (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (fail),
+    .q_o   (restore_valid)
+  );
+
+  word_t restore_detail_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      restore_detail_q <= '0;
+    end else begin
+      restore_detail_q <= fail_detail;
+    end
+  end
+
+  assign err_restore_o.valid = restore_valid;
+  assign err_restore_o.detail = restore_detail_q;
 
   assign busy_o = state_q != ROLLBACK_IDLE;
 
