@@ -5,7 +5,9 @@
 // verified and the loads have drained, then reload both cores from the verified copy,
 // rewind the epoch unit to the flagged tag and restart. A third flag on the same tag
 // before it verifies is reported as a hard fault instead of being retried. A rollback
-// clears the count, so the re-executed instruction gets its two retries again.
+// clears the count, so the re-executed instruction gets its two retries again. No compare
+// watches the sequencer, so its state, tags, counts and the valid bits of its error events
+// are triplicated. The PC and detail words are read only with a valid bit and stay single.
 module dor_retry_ctrl
   import dor_pkg::*;
   import dor_recovery_pkg::*;
@@ -49,6 +51,35 @@ module dor_retry_ctrl
     RETRY_HOLD
   } retry_state_e;
 
+  // Control state, held in one triplicated register
+  typedef struct packed {
+    retry_state_e      state;
+    tag_t              flag_tag;
+    tag_t              last_vtag;
+    tag_t              count_tag;
+    logic [CountW-1:0] count;
+    logic [WaitW-1:0]  wait_count;
+    logic              residue_valid;
+    logic              limit_valid;
+    logic              vcopy_valid;
+  } control_t;
+
+  localparam control_t ControlReset = '{
+      state: RETRY_IDLE,
+      flag_tag: '0,
+      last_vtag: '1,
+      count_tag: '0,
+      count: '0,
+      wait_count: '0,
+      residue_valid: 1'b0,
+      limit_valid: 1'b0,
+      vcopy_valid: 1'b0
+  };
+
+  control_t control_q;
+  control_t control_d;
+  logic [$bits(control_t)-1:0] control_bits;
+
   retry_state_e state_q;
   retry_state_e state_d;
   tag_t flag_tag_q;
@@ -58,17 +89,25 @@ module dor_retry_ctrl
   tag_t count_tag_q;
   logic [CountW-1:0] count_q;
   logic [WaitW-1:0] wait_q;
+
   logic new_flag;
   logic same_tag;
   logic at_limit;
   logic older_done;
 
-  assign same_tag   = (count_q != '0) && (flag_i.tag == count_tag_q);
-  assign at_limit   = same_tag && (count_q >= CountW'(RetryMax));
-  assign new_flag   = flag_i.valid && !abort_i;
+  assign state_q     = control_q.state;
+  assign flag_tag_q  = control_q.flag_tag;
+  assign last_vtag_q = control_q.last_vtag;
+  assign count_tag_q = control_q.count_tag;
+  assign count_q     = control_q.count;
+  assign wait_q      = control_q.wait_count;
+
+  assign same_tag    = (count_q != '0) && (flag_i.tag == count_tag_q);
+  assign at_limit    = same_tag && (count_q >= CountW'(RetryMax));
+  assign new_flag    = flag_i.valid && !abort_i;
 
   // every older instruction is verified once the verified stream reaches the flagged tag
-  assign older_done = (last_vtag_q + tag_t'(1)) == flag_tag_q;
+  assign older_done  = (last_vtag_q + tag_t'(1)) == flag_tag_q;
 
   always_comb begin
     state_d = state_q;
@@ -136,61 +175,86 @@ module dor_retry_ctrl
     end
   end
 
+  always_comb begin
+    control_d = control_q;
+    control_d.state = state_d;
+    control_d.flag_tag = flag_tag_d;
+
+    if (state_q != RETRY_WAIT) begin
+      control_d.wait_count = '0;
+    end else if (wait_q != WaitW'(WaitLimit)) begin
+      control_d.wait_count = wait_q + WaitW'(1);
+    end
+
+    // Verified stream position
+    if (restore_i.valid) begin
+      control_d.last_vtag = restore_i.tag - tag_t'(1);
+    end else if (vret_i.valid) begin
+      control_d.last_vtag = vret_i.tag;
+    end
+
+    // Flags per instruction
+    if (rollback_i) begin
+      control_d.count = '0;
+    end else if (new_flag) begin
+      if (same_tag) begin
+        if (!at_limit) begin
+          control_d.count = count_q + CountW'(1);
+        end
+      end else begin
+        control_d.count_tag = flag_i.tag;
+        control_d.count = CountW'(1);
+      end
+    end else if (vret_i.valid && (vret_i.tag == count_tag_q)) begin
+      control_d.count = '0;
+    end
+
+    control_d.residue_valid = flag_i.valid;
+    control_d.limit_valid = (new_flag && at_limit && (state_q == RETRY_IDLE)) ||
+                            ((state_q == RETRY_WAIT) && (state_d == RETRY_IDLE) && !abort_i);
+    control_d.vcopy_valid = (state_q == RETRY_RESTORE) && src_bad_i && !abort_i;
+  end
+
+  dor_tmr_reg #(
+    .Width     ($bits(control_t)),
+    .ResetValue(ControlReset)
+  ) u_control (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (control_d),
+    .q_o   (control_bits)
+  );
+
+  assign control_q = control_t'(control_bits);
+
+  // Details of the error events
+  word_t residue_detail_q;
+  word_t limit_detail_q;
+  word_t vcopy_detail_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q <= RETRY_IDLE;
-      flag_tag_q <= '0;
       flag_pc_q <= '0;
-      last_vtag_q <= '1;
-      count_tag_q <= '0;
-      count_q <= '0;
-      wait_q <= '0;
-      err_residue_o <= '0;
-      err_limit_o <= '0;
-      err_vcopy_o <= '0;
+      residue_detail_q <= '0;
+      limit_detail_q <= '0;
+      vcopy_detail_q <= '0;
     end else begin
-      state_q <= state_d;
-      flag_tag_q <= flag_tag_d;
-
-      if (state_q != RETRY_WAIT) begin
-        wait_q <= '0;
-      end else if (wait_q != WaitW'(WaitLimit)) begin
-        wait_q <= wait_q + WaitW'(1);
-      end
-
-      // Verified stream position
-      if (restore_i.valid) begin
-        last_vtag_q <= restore_i.tag - tag_t'(1);
-      end else if (vret_i.valid) begin
-        last_vtag_q <= vret_i.tag;
-      end
-
-      // Flags per instruction
-      if (rollback_i) begin
-        count_q <= '0;
-      end else if (new_flag) begin
+      if (!rollback_i && new_flag) begin
         flag_pc_q <= flag_pc_i;
-        if (same_tag) begin
-          if (!at_limit) begin
-            count_q <= count_q + CountW'(1);
-          end
-        end else begin
-          count_tag_q <= flag_i.tag;
-          count_q <= CountW'(1);
-        end
-      end else if (vret_i.valid && (vret_i.tag == count_tag_q)) begin
-        count_q <= '0;
       end
-
-      err_residue_o.valid <= flag_i.valid;
-      err_residue_o.detail <= flag_pc_i;
-      err_limit_o.valid <= (new_flag && at_limit && (state_q == RETRY_IDLE)) ||
-                           ((state_q == RETRY_WAIT) && (state_d == RETRY_IDLE) && !abort_i);
-      err_limit_o.detail <= new_flag ? flag_pc_i : flag_pc_q;
-      err_vcopy_o.valid <= (state_q == RETRY_RESTORE) && src_bad_i && !abort_i;
-      err_vcopy_o.detail <= VcopyDetailRetry | word_t'(flag_tag_q);
+      residue_detail_q <= flag_pc_i;
+      limit_detail_q   <= new_flag ? flag_pc_i : flag_pc_q;
+      vcopy_detail_q   <= VcopyDetailRetry | word_t'(flag_tag_q);
     end
   end
+
+  assign err_residue_o.valid  = control_q.residue_valid;
+  assign err_residue_o.detail = residue_detail_q;
+  assign err_limit_o.valid    = control_q.limit_valid;
+  assign err_limit_o.detail   = limit_detail_q;
+  assign err_vcopy_o.valid    = control_q.vcopy_valid;
+  assign err_vcopy_o.detail   = vcopy_detail_q;
 
   assign busy_o = state_q != RETRY_IDLE;
 
