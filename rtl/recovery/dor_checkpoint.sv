@@ -221,7 +221,7 @@ module dor_checkpoint
   logic vwalk_bad;
   logic cwalk_bad;
   logic close_q;
-  err_event_t walk_err_q;
+  word_t walk_detail_q;
 
   assign vwalk_bad = entry_bad(vcopy_q, walk_q);
   assign cwalk_bad = entry_bad(ckpt_q, walk_q);
@@ -272,7 +272,6 @@ module dor_checkpoint
     if (!rst_ni) begin
       vcopy_q <= reset_copy();
       ckpt_q <= reset_copy();
-      src_bad_q <= 1'b0;
       vcopy_bad_q <= 1'b0;
       reported_q <= 1'b0;
       found_q <= 1'b0;
@@ -280,11 +279,10 @@ module dor_checkpoint
       found_entry_q <= '0;
       walk_q <= '0;
       close_q <= 1'b0;
-      walk_err_q <= '0;
+      walk_detail_q <= '0;
     end else begin
       vcopy_q <= vcopy_d;
-      ckpt_q <= ckpt_d;
-      src_bad_q <= src_ckpt_i ? ckpt_bad_now : vcopy_bad_now;
+      ckpt_q  <= ckpt_d;
 
       if (32'(walk_q) == NumEntries - 1) begin
         walk_q <= '0;
@@ -307,8 +305,7 @@ module dor_checkpoint
         found_entry_q <= found_commit ? first_bad : walk_q;
       end
 
-      walk_err_q.valid  <= cwalk_bad;
-      walk_err_q.detail <= word_t'(walk_q);
+      walk_detail_q <= word_t'(walk_q);
 
       if (commit_i.valid) begin
         close_q <= 1'b0;
@@ -317,6 +314,33 @@ module dor_checkpoint
       end
     end
   end
+
+  // The restore's source check and the walker's report valid bit decide a recovery or a
+  // reset on their own, so they are triplicated. The walker index only picks the next entry
+  // to check, and an upset of it skips or repeats one entry of the walk.
+  logic walk_valid;
+
+  dor_tmr_reg #(
+    .Width     (1),
+    .ResetValue(1'b0)
+  ) u_src_bad (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (src_ckpt_i ? ckpt_bad_now : vcopy_bad_now),
+    .q_o   (src_bad_q)
+  );
+
+  dor_tmr_reg #(
+    .Width     (1),
+    .ResetValue(1'b0)
+  ) u_walk_valid (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (cwalk_bad),
+    .q_o   (walk_valid)
+  );
 
   logic unused;
   assign unused = ^{vret_i.pc, vret_i.store, vret_i.dev_read, vret_i.cause, vret_i.tval,
@@ -327,7 +351,8 @@ module dor_checkpoint
   assign vcopy_bad_o = vcopy_bad_q;
   assign src_bad_o = src_bad_q;
   assign ckpt_tag_o = ckpt_q.tag;
-  assign walk_err_o = walk_err_q;
+  assign walk_err_o.valid = walk_valid;
+  assign walk_err_o.detail = walk_detail_q;
   assign close_req_o = close_q;
 
   // The commit captures exactly the state of its last instruction
