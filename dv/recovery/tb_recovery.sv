@@ -123,6 +123,141 @@ module tb_recovery;
     end
   end
 
+  // Output trace for the upset runs
+  typedef struct packed {
+    logic       flush;
+    restore_t   restore;
+    logic       restart;
+    rewind_t    rewind;
+    logic       rollback_done;
+    logic       busy;
+    logic       close_req;
+    logic       vcopy_ok;
+    err_event_t err_residue;
+    err_event_t err_limit;
+    err_event_t err_vcopy;
+    err_event_t err_walk;
+    err_event_t err_restore;
+  } trace_t;
+
+  logic tracing = 1'b0;
+  logic fixed_data = 1'b0;
+  trace_t trace[$];
+
+  always @(posedge clk) begin
+    if (tracing) begin
+      trace.push_back('{flush, restore, restart, rewind, rollback_done, busy, close_req, vcopy_ok,
+                        err_residue, err_limit, err_vcopy, err_walk, err_restore});
+    end
+  end
+
+  // One copy of a triplicated register, flipped in every bit for the rest of the cycle
+  typedef enum int {
+    UPSET_NONE,
+    UPSET_ROLLBACK_STATE,
+    UPSET_ROLLBACK_WAIT,
+    UPSET_ROLLBACK_VALID,
+    UPSET_RETRY_CONTROL,
+    UPSET_SRC_BAD,
+    UPSET_WALK_VALID
+  } upset_e;
+
+  logic [63:0] upset_word;
+
+  task automatic upset_copy(upset_e upset);
+    @(negedge clk);
+    unique case (upset)
+      UPSET_ROLLBACK_STATE: begin
+        upset_word = 64'(~dut.u_rollback.u_state.copy_a_q);
+        force dut.u_rollback.u_state.copy_a_q = upset_word;
+        #1 release dut.u_rollback.u_state.copy_a_q;
+      end
+      UPSET_ROLLBACK_WAIT: begin
+        upset_word = 64'(~dut.u_rollback.u_wait.copy_b_q);
+        force dut.u_rollback.u_wait.copy_b_q = upset_word;
+        #1 release dut.u_rollback.u_wait.copy_b_q;
+      end
+      UPSET_ROLLBACK_VALID: begin
+        upset_word = 64'(~dut.u_rollback.u_restore_valid.copy_c_q);
+        force dut.u_rollback.u_restore_valid.copy_c_q = upset_word;
+        #1 release dut.u_rollback.u_restore_valid.copy_c_q;
+      end
+      UPSET_RETRY_CONTROL: begin
+        upset_word = 64'(~dut.u_retry.u_control.copy_a_q);
+        force dut.u_retry.u_control.copy_a_q = upset_word;
+        #1 release dut.u_retry.u_control.copy_a_q;
+      end
+      UPSET_SRC_BAD: begin
+        upset_word = 64'(~dut.u_checkpoint.u_src_bad.copy_b_q);
+        force dut.u_checkpoint.u_src_bad.copy_b_q = upset_word;
+        #1 release dut.u_checkpoint.u_src_bad.copy_b_q;
+      end
+      UPSET_WALK_VALID: begin
+        upset_word = 64'(~dut.u_checkpoint.u_walk_valid.copy_c_q);
+        force dut.u_checkpoint.u_walk_valid.copy_c_q = upset_word;
+        #1 release dut.u_checkpoint.u_walk_valid.copy_c_q;
+      end
+      default: ;
+    endcase
+  endtask
+
+  // A rollback and then a retry, each held in its wait by busy loads. The upset comes in the
+  // given cycle of the rollback's wait (phase 0), of the retry's wait (phase 1), or in the
+  // rollback's restore cycle (phase 2).
+  task automatic upset_run(upset_e upset, int phase, int at);
+    fixed_data = 1'b1;
+    reset_all();
+    repeat (5) retire_one(1'b0);
+    retire_one(1'b1);
+    repeat (4) retire_one(1'b0);
+    trace.delete();
+    tracing = 1'b1;
+    loads_idle = 1'b0;
+    rollback_req = 1'b1;
+    @(posedge clk);
+    #1 rollback_req = 1'b0;
+    repeat (at) @(posedge clk);
+    if (phase == 0) upset_copy(upset);
+    repeat (6) @(posedge clk);
+    #1 loads_idle = 1'b1;
+    if (phase == 2) begin
+      while (dut.u_rollback.state_q != dut.u_rollback.ROLLBACK_RESTORE) begin
+        @(posedge clk);
+        #1;
+      end
+      upset_copy(upset);
+    end
+    wait_idle();
+    ref_regs = ckpt_regs;
+    ref_pc   = ckpt_pc;
+    next_tag = ckpt_tag;
+    repeat (3) retire_one(1'b0);
+    loads_idle = 1'b0;
+    raise_flag(next_tag);
+    repeat (at) @(posedge clk);
+    if (phase == 1) upset_copy(upset);
+    repeat (6) @(posedge clk);
+    #1 loads_idle = 1'b1;
+    wait_idle();
+    repeat (NumEntries + 2) @(posedge clk);
+    #1 tracing = 1'b0;
+  endtask
+
+  // Each upset run must give the outputs of the run without an upset, cycle by cycle
+  task automatic check_upset(string what, upset_e upset, int phase, int at);
+    trace_t clean[$];
+    upset_run(UPSET_NONE, phase, at);
+    clean = trace;
+    upset_run(upset, phase, at);
+    check({what, " trace length"}, trace.size(), clean.size());
+    foreach (clean[i]) begin
+      if (i < trace.size() && trace[i] != clean[i]) begin
+        $error("%s: outputs differ in cycle %0d of the trace", what, i);
+        break;
+      end
+    end
+  endtask
+
   task automatic clear_counts();
     flushes = 0;
     restores = 0;
@@ -169,7 +304,7 @@ module tb_recovery;
   task automatic retire_one(logic with_commit);
     rword_t value;
     reg_addr_t rd;
-    value.value = $urandom();
+    value.value = fixed_data ? word_t'(32'h9E37_79B9 * (int'(next_tag) + 1)) : $urandom();
     value.residue = residue32(value.value);
     rd = reg_addr_t'(1 + int'(next_tag) % 31);
     vret = '0;
@@ -537,6 +672,15 @@ module tb_recovery;
     check("no report during a rollback", vcopy_errs, 0);
     check("rollback over a bad copy", dones, 1);
     check("commit free after that rollback", int'(vcopy_ok), 1);
+
+    // Upsets of one copy of each triplicated register while a sequencer is busy
+    check_upset("rollback state upset", UPSET_ROLLBACK_STATE, 0, 2);
+    check_upset("rollback wait count upset", UPSET_ROLLBACK_WAIT, 0, 3);
+    check_upset("rollback error valid upset", UPSET_ROLLBACK_VALID, 0, 1);
+    check_upset("retry control upset in its wait", UPSET_RETRY_CONTROL, 1, 2);
+    check_upset("retry control upset during a rollback", UPSET_RETRY_CONTROL, 0, 2);
+    check_upset("restore source check upset", UPSET_SRC_BAD, 2, 0);
+    check_upset("walker report upset", UPSET_WALK_VALID, 1, 1);
 
     $display("TEST PASSED");
     $finish;
