@@ -93,7 +93,11 @@ module tb_lockstep;
     PLANT_REQ_FLAGGED,
     PLANT_REQ_UNFLAGGED,
     PLANT_CSR,
-    PLANT_INJECT
+    PLANT_INJECT,
+    PLANT_VRET_NPC,
+    PLANT_VRET_VALID,
+    PLANT_VRET_HALTED,
+    PLANT_CONTROL_COPY
   } plant_e;
 
   plant_e plant;
@@ -135,8 +139,59 @@ module tb_lockstep;
     if (Lockstep && plant == PLANT_REQ_FLAGGED && cycle - 2 == plant_cycle + 2) begin
       c_out.retire.res_err = 1'b1;
     end
-    if (Lockstep && plant == PLANT_CSR && cycle - 2 >= plant_cycle) begin
+    if (Lockstep && plant inside {PLANT_CSR, PLANT_VRET_HALTED} && cycle - 2 >= plant_cycle) begin
       c_out.csr.mtvec = 32'h0000_0100;
+    end
+  end
+
+  // Upsets after the compare: one bit of the verified retire, or every bit of one copy of the
+  // triplicated control, for the second half of the cycle
+  logic upset_now;
+  logic [$bits(retire_t)-1:0] upset_word;
+  int upset_tag;
+
+  if (Lockstep) begin : gen_upset
+    localparam int unsigned NpcBit = $bits(retire_t) - 1 - TagW - XLEN - 3;
+
+    always @(negedge clk) begin
+      if (upset_now && plant inside {PLANT_VRET_NPC, PLANT_VRET_HALTED}) begin
+        upset_tag  = int'(dut.gen_lockstep.vret_q.tag);
+        upset_word = dut.gen_lockstep.vret_q;
+        upset_word[NpcBit] = !upset_word[NpcBit];
+        force dut.gen_lockstep.vret_q = upset_word;
+        #1 release dut.gen_lockstep.vret_q;
+      end
+      if (upset_now && plant == PLANT_VRET_VALID) begin
+        upset_tag  = int'(dut.gen_lockstep.vret_q.tag);
+        upset_word = dut.gen_lockstep.vret_q;
+        upset_word[$bits(retire_t)-1] = !upset_word[$bits(retire_t)-1];
+        force dut.gen_lockstep.vret_q = upset_word;
+        #1 release dut.gen_lockstep.vret_q;
+      end
+      if (upset_now && plant == PLANT_CONTROL_COPY) begin
+        upset_word = ~$bits(retire_t)'(dut.gen_lockstep.u_control.copy_a_q);
+        force dut.gen_lockstep.u_control.copy_a_q = upset_word;
+        #1 release dut.gen_lockstep.u_control.copy_a_q;
+      end
+    end
+  end
+
+  // Output trace, compared between a run with an upset and one without
+  typedef struct packed {
+    retire_t    vret;
+    tag_event_t match;
+    tag_event_t flag;
+    word_t      flag_pc;
+    logic       csr_ok;
+    err_event_t mismatch;
+  } trace_t;
+
+  trace_t trace[$];
+  trace_t clean_trace[$];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      trace.push_back('{vret, match, flag, flag_pc, csr_ok, mismatch});
     end
   end
 
@@ -156,6 +211,9 @@ module tb_lockstep;
     if (rst_n) begin
       if (vret.valid) begin
         vret_count <= vret_count + 1;
+        if (vret.npc != vret.pc + 4) begin
+          $error("verified tag %0d carries npc %h after pc %h", vret.tag, vret.npc, vret.pc);
+        end
         if (int'(vret.tag) != last_vret_tag + 1) begin
           $error("verified tag %0d follows %0d", vret.tag, last_vret_tag);
         end
@@ -202,14 +260,18 @@ module tb_lockstep;
     csr_ok_with_diff = 1'b0;
     vret_after_plant = 1'b0;
     inj = '0;
+    upset_now = 1'b0;
     rst_n = 1'b0;
     repeat (3) @(posedge clk);
+    trace.delete();
     #1 rst_n = 1'b1;
     cycle = 0;
     repeat (Cycles + extra) begin
       @(posedge clk);
       #1 cycle = cycle + 1;
       inj = '0;
+      upset_now = ((kind inside {PLANT_VRET_NPC, PLANT_VRET_VALID, PLANT_CONTROL_COPY}) &&
+                   cycle == at) || (kind == PLANT_VRET_HALTED && cycle == at + 10);
       if (kind == PLANT_INJECT && cycle == at) begin
         inj.valid = 1'b1;
         inj.bit_index = 6'd7;
@@ -229,6 +291,7 @@ module tb_lockstep;
 
     // Identical cores: every retire verified, every device request matched once
     run(PLANT_NONE, 0);
+    clean_trace = trace;
     expect_eq("verified", vret_count, Cycles);
     expect_eq("mismatches", mismatch_count, 0);
     expect_eq("flags", flag_count, 0);
@@ -276,6 +339,33 @@ module tb_lockstep;
       expect_eq("mismatches", mismatch_count, 1);
       expect_eq("csr_ok with a difference", int'(csr_ok_with_diff), 0);
       expect_eq("mismatch cycle", first_mismatch_cycle, 34);
+
+      // An upset of the verified retire is withheld and ends in a mismatch, and every tag
+      // before it is verified
+      run(PLANT_VRET_NPC, 30);
+      expect_eq("mismatches", mismatch_count, 1);
+      expect_eq("verified", vret_count, upset_tag);
+      run(PLANT_VRET_VALID, 30);
+      expect_eq("mismatches", mismatch_count, 1);
+      expect_eq("verified", vret_count, upset_tag);
+
+      // While halted after a mismatch the register holds no retire, and an upset of it adds
+      // no second mismatch
+      run(PLANT_VRET_HALTED, 31);
+      expect_eq("mismatches", mismatch_count, 1);
+      expect_eq("mismatch cycle", first_mismatch_cycle, 34);
+
+      // An upset of one copy of the control changes no output
+      for (int at = 4; at < 40; at += 5) begin
+        run(PLANT_CONTROL_COPY, at);
+        expect_eq("trace length", trace.size(), clean_trace.size());
+        foreach (clean_trace[i]) begin
+          if (i < trace.size() && trace[i] != clean_trace[i]) begin
+            $error("control copy upset in cycle %0d: outputs differ in cycle %0d", at, i);
+            break;
+          end
+        end
+      end
 
       // Comparator injection flips the checker's retire data once
       run(PLANT_INJECT, 40);

@@ -2,12 +2,12 @@
 
   localparam int unsigned FlopUnits = 10;
   localparam int unsigned FlopRuns = 1161;
-  localparam int unsigned FlopBits = 11708;
+  localparam int unsigned FlopBits = 11884;
   localparam int unsigned FlopUnitBase[FlopUnits] = '{
-    0, 3084, 6168, 6275, 7370, 9650, 9907, 9975, 10030, 10449
+    0, 3084, 6168, 6275, 7370, 9826, 10083, 10151, 10206, 10625
   };
   localparam int unsigned FlopUnitBits[FlopUnits] = '{
-    3084, 3084, 107, 1095, 2280, 257, 68, 55, 419, 1259
+    3084, 3084, 107, 1095, 2456, 257, 68, 55, 419, 1259
   };
   localparam int unsigned FlopRunStart[FlopRuns] = '{
     0, 1, 2, 8, 14, 20, 26, 32, 37, 69, 79, 111,
@@ -64,49 +64,49 @@
     7018, 7019, 7021, 7023, 7027, 7037, 7040, 7070, 7071, 7073, 7075, 7079,
     7089, 7092, 7122, 7123, 7125, 7127, 7131, 7141, 7144, 7174, 7175, 7177,
     7179, 7183, 7193, 7196, 7226, 7258, 7260, 7264, 7267, 7268, 7300, 7301,
-    7317, 7333, 7349, 7354, 7370, 7372, 7373, 7405, 7415, 7416, 7417, 7418,
-    7419, 7420, 7421, 7422, 7454, 7455, 7456, 7488, 7489, 7490, 7491, 7496,
-    7497, 7498, 7499, 7500, 7501, 7502, 7503, 7504, 7505, 7537, 7538, 7539,
-    7571, 7572, 7573, 7574, 7579, 7580, 7581, 7582, 7583, 7584, 7594, 7595,
-    7627, 7628, 7660, 7663, 7695, 7696, 7760, 7792, 7793, 7794, 7796, 7797,
-    7829, 7861, 7893, 7925, 7957, 7989, 8021, 8053, 8085, 8117, 8125, 8133,
-    8141, 8149, 8157, 8165, 8173, 8181, 8183, 8215, 8216, 8218, 8222, 8232,
-    8233, 8265, 8266, 8298, 8299, 8309, 8310, 8342, 8346, 8347, 8352, 8384,
-    8416, 8421, 8422, 8423, 8424, 8425, 8435, 8467, 8468, 8470, 8502, 8503,
-    8535, 8538, 8570, 8571, 8635, 8667, 8668, 8669, 8671, 8672, 8704, 8736,
-    8768, 8800, 8832, 8864, 8896, 8928, 8960, 8992, 9000, 9008, 9016, 9024,
-    9032, 9040, 9048, 9056, 9058, 9090, 9091, 9093, 9097, 9107, 9108, 9140,
-    9141, 9173, 9174, 9184, 9185, 9217, 9221, 9222, 9227, 9259, 9291, 9296,
-    9297, 9298, 9299, 9300, 9310, 9342, 9343, 9345, 9377, 9378, 9410, 9411,
-    9421, 9422, 9429, 9430, 9432, 9464, 9465, 9497, 9529, 9539, 9546, 9556,
-    9557, 9561, 9566, 9598, 9603, 9604, 9605, 9615, 9616, 9618, 9650, 9682,
-    9714, 9746, 9789, 9832, 9875, 9907, 9939, 9940, 9941, 9942, 9945, 9948,
-    9951, 9959, 9967, 9975, 9976, 9977, 9983, 9984, 9985, 9986, 9987, 9988,
-    9989, 9990, 9991, 9992, 10024, 10030, 10031, 10032, 10033, 10034, 10066, 10067,
-    10099, 10100, 10101, 10102, 10134, 10135, 10139, 10140, 10156, 10158, 10160, 10170,
-    10173, 10174, 10206, 10207, 10239, 10240, 10241, 10242, 10274, 10275, 10279, 10280,
-    10296, 10298, 10300, 10310, 10313, 10314, 10316, 10317, 10318, 10319, 10320, 10321,
-    10322, 10323, 10324, 10325, 10328, 10331, 10332, 10333, 10334, 10335, 10336, 10337,
-    10338, 10339, 10349, 10350, 10351, 10352, 10362, 10363, 10364, 10365, 10375, 10376,
-    10377, 10378, 10388, 10389, 10390, 10391, 10401, 10402, 10403, 10404, 10414, 10415,
-    10416, 10417, 10427, 10428, 10429, 10430, 10440, 10444, 10445, 10449, 10450, 10458,
-    10490, 10491, 10493, 10509, 10510, 10511, 10512, 10513, 10529, 10531, 10547, 10548,
-    10549, 10550, 10551, 10552, 10560, 10568, 10570, 10586, 10587, 10588, 10589, 10590,
-    10606, 10608, 10624, 10625, 10626, 10627, 10628, 10629, 10637, 10645, 10647, 10663,
-    10664, 10665, 10666, 10667, 10683, 10685, 10701, 10702, 10703, 10704, 10705, 10706,
-    10714, 10722, 10724, 10740, 10741, 10742, 10743, 10755, 10759, 10762, 10763, 10764,
-    10765, 10781, 10782, 10784, 10800, 10801, 10809, 10815, 10816, 10817, 10818, 10819,
-    10820, 10828, 10829, 10839, 10841, 10843, 10859, 10860, 10861, 10862, 10874, 10878,
-    10881, 10882, 10883, 10884, 10900, 10901, 10903, 10919, 10920, 10928, 10934, 10935,
-    10936, 10937, 10938, 10939, 10947, 10948, 10958, 10960, 10962, 10978, 10979, 10980,
-    10981, 10993, 10997, 11000, 11001, 11002, 11003, 11019, 11020, 11022, 11038, 11039,
-    11047, 11053, 11054, 11055, 11056, 11057, 11058, 11066, 11067, 11077, 11079, 11081,
-    11097, 11098, 11099, 11100, 11112, 11116, 11119, 11120, 11121, 11122, 11138, 11139,
-    11141, 11157, 11158, 11166, 11172, 11173, 11174, 11175, 11176, 11177, 11185, 11186,
-    11196, 11198, 11199, 11200, 11212, 11220, 11228, 11236, 11252, 11268, 11284, 11300,
-    11316, 11332, 11334, 11350, 11352, 11368, 11370, 11386, 11394, 11410, 11418, 11434,
-    11442, 11458, 11474, 11475, 11507, 11508, 11524, 11540, 11556, 11572, 11588, 11604,
-    11620, 11636, 11638, 11654, 11656, 11672, 11674, 11690, 11692
+    7317, 7333, 7349, 7354, 7370, 7372, 7404, 7405, 7406, 7407, 7408, 7409,
+    7441, 7442, 7443, 7475, 7476, 7477, 7478, 7483, 7484, 7485, 7486, 7487,
+    7488, 7489, 7490, 7491, 7492, 7524, 7525, 7526, 7558, 7559, 7560, 7561,
+    7566, 7567, 7568, 7569, 7570, 7571, 7603, 7604, 7636, 7639, 7671, 7672,
+    7736, 7768, 7769, 7770, 7772, 7773, 7805, 7837, 7869, 7901, 7933, 7965,
+    7997, 8029, 8061, 8093, 8101, 8109, 8117, 8125, 8133, 8141, 8149, 8157,
+    8159, 8191, 8192, 8194, 8198, 8208, 8209, 8241, 8242, 8274, 8275, 8285,
+    8286, 8318, 8322, 8323, 8328, 8360, 8392, 8397, 8398, 8399, 8400, 8401,
+    8411, 8443, 8444, 8446, 8478, 8479, 8511, 8514, 8546, 8547, 8611, 8643,
+    8644, 8645, 8647, 8648, 8680, 8712, 8744, 8776, 8808, 8840, 8872, 8904,
+    8936, 8968, 8976, 8984, 8992, 9000, 9008, 9016, 9024, 9032, 9034, 9066,
+    9067, 9069, 9073, 9083, 9084, 9116, 9117, 9149, 9150, 9160, 9161, 9193,
+    9197, 9198, 9203, 9235, 9267, 9272, 9273, 9274, 9275, 9276, 9286, 9318,
+    9319, 9321, 9353, 9354, 9386, 9387, 9397, 9398, 9405, 9437, 9438, 9470,
+    9502, 9512, 9519, 9557, 9595, 9633, 9634, 9666, 9670, 9671, 9676, 9708,
+    9740, 9745, 9746, 9747, 9748, 9749, 9759, 9791, 9792, 9794, 9826, 9858,
+    9890, 9922, 9965, 10008, 10051, 10083, 10115, 10116, 10117, 10118, 10121, 10124,
+    10127, 10135, 10143, 10151, 10152, 10153, 10159, 10160, 10161, 10162, 10163, 10164,
+    10165, 10166, 10167, 10168, 10200, 10206, 10207, 10208, 10209, 10210, 10242, 10243,
+    10275, 10276, 10277, 10278, 10310, 10311, 10315, 10316, 10332, 10334, 10336, 10346,
+    10349, 10350, 10382, 10383, 10415, 10416, 10417, 10418, 10450, 10451, 10455, 10456,
+    10472, 10474, 10476, 10486, 10489, 10490, 10492, 10493, 10494, 10495, 10496, 10497,
+    10498, 10499, 10500, 10501, 10504, 10507, 10508, 10509, 10510, 10511, 10512, 10513,
+    10514, 10515, 10525, 10526, 10527, 10528, 10538, 10539, 10540, 10541, 10551, 10552,
+    10553, 10554, 10564, 10565, 10566, 10567, 10577, 10578, 10579, 10580, 10590, 10591,
+    10592, 10593, 10603, 10604, 10605, 10606, 10616, 10620, 10621, 10625, 10626, 10634,
+    10666, 10667, 10669, 10685, 10686, 10687, 10688, 10689, 10705, 10707, 10723, 10724,
+    10725, 10726, 10727, 10728, 10736, 10744, 10746, 10762, 10763, 10764, 10765, 10766,
+    10782, 10784, 10800, 10801, 10802, 10803, 10804, 10805, 10813, 10821, 10823, 10839,
+    10840, 10841, 10842, 10843, 10859, 10861, 10877, 10878, 10879, 10880, 10881, 10882,
+    10890, 10898, 10900, 10916, 10917, 10918, 10919, 10931, 10935, 10938, 10939, 10940,
+    10941, 10957, 10958, 10960, 10976, 10977, 10985, 10991, 10992, 10993, 10994, 10995,
+    10996, 11004, 11005, 11015, 11017, 11019, 11035, 11036, 11037, 11038, 11050, 11054,
+    11057, 11058, 11059, 11060, 11076, 11077, 11079, 11095, 11096, 11104, 11110, 11111,
+    11112, 11113, 11114, 11115, 11123, 11124, 11134, 11136, 11138, 11154, 11155, 11156,
+    11157, 11169, 11173, 11176, 11177, 11178, 11179, 11195, 11196, 11198, 11214, 11215,
+    11223, 11229, 11230, 11231, 11232, 11233, 11234, 11242, 11243, 11253, 11255, 11257,
+    11273, 11274, 11275, 11276, 11288, 11292, 11295, 11296, 11297, 11298, 11314, 11315,
+    11317, 11333, 11334, 11342, 11348, 11349, 11350, 11351, 11352, 11353, 11361, 11362,
+    11372, 11374, 11375, 11376, 11388, 11396, 11404, 11412, 11428, 11444, 11460, 11476,
+    11492, 11508, 11510, 11526, 11528, 11544, 11546, 11562, 11570, 11586, 11594, 11610,
+    11618, 11634, 11650, 11651, 11683, 11684, 11700, 11716, 11732, 11748, 11764, 11780,
+    11796, 11812, 11814, 11830, 11832, 11848, 11850, 11866, 11868
   };
   localparam int unsigned FlopRunRegister[FlopRuns] = '{
     0, 1, 2, 2, 2, 2, 2, 3, 4, 5, 6, 6,
@@ -163,49 +163,49 @@
     152, 152, 152, 152, 152, 152, 152, 152, 152, 152, 152, 152,
     152, 152, 152, 152, 152, 152, 152, 152, 152, 152, 152, 152,
     152, 152, 152, 152, 153, 153, 153, 153, 153, 153, 154, 155,
-    156, 157, 158, 159, 160, 161, 162, 163, 163, 164, 165, 165,
+    156, 157, 158, 159, 160, 161, 162, 162, 162, 162, 162, 162,
+    162, 162, 162, 162, 162, 162, 162, 162, 162, 162, 162, 162,
+    162, 162, 162, 162, 162, 162, 162, 162, 162, 162, 162, 162,
+    162, 162, 162, 162, 163, 164, 164, 165, 165, 165, 165, 165,
     165, 165, 165, 165, 165, 165, 165, 165, 165, 165, 165, 165,
     165, 165, 165, 165, 165, 165, 165, 165, 165, 165, 165, 165,
-    165, 165, 165, 165, 165, 165, 165, 165, 166, 167, 167, 168,
-    168, 169, 169, 169, 169, 169, 169, 169, 169, 169, 169, 169,
-    169, 169, 169, 169, 169, 169, 169, 169, 169, 169, 169, 169,
-    169, 169, 169, 169, 169, 169, 169, 169, 169, 169, 169, 169,
-    169, 169, 169, 169, 169, 169, 169, 169, 169, 169, 169, 169,
-    169, 169, 169, 169, 169, 169, 169, 169, 169, 169, 169, 169,
-    169, 169, 169, 169, 169, 169, 169, 169, 169, 169, 169, 169,
-    169, 169, 169, 169, 169, 169, 169, 169, 169, 169, 169, 169,
-    169, 169, 169, 169, 169, 169, 169, 169, 169, 169, 169, 169,
-    169, 169, 169, 169, 169, 169, 169, 169, 169, 169, 169, 169,
-    169, 169, 169, 169, 169, 169, 169, 169, 169, 170, 171, 172,
-    173, 174, 175, 176, 177, 178, 179, 179, 180, 181, 182, 183,
-    184, 184, 184, 184, 184, 184, 184, 184, 184, 184, 185, 186,
-    187, 188, 189, 190, 191, 192, 193, 194, 195, 196, 197, 198,
-    199, 200, 201, 202, 203, 204, 205, 206, 207, 208, 209, 210,
-    211, 212, 213, 214, 215, 216, 217, 218, 219, 220, 220, 220,
-    220, 220, 220, 220, 220, 220, 220, 220, 220, 220, 220, 220,
-    220, 220, 220, 220, 220, 220, 220, 220, 220, 220, 220, 220,
-    220, 220, 220, 220, 220, 221, 222, 222, 222, 222, 222, 222,
-    222, 222, 223, 224, 225, 226, 227, 228, 229, 230, 231, 231,
-    231, 231, 231, 231, 231, 231, 231, 231, 231, 231, 231, 231,
-    231, 231, 231, 231, 231, 231, 231, 231, 231, 231, 231, 231,
-    231, 231, 231, 231, 231, 231, 232, 233, 234, 235, 236, 237,
-    237, 238, 238, 239, 240, 241, 242, 243, 244, 244, 245, 246,
-    246, 247, 247, 248, 248, 249, 249, 250, 251, 252, 253, 254,
-    255, 255, 256, 257, 257, 258, 258, 259, 259, 260, 260, 261,
-    262, 263, 264, 265, 266, 266, 267, 268, 268, 269, 269, 270,
-    270, 271, 271, 272, 273, 274, 275, 276, 277, 278, 279, 280,
-    281, 282, 283, 283, 284, 285, 286, 287, 288, 289, 290, 291,
-    292, 293, 294, 295, 296, 296, 297, 298, 299, 300, 301, 302,
-    303, 304, 305, 306, 307, 308, 308, 309, 310, 311, 312, 313,
-    314, 315, 316, 317, 318, 319, 320, 321, 321, 322, 323, 324,
-    325, 326, 327, 328, 329, 330, 331, 332, 333, 333, 334, 335,
-    336, 337, 338, 339, 340, 341, 342, 343, 344, 345, 346, 346,
-    347, 348, 349, 350, 351, 352, 353, 354, 355, 356, 357, 358,
-    358, 359, 360, 361, 362, 363, 364, 365, 366, 367, 368, 369,
-    370, 371, 372, 373, 374, 375, 376, 377, 377, 377, 377, 377,
-    377, 378, 378, 378, 378, 378, 378, 379, 379, 379, 379, 379,
-    379, 380, 381, 381, 381, 382, 382, 382, 382, 382, 382, 382,
-    382, 383, 383, 383, 383, 383, 383, 383, 383
+    165, 165, 165, 165, 165, 165, 165, 165, 165, 165, 165, 165,
+    165, 165, 165, 165, 165, 165, 165, 165, 165, 165, 165, 165,
+    165, 165, 165, 165, 165, 165, 165, 165, 165, 165, 165, 165,
+    165, 165, 165, 165, 165, 165, 165, 165, 165, 165, 165, 165,
+    165, 165, 165, 165, 165, 165, 165, 165, 165, 165, 165, 165,
+    165, 165, 165, 165, 165, 165, 165, 165, 165, 165, 165, 165,
+    165, 165, 165, 165, 165, 165, 165, 165, 165, 165, 165, 165,
+    165, 165, 165, 166, 167, 168, 169, 170, 171, 172, 173, 173,
+    174, 175, 176, 177, 178, 179, 180, 180, 180, 180, 180, 180,
+    180, 180, 180, 180, 180, 180, 180, 180, 180, 180, 181, 182,
+    183, 184, 185, 186, 187, 188, 189, 190, 191, 192, 193, 194,
+    195, 196, 197, 198, 199, 200, 201, 202, 203, 204, 205, 206,
+    207, 208, 209, 210, 211, 212, 213, 214, 215, 216, 216, 216,
+    216, 216, 216, 216, 216, 216, 216, 216, 216, 216, 216, 216,
+    216, 216, 216, 216, 216, 216, 216, 216, 216, 216, 216, 216,
+    216, 216, 216, 216, 216, 217, 218, 218, 218, 218, 218, 218,
+    218, 218, 219, 220, 221, 222, 223, 224, 225, 226, 227, 227,
+    227, 227, 227, 227, 227, 227, 227, 227, 227, 227, 227, 227,
+    227, 227, 227, 227, 227, 227, 227, 227, 227, 227, 227, 227,
+    227, 227, 227, 227, 227, 227, 228, 229, 230, 231, 232, 233,
+    233, 234, 234, 235, 236, 237, 238, 239, 240, 240, 241, 242,
+    242, 243, 243, 244, 244, 245, 245, 246, 247, 248, 249, 250,
+    251, 251, 252, 253, 253, 254, 254, 255, 255, 256, 256, 257,
+    258, 259, 260, 261, 262, 262, 263, 264, 264, 265, 265, 266,
+    266, 267, 267, 268, 269, 270, 271, 272, 273, 274, 275, 276,
+    277, 278, 279, 279, 280, 281, 282, 283, 284, 285, 286, 287,
+    288, 289, 290, 291, 292, 292, 293, 294, 295, 296, 297, 298,
+    299, 300, 301, 302, 303, 304, 304, 305, 306, 307, 308, 309,
+    310, 311, 312, 313, 314, 315, 316, 317, 317, 318, 319, 320,
+    321, 322, 323, 324, 325, 326, 327, 328, 329, 329, 330, 331,
+    332, 333, 334, 335, 336, 337, 338, 339, 340, 341, 342, 342,
+    343, 344, 345, 346, 347, 348, 349, 350, 351, 352, 353, 354,
+    354, 355, 356, 357, 358, 359, 360, 361, 362, 363, 364, 365,
+    366, 367, 368, 369, 370, 371, 372, 373, 373, 373, 373, 373,
+    373, 374, 374, 374, 374, 374, 374, 375, 375, 375, 375, 375,
+    375, 376, 377, 377, 377, 378, 378, 378, 378, 378, 378, 378,
+    378, 379, 379, 379, 379, 379, 379, 379, 379
   };
   localparam int unsigned FlopRunFirst[FlopRuns] = '{
     0, 0, 0, 6, 12, 18, 24, 0, 0, 0, 419, 384,
@@ -262,22 +262,22 @@
     322, 332, 326, 328, 312, 323, 334, 374, 384, 378, 380, 364,
     375, 386, 426, 436, 430, 432, 416, 427, 438, 478, 488, 482,
     484, 468, 479, 490, 38, 36, 32, 70, 73, 0, 0, 0,
-    0, 0, 0, 0, 0, 0, 0, 0, 10, 0, 1, 0,
-    47, 12, 13, 14, 46, 83, 50, 48, 49, 10, 2, 7,
-    8, 9, 11, 85, 84, 131, 96, 97, 98, 130, 167, 134,
-    132, 133, 94, 86, 91, 92, 93, 95, 0, 0, 10, 0,
-    32, 420, 385, 452, 548, 1, 484, 553, 552, 550, 549, 388,
-    516, 65, 97, 129, 161, 193, 225, 257, 289, 321, 329, 337,
-    345, 353, 361, 369, 377, 554, 808, 759, 806, 802, 760, 841,
-    770, 840, 842, 874, 748, 758, 594, 669, 627, 557, 673, 705,
-    664, 663, 556, 626, 628, 737, 562, 747, 629, 631, 0, 1295,
-    1260, 1327, 1423, 876, 1359, 1428, 1427, 1425, 1424, 1263, 1391, 940,
-    972, 1004, 1036, 1068, 1100, 1132, 1164, 1196, 1204, 1212, 1220, 1228,
-    1236, 1244, 1252, 1429, 1683, 1634, 1681, 1677, 1635, 1716, 1645, 1715,
-    1717, 1749, 1623, 1633, 1469, 1544, 1502, 1432, 1548, 1580, 1539, 1538,
-    1431, 1501, 1503, 1612, 1437, 1622, 1504, 1506, 875, 0, 0, 0,
-    0, 0, 0, 0, 0, 0, 0, 32, 0, 0, 0, 0,
-    113, 1, 117, 108, 107, 70, 181, 191, 73, 75, 0, 0,
+    0, 0, 0, 0, 0, 0, 1, 0, 47, 12, 13, 14,
+    46, 83, 50, 48, 49, 10, 2, 7, 8, 9, 11, 85,
+    84, 131, 96, 97, 98, 130, 167, 134, 132, 133, 94, 86,
+    91, 92, 93, 95, 0, 0, 32, 420, 385, 452, 548, 1,
+    484, 553, 552, 550, 549, 388, 516, 65, 97, 129, 161, 193,
+    225, 257, 289, 321, 329, 337, 345, 353, 361, 369, 377, 554,
+    808, 759, 806, 802, 760, 841, 770, 840, 842, 874, 748, 758,
+    594, 669, 627, 557, 673, 705, 664, 663, 556, 626, 628, 737,
+    562, 747, 629, 631, 0, 1295, 1260, 1327, 1423, 876, 1359, 1428,
+    1427, 1425, 1424, 1263, 1391, 940, 972, 1004, 1036, 1068, 1100, 1132,
+    1164, 1196, 1204, 1212, 1220, 1228, 1236, 1244, 1252, 1429, 1683, 1634,
+    1681, 1677, 1635, 1716, 1645, 1715, 1717, 1749, 1623, 1633, 1469, 1544,
+    1502, 1432, 1548, 1580, 1539, 1538, 1431, 1501, 1503, 1612, 1437, 1622,
+    1504, 1506, 875, 0, 0, 0, 0, 0, 0, 0, 0, 32,
+    0, 0, 0, 0, 0, 0, 38, 113, 71, 1, 117, 149,
+    108, 107, 0, 70, 72, 181, 6, 191, 73, 75, 0, 0,
     0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0,
     0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0,
     0, 0, 0, 0, 0, 0, 0, 0, 0, 102, 89, 39,
@@ -978,188 +978,188 @@
       650: return "tail_q";
       651: return "valid_q";
       652: return "crst_q";
-      653: return "csr_eq_q";
-      654: return "flag_pc_q";
-      655: return "tag";
-      656: return "valid";
-      657: return "halted_q";
-      658: return "[0].all_verified";
-      659: return "[0].drained";
-      660: return "[0].dreq_ready";
-      661: return "[0].drsp.ecc_err";
-      662: return "[0].drsp.err";
-      663: return "[0].drsp.rdata";
-      664: return "[0].drsp.valid";
-      665: return "[0].fetch_ready";
-      666: return "[0].fetch_rsp.data";
-      667: return "[0].fetch_rsp.ecc_err";
-      668: return "[0].fetch_rsp.err";
-      669: return "[0].flush";
-      670: return "[0].irq.id";
-      671: return "[0].irq.valid";
-      672: return "[0].restart";
-      673: return "[0].restore_valid";
-      674: return "[0].stall";
-      675: return "[1].all_verified";
-      676: return "[1].drained";
-      677: return "[1].dreq_ready";
-      678: return "[1].drsp.ecc_err";
-      679: return "[1].drsp.err";
-      680: return "[1].drsp.rdata";
-      681: return "[1].drsp.valid";
-      682: return "[1].fetch_ready";
-      683: return "[1].fetch_rsp.data";
-      684: return "[1].fetch_rsp.ecc_err";
-      685: return "[1].fetch_rsp.err";
-      686: return "[1].flush";
-      687: return "[1].irq.id";
-      688: return "[1].irq.valid";
-      689: return "[1].restart";
-      690: return "[1].restore_valid";
-      691: return "[1].stall";
-      692: return "inj_pend_q";
-      693: return "tag";
-      694: return "valid";
-      695: return "detail";
-      696: return "valid";
-      697: return "[0].csr.mcause";
-      698: return "[0].csr.mcounteren";
-      699: return "[0].csr.mepc";
-      700: return "[0].csr.mie_meie";
-      701: return "[0].csr.minstret";
-      702: return "[0].csr.mscratch";
-      703: return "[0].csr.mstatus_mie";
-      704: return "[0].csr.mstatus_mpie";
-      705: return "[0].csr.mstatus_mpp";
-      706: return "[0].csr.mstatus_mprv";
-      707: return "[0].csr.mtval";
-      708: return "[0].csr.mtvec";
-      709: return "[0].csr.pmpaddr[0]";
-      710: return "[0].csr.pmpaddr[1]";
-      711: return "[0].csr.pmpaddr[2]";
-      712: return "[0].csr.pmpaddr[3]";
-      713: return "[0].csr.pmpaddr[4]";
-      714: return "[0].csr.pmpaddr[5]";
-      715: return "[0].csr.pmpaddr[6]";
-      716: return "[0].csr.pmpaddr[7]";
-      717: return "[0].csr.pmpcfg[0]";
-      718: return "[0].csr.pmpcfg[1]";
-      719: return "[0].csr.pmpcfg[2]";
-      720: return "[0].csr.pmpcfg[3]";
-      721: return "[0].csr.pmpcfg[4]";
-      722: return "[0].csr.pmpcfg[5]";
-      723: return "[0].csr.pmpcfg[6]";
-      724: return "[0].csr.pmpcfg[7]";
-      725: return "[0].csr.priv";
-      726: return "[0].dreq.addr";
-      727: return "[0].dreq.addr_ok";
-      728: return "[0].dreq.size";
-      729: return "[0].dreq.strb";
-      730: return "[0].dreq.tag";
-      731: return "[0].dreq.valid";
-      732: return "[0].dreq.wdata";
-      733: return "[0].dreq.write";
-      734: return "[0].fetch_req.addr";
-      735: return "[0].fetch_req.valid";
-      736: return "[0].kill.tag";
-      737: return "[0].kill.valid";
-      738: return "[0].retire.cause";
-      739: return "[0].retire.cls";
-      740: return "[0].retire.dev_read";
-      741: return "[0].retire.irq_id";
-      742: return "[0].retire.npc";
-      743: return "[0].retire.pc";
-      744: return "[0].retire.rd";
-      745: return "[0].retire.rd_we";
-      746: return "[0].retire.res_err";
-      747: return "[0].retire.serial";
-      748: return "[0].retire.store";
-      749: return "[0].retire.tag";
-      750: return "[0].retire.tval";
-      751: return "[0].retire.valid";
-      752: return "[0].retire.wdata.residue";
-      753: return "[0].retire.wdata.value";
-      754: return "[0].sync_wait";
-      755: return "[1].csr.mcause";
-      756: return "[1].csr.mcounteren";
-      757: return "[1].csr.mepc";
-      758: return "[1].csr.mie_meie";
-      759: return "[1].csr.minstret";
-      760: return "[1].csr.mscratch";
-      761: return "[1].csr.mstatus_mie";
-      762: return "[1].csr.mstatus_mpie";
-      763: return "[1].csr.mstatus_mpp";
-      764: return "[1].csr.mstatus_mprv";
-      765: return "[1].csr.mtval";
-      766: return "[1].csr.mtvec";
-      767: return "[1].csr.pmpaddr[0]";
-      768: return "[1].csr.pmpaddr[1]";
-      769: return "[1].csr.pmpaddr[2]";
-      770: return "[1].csr.pmpaddr[3]";
-      771: return "[1].csr.pmpaddr[4]";
-      772: return "[1].csr.pmpaddr[5]";
-      773: return "[1].csr.pmpaddr[6]";
-      774: return "[1].csr.pmpaddr[7]";
-      775: return "[1].csr.pmpcfg[0]";
-      776: return "[1].csr.pmpcfg[1]";
-      777: return "[1].csr.pmpcfg[2]";
-      778: return "[1].csr.pmpcfg[3]";
-      779: return "[1].csr.pmpcfg[4]";
-      780: return "[1].csr.pmpcfg[5]";
-      781: return "[1].csr.pmpcfg[6]";
-      782: return "[1].csr.pmpcfg[7]";
-      783: return "[1].csr.priv";
-      784: return "[1].dreq.addr";
-      785: return "[1].dreq.addr_ok";
-      786: return "[1].dreq.size";
-      787: return "[1].dreq.strb";
-      788: return "[1].dreq.tag";
-      789: return "[1].dreq.valid";
-      790: return "[1].dreq.wdata";
-      791: return "[1].dreq.write";
-      792: return "[1].fetch_req.addr";
-      793: return "[1].fetch_req.valid";
-      794: return "[1].kill.tag";
-      795: return "[1].kill.valid";
-      796: return "[1].retire.cause";
-      797: return "[1].retire.cls";
-      798: return "[1].retire.dev_read";
-      799: return "[1].retire.irq_id";
-      800: return "[1].retire.npc";
-      801: return "[1].retire.pc";
-      802: return "[1].retire.rd";
-      803: return "[1].retire.rd_we";
-      804: return "[1].retire.res_err";
-      805: return "[1].retire.serial";
-      806: return "[1].retire.store";
-      807: return "[1].retire.tag";
-      808: return "[1].retire.tval";
-      809: return "[1].retire.valid";
-      810: return "[1].retire.wdata.residue";
-      811: return "[1].retire.wdata.value";
-      812: return "[1].sync_wait";
-      813: return "pend_detail_q";
-      814: return "pend_fetch_q";
-      815: return "pend_tag_q";
-      816: return "pend_valid_q";
-      817: return "pend_wait_q";
-      818: return "quiet_q";
-      819: return "settle_q";
-      820: return "sig_detail_q";
-      821: return "sig_pend_q";
-      822: return "[0]";
-      823: return "[1]";
-      824: return "sig_tag_q";
-      825: return "sig_wait_q";
-      826: return "sup_tag_q";
-      827: return "sup_valid_q";
-      828: return "cls";
-      829: return "irq_id";
-      830: return "npc";
-      831: return "rd";
-      832: return "rd_we";
-      833: return "serial";
-      834: return "tag";
+      653: return "flag_pc_q";
+      654: return "[0].all_verified";
+      655: return "[0].drained";
+      656: return "[0].dreq_ready";
+      657: return "[0].drsp.ecc_err";
+      658: return "[0].drsp.err";
+      659: return "[0].drsp.rdata";
+      660: return "[0].drsp.valid";
+      661: return "[0].fetch_ready";
+      662: return "[0].fetch_rsp.data";
+      663: return "[0].fetch_rsp.ecc_err";
+      664: return "[0].fetch_rsp.err";
+      665: return "[0].flush";
+      666: return "[0].irq.id";
+      667: return "[0].irq.valid";
+      668: return "[0].restart";
+      669: return "[0].restore_valid";
+      670: return "[0].stall";
+      671: return "[1].all_verified";
+      672: return "[1].drained";
+      673: return "[1].dreq_ready";
+      674: return "[1].drsp.ecc_err";
+      675: return "[1].drsp.err";
+      676: return "[1].drsp.rdata";
+      677: return "[1].drsp.valid";
+      678: return "[1].fetch_ready";
+      679: return "[1].fetch_rsp.data";
+      680: return "[1].fetch_rsp.ecc_err";
+      681: return "[1].fetch_rsp.err";
+      682: return "[1].flush";
+      683: return "[1].irq.id";
+      684: return "[1].irq.valid";
+      685: return "[1].restart";
+      686: return "[1].restore_valid";
+      687: return "[1].stall";
+      688: return "inj_pend_q";
+      689: return "detail";
+      690: return "valid";
+      691: return "[0].csr.mcause";
+      692: return "[0].csr.mcounteren";
+      693: return "[0].csr.mepc";
+      694: return "[0].csr.mie_meie";
+      695: return "[0].csr.minstret";
+      696: return "[0].csr.mscratch";
+      697: return "[0].csr.mstatus_mie";
+      698: return "[0].csr.mstatus_mpie";
+      699: return "[0].csr.mstatus_mpp";
+      700: return "[0].csr.mstatus_mprv";
+      701: return "[0].csr.mtval";
+      702: return "[0].csr.mtvec";
+      703: return "[0].csr.pmpaddr[0]";
+      704: return "[0].csr.pmpaddr[1]";
+      705: return "[0].csr.pmpaddr[2]";
+      706: return "[0].csr.pmpaddr[3]";
+      707: return "[0].csr.pmpaddr[4]";
+      708: return "[0].csr.pmpaddr[5]";
+      709: return "[0].csr.pmpaddr[6]";
+      710: return "[0].csr.pmpaddr[7]";
+      711: return "[0].csr.pmpcfg[0]";
+      712: return "[0].csr.pmpcfg[1]";
+      713: return "[0].csr.pmpcfg[2]";
+      714: return "[0].csr.pmpcfg[3]";
+      715: return "[0].csr.pmpcfg[4]";
+      716: return "[0].csr.pmpcfg[5]";
+      717: return "[0].csr.pmpcfg[6]";
+      718: return "[0].csr.pmpcfg[7]";
+      719: return "[0].csr.priv";
+      720: return "[0].dreq.addr";
+      721: return "[0].dreq.addr_ok";
+      722: return "[0].dreq.size";
+      723: return "[0].dreq.strb";
+      724: return "[0].dreq.tag";
+      725: return "[0].dreq.valid";
+      726: return "[0].dreq.wdata";
+      727: return "[0].dreq.write";
+      728: return "[0].fetch_req.addr";
+      729: return "[0].fetch_req.valid";
+      730: return "[0].kill.tag";
+      731: return "[0].kill.valid";
+      732: return "[0].retire.cause";
+      733: return "[0].retire.cls";
+      734: return "[0].retire.dev_read";
+      735: return "[0].retire.irq_id";
+      736: return "[0].retire.npc";
+      737: return "[0].retire.pc";
+      738: return "[0].retire.rd";
+      739: return "[0].retire.rd_we";
+      740: return "[0].retire.res_err";
+      741: return "[0].retire.serial";
+      742: return "[0].retire.store";
+      743: return "[0].retire.tag";
+      744: return "[0].retire.tval";
+      745: return "[0].retire.valid";
+      746: return "[0].retire.wdata.residue";
+      747: return "[0].retire.wdata.value";
+      748: return "[0].sync_wait";
+      749: return "[1].csr.mcause";
+      750: return "[1].csr.mcounteren";
+      751: return "[1].csr.mepc";
+      752: return "[1].csr.mie_meie";
+      753: return "[1].csr.minstret";
+      754: return "[1].csr.mscratch";
+      755: return "[1].csr.mstatus_mie";
+      756: return "[1].csr.mstatus_mpie";
+      757: return "[1].csr.mstatus_mpp";
+      758: return "[1].csr.mstatus_mprv";
+      759: return "[1].csr.mtval";
+      760: return "[1].csr.mtvec";
+      761: return "[1].csr.pmpaddr[0]";
+      762: return "[1].csr.pmpaddr[1]";
+      763: return "[1].csr.pmpaddr[2]";
+      764: return "[1].csr.pmpaddr[3]";
+      765: return "[1].csr.pmpaddr[4]";
+      766: return "[1].csr.pmpaddr[5]";
+      767: return "[1].csr.pmpaddr[6]";
+      768: return "[1].csr.pmpaddr[7]";
+      769: return "[1].csr.pmpcfg[0]";
+      770: return "[1].csr.pmpcfg[1]";
+      771: return "[1].csr.pmpcfg[2]";
+      772: return "[1].csr.pmpcfg[3]";
+      773: return "[1].csr.pmpcfg[4]";
+      774: return "[1].csr.pmpcfg[5]";
+      775: return "[1].csr.pmpcfg[6]";
+      776: return "[1].csr.pmpcfg[7]";
+      777: return "[1].csr.priv";
+      778: return "[1].dreq.addr";
+      779: return "[1].dreq.addr_ok";
+      780: return "[1].dreq.size";
+      781: return "[1].dreq.strb";
+      782: return "[1].dreq.tag";
+      783: return "[1].dreq.valid";
+      784: return "[1].dreq.wdata";
+      785: return "[1].dreq.write";
+      786: return "[1].fetch_req.addr";
+      787: return "[1].fetch_req.valid";
+      788: return "[1].kill.tag";
+      789: return "[1].kill.valid";
+      790: return "[1].retire.cause";
+      791: return "[1].retire.cls";
+      792: return "[1].retire.dev_read";
+      793: return "[1].retire.irq_id";
+      794: return "[1].retire.npc";
+      795: return "[1].retire.pc";
+      796: return "[1].retire.rd";
+      797: return "[1].retire.rd_we";
+      798: return "[1].retire.res_err";
+      799: return "[1].retire.serial";
+      800: return "[1].retire.store";
+      801: return "[1].retire.tag";
+      802: return "[1].retire.tval";
+      803: return "[1].retire.valid";
+      804: return "[1].retire.wdata.residue";
+      805: return "[1].retire.wdata.value";
+      806: return "[1].sync_wait";
+      807: return "pend_detail_q";
+      808: return "pend_fetch_q";
+      809: return "pend_tag_q";
+      810: return "pend_valid_q";
+      811: return "pend_wait_q";
+      812: return "sig_detail_q";
+      813: return "sig_pend_q";
+      814: return "[0]";
+      815: return "[1]";
+      816: return "sig_tag_q";
+      817: return "sig_wait_q";
+      818: return "copy_a_q";
+      819: return "copy_b_q";
+      820: return "copy_c_q";
+      821: return "vret_par_q";
+      822: return "cause";
+      823: return "cls";
+      824: return "dev_read";
+      825: return "irq_id";
+      826: return "npc";
+      827: return "pc";
+      828: return "rd";
+      829: return "rd_we";
+      830: return "res_err";
+      831: return "serial";
+      832: return "store";
+      833: return "tag";
+      834: return "tval";
       835: return "valid";
       836: return "wdata.residue";
       837: return "wdata.value";
@@ -1673,27 +1673,27 @@
       178: return 4;
       179: return 4;
       180: return 4;
-      181: return 4;
-      182: return 4;
-      183: return 4;
-      184: return 4;
+      181: return 5;
+      182: return 5;
+      183: return 5;
+      184: return 5;
       185: return 5;
       186: return 5;
       187: return 5;
-      188: return 5;
-      189: return 5;
-      190: return 5;
-      191: return 5;
+      188: return 6;
+      189: return 6;
+      190: return 6;
+      191: return 6;
       192: return 6;
       193: return 6;
       194: return 6;
       195: return 6;
       196: return 6;
       197: return 6;
-      198: return 6;
-      199: return 6;
-      200: return 6;
-      201: return 6;
+      198: return 7;
+      199: return 7;
+      200: return 7;
+      201: return 7;
       202: return 7;
       203: return 7;
       204: return 7;
@@ -1704,10 +1704,10 @@
       209: return 7;
       210: return 7;
       211: return 7;
-      212: return 7;
-      213: return 7;
-      214: return 7;
-      215: return 7;
+      212: return 8;
+      213: return 8;
+      214: return 8;
+      215: return 8;
       216: return 8;
       217: return 8;
       218: return 8;
@@ -1723,10 +1723,10 @@
       228: return 8;
       229: return 8;
       230: return 8;
-      231: return 8;
-      232: return 8;
-      233: return 8;
-      234: return 8;
+      231: return 9;
+      232: return 9;
+      233: return 9;
+      234: return 9;
       235: return 9;
       236: return 9;
       237: return 9;
@@ -1872,10 +1872,6 @@
       377: return 9;
       378: return 9;
       379: return 9;
-      380: return 9;
-      381: return 9;
-      382: return 9;
-      383: return 9;
       default: return FlopUnits;
     endcase
   endfunction
@@ -2045,229 +2041,225 @@
       158: `FLOP_FLIP(dut.u_epoch_unit.u_store_buffer.tail_q, "tail_q", 5)
       159: `FLOP_FLIP(dut.u_epoch_unit.u_store_buffer.valid_q, "valid_q", 16)
       160: `FLOP_FLIP(dut.u_lockstep.gen_lockstep.crst_q, "gen_lockstep.crst_q", 2)
-      161: `FLOP_FLIP(dut.u_lockstep.gen_lockstep.csr_eq_q, "gen_lockstep.csr_eq_q", 1)
-      162: `FLOP_FLIP(dut.u_lockstep.gen_lockstep.flag_pc_q, "gen_lockstep.flag_pc_q", 32)
-      163: `FLOP_FLIP(dut.u_lockstep.gen_lockstep.flag_q, "gen_lockstep.flag_q", 11)
-      164: `FLOP_FLIP(dut.u_lockstep.gen_lockstep.halted_q, "gen_lockstep.halted_q", 1)
-      165: `FLOP_FLIP(dut.u_lockstep.gen_lockstep.in_q, "gen_lockstep.in_q", 168)
-      166: `FLOP_FLIP(dut.u_lockstep.gen_lockstep.inj_pend_q, "gen_lockstep.inj_pend_q", 1)
-      167: `FLOP_FLIP(dut.u_lockstep.gen_lockstep.match_q, "gen_lockstep.match_q", 11)
-      168: `FLOP_FLIP(dut.u_lockstep.gen_lockstep.mismatch_q, "gen_lockstep.mismatch_q", 33)
-      169: `FLOP_FLIP(dut.u_lockstep.gen_lockstep.out_q, "gen_lockstep.out_q", 1750)
-      170: `FLOP_FLIP(dut.u_lockstep.gen_lockstep.pend_detail_q, "gen_lockstep.pend_detail_q", 32)
-      171: `FLOP_FLIP(dut.u_lockstep.gen_lockstep.pend_fetch_q, "gen_lockstep.pend_fetch_q", 1)
-      172: `FLOP_FLIP(dut.u_lockstep.gen_lockstep.pend_tag_q, "gen_lockstep.pend_tag_q", 10)
-      173: `FLOP_FLIP(dut.u_lockstep.gen_lockstep.pend_valid_q, "gen_lockstep.pend_valid_q", 1)
-      174: `FLOP_FLIP(dut.u_lockstep.gen_lockstep.pend_wait_q, "gen_lockstep.pend_wait_q", 7)
-      175: `FLOP_FLIP(dut.u_lockstep.gen_lockstep.quiet_q, "gen_lockstep.quiet_q", 1)
-      176: `FLOP_FLIP(dut.u_lockstep.gen_lockstep.settle_q, "gen_lockstep.settle_q", 2)
-      177: `FLOP_FLIP(dut.u_lockstep.gen_lockstep.sig_detail_q, "gen_lockstep.sig_detail_q", 32)
-      178: `FLOP_FLIP(dut.u_lockstep.gen_lockstep.sig_pend_q, "gen_lockstep.sig_pend_q", 1)
-      179: `FLOP_FLIP(dut.u_lockstep.gen_lockstep.sig_q, "gen_lockstep.sig_q", 64)
-      180: `FLOP_FLIP(dut.u_lockstep.gen_lockstep.sig_tag_q, "gen_lockstep.sig_tag_q", 10)
-      181: `FLOP_FLIP(dut.u_lockstep.gen_lockstep.sig_wait_q, "gen_lockstep.sig_wait_q", 7)
-      182: `FLOP_FLIP(dut.u_lockstep.gen_lockstep.sup_tag_q, "gen_lockstep.sup_tag_q", 10)
-      183: `FLOP_FLIP(dut.u_lockstep.gen_lockstep.sup_valid_q, "gen_lockstep.sup_valid_q", 1)
-      184: `FLOP_FLIP(dut.u_lockstep.gen_lockstep.vret_q, "gen_lockstep.vret_q", 192)
-      185: `FLOP_FLIP(dut.u_recovery_unit.u_retry.flag_pc_q, "flag_pc_q", 32)
-      186: `FLOP_FLIP(dut.u_recovery_unit.u_retry.limit_detail_q, "limit_detail_q", 32)
-      187: `FLOP_FLIP(dut.u_recovery_unit.u_retry.residue_detail_q, "residue_detail_q", 32)
-      188: `FLOP_FLIP(dut.u_recovery_unit.u_retry.u_control.copy_a_q, "u_control.copy_a_q", 43)
-      189: `FLOP_FLIP(dut.u_recovery_unit.u_retry.u_control.copy_b_q, "u_control.copy_b_q", 43)
-      190: `FLOP_FLIP(dut.u_recovery_unit.u_retry.u_control.copy_c_q, "u_control.copy_c_q", 43)
-      191: `FLOP_FLIP(dut.u_recovery_unit.u_retry.vcopy_detail_q, "vcopy_detail_q", 32)
-      192: `FLOP_FLIP(dut.u_recovery_unit.u_rollback.restore_detail_q, "restore_detail_q", 32)
-      193: `FLOP_FLIP(dut.u_recovery_unit.u_rollback.u_restore_valid.copy_a_q, "u_restore_valid.copy_a_q", 1)
-      194: `FLOP_FLIP(dut.u_recovery_unit.u_rollback.u_restore_valid.copy_b_q, "u_restore_valid.copy_b_q", 1)
-      195: `FLOP_FLIP(dut.u_recovery_unit.u_rollback.u_restore_valid.copy_c_q, "u_restore_valid.copy_c_q", 1)
-      196: `FLOP_FLIP(dut.u_recovery_unit.u_rollback.u_state.copy_a_q, "u_state.copy_a_q", 3)
-      197: `FLOP_FLIP(dut.u_recovery_unit.u_rollback.u_state.copy_b_q, "u_state.copy_b_q", 3)
-      198: `FLOP_FLIP(dut.u_recovery_unit.u_rollback.u_state.copy_c_q, "u_state.copy_c_q", 3)
-      199: `FLOP_FLIP(dut.u_recovery_unit.u_rollback.u_wait.copy_a_q, "u_wait.copy_a_q", 8)
-      200: `FLOP_FLIP(dut.u_recovery_unit.u_rollback.u_wait.copy_b_q, "u_wait.copy_b_q", 8)
-      201: `FLOP_FLIP(dut.u_recovery_unit.u_rollback.u_wait.copy_c_q, "u_wait.copy_c_q", 8)
-      202: `FLOP_FLIP(dut.u_recovery_unit.u_checkpoint.close_q, "close_q", 1)
-      203: `FLOP_FLIP(dut.u_recovery_unit.u_checkpoint.found_commit_q, "found_commit_q", 1)
-      204: `FLOP_FLIP(dut.u_recovery_unit.u_checkpoint.found_entry_q, "found_entry_q", 6)
-      205: `FLOP_FLIP(dut.u_recovery_unit.u_checkpoint.found_q, "found_q", 1)
-      206: `FLOP_FLIP(dut.u_recovery_unit.u_checkpoint.reported_q, "reported_q", 1)
-      207: `FLOP_FLIP(dut.u_recovery_unit.u_checkpoint.u_src_bad.copy_a_q, "u_src_bad.copy_a_q", 1)
-      208: `FLOP_FLIP(dut.u_recovery_unit.u_checkpoint.u_src_bad.copy_b_q, "u_src_bad.copy_b_q", 1)
-      209: `FLOP_FLIP(dut.u_recovery_unit.u_checkpoint.u_src_bad.copy_c_q, "u_src_bad.copy_c_q", 1)
-      210: `FLOP_FLIP(dut.u_recovery_unit.u_checkpoint.u_walk_valid.copy_a_q, "u_walk_valid.copy_a_q", 1)
-      211: `FLOP_FLIP(dut.u_recovery_unit.u_checkpoint.u_walk_valid.copy_b_q, "u_walk_valid.copy_b_q", 1)
-      212: `FLOP_FLIP(dut.u_recovery_unit.u_checkpoint.u_walk_valid.copy_c_q, "u_walk_valid.copy_c_q", 1)
-      213: `FLOP_FLIP(dut.u_recovery_unit.u_checkpoint.vcopy_bad_q, "vcopy_bad_q", 1)
-      214: `FLOP_FLIP(dut.u_recovery_unit.u_checkpoint.walk_detail_q, "walk_detail_q", 32)
-      215: `FLOP_FLIP(dut.u_recovery_unit.u_checkpoint.walk_q, "walk_q", 6)
-      216: `FLOP_FLIP(dut.u_epoch_unit.u_data_router.alloc_q, "alloc_q", 1)
-      217: `FLOP_FLIP(dut.u_epoch_unit.u_data_router.head_q, "head_q", 1)
-      218: `FLOP_FLIP(dut.u_epoch_unit.u_data_router.lk_slot_q, "lk_slot_q", 1)
-      219: `FLOP_FLIP(dut.u_epoch_unit.u_data_router.lk_valid_q, "lk_valid_q", 1)
-      220: `FLOP_FLIP(dut.u_epoch_unit.u_data_router.slot_q, "slot_q", 280)
-      221: `FLOP_FLIP(dut.u_epoch_unit.u_data_router.slot_valid_q, "slot_valid_q", 2)
-      222: `FLOP_FLIP(dut.u_epoch_unit.u_data_router.u_issue.ahb_fifo_q, "u_issue.ahb_fifo_q", 8)
-      223: `FLOP_FLIP(dut.u_epoch_unit.u_data_router.u_issue.ahb_hold_drain_q, "u_issue.ahb_hold_drain_q", 1)
-      224: `FLOP_FLIP(dut.u_epoch_unit.u_data_router.u_issue.ahb_rd_q, "u_issue.ahb_rd_q", 3)
-      225: `FLOP_FLIP(dut.u_epoch_unit.u_data_router.u_issue.ahb_wr_q, "u_issue.ahb_wr_q", 3)
-      226: `FLOP_FLIP(dut.u_epoch_unit.u_data_router.u_issue.issue_hold_q, "u_issue.issue_hold_q", 1)
-      227: `FLOP_FLIP(dut.u_epoch_unit.u_data_router.u_issue.issue_hold_slot_q, "u_issue.issue_hold_slot_q", 1)
-      228: `FLOP_FLIP(dut.u_epoch_unit.u_data_router.u_issue.reg_hold_drain_q, "u_issue.reg_hold_drain_q", 1)
-      229: `FLOP_FLIP(dut.u_epoch_unit.u_data_router.u_issue.reg_pend_q, "u_issue.reg_pend_q", 1)
-      230: `FLOP_FLIP(dut.u_epoch_unit.u_data_router.u_issue.reg_pend_slot_q, "u_issue.reg_pend_slot_q", 1)
-      231: `FLOP_FLIP(dut.u_epoch_unit.u_data_router.u_match.match_fifo_q, "u_match.match_fifo_q", 104)
-      232: `FLOP_FLIP(dut.u_epoch_unit.u_data_router.u_match.match_rd_q, "u_match.match_rd_q", 4)
-      233: `FLOP_FLIP(dut.u_epoch_unit.u_data_router.u_match.match_stale_q, "u_match.match_stale_q", 1)
-      234: `FLOP_FLIP(dut.u_epoch_unit.u_data_router.u_match.match_wr_q, "u_match.match_wr_q", 4)
-      235: `FLOP_FLIP(dut.u_actuator_unit.any_busy_q, "any_busy_q", 1)
-      236: `FLOP_FLIP(dut.u_actuator_unit.err_pending_q, "err_pending_q", 8)
-      237: `FLOP_FLIP(dut.u_actuator_unit.err_q, "err_q", 33)
-      238: `FLOP_FLIP(dut.u_actuator_unit.gen_mtq[0].u_limit.applied_q, "gen_mtq[0].u_limit.applied_q", 18)
-      239: `FLOP_FLIP(dut.u_actuator_unit.gen_mtq[0].u_limit.check_err_q, "gen_mtq[0].u_limit.check_err_q", 1)
-      240: `FLOP_FLIP(dut.u_actuator_unit.gen_mtq[0].u_limit.clamp_magnitude_q, "gen_mtq[0].u_limit.clamp_magnitude_q", 1)
-      241: `FLOP_FLIP(dut.u_actuator_unit.gen_mtq[0].u_limit.clamp_slew_q, "gen_mtq[0].u_limit.clamp_slew_q", 1)
-      242: `FLOP_FLIP(dut.u_actuator_unit.gen_mtq[0].u_pwm.check_err_q, "gen_mtq[0].u_pwm.check_err_q", 1)
-      243: `FLOP_FLIP(dut.u_actuator_unit.gen_mtq[0].u_pwm.count_q, "gen_mtq[0].u_pwm.count_q", 16)
-      244: `FLOP_FLIP(dut.u_actuator_unit.gen_mtq[0].u_pwm.duty_q, "gen_mtq[0].u_pwm.duty_q", 18)
-      245: `FLOP_FLIP(dut.u_actuator_unit.gen_mtq[0].u_pwm.fault_q, "gen_mtq[0].u_pwm.fault_q", 1)
-      246: `FLOP_FLIP(dut.u_actuator_unit.gen_mtq[0].u_pwm.high_on_q, "gen_mtq[0].u_pwm.high_on_q", 2)
-      247: `FLOP_FLIP(dut.u_actuator_unit.gen_mtq[0].u_pwm.low_on_q, "gen_mtq[0].u_pwm.low_on_q", 2)
-      248: `FLOP_FLIP(dut.u_actuator_unit.gen_mtq[0].u_pwm.off_count_q, "gen_mtq[0].u_pwm.off_count_q", 16)
-      249: `FLOP_FLIP(dut.u_actuator_unit.gen_mtq[1].u_limit.applied_q, "gen_mtq[1].u_limit.applied_q", 18)
-      250: `FLOP_FLIP(dut.u_actuator_unit.gen_mtq[1].u_limit.check_err_q, "gen_mtq[1].u_limit.check_err_q", 1)
-      251: `FLOP_FLIP(dut.u_actuator_unit.gen_mtq[1].u_limit.clamp_magnitude_q, "gen_mtq[1].u_limit.clamp_magnitude_q", 1)
-      252: `FLOP_FLIP(dut.u_actuator_unit.gen_mtq[1].u_limit.clamp_slew_q, "gen_mtq[1].u_limit.clamp_slew_q", 1)
-      253: `FLOP_FLIP(dut.u_actuator_unit.gen_mtq[1].u_pwm.check_err_q, "gen_mtq[1].u_pwm.check_err_q", 1)
-      254: `FLOP_FLIP(dut.u_actuator_unit.gen_mtq[1].u_pwm.count_q, "gen_mtq[1].u_pwm.count_q", 16)
-      255: `FLOP_FLIP(dut.u_actuator_unit.gen_mtq[1].u_pwm.duty_q, "gen_mtq[1].u_pwm.duty_q", 18)
-      256: `FLOP_FLIP(dut.u_actuator_unit.gen_mtq[1].u_pwm.fault_q, "gen_mtq[1].u_pwm.fault_q", 1)
-      257: `FLOP_FLIP(dut.u_actuator_unit.gen_mtq[1].u_pwm.high_on_q, "gen_mtq[1].u_pwm.high_on_q", 2)
-      258: `FLOP_FLIP(dut.u_actuator_unit.gen_mtq[1].u_pwm.low_on_q, "gen_mtq[1].u_pwm.low_on_q", 2)
-      259: `FLOP_FLIP(dut.u_actuator_unit.gen_mtq[1].u_pwm.off_count_q, "gen_mtq[1].u_pwm.off_count_q", 16)
-      260: `FLOP_FLIP(dut.u_actuator_unit.gen_mtq[2].u_limit.applied_q, "gen_mtq[2].u_limit.applied_q", 18)
-      261: `FLOP_FLIP(dut.u_actuator_unit.gen_mtq[2].u_limit.check_err_q, "gen_mtq[2].u_limit.check_err_q", 1)
-      262: `FLOP_FLIP(dut.u_actuator_unit.gen_mtq[2].u_limit.clamp_magnitude_q, "gen_mtq[2].u_limit.clamp_magnitude_q", 1)
-      263: `FLOP_FLIP(dut.u_actuator_unit.gen_mtq[2].u_limit.clamp_slew_q, "gen_mtq[2].u_limit.clamp_slew_q", 1)
-      264: `FLOP_FLIP(dut.u_actuator_unit.gen_mtq[2].u_pwm.check_err_q, "gen_mtq[2].u_pwm.check_err_q", 1)
-      265: `FLOP_FLIP(dut.u_actuator_unit.gen_mtq[2].u_pwm.count_q, "gen_mtq[2].u_pwm.count_q", 16)
-      266: `FLOP_FLIP(dut.u_actuator_unit.gen_mtq[2].u_pwm.duty_q, "gen_mtq[2].u_pwm.duty_q", 18)
-      267: `FLOP_FLIP(dut.u_actuator_unit.gen_mtq[2].u_pwm.fault_q, "gen_mtq[2].u_pwm.fault_q", 1)
-      268: `FLOP_FLIP(dut.u_actuator_unit.gen_mtq[2].u_pwm.high_on_q, "gen_mtq[2].u_pwm.high_on_q", 2)
-      269: `FLOP_FLIP(dut.u_actuator_unit.gen_mtq[2].u_pwm.low_on_q, "gen_mtq[2].u_pwm.low_on_q", 2)
-      270: `FLOP_FLIP(dut.u_actuator_unit.gen_mtq[2].u_pwm.off_count_q, "gen_mtq[2].u_pwm.off_count_q", 16)
-      271: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[0].u_limit.applied_q, "gen_wheel[0].u_limit.applied_q", 18)
-      272: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[0].u_limit.check_err_q, "gen_wheel[0].u_limit.check_err_q", 1)
-      273: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[0].u_limit.clamp_magnitude_q, "gen_wheel[0].u_limit.clamp_magnitude_q", 1)
-      274: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[0].u_limit.clamp_slew_q, "gen_wheel[0].u_limit.clamp_slew_q", 1)
-      275: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[0].u_tx.baud_q, "gen_wheel[0].u_tx.baud_q", 12)
-      276: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[0].u_tx.bit_idx_q, "gen_wheel[0].u_tx.bit_idx_q", 4)
-      277: `FLOP_FLIP_ENUM(dut.u_actuator_unit.gen_wheel[0].u_tx.byte_idx_q, "gen_wheel[0].u_tx.byte_idx_q", 3)
-      278: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[0].u_tx.check_err_q, "gen_wheel[0].u_tx.check_err_q", 1)
-      279: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[0].u_tx.control_parity_q, "gen_wheel[0].u_tx.control_parity_q", 1)
-      280: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[0].u_tx.crc_parity_q, "gen_wheel[0].u_tx.crc_parity_q", 1)
-      281: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[0].u_tx.crc_q, "gen_wheel[0].u_tx.crc_q", 16)
-      282: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[0].u_tx.done_q, "gen_wheel[0].u_tx.done_q", 1)
-      283: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[0].u_tx.frame_cmd_q, "gen_wheel[0].u_tx.frame_cmd_q", 18)
-      284: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[0].u_tx.frame_seq_parity_q, "gen_wheel[0].u_tx.frame_seq_parity_q", 1)
-      285: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[0].u_tx.frame_seq_q, "gen_wheel[0].u_tx.frame_seq_q", 8)
-      286: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[0].u_tx.gap_q, "gen_wheel[0].u_tx.gap_q", 6)
-      287: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[0].u_tx.not_pending_q, "gen_wheel[0].u_tx.not_pending_q", 1)
-      288: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[0].u_tx.pending_q, "gen_wheel[0].u_tx.pending_q", 1)
-      289: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[0].u_tx.safe_done_q, "gen_wheel[0].u_tx.safe_done_q", 1)
-      290: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[0].u_tx.safe_frame_q, "gen_wheel[0].u_tx.safe_frame_q", 1)
-      291: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[0].u_tx.seq_parity_q, "gen_wheel[0].u_tx.seq_parity_q", 1)
-      292: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[0].u_tx.seq_q, "gen_wheel[0].u_tx.seq_q", 8)
-      293: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[0].u_tx.shift_parity_q, "gen_wheel[0].u_tx.shift_parity_q", 1)
-      294: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[0].u_tx.shift_q, "gen_wheel[0].u_tx.shift_q", 10)
-      295: `FLOP_FLIP_ENUM(dut.u_actuator_unit.gen_wheel[0].u_tx.state_q, "gen_wheel[0].u_tx.state_q", 2)
-      296: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[1].u_limit.applied_q, "gen_wheel[1].u_limit.applied_q", 18)
-      297: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[1].u_limit.check_err_q, "gen_wheel[1].u_limit.check_err_q", 1)
-      298: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[1].u_limit.clamp_magnitude_q, "gen_wheel[1].u_limit.clamp_magnitude_q", 1)
-      299: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[1].u_limit.clamp_slew_q, "gen_wheel[1].u_limit.clamp_slew_q", 1)
-      300: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[1].u_tx.baud_q, "gen_wheel[1].u_tx.baud_q", 12)
-      301: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[1].u_tx.bit_idx_q, "gen_wheel[1].u_tx.bit_idx_q", 4)
-      302: `FLOP_FLIP_ENUM(dut.u_actuator_unit.gen_wheel[1].u_tx.byte_idx_q, "gen_wheel[1].u_tx.byte_idx_q", 3)
-      303: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[1].u_tx.check_err_q, "gen_wheel[1].u_tx.check_err_q", 1)
-      304: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[1].u_tx.control_parity_q, "gen_wheel[1].u_tx.control_parity_q", 1)
-      305: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[1].u_tx.crc_parity_q, "gen_wheel[1].u_tx.crc_parity_q", 1)
-      306: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[1].u_tx.crc_q, "gen_wheel[1].u_tx.crc_q", 16)
-      307: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[1].u_tx.done_q, "gen_wheel[1].u_tx.done_q", 1)
-      308: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[1].u_tx.frame_cmd_q, "gen_wheel[1].u_tx.frame_cmd_q", 18)
-      309: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[1].u_tx.frame_seq_parity_q, "gen_wheel[1].u_tx.frame_seq_parity_q", 1)
-      310: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[1].u_tx.frame_seq_q, "gen_wheel[1].u_tx.frame_seq_q", 8)
-      311: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[1].u_tx.gap_q, "gen_wheel[1].u_tx.gap_q", 6)
-      312: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[1].u_tx.not_pending_q, "gen_wheel[1].u_tx.not_pending_q", 1)
-      313: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[1].u_tx.pending_q, "gen_wheel[1].u_tx.pending_q", 1)
-      314: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[1].u_tx.safe_done_q, "gen_wheel[1].u_tx.safe_done_q", 1)
-      315: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[1].u_tx.safe_frame_q, "gen_wheel[1].u_tx.safe_frame_q", 1)
-      316: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[1].u_tx.seq_parity_q, "gen_wheel[1].u_tx.seq_parity_q", 1)
-      317: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[1].u_tx.seq_q, "gen_wheel[1].u_tx.seq_q", 8)
-      318: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[1].u_tx.shift_parity_q, "gen_wheel[1].u_tx.shift_parity_q", 1)
-      319: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[1].u_tx.shift_q, "gen_wheel[1].u_tx.shift_q", 10)
-      320: `FLOP_FLIP_ENUM(dut.u_actuator_unit.gen_wheel[1].u_tx.state_q, "gen_wheel[1].u_tx.state_q", 2)
-      321: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[2].u_limit.applied_q, "gen_wheel[2].u_limit.applied_q", 18)
-      322: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[2].u_limit.check_err_q, "gen_wheel[2].u_limit.check_err_q", 1)
-      323: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[2].u_limit.clamp_magnitude_q, "gen_wheel[2].u_limit.clamp_magnitude_q", 1)
-      324: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[2].u_limit.clamp_slew_q, "gen_wheel[2].u_limit.clamp_slew_q", 1)
-      325: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[2].u_tx.baud_q, "gen_wheel[2].u_tx.baud_q", 12)
-      326: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[2].u_tx.bit_idx_q, "gen_wheel[2].u_tx.bit_idx_q", 4)
-      327: `FLOP_FLIP_ENUM(dut.u_actuator_unit.gen_wheel[2].u_tx.byte_idx_q, "gen_wheel[2].u_tx.byte_idx_q", 3)
-      328: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[2].u_tx.check_err_q, "gen_wheel[2].u_tx.check_err_q", 1)
-      329: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[2].u_tx.control_parity_q, "gen_wheel[2].u_tx.control_parity_q", 1)
-      330: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[2].u_tx.crc_parity_q, "gen_wheel[2].u_tx.crc_parity_q", 1)
-      331: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[2].u_tx.crc_q, "gen_wheel[2].u_tx.crc_q", 16)
-      332: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[2].u_tx.done_q, "gen_wheel[2].u_tx.done_q", 1)
-      333: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[2].u_tx.frame_cmd_q, "gen_wheel[2].u_tx.frame_cmd_q", 18)
-      334: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[2].u_tx.frame_seq_parity_q, "gen_wheel[2].u_tx.frame_seq_parity_q", 1)
-      335: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[2].u_tx.frame_seq_q, "gen_wheel[2].u_tx.frame_seq_q", 8)
-      336: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[2].u_tx.gap_q, "gen_wheel[2].u_tx.gap_q", 6)
-      337: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[2].u_tx.not_pending_q, "gen_wheel[2].u_tx.not_pending_q", 1)
-      338: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[2].u_tx.pending_q, "gen_wheel[2].u_tx.pending_q", 1)
-      339: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[2].u_tx.safe_done_q, "gen_wheel[2].u_tx.safe_done_q", 1)
-      340: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[2].u_tx.safe_frame_q, "gen_wheel[2].u_tx.safe_frame_q", 1)
-      341: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[2].u_tx.seq_parity_q, "gen_wheel[2].u_tx.seq_parity_q", 1)
-      342: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[2].u_tx.seq_q, "gen_wheel[2].u_tx.seq_q", 8)
-      343: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[2].u_tx.shift_parity_q, "gen_wheel[2].u_tx.shift_parity_q", 1)
-      344: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[2].u_tx.shift_q, "gen_wheel[2].u_tx.shift_q", 10)
-      345: `FLOP_FLIP_ENUM(dut.u_actuator_unit.gen_wheel[2].u_tx.state_q, "gen_wheel[2].u_tx.state_q", 2)
-      346: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[3].u_limit.applied_q, "gen_wheel[3].u_limit.applied_q", 18)
-      347: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[3].u_limit.check_err_q, "gen_wheel[3].u_limit.check_err_q", 1)
-      348: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[3].u_limit.clamp_magnitude_q, "gen_wheel[3].u_limit.clamp_magnitude_q", 1)
-      349: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[3].u_limit.clamp_slew_q, "gen_wheel[3].u_limit.clamp_slew_q", 1)
-      350: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[3].u_tx.baud_q, "gen_wheel[3].u_tx.baud_q", 12)
-      351: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[3].u_tx.bit_idx_q, "gen_wheel[3].u_tx.bit_idx_q", 4)
-      352: `FLOP_FLIP_ENUM(dut.u_actuator_unit.gen_wheel[3].u_tx.byte_idx_q, "gen_wheel[3].u_tx.byte_idx_q", 3)
-      353: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[3].u_tx.check_err_q, "gen_wheel[3].u_tx.check_err_q", 1)
-      354: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[3].u_tx.control_parity_q, "gen_wheel[3].u_tx.control_parity_q", 1)
-      355: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[3].u_tx.crc_parity_q, "gen_wheel[3].u_tx.crc_parity_q", 1)
-      356: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[3].u_tx.crc_q, "gen_wheel[3].u_tx.crc_q", 16)
-      357: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[3].u_tx.done_q, "gen_wheel[3].u_tx.done_q", 1)
-      358: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[3].u_tx.frame_cmd_q, "gen_wheel[3].u_tx.frame_cmd_q", 18)
-      359: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[3].u_tx.frame_seq_parity_q, "gen_wheel[3].u_tx.frame_seq_parity_q", 1)
-      360: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[3].u_tx.frame_seq_q, "gen_wheel[3].u_tx.frame_seq_q", 8)
-      361: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[3].u_tx.gap_q, "gen_wheel[3].u_tx.gap_q", 6)
-      362: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[3].u_tx.not_pending_q, "gen_wheel[3].u_tx.not_pending_q", 1)
-      363: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[3].u_tx.pending_q, "gen_wheel[3].u_tx.pending_q", 1)
-      364: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[3].u_tx.safe_done_q, "gen_wheel[3].u_tx.safe_done_q", 1)
-      365: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[3].u_tx.safe_frame_q, "gen_wheel[3].u_tx.safe_frame_q", 1)
-      366: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[3].u_tx.seq_parity_q, "gen_wheel[3].u_tx.seq_parity_q", 1)
-      367: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[3].u_tx.seq_q, "gen_wheel[3].u_tx.seq_q", 8)
-      368: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[3].u_tx.shift_parity_q, "gen_wheel[3].u_tx.shift_parity_q", 1)
-      369: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[3].u_tx.shift_q, "gen_wheel[3].u_tx.shift_q", 10)
-      370: `FLOP_FLIP_ENUM(dut.u_actuator_unit.gen_wheel[3].u_tx.state_q, "gen_wheel[3].u_tx.state_q", 2)
-      371: `FLOP_FLIP(dut.u_actuator_unit.irq_q, "irq_q", 1)
-      372: `FLOP_FLIP(dut.u_actuator_unit.release_q, "release_q", 1)
-      373: `FLOP_FLIP(dut.u_actuator_unit.u_regs.baud_div_q, "u_regs.baud_div_q", 12)
-      374: `FLOP_FLIP(dut.u_actuator_unit.u_regs.check_err_q, "u_regs.check_err_q", 8)
-      375: `FLOP_FLIP(dut.u_actuator_unit.u_regs.clamp_magnitude_q, "u_regs.clamp_magnitude_q", 8)
-      376: `FLOP_FLIP(dut.u_actuator_unit.u_regs.clamp_slew_q, "u_regs.clamp_slew_q", 8)
-      377: `FLOP_FLIP(dut.u_actuator_unit.u_regs.mtq_limit_q, "u_regs.mtq_limit_q", 96)
-      378: `FLOP_FLIP(dut.u_actuator_unit.u_regs.mtq_staged_q, "u_regs.mtq_staged_q", 54)
-      379: `FLOP_FLIP(dut.u_actuator_unit.u_regs.pwm_cfg_q, "u_regs.pwm_cfg_q", 72)
-      380: `FLOP_FLIP(dut.u_actuator_unit.u_regs.release_count_q, "u_regs.release_count_q", 16)
-      381: `FLOP_FLIP(dut.u_actuator_unit.u_regs.u_reg_rsp.rsp_q, "u_regs.u_reg_rsp.rsp_q", 34)
-      382: `FLOP_FLIP(dut.u_actuator_unit.u_regs.wheel_limit_q, "u_regs.wheel_limit_q", 128)
-      383: `FLOP_FLIP(dut.u_actuator_unit.u_regs.wheel_staged_q, "u_regs.wheel_staged_q", 72)
+      161: `FLOP_FLIP(dut.u_lockstep.gen_lockstep.flag_pc_q, "gen_lockstep.flag_pc_q", 32)
+      162: `FLOP_FLIP(dut.u_lockstep.gen_lockstep.in_q, "gen_lockstep.in_q", 168)
+      163: `FLOP_FLIP(dut.u_lockstep.gen_lockstep.inj_pend_q, "gen_lockstep.inj_pend_q", 1)
+      164: `FLOP_FLIP(dut.u_lockstep.gen_lockstep.mismatch_q, "gen_lockstep.mismatch_q", 33)
+      165: `FLOP_FLIP(dut.u_lockstep.gen_lockstep.out_q, "gen_lockstep.out_q", 1750)
+      166: `FLOP_FLIP(dut.u_lockstep.gen_lockstep.pend_detail_q, "gen_lockstep.pend_detail_q", 32)
+      167: `FLOP_FLIP(dut.u_lockstep.gen_lockstep.pend_fetch_q, "gen_lockstep.pend_fetch_q", 1)
+      168: `FLOP_FLIP(dut.u_lockstep.gen_lockstep.pend_tag_q, "gen_lockstep.pend_tag_q", 10)
+      169: `FLOP_FLIP(dut.u_lockstep.gen_lockstep.pend_valid_q, "gen_lockstep.pend_valid_q", 1)
+      170: `FLOP_FLIP(dut.u_lockstep.gen_lockstep.pend_wait_q, "gen_lockstep.pend_wait_q", 7)
+      171: `FLOP_FLIP(dut.u_lockstep.gen_lockstep.sig_detail_q, "gen_lockstep.sig_detail_q", 32)
+      172: `FLOP_FLIP(dut.u_lockstep.gen_lockstep.sig_pend_q, "gen_lockstep.sig_pend_q", 1)
+      173: `FLOP_FLIP(dut.u_lockstep.gen_lockstep.sig_q, "gen_lockstep.sig_q", 64)
+      174: `FLOP_FLIP(dut.u_lockstep.gen_lockstep.sig_tag_q, "gen_lockstep.sig_tag_q", 10)
+      175: `FLOP_FLIP(dut.u_lockstep.gen_lockstep.sig_wait_q, "gen_lockstep.sig_wait_q", 7)
+      176: `FLOP_FLIP(dut.u_lockstep.gen_lockstep.u_control.copy_a_q, "gen_lockstep.u_control.copy_a_q", 38)
+      177: `FLOP_FLIP(dut.u_lockstep.gen_lockstep.u_control.copy_b_q, "gen_lockstep.u_control.copy_b_q", 38)
+      178: `FLOP_FLIP(dut.u_lockstep.gen_lockstep.u_control.copy_c_q, "gen_lockstep.u_control.copy_c_q", 38)
+      179: `FLOP_FLIP(dut.u_lockstep.gen_lockstep.vret_par_q, "gen_lockstep.vret_par_q", 1)
+      180: `FLOP_FLIP(dut.u_lockstep.gen_lockstep.vret_q, "gen_lockstep.vret_q", 192)
+      181: `FLOP_FLIP(dut.u_recovery_unit.u_retry.flag_pc_q, "flag_pc_q", 32)
+      182: `FLOP_FLIP(dut.u_recovery_unit.u_retry.limit_detail_q, "limit_detail_q", 32)
+      183: `FLOP_FLIP(dut.u_recovery_unit.u_retry.residue_detail_q, "residue_detail_q", 32)
+      184: `FLOP_FLIP(dut.u_recovery_unit.u_retry.u_control.copy_a_q, "u_control.copy_a_q", 43)
+      185: `FLOP_FLIP(dut.u_recovery_unit.u_retry.u_control.copy_b_q, "u_control.copy_b_q", 43)
+      186: `FLOP_FLIP(dut.u_recovery_unit.u_retry.u_control.copy_c_q, "u_control.copy_c_q", 43)
+      187: `FLOP_FLIP(dut.u_recovery_unit.u_retry.vcopy_detail_q, "vcopy_detail_q", 32)
+      188: `FLOP_FLIP(dut.u_recovery_unit.u_rollback.restore_detail_q, "restore_detail_q", 32)
+      189: `FLOP_FLIP(dut.u_recovery_unit.u_rollback.u_restore_valid.copy_a_q, "u_restore_valid.copy_a_q", 1)
+      190: `FLOP_FLIP(dut.u_recovery_unit.u_rollback.u_restore_valid.copy_b_q, "u_restore_valid.copy_b_q", 1)
+      191: `FLOP_FLIP(dut.u_recovery_unit.u_rollback.u_restore_valid.copy_c_q, "u_restore_valid.copy_c_q", 1)
+      192: `FLOP_FLIP(dut.u_recovery_unit.u_rollback.u_state.copy_a_q, "u_state.copy_a_q", 3)
+      193: `FLOP_FLIP(dut.u_recovery_unit.u_rollback.u_state.copy_b_q, "u_state.copy_b_q", 3)
+      194: `FLOP_FLIP(dut.u_recovery_unit.u_rollback.u_state.copy_c_q, "u_state.copy_c_q", 3)
+      195: `FLOP_FLIP(dut.u_recovery_unit.u_rollback.u_wait.copy_a_q, "u_wait.copy_a_q", 8)
+      196: `FLOP_FLIP(dut.u_recovery_unit.u_rollback.u_wait.copy_b_q, "u_wait.copy_b_q", 8)
+      197: `FLOP_FLIP(dut.u_recovery_unit.u_rollback.u_wait.copy_c_q, "u_wait.copy_c_q", 8)
+      198: `FLOP_FLIP(dut.u_recovery_unit.u_checkpoint.close_q, "close_q", 1)
+      199: `FLOP_FLIP(dut.u_recovery_unit.u_checkpoint.found_commit_q, "found_commit_q", 1)
+      200: `FLOP_FLIP(dut.u_recovery_unit.u_checkpoint.found_entry_q, "found_entry_q", 6)
+      201: `FLOP_FLIP(dut.u_recovery_unit.u_checkpoint.found_q, "found_q", 1)
+      202: `FLOP_FLIP(dut.u_recovery_unit.u_checkpoint.reported_q, "reported_q", 1)
+      203: `FLOP_FLIP(dut.u_recovery_unit.u_checkpoint.u_src_bad.copy_a_q, "u_src_bad.copy_a_q", 1)
+      204: `FLOP_FLIP(dut.u_recovery_unit.u_checkpoint.u_src_bad.copy_b_q, "u_src_bad.copy_b_q", 1)
+      205: `FLOP_FLIP(dut.u_recovery_unit.u_checkpoint.u_src_bad.copy_c_q, "u_src_bad.copy_c_q", 1)
+      206: `FLOP_FLIP(dut.u_recovery_unit.u_checkpoint.u_walk_valid.copy_a_q, "u_walk_valid.copy_a_q", 1)
+      207: `FLOP_FLIP(dut.u_recovery_unit.u_checkpoint.u_walk_valid.copy_b_q, "u_walk_valid.copy_b_q", 1)
+      208: `FLOP_FLIP(dut.u_recovery_unit.u_checkpoint.u_walk_valid.copy_c_q, "u_walk_valid.copy_c_q", 1)
+      209: `FLOP_FLIP(dut.u_recovery_unit.u_checkpoint.vcopy_bad_q, "vcopy_bad_q", 1)
+      210: `FLOP_FLIP(dut.u_recovery_unit.u_checkpoint.walk_detail_q, "walk_detail_q", 32)
+      211: `FLOP_FLIP(dut.u_recovery_unit.u_checkpoint.walk_q, "walk_q", 6)
+      212: `FLOP_FLIP(dut.u_epoch_unit.u_data_router.alloc_q, "alloc_q", 1)
+      213: `FLOP_FLIP(dut.u_epoch_unit.u_data_router.head_q, "head_q", 1)
+      214: `FLOP_FLIP(dut.u_epoch_unit.u_data_router.lk_slot_q, "lk_slot_q", 1)
+      215: `FLOP_FLIP(dut.u_epoch_unit.u_data_router.lk_valid_q, "lk_valid_q", 1)
+      216: `FLOP_FLIP(dut.u_epoch_unit.u_data_router.slot_q, "slot_q", 280)
+      217: `FLOP_FLIP(dut.u_epoch_unit.u_data_router.slot_valid_q, "slot_valid_q", 2)
+      218: `FLOP_FLIP(dut.u_epoch_unit.u_data_router.u_issue.ahb_fifo_q, "u_issue.ahb_fifo_q", 8)
+      219: `FLOP_FLIP(dut.u_epoch_unit.u_data_router.u_issue.ahb_hold_drain_q, "u_issue.ahb_hold_drain_q", 1)
+      220: `FLOP_FLIP(dut.u_epoch_unit.u_data_router.u_issue.ahb_rd_q, "u_issue.ahb_rd_q", 3)
+      221: `FLOP_FLIP(dut.u_epoch_unit.u_data_router.u_issue.ahb_wr_q, "u_issue.ahb_wr_q", 3)
+      222: `FLOP_FLIP(dut.u_epoch_unit.u_data_router.u_issue.issue_hold_q, "u_issue.issue_hold_q", 1)
+      223: `FLOP_FLIP(dut.u_epoch_unit.u_data_router.u_issue.issue_hold_slot_q, "u_issue.issue_hold_slot_q", 1)
+      224: `FLOP_FLIP(dut.u_epoch_unit.u_data_router.u_issue.reg_hold_drain_q, "u_issue.reg_hold_drain_q", 1)
+      225: `FLOP_FLIP(dut.u_epoch_unit.u_data_router.u_issue.reg_pend_q, "u_issue.reg_pend_q", 1)
+      226: `FLOP_FLIP(dut.u_epoch_unit.u_data_router.u_issue.reg_pend_slot_q, "u_issue.reg_pend_slot_q", 1)
+      227: `FLOP_FLIP(dut.u_epoch_unit.u_data_router.u_match.match_fifo_q, "u_match.match_fifo_q", 104)
+      228: `FLOP_FLIP(dut.u_epoch_unit.u_data_router.u_match.match_rd_q, "u_match.match_rd_q", 4)
+      229: `FLOP_FLIP(dut.u_epoch_unit.u_data_router.u_match.match_stale_q, "u_match.match_stale_q", 1)
+      230: `FLOP_FLIP(dut.u_epoch_unit.u_data_router.u_match.match_wr_q, "u_match.match_wr_q", 4)
+      231: `FLOP_FLIP(dut.u_actuator_unit.any_busy_q, "any_busy_q", 1)
+      232: `FLOP_FLIP(dut.u_actuator_unit.err_pending_q, "err_pending_q", 8)
+      233: `FLOP_FLIP(dut.u_actuator_unit.err_q, "err_q", 33)
+      234: `FLOP_FLIP(dut.u_actuator_unit.gen_mtq[0].u_limit.applied_q, "gen_mtq[0].u_limit.applied_q", 18)
+      235: `FLOP_FLIP(dut.u_actuator_unit.gen_mtq[0].u_limit.check_err_q, "gen_mtq[0].u_limit.check_err_q", 1)
+      236: `FLOP_FLIP(dut.u_actuator_unit.gen_mtq[0].u_limit.clamp_magnitude_q, "gen_mtq[0].u_limit.clamp_magnitude_q", 1)
+      237: `FLOP_FLIP(dut.u_actuator_unit.gen_mtq[0].u_limit.clamp_slew_q, "gen_mtq[0].u_limit.clamp_slew_q", 1)
+      238: `FLOP_FLIP(dut.u_actuator_unit.gen_mtq[0].u_pwm.check_err_q, "gen_mtq[0].u_pwm.check_err_q", 1)
+      239: `FLOP_FLIP(dut.u_actuator_unit.gen_mtq[0].u_pwm.count_q, "gen_mtq[0].u_pwm.count_q", 16)
+      240: `FLOP_FLIP(dut.u_actuator_unit.gen_mtq[0].u_pwm.duty_q, "gen_mtq[0].u_pwm.duty_q", 18)
+      241: `FLOP_FLIP(dut.u_actuator_unit.gen_mtq[0].u_pwm.fault_q, "gen_mtq[0].u_pwm.fault_q", 1)
+      242: `FLOP_FLIP(dut.u_actuator_unit.gen_mtq[0].u_pwm.high_on_q, "gen_mtq[0].u_pwm.high_on_q", 2)
+      243: `FLOP_FLIP(dut.u_actuator_unit.gen_mtq[0].u_pwm.low_on_q, "gen_mtq[0].u_pwm.low_on_q", 2)
+      244: `FLOP_FLIP(dut.u_actuator_unit.gen_mtq[0].u_pwm.off_count_q, "gen_mtq[0].u_pwm.off_count_q", 16)
+      245: `FLOP_FLIP(dut.u_actuator_unit.gen_mtq[1].u_limit.applied_q, "gen_mtq[1].u_limit.applied_q", 18)
+      246: `FLOP_FLIP(dut.u_actuator_unit.gen_mtq[1].u_limit.check_err_q, "gen_mtq[1].u_limit.check_err_q", 1)
+      247: `FLOP_FLIP(dut.u_actuator_unit.gen_mtq[1].u_limit.clamp_magnitude_q, "gen_mtq[1].u_limit.clamp_magnitude_q", 1)
+      248: `FLOP_FLIP(dut.u_actuator_unit.gen_mtq[1].u_limit.clamp_slew_q, "gen_mtq[1].u_limit.clamp_slew_q", 1)
+      249: `FLOP_FLIP(dut.u_actuator_unit.gen_mtq[1].u_pwm.check_err_q, "gen_mtq[1].u_pwm.check_err_q", 1)
+      250: `FLOP_FLIP(dut.u_actuator_unit.gen_mtq[1].u_pwm.count_q, "gen_mtq[1].u_pwm.count_q", 16)
+      251: `FLOP_FLIP(dut.u_actuator_unit.gen_mtq[1].u_pwm.duty_q, "gen_mtq[1].u_pwm.duty_q", 18)
+      252: `FLOP_FLIP(dut.u_actuator_unit.gen_mtq[1].u_pwm.fault_q, "gen_mtq[1].u_pwm.fault_q", 1)
+      253: `FLOP_FLIP(dut.u_actuator_unit.gen_mtq[1].u_pwm.high_on_q, "gen_mtq[1].u_pwm.high_on_q", 2)
+      254: `FLOP_FLIP(dut.u_actuator_unit.gen_mtq[1].u_pwm.low_on_q, "gen_mtq[1].u_pwm.low_on_q", 2)
+      255: `FLOP_FLIP(dut.u_actuator_unit.gen_mtq[1].u_pwm.off_count_q, "gen_mtq[1].u_pwm.off_count_q", 16)
+      256: `FLOP_FLIP(dut.u_actuator_unit.gen_mtq[2].u_limit.applied_q, "gen_mtq[2].u_limit.applied_q", 18)
+      257: `FLOP_FLIP(dut.u_actuator_unit.gen_mtq[2].u_limit.check_err_q, "gen_mtq[2].u_limit.check_err_q", 1)
+      258: `FLOP_FLIP(dut.u_actuator_unit.gen_mtq[2].u_limit.clamp_magnitude_q, "gen_mtq[2].u_limit.clamp_magnitude_q", 1)
+      259: `FLOP_FLIP(dut.u_actuator_unit.gen_mtq[2].u_limit.clamp_slew_q, "gen_mtq[2].u_limit.clamp_slew_q", 1)
+      260: `FLOP_FLIP(dut.u_actuator_unit.gen_mtq[2].u_pwm.check_err_q, "gen_mtq[2].u_pwm.check_err_q", 1)
+      261: `FLOP_FLIP(dut.u_actuator_unit.gen_mtq[2].u_pwm.count_q, "gen_mtq[2].u_pwm.count_q", 16)
+      262: `FLOP_FLIP(dut.u_actuator_unit.gen_mtq[2].u_pwm.duty_q, "gen_mtq[2].u_pwm.duty_q", 18)
+      263: `FLOP_FLIP(dut.u_actuator_unit.gen_mtq[2].u_pwm.fault_q, "gen_mtq[2].u_pwm.fault_q", 1)
+      264: `FLOP_FLIP(dut.u_actuator_unit.gen_mtq[2].u_pwm.high_on_q, "gen_mtq[2].u_pwm.high_on_q", 2)
+      265: `FLOP_FLIP(dut.u_actuator_unit.gen_mtq[2].u_pwm.low_on_q, "gen_mtq[2].u_pwm.low_on_q", 2)
+      266: `FLOP_FLIP(dut.u_actuator_unit.gen_mtq[2].u_pwm.off_count_q, "gen_mtq[2].u_pwm.off_count_q", 16)
+      267: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[0].u_limit.applied_q, "gen_wheel[0].u_limit.applied_q", 18)
+      268: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[0].u_limit.check_err_q, "gen_wheel[0].u_limit.check_err_q", 1)
+      269: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[0].u_limit.clamp_magnitude_q, "gen_wheel[0].u_limit.clamp_magnitude_q", 1)
+      270: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[0].u_limit.clamp_slew_q, "gen_wheel[0].u_limit.clamp_slew_q", 1)
+      271: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[0].u_tx.baud_q, "gen_wheel[0].u_tx.baud_q", 12)
+      272: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[0].u_tx.bit_idx_q, "gen_wheel[0].u_tx.bit_idx_q", 4)
+      273: `FLOP_FLIP_ENUM(dut.u_actuator_unit.gen_wheel[0].u_tx.byte_idx_q, "gen_wheel[0].u_tx.byte_idx_q", 3)
+      274: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[0].u_tx.check_err_q, "gen_wheel[0].u_tx.check_err_q", 1)
+      275: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[0].u_tx.control_parity_q, "gen_wheel[0].u_tx.control_parity_q", 1)
+      276: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[0].u_tx.crc_parity_q, "gen_wheel[0].u_tx.crc_parity_q", 1)
+      277: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[0].u_tx.crc_q, "gen_wheel[0].u_tx.crc_q", 16)
+      278: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[0].u_tx.done_q, "gen_wheel[0].u_tx.done_q", 1)
+      279: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[0].u_tx.frame_cmd_q, "gen_wheel[0].u_tx.frame_cmd_q", 18)
+      280: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[0].u_tx.frame_seq_parity_q, "gen_wheel[0].u_tx.frame_seq_parity_q", 1)
+      281: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[0].u_tx.frame_seq_q, "gen_wheel[0].u_tx.frame_seq_q", 8)
+      282: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[0].u_tx.gap_q, "gen_wheel[0].u_tx.gap_q", 6)
+      283: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[0].u_tx.not_pending_q, "gen_wheel[0].u_tx.not_pending_q", 1)
+      284: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[0].u_tx.pending_q, "gen_wheel[0].u_tx.pending_q", 1)
+      285: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[0].u_tx.safe_done_q, "gen_wheel[0].u_tx.safe_done_q", 1)
+      286: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[0].u_tx.safe_frame_q, "gen_wheel[0].u_tx.safe_frame_q", 1)
+      287: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[0].u_tx.seq_parity_q, "gen_wheel[0].u_tx.seq_parity_q", 1)
+      288: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[0].u_tx.seq_q, "gen_wheel[0].u_tx.seq_q", 8)
+      289: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[0].u_tx.shift_parity_q, "gen_wheel[0].u_tx.shift_parity_q", 1)
+      290: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[0].u_tx.shift_q, "gen_wheel[0].u_tx.shift_q", 10)
+      291: `FLOP_FLIP_ENUM(dut.u_actuator_unit.gen_wheel[0].u_tx.state_q, "gen_wheel[0].u_tx.state_q", 2)
+      292: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[1].u_limit.applied_q, "gen_wheel[1].u_limit.applied_q", 18)
+      293: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[1].u_limit.check_err_q, "gen_wheel[1].u_limit.check_err_q", 1)
+      294: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[1].u_limit.clamp_magnitude_q, "gen_wheel[1].u_limit.clamp_magnitude_q", 1)
+      295: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[1].u_limit.clamp_slew_q, "gen_wheel[1].u_limit.clamp_slew_q", 1)
+      296: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[1].u_tx.baud_q, "gen_wheel[1].u_tx.baud_q", 12)
+      297: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[1].u_tx.bit_idx_q, "gen_wheel[1].u_tx.bit_idx_q", 4)
+      298: `FLOP_FLIP_ENUM(dut.u_actuator_unit.gen_wheel[1].u_tx.byte_idx_q, "gen_wheel[1].u_tx.byte_idx_q", 3)
+      299: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[1].u_tx.check_err_q, "gen_wheel[1].u_tx.check_err_q", 1)
+      300: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[1].u_tx.control_parity_q, "gen_wheel[1].u_tx.control_parity_q", 1)
+      301: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[1].u_tx.crc_parity_q, "gen_wheel[1].u_tx.crc_parity_q", 1)
+      302: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[1].u_tx.crc_q, "gen_wheel[1].u_tx.crc_q", 16)
+      303: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[1].u_tx.done_q, "gen_wheel[1].u_tx.done_q", 1)
+      304: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[1].u_tx.frame_cmd_q, "gen_wheel[1].u_tx.frame_cmd_q", 18)
+      305: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[1].u_tx.frame_seq_parity_q, "gen_wheel[1].u_tx.frame_seq_parity_q", 1)
+      306: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[1].u_tx.frame_seq_q, "gen_wheel[1].u_tx.frame_seq_q", 8)
+      307: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[1].u_tx.gap_q, "gen_wheel[1].u_tx.gap_q", 6)
+      308: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[1].u_tx.not_pending_q, "gen_wheel[1].u_tx.not_pending_q", 1)
+      309: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[1].u_tx.pending_q, "gen_wheel[1].u_tx.pending_q", 1)
+      310: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[1].u_tx.safe_done_q, "gen_wheel[1].u_tx.safe_done_q", 1)
+      311: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[1].u_tx.safe_frame_q, "gen_wheel[1].u_tx.safe_frame_q", 1)
+      312: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[1].u_tx.seq_parity_q, "gen_wheel[1].u_tx.seq_parity_q", 1)
+      313: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[1].u_tx.seq_q, "gen_wheel[1].u_tx.seq_q", 8)
+      314: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[1].u_tx.shift_parity_q, "gen_wheel[1].u_tx.shift_parity_q", 1)
+      315: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[1].u_tx.shift_q, "gen_wheel[1].u_tx.shift_q", 10)
+      316: `FLOP_FLIP_ENUM(dut.u_actuator_unit.gen_wheel[1].u_tx.state_q, "gen_wheel[1].u_tx.state_q", 2)
+      317: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[2].u_limit.applied_q, "gen_wheel[2].u_limit.applied_q", 18)
+      318: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[2].u_limit.check_err_q, "gen_wheel[2].u_limit.check_err_q", 1)
+      319: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[2].u_limit.clamp_magnitude_q, "gen_wheel[2].u_limit.clamp_magnitude_q", 1)
+      320: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[2].u_limit.clamp_slew_q, "gen_wheel[2].u_limit.clamp_slew_q", 1)
+      321: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[2].u_tx.baud_q, "gen_wheel[2].u_tx.baud_q", 12)
+      322: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[2].u_tx.bit_idx_q, "gen_wheel[2].u_tx.bit_idx_q", 4)
+      323: `FLOP_FLIP_ENUM(dut.u_actuator_unit.gen_wheel[2].u_tx.byte_idx_q, "gen_wheel[2].u_tx.byte_idx_q", 3)
+      324: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[2].u_tx.check_err_q, "gen_wheel[2].u_tx.check_err_q", 1)
+      325: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[2].u_tx.control_parity_q, "gen_wheel[2].u_tx.control_parity_q", 1)
+      326: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[2].u_tx.crc_parity_q, "gen_wheel[2].u_tx.crc_parity_q", 1)
+      327: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[2].u_tx.crc_q, "gen_wheel[2].u_tx.crc_q", 16)
+      328: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[2].u_tx.done_q, "gen_wheel[2].u_tx.done_q", 1)
+      329: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[2].u_tx.frame_cmd_q, "gen_wheel[2].u_tx.frame_cmd_q", 18)
+      330: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[2].u_tx.frame_seq_parity_q, "gen_wheel[2].u_tx.frame_seq_parity_q", 1)
+      331: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[2].u_tx.frame_seq_q, "gen_wheel[2].u_tx.frame_seq_q", 8)
+      332: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[2].u_tx.gap_q, "gen_wheel[2].u_tx.gap_q", 6)
+      333: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[2].u_tx.not_pending_q, "gen_wheel[2].u_tx.not_pending_q", 1)
+      334: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[2].u_tx.pending_q, "gen_wheel[2].u_tx.pending_q", 1)
+      335: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[2].u_tx.safe_done_q, "gen_wheel[2].u_tx.safe_done_q", 1)
+      336: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[2].u_tx.safe_frame_q, "gen_wheel[2].u_tx.safe_frame_q", 1)
+      337: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[2].u_tx.seq_parity_q, "gen_wheel[2].u_tx.seq_parity_q", 1)
+      338: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[2].u_tx.seq_q, "gen_wheel[2].u_tx.seq_q", 8)
+      339: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[2].u_tx.shift_parity_q, "gen_wheel[2].u_tx.shift_parity_q", 1)
+      340: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[2].u_tx.shift_q, "gen_wheel[2].u_tx.shift_q", 10)
+      341: `FLOP_FLIP_ENUM(dut.u_actuator_unit.gen_wheel[2].u_tx.state_q, "gen_wheel[2].u_tx.state_q", 2)
+      342: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[3].u_limit.applied_q, "gen_wheel[3].u_limit.applied_q", 18)
+      343: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[3].u_limit.check_err_q, "gen_wheel[3].u_limit.check_err_q", 1)
+      344: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[3].u_limit.clamp_magnitude_q, "gen_wheel[3].u_limit.clamp_magnitude_q", 1)
+      345: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[3].u_limit.clamp_slew_q, "gen_wheel[3].u_limit.clamp_slew_q", 1)
+      346: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[3].u_tx.baud_q, "gen_wheel[3].u_tx.baud_q", 12)
+      347: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[3].u_tx.bit_idx_q, "gen_wheel[3].u_tx.bit_idx_q", 4)
+      348: `FLOP_FLIP_ENUM(dut.u_actuator_unit.gen_wheel[3].u_tx.byte_idx_q, "gen_wheel[3].u_tx.byte_idx_q", 3)
+      349: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[3].u_tx.check_err_q, "gen_wheel[3].u_tx.check_err_q", 1)
+      350: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[3].u_tx.control_parity_q, "gen_wheel[3].u_tx.control_parity_q", 1)
+      351: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[3].u_tx.crc_parity_q, "gen_wheel[3].u_tx.crc_parity_q", 1)
+      352: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[3].u_tx.crc_q, "gen_wheel[3].u_tx.crc_q", 16)
+      353: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[3].u_tx.done_q, "gen_wheel[3].u_tx.done_q", 1)
+      354: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[3].u_tx.frame_cmd_q, "gen_wheel[3].u_tx.frame_cmd_q", 18)
+      355: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[3].u_tx.frame_seq_parity_q, "gen_wheel[3].u_tx.frame_seq_parity_q", 1)
+      356: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[3].u_tx.frame_seq_q, "gen_wheel[3].u_tx.frame_seq_q", 8)
+      357: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[3].u_tx.gap_q, "gen_wheel[3].u_tx.gap_q", 6)
+      358: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[3].u_tx.not_pending_q, "gen_wheel[3].u_tx.not_pending_q", 1)
+      359: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[3].u_tx.pending_q, "gen_wheel[3].u_tx.pending_q", 1)
+      360: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[3].u_tx.safe_done_q, "gen_wheel[3].u_tx.safe_done_q", 1)
+      361: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[3].u_tx.safe_frame_q, "gen_wheel[3].u_tx.safe_frame_q", 1)
+      362: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[3].u_tx.seq_parity_q, "gen_wheel[3].u_tx.seq_parity_q", 1)
+      363: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[3].u_tx.seq_q, "gen_wheel[3].u_tx.seq_q", 8)
+      364: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[3].u_tx.shift_parity_q, "gen_wheel[3].u_tx.shift_parity_q", 1)
+      365: `FLOP_FLIP(dut.u_actuator_unit.gen_wheel[3].u_tx.shift_q, "gen_wheel[3].u_tx.shift_q", 10)
+      366: `FLOP_FLIP_ENUM(dut.u_actuator_unit.gen_wheel[3].u_tx.state_q, "gen_wheel[3].u_tx.state_q", 2)
+      367: `FLOP_FLIP(dut.u_actuator_unit.irq_q, "irq_q", 1)
+      368: `FLOP_FLIP(dut.u_actuator_unit.release_q, "release_q", 1)
+      369: `FLOP_FLIP(dut.u_actuator_unit.u_regs.baud_div_q, "u_regs.baud_div_q", 12)
+      370: `FLOP_FLIP(dut.u_actuator_unit.u_regs.check_err_q, "u_regs.check_err_q", 8)
+      371: `FLOP_FLIP(dut.u_actuator_unit.u_regs.clamp_magnitude_q, "u_regs.clamp_magnitude_q", 8)
+      372: `FLOP_FLIP(dut.u_actuator_unit.u_regs.clamp_slew_q, "u_regs.clamp_slew_q", 8)
+      373: `FLOP_FLIP(dut.u_actuator_unit.u_regs.mtq_limit_q, "u_regs.mtq_limit_q", 96)
+      374: `FLOP_FLIP(dut.u_actuator_unit.u_regs.mtq_staged_q, "u_regs.mtq_staged_q", 54)
+      375: `FLOP_FLIP(dut.u_actuator_unit.u_regs.pwm_cfg_q, "u_regs.pwm_cfg_q", 72)
+      376: `FLOP_FLIP(dut.u_actuator_unit.u_regs.release_count_q, "u_regs.release_count_q", 16)
+      377: `FLOP_FLIP(dut.u_actuator_unit.u_regs.u_reg_rsp.rsp_q, "u_regs.u_reg_rsp.rsp_q", 34)
+      378: `FLOP_FLIP(dut.u_actuator_unit.u_regs.wheel_limit_q, "u_regs.wheel_limit_q", 128)
+      379: `FLOP_FLIP(dut.u_actuator_unit.u_regs.wheel_staged_q, "u_regs.wheel_staged_q", 72)
       default: ;
     endcase
 `endif

@@ -10,6 +10,9 @@
 // bound by the next issue tag, since every instruction built from its word issues later.
 // A difference of the cores' control-state signatures is bound the same way, but only
 // for as long as it lasts, because many upsets of control state heal in a cycle.
+// No compare watches the registers after it. The verified retire carries a parity bit
+// tested where it leaves, and the small control registers and the suppression are
+// triplicated.
 module dor_lockstep
   import dor_pkg::*;
   import dor_recovery_pkg::*;
@@ -50,36 +53,29 @@ module dor_lockstep
 
   if (Lockstep) begin : gen_lockstep
 
-    core_in_t   [Stagger-1:0] in_q;
-    core_out_t  [Stagger-1:0] out_q;
+    core_in_t   [Stagger-1:0]                in_q;
+    core_out_t  [Stagger-1:0]                out_q;
     logic       [Stagger-1:0][StateSigW-1:0] sig_q;
-    logic       [Stagger-1:0] crst_q;
-    logic                     cmp_en;
-    core_out_t                main_d;
-    core_out_t                chk;
+    logic       [Stagger-1:0]                crst_q;
+    logic                                    cmp_en;
+    core_out_t                               main_d;
+    core_out_t                               chk;
 
-    logic                     inj_pend_q;
-    logic                     sup_valid_q;
-    tag_t                     sup_tag_q;
-    logic                     halted_q;
-    logic                     pend_valid_q;
-    logic                     pend_fetch_q;
-    tag_t                     pend_tag_q;
-    logic       [  WaitW-1:0] pend_wait_q;
-    word_t                    pend_detail_q;
-    logic                     quiet_q;
-    logic                     sig_pend_q;
-    tag_t                     sig_tag_q;
-    logic       [  WaitW-1:0] sig_wait_q;
-    word_t                    sig_detail_q;
-    logic       [SettleW-1:0] settle_q;
-    logic                     csr_eq_q;
+    logic                                    inj_pend_q;
+    logic                                    pend_valid_q;
+    logic                                    pend_fetch_q;
+    tag_t                                    pend_tag_q;
+    logic       [  WaitW-1:0]                pend_wait_q;
+    word_t                                   pend_detail_q;
+    logic                                    sig_pend_q;
+    tag_t                                    sig_tag_q;
+    logic       [  WaitW-1:0]                sig_wait_q;
+    word_t                                   sig_detail_q;
 
-    retire_t                  vret_q;
-    tag_event_t               match_q;
-    tag_event_t               flag_q;
-    word_t                    flag_pc_q;
-    err_event_t               mismatch_q;
+    retire_t                                 vret_q;
+    logic                                    vret_par_q;
+    word_t                                   flag_pc_q;
+    err_event_t                              mismatch_q;
 
     // Input delay line and the checker's late reset release
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -148,6 +144,48 @@ module dor_lockstep
       csr_diff = main_d.csr != chk.csr;
       sig_diff = sig_q[Stagger-1] != c_sig_i;
     end
+
+    // Triplicated control after the compare
+    typedef struct packed {
+      logic               halted;
+      logic               quiet;
+      logic               csr_eq;
+      logic [SettleW-1:0] settle;
+      logic               sup_valid;
+      tag_t               sup_tag;
+      tag_event_t         match;
+      tag_event_t         flag;
+    } control_t;
+
+    control_t                          control_q;
+    control_t                          control_d;
+    logic       [$bits(control_t)-1:0] control_bits;
+    logic                              halted_q;
+    logic                              quiet_q;
+    logic                              csr_eq_q;
+    logic       [         SettleW-1:0] settle_q;
+    logic                              sup_valid_q;
+    tag_t                              sup_tag_q;
+    tag_event_t                        match_q;
+    tag_event_t                        flag_q;
+
+    assign halted_q    = control_q.halted;
+    assign quiet_q     = control_q.quiet;
+    assign csr_eq_q    = control_q.csr_eq;
+    assign settle_q    = control_q.settle;
+    assign sup_valid_q = control_q.sup_valid;
+    assign sup_tag_q   = control_q.sup_tag;
+    assign match_q     = control_q.match;
+    assign flag_q      = control_q.flag;
+
+    // The verified retire is too wide to triplicate. Its parity is tested as it leaves, and a
+    // bad bundle is withheld and ends in a lockstep mismatch, so the rollback undoes it
+    // before a commit can take it. While halted the register holds no retire, and a
+    // mismatch then would meet the rollback already under way, so it only withholds.
+    logic vret_bad;
+    logic vret_lost;
+    assign vret_bad  = ^{vret_q, vret_par_q};
+    assign vret_lost = vret_bad && !halted_q;
 
     // Suppression after a flag
     logic  restart_now;
@@ -280,13 +318,18 @@ module dor_lockstep
       if (pend_hit_flag) begin
         mismatch = ret_bad && !ret_skip;
       end
+      if (vret_lost) begin
+        mismatch = 1'b1;
+      end
 
       // a difference anywhere in the same cycle withholds the verification
       if (mismatch) begin
         verify = 1'b0;
       end
       mismatch_detail = main_d.retire.pc;
-      if (!ret_bad && pend_expire) begin
+      if (vret_lost) begin
+        mismatch_detail = vret_q.pc;
+      end else if (!ret_bad && pend_expire) begin
         mismatch_detail = pend_detail_q;
       end else if (!ret_bad && sig_expire) begin
         mismatch_detail = sig_detail_q;
@@ -305,24 +348,17 @@ module dor_lockstep
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         inj_pend_q <= 1'b0;
-        sup_valid_q <= 1'b0;
-        sup_tag_q <= '0;
-        halted_q <= 1'b0;
         pend_valid_q <= 1'b0;
         pend_fetch_q <= 1'b0;
         pend_tag_q <= '0;
         pend_wait_q <= '0;
         pend_detail_q <= '0;
-        quiet_q <= 1'b0;
         sig_pend_q <= 1'b0;
         sig_tag_q <= '0;
         sig_wait_q <= '0;
         sig_detail_q <= '0;
-        settle_q <= '0;
-        csr_eq_q <= 1'b0;
         vret_q <= '0;
-        match_q <= '0;
-        flag_q <= '0;
+        vret_par_q <= 1'b0;
         flag_pc_q <= '0;
         mismatch_q <= '0;
       end else begin
@@ -332,9 +368,6 @@ module dor_lockstep
           inj_pend_q <= 1'b0;
         end
 
-        sup_valid_q <= sup_valid;
-        sup_tag_q   <= sup_tag;
-
         // Held request mismatch. A held data mismatch is only settled by a flag at or
         // before its tag, even when a fetch mismatch joins it.
         if (restart_now || pend_hit_flag || mismatch) begin
@@ -342,7 +375,7 @@ module dor_lockstep
         end else if (req_bad || fetch_bad) begin
           pend_valid_q <= 1'b1;
           pend_fetch_q <= (pend_fetch_q || !pend_valid_q) && !req_bad;
-          pend_tag_q <= new_tag;
+          pend_tag_q   <= new_tag;
           if (!pend_valid_q) begin
             pend_detail_q <= req_bad ? main_d.dreq.addr : main_d.fetch_req.addr;
           end
@@ -369,35 +402,12 @@ module dor_lockstep
           sig_wait_q <= sig_wait_q + WaitW'(1);
         end
 
-        if (restart_now) begin
-          halted_q <= 1'b0;
-        end else if (mismatch) begin
-          halted_q <= 1'b1;
-        end
-
-        // CSR, fetch and control compares rest from a flag until the checker restarts
-        if (flag_now || mismatch) begin
-          quiet_q <= 1'b1;
-        end else if (c_in_o.restart) begin
-          quiet_q <= 1'b0;
-        end
-        csr_eq_q <= !csr_diff;
-
-        // the capture of a serializing retire waits until its CSR state was compared
-        if (verify && chk.retire.serial) begin
-          settle_q <= SettleW'(CsrSettle);
-        end else if (settle_q != '0) begin
-          settle_q <= settle_q - SettleW'(1);
-        end
-
         vret_q <= '0;
+        vret_par_q <= 1'b0;
         if (verify) begin
           vret_q <= chk.retire;
+          vret_par_q <= ^chk.retire;
         end
-        match_q.valid <= match_ok;
-        match_q.tag <= chk.dreq.tag;
-        flag_q.valid <= flag_now;
-        flag_q.tag <= flag_tag;
         if (flag_now) begin
           flag_pc_q <= flag_pc;
         end
@@ -406,7 +416,56 @@ module dor_lockstep
       end
     end
 
-    assign vret_o = vret_q;
+    always_comb begin
+      control_d = control_q;
+
+      if (restart_now) begin
+        control_d.halted = 1'b0;
+      end else if (mismatch) begin
+        control_d.halted = 1'b1;
+      end
+
+      // CSR, fetch and control compares rest from a flag until the checker restarts
+      if (flag_now || mismatch) begin
+        control_d.quiet = 1'b1;
+      end else if (c_in_o.restart) begin
+        control_d.quiet = 1'b0;
+      end
+      control_d.csr_eq = !csr_diff;
+
+      // the capture of a serializing retire waits until its CSR state was compared
+      if (verify && chk.retire.serial) begin
+        control_d.settle = SettleW'(CsrSettle);
+      end else if (settle_q != '0) begin
+        control_d.settle = settle_q - SettleW'(1);
+      end
+
+      control_d.sup_valid   = sup_valid;
+      control_d.sup_tag     = sup_tag;
+      control_d.match.valid = match_ok;
+      control_d.match.tag   = chk.dreq.tag;
+      control_d.flag.valid  = flag_now;
+      control_d.flag.tag    = flag_tag;
+    end
+
+    dor_tmr_reg #(
+      .Width     ($bits(control_t)),
+      .ResetValue('0)
+    ) u_control (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (control_d),
+      .q_o   (control_bits)
+    );
+
+    assign control_q = control_t'(control_bits);
+
+    always_comb begin
+      vret_o = vret_q;
+      vret_o.valid = vret_q.valid && !vret_bad;
+    end
+
     assign match_o = match_q;
     assign flag_o = flag_q;
     assign flag_pc_o = flag_pc_q;
@@ -416,7 +475,8 @@ module dor_lockstep
     // Invariants
     `DOR_ASSERT(VretInOrder, vret_q.valid |-> !halted_q)
     `DOR_ASSERT(NoVerifyFlagged, verify |-> !chk.retire.res_err && !main_d.retire.res_err)
-    `DOR_ASSERT(OneOutcome, !(vret_q.valid && mismatch_q.valid))
+    `DOR_ASSERT(OneOutcome, !(vret_o.valid && mismatch_q.valid))
+    `DOR_ASSERT(BadRetireWithheld, vret_bad |-> !vret_o.valid)
     `DOR_ASSERT(PendBounded, pend_valid_q |-> pend_wait_q <= WaitW'(ReqWaitCycles))
     `DOR_ASSERT(SigPendBounded, sig_pend_q |-> sig_wait_q <= WaitW'(ReqWaitCycles))
     `DOR_ASSERT_KNOWN(MismatchKnown, mismatch_o.valid)
