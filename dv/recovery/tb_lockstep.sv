@@ -174,6 +174,23 @@ module tb_lockstep;
         #1 release dut.gen_lockstep.u_control.copy_a_q;
       end
     end
+  end else begin : gen_upset_single
+    localparam int unsigned NpcBit = $bits(retire_t) - 1 - TagW - XLEN - 3;
+
+    always @(negedge clk) begin
+      if (upset_now && plant == PLANT_VRET_NPC) begin
+        upset_tag  = int'(dut.gen_single.control_q.vret_tag);
+        upset_word = dut.gen_single.vret_q;
+        upset_word[NpcBit] = !upset_word[NpcBit];
+        force dut.gen_single.vret_q = upset_word;
+        #1 release dut.gen_single.vret_q;
+      end
+      if (upset_now && plant == PLANT_CONTROL_COPY) begin
+        upset_word = ~$bits(retire_t)'(dut.gen_single.u_control.copy_b_q);
+        force dut.gen_single.u_control.copy_b_q = upset_word;
+        #1 release dut.gen_single.u_control.copy_b_q;
+      end
+    end
   end
 
   // Output trace, compared between a run with an upset and one without
@@ -372,6 +389,24 @@ module tb_lockstep;
       expect_eq("mismatches", mismatch_count, 1);
       expect_eq("verified", vret_count, 39);
     end else begin
+      // An upset of the verified retire is withheld and flagged at its own tag
+      run(PLANT_VRET_NPC, 30);
+      expect_eq("flags", flag_count, 1);
+      expect_eq("flagged tag", first_flag_tag, upset_tag);
+      expect_eq("verified", vret_count, upset_tag);
+
+      // An upset of one copy of the control changes no output
+      for (int at = 4; at < 40; at += 5) begin
+        run(PLANT_CONTROL_COPY, at);
+        expect_eq("trace length", trace.size(), clean_trace.size());
+        foreach (clean_trace[i]) begin
+          if (i < trace.size() && trace[i] != clean_trace[i]) begin
+            $error("control copy upset in cycle %0d: outputs differ in cycle %0d", at, i);
+            break;
+          end
+        end
+      end
+
       run(PLANT_MAIN_FLAG, 26);
       expect_eq("flags", flag_count, 1);
       expect_eq("flagged tag", first_flag_tag, 26);

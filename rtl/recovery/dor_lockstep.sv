@@ -485,62 +485,110 @@ module dor_lockstep
 
   end else begin : gen_single
 
-    // Without a checker an unflagged retire is verified at once, up to the first flag
-    retire_t vret_q;
-    tag_event_t flag_q;
-    word_t flag_pc_q;
-    logic sup_valid_q;
-    tag_t sup_tag_q;
-    logic sup_valid;
-    logic ret_ok;
-    logic ret_flag;
+    // Without a checker an unflagged retire is verified at once, up to the first flag. No
+    // compare follows, so the verified retire carries a parity bit tested as it leaves, and
+    // its valid bit and tag are triplicated with the flag, suppression and match. A bad bundle
+    // is withheld and flagged as if its residue had failed, and the retry reloads the core
+    // from the verified copy at its tag.
+    typedef struct packed {
+      logic       vret_valid;
+      tag_t       vret_tag;
+      logic       sup_valid;
+      tag_t       sup_tag;
+      tag_event_t flag;
+      tag_event_t match;
+    } control_t;
 
-    assign sup_valid = sup_valid_q && !m_in_i.restart;
+    control_t                        control_q;
+    control_t                        control_d;
+    logic     [$bits(control_t)-1:0] control_bits;
+
+    retire_t                         vret_q;
+    logic                            vret_par_q;
+    retire_t                         ret_body;
+    word_t                           flag_pc_q;
+    logic                            sup_valid;
+    logic                            ret_ok;
+    logic                            ret_flag;
+    logic                            vret_bad;
+    logic                            vret_redo;
+    logic                            flag_now;
+    tag_t                            flag_tag;
+
+    assign sup_valid = control_q.sup_valid && !m_in_i.restart;
     assign ret_flag = m_out_i.retire.valid && m_out_i.retire.res_err &&
                       !(sup_valid && tag_at_or_after(
-        m_out_i.retire.tag, sup_tag_q
+        m_out_i.retire.tag, control_q.sup_tag
     ));
     assign ret_ok = m_out_i.retire.valid && !m_out_i.retire.res_err &&
                     !(sup_valid && tag_at_or_after(
-        m_out_i.retire.tag, sup_tag_q
+        m_out_i.retire.tag, control_q.sup_tag
     ));
+
+    // The valid bit and tag live in the triplicated register only
+    always_comb begin
+      ret_body       = m_out_i.retire;
+      ret_body.valid = 1'b0;
+      ret_body.tag   = '0;
+    end
+
+    // Bad verified retire, flagged ahead of the younger retire of the same cycle
+    assign vret_bad  = ^{vret_q, vret_par_q};
+    assign vret_redo = control_q.vret_valid && vret_bad;
+    assign flag_now  = vret_redo || ret_flag;
+    assign flag_tag  = vret_redo ? control_q.vret_tag : m_out_i.retire.tag;
+
+    always_comb begin
+      control_d            = control_q;
+      control_d.vret_valid = ret_ok && !vret_redo;
+      control_d.vret_tag   = m_out_i.retire.tag;
+      control_d.sup_valid  = sup_valid;
+      if (flag_now) begin
+        control_d.sup_valid = 1'b1;
+        control_d.sup_tag   = flag_tag;
+      end
+      control_d.flag.valid  = flag_now;
+      control_d.flag.tag    = flag_tag;
+      // Registered, so the match follows the request into the epoch unit by one cycle
+      control_d.match.valid = m_out_i.dreq.valid && m_in_i.dreq_ready && m_out_i.dreq.addr_ok;
+      control_d.match.tag   = m_out_i.dreq.tag;
+    end
+
+    dor_tmr_reg #(
+      .Width     ($bits(control_t)),
+      .ResetValue('0)
+    ) u_control (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (control_d),
+      .q_o   (control_bits)
+    );
+
+    assign control_q = control_t'(control_bits);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         vret_q <= '0;
-        flag_q <= '0;
+        vret_par_q <= 1'b0;
         flag_pc_q <= '0;
-        sup_valid_q <= 1'b0;
-        sup_tag_q <= '0;
       end else begin
-        vret_q <= ret_ok ? m_out_i.retire : '0;
-        flag_q.valid <= ret_flag;
-        flag_q.tag <= m_out_i.retire.tag;
-        if (ret_flag) begin
-          flag_pc_q   <= m_out_i.retire.pc;
-          sup_valid_q <= 1'b1;
-          sup_tag_q   <= m_out_i.retire.tag;
-        end else begin
-          sup_valid_q <= sup_valid;
+        vret_q <= ret_ok ? ret_body : '0;
+        vret_par_q <= ret_ok && ^ret_body;
+        if (flag_now) begin
+          flag_pc_q <= vret_redo ? vret_q.pc : m_out_i.retire.pc;
         end
       end
     end
 
-    // Registered, so the match follows the request into the epoch unit by one cycle
-    tag_event_t match_q;
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        match_q <= '0;
-      end else begin
-        match_q.valid <= m_out_i.dreq.valid && m_in_i.dreq_ready && m_out_i.dreq.addr_ok;
-        match_q.tag   <= m_out_i.dreq.tag;
-      end
+    always_comb begin
+      vret_o       = vret_q;
+      vret_o.valid = control_q.vret_valid && !vret_bad;
+      vret_o.tag   = control_q.vret_tag;
     end
 
-    assign match_o = match_q;
-    assign vret_o = vret_q;
-    assign flag_o = flag_q;
+    assign match_o = control_q.match;
+    assign flag_o = control_q.flag;
     assign flag_pc_o = flag_pc_q;
     assign csr_ok_o = 1'b1;
     assign mismatch_o = '0;
@@ -554,7 +602,10 @@ module dor_lockstep
                       m_out_i.sync_wait, m_out_i.dreq.write, m_out_i.dreq.addr,
                       m_out_i.dreq.size, m_out_i.dreq.strb, m_out_i.dreq.wdata};
 
-    `DOR_ASSERT(VretUnflagged, vret_q.valid |-> !vret_q.res_err)
+    `DOR_ASSERT(VretUnflagged, vret_o.valid |-> !vret_o.res_err)
+    `DOR_ASSERT(BadRetireWithheld, vret_redo |-> !vret_o.valid)
+    `DOR_ASSERT(BadRetireFlagged,
+                vret_redo |=> flag_o.valid && (flag_o.tag == $past(control_q.vret_tag)))
 
   end
 
