@@ -14,7 +14,10 @@ directed top-level tests of the verified copy, and the second case of VC-2 by th
 first fix that held the commit only while the copy failed its parity. VC-3 was found by the
 protocol model once it held commits over a bad copy.
 as the checkpoint assertion ``CommitAligned`` in use-case-2 runs. WT-1 to WT-3 are upsets of the
-wheel transmitter found by the campaign over the flops outside the cores.
+wheel transmitter found by the campaign over the flops outside the cores. RH-1 to RH-8 are
+upsets of the control registers of the recovery unit, the lockstep comparator and the VIC. RH-1
+to RH-3 and the false events of RH-5 come from the same campaign (*Fault report*, section "Flops
+outside the cores"), and the other cases were found by reading the RTL of those units afterwards.
 
 The status column says whether the covering test exists and passes on the current design
 (``passes``), exists and fails (``fails``, listed in the known issues of the README), or is not
@@ -394,4 +397,89 @@ written yet (``planned``).
        frame is dropped and ``ERR_ACT_CHECK`` is raised.
      - Top-level ``top_wheeltx_pending_large``, actuator tests ``act_upset`` and
        ``act_small_upset``.
+     - passes
+   * - RH-1
+     - One bit of the rollback sequencer's state is upset while it is idle, for example to the
+       restore state. The cores are reloaded from the checkpoint without a rewind of the epoch
+       unit, so the verified stream repeats older instructions and device reads, or the program
+       stops. No error event is raised.
+     - Critical
+     - The state and the wait count sit in a triplicated register (``dor_tmr_reg``). Each copy
+       loads the majority of the three, so one upset copy is outvoted at once and rewritten at
+       the next edge.
+     - Top-level ``top_hardrec_rollback_state_<build>`` (upset at rest) and
+       ``top_hardrec_rollback_busy_large`` (upset in the wait of a rollback), recovery unit test
+       ``recovery``.
+     - passes
+   * - RH-2
+     - The valid bit of the rollback sequencer's ``ERR_CKPT_RESTORE`` is upset. A restore
+       failure that never happened is reported, and the safety manager resets the core complex.
+     - Serious
+     - The valid bit is triplicated. The detail word is read only with it and stays single.
+     - Top-level ``top_hardrec_rollback_valid_<build>``, recovery unit test ``recovery``.
+     - passes
+   * - RH-3
+     - The next PC of the comparator's verified retire register is upset. The register lies
+       after the compare, so the verified copy takes the wrong PC with no event, and the next
+       retry or rollback from that copy restarts at the wrong place.
+     - Critical
+     - The verified retire is too wide to triplicate, so it carries a parity bit that is tested
+       as it leaves. A bad bundle is withheld and raises ``ERR_LOCKSTEP``, and the rollback
+       undoes it before a commit can take it. While the comparator is halted the register holds
+       no retire, and a bad parity only withholds.
+     - Top-level ``top_hardrec_vret_npc_large``, lockstep unit test ``lockstep``.
+     - passes
+   * - RH-4
+     - The comparator's registers after the compare are upset: the halt and quiet bits, the
+       CSR-equal and settle count, the suppression after a flag, or the match and flag events.
+       A set halt or quiet bit stops the compares until a restart that never comes, and a set
+       suppression leaves every later retire unverified, so the epoch never closes. A flag or
+       match event is taken by the epoch unit and the retry without a check, and a wrong flag
+       tag sends the retry to the wrong instruction.
+     - Serious
+     - These registers sit in one triplicated register, in both builds.
+     - Top-level ``top_hardrec_lockstep_control_<build>``, lockstep unit tests ``lockstep`` and
+       ``lockstep_small``.
+     - passes
+   * - RH-5
+     - The retry sequencer's state, tags or counts are upset, or the valid bit of one of its
+       error events (``ERR_RESIDUE``, ``ERR_RETRY_LIMIT``, ``ERR_VCOPY_PARITY``). The campaign
+       saw false error events with no rewind, and a state or tag upset restarts the core at the
+       wrong tag.
+     - Serious
+     - The state, the tags, the counts and the three valid bits sit in one triplicated register.
+       The flagged PC and the detail words stay single.
+     - Top-level ``top_hardrec_retry_valid_<build>`` and ``top_hardrec_retry_busy_<build>``
+       (upset in the wait of a retry), recovery unit test ``recovery``.
+     - passes
+   * - RH-6
+     - The checkpoint's registered source check or the walker's report valid bit is upset. A
+       good restore is refused, so a rollback ends in ``ERR_CKPT_RESTORE`` and a core reset, or a
+       checkpoint error that never happened is reported.
+     - Serious
+     - Both bits are triplicated. The walker index, the detail word and the flags of a bad
+       verified copy stay single: an index upset skips or repeats one entry of the walk, and the
+       copy's flags already report their own upsets and end in a rollback.
+     - Top-level ``top_hardrec_ckpt_valid_<build>``, recovery unit test ``recovery``.
+     - passes
+   * - RH-7
+     - A bit of the VIC's pending, unconfirmed or presented-interrupt state is upset. Both cores
+       take the same request, so no compare sees it. A pending upset takes an interrupt that
+       never came, and an unconfirmed upset followed by a rollback before the next release adds
+       or drops a control step.
+     - Serious
+     - The source history, pending and unconfirmed sets and the presented request sit in one
+       triplicated register. The enables, types and priorities stay single (see the VIC section
+       of *System blocks*).
+     - Top-level ``top_hardrec_vic_pending_<build>`` and ``top_hardrec_vic_rollback_large``
+       (upset during a rollback), VIC unit test ``vic_upset``.
+     - passes
+   * - RH-8
+     - In the small build the verified retire register is upset. No compare follows the core, so
+       the verified copy takes the wrong bundle unchecked.
+     - Critical
+     - As RH-3, but the bad bundle is flagged at its own tag and retried, as for a residue
+       error, because the small build has no mismatch. The flag needs the tag, so the valid bit
+       and tag of the retire are triplicated there and the parity covers the rest.
+     - Top-level ``top_hardrec_vret_npc_small``, lockstep unit test ``lockstep_small``.
      - passes
