@@ -270,6 +270,52 @@ Where requests meet
    * - Verified copy found bad while a rollback is requested or under way
      - No report. The commits stay held and the rollback's reload clears the flag.
 
+Upsets of the control registers
+-------------------------------
+
+No compare watches the registers after the comparator or the two sequencers, so a single upset
+there would be trusted. The small control registers are triplicated (``dor_tmr_reg``): each copy
+loads the majority of the three, so an upset copy is outvoted at once and rewritten at the next
+edge, and nothing outside the register sees it. The verified retire is too wide for that and
+carries a parity bit instead, tested as it leaves the comparator.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - Unit
+     - Registers
+     - Protection
+   * - ``dor_lockstep``
+     - verified retire ``vret_q``
+     - Even parity. A bad bundle is withheld and raises ``ERR_LOCKSTEP``, so the rollback undoes
+       it before a commit can take it. While halted the register holds no retire, and a bad
+       parity only withholds.
+   * - ``dor_lockstep``
+     - halt, quiet, CSR-equal, settle count, suppression after a flag, match and flag events
+     - Triplicated (``u_control``)
+   * - ``dor_lockstep`` without a checker
+     - verified retire
+     - Valid bit and tag triplicated with the flag, suppression and match (``u_control``), the
+       rest under even parity. A bad bundle is withheld and flagged at its own tag, so the retry
+       runs it again from the verified copy.
+   * - ``dor_retry_ctrl``
+     - state, flagged tag, last verified tag, count tag and count, wait count, valid bits of
+       ``ERR_RESIDUE``, ``ERR_RETRY_LIMIT`` and ``ERR_VCOPY_PARITY``
+     - Triplicated (``u_control``)
+   * - ``dor_rollback_ctrl``
+     - state, wait count, valid bit of ``ERR_CKPT_RESTORE``
+     - Triplicated (``u_state``, ``u_wait``, ``u_restore_valid``)
+   * - ``dor_checkpoint``
+     - registered source check of the restore, valid bit of ``ERR_CKPT_WALK``
+     - Triplicated (``u_src_bad``, ``u_walk_valid``)
+
+The detail words of the error events and the flagged PC are read only with their valid bit and
+stay single. So do the comparator's held-mismatch registers, whose upset either meets no
+difference (a false hold ends in a mismatch and a rollback) or needs a second fault, the
+checkpoint's walker index, whose upset skips or repeats one entry of the walk, and the flags of
+a bad verified copy, which report their own upsets and end in a rollback.
+
 Ports
 -----
 
@@ -410,9 +456,14 @@ Verification
    * - ``lockstep``
      - Identical cores, planted differences in retire data, retire valid and fetch
        address, a flag in either core, a request mismatch followed by a flagged and by an
-       unflagged retire, a CSR difference at a serializing retire, comparator injection
+       unflagged retire, a CSR difference at a serializing retire, comparator injection, an
+       upset of the verified retire's next PC and valid bit (withheld, one mismatch), the same
+       upset while halted (no second mismatch), and every bit of one control copy flipped in
+       eight cycles (outputs equal to the run without an upset)
    * - ``lockstep_small``
-     - The same testbench without a checker: clean run and a main-core flag
+     - The same testbench without a checker: clean run, a main-core flag, an upset of the
+       verified retire's next PC (withheld and flagged at its tag), and one control copy
+       flipped as above
    * - ``recovery``
      - Retry against a reference register model, the third flag, rollback and a retry
        after it, three flags on one instruction then a rollback and one more flag (retried),
@@ -420,6 +471,15 @@ Verification
        rollback during a retry, rollback without a checkpoint, walker errors in
        both copies, a checkpoint parity error at the restore, a commit held over a bad
        verified copy (one report, held after the entry is written again, free after the
-       reload), and one report when the retry or the walker finds the copy first
+       reload), one report when the retry or the walker finds the copy first, and every bit of
+       one copy of each triplicated register flipped while a rollback or a retry waits, with
+       the outputs compared cycle by cycle with the run without an upset
 
 Each runs with ``make test-NAME``, and all three pass.
+
+The top-level tests ``top_hardrec_*`` plant one upset of a protected register during the short
+control law, with the testbench's flop list in the large build and a force of the named register
+in the small build, and compare the wheel frames, the AHB writes and the verified stream with the
+fault-free run and the reference model. An upset of one triplicated copy must raise no error
+event, and an upset of the verified retire must end in a rewind. Some of them start a rollback
+or a retry first, so that the sequencer is busy when the upset comes.

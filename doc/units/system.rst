@@ -50,6 +50,12 @@ with ``mcause`` = 0x8000_0000 | (16 + *k*).
 When two updates meet on one pending bit in a cycle, a set wins: a new edge or a ``PEND_SET``
 bit in the cycle of an acknowledge or a ``PEND_CLR`` leaves the source pending.
 
+Both cores take the same interrupt request, so the lockstep compare cannot see an upset of the
+VIC. The previous source levels, the pending and unconfirmed sets and the presented request
+(valid and source) therefore sit in one triplicated register (``dor_tmr_reg``), where an upset
+copy is outvoted at once and rewritten at the next edge. The enables, types and priorities are
+written by software and stay single, so an upset of them lasts until software writes them again.
+
 .. list-table::
    :header-rows: 1
 
@@ -423,6 +429,10 @@ after its request.
      - the mask removes ``irq_o.valid`` in the same cycle
    * - ``vic_reset``
      - reset in mid-traffic, reset values, access in the first cycle after reset
+   * - ``vic_upset``
+     - every bit of one copy of the triplicated state flipped in each cycle of the rollback
+       test in turn, with ``irq_o`` and the register responses equal to the run without an
+       upset
    * - ``timer_count``
      - cycle and microsecond counters against the testbench's count, carry into the high word,
        reads without side effects
