@@ -13,6 +13,7 @@
 `include "tb_scn_wheeltx.svh"
 `include "tb_scn_sleep.svh"
 `include "tb_scn_hardep.svh"
+`include "tb_scn_hardrec.svh"
 
   task automatic configure_groups();
     escapes_configure();
@@ -26,6 +27,7 @@
     vcopy_configure();
     wheeltx_configure();
     hardep_configure();
+    hardrec_configure();
   endtask
 
   task automatic run_groups(output bit handled);
@@ -42,6 +44,7 @@
     if (!handled) wheeltx_run(handled);
     if (!handled) sleep_run(handled);
     if (!handled) hardep_run(handled);
+    if (!handled) hardrec_run(handled);
   endtask
 
   task automatic finish_groups();
@@ -57,4 +60,5 @@
     wheeltx_finish();
     sleep_finish();
     hardep_finish();
+    hardrec_finish();
   endtask
