@@ -11,6 +11,7 @@
 `include "tb_scn_replay.svh"
 `include "tb_scn_vcopy.svh"
 `include "tb_scn_wheeltx.svh"
+`include "tb_scn_dbl.svh"
 
   task automatic configure_groups();
     escapes_configure();
@@ -23,6 +24,7 @@
     replay_configure();
     vcopy_configure();
     wheeltx_configure();
+    dbl_configure();
   endtask
 
   task automatic run_groups(output bit handled);
@@ -37,6 +39,7 @@
     if (!handled) replay_run(handled);
     if (!handled) vcopy_run(handled);
     if (!handled) wheeltx_run(handled);
+    if (!handled) dbl_run(handled);
   endtask
 
   task automatic finish_groups();
@@ -50,4 +53,5 @@
     replay_finish();
     vcopy_finish();
     wheeltx_finish();
+    dbl_finish();
   endtask
