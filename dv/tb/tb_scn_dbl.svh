@@ -101,7 +101,7 @@
         fail($sformatf("the longer fault-free run sends wheel %0d only %0d frames", w,
                        dbl_long_wheel[w].size()));
       end
-      foreach (dbl_golden_wheel[w][i]) begin
+      for (int i = 0; i < dbl_golden_wheel[w].size(); i++) begin
         if (i < dbl_long_wheel[w].size() && dbl_long_wheel[w][i] != dbl_golden_wheel[w][i]) begin
           fail($sformatf("wheel %0d frame %0d: the longer fault-free run sends %0d, the program's own %0d",
                          w, i, dbl_long_wheel[w][i], dbl_golden_wheel[w][i]));
@@ -117,10 +117,10 @@
       @(posedge clk);
       if (rst_n && por_done && scoreboard.enable && !core_reset) begin
         for (int s = 0; s < NumErrSrc; s++) begin
-          if (dut.err_events[s].valid && err_src_e'(s) != ERR_RESIDUE) begin
-            model.raise(err_src_e'(s), '0, '0, cycle);
-            $display("dbl: %s detail %08h at cycle %0d", err_src_e'(s).name(),
-                     dut.err_events[s].detail, cycle);
+          err_src_e src = err_src_e'(s);
+          if (dut.err_events[s].valid && src != ERR_RESIDUE) begin
+            model.raise(src, '0, '0, cycle);
+            $display("dbl: %s detail %08h at cycle %0d", src.name(), dut.err_events[s].detail, cycle);
           end
         end
         if (dut.rewind.valid && dut.rewind.rollback) begin
@@ -211,7 +211,7 @@
       for (int step = -1; step <= int'(dbl_long_wheel[0].size()) && lost < -1 && complete; step++) begin
         bit fits = (step < 0) || (step >= int'(first) && dbl_expect.missing_steps > 0);
         for (int w = 0; w < NumWheel && fits; w++) begin
-          foreach (seen[w][i]) begin
+          for (int i = 0; i < seen[w].size(); i++) begin
             int unsigned place = (step < 0 || i < step) ? i : i + 1;
             if (place >= dbl_long_wheel[w].size() || seen[w][i] != dbl_long_wheel[w][place]) fits = 1'b0;
           end
@@ -230,11 +230,13 @@
     end else begin
       for (int w = 0; w < NumWheel; w++) begin
         string text = "";
-        foreach (seen[w][i]) text = {text, $sformatf(" %0d", seen[w][i])};
+        shortint reference[$];
+        if (dbl_reset_cycle < 0) reference = dbl_golden_wheel[w];
+        else reference = dbl_long_wheel[w];
+        for (int i = 0; i < seen[w].size(); i++) text = {text, $sformatf(" %0d", seen[w][i])};
         $display("dbl: wheel %0d frames%s", w, text);
         text = "";
-        foreach (dbl_long_wheel[w][i]) text = {text, $sformatf(" %0d", dbl_long_wheel[w][i])};
-        if (dbl_reset_cycle < 0) foreach (dbl_golden_wheel[w][i]) text = {text, $sformatf(" %0d", dbl_golden_wheel[w][i])};
+        foreach (reference[i]) text = {text, $sformatf(" %0d", reference[i])};
         $display("dbl: wheel %0d fault-free%s", w, text);
       end
       fail($sformatf("wheel streams are not the fault-free ones with at most %0d step(s) lost after the first %0d frames",
