@@ -110,8 +110,8 @@
     end
   endtask
 
-  // Error events into the recovery model. The lockstep detail is the main core's address or a
-  // CSR difference, which the flip alone does not fix, so the model leaves it open.
+  // Error events into the recovery model. The lockstep detail depends on which compare sees the
+  // difference first, which the flip alone does not fix, so the model leaves it open.
   task automatic dbl_monitor();
     forever begin
       @(posedge clk);
