@@ -14,6 +14,7 @@
 `include "tb_scn_sleep.svh"
 `include "tb_scn_hardep.svh"
 `include "tb_scn_hardrec.svh"
+`include "tb_scn_dbl.svh"
 
   task automatic configure_groups();
     escapes_configure();
@@ -28,6 +29,7 @@
     wheeltx_configure();
     hardep_configure();
     hardrec_configure();
+    dbl_configure();
   endtask
 
   task automatic run_groups(output bit handled);
@@ -45,6 +47,7 @@
     if (!handled) sleep_run(handled);
     if (!handled) hardep_run(handled);
     if (!handled) hardrec_run(handled);
+    if (!handled) dbl_run(handled);
   endtask
 
   task automatic finish_groups();
@@ -61,4 +64,5 @@
     sleep_finish();
     hardep_finish();
     hardrec_finish();
+    dbl_finish();
   endtask
