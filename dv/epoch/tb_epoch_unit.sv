@@ -1421,8 +1421,9 @@ module tb_epoch_unit;
       if (n_err_commit != 1) fail($sformatf("%0d store-buffer commit errors, expected 1",
                                             n_err_commit));
       if (n_err_uncommit != 0) fail("the early store was reported as unreleased");
-      if (err_commit_detail != prog[exp_store_p[early_drain_idx]].addr) begin
-        fail($sformatf("commit error names %h, expected %h", err_commit_detail,
+      // The event names the word, and the early store can be a byte or halfword store
+      if (err_commit_detail != {prog[exp_store_p[early_drain_idx]].addr[31:2], 2'b00}) begin
+        fail($sformatf("commit error names %h, expected the word of %h", err_commit_detail,
                        prog[exp_store_p[early_drain_idx]].addr));
       end
       if (drain_idx != early_drain_idx) begin

@@ -115,21 +115,32 @@ module dor_store_buffer
     end
   end
 
-  // An unreleased entry with bad address parity cannot trust its tag, so it takes the squash
-  // and release decisions of the next younger entry instead. Both decisions cut the buffer at
-  // one point, so the entry then stays on the right side of the cut and the pointers keep
-  // matching the valid bits until the rollback that its error event asks for.
+  // An unreleased entry with bad address parity cannot trust its tag, so it takes its
+  // neighbours' decisions instead. It is released with its older neighbour, or with any release
+  // when it is the oldest entry, because keeping back a store whose epoch has committed would
+  // lose it in the rollback. A wrong release instead ends in the commit error and a core reset.
+  // It is squashed with its younger neighbour, or by its own tag when it is the youngest, which
+  // the rollback that follows makes safe. Either way the buffer is still cut at one point, so
+  // the pointers keep matching the valid bits.
+  logic [SbDepth-1:0] older_live;
+
   always_comb begin
     squash_count = '0;
     for (int i = 0; i < SbDepth; i++) begin
       idx_t younger;
+      idx_t older;
       younger = idx_t'(i + 1);
+      older = idx_t'(i - 1);
       younger_live[i] = (younger != tail_idx) && valid_q[younger];
+      older_live[i] = (idx_t'(i) != head_q[SbIdxW-1:0]) && valid_q[older];
       squash[i] = squash_by_tag[i];
       releasing[i] = release_by_tag[i];
-      if (tag_bad[i] && younger_live[i]) begin
-        squash[i] = valid_q[i] && !released_q[i] && squash_by_tag[younger];
-        releasing[i] = valid_q[i] && !released_q[i] && release_by_tag[younger];
+      if (tag_bad[i]) begin
+        releasing[i] = valid_q[i] && release_i.valid &&
+            (!older_live[i] || released_q[older] || release_by_tag[older]);
+        if (younger_live[i]) begin
+          squash[i] = valid_q[i] && squash_by_tag[younger];
+        end
       end
       squash_count = squash_count + SbPtrW'(squash[i]);
     end
