@@ -143,6 +143,7 @@
 
   task automatic hardep_force(string unit, string flop, int unsigned bit_index, output bit found);
     found = 1'b0;
+`ifdef DOR_BUILD_SMALL
     case ({unit, ".", flop})
       `HARDEP_FLIP(dut.u_epoch_unit.u_epoch_ctrl.u_mode.copy_a_q, "epoch_ctrl.u_mode.copy_a_q")
       `HARDEP_FLIP(dut.u_epoch_unit.u_epoch_ctrl.u_ckpt_valid.copy_b_q,
@@ -222,6 +223,7 @@
                    "data_router.u_issue.u_reg_pend_slot.copy_c_q")
       default: ;
     endcase
+`endif
   endtask
 
 `undef HARDEP_FLIP
