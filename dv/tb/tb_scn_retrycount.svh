@@ -70,7 +70,9 @@
     bit load_loop = $test$plusargs("flip_load");
     int unsigned bit_index = 23;
     void'($value$plusargs("flip_bit=%d", bit_index));
-    wait (ahb_write_index(MarkerAddr, load_loop ? 32'h2 : 32'h1) >= 0);
+    // Under Verilator a wait on a function call never wakes. We poll at the falling edge,
+    // because a poll at the rising edge would race the AHB model's record of the write.
+    while (ahb_write_index(MarkerAddr, load_loop ? 32'h2 : 32'h1) < 0) @(negedge clk);
     repeat (500) @(posedge clk);
     fire_injection(inj_sel(flip_target, int'(INJ_REGFILE), bit_index, load_loop ? LoadBase : StoreBase));
     model.inject_result();
