@@ -130,7 +130,9 @@
   // epoch was held and the verified stream went past it, a lockstep mismatch right after the
   // first commit that follows forces a rollback to the checkpoint that commit wrote.
   task automatic scenario_late_commit();
-    wait (ahb_write_index(MarkerAddr, 32'h1) >= 0);
+    // Under Verilator a wait on a function call never wakes. We poll at the falling edge,
+    // because a poll at the rising edge would race the AHB model's record of the write.
+    while (ahb_write_index(MarkerAddr, 32'h1) < 0) @(negedge clk);
     while (late_hits < LateWantedHits && late_tries < LateTries) begin
       int unsigned distance = 2 + late_tries % 4;
       int unsigned flags_before;
