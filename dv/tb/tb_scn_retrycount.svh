@@ -105,6 +105,7 @@
       "flag_fault": begin
         $display("MEASURE flag_fault: %0d flags, %0d flagged traps, %0d retries, %0d rollbacks",
                  flags_seen, flagged_traps, model.retries, rollbacks_seen);
+        if (flags_seen == 0) fail("the upset base register raised no residue flag");
         if (flagged_traps == 0 && !$test$plusargs("flip_bit")) fail("the upset base address did not fault");
         if (model.pending_injections != 0) fail("the flip was never retried");
         if (model.unmatched_retries != 0) fail("retry without a planted flip");
