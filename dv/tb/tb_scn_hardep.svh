@@ -47,24 +47,31 @@
         hardep_plan = '{'{"epoch_ctrl", "u_outstanding.copy_a_q", 2, "outstanding_q", 2, 3, 150}};
       end
       "hardep_open_first": begin
-        hardep_plan = '{'{"epoch_ctrl", "u_open_first.copy_b_q", 1, "open_first_q", 1, 4, 200}};
+        hardep_plan = '{'{"epoch_ctrl", "u_open_first.copy_b_q", 9, "open_first_q", 9, 4, 200}};
       end
       "hardep_sb_head": begin
-        hardep_plan = '{'{"store_buffer", "u_head.copy_c_q", 0, "head_q", 0, 5, 120}};
+        hardep_plan = '{'{"store_buffer", "u_head.copy_c_q", 1, "head_q", 1, 4, 300}};
       end
       // The valid bit is the top bit of the error event before triplication
       "hardep_sb_err_valid": begin
         hardep_plan = '{'{"store_buffer", "u_err_commit_valid.copy_a_q", 0, "err_commit_o",
                           $bits(err_event_t) - 1, 3, 100}};
       end
-      // Tag bit 3 of entry 2, which parity covers: the unreleased-entry error and a rollback
+      // The top tag bit of the youngest store, after the last load of the step and before its
+      // epoch commits. Unchecked, the store is never released and the program stops. Checked,
+      // the unreleased-entry error rolls it back. The builds differ in the entry and the time.
       "hardep_sb_tag": begin
-        hardep_plan = '{'{"store_buffer", "meta_q", 2 * HardepMetaW + 3, "meta_q",
-                          2 * HardepMetaW + 3, 3, 150}};
+        if (Build == BUILD_LARGE) begin
+          hardep_plan = '{'{"store_buffer", "meta_q", 3 * HardepMetaW + TagW - 1, "meta_q",
+                            3 * HardepMetaW + TagW - 1, 3, 463}};
+        end else begin
+          hardep_plan = '{'{"store_buffer", "meta_q", HardepMetaW + TagW - 1, "meta_q",
+                            HardepMetaW + TagW - 1, 3, 398}};
+        end
         hardep_expect_rollback = 1'b1;
       end
       "hardep_ahb_rd": begin
-        hardep_plan = '{'{"data_router", "u_issue.u_ahb_rd.copy_b_q", 0, "u_issue.ahb_rd_q", 0, 4,
+        hardep_plan = '{'{"data_router", "u_issue.u_ahb_rd.copy_b_q", 2, "u_issue.ahb_rd_q", 2, 4,
                           300}};
       end
       "hardep_ctrl_all": begin
