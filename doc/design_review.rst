@@ -14,7 +14,8 @@ directed top-level tests of the verified copy, and the second case of VC-2 by th
 first fix that held the commit only while the copy failed its parity. VC-3 was found by the
 protocol model once it held commits over a bad copy.
 as the checkpoint assertion ``CommitAligned`` in use-case-2 runs. WT-1 to WT-3 are upsets of the
-wheel transmitter found by the campaign over the flops outside the cores.
+wheel transmitter found by the campaign over the flops outside the cores, and EH-1 to EH-6 are
+upsets of the epoch unit's control flops found by the same campaign.
 
 The status column says whether the covering test exists and passes on the current design
 (``passes``), exists and fails (``fails``, listed in the known issues of the README), or is not
@@ -394,4 +395,65 @@ written yet (``planned``).
        frame is dropped and ``ERR_ACT_CHECK`` is raised.
      - Top-level ``top_wheeltx_pending_large``, actuator tests ``act_upset`` and
        ``act_small_upset``.
+     - passes
+   * - EH-1
+     - The epoch controller's count of retired but unverified instructions
+       (``outstanding_q``) is upset. It decides ``all_verified_o`` and the epoch length, and with
+       no error in the block the program stops after 4 to 7 of its 12 control steps (13 flips in
+       the campaign).
+     - Serious
+     - Every control register of the epoch controller (eleven registers, 107 bits) is
+       triplicated with majority feedback in ``dor_tmr_reg``.
+     - Top-level ``top_hardep_outstanding_*`` and ``top_hardep_ctrl_all_*``, epoch test
+       ``epoch_upset_ctrl``.
+     - passes
+   * - EH-2
+     - The first tag of the open epoch (``open_first_q``) is upset. Retires count into the open
+       epoch only from that tag on, so the epoch stops growing, never closes, and the program
+       stops with no error.
+     - Serious
+     - As EH-1.
+     - Top-level ``top_hardep_open_first_*`` and ``top_hardep_ctrl_all_*``, epoch test
+       ``epoch_upset_ctrl``.
+     - passes
+   * - EH-3
+     - The store buffer's head pointer (``head_q``) is upset. A wheel command is lost and the
+       following frames come one step late (wheel 0 frame 4 sends 6,810 for 6,200), or the
+       program stops, with no error in the block.
+     - Serious
+     - The store buffer's flags, pointers, last committed tag, output-stage valid bit and lookup
+       registers are triplicated.
+     - Top-level ``top_hardep_sb_head_*``, ``top_hardep_sb_flags_*`` and
+       ``top_hardep_sb_lookup_*``, epoch test ``epoch_upset_sb``.
+     - passes
+   * - EH-4
+     - The valid bit of a store-buffer error event (``bad_q``, ``err_commit_o``) is upset. A
+       single flip reports an ``ERR_SB_COMMIT`` that never happened and the core is reset.
+     - Serious
+     - The bad flags and the valid bits of both error events are triplicated. The event's
+       address word stays single.
+     - Top-level ``top_hardep_sb_err_valid_*``, ``top_hardep_sb_flags_*`` and
+       ``top_hardep_sb_lookup_*``, epoch test ``epoch_upset_sb``.
+     - passes
+   * - EH-5
+     - The tag of a store-buffer entry (``meta_q``) is upset. Address parity covers it, but the
+       retire, squash and release decisions compared the tag without testing it. An unreleased
+       store whose top tag bit flips after the last load of a step is never released, and the
+       program stops with no error.
+     - Serious
+     - The parity of every unreleased entry is tested in every cycle. A failing entry is marked
+       bad, which raises ``ERR_SB_UNCOMMIT`` and a rollback, and until then it is released with
+       its older neighbour and squashed with its younger one, so the pointers stay consistent
+       and a committed store is never kept back.
+     - Top-level ``top_hardep_sb_tag_*``, epoch test ``epoch_sb_tag_parity``.
+     - passes
+   * - EH-6
+     - The read pointer of the data router's AHB queue (``u_issue.ahb_rd_q``) is upset. The
+       responses are matched to the wrong transfers, a committed AHB store never reaches the
+       bus, and the program stops before its mailbox write.
+     - Serious
+     - The AHB queue's pointers and entries and the issue stage's hold and pending flags are
+       triplicated.
+     - Top-level ``top_hardep_ahb_rd_*``, ``top_hardep_issue_queue_*`` and
+       ``top_hardep_issue_hold_*``, epoch test ``epoch_upset_issue``.
      - passes

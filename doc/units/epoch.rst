@@ -301,8 +301,9 @@ Errors
      - the entry to be replayed fails its parity
      - the load gets ``ecc_err``, the entry stays
 
-Address parity of every entry is checked at each load lookup. Each event is registered and
-names the word address of the entry or the address of the load.
+Address parity of every entry is checked at each load lookup, and that of every unreleased
+entry in every cycle, because the retire, squash and release decisions read its tag. Each event
+is registered and names the word address of the entry or the address of the load.
 
 Shared ports
 ------------
@@ -335,6 +336,50 @@ In reset every slot, entry, pointer and event is cleared and no request leaves t
 Buffered stores are lost, which is why the safety manager waits a bounded time for
 ``released_pending_o`` to reach zero before it resets the core complex. Responses that a TCM or the AHB manager returns after the reset for a request
 made before it are ignored. The core's first tag after reset is 0.
+
+Upset protection
+----------------
+
+No compare or check bit watches the unit's control state, so a single upset there could stop
+the program or change a store with no error. Every such register is therefore either
+triplicated in ``dor_tmr_reg`` or checked at its use. Each copy of a triplicated register
+reloads the majority of the three every cycle, so an upset is outvoted at once and healed at
+the next edge, and the logic never sees it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Triplicated
+     - Checked
+   * - ``dor_epoch_ctrl``
+     - all eleven registers (107 bits): mode, checkpoint valid, epoch count, open epoch's first
+       tag, last retired tag, next verified tag, verified flag, outstanding count, closed
+       epochs, closed count, deferred close
+     - none
+   * - ``dor_store_buffer``
+     - valid, retired, released and bad flags, head and tail pointers, last committed tag,
+       output-stage valid, lookup valid, hits, indices and parity error, valid bits of
+       ``err_sb_commit_o`` and ``err_sb_uncommit_o``
+     - entry address fields and tag by their parity bit, data by SECDED
+   * - ``dor_router_issue``
+     - AHB read and write pointers and queue entries, register and AHB drain holds, issue hold
+       and its slot, register response pending and its slot
+     - none
+
+An unreleased entry whose parity fails can no longer trust its tag. It is marked bad at once,
+which raises ``ERR_SB_UNCOMMIT``, and until the rollback it follows its neighbours instead of
+its tag. It is released with its older neighbour (or with any release when it is the oldest),
+because keeping back a store whose epoch has committed would lose it in the rollback. A wrong
+guess releases a bad entry, which raises ``ERR_SB_COMMIT`` and resets the core. It is squashed
+with its younger neighbour, or by its own tag when it is the youngest. Either way the buffer is
+still cut at one point and the pointers keep matching the valid bits. For example, if the tag
+of the youngest of four waiting stores flips in the cycle before its epoch commits, the commit
+releases the three older stores, the flipped one stays, and the rollback squashes it and runs
+its store again.
+
+The store buffer's output stage (74 bits of address, strobes and data) and the error events'
+address words are not protected.
 
 Verification
 ------------
@@ -402,8 +447,16 @@ memory contents. Commits must advance, follow verification and hold while ``csr_
      - an address bit flipped in an unreleased store, then a load: ``ERR_SB_UNCOMMIT``, the load
        gets ``ecc_err``, a rollback squashes the entry and the program completes correctly
    * - ``epoch_sb_early_release``
-     - the released flag of the oldest unverified store forced on: one ``ERR_SB_COMMIT`` naming
-       it, and nothing drains from it on
+     - the released flag of the oldest unverified store forced on in all three copies: one
+       ``ERR_SB_COMMIT`` naming it, and nothing drains from it on
+   * - ``epoch_sb_tag_parity``
+     - a tag bit flipped in the second of four unreleased stores: ``ERR_SB_UNCOMMIT`` within
+       three cycles, a rollback, and the program completes correctly
+   * - ``epoch_upset_ctrl``, ``epoch_upset_sb``, ``epoch_upset_issue``
+     - as ``epoch_stress`` with 3% rollbacks, while one copy of every triplicated register of
+       the controller, the store buffer or the issue stage is flipped in turn, three times, each
+       time in another copy and a random bit. A second unit on the same inputs is never upset,
+       and every output of the two must agree in every cycle
    * - ``epoch_reset``
      - a reset in mid-traffic, no requests in reset, stale target responses after it, a request
        in the first cycle after it, then a new program from the memory left behind
