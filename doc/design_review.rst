@@ -445,7 +445,8 @@ written yet (``planned``).
        bad, which raises ``ERR_SB_UNCOMMIT`` and a rollback, and until then it is released with
        its older neighbour and squashed with its younger one, so the pointers stay consistent
        and a committed store is never kept back.
-     - Top-level ``top_hardep_sb_tag_*``, epoch test ``epoch_sb_tag_parity``.
+     - Top-level ``top_hardep_sb_tag_*``, epoch tests ``epoch_sb_tag_parity`` and
+       ``epoch_sb_tag_release``.
      - passes
    * - EH-6
      - The read pointer of the data router's AHB queue (``u_issue.ahb_rd_q``) is upset. The

@@ -452,6 +452,10 @@ memory contents. Commits must advance, follow verification and hold while ``csr_
    * - ``epoch_sb_tag_parity``
      - a tag bit flipped in the second of four unreleased stores: ``ERR_SB_UNCOMMIT`` within
        three cycles, a rollback, and the program completes correctly
+   * - ``epoch_sb_tag_release``
+     - the top tag bit of the youngest waiting store flipped in the cycle of the release that
+       covers it: the store is released with its older neighbour, one ``ERR_SB_COMMIT`` names
+       it, and the stores before it drain
    * - ``epoch_upset_ctrl``, ``epoch_upset_sb``, ``epoch_upset_issue``
      - as ``epoch_stress`` with 3% rollbacks, while one copy of every triplicated register of
        the controller, the store buffer or the issue stage is flipped in turn, three times, each

@@ -368,7 +368,7 @@ module tb_epoch_unit;
         if (p % 3 == 0) make_mem_op(rec, K_STORE, 32'h1000_0100 + 4 * ((p / 3) % 8));
         else rec.kind = K_ALU;
       end
-      "sbearly": begin
+      "sbearly", "sbtagrel": begin
         if (p == 2) rec.kind = K_SERIAL;
         else if (p >= 4 && p < 8) make_mem_op(rec, K_STORE, 32'h1000_0100 + 4 * (p - 4));
         else rec.kind = K_ALU;
@@ -1281,6 +1281,24 @@ module tb_epoch_unit;
       inject_cycle = cycle;
       early_drain_idx = drain_idx;
     end
+    // Top tag bit of the youngest store flipped in the cycle of the release that covers it.
+    // The entry can no longer tell whether the release is its own, so it goes with its older
+    // neighbour and is reported as released.
+    if (pattern == "sbtagrel" && !injected && dut.u_store_buffer.count >= 2 &&
+        dut.u_store_buffer.release_i.valid) begin
+      idx = (dut.u_store_buffer.tail_q + SbDepth - 1) % SbDepth;
+      if (!dut.u_store_buffer.released_q[idx] &&
+          tag_ge(dut.u_store_buffer.release_i.tag, dut.u_store_buffer.meta_q[idx].tag)) begin
+        forced_meta = dut.u_store_buffer.meta_q;
+        forced_meta[idx].tag[TagW-1] = !forced_meta[idx].tag[TagW-1];
+        force dut.u_store_buffer.meta_q = forced_meta;
+        #0.1;
+        release dut.u_store_buffer.meta_q;
+        injected = 1;
+        inject_cycle = cycle;
+        early_drain_idx = drain_idx + int'(dut.u_store_buffer.count) - 1;
+      end
+    end
     // Address parity error in the youngest unreleased store
     if (pattern == "sbuncommit" && !injected && p_issue == 8 &&
         dut.u_store_buffer.count == 4 && released_pending == 0) begin
@@ -1392,7 +1410,9 @@ module tb_epoch_unit;
   // ---------------------------------------------------------------------------
   // Main loop
   function automatic bit finished();
-    if (pattern inside {"sberr", "sbearly"}) return (inject_cycle >= 0 && cycle > inject_cycle + 300);
+    if (pattern inside {"sberr", "sbearly", "sbtagrel"}) begin
+      return (inject_cycle >= 0 && cycle > inject_cycle + 300);
+    end
     if (pattern == "case3" && diverge) return (injected && n_err_replay > 0 && cycle > 400);
     return (p_issue >= n_insn && fly.size() == 0 && !presenting && rec_state == REC_IDLE &&
             verified_p == n_insn - 1 && drained && loads_idle && discard_cnt == 0 &&
@@ -1417,7 +1437,8 @@ module tb_epoch_unit;
       if (drained) fail("store buffer empty although a bad entry blocks it");
       return;
     end
-    if (pattern == "sbearly") begin
+    if (pattern inside {"sbearly", "sbtagrel"}) begin
+      if (!injected) fail("no release came while stores waited");
       if (n_err_commit != 1) fail($sformatf("%0d store-buffer commit errors, expected 1",
                                             n_err_commit));
       if (n_err_uncommit != 0) fail("the early store was reported as unreleased");
@@ -1581,6 +1602,12 @@ module tb_epoch_unit;
         pattern = "sberr";
         n_insn = 60;
         drain_block = 1;
+      end
+      "sb_tag_release": begin
+        pattern = "sbtagrel";
+        n_insn = 40;
+        lag_min = 40;
+        lag_max = 40;
       end
       "sb_early_release": begin
         pattern = "sbearly";
