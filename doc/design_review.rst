@@ -483,6 +483,7 @@ written yet (``planned``).
        error, because the small build has no mismatch. The flag needs the tag, so the valid bit
        and tag of the retire are triplicated there and the parity covers the rest.
      - Top-level ``top_hardrec_vret_npc_small``, lockstep unit test ``lockstep_small``.
+     - passes
    * - EH-1
      - The epoch controller's count of retired but unverified instructions
        (``outstanding_q``) is upset. It decides ``all_verified_o`` and the epoch length, and with
