@@ -20,6 +20,8 @@ module fv_mul #(
 
   import dor_core_pkg::*;
 
+  localparam int unsigned HalfW = W / 2;
+
   logic [W+1:0] a_word;
   logic [W+1:0] b_word;
   logic valid;
@@ -37,6 +39,15 @@ module fv_mul #(
   logic signed [2*W-1:0] b_ext;
   logic [2*W-1:0] product;
   logic [W-1:0] expected;
+
+  logic ref_a_neg;
+  logic ref_b_neg;
+  logic signed [W:0] ref_a_signed;
+  logic signed [HalfW:0] ref_b_low;
+  logic signed [HalfW:0] ref_b_high;
+  logic signed [W+HalfW+1:0] ref_partial_low;
+  logic signed [2*W-HalfW-1:0] ref_partial_high;
+  logic ref_product_neg;
 
   logic now_a_signed;
   logic signed [2*W-1:0] now_a_ext;
@@ -92,6 +103,31 @@ module fv_mul #(
   assign b_ext = (op_q == MUL_MULH) ? (2 * W)'($signed(b_q)) : (2 * W)'(b_q);
   assign product = a_ext * b_ext;
   assign expected = (op_q == MUL_MUL) ? product[W-1:0] : product[2*W-1:W];
+
+  // Stage lemmas: the second stage holds what EX formed from the reference operands. The
+  // proof tasks of the results assume them, so each result is checked once from any state
+  // with these contents rather than through every hold of the stage.
+  assign ref_a_neg = ((op_q == MUL_MULH) || (op_q == MUL_MULHSU)) && a_q[W-1];
+  assign ref_b_neg = (op_q == MUL_MULH) && b_q[W-1];
+  assign ref_a_signed = {ref_a_neg, a_q};
+  assign ref_b_low = {1'b0, b_q[HalfW-1:0]};
+  assign ref_b_high = {ref_b_neg, b_q[W-1:HalfW]};
+  assign ref_partial_low = ref_a_signed * ref_b_low;
+  assign ref_partial_high = ref_a_signed * ref_b_high;
+  assign ref_product_neg = (ref_a_neg ^ ref_b_neg) && (a_q != '0) && (b_q != '0);
+
+  `FV_LEMMA(StageForm,
+            !valid || ((u_clean.op_q == op_q) && (u_clean.high_half_q == (op_q != MUL_MUL)) &&
+                       (u_clean.a_neg_q == ref_a_neg) && (u_clean.b_neg_q == ref_b_neg) &&
+                       (u_clean.product_neg_q == ref_product_neg) &&
+                       (u_clean.a_top_q == a_q[W-1]) && (u_clean.b_top_q == b_q[W-1]) &&
+                       (u_clean.low_nonzero_q == (b_q[HalfW-1:0] != '0))))
+  `FV_LEMMA(StageResidues,
+            !valid || ((u_clean.a_res_q == 2'(a_q % 3)) && (u_clean.b_res_q == 2'(b_q % 3)) &&
+                       !u_clean.operand_err_q))
+  `FV_LEMMA(StagePartials,
+            !valid || ((u_clean.partial_low_q == ref_partial_low) &&
+                       (u_clean.partial_high_q == ref_partial_high)))
 
   `FV_ASSERT(NoFalseFlag, !valid || !err)
   `FV_ASSERT(ResultValue, !valid || (result[W+1:2] == expected))

@@ -22,6 +22,18 @@
     else $error("%m: stimulus broke %s", `"name`");
 `endif
 
+// A lemma is proved by one task and assumed by the tasks that define FV_LEMMAS_ASSUMED
+`ifdef FV_LEMMAS_ASSUMED
+`define FV_LEMMA(name, cond) \
+  always_comb begin \
+    if (rst_ni) begin \
+      name: assume (cond); \
+    end \
+  end
+`else
+`define FV_LEMMA(name, cond) `FV_ASSERT(name, cond)
+`endif
+
 `define FV_ONEHOT(x) (((x) != '0) && (((x) & ((x) - 1'b1)) == '0))
 
 `endif
