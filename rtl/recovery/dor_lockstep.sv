@@ -10,6 +10,9 @@
 // bound by the next issue tag, since every instruction built from its word issues later.
 // A difference of the cores' control-state signatures is bound the same way, but only
 // for as long as it lasts, because many upsets of control state heal in a cycle.
+// No compare watches the registers after it. The verified retire carries a parity bit
+// tested where it leaves, and the small control registers and the suppression are
+// triplicated.
 module dor_lockstep
   import dor_pkg::*;
   import dor_recovery_pkg::*;
@@ -50,36 +53,29 @@ module dor_lockstep
 
   if (Lockstep) begin : gen_lockstep
 
-    core_in_t   [Stagger-1:0] in_q;
-    core_out_t  [Stagger-1:0] out_q;
+    core_in_t   [Stagger-1:0]                in_q;
+    core_out_t  [Stagger-1:0]                out_q;
     logic       [Stagger-1:0][StateSigW-1:0] sig_q;
-    logic       [Stagger-1:0] crst_q;
-    logic                     cmp_en;
-    core_out_t                main_d;
-    core_out_t                chk;
+    logic       [Stagger-1:0]                crst_q;
+    logic                                    cmp_en;
+    core_out_t                               main_d;
+    core_out_t                               chk;
 
-    logic                     inj_pend_q;
-    logic                     sup_valid_q;
-    tag_t                     sup_tag_q;
-    logic                     halted_q;
-    logic                     pend_valid_q;
-    logic                     pend_fetch_q;
-    tag_t                     pend_tag_q;
-    logic       [  WaitW-1:0] pend_wait_q;
-    word_t                    pend_detail_q;
-    logic                     quiet_q;
-    logic                     sig_pend_q;
-    tag_t                     sig_tag_q;
-    logic       [  WaitW-1:0] sig_wait_q;
-    word_t                    sig_detail_q;
-    logic       [SettleW-1:0] settle_q;
-    logic                     csr_eq_q;
+    logic                                    inj_pend_q;
+    logic                                    pend_valid_q;
+    logic                                    pend_fetch_q;
+    tag_t                                    pend_tag_q;
+    logic       [  WaitW-1:0]                pend_wait_q;
+    word_t                                   pend_detail_q;
+    logic                                    sig_pend_q;
+    tag_t                                    sig_tag_q;
+    logic       [  WaitW-1:0]                sig_wait_q;
+    word_t                                   sig_detail_q;
 
-    retire_t                  vret_q;
-    tag_event_t               match_q;
-    tag_event_t               flag_q;
-    word_t                    flag_pc_q;
-    err_event_t               mismatch_q;
+    retire_t                                 vret_q;
+    logic                                    vret_par_q;
+    word_t                                   flag_pc_q;
+    err_event_t                              mismatch_q;
 
     // Input delay line and the checker's late reset release
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -148,6 +144,48 @@ module dor_lockstep
       csr_diff = main_d.csr != chk.csr;
       sig_diff = sig_q[Stagger-1] != c_sig_i;
     end
+
+    // Triplicated control after the compare
+    typedef struct packed {
+      logic               halted;
+      logic               quiet;
+      logic               csr_eq;
+      logic [SettleW-1:0] settle;
+      logic               sup_valid;
+      tag_t               sup_tag;
+      tag_event_t         match;
+      tag_event_t         flag;
+    } control_t;
+
+    control_t                          control_q;
+    control_t                          control_d;
+    logic       [$bits(control_t)-1:0] control_bits;
+    logic                              halted_q;
+    logic                              quiet_q;
+    logic                              csr_eq_q;
+    logic       [         SettleW-1:0] settle_q;
+    logic                              sup_valid_q;
+    tag_t                              sup_tag_q;
+    tag_event_t                        match_q;
+    tag_event_t                        flag_q;
+
+    assign halted_q    = control_q.halted;
+    assign quiet_q     = control_q.quiet;
+    assign csr_eq_q    = control_q.csr_eq;
+    assign settle_q    = control_q.settle;
+    assign sup_valid_q = control_q.sup_valid;
+    assign sup_tag_q   = control_q.sup_tag;
+    assign match_q     = control_q.match;
+    assign flag_q      = control_q.flag;
+
+    // The verified retire is too wide to triplicate. Its parity is tested as it leaves, and a
+    // bad bundle is withheld and ends in a lockstep mismatch, so the rollback undoes it
+    // before a commit can take it. While halted the register holds no retire, and a
+    // mismatch then would meet the rollback already under way, so it only withholds.
+    logic vret_bad;
+    logic vret_lost;
+    assign vret_bad  = ^{vret_q, vret_par_q};
+    assign vret_lost = vret_bad && !halted_q;
 
     // Suppression after a flag
     logic  restart_now;
@@ -271,7 +309,7 @@ module dor_lockstep
       // does not withhold it: the difference may heal without a recovery, and a lost match
       // would leave the device read waiting for ever.
       match_ok = chk.dreq.valid && c_in_o.dreq_ready && !dreq_diff && !req_skip &&
-                 !pend_valid_q && main_d.dreq.addr_ok && chk.dreq.addr_ok;
+                 !pend_valid_q && chk.dreq.addr_ok;
 
       csr_bad = csr_diff && cmp_en && !halted_q && !quiet_q && !flag_now;
 
@@ -280,13 +318,18 @@ module dor_lockstep
       if (pend_hit_flag) begin
         mismatch = ret_bad && !ret_skip;
       end
+      if (vret_lost) begin
+        mismatch = 1'b1;
+      end
 
       // a difference anywhere in the same cycle withholds the verification
       if (mismatch) begin
         verify = 1'b0;
       end
       mismatch_detail = main_d.retire.pc;
-      if (!ret_bad && pend_expire) begin
+      if (vret_lost) begin
+        mismatch_detail = vret_q.pc;
+      end else if (!ret_bad && pend_expire) begin
         mismatch_detail = pend_detail_q;
       end else if (!ret_bad && sig_expire) begin
         mismatch_detail = sig_detail_q;
@@ -305,24 +348,17 @@ module dor_lockstep
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         inj_pend_q <= 1'b0;
-        sup_valid_q <= 1'b0;
-        sup_tag_q <= '0;
-        halted_q <= 1'b0;
         pend_valid_q <= 1'b0;
         pend_fetch_q <= 1'b0;
         pend_tag_q <= '0;
         pend_wait_q <= '0;
         pend_detail_q <= '0;
-        quiet_q <= 1'b0;
         sig_pend_q <= 1'b0;
         sig_tag_q <= '0;
         sig_wait_q <= '0;
         sig_detail_q <= '0;
-        settle_q <= '0;
-        csr_eq_q <= 1'b0;
         vret_q <= '0;
-        match_q <= '0;
-        flag_q <= '0;
+        vret_par_q <= 1'b0;
         flag_pc_q <= '0;
         mismatch_q <= '0;
       end else begin
@@ -332,9 +368,6 @@ module dor_lockstep
           inj_pend_q <= 1'b0;
         end
 
-        sup_valid_q <= sup_valid;
-        sup_tag_q   <= sup_tag;
-
         // Held request mismatch. A held data mismatch is only settled by a flag at or
         // before its tag, even when a fetch mismatch joins it.
         if (restart_now || pend_hit_flag || mismatch) begin
@@ -342,7 +375,7 @@ module dor_lockstep
         end else if (req_bad || fetch_bad) begin
           pend_valid_q <= 1'b1;
           pend_fetch_q <= (pend_fetch_q || !pend_valid_q) && !req_bad;
-          pend_tag_q <= new_tag;
+          pend_tag_q   <= new_tag;
           if (!pend_valid_q) begin
             pend_detail_q <= req_bad ? main_d.dreq.addr : main_d.fetch_req.addr;
           end
@@ -369,35 +402,12 @@ module dor_lockstep
           sig_wait_q <= sig_wait_q + WaitW'(1);
         end
 
-        if (restart_now) begin
-          halted_q <= 1'b0;
-        end else if (mismatch) begin
-          halted_q <= 1'b1;
-        end
-
-        // CSR, fetch and control compares rest from a flag until the checker restarts
-        if (flag_now || mismatch) begin
-          quiet_q <= 1'b1;
-        end else if (c_in_o.restart) begin
-          quiet_q <= 1'b0;
-        end
-        csr_eq_q <= !csr_diff;
-
-        // the capture of a serializing retire waits until its CSR state was compared
-        if (verify && chk.retire.serial) begin
-          settle_q <= SettleW'(CsrSettle);
-        end else if (settle_q != '0) begin
-          settle_q <= settle_q - SettleW'(1);
-        end
-
         vret_q <= '0;
+        vret_par_q <= 1'b0;
         if (verify) begin
           vret_q <= chk.retire;
+          vret_par_q <= ^chk.retire;
         end
-        match_q.valid <= match_ok;
-        match_q.tag <= chk.dreq.tag;
-        flag_q.valid <= flag_now;
-        flag_q.tag <= flag_tag;
         if (flag_now) begin
           flag_pc_q <= flag_pc;
         end
@@ -406,7 +416,56 @@ module dor_lockstep
       end
     end
 
-    assign vret_o = vret_q;
+    always_comb begin
+      control_d = control_q;
+
+      if (restart_now) begin
+        control_d.halted = 1'b0;
+      end else if (mismatch) begin
+        control_d.halted = 1'b1;
+      end
+
+      // CSR, fetch and control compares rest from a flag until the checker restarts
+      if (flag_now || mismatch) begin
+        control_d.quiet = 1'b1;
+      end else if (c_in_o.restart) begin
+        control_d.quiet = 1'b0;
+      end
+      control_d.csr_eq = !csr_diff;
+
+      // the capture of a serializing retire waits until its CSR state was compared
+      if (verify && chk.retire.serial) begin
+        control_d.settle = SettleW'(CsrSettle);
+      end else if (settle_q != '0) begin
+        control_d.settle = settle_q - SettleW'(1);
+      end
+
+      control_d.sup_valid   = sup_valid;
+      control_d.sup_tag     = sup_tag;
+      control_d.match.valid = match_ok;
+      control_d.match.tag   = chk.dreq.tag;
+      control_d.flag.valid  = flag_now;
+      control_d.flag.tag    = flag_tag;
+    end
+
+    dor_tmr_reg #(
+      .Width     ($bits(control_t)),
+      .ResetValue('0)
+    ) u_control (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (control_d),
+      .q_o   (control_bits)
+    );
+
+    assign control_q = control_t'(control_bits);
+
+    always_comb begin
+      vret_o = vret_q;
+      vret_o.valid = vret_q.valid && !vret_bad;
+    end
+
     assign match_o = match_q;
     assign flag_o = flag_q;
     assign flag_pc_o = flag_pc_q;
@@ -416,7 +475,8 @@ module dor_lockstep
     // Invariants
     `DOR_ASSERT(VretInOrder, vret_q.valid |-> !halted_q)
     `DOR_ASSERT(NoVerifyFlagged, verify |-> !chk.retire.res_err && !main_d.retire.res_err)
-    `DOR_ASSERT(OneOutcome, !(vret_q.valid && mismatch_q.valid))
+    `DOR_ASSERT(OneOutcome, !(vret_o.valid && mismatch_q.valid))
+    `DOR_ASSERT(BadRetireWithheld, vret_bad |-> !vret_o.valid)
     `DOR_ASSERT(PendBounded, pend_valid_q |-> pend_wait_q <= WaitW'(ReqWaitCycles))
     `DOR_ASSERT(SigPendBounded, sig_pend_q |-> sig_wait_q <= WaitW'(ReqWaitCycles))
     `DOR_ASSERT_KNOWN(MismatchKnown, mismatch_o.valid)
@@ -425,62 +485,110 @@ module dor_lockstep
 
   end else begin : gen_single
 
-    // Without a checker an unflagged retire is verified at once, up to the first flag
-    retire_t vret_q;
-    tag_event_t flag_q;
-    word_t flag_pc_q;
-    logic sup_valid_q;
-    tag_t sup_tag_q;
-    logic sup_valid;
-    logic ret_ok;
-    logic ret_flag;
+    // Without a checker an unflagged retire is verified at once, up to the first flag. No
+    // compare follows, so the verified retire carries a parity bit tested as it leaves, and
+    // its valid bit and tag are triplicated with the flag, suppression and match. A bad bundle
+    // is withheld and flagged as if its residue had failed, and the retry reloads the core
+    // from the verified copy at its tag.
+    typedef struct packed {
+      logic       vret_valid;
+      tag_t       vret_tag;
+      logic       sup_valid;
+      tag_t       sup_tag;
+      tag_event_t flag;
+      tag_event_t match;
+    } control_t;
 
-    assign sup_valid = sup_valid_q && !m_in_i.restart;
+    control_t                        control_q;
+    control_t                        control_d;
+    logic     [$bits(control_t)-1:0] control_bits;
+
+    retire_t                         vret_q;
+    logic                            vret_par_q;
+    retire_t                         ret_body;
+    word_t                           flag_pc_q;
+    logic                            sup_valid;
+    logic                            ret_ok;
+    logic                            ret_flag;
+    logic                            vret_bad;
+    logic                            vret_redo;
+    logic                            flag_now;
+    tag_t                            flag_tag;
+
+    assign sup_valid = control_q.sup_valid && !m_in_i.restart;
     assign ret_flag = m_out_i.retire.valid && m_out_i.retire.res_err &&
                       !(sup_valid && tag_at_or_after(
-        m_out_i.retire.tag, sup_tag_q
+        m_out_i.retire.tag, control_q.sup_tag
     ));
     assign ret_ok = m_out_i.retire.valid && !m_out_i.retire.res_err &&
                     !(sup_valid && tag_at_or_after(
-        m_out_i.retire.tag, sup_tag_q
+        m_out_i.retire.tag, control_q.sup_tag
     ));
+
+    // The valid bit and tag live in the triplicated register only
+    always_comb begin
+      ret_body       = m_out_i.retire;
+      ret_body.valid = 1'b0;
+      ret_body.tag   = '0;
+    end
+
+    // Bad verified retire, flagged ahead of the younger retire of the same cycle
+    assign vret_bad  = ^{vret_q, vret_par_q};
+    assign vret_redo = control_q.vret_valid && vret_bad;
+    assign flag_now  = vret_redo || ret_flag;
+    assign flag_tag  = vret_redo ? control_q.vret_tag : m_out_i.retire.tag;
+
+    always_comb begin
+      control_d            = control_q;
+      control_d.vret_valid = ret_ok && !vret_redo;
+      control_d.vret_tag   = m_out_i.retire.tag;
+      control_d.sup_valid  = sup_valid;
+      if (flag_now) begin
+        control_d.sup_valid = 1'b1;
+        control_d.sup_tag   = flag_tag;
+      end
+      control_d.flag.valid  = flag_now;
+      control_d.flag.tag    = flag_tag;
+      // Registered, so the match follows the request into the epoch unit by one cycle
+      control_d.match.valid = m_out_i.dreq.valid && m_in_i.dreq_ready && m_out_i.dreq.addr_ok;
+      control_d.match.tag   = m_out_i.dreq.tag;
+    end
+
+    dor_tmr_reg #(
+      .Width     ($bits(control_t)),
+      .ResetValue('0)
+    ) u_control (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (control_d),
+      .q_o   (control_bits)
+    );
+
+    assign control_q = control_t'(control_bits);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         vret_q <= '0;
-        flag_q <= '0;
+        vret_par_q <= 1'b0;
         flag_pc_q <= '0;
-        sup_valid_q <= 1'b0;
-        sup_tag_q <= '0;
       end else begin
-        vret_q <= ret_ok ? m_out_i.retire : '0;
-        flag_q.valid <= ret_flag;
-        flag_q.tag <= m_out_i.retire.tag;
-        if (ret_flag) begin
-          flag_pc_q   <= m_out_i.retire.pc;
-          sup_valid_q <= 1'b1;
-          sup_tag_q   <= m_out_i.retire.tag;
-        end else begin
-          sup_valid_q <= sup_valid;
+        vret_q <= ret_ok ? ret_body : '0;
+        vret_par_q <= ret_ok && ^ret_body;
+        if (flag_now) begin
+          flag_pc_q <= vret_redo ? vret_q.pc : m_out_i.retire.pc;
         end
       end
     end
 
-    // Registered, so the match follows the request into the epoch unit by one cycle
-    tag_event_t match_q;
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        match_q <= '0;
-      end else begin
-        match_q.valid <= m_out_i.dreq.valid && m_in_i.dreq_ready && m_out_i.dreq.addr_ok;
-        match_q.tag   <= m_out_i.dreq.tag;
-      end
+    always_comb begin
+      vret_o       = vret_q;
+      vret_o.valid = control_q.vret_valid && !vret_bad;
+      vret_o.tag   = control_q.vret_tag;
     end
 
-    assign match_o = match_q;
-    assign vret_o = vret_q;
-    assign flag_o = flag_q;
+    assign match_o = control_q.match;
+    assign flag_o = control_q.flag;
     assign flag_pc_o = flag_pc_q;
     assign csr_ok_o = 1'b1;
     assign mismatch_o = '0;
@@ -494,7 +602,10 @@ module dor_lockstep
                       m_out_i.sync_wait, m_out_i.dreq.write, m_out_i.dreq.addr,
                       m_out_i.dreq.size, m_out_i.dreq.strb, m_out_i.dreq.wdata};
 
-    `DOR_ASSERT(VretUnflagged, vret_q.valid |-> !vret_q.res_err)
+    `DOR_ASSERT(VretUnflagged, vret_o.valid |-> !vret_o.res_err)
+    `DOR_ASSERT(BadRetireWithheld, vret_redo |-> !vret_o.valid)
+    `DOR_ASSERT(BadRetireFlagged,
+                vret_redo |=> flag_o.valid && (flag_o.tag == $past(control_q.vret_tag)))
 
   end
 
