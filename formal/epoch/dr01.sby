@@ -1,6 +1,7 @@
 [options]
 mode bmc
 depth 24
+timeout 1800
 
 [engines]
 smtbmc bitwuzla

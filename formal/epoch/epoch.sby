@@ -5,6 +5,7 @@ log
 [options]
 mode bmc
 depth 16
+timeout 1800
 
 [engines]
 smtbmc bitwuzla
