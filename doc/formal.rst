@@ -154,6 +154,12 @@ reference and the buffer to the core model (``CoreOrdered_P``, ``EntryInFlight_P
 - the buffer's committed tag (``commit_tag_q``) is the tag of the last release, or the tag just
   before the reset tag if nothing was released yet.
 
+The committed tag, the output stage's valid bit and the lookup registers are triplicated
+(``dor_tmr_reg``), and the proofs read the three copies unchanged. Copies that disagree can only
+come from an upset, which the proofs do not model. The induction still closes at depth 4 without
+an invariant that the copies agree, because every copy loads the same value at every clock edge,
+so copies that disagree in the first state of an induction trace agree from the second state on.
+
 The drain stage blocks an entry whose tag is after the committed tag, and it compares tags modulo
 the tag space. A released store that stays in the buffer while later releases move the committed
 tag more than half the tag space (512 tags shipped, 32 in the proof) past it therefore looks
@@ -171,13 +177,13 @@ proof sets, and ``SbEntrySame_P`` compares only intact entries for the same reas
 invariants need the core model and are not bound into the unit tests either.
 
 The other two proofs are bounded model checks from reset with ``smtbmc`` and Bitwuzla. A depth
-of N means that no property fails in the first N cycles after reset. The run times below are
-wall-clock times on an eight-core machine that other jobs loaded to an average of 60 to 75
-runnable processes, so they are several times those of an idle machine. They come from
-``make -j3 -C formal/epoch formal``, which took 9 min 39 s in all. Under that load the TCM proof
-once ran into its 10-minute timeout after 16 of its 18 steps, and passed in 9 min 14 s when run
-again. The store-buffer time is from a later run of that proof alone, at a load average of
-about 25.
+of N means that no property fails in the first N cycles after reset. The epoch proof runs as two
+tasks of ``epoch.sby``, one with the controller properties (``ctrl``) and one with the log
+properties (``log``). Both read the whole harness, but each solver call only has to refute its
+own properties. After the triplication the proof with all fourteen properties took 18 min 57 s,
+and the two tasks 4 min 21 s and 3 min 3 s, which run side by side. The run times below are
+wall-clock times of single runs on the shared eight-core machine at a load average of 55 to 70
+(see the run times at the end of this chapter).
 
 .. list-table::
    :header-rows: 1
@@ -193,19 +199,36 @@ about 25.
      - ``Sb*``
      - complete, k-induction
      - 4
-     - 3 min 18 s
-   * - ``formal/epoch/epoch.sby``
+     - 5 min 11 s
+   * - ``formal/epoch/epoch.sby``, task ``ctrl``
      - ``dor_epoch_ctrl``, ``dor_io_log``
-     - ``Ctrl*``, ``Log*``
+     - ``Ctrl*``
      - bounded
      - 16
-     - 9 min 37 s
+     - 4 min 21 s
+   * - ``formal/epoch/epoch.sby``, task ``log``
+     - ``dor_epoch_ctrl``, ``dor_io_log``
+     - ``Log*``
+     - bounded
+     - 16
+     - 3 min 3 s
    * - ``formal/epoch/dr01.sby``
      - ``dor_epoch_unit``
      - ``Dr01LoadProgress_P``
      - bounded
      - 24
-     - 6 min 11 s
+     - 6 min 33 s
+
+We tried the epoch harness again after the control registers were triplicated. A k-induction
+at depth 8 fails within half a minute on ``LogReplayActive_P``, and with the log properties
+removed on ``CtrlCommitAdvances_P``, as before. A first set of invariants over the closed epochs
+(each epoch's last tag at or after its first, the second epoch starting right after the first,
+the open epoch right after the newest closed one, and every closed or open epoch after the last
+commit) was not inductive at depth 8 either. Its induction step fails on the order of the first
+closed epoch and on the open epoch being after the last commit. We think these states are
+unreachable, but the invariants would also have to bound how far the epoch tags lie from the
+core model's tags, because ``tag_ge`` compares modulo the tag space. We did not get further in
+the time we had, so the epoch proof stays bounded at 16 cycles.
 
 The epoch and DR-01 proofs are not complete. ``abc pdr`` ran for fifteen minutes on each of the
 three harnesses without converging (it stopped at frame 8 on the epoch harness, frame 14 on the
@@ -216,8 +239,7 @@ would need invariants over the tags of the closed epochs. A complete proof of th
 harnesses needs invariants that tie the log's head, verify, replay and tail pointers and the
 controller's epoch counts and marks to the reference list and the core model, in the way the
 store-buffer proof does, and those are not written yet. Their depths are what fits the run
-time. The epoch proof took 4 min 37 s for its 16 cycles in an earlier run beside the residue
-proofs, and its last steps take the longest. The DR-01 proof reaches the longest wait it found
+time, and the last steps take the longest. The DR-01 proof reaches the longest wait it found
 (8 cycles) well within its 24 cycles.
 
 Forwarding lookups are left out of the store-buffer proof because they change no entry when
@@ -311,11 +333,150 @@ The proof is bounded, not complete. ``abc pdr`` ran for about four minutes at fr
 converging. k-induction to a depth of 12, tried before the reductions, failed its induction step,
 as expected without helper invariants that tie the memory contents to the reference value. Each
 further step about triples the run time (step 16 alone took 20 s and step 17 about 70 s), so the
-proof stops at 18 steps. A ``timeout`` of 10 minutes in ``tcm.sby`` turns a proof that slows down
-after a change into a failure rather than a hang.
+proof stops at 18 steps. On the loaded machine the proof ran into its former 10-minute
+``timeout`` during step 17, because the last steps slow down far more than the early ones. Every
+proof now has a ``timeout`` of 30 minutes, the limit the residue proofs already had, which still
+turns a proof that slows down after a change into a failure rather than a hang.
 
-Other proofs
-------------
+Residue proofs
+--------------
 
-``formal/residue`` holds the 8-bit residue proofs of the core's arithmetic units, which are
-described in the residue chapter. The TCM check has its own section above.
+``formal/residue`` holds the 8-bit residue proofs of the core's arithmetic units. The harnesses
+and what they check are described in the residue chapter. Every task is a complete proof by
+k-induction with ``smtbmc`` and Bitwuzla, and each runs as its own ``sby`` task, so
+``make -j3 formal`` runs them side by side.
+
+The multiplier proof used to be one task at depth 2, and it spent most of its time in the
+induction step. The hard part for the solver is to show that the mod-3 residues of the two
+product halves add up to the residue predicted from the operands. In the induction step it has
+to do so for a stage that was just loaded and, we think, also for one held over from an earlier
+cycle, which it cannot see is the same. We now split the proof in two levels. The task
+``mul_stage`` proves three lemmas on the second stage of the fault-free instance (``StageForm``,
+``StageResidues`` and ``StagePartials``): whenever ``valid_o`` is high, the flags, the operand
+residues and the two partial products are those that EX forms from the operands the harness
+captured. The partial products are written as the signed products of the captured ``a`` with the
+low and the high half of ``b``. The other tasks read the harness with ``FV_LEMMAS_ASSUMED``
+defined, which turns the lemmas into assumptions, and then close at depth 1, because each
+property is a function of a stage state that the lemmas pin down. This is sound because
+``mul_stage`` proves the lemmas in every reachable state without assuming any of the result
+properties. A change to the stage registers of ``dor_mul`` shows up as a failed lemma in
+``mul_stage`` and may need the lemmas to be rewritten.
+
+The divider keeps its depth of 10, which is longer than one division at this width, and is only
+split by property. The operand flips and the check that the two instances run in step need just
+a few seconds on their own, and the flip before the fix-up is combinational.
+
+Each task removes the assertions of the other tasks with ``chformal`` and then checks the number
+of assertions left (and of assumptions in the lemma tasks), so a renamed property fails the task
+instead of dropping out of the proof.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Properties
+     - Depth
+   * - ``mul_stage``
+     - the three stage lemmas, ``OperandFlipFlagged``
+     - 2
+   * - ``mul_value``
+     - ``ResultValue``
+     - 1, lemmas assumed
+   * - ``mul_residue``
+     - ``NoFalseFlag``, ``ResultResidue``, ``ResultFlipFlagged``
+     - 1, lemmas assumed
+   * - ``mul_half``
+     - ``HalfFlipFlagged``
+     - 1, lemmas assumed but not needed
+   * - ``div_clean``
+     - ``NoFalseFlag``, ``ResultValue``, ``ResultResidue``, ``ResultFlipFlagged``
+     - 10
+   * - ``div_flip``
+     - ``OperandFlipFlagged``, ``LockstepControl``
+     - 10
+   * - ``div_part``
+     - ``PartFlipFlagged``
+     - 1
+
+To check that the split proofs still bite, we ran them on copies of ``dor_mul`` changed in a work
+folder. With ``product_neg`` wrong for a zero operand (mutant M18 of the planted bugs),
+``mul_stage`` fails on ``StageForm``. With the product sign check taken from bit 6 of the high
+half instead of bit 7, ``mul_residue`` fails on ``NoFalseFlag``.
+
+We also tried other solvers on ``HalfFlipFlagged`` alone, which is combinational and holds
+the same residue identity. Yices and Boolector had not finished after ten minutes where
+Bitwuzla took about five, and ``abc pdr`` ran into a fifteen-minute limit.
+
+Run times
+---------
+
+The table lists every proof with the times we measured on this branch. They are wall-clock
+times on the shared eight-core machine at a load average of 55 to 70, so an idle machine will
+be several times faster. Each proof ran alone or beside one other, with ``nice``, and a proof
+split into tasks ran its tasks with ``make -j3`` (``-j2`` for the epoch tasks). The times before
+the change are from the same machine on the same day, the multiplier's and divider's from this
+branch before the split and the epoch proof's from the merged RTL before the split.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Kind
+     - Depth
+     - Before
+     - After
+   * - residue ``alu``
+     - complete
+     - 1
+     - unchanged
+     - 2 min 3 s
+   * - residue ``shift``, ``add``
+     - complete
+     - 1
+     - unchanged
+     - 16 s, 27 s
+   * - residue multiplier (4 tasks)
+     - complete
+     - 2 and 1
+     - 13 min 18 s
+     - 3 min 31 s
+   * - residue divider (3 tasks)
+     - complete
+     - 10 and 1
+     - 3 min 56 s
+     - 2 min 35 s
+   * - ``formal/epoch/sb.sby``
+     - complete, k-induction
+     - 4
+     - unchanged
+     - 5 min 11 s
+   * - ``formal/epoch/epoch.sby`` (2 tasks)
+     - bounded
+     - 16
+     - 18 min 57 s
+     - 5 min 16 s
+   * - ``formal/epoch/dr01.sby``
+     - bounded
+     - 24
+     - unchanged
+     - 6 min 33 s
+   * - ``formal/tcm/codec.sby``
+     - complete (combinational)
+     - all inputs
+     - unchanged
+     - 4 s
+   * - ``formal/tcm/tcm.sby``
+     - bounded
+     - 18
+     - timed out at 10 min
+     - 9 min 43 s
+
+The TCM proof is unchanged apart from its timeout. Its run that timed out had reached step 17
+of 18. The next run, at a slightly lower load, passed 17 s before the old limit.
+``make -j2 formal`` in ``formal/residue`` ran all ten residue tasks in 8 min 49 s, and all of
+them passed.
+
+Before the split, the multiplier proof spent 4 min on its base case and 13 min on its induction
+step, which run in parallel. Its longest task is now ``mul_half`` (3 min 14 s), whose single
+induction step holds the whole residue identity of the product. The longest divider task is
+``div_clean`` (2 min 33 s), whose base case has to run through a whole division.
