@@ -317,15 +317,17 @@ definition. Flips are free one-hot masks. A harness checks:
 =========  =================  ==========================  =================
 Harness    Unit               Method                      Run time
 =========  =================  ==========================  =================
-fv_alu     ``dor_alu``        k-induction, depth 1        about 10 s
-fv_shift   ``dor_shifter``    k-induction, depth 1        a few seconds
-fv_add     ``dor_res_add``    k-induction, depth 1        a few seconds
-fv_mul     ``dor_mul``        k-induction, depth 2        about 3.5 minutes
-fv_div     ``dor_div``        k-induction, depth 10       about 1 minute
+fv_alu     ``dor_alu``        k-induction, depth 1        about 2 minutes
+fv_shift   ``dor_shifter``    k-induction, depth 1        about 16 s
+fv_add     ``dor_res_add``    k-induction, depth 1        about 27 s
+fv_mul     ``dor_mul``        k-induction, four tasks     about 3.5 minutes
+fv_div     ``dor_div``        k-induction, three tasks    about 2.5 minutes
 =========  =================  ==========================  =================
 
 All five are complete proofs (base case and induction step both pass), not
-bounded ones, and the engine is smtbmc with bitwuzla. The combinational units
+bounded ones, and the engine is smtbmc with bitwuzla. The run times were taken
+with ``make formal`` on a loaded machine, and ``doc/formal.rst`` gives how the
+multiplier and divider proofs are split into tasks. The combinational units
 have no state. The multiplier harness runs the clean and the flipped
 instance side by side and keeps its own copy of the operands in the second
 stage. The divider needs an induction depth longer than one division, which
