@@ -326,7 +326,7 @@ fv_div     ``dor_div``        k-induction, three tasks    about 2.5 minutes
 
 All five are complete proofs (base case and induction step both pass), not
 bounded ones, and the engine is smtbmc with bitwuzla. The run times were taken
-with ``make formal`` on a loaded machine, and ``doc/formal.rst`` gives how the
+with ``make formal`` on a loaded machine, and the *Formal proofs* chapter gives how the
 multiplier and divider proofs are split into tasks. The combinational units
 have no state. The multiplier harness runs the clean and the flipped
 instance side by side and keeps its own copy of the operands in the second
