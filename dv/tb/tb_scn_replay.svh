@@ -30,12 +30,13 @@
 
   function automatic bit replay_owns(string name);
     return name inside {"replay_minstret", "replay_minstret_rollback", "replay_x25_bit0",
-                        "replay_x25_bit1", "replay_pmpaddr"};
+                        "replay_x25_bit1", "replay_pmpaddr", "replay_tag"};
   endfunction
 
   // Flips of the earlier full-population campaign at their own cycles: seed 517 flips 2 and 3,
   // seed 63 flip 8 and seed 263 flip 9. The first minstret case keeps only the second flip. The
-  // pmpaddr flip is flip 0 of seed 250 in the campaign on main af03475.
+  // pmpaddr flip is flip 0 of seed 250 in the campaign on main af03475, and the tag flip is flip 3
+  // of seed 138 in the campaign on d9437f6.
   function automatic void replay_plan_of(string name);
     case (name)
       "replay_minstret": replay_plan = '{'{"main", "u_csr.state_q", 16, 5, 199}};
@@ -46,6 +47,7 @@
       "replay_x25_bit0": replay_plan = '{'{"checker", "u_regfile.regs_q", 816, 10, 308}};
       "replay_x25_bit1": replay_plan = '{'{"checker", "u_regfile.regs_q", 817, 11, 657}};
       "replay_pmpaddr": replay_plan = '{'{"checker", "u_csr.state_q", 291, 2, 0}};
+      "replay_tag": replay_plan = '{'{"main", "tag_q", 9, 5, 242}};
       default: replay_plan = {};
     endcase
   endfunction
