@@ -1267,8 +1267,10 @@ module tb_epoch_unit;
       idx = dut.u_store_buffer.head_q % SbDepth;
       forced_released = dut.u_store_buffer.released_q;
       forced_released[idx] = 1'b1;
-      // The bound checker's flag model cannot follow a planted flag, so it is switched off
+      // The bound checker's flag model cannot follow a planted flag, and the planted flag
+      // marks an unretired entry released, so both checks are switched off
       $assertoff(0, dut.u_store_buffer.u_fv_sb_check.SbFlags_P);
+      $assertoff(0, dut.u_store_buffer.ReleasedRetired_A);
       // The flags are triplicated, so all three copies take the planted flag
       force dut.u_store_buffer.u_released.copy_a_q = forced_released;
       force dut.u_store_buffer.u_released.copy_b_q = forced_released;

@@ -36,7 +36,8 @@ module dor_epoch_ctrl
   output release_t   release_o,
   output tag_event_t verified_o,
   output tag_t       verify_next_o,
-  output tag_t       close_tag_o
+  output tag_t       close_tag_o,
+  output tag_t       retire_tag_o
 );
 
   typedef struct packed {
@@ -70,6 +71,13 @@ module dor_epoch_ctrl
   assign verified_o.tag = verified_tag;
   assign verify_next_o = verify_next_q;
 
+  // Retire tag. The main core's own tag is not compared yet when it reaches us, and an upset
+  // there can make a retire look older than everything verified. We number the retires
+  // ourselves instead, since they come in tag order, and the lockstep flags the core's tag.
+  tag_t retire_tag;
+  assign retire_tag   = last_retired_q + tag_t'(1);
+  assign retire_tag_o = retire_tag;
+
   // Retire into the open epoch
   logic retire_counted;
   logic forced_close;
@@ -79,7 +87,7 @@ module dor_epoch_ctrl
   logic [SbPtrW-1:0] sb_limit;
 
   assign sb_limit = SbPtrW'(sb_watermark_i);
-  assign retire_counted = mode_q && retire_i.valid && tag_ge(retire_i.tag, open_first_q);
+  assign retire_counted = mode_q && retire_i.valid && tag_ge(retire_tag, open_first_q);
 
   // The buffer and log rules close at once only with no closed epoch pending.
   // Otherwise we keep the request and close at the last retire after the
@@ -111,7 +119,7 @@ module dor_epoch_ctrl
   assign wait_close = mode_q && (sync_wait_i || wait_commit_i || defer_q) &&
       (closed_count_q == 2'd0) && ((count_q != '0) || retire_counted);
   assign close_now = (forced_close || wait_close) && !rewind_i.valid;
-  assign close_tag = retire_counted ? retire_i.tag : last_retired_q;
+  assign close_tag = retire_counted ? retire_tag : last_retired_q;
   assign close_tag_o = rewind_i.valid ? rewind_i.tag - tag_t'(1) : close_tag;
 
   // Commit of the oldest closed epoch
@@ -165,7 +173,7 @@ module dor_epoch_ctrl
     ckpt_valid_d = ckpt_valid_q;
     count_d = count_q;
     open_first_d = open_first_q;
-    last_retired_d = retire_i.valid ? retire_i.tag : last_retired_q;
+    last_retired_d = retire_i.valid ? retire_tag : last_retired_q;
     verify_next_d = vret_i.valid ? vret_i.tag + tag_t'(1) : verify_next_q;
     outstanding_d = outstanding_q;
     closed_d = closed_q;
@@ -415,6 +423,7 @@ module dor_epoch_ctrl
   `DOR_COVER(CommitHeldByCopy_C, commit_ready && !vcopy_ok_i)
   `DOR_COVER(LateCommit_C, late_commit)
   `DOR_COVER(LateCommitCoversNext_C, late_commit && (closed_count_q == 2'd2))
+  `DOR_COVER(CoreTagDiffers_C, retire_i.valid && (retire_i.tag != retire_tag))
   `DOR_COVER(RetryCutsEpoch_C, rewind_i.valid && !rewind_i.rollback && (closed_count_q != 2'd0))
   `DOR_ASSERT(CommitNeedsCopy_A, commit_o.valid |-> vcopy_ok_i)
   `DOR_ASSERT(ClosedBounded_A, closed_count_q <= 2'd2)

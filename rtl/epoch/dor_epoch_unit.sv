@@ -72,6 +72,7 @@ module dor_epoch_unit
   tag_event_t               verified;
   tag_t                     verify_next;
   tag_t                     close_tag;
+  tag_t                     retire_tag;
 
   dor_epoch_ctrl u_epoch_ctrl (
     .clk_i         (clk_i),
@@ -96,10 +97,19 @@ module dor_epoch_unit
     .release_o     (release_event),
     .verified_o    (verified),
     .verify_next_o (verify_next),
-    .close_tag_o   (close_tag)
+    .close_tag_o   (close_tag),
+    .retire_tag_o  (retire_tag)
   );
 
   assign released_o = release_event.valid;
+
+  // The store buffer matches its entries against the controller's retire count
+  retire_t sb_retire;
+
+  always_comb begin
+    sb_retire = retire_i;
+    sb_retire.tag = retire_tag;
+  end
 
   // Store buffer
   sb_push_t                  sb_push;
@@ -119,7 +129,7 @@ module dor_epoch_unit
     .push_i             (sb_push),
     .full_o             (sb_full),
     .free_o             (sb_free),
-    .retire_i           (retire_i),
+    .retire_i           (sb_retire),
     .kill_i             (kill_i),
     .rewind_i           (rewind_i),
     .release_i          (release_event),

@@ -15,7 +15,8 @@ module dor_store_buffer
   output logic                  full_o,
   output logic     [SbPtrW-1:0] free_o,
 
-  // Only the tag and store flag of the retire bundle, and the tag of a release, are used
+  // Only the tag and store flag of the retire bundle, and the tag of a release, are used. The
+  // retire tag is the epoch controller's own count, not the core's.
   // verilator lint_off UNUSEDSIGNAL
   input retire_t  retire_i,
   input release_t release_i,
@@ -102,15 +103,32 @@ module dor_store_buffer
 
   assign tag_bad = parity_err & ~released_q;
 
+  // Stores retire in order, so a retiring store takes the oldest unretired entry, and only
+  // when that entry's tag is the retire tag. The entry tag is the core's, and no compare has
+  // seen it yet. An entry whose tag an upset moved never retires this way, so no release
+  // reaches it before the lockstep mismatch rolls it back. An entry with bad parity retires
+  // by its place alone.
+  logic [SbDepth-1:0] older_live;
+  logic [SbDepth-1:0] retire_next;
+
   always_comb begin
     for (int i = 0; i < SbDepth; i++) begin
-      retiring[i] = valid_q[i] && retire_i.valid && retire_i.store &&
-          (meta_q[i].tag == retire_i.tag);
+      idx_t older;
+      older = idx_t'(i - 1);
+      older_live[i] = (idx_t'(i) != head_q[SbIdxW-1:0]) && valid_q[older];
+      retire_next[i] = valid_q[i] && !retired_q[i] && (!older_live[i] || retired_q[older]);
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < SbDepth; i++) begin
+      retiring[i] = retire_next[i] && retire_i.valid && retire_i.store &&
+          (tag_bad[i] || (meta_q[i].tag == retire_i.tag));
       squash_by_tag[i] = valid_q[i] && !released_q[i] &&
           ((kill_i.valid && !retired_q[i] && !retiring[i] &&
             tag_ge(meta_q[i].tag, kill_i.tag)) ||
           (rewind_i.valid && (rewind_i.rollback || tag_ge(meta_q[i].tag, rewind_i.tag))));
-      release_by_tag[i] = valid_q[i] && !released_q[i] && release_i.valid &&
+      release_by_tag[i] = valid_q[i] && retired_q[i] && !released_q[i] && release_i.valid &&
           tag_ge(release_i.tag, meta_q[i].tag);
     end
   end
@@ -122,8 +140,6 @@ module dor_store_buffer
   // It is squashed with its younger neighbour, or by its own tag when it is the youngest, which
   // the rollback that follows makes safe. Either way the buffer is still cut at one point, so
   // the pointers keep matching the valid bits.
-  logic [SbDepth-1:0] older_live;
-
   always_comb begin
     squash_count = '0;
     for (int i = 0; i < SbDepth; i++) begin
@@ -132,7 +148,6 @@ module dor_store_buffer
       younger = idx_t'(i + 1);
       older = idx_t'(i - 1);
       younger_live[i] = (younger != tail_idx) && valid_q[younger];
-      older_live[i] = (idx_t'(i) != head_q[SbIdxW-1:0]) && valid_q[older];
       squash[i] = squash_by_tag[i];
       releasing[i] = release_by_tag[i];
       if (tag_bad[i]) begin
@@ -561,6 +576,7 @@ module dor_store_buffer
   `DOR_COVER(ForwardCorrected_C, lk_valid_q && |(lk_hit_q & fwd_single))
   `DOR_ASSERT(CountBounded_A, count <= SbPtrW'(SbDepth))
   `DOR_ASSERT(PushNotFull_A, push_i.valid |-> !full_o)
+  `DOR_ASSERT(ReleasedRetired_A, (valid_q & released_q & ~retired_q & ~parity_err) == '0)
   `DOR_ASSERT(DrainReleased_A, drain_o.valid |-> valid_q[head_idx] && released_q[head_idx])
   `DOR_ASSERT(DrainCommitted_A, drain_o.valid |-> tag_ge(commit_tag_q, meta_q[head_idx].tag))
   `DOR_ASSERT(DrainOnlyOffered_A, drain_accept_i |-> drain_o.valid)
