@@ -19,9 +19,6 @@ include $(sort $(wildcard dv/*/unit.mk)) $(sort $(wildcard dv/top/tests_*.mk))
 # top_replay_minstret_rollback_large: a second upset before the first commit after a rollback
 # fails the rollback (ladder rule), and the core reset's reboot changes a later wheel command
 KNOWN_FAILURES += top_replay_minstret_rollback_large
-# top_replay_tag_large: a main-core retire tag upset breaks the I/O log's MarkOneYounger_A for the
-# cycles before the lockstep mismatch, although the rollback restores the streams
-KNOWN_FAILURES += top_replay_tag_large
 
 .PHONY: all lint test elab model formal mutants format clean lint-mutant $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
