@@ -15,6 +15,7 @@
 `include "tb_scn_hardep.svh"
 `include "tb_scn_hardrec.svh"
 `include "tb_scn_dbl.svh"
+`include "tb_scn_tagguard.svh"
 
   task automatic configure_groups();
     escapes_configure();
@@ -30,6 +31,7 @@
     hardep_configure();
     hardrec_configure();
     dbl_configure();
+    tagguard_configure();
   endtask
 
   task automatic run_groups(output bit handled);
@@ -48,6 +50,7 @@
     if (!handled) hardep_run(handled);
     if (!handled) hardrec_run(handled);
     if (!handled) dbl_run(handled);
+    if (!handled) tagguard_run(handled);
   endtask
 
   task automatic finish_groups();
@@ -65,4 +68,5 @@
     hardep_finish();
     hardrec_finish();
     dbl_finish();
+    tagguard_finish();
   endtask
