@@ -17,7 +17,9 @@ as the checkpoint assertion ``CommitAligned`` in use-case-2 runs. WT-1 to WT-3 a
 wheel transmitter found by the campaign over the flops outside the cores. RH-1 to RH-8 are
 upsets of the control registers of the recovery unit, the lockstep comparator and the VIC. RH-1
 to RH-3 and the false events of RH-5 come from the same campaign (*Fault report*, section "Flops
-outside the cores"), and the other cases were found by reading the RTL of those units afterwards.
+outside the cores"), and the other cases were found by reading the RTL of those units afterwards. TG-1
+is an upset of the main core's tag register from the same campaign, and the uses of core tags
+it led to were found by reading the epoch unit's RTL.
 
 The status column says whether the covering test exists and passes on the current design
 (``passes``), exists and fails (``fails``, listed in the known issues of the README), or is not
@@ -482,4 +484,24 @@ written yet (``planned``).
        error, because the small build has no mismatch. The flag needs the tag, so the valid bit
        and tag of the retire are triplicated there and the parity covers the rest.
      - Top-level ``top_hardrec_vret_npc_small``, lockstep unit test ``lockstep_small``.
+     - passes
+   * - TG-1
+     - The main core's tag register is upset, so every later instruction carries a tag moved by
+       the flipped bit until the rewind, and the epoch unit takes these tags before the lockstep
+       has compared them. The controller counted and closed epochs by the core's retire tag, so
+       after an upset of the top bit an epoch closed at a tag that looked older than everything
+       verified, committed at once and gave the log a wrong mark (``MarkOneYounger_A``). The
+       store buffer released every entry whose tag was at or before a commit, so a store with a
+       moved tag could be released by the commit of older instructions and drain before the
+       rollback, which repeats a device write or changes memory under re-executed loads.
+     - Critical
+     - The controller numbers the retires itself (the last retired tag plus one, from its
+       triplicated register) for the epoch count, the close tag and the store buffer's retire
+       match. A store retires only at the oldest unretired entry whose tag equals that number,
+       and only retired entries are released, so an entry with a moved tag waits unreleased for
+       the lockstep's ``ERR_LOCKSTEP`` and the rollback. Device loads already wait for their
+       request compare, which covers the tag, so the log only holds compared tags.
+     - Top-level ``top_replay_tag_large`` and ``top_tagguard_*_large`` (stores with moved tags,
+       among them three that wait in the buffer through a commit, device reads with moved tags
+       and a device read in flight), epoch unit tests.
      - passes

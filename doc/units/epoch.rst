@@ -160,6 +160,35 @@ holds the tag just before it, so a closed epoch never holds an instruction that 
 rollback drops every unverified epoch, and the open epoch starts at the rewind tag. Commits are
 suppressed in the rewind cycle.
 
+Core tags
+~~~~~~~~~
+
+The tags on ``retire_i``, ``dreq_i`` and ``kill_i`` come from the main core before the lockstep
+has compared them. An upset of the core's tag register moves the tag of every later instruction
+by the same amount until the next rewind, and a tag moved by a high bit looks older than
+everything verified in the wrapping compares. The unit therefore decides nothing about commits
+and releases from a core tag that no compare has seen:
+
+- The controller numbers the retires itself. The retire tag is the last retired tag plus one,
+  from its triplicated register, which a rewind sets to the rewind tag minus one. The epoch
+  count, the close tag and the store buffer's retire match all use this number, and the core's
+  own tag is ignored. The lockstep compares the same retire bundle, tag included, and raises
+  ``ERR_LOCKSTEP`` for a moved tag.
+- A store retires only at the oldest unretired entry of the buffer, and only when the entry's
+  tag equals the retire tag. Only a retired entry is released. An entry with a moved tag
+  therefore stays unreleased until the rollback squashes it.
+- A device load leaves only after its request matched on ``match_i``, and the request compare
+  includes the tag. The tags in the replay log, which the verify pointer and the log mark read,
+  have been compared.
+
+A moved kill tag can still squash an unretired store that should stay, or keep one that should
+go. Neither is released before the lockstep's kill compare stops verification, and the rollback
+runs both instructions again.
+
+For example, the store at tag 301 takes tag 813 after an upset of bit 9. A commit at tag 299
+would see 813 as older and release the store, which would then drain before the rollback. With
+the rule above the entry never retires, because the retire tag for it is 301.
+
 Store buffer
 ------------
 
@@ -168,8 +197,8 @@ tag, the data in its byte lanes with 7 SECDED check bits (``dor_secded_enc`` and
 ``dor_secded_dec`` of the TCM), and a parity bit over the address fields. One store is accepted
 per cycle and ``dreq_ready_o`` is low for a store while all 16 entries are used.
 
-An entry is released by a commit whose tag is at or after its own, or by its own verification
-with checkpointing off. Released entries drain in order through a one-entry output stage to the
+An entry is released, once it has retired, by a commit whose tag is at or after its own, or by
+its own verification with checkpointing off. Released entries drain in order through a one-entry output stage to the
 ITCM, DTCM, register fabric or AHB port, one per cycle while the target is ready. An entry stays
 in the buffer, and visible to loads, until its target accepts it.
 
