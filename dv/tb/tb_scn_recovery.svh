@@ -848,7 +848,7 @@
 
   task automatic recovery_tcm_race();
     for (int unsigned round = 1; round <= CornerRaceRounds; round++) begin
-      wait (ahb_write_index(MarkerAddr, round) >= 0);
+      wait_ahb_write(MarkerAddr, round);
       host_write(SafInjSel, inj_sel(CornerInjDtcm, 0, (5 * round) % 32, 0));
       host_write(SafInjFire, 32'h1);
       ahb.poke(32'h8000_0080, round);
@@ -901,7 +901,7 @@
   task automatic recovery_tcm_scrub_race();
     for (int unsigned round = 1; round <= CornerScrubRounds; round++) begin
       int unsigned target;
-      wait (ahb_write_index(MarkerAddr, 2 * round - 1) >= 0);
+      wait_ahb_write(MarkerAddr, 2 * round - 1);
       while (!(corner_scrub_word() inside {[CornerScrubFirst:CornerScrubLast - 500]})) @(posedge clk);
       // The program polls about every ten cycles, so the word is moved by one from round to
       // round to vary where the scrub read falls against the poll that sees the release
@@ -910,7 +910,7 @@
       host_write(SafInjSel, inj_sel(CornerInjDtcm, 0, (3 * round) % 32, 0));
       host_write(SafInjFire, 32'h1);
       ahb.poke(32'h8000_0080, 2 * round - 1);
-      wait (ahb_write_index(MarkerAddr, 2 * round) >= 0);
+      wait_ahb_write(MarkerAddr, 2 * round);
       while (corner_scrub_word() != target - CornerScrubLead) @(posedge clk);
       ahb.poke(32'h8000_0080, 2 * round);
     end
