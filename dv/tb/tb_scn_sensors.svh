@@ -322,9 +322,11 @@
     end
     kind = votes.size();
     case (votes.size())
+      // Median by compares, because Verilator's queue sort puts negative ints after positive ones
       3: begin
-        votes.sort();
-        value = shortint'(votes[1]);
+        int low = (votes[0] < votes[1]) ? votes[0] : votes[1];
+        int high = (votes[0] < votes[1]) ? votes[1] : votes[0];
+        value = shortint'((votes[2] < low) ? low : (votes[2] > high) ? high : votes[2]);
       end
       2: value = shortint'((votes[0] + votes[1]) >>> 1);
       1: value = shortint'(votes[0]);
