@@ -13,6 +13,7 @@ else
   rm -rf "$COV_DIR"
 fi
 mkdir -p "$COV_DIR/obj"
+rm -f "$COV_DIR"/obj/*/built "$COV_DIR"/obj/*/failed
 failed=0
 
 # Plan: every test target records its build without running. One make builds the programs
@@ -37,6 +38,7 @@ build_one() {
     [ -z "$(find $(grep -v '^[-+]' "$obj/all.f") $(sed -n 's/^-I//p' "$obj/all.f") dv/coverage/cover \
       -newer "$obj/V$top" 2> /dev/null)" ]; then
     echo "kept $key"
+    touch "$obj/built"
     return 0
   fi
   rm -rf "$obj"
@@ -59,33 +61,54 @@ build_one() {
   }; } > "$obj/build.log" 2>&1
   local rc=$?
   if [ $rc -ne 0 ]; then
+    touch "$obj/failed"
     grep -m 20 -E '%Error|error:' "$obj/build.log"
     echo "FAILED: coverage build $key, log $obj/build.log"
     return 1
   fi
+  touch "$obj/built"
   echo "built $key in $((SECONDS - start)) s, $(awk '/^cpu /{ cpu = $2 + $3 } END { printf "%d", cpu }' \
     "$obj/build.log") CPU s"
 }
 export -f build_one
 export vl_root vl_jobs
 
-# The top-level builds take longest, so they start first
+# The top-level builds take longest, so they start first. The runs start at the same time,
+# and each waits for its own build.
 sort -u "$COV_DIR/plan.txt" |
   awk -F'\t' '{ print ($3 == "tb_dcls_top" ? 0 : $3 == "tb_core" ? 1 : 2) "\t" $0 }' |
   sort -s -k1,1n | cut -f2- > "$COV_DIR/builds.txt"
-if ! tr '\t' '\n' < "$COV_DIR/builds.txt" |
-  xargs -d '\n' -n 4 -P "$jobs" bash -c 'build_one "$@"' _; then
-  failed=1
-fi
+tr '\t' '\n' < "$COV_DIR/builds.txt" |
+  xargs -d '\n' -n 4 -P "$jobs" bash -c 'build_one "$@"' _ > "$COV_DIR/builds.log" 2>&1 &
+builder=$!
 
-# Runs: the same targets, seeds and arguments as the test suite
-# The top-level tests take longest, so they start first
-ordered=$(printf '%s\n' "$@" | awk '{ print (/^top_/ ? 0 : 1) "\t" $0 }' | sort -s -k1,1n | cut -f2)
+# Runs: the same targets, seeds and arguments as the test suite. The unit tests go first, because
+# their builds are done long before the top-level ones, and then the top-level tests, the longest
+# (by their cycle limit) first.
+run_start=$SECONDS
+touch "$COV_DIR/cycles.txt"
+ordered=$(printf '%s\n' "$@" | LC_ALL=C sort |
+  LC_ALL=C join -t $'\t' -a 1 - <(LC_ALL=C sort -u "$COV_DIR/cycles.txt") |
+  awk -F'\t' '{ print (/^top_/ ? 1 : 0) "\t" ($2 == "" ? 0 : $2) "\t" $1 }' |
+  sort -s -k1,1n -k2,2nr | cut -f3)
 if ! TESTS="$ordered" KNOWN_FAILURES="" BUILD_DIR="$COV_DIR/tests" COV_STEP=run JOBS="$jobs" \
   bash dv/run_tests.sh > "$COV_DIR/runs.txt" 2>&1; then
   failed=1
 fi
-cat "$COV_DIR/runs.txt"
+run_time=$((SECONDS - run_start))
+wait $builder || failed=1
+cat "$COV_DIR/builds.log" "$COV_DIR/runs.txt"
+
+# Time of the builds and runs
+{
+  echo "Test pass: $run_time s from the start of the builds"
+  find "$COV_DIR/tests" -name cpu.txt | while read -r cpu; do
+    printf '%s %s\n' "$(awk '{ printf "%.1f", $1 + $2 }' "$cpu")" "$(dirname "${cpu#"$COV_DIR/tests/"}")"
+  done | sort -rn > "$COV_DIR/cpu.txt"
+  awk '{ total += $1 } END { printf "CPU time of the runs: %d s in %d runs\n", total, NR }' "$COV_DIR/cpu.txt"
+  echo "Slowest runs (CPU s):"
+  head -n 10 "$COV_DIR/cpu.txt" | sed 's/^/  /'
+} > "$COV_DIR/times.txt"
 
 # Merge: all tests, and apart the top-level tests of each build and the unit tests
 mapfile -t data < <(find "$COV_DIR/tests" -name coverage.dat | sort)
@@ -145,7 +168,7 @@ for build in large small; do
 done
 awk -f dv/coverage/covers.awk dv/coverage/cover/points.txt "$COV_DIR/merged.dat" \
   >> "$COV_DIR/report.txt" || failed=1
-cat "$COV_DIR/report.txt"
+cat "$COV_DIR/report.txt" "$COV_DIR/times.txt"
 grep -h '^Target' "$COV_DIR"/report_*.txt 2> /dev/null
 echo "coverage run took $SECONDS s"
 

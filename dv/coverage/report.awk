@@ -10,24 +10,36 @@ FNR == 1 {
   section++
 }
 
-# Exclusions: a file, or a file and a line range (file:first-last), then the reason
+# Exclusions name code, never line numbers: a whole file, the lines of a file that match a
+# pattern (file:/pattern/), or the lines from one that matches the first pattern through the
+# next that matches the second (file:/from/,/to/). The reason follows.
 section == 1 {
   if ($0 ~ /^[[:space:]]*(#|$)/) next
-  spec = $1
-  reason = $0
-  sub(/^[[:space:]]*[^[:space:]]+[[:space:]]+/, "", reason)
+  if (!match($0, /^[^[:space:]:]+(:\/([^\/]|\\\/)+\/(,\/([^\/]|\\\/)+\/)?)?[[:space:]]+[^[:space:]]/)) {
+    printf "FAILED: exclusion not understood: %s\n", $0
+    bad_exclusion = 1
+    next
+  }
+  spec = substr($0, 1, RLENGTH - 1)
+  sub(/[[:space:]]+$/, "", spec)
+  reason = substr($0, RLENGTH)
   count = ++exclusions
   excl_file[count] = spec
-  excl_first[count] = 0
-  excl_last[count] = 1e9
-  if (spec ~ /:[0-9]+(-[0-9]+)?$/) {
-    excl_file[count] = substr(spec, 1, index(spec, ":") - 1)
-    range = substr(spec, index(spec, ":") + 1)
-    split(range, bounds, "-")
-    excl_first[count] = bounds[1]
-    excl_last[count] = (2 in bounds) ? bounds[2] : bounds[1]
+  excl_from[count] = ""
+  excl_to[count] = ""
+  if (index(spec, ":/")) {
+    excl_file[count] = substr(spec, 1, index(spec, ":/") - 1)
+    patterns = substr(spec, index(spec, ":/") + 2)
+    if (match(patterns, /\/,\//)) {
+      excl_from[count] = substr(patterns, 1, RSTART - 1)
+      excl_to[count] = substr(patterns, RSTART + 3, length(patterns) - RSTART - 3)
+    } else {
+      excl_from[count] = substr(patterns, 1, length(patterns) - 1)
+    }
   }
+  excl_spec[count] = spec
   excl_reason[count] = reason
+  mark_lines(count)
   next
 }
 
@@ -62,9 +74,35 @@ section == 1 {
   next
 }
 
+# Reads the source and marks the lines that exclusion i names
+function mark_lines(i,    text, number, inside, found) {
+  number = 0
+  inside = 0
+  found = 0
+  while ((getline text < excl_file[i]) > 0) {
+    number++
+    if (excl_from[i] == "") {
+      excl_line[i, number] = 1
+      found = 1
+    } else if (inside) {
+      excl_line[i, number] = 1
+      if (text ~ excl_to[i]) inside = 0
+    } else if (text ~ excl_from[i]) {
+      excl_line[i, number] = 1
+      found = 1
+      inside = (excl_to[i] != "" && text !~ excl_to[i])
+    }
+  }
+  close(excl_file[i])
+  if (!found) {
+    printf "FAILED: exclusion matches no line of the source: %s\n", excl_spec[i]
+    bad_exclusion = 1
+  }
+}
+
 function excluded(name, line,    i) {
   for (i = 1; i <= exclusions; i++) {
-    if (excl_file[i] == name && line >= excl_first[i] && line <= excl_last[i]) {
+    if (excl_file[i] == name && ((i, line) in excl_line)) {
       used[i] = 1
       return 1
     }
@@ -147,7 +185,8 @@ END {
     (branch_pct >= target ? "met" : "MISSED")
   printf "Excluded: %d lines and %d branches\n", excluded_lines, excluded_branches
   for (i = 1; i <= exclusions; i++) {
-    if (!used[i]) printf "  exclusion matched nothing: %s\n", excl_file[i]
+    printf "  %s: %s%s\n", excl_spec[i], excl_reason[i], (used[i] ? "" : " (no point of this build)")
   }
+  if (bad_exclusion) exit 1
   if (total_lines == 0 || total_branches == 0 || line_pct < target || branch_pct < target) exit 1
 }

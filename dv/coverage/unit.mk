@@ -15,7 +15,7 @@ coverage:
 # A random start state is Verilator's own random reset, seeded like the test.
 ifdef COV_STEP
 define sim_run
-	@COV_DIR=$(COV_DIR) bash dv/coverage/sim.sh $(COV_STEP) '$(1)' '$(2)' '$(3)' '$(strip $(4))' '$(5)'
+	@COV_DIR=$(COV_DIR) bash dv/coverage/sim.sh $(COV_STEP) '$(1)' '$(2)' '$(3)' '$(strip $(4))' '$(5)' '$@'
 endef
 sim_random_init = +verilator+rand+reset+2 +verilator+seed+$(1)
 endif
