@@ -99,7 +99,7 @@
 
   logic [31:0] esc_word;
 
-  // The force lands on the falling edge, as in the campaign
+  // The upset lands on the falling edge, as in the campaign
   task automatic escapes_plant(esc_flip_t flip);
     string name;
     int unsigned bit_index = flip.bit_index;
@@ -111,18 +111,16 @@
         name = "state_sig_q";
 `ifndef DOR_BUILD_SMALL
         esc_word = dut.gen_checker.u_core_checker.state_sig_q ^ (32'd1 << bit_index);
-        force dut.gen_checker.u_core_checker.state_sig_q = esc_word;
+        dut.gen_checker.u_core_checker.state_sig_q = esc_word;
         #1ps;
-        release dut.gen_checker.u_core_checker.state_sig_q;
 `endif
       end
       EscFlopSigDelay: begin
         name = "lockstep sig_q[1]";
 `ifndef DOR_BUILD_SMALL
         esc_word = dut.u_lockstep.gen_lockstep.sig_q[1] ^ (32'd1 << bit_index);
-        force dut.u_lockstep.gen_lockstep.sig_q[1] = esc_word;
+        dut.u_lockstep.gen_lockstep.sig_q[1] = esc_word;
         #1ps;
-        release dut.u_lockstep.gen_lockstep.sig_q[1];
 `endif
       end
       default: flip_flop(flip.core, flip.index, flip.bit_index, name, bit_index);

@@ -5,7 +5,7 @@
   localparam int unsigned LateFlipReg = 21;
   localparam int unsigned LateWaitLimit = 6000;
 
-  // Forced values live in the module, because a force keeps referring to its right-hand side
+  // Planted values
   logic [NumRegs-1:1][RWordW-1:0] late_force_regs;
   csr_state_t late_force_csr;
 
@@ -105,9 +105,8 @@
           reads && dut.u_core_main.tag_q == predicted + tag_t'(distance)) begin
         late_force_regs = dut.u_core_main.u_regfile.regs_q;
         late_force_regs[LateFlipReg][0] = !late_force_regs[LateFlipReg][0];
-        force dut.u_core_main.u_regfile.regs_q = late_force_regs;
+        dut.u_core_main.u_regfile.regs_q = late_force_regs;
         #1ps;
-        release dut.u_core_main.u_regfile.regs_q;
         done = 1'b1;
       end
     end
@@ -118,9 +117,8 @@
 `ifndef DOR_BUILD_SMALL
     late_force_csr = dut.gen_checker.u_core_checker.u_csr.state_q;
     late_force_csr.mscratch[bit_index] = !late_force_csr.mscratch[bit_index];
-    force dut.gen_checker.u_core_checker.u_csr.state_q = late_force_csr;
+    dut.gen_checker.u_core_checker.u_csr.state_q = late_force_csr;
     #1ps;
-    release dut.gen_checker.u_core_checker.u_csr.state_q;
 `else
     fail($sformatf("late: no checker core for the CSR flip of bit %0d", bit_index));
 `endif

@@ -515,23 +515,21 @@
     @(negedge clk);
   endtask
 
-  // Forced values live in the module, because a force keeps referring to its right-hand side
+  // Planted values
   logic [31:0] corner_force_word;
   csr_state_t corner_force_state;
 
   task automatic corner_flip_div(int unsigned core, int unsigned bit_index);
     if (core == 0) begin
       corner_force_word = dut.u_core_main.u_ex.u_div.work_q ^ (32'h1 << bit_index);
-      force dut.u_core_main.u_ex.u_div.work_q = corner_force_word;
+      dut.u_core_main.u_ex.u_div.work_q = corner_force_word;
       #1ps;
-      release dut.u_core_main.u_ex.u_div.work_q;
     end
 `ifndef DOR_BUILD_SMALL
     else begin
       corner_force_word = dut.gen_checker.u_core_checker.u_ex.u_div.work_q ^ (32'h1 << bit_index);
-      force dut.gen_checker.u_core_checker.u_ex.u_div.work_q = corner_force_word;
+      dut.gen_checker.u_core_checker.u_ex.u_div.work_q = corner_force_word;
       #1ps;
-      release dut.gen_checker.u_core_checker.u_ex.u_div.work_q;
     end
 `endif
   endtask
@@ -549,15 +547,13 @@
     endcase
     corner_force_state = state;
     if (core == 0) begin
-      force dut.u_core_main.u_csr.state_q = corner_force_state;
+      dut.u_core_main.u_csr.state_q = corner_force_state;
       #1ps;
-      release dut.u_core_main.u_csr.state_q;
     end
 `ifndef DOR_BUILD_SMALL
     else begin
-      force dut.gen_checker.u_core_checker.u_csr.state_q = corner_force_state;
+      dut.gen_checker.u_core_checker.u_csr.state_q = corner_force_state;
       #1ps;
-      release dut.gen_checker.u_core_checker.u_csr.state_q;
     end
 `endif
   endtask

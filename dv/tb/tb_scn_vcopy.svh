@@ -192,8 +192,8 @@
     longint seen = -1;
     corner_settle(2);
     @(negedge clk);
-    force dut.u_recovery_unit.u_checkpoint.vcopy_bad_q = 1'b1;
-    #1 release dut.u_recovery_unit.u_checkpoint.vcopy_bad_q;
+    dut.u_recovery_unit.u_checkpoint.vcopy_bad_q = 1'b1;
+    #1;
     start = cycle;
     while (seen < 0 && cycle < start + 20) begin
       @(posedge clk);
@@ -273,8 +273,8 @@
           do @(posedge clk); while (!(dut.main_out.retire.valid && dut.main_out.retire.cls == CLS_IRQ));
           entry_at = cycle;
           @(negedge clk);
-          force dut.u_recovery_unit.u_checkpoint.vcopy_bad_q = 1'b1;
-          #1 release dut.u_recovery_unit.u_checkpoint.vcopy_bad_q;
+          dut.u_recovery_unit.u_checkpoint.vcopy_bad_q = 1'b1;
+          #1;
         end
       join
       start = cycle;

@@ -76,7 +76,7 @@
     end
   endtask
 
-  // The force lands on the falling edge, as in the campaigns
+  // The upset lands on the falling edge, as in the campaigns
   task automatic wheeltx_plant(wheeltx_flip_t flip);
     while (dut.u_actuator_unit.gen_wheel[WheeltxWheel].u_tx.seq_q != 8'(flip.frame + 1)) begin
       @(posedge clk);
@@ -88,22 +88,19 @@
       WheeltxShift: begin
         wheeltx_word = 32'(dut.u_actuator_unit.gen_wheel[WheeltxWheel].u_tx.shift_q) ^
             (32'd1 << flip.bit_index);
-        force dut.u_actuator_unit.gen_wheel[WheeltxWheel].u_tx.shift_q = wheeltx_word[9:0];
+        dut.u_actuator_unit.gen_wheel[WheeltxWheel].u_tx.shift_q = wheeltx_word[9:0];
         #1ps;
-        release dut.u_actuator_unit.gen_wheel[WheeltxWheel].u_tx.shift_q;
       end
       WheeltxCrc: begin
         wheeltx_word = 32'(dut.u_actuator_unit.gen_wheel[WheeltxWheel].u_tx.crc_q) ^
             (32'd1 << flip.bit_index);
-        force dut.u_actuator_unit.gen_wheel[WheeltxWheel].u_tx.crc_q = wheeltx_word[15:0];
+        dut.u_actuator_unit.gen_wheel[WheeltxWheel].u_tx.crc_q = wheeltx_word[15:0];
         #1ps;
-        release dut.u_actuator_unit.gen_wheel[WheeltxWheel].u_tx.crc_q;
       end
       default: begin
         wheeltx_word[0] = !dut.u_actuator_unit.gen_wheel[WheeltxWheel].u_tx.pending_q;
-        force dut.u_actuator_unit.gen_wheel[WheeltxWheel].u_tx.pending_q = wheeltx_word[0];
+        dut.u_actuator_unit.gen_wheel[WheeltxWheel].u_tx.pending_q = wheeltx_word[0];
         #1ps;
-        release dut.u_actuator_unit.gen_wheel[WheeltxWheel].u_tx.pending_q;
       end
     endcase
     $display("wheeltx: %s bit %0d of wheel %0d flipped at cycle %0d, %0d cycles into frame %0d",

@@ -1,11 +1,12 @@
 // Use case 2 scenario of tb_dcls_top: single flop upsets during the control law
 
-  // A flip is a force at the falling edge released 1 ps later, so the flop holds the wrong
-  // value until the next rising edge loads it again. Bits are drawn from one of three
-  // populations (+uc2_population): every flop bit of both cores (core, the default), the control
-  // flops of the units outside the cores that decide what leaves the block, one unit after the
-  // other drawn with equal weight (block), or the earlier list of 50 core registers (legacy),
-  // which keeps old seeds flipping the same flops.
+  // A flip writes the flop at the falling edge, so it holds the wrong value until the next
+  // rising edge loads it again. We write instead of forcing, because Verilator reads every
+  // variable that is forced anywhere through its force table in every evaluation of every test.
+  // Bits are drawn from one of three populations (+uc2_population): every flop bit of both cores
+  // (core, the default), the control flops of the units outside the cores that decide what
+  // leaves the block, one unit after the other drawn with equal weight (block), or the earlier
+  // list of 50 core registers (legacy), which keeps old seeds flipping the same flops.
   localparam int unsigned FlipWordW = 2048;
   localparam int unsigned Uc2Flops = 50;
   localparam int unsigned Uc2CoreUnits = 2;
@@ -30,9 +31,8 @@
         fail($sformatf("%s is %0d bits wide, the flop list says %0d: regenerate it", NAME, $bits(PATH), WIDTH)); \
       end \
       flip_word = FlipWordW'(PATH) ^ (FlipWordW'(1) << bit_index); \
-      if (!uc2_dry) force PATH = VALUE; \
+      if (!uc2_dry) PATH = VALUE; \
       #1ps; \
-      if (!uc2_dry) release PATH; \
     end
 `define FLOP_FLIP(PATH, NAME, WIDTH) `FLOP_FLIP_AS(PATH, NAME, WIDTH, flip_word)
 `define FLOP_FLIP_ENUM(PATH, NAME, WIDTH) `FLOP_FLIP_AS(PATH, NAME, WIDTH, type(PATH)'(flip_word))
@@ -49,9 +49,8 @@
       name = NAME; \
       bit_index = seed % $bits(PATH); \
       flip_word = FlipWordW'(PATH) ^ (FlipWordW'(1) << bit_index); \
-      if (!uc2_dry) force PATH = flip_word; \
+      if (!uc2_dry) PATH = flip_word; \
       #1ps; \
-      if (!uc2_dry) release PATH; \
     end
 
 `define UC2_FLOPS(CORE) \
