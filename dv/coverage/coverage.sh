@@ -34,15 +34,18 @@ build_one() {
   local obj=$COV_DIR/obj/$key
   local start=$SECONDS
   local objects=()
-  if [ "${COV_KEEP:-0}" = 1 ] && [ -x "$obj/V$top" ] && [ -f "$obj/all.f" ] &&
+  # A source is compared with the start of the build that read it, because it may have changed
+  # while that build compiled
+  if [ "${COV_KEEP:-0}" = 1 ] && [ -x "$obj/V$top" ] && [ -f "$obj/all.f" ] && [ -f "$obj/started" ] &&
     [ -z "$(find $(grep -v '^[-+]' "$obj/all.f") $(sed -n 's/^-I//p' "$obj/all.f") dv/coverage/cover \
-      -newer "$obj/V$top" 2> /dev/null)" ]; then
+      -newer "$obj/started" 2> /dev/null)" ]; then
     echo "kept $key"
     touch "$obj/built"
     return 0
   fi
   rm -rf "$obj"
   mkdir -p "$obj"
+  touch "$obj/started"
   local TIMEFORMAT='cpu %U %S'
   { time {
     bash dv/coverage/flatten.sh "$filelist" > "$obj/all.f" &&
