@@ -1158,13 +1158,18 @@ module tb_epoch_unit;
             all_verified);
   endfunction
 
+  // A store-buffer error names the word of the store, whatever its size
+  function automatic word_t word_address(word_t addr);
+    return {addr[31:2], 2'b00};
+  endfunction
+
   task automatic final_checks();
     if (pattern == "sberr") begin
       if (n_err_commit != 1) fail($sformatf("%0d store-buffer commit errors, expected 1",
                                             n_err_commit));
-      if (err_commit_detail != prog[exp_store_p[3]].addr) begin
+      if (err_commit_detail != word_address(prog[exp_store_p[3]].addr)) begin
         fail($sformatf("commit error names %h, expected %h", err_commit_detail,
-                       prog[exp_store_p[3]].addr));
+                       word_address(prog[exp_store_p[3]].addr)));
       end
       if (drain_idx != 3) fail($sformatf("%0d stores drained past a bad entry, expected 3",
                                          drain_idx));
@@ -1175,9 +1180,9 @@ module tb_epoch_unit;
       if (n_err_commit != 1) fail($sformatf("%0d store-buffer commit errors, expected 1",
                                             n_err_commit));
       if (n_err_uncommit != 0) fail("the early store was reported as unreleased");
-      if (err_commit_detail != prog[exp_store_p[early_drain_idx]].addr) begin
+      if (err_commit_detail != word_address(prog[exp_store_p[early_drain_idx]].addr)) begin
         fail($sformatf("commit error names %h, expected %h", err_commit_detail,
-                       prog[exp_store_p[early_drain_idx]].addr));
+                       word_address(prog[exp_store_p[early_drain_idx]].addr)));
       end
       if (drain_idx != early_drain_idx) begin
         fail($sformatf("%0d stores drained, the early one is store %0d", drain_idx,
