@@ -6,8 +6,8 @@ runs every test of the suite a second time under Verilator 5.052. The run measur
 branch coverage of the RTL for each build and counts the cover points of the test plan. It
 fails when a build or a test fails, when either build is under 90 % of its lines or of its
 branches, or when a cover point of the test plan is not hit. Tests listed as known failures are
-left out, as in ``make test``. The run is not part of CI, because it does not fit CI's
-half-hour aim (see the known issues below).
+left out, as in ``make test``, so they stay known failures under Verilator too. CI runs
+``make coverage`` beside its other targets (see the run time below).
 
 How the run works
 -----------------
@@ -15,10 +15,13 @@ How the run works
 ``make coverage`` takes every test of ``TESTS``. Each test target is made twice with its own
 recipe, so the file list, top module, seed and plusargs are exactly those of ``make test``. In
 the first pass every target only records which Verilator build it needs (file list, top and
-parameter overrides such as ``-GLockstep=0``), and the programs that the tests load are compiled
-once. The builds then run in parallel, the top-level ones first because they take longest. In
-the second pass every target runs its test on its build. A test passes as in the suite, on exit 0
-and a line beginning ``TEST PASSED``, and only the data of passing tests is merged.
+parameter overrides such as ``-GLockstep=0``) and its cycle limit, and the programs that the
+tests load are compiled once. The builds then run in parallel, the top-level ones first because
+they take longest. The second pass starts together with the builds, and every target runs its
+test as soon as its own build is done. The unit tests go first, so they run while the two
+top-level models still compile, and then the top-level tests, those with the highest cycle limit
+first. A test passes as in the suite, on exit 0 and a line beginning ``TEST PASSED``, and only
+the data of passing tests is merged.
 
 The two random-state tests (``top_random_init_<build>``) get Verilator's random reset of every
 variable in place of the simulator's option, with the seed of the test. The tests of the
@@ -48,7 +51,10 @@ unit test that reaches a line proves the line works, whichever build the line is
      - The merged data of all tests, of the top-level tests of each build and of the unit
        tests, in Verilator's format and as lcov files.
    * - ``runs.txt``, ``tests/``
-     - The pass or fail line of every test, and each test's log, data and build key.
+     - The pass or fail line of every test, and each test's log, data, build key and CPU time.
+   * - ``times.txt``, ``cpu.txt``
+     - The time of the test pass, the CPU time of all runs and the slowest runs, and the CPU
+       time of every run.
    * - ``obj/<build>/build.log``
      - The log of each Verilator build.
 
@@ -57,7 +63,7 @@ The scripts are in ``dv/coverage``. The variables ``COV_TESTS`` (the tests to ru
 build, half of ``JOBS`` by default) and ``COV_TIMEOUT`` (wall-clock limit of one test, 3,600 s by default) can
 be set on the make command line, for example ``make coverage COV_TESTS="tcm_random tcm_race"``.
 With ``COV_KEEP=1`` the builds of the last run are kept, and a build is made again only when one
-of its files, or a file in one of its include folders, is newer than its model. With ccache, a top-level
+of its files, or a file in one of its include folders, has changed since that build started. With ccache, a top-level
 model that is made again takes the unchanged files from the cache.
 A run of a few tests still fails at the end, because one build then has no top-level data, but
 the results of those tests are in ``runs.txt``.
@@ -159,9 +165,13 @@ tests of both builds pass under Verilator's random reset.
 Exclusions
 ----------
 
-Exclusions are listed in ``dv/coverage/exclusions.txt``, one per line, as a file or a file and
-a line range, followed by the reason. The report counts the excluded lines and branches and
-names any exclusion that no longer matches a point.
+Exclusions are listed in ``dv/coverage/exclusions.txt``, one per line, followed by the reason.
+An exclusion names code, never a line number, so it survives edits of the file. It is a whole
+file, the lines of a file that match a pattern (``file:/pattern/``), or the lines from one that
+matches a first pattern through the next one that matches a second
+(``file:/from/,/to/``). A line that cannot be read, or an exclusion that matches no line of its
+file, fails the report. The report counts the excluded lines and branches of each build and
+lists every exclusion with its reason.
 
 .. list-table::
    :header-rows: 1
@@ -263,67 +273,111 @@ of a division (``MismatchMidDivision_C``) was not, because the ``top_div`` tests
 properties in the RTL, ``EarlyStall_C``, ``DrainCorrected_C``, ``ForwardCorrected_C`` and
 ``RollbackTimedOut`` were not hit.
 
-On the current design, ``make coverage`` has been run with all its builds and with a selection of
-36 top-level tests (``COV_TESTS``): the 18 random-state tests of both builds, the corner-case
-tests that carry cover points of the test plan, use cases 3 and 4, ``top_apb_race_large`` and
-``top_overhead_large``. All 36 passed under Verilator, as did the first 31 top-level tests of the
-suite (the ISA programs, DR-01 polling, interrupt retry and upsets, bus errors, HREADY, APB race,
-ITCM patch and safe frame) in a run that was stopped after them. The rest of the suite, the unit
-tests included, has not yet been run under Verilator on this design, so there are no current
-line, branch or cover-point figures.
-
-Run time
---------
-
-These times were measured on the shared eight-core machine while other jobs kept its load between
-40 and 140, so the CPU times are a better guide than the wall-clock times.
+On the current design, ``make coverage`` ran with all its builds and every unit test, and was
+stopped after 46 of the 160 top-level tests, because the shared machine could not finish it in
+time. Those runs include the tests with the highest cycle limits, every ``top_uc2_*`` test and
+the corner-case tests that carry cover points of the test plan. The data of the runs that passed
+gives the figures below, and a whole run can only add hits to them.
 
 .. list-table::
    :header-rows: 1
    :widths: 40 30 30
 
-   * - Step
+   * - Build (partial ``make coverage``)
+     - Lines
+     - Branches
+   * - Large
+     - 3,977 of 4,044 (98.3 %)
+     - 1,806 of 1,834 (98.5 %)
+   * - Small
+     - 3,778 of 3,841 (98.4 %)
+     - 1,534 of 1,560 (98.3 %)
+
+All 45 cover points of the test plan were hit. Of the cover properties in the RTL,
+``EarlyStall_C``, ``DrainCorrected_C``, ``ForwardCorrected_C`` and ``RollbackTimedOut`` were
+not. Each build is 8 points above the target, so no exclusion was added. The largest holes are
+the branches of the escalation ladder's rollback wait for a reset-class, safe-class or second
+rollback-class error and for the rollback timeout (``dor_escalation``, 89 of 100 lines), and the
+two failure exits of the rollback sequencer (``dor_rollback_ctrl``).
+
+Run time
+--------
+
+Most of the time goes into the top-level tests. The two top-level models build side by side
+while the unit tests run, and the unit tests together take about two CPU minutes (124 CPU s for
+137 runs), so they are done long before the models. A top-level test takes between a few CPU
+seconds and about five CPU minutes under Verilator, roughly in proportion to its cycle limit, and
+the runs with the highest limit (use cases 4 to 6 and the closed loop) start first so that none
+of them is left running alone at the end.
+
+The testbench used to plant upsets with ``force`` and ``release``. Verilator reads every
+variable that is forced anywhere in the testbench through its force table, in every evaluation
+of every test, and the campaigns' flop list names about 250 registers of both cores. Every
+upset is now a plain write of the flop at the falling edge, which holds until the next rising
+edge as the released force did. The campaigns draw and wait exactly as before, and the six
+``top_uc2_*`` tests flip the same bits at the same cycles in the simulator of ``make test``.
+
+These times were measured on the shared eight-core machine while other jobs kept its load
+between 50 and 90, so the CPU times are a better guide than the wall-clock times. Each pair of
+runs below ran side by side.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Step (``make coverage``)
      - Before
      - Now
-   * - Top-level model of the large build
-     - 804 CPU s (676 s with four compile jobs)
-     - about 450 CPU s
-   * - The file with the scenario coroutine
-     - 347 CPU s at ``-O1``
-     - 32 CPU s at ``-O0``
-   * - One unit model (``tb_actuator``)
-     - 57 CPU s
-     - 66 CPU s, because its files are no longer grouped
    * - ``top_isa_alu_large``
-     - 52.7 CPU s
-     - 6.1 CPU s
-   * - The large model built a second time from the same sources, with ccache
-     - as the first
-     - 49 CPU s, of which 35 s are Verilator's own
+     - 9.3 and 8.1 CPU s
+     - 5.8 and 5.2 CPU s
+   * - ``top_div_large``
+     - 62.3 CPU s
+     - 37.4 CPU s
+   * - Top-level model of the large build, no ccache hits
+     -
+     - 467 CPU s, of which 66 s are Verilator's own
+   * - ``top_control_large``, ``top_uc5_scrub_large``
+     -
+     - 280 and 284 CPU s
+   * - ``top_control_small``, ``top_uc5_scrub_small`` (model with the forced flops)
+     -
+     - 194 and 196 CPU s
 
-The top-level model no longer waits on one long compile, and its 90 files share the compile
-jobs. The largest saving in the test pass comes from the image length (see the table of
-testbench code above), because every top-level test used to spend about 64,000 cycles loading the
-ITCM. The 41 top-level tests run so far took 2 to 30 CPU s each under Verilator, and
-``top_div_large`` took the same time with the coroutines at ``-O0`` as with everything at
-``-O1`` (98 and 99 CPU s, with the old image load).
+The model code was also compiled at ``-O2`` instead of ``-O1`` and left at ``-O1``, because
+``top_isa_alu_large`` and ``top_div_large`` then ran 4 to 9 % slower. In a profile of
+``top_isa_alu_large`` the model spends about 10 % of its time in Verilator's assertion control
+(``assertOnMask``), which the ``$assertoff`` calls of the testbenches bring in, and the rest in
+the model's own evaluation.
+
+CI
+--
+
+``.ci/run`` starts ``make coverage`` right after ``make lint``, in a session of its own and at
+``nice`` 10, and then runs the other targets as before. The tests, mutants and proofs keep their
+share of the cores, and coverage takes what they leave, most of all during the long proofs,
+which use three cores. CI waits for coverage at the end, prints its log (``build/coverage.log``)
+and fails when it failed. When an earlier target fails, CI stops the coverage run. ``.ci/run``
+installs ccache, and ``make coverage`` leaves out the tests of ``KNOWN_FAILURES`` as ``make
+test`` does.
 
 Known issues
 ------------
 
-The whole run is too long for CI. On the final design, with ``JOBS=8`` on a machine that was
-also running the rest of CI, the two top-level models took 458 s (small) and 717 s (large) to
-build, and the first 53 top-level tests took eight minutes, some of them over 400 s each. At that
-rate the suite alone takes about three quarters of an hour, and CI without coverage already takes
-about a quarter of an hour. Until the test pass is faster (the forced flop registers below are
-the largest known cost), ``make coverage`` runs outside CI.
+Neither a whole ``make coverage`` nor a whole ``.ci/run`` has been timed on the current design.
+The shared machine stayed at a load of 45 to 90 while they would have run, so a top-level test
+got about a seventh of a core, and ``top_control_large`` took 26 minutes for its 280 CPU s.
+The 50 top-level runs that finished (the longest among them) took 3,250 CPU s, 65 s on average.
+At that average the 160 top-level tests and their reference runs take about three CPU hours, or
+23 minutes of an idle eight-core machine besides the model builds, so coverage probably sets
+the length of CI and keeps it over its half-hour aim.
 
-The partial run on the final design found 14 top-level tests that fail under Verilator and pass
-in the simulator of ``make test``: the six ``top_flag_fault_*`` tests, ``top_late_commit_large``,
-the four ``top_tcm_race_*`` and ``top_tcm_scrub_race_*`` tests and ``top_uc4_random_s{1,2,3}_large``.
-They are not yet analysed. 124 of the first 138 tests passed.
-
-In a profile of ``top_div_large`` the model spent 11 to 15 % of its time reading forced
-variables (``VlForceVec``). The fault-injection scenarios ``force`` the flop registers of both
-cores, and Verilator then reads each of them through its force table in every evaluation of
-every test, whether the test forces anything or not.
+An earlier partial run found 14 top-level tests that fail under Verilator and pass in the
+simulator of ``make test``: the six ``top_flag_fault_*`` tests, ``top_late_commit_large``, the
+four ``top_tcm_race_*`` and ``top_tcm_scrub_race_*`` tests and ``top_uc4_random_s{1,2,3}_large``.
+They are testbench races or dependences on initial values, and they are being fixed in the
+testbench. The partial run above found one more, the unit test ``epoch_sb_early_release``. It
+compared the store buffer's error detail, which names the word of the store, with the byte
+address of a byte or half-word store that Verilator's random stream drew where the simulator's
+drew a word store. The epoch unit tests now compare the word address, and the test passes under
+both simulators.
