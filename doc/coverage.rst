@@ -274,8 +274,8 @@ properties in the RTL, ``EarlyStall_C``, ``DrainCorrected_C``, ``ForwardCorrecte
 ``RollbackTimedOut`` were not hit.
 
 On the current design, ``make coverage`` ran with all its builds and every unit test, and was
-stopped after 46 of the 160 top-level tests, because the shared machine could not finish it in
-time. Those runs include the tests with the highest cycle limits, every ``top_uc2_*`` test and
+stopped after 53 of the 160 top-level tests, because the shared machine could not finish it in
+time. 46 of them passed, and seven of the 14 tests below failed. Those runs include the tests with the highest cycle limits, every ``top_uc2_*`` test and
 the corner-case tests that carry cover points of the test plan. The data of the runs that passed
 gives the figures below, and a whole run can only add hits to them.
 
@@ -367,9 +367,9 @@ Known issues
 Neither a whole ``make coverage`` nor a whole ``.ci/run`` has been timed on the current design.
 The shared machine stayed at a load of 45 to 90 while they would have run, so a top-level test
 got about a seventh of a core, and ``top_control_large`` took 26 minutes for its 280 CPU s.
-The 50 top-level runs that finished (the longest among them) took 3,250 CPU s, 65 s on average.
+The 57 top-level runs that finished (the longest among them) took 3,586 CPU s, 63 s on average.
 At that average the 160 top-level tests and their reference runs take about three CPU hours, or
-23 minutes of an idle eight-core machine besides the model builds, so coverage probably sets
+22 minutes of an idle eight-core machine besides the model builds, so coverage probably sets
 the length of CI and keeps it over its half-hour aim.
 
 An earlier partial run found 14 top-level tests that fail under Verilator and pass in the
