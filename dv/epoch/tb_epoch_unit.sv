@@ -1421,6 +1421,11 @@ module tb_epoch_unit;
             all_verified);
   endfunction
 
+  // A store-buffer error names the word of the store, whatever its size
+  function automatic word_t word_address(word_t addr);
+    return {addr[31:2], 2'b00};
+  endfunction
+
   task automatic final_checks();
     if (upset_module != UPSET_NONE) begin
       $display("upsets: %0d of %0d registers' copies flipped, %0d landed", upset_done,
@@ -1430,9 +1435,9 @@ module tb_epoch_unit;
     if (pattern == "sberr") begin
       if (n_err_commit != 1) fail($sformatf("%0d store-buffer commit errors, expected 1",
                                             n_err_commit));
-      if (err_commit_detail != prog[exp_store_p[3]].addr) begin
+      if (err_commit_detail != word_address(prog[exp_store_p[3]].addr)) begin
         fail($sformatf("commit error names %h, expected %h", err_commit_detail,
-                       prog[exp_store_p[3]].addr));
+                       word_address(prog[exp_store_p[3]].addr)));
       end
       if (drain_idx != 3) fail($sformatf("%0d stores drained past a bad entry, expected 3",
                                          drain_idx));
@@ -1444,10 +1449,9 @@ module tb_epoch_unit;
       if (n_err_commit != 1) fail($sformatf("%0d store-buffer commit errors, expected 1",
                                             n_err_commit));
       if (n_err_uncommit != 0) fail("the early store was reported as unreleased");
-      // The event names the word, and the early store can be a byte or halfword store
-      if (err_commit_detail != {prog[exp_store_p[early_drain_idx]].addr[31:2], 2'b00}) begin
-        fail($sformatf("commit error names %h, expected the word of %h", err_commit_detail,
-                       prog[exp_store_p[early_drain_idx]].addr));
+      if (err_commit_detail != word_address(prog[exp_store_p[early_drain_idx]].addr)) begin
+        fail($sformatf("commit error names %h, expected %h", err_commit_detail,
+                       word_address(prog[exp_store_p[early_drain_idx]].addr)));
       end
       if (drain_idx != early_drain_idx) begin
         fail($sformatf("%0d stores drained, the early one is store %0d", drain_idx,
