@@ -24,8 +24,8 @@ only by the watchdog, which catches them when they stop the program from kicking
 running on a wrong path is not detected until it stops. In the use-case-6 campaign on the small
 build (``make campaign-uc6``, 286 core flop upsets in 30 runs) the watchdog expired 34 times,
 each time followed by a core reset and a resumed slew. In ten runs the program first ran a wrong
-path with no error event, seen only by the testbench's reference model. The campaigns below were
-run on the large build only.
+path with no error event, seen only by the testbench's reference model. The use-case-2 and block
+campaigns below were run on the large build only, and the use-case-1 campaign on both builds.
 
 How the campaigns run
 ---------------------
@@ -48,12 +48,12 @@ of the core population since the signature compare was added.
      - Registers
    * - core, main
      - ``u_core_main``
-     - 3,069
-     - 59
+     - 3,084
+     - 66
    * - core, checker
      - ``gen_checker.u_core_checker``
-     - 3,069
-     - 59
+     - 3,084
+     - 66
    * - epoch controller
      - ``u_epoch_unit.u_epoch_ctrl``
      - 107
@@ -76,8 +76,8 @@ of the core population since the signature compare was added.
      - 3
    * - checkpoint, without ``ckpt_q`` and ``vcopy_q``
      - ``u_recovery_unit.u_checkpoint``
-     - 74
-     - 5
+     - 51
+     - 9
    * - data router
      - ``u_epoch_unit.u_data_router``
      - 419
@@ -97,7 +97,7 @@ forced at the falling edge and released 1 ps later. After a window of 3,000 cycl
 commits have resumed, the wheel frames and AHB writes seen so far are compared with a fault-free
 run, and the verified retire stream is compared with the reference model throughout. The first
 difference is an escape, and the run stops flipping there. A core bit is drawn uniformly from the
-6,138 bits of both cores. A bit outside the cores is drawn by picking one of the eight units with
+6,168 bits of both cores. A bit outside the cores is drawn by picking one of the eight units with
 equal weight and then a bit of it, so the small sequencers get as many flips as the wide units.
 
 A difference that shows only at a later control step is first charged to the flip that was last
@@ -113,7 +113,162 @@ module of the core, both cores together. A flip without an error event was maske
 latent when its window ends (a register-file entry that is read later, for example). The latency
 runs from the first error event to the first epoch commit after the rewind.
 
-The campaign was last run on main commit af03475, the design with the lockstep fixes ES-1 to ES-5
+Campaign on d9437f6
+~~~~~~~~~~~~~~~~~~~
+
+The last run of ``make campaign-uc2`` was on commit d9437f6, the design of this release with
+the multiplier and divider checks, whose flop list adds 30 bits to the cores. It was stopped
+after 266 of its 520 runs (2,658 flips), because the shared machine ran about two runs a minute.
+The 5,000 flips of the target were therefore not reached, again. The three runs that were still
+going when it stopped are not counted.
+
+.. list-table:: Use-case-2 figures, d9437f6
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Measured
+   * - Flips
+     - at least 5,000
+     - 2,658 in 266 runs
+   * - Recoveries (retried, rolled back, core reset)
+     -
+     - 1,060 (319, 739, 2)
+   * - Detection to resumed commit, median
+     - under 200 cycles
+     - 127
+   * - Detection to resumed commit, worst
+     - under 400 cycles
+     - 238
+   * - Wheel frames or AHB writes that differ, or verified retires that differ from the
+       reference model
+     - zero
+     - 2 wheel frames, each after a core reset that two upsets caused; no single upset
+   * - Runs that stopped
+     - zero
+     - 0
+
+Retries took 108 cycles at the median and 234 at worst, rollbacks 187 and 238, and the two core
+resets 68 cycles each. Every flip that raised an error event was recovered within its window.
+Three runs failed: seeds 148 and 263 on a wheel frame and seed 138 on a design assertion.
+
+.. list-table:: Core flips by module, both cores, d9437f6
+   :header-rows: 1
+
+   * - Module
+     - Flop bits
+     - Flips
+     - No error event
+     - Retried
+     - Rolled back
+     - Core reset
+     - Not resumed
+     - Escapes
+     - Stops
+   * - pipeline and sequencing
+     - 1,822
+     - 786
+     - 628
+     - 60
+     - 97
+     - 1
+     - 0
+     - 1
+     - 0
+   * - CSR and PMP
+     - 1,110
+     - 505
+     - 1
+     - 0
+     - 503
+     - 1
+     - 0
+     - 0
+     - 0
+   * - divider
+     - 456
+     - 182
+     - 166
+     - 12
+     - 4
+     - 0
+     - 0
+     - 0
+     - 0
+   * - fetch
+     - 446
+     - 199
+     - 66
+     - 1
+     - 132
+     - 0
+     - 0
+     - 0
+     - 0
+   * - multiplier
+     - 226
+     - 100
+     - 97
+     - 2
+     - 1
+     - 0
+     - 0
+     - 0
+     - 0
+   * - register file
+     - 2,108
+     - 886
+     - 640
+     - 244
+     - 2
+     - 0
+     - 0
+     - 1
+     - 0
+   * - all
+     - 6,168
+     - 2,658
+     - 1,598
+     - 319
+     - 739
+     - 2
+     - 0
+     - 2
+     - 0
+
+The table charges each escape to the flip that its campaign line names. Neither is a single
+upset. Each flip of the two runs that matter was replayed alone (``make uc2-replay``) and
+passes alone:
+
+* Seed 148: flip 8 (checker x26, bit 856) lies latent until the next control step reads x26,
+  and the lockstep mismatch at cycle 76,219 is rolled back. Flip 9 (checker ``u_wb.mem_q``,
+  field ``npc``) lands 105 cycles later, before the first commit after that rollback, so its
+  mismatch becomes ``ERR_ROLLBACK_FAIL`` and a core reset. The reboot sends wheel 0 frame 10
+  as 3,410 where the fault-free run sends 6,945. Alone, flip 8 is rolled back at the same
+  cycle and flip 9 within 187 cycles.
+* Seed 263: flip 4 (checker x25, bit 821) is caught at the next step's read of x25 (cycle
+  52,220) and rolled back. Flip 5 (main ``mtvec``) lands 184 cycles later and ends in a core
+  reset in the same way, and the reboot sends wheel 0 frame 6 as 4,840 for 5,250. The campaign
+  line names flip 7 (main x31), which is retried and passes alone.
+
+Both are the ladder's rule for a second rollback-class error before the first commit after a
+rollback, which ``top_replay_minstret_rollback_large`` already shows. A register upset stays
+latent until the next step reads the register, and the next flip is planted at most 800 cycles
+into that same step, so this campaign meets the rule more often than single upsets at the
+required rate would. The latent detection falls outside every flip's window, so the table
+counts flips 8 and 4 under "no error event", and those two recoveries are in no latency figure.
+
+Seed 138 failed on the I/O log's assertion ``MarkOneYounger_A``. Flip 3, the top bit of the main
+core's retire tag (``tag_q`` bit 9), is caught as a lockstep mismatch and rolled back, and every
+stream equals the fault-free run, but the assertion fails on the nine cycles before the rewind.
+The replay of that flip alone fails the same way, and ``top_replay_tag_large`` plants it at its
+cycle (a known failure). Whether the log state that the assertion flags can outlast a rewind was
+not examined.
+
+Campaign on main af03475
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The campaign was run on main commit af03475, the design with the lockstep fixes ES-1 to ES-5
 of the design review and the late commit (LC-1), for 371 of its 520 runs (3,699 flips). The
 remaining runs did not fit in the time the shared machine left, so the 5,000 flips of the target
 were not reached.
@@ -646,3 +801,38 @@ runs fail by its rule.
 One difference was not reproduced by any single flip that was replayed: a verified retire that
 differs from the reference model in run 76, whose flips 2, 5 and 7 pass alone. It is not in the
 table, and flips 0, 1, 3, 4 and 6 of that run were not replayed.
+
+Arithmetic and register upsets
+------------------------------
+
+Use case 1 asks that at least 99 % of arithmetic and register-file upsets be recovered without
+rollback. ``make campaign-uc1`` plants ten such upsets per run through the injection port, 200
+runs on each build. On commit d9437f6 runs 1 to 50 of each build were run (the make targets
+``uc1-run-large-N`` and ``uc1-run-small-N``, one at a time, alternating between the builds),
+and the remaining 150 per build did not fit beside the use-case-2 campaign.
+
+.. list-table:: Use-case-1 figures, d9437f6, runs 1 to 50 of ``make campaign-uc1``
+   :header-rows: 1
+
+   * - Build
+     - Flips
+     - Retried
+     - No flag
+     - Rolled back or reset
+     - Without rollback
+   * - large
+     - 500
+     - 431
+     - 69
+     - 0
+     - 100 %
+   * - small
+     - 500
+     - 430
+     - 70
+     - 0
+     - 100 %
+
+Every flip without a flag was a register-file upset, and no stream differed from the fault-free
+run, so we take these entries to have been written again before any read. All 100 runs passed,
+with wheel streams equal to the fault-free run and fault logs equal to the model's.
