@@ -14,7 +14,13 @@ directed top-level tests of the verified copy, and the second case of VC-2 by th
 first fix that held the commit only while the copy failed its parity. VC-3 was found by the
 protocol model once it held commits over a bad copy.
 as the checkpoint assertion ``CommitAligned`` in use-case-2 runs. WT-1 to WT-3 are upsets of the
-wheel transmitter found by the campaign over the flops outside the cores.
+wheel transmitter found by the campaign over the flops outside the cores, and EH-1 to EH-6 are
+upsets of the epoch unit's control flops found by the same campaign. RH-1 to RH-8 are
+upsets of the control registers of the recovery unit, the lockstep comparator and the VIC. RH-1
+to RH-3 and the false events of RH-5 come from the same campaign (*Fault report*, section "Flops
+outside the cores"), and the other cases were found by reading the RTL of those units afterwards. TG-1
+is an upset of the main core's tag register from the same campaign, and the uses of core tags
+it led to were found by reading the epoch unit's RTL.
 
 The status column says whether the covering test exists and passes on the current design
 (``passes``), exists and fails (``fails``, listed in the known issues of the README), or is not
@@ -394,4 +400,171 @@ written yet (``planned``).
        frame is dropped and ``ERR_ACT_CHECK`` is raised.
      - Top-level ``top_wheeltx_pending_large``, actuator tests ``act_upset`` and
        ``act_small_upset``.
+     - passes
+   * - RH-1
+     - One bit of the rollback sequencer's state is upset while it is idle, for example to the
+       restore state. The cores are reloaded from the checkpoint without a rewind of the epoch
+       unit, so the verified stream repeats older instructions and device reads, or the program
+       stops. No error event is raised.
+     - Critical
+     - The state and the wait count sit in a triplicated register (``dor_tmr_reg``). Each copy
+       loads the majority of the three, so one upset copy is outvoted at once and rewritten at
+       the next edge.
+     - Top-level ``top_hardrec_rollback_state_<build>`` (upset at rest) and
+       ``top_hardrec_rollback_busy_large`` (upset in the wait of a rollback), recovery unit test
+       ``recovery``.
+     - passes
+   * - RH-2
+     - The valid bit of the rollback sequencer's ``ERR_CKPT_RESTORE`` is upset. A restore
+       failure that never happened is reported, and the safety manager resets the core complex.
+     - Serious
+     - The valid bit is triplicated. The detail word is read only with it and stays single.
+     - Top-level ``top_hardrec_rollback_valid_<build>``, recovery unit test ``recovery``.
+     - passes
+   * - RH-3
+     - The next PC of the comparator's verified retire register is upset. The register lies
+       after the compare, so the verified copy takes the wrong PC with no event, and the next
+       retry or rollback from that copy restarts at the wrong place.
+     - Critical
+     - The verified retire is too wide to triplicate, so it carries a parity bit that is tested
+       as it leaves. A bad bundle is withheld and raises ``ERR_LOCKSTEP``, and the rollback
+       undoes it before a commit can take it. While the comparator is halted the register holds
+       no retire, and a bad parity only withholds.
+     - Top-level ``top_hardrec_vret_npc_large``, lockstep unit test ``lockstep``.
+     - passes
+   * - RH-4
+     - The comparator's registers after the compare are upset: the halt and quiet bits, the
+       CSR-equal and settle count, the suppression after a flag, or the match and flag events.
+       A set halt or quiet bit stops the compares until a restart that never comes, and a set
+       suppression leaves every later retire unverified, so the epoch never closes. A flag or
+       match event is taken by the epoch unit and the retry without a check, and a wrong flag
+       tag sends the retry to the wrong instruction.
+     - Serious
+     - These registers sit in one triplicated register, in both builds.
+     - Top-level ``top_hardrec_lockstep_control_<build>``, lockstep unit tests ``lockstep`` and
+       ``lockstep_small``.
+     - passes
+   * - RH-5
+     - The retry sequencer's state, tags or counts are upset, or the valid bit of one of its
+       error events (``ERR_RESIDUE``, ``ERR_RETRY_LIMIT``, ``ERR_VCOPY_PARITY``). The campaign
+       saw false error events with no rewind, and a state or tag upset restarts the core at the
+       wrong tag.
+     - Serious
+     - The state, the tags, the counts and the three valid bits sit in one triplicated register.
+       The flagged PC and the detail words stay single.
+     - Top-level ``top_hardrec_retry_valid_<build>`` and ``top_hardrec_retry_busy_<build>``
+       (upset in the wait of a retry), recovery unit test ``recovery``.
+     - passes
+   * - RH-6
+     - The checkpoint's registered source check or the walker's report valid bit is upset. A
+       good restore is refused, so a rollback ends in ``ERR_CKPT_RESTORE`` and a core reset, or a
+       checkpoint error that never happened is reported.
+     - Serious
+     - Both bits are triplicated. The walker index, the detail word and the flags of a bad
+       verified copy stay single: an index upset skips or repeats one entry of the walk, and the
+       copy's flags already report their own upsets and end in a rollback.
+     - Top-level ``top_hardrec_ckpt_valid_<build>``, recovery unit test ``recovery``.
+     - passes
+   * - RH-7
+     - A bit of the VIC's pending, unconfirmed or presented-interrupt state is upset. Both cores
+       take the same request, so no compare sees it. A pending upset takes an interrupt that
+       never came, and an unconfirmed upset followed by a rollback before the next release adds
+       or drops a control step.
+     - Serious
+     - The source history, pending and unconfirmed sets and the presented request sit in one
+       triplicated register. The enables, types and priorities stay single (see the VIC section
+       of *System blocks*).
+     - Top-level ``top_hardrec_vic_pending_<build>`` and ``top_hardrec_vic_rollback_large``
+       (upset during a rollback), VIC unit test ``vic_upset``.
+     - passes
+   * - RH-8
+     - In the small build the verified retire register is upset. No compare follows the core, so
+       the verified copy takes the wrong bundle unchecked.
+     - Critical
+     - As RH-3, but the bad bundle is flagged at its own tag and retried, as for a residue
+       error, because the small build has no mismatch. The flag needs the tag, so the valid bit
+       and tag of the retire are triplicated there and the parity covers the rest.
+     - Top-level ``top_hardrec_vret_npc_small``, lockstep unit test ``lockstep_small``.
+     - passes
+   * - EH-1
+     - The epoch controller's count of retired but unverified instructions
+       (``outstanding_q``) is upset. It decides ``all_verified_o`` and the epoch length, and with
+       no error in the block the program stops after 4 to 7 of its 12 control steps (13 flips in
+       the campaign).
+     - Serious
+     - Every control register of the epoch controller (eleven registers, 107 bits) is
+       triplicated with majority feedback in ``dor_tmr_reg``.
+     - Top-level ``top_hardep_outstanding_*`` and ``top_hardep_ctrl_all_*``, epoch test
+       ``epoch_upset_ctrl``.
+     - passes
+   * - EH-2
+     - The first tag of the open epoch (``open_first_q``) is upset. Retires count into the open
+       epoch only from that tag on, so the epoch stops growing, never closes, and the program
+       stops with no error.
+     - Serious
+     - As EH-1.
+     - Top-level ``top_hardep_open_first_*`` and ``top_hardep_ctrl_all_*``, epoch test
+       ``epoch_upset_ctrl``.
+     - passes
+   * - EH-3
+     - The store buffer's head pointer (``head_q``) is upset. A wheel command is lost and the
+       following frames come one step late (wheel 0 frame 4 sends 6,810 for 6,200), or the
+       program stops, with no error in the block.
+     - Serious
+     - The store buffer's flags, pointers, last committed tag, output-stage valid bit and lookup
+       registers are triplicated.
+     - Top-level ``top_hardep_sb_head_*``, ``top_hardep_sb_flags_*`` and
+       ``top_hardep_sb_lookup_*``, epoch test ``epoch_upset_sb``.
+     - passes
+   * - EH-4
+     - The valid bit of a store-buffer error event (``bad_q``, ``err_commit_o``) is upset. A
+       single flip reports an ``ERR_SB_COMMIT`` that never happened and the core is reset.
+     - Serious
+     - The bad flags and the valid bits of both error events are triplicated. The event's
+       address word stays single.
+     - Top-level ``top_hardep_sb_err_valid_*``, ``top_hardep_sb_flags_*`` and
+       ``top_hardep_sb_lookup_*``, epoch test ``epoch_upset_sb``.
+     - passes
+   * - EH-5
+     - The tag of a store-buffer entry (``meta_q``) is upset. Address parity covers it, but the
+       retire, squash and release decisions compared the tag without testing it. An unreleased
+       store whose top tag bit flips after the last load of a step is never released, and the
+       program stops with no error.
+     - Serious
+     - The parity of every unreleased entry is tested in every cycle. A failing entry is marked
+       bad, which raises ``ERR_SB_UNCOMMIT`` and a rollback, and until then it is released with
+       its older neighbour and squashed with its younger one, so the pointers stay consistent
+       and a committed store is never kept back.
+     - Top-level ``top_hardep_sb_tag_*``, epoch tests ``epoch_sb_tag_parity`` and
+       ``epoch_sb_tag_release``.
+     - passes
+   * - EH-6
+     - The read pointer of the data router's AHB queue (``u_issue.ahb_rd_q``) is upset. The
+       responses are matched to the wrong transfers, a committed AHB store never reaches the
+       bus, and the program stops before its mailbox write.
+     - Serious
+     - The AHB queue's pointers and entries and the issue stage's hold and pending flags are
+       triplicated.
+     - Top-level ``top_hardep_ahb_rd_*``, ``top_hardep_issue_queue_*`` and
+       ``top_hardep_issue_hold_*``, epoch test ``epoch_upset_issue``.
+     - passes
+   * - TG-1
+     - The main core's tag register is upset, so every later instruction carries a tag moved by
+       the flipped bit until the rewind, and the epoch unit takes these tags before the lockstep
+       has compared them. The controller counted and closed epochs by the core's retire tag, so
+       after an upset of the top bit an epoch closed at a tag that looked older than everything
+       verified, committed at once and gave the log a wrong mark (``MarkOneYounger_A``). The
+       store buffer released every entry whose tag was at or before a commit, so a store with a
+       moved tag could be released by the commit of older instructions and drain before the
+       rollback, which repeats a device write or changes memory under re-executed loads.
+     - Critical
+     - The controller numbers the retires itself (the last retired tag plus one, from its
+       triplicated register) for the epoch count, the close tag and the store buffer's retire
+       match. A store retires only at the oldest unretired entry whose tag equals that number,
+       and only retired entries are released, so an entry with a moved tag waits unreleased for
+       the lockstep's ``ERR_LOCKSTEP`` and the rollback. Device loads already wait for their
+       request compare, which covers the tag, so the log only holds compared tags.
+     - Top-level ``top_replay_tag_large`` and ``top_tagguard_*_large`` (stores with moved tags,
+       among them three that wait in the buffer through a commit, device reads with moved tags
+       and a device read in flight), epoch unit tests.
      - passes

@@ -160,6 +160,35 @@ holds the tag just before it, so a closed epoch never holds an instruction that 
 rollback drops every unverified epoch, and the open epoch starts at the rewind tag. Commits are
 suppressed in the rewind cycle.
 
+Core tags
+~~~~~~~~~
+
+The tags on ``retire_i``, ``dreq_i`` and ``kill_i`` come from the main core before the lockstep
+has compared them. An upset of the core's tag register moves the tag of every later instruction
+by the same amount until the next rewind, and a tag moved by a high bit looks older than
+everything verified in the wrapping compares. The unit therefore decides nothing about commits
+and releases from a core tag that no compare has seen:
+
+- The controller numbers the retires itself. The retire tag is the last retired tag plus one,
+  from its triplicated register, which a rewind sets to the rewind tag minus one. The epoch
+  count, the close tag and the store buffer's retire match all use this number, and the core's
+  own tag is ignored. The lockstep compares the same retire bundle, tag included, and raises
+  ``ERR_LOCKSTEP`` for a moved tag.
+- A store retires only at the oldest unretired entry of the buffer, and only when the entry's
+  tag equals the retire tag. Only a retired entry is released. An entry with a moved tag
+  therefore stays unreleased until the rollback squashes it.
+- A device load leaves only after its request matched on ``match_i``, and the request compare
+  includes the tag. The tags in the replay log, which the verify pointer and the log mark read,
+  have been compared.
+
+A moved kill tag can still squash an unretired store that should stay, or keep one that should
+go. Neither is released before the lockstep's kill compare stops verification, and the rollback
+runs both instructions again.
+
+For example, the store at tag 301 takes tag 813 after an upset of bit 9. A commit at tag 299
+would see 813 as older and release the store, which would then drain before the rollback. With
+the rule above the entry never retires, because the retire tag for it is 301.
+
 Store buffer
 ------------
 
@@ -168,8 +197,8 @@ tag, the data in its byte lanes with 7 SECDED check bits (``dor_secded_enc`` and
 ``dor_secded_dec`` of the TCM), and a parity bit over the address fields. One store is accepted
 per cycle and ``dreq_ready_o`` is low for a store while all 16 entries are used.
 
-An entry is released by a commit whose tag is at or after its own, or by its own verification
-with checkpointing off. Released entries drain in order through a one-entry output stage to the
+An entry is released, once it has retired, by a commit whose tag is at or after its own, or by
+its own verification with checkpointing off. Released entries drain in order through a one-entry output stage to the
 ITCM, DTCM, register fabric or AHB port, one per cycle while the target is ready. An entry stays
 in the buffer, and visible to loads, until its target accepts it.
 
@@ -301,8 +330,9 @@ Errors
      - the entry to be replayed fails its parity
      - the load gets ``ecc_err``, the entry stays
 
-Address parity of every entry is checked at each load lookup. Each event is registered and
-names the word address of the entry or the address of the load.
+Address parity of every entry is checked at each load lookup, and that of every unreleased
+entry in every cycle, because the retire, squash and release decisions read its tag. Each event
+is registered and names the word address of the entry or the address of the load.
 
 Shared ports
 ------------
@@ -335,6 +365,50 @@ In reset every slot, entry, pointer and event is cleared and no request leaves t
 Buffered stores are lost, which is why the safety manager waits a bounded time for
 ``released_pending_o`` to reach zero before it resets the core complex. Responses that a TCM or the AHB manager returns after the reset for a request
 made before it are ignored. The core's first tag after reset is 0.
+
+Upset protection
+----------------
+
+No compare or check bit watches the unit's control state, so a single upset there could stop
+the program or change a store with no error. Every such register is therefore either
+triplicated in ``dor_tmr_reg`` or checked at its use. Each copy of a triplicated register
+reloads the majority of the three every cycle, so an upset is outvoted at once and healed at
+the next edge, and the logic never sees it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Triplicated
+     - Checked
+   * - ``dor_epoch_ctrl``
+     - all eleven registers (107 bits): mode, checkpoint valid, epoch count, open epoch's first
+       tag, last retired tag, next verified tag, verified flag, outstanding count, closed
+       epochs, closed count, deferred close
+     - none
+   * - ``dor_store_buffer``
+     - valid, retired, released and bad flags, head and tail pointers, last committed tag,
+       output-stage valid, lookup valid, hits, indices and parity error, valid bits of
+       ``err_sb_commit_o`` and ``err_sb_uncommit_o``
+     - entry address fields and tag by their parity bit, data by SECDED
+   * - ``dor_router_issue``
+     - AHB read and write pointers and queue entries, register and AHB drain holds, issue hold
+       and its slot, register response pending and its slot
+     - none
+
+An unreleased entry whose parity fails can no longer trust its tag. It is marked bad at once,
+which raises ``ERR_SB_UNCOMMIT``, and until the rollback it follows its neighbours instead of
+its tag. It is released with its older neighbour (or with any release when it is the oldest),
+because keeping back a store whose epoch has committed would lose it in the rollback. A wrong
+guess releases a bad entry, which raises ``ERR_SB_COMMIT`` and resets the core. It is squashed
+with its younger neighbour, or by its own tag when it is the youngest. Either way the buffer is
+still cut at one point and the pointers keep matching the valid bits. For example, if the tag
+of the youngest of four waiting stores flips in the cycle before its epoch commits, the commit
+releases the three older stores, the flipped one stays, and the rollback squashes it and runs
+its store again.
+
+The store buffer's output stage (74 bits of address, strobes and data) and the error events'
+address words are not protected.
 
 Verification
 ------------
@@ -402,8 +476,20 @@ memory contents. Commits must advance, follow verification and hold while ``csr_
      - an address bit flipped in an unreleased store, then a load: ``ERR_SB_UNCOMMIT``, the load
        gets ``ecc_err``, a rollback squashes the entry and the program completes correctly
    * - ``epoch_sb_early_release``
-     - the released flag of the oldest unverified store forced on: one ``ERR_SB_COMMIT`` naming
-       it, and nothing drains from it on
+     - the released flag of the oldest unverified store forced on in all three copies: one
+       ``ERR_SB_COMMIT`` naming it, and nothing drains from it on
+   * - ``epoch_sb_tag_parity``
+     - a tag bit flipped in the second of four unreleased stores: ``ERR_SB_UNCOMMIT`` within
+       three cycles, a rollback, and the program completes correctly
+   * - ``epoch_sb_tag_release``
+     - the top tag bit of the youngest waiting store flipped in the cycle of the release that
+       covers it: the store is released with its older neighbour, one ``ERR_SB_COMMIT`` names
+       it, and the stores before it drain
+   * - ``epoch_upset_ctrl``, ``epoch_upset_sb``, ``epoch_upset_issue``
+     - as ``epoch_stress`` with 3% rollbacks, while one copy of every triplicated register of
+       the controller, the store buffer or the issue stage is flipped in turn, three times, each
+       time in another copy and a random bit. A second unit on the same inputs is never upset,
+       and every output of the two must agree in every cycle
    * - ``epoch_reset``
      - a reset in mid-traffic, no requests in reset, stale target responses after it, a request
        in the first cycle after it, then a new program from the memory left behind

@@ -11,6 +11,11 @@
 `include "tb_scn_replay.svh"
 `include "tb_scn_vcopy.svh"
 `include "tb_scn_wheeltx.svh"
+`include "tb_scn_sleep.svh"
+`include "tb_scn_hardep.svh"
+`include "tb_scn_hardrec.svh"
+`include "tb_scn_dbl.svh"
+`include "tb_scn_tagguard.svh"
 
   task automatic configure_groups();
     escapes_configure();
@@ -23,6 +28,10 @@
     replay_configure();
     vcopy_configure();
     wheeltx_configure();
+    hardep_configure();
+    hardrec_configure();
+    dbl_configure();
+    tagguard_configure();
   endtask
 
   task automatic run_groups(output bit handled);
@@ -37,6 +46,11 @@
     if (!handled) replay_run(handled);
     if (!handled) vcopy_run(handled);
     if (!handled) wheeltx_run(handled);
+    if (!handled) sleep_run(handled);
+    if (!handled) hardep_run(handled);
+    if (!handled) hardrec_run(handled);
+    if (!handled) dbl_run(handled);
+    if (!handled) tagguard_run(handled);
   endtask
 
   task automatic finish_groups();
@@ -50,4 +64,9 @@
     replay_finish();
     vcopy_finish();
     wheeltx_finish();
+    sleep_finish();
+    hardep_finish();
+    hardrec_finish();
+    dbl_finish();
+    tagguard_finish();
   endtask

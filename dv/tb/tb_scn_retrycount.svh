@@ -70,7 +70,9 @@
     bit load_loop = $test$plusargs("flip_load");
     int unsigned bit_index = 23;
     void'($value$plusargs("flip_bit=%d", bit_index));
-    wait (ahb_write_index(MarkerAddr, load_loop ? 32'h2 : 32'h1) >= 0);
+    // Under Verilator a wait on a function call never wakes. We poll at the falling edge,
+    // because a poll at the rising edge would race the AHB model's record of the write.
+    while (ahb_write_index(MarkerAddr, load_loop ? 32'h2 : 32'h1) < 0) @(negedge clk);
     repeat (500) @(posedge clk);
     fire_injection(inj_sel(flip_target, int'(INJ_REGFILE), bit_index, load_loop ? LoadBase : StoreBase));
     model.inject_result();
@@ -103,6 +105,7 @@
       "flag_fault": begin
         $display("MEASURE flag_fault: %0d flags, %0d flagged traps, %0d retries, %0d rollbacks",
                  flags_seen, flagged_traps, model.retries, rollbacks_seen);
+        if (flags_seen == 0) fail("the upset base register raised no residue flag");
         if (flagged_traps == 0 && !$test$plusargs("flip_bit")) fail("the upset base address did not fault");
         if (model.pending_injections != 0) fail("the flip was never retried");
         if (model.unmatched_retries != 0) fail("retry without a planted flip");

@@ -36,7 +36,8 @@ module dor_epoch_ctrl
   output release_t   release_o,
   output tag_event_t verified_o,
   output tag_t       verify_next_o,
-  output tag_t       close_tag_o
+  output tag_t       close_tag_o,
+  output tag_t       retire_tag_o
 );
 
   typedef struct packed {
@@ -46,6 +47,7 @@ module dor_epoch_ctrl
   } epoch_t;
 
   localparam int unsigned OutstandingW = TagW + 1;
+  localparam int unsigned ClosedW = $bits(epoch_t) * NumEpochs;
   localparam logic [EpochCntW-1:0] EpochLast = EpochCntW'(EpochLen - 1);
   localparam logic [EpochCntW-1:0] EpochNear = EpochCntW'(EpochLen - StallMargin);
 
@@ -69,6 +71,13 @@ module dor_epoch_ctrl
   assign verified_o.tag = verified_tag;
   assign verify_next_o = verify_next_q;
 
+  // Retire tag. The main core's own tag is not compared yet when it reaches us, and an upset
+  // there can make a retire look older than everything verified. We number the retires
+  // ourselves instead, since they come in tag order, and the lockstep flags the core's tag.
+  tag_t retire_tag;
+  assign retire_tag   = last_retired_q + tag_t'(1);
+  assign retire_tag_o = retire_tag;
+
   // Retire into the open epoch
   logic retire_counted;
   logic forced_close;
@@ -78,7 +87,7 @@ module dor_epoch_ctrl
   logic [SbPtrW-1:0] sb_limit;
 
   assign sb_limit = SbPtrW'(sb_watermark_i);
-  assign retire_counted = mode_q && retire_i.valid && tag_ge(retire_i.tag, open_first_q);
+  assign retire_counted = mode_q && retire_i.valid && tag_ge(retire_tag, open_first_q);
 
   // The buffer and log rules close at once only with no closed epoch pending.
   // Otherwise we keep the request and close at the last retire after the
@@ -110,7 +119,7 @@ module dor_epoch_ctrl
   assign wait_close = mode_q && (sync_wait_i || wait_commit_i || defer_q) &&
       (closed_count_q == 2'd0) && ((count_q != '0) || retire_counted);
   assign close_now = (forced_close || wait_close) && !rewind_i.valid;
-  assign close_tag = retire_counted ? retire_i.tag : last_retired_q;
+  assign close_tag = retire_counted ? retire_tag : last_retired_q;
   assign close_tag_o = rewind_i.valid ? rewind_i.tag - tag_t'(1) : close_tag;
 
   // Commit of the oldest closed epoch
@@ -164,7 +173,7 @@ module dor_epoch_ctrl
     ckpt_valid_d = ckpt_valid_q;
     count_d = count_q;
     open_first_d = open_first_q;
-    last_retired_d = retire_i.valid ? retire_i.tag : last_retired_q;
+    last_retired_d = retire_i.valid ? retire_tag : last_retired_q;
     verify_next_d = vret_i.valid ? vret_i.tag + tag_t'(1) : verify_next_q;
     outstanding_d = outstanding_q;
     closed_d = closed_q;
@@ -277,33 +286,128 @@ module dor_epoch_ctrl
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      mode_q <= 1'b1;
-      ckpt_valid_q <= 1'b0;
-      count_q <= '0;
-      open_first_q <= ResetTag;
-      last_retired_q <= ResetTag - tag_t'(1);
-      verify_next_q <= ResetTag;
-      verified_any_q <= 1'b0;
-      outstanding_q <= '0;
-      closed_q <= '0;
-      closed_count_q <= 2'd0;
-      defer_q <= 1'b0;
-    end else begin
-      mode_q <= mode_d;
-      ckpt_valid_q <= ckpt_valid_d;
-      count_q <= count_d;
-      open_first_q <= open_first_d;
-      last_retired_q <= last_retired_d;
-      verify_next_q <= verify_next_d;
-      verified_any_q <= verified_any_d;
-      outstanding_q <= outstanding_d;
-      closed_q <= closed_d;
-      closed_count_q <= closed_count_d;
-      defer_q <= defer_d;
-    end
-  end
+  // Every control register is triplicated, because no compare or check bit watches this
+  // state and a single upset here stalls the pair or loses the epoch end.
+  dor_tmr_reg #(
+    .Width     ($bits(mode_q)),
+    .ResetValue(1'b1)
+  ) u_mode (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (mode_d),
+    .q_o   (mode_q)
+  );
+
+  dor_tmr_reg #(
+    .Width     ($bits(ckpt_valid_q)),
+    .ResetValue(1'b0)
+  ) u_ckpt_valid (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (ckpt_valid_d),
+    .q_o   (ckpt_valid_q)
+  );
+
+  dor_tmr_reg #(
+    .Width     ($bits(count_q)),
+    .ResetValue('0)
+  ) u_count (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (count_d),
+    .q_o   (count_q)
+  );
+
+  dor_tmr_reg #(
+    .Width     ($bits(open_first_q)),
+    .ResetValue(ResetTag)
+  ) u_open_first (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (open_first_d),
+    .q_o   (open_first_q)
+  );
+
+  dor_tmr_reg #(
+    .Width     ($bits(last_retired_q)),
+    .ResetValue(ResetTag - tag_t'(1))
+  ) u_last_retired (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (last_retired_d),
+    .q_o   (last_retired_q)
+  );
+
+  dor_tmr_reg #(
+    .Width     ($bits(verify_next_q)),
+    .ResetValue(ResetTag)
+  ) u_verify_next (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (verify_next_d),
+    .q_o   (verify_next_q)
+  );
+
+  dor_tmr_reg #(
+    .Width     ($bits(verified_any_q)),
+    .ResetValue(1'b0)
+  ) u_verified_any (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (verified_any_d),
+    .q_o   (verified_any_q)
+  );
+
+  dor_tmr_reg #(
+    .Width     ($bits(outstanding_q)),
+    .ResetValue('0)
+  ) u_outstanding (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (outstanding_d),
+    .q_o   (outstanding_q)
+  );
+
+  dor_tmr_reg #(
+    .Width     (ClosedW),
+    .ResetValue('0)
+  ) u_closed (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (ClosedW'(closed_d)),
+    .q_o   (closed_q)
+  );
+
+  dor_tmr_reg #(
+    .Width     ($bits(closed_count_q)),
+    .ResetValue(2'd0)
+  ) u_closed_count (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (closed_count_d),
+    .q_o   (closed_count_q)
+  );
+
+  dor_tmr_reg #(
+    .Width     ($bits(defer_q)),
+    .ResetValue(1'b0)
+  ) u_defer (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (defer_d),
+    .q_o   (defer_q)
+  );
 
   // Outputs
   assign stall_o = mode_q &&
@@ -319,6 +423,7 @@ module dor_epoch_ctrl
   `DOR_COVER(CommitHeldByCopy_C, commit_ready && !vcopy_ok_i)
   `DOR_COVER(LateCommit_C, late_commit)
   `DOR_COVER(LateCommitCoversNext_C, late_commit && (closed_count_q == 2'd2))
+  `DOR_COVER(CoreTagDiffers_C, retire_i.valid && (retire_i.tag != retire_tag))
   `DOR_COVER(RetryCutsEpoch_C, rewind_i.valid && !rewind_i.rollback && (closed_count_q != 2'd0))
   `DOR_ASSERT(CommitNeedsCopy_A, commit_o.valid |-> vcopy_ok_i)
   `DOR_ASSERT(ClosedBounded_A, closed_count_q <= 2'd2)
