@@ -118,9 +118,10 @@ Campaign on d9437f6
 
 The last run of ``make campaign-uc2`` was on commit d9437f6, the design of this release with
 the multiplier and divider checks, whose flop list adds 30 bits to the cores. It was stopped
-after 266 of its 520 runs (2,658 flips), because the shared machine ran about two runs a minute.
-The 5,000 flips of the target were therefore not reached, again. The three runs that were still
-going when it stopped are not counted.
+after 290 of its 520 runs (2,898 flips), because the shared machine ran about two runs a minute.
+Runs 267 to 290 were made through their own targets (``make uc2-run-N``) after a pause. The
+5,000 flips of the target were therefore not reached, again. Runs cut short by a stop are not
+counted.
 
 .. list-table:: Use-case-2 figures, d9437f6
    :header-rows: 1
@@ -130,10 +131,10 @@ going when it stopped are not counted.
      - Measured
    * - Flips
      - at least 5,000
-     - 2,658 in 266 runs
+     - 2,898 in 290 runs
    * - Recoveries (retried, rolled back, core reset)
      -
-     - 1,060 (319, 739, 2)
+     - 1,150 (350, 798, 2)
    * - Detection to resumed commit, median
      - under 200 cycles
      - 127
@@ -148,7 +149,7 @@ going when it stopped are not counted.
      - zero
      - 0
 
-Retries took 108 cycles at the median and 234 at worst, rollbacks 187 and 238, and the two core
+Retries took 108 cycles at the median and 235 at worst, rollbacks 187 and 238, and the two core
 resets 68 cycles each. Every flip that raised an error event was recovered within its window.
 Three runs failed: seeds 148 and 263 on a wheel frame and seed 138 on a design assertion.
 
@@ -167,49 +168,49 @@ Three runs failed: seeds 148 and 263 on a wheel frame and seed 138 on a design a
      - Stops
    * - pipeline and sequencing
      - 1,822
-     - 786
-     - 628
-     - 60
-     - 97
+     - 843
+     - 670
+     - 65
+     - 107
      - 1
      - 0
      - 1
      - 0
    * - CSR and PMP
      - 1,110
-     - 505
+     - 543
      - 1
      - 0
-     - 503
+     - 541
      - 1
      - 0
      - 0
      - 0
    * - divider
      - 456
-     - 182
-     - 166
-     - 12
-     - 4
+     - 205
+     - 187
+     - 13
+     - 5
      - 0
      - 0
      - 0
      - 0
    * - fetch
      - 446
-     - 199
-     - 66
+     - 218
+     - 75
      - 1
-     - 132
+     - 142
      - 0
      - 0
      - 0
      - 0
    * - multiplier
      - 226
-     - 100
-     - 97
-     - 2
+     - 110
+     - 106
+     - 3
      - 1
      - 0
      - 0
@@ -217,9 +218,9 @@ Three runs failed: seeds 148 and 263 on a wheel frame and seed 138 on a design a
      - 0
    * - register file
      - 2,108
-     - 886
-     - 640
-     - 244
+     - 979
+     - 709
+     - 268
      - 2
      - 0
      - 0
@@ -227,10 +228,10 @@ Three runs failed: seeds 148 and 263 on a wheel frame and seed 138 on a design a
      - 0
    * - all
      - 6,168
-     - 2,658
-     - 1,598
-     - 319
-     - 739
+     - 2,898
+     - 1,748
+     - 350
+     - 798
      - 2
      - 0
      - 2
