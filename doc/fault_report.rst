@@ -618,6 +618,94 @@ Escapes of the core population:
 Flops outside the cores
 -----------------------
 
+Partial campaign on main 1437e21
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make campaign-block`` was started on commit 1437e21 of main, which carries triplicated control
+registers in the epoch and recovery units, with its own flop list (``make flop-list`` gave the
+list already committed). It was stopped after 42 of its 80 runs (324 flips), short of the 500
+flips asked for, and none of its differences was replayed alone yet. The table therefore gives
+each difference where the campaign line charges it, which for a difference after the last window
+is only the run's last flip.
+
+.. list-table:: Flips outside the cores by unit, main 1437e21, 42 runs, not replayed
+   :header-rows: 1
+
+   * - Unit
+     - Flop bits
+     - Flips
+     - No error event
+     - Rolled back or reset
+     - Error event, no rewind
+     - Differences charged
+   * - epoch controller
+     - 321
+     - 44
+     - 44
+     - 0
+     - 0
+     - 1 (after the last window)
+   * - store buffer
+     - 1,313
+     - 38
+     - 31
+     - 6
+     - 1
+     - 1
+   * - lockstep comparator
+     - 2,456
+     - 43
+     - 13
+     - 28
+     - 2
+     - 0
+   * - retry sequencer
+     - 257
+     - 43
+     - 43
+     - 0
+     - 0
+     - 0
+   * - rollback sequencer
+     - 68
+     - 43
+     - 43
+     - 0
+     - 0
+     - 2 (one after the last window)
+   * - checkpoint
+     - 55
+     - 36
+     - 34
+     - 2
+     - 0
+     - 0
+   * - data router
+     - 459
+     - 31
+     - 31
+     - 0
+     - 0
+     - 0
+   * - actuator unit
+     - 1,259
+     - 46
+     - 34
+     - 0
+     - 12
+     - 1
+
+Two store-buffer ``meta_q`` flips took over 1,000 cycles from detection to the resumed commit: a
+``waddr`` flip (``ERR_SB_UNCOMMIT``, rolled back, 1,096 cycles, seed 26) and a ``tag`` flip
+(``ERR_SB_COMMIT``, core reset, 1,090 cycles, seed 38, whose reboot then sent wheel 0 frame 4 as
+0). Seed 39's flip of the rollback sequencer's ``restore_detail_q`` was followed by wheel 1
+frame 1 as 0. Seed 2's difference after the last window most likely belongs to its flip 6, a
+wheel 2 ``frame_seq_q`` upset that raised ``ERR_ACT_CHECK``, and seed 26's extra wheel 0 frame
+to one of its eight flips. These need the single-flip replays before any is charged to a flop.
+
+Campaign before the split of the data router
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
 ``make campaign-block`` ran 80 runs with 554 flips, on the design before the data router was
 split into its issue and match modules (``ahb_rd_q`` below is now ``u_issue.ahb_rd_q``). Most flips in these units meet an idle or
 empty structure and change nothing. The table counts, per unit, the flips whose own effect, in a
