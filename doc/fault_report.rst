@@ -263,8 +263,7 @@ Seed 138 failed on the I/O log's assertion ``MarkOneYounger_A``. Flip 3, the top
 core's retire tag (``tag_q`` bit 9), is caught as a lockstep mismatch and rolled back, and every
 stream equals the fault-free run, but the assertion fails on the nine cycles before the rewind.
 The replay of that flip alone fails the same way, and ``top_replay_tag_large`` plants it at its
-cycle (a known failure). Whether the log state that the assertion flags can outlast a rewind was
-not examined.
+cycle. That test fails on d9437f6 and passes on main 1437e21, which guards the retire tag.
 
 Campaign on main af03475
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -624,7 +623,7 @@ Partial campaign on main 1437e21
 ``make campaign-block`` was started on commit 1437e21 of main, which carries triplicated control
 registers in the epoch and recovery units, with its own flop list (``make flop-list`` gave the
 list already committed). It was stopped after 42 of its 80 runs (324 flips), short of the 500
-flips asked for, and none of its differences was replayed alone yet. The table therefore gives
+flips asked for, and only one of its differences was replayed alone. The table therefore gives
 each difference where the campaign line charges it, which for a difference after the last window
 is only the run's last flip.
 
@@ -699,9 +698,10 @@ Two store-buffer ``meta_q`` flips took over 1,000 cycles from detection to the r
 ``waddr`` flip (``ERR_SB_UNCOMMIT``, rolled back, 1,096 cycles, seed 26) and a ``tag`` flip
 (``ERR_SB_COMMIT``, core reset, 1,090 cycles, seed 38, whose reboot then sent wheel 0 frame 4 as
 0). Seed 39's flip of the rollback sequencer's ``restore_detail_q`` was followed by wheel 1
-frame 1 as 0. Seed 2's difference after the last window most likely belongs to its flip 6, a
-wheel 2 ``frame_seq_q`` upset that raised ``ERR_ACT_CHECK``, and seed 26's extra wheel 0 frame
-to one of its eight flips. These need the single-flip replays before any is charged to a flop.
+frame 1 as 0. Seed 2's difference after the last window belongs to its flip 6, a wheel 2
+``frame_seq_q`` upset: replayed alone, it raises ``ERR_ACT_CHECK``, the frame is cut, and wheel 2
+frame 8 differs, because the program does not resend a cut frame. Seed 26's extra wheel 0 frame
+and the other differences need their single-flip replays before any is charged to a flop.
 
 Campaign before the split of the data router
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
