@@ -8,13 +8,16 @@ at both corners. Both TCMs are built from the PDK's SRAM macros ``RM_IHPSG13_1P_
 when ``SYNTHESIS`` is defined. The README in ``tools/`` lists the tool behind each step and its
 version.
 
-The tcm, safety and sensor units were laid out and proved on commit ``af03475``, and their RTL has
-not changed since. The lockstep and actuator units of both builds, the large build's core and
-recovery unit and the gate-level runs of the ISA programs were taken on commit ``01a3072``. The
-epoch unit of both builds and the small build's core and recovery unit were laid out and proved
-again, both whole tops synthesized again and the gate-level ``safe_frame`` test run again on
-commit ``898c455``, which adds one output to the epoch unit and changes
-the VIC. The other units' RTL is the same on both commits.
+The tcm, safety and sensor units were laid out and proved on commit ``af03475``. The actuator unit
+of both builds and the large build's core were taken on commit ``01a3072``, and the small build's
+core on ``898c455``. The RTL of these units has not changed since. The lockstep and recovery units
+of both builds were laid out and proved again on commit ``e78890c``. That commit triplicates the
+control registers of the lockstep, recovery and epoch units and of the VIC that no compare or check
+bit watches, adds parity on the lockstep's verified retire and tests the store buffer's tag parity
+where it decides. The epoch unit of both builds was laid out and proved again, both whole tops
+synthesized again and every gate-level test run again on commit ``1437e21``, in which the epoch
+controller numbers the retires itself and the store buffer releases only retired stores. The other
+units' RTL is the same on both commits.
 
 Synthesis
 ---------
@@ -73,17 +76,20 @@ Synthesis gives two setup figures, and they differ a lot on large blocks.
   Synthesis sizes the logic against it, so this is the figure we judge a netlist by.
 * The netlist slack in ``summary.txt`` and ``timing.rpt`` times the netlist as written, with an
   ideal clock, wire loads from fan-out alone and no repair. It is useful to find deep logic, but it
-  is pessimistic. On the large top it reports -5.08 ns from the verified copy into the checkpoint
-  (``u_checkpoint.vcopy_q`` to ``ckpt_q``, 56 cells), the commit hold path described below, and on
-  the small top -3.00 ns on a sensor-channel health counter that the sensor unit's layout meets with
-  4.1 ns to spare.
+  is pessimistic. On the large top it reports -5.78 ns inside the checker core's CSR state
+  (``u_csr.state_q[1]`` to ``state_q[63]``, 60 cells) and -5.32 ns from the verified copy into the
+  checkpoint (``u_checkpoint.vcopy_q`` to ``ckpt_q``, 60 cells). On the small top it reports
+  -4.07 ns inside the main core's CSR state and -3.53 ns on the same checkpoint path. The core's
+  layout meets setup, and the recovery unit's layout meets its own part of the checkpoint path
+  with more than 3 ns to spare.
 
 Layout (below) is the sign-off figure.
 
 Whole top
 ~~~~~~~~~
 
-Both tops meet 64 MHz by the layout estimate on ``898c455``, and synthesis did not relax the clock.
+Both tops meet 64 MHz by the layout estimate on ``1437e21``, and synthesis did not relax the clock.
+Synthesis uses time left over to save area, so the estimated slack of a top stays small.
 
 .. list-table::
    :header-rows: 1
@@ -96,17 +102,17 @@ Both tops meet 64 MHz by the layout estimate on ``898c455``, and synthesis did n
      - Estimated slack (ns)
      - Netlist slack (ns)
    * - large
-     - 236,416
-     - 32,574
-     - 8,431,472
-     - 0.18
-     - -6.62
+     - 238,807
+     - 33,524
+     - 8,489,072
+     - 0.063
+     - -5.78
    * - small
-     - 171,504
-     - 24,238
-     - 5,019,346
-     - 0.10
-     - -3.26
+     - 174,669
+     - 25,202
+     - 5,088,437
+     - 0.397
+     - -4.07
 
 The margins are thin. These are the latest paths of each top by the layout estimate:
 
@@ -119,43 +125,45 @@ The margins are thin. These are the latest paths of each top by the layout estim
      - End
      - Slack (ns)
    * - large
+     - ``u_core_main.u_ex.ex_q[166]``
+     - ``u_epoch_unit.u_store_buffer.err_commit_detail_q[21]``
+     - 0.063
+   * - large
+     - ``gen_checker.u_core_checker.u_wb.rsp_count_q[1]``
+     - ``gen_checker.u_core_checker.u_ex.u_mul.partial_low_q[48]``
+     - 0.114
+   * - large
+     - ``u_core_main.u_ex.ex_q[166]``
+     - ``u_epoch_unit.u_store_buffer.err_commit_detail_q[23]``
+     - 0.129
+   * - large
+     - ``u_regbus.rsp_block_q[3]``
+     - ``u_core_main.u_ex.ex_q[117]``
+     - 0.150
+   * - small
+     - ``u_epoch_unit.u_data_router.head_q``
+     - ``u_core_main.u_ex.u_mul.partial_low_q[48]``
+     - 0.397
+   * - small
      - ``u_epoch_unit.u_data_router.head_q``
      - ``u_core_main.u_fetch.count_q[3]``
-     - 0.175
-   * - large
+     - 0.404
+   * - small
      - ``u_epoch_unit.u_data_router.head_q``
+     - ``u_core_main.u_ex.ex_q[46]``
+     - 0.429
+   * - small
+     - ``u_regbus.rsp_block_q[3]``
      - ``u_core_main.u_wb.mem_q[0]``
-     - 0.210
-   * - large
-     - ``u_epoch_unit.u_data_router.head_q``
-     - ``u_vic.irq_id_q[0]``
-     - 0.244
-   * - large
-     - ``u_epoch_unit.u_data_router.head_q``
-     - ``u_lockstep.gen_lockstep.pend_tag_q[9]``
-     - 0.293
-   * - small
-     - ``u_epoch_unit.u_data_router.head_q``
-     - ``u_core_main.u_wb.mem_q[0]``
-     - 0.105
-   * - small
-     - ``u_epoch_unit.u_data_router.head_q``
-     - ``u_core_main.u_ex.ex_q[37]``
-     - 0.333
-   * - small
-     - ``u_core_main.u_wb.mem_q[133]``
-     - ``A_DIN[0]`` of DTCM check macro 0
-     - 0.341
-   * - small
-     - ``u_epoch_unit.u_data_router.head_q``
-     - ``u_core_main.u_ex.u_mul.partial_low_q[47]``
-     - 0.342
+     - 0.433
 
-The latest paths start at the data router's head pointer or at the cores' writeback stage and end in
-the cores' fetch, memory and execute stages, the VIC, the lockstep and a DTCM check macro. Where
-such a path crosses from one unit into another, the unit layouts cannot see it and the top-level
-estimate is its only timing. The worst input path is ``hready_i`` into the AHB manager's address
-queue (2.72 ns large, 2.93 ns small).
+The latest paths of the large top run from the main core's execute stage into the store buffer's
+commit error detail, inside the checker core from its writeback stage into its multiplier, and
+from the register bus into the main core's execute stage. Those of the small top start at the data
+router's head pointer or the register bus and end in the main core's multiplier, fetch, execute
+and writeback stages. Where such a path crosses from one unit into another, the unit layouts
+cannot see it and the top-level estimate is its only timing. The worst input path is ``hready_i``
+into the AHB manager's address queue (1.21 ns large, 2.75 ns small).
 
 Units
 ~~~~~
@@ -180,23 +188,23 @@ the SRAM macros.
      - 0.10
      - -0.96
    * - ``dor_lockstep``
-     - 5,048
-     - 2,365
-     - 145,461
-     - 0.00
-     - -0.95
+     - 5,642
+     - 2,442
+     - 156,135
+     - 0.15
+     - -0.43
    * - ``dor_recovery_unit``
-     - 38,956
-     - 3,610
-     - 519,512
-     - 0.07
-     - -1.66
-   * - ``dor_epoch_unit``
-     - 31,896
-     - 4,760
-     - 486,091
+     - 38,277
+     - 3,724
+     - 524,251
      - 0.05
-     - -0.37
+     - -2.07
+   * - ``dor_epoch_unit``
+     - 33,265
+     - 5,234
+     - 517,991
+     - 0.16
+     - -0.38
    * - ``dor_tcm`` (64 KiB, six macros)
      - 2,063
      - 220
@@ -239,23 +247,23 @@ the SRAM macros.
      - 0.08
      - -1.22
    * - ``dor_lockstep`` (no comparator)
-     - 708
-     - 256
-     - 16,611
-     - 4.22
-     - 4.56
+     - 1,347
+     - 345
+     - 27,586
+     - 4.06
+     - 4.77
    * - ``dor_recovery_unit``
-     - 38,956
-     - 3,610
-     - 519,512
-     - 0.07
-     - -1.66
+     - 38,277
+     - 3,724
+     - 524,251
+     - 0.05
+     - -2.07
    * - ``dor_epoch_unit``
-     - 31,998
-     - 4,760
-     - 487,984
-     - 0.08
-     - -0.59
+     - 33,247
+     - 5,234
+     - 517,929
+     - 0.12
+     - -0.56
    * - ``dor_tcm`` (32 KiB, three macros)
      - 1,945
      - 217
@@ -286,9 +294,143 @@ The hold of a commit over a bad verified copy adds a path that crosses the top t
 controller's commit, and back to the checkpoint's capture select and to the release of the store
 buffer and the log. The unit layouts give its ports 40 % of the period on each side, so only the
 top-level estimate times the whole path. It is not among the four latest paths that the estimate
-reports in either build, so it has at least 0.25 ns (large) and 0.16 ns (small) to spare, but it was
-not reported on its own. Inside the recovery unit's layout every register-to-register path has at
-least 3.17 ns to spare.
+reports in either build, so it has at least 0.15 ns (large) and 0.43 ns (small) to spare, but it
+was not reported on its own. Inside the recovery unit's layout every register-to-register path has
+at least 3.12 ns to spare.
+
+Triplicated registers
+~~~~~~~~~~~~~~~~~~~~~
+
+Control state that no compare or check bit watches sits in ``dor_tmr_reg``, three copies that each
+load the majority of the three. The copies always hold the same value in a fault-free run, so
+synthesis would join them into one flop, which a netlist proof with freely matched registers still
+accepts. Each copy therefore carries a keep attribute, and we check its survival by counting flops
+rather than by the proof. In every synthesized unit netlist we counted the flops of ``copy_a_q``,
+``copy_b_q`` and ``copy_c_q`` of each instance, compared each count with the instance's width in
+the elaborated RTL, and checked that every copy's output has a load. The routed netlists of the
+same units give the same counts. In both whole tops every instance keeps its three copies, the
+units' counts are the same as in their own runs, and the VIC adds one instance of 102 bits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 16 16 34
+
+   * - Netlist
+     - Instances
+     - Bits
+     - Flops of copies a, b and c
+   * - ``dor_lockstep``, large
+     - 1
+     - 38
+     - 38, 38, 38
+   * - ``dor_recovery_unit``, large
+     - 6
+     - 57
+     - 57, 57, 57
+   * - ``dor_epoch_unit``, large
+     - 37
+     - 236
+     - 236, 236, 236
+   * - ``dor_lockstep``, small
+     - 1
+     - 44
+     - 44, 44, 44
+   * - ``dor_recovery_unit``, small
+     - 6
+     - 57
+     - 57, 57, 57
+   * - ``dor_epoch_unit``, small
+     - 37
+     - 236
+     - 236, 236, 236
+   * - ``dor_dcls_top``, large
+     - 45
+     - 433
+     - 433, 433, 433
+   * - ``dor_dcls_top``, small
+     - 45
+     - 439
+     - 439, 439, 439
+
+The sizes before and after the triplication are given below. The figures before are the previous
+rows of this document, taken on ``01a3072`` and ``898c455``, whose RTL of these units is that of
+the commit just ahead of the triplication. The figures after are those of ``e78890c`` for the
+lockstep and recovery units and of ``1437e21`` for the epoch unit and the tops. They also include
+the parity bit of the verified retire, the store buffer's tag parity tests and the retire
+numbering of the epoch controller.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 12 12 12 12 12 12
+
+   * - Module
+     - Cells before
+     - Cells after
+     - Registers before
+     - Registers after
+     - Layout instances before
+     - Layout instances after
+   * - ``dor_lockstep``, large
+     - 5,048
+     - 5,642
+     - 2,365
+     - 2,442
+     - 10,839
+     - 11,484
+   * - ``dor_recovery_unit``, large
+     - 38,956
+     - 38,277
+     - 3,610
+     - 3,724
+     - 47,050
+     - 47,780
+   * - ``dor_epoch_unit``, large
+     - 31,896
+     - 33,265
+     - 4,760
+     - 5,234
+     - 41,102
+     - 42,022
+   * - ``dor_lockstep``, small
+     - 708
+     - 1,347
+     - 256
+     - 345
+     - 1,520
+     - 2,187
+   * - ``dor_recovery_unit``, small
+     - 38,956
+     - 38,277
+     - 3,610
+     - 3,724
+     - 47,139
+     - 46,988
+   * - ``dor_epoch_unit``, small
+     - 31,998
+     - 33,247
+     - 4,760
+     - 5,234
+     - 40,544
+     - 42,363
+   * - ``dor_dcls_top``, large
+     - 236,416
+     - 238,807
+     - 32,574
+     - 33,524
+     - not laid out
+     - not laid out
+   * - ``dor_dcls_top``, small
+     - 171,504
+     - 174,669
+     - 24,238
+     - 25,202
+     - not laid out
+     - not laid out
+
+Every triplicated bit adds two flops and its vote. The recovery unit has fewer cells than before
+in spite of its 114 new flops. Its checkpoint now selects the whole restore source with one
+multiplexer instead of field by field, which we take to be the reason, but the two netlists were
+not compared.
 
 Core paths
 ~~~~~~~~~~
@@ -359,32 +501,32 @@ DEF gives it wiring, and every net with two or more pins is counted.
      - 1.842
      - 0.170
    * - ``dor_lockstep``
-     - 10,839
-     - 362,054
-     - 12,677 of 12,677
+     - 11,484
+     - 387,128
+     - 13,336 of 13,336
      - 0
-     - 1.838
-     - 0.208
-     - 6.261
-     - 0.180
+     - 1.955
+     - 0.228
+     - 6.278
+     - 0.174
    * - ``dor_recovery_unit``
-     - 47,050
-     - 1,296,520
-     - 47,760 of 47,760
+     - 47,780
+     - 1,306,860
+     - 48,482 of 48,482
      - 0
-     - 1.184
-     - 0.372
-     - 2.182
-     - 0.169
+     - 1.067
+     - 0.413
+     - 2.137
+     - 0.178
    * - ``dor_epoch_unit``
-     - 41,102
-     - 1,212,270
-     - 41,394 of 41,394
+     - 42,022
+     - 1,290,040
+     - 42,302 of 42,302
      - 0
-     - 0.647
-     - 0.360
-     - 1.968
-     - 0.176
+     - 0.786
+     - 0.306
+     - 2.022
+     - 0.169
    * - ``dor_tcm`` (64 KiB)
      - 3,473
      - 3,648,000
@@ -431,32 +573,32 @@ DEF gives it wiring, and every net with two or more pins is counted.
      - 1.942
      - 0.173
    * - ``dor_lockstep`` (no comparator), small
-     - 1,520
+     - 2,187
      - 289,593
-     - 1,728 of 1,728
+     - 2,395 of 2,395
      - 0
-     - 5.591
-     - 0.240
-     - 7.726
-     - 0.205
+     - 5.090
+     - 0.218
+     - 7.522
+     - 0.202
    * - ``dor_recovery_unit``, small
-     - 47,139
-     - 1,296,520
-     - 47,855 of 47,855
+     - 46,988
+     - 1,306,860
+     - 47,692 of 47,692
      - 0
-     - 1.022
-     - 0.451
-     - 2.120
-     - 0.170
+     - 1.110
+     - 0.321
+     - 2.145
+     - 0.172
    * - ``dor_epoch_unit``, small
-     - 40,544
-     - 1,214,910
-     - 40,840 of 40,840
+     - 42,363
+     - 1,290,040
+     - 42,636 of 42,636
      - 0
-     - 0.530
-     - 0.358
-     - 1.927
-     - 0.175
+     - 0.548
+     - 0.292
+     - 1.933
+     - 0.174
    * - ``dor_tcm`` (32 KiB, small)
      - 2,835
      - 1,711,480
@@ -497,8 +639,8 @@ DEF gives it wiring, and every net with two or more pins is counted.
 Instances include the buffers, clock tree and tie cells that layout adds, but not fill cells. Every
 unit of both builds routes every net, with no router DRC violation and no antenna violation, and
 meets setup and hold at both corners. Each layout took 2 to 10 minutes with eight threads on a
-shared machine. The reruns on ``898c455`` took 3 to 5 minutes each with six threads, and those of
-the small core and recovery unit, whose RTL had not changed, gave the same figures as before.
+shared machine. The reruns on ``e78890c`` and ``1437e21`` took 3 to 11 minutes each with six
+threads.
 
 We ran the kit's KLayout DRC deck, without its extra rules, on the GDS of the small build's actuator
 unit (on ``af03475``). It reports the six global minimum-density rules alone (AFil.g and M1.j to
@@ -522,20 +664,20 @@ The worst setup path of each unit at the slow corner:
      - 17
      - 0.253
    * - ``dor_lockstep``
-     - ``m_out_i[738]``
-     - ``gen_lockstep.pend_tag_q[7]``
-     - 51
-     - 1.838
+     - ``m_out_i[742]``
+     - ``gen_lockstep.pend_tag_q[0]``
+     - 46
+     - 1.955
    * - ``dor_recovery_unit``
-     - ``rollback_req_i``
+     - ``flag_i[3]``
      - ``flush_o``
      - 11
-     - 1.184
+     - 1.067
    * - ``dor_epoch_unit``
-     - ``dreq_i[72]``
-     - ``dreq_ready_o``
-     - 13
-     - 0.647
+     - ``vret_i[191]``
+     - ``commit_o[8]``
+     - 18
+     - 0.786
    * - ``dor_tcm`` (64 KiB, six macros)
      - ``scrub_period_i[0]``
      - ``apb_ready_o``
@@ -562,20 +704,20 @@ The worst setup path of each unit at the slow corner:
      - 18
      - 0.561
    * - ``dor_lockstep`` (no comparator), small
-     - ``m_out_i[737]``
-     - ``gen_single.flag_pc_q[23]``
-     - 21
-     - 5.591
+     - ``m_out_i[738]``
+     - ``gen_single.flag_pc_q[6]``
+     - 25
+     - 5.090
    * - ``dor_recovery_unit``, small
-     - ``flag_i[3]``
+     - ``flag_i[10]``
      - ``flush_o``
-     - 9
-     - 1.022
+     - 8
+     - 1.110
    * - ``dor_epoch_unit``, small
-     - ``dreq_i[72]``
+     - ``dreq_i[65]``
      - ``dreq_ready_o``
      - 12
-     - 0.530
+     - 0.548
    * - ``dor_tcm`` (32 KiB, three macros), small
      - ``scrub_period_i[0]``
      - ``fetch_ready_o``
@@ -624,7 +766,7 @@ netlist.
    * - ``dor_lockstep``
      - proved
      - proved
-     - proved (``af03475``)
+     - proved
      - proved
    * - ``dor_recovery_unit``
      - proved
@@ -657,7 +799,7 @@ netlist.
      - proved (``af03475``)
      - proved
 
-Each proof took under two minutes, most of it in synthesis. Every proof without a commit in its
+Each proof took under four minutes, most of it in synthesis. Every proof without a commit in its
 cell was run on the same RTL as the layout of its row above.
 
 Gate-level simulation
@@ -690,14 +832,14 @@ the H-bridge gates, and ``safe_mode_o``, ``core_reset_o`` and ``fault_o``.
        200 cycles, with every wheel inhibited, every gate low, the wheel lines idle when it
        rises and the core complex in reset two cycles later, and no wheel frame may carry a bad
        CRC.
-     - passed, large and small
+     - passed, large and small (``1437e21``)
    * - ``isa_alu``, ``isa_muldiv``, ``isa_branch``, ``isa_mem``, ``isa_rvc``, ``exc_traps``
      - The self-checking ISA programs must write the pass value to the mailbox.
-     - all six passed, large and small
+     - all six passed, large and small (``1437e21``)
 
 The simulator read the kit's SRAM models, not the project's behavioural model. Each test took under
-a minute. About 140 output bits of the large build (115 of the small) were unknown before the reset,
-and none was unknown at any sample after its release.
+a minute. 137 output bits of the large build (115 of the small) were unknown before the reset, and
+none was unknown at any sample after its release.
 
 What was not run
 ----------------
@@ -707,7 +849,6 @@ What was not run
 * KLayout DRC on any GDS but the small build's actuator unit, KLayout DRC's extra rules, and
   LVS. No metal or active fill is inserted, so the global density rules fail until it is.
 * Gate-level simulation with timing (SDF), and of the routed netlists.
-* Synthesized-netlist proofs of the small build's lockstep and actuator units on ``01a3072``.
-* The gate-level runs of the six ISA programs on ``898c455``. The VIC and the top's wiring around
-  it changed after ``01a3072``, so those results are from ``01a3072``. The ``safe_frame`` test
-  passed on the ``898c455`` netlists of both builds, with no output unknown after reset.
+* The synthesized-netlist proof of the small build's actuator unit on ``01a3072``.
+* A proof of either whole top against its RTL. The triplicated copies in the tops were counted
+  against the units' counts and the VIC's width, not against an elaboration of the top.
