@@ -13,7 +13,9 @@ HARDEP_ARGS = +stream_in=$(HARDEP_GOLDEN_$(1))/golden_wheel.txt +ahb_in=$(HARDEP
 HARDEP_GOLDEN_TMP := $(HARDEP_GOLDEN_small)/golden.$(shell echo $$PPID)
 $(HARDEP_GOLDEN_small)/golden_wheel.txt: $(UC2_PROGRAM) $(wildcard rtl/*/*.sv rtl/*/*.svh rtl/*.f dv/tb/* dv/ref/*)
 	$(call sim_run,dv/top/tb_small.f,tb_dcls_top,1,+prog=$< +test=hardep_outstanding +hardep_dry +stream_out=$(HARDEP_GOLDEN_TMP)/wheel.txt +ahb_out=$(HARDEP_GOLDEN_TMP)/ahb.txt +max_cycles=300000,$(HARDEP_GOLDEN_TMP))
-	@mv $(HARDEP_GOLDEN_TMP)/ahb.txt $(HARDEP_GOLDEN_small)/golden_ahb.txt && mv $(HARDEP_GOLDEN_TMP)/wheel.txt $@
+	@if [ "$(COV_STEP)" != plan ]; then \
+	  mv $(HARDEP_GOLDEN_TMP)/ahb.txt $(HARDEP_GOLDEN_small)/golden_ahb.txt && mv $(HARDEP_GOLDEN_TMP)/wheel.txt $@; \
+	fi
 	@rm -rf $(HARDEP_GOLDEN_TMP)
 
 $(foreach b,$(TOP_BUILDS),$(foreach t,$(HARDEP_TESTS),\

@@ -10,7 +10,9 @@ hardrec_args = +stream_in=$(HARDREC_GOLDEN_$(1))/golden_wheel.txt +ahb_in=$(HARD
 HARDREC_GOLDEN_TMP := $(HARDREC_GOLDEN_small)/golden.$(shell echo $$PPID)
 $(HARDREC_GOLDEN_small)/golden_wheel.txt: $(HARDREC_PROGRAM) $(wildcard rtl/*/*.sv rtl/*/*.svh rtl/*.f dv/tb/* dv/ref/*)
 	$(call sim_run,dv/top/tb_small.f,tb_dcls_top,1,+prog=$< +test=uc2 +flips=0 +stream_out=$(HARDREC_GOLDEN_TMP)/wheel.txt +ahb_out=$(HARDREC_GOLDEN_TMP)/ahb.txt +max_cycles=300000,$(HARDREC_GOLDEN_TMP))
-	@mv $(HARDREC_GOLDEN_TMP)/ahb.txt $(HARDREC_GOLDEN_small)/golden_ahb.txt && mv $(HARDREC_GOLDEN_TMP)/wheel.txt $@
+	@if [ "$(COV_STEP)" != plan ]; then \
+	  mv $(HARDREC_GOLDEN_TMP)/ahb.txt $(HARDREC_GOLDEN_small)/golden_ahb.txt && mv $(HARDREC_GOLDEN_TMP)/wheel.txt $@; \
+	fi
 	@rm -rf $(HARDREC_GOLDEN_TMP)
 
 # Both builds: rollback state at rest and its restore-error valid bit, the retry's error valid
