@@ -782,7 +782,8 @@ because the flop list changed.
 which reports an error that never happened. The lockstep comparator's own delay lines are
 compared, so most of its flips end in a rollback, as they should.
 
-Every flop whose flip changed an output on its own is listed below with the protection it has.
+Every flop whose flip changed an output on its own in the earlier runs is listed below with the
+protection it had then and the one it has now.
 "Silent" means that no error event was raised in the block. The program of the campaign does not
 enable the watchdog, so a stopped program ran into the testbench's cycle limit. With the watchdog
 enabled it would be expected to end in a late-kick event and a core reset, which was not run.
@@ -798,53 +799,61 @@ enabled it would be expected to end in a late-kick event and a core reset, which
    * - ``u_epoch_ctrl.outstanding_q``
      - 13
      - Silent. The program stops after 4 to 7 of its 12 control steps (three flips replayed alone).
-     - None. The count of retired but unverified instructions decides ``all_verified_o`` and the
-       epoch length.
+     - None in that run. Every control register of the controller is now triplicated with
+       majority feedback (review row EH-1, ``top_hardep_outstanding_*``).
    * - ``u_epoch_ctrl.open_first_q``
      - 1
      - Silent. The program stops after 7 control steps.
-     - None. A retire counts into the open epoch only from this tag on, so the epoch stops
-       growing and never closes.
+     - None in that run. Triplicated now, with the rest of the controller (EH-2,
+       ``top_hardep_open_first_*``).
    * - ``u_data_router.ahb_rd_q``
      - 1
      - Silent. A flip of the AHB queue's read pointer, and the program stops before its mailbox
        write.
-     - None.
+     - None in that run. The AHB queue's pointers and entries and the issue stage's flags are
+       triplicated now (EH-6, ``top_hardep_ahb_rd_*``).
    * - ``u_store_buffer.head_q``
      - 3
      - Silent. Twice the program stops, once a wheel command is lost and the following frames
        are one step late (wheel 0 frame 4 sends 6,810 for 6,200).
-     - None. The pointers are checked only by simulation assertions
-       (``ValidMatchesPointers_A``, ``CountBounded_A``).
+     - None in that run. The pointers and the entry flags are triplicated now (EH-3,
+       ``top_hardep_sb_head_*``).
    * - ``u_store_buffer.meta_q`` (``tag``)
      - 1
      - Silent. The program stops.
-     - Address parity covers the tag, but the retire, squash and release decisions compare the
-       tag without testing it. Parity is tested at a load lookup, at the drain and at a forward.
+     - Address parity covers the tag. It is now tested in every unreleased entry every cycle, and
+       a failure raises ``ERR_SB_UNCOMMIT`` and a rollback; until then the entry follows its
+       neighbours (EH-5, ``top_hardep_sb_tag_*``).
    * - ``u_store_buffer.meta_q`` (``strb``)
      - 1
      - ``ERR_SB_COMMIT`` at the drain, core reset, and the rebooted program's commands differ
        from the fault-free run.
-     - Address parity, which caught it.
+     - Address parity, which caught it. An unreleased entry is now caught at once (rollback), a
+       released one at the drain.
    * - ``u_store_buffer.bad_q``, ``u_store_buffer.err_commit_o`` (``valid``)
      - 2
      - A false ``ERR_SB_COMMIT`` and a core reset, then the rebooted program's commands.
-     - None. A single flip reports an error that did not happen.
+     - None in that run. The valid bits are triplicated now (EH-4,
+       ``top_hardep_sb_err_valid_*``).
    * - ``u_rollback.state_q``
      - 3
      - Silent. The cores are reloaded from the checkpoint without a rewind of the epoch unit, so
        the verified stream repeats older instructions and device reads (twice), or the program
        stops (once).
-     - None. The state register has no encoding check.
+     - None in that run. The state and the wait count are triplicated now (RH-1,
+       ``top_hardrec_rollback_state_*``).
    * - ``u_rollback.err_restore_o`` (``valid``)
      - 1
      - A false ``ERR_CKPT_RESTORE`` and a core reset, then the rebooted program's commands.
-     - None.
+     - None in that run. The valid bit is triplicated now, and the detail word stays single
+       (RH-2, ``top_hardrec_rollback_valid_*``).
    * - ``u_lockstep.vret_q`` (``npc``)
      - 1
      - Silent. A verified retire carries a wrong next PC, which the verified copy takes. No
        rollback followed in the run, so the pins were not affected.
-     - None. The register lies after the compare.
+     - None in that run. Even parity is now tested as the retire leaves the comparator; a bad
+       bundle is withheld and raises ``ERR_LOCKSTEP``, and the rollback undoes it (RH-3,
+       ``top_hardrec_vret_npc_large``).
    * - ``u_actuator_unit`` ``u_limit.applied_q``
      - 4
      - ``ERR_ACT_CHECK``, then a frame with command 0 at the next release, as designed.
