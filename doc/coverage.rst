@@ -6,8 +6,8 @@ runs every test of the suite a second time under Verilator 5.052. The run measur
 branch coverage of the RTL for each build and counts the cover points of the test plan. It
 fails when a build or a test fails, when either build is under 90 % of its lines or of its
 branches, or when a cover point of the test plan is not hit. Tests listed as known failures are
-left out, as in ``make test``, so they stay known failures under Verilator too. CI runs
-``make coverage`` beside its other targets (see the run time below).
+left out, as in ``make test``, so they stay known failures under Verilator too. CI does not
+run ``make coverage`` yet (see the section on CI below).
 
 How the run works
 -----------------
@@ -353,18 +353,18 @@ the model's own evaluation.
 CI
 --
 
-``.ci/run`` starts ``make coverage`` right after ``make lint``, in a session of its own and at
-``nice`` 10, and then runs the other targets as before. The tests, mutants and proofs keep their
-share of the cores, and coverage takes what they leave, most of all during the long proofs,
-which use three cores. CI waits for coverage at the end, prints its log (``build/coverage.log``)
-and fails when it failed. When an earlier target fails, CI stops the coverage run. ``.ci/run``
-installs ccache, and ``make coverage`` leaves out the tests of ``KNOWN_FAILURES`` as ``make
-test`` does.
+``make coverage`` is not part of ``.ci/run``. We tried starting it after ``make lint`` in a
+process group of its own at ``nice`` 10, beside the other targets. A rehearsal of ``.ci/run`` on a
+clean clone of the final design took 26 minutes on the shared machine without coverage, the large build's top-level model alone took 28 minutes to build there, and the
+top-level tests need about three CPU hours under Verilator, so CI with coverage would run well
+past its half-hour aim on an eight-core machine. Coverage therefore stays a separate run until the top-level tests get
+cheaper under Verilator.
 
 Known issues
 ------------
 
-Neither a whole ``make coverage`` nor a whole ``.ci/run`` has been timed on the current design.
+A whole ``make coverage`` run on the final design was started and had not finished when this
+release was cut.
 The shared machine stayed at a load of 45 to 90 while they would have run, so a top-level test
 got about a seventh of a core, and ``top_control_large`` took 26 minutes for its 280 CPU s.
 The 57 top-level runs that finished (the longest among them) took 3,586 CPU s, 63 s on average.
@@ -375,8 +375,11 @@ the length of CI and keeps it over its half-hour aim.
 An earlier partial run found 14 top-level tests that fail under Verilator and pass in the
 simulator of ``make test``: the six ``top_flag_fault_*`` tests, ``top_late_commit_large``, the
 four ``top_tcm_race_*`` and ``top_tcm_scrub_race_*`` tests and ``top_uc4_random_s{1,2,3}_large``.
-They are testbench races or dependences on initial values, and they are being fixed in the
-testbench. The partial run above found one more, the unit test ``epoch_sb_early_release``. It
+All 14 pass in both simulators now. Eleven waited with ``wait (ahb_write_index(...))``, which
+Verilator makes sensitive only to the variables named in the expression, so the wait never
+woke; they poll once a cycle now. The three ``top_uc4_random_s*_large`` tests took the median of
+three gyros with a sort of a queue of ``int``, which Verilator 5.052 orders with negative values
+after positive ones; the model picks the median by compares now. The partial run above found one more, the unit test ``epoch_sb_early_release``. It
 compared the store buffer's error detail, which names the word of the store, with the byte
 address of a byte or half-word store that Verilator's random stream drew where the simulator's
 drew a word store. The epoch unit tests now compare the word address, and the test passes under
