@@ -156,9 +156,11 @@ reference and the buffer to the core model (``CoreOrdered_P``, ``EntryInFlight_P
 
 The committed tag, the output stage's valid bit and the lookup registers are triplicated
 (``dor_tmr_reg``), and the proofs read the three copies unchanged. Copies that disagree can only
-come from an upset, which the proofs do not model. The induction still closes at depth 4 without
-an invariant that the copies agree, because every copy loads the same value at every clock edge,
-so copies that disagree in the first state of an induction trace agree from the second state on.
+come from an upset, which the proofs do not model, so every triplicated register asserts under
+``FORMAL`` that its three copies agree. The proofs prove that assertion with the rest, and the
+induction uses it to rule out states that no run reaches. It joins every epoch proof, so the
+controller and log tasks each count the controller's 11 copy-agreement assertions besides
+their own.
 
 The drain stage blocks an entry whose tag is after the committed tag, and it compares tags modulo
 the tag space. A released store that stays in the buffer while later releases move the committed

@@ -39,4 +39,14 @@ module dor_tmr_reg #(
 
   `DOR_ASSERT_KNOWN(VotedKnown_A, q_o)
 
+`ifdef FORMAL
+  // Upsets lie outside the proofs, so the copies always hold the voted value. Induction needs
+  // this to rule out states that no run reaches.
+  always_comb begin
+    if (rst_ni) begin
+      assert ((copy_a_q == copy_b_q) && (copy_a_q == copy_c_q));
+    end
+  end
+`endif
+
 endmodule

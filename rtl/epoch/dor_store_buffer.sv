@@ -548,28 +548,6 @@ module dor_store_buffer
     end
   end
 
-`ifdef FORMAL
-  // Upsets lie outside the proofs, so every copy of a triplicated register holds the voted
-  // value. The induction needs this to rule out states that no run reaches.
-  always_comb begin
-    if (rst_ni) begin
-      assert ((u_valid.copy_a_q == u_valid.copy_b_q) && (u_valid.copy_a_q == u_valid.copy_c_q));
-      assert ((u_retired.copy_a_q == u_retired.copy_b_q) && (u_retired.copy_a_q == u_retired.copy_c_q));
-      assert ((u_released.copy_a_q == u_released.copy_b_q) && (u_released.copy_a_q == u_released.copy_c_q));
-      assert ((u_bad.copy_a_q == u_bad.copy_b_q) && (u_bad.copy_a_q == u_bad.copy_c_q));
-      assert ((u_head.copy_a_q == u_head.copy_b_q) && (u_head.copy_a_q == u_head.copy_c_q));
-      assert ((u_tail.copy_a_q == u_tail.copy_b_q) && (u_tail.copy_a_q == u_tail.copy_c_q));
-      assert ((u_commit_tag.copy_a_q == u_commit_tag.copy_b_q) && (u_commit_tag.copy_a_q == u_commit_tag.copy_c_q));
-      assert ((u_ostage_valid.copy_a_q == u_ostage_valid.copy_b_q) && (u_ostage_valid.copy_a_q == u_ostage_valid.copy_c_q));
-      assert ((u_lk_valid.copy_a_q == u_lk_valid.copy_b_q) && (u_lk_valid.copy_a_q == u_lk_valid.copy_c_q));
-      assert ((u_lk_hit.copy_a_q == u_lk_hit.copy_b_q) && (u_lk_hit.copy_a_q == u_lk_hit.copy_c_q));
-      assert ((u_lk_idx.copy_a_q == u_lk_idx.copy_b_q) && (u_lk_idx.copy_a_q == u_lk_idx.copy_c_q));
-      assert ((u_lk_perr.copy_a_q == u_lk_perr.copy_b_q) && (u_lk_perr.copy_a_q == u_lk_perr.copy_c_q));
-      assert ((u_err_commit_valid.copy_a_q == u_err_commit_valid.copy_b_q) && (u_err_commit_valid.copy_a_q == u_err_commit_valid.copy_c_q));
-      assert ((u_err_uncommit_valid.copy_a_q == u_err_uncommit_valid.copy_b_q) && (u_err_uncommit_valid.copy_a_q == u_err_uncommit_valid.copy_c_q));
-    end
-  end
-`endif
 
   // Assertions
   `DOR_COVER(DrainCorrected_C, cand_ready && cand_single)
