@@ -745,6 +745,66 @@ module tb_tcm #(
     $display("race: %0d corrected events", ce_events.size());
   endtask
 
+  // DR-07 count: a whole-word drain granted in the cycle after the read that met a single error.
+  // The store replaces the word, so the rewrite must not land, but the error is still counted.
+  task automatic ce_race_one(bit from_scrub);
+    int      word;
+    int      earlier;
+    word_t   data;
+    stored_t seen;
+    do word = $urandom_range(Words - 1); while (planted[word]);
+    data = $urandom();
+    plant_single(word, $urandom_range(StoredW - 1));
+    earlier = ce_events.exists(word) ? ce_events[word] : 0;
+    @(posedge clk);
+
+    // Read of the word granted in this cycle
+    if (from_scrub) begin
+      force_word = WordAddrW'(word);
+      force dut.u_scrubber.word_q = force_word;
+      scrub_period <= 16'd1;
+      @(negedge clk);
+      while (!dut.grant_scrub) @(negedge clk);
+    end else begin
+      load_req <= read_req(word);
+      @(negedge clk);
+      while (!load_ready) @(negedge clk);
+    end
+
+    // Store offered in the next cycle, and granted there
+    @(posedge clk);
+    release dut.u_scrubber.word_q;
+    scrub_period <= 16'd0;
+    load_req     <= '0;
+    drain_req    <= write_req(word, data, 4'hF);
+    @(negedge clk);
+    if (!drain_ready) fail($sformatf("word %0d: drain not granted right after the read", word));
+    while (!drain_ready) @(negedge clk);
+    @(posedge clk);
+    drain_req <= '0;
+    repeat (4) @(posedge clk);
+
+    if ((ce_events.exists(word) ? ce_events[word] : 0) != earlier + 1) begin
+      fail($sformatf("word %0d: %0d corrected-error events after the %s read, expected 1", word,
+                     (ce_events.exists(word) ? ce_events[word] : 0) - earlier,
+                     from_scrub ? "scrub" : "load"));
+    end
+    bd_peek(word, seen);
+    if (seen !== encode(data)) begin
+      fail($sformatf("word %0d holds %010h, the store wrote %010h", word, seen, encode(data)));
+    end
+    apb_read(word);
+    repeat (3) @(posedge clk);
+  endtask
+
+  task automatic test_ce_race();
+    scrub_period <= 16'd0;
+    for (int n = 0; n < 16; n++) begin
+      ce_race_one(n % 2);
+    end
+    $display("ce_race: %0d words, %0d corrected events", 16, ce_events.size());
+  endtask
+
   // Full-rate loads, then every requester at once to measure hold-off
   task automatic test_holdoff();
     int rsp_before;
@@ -902,6 +962,7 @@ module tb_tcm #(
       "random":  test_random();
       "scrub":   test_scrub();
       "race":    test_race();
+      "ce_race": test_ce_race();
       "holdoff": test_holdoff();
       "reset":   test_reset();
       "init":    test_init();

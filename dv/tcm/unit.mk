@@ -1,6 +1,6 @@
 # TCM unit tests
 
-TESTS += tcm_secded tcm_random tcm_race tcm_holdoff tcm_scrub tcm_reset tcm_init tcm_denied
+TESTS += tcm_secded tcm_random tcm_race tcm_ce_race tcm_holdoff tcm_scrub tcm_reset tcm_init tcm_denied
 TESTS += tcm_small_random tcm_small_reset tcm_small_init tcm_err_merge
 
 test-tcm_secded:
@@ -11,6 +11,10 @@ test-tcm_random:
 
 test-tcm_race:
 	$(call sim_run,dv/tcm/tb_tcm.f,tb_tcm,1,+test=race,$(BUILD_DIR)/tcm/race)
+
+# DR-07: the error met by a read is counted when a whole-word store right behind it wins
+test-tcm_ce_race:
+	$(call sim_run,dv/tcm/tb_tcm.f,tb_tcm,1,+test=ce_race,$(BUILD_DIR)/tcm/ce_race)
 
 test-tcm_holdoff:
 	$(call sim_run,dv/tcm/tb_tcm.f,tb_tcm,1,+test=holdoff,$(BUILD_DIR)/tcm/holdoff)
