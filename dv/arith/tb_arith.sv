@@ -286,6 +286,8 @@ module tb_arith;
   // Multiplier, a clean copy and one fed flipped operands
   logic mul_valid;
   mul_op_e mul_op;
+  mul_op_e mul_op_flip;
+  mul_op_e mul_ops[4] = '{MUL_MUL, MUL_MULH, MUL_MULHSU, MUL_MULHU};
   logic [WordW-1:0] mul_a;
   logic [WordW-1:0] mul_b;
   logic [WordW-1:0] mul_a_flip;
@@ -321,7 +323,7 @@ module tb_arith;
     .clk_i   (clk),
     .rst_ni  (rst_n),
     .valid_i (mul_valid),
-    .op_i    (mul_op),
+    .op_i    (mul_op_flip),
     .a_i     (mul_a_flip),
     .b_i     (mul_b_flip),
     .flush_i (mul_flush),
@@ -367,7 +369,7 @@ module tb_arith;
         end
         expect_result_flip_caught(mul_result, "mul");
         flips++;
-        if (!mul_flip_valid_out || !mul_flip_err) fail("mul: operand flip not flagged");
+        if (!mul_flip_valid_out || !mul_flip_err) fail("mul: operand or code flip not flagged");
       end
 
       // Reset now and then in mid-traffic, with a new operation in the first cycle after it
@@ -381,18 +383,19 @@ module tb_arith;
       a          = pick_operand();
       b          = pick_operand();
       mul_valid  = ($urandom_range(7) != 0);
-      mul_op     = mul_op_e'($urandom_range(3));
+      mul_op     = mul_ops[$urandom_range(3)];
       mul_hold   = ($urandom_range(9) == 0);
       mul_flush  = ($urandom_range(29) == 0);
       mul_a      = make_word(a);
       mul_b      = make_word(b);
       mul_a_flip = mul_a;
       mul_b_flip = mul_b;
-      if ($urandom_range(1)) begin
-        mul_a_flip = mul_a ^ one_hot_flip(WordW);
-      end else begin
-        mul_b_flip = mul_b ^ one_hot_flip(WordW);
-      end
+      mul_op_flip = mul_op;
+      unique case ($urandom_range(2))
+        0: mul_a_flip = mul_a ^ one_hot_flip(WordW);
+        1: mul_b_flip = mul_b ^ one_hot_flip(WordW);
+        default: mul_op_flip = mul_op_e'(mul_op ^ (3'b001 << $urandom_range(2)));
+      endcase
       @(posedge clk);
       if (mul_flush) begin
         expected_valid = 1'b0;
@@ -415,11 +418,12 @@ module tb_arith;
       mul_valid  = 1'b1;
       mul_hold   = 1'b0;
       mul_flush  = 1'b0;
-      mul_op     = mul_op_e'(n % 4);
+      mul_op     = mul_ops[n%4];
       mul_a      = make_word(pick_operand());
       mul_b      = make_word(pick_operand());
       mul_a_flip = mul_a;
       mul_b_flip = mul_b;
+      mul_op_flip = mul_op;
       @(negedge clk);
       mul_valid = 1'b0;
       which = $urandom_range(2);
@@ -452,6 +456,8 @@ module tb_arith;
   // Divider, a clean copy and one fed flipped operands
   logic div_start;
   div_op_e div_op;
+  div_op_e div_op_flip;
+  div_op_e div_ops[4] = '{DIV_DIV, DIV_DIVU, DIV_REM, DIV_REMU};
   logic [WordW-1:0] div_a;
   logic [WordW-1:0] div_b;
   logic [WordW-1:0] div_a_flip;
@@ -488,7 +494,7 @@ module tb_arith;
     .clk_i   (clk),
     .rst_ni  (rst_n),
     .start_i (div_start),
-    .op_i    (div_op),
+    .op_i    (div_op_flip),
     .a_i     (div_a_flip),
     .b_i     (div_b_flip),
     .flush_i (div_flush),
@@ -608,16 +614,17 @@ module tb_arith;
       kind = $urandom_range(9);
       if (!after_reset) @(negedge clk);
       after_reset = 1'b0;
-      div_op      = div_op_e'(n % 4);
+      div_op      = div_ops[n%4];
       div_a       = make_word(a);
       div_b       = make_word(b);
       div_a_flip  = div_a;
       div_b_flip  = div_b;
-      if ($urandom_range(1)) begin
-        div_a_flip = div_a ^ one_hot_flip(WordW);
-      end else begin
-        div_b_flip = div_b ^ one_hot_flip(WordW);
-      end
+      div_op_flip = div_op;
+      unique case ($urandom_range(2))
+        0: div_a_flip = div_a ^ one_hot_flip(WordW);
+        1: div_b_flip = div_b ^ one_hot_flip(WordW);
+        default: div_op_flip = div_op_e'(div_op ^ (3'b001 << $urandom_range(2)));
+      endcase
       div_start = 1'b1;
       @(negedge clk);
       div_start = 1'b0;
@@ -698,7 +705,7 @@ module tb_arith;
       end
       flips++;
       if (!div_flip_done || !div_flip_err) begin
-        fail($sformatf("div %s a=%h b=%h: operand flip not flagged", div_op.name(), a, b));
+        fail($sformatf("div %s a=%h b=%h: operand or code flip not flagged", div_op.name(), a, b));
       end
     end
   endtask

@@ -19,8 +19,8 @@ REQUIRED_RATIO = 0.97
 ALU_OPS = {"add": 0b0000, "sub": 0b0011, "xor": 0b0101, "or": 0b0110, "and": 0b1001,
            "slt": 0b1010, "sltu": 0b1100, "pass_b": 0b1111}
 SHIFT_OPS = {"sll": 0, "srl": 1, "sra": 2}
-MUL_OPS = {"mul": 0, "mulh": 1, "mulhsu": 2, "mulhu": 3}
-DIV_OPS = {"div": 0, "divu": 1, "rem": 2, "remu": 3}
+MUL_OPS = {"mul": 0b000, "mulh": 0b101, "mulhsu": 0b110, "mulhu": 0b011}
+DIV_OPS = {"div": 0b000, "divu": 0b101, "rem": 0b110, "remu": 0b011}
 
 # The divider answers 20 cycles after its start; a faulty one gets twice that
 DIV_CYCLES = 40
@@ -388,7 +388,7 @@ class SeqRun:
     """Clocked unit. The stage registers are pseudo inputs and outputs of the netlist, so one
     cycle is one pass that loads the state, applies the inputs and reads the next state."""
 
-    widths = {"a_i": W + RES_W, "b_i": W + RES_W, "op_i": 2}
+    widths = {"a_i": W + RES_W, "b_i": W + RES_W, "op_i": 3}
 
     def __init__(self, circuit, vectors):
         self.harness = Harness(circuit, vectors)

@@ -73,8 +73,8 @@ module dor_decode (
     d.cls           = CLS_ALU;
     d.alu_op        = ALU_ADD;
     d.shift_op      = SHIFT_SLL;
-    d.mul_op        = mul_op_e'(funct3[1:0]);
-    d.div_op        = div_op_e'(funct3[1:0]);
+    d.mul_op        = mul_op_e'({^funct3[1:0], funct3[1:0]});
+    d.div_op        = div_op_e'({^funct3[1:0], funct3[1:0]});
     d.branch_op     = branch_op_e'(funct3);
     d.rs1           = insn_i[19:15];
     d.rs2           = insn_i[24:20];

@@ -3,8 +3,9 @@
 // cycle. The magnitudes are checked against q d + r = n and the quotient against the sum of
 // its digits, and the fix-up gets a residue check of its own. The fix-up predicts that
 // residue from a second copy of the operation and the signs, so a wrong form or sign flag
-// leaves a mismatch. A cycle counter runs beside the state machine, and either one ends the
-// division, flagged unless both agree. A flush returns the unit to idle in any cycle.
+// leaves a mismatch, and the operation code's parity is checked at capture. A cycle counter
+// runs beside the state machine, and either one ends the division, flagged unless both agree.
+// A flush returns the unit to idle in any cycle.
 `include "dor_assert.svh"
 
 module dor_div #(
@@ -35,6 +36,10 @@ module dor_div #(
   localparam int unsigned TimerW = $clog2(Cycles + 1);
   localparam logic [W-1:0] MinInt = {1'b1, {(W - 1) {1'b0}}};
   localparam int unsigned Forms = 4;
+  // Places in the one-hot form, the funct3 bits of each code
+  localparam logic [MulDivFormW-1:0] FormDiv = MulDivFormW'(DIV_DIV);
+  localparam logic [MulDivFormW-1:0] FormRem = MulDivFormW'(DIV_REM);
+  localparam logic [MulDivFormW-1:0] FormRemu = MulDivFormW'(DIV_REMU);
 
   typedef enum logic [2:0] {
     DivIdle  = 3'd0,
@@ -63,6 +68,7 @@ module dor_div #(
   dor_pkg::res_t b_res;
   logic a_err;
   logic b_err;
+  logic op_err;
   logic signed_op;
   logic a_neg;
   logic b_neg;
@@ -198,6 +204,8 @@ module dor_div #(
     .err_o (b_err)
   );
 
+  assign op_err = ^op_i;
+
   // For x < 0, |x| = 2^W - x and its residue is 1 - res(x)
   assign signed_op = (op_i == DIV_DIV) || (op_i == DIV_REM);
   assign a_neg = signed_op & a_value[W-1];
@@ -215,8 +223,8 @@ module dor_div #(
       remainder_neg_q          <= a_neg;
       div_zero_q               <= (b_value == '0);
       overflow_q               <= signed_op & (a_value == {1'b1, {(W - 1) {1'b0}}}) & (&b_value);
-      operand_err_q            <= a_err | b_err;
-      form_q                   <= Forms'(1) << op_i;
+      operand_err_q            <= a_err | b_err | op_err;
+      form_q                   <= Forms'(1) << op_i[MulDivFormW-1:0];
       b_top_q                  <= b_value[W-1];
     end
   end
@@ -298,8 +306,8 @@ module dor_div #(
   // inverted copy of its bits has the same input as want_remainder_q and synthesis merges the
   // two flops.
   assign form_onehot = (form_q != '0) && ((form_q & (form_q - 1'b1)) == '0);
-  assign want_remainder_check = form_q[DIV_REM] | form_q[DIV_REMU];
-  assign signed_check = form_q[DIV_DIV] | form_q[DIV_REM];
+  assign want_remainder_check = form_q[FormRem] | form_q[FormRemu];
+  assign signed_check = form_q[FormDiv] | form_q[FormRem];
   assign a_neg_check = signed_check & dividend_q[W+1];
   assign b_neg_check = signed_check & b_top_q;
   assign zero_check = (divisor_q == '0);

@@ -3,7 +3,7 @@
 // residues and signs. In MEM we add them into the full 2W-bit product and check
 // res(hi) + res(lo) against res(a) res(b), corrected for signs, whichever half is returned.
 // The form and the signs also travel as a second copy of the operation, which MEM decodes
-// again to check the flags and to pick the returned residue.
+// again to check the flags and to pick the returned residue, and whose parity it checks.
 `include "dor_assert.svh"
 
 module dor_mul #(
@@ -77,6 +77,7 @@ module dor_mul #(
   logic a_signed_check;
   logic a_neg_check;
   logic b_neg_check;
+  logic op_err;
   logic form_err;
   logic low_sign_err;
   logic product_sign_err;
@@ -166,6 +167,7 @@ module dor_mul #(
   );
 
   // Form and sign checks
+  assign op_err = ^op_q;
   assign high_half_check = (op_q != MUL_MUL);
   assign a_signed_check = (op_q == MUL_MULH) || (op_q == MUL_MULHSU);
   assign a_neg_check = a_signed_check & a_top_q;
@@ -184,7 +186,7 @@ module dor_mul #(
   // select leaves a residue that does not match
   assign valid_o = valid_q;
   assign result_o = {high_half_q ? hi : lo, high_half_check ? hi_res : lo_res};
-  assign err_o    = valid_q & (operand_err_q | relation_err | form_err | low_sign_err |
+  assign err_o    = valid_q & (operand_err_q | relation_err | op_err | form_err | low_sign_err |
                                product_sign_err);
 
   `DOR_ASSERT_INIT(WidthEven, W % 2 == 0)

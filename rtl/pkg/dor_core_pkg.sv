@@ -20,19 +20,24 @@ package dor_core_pkg;
     SHIFT_SRA = 2'd2
   } shift_op_e;
 
-  typedef enum logic [1:0] {
-    MUL_MUL    = 2'd0,
-    MUL_MULH   = 2'd1,
-    MUL_MULHSU = 2'd2,
-    MUL_MULHU  = 2'd3
+  // Multiply and divide codes hold funct3[1:0] under an even-parity bit, so a single upset or
+  // stuck line on the way to the unit gives an odd code, which the unit flags
+  typedef enum logic [2:0] {
+    MUL_MUL    = 3'b000,
+    MUL_MULH   = 3'b101,
+    MUL_MULHSU = 3'b110,
+    MUL_MULHU  = 3'b011
   } mul_op_e;
 
-  typedef enum logic [1:0] {
-    DIV_DIV  = 2'd0,
-    DIV_DIVU = 2'd1,
-    DIV_REM  = 2'd2,
-    DIV_REMU = 2'd3
+  typedef enum logic [2:0] {
+    DIV_DIV  = 3'b000,
+    DIV_DIVU = 3'b101,
+    DIV_REM  = 3'b110,
+    DIV_REMU = 3'b011
   } div_op_e;
+
+  // Width of the funct3 field under the parity bit
+  localparam int unsigned MulDivFormW = 2;
 
   typedef enum logic [2:0] {
     BR_EQ  = 3'd0,
