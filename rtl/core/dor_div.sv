@@ -222,7 +222,7 @@ module dor_div #(
       quotient_neg_q           <= a_neg ^ b_neg;
       remainder_neg_q          <= a_neg;
       div_zero_q               <= (b_value == '0);
-      overflow_q               <= signed_op & (a_value == {1'b1, {(W - 1) {1'b0}}}) & (&b_value);
+      overflow_q               <= signed_op & (a_value == MinInt) & (&b_value);
       operand_err_q            <= a_err | b_err | op_err;
       form_q                   <= Forms'(1) << op_i[MulDivFormW-1:0];
       b_top_q                  <= b_value[W-1];
