@@ -407,7 +407,9 @@ module dor_tcm
   assign s1_ce       = !forward && read_single;
   assign s1_ue       = forward ? s2_poison_q : read_double;
 
-  // Stage 2 registers
+  // Stage 2 registers. A rewrite is dropped when a whole-word write to its word was granted
+  // behind the read (DR-07), but the error is still reported, because that write has already
+  // replaced the word with a good codeword.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s2_valid_q  <= 1'b0;
@@ -420,7 +422,7 @@ module dor_tcm
       s2_valid_q  <= s1_valid_q;
       s2_wb_q     <= s1_valid_q && (s1_rmw_q || (s1_ce && !overwritten && !s1_denied_q));
       s2_poison_q <= s1_valid_q && s1_rmw_q && s1_ue;
-      s2_fix_q    <= s1_valid_q && s1_ce && (s1_rmw_q || !overwritten) && !s1_denied_q;
+      s2_fix_q    <= s1_valid_q && s1_ce && !s1_denied_q;
       s2_ue_q     <= s1_valid_q && s1_ue;
       s2_denied_q <= s1_valid_q && s1_denied_q;
     end
@@ -563,6 +565,9 @@ module dor_tcm
   `DOR_ASSERT(a_dr07_no_rewrite_after_write, port_full_write |=> !(wb_active && (s2_word_q == $past
                                              (port_write_word))))
 `endif
+
+  // Every single error met by an allowed read is reported, rewritten or not
+  `DOR_ASSERT(a_ce_reported, s1_valid_q && s1_ce && !s1_denied_q |=> err_ce_o.valid)
 
   `DOR_ASSERT_KNOWN(a_rsp_valid_known, {load_rsp_o.valid, fetch_rsp_o.valid, apb_rsp_o.valid})
   `DOR_COVER(c_forward, s1_valid_q && forward)
