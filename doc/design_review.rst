@@ -100,8 +100,10 @@ written yet (``planned``).
        The store is lost without a trace.
      - Critical
      - Rewrites and read-modify-writes hold the word from read to write, and a correction
-       rewrite is dropped if another write to the word was granted in between.
-     - TCM test ``tcm_race``, the DR-07 assertions in ``dor_tcm``, the bounded check in
+       rewrite is dropped if another write to the word was granted in between. That write
+       replaced the whole word, and the error is still counted as ``ERR_TCM_CE``.
+     - TCM tests ``tcm_race`` and ``tcm_ce_race`` (the count when a whole-word drain is granted
+       in the cycle after the read), the DR-07 assertions in ``dor_tcm``, the bounded check in
        ``formal/tcm`` (depth 18), and top-level ``top_tcm_race_<build>`` (whole-word and
        byte drains granted between a demand read's correction and its rewrite) and
        ``top_tcm_scrub_race_<build>`` (drains offered between a scrub read and its rewrite).

@@ -160,7 +160,10 @@ write-back gets the merged or corrected data from the write-back register, not t
 contents. A whole-word write to a word whose read-modify-write is between read and write-back
 is held off for up to two cycles, because the write-back would otherwise undo it. A correction
 rewrite is dropped if a write to its word was granted after its read, so an older corrected value
-never lands on a newer store (design review DR-07).
+never lands on a newer store (design review DR-07). Only a whole-word write can be granted there,
+and it has already stored a good codeword, so nothing is left to repair. The error is still
+reported as ``ERR_TCM_CE`` in the cycle the rewrite would have been made, which keeps the count
+equal to the number of single errors found.
 
 .. list-table::
    :header-rows: 1
@@ -169,7 +172,8 @@ never lands on a newer store (design review DR-07).
      - Outcome
    * - Load, then drain store
      - The load returns the old value (corrected if needed). If the word had a single-bit error
-       and the store is granted before the rewrite, the rewrite is dropped and the store stays.
+       and the store is granted before the rewrite, the rewrite is dropped, the store stays and
+       ``ERR_TCM_CE`` is raised.
    * - Drain store, then load
      - The load returns the stored value, including a sub-word store still in its write-back.
    * - Drain and APB write in one cycle
@@ -177,7 +181,8 @@ never lands on a newer store (design review DR-07).
        write normally lands last. Both are applied in grant order, and partial writes merge in
        turn.
    * - Scrub read, then drain store
-     - As for a load: the store wins and the scrub rewrite is dropped.
+     - The same as a load followed by a store. The store stays, the scrub rewrite is dropped and
+       ``ERR_TCM_CE`` is raised.
    * - Demand read with a single-bit error, then a second read of the word
      - Both return corrected data. One rewrite is made and one ``ERR_TCM_CE`` is raised.
    * - Sub-word store, then whole-word store
@@ -201,8 +206,8 @@ Errors
      - Event
    * - Single-bit error on a load, fetch or APB read
      - corrected data, ``ecc_err`` low
-     - corrected word written back, unless a write to it came first
-     - ``ERR_TCM_CE`` when the write-back is made
+     - corrected word written back, unless a whole-word write to it came first
+     - ``ERR_TCM_CE`` two cycles after the grant, with or without the write-back
    * - Double-bit error on a load
      - ``ecc_err`` high
      - unchanged
@@ -353,6 +358,10 @@ words with no access in flight, so the reference stays exact.
        scrub read and of a load at offsets of 0 to 2 cycles, then a load right behind the
        store; load against an APB write on one word; back-to-back stores to one word; injected
        flips
+   * - ``tcm_ce_race``
+     - DR-07 count: 16 single errors, each met by a scrub read or a load with a whole-word drain
+       to the word granted in the next cycle; one ``ERR_TCM_CE`` per word and the store's
+       codeword in the array
    * - ``tcm_holdoff``
      - 2,000 loads at one per cycle with ready never low, then all ports valid every cycle with
        the hold-off bounds checked
@@ -375,14 +384,16 @@ words with no access in flight, so the reference stays exact.
      - 16 single and 8 double errors fetched with ``fetch_denied_i`` high: correct responses, no
        event and no rewrite; then fetched again without it: every word corrected or reported
 
-All twelve unit tests pass (``make test TESTS="tcm_secded tcm_random tcm_race tcm_holdoff
-tcm_scrub tcm_reset tcm_init tcm_denied tcm_small_random tcm_small_reset tcm_small_init
-tcm_err_merge"``), and so do both top-level tests.
+All thirteen unit tests pass (``make test TESTS="tcm_secded tcm_random tcm_race tcm_ce_race
+tcm_holdoff tcm_scrub tcm_reset tcm_init tcm_denied tcm_small_random tcm_small_reset
+tcm_small_init tcm_err_merge"``), and so do both top-level tests.
 
 The RTL carries the DR-07 rule as two assertions. At the ports, a read granted two cycles after a
 whole-word write to the same word, with no write in between, must return that write with
 ``ecc_err`` low. At the macros, no write-back may land on a word in the cycle after a whole-word
-write to it was granted. Both fire in ``tcm_race`` when the rewrite drop is removed.
+write to it was granted. Both fire in ``tcm_race`` when the rewrite drop is removed. A third
+assertion requires an ``ERR_TCM_CE`` event one cycle after every single error that a read not
+refused by the PMP meets, whether or not the rewrite is made.
 
 Proof
 -----
@@ -391,4 +402,4 @@ Proof
 a plain array in place of the macros. It watches one freely chosen word and requires every read
 of it to return all writes granted before it, in grant order, so a correction rewrite over a
 newer write fails the check. It passes to a depth of 18 cycles. The harness, its reductions and
-run time are described in the TCM section of the proofs chapter (``doc/formal.rst``).
+run time are described in the TCM section of the *Formal proofs* chapter.
