@@ -331,6 +331,23 @@ locked region cannot be rewritten, and a locked TOR region also freezes the
 pmpaddr below it. Accesses are naturally aligned and at most four bytes wide, so
 they never straddle a four-byte granule.
 
+Assertions
+----------
+
+The LSU takes the clock, the reset and the valid, ready and response signals
+of the data port for its assertions only. A request must be exactly one load or
+store that passed the alignment, region and PMP checks, with a known address and
+the strobes of its size and address. A response must be aligned as its request
+was, and the loaded value must leave with a residue that matches it.
+
+The decoder and the PMP have no clock, so their invariants are immediate
+assertions, skipped while an input is unknown. In the decoder a trap writes no
+register and is a serializing system instruction, ecall and ebreak never leave
+without their trap, an unused source field is x0 and every ALU, multiply and
+divide code has even parity. In the PMP the verdict is known, an access that
+matches no region is allowed in M mode only, and M mode is refused only where a
+region is locked.
+
 Interface rules
 ---------------
 

@@ -331,6 +331,11 @@ module dor_core_ex #(
     .ItcmBytes(ItcmBytes),
     .DtcmBytes(DtcmBytes)
   ) u_lsu (
+    .clk_i,
+    .rst_ni,
+    .req_valid_i     (dreq_valid),
+    .req_ready_i     (dreq_ready_i),
+    .rsp_valid_i     (wb_i.valid && wb_i.is_load && wb_data_avail_i),
     .base_i          (agu_base_pc ? pc_word : agu_a),
     .offset_i        (imm_word),
     .sum_o           (agu_sum),

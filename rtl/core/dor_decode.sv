@@ -281,10 +281,28 @@ module dor_decode (
 
   assign decoded_o = d;
 
+  // The decoder has no clock, so its invariants are immediate assertions. An unknown
+  // instruction word (an empty fetch slot) is not checked.
 `ifndef SYNTHESIS
+  logic insn_known;
+
+  assign insn_known = !$isunknown({insn_i, parcel_i, compressed_i, fetch_fault_i, rvc_illegal_i});
+
   always_comb begin
-    assert (!(decoded_o.exc && decoded_o.rd_we))
-    else $error("%m: a trapping instruction writes a register");
+    if (insn_known) begin
+      assert (!(decoded_o.exc && decoded_o.rd_we))
+      else $error("%m: a trapping instruction writes a register");
+      assert (!decoded_o.exc || (decoded_o.unit == UNIT_SYSTEM && decoded_o.serial))
+      else $error("%m: a trap is not a serializing system instruction");
+      assert (!(decoded_o.sys_op inside {SYS_ECALL, SYS_EBREAK}))
+      else $error("%m: ecall or ebreak leaves decode without its trap");
+      assert (!decoded_o.rd_we || (decoded_o.rd != '0))
+      else $error("%m: x0 written");
+      assert ((decoded_o.use_rs1 || (decoded_o.rs1 == '0)) && (decoded_o.use_rs2 || (decoded_o.rs2 == '0)))
+      else $error("%m: an unused source register is not x0");
+      assert (!(^decoded_o.alu_op) && !(^decoded_o.mul_op) && !(^decoded_o.div_op))
+      else $error("%m: an operation code with odd parity");
+    end
   end
 `endif
 

@@ -9,6 +9,12 @@ module dor_lsu #(
   parameter int unsigned ItcmBytes = 65536,
   parameter int unsigned DtcmBytes = 65536
 ) (
+  // handshakes of the data port, for the assertions only
+  input  logic                                                                  clk_i,
+  input  logic                                                                  rst_ni,
+  input  logic                                                                  req_valid_i,
+  input  logic                                                                  req_ready_i,
+  input  logic                                                                  rsp_valid_i,
   // address generation
   input  dor_pkg::rword_t                                                       base_i,
   input  dor_pkg::rword_t                                                       offset_i,
@@ -184,10 +190,36 @@ module dor_lsu #(
   assign load_result_o = '{value: load_value, residue: load_res};
 
 `ifndef SYNTHESIS
+  logic [LanesPerWord-1:0] strb_expected;
+  logic                    result_res_err;
+
   always_comb begin
-    assert (!(load_i && store_i) || $isunknown({load_i, store_i}))
-    else $error("%m: load and store at once");
+    unique case (size_i)
+      SIZE_BYTE: strb_expected = 4'b0001 << addr_o[1:0];
+      SIZE_HALF: strb_expected = addr_o[1] ? 4'b1100 : 4'b0011;
+      default:   strb_expected = 4'b1111;
+    endcase
   end
+
+  dor_res_check #(
+    .W(XLEN)
+  ) u_result_check (
+    .word_i(load_result_o),
+    .err_o (result_res_err)
+  );
 `endif
+
+  // Request: one checked access, never a faulting one
+  `DOR_ASSERT(RequestIsAccess, req_valid_i |-> load_i ^ store_i)
+  `DOR_ASSERT(RequestNotFaulted, req_valid_i |-> !fault_o && !misaligned)
+  `DOR_ASSERT(RequestKnown, req_valid_i |-> !$isunknown({req_ready_i, addr_o, strb_o, addr_err_o}))
+  `DOR_ASSERT(StoreLanes, req_valid_i && store_i |-> strb_o == strb_expected)
+
+  // Response: aligned as the request was, with a residue that matches its value
+  `DOR_ASSERT(
+      ResponseAligned,
+      rsp_valid_i |-> (rdata_size_i == SIZE_BYTE) || ((rdata_size_i == SIZE_HALF) ? !rdata_offset_i[0] : (rdata_offset_i == '0)))
+  `DOR_ASSERT(ResponseResidue, rsp_valid_i |-> !result_res_err)
+  `DOR_ASSERT_KNOWN(RequestValidKnown, req_valid_i)
 
 endmodule

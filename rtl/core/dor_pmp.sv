@@ -65,10 +65,32 @@ module dor_pmp (
     end
   end
 
+  // No clock here, so the checks are immediate assertions, skipped while an input is unknown
 `ifndef SYNTHESIS
+  logic inputs_known;
+  logic [NumPmp-1:0] locked_regions;
+
+  assign inputs_known = !$isunknown({addr_i, access_i, priv_i, pmpcfg_i, pmpaddr_i});
+
   always_comb begin
-    assert (!((pmpcfg_i == '0) && (priv_i == PRIV_M) && !allow_o) || $isunknown(addr_i))
-    else $error("%m: M mode refused with every region off");
+    for (int i = 0; i < NumPmp; i++) begin
+      locked_regions[i] = pmpcfg_i[i][PmpLockBit];
+    end
+  end
+
+  always_comb begin
+    if (inputs_known) begin
+      assert (!$isunknown(allow_o))
+      else $error("%m: verdict unknown");
+      assert (!((pmpcfg_i == '0) && (priv_i == PRIV_M) && !allow_o))
+      else $error("%m: M mode refused with every region off");
+      assert (!((pmpcfg_i == '0) && (priv_i != PRIV_M) && allow_o))
+      else $error("%m: U mode allowed with every region off");
+      assert (!((match == '0) && (allow_o != (priv_i == PRIV_M))))
+      else $error("%m: an access that matches no region is not decided by the mode");
+      assert (!((priv_i == PRIV_M) && (locked_regions == '0) && !allow_o))
+      else $error("%m: M mode refused without a locked region");
+    end
   end
 `endif
 
