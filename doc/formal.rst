@@ -364,6 +364,12 @@ property is a function of a stage state that the lemmas pin down. This is sound 
 properties. A change to the stage registers of ``dor_mul`` shows up as a failed lemma in
 ``mul_stage`` and may need the lemmas to be rewritten.
 
+The multiplier and divider harnesses assume that the fault-free instance gets a legal code, one
+of even parity. Their flipped instance takes one flip drawn from a single one-hot mask over both
+operand words and the three-bit code, so ``OperandFlipFlagged`` also covers a bad code bit.
+``StageForm`` states that the captured code has even parity, because the depth-1 tasks would
+otherwise start from a stage holding an odd code, which the unit rightly flags.
+
 The divider keeps its depth of 10, which is longer than one division at this width, and is only
 split by property. The operand flips and the check that the two instances run in step need just
 a few seconds on their own, and the flip before the fix-up is combinational.

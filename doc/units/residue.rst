@@ -175,12 +175,18 @@ which raise ``err_o``:
   ``a_neg`` and (b mod 2^16 not 0), and for MULH and MULHSU, whose products fit
   in 64 signed bits, bit 63 of the product must equal p. An unsigned product
   can fill all 64 bits, so its top bit is not checked.
+* A fault on the operation code itself gives another form in both copies, and
+  the two agree. The multiply codes of ``mul_op_e`` therefore have even parity,
+  with a parity bit above ``funct3[1:0]`` (MUL is 000, MULH 101, MULHSU 110 and
+  MULHU 011), and MEM flags the registered copy when its parity is odd. A single
+  stuck or flipped bit of ``op_i``, of the operation field in the EX stage
+  register or of the copy raises ``err_o``.
 
 =============  =========  ================================================================
 Port           Direction  Meaning
 =============  =========  ================================================================
 ``valid_i``    in         a multiply is in EX and enters the unit at the clock edge
-``op_i``       in         MUL, MULH, MULHSU or MULHU
+``op_i``       in         MUL, MULH, MULHSU or MULHU, with even parity
 ``a_i, b_i``   in         operand words with residues
 ``flush_i``    in         drop the operation in the second stage
 ``hold_i``     in         keep the second stage as it is (MEM is stalled)
@@ -243,6 +249,12 @@ predicted magnitude residues are 1 - 0 = 1 for n and 2 for d, and
 quotient is negated to 0xFFFF_FFFD with residue 1 - 0 - 0 = 1, and REM would
 return -1 (0xFFFF_FFFF) with residue 1 - 1 - 0 = 0.
 
+The divide codes of ``div_op_e`` carry the same parity bit (DIV 000, DIVU 101,
+REM 110, REMU 011). The divider checks it in the cycle of ``start_i`` and keeps
+the outcome with the operand checks, so a code with one bad bit ends in
+``err_o`` with ``done_o``. The one-hot copy of the operation that the fix-up
+decodes again is indexed by ``funct3[1:0]`` alone.
+
 A division occupies 20 cycles: the cycle of ``start_i``, in which the
 operands and their magnitudes are captured, one setup cycle that forms 3d, 16
 iterations, the fix-up cycle and the cycle of ``done_o``. ``flush_i`` returns
@@ -260,7 +272,7 @@ where it would otherwise have stalled the pipeline.
 Port           Direction  Meaning
 =============  =========  ================================================================
 ``start_i``    in         start a division, only while idle (not busy and not done)
-``op_i``       in         DIV, DIVU, REM or REMU, sampled with ``start_i``
+``op_i``       in         DIV, DIVU, REM or REMU with even parity, sampled with ``start_i``
 ``a_i, b_i``   in         dividend and divisor words, sampled with ``start_i``
 ``flush_i``    in         abort, back to idle
 ``busy_o``     out        from the cycle after ``start_i`` until the cycle before ``done_o``
@@ -312,7 +324,9 @@ definition. Flips are free one-hot masks. A harness checks:
   flagged: any of the three logic forms, the shift result or the shifted-out
   bits, either product half, and the quotient or remainder magnitude before
   the fix-up;
-* a flip of any single bit of the ALU's operation code is flagged.
+* a flip of any single bit of the ALU's operation code is flagged, and so is a
+  flip of one bit of the multiplier's or the divider's code, which the harness
+  draws from the same one-hot mask as the operand flips.
 
 =========  =================  ==========================  =================
 Harness    Unit               Method                      Run time
@@ -374,6 +388,6 @@ Limits
 The residue code protects values, not decisions. The compare outputs, the
 SLT result bit and the shift amount are not covered by a residue. A fault
 that moves the divider's recurrence to a different but self-consistent path
-is covered only by the remainder range check. The ``op_i`` codes of the
-multiplier and the divider carry no check bit, so a stuck bit there gives
-another form's result with a matching residue.
+is covered only by the remainder range check. The parity of the operation
+codes sees one bad bit, and two bad bits of a code give another legal form with
+a matching residue.

@@ -12,6 +12,7 @@ module fv_div #(
   input logic                  [  W-1:0] b_value_i,
   input logic                            flush_i,
   input logic                  [2*W+3:0] operand_flip_i,
+  input logic                  [    2:0] op_flip_i,
   input logic                  [  W+1:0] result_flip_i,
   input logic                  [  W-1:0] part_flip_i,
   input logic                            part_sel_i
@@ -61,7 +62,9 @@ module fv_div #(
 `endif
 
   `FV_ASSUME(StartWhenIdle, !start_i || (!busy && !done))
-  `FV_ASSUME(OperandFlipOneHot, `FV_ONEHOT(operand_flip_i))
+  // Legal codes only. The flipped copy takes one flip of an operand or of the code.
+  `FV_ASSUME(OpLegal, !(^op_i))
+  `FV_ASSUME(OperandFlipOneHot, `FV_ONEHOT({operand_flip_i, op_flip_i}))
   `FV_ASSUME(ResultFlipOneHot, `FV_ONEHOT(result_flip_i))
   `FV_ASSUME(PartFlipOneHot, `FV_ONEHOT(part_flip_i))
 
@@ -126,7 +129,7 @@ module fv_div #(
     .clk_i   (clk_i),
     .rst_ni  (rst_ni),
     .start_i (start_i),
-    .op_i    (op_i),
+    .op_i    (div_op_e'(op_i ^ op_flip_i)),
     .a_i     (a_word ^ operand_flip_i[2*W+3:W+2]),
     .b_i     (b_word ^ operand_flip_i[W+1:0]),
     .flush_i (flush_i),

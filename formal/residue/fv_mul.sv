@@ -13,6 +13,7 @@ module fv_mul #(
   input logic                            flush_i,
   input logic                            hold_i,
   input logic                  [2*W+3:0] operand_flip_i,
+  input logic                  [    2:0] op_flip_i,
   input logic                  [  W+1:0] result_flip_i,
   input logic                  [  W-1:0] half_flip_i,
   input logic                            half_sel_i
@@ -70,7 +71,9 @@ module fv_mul #(
   end
 `endif
 
-  `FV_ASSUME(OperandFlipOneHot, `FV_ONEHOT(operand_flip_i))
+  // Legal codes only. The flipped copy takes one flip of an operand or of the code.
+  `FV_ASSUME(OpLegal, !(^op_i))
+  `FV_ASSUME(OperandFlipOneHot, `FV_ONEHOT({operand_flip_i, op_flip_i}))
   `FV_ASSUME(ResultFlipOneHot, `FV_ONEHOT(result_flip_i))
   `FV_ASSUME(HalfFlipOneHot, `FV_ONEHOT(half_flip_i))
 
@@ -117,7 +120,7 @@ module fv_mul #(
   assign ref_product_neg = (ref_a_neg ^ ref_b_neg) && (a_q != '0) && (b_q != '0);
 
   `FV_LEMMA(StageForm,
-            !valid || ((u_clean.op_q == op_q) && (u_clean.high_half_q == (op_q != MUL_MUL)) &&
+            !valid || (!(^op_q) && (u_clean.op_q == op_q) && (u_clean.high_half_q == (op_q != MUL_MUL)) &&
                        (u_clean.a_neg_q == ref_a_neg) && (u_clean.b_neg_q == ref_b_neg) &&
                        (u_clean.product_neg_q == ref_product_neg) &&
                        (u_clean.a_top_q == a_q[W-1]) && (u_clean.b_top_q == b_q[W-1]) &&
@@ -140,7 +143,7 @@ module fv_mul #(
     .clk_i   (clk_i),
     .rst_ni  (rst_ni),
     .valid_i (valid_i),
-    .op_i    (op_i),
+    .op_i    (mul_op_e'(op_i ^ op_flip_i)),
     .a_i     (a_word ^ operand_flip_i[2*W+3:W+2]),
     .b_i     (b_word ^ operand_flip_i[W+1:0]),
     .flush_i (flush_i),

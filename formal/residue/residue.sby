@@ -47,7 +47,7 @@ div_part: chformal -assert -remove fv_div/NoFalseFlag fv_div/ResultValue fv_div/
 div_part: select -assert-count 1 t:$assert
 mul_half: chformal -assert -remove fv_mul/NoFalseFlag fv_mul/ResultValue fv_mul/ResultResidue fv_mul/ResultFlipFlagged fv_mul/OperandFlipFlagged
 mul_half: select -assert-count 1 t:$assert
-mul_lemma: select -assert-count 7 t:$assume
+mul_lemma: select -assert-count 8 t:$assume
 
 [files]
 ../../rtl/include/dor_assert.svh

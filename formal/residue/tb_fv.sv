@@ -33,8 +33,9 @@ module tb_fv;
     return W'($urandom());
   endfunction
 
-  function automatic logic [2*W+3:0] flip_pair();
-    return (2 * W + 4)'(1) << $urandom_range(2 * W + 3);
+  // One flip over both operands and the three-bit operation code
+  function automatic logic [2*W+6:0] flip_pair_code();
+    return (2 * W + 7)'(1) << $urandom_range(2 * W + 6);
   endfunction
 
   // Exhaustive operand pairs from the cycle count, random flips
@@ -65,6 +66,8 @@ module tb_fv;
 
   logic mul_valid;
   mul_op_e mul_op;
+  logic [2:0] mul_op_flip;
+  mul_op_e mul_ops[4] = '{MUL_MUL, MUL_MULH, MUL_MULHSU, MUL_MULHU};
   logic mul_flush;
   logic mul_hold;
   logic [2*W+3:0] mul_operand_flip;
@@ -74,6 +77,8 @@ module tb_fv;
 
   logic div_start;
   div_op_e div_op;
+  logic [2:0] div_op_flip;
+  div_op_e div_ops[4] = '{DIV_DIV, DIV_DIVU, DIV_REM, DIV_REMU};
   logic [W-1:0] div_a;
   logic [W-1:0] div_b;
   logic div_flush;
@@ -115,20 +120,20 @@ module tb_fv;
     add_result_flip <= flip_word();
 
     mul_valid <= ($urandom_range(7) != 0);
-    mul_op <= mul_op_e'($urandom_range(3));
+    mul_op <= mul_ops[$urandom_range(3)];
     mul_flush <= ($urandom_range(31) == 0);
     mul_hold <= ($urandom_range(7) == 0);
-    mul_operand_flip <= flip_pair();
+    {mul_operand_flip, mul_op_flip} <= flip_pair_code();
     mul_result_flip <= flip_word();
     mul_half_flip <= flip_value();
     mul_half_sel <= 1'($urandom_range(1));
 
     div_start <= div_idle && ($urandom_range(3) != 0);
-    div_op <= div_op_e'($urandom_range(3));
+    div_op <= div_ops[$urandom_range(3)];
     div_a <= ($urandom_range(7) == 0) ? 8'h80 : W'($urandom());
     div_b <= pick_divisor();
     div_flush <= ($urandom_range(63) == 0);
-    div_operand_flip <= flip_pair();
+    {div_operand_flip, div_op_flip} <= flip_pair_code();
     div_result_flip <= flip_word();
     div_part_flip <= flip_value();
     div_part_sel <= 1'($urandom_range(1));
@@ -189,6 +194,7 @@ module tb_fv;
     .flush_i       (mul_flush),
     .hold_i        (mul_hold),
     .operand_flip_i(mul_operand_flip),
+    .op_flip_i     (mul_op_flip),
     .result_flip_i (mul_result_flip),
     .half_flip_i   (mul_half_flip),
     .half_sel_i    (mul_half_sel)
@@ -205,6 +211,7 @@ module tb_fv;
     .b_value_i     (div_b),
     .flush_i       (div_flush),
     .operand_flip_i(div_operand_flip),
+    .op_flip_i     (div_op_flip),
     .result_flip_i (div_result_flip),
     .part_flip_i   (div_part_flip),
     .part_sel_i    (div_part_sel)
