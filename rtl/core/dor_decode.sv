@@ -298,8 +298,10 @@ module dor_decode (
       else $error("%m: ecall or ebreak leaves decode without its trap");
       assert (!decoded_o.rd_we || (decoded_o.rd != '0))
       else $error("%m: x0 written");
-      assert ((decoded_o.use_rs1 || (decoded_o.rs1 == '0)) && (decoded_o.use_rs2 || (decoded_o.rs2 == '0)))
-      else $error("%m: an unused source register is not x0");
+      assert (decoded_o.use_rs1 || (decoded_o.rs1 == '0))
+      else $error("%m: unused rs1 is not x0");
+      assert (decoded_o.use_rs2 || (decoded_o.rs2 == '0))
+      else $error("%m: unused rs2 is not x0");
       assert (!(^decoded_o.alu_op) && !(^decoded_o.mul_op) && !(^decoded_o.div_op))
       else $error("%m: an operation code with odd parity");
     end

@@ -191,6 +191,7 @@ module dor_lsu #(
 
 `ifndef SYNTHESIS
   logic [LanesPerWord-1:0] strb_expected;
+  logic                    rsp_aligned;
   logic                    result_res_err;
 
   always_comb begin
@@ -198,6 +199,14 @@ module dor_lsu #(
       SIZE_BYTE: strb_expected = 4'b0001 << addr_o[1:0];
       SIZE_HALF: strb_expected = addr_o[1] ? 4'b1100 : 4'b0011;
       default:   strb_expected = 4'b1111;
+    endcase
+  end
+
+  always_comb begin
+    unique case (rdata_size_i)
+      SIZE_BYTE: rsp_aligned = 1'b1;
+      SIZE_HALF: rsp_aligned = !rdata_offset_i[0];
+      default:   rsp_aligned = (rdata_offset_i == '0);
     endcase
   end
 
@@ -216,9 +225,7 @@ module dor_lsu #(
   `DOR_ASSERT(StoreLanes, req_valid_i && store_i |-> strb_o == strb_expected)
 
   // Response: aligned as the request was, with a residue that matches its value
-  `DOR_ASSERT(
-      ResponseAligned,
-      rsp_valid_i |-> (rdata_size_i == SIZE_BYTE) || ((rdata_size_i == SIZE_HALF) ? !rdata_offset_i[0] : (rdata_offset_i == '0)))
+  `DOR_ASSERT(ResponseAligned, rsp_valid_i |-> rsp_aligned)
   `DOR_ASSERT(ResponseResidue, rsp_valid_i |-> !result_res_err)
   `DOR_ASSERT_KNOWN(RequestValidKnown, req_valid_i)
 
