@@ -4,6 +4,7 @@ rtl/pkg/dor_build_pkg.sv
 rtl/pkg/dor_core_pkg.sv
 rtl/pkg/dor_res_pkg.sv
 rtl/pkg/dor_core_pipe_pkg.sv
+rtl/common/dor_tmr_reg.sv
 rtl/core/dor_res_gen.sv
 rtl/core/dor_res_check.sv
 rtl/core/dor_res_addsub.sv

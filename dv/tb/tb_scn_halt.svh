@@ -57,11 +57,11 @@
   task automatic halt_clear_copy(halt_core_e core);
 `ifndef DOR_BUILD_SMALL
     if (core == HALT_CHECKER) begin
-      dut.gen_checker.u_core_checker.halted_q = 1'b0;
+      dut.gen_checker.u_core_checker.u_halted.copy_b_q = 1'b0;
       return;
     end
 `endif
-    dut.u_core_main.halted_q = 1'b0;
+    dut.u_core_main.u_halted.copy_a_q = 1'b0;
   endtask
 
   // A comparator flip starts a rollback, a main-core ALU flip a retry
@@ -85,18 +85,19 @@
     repeat (flip.offset) @(posedge clk);
     halt_start(flip.rollback);
 
-    // First cycle of the halt, before the rewind
+    // Second cycle of the halt, after the retry's own report and before the rewind
     limit = cycle + 400;
     do begin
       @(negedge clk);
     end while (!halt_flag(flip.core) && cycle < limit);
+    @(negedge clk);
     if (!halt_flag(flip.core)) begin
       fail($sformatf("halt: flip %0d found the core never halted", number));
       return;
     end
 
     errors_before = scoreboard.errors;
-    uc2_now = '{unit: flip.core == HALT_MAIN ? "main" : "checker", flop: "halted_q", field: "",
+    uc2_now = '{unit: flip.core == HALT_MAIN ? "main" : "checker", flop: "u_halted", field: "",
                 bit_index: 0, flip_cycle: cycle, detect_cycle: -1, detect_src: ERR_RESIDUE,
                 rewind_cycle: -1, rollback: 1'b0, core_reset: 1'b0, resume_cycle: -1};
     uc2_armed = 1'b1;

@@ -449,6 +449,26 @@ module dor_core #(
     end
   end
 
+  // Halt from the flush to the restart. No compare runs while the core is halted, and a copy
+  // that dropped the halt would issue instructions that the restore does not void, so the flag
+  // is triplicated.
+  logic halted_d;
+  logic halted_en;
+
+  assign halted_en = flush_i || restart_i;
+  assign halted_d  = flush_i;
+
+  dor_tmr_reg #(
+    .Width     (1),
+    .ResetValue(1'b0)
+  ) u_halted (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (halted_en),
+    .d_i   (halted_d),
+    .q_o   (halted_q)
+  );
+
   // Pending injections apply to the next result of their unit
   logic [InjUnits-1:0] inj_used;
   logic [InjUnits-1:0] inj_pend_d;
@@ -476,7 +496,6 @@ module dor_core #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tag_q          <= '0;
-      halted_q       <= 1'b0;
       after_serial_q <= 1'b0;
       wfi_q          <= 1'b0;
       inj_pend_q     <= '0;
@@ -485,12 +504,6 @@ module dor_core #(
       tag_q      <= tag_d;
       inj_pend_q <= inj_pend_d;
       inj_bit_q  <= inj_bit_d;
-
-      if (flush_i) begin
-        halted_q <= 1'b1;
-      end else if (restart_i) begin
-        halted_q <= 1'b0;
-      end
 
       if (flush_i) begin
         after_serial_q <= 1'b0;
