@@ -373,6 +373,12 @@ module tb_epoch_unit;
         else if (p >= 4 && p < 8) make_mem_op(rec, K_STORE, 32'h1000_0100 + 4 * (p - 4));
         else rec.kind = K_ALU;
       end
+      "sbwait": begin
+        // six AHB memory stores, then a long stretch without stores
+        if (p == 2) rec.kind = K_SERIAL;
+        else if (p >= 4 && p < 10) make_mem_op(rec, K_STORE, 32'h4000_0200 + 4 * (p - 4));
+        else rec.kind = K_ALU;
+      end
       "sbuncommit": begin
         if (p == 2) rec.kind = K_SERIAL;
         else if (p >= 4 && p < 8) make_mem_op(rec, K_STORE, 32'h1000_0100 + 4 * (p - 4));
@@ -592,6 +598,11 @@ module tb_epoch_unit;
   bit    drain_block = 0;
   bit    force_issue = 0;
   int    ahb_read_wait = -1;
+  // A slow AHB target: the manager takes no transfer for this many cycles after a write
+  int    ahb_write_hold = 0;
+  int    ahb_busy_until = 0;
+  localparam int SbWaitPassed = 512;
+  int    sbwait_passed = 0;
 
   function automatic int loads_outstanding();
     int n;
@@ -697,7 +708,7 @@ module tb_epoch_unit;
     itcm_drain_ready = ($urandom_range(0, 99) < pct_drain_ready);
     dtcm_drain_ready = ($urandom_range(0, 99) < pct_drain_ready) && !drain_block;
     reg_ready = ($urandom_range(0, 99) < pct_reg_ready);
-    ahb_ready = ($urandom_range(0, 99) < pct_ahb_ready);
+    ahb_ready = ($urandom_range(0, 99) < pct_ahb_ready) && (cycle >= ahb_busy_until);
 
     // Configuration
     if (pct_mode_toggle > 0 && $urandom_range(0, 999) < pct_mode_toggle) begin
@@ -966,6 +977,7 @@ module tb_epoch_unit;
       ahb_done = max(ahb_done, ahb_last_done);
       ahb_last_done = ahb_done;
       x.done = ahb_done;
+      if (ahb_req.write && ahb_write_hold > 0) ahb_busy_until = cycle + ahb_write_hold;
       if (ahb_req.write) begin
         check_drain(ahb_req.addr, 0, size_strb(ahb_req.size, ahb_req.addr[1:0]), ahb_req.wdata,
                     "AHB");
@@ -1001,11 +1013,22 @@ module tb_epoch_unit;
       commits++;
     end
 
+    // How far the releases have moved past the last AHB store of the wait test while it waits
+    if (pattern == "sbwait" && dut.release_event.valid && drain_idx < exp_store_p.size()) begin
+      int distance;
+      distance = p_of_tag(dut.release_event.tag, verified_p) - exp_store_p[$];
+      if (distance > sbwait_passed) sbwait_passed = distance;
+    end
+
     // Error events
     if (err_replay.valid) n_err_replay++;
     if (err_log_parity.valid) n_err_parity++;
     if (err_sb_uncommit.valid && n_err_uncommit == 0) first_uncommit_cycle = cycle;
     if (err_sb_uncommit.valid) n_err_uncommit++;
+    if (err_sb_commit.valid && pattern == "sbwait") begin
+      fail($sformatf("store-buffer commit error naming %h, while commits were %0d tags past the last store",
+                     err_sb_commit.detail, sbwait_passed));
+    end
     if (err_sb_commit.valid) begin
       n_err_commit++;
       err_commit_detail = err_sb_commit.detail;
@@ -1466,6 +1489,10 @@ module tb_epoch_unit;
       return;
     end
     if (reset_cycle > 0 && resets_done != 1) fail("the reset did not happen");
+    if (pattern == "sbwait" && sbwait_passed < SbWaitPassed) begin
+      fail($sformatf("the last AHB store waited while commits moved %0d tags past it, expected %0d",
+                     sbwait_passed, SbWaitPassed));
+    end
     if (pattern == "sbmark" && commits == 0) fail("no commit");
     if (pattern == "sbuncommit") begin
       if (n_err_uncommit < 1) fail("no unreleased store-buffer error reported");
@@ -1642,6 +1669,21 @@ module tb_epoch_unit;
         if (test_name == "upset_ctrl") upset_module = UPSET_CTRL;
         if (test_name == "upset_sb") upset_module = UPSET_SB;
         if (test_name == "upset_issue") upset_module = UPSET_ISSUE;
+      end
+      // Each AHB store holds the manager for 250 cycles, so the last two wait behind the output
+      // stage for more than 750 cycles after their release, while commits move more than half
+      // the tag space past them
+      "sb_wait_on", "sb_wait_off": begin
+        pattern = "sbwait";
+        n_insn = 1600;
+        max_cycles = 20000;
+        pct_issue = 100;
+        pct_ahb_ready = 100;
+        ahb_write_hold = 250;
+        if (test_name == "sb_wait_off") begin
+          ckpt_on = 0;
+          check_commit = 0;
+        end
       end
       "sb_uncommit_err", "sb_tag_parity": begin
         pattern = "sbuncommit";
