@@ -1122,7 +1122,7 @@ module tb_epoch_unit;
   function automatic int upset_registers(upset_module_e module_sel);
     case (module_sel)
       UPSET_CTRL: return 11;
-      UPSET_SB: return 14;
+      UPSET_SB: return 15;
       UPSET_ISSUE: return 12;
       default: return 0;
     endcase
@@ -1182,6 +1182,7 @@ module tb_epoch_unit;
           10: `TB_UPSET(dut.u_store_buffer.u_lk_idx, "lk_idx_q")
           11: `TB_UPSET(dut.u_store_buffer.u_lk_perr, "lk_perr_q")
           12: `TB_UPSET(dut.u_store_buffer.u_err_commit_valid, "err_commit_o.valid")
+          13: `TB_UPSET(dut.u_store_buffer.u_committed, "committed_q")
           default: `TB_UPSET(dut.u_store_buffer.u_err_uncommit_valid, "err_uncommit_o.valid")
         endcase
       end

@@ -175,6 +175,19 @@ module dor_store_buffer
     .q_o   (commit_tag_q)
   );
 
+  // An entry keeps the result once its intact tag is at or before the last committed tag. The
+  // compare is modulo the tag space, so a released store that waits behind a slow target while
+  // later releases move the committed tag half the tag space on would otherwise look early.
+  logic [SbDepth-1:0] committed_q;
+  logic [SbDepth-1:0] committed_d;
+  logic [SbDepth-1:0] covered;
+
+  always_comb begin
+    for (int i = 0; i < SbDepth; i++) begin
+      covered[i] = valid_q[i] && !parity_err[i] && tag_ge(commit_tag_q, meta_q[i].tag);
+    end
+  end
+
   // Drain candidate: the head, or the entry behind the one in the output stage
   logic ostage_valid_q, ostage_valid_d;
   sb_drain_t ostage_q, ostage_d;
@@ -204,7 +217,7 @@ module dor_store_buffer
   );
 
   // the tag is trusted only with good parity, which the same check requires
-  assign cand_early = !tag_ge(commit_tag_q, meta_q[cand_idx].tag);
+  assign cand_early = !committed_q[cand_idx] && !tag_ge(commit_tag_q, meta_q[cand_idx].tag);
   assign cand_bad = cand_ready && (cand_double || parity_err[cand_idx] || cand_early);
   assign ostage_load = cand_ready && !cand_bad && (!ostage_valid_q || drain_accept_i);
 
@@ -380,12 +393,14 @@ module dor_store_buffer
       bad_d[cand_idx] = 1'b1;
     end
     bad_d = bad_d & valid_d;
+    committed_d = (committed_q | covered) & valid_d;
 
     if (push) begin
       valid_d[tail_idx] = 1'b1;
       retired_d[tail_idx] = 1'b0;
       released_d[tail_idx] = 1'b0;
       bad_d[tail_idx] = 1'b0;
+      committed_d[tail_idx] = 1'b0;
     end
 
     head_d = head_q + SbPtrW'(drain_accept_i);
@@ -435,6 +450,17 @@ module dor_store_buffer
     .en_i  (1'b1),
     .d_i   (bad_d),
     .q_o   (bad_q)
+  );
+
+  dor_tmr_reg #(
+    .Width     ($bits(committed_q)),
+    .ResetValue('0)
+  ) u_committed (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (committed_d),
+    .q_o   (committed_q)
   );
 
   dor_tmr_reg #(
@@ -556,7 +582,7 @@ module dor_store_buffer
   `DOR_ASSERT(PushNotFull_A, push_i.valid |-> !full_o)
   `DOR_ASSERT(ReleasedRetired_A, (valid_q & released_q & ~retired_q & ~parity_err) == '0)
   `DOR_ASSERT(DrainReleased_A, drain_o.valid |-> valid_q[head_idx] && released_q[head_idx])
-  `DOR_ASSERT(DrainCommitted_A, drain_o.valid |-> tag_ge(commit_tag_q, meta_q[head_idx].tag))
+  `DOR_ASSERT(DrainCommitted_A, drain_o.valid |-> committed_q[head_idx])
   `DOR_ASSERT(DrainOnlyOffered_A, drain_accept_i |-> drain_o.valid)
   `DOR_ASSERT(DrainIsHead_A, drain_o.valid |-> (drain_o.addr[XLEN-1:2] == meta_q[head_idx].waddr))
   `DOR_ASSERT(SquashUnreleased_A, (squash & released_q) == '0)
