@@ -19,6 +19,9 @@ include $(sort $(wildcard dv/*/unit.mk)) $(sort $(wildcard dv/top/tests_*.mk))
 # top_replay_minstret_rollback_large: a second upset before the first commit after a rollback
 # fails the rollback (ladder rule), and the core reset's reboot changes a later wheel command
 KNOWN_FAILURES += top_replay_minstret_rollback_large
+# top_latecopy_large, top_latecopy_small: a verified-copy upset after the commit's check has
+# settled reaches the checkpoint too, and the rollback's restore check then resets the core
+KNOWN_FAILURES += top_latecopy_large top_latecopy_small
 
 .PHONY: all lint test elab model formal mutants format clean lint-mutant $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 

@@ -17,6 +17,7 @@
 `include "tb_scn_dbl.svh"
 `include "tb_scn_tagguard.svh"
 `include "tb_scn_halt.svh"
+`include "tb_scn_latecopy.svh"
 
   task automatic configure_groups();
     escapes_configure();
@@ -34,6 +35,7 @@
     dbl_configure();
     tagguard_configure();
     halt_configure();
+    latecopy_configure();
   endtask
 
   task automatic run_groups(output bit handled);
@@ -54,6 +56,7 @@
     if (!handled) dbl_run(handled);
     if (!handled) tagguard_run(handled);
     if (!handled) halt_run(handled);
+    if (!handled) latecopy_run(handled);
   endtask
 
   task automatic finish_groups();
@@ -73,4 +76,5 @@
     dbl_finish();
     tagguard_finish();
     halt_finish();
+    latecopy_finish();
   endtask
