@@ -1490,6 +1490,9 @@ module tb_epoch_unit;
       return;
     end
     if (reset_cycle > 0 && resets_done != 1) fail("the reset did not happen");
+    if (pattern == "sbwait") begin
+      $display("releases passed the last AHB store by up to %0d tags while it waited", sbwait_passed);
+    end
     if (pattern == "sbwait" && sbwait_passed < SbWaitPassed) begin
       fail($sformatf("the last AHB store waited while commits moved %0d tags past it, expected %0d",
                      sbwait_passed, SbWaitPassed));
