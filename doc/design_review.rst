@@ -12,15 +12,17 @@ directed test. LC-1 was found by reading the checkpoint and epoch controller RTL
 as the checkpoint assertion ``CommitAligned`` in use-case-2 runs. VC-1 and VC-2 were found by
 directed top-level tests of the verified copy, and the second case of VC-2 by the review of a
 first fix that held the commit only while the copy failed its parity. VC-3 was found by the
-protocol model once it held commits over a bad copy.
-as the checkpoint assertion ``CommitAligned`` in use-case-2 runs. WT-1 to WT-3 are upsets of the
+protocol model once it held commits over a bad copy. WT-1 to WT-3 are upsets of the
 wheel transmitter found by the campaign over the flops outside the cores, and EH-1 to EH-6 are
 upsets of the epoch unit's control flops found by the same campaign. RH-1 to RH-8 are
 upsets of the control registers of the recovery unit, the lockstep comparator and the VIC. RH-1
 to RH-3 and the false events of RH-5 come from the same campaign (*Fault report*, section "Flops
 outside the cores"), and the other cases were found by reading the RTL of those units afterwards. TG-1
 is an upset of the main core's tag register from the same campaign, and the uses of core tags
-it led to were found by reading the epoch unit's RTL.
+it led to were found by reading the epoch unit's RTL. WR-1 to WR-3 were found by reasoning
+about the RTL and then shown by directed tests. RB-3 and RB-4 come from the review of the
+proposed change to the store buffer's tag wrap (WR-3), and are answered by the design that was
+built in its place.
 
 The status column says whether the covering test exists and passes on the current design
 (``passes``), exists and fails (``fails``, listed in the known issues of the README), or is not
@@ -567,4 +569,71 @@ written yet (``planned``).
      - Top-level ``top_replay_tag_large`` and ``top_tagguard_*_large`` (stores with moved tags,
        among them three that wait in the buffer through a commit, device reads with moved tags
        and a device read in flight), epoch unit tests.
+     - passes
+   * - WR-1
+     - A core's halt flag is upset between the flush and the restart of a retry or rollback. The
+       core fetches and issues while the lockstep compares nothing, and the restore does not void
+       the instructions already in EX, MEM or WB, which then retire with stale tags or write the
+       restored register file. In the large build a main-core upset in a retry gave a second
+       retry and a rollback, in a rollback ``ERR_ROLLBACK_FAIL`` and a core reset with a wrong
+       wheel command, and a checker upset gave an extra rollback. In the small build the program
+       went on with a wrong register (151 reference-model differences) and no event.
+     - Serious
+     - The halt flag is a triplicated register (``dor_tmr_reg``) in both cores.
+     - Top-level ``top_halt_main_<build>``, ``top_halt_checker_large``,
+       ``top_halt_main_rollback_large`` and ``top_halt_checker_rollback_large`` (one copy
+       cleared in the second cycle of the halt; no event, no reset, streams and reference model
+       as without the upset).
+     - passes
+   * - WR-2
+     - An upset of a verified-copy flop late in a commit cycle, after the whole-copy check has
+       settled, reaches the epoch checkpoint with the commit, because the path through the check
+       to the commit is longer than the data path. Both copies then hold it, the rollback that
+       the walker's report starts fails its restore check, and the core complex is reset, which
+       loses a control step.
+     - Serious
+     - Not fixed. No check in the commit cycle can close the window. A staging copy between the
+       two copies, with the commit taken from it two cycles after the epoch's last verified
+       retire, would close it (*Lockstep comparator and recovery*, "A bad verified copy and the
+       commit").
+     - Top-level ``top_latecopy_<build>`` (the race's outcome planted after a commit edge).
+     - fails
+   * - WR-3
+     - A released store waits behind a slow AHB target, which is legal below the AHB timeout,
+       while the program commits more than 512 instructions past it. The drain compares the
+       store's tag with the last committed tag modulo the tag space, finds it early, blocks it
+       and raises ``ERR_SB_COMMIT``, and the safety manager resets the core complex. The
+       store-buffer proof assumed that this never happened.
+     - Serious
+     - Each store-buffer entry keeps a triplicated commit-check flag, set in the first cycle its
+       intact tag is at or before the last committed tag, and the drain takes the flag or the
+       compare. The proposed alternative, an epoch controller that refuses to close an epoch
+       while the oldest released store is more than 256 tags behind, was not built (RB-3,
+       RB-4). The proof's assumption is now the property ``SbEntryCommitted_P``.
+     - Epoch unit tests ``epoch_sb_wait_on`` and ``epoch_sb_wait_off`` (releases up to 1,273 tags
+       past the last store), ``epoch_upset_sb``, the complete store-buffer proof.
+     - passes
+   * - RB-3
+     - Review of the refused close. With checkpointing off there are no closes to refuse, and the
+       committed tag follows every verified instruction. Stores behind a 200-wait-state target
+       reach the drain check about 600 cycles after their release while the program verifies
+       550 instructions, so the false ``ERR_SB_COMMIT`` and the core reset remain.
+     - Serious
+     - The commit-check flag of WR-3 works the same with checkpointing off, where each verified
+       store sets it one cycle after its own release.
+     - Epoch unit test ``epoch_sb_wait_off``.
+     - passes
+   * - RB-4
+     - Review of the refused close. The AHB timeout does not bound the stall. After a timeout
+       the manager keeps its ready low until the hung data phase ends, and an AHB timeout of 0
+       disables it. A target that holds HREADY low for good leaves the next released store
+       waiting, and once the next close is more than 256 tags past it every close is refused,
+       so the core stalls with no escalating event.
+     - Serious
+     - No close waits for the drain in the built design, so nothing new can stall the core. A
+       target that never answers fills the store buffer and ends as in DR-03 (watchdog, bounded
+       drain wait, dropped stores, core reset). The ``ERR_SB_COMMIT`` that the tag wrap gave
+       after 512 instructions is gone, so that case now relies on the watchdog, as DR-03 does.
+     - Top-level ``top_hready_<build>`` (unchanged), epoch unit tests ``epoch_sb_wait_on`` and
+       ``epoch_sb_wait_off``.
      - passes

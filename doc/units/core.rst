@@ -256,6 +256,16 @@ fetching at the restored PC. An instruction that is executed again gets its
 original tag back, since the restore carries it. A wfi that was sleeping is not
 resumed after a restart.
 
+The halt flag (``u_halted``) holds the core between ``flush_i`` and ``restart_i``. It is the
+one core flop that no compare watches while it matters, because the lockstep stops comparing
+from the flag until the restart. A halt flag dropped by an upset let the core fetch and issue
+in that window, and the restore does not void what is already in EX, MEM or WB. The
+instructions then retired with stale tags after the restore or wrote the restored register
+file. In the large build this gave a second rollback, or a core reset when the upset fell in a
+rollback, and in the small build a wrong register and a wrong wheel command with no event. The
+flag is therefore a triplicated register (``dor_tmr_reg``), so one upset copy is outvoted and
+rewritten at the next edge.
+
 Control-state signature
 -----------------------
 
@@ -264,7 +274,8 @@ same inputs have the same signature, and the lockstep compares them. Bit *i* of 
 state goes to bit *i* mod 28. The flops that decide which fields count (the stage valid bits
 and the fetch buffer's head and count) fold into bits 28 to 31 instead, which nothing else
 uses. An upset of one of them changes its own bit there, whatever entries it moves in or out,
-so any single upset of a covered flop changes the signature. The signature covers ``halted_q``, ``wfi_q``, ``flag_seen_q``, ``ex_issued_q``, the divider's
+so any single upset of a covered flop changes the signature. The signature covers the voted
+halt flag, ``wfi_q``, ``flag_seen_q``, ``ex_issued_q``, the divider's
 started and done flags, the discard and response-queue counts, the tag counter, the stage
 valid bits with the tag of each valid stage, and in fetch the PC, the fetch address, the
 skip flag, the buffer pointers and the buffer entries that hold parcels. Data values are left
@@ -378,6 +389,13 @@ the retry controller would.
 
 The programs are the shared ISA and exception programs and three of the core's
 own (``hazards``, ``system`` and ``irq``). Each test is ``make test-core_NAME``.
+
+An upset of one copy of the halt flag is tested at the top level, where the retry and rollback
+sequencers drive the flush and the restart. ``top_halt_main_<build>`` and
+``top_halt_checker_large`` clear one copy in the second cycle of a retry's halt,
+``top_halt_main_rollback_large`` and ``top_halt_checker_rollback_large`` in a rollback's. Each
+must raise no event of its own, reset nothing, and leave the wheel and AHB streams and the
+reference-model compare as in the fault-free run.
 
 ====================  ==================================================================
 Test                  Stimulus

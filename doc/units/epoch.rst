@@ -210,6 +210,19 @@ fails is blocked and reported as ``ERR_SB_COMMIT``, so an upset that sets the re
 unverified store cannot let it out. For example, a store with tag 300 whose flag flips while the
 last commit was tag 280 stays at the head of the buffer and the safety manager resets the core.
 
+Tags are compared modulo the tag space, so the compare alone cannot tell a store that waits
+behind a slow target from an early one once later commits have moved the committed tag half the
+tag space (512 tags) past it. Each entry therefore keeps a commit-check flag. It is set in the
+first cycle in which the entry's tag is at or before the last committed tag and its address
+parity is good, and cleared when the entry is pushed. The drain accepts an entry whose flag is
+set or whose tag passes the compare. A released store gets its flag one cycle after its
+release, while the distance is at most about two epochs, and keeps it however long its target
+holds the drain. An unreleased store never gets the flag, because its tag is after the last
+commit, and a store whose released flag was set by an upset still fails both. For example, six
+AHB stores that each hold the manager for 250 cycles drain over about 1,500 cycles while the
+releases move up to 1,273 tags past the last of them, and none is blocked. The epoch controller is not
+involved, and no close waits for the drain.
+
 An unreleased entry is squashed by ``kill_i`` when it has not retired and its tag is at or after
 the kill tag, by a retry when its tag is at or after the rewind tag, and by every rollback.
 Released entries are never squashed. A store that arrives in the cycle of a kill that covers it,
@@ -387,7 +400,8 @@ the next edge, and the logic never sees it.
        epochs, closed count, deferred close
      - none
    * - ``dor_store_buffer``
-     - valid, retired, released and bad flags, head and tail pointers, last committed tag,
+     - valid, retired, released, bad and commit-check flags, head and tail pointers, last
+       committed tag,
        output-stage valid, lookup valid, hits, indices and parity error, valid bits of
        ``err_sb_commit_o`` and ``err_sb_uncommit_o``
      - entry address fields and tag by their parity bit, data by SECDED
@@ -485,6 +499,10 @@ memory contents. Commits must advance, follow verification and hold while ``csr_
      - the top tag bit of the youngest waiting store flipped in the cycle of the release that
        covers it: the store is released with its older neighbour, one ``ERR_SB_COMMIT`` names
        it, and the stores before it drain
+   * - ``epoch_sb_wait_on``, ``epoch_sb_wait_off``
+     - six AHB memory stores that each hold the manager for 250 cycles, then 1,590 instructions
+       without stores, checkpointing on and off: the releases pass the last store by more than
+       512 tags while it waits, no ``ERR_SB_COMMIT``, and every store drains in order
    * - ``epoch_upset_ctrl``, ``epoch_upset_sb``, ``epoch_upset_issue``
      - as ``epoch_stress`` with 3% rollbacks, while one copy of every triplicated register of
        the controller, the store buffer or the issue stage is flipped in turn, three times, each
@@ -495,7 +513,7 @@ memory contents. Commits must advance, follow verification and hold while ``csr_
        in the first cycle after it, then a new program from the memory left behind
 
 Concurrent assertions in the RTL check, among others, that only released entries drain, that
-an entry on the drain port has a tag at or before the last committed one, that
+an entry on the drain port has its commit-check flag set, that
 squashed entries are the youngest, that the FIFO pointers agree with the valid bits, that no
 instruction retires into a third epoch, that a closed epoch never holds an unretired instruction,
 that device reads obey the issue rule, and that nothing is appended to the log during a replay.

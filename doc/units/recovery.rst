@@ -158,6 +158,20 @@ a core reset. The exposure per commit is about the difference of the two paths o
 15.6 ns cycle. It has not been measured, because the top has not been synthesized with this
 path.
 
+The top-level test ``top_latecopy_<build>`` plants the outcome of this race, since the
+simulator has no delays: right after a commit edge it flips bit 5 of x2 in both copies. In both
+builds the walker reports the copy (``ERR_VCOPY_PARITY``) and the checkpoint
+(``ERR_CKPT_WALK``), the rollback fails its restore check and the core complex is reset, which
+loses a control step. The test is a known failure. No check of the copy in the commit cycle can
+close the window, because any register that takes the copy at the commit edge can take a late
+upset with it. Closing it needs a register between the two copies. One way is a staging copy
+that follows the verified copy one cycle late, from which the checkpoint is taken two cycles
+after the epoch's last verified retire, with the commit gated by the check of the staging copy.
+An upset late in a cycle then reaches only one of the two copies that a recovery can use, and
+is repaired by a rollback or by the next commit (as for ``ERR_CKPT_WALK``). It costs another
+1,722 flops and a later commit, and it changes the epoch unit's commit timing, so it is not
+built.
+
 Retry
 -----
 
