@@ -169,23 +169,8 @@ module fv_sb
     end
   end
 
-  // The drain-stage check compares tags modulo the tag space, so a released store must drain
-  // before a later release moves the committed tag half the tag space past it.
-  logic release_covers;
-
-  always_comb begin
-    release_covers = 1'b1;
-    for (int i = 0; i < SbDepth; i++) begin
-      if (u_sb_check.ref_valid_q[i] && u_sb_check.ref_released_q[i] &&
-          !tag_ge(release_tag, u_sb_check.ref_meta_q[i].tag)) begin
-        release_covers = 1'b0;
-      end
-    end
-  end
-
   always_comb begin
     assume (rst_ni == started_q);
-    assume (!release_i || release_covers);
     assume (!drain_accept_i || sb_drain.valid);
     assume (!release_i || ((verify_tag != ResetTag) || released_any_q));
     assume (!release_i || tag_ge(release_tag, release_base));
@@ -218,7 +203,8 @@ module fv_sb
     .meta_q        (u_store_buffer.meta_q),
     .data_q        (u_store_buffer.data_q),
     .check_q       (u_store_buffer.check_q),
-    .commit_tag_q  (u_store_buffer.commit_tag_q)
+    .commit_tag_q  (u_store_buffer.commit_tag_q),
+    .committed_q   (u_store_buffer.committed_q)
   );
 
   // Harness invariants for the induction: tags counted from the last release

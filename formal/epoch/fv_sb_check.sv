@@ -35,7 +35,8 @@ module fv_sb_check
   input sb_meta_t [SbDepth-1:0]              meta_q,
   input word_t    [SbDepth-1:0]              data_q,
   input logic     [SbDepth-1:0][TcmEccW-1:0] check_q,
-  input tag_t                                commit_tag_q
+  input tag_t                                commit_tag_q,
+  input logic     [SbDepth-1:0]              committed_q
 );
 
   typedef logic [SbIdxW-1:0] idx_t;
@@ -142,6 +143,7 @@ module fv_sb_check
   logic [SbDepth-1:0] entry_same;
   logic [SbDepth-1:0] entry_ordered;
   logic [SbDepth-1:0] entry_committed;
+  logic [SbDepth-1:0] entry_marked;
   logic [SbDepth-1:0][TcmEccW-1:0] entry_check;
 
   for (genvar i = 0; i < SbDepth; i++) begin : g_entry
@@ -160,8 +162,10 @@ module fv_sb_check
       in_window[i] = ({1'b0, age} < ref_count);
       entry_intact[i] = !bad_q[i] && (parity_q[i] == ^meta_q[i]) && (check_q[i] == entry_check[i]);
       entry_same[i] = (meta_q[i] == ref_meta_q[i]) && (data_q[i] == ref_data_q[i]);
-      entry_committed[i] = !ref_valid_q[i] || !ref_released_q[i] ||
+      entry_committed[i] = !ref_valid_q[i] || !ref_released_q[i] || committed_q[i] ||
           tag_ge(commit_tag_q, ref_meta_q[i].tag);
+      entry_marked[i] = !ref_valid_q[i] || !entry_intact[i] || !committed_q[i] ||
+          ref_released_q[i];
       // Released entries are retired, and neither is younger than an entry that is not
       entry_ordered[i] = !ref_valid_q[i] || (
           (ref_retired_q[i] || !ref_released_q[i]) &&
@@ -181,8 +185,10 @@ module fv_sb_check
   `FV_CHECK(SbEntrySame_P, (valid_q & entry_intact & ~entry_same) == '0)
   `FV_CHECK(SbEntryOrder_P, &entry_ordered)
 
-  // The drain blocks a released entry after the last committed tag
+  // The drain never finds a released entry early, however far later releases have moved the
+  // committed tag, and only released entries are marked as committed
   `FV_CHECK(SbEntryCommitted_P, &entry_committed)
+  `FV_CHECK(SbMarkReleased_P, &entry_marked)
 
   if (CheckIntact) begin : g_intact
     `FV_CHECK(SbEntryIntact_P, (valid_q & ~entry_intact) == '0)
