@@ -90,8 +90,11 @@ around, which the controller never allows.
      - released entries are retired, released and retired entries are never younger than ones
        that are not, and the tags of unreleased entries rise from head to tail
    * - ``SbEntryCommitted_P``
-     - every released entry has a tag at or before the committed tag that the drain stage checks
-       it against, so the drain never blocks a good released store as early
+     - every released entry has its commit-check flag set or a tag at or before the committed
+       tag, so the drain never blocks a good released store as early, however far later releases
+       have moved the committed tag
+   * - ``SbMarkReleased_P``
+     - only released entries carry the commit-check flag (intact entries only)
    * - ``SbEntryIntact_P``
      - every valid entry has good address parity, check bits that match its data and no error
        mark (proof only, see below)
@@ -162,16 +165,14 @@ induction uses it to rule out states that no run reaches. It joins every epoch p
 controller and log tasks each count the controller's 11 copy-agreement assertions besides
 their own.
 
-The drain stage blocks an entry whose tag is after the committed tag, and it compares tags modulo
-the tag space. A released store that stays in the buffer while later releases move the committed
-tag more than half the tag space (512 tags shipped, 32 in the proof) past it therefore looks
-early, and is blocked and reported as ``ERR_SB_COMMIT``. The harness assumes that this never
-happens, that is, every release keeps the tag of each released store still in the buffer at or
-before the new committed tag. Without the assumption the induction fails on ``SbEntryIntact_P``
-from such a state. We expect that state to be reachable from reset, because nothing stops
-releases while the drain is not accepted, but no trace from reset was run to show it. We did not find a bound in the RTL on how long a released store may wait
-for its target, so the assumption rests on the drain keeping up, which no proof or test here
-shows.
+The drain stage compares tags modulo the tag space, so the compare alone would see a released
+store as early once later releases had moved the committed tag half the tag space (512 tags
+shipped, 32 in the proof) past it. An earlier version of the harness assumed that no release
+ever did so. Each entry now keeps a commit-check flag (*Epoch unit*, "Store buffer"), and the
+harness gives releases of any verified tag while drains are refused for as long as the solver
+likes. ``SbEntryCommitted_P`` and ``SbMarkReleased_P`` prove that the drain never finds a good
+released store early, so the bound that the assumption stood for is now a proved property.
+The epoch unit test ``epoch_sb_wait_on`` runs the case with the shipped sizes.
 
 ``SbEntryIntact_P`` holds only while nothing corrupts the buffer, so the unit tests that
 inject faults would break it. The checker takes a parameter (``CheckIntact``) that only the
@@ -201,7 +202,7 @@ wall-clock times of single runs on the shared eight-core machine at a load avera
      - ``Sb*``
      - complete, k-induction
      - 4
-     - 5 min 11 s
+     - 16 min 5 s
    * - ``formal/epoch/epoch.sby``, task ``ctrl``
      - ``dor_epoch_ctrl``, ``dor_io_log``
      - ``Ctrl*``
@@ -246,15 +247,14 @@ time, and the last steps take the longest. The DR-01 proof reaches the longest w
 
 Forwarding lookups are left out of the store-buffer proof because they change no entry when
 nothing is corrupted. The store buffer gets releases of any verified tag rather than those of
-the epoch controller, so its proof covers every release pattern the controller can produce,
-except a release that passes a waiting released store by half the tag space (see above). In
+the epoch controller, so its proof covers every release pattern the controller can produce. In
 the epoch proof, the store-buffer free count is a free input. The rule that no store leaves
 before its epoch commits is thus complete on the store-buffer side (``SbDrainReleased_P``) and
 bounded on the controller side (``CtrlReleaseAtCommit_P``). Actuator writes that leave the buffer
 as device stores fall under the same properties, but no proof follows them from the router to
 the actuator unit.
 
-The checkers run bound into all eighteen epoch unit tests and hold there
+The checkers run bound into all 27 epoch unit tests and hold there
 (``make test TESTS="epoch_random epoch_mix epoch_stress"`` and the rest of the epoch tests).
 
 TCM
@@ -450,8 +450,8 @@ branch before the split and the epoch proof's from the merged RTL before the spl
    * - ``formal/epoch/sb.sby``
      - complete, k-induction
      - 4
-     - unchanged
      - 5 min 11 s
+     - 16 min 5 s
    * - ``formal/epoch/epoch.sby`` (2 tasks)
      - bounded
      - 16
@@ -472,6 +472,11 @@ branch before the split and the epoch proof's from the merged RTL before the spl
      - 18
      - timed out at 10 min
      - 9 min 43 s
+
+The store-buffer proof's time in the last column is from the change that added the
+commit-check flags and dropped the release assumption. It ran beside the ``ctrl`` task of the
+epoch proof (9 min 18 s), two simulations and a Verilator build, at a load average of about 60,
+and used 3 min 50 s of processor time. The other rows are from before that change.
 
 The TCM proof is unchanged apart from its timeout. Its run that timed out had reached step 17
 of 18. The next run, at a slightly lower load, passed 17 s before the old limit.
