@@ -16,6 +16,8 @@
 `include "tb_scn_hardrec.svh"
 `include "tb_scn_dbl.svh"
 `include "tb_scn_tagguard.svh"
+`include "tb_scn_halt.svh"
+`include "tb_scn_latecopy.svh"
 
   task automatic configure_groups();
     escapes_configure();
@@ -32,6 +34,8 @@
     hardrec_configure();
     dbl_configure();
     tagguard_configure();
+    halt_configure();
+    latecopy_configure();
   endtask
 
   task automatic run_groups(output bit handled);
@@ -51,6 +55,8 @@
     if (!handled) hardrec_run(handled);
     if (!handled) dbl_run(handled);
     if (!handled) tagguard_run(handled);
+    if (!handled) halt_run(handled);
+    if (!handled) latecopy_run(handled);
   endtask
 
   task automatic finish_groups();
@@ -69,4 +75,6 @@
     hardrec_finish();
     dbl_finish();
     tagguard_finish();
+    halt_finish();
+    latecopy_finish();
   endtask
