@@ -52,26 +52,45 @@ module dor_cycle_timer
     end
   end
 
-  // Control registers
-  logic  enable_q;
-  word_t period_q;
-  word_t ctrl_wdata;
+  // Control registers, triplicated
+  typedef struct packed {
+    logic  enable;
+    word_t period;
+  } timer_cfg_t;
+
+  localparam timer_cfg_t CfgReset = '{enable: 1'b0, period: PeriodReset};
+
+  timer_cfg_t cfg_q;
+  timer_cfg_t cfg_d;
+  logic       enable_q;
+  word_t      period_q;
+  word_t      ctrl_wdata;
 
   assign ctrl_wdata = strb_merge({31'b0, enable_q}, reg_req_i.wdata, reg_req_i.strb);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      enable_q <= 1'b0;
-      period_q <= PeriodReset;
-    end else if (wr_en) begin
-      if (offset == CtrlOff) begin
-        enable_q <= ctrl_wdata[0];
-      end
-      if (offset == PeriodOff) begin
-        period_q <= strb_merge(period_q, reg_req_i.wdata, reg_req_i.strb);
-      end
+  always_comb begin
+    cfg_d = cfg_q;
+    if (wr_en && (offset == CtrlOff)) begin
+      cfg_d.enable = ctrl_wdata[0];
+    end
+    if (wr_en && (offset == PeriodOff)) begin
+      cfg_d.period = strb_merge(period_q, reg_req_i.wdata, reg_req_i.strb);
     end
   end
+
+  dor_tmr_reg #(
+    .Width     ($bits(timer_cfg_t)),
+    .ResetValue(CfgReset)
+  ) u_cfg (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (cfg_d),
+    .q_o   (cfg_q)
+  );
+
+  assign enable_q = cfg_q.enable;
+  assign period_q = cfg_q.period;
 
   // Period phase and tick
   word_t          phase_q;

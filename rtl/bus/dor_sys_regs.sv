@@ -75,63 +75,69 @@ module dor_sys_regs
   endfunction
 
   // Configuration
-  logic               ckpt_enable_q;
-  logic  [WmarkW-1:0] watermark_q;
-  logic  [ScrubW-1:0] itcm_scrub_q;
-  logic  [ScrubW-1:0] dtcm_scrub_q;
-  logic  [ScrubW-1:0] ahb_timeout_q;
-  logic               core_run_q;
-  word_t              ckpt_wdata;
-  word_t              watermark_wdata;
-  word_t              itcm_wdata;
-  word_t              dtcm_wdata;
-  word_t              timeout_wdata;
+  //
+  // Every setting lives in one triplicated register, so an upset copy is outvoted at once and
+  // rewritten at the next edge. Each copy loads cfg_d every cycle, which is the voted value
+  // unless a write changes it.
+  localparam sys_cfg_t CfgReset = '{
+      core_run: 1'b0,
+      ckpt_enable: 1'b1,
+      sb_watermark: WatermarkReset,
+      itcm_scrub_period: ScrubPeriodReset,
+      dtcm_scrub_period: ScrubPeriodReset,
+      ahb_timeout: AhbTimeoutReset
+  };
 
-  assign ckpt_wdata      = strb_merge(word_t'(ckpt_enable_q), reg_req_i.wdata, reg_req_i.strb);
-  assign watermark_wdata = strb_merge(word_t'(watermark_q), reg_req_i.wdata, reg_req_i.strb);
-  assign itcm_wdata      = strb_merge(word_t'(itcm_scrub_q), reg_req_i.wdata, reg_req_i.strb);
-  assign dtcm_wdata      = strb_merge(word_t'(dtcm_scrub_q), reg_req_i.wdata, reg_req_i.strb);
-  assign timeout_wdata   = strb_merge(word_t'(ahb_timeout_q), reg_req_i.wdata, reg_req_i.strb);
+  sys_cfg_t cfg_q;
+  sys_cfg_t cfg_d;
+  word_t    ckpt_wdata;
+  word_t    watermark_wdata;
+  word_t    itcm_wdata;
+  word_t    dtcm_wdata;
+  word_t    timeout_wdata;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ckpt_enable_q <= 1'b1;
-      watermark_q   <= WatermarkReset;
-      itcm_scrub_q  <= ScrubPeriodReset;
-      dtcm_scrub_q  <= ScrubPeriodReset;
-      ahb_timeout_q <= AhbTimeoutReset;
-      core_run_q    <= 1'b0;
-    end else begin
-      // Only the host starts the cores, after loading the image
-      if (wr_hit(
-              RunOff, offset, wr_en
-          ) && (reg_req_i.src == REG_SRC_APB) && reg_req_i.strb[0]) begin
-        core_run_q <= reg_req_i.wdata[0];
-      end
-      if (wr_hit(CkptCtrlOff, offset, wr_en)) begin
-        ckpt_enable_q <= ckpt_wdata[0];
-      end
-      if (wr_hit(SbWatermarkOff, offset, wr_en)) begin
-        watermark_q <= watermark_wdata[WmarkW-1:0];
-      end
-      if (wr_hit(ItcmScrubOff, offset, wr_en)) begin
-        itcm_scrub_q <= itcm_wdata[ScrubW-1:0];
-      end
-      if (wr_hit(DtcmScrubOff, offset, wr_en)) begin
-        dtcm_scrub_q <= dtcm_wdata[ScrubW-1:0];
-      end
-      if (wr_hit(AhbTimeoutOff, offset, wr_en)) begin
-        ahb_timeout_q <= timeout_wdata[ScrubW-1:0];
-      end
+  assign ckpt_wdata = strb_merge(word_t'(cfg_q.ckpt_enable), reg_req_i.wdata, reg_req_i.strb);
+  assign watermark_wdata = strb_merge(word_t'(cfg_q.sb_watermark), reg_req_i.wdata, reg_req_i.strb);
+  assign itcm_wdata = strb_merge(word_t'(cfg_q.itcm_scrub_period), reg_req_i.wdata, reg_req_i.strb);
+  assign dtcm_wdata = strb_merge(word_t'(cfg_q.dtcm_scrub_period), reg_req_i.wdata, reg_req_i.strb);
+  assign timeout_wdata = strb_merge(word_t'(cfg_q.ahb_timeout), reg_req_i.wdata, reg_req_i.strb);
+
+  always_comb begin
+    cfg_d = cfg_q;
+
+    // Only the host starts the cores, after loading the image
+    if (wr_hit(RunOff, offset, wr_en) && (reg_req_i.src == REG_SRC_APB) && reg_req_i.strb[0]) begin
+      cfg_d.core_run = reg_req_i.wdata[0];
+    end
+    if (wr_hit(CkptCtrlOff, offset, wr_en)) begin
+      cfg_d.ckpt_enable = ckpt_wdata[0];
+    end
+    if (wr_hit(SbWatermarkOff, offset, wr_en)) begin
+      cfg_d.sb_watermark = watermark_wdata[WmarkW-1:0];
+    end
+    if (wr_hit(ItcmScrubOff, offset, wr_en)) begin
+      cfg_d.itcm_scrub_period = itcm_wdata[ScrubW-1:0];
+    end
+    if (wr_hit(DtcmScrubOff, offset, wr_en)) begin
+      cfg_d.dtcm_scrub_period = dtcm_wdata[ScrubW-1:0];
+    end
+    if (wr_hit(AhbTimeoutOff, offset, wr_en)) begin
+      cfg_d.ahb_timeout = timeout_wdata[ScrubW-1:0];
     end
   end
 
-  assign sys_cfg_o.core_run          = core_run_q;
-  assign sys_cfg_o.ckpt_enable       = ckpt_enable_q;
-  assign sys_cfg_o.sb_watermark      = watermark_q;
-  assign sys_cfg_o.itcm_scrub_period = itcm_scrub_q;
-  assign sys_cfg_o.dtcm_scrub_period = dtcm_scrub_q;
-  assign sys_cfg_o.ahb_timeout       = ahb_timeout_q;
+  dor_tmr_reg #(
+    .Width     ($bits(sys_cfg_t)),
+    .ResetValue(CfgReset)
+  ) u_cfg (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (cfg_d),
+    .q_o   (cfg_q)
+  );
+
+  assign sys_cfg_o = cfg_q;
 
   // Statistics, wrapping
   word_t retries_q;
@@ -173,12 +179,12 @@ module dor_sys_regs
       BuildOff:       rd_data = BuildValue;
       ChannelsOff:    rd_data = ChannelsValue;
       StatusOff:      rd_data = {28'b0, recovering_i, fault_i, core_in_reset_i, safe_mode_i};
-      CkptCtrlOff:    rd_data = word_t'(ckpt_enable_q);
-      SbWatermarkOff: rd_data = word_t'(watermark_q);
-      ItcmScrubOff:   rd_data = word_t'(itcm_scrub_q);
-      DtcmScrubOff:   rd_data = word_t'(dtcm_scrub_q);
-      AhbTimeoutOff:  rd_data = word_t'(ahb_timeout_q);
-      RunOff:         rd_data = word_t'(core_run_q);
+      CkptCtrlOff:    rd_data = word_t'(cfg_q.ckpt_enable);
+      SbWatermarkOff: rd_data = word_t'(cfg_q.sb_watermark);
+      ItcmScrubOff:   rd_data = word_t'(cfg_q.itcm_scrub_period);
+      DtcmScrubOff:   rd_data = word_t'(cfg_q.dtcm_scrub_period);
+      AhbTimeoutOff:  rd_data = word_t'(cfg_q.ahb_timeout);
+      RunOff:         rd_data = word_t'(cfg_q.core_run);
       RetriesOff:     rd_data = retries_q;
       RollbacksOff:   rd_data = rollbacks_q;
       CoreResetsOff:  rd_data = core_resets_q;
