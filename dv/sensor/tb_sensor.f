@@ -9,6 +9,7 @@ rtl/sensor/dor_uart_rx.sv
 rtl/sensor/dor_tracker_frame.sv
 rtl/sensor/dor_sensor_chan.sv
 rtl/sensor/dor_gyro_vote.sv
+rtl/common/dor_tmr_reg.sv
 rtl/bus/dor_reg_rsp.sv
 rtl/sensor/dor_sensor_regs.sv
 rtl/sensor/dor_sensor_unit.sv

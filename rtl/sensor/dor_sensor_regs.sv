@@ -1,6 +1,6 @@
 // Register block of the sensor unit with the snapshot copies that software reads.
 //
-// Configuration registers feed the channels directly. A latch (a read of
+// Configuration registers are triplicated and feed the channels directly. A latch (a read of
 // SNAP_LATCH or CTRL.LATCH written as one) copies every live sample, the vote
 // and the good star-tracker frames into the snapshot in one cycle, and every
 // snapshot register reads that frozen copy until the next latch. Responses
@@ -144,58 +144,136 @@ module dor_sensor_regs
                      && reg_req_i.wdata[CtrlLatchBit]);
 
   // Configuration
-  word_t ctrl_q;
-  spi_cfg_t [NumSpi-1:0] spi_cfg_q;
-  sensor_check_cfg_t [NumSpi-1:0] check_cfg_q;
-  uart_cfg_t [NumUart-1:0] uart_cfg_q;
+  //
+  // The enables and every channel's settings sit in triplicated registers. Each copy loads the
+  // _d value every cycle, which is the voted value unless a write changes it, so an upset copy
+  // is outvoted at once and rewritten at the next edge.
+  localparam int unsigned SpiEnW = CtrlUartEnLsb - CtrlSpiEnLsb;
+  localparam int unsigned UartEnW = 4;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ctrl_q      <= '0;
-      spi_cfg_q   <= {NumSpi{SpiCfgReset}};
-      check_cfg_q <= {NumSpi{SensorCheckReset}};
-      uart_cfg_q  <= {NumUart{UartCfgReset}};
-    end else if (is_write) begin
-      if (offset == SensCtrl) begin
-        ctrl_q <= apply_strb(ctrl_q, reg_req_i.wdata, reg_req_i.strb);
-        ctrl_q[CtrlLatchBit] <= 1'b0;
-      end
-      for (int c = 0; c < NumSpi; c++) begin
-        if (in_spi && spi_chan == SpiChanW'(c)) begin
-          unique case (spi_reg)
-            SensSpiCfg: begin
-              spi_cfg_q[c] <= spi_cfg_from(
-                  apply_strb(spi_cfg_word(spi_cfg_q[c]), reg_req_i.wdata, reg_req_i.strb));
-            end
-            SensSpiRange: begin
-              check_cfg_q[c].range <=
-                  apply_strb(check_cfg_q[c].range, reg_req_i.wdata, reg_req_i.strb);
-            end
-            SensSpiCheck: begin
-              check_cfg_q[c].limits <=
-                  apply_strb(check_cfg_q[c].limits, reg_req_i.wdata, reg_req_i.strb);
-            end
-            default: ;
-          endcase
-        end
-      end
-      for (int u = 0; u < NumUart; u++) begin
-        if (in_uart && uart_chan == UartChanW'(u) && uart_reg == SensUartCfg) begin
-          uart_cfg_q[u] <= uart_cfg_from(
-              apply_strb(uart_cfg_word(uart_cfg_q[u]), reg_req_i.wdata, reg_req_i.strb));
-        end
-      end
+  typedef struct packed {
+    logic [UartEnW-1:0] uart;
+    logic [SpiEnW-1:0]  spi;
+  } enables_t;
+
+  enables_t                        enables_q;
+  enables_t                        enables_d;
+  word_t                           ctrl_word;
+  spi_cfg_t          [ NumSpi-1:0] spi_cfg_q;
+  sensor_check_cfg_t [ NumSpi-1:0] check_cfg_q;
+  uart_cfg_t         [NumUart-1:0] uart_cfg_q;
+
+  always_comb begin
+    ctrl_word                         = '0;
+    ctrl_word[CtrlSpiEnLsb+:SpiEnW]   = enables_q.spi;
+    ctrl_word[CtrlUartEnLsb+:UartEnW] = enables_q.uart;
+  end
+
+  word_t ctrl_wdata;
+  logic  unused_ctrl;
+
+  assign ctrl_wdata  = apply_strb(ctrl_word, reg_req_i.wdata, reg_req_i.strb);
+  assign unused_ctrl = ^ctrl_wdata[XLEN-1:CtrlUartEnLsb+UartEnW];
+
+  always_comb begin
+    enables_d = enables_q;
+    if (is_write && offset == SensCtrl) begin
+      enables_d.spi  = ctrl_wdata[CtrlSpiEnLsb+:SpiEnW];
+      enables_d.uart = ctrl_wdata[CtrlUartEnLsb+:UartEnW];
     end
   end
 
+  dor_tmr_reg #(
+    .Width     ($bits(enables_t)),
+    .ResetValue('0)
+  ) u_enables (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (enables_d),
+    .q_o   (enables_q)
+  );
+
+  for (genvar c = 0; c < NumSpi; c++) begin : gen_spi_cfg
+    logic              chan_write;
+    spi_cfg_t          spi_cfg_d;
+    sensor_check_cfg_t check_cfg_d;
+
+    assign chan_write = is_write && in_spi && spi_chan == SpiChanW'(c);
+
+    always_comb begin
+      spi_cfg_d   = spi_cfg_q[c];
+      check_cfg_d = check_cfg_q[c];
+      if (chan_write) begin
+        unique case (spi_reg)
+          SensSpiCfg: begin
+            spi_cfg_d = spi_cfg_from(
+                apply_strb(spi_cfg_word(spi_cfg_q[c]), reg_req_i.wdata, reg_req_i.strb));
+          end
+          SensSpiRange: begin
+            check_cfg_d.range = apply_strb(check_cfg_q[c].range, reg_req_i.wdata, reg_req_i.strb);
+          end
+          SensSpiCheck: begin
+            check_cfg_d.limits = apply_strb(check_cfg_q[c].limits, reg_req_i.wdata, reg_req_i.strb);
+          end
+          default: ;
+        endcase
+      end
+    end
+
+    dor_tmr_reg #(
+      .Width     ($bits(spi_cfg_t)),
+      .ResetValue(SpiCfgReset)
+    ) u_spi_cfg (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (spi_cfg_d),
+      .q_o   (spi_cfg_q[c])
+    );
+
+    dor_tmr_reg #(
+      .Width     ($bits(sensor_check_cfg_t)),
+      .ResetValue(SensorCheckReset)
+    ) u_check_cfg (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (check_cfg_d),
+      .q_o   (check_cfg_q[c])
+    );
+  end
+
+  for (genvar u = 0; u < NumUart; u++) begin : gen_uart_cfg
+    logic      chan_write;
+    uart_cfg_t uart_cfg_d;
+
+    assign chan_write = is_write && in_uart && uart_chan == UartChanW'(u)
+                        && uart_reg == SensUartCfg;
+    assign uart_cfg_d = chan_write ? uart_cfg_from(
+        apply_strb(uart_cfg_word(uart_cfg_q[u]), reg_req_i.wdata, reg_req_i.strb)
+    ) : uart_cfg_q[u];
+
+    dor_tmr_reg #(
+      .Width     ($bits(uart_cfg_t)),
+      .ResetValue(UartCfgReset)
+    ) u_uart_cfg (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (uart_cfg_d),
+      .q_o   (uart_cfg_q[u])
+    );
+  end
+
   for (genvar c = 0; c < NumSpi; c++) begin : gen_spi_out
-    assign spi_enable_o[c] = ctrl_q[CtrlSpiEnLsb+c];
+    assign spi_enable_o[c] = enables_q.spi[c];
     assign spi_health_clear_o[c] = is_write && in_spi && spi_chan == SpiChanW'(c)
                                    && spi_reg == SensSpiHealth;
   end
 
   for (genvar u = 0; u < NumUart; u++) begin : gen_uart_out
-    assign uart_enable_o[u] = ctrl_q[CtrlUartEnLsb+u];
+    assign uart_enable_o[u] = enables_q.uart[u];
     assign uart_health_clear_o[u] = is_write && in_uart && uart_chan == UartChanW'(u)
                                     && uart_reg == SensUartHealth;
     assign uart_count_clear_o[u] = is_write && in_uart && uart_chan == UartChanW'(u)
@@ -238,7 +316,7 @@ module dor_sensor_regs
     if (in_global) begin
       mapped = 1'b1;
       unique case (offset)
-        SensCtrl:       rdata = ctrl_q;
+        SensCtrl:       rdata = ctrl_word;
         SensStatus: begin
           rdata[7:0] = 8'(spi_busy_i);
           for (int c = 0; c < NumSpi; c++) begin
