@@ -9,6 +9,7 @@ rtl/safety/dor_fault_log.sv
 rtl/safety/dor_wdog.sv
 rtl/safety/dor_deadline_mon.sv
 rtl/safety/dor_err_inject.sv
+rtl/common/dor_tmr_reg.sv
 rtl/bus/dor_reg_rsp.sv
 rtl/safety/dor_safety_regs.sv
 rtl/safety/dor_safety_unit.sv

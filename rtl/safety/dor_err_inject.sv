@@ -74,8 +74,11 @@ module dor_err_inject
     end
   end
 
-  assign inj_o = inj_q;
-  assign err_o = err_q;
+  // Gate the outputs with the triplicated enable as well, so an upset of inj_q or of the event
+  // valid bit cannot plant a flip or raise ERR_INJECT while injection is off
+  assign inj_o        = enable_i ? inj_q : '0;
+  assign err_o.valid  = enable_i && err_q.valid;
+  assign err_o.detail = err_q.detail;
 
   logic unused_bits;
   assign unused_bits = ^{sel_i.reserved_hi, sel_i.reserved_mid, sel_i.reserved_lo,

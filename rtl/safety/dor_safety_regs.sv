@@ -96,108 +96,224 @@ module dor_safety_regs
 
   assign log_rd_index_o = offset[LogIdxLsb+:FaultLogIdxW];
 
-  // Lock
-  logic locked_q;
+  // Settings
+  //
+  // Every setting that software writes, the lock and the first half of the release key sit in
+  // triplicated registers, one per group. Each copy loads its part of settings_d every cycle,
+  // which is the voted value unless a write changes it, so an upset copy is outvoted at once
+  // and rewritten at the next edge.
+  typedef struct packed {
+    logic locked;
+    logic key_armed;
+  } lock_t;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      locked_q <= 1'b0;
-    end else if (wr_en && hit(SafLockOff, offset) && wr_bits[0]) begin
-      locked_q <= 1'b1;
+  typedef struct packed {
+    logic [DrainBoundW-1:0] drain_bound;
+    word_t                  reboot_window;
+  } ladder_t;
+
+  typedef struct packed {
+    logic     enable;
+    inj_sel_t sel;
+  } inject_t;
+
+  typedef struct packed {
+    logic [NumErrSrc-1:0] irq_enable;
+    logic                 dl_enable;
+  } notify_t;
+
+  typedef struct packed {
+    lock_t                      lock;
+    err_class_e [NumErrSrc-1:0] classes;
+    ladder_t                    ladder;
+    wdog_cfg_t                  wdog;
+    inject_t                    inject;
+    notify_t                    notify;
+  } settings_t;
+
+  function automatic settings_t settings_reset();
+    settings_t reset_value;
+    reset_value = '0;
+    for (int s = 0; s < NumErrSrc; s++) begin
+      reset_value.classes[s] = err_min_class(err_src_e'(s));
     end
-  end
+    reset_value.ladder.drain_bound = DrainBoundReset;
+    reset_value.ladder.reboot_window = RebootWindowReset;
+    reset_value.wdog.window = WdogWindowReset;
+    reset_value.wdog.timeout = WdogTimeoutReset;
+    return reset_value;
+  endfunction
 
-  // Locked configuration
+  localparam settings_t SettingsReset = settings_reset();
+
+  settings_t                    settings_q;
+  settings_t                    settings_d;
+  lock_t                        lock_q;
   err_class_e [  NumErrSrc-1:0] class_q;
+  ladder_t                      ladder_q;
+  wdog_cfg_t                    wdog_cfg_q;
+  inject_t                      inject_q;
+  notify_t                      notify_q;
+  logic                         locked_q;
+  logic                         key_armed_q;
   logic       [DrainBoundW-1:0] drain_bound_q;
   word_t                        reboot_window_q;
-  wdog_cfg_t                    wdog_cfg_q;
   logic                         inj_enable_q;
-  logic                         cfg_wr;
-  word_t                        drain_wdata;
+  inj_sel_t                     inj_sel_q;
+  logic       [  NumErrSrc-1:0] irq_enable_q;
+  logic                         dl_enable_q;
+
+  assign settings_q = '{
+          lock: lock_q,
+          classes: class_q,
+          ladder: ladder_q,
+          wdog: wdog_cfg_q,
+          inject: inject_q,
+          notify: notify_q
+      };
+
+  assign locked_q = lock_q.locked;
+  assign key_armed_q = lock_q.key_armed;
+  assign drain_bound_q = ladder_q.drain_bound;
+  assign reboot_window_q = ladder_q.reboot_window;
+  assign inj_enable_q = inject_q.enable;
+  assign inj_sel_q = inject_q.sel;
+  assign irq_enable_q = notify_q.irq_enable;
+  assign dl_enable_q = notify_q.dl_enable;
+
+  logic  cfg_wr;
+  logic  key_wr;
+  logic  key_full;
+  word_t drain_wdata;
+  word_t irq_wdata;
 
   assign cfg_wr      = wr_en && !locked_q;
+  assign key_full    = (reg_req_i.strb == AllBytes);
+  assign key_wr      = wr_en && hit(SafKeyOff, offset) && (reg_req_i.src == REG_SRC_APB);
   assign drain_wdata = strb_merge(word_t'(drain_bound_q), reg_req_i.wdata, reg_req_i.strb);
+  assign irq_wdata   = strb_merge(word_t'(irq_enable_q), reg_req_i.wdata, reg_req_i.strb);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int s = 0; s < NumErrSrc; s++) begin
-        class_q[s] <= err_min_class(err_src_e'(s));
-      end
-      drain_bound_q      <= DrainBoundReset;
-      reboot_window_q    <= RebootWindowReset;
-      wdog_cfg_q.enable  <= 1'b0;
-      wdog_cfg_q.window  <= WdogWindowReset;
-      wdog_cfg_q.timeout <= WdogTimeoutReset;
-      inj_enable_q       <= 1'b0;
-    end else if (cfg_wr) begin
+  always_comb begin
+    settings_d = settings_q;
+
+    // Lock, write once
+    if (wr_en && hit(SafLockOff, offset) && wr_bits[0]) begin
+      settings_d.lock.locked = 1'b1;
+    end
+
+    // Keyed release from the host: two consecutive key writes
+    if (key_wr) begin
+      settings_d.lock.key_armed = key_full && (reg_req_i.wdata == SafeKeyFirst);
+    end
+
+    // Locked configuration
+    if (cfg_wr) begin
       for (int s = 0; s < NumErrSrc; s++) begin
         if (class_sel && reg_req_i.strb[0] && src_index == SrcIdxW'(s)) begin
-          class_q[s] <= class_clamp(err_src_e'(s), reg_req_i.wdata[2:0]);
+          settings_d.classes[s] = class_clamp(err_src_e'(s), reg_req_i.wdata[2:0]);
         end
       end
       if (hit(SafDrainBoundOff, offset)) begin
-        drain_bound_q <= drain_wdata[DrainBoundW-1:0];
+        settings_d.ladder.drain_bound = drain_wdata[DrainBoundW-1:0];
       end
       if (hit(SafRebootWinOff, offset)) begin
-        reboot_window_q <= strb_merge(reboot_window_q, reg_req_i.wdata, reg_req_i.strb);
+        settings_d.ladder.reboot_window =
+            strb_merge(reboot_window_q, reg_req_i.wdata, reg_req_i.strb);
       end
       if (hit(SafWdogCtrlOff, offset) && reg_req_i.strb[0]) begin
-        wdog_cfg_q.enable <= reg_req_i.wdata[0];
+        settings_d.wdog.enable = reg_req_i.wdata[0];
       end
       if (hit(SafWdogWindowOff, offset)) begin
-        wdog_cfg_q.window <= strb_merge(wdog_cfg_q.window, reg_req_i.wdata, reg_req_i.strb);
+        settings_d.wdog.window = strb_merge(wdog_cfg_q.window, reg_req_i.wdata, reg_req_i.strb);
       end
       if (hit(SafWdogTimeoutOff, offset)) begin
-        wdog_cfg_q.timeout <= strb_merge(wdog_cfg_q.timeout, reg_req_i.wdata, reg_req_i.strb);
+        settings_d.wdog.timeout = strb_merge(wdog_cfg_q.timeout, reg_req_i.wdata, reg_req_i.strb);
       end
       if (hit(SafInjEnableOff, offset) && reg_req_i.strb[0]) begin
-        inj_enable_q <= reg_req_i.wdata[0];
+        settings_d.inject.enable = reg_req_i.wdata[0];
       end
     end
-  end
 
-  // Unlocked configuration
-  logic     [NumErrSrc-1:0] irq_enable_q;
-  logic                     dl_enable_q;
-  inj_sel_t                 inj_sel_q;
-  word_t                    irq_wdata;
-
-  assign irq_wdata = strb_merge(word_t'(irq_enable_q), reg_req_i.wdata, reg_req_i.strb);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      irq_enable_q <= '0;
-      dl_enable_q  <= 1'b0;
-      inj_sel_q    <= '0;
-    end else if (wr_en) begin
+    // Unlocked configuration
+    if (wr_en) begin
       if (hit(SafIrqEnableOff, offset)) begin
-        irq_enable_q <= irq_wdata[NumErrSrc-1:0];
+        settings_d.notify.irq_enable = irq_wdata[NumErrSrc-1:0];
       end
       if (hit(SafDlCtrlOff, offset) && reg_req_i.strb[0]) begin
-        dl_enable_q <= reg_req_i.wdata[0];
+        settings_d.notify.dl_enable = reg_req_i.wdata[0];
       end
       if (hit(SafInjSelOff, offset)) begin
-        inj_sel_q <= inj_sel_t'(strb_merge(word_t'(inj_sel_q), reg_req_i.wdata, reg_req_i.strb));
+        settings_d.inject.sel =
+            inj_sel_t'(strb_merge(word_t'(inj_sel_q), reg_req_i.wdata, reg_req_i.strb));
       end
     end
   end
 
-  // Keyed release from the host: two consecutive key writes
-  logic key_wr;
-  logic key_armed_q;
-  logic key_full;
+  dor_tmr_reg #(
+    .Width     ($bits(lock_t)),
+    .ResetValue(SettingsReset.lock)
+  ) u_lock (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (settings_d.lock),
+    .q_o   (lock_q)
+  );
 
-  assign key_full = (reg_req_i.strb == AllBytes);
-  assign key_wr   = wr_en && hit(SafKeyOff, offset) && (reg_req_i.src == REG_SRC_APB);
+  dor_tmr_reg #(
+    .Width     ($bits(class_q)),
+    .ResetValue(SettingsReset.classes)
+  ) u_classes (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (settings_d.classes),
+    .q_o   (class_q)
+  );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      key_armed_q <= 1'b0;
-    end else if (key_wr) begin
-      key_armed_q <= key_full && (reg_req_i.wdata == SafeKeyFirst);
-    end
-  end
+  dor_tmr_reg #(
+    .Width     ($bits(ladder_t)),
+    .ResetValue(SettingsReset.ladder)
+  ) u_ladder (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (settings_d.ladder),
+    .q_o   (ladder_q)
+  );
+
+  dor_tmr_reg #(
+    .Width     ($bits(wdog_cfg_t)),
+    .ResetValue(SettingsReset.wdog)
+  ) u_wdog (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (settings_d.wdog),
+    .q_o   (wdog_cfg_q)
+  );
+
+  dor_tmr_reg #(
+    .Width     ($bits(inject_t)),
+    .ResetValue(SettingsReset.inject)
+  ) u_inject (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (settings_d.inject),
+    .q_o   (inject_q)
+  );
+
+  dor_tmr_reg #(
+    .Width     ($bits(notify_t)),
+    .ResetValue(SettingsReset.notify)
+  ) u_notify (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (settings_d.notify),
+    .q_o   (notify_q)
+  );
 
   assign safe_release_o = key_wr && key_full && key_armed_q && (reg_req_i.wdata == SafeKeySecond);
 
