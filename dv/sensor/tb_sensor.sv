@@ -883,6 +883,109 @@ module tb_sensor;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Upsets of the triplicated settings
+  // ---------------------------------------------------------------------------
+
+  // Slots: CTRL enables, then SPI_CFG and RANGE/CHECK of each SPI channel, then UART_CFG of
+  // each UART channel
+  localparam int unsigned UpsetW = 128;
+  localparam int unsigned UpsetSlots = 1 + 2 * NumSpi + NumUart;
+
+  int upset_slot = -1;
+  int upset_copy;
+  int unsigned upsets_done;
+  logic [UpsetW-1:0] upset_word;
+  logic [UpsetW-1:0] upset_voted;
+
+  // Every bit of one copy is inverted at a falling edge. The voted value must not move, and
+  // after the next rising edge the three copies must agree again.
+`define TB_UPSET_COPY(INST, COPY, WHAT) \
+      begin \
+        upset_voted = UpsetW'(INST.q_o); \
+        upset_word = ~UpsetW'(INST.COPY); \
+        force INST.COPY = upset_word; \
+        #1ps; \
+        release INST.COPY; \
+        if (UpsetW'(INST.q_o) !== upset_voted) fail($sformatf("%s: voted value moved", WHAT)); \
+        @(posedge clk); \
+        #1ps; \
+        if (INST.copy_a_q !== INST.copy_b_q || INST.copy_b_q !== INST.copy_c_q) begin \
+          fail($sformatf("%s: copy %0d not rewritten", WHAT, upset_copy)); \
+        end \
+        upsets_done++; \
+      end
+
+`define TB_UPSET(INST, WHAT) \
+      case (upset_copy) \
+        0: `TB_UPSET_COPY(INST, copy_a_q, WHAT) \
+        1: `TB_UPSET_COPY(INST, copy_b_q, WHAT) \
+        default: `TB_UPSET_COPY(INST, copy_c_q, WHAT) \
+      endcase
+
+  always @(negedge clk) begin
+    if (upset_slot == 0) `TB_UPSET(dut.u_regs.u_enables, "CTRL")
+  end
+
+  for (genvar c = 0; c < NumSpi; c++) begin : gen_spi_upset
+    always @(negedge clk) begin
+      if (upset_slot == 1 + 2 * c) begin
+        `TB_UPSET(dut.u_regs.gen_spi_cfg[c].u_spi_cfg, $sformatf("SPI_CFG %0d", c))
+      end else if (upset_slot == 2 + 2 * c) begin
+        `TB_UPSET(dut.u_regs.gen_spi_cfg[c].u_check_cfg, $sformatf("RANGE and CHECK %0d", c))
+      end
+    end
+  end
+
+  for (genvar u = 0; u < NumUart; u++) begin : gen_uart_upset
+    always @(negedge clk) begin
+      if (upset_slot == 1 + 2 * NumSpi + u) begin
+        `TB_UPSET(dut.u_regs.gen_uart_cfg[u].u_uart_cfg, $sformatf("UART_CFG %0d", u))
+      end
+    end
+  end
+
+`undef TB_UPSET
+`undef TB_UPSET_COPY
+
+  // Noisy gyros against the models while every copy of every setting is upset in turn, then
+  // the settings read back as written
+  task automatic test_upset();
+    word_t value;
+    upsets_done = 0;
+    fork
+      test_checks(40);
+      for (int s = 0; s < UpsetSlots; s++) begin
+        for (int k = 0; k < 3; k++) begin
+          repeat (150) @(posedge clk);
+          upset_copy = k;
+          upset_slot = s;
+          wait (upsets_done == 3 * s + k + 1);
+          upset_slot = -1;
+        end
+      end
+    join
+    if (upsets_done != 3 * UpsetSlots) fail($sformatf("%0d of %0d upsets", upsets_done, 3 * UpsetSlots));
+    rd(SensCtrl, value);
+    if (value != word_t'((1 << NumSpi) - 1)) fail($sformatf("CTRL reads %h", value));
+    for (int c = 0; c < NumSpi; c++) begin
+      rd(spi_reg(c, SensSpiCfg), value);
+      if (value != 32'h0003_36A8) fail($sformatf("SPI_CFG %0d reads %h", c, value));
+      rd(spi_reg(c, SensSpiRange), value);
+      if (value != {16'(cfg[c].range_max), 16'(cfg[c].range_min)}) begin
+        fail($sformatf("RANGE %0d reads %h", c, value));
+      end
+      rd(spi_reg(c, SensSpiCheck), value);
+      if (value != {8'(cfg[c].stale_ticks), 8'(cfg[c].stuck_count), 16'(cfg[c].rate_limit)}) begin
+        fail($sformatf("CHECK %0d reads %h", c, value));
+      end
+    end
+    for (int u = 0; u < NumUart; u++) begin
+      rd(uart_reg(u, SensUartCfg), value);
+      if (value != {16'(GapReset), 16'(BaudDivReset)}) fail($sformatf("UART_CFG %0d reads %h", u, value));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
 
@@ -926,6 +1029,7 @@ module tb_sensor;
       "uart_fast": test_uart(BaudDivMin);
       "inject":    test_inject();
       "reset":     test_reset();
+      "upset":     test_upset();
       default:     fail($sformatf("unknown test %s", test_name));
     endcase
 
