@@ -848,6 +848,132 @@ module tb_safety;
     check_log();
   endtask
 
+  // Upsets of the triplicated settings. Slots: lock and armed key, classes, drain bound and
+  // reboot window, watchdog, injection enable and select, interrupt and deadline enables.
+  localparam int unsigned UpsetW = 256;
+  localparam int unsigned UpsetSlots = 6;
+
+  int upset_slot = -1;
+  int upset_copy;
+  int unsigned upsets_done;
+  logic [UpsetW-1:0] upset_word;
+  logic [UpsetW-1:0] upset_voted;
+
+  // Every bit of one copy is inverted at a falling edge. The voted value must not move, and
+  // after the next rising edge the three copies must agree again.
+`define TB_UPSET_COPY(INST, COPY, WHAT) \
+      begin \
+        upset_voted = UpsetW'(INST.q_o); \
+        upset_word = ~UpsetW'(INST.COPY); \
+        force INST.COPY = upset_word; \
+        #1ps; \
+        release INST.COPY; \
+        if (UpsetW'(INST.q_o) !== upset_voted) fail($sformatf("%s: voted value moved", WHAT)); \
+        @(posedge clk); \
+        #1ps; \
+        if (INST.copy_a_q !== INST.copy_b_q || INST.copy_b_q !== INST.copy_c_q) begin \
+          fail($sformatf("%s: copy %0d not rewritten", WHAT, upset_copy)); \
+        end \
+        upsets_done++; \
+      end
+
+`define TB_UPSET(INST, WHAT) \
+      case (upset_copy) \
+        0: `TB_UPSET_COPY(INST, copy_a_q, WHAT) \
+        1: `TB_UPSET_COPY(INST, copy_b_q, WHAT) \
+        default: `TB_UPSET_COPY(INST, copy_c_q, WHAT) \
+      endcase
+
+  always @(negedge clk) begin
+    case (upset_slot)
+      0: `TB_UPSET(dut.u_regs.u_lock, "lock")
+      1: `TB_UPSET(dut.u_regs.u_classes, "classes")
+      2: `TB_UPSET(dut.u_regs.u_ladder, "drain bound and reboot window")
+      3: `TB_UPSET(dut.u_regs.u_wdog, "watchdog")
+      4: `TB_UPSET(dut.u_regs.u_inject, "injection")
+      5: `TB_UPSET(dut.u_regs.u_notify, "interrupt and deadline enables")
+      default: ;
+    endcase
+  end
+
+`undef TB_UPSET
+`undef TB_UPSET_COPY
+
+  task automatic upset_all_copies(int spacing);
+    for (int s = 0; s < UpsetSlots; s++) begin
+      for (int k = 0; k < 3; k++) begin
+        repeat (spacing) @(posedge clk);
+        upset_copy = k;
+        upset_slot = s;
+        wait (upsets_done == 3 * s + k + 1);
+        upset_slot = -1;
+      end
+    end
+  endtask
+
+  // Good kicks while every copy of every setting is upset in turn: no event, no reset and no
+  // injection, and every setting reads back as written. The injector's own output and event
+  // registers are upset as well while injection is off.
+  task automatic test_upset();
+    inj_sel_t   sel;
+    err_event_t false_event;
+    word_t      value;
+
+    sel           = '0;
+    sel.target    = INJ_TGT_CORE_MAIN;
+    sel.unit      = INJ_ALU;
+    sel.bit_index = 6'd9;
+    set_class(ERR_DEADLINE, ECLS_ROLLBACK);
+    bfm.write(addr(SafDrainBoundOff), 32'd500);
+    bfm.write(addr(SafRebootWinOff), 32'h0001_2345);
+    bfm.write(addr(SafIrqEnableOff), 32'h5);
+    bfm.write(addr(SafInjSelOff), word_t'(sel));
+    bfm.write(addr(SafWdogWindowOff), 32'd50);
+    bfm.write(addr(SafWdogTimeoutOff), 32'd200);
+    bfm.write(addr(SafWdogCtrlOff), 32'd1);
+
+    upsets_done = 0;
+    fork
+      upset_all_copies(40);
+      for (int i = 0; i < 12; i++) begin
+        cycles(100);
+        bfm.write(addr(SafWdogKickOff), WdogKickKey, REG_SRC_DRAIN);
+      end
+    join
+    if (upsets_done != 3 * UpsetSlots) fail($sformatf("%0d of %0d upsets", upsets_done, 3 * UpsetSlots));
+
+    @(negedge clk);
+    upset_word  = '1;
+    false_event = '{valid: 1'b1, detail: 32'hDEAD_0001};
+    force dut.u_inject.inj_q = upset_word;
+    force dut.u_inject.err_q = false_event;
+    #1ps;
+    release dut.u_inject.inj_q;
+    release dut.u_inject.err_q;
+    cycles(4);
+
+    bfm.write(addr(SafWdogCtrlOff), 32'd0);
+    cycles(5);
+    if (reset_count != 0 || rollback_count != 0 || safe_mode) fail("an upset setting changed the ladder");
+    if (inj_pulses != 0) fail($sformatf("%0d injection cycles with injection off", inj_pulses));
+    bfm.expect_read(addr(SafLockOff), 32'd0);
+    bfm.expect_read(addr(SafClassBase + reg_off_t'(4 * ERR_DEADLINE)), word_t'(ECLS_ROLLBACK));
+    bfm.expect_read(addr(SafDrainBoundOff), 32'd500);
+    bfm.expect_read(addr(SafRebootWinOff), 32'h0001_2345);
+    bfm.expect_read(addr(SafIrqEnableOff), 32'h5);
+    bfm.expect_read(addr(SafInjSelOff), word_t'(sel));
+    bfm.expect_read(addr(SafInjEnableOff), 32'd0);
+    bfm.expect_read(addr(SafWdogWindowOff), 32'd50);
+    bfm.expect_read(addr(SafWdogTimeoutOff), 32'd200);
+    bfm.read(addr(SafStatusOff), value);
+    if (value[StatKeyArmedBit]) fail("release key armed by an upset");
+
+    // Settings still take writes, so no upset set the lock
+    bfm.write(addr(SafDrainBoundOff), 32'd600);
+    bfm.expect_read(addr(SafDrainBoundOff), 32'd600);
+    check_log();
+  endtask
+
   // Cycle watchdog
   initial begin
     repeat (MaxCycles) @(posedge clk);
@@ -892,6 +1018,7 @@ module tb_safety;
       "deadline":             test_deadline();
       "inject":               test_inject();
       "reset":                test_reset();
+      "upset":                test_upset();
       default:                fail($sformatf("unknown test %s", test));
     endcase
 

@@ -1,10 +1,10 @@
 # Safety manager, interrupt controller, control-cycle timer, system registers and resets
 
 safety_tests := ladder_retry ladder_rollback ladder_no_ckpt ladder_drain ladder_reset_pending \
-                ladder_window safe_release class_raise lock log_wrap burst wdog deadline inject reset
+                ladder_window safe_release class_raise lock log_wrap burst wdog deadline inject reset upset
 vic_tests    := priority edge_level ack mask reset rollback upset
-timer_tests  := count tick reset
-sys_tests    := regs rst_gen sync
+timer_tests  := count tick reset upset
+sys_tests    := regs rst_gen sync upset
 
 # $(call safety_unit_test,PREFIX,TEST,FILELIST,TOP)
 define safety_unit_test
@@ -17,7 +17,9 @@ endef
 $(foreach t,$(safety_tests),$(eval $(call safety_unit_test,safety,$(t),tb_safety,tb_safety)))
 $(eval $(call safety_unit_test,safety_small,reset,tb_safety_small,tb_safety))
 $(eval $(call safety_unit_test,safety_small,wdog,tb_safety_small,tb_safety))
+$(eval $(call safety_unit_test,safety_small,upset,tb_safety_small,tb_safety))
 $(foreach t,$(vic_tests),$(eval $(call safety_unit_test,vic,$(t),tb_vic,tb_vic)))
 $(foreach t,$(timer_tests),$(eval $(call safety_unit_test,timer,$(t),tb_timer,tb_timer)))
 $(foreach t,$(sys_tests),$(eval $(call safety_unit_test,sys,$(t),tb_sys,tb_sys)))
 $(eval $(call safety_unit_test,sys_small,regs,tb_sys_small,tb_sys))
+$(eval $(call safety_unit_test,sys_small,upset,tb_sys_small,tb_sys))
