@@ -167,6 +167,80 @@ module tb_sys;
     bfm.expect_error(1'b1, addr('hFFC));
   endtask
 
+  localparam int unsigned UpsetW = 128;
+
+  // Every bit of one copy of the triplicated settings is inverted at a falling edge. The voted
+  // value must not move, and after the next rising edge the three copies must agree again.
+  task automatic upset_copy(int copy, string what);
+    logic [UpsetW-1:0] voted;
+    logic [UpsetW-1:0] word;
+    @(negedge clk);
+    voted = UpsetW'(dut.u_cfg.q_o);
+    case (copy)
+      0: begin
+        word = ~UpsetW'(dut.u_cfg.copy_a_q);
+        force dut.u_cfg.copy_a_q = word;
+        #1ps release dut.u_cfg.copy_a_q;
+      end
+      1: begin
+        word = ~UpsetW'(dut.u_cfg.copy_b_q);
+        force dut.u_cfg.copy_b_q = word;
+        #1ps release dut.u_cfg.copy_b_q;
+      end
+      default: begin
+        word = ~UpsetW'(dut.u_cfg.copy_c_q);
+        force dut.u_cfg.copy_c_q = word;
+        #1ps release dut.u_cfg.copy_c_q;
+      end
+    endcase
+    if (UpsetW'(dut.u_cfg.q_o) !== voted) fail($sformatf("%s: voted value moved", what));
+    @(posedge clk);
+    #1ps;
+    if (dut.u_cfg.copy_a_q !== dut.u_cfg.copy_b_q || dut.u_cfg.copy_b_q !== dut.u_cfg.copy_c_q) begin
+      fail($sformatf("%s: copy %0d not rewritten", what, copy));
+    end
+  endtask
+
+  // The configuration output holds still while each copy is upset in turn, and reads back
+  sys_cfg_t cfg_written;
+  bit       cfg_watch;
+
+  always @(posedge clk) begin
+    if (cfg_watch && cfg !== cfg_written) fail($sformatf("configuration output %p moved", cfg));
+  end
+
+  task automatic test_upset();
+    bfm.write(addr('h24), 32'd1, REG_SRC_APB);
+    bfm.write(addr('h10), 32'd0, REG_SRC_DRAIN);
+    bfm.write(addr('h14), 32'd9, REG_SRC_DRAIN);
+    bfm.write(addr('h18), 32'd2);
+    bfm.write(addr('h1C), 32'd3);
+    bfm.write(addr('h20), 32'h0000_0123);
+    cycles(1);
+    cfg_written = '{
+        core_run: 1'b1,
+        ckpt_enable: 1'b0,
+        sb_watermark: 5'd9,
+        itcm_scrub_period: 16'd2,
+        dtcm_scrub_period: 16'd3,
+        ahb_timeout: 16'h0123
+    };
+    cfg_watch = 1'b1;
+    for (int pass = 0; pass < 2; pass++) begin
+      for (int copy = 0; copy < 3; copy++) begin
+        upset_copy(copy, "SYS settings");
+        cycles(3);
+      end
+    end
+    cfg_watch = 1'b0;
+    bfm.expect_read(addr('h24), 32'd1);
+    bfm.expect_read(addr('h10), 32'd0);
+    bfm.expect_read(addr('h14), 32'd9);
+    bfm.expect_read(addr('h18), 32'd2);
+    bfm.expect_read(addr('h1C), 32'd3);
+    bfm.expect_read(addr('h20), 32'h0000_0123);
+  endtask
+
   task automatic test_rst_gen();
     // Power-on reset asserts at once and releases on the second edge
     @(posedge clk);
@@ -262,6 +336,7 @@ module tb_sys;
     core_in_reset  = 1'b0;
     fault          = 1'b0;
     sync_d         = '0;
+    cfg_watch      = 1'b0;
     rst_n          = 1'b0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
@@ -272,6 +347,7 @@ module tb_sys;
       "regs":    test_regs();
       "rst_gen": test_rst_gen();
       "sync":    test_sync();
+      "upset":   test_upset();
       default:   fail($sformatf("unknown test %s", test));
     endcase
 

@@ -137,6 +137,63 @@ module tb_timer;
     bfm.expect_read(Period, 32'd7);
   endtask
 
+  localparam int unsigned UpsetW = 64;
+
+  // Every bit of one copy of the triplicated settings is inverted at a falling edge. The voted
+  // value must not move, and after the next rising edge the three copies must agree again.
+  task automatic upset_copy(int copy, string what);
+    logic [UpsetW-1:0] voted;
+    logic [UpsetW-1:0] word;
+    @(negedge clk);
+    voted = UpsetW'(dut.u_cfg.q_o);
+    case (copy)
+      0: begin
+        word = ~UpsetW'(dut.u_cfg.copy_a_q);
+        force dut.u_cfg.copy_a_q = word;
+        #1ps release dut.u_cfg.copy_a_q;
+      end
+      1: begin
+        word = ~UpsetW'(dut.u_cfg.copy_b_q);
+        force dut.u_cfg.copy_b_q = word;
+        #1ps release dut.u_cfg.copy_b_q;
+      end
+      default: begin
+        word = ~UpsetW'(dut.u_cfg.copy_c_q);
+        force dut.u_cfg.copy_c_q = word;
+        #1ps release dut.u_cfg.copy_c_q;
+      end
+    endcase
+    if (UpsetW'(dut.u_cfg.q_o) !== voted) fail($sformatf("%s: voted value moved", what));
+    @(posedge clk);
+    #1ps;
+    if (dut.u_cfg.copy_a_q !== dut.u_cfg.copy_b_q || dut.u_cfg.copy_b_q !== dut.u_cfg.copy_c_q) begin
+      fail($sformatf("%s: copy %0d not rewritten", what, copy));
+    end
+  endtask
+
+  // Ticks stay 50 cycles apart while each copy of the enable and period is upset in turn
+  task automatic test_upset();
+    bfm.write(Period, 32'd50, REG_SRC_DRAIN);
+    bfm.write(Ctrl, 32'd1, REG_SRC_DRAIN);
+    cycles(60);
+    tick_edges.delete();
+    for (int pass = 0; pass < 3; pass++) begin
+      for (int copy = 0; copy < 3; copy++) begin
+        cycles(17 + 11 * copy);
+        upset_copy(copy, "timer settings");
+      end
+    end
+    cycles(60);
+    if (tick_edges.size() < 5) fail($sformatf("%0d ticks during the upsets", tick_edges.size()));
+    for (int i = 1; i < tick_edges.size(); i++) begin
+      if (tick_edges[i] - tick_edges[i-1] != 50) begin
+        fail($sformatf("ticks %0d cycles apart", tick_edges[i] - tick_edges[i-1]));
+      end
+    end
+    bfm.expect_read(Ctrl, 32'd1);
+    bfm.expect_read(Period, 32'd50);
+  endtask
+
   task automatic test_reset();
     word_t value;
     logic  err;
@@ -190,6 +247,7 @@ module tb_timer;
       "count": test_count();
       "tick":  test_tick();
       "reset": test_reset();
+      "upset": test_upset();
       default: fail($sformatf("unknown test %s", test));
     endcase
 
