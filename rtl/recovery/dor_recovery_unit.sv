@@ -32,6 +32,7 @@ module dor_recovery_unit
   output rewind_t  rewind_o,
   output logic     rollback_done_o,
   output logic     busy_o,
+  output logic     retry_start_o,
   output logic     ckpt_close_req_o,
   output logic     vcopy_ok_o,
 
@@ -144,6 +145,7 @@ module dor_recovery_unit
   assign restart_o = retry_restart || rollback_restart;
   assign rewind_o = rollback_rewind.valid ? rollback_rewind : retry_rewind;
   assign busy_o = retry_busy || rollback_busy;
+  assign retry_start_o = retry_flush;
 
   // One report per bad copy: the retry's restore check reports only while the checkpoint has
   // not, and in the same cycle the two are one event

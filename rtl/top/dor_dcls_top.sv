@@ -219,6 +219,7 @@ module dor_dcls_top
   logic           rollback_req;
   logic           rollback_done;
   logic           recovery_busy;
+  logic           retry_start;
   logic           ckpt_close_req;
   logic           commit_ready;
   logic           vcopy_ok;
@@ -323,6 +324,7 @@ module dor_dcls_top
     .rewind_o          (rewind),
     .rollback_done_o   (rollback_done),
     .busy_o            (recovery_busy),
+    .retry_start_o     (retry_start),
     .ckpt_close_req_o  (ckpt_close_req),
     .vcopy_ok_o        (vcopy_ok),
     .err_residue_o     (err_events[ERR_RESIDUE]),
@@ -645,7 +647,7 @@ module dor_dcls_top
     .rst_ni         (por_rst_n),
     .reg_req_i      (block_req[DEV_SYS]),
     .reg_rsp_o      (block_rsp[DEV_SYS]),
-    .retry_i        (err_events[ERR_RESIDUE].valid),
+    .retry_i        (retry_start),
     .rollback_i     (rollback_req),
     .core_reset_i   (core_reset_start),
     .epoch_commit_i (commit.valid),
