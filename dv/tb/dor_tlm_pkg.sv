@@ -62,6 +62,8 @@ package dor_tlm_pkg;
     bit          hard_tags[int unsigned];
     int unsigned pending_injections;
     int unsigned unmatched_retries;
+    int unsigned sys_retries;         // SYS.RETRIES as the flag stream predicts it
+    int unsigned flags_since_clear[int unsigned];
     string       errors[$];
 
     function new();
@@ -165,9 +167,21 @@ package dor_tlm_pkg;
       end
     endfunction
 
+    // A residue flag. SYS.RETRIES counts the retries that flags start: the first and second flag
+    // of an instruction since it was last verified or rolled back, never the third, which is the
+    // hard fault. Only tests that feed the flag stream read sys_retries.
+    function automatic void flag(tag_t tag);
+      int unsigned key = int'(tag);
+      if (state inside {LADDER_HOLD, LADDER_SAFE}) return;
+      if (!flags_since_clear.exists(key)) flags_since_clear[key] = 0;
+      flags_since_clear[key]++;
+      if (flags_since_clear[key] < FlagsPerRetryLimit) sys_retries++;
+    endfunction
+
     function automatic void verified(tag_t tag);
       flags_by_tag.delete(int'(tag));
       hard_tags.delete(int'(tag));
+      flags_since_clear.delete(int'(tag));
     endfunction
 
     // A rollback clears the flag counts, as the retry controller does, so the instruction that
@@ -178,6 +192,7 @@ package dor_tlm_pkg;
       end
       flags_by_tag.delete();
       hard_tags.delete();
+      flags_since_clear.delete();
     endfunction
 
     function automatic void restarted();
