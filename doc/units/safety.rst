@@ -294,6 +294,16 @@ The SAFETY block is at 0x2000_1000. Only the low 12 bits of the offset are decod
 an offset not listed here is answered with an error and has no effect. Writes honour the byte
 strobes. Reads have no side effects. "W1C" bits are cleared by writing 1.
 
+Every setting below is held in a triplicated register (``dor_tmr_reg``), one per group: the
+lock with the first half of the release key, the classes, ``DRAIN_BOUND`` with
+``REBOOT_WINDOW``, the three watchdog registers, ``INJ_ENABLE`` with ``INJ_SEL``, and
+``IRQ_ENABLE`` with ``DL_CTRL``. Each copy loads the majority of the three every cycle it is not
+written, so an upset copy is outvoted at once and rewritten at the next edge, and no error is
+raised because no output changes. An upset can therefore neither set the lock, arm the release
+key, nor switch injection on. The injector's output and ``ERR_INJECT`` valid registers are gated
+by the voted ``INJ_ENABLE`` as well, so while injection is off an upset there plants no flip and
+raises no event. Status, counters and the fault log are read-only and are not protected.
+
 .. list-table::
    :header-rows: 1
    :widths: 8 18 8 8 12 46
@@ -616,3 +626,8 @@ whole log with it. All tests are run by ``make test`` with a fixed seed.
        after it, ``STATUS.WDOG_ONLY`` in both builds
    * - ``safety_small_wdog``
      - the watchdog in the small build
+   * - ``safety_upset``, ``safety_small_upset``
+     - every bit of each copy of every settings group inverted in turn during good kicks, and
+       the injector's output and event registers upset with injection off. The voted value
+       never moves, the copies agree after the next edge, no event, reset or injection follows,
+       and every setting reads back as written.

@@ -205,6 +205,14 @@ listed gives an error response. A write to a read-only register is ignored.
 Every requester has the same access. *Snapshot* means the value comes from the
 last latch.
 
+The settings (the enables of ``CTRL``, and ``SPI_CFG``, ``RANGE``, ``CHECK`` and
+``UART_CFG`` of every channel) are held in triplicated registers (``dor_tmr_reg``),
+one for the enables and one per register and channel. Each copy loads the
+majority of the three every cycle it is not written, so an upset copy is
+outvoted at once and rewritten at the next edge, and the channels never see it.
+No error is raised. The health counters, the snapshot and the frame buffers are
+not protected.
+
 Global registers:
 
 ======  ===========  ======  ======  =======  ===============================================
@@ -212,6 +220,7 @@ Offset  Register     Bits    Access  Reset    Meaning
 ======  ===========  ======  ======  =======  ===============================================
 0x000   CTRL         7:0     RW      0        SPI_EN, one bit per SPI channel
 \                    11:8    RW      0        UART_EN, one bit per UART channel
+\                    30:12   RO      0        reserved
 \                    31      W       0        LATCH: writing 1 latches a snapshot; reads 0
 0x004   STATUS       7:0     RO      0        SPI channel busy (live)
 \                    15:8    RO      0        SPI channel stale (live)
@@ -310,4 +319,8 @@ inject     flipped SPI bit reaches the sample once; flipped frame bit counted as
            a CRC error
 reset      power-on reset during a read and a frame, access in the first cycle
            after reset, traffic after it
+upset      every bit of each copy of every triplicated setting inverted in
+           turn during 40 noisy sample sets compared with the models. The voted
+           value never moves, the copies agree after the next edge, and every
+           setting reads back as written.
 =========  ===================================================================

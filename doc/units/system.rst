@@ -184,6 +184,12 @@ pulse comes ``PERIOD`` cycles after enabling). ``tick_o`` feeds the sensor unit,
 monitor and VIC source 0. A write to ``PERIOD`` restarts the phase at 0, and a tick that would
 fall in the cycle of that write is dropped. ``PERIOD`` values 0 and 1 give a tick every cycle.
 
+``CTRL.ENABLE`` and ``PERIOD`` are held in one triplicated register (``dor_tmr_reg``). Each copy
+loads the majority of the three every cycle it is not written, so an upset copy is outvoted at
+once and rewritten at the next edge, and the tick keeps its spacing. The counters are not
+protected. An upset of ``PHASE`` moves the ticks that follow by the flipped amount, and the next
+write to ``PERIOD`` realigns them.
+
 .. list-table::
    :header-rows: 1
    :widths: 8 16 8 8 12 48
@@ -249,6 +255,11 @@ System registers
 The SYS block identifies the build and holds the configuration that other units take from
 ``sys_cfg_o``, together with statistics counters fed by pulses from the recovery unit, the epoch
 unit and the safety manager. The counters wrap. The block is at 0x2000_0000.
+
+Every RW register of the block (``CKPT_CTRL``, ``SB_WATERMARK``, both scrub periods,
+``AHB_TIMEOUT`` and ``RUN``) is held in one triplicated register, so a single upset never reaches
+``sys_cfg_o``. The scrub periods that the TCM scrubbers run at live here and nowhere else. The
+identification words are constants, and the statistics counters and status are not protected.
 
 .. list-table::
    :header-rows: 1
@@ -363,7 +374,11 @@ unit and the safety manager. The counters wrap. The block is at 0x2000_0000.
      - 31:0
      - RO
      - 0
-     - instruction retries
+     - retries started by the retry sequencer, one for each residue flag it accepts. A third
+       flag of the same instruction, which is reported as ``ERR_RETRY_LIMIT`` and never retried,
+       does not count, and neither does a flag that arrives while a retry is under way. A retry
+       that a rollback request overtakes before its rewind still counts. With a stuck fault that
+       flags one instruction three times the count rises by 2.
    * - 0x034
      - ROLLBACKS
      - 31:0
@@ -442,6 +457,13 @@ after its request.
      - reset in mid-traffic, access in the first cycle after reset
    * - ``sys_regs``, ``sys_small_regs``
      - identification and build words of both builds, configuration, statistics, status
+   * - ``sys_upset``, ``sys_small_upset``
+     - every bit of each copy of the triplicated configuration inverted in turn, twice. The
+       configuration output never moves, the copies agree after the next edge, and every
+       register reads back as written
+   * - ``timer_upset``
+     - each copy of the enable and period inverted in turn while ticks run at period 50. The
+       ticks stay 50 cycles apart and the copies agree after the next edge
    * - ``sys_rst_gen``
      - power-on reset assertion and release timing, a core reset alone
    * - ``sys_sync``
