@@ -302,7 +302,9 @@ written, so an upset copy is outvoted at once and rewritten at the next edge, an
 raised because no output changes. An upset can therefore neither set the lock, arm the release
 key, nor switch injection on. The injector's output and ``ERR_INJECT`` valid registers are gated
 by the voted ``INJ_ENABLE`` as well, so while injection is off an upset there plants no flip and
-raises no event. Status, counters and the fault log are read-only and are not protected.
+raises no event. The deadline monitor has no limit of its own, since its deadline is the control
+tick, whose period the timer holds in a triplicated register as well. Status, counters and the
+fault log are read-only and are not protected.
 
 .. list-table::
    :header-rows: 1
