@@ -6,14 +6,20 @@
   localparam int unsigned SettingsWdogWindow = 500;
   localparam int unsigned SettingsWdogTimeout = 40000;
 
-  // Upsets: a gyro's RANGE copy in step 3, the watchdog window copy in step 5
+  // Upsets: a gyro's RANGE copy in step 3, the watchdog window copy in step 5, a whole copy of
+  // the SYS settings in step 7 and of the timer's enable and period in step 9
   localparam int unsigned SettingsRangeStep = 3;
   localparam int unsigned SettingsWdogStep = 5;
+  localparam int unsigned SettingsSysStep = 7;
+  localparam int unsigned SettingsTimerStep = 9;
   localparam int unsigned SettingsOffset = 150;
 
-  // Field masks of one copy: RANGE in sensor_check_cfg_t, WINDOW in wdog_cfg_t
+  // Field masks of one copy: RANGE in sensor_check_cfg_t, WINDOW in wdog_cfg_t, every bit of
+  // sys_cfg_t (RUN and CKPT_CTRL included) and of the timer's enable and period
   localparam logic [63:0] SettingsRangeMask = 64'hFFFF_FFFF_0000_0000;
   localparam logic [64:0] SettingsWindowMask = 65'h0_FFFF_FFFF_0000_0000;
+  localparam logic [$bits(sys_cfg_t)-1:0] SettingsSysMask = '1;
+  localparam logic [32:0] SettingsTimerMask = '1;
 
   int unsigned settings_steps;
   int unsigned settings_flips;
@@ -65,6 +71,18 @@
     $display("settings: watchdog WINDOW copy upset at cycle %0d", cycle);
   endtask
 
+  task automatic settings_flip_sys();
+    @(negedge clk);
+    `SETTINGS_FLIP(dut.u_sys_regs.u_cfg.copy_c_q, SettingsSysMask)
+    $display("settings: SYS settings copy upset at cycle %0d", cycle);
+  endtask
+
+  task automatic settings_flip_timer();
+    @(negedge clk);
+    `SETTINGS_FLIP(dut.u_cycle_timer.u_cfg.copy_a_q, SettingsTimerMask)
+    $display("settings: timer settings copy upset at cycle %0d", cycle);
+  endtask
+
 `undef SETTINGS_FLIP
 
   function automatic bit settings_copies_agree();
@@ -79,6 +97,10 @@
     agree &= dut.u_sensor_unit.u_regs.gen_spi_cfg[2].u_check_cfg.copy_a_q ==
              dut.u_sensor_unit.u_regs.gen_spi_cfg[2].u_check_cfg.copy_b_q;
 `endif
+    agree &= dut.u_sys_regs.u_cfg.copy_a_q == dut.u_sys_regs.u_cfg.copy_c_q;
+    agree &= dut.u_sys_regs.u_cfg.copy_b_q == dut.u_sys_regs.u_cfg.copy_c_q;
+    agree &= dut.u_cycle_timer.u_cfg.copy_a_q == dut.u_cycle_timer.u_cfg.copy_b_q;
+    agree &= dut.u_cycle_timer.u_cfg.copy_a_q == dut.u_cycle_timer.u_cfg.copy_c_q;
     return agree;
   endfunction
 
@@ -117,6 +139,16 @@
       @(posedge clk);
       #1ps;
       if (!settings_copies_agree()) fail("settings: WINDOW copy not rewritten at the next edge");
+      settings_wait_step(SettingsSysStep);
+      settings_flip_sys();
+      @(posedge clk);
+      #1ps;
+      if (!settings_copies_agree()) fail("settings: SYS copy not rewritten at the next edge");
+      settings_wait_step(SettingsTimerStep);
+      settings_flip_timer();
+      @(posedge clk);
+      #1ps;
+      if (!settings_copies_agree()) fail("settings: timer copy not rewritten at the next edge");
     end
     wait (ahb.mailbox_written);
   endtask
