@@ -18,6 +18,7 @@
 `include "tb_scn_tagguard.svh"
 `include "tb_scn_halt.svh"
 `include "tb_scn_latecopy.svh"
+`include "tb_scn_settings.svh"
 
   task automatic configure_groups();
     escapes_configure();
@@ -36,6 +37,7 @@
     tagguard_configure();
     halt_configure();
     latecopy_configure();
+    settings_configure();
   endtask
 
   task automatic run_groups(output bit handled);
@@ -57,6 +59,7 @@
     if (!handled) tagguard_run(handled);
     if (!handled) halt_run(handled);
     if (!handled) latecopy_run(handled);
+    if (!handled) settings_run(handled);
   endtask
 
   task automatic finish_groups();
@@ -77,4 +80,5 @@
     tagguard_finish();
     halt_finish();
     latecopy_finish();
+    settings_finish();
   endtask
