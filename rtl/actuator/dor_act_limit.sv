@@ -3,7 +3,9 @@
 // At each release we check the parity of the staged and the applied value, limit
 // the step from the applied value to the slew limit and then the result to the
 // magnitude limit, and store it with fresh check bits. A check failure stores
-// zero instead and reports the error. Safe mode holds the applied value at zero.
+// zero instead and reports the error. Between releases the applied value is
+// checked every cycle and set to zero on a failure, with applied_err_o telling
+// the channel to send the zero on. Safe mode holds the applied value at zero.
 `include "dor_assert.svh"
 
 module dor_act_limit
@@ -18,7 +20,8 @@ module dor_act_limit
   output act_word_t  applied_o,
   output logic       clamp_magnitude_o,
   output logic       clamp_slew_o,
-  output logic       check_err_o
+  output logic       check_err_o,
+  output logic       applied_err_o
 );
 
   localparam int unsigned WideW = CmdW + 2;
@@ -35,6 +38,7 @@ module dor_act_limit
   wide_t slewed;
   wide_t limited;
   logic inputs_ok;
+  logic applied_ok;
 
   assign command   = wide_t'(staged_i.value);
   assign previous  = wide_t'(applied_q.value);
@@ -59,11 +63,13 @@ module dor_act_limit
     end
   end
 
-  assign inputs_ok = act_word_ok(staged_i) && act_word_ok(applied_q);
+  assign applied_ok = act_word_ok(applied_q);
+  assign inputs_ok  = act_word_ok(staged_i) && applied_ok;
 
   logic clamp_magnitude_q;
   logic clamp_slew_q;
   logic check_err_q;
+  logic applied_err_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -71,10 +77,12 @@ module dor_act_limit
       clamp_magnitude_q <= 1'b0;
       clamp_slew_q      <= 1'b0;
       check_err_q       <= 1'b0;
+      applied_err_q     <= 1'b0;
     end else begin
       clamp_magnitude_q <= 1'b0;
       clamp_slew_q      <= 1'b0;
       check_err_q       <= 1'b0;
+      applied_err_q     <= 1'b0;
       if (safe_mode_i) begin
         applied_q <= ActZero;
       end else if (release_i) begin
@@ -83,9 +91,14 @@ module dor_act_limit
           clamp_magnitude_q <= (limited != slewed);
           clamp_slew_q      <= (slewed != command);
         end else begin
-          applied_q   <= ActZero;
-          check_err_q <= 1'b1;
+          applied_q     <= ActZero;
+          check_err_q   <= 1'b1;
+          applied_err_q <= !applied_ok;
         end
+      end else if (!applied_ok) begin
+        applied_q     <= ActZero;
+        check_err_q   <= 1'b1;
+        applied_err_q <= 1'b1;
       end
     end
   end
@@ -94,11 +107,13 @@ module dor_act_limit
   assign clamp_magnitude_o = clamp_magnitude_q;
   assign clamp_slew_o      = clamp_slew_q;
   assign check_err_o       = check_err_q;
+  assign applied_err_o     = applied_err_q;
 
   `DOR_ASSERT(LimitedWithinMagnitude_A, !check_err_q && $past(release_i) && !$past(safe_mode_i)
                                         |-> wide_t'(applied_q.value) <= $past(magnitude)
                                         && wide_t'(applied_q.value) >= -$past(magnitude))
   `DOR_ASSERT(SafeModeZero_A, $past(safe_mode_i) |-> applied_q == ActZero)
-  `DOR_ASSERT(ErrorOnlyOnRelease_A, check_err_q |-> $past(release_i))
+  `DOR_ASSERT(ErrorOnRelease_A, check_err_q && !applied_err_q |-> $past(release_i))
+  `DOR_ASSERT(AppliedErrorIsError_A, applied_err_q |-> check_err_q && applied_q == ActZero)
 
 endmodule

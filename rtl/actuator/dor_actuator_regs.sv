@@ -71,60 +71,94 @@ module dor_actuator_regs
   logic [NumActChan-1:0] check_err_q;
   logic [ReleaseCntW-1:0] release_count_q;
   logic release_write;
+  logic baud_div_write;
+  logic [NumWheel-1:0] wheel_write;
+  logic [NumMtqW-1:0] mtq_write;
 
-  assign release_write = write_allowed && (offset == ActRelease);
+  assign release_write  = write_allowed && (offset == ActRelease);
+  assign baud_div_write = write_allowed && (offset == ActBaudDiv);
 
+  for (genvar w = 0; w < NumWheel; w++) begin : gen_wheel_select
+    assign wheel_write[w] = write_allowed && in_wheel && (chan == ChanSelW'(w));
+  end
+
+  for (genvar m = 0; m < NumMtqW; m++) begin : gen_mtq_select
+    assign mtq_write[m] = write_allowed && in_mtq && (chan == ChanSelW'(m)) && (NumMtq != 0);
+  end
+
+  // Staged commands keep their check bits, the release counter is only read back
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      baud_div_q      <= BaudDivW'(BaudDivReset);
       wheel_staged_q  <= '0;
-      wheel_limit_q   <= {NumWheel{ActLimitReset}};
       mtq_staged_q    <= '0;
-      mtq_limit_q     <= {NumMtqW{ActLimitReset}};
-      pwm_cfg_q       <= {NumMtqW{PwmCfgReset}};
       release_count_q <= '0;
-    end else if (write_allowed) begin
-      if (offset == ActBaudDiv) begin
-        baud_div_q <= BaudDivW'(apply_strb(word_t'(baud_div_q), reg_req_i.wdata, reg_req_i.strb));
-      end
+    end else begin
       if (release_write) begin
         release_count_q <= release_count_q + 1'b1;
       end
       for (int w = 0; w < NumWheel; w++) begin
-        if (in_wheel && chan == ChanSelW'(w)) begin
-          unique case (chan_reg)
-            ActChanCmd: begin
-              wheel_staged_q[w] <= act_word(
-                  CmdW'(apply_strb(
-                      word_t'(wheel_staged_q[w].value), reg_req_i.wdata, reg_req_i.strb))
-              );
-            end
-            ActChanLimit: begin
-              wheel_limit_q[w] <= apply_strb(wheel_limit_q[w], reg_req_i.wdata, reg_req_i.strb);
-            end
-            default: ;
-          endcase
+        if (wheel_write[w] && chan_reg == ActChanCmd) begin
+          wheel_staged_q[w] <= act_word(
+              CmdW'(apply_strb(word_t'(wheel_staged_q[w].value), reg_req_i.wdata, reg_req_i.strb)));
         end
       end
-      for (int m = 0; m < int'(NumMtq); m++) begin
-        if (in_mtq && chan == ChanSelW'(m)) begin
-          unique case (chan_reg)
-            ActChanCmd: begin
-              mtq_staged_q[m] <= act_word(CmdW'(apply_strb(word_t'(mtq_staged_q[m].value),
-                                                           reg_req_i.wdata, reg_req_i.strb)));
-            end
-            ActChanLimit: begin
-              mtq_limit_q[m] <= apply_strb(mtq_limit_q[m], reg_req_i.wdata, reg_req_i.strb);
-            end
-            ActChanPwm: begin
-              pwm_cfg_q[m] <=
-                  pwm_cfg_t'(apply_strb(word_t'(pwm_cfg_q[m]), reg_req_i.wdata, reg_req_i.strb));
-            end
-            default: ;
-          endcase
+      for (int m = 0; m < NumMtqW; m++) begin
+        if (mtq_write[m] && chan_reg == ActChanCmd) begin
+          mtq_staged_q[m] <= act_word(
+              CmdW'(apply_strb(word_t'(mtq_staged_q[m].value), reg_req_i.wdata, reg_req_i.strb)));
         end
       end
     end
+  end
+
+  // Settings are triplicated. They carry no check bit, and an upset of one would change every
+  // later frame or period without any error.
+  dor_tmr_reg #(
+    .Width     (BaudDivW),
+    .ResetValue(BaudDivW'(BaudDivReset))
+  ) u_baud_div (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (baud_div_write),
+    .d_i   (BaudDivW'(apply_strb(word_t'(baud_div_q), reg_req_i.wdata, reg_req_i.strb))),
+    .q_o   (baud_div_q)
+  );
+
+  for (genvar w = 0; w < NumWheel; w++) begin : gen_wheel_limit
+    dor_tmr_reg #(
+      .Width     ($bits(act_limit_t)),
+      .ResetValue(ActLimitReset)
+    ) u_limit (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (wheel_write[w] && chan_reg == ActChanLimit),
+      .d_i   (apply_strb(wheel_limit_q[w], reg_req_i.wdata, reg_req_i.strb)),
+      .q_o   (wheel_limit_q[w])
+    );
+  end
+
+  for (genvar m = 0; m < NumMtqW; m++) begin : gen_mtq_settings
+    dor_tmr_reg #(
+      .Width     ($bits(act_limit_t)),
+      .ResetValue(ActLimitReset)
+    ) u_limit (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (mtq_write[m] && chan_reg == ActChanLimit),
+      .d_i   (apply_strb(mtq_limit_q[m], reg_req_i.wdata, reg_req_i.strb)),
+      .q_o   (mtq_limit_q[m])
+    );
+
+    dor_tmr_reg #(
+      .Width     ($bits(pwm_cfg_t)),
+      .ResetValue(PwmCfgReset)
+    ) u_pwm_cfg (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (mtq_write[m] && chan_reg == ActChanPwm),
+      .d_i   (pwm_cfg_t'(apply_strb(word_t'(pwm_cfg_q[m]), reg_req_i.wdata, reg_req_i.strb))),
+      .q_o   (pwm_cfg_q[m])
+    );
   end
 
   // Sticky flags, cleared by writing ones
@@ -150,13 +184,23 @@ module dor_actuator_regs
     if (!rst_ni) begin
       clamp_magnitude_q <= '0;
       clamp_slew_q      <= '0;
-      check_err_q       <= '0;
     end else begin
       clamp_magnitude_q <= (clamp_magnitude_q & ~clamp_magnitude_clear) | clamp_magnitude_i;
       clamp_slew_q      <= (clamp_slew_q & ~clamp_slew_clear) | clamp_slew_i;
-      check_err_q       <= (check_err_q & ~check_err_clear) | check_err_i;
     end
   end
+
+  // Software decides on a new release from CHECK_ERR, so it is triplicated as well
+  dor_tmr_reg #(
+    .Width     (NumActChan),
+    .ResetValue('0)
+  ) u_check_err (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   ((check_err_q & ~check_err_clear) | check_err_i),
+    .q_o   (check_err_q)
+  );
 
   // Read mux
   word_t rdata;

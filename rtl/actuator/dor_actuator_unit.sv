@@ -45,6 +45,7 @@ module dor_actuator_unit
   logic [NumActChan-1:0] clamp_magnitude;
   logic [NumActChan-1:0] clamp_slew;
   logic [NumActChan-1:0] check_err;
+  logic [NumActChan-1:0] check_applied;
 
   dor_actuator_regs #(
     .NumWheel(NumWheel),
@@ -71,19 +72,24 @@ module dor_actuator_unit
     .check_err_i      (check_err)
   );
 
-  // Frames go out the cycle after the limiters took the release
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      release_q <= 1'b0;
-    end else begin
-      release_q <= release_write && !safe_mode_i;
-    end
-  end
+  // Frames go out the cycle after the limiters took the release. The pulse is triplicated,
+  // because an upset here would send every wheel a frame that software never released.
+  dor_tmr_reg #(
+    .Width     (1),
+    .ResetValue(1'b0)
+  ) u_release (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (release_write && !safe_mode_i),
+    .q_o   (release_q)
+  );
 
   // Wheels
   for (genvar w = 0; w < NumWheel; w++) begin : gen_wheel
     logic limit_err;
     logic tx_err;
+    logic applied_err;
 
     dor_act_limit u_limit (
       .clk_i            (clk_i),
@@ -95,15 +101,17 @@ module dor_actuator_unit
       .applied_o        (wheel_applied[w]),
       .clamp_magnitude_o(clamp_magnitude[w]),
       .clamp_slew_o     (clamp_slew[w]),
-      .check_err_o      (limit_err)
+      .check_err_o      (limit_err),
+      .applied_err_o    (applied_err)
     );
 
+    // A zeroed applied command goes to the wheel at once
     dor_wheel_tx #(
       .WheelIndex(w)
     ) u_tx (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .send_i     (release_q),
+      .send_i     (release_q || applied_err),
       .command_i  (wheel_applied[w]),
       .baud_div_i (baud_div),
       .safe_mode_i(safe_mode_i),
@@ -114,19 +122,22 @@ module dor_actuator_unit
       .seq_o      (wheel_seq[w])
     );
 
-    assign check_err[w] = limit_err || tx_err;
+    assign check_err[w]     = limit_err || tx_err;
+    assign check_applied[w] = applied_err;
   end
 
   for (genvar c = NumWheel; c < MaxWheel; c++) begin : gen_no_wheel
     assign clamp_magnitude[c] = 1'b0;
     assign clamp_slew[c]      = 1'b0;
     assign check_err[c]       = 1'b0;
+    assign check_applied[c]   = 1'b0;
   end
 
   // Torquers
   for (genvar m = 0; m < NumMtq; m++) begin : gen_mtq
     logic limit_err;
     logic pwm_err;
+    logic applied_err;
 
     dor_act_limit u_limit (
       .clk_i            (clk_i),
@@ -138,7 +149,8 @@ module dor_actuator_unit
       .applied_o        (mtq_applied[m]),
       .clamp_magnitude_o(clamp_magnitude[MaxWheel+m]),
       .clamp_slew_o     (clamp_slew[MaxWheel+m]),
-      .check_err_o      (limit_err)
+      .check_err_o      (limit_err),
+      .applied_err_o    (applied_err)
     );
 
     dor_mtq_pwm u_pwm (
@@ -151,13 +163,15 @@ module dor_actuator_unit
       .check_err_o(pwm_err)
     );
 
-    assign check_err[MaxWheel+m] = limit_err || pwm_err;
+    assign check_err[MaxWheel+m]     = limit_err || pwm_err;
+    assign check_applied[MaxWheel+m] = applied_err;
   end
 
   for (genvar c = MaxWheel + NumMtq; c < NumActChan; c++) begin : gen_no_mtq
     assign clamp_magnitude[c] = 1'b0;
     assign clamp_slew[c]      = 1'b0;
     assign check_err[c]       = 1'b0;
+    assign check_applied[c]   = 1'b0;
   end
 
   if (NumMtq == 0) begin : gen_mtq_absent
@@ -168,15 +182,19 @@ module dor_actuator_unit
     assign mtq_gate    = '0;
   end
 
-  // Check errors leave one per cycle, lowest channel first
+  // Check errors leave one per cycle, lowest channel first. A zeroed applied value is marked
+  // in the detail, so software can tell it from a cut frame.
   logic [NumActChan-1:0] err_pending_q;
+  logic [NumActChan-1:0] applied_pending_q;
   logic [NumActChan-1:0] err_all;
+  logic [NumActChan-1:0] applied_all;
   logic [NumActChan-1:0] err_pick;
   logic [ActChanW-1:0] err_chan;
   err_event_t err_q;
 
-  assign err_all  = err_pending_q | check_err;
-  assign err_pick = err_all & (~err_all + 1'b1);
+  assign err_all     = err_pending_q | check_err;
+  assign applied_all = applied_pending_q | check_applied;
+  assign err_pick    = err_all & (~err_all + 1'b1);
 
   always_comb begin
     err_chan = '0;
@@ -189,12 +207,15 @@ module dor_actuator_unit
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      err_pending_q <= '0;
-      err_q         <= '0;
+      err_pending_q     <= '0;
+      applied_pending_q <= '0;
+      err_q             <= '0;
     end else begin
-      err_pending_q <= err_all & ~err_pick;
-      err_q.valid   <= |err_all;
-      err_q.detail  <= word_t'(err_chan);
+      err_pending_q                     <= err_all & ~err_pick;
+      applied_pending_q                 <= applied_all & ~err_pick;
+      err_q.valid                       <= |err_all;
+      err_q.detail                      <= word_t'(err_chan);
+      err_q.detail[ActDetailAppliedBit] <= |(applied_all & err_pick);
     end
   end
 
@@ -228,5 +249,6 @@ module dor_actuator_unit
   `DOR_ASSERT(LinesIdleInReset_A, !rst_ni |-> &wheel_tx_o, clk_i, 1'b1)
   `DOR_ASSERT(ErrorPickOneHot_A, $onehot0(err_pick))
   `DOR_ASSERT(ErrorNotLost_A, check_err != '0 |=> err_q.valid)
+  `DOR_ASSERT(AppliedIsError_A, (check_applied & ~check_err) == '0)
 
 endmodule

@@ -5,6 +5,7 @@
 // period; a negative duty swaps the legs, and zero leaves every gate off. A gate
 // turns on only after both gates of its leg have been off for the dead time.
 // A parity error in the held duty turns every gate off until the period ends.
+// The counters and the gate flops are triplicated, so one upset changes no edge.
 `include "dor_assert.svh"
 
 module dor_mtq_pwm
@@ -31,34 +32,55 @@ module dor_mtq_pwm
   } leg_drive_e;
 
   // Period counter and held duty
-  logic [PeriodW-1:0] count_q;
+  typedef struct packed {
+    logic [PeriodW-1:0] count;
+    logic               fault;
+  } period_state_t;
+
+  period_state_t period_q;
+  period_state_t period_d;
   logic period_start;
   act_word_t duty_q;
-  logic fault_q;
   logic duty_ok;
   logic check_err_q;
 
-  assign period_start = (count_q >= cfg_i.period - 1'b1) || (cfg_i.period == '0);
+  assign period_start = (period_q.count >= cfg_i.period - 1'b1) || (cfg_i.period == '0);
   assign duty_ok      = act_word_ok(duty_q);
 
+  always_comb begin
+    period_d = period_q;
+    if (period_start) begin
+      period_d.count = '0;
+      period_d.fault = 1'b0;
+    end else begin
+      period_d.count = period_q.count + 1'b1;
+      if (!duty_ok) begin
+        period_d.fault = 1'b1;
+      end
+    end
+  end
+
+  dor_tmr_reg #(
+    .Width     ($bits(period_state_t)),
+    .ResetValue('0)
+  ) u_period (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (period_d),
+    .q_o   (period_q)
+  );
+
+  // A duty that fails its check at the period start is taken as zero. The limiter sets the
+  // applied value to zero in the next cycle and reports it.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      count_q     <= '0;
       duty_q      <= ActZero;
-      fault_q     <= 1'b0;
       check_err_q <= 1'b0;
     end else begin
-      check_err_q <= 1'b0;
+      check_err_q <= !period_start && !duty_ok && !period_q.fault;
       if (period_start) begin
-        count_q <= '0;
-        duty_q  <= duty_i;
-        fault_q <= 1'b0;
-      end else begin
-        count_q <= count_q + 1'b1;
-        if (!duty_ok && !fault_q) begin
-          fault_q     <= 1'b1;
-          check_err_q <= 1'b1;
-        end
+        duty_q <= act_word_ok(duty_i) ? duty_i : ActZero;
       end
     end
   end
@@ -70,8 +92,8 @@ module dor_mtq_pwm
   leg_drive_e [NumLegs-1:0] drive;
 
   assign magnitude = duty_q.value[CmdW-1] ? MagW'(-duty_q.value) : MagW'(duty_q.value);
-  assign active = (MagW'(count_q) < magnitude);
-  assign enable    = !safe_mode_i && !fault_q && duty_ok && (duty_q.value != '0)
+  assign active = (MagW'(period_q.count) < magnitude);
+  assign enable    = !safe_mode_i && !period_q.fault && duty_ok && (duty_q.value != '0)
                      && (cfg_i.period != '0);
 
   always_comb begin
@@ -89,34 +111,51 @@ module dor_mtq_pwm
   end
 
   // Gates with dead time
+  typedef struct packed {
+    logic             high_on;
+    logic             low_on;
+    logic [DeadW-1:0] off_count;
+  } leg_state_t;
+
   logic [NumLegs-1:0] high_on_q;
   logic [NumLegs-1:0] low_on_q;
   logic [NumLegs-1:0] high_on_d;
   logic [NumLegs-1:0] low_on_d;
-  logic [NumLegs-1:0][DeadW-1:0] off_count_q;
 
   for (genvar l = 0; l < NumLegs; l++) begin : gen_leg
+    leg_state_t leg_q;
+    leg_state_t leg_d;
     logic dead_over;
 
-    assign dead_over = (off_count_q[l] >= cfg_i.dead_time);
+    assign dead_over = (leg_q.off_count >= cfg_i.dead_time);
     assign high_on_d[l] = (drive[l] == LEG_HIGH) && !low_on_q[l] && (high_on_q[l] || dead_over);
     assign low_on_d[l] = (drive[l] == LEG_LOW) && !high_on_q[l] && (low_on_q[l] || dead_over);
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        high_on_q[l]   <= 1'b0;
-        low_on_q[l]    <= 1'b0;
-        off_count_q[l] <= '0;
-      end else begin
-        high_on_q[l] <= high_on_d[l];
-        low_on_q[l]  <= low_on_d[l];
-        if (high_on_d[l] || low_on_d[l]) begin
-          off_count_q[l] <= '0;
-        end else if (off_count_q[l] != '1) begin
-          off_count_q[l] <= off_count_q[l] + 1'b1;
-        end
+    always_comb begin
+      leg_d.high_on   = high_on_d[l];
+      leg_d.low_on    = low_on_d[l];
+      leg_d.off_count = leg_q.off_count;
+      if (high_on_d[l] || low_on_d[l]) begin
+        leg_d.off_count = '0;
+      end else if (leg_q.off_count != '1) begin
+        leg_d.off_count = leg_q.off_count + 1'b1;
       end
     end
+
+    // An upset gate flop would otherwise turn both gates of the leg on for a cycle
+    dor_tmr_reg #(
+      .Width     ($bits(leg_state_t)),
+      .ResetValue('0)
+    ) u_leg (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (leg_d),
+      .q_o   (leg_q)
+    );
+
+    assign high_on_q[l] = leg_q.high_on;
+    assign low_on_q[l]  = leg_q.low_on;
 
     `DOR_ASSERT(NeverBothGates_A, !(high_on_q[l] && low_on_q[l]))
     `DOR_ASSERT(HighAfterDeadTime_A, high_on_d[l] && !high_on_q[l] |-> !low_on_q[l] && dead_over)
@@ -138,6 +177,6 @@ module dor_mtq_pwm
   assign check_err_o = check_err_q;
 
   `DOR_ASSERT(SafeGatesLow_A, safe_mode_i |-> gate_o == '0)
-  `DOR_ASSERT(FaultGatesOff_A, fault_q |-> (high_on_d | low_on_d) == '0)
+  `DOR_ASSERT(FaultGatesOff_A, period_q.fault |-> (high_on_d | low_on_d) == '0)
 
 endmodule

@@ -158,14 +158,12 @@ module dor_wheel_tx
     start_cmd          = safe_frame_q ? ActZero : command_i;
 
     unique case (state_q)
+      // A command that fails its check is set to zero by the limiter in the next cycle, which
+      // also reports it, so the frame waits that cycle and goes out with zero
       TX_IDLE: begin
-        if (pending_d && !safe_mode_i) begin
-          pending_d = 1'b0;
-          if (act_word_ok(command_i)) begin
-            start_frame = 1'b1;
-          end else begin
-            check_err_d = 1'b1;
-          end
+        if (pending_d && !safe_mode_i && act_word_ok(command_i)) begin
+          pending_d   = 1'b0;
+          start_frame = 1'b1;
         end
       end
 

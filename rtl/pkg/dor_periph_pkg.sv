@@ -258,6 +258,9 @@ package dor_periph_pkg;
   localparam int unsigned NumActChan = MaxWheel + MaxMtq;
   localparam int unsigned ActChanW = $clog2(NumActChan);
 
+  // Error detail bit of an applied value that failed its check and was set to zero
+  localparam int unsigned ActDetailAppliedBit = 8;
+
   // Actuator register map
   localparam reg_off_t ActRelease = 12'h000;
   localparam reg_off_t ActStatus = 12'h004;
