@@ -2,6 +2,7 @@
 rtl/pkg/dor_pkg.sv
 rtl/pkg/dor_build_pkg.sv
 rtl/pkg/dor_periph_pkg.sv
+rtl/common/dor_tmr_reg.sv
 rtl/sensor/dor_crc16.sv
 rtl/actuator/dor_act_limit.sv
 rtl/actuator/dor_wheel_tx.sv

@@ -13,6 +13,7 @@ module tb_actuator;
   localparam int unsigned Watchdog = 400000;
   localparam int unsigned FastDiv = 8;
   localparam int unsigned LastWheel = NumWheel - 1;
+  localparam int unsigned AppliedDetail = 1 << ActDetailAppliedBit;
 
   logic clk;
   logic rst_n;
@@ -632,20 +633,34 @@ module tb_actuator;
     expected_err = '{0};
     expect_errors(expected_err);
 
-    // Flip in an applied command before its queued frame starts: no frame
-    wr(ActRelease, 32'h1);
-    repeat (2 * bit_time) @(posedge clk);
-    wr(ActRelease, 32'h1);
+    // Flip in an applied command while the wheel is idle: the command becomes zero and goes
+    // out at once, and the next release starts again from zero
     flip_value = !dut.gen_wheel[LastWheel].u_limit.applied_q.value[0];
     force dut.gen_wheel[LastWheel].u_limit.applied_q.value[0] = flip_value;
     @(posedge clk);
     release dut.gen_wheel[LastWheel].u_limit.applied_q.value[0];
+    for (int w = 0; w < NumWheel; w++) counts[w] = (w == LastWheel) ? 1 : 0;
+    wait_frames(counts, 20 * 70 * bit_time);
     wait_idle();
     repeat (14 * bit_time) @(posedge clk);
-    if (frames[LastWheel].size() != 1) fail("queued frame with a flipped command left");
-    for (int w = 0; w < NumWheel; w++) frames[w].delete();
-    expected_err = '{LastWheel};
+    check_frame(LastWheel, 0, 2);
+    for (int w = 0; w < NumWheel; w++) begin
+      if (frames[w].size() != 0) fail($sformatf("wheel %0d: frame after an applied upset", w));
+    end
+    expected_err = '{LastWheel + AppliedDetail};
     expect_errors(expected_err);
+    rd(wheel_reg(LastWheel, ActChanApplied), value);
+    if (value[15:0] != 0) fail($sformatf("applied command %0d after its upset", value[15:0]));
+    wr(wheel_reg(LastWheel, ActChanLimit), {16'd50, 16'h7FFF});
+    wr(wheel_reg(LastWheel, ActChanCmd), 32'd900);
+    wr(ActRelease, 32'h1);
+    for (int w = 0; w < NumWheel; w++) counts[w] = 1;
+    wait_frames(counts, 20 * 70 * bit_time);
+    wait_idle();
+    check_frame(0, 32'h0102, 2);
+    for (int w = 1; w < NumWheel; w++) check_frame(w, (w == LastWheel) ? 50 : 7, (w == LastWheel) ? 3 : 2);
+    expect_errors('{});
+    wr(ActCheckErr, 32'hFF);
 
     // Flip in a held torquer duty: gates off for the period
 `ifndef DOR_BUILD_SMALL
@@ -655,17 +670,46 @@ module tb_actuator;
       wr(mtq_reg(0, ActChanCmd), 32'd300);
       wr(ActRelease, 32'h1);
       repeat (1100) @(posedge clk);
-      wait (dut.gen_mtq[0].u_pwm.count_q == 16'd10);
+      wait (dut.gen_mtq[0].u_pwm.period_q.count == 16'd10);
       flip_value = !dut.gen_mtq[0].u_pwm.duty_q.value[2];
       force dut.gen_mtq[0].u_pwm.duty_q.value[2] = flip_value;
       @(posedge clk);
       release dut.gen_mtq[0].u_pwm.duty_q.value[2];
       repeat (3) @(posedge clk);
-      if (mtq_gate[0] != '0) fail("torquer 0: gates on after a duty check error");
+      if (mtq_gate[0] != '0) fail("torquer 0: gates off after a duty check error");
+      wait (dut.gen_mtq[0].u_pwm.period_q.count == 16'd0);
+      wait (dut.gen_mtq[0].u_pwm.period_q.count == 16'd100);
+      if (mtq_gate[0] == '0) fail("torquer 0: gates not back in the next period");
       wait_idle();
-      // The release also finds the flipped applied command of the last wheel and zeroes it
-      expected_err = '{LastWheel, MaxWheel};
+      expected_err = '{MaxWheel};
       expect_errors(expected_err);
+
+      // Flip in the applied duty: zero from the next period until the next release
+      wait (dut.gen_mtq[0].u_pwm.period_q.count == 16'd10);
+      flip_value = !dut.gen_mtq[0].u_limit.applied_q.value[9];
+      force dut.gen_mtq[0].u_limit.applied_q.value[9] = flip_value;
+      @(posedge clk);
+      release dut.gen_mtq[0].u_limit.applied_q.value[9];
+      expected_err = '{MaxWheel + AppliedDetail};
+      expect_errors(expected_err);
+      repeat (2 * 500) @(posedge clk);
+      gate_high_cycles[0] = '{0, 0};
+      repeat (2 * 500) @(posedge clk);
+      if (gate_high_cycles[0][0] != 0 || mtq_gate[0] != '0) begin
+        fail("torquer 0: gates on after its applied duty was zeroed");
+      end
+      rd(mtq_reg(0, ActChanApplied), value);
+      if (value[15:0] != 0) fail($sformatf("applied duty %0d after its upset", value[15:0]));
+      wr(ActRelease, 32'h1);
+      repeat (2 * 500) @(posedge clk);
+      gate_high_cycles[0] = '{0, 0};
+      repeat (2 * 500) @(posedge clk);
+      if (gate_high_cycles[0][0] < 2 * (300 - 4 - 2)) begin
+        fail($sformatf("torquer 0: %0d high-side cycles after the release", gate_high_cycles[0][0]));
+      end
+      wait_idle();
+      for (int w = 0; w < NumWheel; w++) frames[w].delete();
+      expect_errors('{});
     end
 `endif
   endtask
@@ -780,6 +824,104 @@ module tb_actuator;
     expect_errors(expected_err);
   endtask
 
+  // One copy of a triplicated register flipped between two edges. The voted value must not
+  // move, and after the next edge the copy must hold the voted value again.
+  logic [63:0] copy_word;
+  logic [63:0] voted_word;
+  int unsigned copy_upsets;
+
+`define TB_UPSET_COPY(REG, COPY, BIT, NAME) \
+  begin \
+    @(negedge clk); \
+    voted_word = 64'(REG.q_o); \
+    copy_word  = 64'(REG.COPY) ^ (64'd1 << (BIT)); \
+    force REG.COPY = copy_word; \
+    #1 release REG.COPY; \
+    if (64'(REG.q_o) != voted_word) fail({NAME, ": voted value moved by one copy"}); \
+    @(posedge clk); \
+    #1; \
+    if (REG.COPY != REG.q_o) fail({NAME, ": upset copy not rewritten"}); \
+    copy_upsets++; \
+  end
+
+  // Upsets of one copy of every triplicated group while frames and periods run: frames,
+  // gate timing and flags must be those of a run without upsets
+  task automatic test_tmr();
+    int commands[NumWheel];
+    int counts[NumWheel];
+    int expected[NumWheel];
+    int period = 1000;
+    int duty = 400;
+    int periods = 12;
+    int unsigned window_start;
+    bit slew_hit;
+    bit magnitude_hit;
+    word_t value;
+    copy_upsets = 0;
+    dead_time = 20;
+    for (int w = 0; w < NumWheel; w++) begin
+      wr(wheel_reg(w, ActChanLimit), {16'hFFFF, 16'(1000 + w)});
+      commands[w] = 2000 - 3000 * (w % 2);
+      expected[w] = model_limit(commands[w], 0, 1000 + w, 32'hFFFF, slew_hit, magnitude_hit);
+      wr(wheel_reg(w, ActChanCmd), word_t'(commands[w]));
+    end
+    for (int m = 0; m < NumMtq; m++) begin
+      wr(mtq_reg(m, ActChanLimit), {16'hFFFF, 16'd2000});
+      wr(mtq_reg(m, ActChanPwm), {8'h00, 8'(dead_time), 16'(period)});
+      wr(mtq_reg(m, ActChanCmd), word_t'(duty));
+    end
+    wr(ActRelease, 32'h1);
+    repeat (2 * period) @(posedge clk);
+    for (int m = 0; m < NumMtq; m++) gate_high_cycles[m] = '{0, 0};
+    window_start = cycle;
+
+    // Settings, flags and the release pulse
+    `TB_UPSET_COPY(dut.u_regs.u_baud_div, copy_b_q, 1, "BAUD_DIV")
+    `TB_UPSET_COPY(dut.u_regs.gen_wheel_limit[0].u_limit, copy_a_q, 5, "wheel 0 LIMIT")
+    `TB_UPSET_COPY(dut.u_regs.gen_wheel_limit[LastWheel].u_limit, copy_c_q, 20, "last wheel LIMIT")
+    `TB_UPSET_COPY(dut.u_regs.u_check_err, copy_b_q, 0, "CHECK_ERR")
+    `TB_UPSET_COPY(dut.u_release, copy_a_q, 0, "release pulse")
+`ifndef DOR_BUILD_SMALL
+    `TB_UPSET_COPY(dut.u_regs.gen_mtq_settings[0].u_limit, copy_c_q, 3, "torquer 0 LIMIT")
+    `TB_UPSET_COPY(dut.u_regs.gen_mtq_settings[0].u_pwm_cfg, copy_a_q, 4, "torquer 0 PWM")
+    `TB_UPSET_COPY(dut.u_regs.gen_mtq_settings[NumMtq-1].u_pwm_cfg, copy_b_q, 18, "last torquer PWM")
+
+    // Period counter and gates, during the on-time and after it
+    wait (dut.gen_mtq[0].u_pwm.period_q.count == 16'd100);
+    `TB_UPSET_COPY(dut.gen_mtq[0].u_pwm.u_period, copy_b_q, 9, "period counter")
+    `TB_UPSET_COPY(dut.gen_mtq[0].u_pwm.gen_leg[0].u_leg, copy_c_q, DeadW + 1, "leg A high gate")
+    `TB_UPSET_COPY(dut.gen_mtq[0].u_pwm.gen_leg[1].u_leg, copy_a_q, DeadW, "leg B low gate")
+    wait (dut.gen_mtq[0].u_pwm.period_q.count == 16'd600);
+    `TB_UPSET_COPY(dut.gen_mtq[0].u_pwm.gen_leg[0].u_leg, copy_b_q, 2, "leg A dead-time count")
+    `TB_UPSET_COPY(dut.gen_mtq[0].u_pwm.gen_leg[0].u_leg, copy_a_q, DeadW, "leg A low gate")
+`endif
+
+    for (int w = 0; w < NumWheel; w++) counts[w] = 1;
+    wait_frames(counts, 20 * 70 * bit_time);
+    wait_idle();
+    repeat (3 * 70 * bit_time) @(posedge clk);
+    for (int w = 0; w < NumWheel; w++) begin
+      check_frame(w, expected[w], 0);
+      if (frames[w].size() != 0) fail($sformatf("wheel %0d: frame sent by a copy upset", w));
+    end
+    if (cycle > window_start + periods * period) fail("gate window too short for the test");
+    while (cycle < window_start + periods * period) @(posedge clk);
+    for (int m = 0; m < NumMtq; m++) begin
+      if (gate_high_cycles[m][0] > periods * (duty - dead_time) + 2 * periods
+          || gate_high_cycles[m][0] + 2 * periods < periods * (duty - dead_time)
+          || gate_high_cycles[m][1] != 0) begin
+        fail($sformatf("torquer %0d: high-side cycles %0d/%0d, expected about %0d/0", m,
+                       gate_high_cycles[m][0], gate_high_cycles[m][1],
+                       periods * (duty - dead_time)));
+      end
+    end
+    rd(ActCheckErr, value);
+    if (value != 0) fail($sformatf("CHECK_ERR %h after copy upsets", value));
+    rd(ActBaudDiv, value);
+    if (value != FastDiv) fail($sformatf("BAUD_DIV %0d after a copy upset", value));
+    $display("tmr: %0d copies upset", copy_upsets);
+  endtask
+
   // Power-on reset in the middle of a frame, and an access in its first cycle
   task automatic test_reset();
     word_t value;
@@ -867,6 +1009,7 @@ module tb_actuator;
       "check":  test_check();
       "reset":  test_reset();
       "upset":  test_upset();
+      "tmr":    test_tmr();
       default:  fail($sformatf("unknown test %s", test_name));
     endcase
 

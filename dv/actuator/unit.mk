@@ -1,6 +1,6 @@
 # Actuator unit tests, large build and small build
-ACT_TESTS       := limits access queue safe pwm check reset upset
-ACT_SMALL_TESTS := limits safe pwm check upset
+ACT_TESTS       := limits access queue safe pwm check reset upset tmr
+ACT_SMALL_TESTS := limits safe pwm check upset tmr
 
 TESTS += $(addprefix act_,$(ACT_TESTS)) $(addprefix act_small_,$(ACT_SMALL_TESTS))
 
