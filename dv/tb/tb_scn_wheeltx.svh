@@ -1,11 +1,14 @@
-// Single upsets of the wheel transmitter's own flops during the short control law
+// Single upsets of the wheel transmitter's own flops and of the actuator settings during the
+// short control law
 
   // The flipped flop, its bit, and the time as cycles after the start of the given frame of the
   // wheel. The frame numbers count from zero, so frame k goes out with sequence number k.
   typedef enum int unsigned {
     WheeltxShift,
     WheeltxCrc,
-    WheeltxPending
+    WheeltxPending,
+    WheeltxLimitCopy,
+    WheeltxBaudCopy
   } wheeltx_flop_e;
 
   typedef struct {
@@ -13,7 +16,7 @@
     int unsigned bit_index;
     int unsigned frame;
     int unsigned offset;
-    bit frame_lost;
+    int unsigned check_events;
   } wheeltx_flip_t;
 
   // Wheel 1 sends 170 in frame 6 of the fault-free run and -2,805 in frame 7
@@ -37,21 +40,27 @@
 
   function automatic bit wheeltx_owns(string name);
     return name inside {"wheeltx_shift_stop", "wheeltx_shift_data", "wheeltx_shift_start",
-                        "wheeltx_crc", "wheeltx_pending"};
+                        "wheeltx_crc", "wheeltx_pending", "wheeltx_limit_copy",
+                        "wheeltx_baud_copy"};
   endfunction
 
-  // A cut frame is lost and the software is told. A pending flag set by the upset must not send
-  // the applied command again.
+  // A cut frame is reported once. A pending flag set by the upset must not send the applied
+  // command again. A copy of a triplicated setting is outvoted without an error: the limit copy
+  // is cleared whole, which would clamp every later command of the wheel to zero, and the baud
+  // copy loses its bit 6, which would turn 64 cycles a bit into 8.
   function automatic void wheeltx_make_plan(string name);
     case (name)
       "wheeltx_shift_stop":
-      wheeltx_plan = '{WheeltxShift, WheeltxStopBit, WheeltxFrame, WheeltxCmdHigh, 1'b1};
+      wheeltx_plan = '{WheeltxShift, WheeltxStopBit, WheeltxFrame, WheeltxCmdHigh, 1};
       "wheeltx_shift_data":
-      wheeltx_plan = '{WheeltxShift, WheeltxDataBit3, WheeltxFrame, WheeltxCmdHigh, 1'b1};
+      wheeltx_plan = '{WheeltxShift, WheeltxDataBit3, WheeltxFrame, WheeltxCmdHigh, 1};
       "wheeltx_shift_start":
-      wheeltx_plan = '{WheeltxShift, WheeltxStartBit, WheeltxFrame, WheeltxCmdHigh, 1'b1};
-      "wheeltx_crc": wheeltx_plan = '{WheeltxCrc, 3, WheeltxFrame, WheeltxCmdHigh, 1'b1};
-      "wheeltx_pending": wheeltx_plan = '{WheeltxPending, 0, WheeltxFrame, WheeltxAfterFrame, 1'b0};
+      wheeltx_plan = '{WheeltxShift, WheeltxStartBit, WheeltxFrame, WheeltxCmdHigh, 1};
+      "wheeltx_crc": wheeltx_plan = '{WheeltxCrc, 3, WheeltxFrame, WheeltxCmdHigh, 1};
+      "wheeltx_pending": wheeltx_plan = '{WheeltxPending, 0, WheeltxFrame, WheeltxAfterFrame, 1};
+      "wheeltx_limit_copy":
+      wheeltx_plan = '{WheeltxLimitCopy, 0, WheeltxFrame, WheeltxAfterFrame, 0};
+      "wheeltx_baud_copy": wheeltx_plan = '{WheeltxBaudCopy, 6, WheeltxFrame, WheeltxCmdHigh, 0};
       default: ;
     endcase
   endfunction
@@ -97,10 +106,37 @@
         dut.u_actuator_unit.gen_wheel[WheeltxWheel].u_tx.crc_q = wheeltx_word[15:0];
         #1ps;
       end
-      default: begin
+      WheeltxPending: begin
         wheeltx_word[0] = !dut.u_actuator_unit.gen_wheel[WheeltxWheel].u_tx.pending_q;
         dut.u_actuator_unit.gen_wheel[WheeltxWheel].u_tx.pending_q = wheeltx_word[0];
         #1ps;
+      end
+      WheeltxLimitCopy: begin
+        dut.u_actuator_unit.u_regs.gen_wheel_limit[WheeltxWheel].u_limit.copy_b_q = '0;
+        #1ps;
+        if (dut.u_actuator_unit.u_regs.wheel_limit_q[WheeltxWheel] != dor_periph_pkg::ActLimitReset) begin
+          fail("one limit copy moved the voted limit");
+        end
+        @(posedge clk);
+        #1ps;
+        if (dut.u_actuator_unit.u_regs.gen_wheel_limit[WheeltxWheel].u_limit.copy_b_q
+            != dor_periph_pkg::ActLimitReset) begin
+          fail("the upset limit copy was not rewritten at the next edge");
+        end
+      end
+      default: begin
+        wheeltx_word = 32'(dut.u_actuator_unit.u_regs.u_baud_div.copy_a_q) ^
+            (32'd1 << flip.bit_index);
+        dut.u_actuator_unit.u_regs.u_baud_div.copy_a_q = wheeltx_word[11:0];
+        #1ps;
+        if (dut.u_actuator_unit.u_regs.baud_div_q != dor_periph_pkg::BaudDivReset) begin
+          fail("one BAUD_DIV copy moved the voted bit time");
+        end
+        @(posedge clk);
+        #1ps;
+        if (dut.u_actuator_unit.u_regs.u_baud_div.copy_a_q != dor_periph_pkg::BaudDivReset) begin
+          fail("the upset BAUD_DIV copy was not rewritten at the next edge");
+        end
       end
     endcase
     $display("wheeltx: %s bit %0d of wheel %0d flipped at cycle %0d, %0d cycles into frame %0d",
@@ -144,7 +180,8 @@
       wheel_sequences(w, sequences);
       expected_wheel_stream(w, want);
       foreach (want[i]) want_sequences.push_back(8'(i));
-      if (w == WheeltxWheel && wheeltx_plan.frame_lost && want.size() > wheeltx_plan.frame) begin
+      if (w == WheeltxWheel && wheeltx_plan.flop inside {WheeltxShift, WheeltxCrc}
+          && want.size() > wheeltx_plan.frame) begin
         want.delete(wheeltx_plan.frame);
         want_sequences.delete(wheeltx_plan.frame);
       end
@@ -162,10 +199,10 @@
     end
     $display("MEASURE %s: %0d actuator check events; wheel %0d %s", test_name,
              wheeltx_events.size(), WheeltxWheel, wheeltx_line_counts());
-    if (wheeltx_events.size() != 1) begin
-      fail($sformatf("%0d ERR_ACT_CHECK events, the upset must raise exactly one",
-                     wheeltx_events.size()));
-    end else if (wheeltx_events[0].detail != 32'(WheeltxWheel)) begin
+    if (wheeltx_events.size() != wheeltx_plan.check_events) begin
+      fail($sformatf("%0d ERR_ACT_CHECK events, the upset must raise %0d", wheeltx_events.size(),
+                     wheeltx_plan.check_events));
+    end else if (wheeltx_plan.check_events != 0 && wheeltx_events[0].detail != 32'(WheeltxWheel)) begin
       fail($sformatf("ERR_ACT_CHECK detail %0d, expected wheel %0d", wheeltx_events[0].detail,
                      WheeltxWheel));
     end
