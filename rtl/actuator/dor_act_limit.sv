@@ -5,7 +5,9 @@
 // magnitude limit, and store it with fresh check bits. A check failure stores
 // zero instead and reports the error. Between releases the applied value is
 // checked every cycle and set to zero on a failure, with applied_err_o telling
-// the channel to send the zero on. Safe mode holds the applied value at zero.
+// the channel to send the zero on. A staged value that fails its check is
+// reported once, and again only after software has written it. Safe mode holds
+// the applied value at zero.
 `include "dor_assert.svh"
 
 module dor_act_limit
@@ -14,6 +16,7 @@ module dor_act_limit
   input  logic       clk_i,
   input  logic       rst_ni,
   input  logic       release_i,
+  input  logic       staged_write_i,
   input  logic       safe_mode_i,
   input  act_word_t  staged_i,
   input  act_limit_t limit_i,
@@ -70,6 +73,7 @@ module dor_act_limit
   logic clamp_slew_q;
   logic check_err_q;
   logic applied_err_q;
+  logic staged_reported_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -78,6 +82,7 @@ module dor_act_limit
       clamp_slew_q      <= 1'b0;
       check_err_q       <= 1'b0;
       applied_err_q     <= 1'b0;
+      staged_reported_q <= 1'b0;
     end else begin
       clamp_magnitude_q <= 1'b0;
       clamp_slew_q      <= 1'b0;
@@ -91,14 +96,18 @@ module dor_act_limit
           clamp_magnitude_q <= (limited != slewed);
           clamp_slew_q      <= (slewed != command);
         end else begin
-          applied_q     <= ActZero;
-          check_err_q   <= 1'b1;
-          applied_err_q <= !applied_ok;
+          applied_q         <= ActZero;
+          check_err_q       <= !applied_ok || !staged_reported_q;
+          applied_err_q     <= !applied_ok;
+          staged_reported_q <= !act_word_ok(staged_i);
         end
       end else if (!applied_ok) begin
         applied_q     <= ActZero;
         check_err_q   <= 1'b1;
         applied_err_q <= 1'b1;
+      end
+      if (staged_write_i) begin
+        staged_reported_q <= 1'b0;
       end
     end
   end
@@ -113,6 +122,7 @@ module dor_act_limit
                                         |-> wide_t'(applied_q.value) <= $past(magnitude)
                                         && wide_t'(applied_q.value) >= -$past(magnitude))
   `DOR_ASSERT(SafeModeZero_A, $past(safe_mode_i) |-> applied_q == ActZero)
+  `DOR_ASSERT(WriteNotRelease_A, !(staged_write_i && release_i))
   `DOR_ASSERT(ErrorOnRelease_A, check_err_q && !applied_err_q |-> $past(release_i))
   `DOR_ASSERT(AppliedErrorIsError_A, applied_err_q |-> check_err_q && applied_q == ActZero)
 

@@ -20,6 +20,8 @@ module dor_actuator_regs
   input  reg_req_t                              reg_req_i,
   output reg_rsp_t                              reg_rsp_o,
   output logic                                  release_o,
+  output logic       [  NumWheel-1:0]           wheel_cmd_write_o,
+  output logic       [   NumMtqW-1:0]           mtq_cmd_write_o,
   output logic       [  BaudDivW-1:0]           baud_div_o,
   output act_word_t  [  NumWheel-1:0]           wheel_staged_o,
   output act_limit_t [  NumWheel-1:0]           wheel_limit_o,
@@ -270,7 +272,13 @@ module dor_actuator_regs
     .err_i  (!mapped || (is_write && !write_allowed)),
     .rsp_o  (reg_rsp_o)
   );
-  assign release_o      = release_write;
+  assign release_o = release_write;
+  for (genvar w = 0; w < NumWheel; w++) begin : gen_wheel_cmd_write
+    assign wheel_cmd_write_o[w] = wheel_write[w] && (chan_reg == ActChanCmd);
+  end
+  for (genvar m = 0; m < NumMtqW; m++) begin : gen_mtq_cmd_write
+    assign mtq_cmd_write_o[m] = mtq_write[m] && (chan_reg == ActChanCmd);
+  end
   assign baud_div_o     = baud_div_q;
   assign wheel_staged_o = wheel_staged_q;
   assign wheel_limit_o  = wheel_limit_q;

@@ -28,6 +28,8 @@ module dor_actuator_unit
 );
 
   logic release_write;
+  logic [NumWheel-1:0] wheel_cmd_write;
+  logic [NumMtqW-1:0] mtq_cmd_write;
   logic release_q;
   logic [BaudDivW-1:0] baud_div;
   act_word_t [NumWheel-1:0] wheel_staged;
@@ -46,6 +48,7 @@ module dor_actuator_unit
   logic [NumActChan-1:0] clamp_slew;
   logic [NumActChan-1:0] check_err;
   logic [NumActChan-1:0] check_applied;
+  logic [NumActChan-1:0] check_abandon;
 
   dor_actuator_regs #(
     .NumWheel(NumWheel),
@@ -56,6 +59,8 @@ module dor_actuator_unit
     .reg_req_i        (reg_req_i),
     .reg_rsp_o        (reg_rsp_o),
     .release_o        (release_write),
+    .wheel_cmd_write_o(wheel_cmd_write),
+    .mtq_cmd_write_o  (mtq_cmd_write),
     .baud_div_o       (baud_div),
     .wheel_staged_o   (wheel_staged),
     .wheel_limit_o    (wheel_limit),
@@ -89,12 +94,14 @@ module dor_actuator_unit
   for (genvar w = 0; w < NumWheel; w++) begin : gen_wheel
     logic limit_err;
     logic tx_err;
+    logic tx_abandon;
     logic applied_err;
 
     dor_act_limit u_limit (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .release_i        (release_write),
+      .staged_write_i   (wheel_cmd_write[w]),
       .safe_mode_i      (safe_mode_i),
       .staged_i         (wheel_staged[w]),
       .limit_i          (wheel_limit[w]),
@@ -119,11 +126,13 @@ module dor_actuator_unit
       .busy_o     (wheel_busy[w]),
       .done_o     (wheel_done[w]),
       .check_err_o(tx_err),
+      .abandon_o  (tx_abandon),
       .seq_o      (wheel_seq[w])
     );
 
     assign check_err[w]     = limit_err || tx_err;
     assign check_applied[w] = applied_err;
+    assign check_abandon[w] = tx_abandon;
   end
 
   for (genvar c = NumWheel; c < MaxWheel; c++) begin : gen_no_wheel
@@ -131,6 +140,7 @@ module dor_actuator_unit
     assign clamp_slew[c]      = 1'b0;
     assign check_err[c]       = 1'b0;
     assign check_applied[c]   = 1'b0;
+    assign check_abandon[c]   = 1'b0;
   end
 
   // Torquers
@@ -143,6 +153,7 @@ module dor_actuator_unit
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .release_i        (release_write),
+      .staged_write_i   (mtq_cmd_write[m]),
       .safe_mode_i      (safe_mode_i),
       .staged_i         (mtq_staged[m]),
       .limit_i          (mtq_limit[m]),
@@ -165,6 +176,7 @@ module dor_actuator_unit
 
     assign check_err[MaxWheel+m]     = limit_err || pwm_err;
     assign check_applied[MaxWheel+m] = applied_err;
+    assign check_abandon[MaxWheel+m] = 1'b0;
   end
 
   for (genvar c = MaxWheel + NumMtq; c < NumActChan; c++) begin : gen_no_mtq
@@ -172,20 +184,23 @@ module dor_actuator_unit
     assign clamp_slew[c]      = 1'b0;
     assign check_err[c]       = 1'b0;
     assign check_applied[c]   = 1'b0;
+    assign check_abandon[c]   = 1'b0;
   end
 
   if (NumMtq == 0) begin : gen_mtq_absent
     logic unused_mtq;
 
-    assign unused_mtq  = ^{mtq_staged, mtq_limit, pwm_cfg};
+    assign unused_mtq  = ^{mtq_staged, mtq_limit, pwm_cfg, mtq_cmd_write};
     assign mtq_applied = '0;
     assign mtq_gate    = '0;
   end
 
-  // Check errors leave one per cycle, lowest channel first. A zeroed applied value is marked
-  // in the detail, so software can tell it from a cut frame.
+  // Check errors leave one per cycle, lowest channel first. A zeroed applied value and a
+  // resend given up are marked in the detail, so software can tell them from a cut frame.
   logic [NumActChan-1:0] err_pending_q;
   logic [NumActChan-1:0] applied_pending_q;
+  logic [NumActChan-1:0] abandon_pending_q;
+  logic [NumActChan-1:0] abandon_all;
   logic [NumActChan-1:0] err_all;
   logic [NumActChan-1:0] applied_all;
   logic [NumActChan-1:0] err_pick;
@@ -194,6 +209,7 @@ module dor_actuator_unit
 
   assign err_all     = err_pending_q | check_err;
   assign applied_all = applied_pending_q | check_applied;
+  assign abandon_all = abandon_pending_q | check_abandon;
   assign err_pick    = err_all & (~err_all + 1'b1);
 
   always_comb begin
@@ -209,13 +225,16 @@ module dor_actuator_unit
     if (!rst_ni) begin
       err_pending_q     <= '0;
       applied_pending_q <= '0;
+      abandon_pending_q <= '0;
       err_q             <= '0;
     end else begin
       err_pending_q                     <= err_all & ~err_pick;
       applied_pending_q                 <= applied_all & ~err_pick;
+      abandon_pending_q                 <= abandon_all & ~err_pick;
       err_q.valid                       <= |err_all;
       err_q.detail                      <= word_t'(err_chan);
       err_q.detail[ActDetailAppliedBit] <= |(applied_all & err_pick);
+      err_q.detail[ActDetailAbandonBit] <= |(abandon_all & err_pick);
     end
   end
 
@@ -250,5 +269,6 @@ module dor_actuator_unit
   `DOR_ASSERT(ErrorPickOneHot_A, $onehot0(err_pick))
   `DOR_ASSERT(ErrorNotLost_A, check_err != '0 |=> err_q.valid)
   `DOR_ASSERT(AppliedIsError_A, (check_applied & ~check_err) == '0)
+  `DOR_ASSERT(AbandonIsError_A, (check_abandon & ~check_err) == '0)
 
 endmodule

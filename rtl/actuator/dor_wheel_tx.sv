@@ -1,15 +1,15 @@
 // Wheel command frame transmitter, 8N1 at a programmable bit time.
 //
 // A frame is sync, wheel number, command high and low, sequence number and the
-// CRC-16 over the four bytes between sync and CRC. The command's check bits are
-// tested when the frame starts and when each command byte enters the shifter.
-// The shifter, the CRC, the sequence numbers and the frame control state each
-// carry a parity bit and the pending flag an inverted copy, all checked every
-// cycle. A failed check cuts the frame, holds the line idle for a gap so that
-// the wheel drops the stub, and raises check_err_o. A send request during a
-// frame is kept for one more frame, which takes the command applied at its
-// start. Safe mode cuts the frame in flight at once and, after the same gap,
-// sends one frame with command zero.
+// CRC-16 over the four bytes between sync and CRC. The shifter, the CRC, the
+// sequence numbers and the frame control state each carry a parity bit checked
+// every cycle, and a failed check cuts the frame, holds the line idle for a gap
+// so that the wheel drops the stub, and raises check_err_o. After the gap we
+// send the cut frame again from the applied command under its own sequence
+// number, once; a second cut in a row gives up and raises abandon_o. A send
+// request during a frame is kept for one more frame, which takes the command
+// applied at its start and replaces a waiting resend. Safe mode cuts the frame
+// in flight at once and, after the same gap, sends one frame with command zero.
 `include "dor_assert.svh"
 
 module dor_wheel_tx
@@ -27,6 +27,7 @@ module dor_wheel_tx
   output logic                     busy_o,
   output logic                     done_o,
   output logic                     check_err_o,
+  output logic                     abandon_o,
   output logic      [    SeqW-1:0] seq_o
 );
 
@@ -63,8 +64,11 @@ module dor_wheel_tx
   crc16_t crc_q, crc_d;
   crc16_t crc_next;
   logic pending_q, pending_d;
-  // Synthesis joins a flop with its copy, also with an inverted one, unless the copy is kept
-  (* keep *) logic not_pending_q;
+  logic resend_q, resend_d;
+  logic in_flight_q, in_flight_d;
+  logic resent_q, resent_d;
+  logic start_resend;
+  logic abandon_d, abandon_q;
   logic safe_frame_q, safe_frame_d;
   logic safe_done_q, safe_done_d;
   logic safe_entry;
@@ -89,7 +93,6 @@ module dor_wheel_tx
   logic crc_live;
   logic seq_ok;
   logic control_ok;
-  logic pending_ok;
   logic frame_ok;
 
   assign bit_time = (baud_div_i < BaudDivW'(BaudDivMin)) ? BaudDivW'(BaudDivMin) : baud_div_i;
@@ -101,7 +104,6 @@ module dor_wheel_tx
   assign crc_ok = (^crc_q) == crc_parity_q;
   assign crc_live = (state_q == TX_FRAME) && (byte_idx_q != BYTE_CRC_LOW);
   assign seq_ok = (^seq_q) == seq_parity_q;
-  assign pending_ok = pending_q != not_pending_q;
   assign control_ok = (^{state_q, byte_idx_q, bit_idx_q, baud_q, gap_q, safe_frame_q})
       == control_parity_q;
   assign frame_ok = control_ok && (shift_ok || (state_q != TX_FRAME)) && (crc_ok || !crc_live);
@@ -148,22 +150,29 @@ module dor_wheel_tx
     frame_seq_d        = frame_seq_q;
     frame_seq_parity_d = frame_seq_parity_q;
     crc_d              = crc_q;
-    pending_d          = (pending_q && pending_ok) || (send_i && !safe_mode_i);
+    pending_d          = pending_q || (send_i && !safe_mode_i);
+    resend_d           = resend_q;
+    in_flight_d        = in_flight_q;
+    resent_d           = resent_q;
     safe_frame_d       = safe_frame_q;
     safe_done_d        = safe_done_q && safe_mode_i;
     done_d             = 1'b0;
-    check_err_d        = !pending_ok || !seq_ok;
+    check_err_d        = !seq_ok;
+    abandon_d          = 1'b0;
     start_frame        = 1'b0;
+    start_resend       = 1'b0;
     cut                = !frame_ok;
     start_cmd          = safe_frame_q ? ActZero : command_i;
 
     unique case (state_q)
       // A command that fails its check is set to zero by the limiter in the next cycle, which
-      // also reports it, so the frame waits that cycle and goes out with zero
+      // also reports it, so the frame waits that cycle and goes out with zero. A new release
+      // wins over a resend.
       TX_IDLE: begin
-        if (pending_d && !safe_mode_i && act_word_ok(command_i)) begin
-          pending_d   = 1'b0;
-          start_frame = 1'b1;
+        if ((pending_d || resend_q) && !safe_mode_i && act_word_ok(command_i)) begin
+          start_frame  = 1'b1;
+          start_resend = !pending_d;
+          pending_d    = 1'b0;
         end
       end
 
@@ -192,6 +201,8 @@ module dor_wheel_tx
             bit_idx_d = '0;
             if (byte_idx_q == BYTE_CRC_LOW) begin
               state_d      = TX_IDLE;
+              in_flight_d  = 1'b0;
+              resent_d     = 1'b0;
               done_d       = 1'b1;
               safe_done_d  = safe_frame_q && safe_mode_i;
               safe_frame_d = 1'b0;
@@ -211,6 +222,8 @@ module dor_wheel_tx
       default: state_d = TX_IDLE;
     endcase
 
+    // A resend takes the number of the cut frame from the counter, with fresh parity, because
+    // the frame's own copy may be what failed
     if (start_frame) begin
       state_d            = TX_FRAME;
       byte_idx_d         = BYTE_SYNC;
@@ -218,14 +231,18 @@ module dor_wheel_tx
       baud_d             = '0;
       shift_d            = {1'b1, WheelSync, 1'b0};
       frame_cmd_d        = start_cmd;
-      frame_seq_d        = seq_q;
-      frame_seq_parity_d = ^seq_q;
-      seq_d              = seq_q + 1'b1;
+      frame_seq_d        = start_resend ? seq_q - 1'b1 : seq_q;
+      frame_seq_parity_d = ^frame_seq_d;
+      seq_d              = start_resend ? seq_q : seq_q + 1'b1;
       crc_d              = Crc16Init;
+      resend_d           = 1'b0;
+      in_flight_d        = 1'b1;
+      resent_d           = start_resend;
     end
 
     // A failed check ends the frame like safe mode does: the line idles for the gap, so the
-    // wheel drops what it has, and a frame still pending waits for the gap's end
+    // wheel drops what it has, and a frame still pending waits for the gap's end. Only a frame
+    // in flight is sent again, and only once.
     if (cut) begin
       state_d      = TX_GAP;
       gap_d        = GapIdxW'(SafeGapBits);
@@ -236,6 +253,10 @@ module dor_wheel_tx
       safe_frame_d = safe_mode_i;
       check_err_d  = 1'b1;
       done_d       = 1'b0;
+      resend_d     = (resend_q || (in_flight_q && !resent_q)) && !safe_mode_i;
+      abandon_d    = in_flight_q && resent_q && !safe_mode_i;
+      in_flight_d  = 1'b0;
+      resent_d     = 1'b0;
     end
 
     // Safe mode drops the frame in flight and queues the zero frame behind a gap
@@ -244,6 +265,9 @@ module dor_wheel_tx
       gap_d        = GapIdxW'(SafeGapBits);
       baud_d       = '0;
       pending_d    = 1'b0;
+      resend_d     = 1'b0;
+      in_flight_d  = 1'b0;
+      resent_d     = 1'b0;
       safe_frame_d = 1'b1;
       shift_d      = '1;
       check_err_d  = 1'b0;
@@ -265,8 +289,6 @@ module dor_wheel_tx
       seq_q              <= '0;
       frame_seq_q        <= '0;
       crc_q              <= Crc16Init;
-      pending_q          <= 1'b0;
-      not_pending_q      <= 1'b1;
       shift_parity_q     <= ^{CharBits{1'b1}};
       crc_parity_q       <= ^Crc16Init;
       seq_parity_q       <= 1'b0;
@@ -276,6 +298,7 @@ module dor_wheel_tx
       safe_done_q        <= 1'b0;
       done_q             <= 1'b0;
       check_err_q        <= 1'b0;
+      abandon_q          <= 1'b0;
     end else begin
       state_q            <= state_d;
       byte_idx_q         <= byte_idx_d;
@@ -287,8 +310,6 @@ module dor_wheel_tx
       seq_q              <= seq_d;
       frame_seq_q        <= frame_seq_d;
       crc_q              <= crc_d;
-      pending_q          <= pending_d;
-      not_pending_q      <= !pending_d;
       shift_parity_q     <= ^shift_d;
       crc_parity_q       <= ^crc_d;
       seq_parity_q       <= ^seq_d;
@@ -298,15 +319,44 @@ module dor_wheel_tx
       safe_done_q        <= safe_done_d;
       done_q             <= done_d;
       check_err_q        <= check_err_d;
+      abandon_q          <= abandon_d;
     end
   end
+
+  // Flags that decide whether a frame goes out. They are triplicated rather than checked,
+  // because a failed check of a flag that starts a frame can only guess what the flag was.
+  typedef struct packed {
+    logic pending;
+    logic resend;
+    logic in_flight;
+    logic resent;
+  } queue_t;
+
+  queue_t queue_q;
+
+  dor_tmr_reg #(
+    .Width     ($bits(queue_t)),
+    .ResetValue('0)
+  ) u_queue (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   ({pending_d, resend_d, in_flight_d, resent_d}),
+    .q_o   (queue_q)
+  );
+
+  assign pending_q   = queue_q.pending;
+  assign resend_q    = queue_q.resend;
+  assign in_flight_q = queue_q.in_flight;
+  assign resent_q    = queue_q.resent;
 
   // The line goes idle in the cycle safe mode arrives, ahead of the registers
   assign tx_o        = (safe_mode_i && !safe_frame_q) ? 1'b1 : (state_q != TX_FRAME) || shift_q[0];
 
-  assign busy_o      = (state_q != TX_IDLE) || pending_q;
+  assign busy_o      = (state_q != TX_IDLE) || pending_q || resend_q;
   assign done_o      = done_q;
   assign check_err_o = check_err_q;
+  assign abandon_o   = abandon_q;
   assign seq_o       = seq_q;
 
   `DOR_ASSERT(SafeLineIdleAtOnce_A, safe_mode_i && !safe_frame_q |-> tx_o)
@@ -315,6 +365,8 @@ module dor_wheel_tx
   `DOR_ASSERT(FailedCheckCuts_A, !frame_ok && !safe_entry |=> state_q == TX_GAP && check_err_o)
   `DOR_ASSERT(CutGapEndsIdle_A,
               state_q == TX_GAP && !safe_frame_q && !safe_mode_i |=> state_q != TX_FRAME)
+  `DOR_ASSERT(ResendOnlyAfterCut_A, resend_q && !$past(resend_q) |-> $past(cut))
+  `DOR_ASSERT(AbandonIsError_A, abandon_q |-> check_err_q)
   `DOR_ASSERT(NoSendInSafeMode_A, safe_mode_i && state_q == TX_FRAME |-> safe_frame_q || !$past
                                   (safe_mode_i))
 

@@ -258,8 +258,10 @@ package dor_periph_pkg;
   localparam int unsigned NumActChan = MaxWheel + MaxMtq;
   localparam int unsigned ActChanW = $clog2(NumActChan);
 
-  // Error detail bit of an applied value that failed its check and was set to zero
+  // Error detail bits: an applied value that failed its check and was set to zero, and a wheel
+  // frame cut a second time in a row and not sent again
   localparam int unsigned ActDetailAppliedBit = 8;
+  localparam int unsigned ActDetailAbandonBit = 9;
 
   // Actuator register map
   localparam reg_off_t ActRelease = 12'h000;
