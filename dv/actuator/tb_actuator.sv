@@ -14,6 +14,7 @@ module tb_actuator;
   localparam int unsigned FastDiv = 8;
   localparam int unsigned LastWheel = NumWheel - 1;
   localparam int unsigned AppliedDetail = 1 << ActDetailAppliedBit;
+  localparam int unsigned AbandonDetail = 1 << ActDetailAbandonBit;
 
   logic clk;
   logic rst_n;
@@ -615,7 +616,8 @@ module tb_actuator;
     wr(ActCheckErr, 32'hFF);
     wr(wheel_reg(1, ActChanCmd), 32'd7);
 
-    // Flip in the frame copy of wheel 0 while its sync byte goes out: frame cut
+    // Flip in the frame copy of wheel 0 while its sync byte goes out: the frame is cut and
+    // sent again from the applied command under the same number
     wr(wheel_reg(0, ActChanCmd), 32'h0000_0102);
     wr(ActRelease, 32'h1);
     repeat (3 * bit_time) @(posedge clk);
@@ -623,12 +625,12 @@ module tb_actuator;
     force dut.gen_wheel[0].u_tx.frame_cmd_q.value[9] = flip_value;
     @(posedge clk);
     release dut.gen_wheel[0].u_tx.frame_cmd_q.value[9];
-    for (int w = 0; w < NumWheel; w++) counts[w] = (w == 0) ? 0 : 1;
+    for (int w = 0; w < NumWheel; w++) counts[w] = 1;
     wait_frames(counts, 20 * 70 * bit_time);
     wait_idle();
     repeat (14 * bit_time) @(posedge clk);
-    if (frames[0].size() != 0) fail("wheel 0: frame with a flipped command left whole");
     if (stubs[0] != 1) fail("wheel 0: frame with a flipped command was not cut");
+    check_frame(0, 32'h0102, 1);
     for (int w = 1; w < NumWheel; w++) check_frame(w, 7, 1);
     expected_err = '{0};
     expect_errors(expected_err);
@@ -712,6 +714,28 @@ module tb_actuator;
       expect_errors('{});
     end
 `endif
+
+    // A bad staged command is reported once, and again only after software has written it
+    wait_idle();
+    for (int w = 0; w < NumWheel; w++) frames[w].delete();
+    wr(wheel_reg(0, ActChanCmd), 32'd11);
+    for (int round = 0; round < 2; round++) begin
+      flip_value = !dut.u_regs.wheel_staged_q[0].value[5];
+      force dut.u_regs.wheel_staged_q[0].value[5] = flip_value;
+      @(posedge clk);
+      release dut.u_regs.wheel_staged_q[0].value[5];
+      wr(ActRelease, 32'h1);
+      wait_idle();
+      wr(ActRelease, 32'h1);
+      wait_idle();
+      expect_errors('{0});
+      wr(wheel_reg(0, ActChanCmd), 32'd11);
+    end
+    repeat (14 * bit_time) @(posedge clk);
+    if (frames[0].size() != 4) fail($sformatf("wheel 0: %0d frames, expected 4", frames[0].size()));
+    foreach (frames[0][i]) begin
+      if (frames[0][i].command != 0) fail("wheel 0: a bad staged command was not sent as zero");
+    end
   endtask
 
   // One bit of a transmitter flop of wheel 0 flipped between two clock edges, as an upset would
@@ -746,17 +770,22 @@ module tb_actuator;
         force dut.gen_wheel[0].u_tx.seq_q = upset_word[7:0];
         #1 release dut.gen_wheel[0].u_tx.seq_q;
       end
-      "pending": begin
-        upset_word[0] = !dut.gen_wheel[0].u_tx.pending_q;
-        force dut.gen_wheel[0].u_tx.pending_q = upset_word[0];
-        #1 release dut.gen_wheel[0].u_tx.pending_q;
+      "applied": begin
+        upset_word = upset_word ^ 16'(dut.gen_wheel[0].u_limit.applied_q.value);
+        force dut.gen_wheel[0].u_limit.applied_q.value = upset_word;
+        #1 release dut.gen_wheel[0].u_limit.applied_q.value;
+      end
+      "queue": begin
+        upset_word = upset_word ^ 16'(dut.gen_wheel[0].u_tx.u_queue.copy_b_q);
+        force dut.gen_wheel[0].u_tx.u_queue.copy_b_q = upset_word[3:0];
+        #1 release dut.gen_wheel[0].u_tx.u_queue.copy_b_q;
       end
       default: fail($sformatf("no flop %s to flip", flop));
     endcase
   endtask
 
-  // Upsets of the transmitter's own state: the frame in flight is cut and reported, nothing
-  // wrong reaches the wheel, and a queued frame waits for the idle gap
+  // Upsets of the transmitter's own state: the frame in flight is cut, reported and sent again
+  // after the idle gap, nothing wrong reaches the wheel, and a queued frame replaces the resend
   task automatic test_upset();
     string in_frame[4] = '{"shift", "crc", "baud", "frame_seq"};
     int unsigned bits[4] = '{6, 11, 10, 2};
@@ -771,22 +800,29 @@ module tb_actuator;
       for (int w = 0; w < NumWheel; w++) wr(wheel_reg(w, ActChanCmd), word_t'(100 * (k + 1) + w));
       wr(ActRelease, 32'h1);
       repeat (25 * bit_time) @(posedge clk);
+      flip_cycle = cycle;
       upset_wheel0(in_frame[k], bits[k]);
-      for (int w = 0; w < NumWheel; w++) counts[w] = (w == 0) ? 0 : 1;
-      wait_frames(counts, 20 * 70 * bit_time);
+      for (int w = 0; w < NumWheel; w++) counts[w] = 1;
+      wait_frames(counts, 30 * 70 * bit_time);
       wait_idle();
       repeat (14 * bit_time) @(posedge clk);
-      if (frames[0].size() != 0) fail($sformatf("wheel 0: frame left after a %s upset", in_frame[k]));
       if (stubs[0] != k + 1) fail($sformatf("wheel 0: frame not cut after a %s upset", in_frame[k]));
-      for (int w = 1; w < NumWheel; w++) check_frame(w, 100 * (k + 1) + w, k);
+      if (frames[0].size() != 0 && frames[0][0].start_cycle < flip_cycle + SafeGapBits * bit_time)
+      begin
+        fail($sformatf("wheel 0: resend %0d cycles after the cut, gap %0d",
+                       frames[0][0].start_cycle - flip_cycle, SafeGapBits * bit_time));
+      end
+      for (int w = 0; w < NumWheel; w++) check_frame(w, 100 * (k + 1) + w, k);
       expect_errors(expected_err);
     end
 
-    // A pending flag set by an upset sends nothing
-    upset_wheel0("pending", 0);
-    repeat (3 * 70 * bit_time) @(posedge clk);
-    if (frames[0].size() != 0) fail("wheel 0: frame sent by an upset pending flag");
-    expect_errors(expected_err);
+    // One copy of each queue flag upset while idle sends nothing and raises nothing
+    for (int b = 0; b < 4; b++) begin
+      upset_wheel0("queue", b);
+      repeat (3 * 70 * bit_time) @(posedge clk);
+      if (frames[0].size() != 0) fail($sformatf("wheel 0: frame sent by a queue copy upset, bit %0d", b));
+      expect_errors('{});
+    end
 
     // An upset sequence number is reported, and the count goes on from it
     upset_wheel0("seq", 4);
@@ -922,6 +958,89 @@ module tb_actuator;
     $display("tmr: %0d copies upset", copy_upsets);
   endtask
 
+  // Resends of wheel 0: a second cut in a row is given up, a release or safe mode during the
+  // gap replaces the resend, and an applied command that fails its check goes out as zero
+  task automatic test_resend();
+    int counts[NumWheel];
+
+    // Resend cut as well: given up, and the next release goes out as usual
+    for (int w = 0; w < NumWheel; w++) wr(wheel_reg(w, ActChanCmd), word_t'(300 + w));
+    wr(ActRelease, 32'h1);
+    repeat (25 * bit_time) @(posedge clk);
+    upset_wheel0("shift", 4);
+    wait (dut.gen_wheel[0].u_tx.resent_q);
+    repeat (25 * bit_time) @(posedge clk);
+    upset_wheel0("shift", 4);
+    for (int w = 0; w < NumWheel; w++) counts[w] = (w == 0) ? 0 : 1;
+    wait_frames(counts, 30 * 70 * bit_time);
+    wait_idle();
+    repeat (3 * 70 * bit_time) @(posedge clk);
+    if (frames[0].size() != 0) fail("wheel 0: a frame after two cuts in a row");
+    if (stubs[0] != 2) fail($sformatf("wheel 0: %0d cut frames, expected 2", stubs[0]));
+    for (int w = 1; w < NumWheel; w++) check_frame(w, 300 + w, 0);
+    expect_errors('{0, AbandonDetail});
+    wr(ActRelease, 32'h1);
+    for (int w = 0; w < NumWheel; w++) counts[w] = 1;
+    wait_frames(counts, 20 * 70 * bit_time);
+    wait_idle();
+    for (int w = 0; w < NumWheel; w++) check_frame(w, 300 + w, 1);
+
+    // A release during the gap wins over the resend
+    for (int w = 0; w < NumWheel; w++) wr(wheel_reg(w, ActChanCmd), word_t'(400 + w));
+    wr(ActRelease, 32'h1);
+    repeat (25 * bit_time) @(posedge clk);
+    upset_wheel0("shift", 4);
+    repeat (5 * bit_time) @(posedge clk);
+    wr(wheel_reg(0, ActChanCmd), 32'd450);
+    wr(ActRelease, 32'h1);
+    for (int w = 0; w < NumWheel; w++) counts[w] = (w == 0) ? 1 : 2;
+    wait_frames(counts, 30 * 70 * bit_time);
+    wait_idle();
+    repeat (3 * 70 * bit_time) @(posedge clk);
+    check_frame(0, 450, 3);
+    if (frames[0].size() != 0) fail("wheel 0: resend sent beside the newer release");
+    for (int w = 1; w < NumWheel; w++) begin
+      check_frame(w, 400 + w, 2);
+      check_frame(w, 400 + w, 3);
+    end
+    expect_errors('{0});
+
+    // Safe mode during the gap drops the resend, and nothing follows when it ends
+    for (int w = 0; w < NumWheel; w++) wr(wheel_reg(w, ActChanCmd), word_t'(500 + w));
+    wr(ActRelease, 32'h1);
+    repeat (25 * bit_time) @(posedge clk);
+    upset_wheel0("shift", 4);
+    repeat (5 * bit_time) @(posedge clk);
+    @(negedge clk);
+    safe_mode = 1'b1;
+    for (int w = 0; w < NumWheel; w++) counts[w] = 1;
+    wait_frames(counts, 30 * 70 * bit_time);
+    wait_idle();
+    for (int w = 0; w < NumWheel; w++) check_frame(w, 0, 5);
+    @(negedge clk);
+    safe_mode = 1'b0;
+    repeat (3 * 70 * bit_time) @(posedge clk);
+    for (int w = 0; w < NumWheel; w++) begin
+      if (frames[w].size() != 0) fail($sformatf("wheel %0d: frame after safe mode ended", w));
+    end
+    expect_errors('{0});
+
+    // An applied command that fails its check during the gap goes out as zero
+    for (int w = 0; w < NumWheel; w++) wr(wheel_reg(w, ActChanCmd), word_t'(600 + w));
+    wr(ActRelease, 32'h1);
+    repeat (25 * bit_time) @(posedge clk);
+    upset_wheel0("shift", 4);
+    repeat (5 * bit_time) @(posedge clk);
+    upset_wheel0("applied", 3);
+    for (int w = 0; w < NumWheel; w++) counts[w] = 1;
+    wait_frames(counts, 30 * 70 * bit_time);
+    wait_idle();
+    repeat (3 * 70 * bit_time) @(posedge clk);
+    check_frame(0, 0, 7);
+    for (int w = 1; w < NumWheel; w++) check_frame(w, 600 + w, 6);
+    expect_errors('{0, AppliedDetail});
+  endtask
+
   // Power-on reset in the middle of a frame, and an access in its first cycle
   task automatic test_reset();
     word_t value;
@@ -1010,10 +1129,11 @@ module tb_actuator;
       "reset":  test_reset();
       "upset":  test_upset();
       "tmr":    test_tmr();
+      "resend": test_resend();
       default:  fail($sformatf("unknown test %s", test_name));
     endcase
 
-    if (err_details.size() != 0 && !(test_name inside {"check", "upset"})) begin
+    if (err_details.size() != 0 && !(test_name inside {"check", "upset", "resend"})) begin
       fail("unexpected check errors");
     end
     if (errors == 0) $display("TEST PASSED %s", test_name);
