@@ -7,6 +7,7 @@
     WheeltxShift,
     WheeltxCrc,
     WheeltxPending,
+    WheeltxBitCount,
     WheeltxLimitCopy,
     WheeltxBaudCopy
   } wheeltx_flop_e;
@@ -40,14 +41,14 @@
 
   function automatic bit wheeltx_owns(string name);
     return name inside {"wheeltx_shift_stop", "wheeltx_shift_data", "wheeltx_shift_start",
-                        "wheeltx_crc", "wheeltx_pending", "wheeltx_limit_copy",
-                        "wheeltx_baud_copy"};
+                        "wheeltx_crc", "wheeltx_pending", "wheeltx_bit_count",
+                        "wheeltx_limit_copy", "wheeltx_baud_copy"};
   endfunction
 
-  // A cut frame is reported once. A pending flag set by the upset must not send the applied
-  // command again. A copy of a triplicated setting is outvoted without an error: the limit copy
-  // is cleared whole, which would clamp every later command of the wheel to zero, and the baud
-  // copy loses its bit 6, which would turn 64 cycles a bit into 8.
+  // A cut frame is reported once and sent again. A copy of the pending flag set by the upset
+  // must not send the applied command again. A copy of a triplicated setting is outvoted
+  // without an error: the limit copy is cleared whole, which would clamp every later command of
+  // the wheel to zero, and the baud copy loses its bit 6, which would turn 64 cycles a bit into 8.
   function automatic void wheeltx_make_plan(string name);
     case (name)
       "wheeltx_shift_stop":
@@ -57,7 +58,8 @@
       "wheeltx_shift_start":
       wheeltx_plan = '{WheeltxShift, WheeltxStartBit, WheeltxFrame, WheeltxCmdHigh, 1};
       "wheeltx_crc": wheeltx_plan = '{WheeltxCrc, 3, WheeltxFrame, WheeltxCmdHigh, 1};
-      "wheeltx_pending": wheeltx_plan = '{WheeltxPending, 0, WheeltxFrame, WheeltxAfterFrame, 1};
+      "wheeltx_pending": wheeltx_plan = '{WheeltxPending, 3, WheeltxFrame, WheeltxAfterFrame, 0};
+      "wheeltx_bit_count": wheeltx_plan = '{WheeltxBitCount, 4, WheeltxFrame, WheeltxCmdHigh, 1};
       "wheeltx_limit_copy":
       wheeltx_plan = '{WheeltxLimitCopy, 0, WheeltxFrame, WheeltxAfterFrame, 0};
       "wheeltx_baud_copy": wheeltx_plan = '{WheeltxBaudCopy, 6, WheeltxFrame, WheeltxCmdHigh, 0};
@@ -107,8 +109,15 @@
         #1ps;
       end
       WheeltxPending: begin
-        wheeltx_word[0] = !dut.u_actuator_unit.gen_wheel[WheeltxWheel].u_tx.pending_q;
-        dut.u_actuator_unit.gen_wheel[WheeltxWheel].u_tx.pending_q = wheeltx_word[0];
+        wheeltx_word = 32'(dut.u_actuator_unit.gen_wheel[WheeltxWheel].u_tx.u_queue.copy_b_q) ^
+            (32'd1 << flip.bit_index);
+        dut.u_actuator_unit.gen_wheel[WheeltxWheel].u_tx.u_queue.copy_b_q = wheeltx_word[3:0];
+        #1ps;
+      end
+      WheeltxBitCount: begin
+        wheeltx_word = 32'(dut.u_actuator_unit.gen_wheel[WheeltxWheel].u_tx.baud_q) ^
+            (32'd1 << flip.bit_index);
+        dut.u_actuator_unit.gen_wheel[WheeltxWheel].u_tx.baud_q = wheeltx_word[11:0];
         #1ps;
       end
       WheeltxLimitCopy: begin
@@ -165,8 +174,8 @@
     endcase
   endfunction
 
-  // Every wheel must accept exactly the commands of the committed releases, less the one frame
-  // that was cut, each under its own sequence number and with no bad CRC on any line
+  // Every wheel must accept exactly the commands of the committed releases, the cut frame
+  // through its resend, each under its own sequence number and with no bad CRC on any line
   task automatic wheeltx_check();
     log_entry_t entries[$];
     repeat (6000) @(posedge clk);
@@ -180,11 +189,6 @@
       wheel_sequences(w, sequences);
       expected_wheel_stream(w, want);
       foreach (want[i]) want_sequences.push_back(8'(i));
-      if (w == WheeltxWheel && wheeltx_plan.flop inside {WheeltxShift, WheeltxCrc}
-          && want.size() > wheeltx_plan.frame) begin
-        want.delete(wheeltx_plan.frame);
-        want_sequences.delete(wheeltx_plan.frame);
-      end
       if (seen != want) begin
         fail($sformatf("wheel %0d accepted %0d frames, %0d expected; %s", w, seen.size(),
                        want.size(), wheeltx_first_difference(seen, want)));
