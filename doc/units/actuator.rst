@@ -12,8 +12,11 @@ outputs from an epoch that has not been verified.
 
 Every command and duty carries two check bits, one even parity bit per byte,
 from the register write to the pins. A wrong command can therefore only leave
-the chip if it was wrong when software wrote it. Safe mode overrides everything
-at the pins in the cycle it arrives.
+the chip if it was wrong when software wrote it. The settings that software
+writes (limits, bit time, PWM period and dead time) and the flags that start a
+frame are held in triplicated registers instead, because they have no check
+bits and no later check would see an upset of them. Safe mode overrides
+everything at the pins in the cycle it arrives.
 
 The large build has four wheels and three torquers, the small build two wheels
 and no torquer (``mtq_gate_o`` is then one torquer wide and held low). The unit
@@ -48,6 +51,8 @@ every channel checks the parity of its staged and its applied value, limits the
 staged value and stores the result with new check bits in its applied register.
 Then every wheel is asked to send a frame. Channels whose staged value did not
 change are released as well, so each release produces one frame per wheel.
+The release pulse that starts the frames is triplicated, so an upset cannot
+send a frame that software did not release.
 
 Every write that does not come from a released store (``src`` other than
 REG_SRC_DRAIN) is refused with an error response and changes nothing. This
@@ -122,21 +127,43 @@ Where                  Tested                             On a mismatch
 =====================  =================================  ========================
 Limiter, at release    staged value and applied value     applied value set to
                                                           zero with good check bits
-Wheel, frame start     applied command                    no frame is sent
+Limiter, every cycle   applied value                      applied value set to
+                                                          zero, and a zero frame
+                                                          sent to the wheel
+Wheel, frame start     applied command                    frame waits one cycle for
+                                                          the zeroed value
 Wheel, byte load       command byte of the frame copy     frame cut at once, line
-                       before it enters the shifter       idle for the gap
+                       before it enters the shifter       idle for the gap, resent
+Torquer, period start  applied duty                       zero taken for the period
 Torquer, every cycle   duty held for the period           every gate off until the
                                                           period ends
 =====================  =================================  ========================
 
-Each mismatch raises ``err_o`` for one cycle with ``detail`` set to the channel
-number (wheel ``w`` is ``w``, torquer ``m`` is ``4 + m``) and sets the sticky
-bit of the channel in ``CHECK_ERR``. Mismatches in the same cycle leave one per
-cycle, lowest channel first, and none is lost. A corrupted staged value stays
-wrong until software writes it again. A corrupted applied command stops the
-frames of its wheel, with one error for each frame refused, until the next
-release finds it and replaces it with zero. A cut frame is rejected by the
-wheel because it is short.
+Each mismatch raises ``err_o`` for one cycle and sets the sticky bit of the
+channel in ``CHECK_ERR``. The detail is given below. Mismatches in the same
+cycle leave one per cycle, lowest channel first, and none is lost. Two
+mismatches of one channel in the same cycle give one event.
+
+========  ============================================================
+Detail    Meaning
+========  ============================================================
+2:0       channel: wheel ``w`` is ``w``, torquer ``m`` is ``4 + m``
+8         the applied value failed its check and is now zero
+9         a resent frame was cut again and is not sent a third time
+========  ============================================================
+
+A staged value that fails its check makes the command of its channel zero at
+every release until software writes ``CMD`` again. It raises one event at the
+first such release, and the next one only after that write, to avoid filling
+the fault log with one event per control step. An applied value that fails
+its check is set to zero in the next cycle, with one event, and a wheel then
+gets a zero frame at once. It stays zero until the next release, which starts
+again from zero, so the slew limit counts from zero as well. A torquer takes
+the zero at its next period start; the duty held for the current period has
+its own check bits and keeps driving until then. For example, a flip of
+bit 9 of torquer 0's applied duty of 300 gives one event with detail 0x104,
+the gates stay as they are until the period ends and then stay low until the
+next release.
 
 Transmitter state
 ~~~~~~~~~~~~~~~~~
@@ -152,7 +179,7 @@ every check is tested in every cycle.
    :header-rows: 1
 
    * - Register
-     - Check bit
+     - Protection
      - Tested
    * - shift register
      - parity
@@ -163,36 +190,67 @@ every check is tested in every cycle.
    * - frame state: state, byte and bit counters, bit-time counter, gap counter, safe-frame flag
      - one parity bit over all of them
      - always
-   * - pending flag
-     - inverted copy
-     - always
    * - sequence number
      - parity
      - always
    * - sequence number of the frame
      - parity, taken at the frame start
      - when its byte enters the shift register
+   * - queue flags: pending, resend, frame in flight, frame is a resend
+     - triplicated
+     - not tested, one copy is outvoted
 
 A failed check of the shift register, the CRC or the frame state cuts the
 frame, as a failed command check does. The line goes high in the next cycle
 and stays idle for 32 bit times, the gap of safe mode, so the wheel drops the
-stub under its 16-bit-time rule before anything else is sent. A frame that was
-queued starts only after the gap, and in safe mode the zero frame follows it.
-A corrupted bit can therefore reach the line only in the cycle of the upset
-itself, and a wheel never accepts a frame that an upset has changed.
+stub under its 16-bit-time rule before anything else is sent. A corrupted bit
+can therefore reach the line only in the cycle of the upset itself, and a
+wheel never accepts a frame that an upset has changed.
 
-When the pending flag and its copy disagree, the queued frame is dropped, so
-an upset can neither add a frame nor delay the next release behind one. A
-release in the same cycle still counts. A failed check of the sequence number
-cuts nothing: the count goes on from the upset value, so the wheel sees a gap
-in the numbers and a correct command.
+After the gap the cut frame is sent again, built from the applied command
+(whose check bits are tested at the start, as for any frame) and under the
+sequence number of the cut frame. That number is taken from the counter minus
+one with a fresh parity bit, because the frame's own copy of it may be the
+register that failed. The wheel thus receives the command it would have
+received without the upset, about 32 bit times plus one frame later. Only a
+frame in flight is sent again. A failed check while the wheel is idle or in
+the gap raises the error and holds the line idle for the gap, and nothing is
+sent.
 
-Every failed check raises ``err_o`` with the wheel number and sets its bit in
-``CHECK_ERR``, as above. The command of a cut frame is lost, and software that
-sees the error releases the command again. An upset of a flop that did not
-matter at that moment, such as the bit-time counter of an idle wheel, is
-reported all the same. The pending copy is stored inverted and marked to be
-kept, because synthesis otherwise joins it with the flag.
+The resend is given up in three cases:
+
+* A release arrives during the cut frame or the gap. The next frame then
+  carries the newest command under a new number, as any queued frame does, and
+  the cut frame's command is not sent.
+* Safe mode arrives. The zero frame follows after the gap, and nothing is sent
+  when safe mode ends.
+* The resent frame is cut as well. The line goes idle for the gap, the event
+  has detail bit 9 set, and the next frame waits for the next release. This
+  bounds the traffic of a stuck flop to two cut frames per release.
+
+Note that a cut that lands in the second half of the last stop bit comes after
+the wheel has sampled every bit of the frame. The wheel then gets the same
+frame twice under the same number, and must take a repeated number as the same
+command.
+
+The queue flags decide whether a frame starts at all, so they are triplicated
+rather than checked. A failed check of such a flag could only drop or send a
+frame on a guess, and either guess loses or adds a command. A failed check of
+the sequence number cuts nothing: the count goes on from the upset value, so
+the wheel sees a gap in the numbers and a correct command.
+
+An upset of a flop that did not matter at that moment, such as the bit-time
+counter of an idle wheel, is reported all the same.
+
+Stages without a check
+~~~~~~~~~~~~~~~~~~~~~~
+
+Every register between the verified store and the pins carries check bits or
+is triplicated. The line of a wheel is driven from bit 0 of the shift register
+and from the state and safe-frame flops through a few gates. Those flops are
+parity-checked, but an upset of them reaches the line in the cycle of the
+upset, one cycle before the cut. The torquer gates come from the voted outputs
+of triplicated flops, so no single flop drives a gate.
 
 Safe mode
 ---------
@@ -202,8 +260,8 @@ is low, both driven straight from the input in the same cycle. A frame in flight
 is cut in that cycle and the TX line goes high. The wheel transmitter then holds
 the line idle for 32 bit times, so the wheel finishes any cut character and
 drops the stub, and sends one frame with command zero and the next sequence
-number. Releases are ignored and every applied value is held at zero, so leaving
-safe mode does not bring back an old command. The inhibit lines are what meets
+number. A waiting resend is dropped. Releases are ignored and every applied
+value is held at zero, so leaving safe mode does not bring back an old command. The inhibit lines are what meets
 the safe-pattern deadline, because a frame alone is longer than 2,000 cycles.
 
 A wheel must drop a partial frame when its line stays idle for 16 bit times.
@@ -221,46 +279,60 @@ Registers
 All registers are 32 bits. Writes follow the byte strobes and must come from a
 released store; any other write gets an error response. An offset that is not
 listed gives an error response. A write to a read-only register is ignored.
+The protection column gives how each register is held: ``TMR`` is a
+triplicated register whose copies load their majority every cycle, so one
+upset copy is outvoted at once and rewritten at the next edge with no event,
+and ``parity`` is the two check bits described above.
 
-======  ==========  ======  ======  =======  ===============================================
-Offset  Register    Bits    Access  Reset    Meaning
-======  ==========  ======  ======  =======  ===============================================
-0x000   RELEASE     15:0    RW      0        a write releases every staged value; reads
-                                             the number of releases
-0x004   STATUS      3:0     RO      0        wheel busy (frame in flight or queued)
-\                   31      RO      0        safe mode
-0x008   CLAMP       7:0     W1C     0        magnitude clamp per channel
-\                   23:16   W1C     0        slew clamp per channel
-0x00C   CHECK_ERR   7:0     W1C     0        check-bit mismatch per channel
-0x010   BAUD_DIV    11:0    RW      64       cycles per bit of the wheel UARTs
-======  ==========  ======  ======  =======  ===============================================
+======  ==========  ======  ======  =======  ==========  ===============================
+Offset  Register    Bits    Access  Reset    Protection  Meaning
+======  ==========  ======  ======  =======  ==========  ===============================
+0x000   RELEASE     15:0    RW      0        none        a write releases every staged
+                                                         value; reads the number of
+                                                         releases
+0x004   STATUS      3:0     RO      0        \-          wheel busy (frame in flight,
+                                                         queued or waiting to be resent)
+\                   31      RO      0        \-          safe mode
+0x008   CLAMP       7:0     W1C     0        none        magnitude clamp per channel
+\                   23:16   W1C     0        none        slew clamp per channel
+0x00C   CHECK_ERR   7:0     W1C     0        TMR         check-bit mismatch per channel
+0x010   BAUD_DIV    11:0    RW      64       TMR         cycles per bit of the wheel UARTs
+======  ==========  ======  ======  =======  ==========  ===============================
 
-Channel bit ``w`` is wheel ``w``, bit ``4 + m`` is torquer ``m``.
+Channel bit ``w`` is wheel ``w``, bit ``4 + m`` is torquer ``m``. The release
+count and the clamp flags are for software's information and shape no output,
+so they are single flops.
 
 Wheel ``w`` at ``0x100 + 0x10 * w``:
 
-======  ==========  ======  ======  =======  ===============================================
-Offset  Register    Bits    Access  Reset    Meaning
-======  ==========  ======  ======  =======  ===============================================
-+0x0    CMD         15:0    RW      0        staged command, signed
-+0x4    LIMIT       15:0    RW      0x7FFF   M, magnitude limit
-\                   31:16   RW      0xFFFF   S, slew limit per release
-+0x8    APPLIED     15:0    RO      0        applied command
-\                   23:16   RO      0        next sequence number
-======  ==========  ======  ======  =======  ===============================================
+======  ==========  ======  ======  =======  ==========  ===============================
+Offset  Register    Bits    Access  Reset    Protection  Meaning
+======  ==========  ======  ======  =======  ==========  ===============================
++0x0    CMD         15:0    RW      0        parity      staged command, signed
++0x4    LIMIT       15:0    RW      0x7FFF   TMR         M, magnitude limit
+\                   31:16   RW      0xFFFF   TMR         S, slew limit per release
++0x8    APPLIED     15:0    RO      0        parity      applied command
+\                   23:16   RO      0        parity      next sequence number
+======  ==========  ======  ======  =======  ==========  ===============================
 
 Torquer ``m`` at ``0x200 + 0x10 * m`` (large build only):
 
-======  ==========  ======  ======  =======  ===============================================
-Offset  Register    Bits    Access  Reset    Meaning
-======  ==========  ======  ======  =======  ===============================================
-+0x0    CMD         15:0    RW      0        staged duty, signed, in cycles
-+0x4    LIMIT       15:0    RW      0x7FFF   M, magnitude limit
-\                   31:16   RW      0xFFFF   S, slew limit per release
-+0x8    APPLIED     15:0    RO      0        applied duty
-+0xC    PWM         15:0    RW      6400     PERIOD in cycles
-\                   23:16   RW      16       DEAD_TIME in cycles
-======  ==========  ======  ======  =======  ===============================================
+======  ==========  ======  ======  =======  ==========  ===============================
+Offset  Register    Bits    Access  Reset    Protection  Meaning
+======  ==========  ======  ======  =======  ==========  ===============================
++0x0    CMD         15:0    RW      0        parity      staged duty, signed, in cycles
++0x4    LIMIT       15:0    RW      0x7FFF   TMR         M, magnitude limit
+\                   31:16   RW      0xFFFF   TMR         S, slew limit per release
++0x8    APPLIED     15:0    RO      0        parity      applied duty
++0xC    PWM         15:0    RW      6400     TMR         PERIOD in cycles
+\                   23:16   RW      16       TMR         DEAD_TIME in cycles
+======  ==========  ======  ======  =======  ==========  ===============================
+
+A parity failure of ``CMD`` or ``APPLIED`` makes the command of that channel
+zero (a zero-torque frame, or every gate of the torquer low) and raises
+``ERR_ACT_CHECK``, as described under Check bits. A failed ``CMD`` stays in
+force until software writes it again, a failed ``APPLIED`` until the next
+``RELEASE``.
 
 Verification
 ------------
@@ -285,13 +357,23 @@ safe     safe mode with a frame in flight: inhibit and idle line in the same
 pwm      positive, negative and zero duties, on-time per period, reversal with
          dead time, safe mode gates low
 check    planted flips in a staged command, a frame copy, an applied command
-         and a held duty; error details and outputs
+         while idle, a held duty and an applied duty; zero frames and gates,
+         error details, recovery at the next write or release, one event
+         per bad staged command until it is written again
 reset    power-on reset during a frame, access in the first cycle after reset,
          sequence restarting at zero
 upset    flips in wheel 0's shift register, CRC, bit-time counter and frame
-         sequence number during a frame, and in its pending flag and sequence
-         number while idle; cut frames, errors, the sequence number going on
-         after its upset, a queued frame sent whole after the gap
+         sequence number during a frame, in one copy of each queue flag and in
+         its sequence number while idle; cut frames resent whole after the gap
+         under their own number, errors, the sequence number going on after
+         its upset, a queued frame sent in place of the resend
+tmr      one copy of every triplicated group flipped while frames and periods
+         run: bit time, limits, PWM settings, CHECK_ERR, release pulse, period
+         counter, gate and dead-time flops; voted value unchanged, copy
+         rewritten at the next edge, frames and gate on-time as without upsets
+resend   a resent frame cut again (given up, detail bit 9), a release and safe
+         mode during the gap, an applied command that fails its check during
+         the gap (zero frame, detail bit 8)
 =======  =====================================================================
 
 In the safe test the inhibit lines and the idle TX level appear in the cycle
