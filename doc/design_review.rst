@@ -20,7 +20,10 @@ upsets of the control registers of the recovery unit, the lockstep comparator an
 to RH-3 and the false events of RH-5 come from the same campaign (*Fault report*, section "Flops
 outside the cores"), and the other cases were found by reading the RTL of those units afterwards. TG-1
 is an upset of the main core's tag register from the same campaign, and the uses of core tags
-it led to were found by reading the epoch unit's RTL.
+it led to were found by reading the epoch unit's RTL. WT-4 and WT-5 are upsets of the
+actuator's settings and applied commands, found by reading its RTL after WT-1 to WT-3. RB-6,
+RB-7, RB-10 and RB-11 come from the review of the proposed resend of cut wheel frames and of
+the protection of registers that software writes.
 
 The status column says whether the covering test exists and passes on the current design
 (``passes``), exists and fails (``fails``, listed in the known issues of the README), or is not
@@ -377,10 +380,14 @@ written yet (``planned``).
        wrong command.
      - Serious
      - The shift register carries a parity bit that is tested every cycle. A failure cuts the
-       frame, holds the line idle for 32 bit times and raises ``ERR_ACT_CHECK``, so software
-       can release the command again.
-     - Top-level ``top_wheeltx_shift_stop_large``, ``top_wheeltx_shift_data_large`` and
-       ``top_wheeltx_shift_start_large``, actuator tests ``act_upset`` and ``act_small_upset``.
+       frame, holds the line idle for 32 bit times and raises ``ERR_ACT_CHECK``. The
+       transmitter then sends the frame again from the applied command, whose check bits are
+       tested at the start, under the cut frame's sequence number, so the wheel gets the
+       command without help from the program.
+     - Top-level ``top_wheeltx_shift_stop_<build>``, ``top_wheeltx_shift_data_<build>`` and
+       ``top_wheeltx_shift_start_<build>`` (every wheel accepts exactly the committed commands
+       under consecutive numbers), actuator tests ``act_upset``, ``act_resend`` and their small
+       builds.
      - passes
    * - WT-2
      - The transmitter's CRC register is upset during a frame. The frame goes out with a wrong
@@ -388,19 +395,93 @@ written yet (``planned``).
        of the frame state (counters, state, gap) loses a frame in the same way.
      - Serious
      - As WT-1, with one parity bit for the CRC register and one for the frame state.
-     - Top-level ``top_wheeltx_crc_large``, actuator tests ``act_upset`` and
-       ``act_small_upset``.
+     - Top-level ``top_wheeltx_crc_<build>`` and ``top_wheeltx_bit_count_<build>``, actuator
+       tests ``act_upset`` and ``act_small_upset``.
      - passes
    * - WT-3
      - The transmitter's pending flag is set by an upset. The wheel receives the applied command
        a second time, and the next release waits behind that frame, so later commands arrive
-       late.
+       late. With the inverted copy that came first, an upset that cleared a flag set by a
+       release dropped that frame, so its command was lost.
      - Serious
-     - The flag has an inverted copy, kept through synthesis. When the two disagree the queued
-       frame is dropped and ``ERR_ACT_CHECK`` is raised.
-     - Top-level ``top_wheeltx_pending_large``, actuator tests ``act_upset`` and
-       ``act_small_upset``.
+     - The pending flag and the new resend, frame-in-flight and resent flags are held in one
+       triplicated register. One upset copy is outvoted at once, so no frame is added or
+       dropped and no error is raised.
+     - Top-level ``top_wheeltx_pending_<build>`` (one copy of the flag set after a frame, no
+       event), actuator tests ``act_upset`` and ``act_small_upset`` (each copy of each flag).
      - passes
+   * - WT-4
+     - An actuator setting that software writes once is upset, for example ``BAUD_DIV`` losing
+       bit 6 (64 cycles a bit become 8). Every later frame of every wheel goes out at the wrong
+       rate and is dropped, with no error in the block, until software writes the register
+       again, which the control-law programs never do. An upset of a limit or of a PWM period
+       or dead time changes commands and gate timing in the same silent way.
+     - Serious
+     - ``BAUD_DIV``, the limits, the PWM settings, ``CHECK_ERR``, the release pulse, the PWM
+       period counter and the gate and dead-time flops are triplicated registers.
+     - Top-level ``top_wheeltx_baud_copy_<build>`` and ``top_wheeltx_limit_copy_<build>``
+       (the wheel stream equals the fault-free one), actuator tests ``act_tmr`` and
+       ``act_small_tmr``.
+     - passes
+   * - WT-5
+     - The applied command of a wheel is upset between releases. Every frame of that wheel is
+       then refused at its start until the next release, so the wheel keeps an old command with
+       no frame at all. The torquer's held duty is refused each period in the same way.
+     - Serious
+     - The applied value is tested every cycle. A failure sets it to zero, sends the wheel a
+       zero frame at once and raises ``ERR_ACT_CHECK`` with detail bit 8. A frame start or a
+       PWM period never takes a value that fails its check.
+     - Actuator tests ``act_check`` and ``act_small_check`` (a wheel and a torquer),
+       ``act_resend`` (during the gap before a resend).
+     - passes
+   * - RB-6
+     - The proposal's list of software-written registers to triplicate leaves out registers of
+       SYS, TIMER and SAFETY that decide on recovery. For example an upset of
+       ``CKPT_CTRL.ENABLE`` turns every later rollback-class error into a core reset.
+     - Serious
+     - The rule is applied register by register in each block's chapter. The actuator chapter
+       gives the protection of every actuator register (*Actuator output unit*, section
+       "Registers"). The SYS, TIMER and SAFETY registers are not changed by the actuator work.
+     - Actuator tests ``act_tmr`` and ``act_small_tmr`` for the actuator registers. Nothing yet
+       for the other blocks.
+     - planned
+   * - RB-7
+     - The proposal raises ``ERR_ACT_CHECK`` "until software writes it again". Raised as a level,
+       a bad staged command gives one event per cycle, which overwrites the 64-entry fault log
+       within about 128 cycles and pushes other sources into ``LOG_LOST``.
+     - Serious
+     - One event per detected corruption. A bad staged command is reported at the first release
+       that finds it and again only after software has written ``CMD``. A zeroed applied value
+       is reported once, and ``CHECK_ERR`` stays set until software clears it.
+     - Actuator tests ``act_check`` and ``act_small_check`` (two bad staged commands, four
+       releases, two events).
+     - passes
+   * - RB-10
+     - The proposed resend is not bounded and its state is not protected. A resend that keeps
+       the cut frame's own sequence copy fails again when that copy caused the cut, and a stuck
+       flop loops the same way, with an event every frame. An upset of the resend flag while
+       idle sends a frame nobody asked for. A cut in the second half of the last stop bit comes
+       after the wheel has taken the frame, so the resend repeats it.
+     - Minor
+     - The resend takes its number from the counter minus one with a fresh parity bit. A resent
+       frame that is cut again is not sent a third time, and raises its event with detail bit
+       9. The resend flag sits with the pending flag in the triplicated queue register rather
+       than in the parity group, so an upset can neither start nor drop a frame. The repeat
+       after a late cut is kept, and the actuator chapter states that a wheel must take a
+       repeated number as the same command.
+     - Actuator tests ``act_resend`` and ``act_small_resend`` (resend cut again), ``act_upset``
+       (frame sequence copy upset, queue flag copies). The late cut is not tested.
+     - passes
+   * - RB-11
+     - Majority voting hides a copy that has failed for good. A later upset of a second copy of
+       the same bit changes the voted value with no event, for example a magnitude limit of 950
+       that becomes 17,334.
+     - Minor
+     - Not fixed in the actuator. A disagreement output belongs in the triplicated-register
+       primitive, where it covers every triplicated register of the design, and its event needs
+       a log-class source in the safety manager. Both lie outside the actuator unit.
+     - Nothing yet.
+     - planned
    * - RH-1
      - One bit of the rollback sequencer's state is upset while it is idle, for example to the
        restore state. The cores are reloaded from the checkpoint without a rewind of the epoch
