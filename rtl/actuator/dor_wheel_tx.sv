@@ -231,13 +231,18 @@ module dor_wheel_tx
       baud_d             = '0;
       shift_d            = {1'b1, WheelSync, 1'b0};
       frame_cmd_d        = start_cmd;
-      frame_seq_d        = start_resend ? seq_q - 1'b1 : seq_q;
-      frame_seq_parity_d = ^frame_seq_d;
-      seq_d              = start_resend ? seq_q : seq_q + 1'b1;
+      frame_seq_d        = seq_q;
+      frame_seq_parity_d = ^seq_q;
+      seq_d              = seq_q + 1'b1;
       crc_d              = Crc16Init;
       resend_d           = 1'b0;
       in_flight_d        = 1'b1;
       resent_d           = start_resend;
+      if (start_resend) begin
+        frame_seq_d        = seq_q - 1'b1;
+        frame_seq_parity_d = ^frame_seq_d;
+        seq_d              = seq_q;
+      end
     end
 
     // A failed check ends the frame like safe mode does: the line idles for the gap, so the
