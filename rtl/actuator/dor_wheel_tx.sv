@@ -247,8 +247,11 @@ module dor_wheel_tx
 
     // A failed check ends the frame like safe mode does: the line idles for the gap, so the
     // wheel drops what it has, and a frame still pending waits for the gap's end. Only a frame
-    // in flight is sent again, and only once.
+    // in flight is sent again, and only once. A frame that was to start in this cycle stays
+    // queued with its number.
     if (cut) begin
+      pending_d    = pending_d || (start_frame && !start_resend && !safe_frame_q);
+      seq_d        = start_frame ? seq_q : seq_d;
       state_d      = TX_GAP;
       gap_d        = GapIdxW'(SafeGapBits);
       baud_d       = '0;
