@@ -743,6 +743,10 @@ module tb_actuator;
 
   task automatic upset_wheel0(string flop, int unsigned bit_index);
     @(negedge clk);
+    upset_wheel0_now(flop, bit_index);
+  endtask
+
+  task automatic upset_wheel0_now(string flop, int unsigned bit_index);
     upset_word = 16'd1 << bit_index;
     case (flop)
       "shift": begin
@@ -769,6 +773,11 @@ module tb_actuator;
         upset_word = upset_word ^ 16'(dut.gen_wheel[0].u_tx.seq_q);
         force dut.gen_wheel[0].u_tx.seq_q = upset_word[7:0];
         #1 release dut.gen_wheel[0].u_tx.seq_q;
+      end
+      "control_parity": begin
+        upset_word[0] = !dut.gen_wheel[0].u_tx.control_parity_q;
+        force dut.gen_wheel[0].u_tx.control_parity_q = upset_word[0];
+        #1 release dut.gen_wheel[0].u_tx.control_parity_q;
       end
       "applied": begin
         upset_word = upset_word ^ 16'(dut.gen_wheel[0].u_limit.applied_q.value);
@@ -1039,6 +1048,19 @@ module tb_actuator;
     check_frame(0, 0, 7);
     for (int w = 1; w < NumWheel; w++) check_frame(w, 600 + w, 6);
     expect_errors('{0, AppliedDetail});
+
+    // A failed check in the cycle a frame was to start keeps that frame queued for the gap's end
+    for (int w = 0; w < NumWheel; w++) wr(wheel_reg(w, ActChanCmd), word_t'(700 + w));
+    wr(ActRelease, 32'h1);
+    if (!dut.release_q) fail("the frame start cycle was missed");
+    upset_wheel0_now("control_parity", 0);
+    for (int w = 0; w < NumWheel; w++) counts[w] = 1;
+    wait_frames(counts, 30 * 70 * bit_time);
+    wait_idle();
+    repeat (3 * 70 * bit_time) @(posedge clk);
+    check_frame(0, 700, 8);
+    for (int w = 1; w < NumWheel; w++) check_frame(w, 700 + w, 7);
+    expect_errors('{0});
   endtask
 
   // Power-on reset in the middle of a frame, and an access in its first cycle
