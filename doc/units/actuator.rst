@@ -159,8 +159,8 @@ the fault log with one event per control step. An applied value that fails
 its check is set to zero in the next cycle, with one event, and a wheel then
 gets a zero frame at once. It stays zero until the next release, which starts
 again from zero, so the slew limit counts from zero as well. A torquer takes
-the zero at its next period start; the duty held for the current period has
-its own check bits and keeps driving until then. For example, a flip of
+the zero at its next period start. Until then the duty held for the current
+period keeps driving, because it has its own check bits. For example, a flip of
 bit 9 of torquer 0's applied duty of 300 gives one event with detail 0x104,
 the gates stay as they are until the period ends and then stay low until the
 next release.
@@ -172,8 +172,8 @@ The wheel transmitter checks its own flops as well, because an upset there
 changes what the wheel gets without touching the command. For example, one
 flipped data bit of the shift register sends a frame whose CRC the wheel
 rejects, and a flipped start or stop bit makes the wheel drop the frame for a
-framing error. Each register below is written together with its check bit, and
-every check is tested in every cycle.
+framing error. Each register below is written together with its check bit or
+held in three copies, and every check is tested in every cycle.
 
 .. list-table::
    :header-rows: 1
