@@ -13,6 +13,8 @@ module tb_actuator;
   localparam int unsigned Watchdog = 400000;
   localparam int unsigned FastDiv = 8;
   localparam int unsigned LastWheel = NumWheel - 1;
+  localparam int unsigned AppliedDetail = 1 << ActDetailAppliedBit;
+  localparam int unsigned AbandonDetail = 1 << ActDetailAbandonBit;
 
   logic clk;
   logic rst_n;
@@ -614,7 +616,8 @@ module tb_actuator;
     wr(ActCheckErr, 32'hFF);
     wr(wheel_reg(1, ActChanCmd), 32'd7);
 
-    // Flip in the frame copy of wheel 0 while its sync byte goes out: frame cut
+    // Flip in the frame copy of wheel 0 while its sync byte goes out: the frame is cut and
+    // sent again from the applied command under the same number
     wr(wheel_reg(0, ActChanCmd), 32'h0000_0102);
     wr(ActRelease, 32'h1);
     repeat (3 * bit_time) @(posedge clk);
@@ -622,30 +625,44 @@ module tb_actuator;
     force dut.gen_wheel[0].u_tx.frame_cmd_q.value[9] = flip_value;
     @(posedge clk);
     release dut.gen_wheel[0].u_tx.frame_cmd_q.value[9];
-    for (int w = 0; w < NumWheel; w++) counts[w] = (w == 0) ? 0 : 1;
+    for (int w = 0; w < NumWheel; w++) counts[w] = 1;
     wait_frames(counts, 20 * 70 * bit_time);
     wait_idle();
     repeat (14 * bit_time) @(posedge clk);
-    if (frames[0].size() != 0) fail("wheel 0: frame with a flipped command left whole");
     if (stubs[0] != 1) fail("wheel 0: frame with a flipped command was not cut");
+    check_frame(0, 32'h0102, 1);
     for (int w = 1; w < NumWheel; w++) check_frame(w, 7, 1);
     expected_err = '{0};
     expect_errors(expected_err);
 
-    // Flip in an applied command before its queued frame starts: no frame
-    wr(ActRelease, 32'h1);
-    repeat (2 * bit_time) @(posedge clk);
-    wr(ActRelease, 32'h1);
+    // Flip in an applied command while the wheel is idle: the command becomes zero and goes
+    // out at once, and the next release starts again from zero
     flip_value = !dut.gen_wheel[LastWheel].u_limit.applied_q.value[0];
     force dut.gen_wheel[LastWheel].u_limit.applied_q.value[0] = flip_value;
     @(posedge clk);
     release dut.gen_wheel[LastWheel].u_limit.applied_q.value[0];
+    for (int w = 0; w < NumWheel; w++) counts[w] = (w == LastWheel) ? 1 : 0;
+    wait_frames(counts, 20 * 70 * bit_time);
     wait_idle();
     repeat (14 * bit_time) @(posedge clk);
-    if (frames[LastWheel].size() != 1) fail("queued frame with a flipped command left");
-    for (int w = 0; w < NumWheel; w++) frames[w].delete();
-    expected_err = '{LastWheel};
+    check_frame(LastWheel, 0, 2);
+    for (int w = 0; w < NumWheel; w++) begin
+      if (frames[w].size() != 0) fail($sformatf("wheel %0d: frame after an applied upset", w));
+    end
+    expected_err = '{LastWheel + AppliedDetail};
     expect_errors(expected_err);
+    rd(wheel_reg(LastWheel, ActChanApplied), value);
+    if (value[15:0] != 0) fail($sformatf("applied command %0d after its upset", value[15:0]));
+    wr(wheel_reg(LastWheel, ActChanLimit), {16'd50, 16'h7FFF});
+    wr(wheel_reg(LastWheel, ActChanCmd), 32'd900);
+    wr(ActRelease, 32'h1);
+    for (int w = 0; w < NumWheel; w++) counts[w] = 1;
+    wait_frames(counts, 20 * 70 * bit_time);
+    wait_idle();
+    check_frame(0, 32'h0102, 2);
+    for (int w = 1; w < NumWheel; w++) check_frame(w, (w == LastWheel) ? 50 : 7, (w == LastWheel) ? 3 : 2);
+    expect_errors('{});
+    wr(ActCheckErr, 32'hFF);
 
     // Flip in a held torquer duty: gates off for the period
 `ifndef DOR_BUILD_SMALL
@@ -655,19 +672,70 @@ module tb_actuator;
       wr(mtq_reg(0, ActChanCmd), 32'd300);
       wr(ActRelease, 32'h1);
       repeat (1100) @(posedge clk);
-      wait (dut.gen_mtq[0].u_pwm.count_q == 16'd10);
+      wait (dut.gen_mtq[0].u_pwm.period_q.count == 16'd10);
       flip_value = !dut.gen_mtq[0].u_pwm.duty_q.value[2];
       force dut.gen_mtq[0].u_pwm.duty_q.value[2] = flip_value;
       @(posedge clk);
       release dut.gen_mtq[0].u_pwm.duty_q.value[2];
       repeat (3) @(posedge clk);
-      if (mtq_gate[0] != '0) fail("torquer 0: gates on after a duty check error");
+      if (mtq_gate[0] != '0) fail("torquer 0: gates off after a duty check error");
+      wait (dut.gen_mtq[0].u_pwm.period_q.count == 16'd0);
+      wait (dut.gen_mtq[0].u_pwm.period_q.count == 16'd100);
+      if (mtq_gate[0] == '0) fail("torquer 0: gates not back in the next period");
       wait_idle();
-      // The release also finds the flipped applied command of the last wheel and zeroes it
-      expected_err = '{LastWheel, MaxWheel};
+      expected_err = '{MaxWheel};
       expect_errors(expected_err);
+
+      // Flip in the applied duty: zero from the next period until the next release
+      wait (dut.gen_mtq[0].u_pwm.period_q.count == 16'd10);
+      flip_value = !dut.gen_mtq[0].u_limit.applied_q.value[9];
+      force dut.gen_mtq[0].u_limit.applied_q.value[9] = flip_value;
+      @(posedge clk);
+      release dut.gen_mtq[0].u_limit.applied_q.value[9];
+      expected_err = '{MaxWheel + AppliedDetail};
+      expect_errors(expected_err);
+      repeat (2 * 500) @(posedge clk);
+      gate_high_cycles[0] = '{0, 0};
+      repeat (2 * 500) @(posedge clk);
+      if (gate_high_cycles[0][0] != 0 || mtq_gate[0] != '0) begin
+        fail("torquer 0: gates on after its applied duty was zeroed");
+      end
+      rd(mtq_reg(0, ActChanApplied), value);
+      if (value[15:0] != 0) fail($sformatf("applied duty %0d after its upset", value[15:0]));
+      wr(ActRelease, 32'h1);
+      repeat (2 * 500) @(posedge clk);
+      gate_high_cycles[0] = '{0, 0};
+      repeat (2 * 500) @(posedge clk);
+      if (gate_high_cycles[0][0] < 2 * (300 - 4 - 2)) begin
+        fail($sformatf("torquer 0: %0d high-side cycles after the release", gate_high_cycles[0][0]));
+      end
+      wait_idle();
+      for (int w = 0; w < NumWheel; w++) frames[w].delete();
+      expect_errors('{});
     end
 `endif
+
+    // A bad staged command is reported once, and again only after software has written it
+    wait_idle();
+    for (int w = 0; w < NumWheel; w++) frames[w].delete();
+    wr(wheel_reg(0, ActChanCmd), 32'd11);
+    for (int round = 0; round < 2; round++) begin
+      flip_value = !dut.u_regs.wheel_staged_q[0].value[5];
+      force dut.u_regs.wheel_staged_q[0].value[5] = flip_value;
+      @(posedge clk);
+      release dut.u_regs.wheel_staged_q[0].value[5];
+      wr(ActRelease, 32'h1);
+      wait_idle();
+      wr(ActRelease, 32'h1);
+      wait_idle();
+      expect_errors('{0});
+      wr(wheel_reg(0, ActChanCmd), 32'd11);
+    end
+    repeat (14 * bit_time) @(posedge clk);
+    if (frames[0].size() != 4) fail($sformatf("wheel 0: %0d frames, expected 4", frames[0].size()));
+    foreach (frames[0][i]) begin
+      if (frames[0][i].command != 0) fail("wheel 0: a bad staged command was not sent as zero");
+    end
   endtask
 
   // One bit of a transmitter flop of wheel 0 flipped between two clock edges, as an upset would
@@ -675,6 +743,10 @@ module tb_actuator;
 
   task automatic upset_wheel0(string flop, int unsigned bit_index);
     @(negedge clk);
+    upset_wheel0_now(flop, bit_index);
+  endtask
+
+  task automatic upset_wheel0_now(string flop, int unsigned bit_index);
     upset_word = 16'd1 << bit_index;
     case (flop)
       "shift": begin
@@ -702,17 +774,27 @@ module tb_actuator;
         force dut.gen_wheel[0].u_tx.seq_q = upset_word[7:0];
         #1 release dut.gen_wheel[0].u_tx.seq_q;
       end
-      "pending": begin
-        upset_word[0] = !dut.gen_wheel[0].u_tx.pending_q;
-        force dut.gen_wheel[0].u_tx.pending_q = upset_word[0];
-        #1 release dut.gen_wheel[0].u_tx.pending_q;
+      "control_parity": begin
+        upset_word[0] = !dut.gen_wheel[0].u_tx.control_parity_q;
+        force dut.gen_wheel[0].u_tx.control_parity_q = upset_word[0];
+        #1 release dut.gen_wheel[0].u_tx.control_parity_q;
+      end
+      "applied": begin
+        upset_word = upset_word ^ 16'(dut.gen_wheel[0].u_limit.applied_q.value);
+        force dut.gen_wheel[0].u_limit.applied_q.value = upset_word;
+        #1 release dut.gen_wheel[0].u_limit.applied_q.value;
+      end
+      "queue": begin
+        upset_word = upset_word ^ 16'(dut.gen_wheel[0].u_tx.u_queue.copy_b_q);
+        force dut.gen_wheel[0].u_tx.u_queue.copy_b_q = upset_word[3:0];
+        #1 release dut.gen_wheel[0].u_tx.u_queue.copy_b_q;
       end
       default: fail($sformatf("no flop %s to flip", flop));
     endcase
   endtask
 
-  // Upsets of the transmitter's own state: the frame in flight is cut and reported, nothing
-  // wrong reaches the wheel, and a queued frame waits for the idle gap
+  // Upsets of the transmitter's own state: the frame in flight is cut, reported and sent again
+  // after the idle gap, nothing wrong reaches the wheel, and a queued frame replaces the resend
   task automatic test_upset();
     string in_frame[4] = '{"shift", "crc", "baud", "frame_seq"};
     int unsigned bits[4] = '{6, 11, 10, 2};
@@ -727,22 +809,29 @@ module tb_actuator;
       for (int w = 0; w < NumWheel; w++) wr(wheel_reg(w, ActChanCmd), word_t'(100 * (k + 1) + w));
       wr(ActRelease, 32'h1);
       repeat (25 * bit_time) @(posedge clk);
+      flip_cycle = cycle;
       upset_wheel0(in_frame[k], bits[k]);
-      for (int w = 0; w < NumWheel; w++) counts[w] = (w == 0) ? 0 : 1;
-      wait_frames(counts, 20 * 70 * bit_time);
+      for (int w = 0; w < NumWheel; w++) counts[w] = 1;
+      wait_frames(counts, 30 * 70 * bit_time);
       wait_idle();
       repeat (14 * bit_time) @(posedge clk);
-      if (frames[0].size() != 0) fail($sformatf("wheel 0: frame left after a %s upset", in_frame[k]));
       if (stubs[0] != k + 1) fail($sformatf("wheel 0: frame not cut after a %s upset", in_frame[k]));
-      for (int w = 1; w < NumWheel; w++) check_frame(w, 100 * (k + 1) + w, k);
+      if (frames[0].size() != 0 && frames[0][0].start_cycle < flip_cycle + SafeGapBits * bit_time)
+      begin
+        fail($sformatf("wheel 0: resend %0d cycles after the cut, gap %0d",
+                       frames[0][0].start_cycle - flip_cycle, SafeGapBits * bit_time));
+      end
+      for (int w = 0; w < NumWheel; w++) check_frame(w, 100 * (k + 1) + w, k);
       expect_errors(expected_err);
     end
 
-    // A pending flag set by an upset sends nothing
-    upset_wheel0("pending", 0);
-    repeat (3 * 70 * bit_time) @(posedge clk);
-    if (frames[0].size() != 0) fail("wheel 0: frame sent by an upset pending flag");
-    expect_errors(expected_err);
+    // One copy of each queue flag upset while idle sends nothing and raises nothing
+    for (int b = 0; b < 4; b++) begin
+      upset_wheel0("queue", b);
+      repeat (3 * 70 * bit_time) @(posedge clk);
+      if (frames[0].size() != 0) fail($sformatf("wheel 0: frame sent by a queue copy upset, bit %0d", b));
+      expect_errors('{});
+    end
 
     // An upset sequence number is reported, and the count goes on from it
     upset_wheel0("seq", 4);
@@ -778,6 +867,200 @@ module tb_actuator;
     end
     if (stubs[0] != $size(in_frame) + 1) fail("wheel 0: the frame before the queued one was not cut");
     expect_errors(expected_err);
+  endtask
+
+  // One copy of a triplicated register flipped between two edges. The voted value must not
+  // move, and after the next edge the copy must hold the voted value again.
+  logic [63:0] copy_word;
+  logic [63:0] voted_word;
+  int unsigned copy_upsets;
+
+`define TB_UPSET_COPY(REG, COPY, BIT, NAME) \
+  begin \
+    @(negedge clk); \
+    voted_word = 64'(REG.q_o); \
+    copy_word  = 64'(REG.COPY) ^ (64'd1 << (BIT)); \
+    force REG.COPY = copy_word; \
+    #1 release REG.COPY; \
+    if (64'(REG.q_o) != voted_word) fail({NAME, ": voted value moved by one copy"}); \
+    @(posedge clk); \
+    #1; \
+    if (REG.COPY != REG.q_o) fail({NAME, ": upset copy not rewritten"}); \
+    copy_upsets++; \
+  end
+
+  // Upsets of one copy of every triplicated group while frames and periods run: frames,
+  // gate timing and flags must be those of a run without upsets
+  task automatic test_tmr();
+    int commands[NumWheel];
+    int counts[NumWheel];
+    int expected[NumWheel];
+    int period = 1000;
+    int duty = 400;
+    int periods = 12;
+    int unsigned window_start;
+    bit slew_hit;
+    bit magnitude_hit;
+    word_t value;
+    copy_upsets = 0;
+    dead_time = 20;
+    for (int w = 0; w < NumWheel; w++) begin
+      wr(wheel_reg(w, ActChanLimit), {16'hFFFF, 16'(1000 + w)});
+      commands[w] = 2000 - 3000 * (w % 2);
+      expected[w] = model_limit(commands[w], 0, 1000 + w, 32'hFFFF, slew_hit, magnitude_hit);
+      wr(wheel_reg(w, ActChanCmd), word_t'(commands[w]));
+    end
+    for (int m = 0; m < NumMtq; m++) begin
+      wr(mtq_reg(m, ActChanLimit), {16'hFFFF, 16'd2000});
+      wr(mtq_reg(m, ActChanPwm), {8'h00, 8'(dead_time), 16'(period)});
+      wr(mtq_reg(m, ActChanCmd), word_t'(duty));
+    end
+    wr(ActRelease, 32'h1);
+    repeat (2 * period) @(posedge clk);
+    for (int m = 0; m < NumMtq; m++) gate_high_cycles[m] = '{0, 0};
+    window_start = cycle;
+
+    // Settings, flags and the release pulse
+    `TB_UPSET_COPY(dut.u_regs.u_baud_div, copy_b_q, 1, "BAUD_DIV")
+    `TB_UPSET_COPY(dut.u_regs.gen_wheel_limit[0].u_limit, copy_a_q, 5, "wheel 0 LIMIT")
+    `TB_UPSET_COPY(dut.u_regs.gen_wheel_limit[LastWheel].u_limit, copy_c_q, 20, "last wheel LIMIT")
+    `TB_UPSET_COPY(dut.u_regs.u_check_err, copy_b_q, 0, "CHECK_ERR")
+    `TB_UPSET_COPY(dut.u_release, copy_a_q, 0, "release pulse")
+`ifndef DOR_BUILD_SMALL
+    `TB_UPSET_COPY(dut.u_regs.gen_mtq_settings[0].u_limit, copy_c_q, 3, "torquer 0 LIMIT")
+    `TB_UPSET_COPY(dut.u_regs.gen_mtq_settings[0].u_pwm_cfg, copy_a_q, 4, "torquer 0 PWM")
+    `TB_UPSET_COPY(dut.u_regs.gen_mtq_settings[NumMtq-1].u_pwm_cfg, copy_b_q, 18, "last torquer PWM")
+
+    // Period counter and gates, during the on-time and after it
+    wait (dut.gen_mtq[0].u_pwm.period_q.count == 16'd100);
+    `TB_UPSET_COPY(dut.gen_mtq[0].u_pwm.u_period, copy_b_q, 9, "period counter")
+    `TB_UPSET_COPY(dut.gen_mtq[0].u_pwm.gen_leg[0].u_leg, copy_c_q, DeadW + 1, "leg A high gate")
+    `TB_UPSET_COPY(dut.gen_mtq[0].u_pwm.gen_leg[1].u_leg, copy_a_q, DeadW, "leg B low gate")
+    wait (dut.gen_mtq[0].u_pwm.period_q.count == 16'd600);
+    `TB_UPSET_COPY(dut.gen_mtq[0].u_pwm.gen_leg[0].u_leg, copy_b_q, 2, "leg A dead-time count")
+    `TB_UPSET_COPY(dut.gen_mtq[0].u_pwm.gen_leg[0].u_leg, copy_a_q, DeadW, "leg A low gate")
+`endif
+
+    for (int w = 0; w < NumWheel; w++) counts[w] = 1;
+    wait_frames(counts, 20 * 70 * bit_time);
+    wait_idle();
+    repeat (3 * 70 * bit_time) @(posedge clk);
+    for (int w = 0; w < NumWheel; w++) begin
+      check_frame(w, expected[w], 0);
+      if (frames[w].size() != 0) fail($sformatf("wheel %0d: frame sent by a copy upset", w));
+    end
+    if (cycle > window_start + periods * period) fail("gate window too short for the test");
+    while (cycle < window_start + periods * period) @(posedge clk);
+    for (int m = 0; m < NumMtq; m++) begin
+      if (gate_high_cycles[m][0] > periods * (duty - dead_time) + 2 * periods
+          || gate_high_cycles[m][0] + 2 * periods < periods * (duty - dead_time)
+          || gate_high_cycles[m][1] != 0) begin
+        fail($sformatf("torquer %0d: high-side cycles %0d/%0d, expected about %0d/0", m,
+                       gate_high_cycles[m][0], gate_high_cycles[m][1],
+                       periods * (duty - dead_time)));
+      end
+    end
+    rd(ActCheckErr, value);
+    if (value != 0) fail($sformatf("CHECK_ERR %h after copy upsets", value));
+    rd(ActBaudDiv, value);
+    if (value != FastDiv) fail($sformatf("BAUD_DIV %0d after a copy upset", value));
+    $display("tmr: %0d copies upset", copy_upsets);
+  endtask
+
+  // Resends of wheel 0: a second cut in a row is given up, a release or safe mode during the
+  // gap replaces the resend, and an applied command that fails its check goes out as zero
+  task automatic test_resend();
+    int counts[NumWheel];
+
+    // Resend cut as well: given up, and the next release goes out as usual
+    for (int w = 0; w < NumWheel; w++) wr(wheel_reg(w, ActChanCmd), word_t'(300 + w));
+    wr(ActRelease, 32'h1);
+    repeat (25 * bit_time) @(posedge clk);
+    upset_wheel0("shift", 4);
+    wait (dut.gen_wheel[0].u_tx.resent_q);
+    repeat (25 * bit_time) @(posedge clk);
+    upset_wheel0("shift", 4);
+    for (int w = 0; w < NumWheel; w++) counts[w] = (w == 0) ? 0 : 1;
+    wait_frames(counts, 30 * 70 * bit_time);
+    wait_idle();
+    repeat (3 * 70 * bit_time) @(posedge clk);
+    if (frames[0].size() != 0) fail("wheel 0: a frame after two cuts in a row");
+    if (stubs[0] != 2) fail($sformatf("wheel 0: %0d cut frames, expected 2", stubs[0]));
+    for (int w = 1; w < NumWheel; w++) check_frame(w, 300 + w, 0);
+    expect_errors('{0, AbandonDetail});
+    wr(ActRelease, 32'h1);
+    for (int w = 0; w < NumWheel; w++) counts[w] = 1;
+    wait_frames(counts, 20 * 70 * bit_time);
+    wait_idle();
+    for (int w = 0; w < NumWheel; w++) check_frame(w, 300 + w, 1);
+
+    // A release during the gap wins over the resend
+    for (int w = 0; w < NumWheel; w++) wr(wheel_reg(w, ActChanCmd), word_t'(400 + w));
+    wr(ActRelease, 32'h1);
+    repeat (25 * bit_time) @(posedge clk);
+    upset_wheel0("shift", 4);
+    repeat (5 * bit_time) @(posedge clk);
+    wr(wheel_reg(0, ActChanCmd), 32'd450);
+    wr(ActRelease, 32'h1);
+    for (int w = 0; w < NumWheel; w++) counts[w] = (w == 0) ? 1 : 2;
+    wait_frames(counts, 30 * 70 * bit_time);
+    wait_idle();
+    repeat (3 * 70 * bit_time) @(posedge clk);
+    check_frame(0, 450, 3);
+    if (frames[0].size() != 0) fail("wheel 0: resend sent beside the newer release");
+    for (int w = 1; w < NumWheel; w++) begin
+      check_frame(w, 400 + w, 2);
+      check_frame(w, 400 + w, 3);
+    end
+    expect_errors('{0});
+
+    // Safe mode during the gap drops the resend, and nothing follows when it ends
+    for (int w = 0; w < NumWheel; w++) wr(wheel_reg(w, ActChanCmd), word_t'(500 + w));
+    wr(ActRelease, 32'h1);
+    repeat (25 * bit_time) @(posedge clk);
+    upset_wheel0("shift", 4);
+    repeat (5 * bit_time) @(posedge clk);
+    @(negedge clk);
+    safe_mode = 1'b1;
+    for (int w = 0; w < NumWheel; w++) counts[w] = 1;
+    wait_frames(counts, 30 * 70 * bit_time);
+    wait_idle();
+    for (int w = 0; w < NumWheel; w++) check_frame(w, 0, 5);
+    @(negedge clk);
+    safe_mode = 1'b0;
+    repeat (3 * 70 * bit_time) @(posedge clk);
+    for (int w = 0; w < NumWheel; w++) begin
+      if (frames[w].size() != 0) fail($sformatf("wheel %0d: frame after safe mode ended", w));
+    end
+    expect_errors('{0});
+
+    // An applied command that fails its check during the gap goes out as zero
+    for (int w = 0; w < NumWheel; w++) wr(wheel_reg(w, ActChanCmd), word_t'(600 + w));
+    wr(ActRelease, 32'h1);
+    repeat (25 * bit_time) @(posedge clk);
+    upset_wheel0("shift", 4);
+    repeat (5 * bit_time) @(posedge clk);
+    upset_wheel0("applied", 3);
+    for (int w = 0; w < NumWheel; w++) counts[w] = 1;
+    wait_frames(counts, 30 * 70 * bit_time);
+    wait_idle();
+    repeat (3 * 70 * bit_time) @(posedge clk);
+    check_frame(0, 0, 7);
+    for (int w = 1; w < NumWheel; w++) check_frame(w, 600 + w, 6);
+    expect_errors('{0, AppliedDetail});
+
+    // A failed check in the cycle a frame was to start keeps that frame queued for the gap's end
+    for (int w = 0; w < NumWheel; w++) wr(wheel_reg(w, ActChanCmd), word_t'(700 + w));
+    wr(ActRelease, 32'h1);
+    if (!dut.release_q) fail("the frame start cycle was missed");
+    upset_wheel0_now("control_parity", 0);
+    for (int w = 0; w < NumWheel; w++) counts[w] = 1;
+    wait_frames(counts, 30 * 70 * bit_time);
+    wait_idle();
+    repeat (3 * 70 * bit_time) @(posedge clk);
+    check_frame(0, 700, 8);
+    for (int w = 1; w < NumWheel; w++) check_frame(w, 700 + w, 7);
+    expect_errors('{0});
   endtask
 
   // Power-on reset in the middle of a frame, and an access in its first cycle
@@ -867,10 +1150,12 @@ module tb_actuator;
       "check":  test_check();
       "reset":  test_reset();
       "upset":  test_upset();
+      "tmr":    test_tmr();
+      "resend": test_resend();
       default:  fail($sformatf("unknown test %s", test_name));
     endcase
 
-    if (err_details.size() != 0 && !(test_name inside {"check", "upset"})) begin
+    if (err_details.size() != 0 && !(test_name inside {"check", "upset", "resend"})) begin
       fail("unexpected check errors");
     end
     if (errors == 0) $display("TEST PASSED %s", test_name);
