@@ -120,6 +120,22 @@
     end
   end
 
+  // Error events of this cycle into the recovery model, in source order, as the safety manager
+  // sees them. Residue flags reach the model through the retries on the rewind stream. With a
+  // label, each event is also printed under it.
+  function automatic void forward_error_events(string label = "");
+    for (int s = 0; s < NumErrSrc; s++) begin
+      err_src_e source = err_src_e'(s);
+      if (dut.err_events[s].valid && source != ERR_RESIDUE) begin
+        if (label != "") begin
+          $display("%s event at cycle %0d: %s detail %08h", label, cycle, source.name(),
+                   dut.err_events[s].detail);
+        end
+        model.raise(source, dut.err_events[s].detail, '1, cycle);
+      end
+    end
+  endfunction
+
   always @(posedge core_reset) begin
     if (por_done && rst_n) begin
       core_reset_rise = cycle;

@@ -83,13 +83,7 @@
   task automatic escapes_monitor();
     forever begin
       @(posedge clk);
-      if (rst_n && por_done && !core_reset) begin
-        for (int s = 0; s < NumErrSrc; s++) begin
-          if (dut.err_events[s].valid && err_src_e'(s) != ERR_RESIDUE) begin
-            model.raise(err_src_e'(s), dut.err_events[s].detail, '1, cycle);
-          end
-        end
-      end
+      if (rst_n && por_done && !core_reset) forward_error_events();
       if (dut.vret.valid && dut.vret.cls == CLS_IRQ) begin
         esc_steps++;
         esc_step_cycle.push_back(cycle);

@@ -51,17 +51,7 @@
   task automatic loop_follow_errors();
     forever begin
       @(posedge clk);
-      if (rst_n && por_done && scoreboard.enable && !core_reset) begin
-        for (int s = 0; s < NumErrSrc; s++) begin
-          err_src_e source;
-          source = err_src_e'(s);
-          if (dut.err_events[s].valid && source != ERR_RESIDUE) begin
-            $display("uc6 event at cycle %0d: %s detail %08h", cycle, source.name(),
-                     dut.err_events[s].detail);
-            model.raise(err_src_e'(s), dut.err_events[s].detail, '1, cycle);
-          end
-        end
-      end
+      if (rst_n && por_done && scoreboard.enable && !core_reset) forward_error_events("uc6");
     end
   endtask
 

@@ -77,10 +77,8 @@
     forever begin
       @(posedge clk);
       if (rst_n && por_done && scoreboard.enable && !core_reset) begin
+        forward_error_events();
         for (int s = 0; s < NumErrSrc; s++) begin
-          if (dut.err_events[s].valid && err_src_e'(s) != ERR_RESIDUE) begin
-            model.raise(err_src_e'(s), dut.err_events[s].detail, '1, cycle);
-          end
           if (dut.err_events[s].valid) replay_event_cycle.push_back(cycle);
         end
         if (dut.flag.valid) $display("replay: residue flag on tag %0d at cycle %0d", dut.flag.tag, cycle);

@@ -939,9 +939,9 @@
   always @(posedge clk) begin
     if (test_name inside {"uc5_itcm_ue", "uc5_dtcm_ue"} && rst_n && por_done && scoreboard.enable &&
         !core_reset) begin
+      forward_error_events();
       for (int s = 0; s < NumErrSrc; s++) begin
         if (dut.err_events[s].valid && err_src_e'(s) != ERR_RESIDUE) begin
-          model.raise(err_src_e'(s), dut.err_events[s].detail, '1, cycle);
           if (err_src_e'(s) == (uc5_ue_dtcm ? ERR_DTCM_UE_LOAD : ERR_ITCM_UE_FETCH) &&
               dut.err_events[s].detail == uc5_address(uc5_ue_dtcm, uc5_ue_word)) begin
             uc5_ue_events++;

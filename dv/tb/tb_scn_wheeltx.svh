@@ -61,14 +61,12 @@
     forever begin
       @(posedge clk);
       if (rst_n && por_done && !core_reset) begin
+        forward_error_events();
         for (int s = 0; s < NumErrSrc; s++) begin
           err_src_e source;
           source = err_src_e'(s);
-          if (dut.err_events[s].valid && source != ERR_RESIDUE) begin
-            model.raise(source, dut.err_events[s].detail, '1, cycle);
-            if (source != ERR_ACT_CHECK) begin
-              fail($sformatf("%s raised by a transmitter upset", source.name()));
-            end
+          if (dut.err_events[s].valid && !(source inside {ERR_RESIDUE, ERR_ACT_CHECK})) begin
+            fail($sformatf("%s raised by a transmitter upset", source.name()));
           end
         end
         if (dut.err_events[ERR_ACT_CHECK].valid) wheeltx_events.push_back(dut.err_events[ERR_ACT_CHECK]);

@@ -187,11 +187,7 @@
   // model through the retries on the rewind stream.
   always @(posedge clk) begin
     if (test_name == "uc2" && rst_n && por_done && scoreboard.enable && !core_reset) begin
-      for (int s = 0; s < NumErrSrc; s++) begin
-        if (dut.err_events[s].valid && err_src_e'(s) != ERR_RESIDUE) begin
-          model.raise(err_src_e'(s), dut.err_events[s].detail, '1, cycle);
-        end
-      end
+      forward_error_events();
     end
   end
 
