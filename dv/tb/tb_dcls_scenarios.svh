@@ -594,26 +594,74 @@
     void'($value$plusargs("flip_target=%d", flip_target));
   end
 
+  // Campaign plan: +uc1_flipN=OFFSET:UNIT:BIT:REGISTER for flips 0, 1 and so on, with UNIT one
+  // of ALU, MUL, DIV and REGFILE. Nothing is drawn then, so a campaign seed replays on any later
+  // testbench.
+  typedef struct {
+    int unsigned offset;
+    inj_unit_e   unit;
+    int unsigned bit_index;
+    int unsigned reg_index;
+  } uc1_plan_t;
+
+  function automatic void uc1_read_plan(output uc1_plan_t plan[$]);
+    plan.delete();
+    for (int n = 0; ; n++) begin
+      string spec;
+      string fields[$];
+      inj_unit_e unit;
+      if (!$value$plusargs($sformatf("uc1_flip%0d=%%s", n), spec)) break;
+      loop_split(spec, fields);
+      if (fields.size() == 4) begin
+        case (fields[1])
+          "ALU": unit = INJ_ALU;
+          "MUL": unit = INJ_MUL;
+          "DIV": unit = INJ_DIV;
+          "REGFILE": unit = INJ_REGFILE;
+          default: fields.delete();
+        endcase
+      end
+      if (fields.size() != 4) begin
+        fail($sformatf("unreadable planned flip %s", spec));
+        break;
+      end
+      plan.push_back('{fields[0].atoi(), unit, fields[2].atoi(), fields[3].atoi()});
+    end
+  endfunction
+
+  // With +uc1_only=N every wait of the run is kept but only flip N is fired
+  int uc1_only = -1;
+
   task automatic scenario_uc1();
+    uc1_plan_t plan[$];
+    void'($value$plusargs("uc1_only=%d", uc1_only));
+    uc1_read_plan(plan);
+    if (plan.size() > 0) flips_wanted = plan.size();
     fork
       run_fixed_sensors();
     join_none
     wait_irq_entry();
     for (int i = 0; i < flips_wanted && !ahb.mailbox_written; i++) begin
       inj_unit_e units[4] = '{INJ_ALU, INJ_MUL, INJ_DIV, INJ_REGFILE};
-      inj_unit_e unit = units[$urandom_range(3)];
-      int unsigned bit_index = $urandom_range(33);
-      int unsigned reg_index = $urandom_range(31, 1);
+      inj_unit_e unit = (plan.size() > 0) ? plan[i].unit : units[$urandom_range(3)];
+      int unsigned bit_index = (plan.size() > 0) ? plan[i].bit_index : $urandom_range(33);
+      int unsigned reg_index = (plan.size() > 0) ? plan[i].reg_index : $urandom_range(31, 1);
       int unsigned retries_before;
       int unsigned rollbacks_before;
       int unsigned resets_before;
 
       // One flip in each control step, at a random point of its first few hundred cycles
       wait_irq_entry();
-      repeat ($urandom_range(200)) @(posedge clk);
+      repeat ((plan.size() > 0) ? plan[i].offset : $urandom_range(200)) @(posedge clk);
+      $display("uc1 flip %0d: %s bit %0d x%0d at cycle %0d", i, unit.name(), bit_index, reg_index, cycle);
       retries_before = model.retries;
       rollbacks_before = rollbacks_seen;
       resets_before = core_resets_seen;
+      if (uc1_only >= 0 && i != uc1_only) begin
+        $display("uc1 flip %0d not fired", i);
+        repeat (3000) @(posedge clk);
+        continue;
+      end
       fire_injection(inj_sel(flip_target, int'(unit), bit_index, reg_index));
       flips++;
       repeat (3000) @(posedge clk);
@@ -757,7 +805,7 @@
         $display("MEASURE uc1: %0d flips, %0d retried, %0d without a flag, %0d rolled back or reset, %0.1f %% without rollback (target 99 %%)",
                  flips, flips_retried, flips_masked, flips_rolled_back, recovered);
         foreach (escapes[i]) $display("uc1 escape: %s", escapes[i]);
-        if (flips != flips_wanted) fail($sformatf("%0d of %0d flips planted before the program ended", flips, flips_wanted));
+        if (uc1_only < 0 && flips != flips_wanted) fail($sformatf("%0d of %0d flips planted before the program ended", flips, flips_wanted));
         if (recovered < 99.0) fail("fewer than 99 % of the flips recovered without rollback");
         if ($value$plusargs("stream_out=%s", stream_path)) write_stream(stream_path);
         if ($value$plusargs("stream_in=%s", stream_path)) compare_stream(stream_path);

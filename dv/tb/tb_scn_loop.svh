@@ -189,9 +189,10 @@
     end
   endtask
 
-  // Directed replay of upsets that a campaign run logged, in cycle order, one plusarg each:
-  // +uc6_upset0=CYCLE:CORE:WHAT:BIT with CORE main or checker and WHAT a flop name as the log
-  // prints it, one of ALU, SHIFT, MUL, DIV, or xN for a register entry. Nothing else is drawn.
+  // Upsets planned by the campaign script or logged by a campaign run, in cycle order, one
+  // plusarg each: +uc6_upset0=CYCLE:CORE:WHAT:BIT with CORE main or checker and WHAT a flop name
+  // as the log prints it, one of ALU, SHIFT, MUL, DIV, or xN for a register entry. Nothing else
+  // is drawn, and upsets planned after the program has ended are left out, as drawn ones are.
   function automatic void loop_split(string text, output string fields[$]);
     int start = 0;
     fields.delete();
@@ -237,6 +238,7 @@
       end
       if (cycle >= at) fail($sformatf("upset %s comes after the one before it", spec));
       wait (cycle >= at);
+      if (loop_passed()) break;
       case (fields[2])
         "ALU": loop_inject(core, UPSET_ALU, bit_index, 0);
         "SHIFT": loop_inject(core, UPSET_SHIFT, bit_index, 0);

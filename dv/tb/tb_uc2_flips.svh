@@ -7,7 +7,7 @@
   // (core, the default), the control flops of the units outside the cores that decide what
   // leaves the block, one unit after the other drawn with equal weight (block), or the earlier
   // list of 50 core registers (legacy), which keeps old seeds flipping the same flops.
-  localparam int unsigned FlipWordW = 2048;
+  localparam int unsigned FlipWordW = 4096;
   localparam int unsigned Uc2Flops = 50;
   localparam int unsigned Uc2CoreUnits = 2;
   localparam int unsigned Uc2StepOffset = 800;
@@ -283,6 +283,118 @@
     if (complete && ahb.writes.size() != uc2_golden_ahb.size()) begin
       return $sformatf("%0d AHB writes, golden %0d", ahb.writes.size(), uc2_golden_ahb.size());
     end
+    return uc2_pwm_difference(complete);
+  endfunction
+
+  // Campaign plan: +uc2_flipN=OFFSET:UNIT:REGISTER:BIT for flips 0, 1 and so on, drawn by the
+  // campaign script. Flip N goes OFFSET cycles into the first control step that starts after the
+  // window of flip N-1, as a drawn flip would. The testbench draws nothing then, so a campaign
+  // seed gives the same flips on any later testbench.
+  typedef struct {
+    int unsigned offset;
+    string       unit;
+    string       flop;
+    int unsigned bit_index;
+  } uc2_plan_t;
+
+  uc2_plan_t uc2_plan[$];
+
+  function automatic void uc2_read_plan();
+    for (int n = 0; ; n++) begin
+      string spec;
+      string fields[$];
+      if (!$value$plusargs($sformatf("uc2_flip%0d=%%s", n), spec)) break;
+      loop_split(spec, fields);
+      if (fields.size() != 4) begin
+        fail($sformatf("unreadable planned flip %s", spec));
+        break;
+      end
+      uc2_plan.push_back('{fields[0].atoi(), fields[1], fields[2], fields[3].atoi()});
+    end
+  endfunction
+
+  // Flip a planned register bit; the run of the flop list that holds the bit names its field
+  task automatic flip_planned(uc2_plan_t flip, output string unit, output string flop,
+                              output string field, output int unsigned bit_index);
+    int register = flop_register_find(flip.unit, flip.flop);
+    unit = flip.unit;
+    flop = "";
+    field = "";
+    bit_index = flip.bit_index;
+    if (register < 0) begin
+      fail($sformatf("no register %s in the %s unit of the flop list", flip.flop, flip.unit));
+      return;
+    end
+    for (int unsigned run = 0; run < FlopRuns; run++) begin
+      int unsigned length = ((run + 1 < FlopRuns) ? FlopRunStart[run + 1] : FlopBits) - FlopRunStart[run];
+      if (FlopRunRegister[run] == register && flip.bit_index >= FlopRunFirst[run] &&
+          flip.bit_index < FlopRunFirst[run] + length) begin
+        field = flop_run_field(run);
+      end
+    end
+    if (field == "") begin
+      fail($sformatf("bit %0d of %s %s is no flop of the list", flip.bit_index, flip.unit, flip.flop));
+      return;
+    end
+    flip_register(register, flip.bit_index, flop);
+    if (flop == "") fail($sformatf("%s %s is not in this build", flip.unit, flip.flop));
+  endtask
+
+  // Torquer gate pulses: each line's pulse widths in cycles, repeats of one width taken once,
+  // so that a recovery that moves a release by some cycles changes nothing here
+  int unsigned uc2_pwm[NumMtqW * 4][$];
+  int unsigned uc2_golden_pwm[NumMtqW * 4][$];
+  bit uc2_have_golden_pwm;
+
+  task automatic uc2_watch_gates();
+    int unsigned width[NumMtqW * 4];
+    forever begin
+      @(posedge clk);
+      for (int line = 0; line < NumMtqW * 4; line++) begin
+        if (mtq_gate[line / 4][line % 4]) width[line]++;
+        else if (width[line] != 0) begin
+          if (uc2_pwm[line].size() == 0 || uc2_pwm[line][$] != width[line]) uc2_pwm[line].push_back(width[line]);
+          width[line] = 0;
+        end
+      end
+    end
+  endtask
+
+  task automatic uc2_write_pwm(string path);
+    int fd = $fopen(path, "w");
+    if (fd == 0) $fatal(1, "cannot write %s", path);
+    foreach (uc2_pwm[line, i]) $fdisplay(fd, "%0d %0d", line, uc2_pwm[line][i]);
+    $fclose(fd);
+  endtask
+
+  task automatic uc2_read_pwm(string path);
+    int fd = $fopen(path, "r");
+    int line;
+    int width;
+    if (fd == 0) begin
+      fail($sformatf("no fault-free gate pulses in %s", path));
+      return;
+    end
+    while ($fscanf(fd, "%d %d", line, width) == 2) uc2_golden_pwm[line].push_back(width);
+    $fclose(fd);
+    uc2_have_golden_pwm = 1'b1;
+  endtask
+
+  function automatic string uc2_pwm_difference(bit complete);
+    if (!uc2_have_golden_pwm) return "";
+    for (int line = 0; line < NumMtqW * 4; line++) begin
+      foreach (uc2_pwm[line][i]) begin
+        if (i >= uc2_golden_pwm[line].size() || uc2_pwm[line][i] != uc2_golden_pwm[line][i]) begin
+          return $sformatf("torquer %0d gate %0d pulse %0d of %0d cycles, golden %0d", line / 4,
+                           line % 4, i, uc2_pwm[line][i],
+                           (i < uc2_golden_pwm[line].size()) ? int'(uc2_golden_pwm[line][i]) : -1);
+        end
+      end
+      if (complete && uc2_pwm[line].size() != uc2_golden_pwm[line].size()) begin
+        return $sformatf("torquer %0d gate %0d gave %0d pulse widths, golden %0d", line / 4,
+                         line % 4, uc2_pwm[line].size(), uc2_golden_pwm[line].size());
+      end
+    end
     return "";
   endfunction
 
@@ -291,10 +403,13 @@
   task automatic scenario_uc2();
     string wheel_path;
     string ahb_path;
+    string pwm_path;
     string population = "core";
     int unsigned core_limit = (Build == BUILD_LARGE) ? 1 : 0;
     void'($value$plusargs("uc2_population=%s", population));
     void'($value$plusargs("uc2_only=%d", uc2_only));
+    uc2_read_plan();
+    if (uc2_plan.size() > 0) flips_wanted = uc2_plan.size();
     if (population != "core" && population != "block" && population != "legacy") begin
       fail($sformatf("unknown flip population %s", population));
       return;
@@ -307,6 +422,12 @@
     fork
       run_fixed_sensors();
     join_none
+    if ($value$plusargs("pwm_in=%s", pwm_path)) uc2_read_pwm(pwm_path);
+    if (uc2_have_golden_pwm || $test$plusargs("pwm_out=")) begin
+      fork
+        uc2_watch_gates();
+      join_none
+    end
     wait_irq_entry();
     for (int i = 0; i < flips_wanted && !ahb.mailbox_written; i++) begin
       int unsigned core = 0;
@@ -316,16 +437,16 @@
       int unsigned errors_before;
 
       // The legacy draws come in their old order, so old seeds repeat their flips
-      if (population == "legacy") begin
+      if (uc2_plan.size() == 0 && population == "legacy") begin
         core = $urandom_range(core_limit);
         index = $urandom_range(Uc2Flops - 1);
         seed = $urandom();
-      end else begin
+      end else if (uc2_plan.size() == 0) begin
         bit_number = uc2_draw_bit(population);
       end
 
       wait_irq_entry();
-      repeat ($urandom_range(Uc2StepOffset)) @(posedge clk);
+      repeat ((uc2_plan.size() > 0) ? uc2_plan[i].offset : $urandom_range(Uc2StepOffset)) @(posedge clk);
       if (ahb.mailbox_written) break;
       errors_before = scoreboard.errors;
       uc2_now = '{unit: "", flop: "", field: "", bit_index: 0, flip_cycle: 0, detect_cycle: -1,
@@ -335,7 +456,9 @@
       uc2_now.flip_cycle = cycle;
       uc2_armed = 1'b1;
       uc2_dry = (uc2_only >= 0) && (i != uc2_only);
-      if (population == "legacy") begin
+      if (uc2_plan.size() > 0) begin
+        flip_planned(uc2_plan[i], uc2_now.unit, uc2_now.flop, uc2_now.field, uc2_now.bit_index);
+      end else if (population == "legacy") begin
         uc2_now.unit = (core == 0) ? "main" : "checker";
         flip_flop(core, index, seed, uc2_now.flop, uc2_now.bit_index);
         uc2_now.field = uc2_now.flop;
@@ -460,6 +583,7 @@
 
     if ($value$plusargs("stream_out=%s", path)) write_stream(path);
     if ($value$plusargs("ahb_out=%s", path)) uc2_write_ahb(path);
+    if ($value$plusargs("pwm_out=%s", path)) uc2_write_pwm(path);
     if (uc2_have_golden) begin
       seen = uc2_difference(1'b1);
       if (seen != "") fail($sformatf("streams differ from the fault-free run: %s", seen));
