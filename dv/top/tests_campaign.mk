@@ -12,23 +12,27 @@ UC2_FLOP_LIST := dv/tb/tb_uc2_flops.svh
 # Parallel tests may all want the fault-free streams, so each writes its own copy and moves it in
 UC2_GOLDEN_TMP := $(UC2_DIR)/golden.$(shell echo $$PPID)
 $(UC2_DIR)/golden_wheel.txt: $(UC2_PROGRAM) $(wildcard rtl/*/*.sv rtl/*/*.svh rtl/*.f dv/tb/* dv/ref/*)
-	$(call sim_run,dv/top/tb_large.f,tb_dcls_top,1,+prog=$< +test=uc2 +flips=0 +stream_out=$(UC2_GOLDEN_TMP)/wheel.txt +ahb_out=$(UC2_GOLDEN_TMP)/ahb.txt +max_cycles=300000,$(UC2_GOLDEN_TMP))
+	$(call sim_run,dv/top/tb_large.f,tb_dcls_top,1,+prog=$< +test=uc2 +flips=0 +stream_out=$(UC2_GOLDEN_TMP)/wheel.txt +ahb_out=$(UC2_GOLDEN_TMP)/ahb.txt +pwm_out=$(UC2_GOLDEN_TMP)/pwm.txt +max_cycles=300000,$(UC2_GOLDEN_TMP))
 	@if [ "$(COV_STEP)" != plan ]; then \
-	  mv $(UC2_GOLDEN_TMP)/ahb.txt $(UC2_DIR)/golden_ahb.txt && mv $(UC2_GOLDEN_TMP)/wheel.txt $@; \
+	  mv $(UC2_GOLDEN_TMP)/ahb.txt $(UC2_DIR)/golden_ahb.txt && mv $(UC2_GOLDEN_TMP)/pwm.txt $(UC2_DIR)/golden_pwm.txt && \
+	  mv $(UC2_GOLDEN_TMP)/wheel.txt $@; \
 	fi
 	@rm -rf $(UC2_GOLDEN_TMP)
 
-# Flip populations from the elaborated design
+# Flip populations from the elaborated design: the testbench's register table and the same list
+# as text for the campaign script
+FLOP_TABLE := dv/campaign/flops_large.tsv
 .PHONY: flop-list
 flop-list:
-	python3 dv/campaign/flop_list.py --work $(BUILD_DIR)/campaign/flops --out $(UC2_FLOP_LIST)
+	python3 dv/campaign/flop_list.py --work $(BUILD_DIR)/campaign/flops --out $(UC2_FLOP_LIST) --table $(FLOP_TABLE)
 
 TESTS += top_uc2_flop_list
 test-top_uc2_flop_list:
 	@mkdir -p $(BUILD_DIR)/campaign/check
-	@python3 dv/campaign/flop_list.py --work $(BUILD_DIR)/campaign/check --out $(BUILD_DIR)/campaign/check/flops.svh
-	@diff -q $(UC2_FLOP_LIST) $(BUILD_DIR)/campaign/check/flops.svh || \
-	  { echo "FAILED: $(UC2_FLOP_LIST) does not match the design, run make flop-list"; exit 1; }
+	@python3 dv/campaign/flop_list.py --work $(BUILD_DIR)/campaign/check --out $(BUILD_DIR)/campaign/check/flops.svh \
+	  --table $(BUILD_DIR)/campaign/check/flops.tsv
+	@diff -q $(UC2_FLOP_LIST) $(BUILD_DIR)/campaign/check/flops.svh && diff -q $(FLOP_TABLE) $(BUILD_DIR)/campaign/check/flops.tsv || \
+	  { echo "FAILED: $(UC2_FLOP_LIST) or $(FLOP_TABLE) does not match the design, run make flop-list"; exit 1; }
 
 # CI: eight flips of the whole core population, and the five seeds that escaped with the earlier
 # hand-picked list, replayed on that list
@@ -44,52 +48,50 @@ test-top_uc2_legacy$(1)_large: $(UC2_PROGRAM) $(UC2_DIR)/golden_wheel.txt
 endef
 $(foreach seed,$(UC2_LEGACY_SEEDS),$(eval $(call uc2_legacy_test,$(seed))))
 
-# The campaigns, outside CI. campaign-uc2 draws from every flop bit of both cores, run N on
-# seed N with ten flips; UC2_POPULATION=legacy replays the earlier list. campaign-block draws
-# from the control flops outside the cores that decide what leaves the block, eight flips a run.
-UC2_POPULATION ?= core
-UC2_RUNS       ?= 520
-UC2_MIN_FLIPS  ?= 5000
-BLOCK_RUNS     ?= 80
-BLOCK_MIN_FLIPS ?= 500
+# The campaigns, outside CI. dv/campaign/campaign.py draws every flip of seed N from its own
+# generator and passes them as plusargs, so a seed plans the same flips on any later testbench.
+# The runs go JOBS at a time, and a run's result.json marks it finished, so a stopped campaign
+# resumes where it was. Each campaign regenerates the flop list it draws from, where it has one.
+#   campaign-uc1    arithmetic and register flips, 200 runs of ten on each build
+#   campaign-uc2    every flop bit of both cores, 520 runs of ten flips, at least 5,000 flips
+#   campaign-block  every flop bit outside the cores, weighted by bit, 80 runs of eight flips
+#   campaign-uc6    the slew with one upset per 10,000 cycles, 30 runs on each build
+# RUNS takes the last seed or FIRST:LAST, for example make campaign-block BLOCK_RUNS=3
+JOBS ?= $(shell nproc)
+CAMPAIGN_SCRIPT = python3 dv/campaign/campaign.py --build-dir $(BUILD_DIR) --jobs $(JOBS)
 
-UC2_CAMPAIGN_DIR   := $(BUILD_DIR)/top/uc2_campaign
-BLOCK_CAMPAIGN_DIR := $(BUILD_DIR)/top/block_campaign
+UC1_CAMPAIGN_RUNS   ?= 200
+UC1_CAMPAIGN_BUILDS ?= large small
+UC2_RUNS            ?= 520
+UC2_MIN_FLIPS       ?= 5000
+BLOCK_RUNS          ?= 80
+BLOCK_MIN_FLIPS     ?= 500
+UC6_CAMPAIGN_RUNS   ?= 30
+UC6_CAMPAIGN_BUILDS ?= large small
+# +no_flops leaves the core flop upsets out of the use-case-6 runs
+UC6_EXTRA           ?=
 
-define uc2_campaign_run
-.PHONY: uc2-run-$(1)
-uc2-run-$(1): $(UC2_PROGRAM) $(UC2_DIR)/golden_wheel.txt
-	$$(call sim_run,dv/top/tb_large.f,tb_dcls_top,$(1),+prog=$(UC2_PROGRAM) +flips=10 +uc2_population=$(UC2_POPULATION) $(UC2_ARGS),$(UC2_CAMPAIGN_DIR)/run_$(1))
-endef
-$(foreach run,$(shell seq 1 $(UC2_RUNS)),$(eval $(call uc2_campaign_run,$(run))))
-
-define block_campaign_run
-.PHONY: block-run-$(1)
-block-run-$(1): $(UC2_PROGRAM) $(UC2_DIR)/golden_wheel.txt
-	$$(call sim_run,dv/top/tb_large.f,tb_dcls_top,$(1),+prog=$(UC2_PROGRAM) +flips=8 +uc2_population=block $(UC2_ARGS),$(BLOCK_CAMPAIGN_DIR)/run_$(1))
-endef
-$(foreach run,$(shell seq 1 $(BLOCK_RUNS)),$(eval $(call block_campaign_run,$(run))))
-
-# Failing runs do not stop the others; the summary fails on any failed run, escape or missed target
-.PHONY: campaign-uc2 campaign-block uc2-campaign-runs block-campaign-runs
-uc2-campaign-runs: $(addprefix uc2-run-,$(shell seq 1 $(UC2_RUNS)))
-block-campaign-runs: $(addprefix block-run-,$(shell seq 1 $(BLOCK_RUNS)))
+.PHONY: campaign-uc1 campaign-uc2 campaign-block campaign-uc6 campaign-summary campaign-replay campaign-sim
+campaign-uc1:
+	$(CAMPAIGN_SCRIPT) run uc1 --runs $(UC1_CAMPAIGN_RUNS) --builds "$(UC1_CAMPAIGN_BUILDS)"
 
 campaign-uc2:
-	@rm -rf $(UC2_CAMPAIGN_DIR)
-	-@$(MAKE) --no-print-directory -k uc2-campaign-runs > /dev/null 2>&1
-	python3 dv/campaign/uc2_summary.py --dir $(UC2_CAMPAIGN_DIR) --seeds 1:$(UC2_RUNS) \
-	  --population $(UC2_POPULATION) --min-flips $(UC2_MIN_FLIPS)
+	$(CAMPAIGN_SCRIPT) run uc2 --runs $(UC2_RUNS) --min-flips $(UC2_MIN_FLIPS)
 
 campaign-block:
-	@rm -rf $(BLOCK_CAMPAIGN_DIR)
-	-@$(MAKE) --no-print-directory -k block-campaign-runs > /dev/null 2>&1
-	python3 dv/campaign/uc2_summary.py --dir $(BLOCK_CAMPAIGN_DIR) --seeds 1:$(BLOCK_RUNS) \
-	  --population block --min-flips $(BLOCK_MIN_FLIPS)
+	$(CAMPAIGN_SCRIPT) run block --runs $(BLOCK_RUNS) --min-flips $(BLOCK_MIN_FLIPS)
 
-# One flip of a campaign run replayed alone: every draw and wait of the run is kept and only
-# flip FLIP is applied, for example make uc2-replay POPULATION=block SEED=16 FLIP=1
-POPULATION ?= core
-.PHONY: uc2-replay
-uc2-replay: $(UC2_PROGRAM) $(UC2_DIR)/golden_wheel.txt
-	$(call sim_run,dv/top/tb_large.f,tb_dcls_top,$(SEED),+prog=$(UC2_PROGRAM) +flips=$(shell echo $$(($(FLIP) + 1))) +uc2_population=$(POPULATION) +uc2_only=$(FLIP) $(UC2_ARGS),$(BUILD_DIR)/top/uc2_replay/$(POPULATION)_$(SEED)_$(FLIP))
+campaign-uc6:
+	$(CAMPAIGN_SCRIPT) run uc6 --runs $(UC6_CAMPAIGN_RUNS) --builds "$(UC6_CAMPAIGN_BUILDS)" --extra "$(UC6_EXTRA)"
+
+# One seed again, or with FLIP one flip of it alone (every wait of the run is kept), for example
+# make campaign-replay CAMPAIGN=block SEED=16 FLIP=1; BUILD picks the build of uc1 and uc6
+CAMPAIGN ?= block
+BUILD    ?= large
+campaign-replay:
+	$(CAMPAIGN_SCRIPT) replay $(CAMPAIGN) --seed $(SEED) --build $(BUILD) $(if $(FLIP),--flip $(FLIP)) \
+	  --extra "$(UC6_EXTRA)"
+
+# One run for the campaign script, which names the file list, arguments and folder
+campaign-sim:
+	$(call sim_run,$(CAMPAIGN_FILELIST),tb_dcls_top,1,$(CAMPAIGN_ARGS),$(CAMPAIGN_RUN_DIR))

@@ -71,30 +71,7 @@ test-top_uc1_$(1): $(SW_DIR)/control_short/control_short.hex $(TOP_DIR)/uc1_$(1)
 endef
 $(foreach b,$(TOP_BUILDS),$(eval $(call top_uc1_test,$(b))))
 
-# The full use-case-1 campaign, outside CI: 200 runs of 10 flips on each build
-UC1_RUNS := $(shell seq 1 200)
-define uc1_campaign_run
-.PHONY: uc1-run-$(1)-$(2)
-uc1-run-$(1)-$(2): $(TOP_DIR)/uc1_$(1)/golden.txt
-	$$(call sim_run,dv/top/tb_$(1).f,tb_dcls_top,$(2),+prog=$(SW_DIR)/control_short/control_short.hex +test=uc1 +flips=10 +stream_in=$(TOP_DIR)/uc1_$(1)/golden.txt +max_cycles=300000,$(TOP_DIR)/uc1_campaign_$(1)/run_$(2))
-endef
-$(foreach b,$(TOP_BUILDS),$(foreach run,$(UC1_RUNS),$(eval $(call uc1_campaign_run,$(b),$(run)))))
-
-# The summary is printed even when runs fail, and the target fails if any run did
-.PHONY: campaign-uc1 uc1-campaign-runs
-uc1-campaign-runs: $(foreach b,$(TOP_BUILDS),$(foreach run,$(UC1_RUNS),uc1-run-$(b)-$(run)))
-
-campaign-uc1:
-	-@$(MAKE) --no-print-directory -k uc1-campaign-runs
-	@for b in $(TOP_BUILDS); do \
-	  grep -h '^MEASURE uc1' $(TOP_DIR)/uc1_campaign_$$b/run_*/sim.log | \
-	    awk -v build=$$b '{ flips += $$3; retried += $$5; masked += $$7; rolled += $$11 } \
-	      END { printf "MEASURE campaign-uc1 %s: %d flips, %d retried, %d without a flag, %d rolled back or reset, %.2f %% without rollback\n", \
-	            build, flips, retried, masked, rolled, flips ? 100 * (flips - rolled) / flips : 0 }'; \
-	  grep -h '^uc1 escape' $(TOP_DIR)/uc1_campaign_$$b/run_*/sim.log | awk '{ print $$3, $$(NF-1), $$NF }' | sort | uniq -c; \
-	  echo "$$b: $$(grep -L '^TEST PASSED' $(TOP_DIR)/uc1_campaign_$$b/run_*/sim.log | wc -l) runs failed"; \
-	done
-	@! grep -L '^TEST PASSED' $(TOP_DIR)/uc1_campaign_*/run_*/sim.log | grep -q .
+# The use-case-1 campaign is in dv/top/tests_campaign.mk
 
 # Use case 4: gyro faults and bad frames against the sensor model, driven from the host
 $(foreach b,$(TOP_BUILDS),$(eval $(call top_test,uc4,$(b),idle,sensors,+max_cycles=400000)))
