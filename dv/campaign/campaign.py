@@ -518,6 +518,15 @@ def summary_uc6(campaign, build, seeds):
 SCOREBOARD = re.compile(r"^scoreboard: .* (\d+) core resets, (\d+) errors$")
 
 
+def by_unit_flip(flip, escaped, hung, campaign, build):
+    """The table columns that one flip counts in."""
+    column = {"no error event": "no event", "detected, never rewound": "no rewind",
+              "rewound, no commit within the window": "no resume"}.get(flip["kind"], flip["kind"])
+    key = (flip["seed"], flip["number"])
+    return Counter({"flips": 1, column: 1, "escapes": key in escaped, "hangs": key in hung,
+                    "alone": alone_result(campaign, build, flip["seed"], flip["number"]) not in (None, "passed")})
+
+
 def summary_flops(campaign, build, seeds, options):
     run_dir = os.path.join(campaign.root, build)
     flips, escapes, problems, assertions, hangs = uc2_summary.read_runs(run_dir, seeds, "core")
@@ -529,14 +538,7 @@ def summary_flops(campaign, build, seeds, options):
     hung = {(h["seed"], h["number"]) for h in hangs}
     columns = columns + ["alone"]
     for flip in flips:
-        column = {"no error event": "no event", "detected, never rewound": "no rewind",
-                  "rewound, no commit within the window": "no resume"}.get(flip["kind"], flip["kind"])
-        counter = by_unit[flip["unit"]]
-        counter["flips"] += 1
-        counter[column] += 1
-        counter["escapes"] += (flip["seed"], flip["number"]) in escaped
-        counter["hangs"] += (flip["seed"], flip["number"]) in hung
-        counter["alone"] += alone_result(campaign, build, flip["seed"], flip["number"]) not in (None, "passed")
+        by_unit[flip["unit"]].update(by_unit_flip(flip, escaped, hung, campaign, build))
     out = [f"flop list {campaign.flop_list_hash}: {population.total} bits in {len(bits)} units",
            "escapes are differences on the pins or from the reference model charged to the flip that the run "
            "names, hangs are stops charged in the same way, alone counts flips that give a difference or stop "
@@ -550,6 +552,19 @@ def summary_flops(campaign, build, seeds, options):
     for counts in by_unit.values():
         total.update(counts)
     out.append(f"{'all':16s} {population.total:6d} {total['flips']:6d} " + " ".join(f"{total[c]:11d}" for c in columns))
+
+    # The cores by module, both cores together
+    if campaign.name == "uc2":
+        module_bits = Counter()
+        for row in population.rows:
+            module_bits[uc2_summary.group_of(row["unit"], row["register"], "core")[0]] += row["bits"]
+        by_module = defaultdict(Counter)
+        for flip in flips:
+            module = uc2_summary.group_of(flip["unit"], flip["register"], "core")[0]
+            for key in ["flips"] + columns:
+                by_module[module][key] += by_unit_flip(flip, escaped, hung, campaign, build)[key]
+        out.append("")
+        out += uc2_summary.table("module", by_module, module_bits)
 
     latencies = sorted(f["latency"] for f in flips if f["latency"] >= 0)
     failed = False

@@ -363,7 +363,9 @@
   task automatic uc2_write_pwm(string path);
     int fd = $fopen(path, "w");
     if (fd == 0) $fatal(1, "cannot write %s", path);
-    foreach (uc2_pwm[line, i]) $fdisplay(fd, "%0d %0d", line, uc2_pwm[line][i]);
+    for (int line = 0; line < NumMtqW * 4; line++) begin
+      foreach (uc2_pwm[line][i]) $fdisplay(fd, "%0d %0d", line, uc2_pwm[line][i]);
+    end
     $fclose(fd);
   endtask
 
