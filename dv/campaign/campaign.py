@@ -469,7 +469,7 @@ def summary_uc1(campaign, build, seeds):
         for line in lines:
             if line.startswith("uc1 escape: "):
                 words = line.split()
-                escapes[(words[2], words[-1])] += 1
+                escapes[(words[2], " ".join(words[-2:]))] += 1
         if not measured or "TEST PASSED" not in lines:
             failed_runs.append(seed)
     flips = totals["flips"]
