@@ -30,19 +30,62 @@ campaigns below were run on the large build only, and the use-case-1 campaign on
 How the campaigns run
 ---------------------
 
-The flops are listed from the elaborated design. ``make flop-list`` has the synthesis front end
-read the large build, keeps the flip-flops that remain after process lowering and a clean-up of
-unused logic, and writes ``dv/tb/tb_uc2_flops.svh``. A struct register is flipped through its
-whole variable, and the list keeps the name of the field each bit belongs to. Bits that
-synthesis removes (two bits of each fetch unit's pending-fetch queue) are not in the list. The
-table gives the list of the current design. Each campaign below ran on the list of the design
-named with it, and the cores' control-state signature register (``state_sig_q``) has been part
-of the core population since the signature compare was added.
+Each campaign is a set of seeds, and each seed is one simulation run. The campaign script
+(``dv/campaign/campaign.py``, called by ``make campaign-uc1``, ``campaign-uc2``,
+``campaign-block`` and ``campaign-uc6``) draws every flip of a run before the run starts: the
+flop, the bit and the cycle of each flop flip, or the unit, bit, register and cycle of each
+injected arithmetic or register upset. It passes them to the testbench as plusargs
+(``+uc1_flipN``, ``+uc2_flipN``, ``+uc6_upsetN``), and the testbench then draws nothing of its
+own. The simulator seed is fixed at 1 for every run.
 
-.. list-table:: Flip populations
+The script's generator is its own. Draw number k of seed N of campaign C is taken from the
+SHA-256 digest of the text ``C:N:k``, so a seed plans the same flips whatever the testbench,
+the simulator or the Python version. The earlier campaigns, whose tables follow, drew their
+flips in the testbench, and their seeds depended on its process structure, so they do not
+replay on the current testbench. The escapes among them that needed a closer look were rebuilt
+as directed tests, which the replays below describe.
+
+A seed of ``campaign-uc2`` or ``campaign-block`` picks its flops by position in the flop list,
+so it plans the same flips as long as the list is the same. Every run records the list's hash
+together with its plan. ``make campaign-replay CAMPAIGN=block SEED=16`` runs a seed again, and
+``FLIP=3`` applies only flip 3 of it while keeping every wait of the run (in ``uc6``, only
+upset 3 at its cycle). ``BUILD=small`` selects the build of ``uc1`` and ``uc6``. The replay prints whether its plan is the one that
+the campaign run recorded.
+
+The runs go ``JOBS`` at a time, by default one per core of the machine. Each run writes
+``result.json`` into its folder (``build/campaign/NAME/BUILD/run_SEED``) when it ends, with the
+commit it ran on, its plan, the flop list's hash and its verdict, and that file marks the run as
+finished. A campaign that is stopped and started again skips the finished runs and goes on with
+the rest, and ``commits.txt`` in the campaign folder lists the commit of every start. The summary
+names the commits of the runs it counts. A commit with changes to ``rtl``, ``dv`` or ``sw`` that
+were not committed is recorded with ``+changes``. The script refuses to resume a folder whose
+runs used another flop list, because its seeds would then draw other flips.
+
+The flop list
+~~~~~~~~~~~~~
+
+The flops are listed from the elaborated design. ``dv/campaign/flop_list.py`` has the synthesis
+front end read the large build, keeps the flip-flops that remain after process lowering and a
+clean-up of unused logic, and assigns each to its unit by instance. It writes the register table
+of the testbench, ``dv/tb/tb_uc2_flops.svh``, and the same list as text for the campaign script,
+``dv/campaign/flops_large.tsv``. Both files say in their first line that they are generated and
+by what. A struct register is flipped through its whole variable, and the list keeps the name of
+the field each bit belongs to. Bits that synthesis removes (two bits of each fetch unit's
+pending-fetch queue) are not in the list. Only the SRAM arrays of the TCMs are left out, because
+synthesis reads the macros as empty boxes. A flop outside the cores that belongs to no unit of
+the list stops the generator, so a new unit must be named before a campaign can run.
+
+``make flop-list`` writes both files, and the test ``top_uc2_flop_list`` fails when they differ
+from what the design gives. ``campaign-uc2`` and ``campaign-block`` also generate the list from
+the RTL as it is when they start and compare it with the files in the tree. Where the two
+differ, the script prints the units whose bit counts changed and replaces the files in the tree,
+so a campaign never runs on a stale list. The replaced files must then be committed with the
+results.
+
+.. list-table:: Flip populations, large build, commit 074db9e
    :header-rows: 1
 
-   * - Population
+   * - Unit
      - Instance
      - Flop bits
      - Registers
@@ -56,54 +99,184 @@ of the core population since the signature compare was added.
      - 66
    * - epoch controller
      - ``u_epoch_unit.u_epoch_ctrl``
-     - 107
-     - 11
-   * - store buffer, without ``data_q`` and ``check_q``
+     - 321
+     - 33
+   * - store buffer
      - ``u_epoch_unit.u_store_buffer``
-     - 1,095
-     - 17
+     - 1,937
+     - 49
    * - lockstep comparator
      - ``u_lockstep``
-     - 2,280
-     - 25
+     - 2,456
+     - 21
    * - retry sequencer
      - ``u_recovery_unit.u_retry``
-     - 171
-     - 10
+     - 257
+     - 7
    * - rollback sequencer
      - ``u_recovery_unit.u_rollback``
-     - 44
-     - 3
-   * - checkpoint, without ``ckpt_q`` and ``vcopy_q``
+     - 68
+     - 10
+   * - checkpoint
      - ``u_recovery_unit.u_checkpoint``
-     - 51
-     - 9
+     - 3,499
+     - 16
    * - data router
      - ``u_epoch_unit.u_data_router``
-     - 419
-     - 19
+     - 459
+     - 46
    * - actuator unit
      - ``u_actuator_unit``
-     - 1,259 (1,235 before the transmitter checks)
-     - 149 (125)
+     - 1,259
+     - 149
+   * - replay log
+     - ``u_epoch_unit.u_io_log``
+     - 2,522
+     - 8
+   * - ITCM control and scrubber
+     - ``u_itcm``
+     - 220
+     - 28
+   * - DTCM control and scrubber
+     - ``u_dtcm``
+     - 219
+     - 27
+   * - AHB manager
+     - ``u_ahb_mgr``
+     - 292
+     - 18
+   * - APB subordinate
+     - ``u_apb_sub``
+     - 106
+     - 8
+   * - register bus
+     - ``u_regbus``
+     - 13
+     - 6
+   * - SYS registers
+     - ``u_sys_regs``
+     - 217
+     - 11
+   * - VIC
+     - ``u_vic``
+     - 500
+     - 7
+   * - interrupt synchronizers
+     - ``u_irq_sync``
+     - 32
+     - 2
+   * - timer
+     - ``u_cycle_timer``
+     - 196
+     - 8
+   * - safety manager
+     - ``u_safety_unit``
+     - 2,789
+     - 48
+   * - error merge, correctable
+     - ``u_merge_ce``
+     - 131
+     - 2
+   * - error merge, scrub uncorrectable
+     - ``u_merge_scrub_ue``
+     - 131
+     - 2
+   * - error merge, load uncorrectable
+     - ``u_merge_ue_load``
+     - 34
+     - 2
+   * - sensor unit
+     - ``u_sensor_unit``
+     - 5,019
+     - 157
+   * - reset generator
+     - ``u_rst_gen``
+     - 3
+     - 3
+   * - outside the cores
+     -
+     - 22,680
+     - 668
 
-The store buffer's data words are left out because SECDED corrects them, and the checkpoint's
-two register images because each entry carries parity that a walker checks every 50 cycles. The
-replay log is not in the population.
+The units outside the cores now include the store buffer's data words, the checkpoint's two
+register images and the replay log, which the earlier block campaigns left out, and every unit
+that they did not flip at all.
 
-Each run executes ``control_short`` with fixed sensor inputs and flips one bit per control step,
-at a random point in the first 800 cycles after the sample-set interrupt. The flipped value is
-forced at the falling edge and released 1 ps later. After a window of 3,000 cycles, or when
-commits have resumed, the wheel frames and AHB writes seen so far are compared with a fault-free
-run, and the verified retire stream is compared with the reference model throughout. The first
-difference is an escape, and the run stops flipping there. A core bit is drawn uniformly from the
-6,168 bits of both cores. A bit outside the cores is drawn by picking one of the eight units with
-equal weight and then a bit of it, so the small sequencers get as many flips as the wide units.
+The flop flips
+~~~~~~~~~~~~~~
+
+Each run of ``campaign-uc2`` and ``campaign-block`` executes ``control_short`` with fixed sensor
+inputs and flips one bit per control step, at a point drawn from the first 800 cycles after the
+sample-set interrupt. The testbench writes the flipped value at the falling edge, so the flop
+keeps it until the next rising edge loads it again. After a window of 3,000 cycles, or when
+commits have resumed, the wheel frames and AHB writes seen so far are compared with the
+fault-free run, and the verified retire stream is compared with the reference model throughout.
+The first difference is an escape, and the run stops flipping there. ``campaign-uc2`` draws ten
+bits a run uniformly from the 6,168 bits of both cores.
+
+``campaign-block`` draws eight bits a run uniformly from the 22,680 bits outside the cores, so
+each unit gets flips in proportion to its size. Besides the wheel frames and AHB writes it
+compares the magnetorquer gates with the fault-free run, as the sequence of pulse widths of each
+gate line with repeats of one width taken once, so that a recovery that moves a release by some
+cycles is not counted as a difference. ``control_short`` commands no torquer, so any gate pulse
+differs. The summary gives per unit the flop bits, the flips and their outcomes (no error event,
+retried, rolled back, core reset, an error event that no rewind follows, no resumed commit), the
+differences and stops charged by the campaign line, and the flips that give a difference or stop
+when replayed alone. It lists every core reset, including one outside every flip's window, every
+stop and every design assertion that fired. A run fails on any of these, as it fails on an error
+event that no rewind follows.
 
 A difference that shows only at a later control step is first charged to the flip that was last
-planted. Every difference named below was therefore replayed with only that one flip applied
-(``make uc2-replay``, which keeps every draw and wait of the run) and counts only where it
-appeared again. A run that never ends is charged in the same way, and the replay decides.
+planted. At the end of ``campaign-block`` and ``campaign-uc2`` the script therefore replays every
+flip of each run with a difference or stop alone, up to the flip that the campaign line names,
+and the summary lists which of them give a difference or stop on their own, each with the
+``make campaign-replay`` command that shows it. The replays resume in the same way as the runs.
+
+The other campaigns
+~~~~~~~~~~~~~~~~~~~
+
+``campaign-uc1`` plants ten arithmetic or register-file upsets a run through the injection port,
+one per control step at a point drawn from its first 200 cycles, each with a unit (ALU,
+multiplier, divider or register file), a bit of value or residue and a register drawn by the
+script, in both builds. ``campaign-uc6`` draws the gaps between upsets (1 to 19,999 cycles), the
+core and the kind of each upset, as the use-case-6 test describes, from cycle 10,000 to
+cycle 640,000, and the testbench leaves out the upsets that come after the program has ended.
+Its plusargs are those of the directed use-case-6 replays.
+
+Short runs of the method
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The campaigns were not run in full on this method yet. A few seeds of each were run to check it,
+two at a time (``JOBS=2``) on the shared machine, and they give no figure for any target:
+
+* ``make campaign-block BLOCK_RUNS=3`` and then ``BLOCK_RUNS=4`` on 074db9e: the second call ran
+  seed 4 only and kept seeds 1 to 3. The 32 flips hit nine of the 24 units. Seed 1 failed on
+  the actuator assertion ``ErrorOnlyOnRelease_A``, two cycles after its flip 2 set wheel 2's
+  ``u_limit.check_err_q``, the very flag that the assertion checks. No wheel frame, AHB write or
+  gate pulse differed, and no core was reset.
+* ``make campaign-uc2 UC2_RUNS=3`` on 074db9e: 30 flips, 12 with an error event, all recovered
+  (3 retried, 9 rolled back), no difference.
+* ``make campaign-uc1 UC1_CAMPAIGN_RUNS=2`` on 64ffce2: 20 flips in each build, 19 retried and
+  one register-file flip without a flag in each, no rollback.
+* ``make campaign-uc6 UC6_CAMPAIGN_RUNS=2`` on 7254fe4: 119 upsets in each build. Both large
+  runs ended 0.000000 degree from the fault-free run (83 retries, 2 rollbacks). In the small
+  build seed 1 ended 0.000459 degree off, and seed 2 failed at 0.105754 degree, ten times the
+  0.01-degree target. Its upset 41, a flip of bit 1 of the main core's ``rsp_count_q`` at cycle
+  400,354, raises no error event, the verified stream leaves the reference model, and the
+  watchdog expires at cycle 420,700 and resets the core. The reboot loses a control step, so
+  wheel 0 frame 38 sends 2,658 for 640 and wheel 1 frame 38 sends 530 for 0. The replay of that
+  upset alone (``make campaign-replay CAMPAIGN=uc6 SEED=2 BUILD=small FLIP=41``) ends at the
+  same 0.105754 degree. In the same run upset 58 (bit 6 of the main core's ``tag_q`` at cycle
+  570,181) is followed 84 cycles later by the epoch controller's assertions
+  ``VerifiedInOrder_A`` and ``ClosedRetired_A``. Alone it fires ``VerifiedInOrder_A`` and ends
+  in a watchdog expiry and a core reset, within the target (0.000934 degree). Both come from
+  the small build's lack of a detector for core control upsets, which the known issues name.
+
+``make campaign-replay CAMPAIGN=block SEED=2`` was run twice after the campaign run of that
+seed. Both replays planned the flips that the campaign run recorded, and their logs were equal to
+each other and, in every flip outcome, the scoreboard and the fault log, to the campaign run's.
+The single-flip replays of a run with a difference were checked on a copy of seed 2 with a
+difference line added to its log, since none of the short runs had a real one.
 
 Core flops
 ----------
