@@ -51,17 +51,7 @@
   task automatic loop_follow_errors();
     forever begin
       @(posedge clk);
-      if (rst_n && por_done && scoreboard.enable && !core_reset) begin
-        for (int s = 0; s < NumErrSrc; s++) begin
-          err_src_e source;
-          source = err_src_e'(s);
-          if (dut.err_events[s].valid && source != ERR_RESIDUE) begin
-            $display("uc6 event at cycle %0d: %s detail %08h", cycle, source.name(),
-                     dut.err_events[s].detail);
-            model.raise(err_src_e'(s), dut.err_events[s].detail, '1, cycle);
-          end
-        end
-      end
+      if (rst_n && por_done && scoreboard.enable && !core_reset) forward_error_events("uc6");
     end
   endtask
 
@@ -199,9 +189,10 @@
     end
   endtask
 
-  // Directed replay of upsets that a campaign run logged, in cycle order, one plusarg each:
-  // +uc6_upset0=CYCLE:CORE:WHAT:BIT with CORE main or checker and WHAT a flop name as the log
-  // prints it, one of ALU, SHIFT, MUL, DIV, or xN for a register entry. Nothing else is drawn.
+  // Upsets planned by the campaign script or logged by a campaign run, in cycle order, one
+  // plusarg each: +uc6_upset0=CYCLE:CORE:WHAT:BIT with CORE main or checker and WHAT a flop name
+  // as the log prints it, one of ALU, SHIFT, MUL, DIV, or xN for a register entry. Nothing else
+  // is drawn, and upsets planned after the program has ended are left out, as drawn ones are.
   function automatic void loop_split(string text, output string fields[$]);
     int start = 0;
     fields.delete();
@@ -247,6 +238,7 @@
       end
       if (cycle >= at) fail($sformatf("upset %s comes after the one before it", spec));
       wait (cycle >= at);
+      if (loop_passed()) break;
       case (fields[2])
         "ALU": loop_inject(core, UPSET_ALU, bit_index, 0);
         "SHIFT": loop_inject(core, UPSET_SHIFT, bit_index, 0);
