@@ -8,4 +8,5 @@ dv/tb/dor_ahb_sub.sv
 dv/tb/dor_spi_sensor.sv
 dv/tb/dor_uart_tracker.sv
 dv/tb/dor_wheel_model.sv
+dv/tb/dor_mtq_model.sv
 dv/gate/tb_gate_top.sv

@@ -34,3 +34,14 @@ endef
 # A safe-mode request while a wheel frame is on the line, and the self-checking ISA programs
 $(eval $(call gate_test,safe_frame,safe_frame,+test=safe_frame +max_cycles=200000))
 $(foreach prog,$(SW_ASM_TESTS),$(eval $(call gate_test,$(prog),$(prog),+test=program +max_cycles=200000)))
+
+# Parse check of the gate-level testbench without synthesis: the RTL top stands in for the
+# netlist, whose ports are the same
+.PHONY: gate-lint
+gate-lint:
+	@mkdir -p $(BUILD_DIR)/gate
+	@for b in large small; do \
+	  { grep -h '^+define' rtl/dor_$$b.f || true; grep -v -e '^+define' -e '^rtl/pkg/dor_pkg.sv$$' -e '^rtl/pkg/dor_build_pkg.sv$$' rtl/dor_large.f; \
+	    cat dv/gate/tb_gate_top.f; } > $(BUILD_DIR)/gate/lint_$$b.f; \
+	  $(SLANG) -q --timescale 1ns/1ps -Wno-port-coercion -f $(BUILD_DIR)/gate/lint_$$b.f --top tb_gate_top || exit 1; \
+	done
