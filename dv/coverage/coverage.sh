@@ -27,13 +27,36 @@ fi
 
 # Builds
 vl_root=$(verilator --getenv VERILATOR_ROOT)
+# ccache keeps its files in the build folder, beside the coverage output, because CI runs with an
+# empty home folder. Verilator's run-time library is then compiled once for all builds.
+export CCACHE_DIR=${CCACHE_DIR:-$(realpath -m "$COV_DIR/../ccache")}
+export CCACHE_BASEDIR=$PWD CCACHE_NOHASHDIR=1
 # The two top-level models build side by side and share the cores between them
 vl_jobs=${VL_JOBS:-$(((jobs + 1) / 2))}
+# The C sources of a file list (the reference model and its DPI-C layer) are compiled as C and
+# linked into the model, because Verilator would compile them as C++
+compile_c() {
+  local obj=$1 source object
+  : > "$obj/objects.txt"
+  for source in $(grep '\.c$' "$obj/all.f"); do
+    object=$(realpath -m "$obj/$(basename "$source" .c).o")
+    ${CC:-cc} -std=c99 -O2 -I"$vl_root/include/vltstd" -c -o "$object" "$source" || return 1
+    echo "$object" >> "$obj/objects.txt"
+  done
+}
+
+# Line and branch points are counted in the RTL only, so the testbench folders get none. That
+# leaves the testbenches' coroutines smaller to compile and cheaper to run.
+testbench_off() {
+  echo '`verilator_config'
+  grep -v '^[-+]' "$1" | grep -v '^rtl/' | grep -v '^dv/coverage/' | xargs -r -n 1 dirname |
+    sort -u | sed 's|.*|coverage_off -file "&/*"|'
+}
+
 build_one() {
   local key=$1 filelist=$2 top=$3 params=$4
   local obj=$COV_DIR/obj/$key
   local start=$SECONDS
-  local objects=()
   # A source is compared with the start of the build that read it, because it may have changed
   # while that build compiled
   if [ "${COV_KEEP:-0}" = 1 ] && [ -x "$obj/V$top" ] && [ -f "$obj/all.f" ] && [ -f "$obj/started" ] &&
@@ -50,16 +73,14 @@ build_one() {
   { time {
     bash dv/coverage/flatten.sh "$filelist" > "$obj/all.f" &&
       bash dv/coverage/with_covers.sh "$obj/all.f" > "$obj/sources.f" &&
-      for source in $(grep '\.c$' "$obj/all.f"); do
-        objects+=("$PWD/$obj/$(basename "$source" .c).o")
-        ${CC:-cc} -std=c99 -O2 -I"$vl_root/include/vltstd" -c -o "${objects[-1]}" "$source" || exit 1
-      done &&
+      testbench_off "$obj/sources.f" > "$obj/testbench.vlt" &&
+      compile_c "$obj" &&
       # Warnings do not stop the build: lint runs on the RTL with -Wall elsewhere, and the
       # testbenches write design registers from outside to plant faults (MULTIDRIVEN).
       verilator --cc --exe --main --timing --assert --coverage-line --coverage-user \
         --timescale 1ns/1ps -Wno-fatal -j "$vl_jobs" --output-groups 0 \
-        --Mdir "$obj" -f "$obj/sources.f" --top-module "$top" $params \
-        ${objects[@]+"${objects[@]}"} -o "V$top" &&
+        --Mdir "$obj" "$obj/testbench.vlt" -f "$obj/sources.f" --top-module "$top" $params \
+        $(cat "$obj/objects.txt") -o "V$top" &&
       bash dv/coverage/compile.sh "$obj" "V$top" "$vl_jobs"
   }; } > "$obj/build.log" 2>&1
   local rc=$?
@@ -73,8 +94,21 @@ build_one() {
   echo "built $key in $((SECONDS - start)) s, $(awk '/^cpu /{ cpu = $2 + $3 } END { printf "%d", cpu }' \
     "$obj/build.log") CPU s"
 }
-export -f build_one
+export -f build_one compile_c testbench_off
 export vl_root vl_jobs
+
+# Verilator's run-time library is the same for every build. Compiled once into the cache here,
+# it is taken from there by each build instead of being compiled again about 25 times.
+if command -v ccache > /dev/null; then
+  runtime=$COV_DIR/obj/runtime
+  mkdir -p "$runtime"
+  printf 'module cov_runtime;\n  initial #1 $finish;\nendmodule\n' > "$runtime/cov_runtime.sv"
+  verilator --cc --exe --main --timing --assert --coverage-line --coverage-user --timescale 1ns/1ps \
+    --Mdir "$runtime" "$runtime/cov_runtime.sv" > "$runtime/build.log" 2>&1 &&
+    make -C "$runtime" -f Vcov_runtime.mk -j "$jobs" OBJCACHE=ccache verilated.o verilated_cov.o \
+      verilated_covergroup.o verilated_threads.o verilated_timing.o >> "$runtime/build.log" 2>&1 ||
+    echo "note: the run-time library was not cached first, log $runtime/build.log"
+fi
 
 # The top-level builds take longest, so they start first. The runs start at the same time,
 # and each waits for its own build.

@@ -1,14 +1,33 @@
-# Line and branch coverage of the RTL and the test plan's cover points under Verilator; runs
-# every test of TESTS, adds none
+# Line and branch coverage of the RTL and the test plan's cover points under Verilator. The
+# tests are those of make test, run again; the target adds none.
 COV_DIR ?= $(BUILD_DIR)/coverage
-# Tests listed as known failures are left out here as in make test; their data would not be
-# merged anyway, because only passing runs count
-COV_TESTS ?= $(filter-out $(KNOWN_FAILURES),$(TESTS))
 
-.PHONY: coverage
+# CI measures coverage over every unit test and the top-level tests of the families below, in
+# each build that has them. The families reach every part of the top that the unit testbenches
+# do not instantiate and every cover point that needs the whole block (Coverage, section "Test
+# subset"). A new test of a listed family joins the subset by its name.
+COV_TOP_FAMILIES ?= isa_mem isa_mem_ahb_wait exc_traps ahb_errors hready wdog reset_por \
+                    apb_race safe_frame uc3 uc5_itcm_ue uc5_dtcm_ue div irq_reexec replay_read \
+                    ckpt_restore rb_second sb_full
+# The reference model's own tests hold no RTL
+COV_UNIT_TESTS = $(filter-out top_% iss_%,$(TESTS))
+COV_TOP_TESTS = $(filter $(foreach f,$(COV_TOP_FAMILIES),top_$(f)_large top_$(f)_small),$(TESTS))
+
+# Tests listed as known failures are left out as in make test; their data would not be merged
+# anyway, because only passing runs count
+COV_TESTS ?= $(filter-out $(KNOWN_FAILURES),$(COV_UNIT_TESTS) $(COV_TOP_TESTS))
+COV_ALL_TESTS = $(filter-out $(KNOWN_FAILURES),$(TESTS))
+
+.PHONY: coverage coverage-all
 coverage:
 	@mkdir -p $(BUILD_DIR)
 	@COV_DIR=$(COV_DIR) bash dv/coverage/coverage.sh $(COV_TESTS)
+
+# The whole suite under Verilator, before each release and after a change to testbench code
+# that the two simulators may schedule differently
+coverage-all:
+	@mkdir -p $(BUILD_DIR)
+	@COV_DIR=$(COV_DIR) bash dv/coverage/coverage.sh $(COV_ALL_TESTS)
 
 # In a coverage run every test target records its Verilator build (COV_STEP=plan) or runs it
 # (COV_STEP=run) in place of the simulator, with the same file list, seed and arguments.
