@@ -271,14 +271,13 @@ the core jumps to mtvec.base + 4 (16 + k). Both mstatus.MIE (in M mode) and mie.
 The pending bit of an edge source is cleared only when the interrupt entry is verified, so an
 entry that is undone by a retry is taken again. The entry becomes final at the next epoch commit
 (with checkpointing off, at its verification). A rollback before that commit makes the source
-pending again, so the undone entry is taken again after the replay. Two conditions apply.
+pending again, so the undone entry is taken again after the replay. A rise of the source while
+its entry is not final is held apart and pends the source once that entry, or the entry taken
+again after a rollback, is final. A rollback therefore neither adds nor loses an interrupt.
 
-* A handler must not read a device, ``mcycle`` or ``time`` before its first CSR access. Such a
-  read is logged while the entry is not final, and after a rollback it stays in the replay log,
-  which holds the re-taken interrupt off. The main program's next device load then takes it, or
-  the core sleeps for good in a wait loop without device loads.
-* A second rise of the source between the entry's verification and the rollback merges with the
-  re-taken entry, as two rises before one entry do.
+A handler may read a device, ``mcycle`` or ``time`` as its first instruction. Such a read waits
+in the epoch unit until the epoch that ends at the entry has committed, which takes a few cycles,
+so a rollback never undoes the entry after the read has reached the device or the replay log.
 
 A core reset keeps an unreleased entry pending if the rollback's rewind came before the restore
 failed, and loses it otherwise.

@@ -17,7 +17,7 @@ four modules:
   for their lockstep compare, and ``dor_router_issue`` drives the register, AHB and TCM drain
   ports and keeps the order of the AHB transfers.
 
-The unit is on the core-complex reset. It has no registers of its own. Checkpointing and the
+The unit is on the core-complex reset. It has no software registers. Checkpointing and the
 store-buffer watermark come from the system register block through ``cfg_i``.
 
 Ports
@@ -260,7 +260,8 @@ counter CSR reads of the timer block) takes a slot and waits there until all of 
 - every older instruction is verified;
 - no older device store is in the store buffer (those present when the load arrived are
   tracked until they leave);
-- the log has room, unless a replay is active.
+- the log has room, unless a replay is active;
+- no interrupt entry is verified and not yet released (see below).
 
 A load with ``addr_ok`` low never reaches a device. It is answered with a zero word without
 waiting, and the core retires it flagged. A waiting load that is killed or rewound is answered
@@ -278,6 +279,34 @@ re-executed load takes the logged value. A device read that has passed its gate 
 core must not take an interrupt while a device load is outstanding. ``loads_idle_o`` is low while any load is issued and not yet
 answered, including a device read waiting for its AHB response, and recovery waits for it
 before the rewind. A device load that waits in its slot is not counted.
+
+Interrupt entries
+~~~~~~~~~~~~~~~~~
+
+An interrupt entry is serializing, so its epoch ends at the entry and commits a few cycles
+after the entry is verified (two, for the CSR compare). The handler's first instructions can
+run in that gap. If a rollback comes before the commit (a held commit over a bad verified copy,
+or a rollback-class error in those cycles), it undoes the entry. A handler read that had already
+been logged would then stay in the replay log, and since the VIC holds interrupts off while
+replay entries remain, the main program's next device load would take it.
+
+We therefore keep one flag, set by a verified interrupt entry (``vret_i.cls`` is ``CLS_IRQ``)
+and cleared by the next release, by a rollback rewind and by reset. While it is set no device
+load passes the gate, neither to a device nor to the log, in both builds. A release always
+covers every instruction verified up to its own cycle, so the first release after the entry
+makes the entry final. An entry verified in the cycle of a release is covered by it and leaves
+the flag clear, and one verified in the cycle of a rollback is undone with it. A retry leaves
+the flag alone, because it never undoes a verified instruction, and the held load is voided by
+the flush and the rewind like any other waiting load.
+
+The hold cannot block its own commit. The entry is the last instruction of its epoch, so the
+commit waits for nothing younger, and the flag ends within the commit latency or at the
+rollback that undoes the entry. With checkpointing off the entry is released in the cycle it is
+verified, unless ``csr_ok_i`` is low, and then at the next cycle with ``csr_ok_i`` high. For
+example, the tick entry is verified at cycle 200 and the handler's load of the sensor status
+reaches the gate at 201. The epoch commits at 202, the flag falls, and the load leaves at 203.
+Had a rollback come at 201, the load would have been answered with a dummy word and voided,
+and the re-taken entry would read the sensor once after the replay.
 
 Replay log
 ----------
@@ -395,6 +424,9 @@ the next edge, and the logic never sees it.
      - AHB read and write pointers and queue entries, register and AHB drain holds, issue hold
        and its slot, register response pending and its slot
      - none
+   * - ``dor_epoch_unit``
+     - the interrupt entry flag
+     - none
 
 An unreleased entry whose parity fails can no longer trust its tag. It is marked bad at once,
 which raises ``ERR_SB_UNCOMMIT``, and until the rollback it follows its neighbours instead of
@@ -464,6 +496,11 @@ memory contents. Commits must advance, follow verification and hold while ``csr_
    * - ``epoch_late_commit``
      - ``csr_ok_i`` held low for up to 60 cycles over short epochs, with rollbacks: late commits
        over one and two closed epochs, memory and device reads as for the random tests
+   * - ``epoch_irq_hold``
+     - interrupt entries followed at once by device loads, with rollbacks in the cycles between
+       the entry's verification and its commit and commits held by ``vcopy_ok_i``: no device
+       read while an entry is unreleased, each device read once, the program completes
+       correctly
    * - ``epoch_replay_div``
      - the re-executed device load reads another address: one ``ERR_REPLAY_DIV``, no second
        device read

@@ -28,8 +28,8 @@ Every cycle the comparator checks the delayed main core against the checker:
 
 The signature covers the core state that can hold a wrong value while nothing else shows it,
 for instance while the cores sleep in ``wfi`` between control steps. Without it an upset there
-is found only when the next tick wakes the cores, thousands of cycles later, and a second upset
-before the first commit after that rollback resets the core complex.
+is found only when the next tick wakes the cores, thousands of cycles later, and two more upsets
+before the first commit after that rollback reset the core complex.
 
 A signature difference is held like a fetch mismatch (see Request mismatch), because a residue
 error can make it legitimately, for example a flagged branch whose target differs between the
@@ -117,12 +117,12 @@ an upset of the flag with a good copy is reported and rolled back like a bad cop
 holding the commits until the watchdog. When the retry's restore check finds the copy bad, the
 retry's own report stands for the upset. While a rollback is requested or under way nothing is
 reported, because its reload repairs the copy anyway and a second rollback-class event would
-turn it into a core reset. A flag that the rollback leaves set is reported when it ends. One
+cost a second rollback. A flag that the rollback leaves set is reported when it ends. One
 upset thus gives one ``ERR_VCOPY_PARITY``.
 
 The class of ``ERR_VCOPY_PARITY`` cannot be set below rollback, so the ladder answers within a
 few cycles. It either rolls back, and the reload clears the flag, or it refuses the rollback (no
-checkpoint, or no commit since the last rollback) and resets the core complex. A held commit
+checkpoint, or two rollbacks since the last commit) and resets the core complex. A held commit
 therefore never waits for the walker or for the program.
 
 .. list-table:: ``ERR_VCOPY_PARITY`` detail
@@ -250,7 +250,9 @@ Where requests meet
      - The retry is dropped in that cycle and the rollback runs. Only one restore is
        issued.
    * - Rollback request during a rollback
-     - Ignored. The running rollback completes or ends in ``ERR_CKPT_RESTORE``.
+     - Ignored. The running rollback completes or ends in ``ERR_CKPT_RESTORE``. The safety
+       manager never sends one: it keeps a rollback-class error of that time pending and asks
+       for the next rollback after ``rollback_done_o``.
    * - Flag during a rollback
      - ``ERR_RESIDUE`` is reported. No retry starts.
    * - Commit and verified retire of the same tag

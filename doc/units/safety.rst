@@ -57,6 +57,20 @@ Escalation ladder
 The ladder (``dor_escalation``) acts on the highest class of each cycle. Log and retry classes
 only log, because the retry itself is done by the recovery unit.
 
+A rollback returns to the epoch checkpoint, and the ladder allows two rollbacks to the same
+checkpoint. It keeps a rollback count (0, 1 or 2) that goes up by one at every rollback it
+starts and returns to 0 at the first epoch commit seen while no rollback is under way. A third
+rollback-class error before such a commit finds the budget spent and raises
+``ERR_ROLLBACK_FAIL``. Commits that arrive while a rollback is under way belong to the discarded
+epochs and leave the count alone, and so does a commit in the cycle in which the ladder takes a
+rollback-class error, as if it had arrived during the rollback.
+
+A rollback-class error while a rollback is under way does not fail at once. With budget left
+it is remembered in a pending flag, and the next rollback is requested in the cycle after
+``rollback_done_i``. It counts against the budget like any other. Several errors during one
+rollback give one pending rollback. An error in the cycle of ``rollback_done_i`` is taken as
+pending too.
+
 .. list-table::
    :header-rows: 1
 
@@ -64,14 +78,22 @@ only log, because the retry itself is done by the recovery unit.
      - Ladder state
      - Action
    * - Rollback
-     - running, checkpoint valid, a commit seen since the last rollback
-     - ``rollback_req_o`` for one cycle, state ROLLBACK until ``rollback_done_i``
+     - running, checkpoint valid, count below 2
+     - ``rollback_req_o`` for one cycle, count plus one, state ROLLBACK until
+       ``rollback_done_i``
    * - Rollback
-     - running, with ``ckpt_valid_i`` low or no commit since the last rollback
+     - running, ``ckpt_valid_i`` low or count 2
      - ``ERR_ROLLBACK_FAIL`` is raised (reset class), which resets the core
    * - Rollback
-     - ROLLBACK (a rollback is under way)
-     - ``ERR_ROLLBACK_FAIL``
+     - ROLLBACK, count below 2
+     - pending flag set
+   * - Rollback
+     - ROLLBACK, count 2
+     - ``ERR_ROLLBACK_FAIL``, state running
+   * - none
+     - ROLLBACK, ``rollback_done_i`` with the pending flag set
+     - ``rollback_req_o`` in the next cycle, count plus one, flag cleared, state stays
+       ROLLBACK
    * - Reset
      - running or ROLLBACK, outside the reboot window
      - core reset: DRAIN, then HOLD, then release
@@ -90,9 +112,27 @@ only log, because the retry itself is done by the recovery unit.
 
 ``ERR_ROLLBACK_FAIL`` is raised by the ladder itself and comes back through classification, so
 its own class decides what follows (reset, or safe mode if software raised it). Its detail tells
-why: bit 0 no valid checkpoint, bit 1 no commit since the last rollback, bit 2 the rollback did
-not complete within 2,048 cycles. Commits that arrive while a rollback is under way belong to the
-discarded epochs and do not count as the first commit after it.
+why: bit 0 no valid checkpoint, bit 1 the rollback budget is spent (two rollbacks since the last
+commit), bit 2 the rollback did not complete within 2,048 cycles. A restore that fails its
+parity is reported by the recovery unit as ``ERR_CKPT_RESTORE`` (reset class) and never counts
+as a rollback. A rollback that times out, a failed restore and a reset-class error drop the
+pending flag. The count and the flag return to 0 when a core reset or the keyed release lets the
+core complex run again.
+
+For example, a latent register upset is found at the next control step and rolled back
+(count 1), and a second upset is found 50 cycles after the restart, before the first commit.
+The ladder rolls back once more (count 2), and the first commit after that restart clears the
+count. Had a third error come before that commit, ``ERR_ROLLBACK_FAIL`` would have reset the
+core complex.
+
+A stuck arithmetic unit (use case 3) climbs the whole ladder. The flagged instruction is retried
+twice and its third flag raises ``ERR_RETRY_LIMIT``. The rollback clears the retry count, so the
+same happens twice more, and the third ``ERR_RETRY_LIMIT`` finds the budget spent. The core
+reset reboots from the ITCM, the program meets the fault again inside the reboot window, and
+the reset-class error there enters safe mode.
+
+The count and the pending flag are triplicated (``dor_tmr_reg``), because an upset of either
+would add a rollback or end in a needless core reset with no compare to see it.
 
 A core reset first waits in DRAIN until ``released_pending_i`` is zero or ``DRAIN_BOUND``
 cycles have passed. If stores remain, ``ERR_STORE_DROP`` is logged with their number as detail.
@@ -104,7 +144,8 @@ pattern in the cycle ``safe_mode_o`` rises.
 
 Counting clock edges from the one that samples an error, ``rollback_req_o`` and ``safe_mode_o``
 are high after the second edge, and ``core_reset_req_o`` after the third when no released store
-is waiting.
+is waiting. A pending rollback's ``rollback_req_o`` is high after the edge that samples
+``rollback_done_i``.
 
 The keyed release takes two writes to ``KEY`` from the host (``REG_SRC_APB``): first
 0x5AFE_C0DE, then 0xC0DE_5AFE, both with all four byte strobes. Any other write to ``KEY``
@@ -327,7 +368,7 @@ strobes. Reads have no side effects. "W1C" bits are cleared by writing 1.
      - 3
      - RO
      - 0
-     - no commit since the last rollback
+     - the rollback count is not 0 (a rollback since the last commit)
    * -
      - STATUS.WINDOW
      - 4
@@ -584,8 +625,13 @@ whole log with it. All tests are run by ``make test`` with a fixed seed.
    * - ``safety_ladder_retry``
      - retry and log classes only log
    * - ``safety_ladder_rollback``
-     - rollback, the first commit after it, a second error before that commit, an error during
-       a rollback inside the reboot window
+     - rollback, the first commit after it, a second and a third error before that commit, an
+       error during a rollback inside the reboot window
+   * - ``safety_ladder_budget``
+     - the count across commits, commits during a rollback, a commit in the cycle of an
+       error, errors during a rollback and in the cycle of ``rollback_done_i``, a pending
+       rollback with the budget spent, a timeout with a rollback pending, the count after a
+       core reset
    * - ``safety_ladder_no_ckpt``
      - rollback-class error with no valid checkpoint
    * - ``safety_ladder_drain``

@@ -35,6 +35,20 @@ at 101 holds the commit that would have come at 102. The rollback returns to the
 entry, source 1 is pending again, and the core takes the entry a second time after the restart
 instead of sleeping until the next tick.
 
+A new rise of a source whose entry is unconfirmed must survive that rollback as an interrupt of
+its own. Each edge source therefore has an "again" bit, set by a rise while the source's entry
+is unconfirmed, including a rise in the cycle the entry is acknowledged. At the release that
+confirms an entry of the source (the source is in the unconfirmed set, or is acknowledged in the
+release's cycle) the again bit moves into pending. A rollback leaves it set, so it waits for the
+re-taken entry to be confirmed and then pends the source. A rise while the again bit is set
+merges with it, as a rise while pending does. A rise in the cycle of a release that confirms
+the source pends it directly. ``PEND_CLR`` clears the again bit with the pending bit.
+
+For example, the star-tracker entry (source 2) is verified at cycle 100, the next frame rises
+at 101, and a rollback at 102 undoes the entry. Source 2 is pending for the re-taken entry and
+its again bit is set. The re-taken entry is verified at 400 and confirmed by the commit at 402,
+where the again bit moves into pending, and the core takes the second entry.
+
 A level source is pending while its input is high, whatever is acknowledged. Software can set
 and clear pending bits through ``PEND_SET`` and ``PEND_CLR``.
 
@@ -51,10 +65,11 @@ When two updates meet on one pending bit in a cycle, a set wins: a new edge or a
 bit in the cycle of an acknowledge or a ``PEND_CLR`` leaves the source pending.
 
 Both cores take the same interrupt request, so the lockstep compare cannot see an upset of the
-VIC. The previous source levels, the pending and unconfirmed sets and the presented request
-(valid and source) therefore sit in one triplicated register (``dor_tmr_reg``), where an upset
-copy is outvoted at once and rewritten at the next edge. The enables, types and priorities are
-written by software and stay single, so an upset of them lasts until software writes them again.
+VIC. The previous source levels, the pending, unconfirmed and again sets and the presented
+request (valid and source) therefore sit in one triplicated register (``dor_tmr_reg``), where an
+upset copy is outvoted at once and rewritten at the next edge. The enables, types and priorities
+are triplicated in the same way, each register in a ``dor_tmr_reg`` of its own, so an upset of
+them never changes a request and needs no write from software.
 
 .. list-table::
    :header-rows: 1
@@ -429,10 +444,22 @@ after its request.
      - the mask removes ``irq_o.valid`` in the same cycle
    * - ``vic_reset``
      - reset in mid-traffic, reset values, access in the first cycle after reset
+   * - ``vic_rollback``
+     - an entry undone by a rollback is presented again, a released entry is not, a release in
+       the entry's own cycle covers it, an entry verified in the rollback's cycle is undone, a
+       retry undoes nothing
+   * - ``vic_second_edge``
+     - a second rise between the entry's verification and a rollback, and in the cycle of the
+       acknowledge, of the rollback and of a release: exactly one more entry after the re-taken
+       one, as without the rollback; a third rise merges; ``PEND_CLR`` drops the again bit
    * - ``vic_upset``
      - every bit of one copy of the triplicated state flipped in each cycle of the rollback
        test in turn, with ``irq_o`` and the register responses equal to the run without an
        upset
+   * - ``vic_config_upset``
+     - every bit of one copy of the enable, type and priority registers flipped in each cycle of
+       the rollback test in turn, with ``irq_o`` and the register responses equal to the run
+       without an upset
    * - ``timer_count``
      - cycle and microsecond counters against the testbench's count, carry into the high word,
        reads without side effects
