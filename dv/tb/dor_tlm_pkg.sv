@@ -20,9 +20,12 @@ package dor_tlm_pkg;
     int unsigned seq;
   } log_entry_t;
 
-  // Rollback-fail detail bits
+  // Rollback-fail detail bits; FailNoCommit is the spent rollback budget
   localparam logic [31:0] FailNoCkpt = 32'h1;
   localparam logic [31:0] FailNoCommit = 32'h2;
+
+  // Rollbacks to one checkpoint before a rollback-class error fails
+  localparam int unsigned RollbackBudget = 2;
 
   // Cycles from the edge that samples an error to safe_mode_o, with one cycle of slack for the
   // register stage that feeds the safety manager
@@ -45,7 +48,10 @@ package dor_tlm_pkg;
     // Ladder state
     ladder_e     state = LADDER_RUN;
     bit          ckpt_valid;
-    bit          commit_since_rollback = 1'b1;
+    int unsigned rollback_count;     // rollbacks since the last commit in the running state
+    bit          rollback_pending;   // a rollback-class error arrived during a rollback
+    bit          rewind_due;         // an ordered rollback has not shown its rewind yet
+    bit          commit_since_rollback = 1'b1;   // rollback count is 0
     bit          window_open;
     longint unsigned window_end;
     bit          enable_pending;     // checkpointing switched on, first commit not yet seen
@@ -105,19 +111,28 @@ package dor_tlm_pkg;
       expect_entry(src, detail, detail_mask);
       unique case (cls)
         ECLS_LOG, ECLS_RETRY: ;
+        // Two rollbacks to one checkpoint; an error during a rollback waits for its end
         ECLS_ROLLBACK: begin
+          bit budget_left = rollback_count < RollbackBudget;
           if (state == LADDER_RUN) begin
-            if (ckpt_valid && commit_since_rollback && !enable_pending) begin
+            if (ckpt_valid && budget_left && !enable_pending) begin
               state = LADDER_ROLLBACK;
               rollbacks++;
+              rollback_count++;
+              rewind_due = 1'b1;
               commit_since_rollback = 1'b0;
             end else begin
               raise(ERR_ROLLBACK_FAIL, (ckpt_valid && !enable_pending ? 32'h0 : FailNoCkpt) |
-                    (commit_since_rollback ? 32'h0 : FailNoCommit),
+                    (budget_left ? 32'h0 : FailNoCommit),
                     FailNoCkpt | FailNoCommit, cycle);
             end
           end else if (state == LADDER_ROLLBACK) begin
-            raise(ERR_ROLLBACK_FAIL, FailNoCommit, FailNoCommit, cycle);
+            if (budget_left) begin
+              rollback_pending = 1'b1;
+            end else begin
+              rollback_pending = 1'b0;
+              raise(ERR_ROLLBACK_FAIL, FailNoCommit, FailNoCommit, cycle);
+            end
           end
         end
         ECLS_RESET: begin
@@ -171,21 +186,33 @@ package dor_tlm_pkg;
     endfunction
 
     // A rollback clears the flag counts, as the retry controller does, so the instruction that
-    // reached the limit is retried again after it
+    // reached the limit is retried again after it. A rewind that the model did not order itself
+    // must be the pending rollback, which the ladder starts as the previous one ends.
     function automatic void rollback_seen(longint unsigned cycle);
       if (state != LADDER_ROLLBACK) begin
         error($sformatf("rollback on the rewind stream at cycle %0d that the model did not order", cycle));
+      end else if (rewind_due) begin
+        rewind_due = 1'b0;
+      end else if (rollback_pending) begin
+        rollback_pending = 1'b0;
+        rollbacks++;
+        rollback_count++;
+      end else begin
+        error($sformatf("second rollback on the rewind stream at cycle %0d with none pending", cycle));
       end
       flags_by_tag.delete();
       hard_tags.delete();
     endfunction
 
+    // The first verified retire after a rollback. The ladder ran again from the rollback's end,
+    // so with a rollback pending its rewind is still to come.
     function automatic void restarted();
-      if (state == LADDER_ROLLBACK) state = LADDER_RUN;
+      if (state == LADDER_ROLLBACK && !rollback_pending && !rewind_due) state = LADDER_RUN;
     endfunction
 
     function automatic void commit();
       if (state != LADDER_RUN) return;
+      rollback_count = 0;
       commit_since_rollback = 1'b1;
       if (ckpt_enable) begin
         ckpt_valid = 1'b1;
@@ -212,6 +239,9 @@ package dor_tlm_pkg;
       if (state == LADDER_SAFE) error("core reset released in safe mode");
       state = LADDER_RUN;
       ckpt_valid = 1'b0;
+      rollback_count = 0;
+      rollback_pending = 1'b0;
+      rewind_due = 1'b0;
       commit_since_rollback = 1'b1;
       enable_pending = 1'b0;
       window_open = reboot_window != 0;
@@ -224,6 +254,9 @@ package dor_tlm_pkg;
     function automatic void power_on_reset();
       state = LADDER_RUN;
       ckpt_valid = 1'b0;
+      rollback_count = 0;
+      rollback_pending = 1'b0;
+      rewind_due = 1'b0;
       commit_since_rollback = 1'b1;
       window_open = 1'b0;
       enable_pending = 1'b0;
