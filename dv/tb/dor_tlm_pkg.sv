@@ -20,9 +20,11 @@ package dor_tlm_pkg;
     int unsigned seq;
   } log_entry_t;
 
-  // Rollback-fail detail bits; FailNoCommit is the spent rollback budget
+  // Rollback-fail detail bits. FailNoCommit is the spent rollback budget.
   localparam logic [31:0] FailNoCkpt = 32'h1;
   localparam logic [31:0] FailNoCommit = 32'h2;
+  localparam logic [31:0] FailTimeout = 32'h4;
+  localparam logic [31:0] FailCauses = FailNoCkpt | FailNoCommit | FailTimeout;
 
   // Rollbacks to one checkpoint before a rollback-class error fails
   localparam int unsigned RollbackBudget = 2;
@@ -50,8 +52,16 @@ package dor_tlm_pkg;
     bit          ckpt_valid;
     int unsigned rollback_count;     // rollbacks since the last commit in the running state
     bit          rollback_pending;   // a rollback-class error arrived during a rollback
-    bit          rewind_due;         // an ordered rollback has not shown its rewind yet
+    int unsigned requests_due;       // ordered rollbacks whose rollback_req_o is still to come
+    int unsigned rewinds_due;        // requested rollbacks whose rewind is still to come
     bit          commit_since_rollback = 1'b1;   // rollback count is 0
+    // With track_requests set the test reports every rollback_req_o, and the pending rollback
+    // is counted at its request as the ladder counts it. Otherwise it is counted at its rewind,
+    // which misjudges an error that lands between that request and that rewind.
+    bit          track_requests;
+    realtime     rollback_error_time = -1;
+    realtime     commit_time = -1;
+    int unsigned count_before_commit;
     bit          window_open;
     longint unsigned window_end;
     bit          enable_pending;     // checkpointing switched on, first commit not yet seen
@@ -111,31 +121,40 @@ package dor_tlm_pkg;
       expect_entry(src, detail, detail_mask);
       unique case (cls)
         ECLS_LOG, ECLS_RETRY: ;
-        // Two rollbacks to one checkpoint; an error during a rollback waits for its end
+        // Two rollbacks to one checkpoint. An error during a rollback waits for its end.
         ECLS_ROLLBACK: begin
-          bit budget_left = rollback_count < RollbackBudget;
+          bit budget_left;
+          // A commit in the cycle the ladder takes the error leaves the count alone
+          if (commit_time == $realtime) begin
+            rollback_count = count_before_commit;
+            commit_since_rollback = rollback_count == 0;
+          end
+          rollback_error_time = $realtime;
+          budget_left = rollback_count < RollbackBudget;
           if (state == LADDER_RUN) begin
             if (ckpt_valid && budget_left && !enable_pending) begin
               state = LADDER_ROLLBACK;
               rollbacks++;
               rollback_count++;
-              rewind_due = 1'b1;
+              requests_due++;
+              rewinds_due++;
               commit_since_rollback = 1'b0;
             end else begin
               raise(ERR_ROLLBACK_FAIL, (ckpt_valid && !enable_pending ? 32'h0 : FailNoCkpt) |
                     (budget_left ? 32'h0 : FailNoCommit),
-                    FailNoCkpt | FailNoCommit, cycle);
+                    FailCauses, cycle);
             end
           end else if (state == LADDER_ROLLBACK) begin
             if (budget_left) begin
               rollback_pending = 1'b1;
             end else begin
               rollback_pending = 1'b0;
-              raise(ERR_ROLLBACK_FAIL, FailNoCommit, FailNoCommit, cycle);
+              raise(ERR_ROLLBACK_FAIL, FailNoCommit, FailCauses, cycle);
             end
           end
         end
         ECLS_RESET: begin
+          rollback_pending = 1'b0;
           if (state inside {LADDER_DRAIN, LADDER_HOLD}) enter_safe(cycle);
           else if (state == LADDER_SAFE) ;
           else if (window_open && cycle < window_end) enter_safe(cycle);
@@ -144,7 +163,10 @@ package dor_tlm_pkg;
             core_resets++;
           end
         end
-        ECLS_SAFE: enter_safe(cycle);
+        ECLS_SAFE: begin
+          rollback_pending = 1'b0;
+          enter_safe(cycle);
+        end
         default: error($sformatf("class %0d of %s out of range", cls, src.name()));
       endcase
     endfunction
@@ -185,18 +207,38 @@ package dor_tlm_pkg;
       hard_tags.delete(int'(tag));
     endfunction
 
+    // rollback_req_o, for tests that set track_requests. A request the model did not order
+    // itself must be the pending rollback, which the ladder asks for as the previous one ends.
+    function automatic void rollback_requested(longint unsigned cycle);
+      if (state != LADDER_ROLLBACK) begin
+        error($sformatf("rollback request at cycle %0d that the model did not order", cycle));
+      end else if (requests_due > 0) begin
+        requests_due--;
+      end else if (rollback_pending) begin
+        start_pending();
+      end else begin
+        error($sformatf("second rollback request at cycle %0d with none pending", cycle));
+      end
+    endfunction
+
+    function automatic void start_pending();
+      rollback_pending = 1'b0;
+      rollbacks++;
+      rollback_count++;
+      rewinds_due++;
+    endfunction
+
     // A rollback clears the flag counts, as the retry controller does, so the instruction that
-    // reached the limit is retried again after it. A rewind that the model did not order itself
-    // must be the pending rollback, which the ladder starts as the previous one ends.
+    // reached the limit is retried again after it
     function automatic void rollback_seen(longint unsigned cycle);
+      if (!track_requests) begin
+        requests_due = 0;
+        if (rewinds_due == 0 && rollback_pending && state == LADDER_ROLLBACK) start_pending();
+      end
       if (state != LADDER_ROLLBACK) begin
         error($sformatf("rollback on the rewind stream at cycle %0d that the model did not order", cycle));
-      end else if (rewind_due) begin
-        rewind_due = 1'b0;
-      end else if (rollback_pending) begin
-        rollback_pending = 1'b0;
-        rollbacks++;
-        rollback_count++;
+      end else if (rewinds_due > 0) begin
+        rewinds_due--;
       end else begin
         error($sformatf("second rollback on the rewind stream at cycle %0d with none pending", cycle));
       end
@@ -204,14 +246,20 @@ package dor_tlm_pkg;
       hard_tags.delete();
     endfunction
 
-    // The first verified retire after a rollback. The ladder ran again from the rollback's end,
-    // so with a rollback pending its rewind is still to come.
+    // The first verified retire after a rollback. The ladder runs again from the rollback's end,
+    // so while a rollback is pending or requested the model stays in ROLLBACK.
     function automatic void restarted();
-      if (state == LADDER_ROLLBACK && !rollback_pending && !rewind_due) state = LADDER_RUN;
+      if (state == LADDER_ROLLBACK && !rollback_pending && requests_due == 0 && rewinds_due == 0) begin
+        state = LADDER_RUN;
+      end
     endfunction
 
+    // Commits during a rollback belong to the discarded epochs
     function automatic void commit();
       if (state != LADDER_RUN) return;
+      if (rollback_error_time == $realtime) return;
+      commit_time = $realtime;
+      count_before_commit = rollback_count;
       rollback_count = 0;
       commit_since_rollback = 1'b1;
       if (ckpt_enable) begin
@@ -241,7 +289,8 @@ package dor_tlm_pkg;
       ckpt_valid = 1'b0;
       rollback_count = 0;
       rollback_pending = 1'b0;
-      rewind_due = 1'b0;
+      requests_due = 0;
+      rewinds_due = 0;
       commit_since_rollback = 1'b1;
       enable_pending = 1'b0;
       window_open = reboot_window != 0;
@@ -256,7 +305,8 @@ package dor_tlm_pkg;
       ckpt_valid = 1'b0;
       rollback_count = 0;
       rollback_pending = 1'b0;
-      rewind_due = 1'b0;
+      requests_due = 0;
+      rewinds_due = 0;
       commit_since_rollback = 1'b1;
       window_open = 1'b0;
       enable_pending = 1'b0;
