@@ -300,29 +300,130 @@ module tb_safety;
     cycles(2);
     expect_status(StatAwaitBit, 1'b0, "AWAIT");
 
-    // Second rollback, then another error before any commit
+    // Two more rollbacks before any commit, then a third error
     raise(ERR_VCOPY_PARITY, 32'h0000_0204);
     cycles(4);
     if (rollback_count != 2) fail("second rollback not requested");
     pulse_done();
     raise(ERR_DTCM_UE_LOAD, 32'h1000_0100);
+    cycles(4);
+    if (rollback_count != 3) fail("second rollback before a commit not requested");
+    if (core_reset_req) fail("second rollback before a commit reset the core");
+    pulse_done();
+    raise(ERR_LOCKSTEP, 32'h0000_0208);
     expect_internal(ERR_ROLLBACK_FAIL, ECLS_RESET, 32'h2);
     wait_reset_start(20, waited);
-    if (rollback_count != 2) fail("rollback requested before the first commit");
+    if (rollback_count != 3) fail("third rollback requested before the first commit");
     wait_release(40);
     expect_status(StatWindowBit, 1'b1, "WINDOW");
     expect_status(StatAwaitBit, 1'b0, "AWAIT");
 
-    // After the reset, an error during a rollback is a rollback failure inside the window
+    // After the reset, an error during a rollback waits for it, and one more is a rollback
+    // failure inside the window
     raise(ERR_RETRY_LIMIT, 32'h0000_0300);
     cycles(4);
-    if (rollback_count != 3) fail("rollback after the reboot not requested");
+    if (rollback_count != 4) fail("rollback after the reboot not requested");
     raise(ERR_SB_UNCOMMIT, 32'h0000_0304);
+    cycles(4);
+    if (rollback_count != 4) fail("rollback requested while one is under way");
+    pulse_done();
+    cycles(2);
+    if (rollback_count != 5) fail("pending rollback not requested after the first ended");
+    raise(ERR_LOCKSTEP, 32'h0000_0308);
     expect_internal(ERR_ROLLBACK_FAIL, ECLS_RESET, 32'h2);
     cycles(10);
     if (!safe_mode || !core_reset_req)
       fail("rollback failure inside the reboot window did not enter safe mode");
     if (reset_count != 1) fail($sformatf("%0d core resets, expected 1", reset_count));
+    check_log();
+  endtask
+
+  // Rollback count and pending flag at the corners where they meet commits and completions
+  task automatic test_ladder_budget();
+    int waited;
+    int resets_before;
+    bfm.write(addr(SafRebootWinOff), 32'd0);
+    ckpt_valid = 1'b1;
+
+    // A commit during a rollback does not count; an error during it is pending
+    raise(ERR_LOCKSTEP, 32'h0000_0A00);
+    cycles(3);
+    if (rollback_count != 1) fail("first rollback not requested");
+    pulse_commit();
+    raise(ERR_VCOPY_PARITY, 32'h0000_0A04);
+    raise(ERR_LOCKSTEP, 32'h0000_0A08);
+    cycles(3);
+    if (rollback_count != 1) fail("rollback requested during a rollback");
+    expect_status(StatRollbackBit, 1'b1, "ROLLBACK");
+    @(negedge clk);
+    rollback_done = 1'b1;
+    @(negedge clk);
+    rollback_done = 1'b0;
+    if (!rollback_req) fail("pending rollback not requested after the edge that samples the end");
+    cycles(3);
+    if (rollback_count != 2) fail("two errors during one rollback gave more than one rollback");
+    pulse_done();
+    cycles(2);
+    expect_status(StatAwaitBit, 1'b1, "AWAIT");
+
+    // The first commit after the rollback ends restores the budget
+    pulse_commit();
+    cycles(2);
+    expect_status(StatAwaitBit, 1'b0, "AWAIT");
+    raise(ERR_ITCM_UE_FETCH, 32'h0000_0A0C);
+    cycles(3);
+    if (rollback_count != 3) fail("rollback after the budget returned not requested");
+
+    // An error in the cycle of the completion is pending as well
+    @(negedge clk);
+    err[ERR_LOCKSTEP] = '{valid: 1'b1, detail: 32'h0000_0A10};
+    @(negedge clk);
+    err[ERR_LOCKSTEP] = '0;
+    rollback_done = 1'b1;
+    @(negedge clk);
+    rollback_done = 1'b0;
+    cycles(3);
+    if (rollback_count != 4) fail("error in the cycle of the completion not rolled back");
+    pulse_done();
+    cycles(2);
+
+    // Budget spent: a commit in the cycle the ladder takes the error does not count
+    @(negedge clk);
+    err[ERR_DTCM_UE_LOAD] = '{valid: 1'b1, detail: 32'h1000_0A14};
+    @(negedge clk);
+    err[ERR_DTCM_UE_LOAD] = '0;
+    commit = '{valid: 1'b1, tag: '0};
+    @(negedge clk);
+    commit = '0;
+    expect_internal(ERR_ROLLBACK_FAIL, ECLS_RESET, 32'h2);
+    wait_reset_start(20, waited);
+    if (rollback_count != 4) fail("rollback with the budget spent");
+    wait_release(40);
+    expect_status(StatAwaitBit, 1'b0, "AWAIT");
+
+    // After the core reset the budget is whole; a third error during the second rollback fails
+    raise(ERR_SB_UNCOMMIT, 32'h0000_0A18);
+    raise(ERR_LOCKSTEP, 32'h0000_0A1C);
+    cycles(3);
+    pulse_done();
+    cycles(3);
+    if (rollback_count != 6) fail("pending rollback after the reboot not requested");
+    resets_before = reset_count;
+    raise(ERR_RETRY_LIMIT, 32'h0000_0A20);
+    expect_internal(ERR_ROLLBACK_FAIL, ECLS_RESET, 32'h2);
+    wait_reset_start(20, waited);
+    wait_release(40);
+    if (reset_count != resets_before + 1) fail("third error during a rollback did not reset the core");
+
+    // A rollback that times out drops the pending one
+    raise(ERR_LOCKSTEP, 32'h0000_0A24);
+    raise(ERR_LOCKSTEP, 32'h0000_0A28);
+    expect_internal(ERR_ROLLBACK_FAIL, ECLS_RESET, 32'h4);
+    wait_reset_start(2100, waited);
+    wait_release(40);
+    cycles(10);
+    if (rollback_count != 7) fail($sformatf("%0d rollbacks, expected 7", rollback_count));
+    if (safe_mode) fail("safe mode with the reboot window off");
     check_log();
   endtask
 
@@ -879,6 +980,7 @@ module tb_safety;
     case (test)
       "ladder_retry":         test_ladder_retry();
       "ladder_rollback":      test_ladder_rollback();
+      "ladder_budget":        test_ladder_budget();
       "ladder_no_ckpt":       test_ladder_no_ckpt();
       "ladder_drain":         test_ladder_drain();
       "ladder_reset_pending": test_ladder_reset_pending();

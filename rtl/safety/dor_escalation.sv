@@ -1,9 +1,11 @@
 // Escalation ladder: retry-class errors are only logged, a rollback-class error
 // asks the recovery unit for a rollback, and a reset-class error drains the
 // released stores for a bounded time and then holds the core complex in reset.
-// A rollback that cannot be trusted comes back as ERR_ROLLBACK_FAIL through
-// classification, and a reset-class error while a reset is pending or inside the
-// reboot window enters safe mode, which only power-on reset or the keyed release ends.
+// We allow two rollbacks to one checkpoint. An error during a rollback waits for
+// its end, and a third error before a commit, like a rollback that cannot be
+// trusted, comes back as ERR_ROLLBACK_FAIL through classification. A reset-class
+// error while a reset is pending or inside the reboot window enters safe mode,
+// which only power-on reset or the keyed release ends.
 `include "dor_assert.svh"
 
 module dor_escalation
@@ -39,15 +41,24 @@ module dor_escalation
   localparam int unsigned RollbackLimit = 2048;
   localparam int unsigned RollbackW = $clog2(RollbackLimit + 1);
 
+  // Rollbacks to one checkpoint
+  localparam int unsigned RollbackBudget = 2;
+  localparam int unsigned BudgetW = $clog2(RollbackBudget + 1);
+
   // ERR_ROLLBACK_FAIL detail bits
   localparam int unsigned FailNoCkptBit = 0;
-  localparam int unsigned FailNoCommitBit = 1;
+  localparam int unsigned FailBudgetBit = 1;
   localparam int unsigned FailTimeoutBit = 2;
+
+  typedef struct packed {
+    logic [BudgetW-1:0] count;
+    logic               pending;
+  } budget_t;
 
   esc_state_e                   state_q;
   esc_state_e                   state_d;
-  logic                         await_commit_q;
-  logic                         await_commit_d;
+  budget_t                      budget_q;
+  budget_t                      budget_d;
   word_t                        window_q;
   logic       [DrainBoundW-1:0] drain_q;
   logic       [      HoldW-1:0] hold_q;
@@ -60,6 +71,7 @@ module dor_escalation
   logic                         drain_done;
   logic                         drain_expired;
   logic                         rollback_timeout;
+  logic                         budget_spent;
 
   assign is_safe          = class_event_i.valid && (class_event_i.cls == ECLS_SAFE);
   assign is_reset         = class_event_i.valid && (class_event_i.cls == ECLS_RESET);
@@ -69,6 +81,7 @@ module dor_escalation
   assign drain_done       = (released_pending_i == '0);
   assign drain_expired    = (drain_q >= drain_bound_i);
   assign rollback_timeout = (rollback_q == RollbackW'(RollbackLimit));
+  assign budget_spent     = (budget_q.count == BudgetW'(RollbackBudget));
 
   // Ladder
   logic  rollback_req;
@@ -76,52 +89,74 @@ module dor_escalation
   word_t fail_detail;
   logic  drop_valid;
   logic  reset_start;
+  logic  rollback_again;
 
   always_comb begin
     state_d        = state_q;
-    await_commit_d = await_commit_q;
+    budget_d       = budget_q;
     rollback_req   = 1'b0;
+    rollback_again = 1'b0;
     fail_valid     = 1'b0;
     fail_detail    = '0;
     drop_valid     = 1'b0;
     reset_start    = 1'b0;
 
     unique case (state_q)
+      // A commit in the cycle we take a rollback-class error does not count. Taking it first
+      // would put the commit, which ends in the whole-copy parity check, on our decision path.
       ESC_RUN: begin
-        if (commit_i.valid) begin
-          await_commit_d = 1'b0;
+        if (commit_i.valid && !is_rollback) begin
+          budget_d.count = '0;
         end
         if (is_safe || (is_reset && in_window)) begin
           state_d = ESC_SAFE;
         end else if (is_reset) begin
           state_d = ESC_DRAIN;
         end else if (is_rollback) begin
-          if (!ckpt_valid_i || await_commit_q) begin
-            fail_valid                   = 1'b1;
-            fail_detail[FailNoCkptBit]   = !ckpt_valid_i;
-            fail_detail[FailNoCommitBit] = await_commit_q;
+          if (!ckpt_valid_i || budget_spent) begin
+            fail_valid                 = 1'b1;
+            fail_detail[FailNoCkptBit] = !ckpt_valid_i;
+            fail_detail[FailBudgetBit] = budget_spent;
           end else begin
             rollback_req   = 1'b1;
-            await_commit_d = 1'b1;
+            budget_d.count = budget_q.count + 1'b1;
             state_d        = ESC_ROLLBACK;
           end
         end
       end
 
-      // Commits seen before the rollback completes belong to the discarded epochs
+      // Commits seen before the rollback completes belong to the discarded epochs. An error
+      // in the cycle of the completion still counts as one during the rollback.
       ESC_ROLLBACK: begin
         if (is_safe || (is_reset && in_window)) begin
-          state_d = ESC_SAFE;
+          budget_d.pending = 1'b0;
+          state_d          = ESC_SAFE;
         end else if (is_reset) begin
-          state_d = ESC_DRAIN;
-        end else if (is_rollback) begin
-          fail_valid                   = 1'b1;
-          fail_detail[FailNoCommitBit] = 1'b1;
-          state_d                      = ESC_RUN;
+          budget_d.pending = 1'b0;
+          state_d          = ESC_DRAIN;
+        end else if (is_rollback && budget_spent) begin
+          fail_valid                 = 1'b1;
+          fail_detail[FailBudgetBit] = 1'b1;
+          budget_d.pending           = 1'b0;
+          state_d                    = ESC_RUN;
         end else if (rollback_timeout) begin
           fail_valid                  = 1'b1;
           fail_detail[FailTimeoutBit] = 1'b1;
+          budget_d.pending            = 1'b0;
           state_d                     = ESC_RUN;
+        end else if (rollback_done_i && (budget_q.pending || is_rollback)) begin
+          budget_d.pending = 1'b0;
+          if (!ckpt_valid_i) begin
+            fail_valid                 = 1'b1;
+            fail_detail[FailNoCkptBit] = 1'b1;
+            state_d                    = ESC_RUN;
+          end else begin
+            rollback_req   = 1'b1;
+            rollback_again = 1'b1;
+            budget_d.count = budget_q.count + 1'b1;
+          end
+        end else if (is_rollback) begin
+          budget_d.pending = 1'b1;
         end else if (rollback_done_i) begin
           state_d = ESC_RUN;
         end
@@ -141,15 +176,15 @@ module dor_escalation
         if (is_safe || is_reset) begin
           state_d = ESC_SAFE;
         end else if (hold_q == HoldW'(HoldCycles)) begin
-          await_commit_d = 1'b0;
-          state_d        = ESC_RUN;
+          budget_d = '0;
+          state_d  = ESC_RUN;
         end
       end
 
       ESC_SAFE: begin
         if (safe_release_i) begin
-          await_commit_d = 1'b0;
-          state_d        = ESC_RUN;
+          budget_d = '0;
+          state_d  = ESC_RUN;
         end
       end
 
@@ -162,17 +197,27 @@ module dor_escalation
 
   assign release_now = (state_q inside {ESC_HOLD, ESC_SAFE}) && (state_d == ESC_RUN);
 
+  // An upset here would add a rollback or cost a needless core reset, and no compare sees it
+  dor_tmr_reg #(
+    .Width     ($bits(budget_t)),
+    .ResetValue('0)
+  ) u_budget (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (budget_d),
+    .q_o   (budget_q)
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q        <= ESC_RUN;
-      await_commit_q <= 1'b0;
-      window_q       <= '0;
-      drain_q        <= '0;
-      hold_q         <= '0;
-      rollback_q     <= '0;
+      state_q    <= ESC_RUN;
+      window_q   <= '0;
+      drain_q    <= '0;
+      hold_q     <= '0;
+      rollback_q <= '0;
     end else begin
-      state_q        <= state_d;
-      await_commit_q <= await_commit_d;
+      state_q <= state_d;
 
       if (release_now) begin
         window_q <= reboot_window_i;
@@ -192,10 +237,10 @@ module dor_escalation
         hold_q <= '0;
       end
 
-      if (state_q == ESC_ROLLBACK && !rollback_timeout) begin
-        rollback_q <= rollback_q + 1'b1;
-      end else if (state_q != ESC_ROLLBACK) begin
+      if (state_q != ESC_ROLLBACK || rollback_again) begin
         rollback_q <= '0;
+      end else if (!rollback_timeout) begin
+        rollback_q <= rollback_q + 1'b1;
       end
     end
   end
@@ -229,7 +274,7 @@ module dor_escalation
   assign core_reset_req_o = (state_q == ESC_HOLD) || (state_q == ESC_SAFE);
   assign safe_mode_o      = (state_q == ESC_SAFE);
   assign state_o          = state_q;
-  assign await_commit_o   = await_commit_q;
+  assign await_commit_o   = (budget_q.count != '0);
   assign in_window_o      = in_window;
 
   // Only the fact of a commit matters here, not its tag
@@ -239,12 +284,18 @@ module dor_escalation
   `DOR_ASSERT(SafeHoldsReset, safe_mode_o |-> core_reset_req_o)
   `DOR_ASSERT(SafeIsSticky, safe_mode_o && !safe_release_i |=> safe_mode_o)
   `DOR_ASSERT(RollbackIsPulse, rollback_req_o |=> !rollback_req_o)
-  `DOR_ASSERT(RollbackNeedsCheckpoint, rollback_req && state_q == ESC_RUN |-> ckpt_valid_i)
+  `DOR_ASSERT(RollbackNeedsCheckpoint, rollback_req |-> ckpt_valid_i)
+  `DOR_ASSERT(BudgetBounded, budget_q.count <= BudgetW'(RollbackBudget))
+  `DOR_ASSERT(RollbackWithinBudget, rollback_req |-> budget_q.count < BudgetW'(RollbackBudget))
+  `DOR_ASSERT(PendingOnlyInRollback, budget_q.pending |-> state_q == ESC_ROLLBACK)
+  `DOR_ASSERT(PendingHasBudget, budget_q.pending |-> !budget_spent)
   `DOR_ASSERT(DrainBounded, state_q == ESC_DRAIN && drain_expired |=> state_q != ESC_DRAIN)
   `DOR_ASSERT(ResetInDrainIsSafe, state_q == ESC_DRAIN && is_reset |=> safe_mode_o)
   `DOR_ASSERT(HoldReleases, state_q == ESC_HOLD |-> hold_q <= HoldW'(HoldCycles))
   `DOR_ASSERT_KNOWN(StateKnown, state_q)
   `DOR_COVER(DrainDropped, drop_valid)
   `DOR_COVER(RollbackTimedOut, state_q == ESC_ROLLBACK && rollback_timeout)
+  `DOR_COVER(PendingRollback, rollback_again)
+  `DOR_COVER(BudgetSpent, is_rollback && budget_spent)
 
 endmodule
