@@ -35,14 +35,26 @@ at 101 holds the commit that would have come at 102. The rollback returns to the
 entry, source 1 is pending again, and the core takes the entry a second time after the restart
 instead of sleeping until the next tick.
 
-A new rise of a source whose entry is unconfirmed must survive that rollback as an interrupt of
-its own. Each edge source therefore has an "again" bit, set by a rise while the source's entry
-is unconfirmed, including a rise in the cycle the entry is acknowledged. At the release that
-confirms an entry of the source (the source is in the unconfirmed set, or is acknowledged in the
-release's cycle) the again bit moves into pending. A rollback leaves it set, so it waits for the
-re-taken entry to be confirmed and then pends the source. A rise while the again bit is set
-merges with it, as a rise while pending does. A rise in the cycle of a release that confirms
-the source pends it directly. ``PEND_CLR`` clears the again bit with the pending bit.
+A new rise of a source whose entry can still be undone must survive the rollback as an
+interrupt of its own. An entry is outstanding from its acknowledge to the release that confirms
+it, and, once a rollback has undone it, from that rollback to its next acknowledge. Each edge
+source has an "again" bit, set by a rise while an entry of the source is outstanding, including
+a rise in the cycle of the acknowledge (also one that a rollback in the same cycle refuses). At
+the release that confirms an entry of the source (the source is unconfirmed, or acknowledged in
+the release's cycle) the again bit moves into pending. A rollback leaves it set, so it waits for
+the re-taken entry to be confirmed. A rollback that makes a source pending again while it is
+already pending (a ``PEND_SET`` after the acknowledge) sets the again bit too. A rise while the
+again bit is set merges with it, as a rise while pending does. A rise in the cycle of a release
+that confirms the source pends it directly.
+
+The second entry thus waits until the first is confirmed, which takes a few cycles after its
+verification, so one rollback can never undo both entries of a source. ``PEND_CLR`` clears the
+again bit and ends an outstanding re-taken entry with the pending bit. A change of the type to
+level clears them too. A disabled source keeps them, as it keeps its pending bit. A core reset
+leaves the unconfirmed set as it is, so the first release after the reboot moves the again bit
+into pending. A ``PEND_SET`` while an entry is unconfirmed sets the pending bit at once, and if
+the core takes and verifies the second entry before the first is confirmed, a rollback undoes
+both and gives one entry for the two.
 
 For example, the star-tracker entry (source 2) is verified at cycle 100, the next frame rises
 at 101, and a rollback at 102 undoes the entry. Source 2 is pending for the re-taken entry and
@@ -61,8 +73,10 @@ level input reaches ``irq_o`` one edge after it is sampled.
 the same cycle. Gating by ``mstatus.MIE`` and ``mie.MEIE`` is done in the core. Source *k* enters
 with ``mcause`` = 0x8000_0000 | (16 + *k*).
 
-When two updates meet on one pending bit in a cycle, a set wins: a new edge or a ``PEND_SET``
-bit in the cycle of an acknowledge or a ``PEND_CLR`` leaves the source pending.
+When two updates meet on one pending bit in a cycle, a set wins: a ``PEND_SET`` bit in the cycle
+of an acknowledge, and a new edge or a ``PEND_SET`` bit in the cycle of a ``PEND_CLR``, leave the
+source pending. A new edge in the cycle of an acknowledge sets the again bit instead (see
+above), so it pends the source at the release that confirms the entry.
 
 Both cores take the same interrupt request, so the lockstep compare cannot see an upset of the
 VIC. The previous source levels, the pending, unconfirmed and again sets and the presented

@@ -101,6 +101,22 @@ module tb_vic;
     vret = '0;
   endtask
 
+  task automatic pulse_release();
+    @(negedge clk);
+    release_event = 1'b1;
+    @(negedge clk);
+    release_event = 1'b0;
+  endtask
+
+  task automatic pulse_rollback();
+    @(negedge clk);
+    rewind          = '0;
+    rewind.valid    = 1'b1;
+    rewind.rollback = 1'b1;
+    @(negedge clk);
+    rewind = '0;
+  endtask
+
   // Random enables, priorities and software pending bits against the model
   task automatic test_priority();
     for (int step = 0; step < 400; step++) begin
@@ -175,7 +191,7 @@ module tb_vic;
     if (irq.valid) fail("held edge input raised a second interrupt");
     src[1] = 1'b0;
 
-    // A new edge in the acknowledge cycle stays pending
+    // A new edge in the acknowledge cycle waits for the release that confirms the entry
     cycles(2);
     @(negedge clk);
     src[1]      = 1'b1;
@@ -187,6 +203,9 @@ module tb_vic;
     vret   = '0;
     src[1] = 1'b0;
     cycles(2);
+    if (irq.valid) fail("edge in the acknowledge cycle presented before the release");
+    pulse_release();
+    cycles(1);
     if (!irq.valid || irq.id != 1) fail("edge in the acknowledge cycle was lost");
     bfm.write(PendClr, 32'h2);
     cycles(1);
@@ -215,22 +234,6 @@ module tb_vic;
     cycles(1);
     if (irq.valid) fail("source 5 still presented after its verified entry");
     bfm.expect_read(Active, 32'h0000_0000);
-  endtask
-
-  task automatic pulse_release();
-    @(negedge clk);
-    release_event = 1'b1;
-    @(negedge clk);
-    release_event = 1'b0;
-  endtask
-
-  task automatic pulse_rollback();
-    @(negedge clk);
-    rewind          = '0;
-    rewind.valid    = 1'b1;
-    rewind.rollback = 1'b1;
-    @(negedge clk);
-    rewind = '0;
   endtask
 
   // An entry is final only at a release; a rollback before it makes the source pending again
@@ -299,6 +302,173 @@ module tb_vic;
     bfm.expect_read(Pending, 32'h0000_0002);
   endtask
 
+  // One-cycle pulse on an edge source
+  task automatic rise(int source);
+    @(negedge clk);
+    src[source] = 1'b1;
+    @(negedge clk);
+    src[source] = 1'b0;
+  endtask
+
+  // Takes every entry of a source that the VIC presents, each confirmed by a release, and
+  // returns how many there were
+  task automatic take_all(int source, output int taken);
+    taken = 0;
+    cycles(1);
+    while (irq.valid && irq.id == source && taken < 8) begin
+      retire(CLS_IRQ, source);
+      pulse_release();
+      taken++;
+      cycles(1);
+    end
+  endtask
+
+  task automatic expect_entries(int source, int want, string what);
+    int taken;
+    take_all(source, taken);
+    if (taken != want) fail($sformatf("%s: %0d entries of source %0d, expected %0d", what, taken,
+                                      source, want));
+    bfm.expect_read(Pending, 32'h0);
+  endtask
+
+  // A second rise while an entry is unconfirmed gives one more entry, with a rollback between
+  // them or without
+  task automatic test_second_edge();
+    bfm.write(Enable, 32'h0000_0004);
+
+    // Without a rollback
+    rise(2);
+    retire(CLS_IRQ, 2);
+    rise(2);
+    cycles(1);
+    if (irq.valid) fail("second rise presented before the first entry was confirmed");
+    pulse_release();
+    expect_entries(2, 1, "second rise, no rollback");
+
+    // Second rise between verification and a rollback
+    rise(2);
+    retire(CLS_IRQ, 2);
+    rise(2);
+    pulse_rollback();
+    cycles(1);
+    if (!irq.valid || irq.id != 2) fail("undone entry not presented again");
+    expect_entries(2, 2, "second rise before a rollback");
+
+    // A third rise merges with the second
+    rise(2);
+    retire(CLS_IRQ, 2);
+    rise(2);
+    rise(2);
+    pulse_rollback();
+    expect_entries(2, 2, "three rises before a rollback");
+
+    // Rise in the acknowledge cycle, then a rollback
+    rise(2);
+    @(negedge clk);
+    src[2]      = 1'b1;
+    vret        = '0;
+    vret.valid  = 1'b1;
+    vret.cls    = CLS_IRQ;
+    vret.irq_id = 2;
+    @(negedge clk);
+    vret   = '0;
+    src[2] = 1'b0;
+    pulse_rollback();
+    expect_entries(2, 2, "rise in the acknowledge cycle before a rollback");
+
+    // Rise in the rollback cycle
+    rise(2);
+    retire(CLS_IRQ, 2);
+    @(negedge clk);
+    src[2]          = 1'b1;
+    rewind          = '0;
+    rewind.valid    = 1'b1;
+    rewind.rollback = 1'b1;
+    @(negedge clk);
+    src[2] = 1'b0;
+    rewind = '0;
+    expect_entries(2, 2, "rise in the rollback cycle");
+
+    // Entry verified in the rollback cycle with a rise in that cycle
+    rise(2);
+    @(negedge clk);
+    src[2]          = 1'b1;
+    vret            = '0;
+    vret.valid      = 1'b1;
+    vret.cls        = CLS_IRQ;
+    vret.irq_id     = 2;
+    rewind          = '0;
+    rewind.valid    = 1'b1;
+    rewind.rollback = 1'b1;
+    @(negedge clk);
+    src[2] = 1'b0;
+    vret   = '0;
+    rewind = '0;
+    expect_entries(2, 2, "rise with an entry verified in the rollback cycle");
+
+    // Rise in the cycle of the release that confirms the entry pends at once
+    rise(2);
+    retire(CLS_IRQ, 2);
+    @(negedge clk);
+    src[2]        = 1'b1;
+    release_event = 1'b1;
+    @(negedge clk);
+    src[2]        = 1'b0;
+    release_event = 1'b0;
+    cycles(1);
+    if (!irq.valid || irq.id != 2) fail("rise in the release cycle not pending at once");
+    pulse_rollback();
+    expect_entries(2, 1, "rise in the release cycle");
+
+    // Two rollbacks before the re-taken entry is confirmed keep the second rise
+    rise(2);
+    retire(CLS_IRQ, 2);
+    rise(2);
+    pulse_rollback();
+    retire(CLS_IRQ, 2);
+    pulse_rollback();
+    expect_entries(2, 2, "second rise over two rollbacks");
+
+    // A release before the re-taken entry leaves the second rise waiting
+    rise(2);
+    retire(CLS_IRQ, 2);
+    rise(2);
+    pulse_rollback();
+    pulse_release();
+    expect_entries(2, 2, "release before the re-taken entry");
+
+    // A rise after the rollback, before the re-taken entry, is a second interrupt as well
+    rise(2);
+    retire(CLS_IRQ, 2);
+    pulse_rollback();
+    rise(2);
+    expect_entries(2, 2, "rise between the rollback and the re-taken entry");
+
+    // A PEND_SET after the acknowledge, then a rollback
+    rise(2);
+    retire(CLS_IRQ, 2);
+    bfm.write(PendSet, 32'h0000_0004);
+    pulse_rollback();
+    expect_entries(2, 2, "PEND_SET after the acknowledge before a rollback");
+
+    // A change to level drops the second rise
+    rise(2);
+    retire(CLS_IRQ, 2);
+    rise(2);
+    bfm.write(Type, 32'hFFFF_FFFB);
+    bfm.write(Type, 32'hFFFF_FFFF);
+    pulse_rollback();
+    expect_entries(2, 1, "type changed before the rollback");
+
+    // PEND_CLR drops the second rise
+    rise(2);
+    retire(CLS_IRQ, 2);
+    rise(2);
+    bfm.write(PendClr, 32'h0000_0004);
+    pulse_rollback();
+    expect_entries(2, 1, "PEND_CLR before the rollback");
+  endtask
+
   task automatic test_mask();
     bfm.write(Enable, 32'h8000_0000);
     bfm.write(PendSet, 32'h8000_0000);
@@ -359,8 +529,13 @@ module tb_vic;
   logic tracing = 1'b0;
   int run_cycle;
   int upset_at = -1;
-  localparam int unsigned StateW = 3 * NumIrq + 1 + IrqIdW;
+  localparam int unsigned StateW = 4 * NumIrq + 1 + IrqIdW;
+  localparam int unsigned PrioW = 3;
   logic [StateW-1:0] upset_word;
+  logic [NumIrq-1:0] upset_enable;
+  logic [NumIrq-1:0] upset_edge;
+  logic [NumIrq*PrioW-1:0] upset_prio;
+  bit upset_config;
 
   always @(posedge clk) begin
     if (tracing) trace.push_back('{irq, bfm.rsp});
@@ -369,10 +544,22 @@ module tb_vic;
   always @(negedge clk) begin
     if (tracing) begin
       run_cycle++;
-      if (run_cycle == upset_at) begin
+      if (run_cycle == upset_at && !upset_config) begin
         upset_word = ~dut.u_state.copy_b_q;
         force dut.u_state.copy_b_q = upset_word;
         #1ps release dut.u_state.copy_b_q;
+      end
+      if (run_cycle == upset_at && upset_config) begin
+        upset_enable = ~dut.u_enable.copy_a_q;
+        upset_edge   = ~dut.u_edge.copy_b_q;
+        upset_prio   = ~dut.u_prio.copy_c_q;
+        force dut.u_enable.copy_a_q = upset_enable;
+        force dut.u_edge.copy_b_q = upset_edge;
+        force dut.u_prio.copy_c_q = upset_prio;
+        #1ps;
+        release dut.u_enable.copy_a_q;
+        release dut.u_edge.copy_b_q;
+        release dut.u_prio.copy_c_q;
       end
     end
   end
@@ -416,6 +603,12 @@ module tb_vic;
     if (length < 40) fail($sformatf("rollback test ran only %0d cycles", length));
   endtask
 
+  // Every bit of one copy of each configuration register flipped in each cycle in turn
+  task automatic test_config_upset();
+    upset_config = 1'b1;
+    test_upset();
+  endtask
+
   initial begin
     repeat (MaxCycles) @(posedge clk);
     $fatal(1, "cycle limit of %0d reached", MaxCycles);
@@ -447,6 +640,8 @@ module tb_vic;
       "rollback":   test_rollback();
       "reset":      test_reset();
       "upset":      test_upset();
+      "second_edge": test_second_edge();
+      "config_upset": test_config_upset();
       default:      fail($sformatf("unknown test %s", test));
     endcase
 

@@ -1,8 +1,9 @@
 # Safety manager, interrupt controller, control-cycle timer, system registers and resets
 
-safety_tests := ladder_retry ladder_rollback ladder_budget ladder_no_ckpt ladder_drain ladder_reset_pending \
-                ladder_window safe_release class_raise lock log_wrap burst wdog deadline inject reset
-vic_tests    := priority edge_level ack mask reset rollback upset
+safety_tests := ladder_retry ladder_rollback ladder_budget ladder_no_ckpt ladder_drain \
+                ladder_reset_pending ladder_window safe_release class_raise lock log_wrap burst wdog \
+                deadline inject reset
+vic_tests    := priority edge_level ack mask reset rollback upset second_edge config_upset
 timer_tests  := count tick reset
 sys_tests    := regs rst_gen sync
 

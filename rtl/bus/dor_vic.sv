@@ -3,9 +3,10 @@
 // the core, lowest index first on a tie. An edge source stays pending until the
 // verified retire bundle of its interrupt entry arrives. The entry becomes final at
 // the next release of the epoch unit, and a rollback before that sets the source
-// pending again, so the undone entry is taken again. Both cores take the same request,
-// so no compare sees an upset here, and the pending, unconfirmed and active state is
-// triplicated.
+// pending again, so the undone entry is taken again. A rise while the entry waits for
+// that release is kept in an again bit and pends the source once the entry is final.
+// Both cores take the same request, so no compare sees an upset here, and all state,
+// the software-written configuration included, is triplicated.
 `include "dor_assert.svh"
 
 module dor_vic
@@ -57,7 +58,7 @@ module dor_vic
   assign prio_sel  = (offset[RegOffW-1:4] == PrioBaseOff[RegOffW-1:4]);
   assign prio_word = offset[3:2];
 
-  // Configuration
+  // Configuration, triplicated because an upset would last until software writes it again
   irq_vec_t              enable_q;
   irq_vec_t              enable_d;
   irq_vec_t              edge_q;
@@ -84,20 +85,44 @@ module dor_vic
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      enable_q <= '0;
-      edge_q   <= '1;
-      prio_q   <= '0;
-    end else begin
-      enable_q <= enable_d;
-      edge_q   <= edge_d;
-      prio_q   <= prio_d;
-    end
-  end
+  dor_tmr_reg #(
+    .Width     (NumIrq),
+    .ResetValue('0)
+  ) u_enable (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (enable_d),
+    .q_o   (enable_q)
+  );
+
+  dor_tmr_reg #(
+    .Width     (NumIrq),
+    .ResetValue('1)
+  ) u_edge (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (edge_d),
+    .q_o   (edge_q)
+  );
+
+  dor_tmr_reg #(
+    .Width     ($bits(prio_q)),
+    .ResetValue('0)
+  ) u_prio (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (prio_d),
+    .q_o   (prio_q)
+  );
 
   // Pending bits
+  // New fields go on top, so the bit positions of the older ones stay where tests expect them
   typedef struct packed {
+    irq_vec_t          again;
+    irq_vec_t          redo;
     irq_vec_t          src_prev;
     irq_vec_t          pending;
     irq_vec_t          unconfirmed;
@@ -121,6 +146,14 @@ module dor_vic
   irq_vec_t                      unconfirmed_q;
   irq_vec_t                      unconfirmed_d;
   irq_vec_t                      undone_bits;
+  irq_vec_t                      waiting;
+  irq_vec_t                      confirm;
+  irq_vec_t                      to_again;
+  irq_vec_t                      clr_write;
+  irq_vec_t                      again_q;
+  irq_vec_t                      again_d;
+  irq_vec_t                      redo_q;
+  irq_vec_t                      redo_d;
   logic                          rollback;
 
   assign rise = src_i & ~src_prev_q;
@@ -145,9 +178,22 @@ module dor_vic
     end
   end
 
-  assign set_bits = (rise & edge_q) | undone_bits |
+  // Second rises. An entry is outstanding from its acknowledge (even one a rollback refuses)
+  // to the release that confirms it, and from a rollback that undoes it to its next
+  // acknowledge. A rise meanwhile is held apart, so the next entry is taken only once this
+  // one can no longer be undone. A rollback that re-pends a source already pending also
+  // holds the later request apart.
+  assign waiting = unconfirmed_q | ack_bits | redo_q;
+  assign redo_d = ((redo_q & ~(rollback ? '0 : ack_bits)) | undone_bits) & ~clr_write & edge_d;
+  assign confirm = release_i ? (unconfirmed_q | ack_bits) & ~redo_d : '0;
+  assign to_again = rise & edge_q & waiting & ~confirm;
+  assign clr_write = (wr_en && offset == PendClrOff) ? wr_bits : '0;
+  assign again_d = ((again_q & ~confirm) | to_again | (undone_bits & pending_q)) & ~clr_write &
+      edge_d;
+
+  assign set_bits = (rise & edge_q & ~to_again) | undone_bits | (again_q & confirm) |
       ((wr_en && offset == PendSetOff) ? wr_bits : '0);
-  assign clear_bits = (rollback ? '0 : ack_bits) | ((wr_en && offset == PendClrOff) ? wr_bits : '0);
+  assign clear_bits = (rollback ? '0 : ack_bits) | clr_write;
   assign pending_d = (pending_q & ~clear_bits) | set_bits;
   assign effective_q = pending_q | (src_i & ~edge_q);
   assign effective_d = pending_d | (src_i & ~edge_d);
@@ -155,6 +201,8 @@ module dor_vic
   assign src_prev_q = state_q.src_prev;
   assign pending_q = state_q.pending;
   assign unconfirmed_q = state_q.unconfirmed;
+  assign again_q = state_q.again;
+  assign redo_q = state_q.redo;
 
   // Selection by priority level, then lowest index
   irq_vec_t               request;
@@ -203,6 +251,8 @@ module dor_vic
     state_d.src_prev    = src_i;
     state_d.pending     = pending_d;
     state_d.unconfirmed = unconfirmed_d;
+    state_d.again       = again_d;
+    state_d.redo        = redo_d;
     state_d.irq_valid   = any_request;
     state_d.irq_id      = winner_id;
   end
@@ -275,6 +325,9 @@ module dor_vic
   `DOR_ASSERT(IrqIsEnabled, irq_valid_q |-> enable_q[irq_id_q])
   `DOR_ASSERT(EdgeIrqIsPending, irq_valid_q && edge_q[irq_id_q] |-> pending_q[irq_id_q])
   `DOR_ASSERT(RollbackNotReleased, rollback |-> !release_i)
+  `DOR_ASSERT(AgainOnlyEdge, (again_q & ~edge_q) == '0)
+  `DOR_COVER(AgainSet_C, to_again != '0)
+  `DOR_COVER(AgainOverRollback_C, rollback && ((again_q & unconfirmed_q) != '0))
   `DOR_ASSERT_KNOWN(VretValidKnown, vret_i.valid)
   `DOR_ASSERT_KNOWN(RewindValidKnown, rewind_i.valid)
   `DOR_ASSERT_KNOWN(IrqKnown, irq_o)
