@@ -497,10 +497,10 @@ memory contents. Commits must advance, follow verification and hold while ``csr_
      - ``csr_ok_i`` held low for up to 60 cycles over short epochs, with rollbacks: late commits
        over one and two closed epochs, memory and device reads as for the random tests
    * - ``epoch_irq_hold``
-     - interrupt entries followed at once by device loads, with rollbacks in the cycles between
-       the entry's verification and its commit and commits held by ``vcopy_ok_i``: no device
-       read while an entry is unreleased, each device read once, the program completes
-       correctly
+     - 2,500 instructions, every seventh an interrupt entry followed at once by a device load,
+       with rollbacks between the entry's verification and its release, commits held by
+       ``vcopy_ok_i`` and checkpointing switched off and on: no device read while an entry is
+       verified and unreleased with a valid checkpoint, the program completes correctly
    * - ``epoch_replay_div``
      - the re-executed device load reads another address: one ``ERR_REPLAY_DIV``, no second
        device read

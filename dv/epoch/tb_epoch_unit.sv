@@ -201,6 +201,12 @@ module tb_epoch_unit;
   string pattern = "random";
   bit    diverge = 0;
   int    sb_mark = 4;
+  int    entry_rollback_pct = 0;
+
+  // Interrupt entry verified and not yet released: no device read may leave meanwhile
+  bit    irq_entry_open = 1'b0;
+  int    entry_rollbacks = 0;
+  int    entries_verified = 0;
 
   // ---------------------------------------------------------------------------
   // Program and reference model
@@ -210,7 +216,8 @@ module tb_epoch_unit;
     K_STORE,
     K_SERIAL,
     K_FENCE,
-    K_TRAP
+    K_TRAP,
+    K_IRQ
   } kind_e;
 
   typedef struct {
@@ -373,6 +380,12 @@ module tb_epoch_unit;
         else if (p >= 4 && p < 8) make_mem_op(rec, K_STORE, 32'h1000_0100 + 4 * (p - 4));
         else rec.kind = K_ALU;
       end
+      "irqhold": begin
+        // an interrupt entry whose handler reads a device at once, then random work
+        if (p % 7 == 0) rec.kind = K_IRQ;
+        else if (p % 7 == 1) make_mem_op(rec, K_LOAD, pick_addr(1'b1));
+        else rec = random_insn(p);
+      end
       "sbuncommit": begin
         if (p == 2) rec.kind = K_SERIAL;
         else if (p >= 4 && p < 8) make_mem_op(rec, K_STORE, 32'h1000_0100 + 4 * (p - 4));
@@ -513,6 +526,9 @@ module tb_epoch_unit;
   // older device store has left
   task automatic device_read(word_t addr, output word_t value, output bit err);
     int p;
+    if (irq_entry_open) begin
+      fail($sformatf("device read of 0x%08h while an interrupt entry is unreleased", addr));
+    end
     p = last_dev_read_p + 1;
     while (p < prog_len && !(prog[p].kind == K_LOAD && prog[p].device)) p++;
     value = 32'hD000_0000 + (dev_counter << 8) + addr[7:0];
@@ -618,7 +634,7 @@ module tb_epoch_unit;
     bundle.npc = word_t'(p * 4 + 4);
     bundle.store = (rec.kind == K_STORE);
     bundle.dev_read = (rec.kind == K_LOAD) && rec.device;
-    bundle.serial = (rec.kind inside {K_SERIAL, K_FENCE, K_TRAP});
+    bundle.serial = (rec.kind inside {K_SERIAL, K_FENCE, K_TRAP, K_IRQ});
     bundle.res_err = flagged;
     unique case (rec.kind)
       K_LOAD: bundle.cls = CLS_LOAD;
@@ -626,6 +642,7 @@ module tb_epoch_unit;
       K_SERIAL: bundle.cls = CLS_CSR;
       K_FENCE: bundle.cls = CLS_FENCE;
       K_TRAP: bundle.cls = CLS_TRAP;
+      K_IRQ: bundle.cls = CLS_IRQ;
       default: bundle.cls = CLS_ALU;
     endcase
     return bundle;
@@ -756,6 +773,12 @@ module tb_epoch_unit;
       verified_p = vq[0].p;
       if (verified_p > max_verified_p) max_verified_p = verified_p;
       void'(vq.pop_front());
+      // The CSR compare holds the entry's commit for two cycles, and a bad verified copy
+      // may hold it longer
+      if (entry_rollback_pct > 0 && vret.cls == CLS_IRQ) begin
+        csr_low_left = 2;
+        if ($urandom_range(0, 1) == 1) vcopy_low_left = $urandom_range(3, 20);
+      end
     end
     // The CSR compare holds every commit after the epoch end at p 4 until the rollback. A
     // shorter hold would let the commit that follows it cover the device load at p 8.
@@ -771,9 +794,11 @@ module tb_epoch_unit;
       void'(mq.pop_front());
     end
 
-    // Random rollback, as after a lockstep mismatch
-    if (rec_state == REC_IDLE && !rewind.valid && pct_rollback > 0 && ckpt_valid && ckpt_on &&
-        $urandom_range(0, 999) < pct_rollback) begin
+    // Random rollback, as after a lockstep mismatch, and in the irq_hold test one in the cycles
+    // between a verified interrupt entry and its release
+    if (rec_state == REC_IDLE && !rewind.valid && ckpt_valid && ckpt_on &&
+        ((pct_rollback > 0 && $urandom_range(0, 999) < pct_rollback) ||
+         (entry_rollback_pct > 0 && irq_entry_open && $urandom_range(0, 99) < entry_rollback_pct))) begin
       start_rollback();
       no_issue = 1'b1;
     end
@@ -843,8 +868,8 @@ module tb_epoch_unit;
               p_issue++;
             end
           end
-          K_SERIAL, K_FENCE: begin
-            if (fly.size() == 0 && all_verified && (rec.kind == K_SERIAL || drained)) begin
+          K_SERIAL, K_FENCE, K_IRQ: begin
+            if (fly.size() == 0 && all_verified && (rec.kind != K_FENCE || drained)) begin
               fly.push_back(pres);
               prog[p_issue].attempts++;
               hold_p = p_issue;
@@ -1011,6 +1036,13 @@ module tb_epoch_unit;
       err_commit_detail = err_sb_commit.detail;
     end
     if (replay_active) replays_seen++;
+
+    // Entry flag as the next cycle sees it. A release covers an entry of its own cycle, and
+    // without a valid checkpoint no rollback can undo an entry.
+    if (vret.valid && vret.cls == CLS_IRQ) entries_verified++;
+    if (vret.valid && vret.cls == CLS_IRQ && ckpt_valid) irq_entry_open = 1'b1;
+    if (irq_entry_open && rewind.valid && rewind.rollback) entry_rollbacks++;
+    if (dut_released || (rewind.valid && rewind.rollback) || !ckpt_valid) irq_entry_open = 1'b0;
   endtask
 
   // A load returns the program-order word, or its device value
@@ -1600,6 +1632,17 @@ module tb_epoch_unit;
         ahb_read_wait = 20;
         diverge = 1;
       end
+      "irq_hold": begin
+        pattern = "irqhold";
+        n_insn = 2500;
+        pct_csr_low = 20;
+        entry_rollback_pct = 30;
+        pct_rollback = 2;
+        pct_mode_toggle = 1;
+        check_commit = 0;
+        pct_flag = 2;
+        lag_max = 10;
+      end
       "replay_verified": begin
         pattern = "case3";
         n_insn = 40;
@@ -1713,6 +1756,13 @@ module tb_epoch_unit;
     end
 
     final_checks();
+    if (test_name == "irq_hold") begin
+      $display("  %0d interrupt entries verified, %0d undone by a rollback before their release",
+               entries_verified, entry_rollbacks);
+      if (entries_verified < 100 || entry_rollbacks < 10) begin
+        fail("too few interrupt entries, or too few undone by a rollback");
+      end
+    end
     $display("test %s: %0d cycles, %0d instructions, %0d loads checked, %0d stores drained,",
              test_name, cycle, n_insn, loads_checked, drain_idx);
     $display("  %0d commits, %0d retries, %0d rollbacks, %0d kills, %0d device reads, %0d stall cycles",

@@ -4,7 +4,7 @@ EPOCH_TB := dv/epoch/tb_epoch_unit.f
 EPOCH_TESTS := random mix stress off long_epochs log_fill sbfull_lag dr01_on dr01_off \
   case3_rollback case3_retry replay_div replay_verified sb_commit_err sb_commit_parity \
   sb_uncommit_err sb_early_release sb_watermark reset late_commit \
-  upset_ctrl upset_sb upset_issue sb_tag_parity sb_tag_release
+  upset_ctrl upset_sb upset_issue sb_tag_parity sb_tag_release irq_hold
 
 TESTS += $(addprefix epoch_,$(EPOCH_TESTS))
 
@@ -38,3 +38,4 @@ $(eval $(call epoch_test,upset_sb,1))
 $(eval $(call epoch_test,upset_issue,1))
 $(eval $(call epoch_test,sb_tag_parity,1))
 $(eval $(call epoch_test,sb_tag_release,1))
+$(eval $(call epoch_test,irq_hold,1))

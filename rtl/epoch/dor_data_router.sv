@@ -2,6 +2,8 @@
 // order, TCM loads leaving in their request cycle and memory loads merging the youngest buffered
 // bytes. Device loads wait in their slot for their match, for every older instruction to be
 // verified and for older device stores to leave, then replay a logged value or read the device.
+// While a verified interrupt entry waits for its release they wait too, so the handler's first
+// reads are never logged in a stretch that a rollback can undo.
 `include "dor_assert.svh"
 
 module dor_data_router
@@ -21,6 +23,7 @@ module dor_data_router
   input  logic       rewind_i,
   input  tag_event_t match_i,
   input  tag_t       verify_next_i,
+  input  logic       entry_open_i,
 
   output sb_push_t                  sb_push_o,
   input  logic                      sb_full_i,
@@ -218,7 +221,7 @@ module dor_data_router
   assign head = slot_q[head_q];
   assign head_gate = slot_valid_q[head_q] && (head.state == SLOT_GATE);
   assign head_void = rewind_i || (kill_i.valid && tag_ge(head.tag, kill_i.tag)) || !head.addr_ok;
-  assign gate_open = head_gate && !head_void && head.matched &&
+  assign gate_open = head_gate && !head_void && head.matched && !entry_open_i &&
       (verify_next_i == head.tag) && (head.older_dev == '0);
   assign replay_take = gate_open && log_replay_active_i;
   assign gate_issue = gate_open && !log_replay_active_i && !log_full_i;
@@ -498,6 +501,7 @@ module dor_data_router
   // Assertions
   `DOR_COVER(ReplayTaken_C, replay_take)
   `DOR_COVER(DeviceWaitsForCommit_C, wait_commit_o)
+  `DOR_COVER(DeviceWaitsForEntry_C, head_gate && !head_void && head.matched && entry_open_i)
   `DOR_COVER(ForwardMerged_C, deliver && (head.fwd_mask != '0))
   logic issue_to_device;
 
@@ -506,6 +510,7 @@ module dor_data_router
   `DOR_ASSERT(
       DeviceReadGated_A,
       issue_to_device |-> issue.matched && issue.addr_ok && (issue.older_dev == '0) && (verify_next_i == issue.tag))
+  `DOR_ASSERT(NoLogAtOpenEntry_A, gate_open |-> !entry_open_i)
   `DOR_ASSERT(DeviceReadAtHead_A, issue_to_device |-> (issue_slot == head_q))
   `DOR_ASSERT(NoAppendInReplay_A, log_append_o.valid |-> !log_replay_active_i)
   `DOR_ASSERT(OneLogAppend_A, $onehot0(log_candidate))

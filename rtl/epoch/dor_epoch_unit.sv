@@ -1,4 +1,6 @@
-// Epoch unit: epoch control, store buffer, replay log and data router
+// Epoch unit: epoch control, store buffer, replay log and data router. We also hold every
+// logged read while a verified interrupt entry waits for its release, because a rollback in
+// that stretch undoes the entry and would leave the handler's read in the replay log.
 `include "dor_assert.svh"
 
 module dor_epoch_unit
@@ -103,6 +105,28 @@ module dor_epoch_unit
 
   assign released_o = release_event.valid;
 
+  // Interrupt entry waiting for its release. A release covers every instruction verified up
+  // to its own cycle, and without a valid checkpoint no rollback can undo the entry, so an
+  // entry verified then is final at once.
+  logic entry_open_q;
+  logic entry_open_d;
+  logic entry_verified;
+
+  assign entry_verified = vret_i.valid && (vret_i.cls == CLS_IRQ) && ckpt_valid_o;
+  assign entry_open_d = (entry_open_q || entry_verified) && ckpt_valid_o &&
+      !release_event.valid && !(rewind_i.valid && rewind_i.rollback);
+
+  dor_tmr_reg #(
+    .Width     ($bits(entry_open_q)),
+    .ResetValue(1'b0)
+  ) u_entry_open (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (entry_open_d),
+    .q_o   (entry_open_q)
+  );
+
   // The store buffer matches its entries against the controller's retire count
   retire_t sb_retire;
 
@@ -185,6 +209,7 @@ module dor_epoch_unit
     .rewind_i              (rewind_i.valid),
     .match_i               (match_i),
     .verify_next_i         (verify_next),
+    .entry_open_i          (entry_open_q),
     .sb_push_o             (sb_push),
     .sb_full_i             (sb_full),
     .sb_lookup_valid_o     (sb_lookup_valid),
@@ -224,6 +249,9 @@ module dor_epoch_unit
   `DOR_ASSERT(DrainedMeansNoRelease_A, drained_o |-> (released_pending_o == '0))
   `DOR_ASSERT(NoDeviceReadInReplay_A,
               (reg_req_o.valid && (reg_req_o.src == REG_SRC_CORE)) |-> !replay_active_o)
+  `DOR_ASSERT(NoDeviceReadAtOpenEntry_A,
+              (reg_req_o.valid && (reg_req_o.src == REG_SRC_CORE)) |-> !entry_open_q)
+  `DOR_COVER(EntryOpenAtRollback_C, entry_open_q && rewind_i.valid && rewind_i.rollback)
   `DOR_ASSERT_KNOWN(StallKnown_A, stall_o)
   `DOR_ASSERT_KNOWN(LoadsIdleKnown_A, loads_idle_o)
 
