@@ -16,6 +16,7 @@
 `include "tb_scn_hardrec.svh"
 `include "tb_scn_dbl.svh"
 `include "tb_scn_tagguard.svh"
+`include "tb_scn_budget.svh"
 
   task automatic configure_groups();
     escapes_configure();
@@ -32,6 +33,7 @@
     hardrec_configure();
     dbl_configure();
     tagguard_configure();
+    budget_configure();
   endtask
 
   task automatic run_groups(output bit handled);
@@ -51,6 +53,7 @@
     if (!handled) hardrec_run(handled);
     if (!handled) dbl_run(handled);
     if (!handled) tagguard_run(handled);
+    if (!handled) budget_run(handled);
   endtask
 
   task automatic finish_groups();
@@ -69,4 +72,5 @@
     hardrec_finish();
     dbl_finish();
     tagguard_finish();
+    budget_finish();
   endtask

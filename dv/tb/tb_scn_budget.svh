@@ -1,0 +1,347 @@
+// Rollback budget, device reads held behind an interrupt entry, and a second edge over a rollback
+
+  localparam logic [31:0] BudgetEvent = 32'hB0D6_0000;
+  localparam logic [31:0] BudgetGoAddr = 32'h8000_0080;
+  localparam int unsigned BudgetAttempts = 6;
+  localparam int unsigned BudgetIrqRounds = 8;
+  localparam int unsigned BudgetIrqSpacing = 7000;
+  localparam int unsigned BudgetWatch = 60;
+
+  // With +budget_dry every wait runs and nothing is planted, for the fault-free streams
+  bit budget_dry;
+  int unsigned budget_hits;
+  int unsigned budget_wanted;
+  int unsigned budget_rises;
+  int unsigned budget_requests;
+  bit budget_trace;
+  longint budget_inject_at[$];
+  longint budget_request_at[$];
+  longint budget_commit_at[$];
+  longint budget_rewind_at[$];
+  longint budget_entry_at = -1;
+  longint budget_main_entry_at[$];
+  longint budget_handler_at[$];
+  bit budget_in_handler;
+  longint budget_hold_end = -1;
+
+  function automatic bit budget_owns(string name);
+    return name inside {"budget_two", "budget_three", "budget_during", "irq_fifo_hold", "irq_again"};
+  endfunction
+
+  function automatic bit budget_irq_test(string name);
+    return name inside {"irq_fifo_hold", "irq_again"};
+  endfunction
+
+  // Recovery events for the checks, and rollback requests into the model. ERR_VCOPY_PARITY comes
+  // only from the hold-flag upset, whose detail is fixed.
+  task automatic budget_monitor();
+    forever begin
+      @(posedge clk);
+      if (!rst_n || !por_done || !scoreboard.enable || core_reset) continue;
+      if (dut.err_events[ERR_VCOPY_PARITY].valid) model.raise(ERR_VCOPY_PARITY, 32'h0004_0000, '1, cycle);
+      if (dut.rollback_req) begin
+        budget_request_at.push_back(cycle);
+        budget_requests++;
+        model.rollback_requested(cycle);
+      end
+      if (dut.rewind.valid && dut.rewind.rollback) budget_rewind_at.push_back(cycle);
+      if (dut.commit.valid) budget_commit_at.push_back(cycle);
+      if (dut.main_out.retire.valid) begin
+        if (dut.main_out.retire.cls == CLS_IRQ) begin
+          budget_main_entry_at.push_back(cycle);
+          budget_in_handler = 1'b1;
+        end else if (budget_in_handler) begin
+          budget_handler_at.push_back(cycle);
+          budget_in_handler = 1'b0;
+        end
+      end
+
+      if (budget_trace && budget_entry_at >= 0 && cycle <= budget_entry_at + 16) begin
+        if (htrans == 2'b10) begin
+          $display("budget: AHB %s of %08h at entry + %0d", hwrite ? "write" : "read", haddr, cycle - budget_entry_at);
+        end
+        if (dut.main_out.retire.valid) begin
+          $display("budget: main core retires pc %08h at entry + %0d", dut.main_out.retire.pc, cycle - budget_entry_at);
+        end
+      end
+
+      // No device read may leave while a verified entry waits for its release. A release or a
+      // rollback in the entry's own cycle covers it or undoes it.
+      if (dut.vret.valid && dut.vret.cls == CLS_IRQ) begin
+        budget_entry_at = cycle;
+        budget_hold_end = -1;
+      end
+      if (budget_entry_at >= 0 && budget_hold_end < 0 &&
+          (dut.commit.valid || (dut.rewind.valid && dut.rewind.rollback))) begin
+        budget_hold_end = cycle;
+      end
+      if (budget_entry_at >= 0 && budget_hold_end < 0 && cycle > budget_entry_at + 2 &&
+          htrans == 2'b10 && !hwrite) begin
+        fail($sformatf("AHB read of %08h at cycle %0d, %0d cycles after a verified interrupt entry and before its release",
+                       haddr, cycle, cycle - budget_entry_at));
+      end
+    end
+  endtask
+
+  // The event is raised in the cycle the write completes
+  task automatic budget_fire(logic [31:0] detail);
+    host_write(SafInjEvent, detail);
+    budget_inject_at.push_back(cycle);
+    model.raise(ERR_INJECT, detail, '1, cycle);
+  endtask
+
+  // First entry of a list at or after a cycle, or -1
+  function automatic longint budget_first_after(longint list[$], longint since);
+    foreach (list[i]) if (list[i] >= since) return list[i];
+    return -1;
+  endfunction
+
+  function automatic bit budget_commit_between(longint first, longint last);
+    foreach (budget_commit_at[i]) if (budget_commit_at[i] > first && budget_commit_at[i] <= last) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // The restart that ends the rollback requested at or after since
+  task automatic budget_wait_restart(longint since, output longint restart);
+    longint limit = cycle + CornerWaitLimit;
+    restart = -1;
+    while (restart < 0 && cycle < limit) begin
+      @(posedge clk);
+      if (corner_phase == CORNER_REEXECUTION && corner_restart > since) restart = corner_restart;
+    end
+    if (restart < 0) fail("no restart after the rollback");
+  endtask
+
+  task automatic budget_count_hit(bit hit, string what);
+    budget_wanted++;
+    if (hit) budget_hits++;
+    else fail($sformatf("case not reached: %s", what));
+  endtask
+
+  // Into a control step, with a checkpoint and the budget whole
+  task automatic budget_settle();
+    wait_irq_entry();
+    corner_settle(3);
+    repeat (200) @(posedge clk);
+  endtask
+
+  // Rollback-class events at the start of each re-execution: before its first commit, the
+  // first two are rolled back and a third fails the rollback
+  task automatic budget_chain(int unsigned errors, output bit hit);
+    longint restart = -1;
+    longint last_event;
+    hit = 1'b1;
+    budget_settle();
+    for (int unsigned k = 0; k < errors; k++) begin
+      budget_fire(BudgetEvent + 32'h100 * budget_wanted + k);
+      last_event = budget_inject_at[$];
+      if (k > 0) begin
+        bit before_commit = last_event > restart && !budget_commit_between(restart, last_event);
+        $display("budget: event %0d at cycle %0d, %0d cycles after the restart, %0s", k, last_event,
+                 last_event - restart, before_commit ? "before the first commit" : "after a commit");
+        hit &= before_commit;
+      end
+      if (k + 1 < errors) begin
+        corner_wait_rollback_req(last_event);
+        budget_wait_restart(last_event, restart);
+      end
+    end
+  endtask
+
+  task automatic budget_two();
+    for (int attempt = 0; attempt < BudgetAttempts && budget_hits == 0; attempt++) begin
+      bit hit;
+      budget_chain(2, hit);
+      if (hit) budget_count_hit(1'b1, "two rollback-class events before a commit");
+      corner_wait_phase(CORNER_RUN);
+    end
+    if (budget_hits == 0) budget_count_hit(1'b0, "two rollback-class events before a commit");
+  endtask
+
+  task automatic budget_three();
+    for (int attempt = 0; attempt < BudgetAttempts && budget_hits == 0; attempt++) begin
+      bit hit;
+      int unsigned resets_before = core_resets_seen;
+      budget_chain(3, hit);
+      if (hit) begin
+        budget_count_hit(1'b1, "three rollback-class events before a commit");
+        wait (core_reset_fall.size() == resets_before + 1);
+      end else begin
+        corner_wait_phase(CORNER_RUN);
+      end
+    end
+    if (budget_hits == 0) budget_count_hit(1'b0, "three rollback-class events before a commit");
+  endtask
+
+  // The second event lands between the rollback request and the restart
+  task automatic budget_during();
+    for (int attempt = 0; attempt < BudgetAttempts && budget_hits == 0; attempt++) begin
+      longint request;
+      longint restart;
+      longint second;
+      longint next_request;
+      budget_settle();
+      budget_fire(BudgetEvent + 32'h100 * attempt);
+      corner_wait_rollback_req(budget_inject_at[$]);
+      request = corner_rollback_req;
+      budget_fire(BudgetEvent + 32'h100 * attempt + 1);
+      second = budget_inject_at[$];
+      budget_wait_restart(request, restart);
+      corner_wait_phase(CORNER_RUN);
+      next_request = budget_first_after(budget_request_at, request + 1);
+      $display("budget_during %0d: request %0d, second event %0d, restart %0d, next request %0d", attempt,
+               request, second, restart, next_request);
+      if (second >= request && second < restart) begin
+        budget_count_hit(1'b1, "rollback-class event during a rollback");
+        if (next_request < 0) fail("no rollback followed the event during the rollback");
+        else if (next_request < restart) fail("the pending rollback was not requested after the running one ended");
+      end
+    end
+    if (budget_hits == 0) budget_count_hit(1'b0, "rollback-class event during a rollback");
+  endtask
+
+  task automatic budget_pulse();
+    irq[0] <= 1'b1;
+    repeat (2) @(posedge clk);
+    irq[0] <= 1'b0;
+    budget_rises++;
+  endtask
+
+  // The hold flag is upset as the main core retires the entry, so the commit that would confirm
+  // the entry is held and the rollback that follows undoes it. With again set a second rise of
+  // the source reaches the VIC two cycles after the entry is verified.
+  task automatic budget_irq_rounds(bit again);
+    wait_ahb_write(MarkerAddr, 32'h1);
+    for (int round = 0; round < BudgetIrqRounds; round++) begin
+      bit undo = round % 2 == 0;
+      longint main_entry;
+      longint verified;
+      longint rewind;
+      longint commit;
+      longint handler;
+      corner_settle(2);
+      repeat (BudgetIrqSpacing) @(posedge clk);
+      fork
+        budget_pulse();
+      join_none
+      do @(posedge clk); while (!(dut.main_out.retire.valid && dut.main_out.retire.cls == CLS_IRQ));
+      main_entry = cycle;
+      if (undo && !budget_dry) begin
+        @(negedge clk);
+        dut.u_recovery_unit.u_checkpoint.vcopy_bad_q = 1'b1;
+        #1;
+      end
+      while (!(dut.vret.valid && dut.vret.cls == CLS_IRQ)) @(posedge clk);
+      verified = cycle;
+      if (again) begin
+        irq[0] <= 1'b1;
+        fork
+          begin
+            repeat (3) @(posedge clk);
+            irq[0] <= 1'b0;
+            budget_rises++;
+          end
+        join_none
+      end
+      repeat (BudgetWatch) @(posedge clk);
+      rewind = budget_first_after(budget_rewind_at, verified);
+      commit = budget_first_after(budget_commit_at, verified);
+      handler = budget_first_after(budget_handler_at, main_entry + 1);
+      $display("budget %s %0d: entry retired %0d, verified %0d, first handler retire %0d, commit %0d, rollback rewind %0d",
+               test_name, round, main_entry, verified, handler, commit, rewind);
+      if (undo && !budget_dry) begin
+        bit undone = rewind >= verified && (commit < 0 || commit > rewind);
+        // The second rise reaches the VIC, or the handler's first instruction retires and its
+        // load comes to the gate, before the rewind
+        if (again) budget_count_hit(undone && rewind >= verified + 4, "second rise before the rollback undoes the entry");
+        else budget_count_hit(undone && handler > 0 && handler < rewind, "handler load waiting when the rollback undoes the entry");
+      end
+      corner_wait_phase(CORNER_RUN);
+    end
+    repeat (BudgetIrqSpacing) @(posedge clk);
+    ahb.poke(BudgetGoAddr, 32'h1);
+  endtask
+
+  task automatic budget_configure();
+    if (!budget_owns(test_name)) return;
+    budget_dry = $test$plusargs("budget_dry");
+    budget_trace = $test$plusargs("budget_trace");
+    model.track_requests = 1'b1;
+    if (!budget_irq_test(test_name)) begin
+      host_write(SafInjEnable, 32'h1);
+      set_class(ERR_INJECT, int'(ECLS_ROLLBACK));
+    end
+  endtask
+
+  task automatic budget_run(output bit handled);
+    string wheel_path;
+    string ahb_path;
+    handled = budget_owns(test_name);
+    if (!handled) return;
+    if (!budget_dry) begin
+      if ($value$plusargs("stream_in=%s", wheel_path) && $value$plusargs("ahb_in=%s", ahb_path)) begin
+        uc2_read_golden(wheel_path, ahb_path);
+      end else begin
+        fail("no fault-free wheel and AHB streams to compare with");
+      end
+    end
+    fork
+      budget_monitor();
+    join_none
+    if (budget_irq_test(test_name)) begin
+      budget_irq_rounds(test_name == "irq_again");
+      return;
+    end
+    fork
+      run_fixed_sensors();
+    join_none
+    if (budget_dry) return;
+    case (test_name)
+      "budget_two": budget_two();
+      "budget_three": budget_three();
+      "budget_during": budget_during();
+      default: ;
+    endcase
+  endtask
+
+  task automatic budget_finish();
+    log_entry_t entries[$];
+    string path;
+    bit reboots;
+    if (!budget_owns(test_name)) return;
+    // The last release's frames are still on the wheel lines
+    repeat (6000) @(posedge clk);
+    reboots = test_name == "budget_three" && !budget_dry;
+    $display("MEASURE %s: %0d of %0d cases reached, %0d rollback requests, %0d rollbacks and %0d core resets predicted, %0d core resets",
+             test_name, budget_hits, budget_wanted, budget_requests, model.rollbacks, model.core_resets,
+             core_resets_seen);
+    if ($value$plusargs("stream_out=%s", path)) write_stream(path);
+    if ($value$plusargs("ahb_out=%s", path)) uc2_write_ahb(path);
+    if (!budget_dry && budget_wanted == 0) fail("the program ended before any case was tried");
+    if (budget_requests != model.rollbacks) begin
+      fail($sformatf("%0d rollback requests, the model predicts %0d", budget_requests, model.rollbacks));
+    end
+    if (core_resets_seen != model.core_resets) begin
+      fail($sformatf("%0d core resets, the model predicts %0d", core_resets_seen, model.core_resets));
+    end
+    if (model.rollback_pending) fail("the model holds a pending rollback that was never requested");
+    if (reboots && model.core_resets != 1) fail("the model predicts no core reset for the third event");
+    if (!reboots && !budget_dry && uc2_have_golden) begin
+      string seen = uc2_difference(1'b1);
+      if (seen != "") fail($sformatf("streams differ from the fault-free run: %s", seen));
+    end
+    if (!reboots) check_wheel_streams();
+    if (budget_irq_test(test_name)) begin
+      $display("MEASURE %s: %0d rises, handler ran %0d times, %0d FIFO pops", test_name, budget_rises,
+               ahb_word(ReportAddr), ahb.fifo_pops);
+      if (ahb_word(ReportAddr) != budget_rises) begin
+        fail($sformatf("handler ran %0d times for %0d rises", ahb_word(ReportAddr), budget_rises));
+      end
+      if (ahb.fifo_pops != ahb_word(ReportAddr)) begin
+        fail($sformatf("FIFO popped %0d times by %0d handler runs", ahb.fifo_pops, ahb_word(ReportAddr)));
+      end
+    end
+    check_fault_log(entries);
+    check_counter(SysRollbacks, model.rollbacks, "SYS.ROLLBACKS");
+    check_counter(SysCoreResets, model.core_resets, "SYS.CORE_RESETS");
+  endtask
