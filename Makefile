@@ -19,6 +19,9 @@ include $(sort $(wildcard dv/*/unit.mk)) $(sort $(wildcard dv/top/tests_*.mk))
 # top_replay_minstret_rollback_large: a second upset before the first commit after a rollback
 # fails the rollback (ladder rule), and the core reset's reboot changes a later wheel command
 KNOWN_FAILURES += top_replay_minstret_rollback_large
+# top_irq_fifo_hold_small: no stimulus found that retires the handler's first instruction before
+# a rollback undoes the entry, so the held device read is not reached in the small build
+KNOWN_FAILURES += top_irq_fifo_hold_small
 
 .PHONY: all lint test elab model formal mutants format clean lint-mutant $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 

@@ -22,10 +22,12 @@
   longint budget_main_entry_at[$];
   longint budget_handler_at[$];
   bit budget_in_handler;
+  logic [31:0] budget_vcopy_detail = 32'h0004_0000;
   longint budget_hold_end = -1;
 
   function automatic bit budget_owns(string name);
-    return name inside {"budget_two", "budget_three", "budget_during", "irq_fifo_hold", "irq_again"};
+    return name inside {"budget_two", "budget_three", "budget_during", "budget_during_spent", "irq_fifo_hold",
+                        "irq_again"};
   endfunction
 
   function automatic bit budget_irq_test(string name);
@@ -33,12 +35,12 @@
   endfunction
 
   // Recovery events for the checks, and rollback requests into the model. ERR_VCOPY_PARITY comes
-  // only from the hold-flag upset, whose detail is fixed.
+  // only from the planted verified-copy upsets, whose detail the round sets.
   task automatic budget_monitor();
     forever begin
       @(posedge clk);
       if (!rst_n || !por_done || !scoreboard.enable || core_reset) continue;
-      if (dut.err_events[ERR_VCOPY_PARITY].valid) model.raise(ERR_VCOPY_PARITY, 32'h0004_0000, '1, cycle);
+      if (dut.err_events[ERR_VCOPY_PARITY].valid) model.raise(ERR_VCOPY_PARITY, budget_vcopy_detail, '1, cycle);
       if (dut.rollback_req) begin
         budget_request_at.push_back(cycle);
         budget_requests++;
@@ -200,6 +202,38 @@
     if (budget_hits == 0) budget_count_hit(1'b0, "rollback-class event during a rollback");
   endtask
 
+  // A third event during the pending rollback finds the budget spent
+  task automatic budget_during_spent();
+    for (int attempt = 0; attempt < BudgetAttempts && budget_hits == 0; attempt++) begin
+      longint first_request;
+      longint pending_request;
+      longint third;
+      longint rewind;
+      int unsigned requests_before;
+      int unsigned resets_before = core_resets_seen;
+      budget_settle();
+      budget_fire(BudgetEvent + 32'h100 * attempt);
+      corner_wait_rollback_req(budget_inject_at[$]);
+      first_request = corner_rollback_req;
+      requests_before = budget_requests;
+      budget_fire(BudgetEvent + 32'h100 * attempt + 1);
+      while (budget_requests == requests_before && cycle < first_request + CornerWaitLimit) @(posedge clk);
+      pending_request = corner_rollback_req;
+      budget_fire(BudgetEvent + 32'h100 * attempt + 2);
+      third = budget_inject_at[$];
+      rewind = budget_first_after(budget_rewind_at, pending_request);
+      $display("budget_during_spent %0d: requests %0d and %0d, third event %0d, rewind %0d", attempt,
+               first_request, pending_request, third, rewind);
+      if (pending_request > first_request && third >= pending_request && core_resets_seen == resets_before) begin
+        budget_count_hit(1'b1, "rollback-class event during the pending rollback");
+        wait (core_reset_fall.size() == resets_before + 1);
+      end else begin
+        corner_wait_phase(CORNER_RUN);
+      end
+    end
+    if (budget_hits == 0) budget_count_hit(1'b0, "rollback-class event during the pending rollback");
+  endtask
+
   task automatic budget_pulse();
     irq[0] <= 1'b1;
     repeat (2) @(posedge clk);
@@ -207,13 +241,28 @@
     budget_rises++;
   endtask
 
-  // The hold flag is upset as the main core retires the entry, so the commit that would confirm
-  // the entry is held and the rollback that follows undoes it. With again set a second rise of
-  // the source reaches the VIC two cycles after the entry is verified.
+  // An entry is undone in one of two ways. The hold flag is upset as the main core retires the
+  // entry, which is reported at once, or (large build, every other undone round) the parity of
+  // a CSR word of the verified copy is flipped just after the entry has written it, which holds
+  // the commit due two cycles later and is reported then. The CSR word is one the walker does
+  // not reach before that commit. With again set a second rise of the source reaches the VIC
+  // two cycles after the entry is verified.
+  int unsigned budget_waits_reached;
+
+  function automatic int unsigned budget_far_csr_word();
+    int unsigned walk = 32'(dut.u_recovery_unit.u_checkpoint.walk_q);
+    for (int unsigned word = 0; word < CornerCsrWords; word++) begin
+      if ((CornerEntryCsr0 + word + CornerEntries - walk) % CornerEntries >= 12) return word;
+    end
+    return 0;
+  endfunction
+
   task automatic budget_irq_rounds(bit again);
     wait_ahb_write(MarkerAddr, 32'h1);
     for (int round = 0; round < BudgetIrqRounds; round++) begin
-      bit undo = round % 2 == 0;
+      bit undo = round % 2 == 0 && !budget_dry;
+      bit by_parity = undo && Build == BUILD_LARGE && round % 4 == 2;
+      int unsigned word = 0;
       longint main_entry;
       longint verified;
       longint rewind;
@@ -226,7 +275,8 @@
       join_none
       do @(posedge clk); while (!(dut.main_out.retire.valid && dut.main_out.retire.cls == CLS_IRQ));
       main_entry = cycle;
-      if (undo && !budget_dry) begin
+      if (undo && !by_parity) begin
+        budget_vcopy_detail = 32'h0004_0000;
         @(negedge clk);
         dut.u_recovery_unit.u_checkpoint.vcopy_bad_q = 1'b1;
         #1;
@@ -243,20 +293,37 @@
           end
         join_none
       end
+      if (by_parity) begin
+        @(negedge clk);
+        word = budget_far_csr_word();
+        budget_vcopy_detail = 32'h0001_0000 | (CornerEntryCsr0 + word);
+        dut.u_recovery_unit.u_checkpoint.vcopy_q.csr_par[word] = ~dut.u_recovery_unit.u_checkpoint.vcopy_q.csr_par[word];
+        #1;
+      end
       repeat (BudgetWatch) @(posedge clk);
       rewind = budget_first_after(budget_rewind_at, verified);
       commit = budget_first_after(budget_commit_at, verified);
       handler = budget_first_after(budget_handler_at, main_entry + 1);
-      $display("budget %s %0d: entry retired %0d, verified %0d, first handler retire %0d, commit %0d, rollback rewind %0d",
-               test_name, round, main_entry, verified, handler, commit, rewind);
-      if (undo && !budget_dry) begin
+      $display("budget %s %0d: %0s, entry retired %0d, verified %0d, first handler retire %0d, commit %0d, rollback rewind %0d",
+               test_name, round, !undo ? "no upset" : by_parity ? $sformatf("CSR word %0d parity", word) : "hold flag",
+               main_entry, verified, handler, commit, rewind);
+      if (undo) begin
         bit undone = rewind >= verified && (commit < 0 || commit > rewind);
-        // The second rise reaches the VIC, or the handler's first instruction retires and its
-        // load comes to the gate, before the rewind
-        if (again) budget_count_hit(undone && rewind >= verified + 4, "second rise before the rollback undoes the entry");
-        else budget_count_hit(undone && handler > 0 && handler < rewind, "handler load waiting when the rollback undoes the entry");
+        if (again) begin
+          // The second rise reaches the VIC before the rewind
+          budget_count_hit(undone && rewind >= verified + 4, "second rise before the rollback undoes the entry");
+        end else begin
+          budget_count_hit(undone, "entry undone by the rollback");
+          // The handler's first instruction retired, so its load came to the gate, before the rewind
+          if (undone && handler > 0 && handler < rewind) budget_waits_reached++;
+        end
       end
       corner_wait_phase(CORNER_RUN);
+    end
+    if (!again && !budget_dry) begin
+      $display("MEASURE %s: the handler's load reached the gate before the rewind in %0d rounds", test_name,
+               budget_waits_reached);
+      if (budget_waits_reached == 0) fail("case not reached: handler load waiting when the rollback undoes the entry");
     end
     repeat (BudgetIrqSpacing) @(posedge clk);
     ahb.poke(BudgetGoAddr, 32'h1);
@@ -300,6 +367,7 @@
       "budget_two": budget_two();
       "budget_three": budget_three();
       "budget_during": budget_during();
+      "budget_during_spent": budget_during_spent();
       default: ;
     endcase
   endtask
@@ -311,7 +379,7 @@
     if (!budget_owns(test_name)) return;
     // The last release's frames are still on the wheel lines
     repeat (6000) @(posedge clk);
-    reboots = test_name == "budget_three" && !budget_dry;
+    reboots = test_name inside {"budget_three", "budget_during_spent"} && !budget_dry;
     $display("MEASURE %s: %0d of %0d cases reached, %0d rollback requests, %0d rollbacks and %0d core resets predicted, %0d core resets",
              test_name, budget_hits, budget_wanted, budget_requests, model.rollbacks, model.core_resets,
              core_resets_seen);

@@ -3,11 +3,18 @@
 # program that keeps the same waits and plants nothing.
 BUDGET_SOURCES := $(wildcard rtl/*/*.sv rtl/*/*.svh rtl/*.f dv/tb/* dv/ref/*)
 
+# Tests that share a fault-free run may start it in parallel, so each run writes a folder of its
+# own and moves its streams in
+BUDGET_RUN := run.$(shell echo $$PPID)
+
 # $(call budget_golden,NAME,BUILD,PROGRAM,SCENARIO)
 define budget_golden
 $(TOP_DIR)/$(1)_$(2)/golden/wheel.txt: $(SW_DIR)/$(3)/$(3).hex $(BUDGET_SOURCES)
-	$$(call sim_run,dv/top/tb_$(2).f,tb_dcls_top,1,+prog=$$< +test=$(4) +budget_dry +stream_out=$$(@D)/wheel.tmp +ahb_out=$$(@D)/ahb.tmp +max_cycles=400000,$$(@D))
-	@if [ "$(COV_STEP)" != plan ]; then mv $$(@D)/ahb.tmp $$(@D)/ahb.txt && mv $$(@D)/wheel.tmp $$@; fi
+	$$(call sim_run,dv/top/tb_$(2).f,tb_dcls_top,1,+prog=$$< +test=$(4) +budget_dry +stream_out=$$(@D)/$(BUDGET_RUN)/wheel.txt +ahb_out=$$(@D)/$(BUDGET_RUN)/ahb.txt +max_cycles=400000,$$(@D)/$(BUDGET_RUN))
+	@if [ "$(COV_STEP)" != plan ]; then \
+	  mv $$(@D)/$(BUDGET_RUN)/ahb.txt $$(@D)/ahb.txt && mv $$(@D)/$(BUDGET_RUN)/wheel.txt $$@; \
+	fi
+	@rm -rf $$(@D)/$(BUDGET_RUN)
 endef
 
 # $(call budget_test,NAME,BUILD,PROGRAM,GOLDEN)
@@ -17,10 +24,10 @@ test-top_$(1)_$(2): $(SW_DIR)/$(3)/$(3).hex $(TOP_DIR)/$(4)_$(2)/golden/wheel.tx
 	$$(call sim_run,dv/top/tb_$(2).f,tb_dcls_top,1,+prog=$$< +test=$(1) +stream_in=$(TOP_DIR)/$(4)_$(2)/golden/wheel.txt +ahb_in=$(TOP_DIR)/$(4)_$(2)/golden/ahb.txt +max_cycles=400000,$(TOP_DIR)/$(1)_$(2))
 endef
 
-# Two and three rollback-class events before a commit, and one during a rollback, in the short
-# control law; the three tests share one fault-free run
+# Two and three rollback-class events before a commit, one during a rollback and one more during
+# the pending rollback that follows, in the short control law; the tests share one fault-free run
 $(foreach b,$(TOP_BUILDS),$(eval $(call budget_golden,budget_two,$(b),control_short,budget_two)))
-$(foreach t,budget_two budget_three budget_during,$(foreach b,$(TOP_BUILDS),$(eval $(call budget_test,$(t),$(b),control_short,budget_two))))
+$(foreach t,budget_two budget_three budget_during budget_during_spent,$(foreach b,$(TOP_BUILDS),$(eval $(call budget_test,$(t),$(b),control_short,budget_two))))
 
 # An interrupt entry undone by a rollback while the handler's first load waits, and a second rise
 # of the source before that rollback
