@@ -16,9 +16,6 @@ KNOWN_FAILURES :=
 include $(sort $(wildcard dv/*/unit.mk)) $(sort $(wildcard dv/top/tests_*.mk))
 
 # Failing tests kept in the suite; each stands in the README's known issues with its reason
-# top_replay_minstret_rollback_large: a second upset before the first commit after a rollback
-# fails the rollback (ladder rule), and the core reset's reboot changes a later wheel command
-KNOWN_FAILURES += top_replay_minstret_rollback_large
 
 .PHONY: all lint test elab model formal mutants format clean lint-mutant $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 

@@ -2,8 +2,9 @@
 
   // The first upset, a checker x26 bit, lies latent until the next control step reads x26 and
   // is rolled back there. The second, a main-core minstret bit, lands either before the first
-  // commit after that rollback, which the ladder turns into ERR_ROLLBACK_FAIL and a core reset,
-  // or after it, which is a new single error and costs a rollback only.
+  // commit after that rollback, which is the second rollback to the same checkpoint and still
+  // within the ladder's budget of two, or after it, which is a new single error. Both cost a
+  // rollback only. The core-reset path below serves pairs whose second error spends the budget.
   typedef struct {
     err_src_e    events[$];
     int unsigned rollbacks;
@@ -41,8 +42,8 @@
       "double_upset_reset": begin
         replay_plan = '{'{"checker", "u_regfile.regs_q", 862, 4, 187},
                         '{"main", "u_csr.state_q", 16, 5, 199}};
-        dbl_expect = '{events: '{ERR_LOCKSTEP, ERR_LOCKSTEP, ERR_ROLLBACK_FAIL}, rollbacks: 1,
-                       core_resets: 1, missing_steps: 1, before_commit: 1'b1};
+        dbl_expect = '{events: '{ERR_LOCKSTEP, ERR_LOCKSTEP}, rollbacks: 2, core_resets: 0,
+                       missing_steps: 0, before_commit: 1'b1};
       end
       "double_upset_late": begin
         replay_plan = '{'{"checker", "u_regfile.regs_q", 862, 4, 187},

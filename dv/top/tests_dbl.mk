@@ -16,7 +16,7 @@ $(DBL_LONG_DIR)/golden_wheel.txt: $(DBL_LONG_PROGRAM) $(wildcard rtl/*/*.sv rtl/
 	@rm -rf $(DBL_LONG_TMP)
 
 # A checker x26 upset rolled back at the next step, then a main-core minstret upset before the
-# first commit after that rollback (core reset and reboot) or after it (a second rollback)
+# first commit after that rollback or after it, a second rollback either way
 $(eval $(call top_test,double_upset_reset,large,control_short,double_upset_reset,$(DBL_ARGS) +stream_long=$(DBL_LONG_DIR)/golden_wheel.txt))
 $(eval $(call top_test,double_upset_late,large,control_short,double_upset_late,$(DBL_ARGS)))
 
