@@ -102,8 +102,8 @@ module dor_escalation
     reset_start    = 1'b0;
 
     unique case (state_q)
-      // A commit in the cycle we take a rollback-class error does not count. Taking it first
-      // would put the commit, which ends in the whole-copy parity check, on our decision path.
+      // A commit in the cycle we take a rollback-class error does not count, so the decision
+      // rests on registered state only and never on the commit of the same cycle.
       ESC_RUN: begin
         if (commit_i.valid && !is_rollback) begin
           budget_d.count = '0;
