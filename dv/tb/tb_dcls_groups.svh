@@ -19,6 +19,7 @@
 `include "tb_scn_halt.svh"
 `include "tb_scn_latecopy.svh"
 `include "tb_scn_settings.svh"
+`include "tb_scn_budget.svh"
 
   task automatic configure_groups();
     escapes_configure();
@@ -38,6 +39,7 @@
     halt_configure();
     latecopy_configure();
     settings_configure();
+    budget_configure();
   endtask
 
   task automatic run_groups(output bit handled);
@@ -60,6 +62,7 @@
     if (!handled) halt_run(handled);
     if (!handled) latecopy_run(handled);
     if (!handled) settings_run(handled);
+    if (!handled) budget_run(handled);
   endtask
 
   task automatic finish_groups();
@@ -81,4 +84,5 @@
     halt_finish();
     latecopy_finish();
     settings_finish();
+    budget_finish();
   endtask
