@@ -172,7 +172,9 @@ class Campaign:
         self.name = name
         self.options = options
         self.build_dir = options.build_dir
-        self.root = os.path.join(self.build_dir, "campaign", name)
+        # Runs with other plusargs draw other upsets, so they keep a folder of their own
+        extra = re.sub(r"[^A-Za-z0-9]+", "_", options.extra or "").strip("_")
+        self.root = os.path.join(self.build_dir, "campaign", name + (f"_{extra}" if extra else ""))
         if name == "uc1":
             self.builds = options.builds or ["large", "small"]
         elif name == "uc6":

@@ -68,7 +68,7 @@ BLOCK_RUNS          ?= 80
 BLOCK_MIN_FLIPS     ?= 500
 UC6_CAMPAIGN_RUNS   ?= 30
 UC6_CAMPAIGN_BUILDS ?= large small
-# +no_flops leaves the core flop upsets out of the use-case-6 runs
+# +no_flops leaves the core flop upsets out of the use-case-6 runs, whose folder then takes its name
 UC6_EXTRA           ?=
 
 .PHONY: campaign-uc1 campaign-uc2 campaign-block campaign-uc6 campaign-summary campaign-replay campaign-sim
