@@ -57,7 +57,8 @@ The runs go ``JOBS`` at a time, by default one per core of the machine. Each run
 commit it ran on, its plan, the flop list's hash and its verdict, and that file marks the run as
 finished. A campaign that is stopped and started again skips the finished runs and goes on with
 the rest, and ``commits.txt`` in the campaign folder lists the commit of every start. The summary
-names the commits of the runs it counts. A commit with changes to ``rtl``, ``dv`` or ``sw`` that
+names the commits of the runs it counts, and ``make campaign-summary CAMPAIGN=NAME`` prints it
+for the runs finished so far. A commit with changes to ``rtl``, ``dv`` or ``sw`` that
 were not committed is recorded with ``+changes``. The script refuses to resume a folder whose
 runs used another flop list, because its seeds would then draw other flips.
 

@@ -84,6 +84,7 @@ campaign-block:
 campaign-uc6:
 	$(CAMPAIGN_SCRIPT) run uc6 --runs $(UC6_CAMPAIGN_RUNS) --builds "$(UC6_CAMPAIGN_BUILDS)" --extra "$(UC6_EXTRA)"
 
+# make campaign-summary CAMPAIGN=NAME prints the summary of the runs finished so far.
 # One seed again, or with FLIP one flip of it alone (every wait of the run is kept), for example
 # make campaign-replay CAMPAIGN=block SEED=16 FLIP=1; BUILD picks the build of uc1 and uc6
 CAMPAIGN ?= block
@@ -91,6 +92,15 @@ BUILD    ?= large
 campaign-replay:
 	$(CAMPAIGN_SCRIPT) replay $(CAMPAIGN) --seed $(SEED) --build $(BUILD) $(if $(FLIP),--flip $(FLIP)) \
 	  --extra "$(UC6_EXTRA)"
+
+# The summary of the runs already in a campaign's folders, for example while it runs
+campaign_options = $(strip \
+  $(if $(filter uc1,$(CAMPAIGN)),--runs $(UC1_CAMPAIGN_RUNS) --builds "$(UC1_CAMPAIGN_BUILDS)") \
+  $(if $(filter uc2,$(CAMPAIGN)),--runs $(UC2_RUNS) --min-flips $(UC2_MIN_FLIPS)) \
+  $(if $(filter block,$(CAMPAIGN)),--runs $(BLOCK_RUNS) --min-flips $(BLOCK_MIN_FLIPS)) \
+  $(if $(filter uc6,$(CAMPAIGN)),--runs $(UC6_CAMPAIGN_RUNS) --builds "$(UC6_CAMPAIGN_BUILDS)" --extra "$(UC6_EXTRA)"))
+campaign-summary:
+	$(CAMPAIGN_SCRIPT) summary $(CAMPAIGN) $(campaign_options)
 
 # One run for the campaign script, which names the file list, arguments and folder
 campaign-sim:
