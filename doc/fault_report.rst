@@ -279,6 +279,12 @@ each other and, in every flip outcome, the scoreboard and the fault log, to the 
 The single-flip replays of a run with a difference were checked on a copy of seed 2 with a
 difference line added to its log, since none of the short runs had a real one.
 
+The gate comparison was checked with two planned flips of torquer 0's PWM stage in the first
+control step. A flip of bit 0 of ``u_pwm.high_on_q`` drove gate 0 for one cycle with no error
+event, and the run reported it as a difference (a pulse of 1 cycle where the fault-free run has
+none). A flip of a ``u_pwm.duty_q`` value bit raised ``ERR_ACT_CHECK`` 3 cycles later, and no gate
+moved.
+
 Core flops
 ----------
 

@@ -344,21 +344,31 @@
   // so that a recovery that moves a release by some cycles changes nothing here
   int unsigned uc2_pwm[NumMtqW * 4][$];
   int unsigned uc2_golden_pwm[NumMtqW * 4][$];
+  int unsigned uc2_gate_width[NumMtqW * 4];
   bit uc2_have_golden_pwm;
 
+  function automatic void uc2_close_pulse(int line);
+    if (uc2_gate_width[line] == 0) return;
+    if (uc2_pwm[line].size() == 0 || uc2_pwm[line][$] != uc2_gate_width[line]) begin
+      uc2_pwm[line].push_back(uc2_gate_width[line]);
+    end
+    uc2_gate_width[line] = 0;
+  endfunction
+
   task automatic uc2_watch_gates();
-    int unsigned width[NumMtqW * 4];
     forever begin
       @(posedge clk);
       for (int line = 0; line < NumMtqW * 4; line++) begin
-        if (mtq_gate[line / 4][line % 4]) width[line]++;
-        else if (width[line] != 0) begin
-          if (uc2_pwm[line].size() == 0 || uc2_pwm[line][$] != width[line]) uc2_pwm[line].push_back(width[line]);
-          width[line] = 0;
-        end
+        if (mtq_gate[line / 4][line % 4]) uc2_gate_width[line]++;
+        else uc2_close_pulse(line);
       end
     end
   endtask
+
+  // A gate still on at the end counts as a pulse of the width it has so far
+  function automatic void uc2_close_gates();
+    for (int line = 0; line < NumMtqW * 4; line++) uc2_close_pulse(line);
+  endfunction
 
   task automatic uc2_write_pwm(string path);
     int fd = $fopen(path, "w");
@@ -583,6 +593,7 @@
       fail($sformatf("%0d of %0d flips planted before the program ended", uc2_flips.size(), flips_wanted));
     end
 
+    uc2_close_gates();
     if ($value$plusargs("stream_out=%s", path)) write_stream(path);
     if ($value$plusargs("ahb_out=%s", path)) uc2_write_ahb(path);
     if ($value$plusargs("pwm_out=%s", path)) uc2_write_pwm(path);
