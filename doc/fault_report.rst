@@ -276,6 +276,8 @@ two at a time (``JOBS=2``) on the shared machine, and they give no figure for an
 ``make campaign-replay CAMPAIGN=block SEED=2`` was run twice after the campaign run of that
 seed. Both replays planned the flips that the campaign run recorded, and their logs were equal to
 each other and, in every flip outcome, the scoreboard and the fault log, to the campaign run's.
+Seed 3 of the same campaign, run on 074db9e, was replayed on 91f2753, after two changes to the
+testbench, with the same result in each of those lines.
 The single-flip replays of a run with a difference were checked on a copy of seed 2 with a
 difference line added to its log, since none of the short runs had a real one.
 
