@@ -57,7 +57,8 @@ The runs go ``JOBS`` at a time, by default one per core of the machine. Each run
 commit it ran on, its plan, the flop list's hash and its verdict, and that file marks the run as
 finished. A campaign that is stopped and started again skips the finished runs and goes on with
 the rest, and ``commits.txt`` in the campaign folder lists the commit of every start. The summary
-names the commits of the runs it counts. A commit with changes to ``rtl``, ``dv`` or ``sw`` that
+names the commits of the runs it counts, and ``make campaign-summary CAMPAIGN=NAME`` prints it
+for the runs finished so far. A commit with changes to ``rtl``, ``dv`` or ``sw`` that
 were not committed is recorded with ``+changes``. The script refuses to resume a folder whose
 runs used another flop list, because its seeds would then draw other flips.
 
@@ -275,8 +276,16 @@ two at a time (``JOBS=2``) on the shared machine, and they give no figure for an
 ``make campaign-replay CAMPAIGN=block SEED=2`` was run twice after the campaign run of that
 seed. Both replays planned the flips that the campaign run recorded, and their logs were equal to
 each other and, in every flip outcome, the scoreboard and the fault log, to the campaign run's.
+Seed 3 of the same campaign, run on 074db9e, was replayed on 91f2753, after two changes to the
+testbench, with the same result in each of those lines.
 The single-flip replays of a run with a difference were checked on a copy of seed 2 with a
 difference line added to its log, since none of the short runs had a real one.
+
+The gate comparison was checked with two planned flips of torquer 0's PWM stage in the first
+control step. A flip of bit 0 of ``u_pwm.high_on_q`` drove gate 0 for one cycle with no error
+event, and the run reported it as a difference (a pulse of 1 cycle where the fault-free run has
+none). A flip of a ``u_pwm.duty_q`` value bit raised ``ERR_ACT_CHECK`` 3 cycles later, and no gate
+moved.
 
 Core flops
 ----------
