@@ -442,12 +442,14 @@ written yet (``planned``).
        SYS, TIMER and SAFETY that decide on recovery. For example an upset of
        ``CKPT_CTRL.ENABLE`` turns every later rollback-class error into a core reset.
      - Serious
-     - The rule is applied register by register in each block's chapter. The actuator chapter
-       gives the protection of every actuator register (*Actuator output unit*, section
-       "Registers"). The SYS, TIMER and SAFETY registers are not changed by the actuator work.
-     - Actuator tests ``act_tmr`` and ``act_small_tmr`` for the actuator registers. Nothing yet
-       for the other blocks.
-     - planned
+     - The rule is applied register by register in each block's chapter, which gives the
+       protection of every register. Every setting of the actuator unit, the sensor unit, the
+       safety manager, SYS (``RUN``, ``CKPT_CTRL``, the watermark, both scrub periods,
+       ``AHB_TIMEOUT``) and the timer (enable and period) is triplicated.
+     - Actuator tests ``act_tmr`` and ``act_small_tmr``, unit tests ``sens_upset``,
+       ``safety_upset``, ``sys_upset`` and ``timer_upset``, top-level
+       ``top_settings_upset_<build>`` (one register of each block upset mid-run).
+     - passes
    * - RB-7
      - The proposal raises ``ERR_ACT_CHECK`` "until software writes it again". Raised as a level,
        a bad staged command gives one event per cycle, which overwrites the 64-entry fault log
