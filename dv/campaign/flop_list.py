@@ -21,6 +21,7 @@ CORES = [
 BLOCK_UNITS = [
     ("epoch_ctrl", "u_epoch_unit.u_epoch_ctrl"),
     ("store_buffer", "u_epoch_unit.u_store_buffer"),
+    ("entry_hold", "u_epoch_unit.u_entry_open"),
     ("lockstep", "u_lockstep"),
     ("retry", "u_recovery_unit.u_retry"),
     ("rollback", "u_recovery_unit.u_rollback"),
