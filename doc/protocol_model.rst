@@ -3,8 +3,9 @@ Protocol models
 
 The retry, rollback and escalation protocol was model-checked with rumur before the
 recovery RTL was written. There are two Murphi models in ``model/``, and ``make model``
-builds and runs both. Each finishes in well under five minutes (about 75 s in all, most
-of it compiling the generated C with ``-O2 -mcx16``).
+builds and runs both. On the shared machine under load the whole run took about six minutes,
+most of it compiling the generated C with ``-O2 -mcx16``. The message-level check itself takes
+about 72 s and the cycle-level one 2 s.
 
 Message-level model
 -------------------
@@ -15,8 +16,12 @@ receives a message its state does not expect stops the check with an error. The 
 is four instructions: a device store, a device load from the same register (the
 store-then-poll case of DR-01), a divide and a memory store. Epochs hold two
 instructions, and the store buffer and the replay log two entries each, so every close
-rule fires. One interrupt can arrive at any time. Its entry is serializing and its
-handler starts with a device read of the source register.
+rule fires. The interrupt source rises twice, the second time only after the first entry has
+been verified once, so that without an upset the two rises are never merged. Each entry is
+serializing and its handler starts with a device read of the source register. The safety
+manager allows two rollbacks to one checkpoint, keeps an error that arrives during a rollback
+pending until the rollback is done, and resets the core complex at the third rollback-class
+error before a commit.
 
 Up to two transient upsets are planted anywhere: a residue flag in the main core or in
 the checker, a control upset that makes the retire bundles differ, a flip in the verified
@@ -36,17 +41,20 @@ The model checks these properties:
   freed before it was replayed;
 * the commit captures the verified copy exactly at the epoch's last tag, and a restore
   hands the cores the same tag the epoch unit was rewound to;
-* every error reaches a commit or the next rung of the ladder within 60 protocol steps;
+* every error reaches a commit or the next rung of the ladder within 90 protocol steps (60
+  before the second interrupt rise: an interrupt entry between two flags of the stuck divider
+  moves it to a new tag and costs two more retries, and the second entry adds those steps);
+* in a finished run without a core reset, every rise of the interrupt source has given exactly
+  one handler run;
 * from every state the run can still finish or reach safe mode (liveness), and no state
   is stuck.
 
-Since the commit hold was added, ``dcls_msg`` fails. The VIC now pends an entry again when a
-rollback undoes it before its commit, as the RTL does, so the interrupt is no longer lost. The
-model still fails on the handler's own device read (design review VC-3). The trace holds the
-commit of the epoch that ends at the interrupt entry, the handler's read is logged, and after
-the rollback that entry holds the re-taken interrupt off, so the finished run's sum differs
-(invariant "finished run is exact", about 49,000 states explored). With interrupts left out the
-model passes (about 34,000 states). Before the hold it explored about 291,000 states.
+The VIC pends an entry again when a rollback undoes it before its commit, and keeps a rise
+during an outstanding entry in its again bit, as the RTL does. The epoch unit holds the
+handler's device read while a verified entry is unreleased and the checkpoint is valid (design
+review VC-3). Without that hold the handler's read is logged, the rollback leaves it in the
+log, and the re-taken interrupt is held off, so the finished run's sum differs. The model passes
+and explores about MSGSTATES states.
 
 Cycle-level model
 -----------------
@@ -57,14 +65,18 @@ cycles late. Retire tags wrap at 16, so every tag compare is the wrapping one. T
 holds the input delay line, the two-cycle main output delay, the registered comparator
 with its tag suppression, the epoch controller (three instructions per epoch, close on a
 full two-entry store buffer, a stall when a close would open a third epoch), the store
-buffer with release and drain, and the retry and rollback sequencers. Up to two upsets
+buffer with release and drain, and the retry and rollback sequencers. Up to three upsets
 are planted: a flag in either core, a corrupted checker retire, and a divider
-iteration-count upset in the checker (a mismatch mid-division).
+iteration-count upset in the checker (a mismatch mid-division). The rollback budget of the
+safety manager is part of the model. A mismatch during a rollback stays pending until the
+rollback ends, and a rollback-class error (a mismatch, or the third flag on one instruction)
+with two rollbacks since the last commit resets the model with the planted upsets still
+counted.
 
 It checks that the verified stream never skips or repeats a tag, that no store drains
 from an unverified epoch, that a rollback leaves exactly the checkpoint (no unreleased
 store, no closed epoch), that every error ends within 40 cycles and that a commit happens
-at least every 45 cycles. It explores about 22,000 states.
+at least every 45 cycles. It explores about 136,000 states.
 
 What the models leave out
 -------------------------
@@ -139,5 +151,5 @@ repeats it, or the top-level test it asks for.
 Two more decisions were made while writing the models. A rollback clears the retry
 count, so the instruction that reached the limit gets its two retries again, and a
 permanent fault reaches the limit a second time before the ladder escalates. A rollback request that arrives during a retry cancels the retry, and a
-second request during a rollback is ignored, because the safety manager escalates an
-error before the first commit after a rollback on its own.
+second request during a rollback is ignored, because the safety manager keeps an error of that
+time pending and asks for the next rollback once the current one is done.

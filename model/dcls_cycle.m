@@ -6,8 +6,9 @@ const
   SbDepth:   2;
   DivCycles: 2;     -- cycles a divide holds EX before it retires
   Stagger:   2;
-  Faults:    2;
+  Faults:    3;
   RetryMax:  2;
+  RollbackMax: 2;   -- rollbacks to one checkpoint; the next rollback-class error resets
   Bound:     40;    -- cycles from an error to a commit or escalation
   Idle:      45;    -- cycles without a commit
 
@@ -79,6 +80,7 @@ var
   count_tag: tag_t;
   flag_count: 0..RetryMax+1;
   restore_src: tag_t;
+  rb_count: 0..RollbackMax;      -- safety manager: rollbacks since the last commit outside one
 
   chk_reset: 0..Stagger;         -- the checker leaves reset two cycles after the main core
   faults: 0..Faults;
@@ -155,6 +157,7 @@ begin
   end;
   rcv := R_IDLE; rollback := false;
   undefine flag_tag; undefine count_tag; flag_count := 0;
+  rb_count := 0;
   undefine restore_src;
   faults := 0;
   err_age := 0; err_open := false;
@@ -223,7 +226,17 @@ begin
     endif;
   endif;
   idle := 0;
+  if rcv = R_IDLE | !rollback then rb_count := 0; endif;
   if rcv = R_IDLE then err_open := false; err_age := 0; endif;
+end;
+
+-- the budget is spent: core reset and reboot, with the upsets planted so far still counted
+procedure core_reset();
+var planted: 0..Faults;
+begin
+  planted := faults;
+  reset_all();
+  faults := planted;
 end;
 
 ruleset f: fault_t do
@@ -232,7 +245,17 @@ ruleset f: fault_t do
   ==>
   var m_in: core_in_t; c_in: core_in_t; mr: retire_t; cr: retire_t; md: retire_t;
       n_vret: retire_t; n_flag: retire_t; mismatch: boolean; drained: boolean;
+      escalate: boolean;
   begin
+    -- a rollback-class error with the budget spent resets the core complex
+    escalate := rcv = R_IDLE & rb_count = RollbackMax &
+                (mismatch_q | (flag_ev.valid & flag_count > 0 & flag_ev.tag = count_tag &
+                               flag_count = RetryMax));
+    if escalate then
+      core_reset();
+      return;
+    endif;
+
     if f != F_NONE then faults := faults + 1; endif;
 
     -- fabric inputs of this cycle, from registered state
@@ -245,6 +268,7 @@ ruleset f: fault_t do
       if mismatch_q then
         mismatch_q := false;
         rollback := true;
+        rb_count := rb_count + 1;
         m_in.flush := true;
         rcv := R_WAIT;
       elsif flag_ev.valid then
@@ -256,15 +280,22 @@ ruleset f: fault_t do
         endif;
         flag_tag := flag_ev.tag;
         rollback := flag_count > RetryMax;
+        if rollback then rb_count := rb_count + 1; endif;
         m_in.flush := true;
         rcv := R_WAIT;
         err_open := true;
       endif;
     case R_WAIT:
-      -- a rollback request during a retry wins
-      if mismatch_q then
+      -- a rollback request during a retry wins; one during a rollback stays pending until
+      -- the rollback is over
+      if mismatch_q & !rollback then
+        if rb_count = RollbackMax then
+          core_reset();
+          return;
+        endif;
         mismatch_q := false;
         rollback := true;
+        rb_count := rb_count + 1;
       endif;
       -- the checker can flag an older instruction after the main core's flag
       if flag_ev.valid & !rollback then

@@ -6,10 +6,12 @@ const
   SbDepth:    2;
   LogDepth:   2;
   QueueDepth: 3;
-  MaxTag:     7;
+  MaxTag:     9;
+  Rises:      2;    -- rises of the interrupt source
   Faults:     2;    -- transient upsets per run
   RetryMax:   2;    -- the third flag on one instruction is a hard fault
-  Bound:      60;   -- protocol steps from an error to progress or escalation
+  RollbackMax: 2;   -- rollbacks to one checkpoint; the next rollback-class error fails
+  Bound:      90;   -- protocol steps from an error to progress or escalation
 
 type
   slot_t:  0..NumSlots;
@@ -23,7 +25,7 @@ type
   arch_t: record
     pc:      slot_t;
     data:    val_t;       -- sum of the values read from devices
-    irqs:    0..2;        -- 1: interrupt entry retired, 2: handler read done
+    irqs:    0..2*Rises;  -- odd: an entry retired, its handler read not done; even: handlers done
     next:    tag_t;       -- tag of the next instruction
     corrupt: boolean;     -- a control upset has touched this state
   end;
@@ -54,7 +56,7 @@ type
 
   core_state_t: enum { C_RUN, C_LOADW, C_FLUSHED, C_RESTORED };
   rcv_state_t:  enum { R_IDLE, R_RETRY, R_ROLLBACK, R_HELD };
-  sm_state_t:   enum { S_RUN, S_AFTER_RB, S_SAFE };
+  sm_state_t:   enum { S_RUN, S_ROLLBACK, S_SAFE };
 
   sb_entry_t: record
     tag: tag_t;
@@ -118,13 +120,21 @@ var
   -- outside world
   vic_pending: boolean;
   vic_unconfirmed: boolean;     -- entry verified, not yet covered by a commit
+  vic_redo: boolean;            -- entry undone by a rollback, not yet acknowledged again
+  vic_again: boolean;           -- a rise while an entry was outstanding
   vic_entry: tag_t;
-  irq_raised: boolean;
+  entry_open: boolean;          -- epoch unit: verified entry not yet released, logged reads wait
+  entry_tag: tag_t;
+  rises: 0..Rises;
+  first_acked: boolean;         -- the first entry was verified once, so a rise now is a new one
+  rebooted: boolean;
   pops: array [addr_t] of 0..3;
   drained_last: -1..NumSlots;
 
   -- safety manager and the step bound
   sm: sm_state_t;
+  rb_count: 0..RollbackMax;     -- rollbacks since the last commit outside a rollback
+  rb_pending: boolean;          -- a rollback-class error arrived during a rollback
   reboot_window: boolean;       -- independent of the rollback state
   steps: 0..Bound;
   pending_err: boolean;
@@ -244,10 +254,20 @@ begin
     assert vcopy.next = closed_last + 1 "commit capture out of step with the verified copy";
     assert !vcopy.corrupt "corrupted state reaches the checkpoint";
     committed := closed_last;
+    -- a commit covers every verified instruction, so a verified entry is final with it
+    if entry_open then
+      assert entry_tag <= committed "commit leaves a verified interrupt entry uncovered";
+      entry_open := false;
+      undefine entry_tag;
+    endif;
     if vic_unconfirmed then
       if vic_entry <= committed then
         vic_unconfirmed := false;
         undefine vic_entry;
+        if vic_again then
+          vic_again := false;
+          vic_pending := true;
+        endif;
       endif;
     endif;
     ckpt := vcopy;
@@ -285,7 +305,7 @@ begin
     end;
     log_n := keep;
 
-    if sm = S_AFTER_RB then sm := S_RUN; endif;
+    if sm = S_RUN then rb_count := 0; endif;
     if rcv = R_IDLE & !reboot_window then
       pending_err := false;
       steps := 0;
@@ -301,6 +321,7 @@ begin
   end;
   core := C_RUN;
   arch.pc := 0; arch.data := 0; arch.irqs := 0; arch.next := 0; arch.corrupt := false;
+  rebooted := true;
   gen := 0; serial_wait := false;
   undefine load_tag; load_irq := false;
   ls_gen := 0; ls_halted := false; ls_flag := -1;
@@ -316,13 +337,21 @@ begin
   pops[ADDR_DEV] := 0; pops[ADDR_VIC] := 0;
   drained_last := -1;
   -- the VIC is not reset, and the next release makes an unconfirmed entry final
+  if vic_unconfirmed & vic_again then
+    vic_again := false;
+    vic_pending := true;
+  endif;
   vic_unconfirmed := false;
   undefine vic_entry;
+  entry_open := false;
+  undefine entry_tag;
 end;
 
 procedure power_on(permanent: boolean);
 begin
   undefine q; undefine arch; undefine vcopy; undefine ckpt;
+  vic_unconfirmed := false;
+  vic_again := false;
   core_reset();
   pending_err := false;
   steps := 0;
@@ -330,9 +359,15 @@ begin
   faults := 0;
   vic_pending := false;
   vic_unconfirmed := false;
+  vic_redo := false;
+  vic_again := false;
   undefine vic_entry;
-  irq_raised := false;
+  rises := 0;
+  first_acked := false;
+  rebooted := false;
   sm := S_RUN;
+  rb_count := 0;
+  rb_pending := false;
   reboot_window := false;
 end;
 
@@ -369,10 +404,8 @@ begin
   if f != F_NONE then faults := faults + 1; endif;
 
   -- a flagged result is not written back; the other core's flag does not stop the main core
-  if k = K_IRQ then
-    arch.irqs := 1;
-  elsif k = K_HLOAD then
-    arch.irqs := 2;
+  if k = K_IRQ | k = K_HLOAD then
+    arch.irqs := arch.irqs + 1;
   else
     arch.pc := arch.pc + 1;
   endif;
@@ -401,7 +434,7 @@ end;
 
 function next_kind(): kind_t;
 begin
-  if arch.irqs = 1 then return K_HLOAD; endif;
+  if arch.irqs % 2 = 1 then return K_HLOAD; endif;
   return slot_kind(arch.pc);
 end;
 
@@ -417,13 +450,13 @@ end;
 
 ruleset f: fault_t do
   rule "core executes"
-    issue_ok() & (arch.pc < NumSlots | arch.irqs = 1) & fault_ok(f) & slot_ready(f) &
-    !(vic_pending & arch.irqs = 0 & replay = log_n)
+    issue_ok() & (arch.pc < NumSlots | arch.irqs % 2 = 1) & fault_ok(f) & slot_ready(f) &
+    !(vic_pending & arch.irqs % 2 = 0 & replay = log_n)
   ==>
   var m: msg_t; k: kind_t;
   begin
     serial_wait := false;
-    if arch.irqs = 1 then k := K_HLOAD; else k := slot_kind(arch.pc); endif;
+    if arch.irqs % 2 = 1 then k := K_HLOAD; else k := slot_kind(arch.pc); endif;
     switch k
     case K_DSTORE, K_MSTORE:
       -- the store buffer takes the store in its issue cycle
@@ -456,7 +489,8 @@ endruleset;
 -- interrupts are held off while replay entries remain
 ruleset f: fault_t do
   rule "core takes the interrupt"
-    issue_ok() & vic_pending & arch.irqs = 0 & replay = log_n & all_verified() & fault_ok(f)
+    issue_ok() & vic_pending & arch.irqs % 2 = 0 & arch.irqs < 2 * Rises & replay = log_n &
+    all_verified() & fault_ok(f)
   ==>
   begin
     retire(K_IRQ, f);
@@ -464,12 +498,18 @@ ruleset f: fault_t do
   end;
 endruleset;
 
+-- The second rise comes once the first entry has been verified, so without faults the two are
+-- never merged. A rise while an entry is outstanding is held apart in the again bit.
 rule "interrupt source fires"
-  !irq_raised & sm != S_SAFE
+  rises < Rises & (rises = 0 | first_acked) & sm != S_SAFE
 ==>
 begin
-  irq_raised := true;
-  vic_pending := true;
+  rises := rises + 1;
+  if vic_unconfirmed | vic_redo then
+    vic_again := true;
+  else
+    vic_pending := true;
+  endif;
   tick();
 end;
 
@@ -549,8 +589,15 @@ begin
     -- commit that covers it
     if m.cls = K_IRQ then
       vic_pending := false;
+      vic_redo := false;
+      first_acked := true;
       vic_unconfirmed := true;
       vic_entry := m.tag;
+      -- without a checkpoint no rollback can undo the entry
+      if ckpt_valid then
+        entry_open := true;
+        entry_tag := m.tag;
+      endif;
     endif;
     commit_if_done();
   endif;
@@ -583,7 +630,7 @@ end;
 -- a device read waits until every older instruction has passed the comparator unflagged
 rule "device load leaves the epoch unit"
   pend_valid & !older_dev_store() & (replay < log_n | log_n < LogDepth) &
-  verified + 1 = pend_tag
+  verified + 1 = pend_tag & !entry_open
 ==>
 var m: msg_t;
 begin
@@ -624,7 +671,7 @@ begin
 end;
 
 rule "epoch closes after the last instruction"
-  arch.pc = NumSlots & arch.irqs != 1 & core = C_RUN & closed_last = -1 & open_count > 0
+  arch.pc = NumSlots & arch.irqs % 2 = 0 & core = C_RUN & closed_last = -1 & open_count > 0
 ==>
 begin
   close_epoch();
@@ -660,9 +707,13 @@ begin
     assert t = committed + 1 "rollback to a tag other than the checkpoint";
     closed_last := -1;
     verified := committed;
+    entry_open := false;
+    undefine entry_tag;
     -- an undone entry is taken again
     if vic_unconfirmed then
+      if vic_pending then vic_again := true; endif;
       vic_pending := true;
+      vic_redo := true;
       vic_unconfirmed := false;
       undefine vic_entry;
     endif;
@@ -877,7 +928,8 @@ begin
   pop(U_SM);
   switch m.kind
   case M_ERR:
-    reset := m.err = E_CKPT_RESTORE | m.err = E_REPLAY | sm = S_AFTER_RB | !ckpt_valid;
+    -- two rollbacks to one checkpoint; an error during a rollback waits for its end
+    reset := m.err = E_CKPT_RESTORE | m.err = E_REPLAY | !ckpt_valid | rb_count = RollbackMax;
     -- every rung of the ladder restarts the bound
     steps := 0;
     if reset & reboot_window then
@@ -886,13 +938,25 @@ begin
     elsif reset then
       core_reset();
       sm := S_RUN;
+      rb_count := 0;
+      rb_pending := false;
       reboot_window := true;
       pending_err := false;
+    elsif sm = S_ROLLBACK then
+      rb_pending := true;
     else
       simple(U_RCV, M_ROLLBACK);
-      sm := S_AFTER_RB;
+      rb_count := rb_count + 1;
+      sm := S_ROLLBACK;
     endif;
   case M_RBDONE:
+    if sm = S_ROLLBACK & rb_pending then
+      rb_pending := false;
+      simple(U_RCV, M_ROLLBACK);
+      rb_count := rb_count + 1;
+    elsif sm = S_ROLLBACK then
+      sm := S_RUN;
+    endif;
   else
     error "safety manager: unexpected message";
   endswitch;
@@ -912,7 +976,8 @@ end;
 function finished(): boolean;
 begin
   return sm = S_SAFE |
-         (!reboot_window & core = C_RUN & arch.pc = NumSlots & arch.irqs != 1 &
+         (!reboot_window & core = C_RUN & arch.pc = NumSlots & arch.irqs % 2 = 0 &
+          !vic_pending & !vic_again & !vic_unconfirmed &
           committed + 1 = arch.next &
           sb_n = 0 & rcv = R_IDLE & q[U_LS].n = 0 & q[U_EPU].n = 0 & q[U_RCV].n = 0 &
           q[U_CORE].n = 0 & q[U_SM].n = 0 & !vcopy_bad & !vcopy_hold & !pend_valid);
@@ -928,10 +993,16 @@ end;
 -- properties
 
 invariant "fault-free run reads each device once"
-  sm = S_SAFE | (pops[ADDR_DEV] <= 1 & pops[ADDR_VIC] <= 1);
+  sm = S_SAFE | (pops[ADDR_DEV] <= 1 & pops[ADDR_VIC] <= rises);
+
+invariant "every rise of the source is one handler run"
+  !finished() | sm = S_SAFE | rebooted | arch.irqs = 2 * rises;
 
 invariant "finished run is exact"
-  !finished() | sm = S_SAFE | (arch.data = pops[ADDR_DEV] + pops[ADDR_VIC] & drained_last = 3 & !arch.corrupt);
+  !finished() | sm = S_SAFE |
+  (arch.data = (pops[ADDR_DEV] * (pops[ADDR_DEV] + 1) / 2 +
+                pops[ADDR_VIC] * (pops[ADDR_VIC] + 1) / 2) % 8 &
+   drained_last = 3 & !arch.corrupt);
 
 invariant "checkpoint never corrupted"
   !ckpt_valid | !ckpt.corrupt;
