@@ -12,7 +12,10 @@ directed test. LC-1 was found by reading the checkpoint and epoch controller RTL
 as the checkpoint assertion ``CommitAligned`` in use-case-2 runs. VC-1 and VC-2 were found by
 directed top-level tests of the verified copy, and the second case of VC-2 by the review of a
 first fix that held the commit only while the copy failed its parity. VC-3 was found by the
-protocol model once it held commits over a bad copy.
+protocol model once it held commits over a bad copy, and VC-4 while its fix was reviewed. ES-7 is
+the two-upset case of the use-case-2 campaign that led to the rollback budget. RB-1 to RB-9 come
+from a review of the plan for the rollback budget, the interrupt entry hold and the second rise
+(only the findings on those three changes are listed here).
 as the checkpoint assertion ``CommitAligned`` in use-case-2 runs. WT-1 to WT-3 are upsets of the
 wheel transmitter found by the campaign over the flops outside the cores, and EH-1 to EH-6 are
 upsets of the epoch unit's control flops found by the same campaign. RH-1 to RH-8 are
@@ -360,14 +363,112 @@ written yet (``planned``).
      - Serious
      - As ES-6 for the lost interrupt. The VIC still clears the source at the verified entry,
        keeps it as unconfirmed until the next release of the epoch unit, and pends it again at
-       a rollback. A handler's device read before its first CSR access is not fixed, and
-       the interface forbids it for now. The planned fix makes such a read wait in the data
-       router until the entry's epoch has committed, so it is never logged in an undone
-       stretch.
+       a rollback. The epoch unit keeps a triplicated flag from a verified interrupt entry to
+       the next release (or the rollback that undoes the entry), and while it is set the data
+       router lets no device load past its gate. A handler's first read therefore waits about
+       two cycles and is never logged in a stretch that a rollback can undo, and the interface
+       no longer restricts handlers.
      - Top-level ``top_vcopy_irq_<build>`` (hold flag upset as the main core retires the entry,
-       handler without a device read), VIC unit test ``vic_rollback``. The protocol model
-       ``dcls_msg`` (``make model``) still has a handler read and fails on it.
-     - fails
+       handler without a device read), VIC unit test ``vic_rollback``, epoch unit test
+       ``epoch_irq_hold``, the protocol model ``dcls_msg`` with the handler's device read
+       (``make model``).
+     - passes
+   * - VC-4
+     - The VIC pends an undone entry again at the rollback (VC-3). A second rise of the same edge
+       source between the entry's verification and that rollback merges with the re-pended
+       entry, so the handler runs once for two rises. For the sensor-set source the program
+       then works on one sample set for two steps.
+     - Serious
+     - Each edge source has an again bit. A rise while an entry of the source is outstanding
+       (from its acknowledge to the release that confirms it, and from a rollback that undoes it
+       to its next acknowledge) sets it, and it moves into pending at the release that confirms
+       the entry. The second entry thus waits until the first can no longer be undone. The
+       VIC's enable, type and priority registers are triplicated as well.
+     - VIC unit tests ``vic_second_edge`` and ``vic_config_upset``.
+     - passes
+   * - ES-7
+     - Campaign seeds 148 and 263. A checker x26 upset stays latent until the next control step
+       reads x26 and is rolled back there (rewind at cycle 40,227). A main-core ``minstret``
+       upset 44 cycles later is found before the first commit after that rollback. The ladder
+       allowed one rollback per commit, so it raised ``ERR_ROLLBACK_FAIL`` and reset the core
+       complex, and the reboot lost the control step under way (wheel 0 missed 6,200).
+     - Critical
+     - The ladder allows two rollbacks to one checkpoint. A rollback-class error during a
+       rollback is kept pending and starts the next rollback when the current one is done, and
+       the third rollback-class error before a commit raises ``ERR_ROLLBACK_FAIL``. The count
+       and the pending flag are triplicated.
+     - Top-level ``top_replay_minstret_rollback_large`` and ``top_double_upset_reset_large``
+       (two rollbacks, streams equal to the fault-free run), ``top_double_upset_late_large``,
+       safety unit tests ``safety_ladder_rollback`` and ``safety_ladder_budget``, both protocol
+       models.
+     - passes
+   * - RB-1
+     - The entry flag of VC-3 is cleared by the commit of the epoch that ends at the entry.
+       With checkpointing off there are no epochs, and when checkpointing is switched on at the
+       entry no epoch ends there, so the handler's first read would wait for good and the
+       watchdog (if enabled) would reset the core, again and again.
+     - Serious
+     - The flag is set only while the epoch checkpoint is valid, and every release of the epoch
+       unit clears it, as do a rollback and reset. Without a valid checkpoint a rollback-class
+       error is a core reset, so no rollback can undo the entry. With one, the entry was counted
+       into an epoch, and as a serializing retire it closes that epoch at once, so a commit or a
+       rollback always follows and the held read needs no epoch close of its own.
+     - Epoch unit test ``epoch_irq_hold`` (checkpointing switched off and on during the run).
+     - passes
+   * - RB-2
+     - A second rise in the cycle of the entry's acknowledge set the pending bit (a set wins),
+       so a rollback one cycle later merged the two. A rise in the cycle of the confirming
+       release would have set the again bit after the release had moved it, where it waits for
+       an entry that never comes. A ``PEND_SET`` after the acknowledge merges with the
+       re-pended entry in the same way.
+     - Serious
+     - A rise in the acknowledge cycle (also one that a rollback refuses) sets the again bit,
+       a rise in the cycle of the confirming release pends the source directly, and a rollback
+       that re-pends a source already pending sets the again bit. A ``PEND_SET`` after the
+       acknowledge whose second entry is taken and verified before the first is confirmed still
+       merges (documented in *System blocks*).
+     - VIC unit test ``vic_second_edge`` (rises in the acknowledge, rollback and release cycles,
+       between the rollback and the re-taken entry, over two rollbacks, ``PEND_SET``), the
+       protocol model ``dcls_msg`` with a second rise of its interrupt source.
+     - passes
+   * - RB-5
+     - The pending rollback was not defined where events meet. A rollback-class error in the
+       cycle of ``rollback_done_i`` could be lost, a pending flag left by a failed rollback
+       could survive the core reset and add a rollback later, and an error in the cycle of the
+       commit that restores the budget had no stated outcome.
+     - Serious
+     - An error in the cycle of ``rollback_done_i`` counts as one during the rollback and starts
+       the next rollback at once. The flag lives only in the rollback state: the completion
+       consumes it, and ``ERR_CKPT_RESTORE`` or any reset-class error, the 2,048-cycle bound
+       and safe mode drop it. Count and flag are cleared when the core complex is released. A
+       commit in the cycle the ladder takes a rollback-class error does not count, so the
+       decision rests on registered state only. Either order is bounded, and this one is the
+       cautious choice. The transaction-level model, which sees each error one cycle before the
+       ladder does, predicts the same outcome.
+     - Safety unit tests ``safety_ladder_budget`` and ``safety_ladder_rollback``, both protocol
+       models, the transaction-level model.
+     - passes
+   * - RB-8
+     - Use case 3 gains a rollback before the core reset, and with a valid checkpoint after the
+       reboot two more rollbacks before safe mode. When the stuck unit is met late in a long
+       epoch and released AHB stores hold the drain, the worst case comes to about 2,500 cycles
+       from the first flag to the safe pattern, over the 2,000 required.
+     - Minor
+     - Accepted. The terms of the bound and the measured figures are given in *Safety manager*,
+       section "Escalation ladder". The drain bound is not shortened, because it protects
+       committed stores.
+     - Top-level ``top_uc3_large`` and ``top_uc3_small``.
+     - passes
+   * - RB-9
+     - The again bit had no defined end outside the entry's life: after ``PEND_CLR``, a disable,
+       a change of type or a core reset that loses the entry it would give a stale interrupt at
+       the next confirmed entry of the source.
+     - Minor
+     - ``PEND_CLR`` and a change to level clear the again bit. A disabled source keeps it, as it
+       keeps its pending bit. A core reset keeps the unconfirmed set, so the first release after
+       the reboot moves the again bit into pending.
+     - VIC unit test ``vic_second_edge``.
+     - passes
    * - WT-1
      - One bit of a wheel transmitter's shift register is upset during a frame. A data bit
        gives the wheel a frame with a bad CRC, and a start or stop bit a framing error, so the

@@ -131,6 +131,18 @@ same happens twice more, and the third ``ERR_RETRY_LIMIT`` finds the budget spen
 reset reboots from the ITCM, the program meets the fault again inside the reboot window, and
 the reset-class error there enters safe mode.
 
+Use case 3 asks for the safe pattern within 2,000 cycles of the first flagged result. The time
+is the sum of the rungs. Each rung takes three executions of the failing instruction with two
+retries, the rollback (flush, wait for outstanding loads, restore) and the re-execution from
+the checkpoint to the failing instruction, which can be up to the two unverified epochs (255
+instructions). After the last rung come the drain, which waits up to ``DRAIN_BOUND`` cycles
+(1,024 at reset) while released stores are pending, the 9 cycles of HOLD, the rebooted
+program's run to the fault and its own rungs, three when it commits before it meets the fault.
+The stuck adder bit of ``top_uc3_large`` and ``top_uc3_small`` gives the safe pattern 196
+cycles after the first flag in both builds, with two rollbacks and one core reset. When the fault
+is met late in long epochs and released AHB stores hold the drain, the sum can pass 2,000 cycles
+(about 2,500 by estimate). No test covers that case.
+
 The count and the pending flag are triplicated (``dor_tmr_reg``), because an upset of either
 would add a rollback or end in a needless core reset with no compare to see it.
 
