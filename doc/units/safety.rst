@@ -110,6 +110,27 @@ pending too.
      - DRAIN, HOLD or SAFE
      - logged only, the reset covers it
 
+The ladder takes an event in the cycle after it arrives on ``err_i`` (the classification
+stage), and the rules where events meet are stated for that cycle. It takes the highest class of
+the events of one cycle, so two rollback-class events that arrive together cost one rollback.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Events in the cycle the ladder takes a rollback-class error
+     - Outcome
+   * - ``commit_i`` while running
+     - the commit does not count; the error is judged by the count before it
+   * - ``rollback_done_i``, count below 2
+     - the next rollback is requested at once (``rollback_req_o`` high after that edge), count
+       plus one
+   * - ``rollback_done_i``, count 2
+     - ``ERR_ROLLBACK_FAIL`` (budget spent)
+   * - the 2,048th cycle of the rollback
+     - ``ERR_ROLLBACK_FAIL`` (budget spent if the count is 2, else timeout), flag dropped
+   * - a reset-class or safe-class error
+     - the higher class acts, the flag is dropped
+
 ``ERR_ROLLBACK_FAIL`` is raised by the ladder itself and comes back through classification, so
 its own class decides what follows (reset, or safe mode if software raised it). Its detail tells
 why: bit 0 no valid checkpoint, bit 1 the rollback budget is spent (two rollbacks since the last
