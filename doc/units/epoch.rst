@@ -291,22 +291,26 @@ been logged would then stay in the replay log, and since the VIC holds interrupt
 replay entries remain, the main program's next device load would take it.
 
 We therefore keep one flag, set by a verified interrupt entry (``vret_i.cls`` is ``CLS_IRQ``)
-and cleared by the next release, by a rollback rewind and by reset. While it is set no device
-load passes the gate, neither to a device nor to the log, in both builds. A release always
-covers every instruction verified up to its own cycle, so the first release after the entry
-makes the entry final. An entry verified in the cycle of a release is covered by it and leaves
-the flag clear, and one verified in the cycle of a rollback is undone with it. A retry leaves
-the flag alone, because it never undoes a verified instruction, and the held load is voided by
-the flush and the rewind like any other waiting load.
+while ``ckpt_valid_o`` is high, and cleared by the next release, by a rollback rewind, by
+``ckpt_valid_o`` falling and by reset. While it is set no device load passes the gate, neither
+to a device nor to the log, in both builds. A release always covers every instruction verified
+up to its own cycle, so the first release after the entry makes the entry final. An entry
+verified in the cycle of a release is covered by it and leaves the flag clear, and one verified
+in the cycle of a rollback is undone with it. A retry leaves the flag alone, because it never
+undoes a verified instruction, and the held load is voided by the flush and the rewind like any
+other waiting load.
 
-The hold cannot block its own commit. The entry is the last instruction of its epoch, so the
-commit waits for nothing younger, and the flag ends within the commit latency or at the
-rollback that undoes the entry. With checkpointing off the entry is released in the cycle it is
-verified, unless ``csr_ok_i`` is low, and then at the next cycle with ``csr_ok_i`` high. For
-example, the tick entry is verified at cycle 200 and the handler's load of the sensor status
-reaches the gate at 201. The epoch commits at 202, the flag falls, and the load leaves at 203.
-Had a rollback come at 201, the load would have been answered with a dummy word and voided,
-and the re-taken entry would read the sensor once after the replay.
+Without a valid checkpoint a rollback-class error ends in a core reset, so nothing can undo the
+entry and no hold is needed. This covers checkpointing off, and an entry verified before the
+first commit after checkpointing is switched on, where no epoch ends at the entry.
+
+The hold cannot block its own commit. With a valid checkpoint the entry was counted into the
+open epoch and, being serializing, closed it, so the commit waits for nothing younger and the
+flag ends within the commit latency or at the rollback that undoes the entry. For example, the
+tick entry is verified at cycle 200 and the handler's load of the sensor status reaches the gate
+at 201. The epoch commits at 202, the flag falls, and the load leaves at 203. Had a rollback
+come at 201, the load would have been answered with a dummy word and voided, and the re-taken
+entry would read the sensor once after the replay.
 
 Replay log
 ----------
