@@ -205,8 +205,10 @@ module tb_epoch_unit;
 
   // Interrupt entry verified and not yet released: no device read may leave meanwhile
   bit    irq_entry_open = 1'b0;
+  bit    entry_rollback_due = 1'b0;   // every fourth held entry is undone, whatever the seed
   int    entry_rollbacks = 0;
   int    entries_verified = 0;
+  int    entries_held = 0;
 
   // ---------------------------------------------------------------------------
   // Program and reference model
@@ -776,6 +778,7 @@ module tb_epoch_unit;
       // The CSR compare holds the entry's commit for two cycles, and a bad verified copy
       // may hold it longer
       if (entry_rollback_pct > 0 && vret.cls == CLS_IRQ) begin
+        csr_ok = 1'b0;
         csr_low_left = 2;
         if ($urandom_range(0, 1) == 1) vcopy_low_left = $urandom_range(3, 20);
       end
@@ -798,8 +801,10 @@ module tb_epoch_unit;
     // between a verified interrupt entry and its release
     if (rec_state == REC_IDLE && !rewind.valid && ckpt_valid && ckpt_on &&
         ((pct_rollback > 0 && $urandom_range(0, 999) < pct_rollback) ||
-         (entry_rollback_pct > 0 && irq_entry_open && $urandom_range(0, 99) < entry_rollback_pct))) begin
+         (entry_rollback_pct > 0 && irq_entry_open &&
+          (entry_rollback_due || $urandom_range(0, 99) < entry_rollback_pct)))) begin
       start_rollback();
+      entry_rollback_due = 1'b0;
       no_issue = 1'b1;
     end
 
@@ -1040,7 +1045,11 @@ module tb_epoch_unit;
     // Entry flag as the next cycle sees it. A release covers an entry of its own cycle, and
     // without a valid checkpoint no rollback can undo an entry.
     if (vret.valid && vret.cls == CLS_IRQ) entries_verified++;
-    if (vret.valid && vret.cls == CLS_IRQ && ckpt_valid) irq_entry_open = 1'b1;
+    if (vret.valid && vret.cls == CLS_IRQ && ckpt_valid) begin
+      irq_entry_open = 1'b1;
+      entries_held++;
+      entry_rollback_due = (entries_held % 4 == 0);
+    end
     if (irq_entry_open && rewind.valid && rewind.rollback) entry_rollbacks++;
     if (dut_released || (rewind.valid && rewind.rollback) || !ckpt_valid) irq_entry_open = 1'b0;
   endtask
@@ -1636,7 +1645,7 @@ module tb_epoch_unit;
         pattern = "irqhold";
         n_insn = 2500;
         pct_csr_low = 20;
-        entry_rollback_pct = 30;
+        entry_rollback_pct = 10;
         pct_rollback = 2;
         pct_mode_toggle = 1;
         check_commit = 0;
