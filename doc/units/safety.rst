@@ -110,6 +110,27 @@ pending too.
      - DRAIN, HOLD or SAFE
      - logged only, the reset covers it
 
+The ladder takes an event in the cycle after it arrives on ``err_i`` (the classification
+stage), and the rules where events meet are stated for that cycle. It takes the highest class of
+the events of one cycle, so two rollback-class events that arrive together cost one rollback.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Events in the cycle the ladder takes a rollback-class error
+     - Outcome
+   * - ``commit_i`` while running
+     - the commit does not count; the error is judged by the count before it
+   * - ``rollback_done_i``, count below 2
+     - the next rollback is requested at once (``rollback_req_o`` high after that edge), count
+       plus one
+   * - ``rollback_done_i``, count 2
+     - ``ERR_ROLLBACK_FAIL`` (budget spent)
+   * - the 2,048th cycle of the rollback
+     - ``ERR_ROLLBACK_FAIL`` (budget spent if the count is 2, else timeout), flag dropped
+   * - a reset-class or safe-class error
+     - the higher class acts, the flag is dropped
+
 ``ERR_ROLLBACK_FAIL`` is raised by the ladder itself and comes back through classification, so
 its own class decides what follows (reset, or safe mode if software raised it). Its detail tells
 why: bit 0 no valid checkpoint, bit 1 the rollback budget is spent (two rollbacks since the last
@@ -130,6 +151,18 @@ twice and its third flag raises ``ERR_RETRY_LIMIT``. The rollback clears the ret
 same happens twice more, and the third ``ERR_RETRY_LIMIT`` finds the budget spent. The core
 reset reboots from the ITCM, the program meets the fault again inside the reboot window, and
 the reset-class error there enters safe mode.
+
+Use case 3 asks for the safe pattern within 2,000 cycles of the first flagged result. The time
+is the sum of the rungs. Each rung takes three executions of the failing instruction with two
+retries, the rollback (flush, wait for outstanding loads, restore) and the re-execution from
+the checkpoint to the failing instruction, which can be up to the two unverified epochs (255
+instructions). After the last rung come the drain, which waits up to ``DRAIN_BOUND`` cycles
+(1,024 at reset) while released stores are pending, the 9 cycles of HOLD, the rebooted
+program's run to the fault and its own rungs, three when it commits before it meets the fault.
+The stuck adder bit of ``top_uc3_large`` and ``top_uc3_small`` gives the safe pattern 196
+cycles after the first flag in both builds, with two rollbacks and one core reset. When the fault
+is met late in long epochs and released AHB stores hold the drain, the sum can pass 2,000 cycles
+(about 2,500 by estimate). No test covers that case.
 
 The count and the pending flag are triplicated (``dor_tmr_reg``), because an upset of either
 would add a rollback or end in a needless core reset with no compare to see it.
