@@ -161,8 +161,8 @@ Recovery model
 The transaction-level model (``dor_recovery_model`` in ``dv/tb/dor_tlm_pkg.sv``) holds the
 escalation ladder of the safety manager as the architecture and the safety manager's description
 give it: the class of every source (the hardwired minimum, raised by a test through ``CLASS``),
-the states run, rollback, drain, hold and safe, the checkpoint-valid and commit-since-rollback
-conditions, the reboot window and the checkpoint enable. It predicts the fault log entry by entry
+the states run, rollback, drain, hold and safe, the checkpoint-valid condition, the rollback count
+and the pending rollback, the reboot window and the checkpoint enable. It predicts the fault log entry by entry
 (source, class and the detail bits that the specification fixes), the number of retries,
 rollbacks and core resets, and the safe-mode entry.
 
@@ -170,9 +170,12 @@ The model takes three kinds of input. The test tells it what it planted (a flip 
 a comparator flip, an event through ``INJ_EVENT``) and what that must cause by the specification
 (an AHB timeout, a late watchdog). The testbench feeds it the transactions of the recovery path:
 every retry and rollback on the rewind stream, every epoch commit, and the release of a core
-reset on ``core_reset_o``. From these it decides what the ladder must do next, for example that a
-rollback-class error before the first commit after a rollback must become ``ERR_ROLLBACK_FAIL``
-and a core reset, or safe mode inside the reboot window.
+reset on ``core_reset_o``. Tests that need the ladder's timing exactly also report every rollback
+request, and the model then counts a pending rollback at its request as the ladder does. From
+these it decides what the ladder must do next, for example that a third rollback-class error
+before the first commit after two rollbacks must become ``ERR_ROLLBACK_FAIL`` and a core reset,
+that one during a rollback starts the next rollback when the running one ends, or safe mode
+inside the reboot window.
 
 A few rules are fixed in the model and checked by it. A planted result flip must give exactly one
 retry and no other. One instruction is retried at most twice, and a rollback clears its count
@@ -415,6 +418,32 @@ Test plan
      - An interrupt raised during the replay of a rolled-back epoch is entered after the
        replayed load, one raised after a retry is entered once, and the handler count matches.
      - Interrupt masking while replaying, interrupts during re-execution.
+   * - ``top_budget_two_<build>``, ``top_budget_three_<build>``
+     - Rollback-class events through ``INJ_EVENT`` at the start of each re-execution, before
+       its first commit. Two give two rollbacks, no core reset, and the wheel and AHB streams
+       of a fault-free run. A third gives ``ERR_ROLLBACK_FAIL`` with detail 0x2 and a core
+       reset.
+     - Rollback budget.
+   * - ``top_budget_during_<build>``, ``top_budget_during_spent_<build>``
+     - An event between a rollback request and the restart is kept pending, and the next
+       rollback is requested once the running one ends (two rollbacks, no core reset, the
+       streams of a fault-free run). A third event during that pending rollback finds the
+       budget spent (``ERR_ROLLBACK_FAIL``, core reset).
+     - Errors during a rollback.
+   * - ``top_irq_fifo_hold_<build>``
+     - The handler of ``irq_fifo`` pops the test FIFO with its first load. Its entries are
+       undone by a hold-flag upset as the main core retires the entry, and in the large build
+       also by a parity upset of a verified-copy CSR word just after the entry, which holds the
+       entry's commit while the handler starts. No AHB read between a verified entry and its
+       release, every FIFO value popped once, one handler run per interrupt, and the streams of
+       a fault-free run. The small build never starts the handler before the rollback, so the
+       test fails its case check there (known issue).
+     - Device reads held behind an interrupt entry.
+   * - ``top_irq_again_<build>``
+     - A second rise of the source two cycles after the entry is verified, in rounds with and
+       without a rollback that undoes the entry. One handler run per rise, one FIFO pop per
+       run, and the streams of a fault-free run.
+     - Second edge over a rollback.
    * - ``top_div_<build>``
      - A flip of the divider's working register in mid-iteration, in either core, is retried at
        the division. A CSR difference raised while a core divides rolls back with the divider
