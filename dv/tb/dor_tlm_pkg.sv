@@ -60,6 +60,7 @@ package dor_tlm_pkg;
     // which misjudges an error that lands between that request and that rewind.
     bit          track_requests;
     realtime     rollback_error_time = -1;
+    realtime     rollback_order_time = -1;
     realtime     commit_time = -1;
     int unsigned count_before_commit;
     bit          window_open;
@@ -124,7 +125,8 @@ package dor_tlm_pkg;
         // Two rollbacks to one checkpoint. An error during a rollback waits for its end.
         ECLS_ROLLBACK: begin
           bit budget_left;
-          // A commit in the cycle the ladder takes the error leaves the count alone
+          // A commit in the cycle the ladder takes the error leaves the count alone. The model
+          // knows the ladder's cycle only as the cycle in which both reach it.
           if (commit_time == $realtime) begin
             rollback_count = count_before_commit;
             commit_since_rollback = rollback_count == 0;
@@ -134,6 +136,7 @@ package dor_tlm_pkg;
           if (state == LADDER_RUN) begin
             if (ckpt_valid && budget_left && !enable_pending) begin
               state = LADDER_ROLLBACK;
+              rollback_order_time = $realtime;
               rollbacks++;
               rollback_count++;
               requests_due++;
@@ -145,11 +148,14 @@ package dor_tlm_pkg;
                     FailCauses, cycle);
             end
           end else if (state == LADDER_ROLLBACK) begin
-            if (budget_left) begin
-              rollback_pending = 1'b1;
-            end else begin
-              rollback_pending = 1'b0;
-              raise(ERR_ROLLBACK_FAIL, FailNoCommit, FailCauses, cycle);
+            // Events of one cycle cost one rollback
+            if (rollback_order_time != $realtime) begin
+              if (budget_left) begin
+                rollback_pending = 1'b1;
+              end else begin
+                rollback_pending = 1'b0;
+                raise(ERR_ROLLBACK_FAIL, FailNoCommit, FailCauses, cycle);
+              end
             end
           end
         end
