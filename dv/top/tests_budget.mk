@@ -1,12 +1,11 @@
-# Rollback budget, device reads held behind an interrupt entry and a second edge over a rollback,
-# on both builds. Each test compares with the wheel and AHB streams of a fault-free run of its
-# program that keeps the same waits and plants nothing.
+# Rollback budget, device reads held behind an interrupt entry and a second edge over a rollback
 BUDGET_SOURCES := $(wildcard rtl/*/*.sv rtl/*/*.svh rtl/*.f dv/tb/* dv/ref/*)
 
 # Tests that share a fault-free run may start it in parallel, so each run writes a folder of its
 # own and moves its streams in
 BUDGET_RUN := run.$(shell echo $$PPID)
 
+# The fault-free run keeps the scenario's waits and plants nothing
 # $(call budget_golden,NAME,BUILD,PROGRAM,SCENARIO)
 define budget_golden
 $(TOP_DIR)/$(1)_$(2)/golden/wheel.txt: $(SW_DIR)/$(3)/$(3).hex $(BUDGET_SOURCES)

@@ -1,5 +1,4 @@
-// Edge interrupts whose handler pops the test FIFO with its first load. The main loop turns
-// every popped value into a wheel command, in order, until the testbench writes GO.
+// Edge interrupts whose handler pops the test FIFO first, each value sent as a wheel command
 #include "dor_top.h"
 
 #define EXT_SOURCE DOR_IRQ_EXT(0)
