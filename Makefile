@@ -19,13 +19,9 @@ include $(sort $(wildcard dv/*/unit.mk)) $(sort $(wildcard dv/top/tests_*.mk))
 # top_latecopy_large, top_latecopy_small: a verified-copy upset after the commit's check has
 # settled reaches the checkpoint too, and the rollback's restore check then resets the core
 KNOWN_FAILURES += top_latecopy_large top_latecopy_small
-# top_irq_fifo_hold_small: no stimulus found that retires the handler's first instruction before
-# a rollback undoes the entry, so the held device read is not reached in the small build
+# top_irq_fifo_hold_small: no small-build stimulus found that undoes an entry after its handler's
+# first instruction retired (the rewind comes first), so the held read is not reached
 KNOWN_FAILURES += top_irq_fifo_hold_small
-# top_rb_second_<build>: the test waits for the core reset that a second rollback-class error
-# before a commit gave under the old ladder rule; with two rollbacks per checkpoint it is a
-# second rollback, so the program ends after its first case
-KNOWN_FAILURES += top_rb_second_large top_rb_second_small
 
 .PHONY: all lint test elab model formal mutants format clean lint-mutant $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 

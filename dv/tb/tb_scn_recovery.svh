@@ -3,6 +3,7 @@
   // Injection details that name the case in the fault log
   localparam logic [31:0] CornerEventFirst = 32'h0C0A_0001;
   localparam logic [31:0] CornerEventSecond = 32'h0C0A_0002;
+  localparam logic [31:0] CornerEventThird = 32'h0C0A_0103;
 
   // Entries of the checkpoint and its injection field: bit 5 of BIT picks the verified copy
   localparam int unsigned CornerEntryPc = 31;
@@ -234,8 +235,9 @@
     if (hits < 3) corner_count_hit(1'b0, "rollback request while a retry runs");
   endtask
 
-  // A second rollback-class event while the rollback is under way, and another during the
-  // re-execution before its first commit. Both must end in ERR_ROLLBACK_FAIL and a core reset.
+  // Two rollbacks to one checkpoint are allowed, so the third rollback-class event before a
+  // commit must end in ERR_ROLLBACK_FAIL and a core reset. In the first case the second event
+  // comes while the rollback is under way, in the second case during the re-execution.
   task automatic recovery_rb_second();
     longint start;
     longint landed;
@@ -250,18 +252,32 @@
              landed - corner_rollback_req, corner_phase.name());
     corner_count_hit(corner_phase == CORNER_ROLLBACK || (corner_phase == CORNER_REEXECUTION && core_resets_seen == 0),
                  "second event during the restore");
+    corner_third_event(landed, CornerEventThird);
     wait (core_reset_fall.size() == 1);
 
     corner_settle(3);
+    start = cycle;
     corner_rollback(CornerEventFirst + 1);
     corner_wait_phase(CORNER_REEXECUTION);
     corner_wait_vrets(2);
     host_write(SafInjEvent, CornerEventSecond + 1);
+    landed = cycle;
     model.raise(ERR_INJECT, CornerEventSecond + 1, '1, cycle);
     $display("rb_second: second event %0d cycles after the restart, phase %s", cycle - corner_restart,
              corner_phase.name());
-    corner_count_hit(corner_phase == CORNER_REEXECUTION || core_reset, "second event during the re-execution");
+    corner_count_hit(corner_phase == CORNER_REEXECUTION, "second event during the re-execution");
+    corner_third_event(landed, CornerEventThird + 1);
     wait (core_reset_fall.size() == 2);
+  endtask
+
+  // The second rollback runs, and a third event early in its re-execution spends the budget
+  task automatic corner_third_event(longint since, logic [31:0] detail);
+    corner_wait_rollback_req(since);
+    corner_wait_phase(CORNER_REEXECUTION);
+    corner_wait_vrets(2);
+    if (corner_phase != CORNER_REEXECUTION) fail("the second rollback's re-execution committed before the third event");
+    host_write(SafInjEvent, detail);
+    model.raise(ERR_INJECT, detail, '1, cycle);
   endtask
 
   // A verified-copy entry flipped just before a retry: the retry's parity check must fail,
