@@ -143,6 +143,8 @@ cat "$COV_DIR/builds.log" "$COV_DIR/runs.txt"
     printf '%s %s\n' "$(awk '{ printf "%.1f", $1 + $2 }' "$cpu")" "$(dirname "${cpu#"$COV_DIR/tests/"}")"
   done | sort -rn > "$COV_DIR/cpu.txt"
   awk '{ total += $1 } END { printf "CPU time of the runs: %d s in %d runs\n", total, NR }' "$COV_DIR/cpu.txt"
+  awk '/^built / { total += $(NF - 2); count++ } END { printf "CPU time of the builds: %d s in %d builds\n", total, count }' \
+    "$COV_DIR/builds.log"
   echo "Slowest runs (CPU s):"
   head -n 10 "$COV_DIR/cpu.txt" | sed 's/^/  /'
 } > "$COV_DIR/times.txt"

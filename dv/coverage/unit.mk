@@ -9,8 +9,12 @@ COV_DIR ?= $(BUILD_DIR)/coverage
 COV_TOP_FAMILIES ?= isa_mem isa_mem_ahb_wait exc_traps ahb_errors hready wdog reset_por \
                     apb_race safe_frame uc3 uc5_itcm_ue uc5_dtcm_ue div irq_reexec replay_read \
                     ckpt_restore rb_second sb_full
-# The reference model's own tests hold no RTL
-COV_UNIT_TESTS = $(filter-out top_% iss_%,$(TESTS))
+# Unit tests whose every line and branch the rest of the subset reaches too: the arithmetic
+# units, the VIC, the SYS block and the small-build variants of the unit testbenches. The
+# reference model's own tests hold no RTL.
+COV_UNIT_SKIP ?= arith_% vic_% sys_% act_small_% core_small_% safety_small_% sens_small_% \
+                 tcm_small_% iss_%
+COV_UNIT_TESTS = $(filter-out top_% $(COV_UNIT_SKIP),$(TESTS))
 COV_TOP_TESTS = $(filter $(foreach f,$(COV_TOP_FAMILIES),top_$(f)_large top_$(f)_small),$(TESTS))
 
 # Tests listed as known failures are left out as in make test; their data would not be merged
