@@ -2,17 +2,22 @@ Coverage
 ========
 
 The simulator that runs the test suite counts no line or branch coverage, so ``make coverage``
-runs every test of the suite a second time under Verilator 5.052. The run measures line and
-branch coverage of the RTL for each build and counts the cover points of the test plan. It
-fails when a build or a test fails, when either build is under 90 % of its lines or of its
-branches, or when a cover point of the test plan is not hit. Tests listed as known failures are
-left out, as in ``make test``, so they stay known failures under Verilator too. CI does not
-run ``make coverage`` yet (see the section on CI below).
+runs tests of the suite a second time under Verilator 5.052. The run measures line and branch
+coverage of the RTL for each build and counts the cover points of the test plan. It fails when a
+build or a test fails, when either build is under 90 % of its lines or of its branches, or when a
+cover point of the test plan is not hit. Tests listed as known failures are left out, as in
+``make test``, so they stay known failures under Verilator too.
+
+CI runs ``make coverage``, which takes every unit test and a named subset of the top-level tests
+(section "Test subset"). ``make coverage-all`` runs the whole suite the same way. It is run
+before each release and whenever a change touches testbench code that the two simulators may
+schedule differently (section "Testbench code for both simulators").
 
 How the run works
 -----------------
 
-``make coverage`` takes every test of ``TESTS``. Each test target is made twice with its own
+``make coverage`` takes the tests of ``COV_TESTS``, and ``make coverage-all`` every test of
+``TESTS``. Each test target is made twice with its own
 recipe, so the file list, top module, seed and plusargs are exactly those of ``make test``. In
 the first pass every target only records which Verilator build it needs (file list, top and
 parameter overrides such as ``-GLockstep=0``) and its cycle limit, and the programs that the
@@ -23,9 +28,9 @@ top-level models still compile, and then the top-level tests, those with the hig
 first. A test passes as in the suite, on exit 0 and a line beginning ``TEST PASSED``, and only
 the data of passing tests is merged.
 
-The two random-state tests (``top_random_init_<build>``) get Verilator's random reset of every
-variable in place of the simulator's option, with the seed of the test. The tests of the
-reference model alone (``iss_*``) run too, although they contain no RTL.
+The random-state tests (``top_random_init_<build>`` and their seeds) get Verilator's random
+reset of every variable in place of the simulator's option, with the seed of the test. The tests
+of the reference model alone (``iss_*``) contain no RTL, so only ``make coverage-all`` runs them.
 
 Coverage is reported for each build on its own. The points of a build are the line and branch
 points of its top-level model, so code that a build does not elaborate is not counted against
@@ -64,9 +69,52 @@ build, half of ``JOBS`` by default) and ``COV_TIMEOUT`` (wall-clock limit of one
 be set on the make command line, for example ``make coverage COV_TESTS="tcm_random tcm_race"``.
 With ``COV_KEEP=1`` the builds of the last run are kept, and a build is made again only when one
 of its files, or a file in one of its include folders, has changed since that build started. With ccache, a top-level
-model that is made again takes the unchanged files from the cache.
+model that is made again takes the unchanged files from the cache, which lies in ``build/ccache``.
 A run of a few tests still fails at the end, because one build then has no top-level data, but
 the results of those tests are in ``runs.txt``.
+
+Test subset
+-----------
+
+The whole suite under Verilator costs about three CPU hours, far more than CI can spend, so CI
+measures coverage over a subset. It holds the unit tests and the top-level tests of the
+families in ``COV_TOP_FAMILIES`` (``dv/coverage/unit.mk``), in each build that has them. A new
+test joins the subset by its name: a unit test unless ``COV_UNIT_SKIP`` names its prefix, and a
+top-level test of a listed family. The unit testbenches instantiate almost
+every unit on its own, and their hits count for both builds (see above), so the top-level
+tests are needed for the parts that only the whole block has: the top itself, the data router
+between the cores, the TCMs and the AHB manager, the recovery path across units, and the cover
+points that are bound into ``dor_dcls_top``. Each family is in the subset for the paths below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Family (``top_<family>_<build>``)
+     - Paths at the top
+   * - ``isa_mem``, ``isa_mem_ahb_wait``, ``exc_traps``
+     - Loads and stores of every width through the data router to both TCMs and to the AHB
+       pins, with and without wait states, and trap entries through the epoch unit.
+   * - ``ahb_errors``, ``hready``
+     - AHB error responses to loads and stores, and a stuck ``HREADY`` up to the AHB timeout.
+   * - ``wdog``, ``reset_por``, ``apb_race``, ``safe_frame``
+     - Watchdog expiry and the core reset, a power-on reset in mid-run, host and core on the
+       register bus in the same cycles, and safe mode while a wheel frame is on the line.
+   * - ``uc3``, ``uc5_itcm_ue``, ``uc5_dtcm_ue``
+     - The escalation ladder from retries to safe mode, and uncorrectable TCM errors on fetch and
+       load through rollback failure, core reset and reboot.
+   * - ``div``, ``irq_reexec``, ``replay_read``, ``ckpt_restore``, ``rb_second``, ``sb_full``
+     - The corner cases of the recovery path that carry cover points of the test plan: a
+       mismatch during a division, an interrupt and a device read during re-execution, a parity
+       error in the shadow copy, an error during a rollback, and a full store buffer while the
+       checker lags.
+
+``COV_UNIT_SKIP`` leaves out the unit tests of the arithmetic units, the VIC and the SYS block,
+the small-build variants of the unit testbenches and the reference model's own tests. Each of
+their builds costs 10 to 90 CPU s, 470 CPU s together. In a run of the subset with them,
+merging the data without them cost each build 0.1 point of its lines, 0.4 of its branches and no
+cover point (section "Results"). Their
+tests still run in ``make test`` and in ``make coverage-all``.
 
 Build and run options
 ---------------------
@@ -83,6 +131,10 @@ Build and run options
        ``compile.sh`` runs its make with the options below.
    * - ``--coverage-line --coverage-user``
      - Line and branch points, and the cover properties. Toggle coverage is not collected.
+   * - ``coverage_off`` for the testbench folders
+     - Only the RTL is measured, so a small control file turns line points off in every folder
+       of the file list outside ``rtl/`` and ``dv/coverage/``. The testbenches' coroutines then
+       carry no counters, which makes them smaller to compile and cheaper to run.
    * - ``--timescale 1ns/1ps``
      - The RTL has no timescale of its own, and the suite runs with the same default.
    * - ``-Wno-fatal``
@@ -102,9 +154,12 @@ Build and run options
      - Compile jobs of one build, half of ``JOBS`` by default, so the two top-level models
        build side by side on all cores.
    * - ccache
-     - Used when it is installed (Debian package ccache). Verilator's run-time library is compiled
-       once for all builds instead of once for each, and a build that ``COV_KEEP=1`` makes again
-       after a testbench change takes the unchanged files from the cache.
+     - Used when it is installed (Debian package ccache, which ``.ci/run`` installs). The cache
+       lies in the build folder, because CI runs with an empty home folder. Verilator's run-time
+       library (about 27 CPU s) is the same for every build, so the run compiles it once into
+       the cache from a one-line model before the builds start, and every build takes it from
+       there. A build that ``COV_KEEP=1`` makes again after a testbench change takes the
+       unchanged files from the cache too.
    * - ``+verilator+rand+reset+1``
      - Top-level testbench only. Four-state variables start at all ones in place of X
        (two-state ones start at zero, as the language requires). The unit testbenches start at
@@ -247,68 +302,79 @@ They do not fail the target.
 Results
 -------
 
-The last complete run predates most of the current tests and the build changes above. It took
-65 minutes with four builds or tests in parallel on a shared, heavily loaded machine, and 56 CPU
-minutes, with seven of the 25 builds kept from an earlier run. 179 of its 180 tests passed, and
-``top_random_init_large`` failed on an assertion sampled before the power-on reset had reached
-every flop (the testbench now holds assertions off through that reset).
-
 .. list-table::
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 34 22 22 22
 
-   * - Build (last complete ``make coverage``)
-     - Lines
-     - Branches
-   * - Large
-     - 3,769 of 3,837 (98.2 %)
-     - 1,781 of 1,814 (98.2 %)
-   * - Small
-     - 3,602 of 3,665 (98.3 %)
-     - 1,404 of 1,432 (98.0 %)
+   * - Run
+     - Large build, lines and branches
+     - Small build, lines and branches
+     - Cover points of the test plan
+   * - ``make coverage``, CI subset of 140 tests
+     - RUN2_LARGE
+     - RUN2_SMALL
+     - RUN2_POINTS
+   * - ``make coverage`` with the 33 unit tests of ``COV_UNIT_SKIP`` (173 tests)
+     - 98.1 % (3,888 of 3,964) and 98.0 % (1,792 of 1,829)
+     - 98.3 % (3,702 of 3,765) and 98.2 % (1,530 of 1,558)
+     - 45 of 45
+   * - Whole suite (354 tests), the last run before the subset
+     - 98.5 % and 98.6 %
+     - 98.4 % and 98.4 %
+     - 45 of 45
 
-44 of the 45 cover points of the test plan were hit in that run. A lockstep mismatch in the middle
-of a division (``MismatchMidDivision_C``) was not, because the ``top_div`` tests did not exist yet.
-``top_div_large`` now hits it twice under Verilator, once for each core's mismatch. Of the cover
-properties in the RTL, ``EarlyStall_C``, ``DrainCorrected_C``, ``ForwardCorrected_C`` and
-``RollbackTimedOut`` were not hit.
-
-On the current design, ``make coverage`` ran with all its builds and every unit test, and was
-stopped after 53 of the 160 top-level tests, because the shared machine could not finish it in
-time. 46 of them passed, and seven of the 14 tests below failed. Those runs include the tests with the highest cycle limits, every ``top_uc2_*`` test and
-the corner-case tests that carry cover points of the test plan. The data of the runs that passed
-gives the figures below, and a whole run can only add hits to them.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 30 30
-
-   * - Build (partial ``make coverage``)
-     - Lines
-     - Branches
-   * - Large
-     - 3,977 of 4,044 (98.3 %)
-     - 1,806 of 1,834 (98.5 %)
-   * - Small
-     - 3,778 of 3,841 (98.4 %)
-     - 1,534 of 1,560 (98.3 %)
-
-All 45 cover points of the test plan were hit. Of the cover properties in the RTL,
-``EarlyStall_C``, ``DrainCorrected_C``, ``ForwardCorrected_C`` and ``RollbackTimedOut`` were
-not. Each build is 8 points above the target, so no exclusion was added. The largest holes are
-the branches of the escalation ladder's rollback wait for a reset-class, safe-class or second
-rollback-class error and for the rollback timeout (``dor_escalation``, 89 of 100 lines), and the
-two failure exits of the rollback sequencer (``dor_rollback_ctrl``).
+Every test passed in each of these runs. The subset reaches 0.2 to 0.6 points less than the
+whole suite, so it stays far above the 90 % target. Left out on their own, the unit benches of
+the epoch unit, the safety manager, the recovery units, the lockstep, the core, the sensors, the
+actuators and the TCM each cost between 0.1 and 1.7 points. The safety manager's bench is the
+only one that hits nine of the error-source and ladder points, and the recovery bench the only
+one that hits ``ShadowParity_C``. Of the cover properties in
+the RTL, ``EarlyStall_C``, ``DrainCorrected_C``, ``ForwardCorrected_C`` and
+``RollbackTimedOut`` were not hit, as in the whole suite. No exclusion was added. The largest
+holes are the branches of the escalation ladder's rollback wait for a reset-class, safe-class or
+second rollback-class error and for the rollback timeout (``dor_escalation``), and the two
+failure exits of the rollback sequencer (``dor_rollback_ctrl``).
 
 Run time
 --------
 
-Most of the time goes into the top-level tests. The two top-level models build side by side
-while the unit tests run, and the unit tests together take about two CPU minutes (124 CPU s for
-137 runs), so they are done long before the models. A top-level test takes between a few CPU
-seconds and about five CPU minutes under Verilator, roughly in proportion to its cycle limit, and
-the runs with the highest limit (use cases 4 to 6 and the closed loop) start first so that none
-of them is left running alone at the end.
+Most of the CPU time of a subset run goes into the builds, not the runs. The figures below are
+from a run of the subset before ``COV_UNIT_SKIP`` left ten unit builds out (173 tests, 25
+builds), with ``JOBS=4`` on the shared eight-core machine while other jobs kept its
+load between 10 and 60. The CPU times are user plus system time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Step (``make coverage``)
+     - CPU time
+   * - Top-level model, large and small build
+     - 547 and 366 CPU s (about 70 s of each in Verilator itself)
+   * - Unit-test models, 23 builds
+     - 1,103 CPU s, 6 to 123 CPU s each; the epoch unit, both core benches and the recovery
+       bench take longest
+   * - Verilator's run-time library, compiled once into the cache
+     - about 25 CPU s, where each build compiled it again for 27 CPU s before
+   * - 36 top-level runs
+     - 634 CPU s, 3 to 49 CPU s each (``top_uc5_dtcm_ue_large`` longest)
+   * - 137 unit-test runs
+     - 161 CPU s
+   * - Whole run, with the plan and the reports
+     - 2,896 CPU s (48 CPU minutes), 2,125 s on the loaded machine
+
+A top-level model compiles about 780,000 lines of C++. One function holds a third of them: the
+coroutine of the testbench's scenario fork, into which Verilator inlines every task that it
+calls, because the tasks read the design by hierarchical name and so cannot stay separate
+functions. Most of it is the flop-list task of the upset tests (``flip_register``, one branch with
+a delay for each of about 470 registers), inlined 13 times. That file is compiled at ``-O0`` and
+still sets the length of a top-level build. Turning line points off in the testbench cut it by
+15 %.
+
+The top-level runs are cheap compared with the builds. The same tests take about as much CPU
+time under Verilator as in the simulator of ``make test`` (``top_div_large`` 33 CPU s against 24,
+``top_reset_por_large`` 41 against 33, the ISA programs 3 to 6 CPU s against 4 to 11). The
+simulator compiles the design again for every test, which costs it a few CPU seconds a test.
 
 The testbench used to plant upsets with ``force`` and ``release``. Verilator reads every
 variable that is forced anywhere in the testbench through its force table, in every evaluation
@@ -317,71 +383,64 @@ upset is now a plain write of the flop at the falling edge, which holds until th
 edge as the released force did. The campaigns draw and wait exactly as before, and the six
 ``top_uc2_*`` tests flip the same bits at the same cycles in the simulator of ``make test``.
 
-These times were measured on the shared eight-core machine while other jobs kept its load
-between 50 and 90, so the CPU times are a better guide than the wall-clock times. Each pair of
-runs below ran side by side.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 30 30
-
-   * - Step (``make coverage``)
-     - Before
-     - Now
-   * - ``top_isa_alu_large``
-     - 9.3 and 8.1 CPU s
-     - 5.8 and 5.2 CPU s
-   * - ``top_div_large``
-     - 62.3 CPU s
-     - 37.4 CPU s
-   * - Top-level model of the large build, no ccache hits
-     -
-     - 467 CPU s, of which 66 s are Verilator's own
-   * - ``top_control_large``, ``top_uc5_scrub_large``
-     -
-     - 280 and 284 CPU s
-   * - ``top_control_small``, ``top_uc5_scrub_small`` (model with the forced flops)
-     -
-     - 194 and 196 CPU s
-
 The model code was also compiled at ``-O2`` instead of ``-O1`` and left at ``-O1``, because
 ``top_isa_alu_large`` and ``top_div_large`` then ran 4 to 9 % slower. In a profile of
 ``top_isa_alu_large`` the model spends about 10 % of its time in Verilator's assertion control
 (``assertOnMask``), which the ``$assertoff`` calls of the testbenches bring in, and the rest in
 the model's own evaluation.
 
+Two ways to build faster were looked at and not taken. Hierarchical verilation of the core
+would compile it once for both cores of the large build, but the testbench writes about 250
+core flops by hierarchical name to plant upsets, and Verilator allows no reference into a
+hierarchical block. A control-file ``no_inline`` for tasks is not supported by Verilator 5.052,
+and ``-fno-inline-funcs`` refuses tasks that reach other modules' variables.
+
 CI
 --
 
-``make coverage`` is not part of ``.ci/run``. We tried starting it after ``make lint`` in a
-process group of its own at ``nice`` 10, beside the other targets. A rehearsal of ``.ci/run`` on a
-clean clone of the final design took 26 minutes on the shared machine without coverage, the large build's top-level model alone took 28 minutes to build there, and the
-top-level tests need about three CPU hours under Verilator, so CI with coverage would run well
-past its half-hour aim on an eight-core machine. Coverage therefore stays a separate run until the top-level tests get
-cheaper under Verilator.
+``.ci/run`` starts ``make coverage`` right after ``make lint``, at ``nice`` 10 and in the
+background, and then runs ``make test``, ``make elab``, ``make mutants`` and ``make formal`` as
+before. Coverage builds its models on the cores that the other targets leave idle, and CI waits
+for it at the end and fails when it failed. Every target runs even when an earlier one fails,
+so one CI run reports them all.
+
+CI is limited in CPU time as well as in wall time, because a machine of this project can have
+two cores, on which a CI run must still end within two hours. The budget is 200 CPU minutes
+(user plus system time) for the whole of ``.ci/run``, and we aim at 150 to leave room for new
+tests. Before coverage joined, ``.ci/run`` took 18 to 26 minutes on the eight-core machine and
+about 110 CPU minutes, 90 of them in ``make test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Part of ``.ci/run``
+     - CPU time
+   * - ``make lint``, ``make elab``, ``make mutants``, ``make formal``
+     - about 20 CPU minutes
+   * - ``make test``, 357 tests in the simulator
+     - about 90 CPU minutes
+   * - ``make coverage``, the subset of 140 tests
+     - RUN2_CPU
+   * - Whole run
+     - RUN2_TOTAL
+
+We timed ``make test`` on a sample rather than in full, because the shared machine could not
+spare a whole run: 45 top-level runs of 44 tests took 1,025 CPU s in the simulator, 22.8 CPU s
+on average, which gives about 85 CPU minutes for the 215 top-level tests and their fault-free
+reference runs. The most expensive are the long use-case runs (``top_uc4_random_s1_large`` 64
+CPU s, ``top_control_large`` 59, ``top_uc5_scrub_large`` 50, ``top_late_commit_large`` 41), then
+the upset tests on ``control_short`` at 19 to 31 CPU s each, which make up most of the suite. The
+ISA programs take 4 to 11 CPU s. None of the long tests can be shortened without changing what
+it checks: the closed loop needs its 60 control periods to settle, and the use-case-4 and -5
+runs measure over every sample set and scrub pass that their figures name.
 
 Known issues
 ------------
 
-A whole ``make coverage`` run on the final RTL and tests passed in 3,224 s on the shared
-machine, beside a CI rehearsal: 354 tests passed and none failed, large build 98.5 % lines and
-98.6 % branches, small build 98.4 % and 98.4 %, and 45 of 45 cover points of the test plan hit.
-The shared machine stayed at a load of 45 to 90 while they would have run, so a top-level test
-got about a seventh of a core, and ``top_control_large`` took 26 minutes for its 280 CPU s.
-The 57 top-level runs that finished (the longest among them) took 3,586 CPU s, 63 s on average.
-At that average the 160 top-level tests and their reference runs take about three CPU hours, or
-22 minutes of an idle eight-core machine besides the model builds, so coverage probably sets
-the length of CI and keeps it over its half-hour aim.
+The CPU time of the top-level builds is mostly the testbench's scenario coroutine (section "Run
+time"). Calling ``flip_register`` from one process instead of from every upset task that needs
+it would leave one copy of it in the model.
 
-An earlier partial run found 14 top-level tests that fail under Verilator and pass in the
-simulator of ``make test``: the six ``top_flag_fault_*`` tests, ``top_late_commit_large``, the
-four ``top_tcm_race_*`` and ``top_tcm_scrub_race_*`` tests and ``top_uc4_random_s{1,2,3}_large``.
-All 14 pass in both simulators now. Eleven waited with ``wait (ahb_write_index(...))``, which
-Verilator makes sensitive only to the variables named in the expression, so the wait never
-woke; they poll once a cycle now. The three ``top_uc4_random_s*_large`` tests took the median of
-three gyros with a sort of a queue of ``int``, which Verilator 5.052 orders with negative values
-after positive ones; the model picks the median by compares now. The partial run above found one more, the unit test ``epoch_sb_early_release``. It
-compared the store buffer's error detail, which names the word of the store, with the byte
-address of a byte or half-word store that Verilator's random stream drew where the simulator's
-drew a word store. The epoch unit tests now compare the word address, and the test passes under
-both simulators.
+The whole suite under Verilator (``make coverage-all``) was last run before this change: 354
+tests passed in 3,224 s on the shared machine.

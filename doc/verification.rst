@@ -541,7 +541,9 @@ What was run
 ------------
 
 Every test of the suite was run on both builds with its fixed seed, in the simulator of the suite
-(``make test``) and under Verilator (``make coverage``). The tests listed as known failures in the
+(``make test``) and under Verilator (``make coverage-all``). CI runs ``make test`` and, beside it,
+``make coverage`` on every unit test and a named subset of the top-level tests (*Coverage*,
+sections "Test subset" and "CI"). The tests listed as known failures in the
 ``Makefile`` fail on the design and stand in the README's known issues, each with its reason.
 Every other test passes. The measured figures of the use cases, with the make target that
 measured each, are kept in one place, the results table of the README.
