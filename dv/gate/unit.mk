@@ -35,7 +35,7 @@ endef
 $(eval $(call gate_test,safe_frame,safe_frame,+test=safe_frame +max_cycles=200000))
 $(foreach prog,$(SW_ASM_TESTS),$(eval $(call gate_test,$(prog),$(prog),+test=program +max_cycles=200000)))
 
-# Parse check of the gate-level testbench without synthesis: the RTL top stands in for the
+# Parse check of the gate-level testbench in CI, without synthesis: the RTL top stands in for the
 # netlist, whose ports are the same
 .PHONY: gate-lint
 gate-lint:
