@@ -809,8 +809,11 @@ Gate-level simulation
 simulator with the PDK's Verilog models of the standard cells and of both SRAM macros, in their
 functional form and without timing. ``make gate-safe_frame`` runs one test, and ``BUILD=small``
 takes the small build's netlist. The testbench (``dv/gate/tb_gate_top.sv``) reaches the netlist
-at its pins alone. It loads the program over the APB, releases the cores and uses the device
-models of the RTL testbench.
+at its pins alone. It loads the program over the APB, releases the cores and shares the pins,
+the clock, the host and AHB models and the device models with the RTL testbench
+(``tb_dcls_hookup.svh`` and ``tb_dcls_devices.svh``), adding only pull-ups on the SPI data
+inputs. ``make gate-lint``, which CI runs, parses it for both builds with the RTL top in place of
+the netlist.
 
 Every register, cell and macro word starts unknown, and the power-on reset falls at once with
 every input known. We check that the run really starts from X (some outputs must be unknown
