@@ -311,9 +311,9 @@ Results
      - Small build, lines and branches
      - Cover points of the test plan
    * - ``make coverage``, CI subset of 140 tests
-     - RUN2_LARGE
-     - RUN2_SMALL
-     - RUN2_POINTS
+     - 98.0 % (3,884 of 3,964) and 97.6 % (1,786 of 1,829)
+     - 98.2 % (3,698 of 3,765) and 97.8 % (1,524 of 1,558)
+     - 45 of 45
    * - ``make coverage`` with the 33 unit tests of ``COV_UNIT_SKIP`` (173 tests)
      - 98.1 % (3,888 of 3,964) and 98.0 % (1,792 of 1,829)
      - 98.3 % (3,702 of 3,765) and 98.2 % (1,530 of 1,558)
@@ -323,14 +323,18 @@ Results
      - 98.4 % and 98.4 %
      - 45 of 45
 
-Every test passed in each of these runs. The subset reaches 0.2 to 0.6 points less than the
-whole suite, so it stays far above the 90 % target. Left out on their own, the unit benches of
+Every test passed in each of these runs. The CI subset was run once in full with ``JOBS=4`` on
+the shared eight-core machine at a load of 30 to 50: 140 tests passed in 1,617 s, and the run
+took 2,209 CPU s. It reaches 0.2 to 1.0 point less than the whole suite, so it stays far above
+the 90 % target. Left out on their own, the unit benches of
 the epoch unit, the safety manager, the recovery units, the lockstep, the core, the sensors, the
 actuators and the TCM each cost between 0.1 and 1.7 points. The safety manager's bench is the
 only one that hits nine of the error-source and ladder points, and the recovery bench the only
 one that hits ``ShadowParity_C``. Of the cover properties in
 the RTL, ``EarlyStall_C``, ``DrainCorrected_C``, ``ForwardCorrected_C`` and
-``RollbackTimedOut`` were not hit, as in the whole suite. No exclusion was added. The largest
+``RollbackTimedOut`` were not hit, as in the whole suite, and neither was ``CoreTagDiffers_C``
+(a retire whose tag differs from the epoch unit's own count), which no test of the subset
+provokes. No exclusion was added. The largest
 holes are the branches of the escalation ladder's rollback wait for a reset-class, safe-class or
 second rollback-class error and for the rollback timeout (``dor_escalation``), and the two
 failure exits of the rollback sequencer (``dor_rollback_ctrl``).
@@ -421,9 +425,17 @@ about 110 CPU minutes, 90 of them in ``make test``.
    * - ``make test``, 357 tests in the simulator
      - about 90 CPU minutes
    * - ``make coverage``, the subset of 140 tests
-     - RUN2_CPU
+     - 37 CPU minutes (2,209 CPU s: 15 builds 1,435, 140 runs 699)
    * - Whole run
-     - RUN2_TOTAL
+     - about 147 CPU minutes
+
+The whole ``.ci/run`` with coverage was not rehearsed on the shared machine, so the total is the
+sum of the parts. On eight idle cores the coverage run's critical path is the large build's
+top-level model (Verilator itself about a minute, then the scenario coroutine at ``-O0``) and its
+top-level runs, which fit in the time that ``make test`` takes beside it. On two cores the CPU
+time alone gives about 75 minutes. Every new top-level test adds about 23 CPU s to ``make test``,
+so the 20 to 30 tests under way bring the whole run to about 155 to 160 CPU minutes, and a new
+test joins the coverage subset only when its family is listed.
 
 We timed ``make test`` on a sample rather than in full, because the shared machine could not
 spare a whole run: 45 top-level runs of 44 tests took 1,025 CPU s in the simulator, 22.8 CPU s
