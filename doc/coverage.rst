@@ -8,8 +8,8 @@ build or a test fails, when either build is under 90 % of its lines or of its br
 cover point of the test plan is not hit. Tests listed as known failures are left out, as in
 ``make test``, so they stay known failures under Verilator too.
 
-CI runs ``make coverage``, which takes every unit test and a named subset of the top-level tests
-(section "Test subset"). ``make coverage-all`` runs the whole suite the same way. It is run
+CI runs ``make coverage``, which takes a named subset of the unit and top-level tests (section
+"Test subset"). ``make coverage-all`` runs the whole suite the same way. It is run
 before each release and whenever a change touches testbench code that the two simulators may
 schedule differently (section "Testbench code for both simulators").
 
@@ -76,12 +76,11 @@ the results of those tests are in ``runs.txt``.
 Test subset
 -----------
 
-The whole suite under Verilator costs about three CPU hours, far more than CI can spend, so CI
-measures coverage over a subset. It holds the unit tests and the top-level tests of the
+The whole suite under Verilator needs every unit build and all top-level tests, several times
+what CI can spend on coverage, so CI measures coverage over a subset. It holds the unit tests and the top-level tests of the
 families in ``COV_TOP_FAMILIES`` (``dv/coverage/unit.mk``), in each build that has them. A new
 test joins the subset by its name: a unit test unless ``COV_UNIT_SKIP`` names its prefix, and a
-top-level test of a listed family. The unit testbenches instantiate almost
-every unit on its own, and their hits count for both builds (see above), so the top-level
+top-level test of a listed family. The unit testbenches instantiate almost every unit on its own, and their hits count for both builds (see above), so the top-level
 tests are needed for the parts that only the whole block has: the top itself, the data router
 between the cores, the TCMs and the AHB manager, the recovery path across units, and the cover
 points that are bound into ``dor_dcls_top``. Each family is in the subset for the paths below.
@@ -113,8 +112,8 @@ points that are bound into ``dor_dcls_top``. Each family is in the subset for th
 the small-build variants of the unit testbenches and the reference model's own tests. Each of
 their builds costs 10 to 90 CPU s, 470 CPU s together. In a run of the subset with them,
 merging the data without them cost each build 0.1 point of its lines, 0.4 of its branches and no
-cover point (section "Results"). Their
-tests still run in ``make test`` and in ``make coverage-all``.
+cover point (section "Results"). Their tests still run in ``make test`` and in ``make
+coverage-all``.
 
 Build and run options
 ---------------------
