@@ -221,6 +221,10 @@ module dor_actuator_unit
     end
   end
 
+  // Parity over the only detail bits that can be set
+  logic err_detail_parity;
+  assign err_detail_parity = ^{err_chan, |(applied_all & err_pick), |(abandon_all & err_pick)};
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       err_pending_q     <= '0;
@@ -235,6 +239,7 @@ module dor_actuator_unit
       err_q.detail                      <= word_t'(err_chan);
       err_q.detail[ActDetailAppliedBit] <= |(applied_all & err_pick);
       err_q.detail[ActDetailAbandonBit] <= |(abandon_all & err_pick);
+      err_q.parity                      <= err_detail_parity;
     end
   end
 

@@ -83,6 +83,7 @@ module dor_ahb_mgr
   logic                    store_err_q;
   logic                    timeout_event_q;
   word_t                   event_addr_q;
+  logic                    event_parity_q;
 
   logic                    accept;
   logic                    addr_done;
@@ -190,6 +191,7 @@ module dor_ahb_mgr
       store_err_q     <= 1'b0;
       timeout_event_q <= 1'b0;
       event_addr_q    <= '0;
+      event_parity_q  <= 1'b0;
     end else begin
       rsp_q           <= '0;
       store_err_q     <= 1'b0;
@@ -199,15 +201,17 @@ module dor_ahb_mgr
         rsp_q           <= '{valid: 1'b1, rdata: '0, err: 1'b1};
         timeout_event_q <= 1'b1;
         event_addr_q    <= data_addr_q;
+        event_parity_q  <= err_parity(data_addr_q);
         owed_q          <= OwedW'(addr_valid_q) + OwedW'(skid_valid_q || accept);
         blocked_q       <= 1'b1;
       end else if (owed_q != '0) begin
         rsp_q  <= '{valid: 1'b1, rdata: '0, err: 1'b1};
         owed_q <= owed_q - 1'b1;
       end else if (data_done && !data_dropped_q) begin
-        rsp_q        <= '{valid: 1'b1, rdata: hrdata_i, err: hresp_i == HrespError};
-        store_err_q  <= data_write_q && (hresp_i == HrespError);
-        event_addr_q <= data_addr_q;
+        rsp_q          <= '{valid: 1'b1, rdata: hrdata_i, err: hresp_i == HrespError};
+        store_err_q    <= data_write_q && (hresp_i == HrespError);
+        event_addr_q   <= data_addr_q;
+        event_parity_q <= err_parity(data_addr_q);
       end
 
       if (blocked_q && bus_idle && (owed_q == '0)) begin
@@ -227,8 +231,8 @@ module dor_ahb_mgr
   assign hwdata_o      = hwdata_q;
 
   assign rsp_o         = rsp_q;
-  assign err_store_o   = '{valid: store_err_q, detail: event_addr_q};
-  assign err_timeout_o = '{valid: timeout_event_q, detail: event_addr_q};
+  assign err_store_o   = '{valid: store_err_q, detail: event_addr_q, parity: event_parity_q};
+  assign err_timeout_o = '{valid: timeout_event_q, detail: event_addr_q, parity: event_parity_q};
 
   // AHB-Lite rules
   `DOR_ASSERT(a_addr_held_while_waiting, addr_valid_q && !hready_i |=> addr_valid_q && $stable

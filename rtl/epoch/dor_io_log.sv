@@ -157,9 +157,11 @@ module dor_io_log
       if (!replay_parity_ok) begin
         err_parity_d.valid  = 1'b1;
         err_parity_d.detail = take_i.addr;
+        err_parity_d.parity = err_parity(take_i.addr);
       end else if (!replay_addr_ok) begin
         err_replay_d.valid  = 1'b1;
         err_replay_d.detail = take_i.addr;
+        err_replay_d.parity = err_parity(take_i.addr);
       end
     end
   end

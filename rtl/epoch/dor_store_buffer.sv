@@ -513,10 +513,12 @@ module dor_store_buffer
       if (commit_err[i]) begin
         err_commit_d.valid  = 1'b1;
         err_commit_d.detail = {meta_q[i].waddr, 2'b00};
+        err_commit_d.parity = err_parity({meta_q[i].waddr, 2'b00});
       end
       if (uncommit_err[i]) begin
         err_uncommit_d.valid  = 1'b1;
         err_uncommit_d.detail = {meta_q[i].waddr, 2'b00};
+        err_uncommit_d.parity = err_parity({meta_q[i].waddr, 2'b00});
       end
     end
   end
@@ -527,6 +529,8 @@ module dor_store_buffer
   logic  err_uncommit_valid;
   word_t err_commit_detail_q;
   word_t err_uncommit_detail_q;
+  logic  err_commit_parity_q;
+  logic  err_uncommit_parity_q;
 
   dor_tmr_reg #(
     .Width     (1),
@@ -554,14 +558,26 @@ module dor_store_buffer
     if (!rst_ni) begin
       err_commit_detail_q   <= '0;
       err_uncommit_detail_q <= '0;
+      err_commit_parity_q   <= 1'b0;
+      err_uncommit_parity_q <= 1'b0;
     end else begin
       err_commit_detail_q   <= err_commit_d.detail;
       err_uncommit_detail_q <= err_uncommit_d.detail;
+      err_commit_parity_q   <= err_commit_d.parity;
+      err_uncommit_parity_q <= err_uncommit_d.parity;
     end
   end
 
-  assign err_commit_o   = '{valid: err_commit_valid, detail: err_commit_detail_q};
-  assign err_uncommit_o = '{valid: err_uncommit_valid, detail: err_uncommit_detail_q};
+  assign err_commit_o = '{
+          valid: err_commit_valid,
+          detail: err_commit_detail_q,
+          parity: err_commit_parity_q
+      };
+  assign err_uncommit_o = '{
+          valid: err_uncommit_valid,
+          detail: err_uncommit_detail_q,
+          parity: err_uncommit_parity_q
+      };
 
   // Squashed entries must be the youngest ones
   logic [SbDepth-1:0] squash_expected;

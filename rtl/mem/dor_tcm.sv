@@ -461,16 +461,20 @@ module dor_tcm
 
   // Error events
   word_t s2_addr;
+  logic  s2_addr_parity;
   assign s2_addr = byte_addr(s2_word_q);
+  assign s2_addr_parity = err_parity(s2_addr);
 
-  assign err_ce_o = '{valid: s2_valid_q && s2_fix_q, detail: s2_addr};
+  assign err_ce_o = '{valid: s2_valid_q && s2_fix_q, detail: s2_addr, parity: s2_addr_parity};
   assign err_ue_load_o = '{
           valid: s2_read && s2_ue_q && (s2_src_q == TCM_SRC_LOAD),
-          detail: s2_addr
+          detail: s2_addr,
+          parity: s2_addr_parity
       };
   assign err_ue_fetch_o = '{
           valid: s2_read && s2_ue_q && (s2_src_q == TCM_SRC_FETCH) && !s2_denied_q,
-          detail: s2_addr
+          detail: s2_addr,
+          parity: s2_addr_parity
       };
   assign err_scrub_ue_o = '{
           valid:
@@ -480,7 +484,8 @@ module dor_tcm
           && (
           s2_rmw_q || (s2_src_q == TCM_SRC_SCRUB) || (s2_src_q == TCM_SRC_APB)
           ),
-          detail: s2_addr
+          detail: s2_addr,
+          parity: s2_addr_parity
       };
 
   // Requests and grants

@@ -23,14 +23,19 @@ module dor_tcm_err_merge
 
   typedef logic [CountW-1:0] count_t;
 
-  word_t  [Depth-1:0] detail_q;
-  word_t  [Depth-1:0] detail_d;
-  count_t             count_q;
-  count_t             count_d;
+  typedef struct packed {
+    word_t detail;
+    logic  parity;
+  } detail_t;
+
+  detail_t [Depth-1:0] detail_q;
+  detail_t [Depth-1:0] detail_d;
+  count_t              count_q;
+  count_t              count_d;
 
   // Waiting details, then this cycle's arrivals; the first one leaves
-  word_t  [Depth+1:0] line;
-  count_t             line_count;
+  detail_t [Depth+1:0] line;
+  count_t              line_count;
 
   always_comb begin
     line = '0;
@@ -41,7 +46,7 @@ module dor_tcm_err_merge
     if (itcm_i.valid) begin
       for (int unsigned i = 0; i < Depth + 2; i++) begin
         if (count_t'(i) == line_count) begin
-          line[i] = itcm_i.detail;
+          line[i] = '{detail: itcm_i.detail, parity: itcm_i.parity};
         end
       end
       line_count = line_count + 1'b1;
@@ -49,7 +54,7 @@ module dor_tcm_err_merge
     if (dtcm_i.valid) begin
       for (int unsigned i = 0; i < Depth + 2; i++) begin
         if (count_t'(i) == line_count) begin
-          line[i] = dtcm_i.detail;
+          line[i] = '{detail: dtcm_i.detail, parity: dtcm_i.parity};
         end
       end
       line_count = line_count + 1'b1;
@@ -57,7 +62,8 @@ module dor_tcm_err_merge
   end
 
   assign event_o.valid  = (line_count != '0);
-  assign event_o.detail = line[0];
+  assign event_o.detail = line[0].detail;
+  assign event_o.parity = line[0].parity;
 
   always_comb begin
     for (int unsigned i = 0; i < Depth; i++) begin

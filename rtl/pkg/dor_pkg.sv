@@ -410,10 +410,16 @@ package dor_pkg;
   } err_src_e;
   localparam int unsigned NumErrSrc = 22;
 
+  // The parity is even over the detail, so an all-zero event is consistent
   typedef struct packed {
     logic  valid;
     word_t detail;  // PC or address
+    logic  parity;
   } err_event_t;
+
+  function automatic logic err_parity(word_t detail);
+    return ^detail;
+  endfunction
 
   // Hardwired minimum class of each source
   function automatic err_class_e err_min_class(err_src_e src);

@@ -116,6 +116,7 @@ package dor_safety_pkg;
     err_src_e   src;
     err_class_e cls;
     word_t      detail;
+    logic       detail_bad;
     word_t      stamp;
   } log_event_t;
 
@@ -123,6 +124,7 @@ package dor_safety_pkg;
     err_src_e           src;
     err_class_e         cls;
     logic [LogSeqW-1:0] seq;
+    logic               detail_bad;
     word_t              detail;
     word_t              stamp;
   } log_entry_t;

@@ -222,6 +222,7 @@ module dor_checkpoint
   logic cwalk_bad;
   logic close_q;
   word_t walk_detail_q;
+  logic walk_parity_q;
 
   assign vwalk_bad = entry_bad(vcopy_q, walk_q);
   assign cwalk_bad = entry_bad(ckpt_q, walk_q);
@@ -263,6 +264,7 @@ module dor_checkpoint
     if (found_q) begin
       vcopy_err_o.detail = (found_commit_q ? VcopyDetailCommit : '0) | word_t'(found_entry_q);
     end
+    vcopy_err_o.parity = err_parity(vcopy_err_o.detail);
   end
 
   // An upset of reported_q alone clears in the next cycle
@@ -280,6 +282,7 @@ module dor_checkpoint
       walk_q <= '0;
       close_q <= 1'b0;
       walk_detail_q <= '0;
+      walk_parity_q <= 1'b0;
     end else begin
       vcopy_q <= vcopy_d;
       ckpt_q  <= ckpt_d;
@@ -306,6 +309,7 @@ module dor_checkpoint
       end
 
       walk_detail_q <= word_t'(walk_q);
+      walk_parity_q <= err_parity(word_t'(walk_q));
 
       if (commit_i.valid) begin
         close_q <= 1'b0;
@@ -353,6 +357,7 @@ module dor_checkpoint
   assign ckpt_tag_o = ckpt_q.tag;
   assign walk_err_o.valid = walk_valid;
   assign walk_err_o.detail = walk_detail_q;
+  assign walk_err_o.parity = walk_parity_q;
   assign close_req_o = close_q;
 
   // The commit captures exactly the state of its last instruction

@@ -413,6 +413,7 @@ module dor_lockstep
         end
         mismatch_q.valid  <= mismatch;
         mismatch_q.detail <= mismatch_detail;
+        mismatch_q.parity <= err_parity(mismatch_detail);
       end
     end
 

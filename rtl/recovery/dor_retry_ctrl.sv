@@ -232,6 +232,9 @@ module dor_retry_ctrl
   word_t residue_detail_q;
   word_t limit_detail_q;
   word_t vcopy_detail_q;
+  logic  residue_parity_q;
+  logic  limit_parity_q;
+  logic  vcopy_parity_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -239,6 +242,9 @@ module dor_retry_ctrl
       residue_detail_q <= '0;
       limit_detail_q <= '0;
       vcopy_detail_q <= '0;
+      residue_parity_q <= 1'b0;
+      limit_parity_q <= 1'b0;
+      vcopy_parity_q <= 1'b0;
     end else begin
       if (!rollback_i && new_flag) begin
         flag_pc_q <= flag_pc_i;
@@ -246,6 +252,9 @@ module dor_retry_ctrl
       residue_detail_q <= flag_pc_i;
       limit_detail_q   <= new_flag ? flag_pc_i : flag_pc_q;
       vcopy_detail_q   <= VcopyDetailRetry | word_t'(flag_tag_q);
+      residue_parity_q <= err_parity(flag_pc_i);
+      limit_parity_q   <= err_parity(new_flag ? flag_pc_i : flag_pc_q);
+      vcopy_parity_q   <= err_parity(VcopyDetailRetry | word_t'(flag_tag_q));
     end
   end
 
@@ -255,6 +264,9 @@ module dor_retry_ctrl
   assign err_limit_o.detail   = limit_detail_q;
   assign err_vcopy_o.valid    = control_q.vcopy_valid;
   assign err_vcopy_o.detail   = vcopy_detail_q;
+  assign err_residue_o.parity = residue_parity_q;
+  assign err_limit_o.parity   = limit_parity_q;
+  assign err_vcopy_o.parity   = vcopy_parity_q;
 
   assign busy_o = state_q != RETRY_IDLE;
 

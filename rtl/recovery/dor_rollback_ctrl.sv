@@ -167,17 +167,21 @@ module dor_rollback_ctrl
   );
 
   word_t restore_detail_q;
+  logic  restore_parity_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       restore_detail_q <= '0;
+      restore_parity_q <= 1'b0;
     end else begin
       restore_detail_q <= fail_detail;
+      restore_parity_q <= err_parity(fail_detail);
     end
   end
 
   assign err_restore_o.valid = restore_valid;
   assign err_restore_o.detail = restore_detail_q;
+  assign err_restore_o.parity = restore_parity_q;
 
   assign busy_o = state_q != ROLLBACK_IDLE;
 

@@ -77,6 +77,7 @@ module dor_deadline_mon
     end else begin
       err_q.valid  <= miss;
       err_q.detail <= misses_q + 1'b1;
+      err_q.parity <= err_parity(misses_q + 1'b1);
     end
   end
 

@@ -75,6 +75,7 @@ module dor_err_collect
   src_vec_t                   held_q;
   err_class_e [NumErrSrc-1:0] held_class_q;
   word_t      [NumErrSrc-1:0] held_detail_q;
+  src_vec_t                   held_parity_q;
   word_t      [NumErrSrc-1:0] held_stamp_q;
   src_vec_t                   drain_sel;
   logic       [   SrcIdW-1:0] drain_id;
@@ -104,6 +105,7 @@ module dor_err_collect
       held_q        <= '0;
       held_class_q  <= '0;
       held_detail_q <= '0;
+      held_parity_q <= '0;
       held_stamp_q  <= '0;
     end else begin
       for (int s = 0; s < NumErrSrc; s++) begin
@@ -111,6 +113,7 @@ module dor_err_collect
           held_q[s]        <= 1'b1;
           held_class_q[s]  <= class_i[s];
           held_detail_q[s] <= err_i[s].detail;
+          held_parity_q[s] <= err_i[s].parity;
           held_stamp_q[s]  <= time_i;
         end else if (drain_sel[s]) begin
           held_q[s] <= 1'b0;
@@ -134,16 +137,19 @@ module dor_err_collect
   // One-hot select of the drained holding register
   err_class_e drain_class;
   word_t      drain_detail;
+  logic       drain_parity;
   word_t      drain_stamp;
 
   always_comb begin
     drain_class  = ECLS_LOG;
     drain_detail = '0;
+    drain_parity = 1'b0;
     drain_stamp  = '0;
     for (int s = 0; s < NumErrSrc; s++) begin
       if (drain_sel[s]) begin
         drain_class  = held_class_q[s];
         drain_detail = held_detail_q[s];
+        drain_parity = held_parity_q[s];
         drain_stamp  = held_stamp_q[s];
       end
     end
@@ -154,12 +160,13 @@ module dor_err_collect
       log_event_q <= '0;
       lost_q      <= '0;
     end else begin
-      log_event_q.valid  <= |held_q;
-      log_event_q.src    <= err_src_e'(drain_id);
-      log_event_q.cls    <= drain_class;
-      log_event_q.detail <= drain_detail;
-      log_event_q.stamp  <= drain_stamp;
-      lost_q             <= lost_sum;
+      log_event_q.valid      <= |held_q;
+      log_event_q.src        <= err_src_e'(drain_id);
+      log_event_q.cls        <= drain_class;
+      log_event_q.detail     <= drain_detail;
+      log_event_q.detail_bad <= err_parity(drain_detail) != drain_parity;
+      log_event_q.stamp      <= drain_stamp;
+      lost_q                 <= lost_sum;
     end
   end
 

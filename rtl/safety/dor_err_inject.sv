@@ -71,6 +71,7 @@ module dor_err_inject
       inj_q        <= inj_d;
       err_q.valid  <= enable_i && event_i;
       err_q.detail <= event_detail_i;
+      err_q.parity <= err_parity(event_detail_i);
     end
   end
 
@@ -79,6 +80,7 @@ module dor_err_inject
   assign inj_o        = enable_i ? inj_q : '0;
   assign err_o.valid  = enable_i && err_q.valid;
   assign err_o.detail = err_q.detail;
+  assign err_o.parity = err_q.parity;
 
   logic unused_bits;
   assign unused_bits = ^{sel_i.reserved_hi, sel_i.reserved_mid, sel_i.reserved_lo,

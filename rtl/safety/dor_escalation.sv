@@ -262,8 +262,10 @@ module dor_escalation
       reset_start_q       <= reset_start;
       fail_event_q.valid  <= fail_valid;
       fail_event_q.detail <= fail_detail;
+      fail_event_q.parity <= err_parity(fail_detail);
       drop_event_q.valid  <= drop_valid;
       drop_event_q.detail <= word_t'(released_pending_i);
+      drop_event_q.parity <= err_parity(word_t'(released_pending_i));
     end
   end
 

@@ -75,6 +75,7 @@ module dor_fault_log
   assign write_entry.src    = event_i.src;
   assign write_entry.cls    = event_i.cls;
   assign write_entry.seq    = base_seq;
+  assign write_entry.detail_bad = event_i.detail_bad;
   assign write_entry.detail = event_i.detail;
   assign write_entry.stamp  = event_i.stamp;
 

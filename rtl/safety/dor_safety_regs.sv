@@ -370,9 +370,14 @@ module dor_safety_regs
     status[StatKeyArmedBit]      = key_armed_q;
   end
 
+  word_t log_info;
+  assign log_info = {
+    log_entry_i.seq, log_entry_i.detail_bad, 4'b0, log_entry_i.cls, 3'b0, log_entry_i.src
+  };
+
   always_comb begin
     unique case (log_word)
-      2'd0:    log_data = {log_entry_i.seq, 5'b0, log_entry_i.cls, 3'b0, log_entry_i.src};
+      2'd0:    log_data = log_info;
       2'd1:    log_data = log_entry_i.detail;
       2'd2:    log_data = log_entry_i.stamp;
       default: log_data = '0;

@@ -66,6 +66,7 @@ module dor_wdog
     end else begin
       err_q.valid  <= expired || early || bad_key;
       err_q.detail <= {cause, count_q[XLEN-CauseW-1:0]};
+      err_q.parity <= err_parity({cause, count_q[XLEN-CauseW-1:0]});
     end
   end
 
