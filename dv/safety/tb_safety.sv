@@ -10,6 +10,7 @@ module tb_safety;
   localparam int unsigned MaxCycles = 400000;
   localparam logic [15:0] SafetyBase = 16'h1000;
   localparam int unsigned TickPeriod = 100;
+  localparam int unsigned LogDetailBadBit = 15;
 
   // Clock, reset, time
   logic  clk;
@@ -98,6 +99,7 @@ module tb_safety;
     bit          detail_known;
     word_t       stamp;
     bit          stamp_known;
+    bit          detail_bad;
   } expected_t;
 
   expected_t expected[$];
@@ -107,11 +109,19 @@ module tb_safety;
     if (rst_n) begin
       for (int s = 0; s < NumErrSrc; s++) begin
         if (err[s].valid) begin
-          expected.push_back('{s, model_class[s], err[s].detail, 1'b1, now, 1'b1});
+          expected.push_back('{s, model_class[s], err[s].detail, 1'b1, now, 1'b1,
+                               even_parity_bad(err[s].detail, err[s].parity)});
         end
       end
     end
   end
+
+  // Even parity over the detail and its parity bit, written out bit by bit
+  function automatic bit even_parity_bad(word_t detail, logic parity);
+    bit ones = parity;
+    for (int b = 0; b < $bits(word_t); b++) ones ^= detail[b];
+    return ones;
+  endfunction
 
   // Output monitors
   int rollback_count;
@@ -145,10 +155,11 @@ module tb_safety;
     repeat (n) @(negedge clk);
   endtask
 
-  task automatic raise(err_src_e src, word_t detail);
+  task automatic raise(err_src_e src, word_t detail, bit parity_ok = 1'b1);
     @(negedge clk);
     err[src].valid  = 1'b1;
     err[src].detail = detail;
+    err[src].parity = (^detail) ^ !parity_ok;
     @(negedge clk);
     err[src].valid = 1'b0;
   endtask
@@ -169,7 +180,7 @@ module tb_safety;
 
   task automatic expect_internal(err_src_e src, err_class_e cls, word_t detail,
                                  bit detail_known = 1'b1);
-    expected.push_back('{int'(src), cls, detail, detail_known, '0, 1'b0});
+    expected.push_back('{int'(src), cls, detail, detail_known, '0, 1'b0, 1'b0});
   endtask
 
   task automatic set_class(err_src_e src, err_class_e cls);
@@ -239,6 +250,7 @@ module tb_safety;
       found = -1;
       foreach (expected[k]) begin
         if (found < 0 && expected[k].src == word0[4:0] && expected[k].cls == word0[10:8] &&
+            expected[k].detail_bad == word0[LogDetailBadBit] &&
             (!expected[k].detail_known || expected[k].detail == detail) &&
             (!expected[k].stamp_known || expected[k].stamp == stamp)) begin
           found = k;
@@ -246,11 +258,12 @@ module tb_safety;
       end
       if (found < 0) begin
         fail($sformatf(
-             "unexpected log entry %0d: source %0d class %0d detail 0x%08h time %0d",
+             "unexpected log entry %0d: source %0d class %0d detail 0x%08h (bad %0b) time %0d",
              entry,
              word0[4:0],
              word0[10:8],
              detail,
+             word0[LogDetailBadBit],
              stamp
              ));
       end else begin
@@ -376,7 +389,7 @@ module tb_safety;
 
     // An error in the cycle of the completion is pending as well
     @(negedge clk);
-    err[ERR_LOCKSTEP] = '{valid: 1'b1, detail: 32'h0000_0A10};
+    err[ERR_LOCKSTEP] = '{valid: 1'b1, detail: 32'h0000_0A10, parity: 1'b1};
     @(negedge clk);
     err[ERR_LOCKSTEP] = '0;
     rollback_done = 1'b1;
@@ -389,7 +402,7 @@ module tb_safety;
 
     // Budget spent: a commit in the cycle the ladder takes the error does not count
     @(negedge clk);
-    err[ERR_DTCM_UE_LOAD] = '{valid: 1'b1, detail: 32'h1000_0A14};
+    err[ERR_DTCM_UE_LOAD] = '{valid: 1'b1, detail: 32'h1000_0A14, parity: 1'b1};
     @(negedge clk);
     err[ERR_DTCM_UE_LOAD] = '0;
     commit = '{valid: 1'b1, tag: '0};
@@ -688,6 +701,7 @@ module tb_safety;
         if (!is_internal(s)) begin
           err[s].valid  = 1'b1;
           err[s].detail = 32'hB000_0000 + 256 * round + s;
+          err[s].parity = ^err[s].detail;
           raised++;
         end
       end
@@ -882,6 +896,58 @@ module tb_safety;
     check_log();
   endtask
 
+  // Events whose detail fails its parity are logged with the detail-bad flag, and their
+  // neighbours in the same burst are not
+  task automatic test_detail_parity();
+    word_t word0;
+
+    raise(ERR_TCM_CE, 32'h1000_0040);
+    raise(ERR_AHB_STORE, 32'h8000_0104, 1'b0);
+    raise(ERR_ACT_CHECK, 32'h0000_0000, 1'b0);
+    @(negedge clk);
+    err[ERR_SCRUB_UE] = '{valid: 1'b1, detail: 32'h0000_0700, parity: 1'b0};
+    err[ERR_AHB_TIMEOUT] = '{valid: 1'b1, detail: 32'h0000_0003, parity: 1'b0};
+    @(negedge clk);
+    err = '0;
+    cycles(5);
+
+    // The flag is the only change to word 0 of a good entry
+    bfm.read(addr(SafLogBase), word0);
+    if (word0 != {16'd0, 1'b0, 4'd0, 3'(ECLS_LOG), 3'd0, 5'(ERR_TCM_CE)}) begin
+      fail($sformatf("good entry reads 0x%08h", word0));
+    end
+    bfm.read(addr(SafLogBase + 16), word0);
+    if (word0 != {16'd1, 1'b1, 4'd0, 3'(ECLS_LOG), 3'd0, 5'(ERR_AHB_STORE)}) begin
+      fail($sformatf("entry with a bad detail reads 0x%08h", word0));
+    end
+    check_log();
+  endtask
+
+  // An upset of the injector's event register while the event is out: the log keeps the
+  // upset detail and marks it bad
+  task automatic test_detail_upset();
+    localparam word_t Detail = 32'h1234_5678;
+    localparam word_t FlipMask = 32'h0000_0010;
+    err_event_t upset_event;
+
+    bfm.write(addr(SafInjEnableOff), 32'd1);
+    fork
+      bfm.write(addr(SafInjEventOff), Detail);
+      begin
+        @(negedge clk iff dut.u_inject.err_q.valid);
+        upset_event = dut.u_inject.err_q;
+        upset_event.detail ^= FlipMask;
+        force dut.u_inject.err_q = upset_event;
+        #1ps;
+        release dut.u_inject.err_q;
+      end
+    join
+    expected.push_back('{int'(ERR_INJECT), ECLS_LOG, Detail ^ FlipMask, 1'b1, '0, 1'b0, 1'b1});
+    cycles(5);
+    bfm.write(addr(SafInjEnableOff), 32'd0);
+    check_log();
+  endtask
+
   task automatic test_reset();
     int waited;
     word_t value;
@@ -1045,7 +1111,7 @@ module tb_safety;
 
     @(negedge clk);
     upset_word  = '1;
-    false_event = '{valid: 1'b1, detail: 32'hDEAD_0001};
+    false_event = '{valid: 1'b1, detail: 32'hDEAD_0001, parity: 1'b0};
     force dut.u_inject.inj_q = upset_word;
     force dut.u_inject.err_q = false_event;
     #1ps;
@@ -1119,6 +1185,8 @@ module tb_safety;
       "wdog":                 test_wdog();
       "deadline":             test_deadline();
       "inject":               test_inject();
+      "detail_parity":        test_detail_parity();
+      "detail_upset":         test_detail_upset();
       "reset":                test_reset();
       "upset":                test_upset();
       default:                fail($sformatf("unknown test %s", test));

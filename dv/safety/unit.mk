@@ -2,7 +2,7 @@
 
 safety_tests := ladder_retry ladder_rollback ladder_budget ladder_no_ckpt ladder_drain \
                 ladder_reset_pending ladder_window safe_release class_raise lock log_wrap burst wdog \
-                deadline inject reset upset
+                deadline inject reset upset detail_parity detail_upset
 vic_tests    := priority edge_level ack mask reset rollback upset second_edge config_upset
 timer_tests  := count tick reset upset
 sys_tests    := regs rst_gen sync upset

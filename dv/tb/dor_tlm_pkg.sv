@@ -16,6 +16,7 @@ package dor_tlm_pkg;
     err_class_e  cls;
     logic [31:0] detail;
     logic [31:0] detail_mask;   // bits of detail that the prediction fixes
+    bit          detail_bad;    // detail failed its parity on the way to the log
     logic [31:0] stamp;
     int unsigned seq;
   } log_entry_t;
@@ -105,6 +106,7 @@ package dor_tlm_pkg;
       entry.cls = source_class[src];
       entry.detail = detail;
       entry.detail_mask = detail_mask;
+      entry.detail_bad = 1'b0;
       expected.push_back(entry);
     endfunction
 
@@ -360,10 +362,19 @@ package dor_tlm_pkg;
       end
       for (int i = 0; i < want.size() && i < got.size(); i++) begin
         if (got[i].src != want[i].src || got[i].cls != want[i].cls ||
-            ((got[i].detail ^ want[i].detail) & want[i].detail_mask) != 0) begin
-          error($sformatf("fault log entry %0d: %s class %0d detail %08h, predicted %s class %0d detail %08h/%08h",
-                          i, got[i].src.name(), got[i].cls, got[i].detail, want[i].src.name(),
-                          want[i].cls, want[i].detail, want[i].detail_mask));
+            ((got[i].detail ^ want[i].detail) & want[i].detail_mask) != 0 ||
+            got[i].detail_bad != want[i].detail_bad) begin
+          error($sformatf("fault log entry %0d: %s class %0d detail %08h bad %0b, predicted %s class %0d detail %08h/%08h bad %0b",
+                          i, got[i].src.name(), got[i].cls, got[i].detail, got[i].detail_bad,
+                          want[i].src.name(), want[i].cls, want[i].detail, want[i].detail_mask,
+                          want[i].detail_bad));
+          mismatches++;
+        end
+      end
+      // Residue flags are counted, not matched, and none is predicted with a bad detail
+      foreach (seen[i]) begin
+        if (seen[i].src == ERR_RESIDUE && seen[i].detail_bad) begin
+          error($sformatf("fault log residue flag at %08h marks its detail bad", seen[i].detail));
           mismatches++;
         end
       end

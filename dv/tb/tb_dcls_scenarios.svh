@@ -66,6 +66,7 @@
       entry.src = err_src_e'(info[4:0]);
       entry.cls = err_class_e'(info[10:8]);
       entry.seq = info[31:16];
+      entry.detail_bad = info[15];
       entries.push_back(entry);
     end
   endtask

@@ -31,7 +31,8 @@ module tb_tcm_err_merge;
 
   int errors = 0;
   int cycle = 0;
-  word_t expected[$];
+  // Detail with its parity bit below it
+  logic [32:0] expected[$];
   int sent = 0;
   int received = 0;
   int pairs = 0;
@@ -52,16 +53,19 @@ module tb_tcm_err_merge;
   end
 
   function automatic void take_cycle();
-    if (itcm.valid) expected.push_back(itcm.detail);
-    if (dtcm.valid) expected.push_back(dtcm.detail);
+    if (itcm.valid) expected.push_back({itcm.detail, itcm.parity});
+    if (dtcm.valid) expected.push_back({dtcm.detail, dtcm.parity});
     if (itcm.valid && dtcm.valid) pairs++;
     if (merged.valid) begin
       received++;
       if (expected.size() == 0) begin
         fail("event without an arrival");
       end else begin
-        word_t want = expected.pop_front();
-        if (merged.detail !== want) fail($sformatf("event %08h, expected %08h", merged.detail, want));
+        logic [32:0] want = expected.pop_front();
+        if ({merged.detail, merged.parity} !== want) begin
+          fail($sformatf("event %08h parity %0b, expected %08h parity %0b", merged.detail,
+                         merged.parity, want[32:1], want[0]));
+        end
       end
     end
     if (expected.size() > deepest) deepest = expected.size();
@@ -87,8 +91,10 @@ module tb_tcm_err_merge;
       room = (dut.count_q <= Depth - 2);
       itcm.valid  = room && ($urandom_range(99) < rate);
       itcm.detail = ItcmBase | ($urandom() & 32'h0000_FFFC);
+      itcm.parity = 1'($urandom());
       dtcm.valid  = room && ($urandom_range(99) < rate);
       dtcm.detail = DtcmBase | ($urandom() & 32'h0000_FFFC);
+      dtcm.parity = 1'($urandom());
       sent += int'(itcm.valid) + int'(dtcm.valid);
     end
     @(negedge clk);
