@@ -24,7 +24,8 @@ about the RTL and then shown by directed tests. RB-3 and RB-4 come from the revi
 proposed change to the store buffer's tag wrap (WR-3), and are answered by the design that was
 built in its place. WT-4 and WT-5 are upsets of the actuator's settings and applied
 commands, found by reading its RTL after WT-1 to WT-3. RB-6, RB-7, RB-10 and RB-11 come from the review of the proposed resend of cut wheel frames and of
-the protection of registers that software writes.
+the protection of registers that software writes, and RB-12 from the review of the proposed
+parity of error details.
 
 The status column says whether the covering test exists and passes on the current design
 (``passes``), exists and fails (``fails``, listed in the known issues of the README), or is not
@@ -480,11 +481,25 @@ written yet (``planned``).
        the same bit changes the voted value with no event, for example a magnitude limit of 950
        that becomes 17,334.
      - Minor
-     - Not fixed in the actuator. A disagreement output belongs in the triplicated-register
-       primitive, where it covers every triplicated register of the design, and its event needs
-       a log-class source in the safety manager. Both lie outside the actuator unit.
+     - Not fixed yet. ``dor_tmr_reg`` gets an output that flags copies that disagree, the
+       flags of each unit are ORed into one signal, and a new log-class source raises one event
+       per unit with the unit as detail. An upset copy is rewritten at the next edge, so a
+       disagreement of one cycle is normal and is not reported. One that lasts a second cycle
+       needs a copy that does not take the voted value, which is a permanent fault. The event
+       is raised once per such episode and re-armed when the copies agree again.
      - Nothing yet.
      - planned
+   * - RB-12
+     - The proposed detail-bad flag of a fault-log entry is bit 31 of word 0, which is the top
+       bit of the sequence number. A flagged entry would read as one 32,768 entries later, and
+       the log would be ordered wrongly across a wrap.
+     - Minor
+     - The flag is bit 15 of word 0, which read as zero before. The sequence number keeps bits
+       31:16.
+     - Safety unit tests ``safety_detail_parity`` (exact word 0 of good and flagged entries)
+       and ``safety_detail_upset``. Top-level tests that read the fault log compare the flag
+       with the reference model, which predicts it clear.
+     - passes
    * - RH-1
      - One bit of the rollback sequencer's state is upset while it is idle, for example to the
        restore state. The cores are reloaded from the checkpoint without a rewind of the epoch

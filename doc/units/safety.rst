@@ -162,6 +162,20 @@ or a clear, which orders the entries across a wrap. Entries at or above ``LOG_FI
 zero. An event that arrives while its source still has an earlier event waiting for the log is
 counted in ``LOG_LOST`` and not logged, but it is still classified, counted and acted on.
 
+Each event's detail word travels with an even parity bit (``err_event_t.parity``, the XOR of the
+32 detail bits). The source generates it where it registers the detail, and the collector keeps
+it in the source's holding register and checks it as the event drains to the log. A detail
+that fails the check is logged as it arrived, with the detail-bad flag set, so software knows
+not to trust it. The flag changes nothing else: the event is classified, counted and acted on
+like any other. Note that the valid bit and the source identifier are not covered, because the
+source is the position of the valid bit in the event vector.
+
+Most sources generate the parity from the value they load into the detail register. The TCMs
+(``ERR_ITCM_UE_FETCH``, ``ERR_DTCM_UE_LOAD``, ``ERR_TCM_CE``, ``ERR_SCRUB_UE``) and the
+verified-copy report of the checkpoint (``ERR_VCOPY_PARITY`` from the walker) build the detail
+combinationally from registers that also serve other purposes, so they generate the parity at
+their output. An upset of those registers gives a wrong detail with a good parity.
+
 .. list-table::
    :header-rows: 1
 
@@ -174,6 +188,9 @@ counted in ``LOG_LOST`` and not logged, but it is still classified, counted and 
    * - 0
      - 10:8
      - class at arrival
+   * - 0
+     - 15
+     - detail bad: the detail failed its parity between its source and the log
    * - 0
      - 31:16
      - sequence number
@@ -669,6 +686,12 @@ whole log with it. All tests are run by ``make test`` with a fixed seed.
      - arming, reported periods, missed periods
    * - ``safety_inject``
      - every target, disabled injection, ``ERR_INJECT``
+   * - ``safety_detail_parity``
+     - events with a bad detail parity among good ones in consecutive and shared cycles: the
+       flag of each entry, the exact word 0 of a good and of a flagged entry
+   * - ``safety_detail_upset``
+     - one bit of the injector's event detail register inverted while the event is out: the
+       upset detail is logged with the flag set
    * - ``safety_reset``, ``safety_small_reset``
      - state kept across a core reset, power-on reset in mid-traffic, access in the first cycle
        after it, ``STATUS.WDOG_ONLY`` in both builds

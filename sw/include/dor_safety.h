@@ -43,6 +43,7 @@
 
 #define DOR_SAFETY_LOG_INFO_SRC(w)   ((w) & 0x1Fu)
 #define DOR_SAFETY_LOG_INFO_CLASS(w) (((w) >> 8) & 0x7u)
+#define DOR_SAFETY_LOG_INFO_DETAIL_BAD(w) (((w) >> 15) & 0x1u)
 #define DOR_SAFETY_LOG_INFO_SEQ(w)   (((w) >> 16) & 0xFFFFu)
 
 /* STATUS */
