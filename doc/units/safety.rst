@@ -170,11 +170,11 @@ not to trust it. The flag changes nothing else: the event is classified, counted
 like any other. Note that the valid bit and the source identifier are not covered, because the
 source is the position of the valid bit in the event vector.
 
-Most sources generate the parity from the value they load into the detail register. The TCMs
-(``ERR_ITCM_UE_FETCH``, ``ERR_DTCM_UE_LOAD``, ``ERR_TCM_CE``, ``ERR_SCRUB_UE``) and the
-verified-copy report of the checkpoint (``ERR_VCOPY_PARITY`` from the walker) build the detail
-combinationally from registers that also serve other purposes, so they generate the parity at
-their output. An upset of those registers gives a wrong detail with a good parity.
+Every source generates the parity from the value it loads into its detail register, so an
+upset of that register is caught. The TCMs keep the parity of the address in their last
+pipeline stage next to the address, and the two TCM merge queues carry it along with each
+waiting detail. Only the fixed detail of a verified-copy report whose entry is not known yet
+(``ERR_VCOPY_PARITY`` before the walker has found it) takes its parity from a constant.
 
 .. list-table::
    :header-rows: 1

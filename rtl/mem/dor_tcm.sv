@@ -151,6 +151,7 @@ module dor_tcm
   tcm_src_e                 s2_src_q;
   logic                     s2_rmw_q;
   tcm_word_t                s2_word_q;
+  logic                     s2_parity_q;
   word_t                    s2_rdata_q;
   logic      [NumBytes-1:0] s2_strb_q;
   word_t                    s2_wdata_q;
@@ -428,13 +429,18 @@ module dor_tcm
     end
   end
 
+  // Parity of the event detail, taken with the address it covers
+  logic s1_addr_parity;
+  assign s1_addr_parity = err_parity(byte_addr(s1_word_q));
+
   always_ff @(posedge clk_i) begin
     if (s1_valid_q) begin
-      s2_src_q   <= s1_src_q;
-      s2_rmw_q   <= s1_rmw_q;
-      s2_word_q  <= s1_word_q;
+      s2_src_q <= s1_src_q;
+      s2_rmw_q <= s1_rmw_q;
+      s2_word_q <= s1_word_q;
+      s2_parity_q <= s1_addr_parity;
       s2_rdata_q <= s1_rdata;
-      s2_strb_q  <= s1_strb_q;
+      s2_strb_q <= s1_strb_q;
       s2_wdata_q <= s1_wdata_q;
     end
   end
@@ -463,7 +469,7 @@ module dor_tcm
   word_t s2_addr;
   logic  s2_addr_parity;
   assign s2_addr = byte_addr(s2_word_q);
-  assign s2_addr_parity = err_parity(s2_addr);
+  assign s2_addr_parity = s2_parity_q;
 
   assign err_ce_o = '{valid: s2_valid_q && s2_fix_q, detail: s2_addr, parity: s2_addr_parity};
   assign err_ue_load_o = '{

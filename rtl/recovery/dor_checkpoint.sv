@@ -239,6 +239,7 @@ module dor_checkpoint
   logic found_q;
   logic found_commit_q;
   logic [EntryIdxW-1:0] found_entry_q;
+  logic found_parity_q;
   logic found_walk;
   logic found_commit;
   logic found_new;
@@ -261,10 +262,11 @@ module dor_checkpoint
   always_comb begin
     vcopy_err_o.valid  = vcopy_bad_q && !reported_q && !rollback_active_i;
     vcopy_err_o.detail = VcopyDetailFlag;
+    vcopy_err_o.parity = err_parity(VcopyDetailFlag);
     if (found_q) begin
       vcopy_err_o.detail = (found_commit_q ? VcopyDetailCommit : '0) | word_t'(found_entry_q);
+      vcopy_err_o.parity = found_parity_q;
     end
-    vcopy_err_o.parity = err_parity(vcopy_err_o.detail);
   end
 
   // An upset of reported_q alone clears in the next cycle
@@ -279,6 +281,7 @@ module dor_checkpoint
       found_q <= 1'b0;
       found_commit_q <= 1'b0;
       found_entry_q <= '0;
+      found_parity_q <= 1'b0;
       walk_q <= '0;
       close_q <= 1'b0;
       walk_detail_q <= '0;
@@ -306,6 +309,9 @@ module dor_checkpoint
         found_q <= 1'b1;
         found_commit_q <= found_commit;
         found_entry_q <= found_commit ? first_bad : walk_q;
+        found_parity_q <= err_parity(
+            found_commit ? VcopyDetailCommit | word_t'(first_bad) : word_t'(walk_q)
+        );
       end
 
       walk_detail_q <= word_t'(walk_q);
