@@ -26,6 +26,7 @@ BLOCK_UNITS = [
     ("rollback", "u_recovery_unit.u_rollback"),
     ("checkpoint", "u_recovery_unit.u_checkpoint"),
     ("data_router", "u_epoch_unit.u_data_router"),
+    ("epoch_entry", "u_epoch_unit.u_entry_open"),
     ("actuator", "u_actuator_unit"),
     ("replay_log", "u_epoch_unit.u_io_log"),
     ("itcm", "u_itcm"),
