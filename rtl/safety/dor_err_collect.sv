@@ -1,8 +1,9 @@
 // Error collection: every event of every source is classified, counted and kept
 // sticky in the cycle it arrives. We hand the highest class of the cycle to the
 // ladder at once and queue each event in its own per-source holding register,
-// from which one event a cycle goes to the fault log, lowest source first. An
-// event that finds its holding register still full is counted as lost to the log.
+// from which one event a cycle goes to the fault log, lowest source first, with
+// its detail parity checked on the way. An event that finds its holding register
+// still full is counted as lost to the log.
 `include "dor_assert.svh"
 
 module dor_err_collect
