@@ -21,12 +21,12 @@ CORES = [
 BLOCK_UNITS = [
     ("epoch_ctrl", "u_epoch_unit.u_epoch_ctrl"),
     ("store_buffer", "u_epoch_unit.u_store_buffer"),
-    ("entry_hold", "u_epoch_unit.u_entry_open"),
     ("lockstep", "u_lockstep"),
     ("retry", "u_recovery_unit.u_retry"),
     ("rollback", "u_recovery_unit.u_rollback"),
     ("checkpoint", "u_recovery_unit.u_checkpoint"),
     ("data_router", "u_epoch_unit.u_data_router"),
+    ("epoch_entry", "u_epoch_unit.u_entry_open"),
     ("actuator", "u_actuator_unit"),
     ("replay_log", "u_epoch_unit.u_io_log"),
     ("itcm", "u_itcm"),

@@ -222,6 +222,7 @@ module dor_checkpoint
   logic cwalk_bad;
   logic close_q;
   word_t walk_detail_q;
+  logic walk_parity_q;
 
   assign vwalk_bad = entry_bad(vcopy_q, walk_q);
   assign cwalk_bad = entry_bad(ckpt_q, walk_q);
@@ -238,6 +239,7 @@ module dor_checkpoint
   logic found_q;
   logic found_commit_q;
   logic [EntryIdxW-1:0] found_entry_q;
+  logic found_parity_q;
   logic found_walk;
   logic found_commit;
   logic found_new;
@@ -260,8 +262,10 @@ module dor_checkpoint
   always_comb begin
     vcopy_err_o.valid  = vcopy_bad_q && !reported_q && !rollback_active_i;
     vcopy_err_o.detail = VcopyDetailFlag;
+    vcopy_err_o.parity = err_parity(VcopyDetailFlag);
     if (found_q) begin
       vcopy_err_o.detail = (found_commit_q ? VcopyDetailCommit : '0) | word_t'(found_entry_q);
+      vcopy_err_o.parity = found_parity_q;
     end
   end
 
@@ -277,9 +281,11 @@ module dor_checkpoint
       found_q <= 1'b0;
       found_commit_q <= 1'b0;
       found_entry_q <= '0;
+      found_parity_q <= 1'b0;
       walk_q <= '0;
       close_q <= 1'b0;
       walk_detail_q <= '0;
+      walk_parity_q <= 1'b0;
     end else begin
       vcopy_q <= vcopy_d;
       ckpt_q  <= ckpt_d;
@@ -303,9 +309,13 @@ module dor_checkpoint
         found_q <= 1'b1;
         found_commit_q <= found_commit;
         found_entry_q <= found_commit ? first_bad : walk_q;
+        found_parity_q <= err_parity(
+            found_commit ? VcopyDetailCommit | word_t'(first_bad) : word_t'(walk_q)
+        );
       end
 
       walk_detail_q <= word_t'(walk_q);
+      walk_parity_q <= err_parity(word_t'(walk_q));
 
       if (commit_i.valid) begin
         close_q <= 1'b0;
@@ -353,6 +363,7 @@ module dor_checkpoint
   assign ckpt_tag_o = ckpt_q.tag;
   assign walk_err_o.valid = walk_valid;
   assign walk_err_o.detail = walk_detail_q;
+  assign walk_err_o.parity = walk_parity_q;
   assign close_req_o = close_q;
 
   // The commit captures exactly the state of its last instruction
