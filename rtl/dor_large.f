@@ -83,4 +83,5 @@ rtl/recovery/dor_checkpoint.sv
 rtl/recovery/dor_retry_ctrl.sv
 rtl/recovery/dor_rollback_ctrl.sv
 rtl/recovery/dor_recovery_unit.sv
+rtl/top/dor_periph.sv
 rtl/top/dor_dcls_top.sv

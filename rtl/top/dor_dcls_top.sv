@@ -70,8 +70,6 @@ module dor_dcls_top
   localparam int unsigned StateSigW = 32;
   localparam int unsigned ItcmBytes = itcm_bytes(Build);
   localparam int unsigned DtcmBytes = dtcm_bytes(Build);
-  localparam int unsigned NumGyro = num_gyros(Build);
-  localparam int unsigned NumMtq = num_mtq(Build);
 
   // Resets
   sys_cfg_t sys_cfg;
@@ -119,9 +117,6 @@ module dor_dcls_top
   word_t                      flag_pc;
   logic                       csr_ok;
   err_event_t [NumErrSrc-1:0] err_events;
-
-  logic       [    TimeW-1:0] timestamp;
-  logic                       tick;
 
   // Main core
   dor_core #(
@@ -494,52 +489,6 @@ module dor_dcls_top
   `DOR_ASSERT(LoadUeApart, !(itcm_err_ue_load.valid && dtcm_err_ue_load.valid), clk_i, por_rst_n)
 
   // Buses
-  reg_req_t                    apb_reg_req;
-  logic                        apb_reg_ready;
-  reg_rsp_t                    apb_reg_rsp;
-  reg_req_t [NumDevBlocks-1:0] block_req;
-  reg_rsp_t [NumDevBlocks-1:0] block_rsp;
-
-  dor_apb_sub #(
-    .ItcmBytes(ItcmBytes),
-    .DtcmBytes(DtcmBytes)
-  ) u_apb_sub (
-    .clk_i       (clk_i),
-    .rst_ni      (por_rst_n),
-    .psel_i      (psel_i),
-    .penable_i   (penable_i),
-    .pwrite_i    (pwrite_i),
-    .paddr_i     (paddr_i),
-    .pwdata_i    (pwdata_i),
-    .pstrb_i     (pstrb_i),
-    .pprot_i     (pprot_i),
-    .prdata_o    (prdata_o),
-    .pready_o    (pready_o),
-    .pslverr_o   (pslverr_o),
-    .itcm_req_o  (itcm_apb_req),
-    .itcm_ready_i(itcm_apb_ready),
-    .itcm_rsp_i  (itcm_apb_rsp),
-    .dtcm_req_o  (dtcm_apb_req),
-    .dtcm_ready_i(dtcm_apb_ready),
-    .dtcm_rsp_i  (dtcm_apb_rsp),
-    .reg_req_o   (apb_reg_req),
-    .reg_ready_i (apb_reg_ready),
-    .reg_rsp_i   (apb_reg_rsp)
-  );
-
-  dor_regbus u_regbus (
-    .clk_i       (clk_i),
-    .rst_ni      (por_rst_n),
-    .data_req_i  (data_reg_req),
-    .data_ready_o(data_reg_ready),
-    .data_rsp_o  (data_reg_rsp),
-    .apb_req_i   (apb_reg_req),
-    .apb_ready_o (apb_reg_ready),
-    .apb_rsp_o   (apb_reg_rsp),
-    .block_req_o (block_req),
-    .block_rsp_i (block_rsp)
-  );
-
   dor_ahb_mgr u_ahb_mgr (
     .clk_i        (clk_i),
     .rst_ni       (core_rst_n),
@@ -562,138 +511,63 @@ module dor_dcls_top
     .err_timeout_o(err_events[ERR_AHB_TIMEOUT])
   );
 
-  // Interrupts
-  logic [NumExtIrq-1:0] irq_sync;
-  logic [   NumIrq-1:0] irq_sources;
-  logic                 irq_sample;
-  logic                 irq_frame;
-  logic                 irq_actuator;
-  logic                 irq_safety;
-
-  dor_sync #(
-    .Width(NumExtIrq)
-  ) u_irq_sync (
-    .clk_i (clk_i),
-    .rst_ni(por_rst_n),
-    .d_i   (irq_i),
-    .q_o   (irq_sync)
-  );
-
-  always_comb begin
-    irq_sources                            = '0;
-    irq_sources[0]                         = tick;
-    irq_sources[1]                         = irq_sample;
-    irq_sources[2]                         = irq_frame;
-    irq_sources[3]                         = irq_actuator;
-    irq_sources[4]                         = irq_safety;
-    irq_sources[5]                         = err_events[ERR_AHB_STORE].valid;
-    irq_sources[NumIrq-1:NumIrq-NumExtIrq] = irq_sync;
-  end
-
-  dor_vic u_vic (
-    .clk_i    (clk_i),
-    .rst_ni   (por_rst_n),
-    .reg_req_i(block_req[DEV_VIC]),
-    .reg_rsp_o(block_rsp[DEV_VIC]),
-    .src_i    (irq_sources),
-    .vret_i   (vret),
-    .release_i(released),
-    .rewind_i (rewind),
-    .mask_i   (replay_active),
-    .irq_o    (irq)
-  );
-
-  dor_cycle_timer u_cycle_timer (
-    .clk_i    (clk_i),
-    .rst_ni   (por_rst_n),
-    .reg_req_i(block_req[DEV_TIMER]),
-    .reg_rsp_o(block_rsp[DEV_TIMER]),
-    .tick_o   (tick),
-    .time_o   (timestamp)
-  );
-
-  // Safety manager and system registers
+  // Host bus, register blocks, interrupts, safety manager and periphery
   logic safe_mode;
   logic fault;
-  logic core_reset_start;
 
-  dor_safety_unit #(
+  dor_periph #(
     .Build(Build)
-  ) u_safety_unit (
+  ) u_periph (
     .clk_i             (clk_i),
     .rst_ni            (por_rst_n),
-    .reg_req_i         (block_req[DEV_SAFETY]),
-    .reg_rsp_o         (block_rsp[DEV_SAFETY]),
-    .err_i             (err_events),
-    .time_i            (timestamp),
-    .tick_i            (tick),
-    .ckpt_valid_i      (ckpt_valid),
+    .core_rst_ni       (core_rst_n),
+    .psel_i            (psel_i),
+    .penable_i         (penable_i),
+    .pwrite_i          (pwrite_i),
+    .paddr_i           (paddr_i),
+    .pwdata_i          (pwdata_i),
+    .pstrb_i           (pstrb_i),
+    .pprot_i           (pprot_i),
+    .prdata_o          (prdata_o),
+    .pready_o          (pready_o),
+    .pslverr_o         (pslverr_o),
+    .itcm_apb_req_o    (itcm_apb_req),
+    .itcm_apb_ready_i  (itcm_apb_ready),
+    .itcm_apb_rsp_i    (itcm_apb_rsp),
+    .dtcm_apb_req_o    (dtcm_apb_req),
+    .dtcm_apb_ready_i  (dtcm_apb_ready),
+    .dtcm_apb_rsp_i    (dtcm_apb_rsp),
+    .data_reg_req_i    (data_reg_req),
+    .data_reg_ready_o  (data_reg_ready),
+    .data_reg_rsp_o    (data_reg_rsp),
+    .vret_i            (vret),
     .commit_i          (commit),
-    .rollback_done_i   (rollback_done),
+    .rewind_i          (rewind),
+    .released_i        (released),
     .released_pending_i(released_pending),
+    .replay_active_i   (replay_active),
+    .ckpt_valid_i      (ckpt_valid),
+    .rollback_done_i   (rollback_done),
+    .retry_start_i     (retry_start),
+    .recovery_busy_i   (recovery_busy),
+    .err_events_i      (err_events),
+    .err_act_check_o   (err_events[ERR_ACT_CHECK]),
     .rollback_req_o    (rollback_req),
     .core_reset_req_o  (core_reset_req),
     .safe_mode_o       (safe_mode),
-    .inj_o             (inj),
     .fault_o           (fault),
-    .irq_o             (irq_safety),
-    .core_reset_start_o(core_reset_start)
-  );
-
-  dor_sys_regs #(
-    .Build(Build)
-  ) u_sys_regs (
-    .clk_i          (clk_i),
-    .rst_ni         (por_rst_n),
-    .reg_req_i      (block_req[DEV_SYS]),
-    .reg_rsp_o      (block_rsp[DEV_SYS]),
-    .retry_i        (retry_start),
-    .rollback_i     (rollback_req),
-    .core_reset_i   (core_reset_start),
-    .epoch_commit_i (commit.valid),
-    .safe_mode_i    (safe_mode),
-    .core_in_reset_i(!core_rst_n),
-    .fault_i        (fault),
-    .recovering_i   (recovery_busy),
-    .sys_cfg_o      (sys_cfg)
-  );
-
-  // Periphery
-  dor_sensor_unit #(
-    .NumSpi (NumSpi),
-    .NumGyro(NumGyro),
-    .NumUart(NumUart)
-  ) u_sensor_unit (
-    .clk_i       (clk_i),
-    .rst_ni      (por_rst_n),
-    .tick_i      (tick),
-    .time_i      (timestamp),
-    .reg_req_i   (block_req[DEV_SENSOR]),
-    .reg_rsp_o   (block_rsp[DEV_SENSOR]),
-    .spi_sclk_o  (spi_sclk_o),
-    .spi_cs_no   (spi_cs_no),
-    .spi_mosi_o  (spi_mosi_o),
-    .spi_miso_i  (spi_miso_i),
-    .uart_rx_i   (uart_rx_i),
-    .inj_i       (inj.sensor),
-    .irq_sample_o(irq_sample),
-    .irq_frame_o (irq_frame)
-  );
-
-  dor_actuator_unit #(
-    .NumWheel(NumWheel),
-    .NumMtq  (NumMtq)
-  ) u_actuator_unit (
-    .clk_i          (clk_i),
-    .rst_ni         (por_rst_n),
-    .reg_req_i      (block_req[DEV_ACTUATOR]),
-    .reg_rsp_o      (block_rsp[DEV_ACTUATOR]),
-    .safe_mode_i    (safe_mode),
-    .wheel_tx_o     (wheel_tx_o),
-    .wheel_inhibit_o(wheel_inhibit_o),
-    .mtq_gate_o     (mtq_gate_o),
-    .err_o          (err_events[ERR_ACT_CHECK]),
-    .irq_o          (irq_actuator)
+    .inj_o             (inj),
+    .sys_cfg_o         (sys_cfg),
+    .irq_i             (irq_i),
+    .irq_o             (irq),
+    .spi_sclk_o        (spi_sclk_o),
+    .spi_cs_no         (spi_cs_no),
+    .spi_mosi_o        (spi_mosi_o),
+    .spi_miso_i        (spi_miso_i),
+    .uart_rx_i         (uart_rx_i),
+    .wheel_tx_o        (wheel_tx_o),
+    .wheel_inhibit_o   (wheel_inhibit_o),
+    .mtq_gate_o        (mtq_gate_o)
   );
 
   // Sources raised inside the safety manager itself
