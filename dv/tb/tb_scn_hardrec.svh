@@ -108,8 +108,8 @@
   task automatic hardrec_flip_path(string unit, string flop, int unsigned bit_index, output bit found);
     found = 1'b0;
     case ({unit, " ", flop})
-      "vic u_state.copy_b_q": `HARDREC_FLIP(dut.u_vic.u_state.copy_b_q)
-      "vic u_state.copy_c_q": `HARDREC_FLIP(dut.u_vic.u_state.copy_c_q)
+      "vic u_state.copy_b_q": `HARDREC_FLIP(dut.u_periph.u_vic.u_state.copy_b_q)
+      "vic u_state.copy_c_q": `HARDREC_FLIP(dut.u_periph.u_vic.u_state.copy_c_q)
 `ifdef DOR_BUILD_SMALL
       "rollback u_state.copy_a_q": `HARDREC_FLIP(dut.u_recovery_unit.u_rollback.u_state.copy_a_q)
       "rollback u_state.copy_b_q": `HARDREC_FLIP(dut.u_recovery_unit.u_rollback.u_state.copy_b_q)

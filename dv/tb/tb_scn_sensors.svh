@@ -550,7 +550,7 @@
 
     // The timer's count against the testbench's, read between edges
     @(negedge clk);
-    uc4_time_offset = longint'(dut.timestamp) - longint'(cycle);
+    uc4_time_offset = longint'(dut.u_periph.timestamp) - longint'(cycle);
     foreach (run_start[c]) run_start[c] = -1;
 
     for (int k = 0; k < uc4_ticks; k++) begin
@@ -846,7 +846,7 @@
     int unsigned kinds[$];
     wait_irq_entry();
     @(negedge clk);
-    uc5_time_offset = longint'(dut.timestamp) - longint'(cycle);
+    uc5_time_offset = longint'(dut.u_periph.timestamp) - longint'(cycle);
 
     // Pass length: the same unused word flipped again just after its rewrite
     for (int dtcm = 0; dtcm < 2; dtcm++) begin
@@ -884,7 +884,7 @@
     int dtcm_lead = 300;
     repeat (20000) @(posedge clk);
     @(negedge clk);
-    uc5_time_offset = longint'(dut.timestamp) - longint'(cycle);
+    uc5_time_offset = longint'(dut.u_periph.timestamp) - longint'(cycle);
     for (int attempt = 0; attempt < 24 && uc5_pairs_together < 3; attempt++) begin
       int unsigned word[2];
       logic [38:0] original[2];

@@ -57,29 +57,29 @@
   // without the vote of the copies
   task automatic settings_flip_range();
     @(negedge clk);
-    `SETTINGS_FLIP(dut.u_sensor_unit.u_regs.gen_spi_cfg[0].u_check_cfg.copy_b_q, SettingsRangeMask)
+    `SETTINGS_FLIP(dut.u_periph.u_sensor_unit.u_regs.gen_spi_cfg[0].u_check_cfg.copy_b_q, SettingsRangeMask)
 `ifndef DOR_BUILD_SMALL
-    `SETTINGS_FLIP(dut.u_sensor_unit.u_regs.gen_spi_cfg[1].u_check_cfg.copy_c_q, SettingsRangeMask)
-    `SETTINGS_FLIP(dut.u_sensor_unit.u_regs.gen_spi_cfg[2].u_check_cfg.copy_a_q, SettingsRangeMask)
+    `SETTINGS_FLIP(dut.u_periph.u_sensor_unit.u_regs.gen_spi_cfg[1].u_check_cfg.copy_c_q, SettingsRangeMask)
+    `SETTINGS_FLIP(dut.u_periph.u_sensor_unit.u_regs.gen_spi_cfg[2].u_check_cfg.copy_a_q, SettingsRangeMask)
 `endif
     $display("settings: RANGE copies of the gyros upset at cycle %0d", cycle);
   endtask
 
   task automatic settings_flip_window();
     @(negedge clk);
-    `SETTINGS_FLIP(dut.u_safety_unit.u_regs.u_wdog.copy_b_q, SettingsWindowMask)
+    `SETTINGS_FLIP(dut.u_periph.u_safety_unit.u_regs.u_wdog.copy_b_q, SettingsWindowMask)
     $display("settings: watchdog WINDOW copy upset at cycle %0d", cycle);
   endtask
 
   task automatic settings_flip_sys();
     @(negedge clk);
-    `SETTINGS_FLIP(dut.u_sys_regs.u_cfg.copy_c_q, SettingsSysMask)
+    `SETTINGS_FLIP(dut.u_periph.u_sys_regs.u_cfg.copy_c_q, SettingsSysMask)
     $display("settings: SYS settings copy upset at cycle %0d", cycle);
   endtask
 
   task automatic settings_flip_timer();
     @(negedge clk);
-    `SETTINGS_FLIP(dut.u_cycle_timer.u_cfg.copy_a_q, SettingsTimerMask)
+    `SETTINGS_FLIP(dut.u_periph.u_cycle_timer.u_cfg.copy_a_q, SettingsTimerMask)
     $display("settings: timer settings copy upset at cycle %0d", cycle);
   endtask
 
@@ -87,20 +87,20 @@
 
   function automatic bit settings_copies_agree();
     bit agree = 1'b1;
-    agree &= dut.u_safety_unit.u_regs.u_wdog.copy_a_q == dut.u_safety_unit.u_regs.u_wdog.copy_b_q;
-    agree &= dut.u_safety_unit.u_regs.u_wdog.copy_b_q == dut.u_safety_unit.u_regs.u_wdog.copy_c_q;
-    agree &= dut.u_sensor_unit.u_regs.gen_spi_cfg[0].u_check_cfg.copy_a_q ==
-             dut.u_sensor_unit.u_regs.gen_spi_cfg[0].u_check_cfg.copy_b_q;
+    agree &= dut.u_periph.u_safety_unit.u_regs.u_wdog.copy_a_q == dut.u_periph.u_safety_unit.u_regs.u_wdog.copy_b_q;
+    agree &= dut.u_periph.u_safety_unit.u_regs.u_wdog.copy_b_q == dut.u_periph.u_safety_unit.u_regs.u_wdog.copy_c_q;
+    agree &= dut.u_periph.u_sensor_unit.u_regs.gen_spi_cfg[0].u_check_cfg.copy_a_q ==
+             dut.u_periph.u_sensor_unit.u_regs.gen_spi_cfg[0].u_check_cfg.copy_b_q;
 `ifndef DOR_BUILD_SMALL
-    agree &= dut.u_sensor_unit.u_regs.gen_spi_cfg[1].u_check_cfg.copy_b_q ==
-             dut.u_sensor_unit.u_regs.gen_spi_cfg[1].u_check_cfg.copy_c_q;
-    agree &= dut.u_sensor_unit.u_regs.gen_spi_cfg[2].u_check_cfg.copy_a_q ==
-             dut.u_sensor_unit.u_regs.gen_spi_cfg[2].u_check_cfg.copy_b_q;
+    agree &= dut.u_periph.u_sensor_unit.u_regs.gen_spi_cfg[1].u_check_cfg.copy_b_q ==
+             dut.u_periph.u_sensor_unit.u_regs.gen_spi_cfg[1].u_check_cfg.copy_c_q;
+    agree &= dut.u_periph.u_sensor_unit.u_regs.gen_spi_cfg[2].u_check_cfg.copy_a_q ==
+             dut.u_periph.u_sensor_unit.u_regs.gen_spi_cfg[2].u_check_cfg.copy_b_q;
 `endif
-    agree &= dut.u_sys_regs.u_cfg.copy_a_q == dut.u_sys_regs.u_cfg.copy_c_q;
-    agree &= dut.u_sys_regs.u_cfg.copy_b_q == dut.u_sys_regs.u_cfg.copy_c_q;
-    agree &= dut.u_cycle_timer.u_cfg.copy_a_q == dut.u_cycle_timer.u_cfg.copy_b_q;
-    agree &= dut.u_cycle_timer.u_cfg.copy_a_q == dut.u_cycle_timer.u_cfg.copy_c_q;
+    agree &= dut.u_periph.u_sys_regs.u_cfg.copy_a_q == dut.u_periph.u_sys_regs.u_cfg.copy_c_q;
+    agree &= dut.u_periph.u_sys_regs.u_cfg.copy_b_q == dut.u_periph.u_sys_regs.u_cfg.copy_c_q;
+    agree &= dut.u_periph.u_cycle_timer.u_cfg.copy_a_q == dut.u_periph.u_cycle_timer.u_cfg.copy_b_q;
+    agree &= dut.u_periph.u_cycle_timer.u_cfg.copy_a_q == dut.u_periph.u_cycle_timer.u_cfg.copy_c_q;
     return agree;
   endfunction
 

@@ -49,7 +49,7 @@
             $display("sleep: woke at cycle %0d with tag %0d, retired at cycle %0d, not committed",
                      cycle, sleep_uncommitted[0].tag, sleep_uncommitted[0].cycle);
           end
-          if (dut.u_vic.unconfirmed_q != '0) sleep_vic_wakes++;
+          if (dut.u_periph.u_vic.unconfirmed_q != '0) sleep_vic_wakes++;
           sleep_start = -1;
         end
 

@@ -87,7 +87,7 @@
 
   // The upset lands on the falling edge, as in the campaigns
   task automatic wheeltx_plant(wheeltx_flip_t flip);
-    while (dut.u_actuator_unit.gen_wheel[WheeltxWheel].u_tx.seq_q != 8'(flip.frame + 1)) begin
+    while (dut.u_periph.u_actuator_unit.gen_wheel[WheeltxWheel].u_tx.seq_q != 8'(flip.frame + 1)) begin
       @(posedge clk);
     end
     repeat (flip.offset) @(posedge clk);
@@ -95,53 +95,53 @@
     wheeltx_flip_cycle = cycle;
     case (flip.flop)
       WheeltxShift: begin
-        wheeltx_word = 32'(dut.u_actuator_unit.gen_wheel[WheeltxWheel].u_tx.shift_q) ^
+        wheeltx_word = 32'(dut.u_periph.u_actuator_unit.gen_wheel[WheeltxWheel].u_tx.shift_q) ^
             (32'd1 << flip.bit_index);
-        dut.u_actuator_unit.gen_wheel[WheeltxWheel].u_tx.shift_q = wheeltx_word[9:0];
+        dut.u_periph.u_actuator_unit.gen_wheel[WheeltxWheel].u_tx.shift_q = wheeltx_word[9:0];
         #1ps;
       end
       WheeltxCrc: begin
-        wheeltx_word = 32'(dut.u_actuator_unit.gen_wheel[WheeltxWheel].u_tx.crc_q) ^
+        wheeltx_word = 32'(dut.u_periph.u_actuator_unit.gen_wheel[WheeltxWheel].u_tx.crc_q) ^
             (32'd1 << flip.bit_index);
-        dut.u_actuator_unit.gen_wheel[WheeltxWheel].u_tx.crc_q = wheeltx_word[15:0];
+        dut.u_periph.u_actuator_unit.gen_wheel[WheeltxWheel].u_tx.crc_q = wheeltx_word[15:0];
         #1ps;
       end
       WheeltxPending: begin
-        wheeltx_word = 32'(dut.u_actuator_unit.gen_wheel[WheeltxWheel].u_tx.u_queue.copy_b_q) ^
+        wheeltx_word = 32'(dut.u_periph.u_actuator_unit.gen_wheel[WheeltxWheel].u_tx.u_queue.copy_b_q) ^
             (32'd1 << flip.bit_index);
-        dut.u_actuator_unit.gen_wheel[WheeltxWheel].u_tx.u_queue.copy_b_q = wheeltx_word[3:0];
+        dut.u_periph.u_actuator_unit.gen_wheel[WheeltxWheel].u_tx.u_queue.copy_b_q = wheeltx_word[3:0];
         #1ps;
       end
       WheeltxBitCount: begin
-        wheeltx_word = 32'(dut.u_actuator_unit.gen_wheel[WheeltxWheel].u_tx.baud_q) ^
+        wheeltx_word = 32'(dut.u_periph.u_actuator_unit.gen_wheel[WheeltxWheel].u_tx.baud_q) ^
             (32'd1 << flip.bit_index);
-        dut.u_actuator_unit.gen_wheel[WheeltxWheel].u_tx.baud_q = wheeltx_word[11:0];
+        dut.u_periph.u_actuator_unit.gen_wheel[WheeltxWheel].u_tx.baud_q = wheeltx_word[11:0];
         #1ps;
       end
       WheeltxLimitCopy: begin
-        dut.u_actuator_unit.u_regs.gen_wheel_limit[WheeltxWheel].u_limit.copy_b_q = '0;
+        dut.u_periph.u_actuator_unit.u_regs.gen_wheel_limit[WheeltxWheel].u_limit.copy_b_q = '0;
         #1ps;
-        if (dut.u_actuator_unit.u_regs.wheel_limit_q[WheeltxWheel] != dor_periph_pkg::ActLimitReset) begin
+        if (dut.u_periph.u_actuator_unit.u_regs.wheel_limit_q[WheeltxWheel] != dor_periph_pkg::ActLimitReset) begin
           fail("one limit copy moved the voted limit");
         end
         @(posedge clk);
         #1ps;
-        if (dut.u_actuator_unit.u_regs.gen_wheel_limit[WheeltxWheel].u_limit.copy_b_q
+        if (dut.u_periph.u_actuator_unit.u_regs.gen_wheel_limit[WheeltxWheel].u_limit.copy_b_q
             != dor_periph_pkg::ActLimitReset) begin
           fail("the upset limit copy was not rewritten at the next edge");
         end
       end
       default: begin
-        wheeltx_word = 32'(dut.u_actuator_unit.u_regs.u_baud_div.copy_a_q) ^
+        wheeltx_word = 32'(dut.u_periph.u_actuator_unit.u_regs.u_baud_div.copy_a_q) ^
             (32'd1 << flip.bit_index);
-        dut.u_actuator_unit.u_regs.u_baud_div.copy_a_q = wheeltx_word[11:0];
+        dut.u_periph.u_actuator_unit.u_regs.u_baud_div.copy_a_q = wheeltx_word[11:0];
         #1ps;
-        if (dut.u_actuator_unit.u_regs.baud_div_q != dor_periph_pkg::BaudDivReset) begin
+        if (dut.u_periph.u_actuator_unit.u_regs.baud_div_q != dor_periph_pkg::BaudDivReset) begin
           fail("one BAUD_DIV copy moved the voted bit time");
         end
         @(posedge clk);
         #1ps;
-        if (dut.u_actuator_unit.u_regs.u_baud_div.copy_a_q != dor_periph_pkg::BaudDivReset) begin
+        if (dut.u_periph.u_actuator_unit.u_regs.u_baud_div.copy_a_q != dor_periph_pkg::BaudDivReset) begin
           fail("the upset BAUD_DIV copy was not rewritten at the next edge");
         end
       end

@@ -57,7 +57,7 @@ bind dor_dcls_top dor_cov_top u_cov_top (
   .vret_i            (vret),
   .commit_i          (commit),
   .err_i             (err_events),
-  .core_reset_start_i(core_reset_start),
+  .core_reset_start_i(u_periph.core_reset_start),
   .safe_mode_i       (safe_mode),
   .div_busy_i        (u_core_main.u_ex.div_busy)
 );
