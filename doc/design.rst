@@ -37,6 +37,11 @@ Block diagram
                       |  dor_recovery_unit: checkpoint, retry, rollback              |
                       +--------------------------------------------------------------+
 
+In the RTL, ``dor_dcls_top`` holds the two cores, the lockstep, epoch and recovery units, the
+TCMs with their error merges and the AHB manager. The APB subordinate, the register bus, the
+system registers, the VIC, the timer, the safety manager and the sensor and actuator units sit
+one level lower, in ``dor_periph`` (instance ``u_periph``).
+
 Normal operation
 ----------------
 

@@ -202,6 +202,12 @@ The units outside the cores now include the store buffer's data words, the check
 register images and the replay log, which the earlier block campaigns left out, and every unit
 that they did not flip at all.
 
+The table gives the instances of the RTL it was measured on. The APB subordinate, register bus,
+SYS registers, VIC, interrupt synchronizers, timer, safety manager and sensor and actuator units
+have since moved into ``dor_periph``, so the current flop list names them under ``u_periph`` (for
+example ``u_periph.u_sensor_unit``). The current list also holds the epoch unit's triplicated
+entry-open flag (``u_epoch_unit.u_entry_open``, 3 bits) as a unit of its own.
+
 The flop flips
 ~~~~~~~~~~~~~~
 

@@ -165,6 +165,12 @@ and writeback stages. Where such a path crosses from one unit into another, the 
 cannot see it and the top-level estimate is its only timing. The worst input path is ``hready_i``
 into the AHB manager's address queue (1.21 ns large, 2.75 ns small).
 
+These runs predate the move of the peripheral units into ``dor_periph``. The register bus that the
+table names ``u_regbus`` is now ``u_periph.u_regbus``, and the other peripheral units gain the same
+prefix. The wrapper only connects the units, and the tops have not been synthesized again since.
+``dor_periph`` is not listed in ``syn/units.mk``. Its safety, sensor and actuator units are, and
+the smaller blocks beside them are synthesized only as part of the top, as before.
+
 Units
 ~~~~~
 
