@@ -25,7 +25,10 @@ passed=0
 failed=0
 unexpected=0
 for name in $TESTS; do
-  read -r verdict secs < "$results/$name.status"
+  # A test that left no status (killed, or never started) counts as failed
+  verdict=missing
+  secs=-
+  [ -f "$results/$name.status" ] && read -r verdict secs < "$results/$name.status"
   if [ "$verdict" = pass ]; then
     passed=$((passed + 1))
     printf 'PASS  %-40s %4ss\n' "$name" "$secs"
