@@ -5,7 +5,10 @@
 
 module dor_tmr_reg #(
   parameter int unsigned             Width      = 1,
-  parameter logic        [Width-1:0] ResetValue = '0
+  parameter logic        [Width-1:0] ResetValue = '0,
+  // Cleared for registers that also carry data words, which can hold unknown bytes that
+  // nothing reads
+  parameter bit                      CheckKnown = 1'b1
 ) (
   input  logic             clk_i,
   input  logic             rst_ni,
@@ -37,7 +40,9 @@ module dor_tmr_reg #(
     end
   end
 
-  `DOR_ASSERT_KNOWN(VotedKnown_A, q_o)
+  if (CheckKnown) begin : g_known
+    `DOR_ASSERT_KNOWN(VotedKnown_A, q_o)
+  end
 
 `ifdef FORMAL
   // Upsets lie outside the proofs, so the copies always hold the voted value. Induction needs

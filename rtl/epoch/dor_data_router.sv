@@ -172,15 +172,27 @@ module dor_data_router
   assign sb_lookup_valid_o = lookup;
   assign sb_lookup_waddr_o = dreq_i.addr[XLEN-1:2];
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lk_valid_q <= 1'b0;
-      lk_slot_q  <= '0;
-    end else begin
-      lk_valid_q <= lookup;
-      lk_slot_q  <= alloc_q;
-    end
-  end
+  dor_tmr_reg #(
+    .Width     ($bits(lk_valid_q)),
+    .ResetValue(1'b0)
+  ) u_lk_valid (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (lookup),
+    .q_o   (lk_valid_q)
+  );
+
+  dor_tmr_reg #(
+    .Width     ($bits(lk_slot_q)),
+    .ResetValue('0)
+  ) u_lk_slot (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (alloc_q),
+    .q_o   (lk_slot_q)
+  );
 
   // Requests waiting for their compare
   logic      match_push;
@@ -475,19 +487,55 @@ module dor_data_router
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      slot_valid_q <= '0;
-      slot_q <= '0;
-      alloc_q <= '0;
-      head_q <= '0;
-    end else begin
-      slot_valid_q <= slot_valid_d;
-      slot_q <= slot_d;
-      alloc_q <= alloc_d;
-      head_q <= head_d;
-    end
+  // Slot registers, triplicated
+  // A slot holds a device read from its completion to its delivery, and its state, slot and
+  // head decide which load gets which word. No check watches them, so every bit is voted.
+  dor_tmr_reg #(
+    .Width     ($bits(slot_valid_q)),
+    .ResetValue('0)
+  ) u_slot_valid (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (slot_valid_d),
+    .q_o   (slot_valid_q)
+  );
+
+  for (genvar s = 0; s < NumLoadSlots; s++) begin : g_slot
+    dor_tmr_reg #(
+      .Width     ($bits(slot_t)),
+      .ResetValue('0),
+      .CheckKnown(1'b0)
+    ) u_slot (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (slot_d[s]),
+      .q_o   (slot_q[s])
+    );
   end
+
+  dor_tmr_reg #(
+    .Width     ($bits(alloc_q)),
+    .ResetValue('0)
+  ) u_alloc (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (alloc_d),
+    .q_o   (alloc_q)
+  );
+
+  dor_tmr_reg #(
+    .Width     ($bits(head_q)),
+    .ResetValue('0)
+  ) u_head (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (head_d),
+    .q_o   (head_q)
+  );
 
   always_comb begin
     loads_idle_o = 1'b1;

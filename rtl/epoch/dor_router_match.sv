@@ -63,15 +63,16 @@ module dor_router_match
   logic match_stale_q;
   logic match_live;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      match_stale_q <= 1'b0;
-    end else if (rewind_i) begin
-      match_stale_q <= 1'b1;
-    end else if (push_i) begin
-      match_stale_q <= 1'b0;
-    end
-  end
+  dor_tmr_reg #(
+    .Width     ($bits(match_stale_q)),
+    .ResetValue(1'b0)
+  ) u_match_stale (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (rewind_i || push_i),
+    .d_i   (rewind_i),
+    .q_o   (match_stale_q)
+  );
 
   assign match_live = match_i.valid && !match_stale_q && !rewind_i;
 
@@ -112,17 +113,43 @@ module dor_router_match
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      match_fifo_q <= '0;
-      match_rd_q   <= '0;
-      match_wr_q   <= '0;
-    end else begin
-      match_fifo_q <= match_fifo_d;
-      match_rd_q   <= match_rd_d;
-      match_wr_q   <= match_wr_d;
-    end
+  // Queue registers, triplicated
+  // A flipped tag, slot or pointer pairs a match with the wrong load, which then reads a device
+  // at the wrong time or never, so every bit is voted.
+  for (genvar i = 0; i < MatchDepth; i++) begin : g_match_fifo
+    dor_tmr_reg #(
+      .Width     ($bits(match_wait_t)),
+      .ResetValue('0)
+    ) u_entry (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (match_fifo_d[i]),
+      .q_o   (match_fifo_q[i])
+    );
   end
+
+  dor_tmr_reg #(
+    .Width     ($bits(match_rd_q)),
+    .ResetValue('0)
+  ) u_match_rd (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (match_rd_d),
+    .q_o   (match_rd_q)
+  );
+
+  dor_tmr_reg #(
+    .Width     ($bits(match_wr_q)),
+    .ResetValue('0)
+  ) u_match_wr (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (match_wr_d),
+    .q_o   (match_wr_q)
+  );
 
   `DOR_COVER(StaleMatch_C, match_first && match_head.dead)
   `DOR_ASSERT(MatchPushNotFull_A, push_i |-> !full_o)
