@@ -6,6 +6,7 @@
 
 module dor_io_log
   import dor_pkg::*;
+  import dor_mem_pkg::*;
   import dor_epoch_pkg::*;
 (
   input logic clk_i,
@@ -40,8 +41,15 @@ module dor_io_log
     tag_t  tag;
   } entry_t;
 
-  entry_t [LogDepth-1:0] entry_q;
-  logic   [LogDepth-1:0] parity_q;
+  // Check bits of the address, the data and the error flag with the tag
+  typedef struct packed {
+    check_t addr;
+    check_t data;
+    check_t meta;
+  } entry_check_t;
+
+  entry_t       [LogDepth-1:0] entry_q;
+  entry_check_t [LogDepth-1:0] check_q;
   logic [LogPtrW-1:0] head_q, head_d;
   logic [LogPtrW-1:0] verify_q, verify_d;
   logic [LogPtrW-1:0] replay_q, replay_d;
@@ -65,23 +73,82 @@ module dor_io_log
   assign append_entry.err = append_i.err;
   assign append_entry.tag = append_i.tag;
 
+  // A logged read cannot be read from its device again, so every field carries SECDED check
+  // bits and a single upset is corrected wherever the entry is read
+  entry_check_t append_check;
+
+  dor_secded_enc u_addr_enc (
+    .data_i (append_entry.addr),
+    .check_o(append_check.addr)
+  );
+
+  dor_secded_enc u_data_enc (
+    .data_i (append_entry.data),
+    .check_o(append_check.data)
+  );
+
+  dor_secded_enc u_meta_enc (
+    .data_i (word_t'({append_entry.err, append_entry.tag})),
+    .check_o(append_check.meta)
+  );
+
   always_ff @(posedge clk_i) begin
     if (append) begin
-      entry_q[tail_idx]  <= append_entry;
-      parity_q[tail_idx] <= ^append_entry;
+      entry_q[tail_idx] <= append_entry;
+      check_q[tail_idx] <= append_check;
     end
   end
 
   // Replay read
-  idx_t   replay_idx;
-  entry_t replay_entry;
-  logic   replay_parity_ok;
-  logic   replay_addr_ok;
-  logic   take;
+  idx_t               replay_idx;
+  entry_t             replay_raw;
+  entry_check_t       replay_check;
+  // The tag is read by the proofs only
+  // verilator lint_off UNUSEDSIGNAL
+  entry_t             replay_entry;
+  // verilator lint_on UNUSEDSIGNAL
+  logic         [2:0] replay_single;
+  logic         [2:0] replay_double;
+  logic               replay_parity_ok;
+  logic               replay_addr_ok;
+  logic               take;
 
-  assign replay_idx = replay_q[LogIdxW-1:0];
-  assign replay_entry = entry_q[replay_idx];
-  assign replay_parity_ok = ((^replay_entry) == parity_q[replay_idx]);
+  assign replay_idx   = replay_q[LogIdxW-1:0];
+  assign replay_raw   = entry_q[replay_idx];
+  assign replay_check = check_q[replay_idx];
+
+  dor_secded_dec u_replay_addr_dec (
+    .data_i  (replay_raw.addr),
+    .check_i (replay_check.addr),
+    .data_o  (replay_entry.addr),
+    .single_o(replay_single[0]),
+    .double_o(replay_double[0])
+  );
+
+  dor_secded_dec u_replay_data_dec (
+    .data_i  (replay_raw.data),
+    .check_i (replay_check.data),
+    .data_o  (replay_entry.data),
+    .single_o(replay_single[1]),
+    .double_o(replay_double[1])
+  );
+
+  // verilator lint_off UNUSEDSIGNAL
+  word_t replay_meta;
+  // verilator lint_on UNUSEDSIGNAL
+
+  dor_secded_dec u_replay_meta_dec (
+    .data_i  (word_t'({replay_raw.err, replay_raw.tag})),
+    .check_i (replay_check.meta),
+    .data_o  (replay_meta),
+    .single_o(replay_single[2]),
+    .double_o(replay_double[2])
+  );
+
+  assign {replay_entry.err, replay_entry.tag} = replay_meta[TagW:0];
+
+  // Only an uncorrectable entry is reported, under the parity event it has always used
+  assign replay_parity_ok = (replay_double == '0);
   assign replay_addr_ok = (replay_entry.addr == take_i.addr);
   assign take = take_i.valid && replay_active_o && replay_parity_ok && replay_addr_ok;
 
@@ -90,12 +157,27 @@ module dor_io_log
   assign replay_o.ok = replay_active_o && replay_parity_ok && replay_addr_ok;
 
   // Verify pointer follows the verified stream, one entry a cycle
-  idx_t verify_idx;
-  logic verify_step;
+  idx_t  verify_idx;
+  logic  verify_step;
+
+  // verilator lint_off UNUSEDSIGNAL
+  word_t verify_meta;
+  logic  verify_single;
+  logic  verify_double;
+  // verilator lint_on UNUSEDSIGNAL
 
   assign verify_idx = verify_q[LogIdxW-1:0];
+
+  dor_secded_dec u_verify_dec (
+    .data_i  (word_t'({entry_q[verify_idx].err, entry_q[verify_idx].tag})),
+    .check_i (check_q[verify_idx].meta),
+    .data_o  (verify_meta),
+    .single_o(verify_single),
+    .double_o(verify_double)
+  );
+
   assign verify_step = (verify_q != replay_q) && verified_i.valid && tag_ge(
-      verified_i.tag, entry_q[verify_idx].tag
+      verified_i.tag, verify_meta[TagW-1:0]
   );
 
   // Pointers
@@ -120,29 +202,75 @@ module dor_io_log
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      head_q   <= '0;
-      verify_q <= '0;
-      replay_q <= '0;
-      tail_q   <= '0;
-    end else begin
-      head_q   <= head_d;
-      verify_q <= verify_d;
-      replay_q <= replay_d;
-      tail_q   <= tail_d;
-    end
-  end
+  // Pointers are triplicated, because a flipped pointer replays the wrong entry or drops one
+  dor_tmr_reg #(
+    .Width     (LogPtrW),
+    .ResetValue('0)
+  ) u_head (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (head_d),
+    .q_o   (head_q)
+  );
+
+  dor_tmr_reg #(
+    .Width     (LogPtrW),
+    .ResetValue('0)
+  ) u_verify (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (verify_d),
+    .q_o   (verify_q)
+  );
+
+  dor_tmr_reg #(
+    .Width     (LogPtrW),
+    .ResetValue('0)
+  ) u_replay (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (replay_d),
+    .q_o   (replay_q)
+  );
+
+  dor_tmr_reg #(
+    .Width     (LogPtrW),
+    .ResetValue('0)
+  ) u_tail (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (tail_d),
+    .q_o   (tail_q)
+  );
 
   // End of an epoch that closes now. A device load younger than the closing
   // tag can already have its entry (it needs only the older instructions
   // verified), so we leave that one entry out.
-  idx_t last_idx;
-  tag_t last_tag;
-  logic last_younger;
+  idx_t  last_idx;
+  tag_t  last_tag;
+  logic  last_younger;
+
+  // verilator lint_off UNUSEDSIGNAL
+  word_t last_meta;
+  logic  last_single;
+  logic  last_double;
+  // verilator lint_on UNUSEDSIGNAL
 
   assign last_idx = replay_d[LogIdxW-1:0] - 1'b1;
-  assign last_tag = append ? append_i.tag : entry_q[last_idx].tag;
+
+  dor_secded_dec u_last_dec (
+    .data_i  (word_t'({entry_q[last_idx].err, entry_q[last_idx].tag})),
+    .check_i (check_q[last_idx].meta),
+    .data_o  (last_meta),
+    .single_o(last_single),
+    .double_o(last_double)
+  );
+
+  assign last_tag = append ? append_i.tag : last_meta[TagW-1:0];
   assign last_younger = (replay_d != head_q) && tag_ge(last_tag, close_tag_i + tag_t'(1));
   assign mark_o = replay_d - LogPtrW'(last_younger);
 
@@ -181,10 +309,34 @@ module dor_io_log
   assign replay_span = replay_q - head_q;
 
   // Assertions
+`ifndef SYNTHESIS
+  // Corrected tags of every entry, for the assertions only
+  tag_t [LogDepth-1:0] tag_view;
+
+  for (genvar i = 0; i < LogDepth; i++) begin : g_tag_view
+    // verilator lint_off UNUSEDSIGNAL
+    word_t view_meta;
+    logic  view_single;
+    logic  view_double;
+    // verilator lint_on UNUSEDSIGNAL
+
+    dor_secded_dec u_view_dec (
+      .data_i  (word_t'({entry_q[i].err, entry_q[i].tag})),
+      .check_i (check_q[i].meta),
+      .data_o  (view_meta),
+      .single_o(view_single),
+      .double_o(view_double)
+    );
+
+    assign tag_view[i] = view_meta[TagW-1:0];
+  end
+`endif
+
+  `DOR_COVER(LogEntryCorrected_C, take && (replay_single != '0))
   `DOR_COVER(MarkLeavesYounger_C, last_younger)
   `DOR_COVER(LogFull_C, full_o)
   `DOR_ASSERT(MarkOneYounger_A, last_younger |-> (mark_o == head_q) || !tag_ge(
-                                entry_q[mark_o[LogIdxW-1:0]-1'b1].tag, close_tag_i + tag_t'(1)))
+                                tag_view[mark_o[LogIdxW-1:0]-1'b1], close_tag_i + tag_t'(1)))
   `DOR_ASSERT(CountBounded_A, count <= LogPtrW'(LogDepth))
   `DOR_ASSERT(VerifyInLog_A, verify_span <= replay_span)
   `DOR_ASSERT(ReplayInLog_A, replay_span <= count)
@@ -196,7 +348,7 @@ module dor_io_log
   // A release without a mark frees every verified entry and no other
   `DOR_ASSERT(ReleaseAtVerify_A,
               (release_i.valid && !release_i.epoch && (verify_d != replay_q)) |-> !tag_ge(
-              release_i.tag, entry_q[verify_d[LogIdxW-1:0]].tag))
+              release_i.tag, tag_view[verify_d[LogIdxW-1:0]]))
   `DOR_ASSERT_KNOWN(ReplayActiveKnown_A, replay_active_o)
 
 endmodule
