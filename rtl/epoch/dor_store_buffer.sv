@@ -249,13 +249,17 @@ module dor_store_buffer
     .q_o   (ostage_valid_q)
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ostage_q <= '0;
-    end else begin
-      ostage_q <= ostage_d;
-    end
-  end
+  // The released store waits here until a port takes it, past its data's check bits
+  dor_tmr_reg #(
+    .Width     ($bits(sb_drain_t)),
+    .ResetValue('0)
+  ) u_ostage (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (ostage_d),
+    .q_o   (ostage_q)
+  );
 
   always_comb begin
     drain_o = ostage_q;
