@@ -60,7 +60,31 @@ module dor_ahb_mgr
           wdata: req_i.wdata
       };
 
-  // Skid buffer, address phase, data phase
+  // Every register but the write data of the data phase and the event address is kept in
+  // three copies. The skid buffer and address phase hold a released store or the address of a
+  // device read, and the response holds the read itself, so a single upset must not change
+  // them. The write data drives HWDATA directly and is the one stage left single.
+  typedef struct packed {
+    logic                active;
+    logic                skid_valid;
+    xfer_t               skid;
+    logic                addr_valid;
+    logic                addr_dropped;
+    xfer_t               addr;
+    logic                data_valid;
+    logic                data_dropped;
+    logic                data_write;
+    logic [TimeoutW-1:0] wait_count;
+    logic [OwedW-1:0]    owed;
+    logic                blocked;
+    ahb_rsp_t            rsp;
+    logic                store_err;
+    logic                timeout_event;
+  } state_t;
+
+  state_t state_q, state_d;
+
+  logic                    active_q;
   logic                    skid_valid_q;
   xfer_t                   skid_q;
   logic                    addr_valid_q;
@@ -84,11 +108,27 @@ module dor_ahb_mgr
   logic                    timeout_event_q;
   word_t                   event_addr_q;
 
-  logic                    accept;
-  logic                    addr_done;
-  logic                    data_done;
-  logic                    addr_free;
-  logic                    bus_idle;
+  assign active_q        = state_q.active;
+  assign skid_valid_q    = state_q.skid_valid;
+  assign skid_q          = state_q.skid;
+  assign addr_valid_q    = state_q.addr_valid;
+  assign addr_dropped_q  = state_q.addr_dropped;
+  assign addr_q          = state_q.addr;
+  assign data_valid_q    = state_q.data_valid;
+  assign data_dropped_q  = state_q.data_dropped;
+  assign data_write_q    = state_q.data_write;
+  assign wait_q          = state_q.wait_count;
+  assign owed_q          = state_q.owed;
+  assign blocked_q       = state_q.blocked;
+  assign rsp_q           = state_q.rsp;
+  assign store_err_q     = state_q.store_err;
+  assign timeout_event_q = state_q.timeout_event;
+
+  logic accept;
+  logic addr_done;
+  logic data_done;
+  logic addr_free;
+  logic bus_idle;
 
   assign accept = req_i.valid && ready_o;
   assign addr_done = addr_valid_q && hready_i;
@@ -102,73 +142,84 @@ module dor_ahb_mgr
   // Not ready in reset or in the cycle after it. Ready and HTRANS are also gated by the reset
   // level itself, because a flop whose reset is already low at start-up holds its start value
   // until the first clock edge in simulation.
-  logic active_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      active_q <= 1'b0;
-    end else begin
-      active_q <= 1'b1;
-    end
-  end
-
   assign ready_o = rst_ni && active_q && !skid_valid_q && !blocked_q;
 
-  // Skid buffer and address phase. A request accepted in the timeout cycle is answered with
-  // the others and never issued.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      skid_valid_q   <= 1'b0;
-      addr_valid_q   <= 1'b0;
-      addr_dropped_q <= 1'b0;
-    end else if (timeout) begin
-      skid_valid_q   <= 1'b0;
-      addr_dropped_q <= addr_valid_q;
-    end else begin
-      if (addr_free) begin
-        skid_valid_q   <= 1'b0;
-        addr_valid_q   <= skid_valid_q || accept;
-        addr_dropped_q <= 1'b0;
-      end else if (accept) begin
-        skid_valid_q <= 1'b1;
-      end
-    end
-  end
+  always_comb begin
+    state_d = state_q;
+    state_d.active = 1'b1;
 
-  // The address phase drives the bus pins, so it is reset like the valid bits
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      skid_q <= '0;
-      addr_q <= '0;
-    end else begin
-      if (accept && !addr_free) begin
-        skid_q <= request;
-      end
-      if (addr_free && !timeout) begin
-        addr_q <= skid_valid_q ? skid_q : request;
-      end
+    // Skid buffer and address phase. A request accepted in the timeout cycle is answered
+    // with the others and never issued.
+    if (timeout) begin
+      state_d.skid_valid   = 1'b0;
+      state_d.addr_dropped = addr_valid_q;
+    end else if (addr_free) begin
+      state_d.skid_valid   = 1'b0;
+      state_d.addr_valid   = skid_valid_q || accept;
+      state_d.addr_dropped = 1'b0;
+    end else if (accept) begin
+      state_d.skid_valid = 1'b1;
     end
-  end
+    if (accept && !addr_free) begin
+      state_d.skid = request;
+    end
+    if (addr_free && !timeout) begin
+      state_d.addr = skid_valid_q ? skid_q : request;
+    end
 
-  // Data phase
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      data_valid_q   <= 1'b0;
-      data_dropped_q <= 1'b0;
-      data_write_q   <= 1'b0;
-      wait_q         <= '0;
-    end else if (hready_i) begin
-      data_valid_q   <= addr_valid_q;
-      data_dropped_q <= addr_dropped_q;
-      data_write_q   <= addr_q.write;
-      wait_q         <= '0;
+    // Data phase
+    if (hready_i) begin
+      state_d.data_valid   = addr_valid_q;
+      state_d.data_dropped = addr_dropped_q;
+      state_d.data_write   = addr_q.write;
+      state_d.wait_count   = '0;
     end else begin
       if (timeout) begin
-        data_dropped_q <= 1'b1;
+        state_d.data_dropped = 1'b1;
       end
       if (data_valid_q && !(&wait_q)) begin
-        wait_q <= wait_q + 1'b1;
+        state_d.wait_count = wait_q + 1'b1;
       end
+    end
+
+    // Responses: bus completions, then those owed after a timeout
+    state_d.rsp           = '0;
+    state_d.store_err     = 1'b0;
+    state_d.timeout_event = 1'b0;
+    if (timeout) begin
+      state_d.rsp           = '{valid: 1'b1, rdata: '0, err: 1'b1};
+      state_d.timeout_event = 1'b1;
+      state_d.owed          = OwedW'(addr_valid_q) + OwedW'(skid_valid_q || accept);
+      state_d.blocked       = 1'b1;
+    end else if (owed_q != '0) begin
+      state_d.rsp  = '{valid: 1'b1, rdata: '0, err: 1'b1};
+      state_d.owed = owed_q - 1'b1;
+    end else if (data_done && !data_dropped_q) begin
+      state_d.rsp       = '{valid: 1'b1, rdata: hrdata_i, err: hresp_i == HrespError};
+      state_d.store_err = data_write_q && (hresp_i == HrespError);
+    end
+    if (blocked_q && bus_idle && (owed_q == '0)) begin
+      state_d.blocked = 1'b0;
+    end
+  end
+
+  dor_tmr_reg #(
+    .Width     ($bits(state_t)),
+    .ResetValue('0)
+  ) u_state (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (state_d),
+    .q_o   (state_q)
+  );
+
+  // Event address, single like the detail of every error event
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      event_addr_q <= '0;
+    end else if (timeout || ((owed_q == '0) && data_done && !data_dropped_q)) begin
+      event_addr_q <= data_addr_q;
     end
   end
 
@@ -178,41 +229,6 @@ module dor_ahb_mgr
     if (hready_i) begin
       data_addr_q <= addr_q.addr;
       hwdata_q    <= addr_q.wdata;
-    end
-  end
-
-  // Responses: bus completions, then those owed after a timeout
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rsp_q           <= '0;
-      owed_q          <= '0;
-      blocked_q       <= 1'b0;
-      store_err_q     <= 1'b0;
-      timeout_event_q <= 1'b0;
-      event_addr_q    <= '0;
-    end else begin
-      rsp_q           <= '0;
-      store_err_q     <= 1'b0;
-      timeout_event_q <= 1'b0;
-
-      if (timeout) begin
-        rsp_q           <= '{valid: 1'b1, rdata: '0, err: 1'b1};
-        timeout_event_q <= 1'b1;
-        event_addr_q    <= data_addr_q;
-        owed_q          <= OwedW'(addr_valid_q) + OwedW'(skid_valid_q || accept);
-        blocked_q       <= 1'b1;
-      end else if (owed_q != '0) begin
-        rsp_q  <= '{valid: 1'b1, rdata: '0, err: 1'b1};
-        owed_q <= owed_q - 1'b1;
-      end else if (data_done && !data_dropped_q) begin
-        rsp_q        <= '{valid: 1'b1, rdata: hrdata_i, err: hresp_i == HrespError};
-        store_err_q  <= data_write_q && (hresp_i == HrespError);
-        event_addr_q <= data_addr_q;
-      end
-
-      if (blocked_q && bus_idle && (owed_q == '0)) begin
-        blocked_q <= 1'b0;
-      end
     end
   end
 
