@@ -1,5 +1,6 @@
 -Irtl/include
 rtl/pkg/dor_pkg.sv
+rtl/common/dor_tmr_reg.sv
 rtl/bus/dor_regbus.sv
 rtl/bus/dor_apb_sub.sv
 dv/bus/tb_apb_regbus.sv

@@ -95,26 +95,45 @@ module dor_regbus
     end
   end
 
-  // Response, one cycle after the request
+  // Response, one cycle after the request. The route of a device read is triplicated,
+  // because an upset here hands its word to the wrong requester or drops it.
+  typedef struct packed {
+    logic      pending;
+    logic      to_apb;
+    logic      missing;
+    block_id_t block;
+  } route_t;
+
+  route_t    route_q;
+  route_t    route_d;
   logic      rsp_pending_q;
   logic      rsp_to_apb_q;
   logic      rsp_missing_q;
   block_id_t rsp_block_q;
   reg_rsp_t  rsp;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rsp_pending_q <= 1'b0;
-      rsp_to_apb_q  <= 1'b0;
-      rsp_missing_q <= 1'b0;
-      rsp_block_q   <= '0;
-    end else begin
-      rsp_pending_q <= granted.valid;
-      rsp_to_apb_q  <= grant_apb;
-      rsp_missing_q <= !block_present;
-      rsp_block_q   <= block;
-    end
-  end
+  assign route_d = '{
+          pending: granted.valid,
+          to_apb: grant_apb,
+          missing: !block_present,
+          block: block
+      };
+
+  dor_tmr_reg #(
+    .Width     ($bits(route_t)),
+    .ResetValue('0)
+  ) u_route (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (route_d),
+    .q_o   (route_q)
+  );
+
+  assign rsp_pending_q = route_q.pending;
+  assign rsp_to_apb_q  = route_q.to_apb;
+  assign rsp_missing_q = route_q.missing;
+  assign rsp_block_q   = route_q.block;
 
   always_comb begin
     rsp = '0;
