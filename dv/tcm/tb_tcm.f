@@ -1,5 +1,6 @@
 -Irtl/include
 rtl/pkg/dor_pkg.sv
+rtl/common/dor_tmr_reg.sv
 rtl/pkg/dor_mem_pkg.sv
 rtl/mem/dor_secded_enc.sv
 rtl/mem/dor_secded_dec.sv

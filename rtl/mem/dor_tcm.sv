@@ -138,6 +138,37 @@ module dor_tcm
   localparam stored_word_t ClearWord = '{check: check_of('0), data: '0};
 
   // Stage 1: macro read in flight
+  typedef struct packed {
+    logic                valid;
+    logic                denied;
+    tcm_src_e            src;
+    logic                rmw;
+    tcm_word_t           word;
+    logic [NumBytes-1:0] strb;
+    word_t               wdata;
+  } stage1_t;
+
+  // Stage 2: corrected data, response and write-back
+  typedef struct packed {
+    logic                valid;
+    tcm_src_e            src;
+    logic                rmw;
+    tcm_word_t           word;
+    word_t               rdata;
+    logic [NumBytes-1:0] strb;
+    word_t               wdata;
+    logic                wb;
+    logic                poison;
+    logic                fix;
+    logic                ue;
+    logic                denied;
+  } stage2_t;
+
+  stage1_t                  s1_q;
+  stage1_t                  s1_d;
+  stage2_t                  s2_q;
+  stage2_t                  s2_d;
+
   logic                     s1_valid_q;
   logic                     s1_denied_q;
   tcm_src_e                 s1_src_q;
@@ -146,7 +177,6 @@ module dor_tcm
   logic      [NumBytes-1:0] s1_strb_q;
   word_t                    s1_wdata_q;
 
-  // Stage 2: corrected data, response and write-back
   logic                     s2_valid_q;
   tcm_src_e                 s2_src_q;
   logic                     s2_rmw_q;
@@ -160,13 +190,34 @@ module dor_tcm
   logic                     s2_ue_q;
   logic                     s2_denied_q;
 
-  logic                     wb_active;
-  word_t                    wb_data;
-  logic                     blocked;
+  assign s1_valid_q  = s1_q.valid;
+  assign s1_denied_q = s1_q.denied;
+  assign s1_src_q    = s1_q.src;
+  assign s1_rmw_q    = s1_q.rmw;
+  assign s1_word_q   = s1_q.word;
+  assign s1_strb_q   = s1_q.strb;
+  assign s1_wdata_q  = s1_q.wdata;
+
+  assign s2_valid_q  = s2_q.valid;
+  assign s2_src_q    = s2_q.src;
+  assign s2_rmw_q    = s2_q.rmw;
+  assign s2_word_q   = s2_q.word;
+  assign s2_rdata_q  = s2_q.rdata;
+  assign s2_strb_q   = s2_q.strb;
+  assign s2_wdata_q  = s2_q.wdata;
+  assign s2_wb_q     = s2_q.wb;
+  assign s2_poison_q = s2_q.poison;
+  assign s2_fix_q    = s2_q.fix;
+  assign s2_ue_q     = s2_q.ue;
+  assign s2_denied_q = s2_q.denied;
+
+  logic      wb_active;
+  word_t     wb_data;
+  logic      blocked;
 
   // Power-on clearing
-  logic                     init_busy_q;
-  init_row_t                init_row_q;
+  logic      init_busy_q;
+  init_row_t init_row_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -356,25 +407,31 @@ module dor_tcm
   // Stage 1 registers. The PMP verdict of a fetch comes too late to hold back the grant, so a
   // refused fetch still reads the macro. It is only marked here, and the mark keeps its word
   // from raising an error event or a correction rewrite.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s1_valid_q  <= 1'b0;
-      s1_denied_q <= 1'b0;
-    end else begin
-      s1_valid_q  <= grant_any && !grant_full_write;
-      s1_denied_q <= grant_fetch && fetch_denied_i;
+  always_comb begin
+    s1_d        = s1_q;
+    s1_d.valid  = grant_any && !grant_full_write;
+    s1_d.denied = grant_fetch && fetch_denied_i;
+    if (grant_any) begin
+      s1_d.src   = grant_src;
+      s1_d.rmw   = grant_rmw;
+      s1_d.word  = grant_word;
+      s1_d.strb  = grant_strb;
+      s1_d.wdata = grant_wdata;
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (grant_any) begin
-      s1_src_q   <= grant_src;
-      s1_rmw_q   <= grant_rmw;
-      s1_word_q  <= grant_word;
-      s1_strb_q  <= grant_strb;
-      s1_wdata_q <= grant_wdata;
-    end
-  end
+  // A partial store waits in both stages for its merge and write. The stages are triplicated,
+  // because the write-back carries fresh check bits and would make a flipped byte look good.
+  dor_tmr_reg #(
+    .Width     ($bits(stage1_t)),
+    .ResetValue('0)
+  ) u_s1 (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (s1_d),
+    .q_o   (s1_q)
+  );
 
   // Bank select and correction; the macro output arrives late in this cycle
   word_t  read_data_raw;
@@ -410,34 +467,34 @@ module dor_tcm
   // Stage 2 registers. A rewrite is dropped when a whole-word write to its word was granted
   // behind the read (DR-07), but the error is still reported, because that write has already
   // replaced the word with a good codeword.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s2_valid_q  <= 1'b0;
-      s2_wb_q     <= 1'b0;
-      s2_poison_q <= 1'b0;
-      s2_fix_q    <= 1'b0;
-      s2_ue_q     <= 1'b0;
-      s2_denied_q <= 1'b0;
-    end else begin
-      s2_valid_q  <= s1_valid_q;
-      s2_wb_q     <= s1_valid_q && (s1_rmw_q || (s1_ce && !overwritten && !s1_denied_q));
-      s2_poison_q <= s1_valid_q && s1_rmw_q && s1_ue;
-      s2_fix_q    <= s1_valid_q && s1_ce && !s1_denied_q;
-      s2_ue_q     <= s1_valid_q && s1_ue;
-      s2_denied_q <= s1_valid_q && s1_denied_q;
+  always_comb begin
+    s2_d        = s2_q;
+    s2_d.valid  = s1_valid_q;
+    s2_d.wb     = s1_valid_q && (s1_rmw_q || (s1_ce && !overwritten && !s1_denied_q));
+    s2_d.poison = s1_valid_q && s1_rmw_q && s1_ue;
+    s2_d.fix    = s1_valid_q && s1_ce && !s1_denied_q;
+    s2_d.ue     = s1_valid_q && s1_ue;
+    s2_d.denied = s1_valid_q && s1_denied_q;
+    if (s1_valid_q) begin
+      s2_d.src   = s1_src_q;
+      s2_d.rmw   = s1_rmw_q;
+      s2_d.word  = s1_word_q;
+      s2_d.rdata = s1_rdata;
+      s2_d.strb  = s1_strb_q;
+      s2_d.wdata = s1_wdata_q;
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (s1_valid_q) begin
-      s2_src_q   <= s1_src_q;
-      s2_rmw_q   <= s1_rmw_q;
-      s2_word_q  <= s1_word_q;
-      s2_rdata_q <= s1_rdata;
-      s2_strb_q  <= s1_strb_q;
-      s2_wdata_q <= s1_wdata_q;
-    end
-  end
+  dor_tmr_reg #(
+    .Width     ($bits(stage2_t)),
+    .ResetValue('0)
+  ) u_s2 (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (s2_d),
+    .q_o   (s2_q)
+  );
 
   // Responses
   logic s2_read;
