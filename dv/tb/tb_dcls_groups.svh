@@ -20,6 +20,7 @@
 `include "tb_scn_latecopy.svh"
 `include "tb_scn_settings.svh"
 `include "tb_scn_budget.svh"
+`include "tb_scn_path.svh"
 
   task automatic configure_groups();
     escapes_configure();
@@ -40,6 +41,7 @@
     latecopy_configure();
     settings_configure();
     budget_configure();
+    path_configure();
   endtask
 
   task automatic run_groups(output bit handled);
@@ -63,6 +65,7 @@
     if (!handled) latecopy_run(handled);
     if (!handled) settings_run(handled);
     if (!handled) budget_run(handled);
+    if (!handled) path_run(handled);
   endtask
 
   task automatic finish_groups();
@@ -85,4 +88,5 @@
     latecopy_finish();
     settings_finish();
     budget_finish();
+    path_finish();
   endtask
