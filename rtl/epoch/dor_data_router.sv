@@ -487,9 +487,8 @@ module dor_data_router
     end
   end
 
-  // Slot registers, triplicated
-  // A slot holds a device read from its completion to its delivery, and its state, slot and
-  // head decide which load gets which word. No check watches them, so every bit is voted.
+  // A slot holds a device read from its completion to its delivery, and the slot state and
+  // pointers decide which load gets which word. No check watches them, so every bit is voted.
   dor_tmr_reg #(
     .Width     ($bits(slot_valid_q)),
     .ResetValue('0)
