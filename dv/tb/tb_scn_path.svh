@@ -12,12 +12,13 @@
   // step, so that each test reaches every copy and fields across the register. The older name,
   // used when the register is not in the flop list, is that of the same bits before
   // triplication.
-  function automatic void path_add(string unit, string flop, int unsigned width, string plain);
+  function automatic void path_add(string unit, string flop, int unsigned width, string plain,
+                                   int unsigned plain_width = width);
     string copies[3] = '{"copy_a_q", "copy_b_q", "copy_c_q"};
     int unsigned number = path_plan.size();
     int unsigned bit_index = (7 + 37 * number) % width;
     string name = $sformatf("%s.%s", flop, copies[number % 3]);
-    path_plan.push_back('{unit, name, bit_index, plain, bit_index, 1 + number % 11,
+    path_plan.push_back('{unit, name, bit_index, plain, bit_index % plain_width, 1 + number % 11,
                           60 + 41 * number});
   endfunction
 
@@ -65,16 +66,16 @@
         for (int i = 0; i < 11; i++) path_add("store_buffer", "u_ostage", 74, "ostage_q");
       end
       "path_ahb": begin
-        for (int i = 0; i < 11; i++) path_add("ahb_manager", "u_state", 196, "addr_q");
+        for (int i = 0; i < 11; i++) path_add("ahb_manager", "u_state", 196, "addr_q", 67);
       end
       "path_dtcm": begin
         for (int i = 0; i < 11; i++) begin
-          if (i % 2 == 0) path_add("dtcm", "u_s1", 56, "s1_wdata_q");
-          else path_add("dtcm", "u_s2", 92, "s2_wdata_q");
+          if (i % 2 == 0) path_add("dtcm", "u_s1", 56, "s1_wdata_q", 32);
+          else path_add("dtcm", "u_s2", 92, "s2_wdata_q", 32);
         end
       end
       "path_regbus": begin
-        for (int i = 0; i < 11; i++) path_add("regbus", "u_route", 7, "rsp_block_q");
+        for (int i = 0; i < 11; i++) path_add("regbus", "u_route", 7, "rsp_block_q", 3);
       end
       default: ;
     endcase
