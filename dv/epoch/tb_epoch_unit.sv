@@ -1136,7 +1136,9 @@ module tb_epoch_unit;
     UPSET_NONE,
     UPSET_CTRL,
     UPSET_SB,
-    UPSET_ISSUE
+    UPSET_ISSUE,
+    UPSET_ROUTER,
+    UPSET_LOG
   } upset_module_e;
 
   localparam int UpsetPasses = 3;
@@ -1148,7 +1150,11 @@ module tb_epoch_unit;
   int upset_next_cycle = 0;
   string upset_last = "";
   int upset_last_cycle = -1;
-  logic [127:0] upset_word;
+  logic [255:0] upset_word;
+  // Log entries: address, data, error flag and tag
+  localparam int unsigned LogEntryW = 2 * XLEN + 1 + TagW;
+  logic [LogDepth*LogEntryW-1:0] log_word;
+  bit [LogDepth-1:0] log_flipped = '0;
   bit shadow_mismatch = 0;
 
   function automatic int upset_registers(upset_module_e module_sel);
@@ -1156,13 +1162,15 @@ module tb_epoch_unit;
       UPSET_CTRL: return 11;
       UPSET_SB: return 15;
       UPSET_ISSUE: return 12;
+      UPSET_ROUTER: return 22;
+      UPSET_LOG: return 3;
       default: return 0;
     endcase
   endfunction
 
 `define TB_UPSET_COPY(INST, COPY) \
       begin \
-        upset_word = 128'(INST.COPY) ^ (128'(1) << (bit_index % $bits(INST.COPY))); \
+        upset_word = 256'(INST.COPY) ^ (256'(1) << (bit_index % $bits(INST.COPY))); \
         force INST.COPY = upset_word; \
         #0.1; \
         release INST.COPY; \
@@ -1234,6 +1242,49 @@ module tb_epoch_unit;
           default: `TB_UPSET(dut.u_data_router.u_issue.u_reg_pend_slot, "reg_pend_slot_q")
         endcase
       end
+      UPSET_ROUTER: begin
+        case (index)
+          0: `TB_UPSET(dut.u_data_router.u_slot_valid, "slot_valid_q")
+          1: `TB_UPSET(dut.u_data_router.g_slot[0].u_slot, "slot_q[0]")
+          2: `TB_UPSET(dut.u_data_router.g_slot[1].u_slot, "slot_q[1]")
+          3: `TB_UPSET(dut.u_data_router.u_alloc, "alloc_q")
+          4: `TB_UPSET(dut.u_data_router.u_head, "head_q")
+          5: `TB_UPSET(dut.u_data_router.u_lk_valid, "lk_valid_q")
+          6: `TB_UPSET(dut.u_data_router.u_lk_slot, "lk_slot_q")
+          7: `TB_UPSET(dut.u_data_router.u_match.u_match_rd, "match_rd_q")
+          8: `TB_UPSET(dut.u_data_router.u_match.u_match_wr, "match_wr_q")
+          9: `TB_UPSET(dut.u_data_router.u_match.u_match_stale, "match_stale_q")
+          10: `TB_UPSET(dut.u_data_router.u_match.g_match_fifo[0].u_entry, "match_fifo_q[0]")
+          11: `TB_UPSET(dut.u_data_router.u_match.g_match_fifo[1].u_entry, "match_fifo_q[1]")
+          12: `TB_UPSET(dut.u_data_router.u_match.g_match_fifo[2].u_entry, "match_fifo_q[2]")
+          13: `TB_UPSET(dut.u_data_router.u_match.g_match_fifo[3].u_entry, "match_fifo_q[3]")
+          14: `TB_UPSET(dut.u_data_router.u_match.g_match_fifo[4].u_entry, "match_fifo_q[4]")
+          15: `TB_UPSET(dut.u_data_router.u_match.g_match_fifo[5].u_entry, "match_fifo_q[5]")
+          16: `TB_UPSET(dut.u_data_router.u_match.g_match_fifo[6].u_entry, "match_fifo_q[6]")
+          17: `TB_UPSET(dut.u_data_router.u_match.g_match_fifo[7].u_entry, "match_fifo_q[7]")
+          18: `TB_UPSET(dut.u_io_log.u_head, "log head_q")
+          19: `TB_UPSET(dut.u_io_log.u_verify, "log verify_q")
+          20: `TB_UPSET(dut.u_io_log.u_replay, "log replay_q")
+          default: `TB_UPSET(dut.u_io_log.u_tail, "log tail_q")
+        endcase
+      end
+      // One bit of the entry about to be replayed: address, data, or error flag and tag. Each
+      // entry takes one upset until it is written again, so none holds two.
+      UPSET_LOG: begin
+        int unsigned entry = dut.u_io_log.replay_idx;
+        int unsigned field_lsb[3] = '{XLEN + 1 + TagW, 1 + TagW, 0};
+        int unsigned field_width[3] = '{XLEN, XLEN, 1 + TagW};
+        int unsigned flip = entry * LogEntryW + field_lsb[index] +
+            bit_index % field_width[index];
+        name = $sformatf("entry_q[%0d] bit %0d", entry, flip);
+        log_word = dut.u_io_log.entry_q;
+        log_word[flip] = !log_word[flip];
+        force dut.u_io_log.entry_q = log_word;
+        #0.1;
+        release dut.u_io_log.entry_q;
+        log_flipped[entry] = 1'b1;
+        landed = (dut.u_io_log.entry_q === log_word);
+      end
       default: ;
     endcase
   endtask
@@ -1245,8 +1296,16 @@ module tb_epoch_unit;
   // flight. The issue stage's registers wait for a transfer in its AHB queue.
   function automatic bit upset_busy();
     if (upset_module == UPSET_ISSUE) return dut.u_data_router.u_issue.ahb_count_q != '0;
+    if (upset_module == UPSET_LOG) begin
+      return dut.u_io_log.replay_active_o && !log_flipped[dut.u_io_log.replay_idx];
+    end
     return !all_verified || !drained || !loads_idle;
   endfunction
+
+  // An append writes a fresh entry
+  always @(posedge clk) begin
+    if (dut.u_io_log.append) log_flipped[dut.u_io_log.tail_idx] <= 1'b0;
+  end
 
   task automatic upset_step();
     int total = upset_registers(upset_module) * UpsetPasses;
@@ -1703,7 +1762,7 @@ module tb_epoch_unit;
         lag_min = 150;
         lag_max = 150;
       end
-      "upset_ctrl", "upset_sb", "upset_issue": begin
+      "upset_ctrl", "upset_sb", "upset_issue", "upset_router": begin
         n_insn = 3000;
         pct_device = 40;
         lag_max = 40;
@@ -1716,6 +1775,20 @@ module tb_epoch_unit;
         if (test_name == "upset_ctrl") upset_module = UPSET_CTRL;
         if (test_name == "upset_sb") upset_module = UPSET_SB;
         if (test_name == "upset_issue") upset_module = UPSET_ISSUE;
+        if (test_name == "upset_router") upset_module = UPSET_ROUTER;
+      end
+      // Device loads and rollbacks as for log_fill, so that entries are replayed often
+      "upset_log": begin
+        n_insn = 2000;
+        pct_load = 60;
+        pct_store = 2;
+        pct_device = 90;
+        pct_serial = 0;
+        pct_fence = 0;
+        pct_trap = 0;
+        pct_rollback = 3;
+        check_commit = 0;
+        upset_module = UPSET_LOG;
       end
       // Each AHB store holds the manager for 250 cycles, so the last two wait behind the output
       // stage for more than 750 cycles after their release, while commits move more than half

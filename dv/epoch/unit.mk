@@ -5,7 +5,7 @@ EPOCH_TESTS := random mix stress off long_epochs log_fill sbfull_lag dr01_on dr0
   case3_rollback case3_retry replay_div replay_verified sb_commit_err sb_commit_parity \
   sb_uncommit_err sb_early_release sb_watermark reset late_commit \
   upset_ctrl upset_sb upset_issue sb_tag_parity sb_tag_release sb_wait_on sb_wait_off \
-  irq_hold
+  irq_hold upset_router upset_log
 
 TESTS += $(addprefix epoch_,$(EPOCH_TESTS))
 
@@ -37,6 +37,8 @@ $(eval $(call epoch_test,reset,2))
 $(eval $(call epoch_test,upset_ctrl,1))
 $(eval $(call epoch_test,upset_sb,1))
 $(eval $(call epoch_test,upset_issue,1))
+$(eval $(call epoch_test,upset_router,1))
+$(eval $(call epoch_test,upset_log,1))
 $(eval $(call epoch_test,sb_tag_parity,1))
 $(eval $(call epoch_test,sb_tag_release,1))
 $(eval $(call epoch_test,sb_wait_on,1))
