@@ -339,6 +339,46 @@ module tb_ahb_mgr;
     if (nonseq_in_reset != 0) fail("NONSEQ driven during reset");
   endtask
 
+  // Upsets: one copy of the manager's triplicated state takes a flipped bit at a falling edge
+  // every seven cycles while a transfer is in flight. The subordinate's record must be as
+  // without them.
+  logic [255:0] upset_word;
+  int upsets = 0;
+
+`define TB_AHB_UPSET(COPY) \
+        begin \
+          upset_word = 256'(COPY) ^ (256'(1) << ($urandom() % $bits(COPY))); \
+          force COPY = upset_word; \
+          #0.1; \
+          release COPY; \
+        end
+
+  task automatic upset_loop();
+    forever begin
+      repeat (7) @(negedge clk);
+      if (rst_n && !dut.bus_idle) begin
+        case (upsets % 3)
+          0: `TB_AHB_UPSET(dut.u_state.copy_a_q)
+          1: `TB_AHB_UPSET(dut.u_state.copy_b_q)
+          default: `TB_AHB_UPSET(dut.u_state.copy_c_q)
+        endcase
+        upsets++;
+      end
+    end
+  endtask
+
+`undef TB_AHB_UPSET
+
+  task automatic test_upset();
+    fork
+      upset_loop();
+    join_none
+    test_random();
+    disable fork;
+    if (upsets < 1000) fail($sformatf("only %0d upsets planted", upsets));
+    $display("upset: %0d upsets", upsets);
+  endtask
+
   initial begin
     string test;
     if (!$value$plusargs("test=%s", test)) test = "random";
@@ -355,6 +395,7 @@ module tb_ahb_mgr;
       "pipeline": test_pipeline();
       "timeout":  test_timeout();
       "reset":    test_reset();
+      "upset":    test_upset();
       default:    fail($sformatf("unknown test %s", test));
     endcase
     repeat (5) @(posedge clk);

@@ -586,6 +586,49 @@ module tb_tcm #(
     if (ce_events.size() == 0 || scrub_ue_events.size() == 0) fail("no error events seen");
   endtask
 
+  // Upsets: one copy of a stage register takes a flipped bit at a falling edge every five
+  // cycles while the stage holds an access. Responses and the array must be as without them.
+  logic [255:0] upset_word;
+  int upsets = 0;
+
+`define TB_TCM_UPSET(COPY) \
+        begin \
+          upset_word = 256'(COPY) ^ (256'(1) << ($urandom() % $bits(COPY))); \
+          force COPY = upset_word; \
+          #0.1; \
+          release COPY; \
+        end
+
+  task automatic upset_loop();
+    forever begin
+      repeat (5) @(negedge clk);
+      if (dut.s1_valid_q || dut.s2_valid_q) begin
+        case (upsets % 6)
+          0: `TB_TCM_UPSET(dut.u_s1.copy_a_q)
+          1: `TB_TCM_UPSET(dut.u_s2.copy_b_q)
+          2: `TB_TCM_UPSET(dut.u_s1.copy_c_q)
+          3: `TB_TCM_UPSET(dut.u_s2.copy_a_q)
+          4: `TB_TCM_UPSET(dut.u_s1.copy_b_q)
+          default: `TB_TCM_UPSET(dut.u_s2.copy_c_q)
+        endcase
+        upsets++;
+      end
+    end
+  endtask
+
+`undef TB_TCM_UPSET
+
+  task automatic test_upset();
+    fork
+      upset_loop();
+    join_none
+    run_random(6000, 60, 30, 60, 20, 70, 0, 0, 48);
+    disable fork;
+    readback(0, 47);
+    $display("upset: %0d upsets, %0d responses", upsets, responses);
+    if (upsets < 500) fail($sformatf("only %0d upsets planted", upsets));
+  endtask
+
   // Flips in count fresh words, a double flip in every period-th one and a single in the rest
   task automatic plant_mix(int count, int period, output int singles[$], output int doubles[$]);
     singles.delete();
@@ -960,6 +1003,7 @@ module tb_tcm #(
     case (test)
       "secded":  test_secded();
       "random":  test_random();
+      "upset":   test_upset();
       "scrub":   test_scrub();
       "race":    test_race();
       "ce_race": test_ce_race();

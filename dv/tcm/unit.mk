@@ -1,6 +1,6 @@
 # TCM unit tests
 
-TESTS += tcm_secded tcm_random tcm_race tcm_ce_race tcm_holdoff tcm_scrub tcm_reset tcm_init tcm_denied
+TESTS += tcm_secded tcm_random tcm_upset tcm_race tcm_ce_race tcm_holdoff tcm_scrub tcm_reset tcm_init tcm_denied
 TESTS += tcm_small_random tcm_small_reset tcm_small_init tcm_err_merge
 
 test-tcm_secded:
@@ -8,6 +8,9 @@ test-tcm_secded:
 
 test-tcm_random:
 	$(call sim_run,dv/tcm/tb_tcm.f,tb_tcm,1,+test=random,$(BUILD_DIR)/tcm/random)
+
+test-tcm_upset:
+	$(call sim_run,dv/tcm/tb_tcm.f,tb_tcm,1,+test=upset,$(BUILD_DIR)/tcm/upset)
 
 test-tcm_race:
 	$(call sim_run,dv/tcm/tb_tcm.f,tb_tcm,1,+test=race,$(BUILD_DIR)/tcm/race)
