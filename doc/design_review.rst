@@ -14,7 +14,10 @@ directed top-level tests of the verified copy, and the second case of VC-2 by th
 first fix that held the commit only while the copy failed its parity. VC-3 was found by the
 protocol model once it held commits over a bad copy. WT-1 to WT-3 are upsets of the
 wheel transmitter found by the campaign over the flops outside the cores, and EH-1 to EH-6 are
-upsets of the epoch unit's control flops found by the same campaign. RH-1 to RH-8 are
+upsets of the epoch unit's control flops found by the same campaign. EH-7 to EH-10 are upsets
+of the registers between the verified commit and the pins, found by reading the RTL of the data
+router, the replay log, the AHB manager and the TCMs, and shown by directed tests on the design
+before their fix. RH-1 to RH-8 are
 upsets of the control registers of the recovery unit, the lockstep comparator and the VIC. RH-1
 to RH-3 and the false events of RH-5 come from the same campaign (*Fault report*, section "Flops
 outside the cores"), and the other cases were found by reading the RTL of those units afterwards. TG-1
@@ -631,6 +634,54 @@ written yet (``planned``).
        triplicated.
      - Top-level ``top_hardep_ahb_rd_*``, ``top_hardep_issue_queue_*`` and
        ``top_hardep_issue_hold_*``, epoch test ``epoch_upset_issue``.
+     - passes
+   * - EH-7
+     - A register of the data router is upset: a load slot (with a completed device read waiting
+       for delivery), a slot valid bit, the allocation or head pointer, the forwarding lookup, or
+       an entry or pointer of the match queue. The program stops or a load takes the wrong word,
+       with no error in the block (``top_path_router_large`` stopped at the first upset,
+       ``top_path_match_large`` also failed, on the design before the fix).
+     - Serious
+     - Every register of the data router and its match queue is triplicated.
+     - Top-level ``top_path_router_large`` and ``top_path_match_large``, epoch test
+       ``epoch_upset_router``.
+     - passes
+   * - EH-8
+     - A pointer of the replay log is upset, so a device read is replayed from the wrong entry,
+       replayed twice or freed early, with no error (``top_path_log_ptr_large`` failed on the
+       design before the fix). An entry carried one parity bit, so an upset in an entry that was
+       later replayed raised ``ERR_LOG_PARITY`` and reset the core, although the value was
+       needed only because the device must not be read again.
+     - Serious
+     - The four pointers are triplicated, and each entry carries SECDED check bits per field,
+       corrected at every read. ``ERR_LOG_PARITY`` is now raised only for an uncorrectable
+       field, which takes two upsets in one word.
+     - Top-level ``top_path_log_ptr_large`` and ``top_path_log_entry_large``, epoch tests
+       ``epoch_upset_router`` and ``epoch_upset_log``.
+     - passes
+   * - EH-9
+     - The store buffer's output stage is upset while a released store waits for its port. The
+       store leaves with a wrong address, strobe or data bit, past the check bits of its entry
+       (``top_path_ostage_large`` failed on the design before the fix, with a wrong value seen by
+       a later load).
+     - Serious
+     - The output stage is triplicated.
+     - Top-level ``top_path_ostage_large``.
+     - passes
+   * - EH-10
+     - A register of the AHB manager ahead of its last stage (skid buffer, address phase,
+       response), of the register fabric's response route, or of a TCM stage holding a sub-word
+       store for its merge is upset. A store or device read changes with no error, and a TCM
+       write-back encodes the flipped byte into a good codeword. On the design before the fix,
+       ``ahb_upset`` saw the address phase change under a wait state and a wrong address on the
+       bus, and ``tcm_upset`` read back wrong bytes. The register fabric's case was not shown
+       by a test, because the top-level flips met idle cycles.
+     - Serious
+     - The AHB manager's registers are triplicated except the write data of the data phase,
+       which drives ``HWDATA``, and the event address. The fabric's route and both TCM stages
+       are triplicated.
+     - Bus test ``ahb_upset``, TCM test ``tcm_upset``, top-level ``top_path_ahb_large``,
+       ``top_path_regbus_large`` and ``top_path_dtcm_large``.
      - passes
    * - TG-1
      - The main core's tag register is upset, so every later instruction carries a tag moved by

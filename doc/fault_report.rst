@@ -1073,6 +1073,43 @@ One difference was not reproduced by any single flip that was replayed: a verifi
 differs from the reference model in run 76, whose flips 2, 5 and 7 pass alone. It is not in the
 table, and flips 0, 1, 3, 4 and 6 of that run were not replayed.
 
+From the verified commit to the pins
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A store or device read that has passed the lockstep compare is no longer covered by it, so every
+register that holds one, or the state that routes it, is now either triplicated or covered by
+check bits that correct a single upset where the value is read (review rows EH-7 to EH-10). The
+``top_path_*_large`` tests flip one copy or bit of each group, eleven flips a run, and compare
+the wheel and AHB streams with the fault-free run. They pass with no error event, rollback or
+core reset. On the design before these changes the same flips stopped the program or changed a
+stream in the router, match queue, log pointer and output stage tests. The log entry, AHB,
+register fabric and TCM tests pass on both designs, because their flips met idle registers or
+entries that were no longer read. The unit tests ``epoch_upset_log``, ``ahb_upset`` and
+``tcm_upset`` flip those registers while they hold a transfer, and fail on the design before the
+changes.
+
+Only these registers between the commit and the pins of the block's own paths stay single:
+
+.. list-table:: Single registers after the verified commit
+   :header-rows: 1
+
+   * - Register
+     - Bits
+     - Reason
+   * - ``u_ahb_mgr.hwdata_q``
+     - 32
+     - last stage before ``HWDATA``
+   * - ``u_ahb_mgr.data_addr_q``, ``u_ahb_mgr.event_addr_q``
+     - 64
+     - detail words of the AHB error events only
+   * - ``u_store_buffer.meta_q`` (address, strobes, size, target, device flag, tag)
+     - 52 per entry, 832 in all
+     - one parity bit, tested before the drain; a failure in a released entry raises
+       ``ERR_SB_COMMIT`` and resets the core, since the store can no longer be rolled back
+
+The pins of the APB, SPI, UART and PWM ports belong to the register blocks, the sensor unit and
+the actuator unit, which were not part of this work.
+
 Arithmetic and register upsets
 ------------------------------
 

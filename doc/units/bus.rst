@@ -73,6 +73,29 @@ after it, and ``HTRANS`` is IDLE throughout reset, so nothing is issued. An addr
 was waiting when reset came is withdrawn before the subordinate sampled it. A data phase already
 on the bus completes there with the write data it started with, because ``HWDATA`` is not reset.
 
+Upset protection
+~~~~~~~~~~~~~~~~
+
+A released store or the address of a device read waits in the skid buffer and the address
+phase, and the read itself waits in the response register. None of them is compared, so every
+register of the manager except two is triplicated in one ``dor_tmr_reg`` (196 bits: skid buffer,
+address phase, data-phase flags, wait count, owed count, block flag, response and event valid
+bits). An upset there is outvoted in the same cycle and changes nothing on the pins or at
+``rsp_o``. The address phase drives ``HADDR``, ``HWRITE`` and ``HSIZE`` through the voter.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Single register
+     - Bits
+     - Why it is left single
+   * - ``hwdata_q``
+     - 32
+     - the last stage before ``HWDATA``
+   * - ``data_addr_q``, ``event_addr_q``
+     - 32 each
+     - detail words of ``ERR_AHB_STORE`` and ``ERR_AHB_TIMEOUT`` only
+
 APB4 subordinate
 ----------------
 
@@ -145,6 +168,10 @@ and the APB access is granted in a later cycle. An APB write therefore lands aft
 write, and an APB read returns the value after the data-side access. The only exception is the
 hold-off limit above, where the APB goes first.
 
+The fabric holds no request. The route of each response (pending flag, APB or data side, missing
+block and block number, 7 bits) is triplicated, because an upset there would hand a device read
+to the wrong requester or drop it.
+
 Verification
 ------------
 
@@ -167,6 +194,9 @@ Verification
    * - ``ahb_reset``
      - reset in mid-traffic, IDLE in reset, a request held from reset taken after the first
        cycle, traffic after
+   * - ``ahb_upset``
+     - as ``ahb_random``, with a bit of one copy of the triplicated state flipped at a falling
+       edge every seven cycles while a transfer is in flight; the same checks must pass
    * - ``apb_random``
      - 1,500 APB transfers over the whole map with random strobes, with data-side traffic on
        the fabric; PSLVERR and read data against the map, the register models and the TCM

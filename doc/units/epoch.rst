@@ -324,8 +324,7 @@ and the re-taken entry would read the sensor once after the replay.
 Replay log
 ----------
 
-The log is a FIFO of 32 entries (address, data, ``err``, tag and a parity bit) with these
-pointers:
+The log is a FIFO of 32 entries (address, data, ``err`` and tag) with these pointers:
 
 .. list-table::
    :header-rows: 1
@@ -348,6 +347,13 @@ is behind the tail, and the VIC masks interrupts meanwhile. When an epoch closes
 log is the replay pointer. A device load younger than the closing tag may already have its entry,
 and that entry is left out of the closing epoch.
 
+A logged read cannot be fetched from its device a second time, so the log corrects upsets
+instead of only detecting them. The address, the data and the ``err`` flag with the tag each
+carry seven SECDED check bits (the (39,32) code of the TCMs, the flag and tag zero-extended to a
+word). Every read of an entry is decoded: the replayed entry, the tag under the verify pointer
+and the tag of the last entry when an epoch closes. A single upset in a field is corrected on
+the way out and the stored word is left as it is, since the entry is freed at its commit.
+
 Errors
 ------
 
@@ -369,7 +375,7 @@ Errors
      - a replayed load's address differs from the logged one
      - the load gets ``ecc_err``, the entry stays
    * - ``ERR_LOG_PARITY`` (reset class)
-     - the entry to be replayed fails its parity
+     - a field of the entry to be replayed is uncorrectable (two upsets in one field)
      - the load gets ``ecc_err``, the entry stays
 
 Address parity of every entry is checked at each load lookup, and that of every unreleased
@@ -431,13 +437,25 @@ the next edge, and the logic never sees it.
    * - ``dor_store_buffer``
      - valid, retired, released, bad and commit-check flags, head and tail pointers, last
        committed tag,
-       output-stage valid, lookup valid, hits, indices and parity error, valid bits of
-       ``err_sb_commit_o`` and ``err_sb_uncommit_o``
+       output stage (valid bit and the 74 bits of target, address, size, strobes and data),
+       lookup valid, hits, indices and parity error, valid bits of ``err_sb_commit_o`` and
+       ``err_sb_uncommit_o``
      - entry address fields and tag by their parity bit, data by SECDED
    * - ``dor_router_issue``
      - AHB read and write pointers and queue entries, register and AHB drain holds, issue hold
        and its slot, register response pending and its slot
      - none
+   * - ``dor_data_router``
+     - both load slots (140 bits each, including a completed device read waiting for delivery),
+       slot valid bits, allocation and head pointers, forwarding lookup valid and slot
+     - none
+   * - ``dor_router_match``
+     - the eight queue entries (tag, slot, device and dead flags), read and write pointers,
+       stale-match flag
+     - none
+   * - ``dor_io_log``
+     - head, verify, replay and tail pointers
+     - entries by SECDED per field, corrected at every read
    * - ``dor_epoch_unit``
      - the interrupt entry flag
      - none
@@ -453,8 +471,9 @@ of the youngest of four waiting stores flips in the cycle before its epoch commi
 releases the three older stores, the flipped one stays, and the rollback squashes it and runs
 its store again.
 
-The store buffer's output stage (74 bits of address, strobes and data) and the error events'
-address words are not protected.
+The error events' address words are not protected. The store buffer's address fields carry one
+parity bit, so an upset in a released entry is detected but not corrected, and it ends in
+``ERR_SB_COMMIT`` and a core reset.
 
 Verification
 ------------
@@ -540,11 +559,16 @@ memory contents. Commits must advance, follow verification and hold while ``csr_
      - six AHB memory stores that each hold the manager for 250 cycles, then 1,590 instructions
        without stores, checkpointing on and off: the releases pass the last store by more than
        512 tags while it waits, no ``ERR_SB_COMMIT``, and every store drains in order
-   * - ``epoch_upset_ctrl``, ``epoch_upset_sb``, ``epoch_upset_issue``
+   * - ``epoch_upset_ctrl``, ``epoch_upset_sb``, ``epoch_upset_issue``, ``epoch_upset_router``
      - as ``epoch_stress`` with 3% rollbacks, while one copy of every triplicated register of
-       the controller, the store buffer or the issue stage is flipped in turn, three times, each
-       time in another copy and a random bit. A second unit on the same inputs is never upset,
-       and every output of the two must agree in every cycle
+       the controller, the store buffer, the issue stage or the router, match queue and log
+       pointers is flipped in turn, three times, each time in another copy and a random bit. A
+       second unit on the same inputs is never upset, and every output of the two must agree in
+       every cycle
+   * - ``epoch_upset_log``
+     - as ``epoch_log_fill``, with one bit of the address, the data or the flag and tag of the
+       entry about to be replayed flipped, nine times, never twice in one entry. The outputs
+       must agree with the second unit in every cycle, so no ``ERR_LOG_PARITY`` is raised
    * - ``epoch_reset``
      - a reset in mid-traffic, no requests in reset, stale target responses after it, a request
        in the first cycle after it, then a new program from the memory left behind

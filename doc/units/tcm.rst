@@ -118,6 +118,13 @@ Example: a load granted in cycle 10 reads the macros in cycle 10 and is answered
 byte store granted in cycle 11 reads in cycle 11, writes back in cycle 13, and nothing is granted
 in cycle 13.
 
+The two stage registers are triplicated (``dor_tmr_reg``, 56 bits for the first stage and 92 for
+the second). A sub-word store waits in them for two cycles, and the write-back encodes fresh
+check bits, so a flipped byte of its data, strobes or word address would be written as a good
+codeword. The voters sit after the flops, in parallel with the macro's clock-to-output, and add
+nothing before the stage inputs. This was reasoned from the netlist structure and has not been
+checked by a new synthesis run.
+
 Arbitration
 -----------
 
@@ -353,6 +360,10 @@ words with no access in flight, so the reference stays exact.
      - 21,000 cycles of random loads, fetches, drains with strobes, APB reads and writes and
        scrubbing on hot windows (across a macro boundary), single and double errors planted,
        final read-back
+   * - ``tcm_upset``
+     - 6,000 cycles of random traffic with 70% sub-word drains and no planted errors, a bit of
+       one copy of a stage register flipped at a falling edge every five cycles while a stage
+       is busy; responses and the final read-back must match the model
    * - ``tcm_race``
      - DR-07: single error planted, a drain (whole word and sub-word) racing the rewrite of a
        scrub read and of a load at offsets of 0 to 2 cycles, then a load right behind the
