@@ -319,6 +319,45 @@ module tb_apb_regbus;
     end
   endtask
 
+  // Upsets: one copy of the fabric's response route takes a flipped bit at a falling edge in
+  // every cycle with a response pending. Every access must be answered as without them.
+  logic [255:0] upset_word;
+  int upsets = 0;
+
+`define TB_ROUTE_UPSET(COPY) \
+        begin \
+          upset_word = 256'(COPY) ^ (256'(1) << ($urandom() % $bits(COPY))); \
+          force COPY = upset_word; \
+          #0.1; \
+          release COPY; \
+        end
+
+  task automatic upset_loop();
+    forever begin
+      @(negedge clk);
+      if (u_regbus.rsp_pending_q) begin
+        case (upsets % 3)
+          0: `TB_ROUTE_UPSET(u_regbus.u_route.copy_a_q)
+          1: `TB_ROUTE_UPSET(u_regbus.u_route.copy_b_q)
+          default: `TB_ROUTE_UPSET(u_regbus.u_route.copy_c_q)
+        endcase
+        upsets++;
+      end
+    end
+  endtask
+
+`undef TB_ROUTE_UPSET
+
+  task automatic test_upset();
+    fork
+      upset_loop();
+    join_none
+    test_random();
+    disable fork;
+    $display("upset: %0d upsets", upsets);
+    if (upsets < 1000) fail($sformatf("only %0d upsets planted", upsets));
+  endtask
+
   // A data-side access and an APB access to one register presented in the same cycle
   task automatic test_order();
     word_t rdata;
@@ -437,6 +476,7 @@ module tb_apb_regbus;
     repeat (2) @(posedge clk);
     case (test)
       "random": test_random();
+      "upset":  test_upset();
       "order":  test_order();
       "reset":  test_reset();
       default:  fail($sformatf("unknown test %s", test));
