@@ -674,13 +674,14 @@ written yet (``planned``).
        store for its merge is upset. A store or device read changes with no error, and a TCM
        write-back encodes the flipped byte into a good codeword. On the design before the fix,
        ``ahb_upset`` saw the address phase change under a wait state and a wrong address on the
-       bus, and ``tcm_upset`` read back wrong bytes. The register fabric's case was not shown
-       by a test, because the top-level flips met idle cycles.
+       bus, ``tcm_upset`` read back wrong bytes, and ``apb_upset`` handed responses to the
+       wrong requester.
      - Serious
      - The AHB manager's registers are triplicated except the write data of the data phase,
        which drives ``HWDATA``, and the event address. The fabric's route and both TCM stages
        are triplicated.
-     - Bus test ``ahb_upset``, TCM test ``tcm_upset``, top-level ``top_path_ahb_large``,
+     - Bus tests ``ahb_upset`` and ``apb_upset``, TCM test ``tcm_upset``, top-level
+       ``top_path_ahb_large``,
        ``top_path_regbus_large`` and ``top_path_dtcm_large``.
      - passes
    * - TG-1

@@ -1084,9 +1084,9 @@ the wheel and AHB streams with the fault-free run. They pass with no error event
 core reset. On the design before these changes the same flips stopped the program or changed a
 stream in the router, match queue, log pointer and output stage tests. The log entry, AHB,
 register fabric and TCM tests pass on both designs, because their flips met idle registers or
-entries that were no longer read. The unit tests ``epoch_upset_log``, ``ahb_upset`` and
-``tcm_upset`` flip those registers while they hold a transfer, and fail on the design before the
-changes.
+entries that were no longer read. The unit tests ``epoch_upset_log``, ``ahb_upset``,
+``apb_upset`` and ``tcm_upset`` flip those registers while they hold a transfer, and fail on the
+design before the changes.
 
 Only these registers between the commit and the pins of the block's own paths stay single:
 

@@ -207,3 +207,6 @@ Verification
    * - ``apb_reset``
      - a transfer started in reset, a setup phase in the first cycle after reset, a reset in
        mid-transfer with data-side traffic, no PREADY in reset
+   * - ``apb_upset``
+     - as ``apb_random``, with a bit of one copy of the fabric's response route flipped at a
+       falling edge in every cycle with a response pending; the same checks must pass
