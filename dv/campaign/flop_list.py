@@ -44,7 +44,6 @@ BLOCK_UNITS = [
     ("merge_ue_load", "u_merge_ue_load"),
     ("sensor", "u_periph.u_sensor_unit"),
     ("reset_gen", "u_rst_gen"),
-    ("epoch_unit", "u_epoch_unit.u_entry_open"),
 ]
 
 # The SRAM macros hold no flops of interest, so synthesis reads empty boxes with their ports
