@@ -479,9 +479,10 @@ Test plan
        ``top_wheeltx_shift_start_large``, ``top_wheeltx_crc_large``, ``top_wheeltx_pending_large``
      - WT-1 to WT-3: one bit of wheel 1's shift register (stop, data or start bit of the
        command's high byte), CRC register or pending flag flipped in or just after its seventh
-       frame of ``control_short``. Every wheel accepts the committed commands less the cut frame,
-       under consecutive sequence numbers less the cut one, with no bad CRC, and exactly one
-       ``ERR_ACT_CHECK`` names wheel 1. The log matches the model.
+       frame of ``control_short``. Every wheel accepts exactly the committed commands under
+       consecutive numbers, the cut frame through its resend, and exactly one ``ERR_ACT_CHECK``
+       names wheel 1. A copy upset of a triplicated flag raises none. The log matches the
+       model. Both builds, with bit-count, limit-copy and baud-copy upsets besides.
      - Upsets of the wheel transmitter's own state.
 
 ``make campaign-uc1`` runs the full use-case-1 campaign outside CI: 200 runs of ten flips on each
@@ -553,15 +554,18 @@ that follows (a retry, a rollback or a core reset). After each flip the wheel fr
 seen so far are compared with the fault-free run, and a difference, or a new scoreboard error, is
 reported as an escape with the flop, the bit, the cycle and what was seen. A difference that shows
 only after the last flip's window is charged to the last flip. ``make campaign-uc2`` runs 520
-runs of ten flips outside CI (run N on seed N, at least 5,000 flips) and prints the outcome per
+runs of ten flips outside CI (at least 5,000 flips, drawn as *Fault report*, section "How the
+campaigns run", describes) and prints the outcome per
 register group, the median and worst latency over every recovery, and the escapes. It fails on any
 escape, a missed latency target, fewer than 5,000 flips, or a run that failed or did not finish.
 
 ``make campaign-block`` flips the control flops outside the cores that decide what leaves the
 block: the epoch controller, the store buffer without its data words and their check bits, the
 lockstep comparator, the retry and rollback sequencers, the checkpoint without its two register
-images, the data router and the actuator unit. Each flip picks one of these eight units with
-equal weight and then a bit of it, eight flips a run, 80 runs. There is no target. The results and
+images, the data router, the replay log, the TCM control, the AHB manager, the register fabric,
+the VIC and timer, the safety manager, the sensor unit and the actuator unit. Each flip picks a
+bit of the generated flop list, every bit with the same weight. The pass rule is *Fault
+report*'s. The results and
 the protection of every flop that corrupted an output are in *Fault report*.
 
 Every figure that a test measures is printed on a line beginning ``MEASURE``.
@@ -691,15 +695,13 @@ Unit        Cells  Faults  Vectors   Output-visible  Own ``err_o``      Before c
 ==========  =====  ======  ========  ==============  =================  ===============
 ALU         1758   3660    1,390     1713            76.59%             99.18%
 Shifter     953    1988    3,120     892             96.86%             98.21%
-Multiplier  5506   11160   1,132     6286            97.15%             99.32%
-Divider     3024   6194    232       2543            92.76%             99.10%
+Multiplier  5427   11004   1,132     6134            97.10%             99.30%
+Divider     3061   6270    232       2587            93.54%             99.46%
 ==========  =====  ======  ========  ==============  =================  ===============
 
 The target is 97% of the output-visible faults of each unit flagged before commit, and every
-unit meets it. The ALU and the shifter were run again with the multiplier and divider change
-and gave the same figures as before. The multiplier and divider rows are the final RTL, each
-unit run on its own with the script's ``--units`` option rather than by ``make faultsim`` as a
-whole.
+unit meets it. All four rows come from one ``make faultsim`` run, with the even-parity multiply
+and divide operation codes of this release.
 
 The ALU's operation codes have even parity and the ALU flags an odd code (see the residue
 checker's description). Before that change 7 faults on ``op_i`` picked another operation, whose
@@ -733,20 +735,17 @@ six faults on that shared flop stayed unflagged. The copy is now one-hot.
 
 These faults remain unflagged:
 
-* Multiplier, 43: the four stuck-at faults of ``op_i``, which give another form consistently,
-  ``valid_i`` stuck at 0 and ``hold_i`` stuck at 1 and one cell on the load enable, which leave
-  the previous operation in the stage, and 36 cells in the partial-product arrays whose errors
-  are multiples of 3 on every vector they reach (for example a constant 0x66C x 2^24 from a
-  node fed by b alone).
-* Divider, 23: the four stuck-at faults of ``op_i``, four hangs (``rst_ni`` stuck at 0,
-  ``start_i`` stuck at 0, ``flush_i`` stuck at 1 and one cell) and 15 cells that have not been
-  analysed. The first version of the change (99.19%, 21 unflagged) also left six faults on the
-  merged copy of the op bits, two cells of a clear term that both sequencers shared and the
-  tie cell that holds the reset of every data register high (stuck at 0 it cleared them all,
-  ``err_q`` included). The final version removes those causes.
+* Multiplier, 43: ``valid_i`` stuck at 0 and ``hold_i`` stuck at 1, which leave the previous
+  operation in the stage, and 41 cells, most of them in the partial-product arrays, whose
+  errors are multiples of 3 on every vector they reach (before the code parity, 36 such cells
+  were analysed, for example a constant 0x66C x 2^24 from a node fed by b alone). The 41 of
+  this run's netlist were not analysed one by one.
+* Divider, 14: five hangs and nine cells, not analysed one by one.
 
-The operation codes at ``op_i`` of both units carry no check bit, unlike the ALU's. Closing
-their faults would need a parity bit on the multiply and divide codes from the decoder.
+The multiply and divide operation codes now carry an even-parity bit from the decoder, which
+the multiplier checks on its second-stage copy and the divider when it starts, so no stuck-at
+fault of ``op_i`` is unflagged any more (before, four in each unit). The shift codes carry no
+check bit, and the shifter's four ``op_i`` faults stay unflagged.
 
 The script also gives, for each unit, the share of faults whose every wrong value is flagged,
 which is lower (85% for the ALU, 78% for the shifter, 91.65% for the multiplier and 86.43% for
