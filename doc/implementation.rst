@@ -88,8 +88,11 @@ Layout (below) is the sign-off figure.
 Whole top
 ~~~~~~~~~
 
-Both tops meet 64 MHz by the layout estimate on ``1437e21``, and synthesis did not relax the clock.
-Synthesis uses time left over to save area, so the estimated slack of a top stays small.
+Both tops meet 64 MHz by the layout estimate on this release's RTL (``make synth``, after the
+triplicated settings and datapath, the rollback budget and the split of the top), and synthesis
+did not relax the clock. Synthesis uses time left over to save area, so the estimated slack of
+a top stays small. The netlist slack is taken with an ideal clock and fan-out wires and is not
+a sign-off figure.
 
 .. list-table::
    :header-rows: 1
@@ -102,17 +105,17 @@ Synthesis uses time left over to save area, so the estimated slack of a top stay
      - Estimated slack (ns)
      - Netlist slack (ns)
    * - large
-     - 238,807
-     - 33,524
-     - 8,489,072
-     - 0.063
-     - -5.78
+     - 256,085
+     - 39,264
+     - 8,883,002
+     - 0.09
+     - -5.47
    * - small
-     - 174,669
-     - 25,202
-     - 5,088,437
-     - 0.397
-     - -4.07
+     - 188,382
+     - 29,974
+     - 5,409,747
+     - 0.03
+     - -5.15
 
 The margins are thin. These are the latest paths of each top by the layout estimate:
 
@@ -125,51 +128,40 @@ The margins are thin. These are the latest paths of each top by the layout estim
      - End
      - Slack (ns)
    * - large
-     - ``u_core_main.u_ex.ex_q[166]``
-     - ``u_epoch_unit.u_store_buffer.err_commit_detail_q[21]``
-     - 0.063
+     - ``gen_checker.u_core_checker.u_wb.wb_q[95]``
+     - ``gen_checker.u_core_checker.u_fetch.count_q[3]``
+     - 0.087
    * - large
-     - ``gen_checker.u_core_checker.u_wb.rsp_count_q[1]``
-     - ``gen_checker.u_core_checker.u_ex.u_mul.partial_low_q[48]``
-     - 0.114
-   * - large
-     - ``u_core_main.u_ex.ex_q[166]``
-     - ``u_epoch_unit.u_store_buffer.err_commit_detail_q[23]``
-     - 0.129
-   * - large
-     - ``u_regbus.rsp_block_q[3]``
-     - ``u_core_main.u_ex.ex_q[117]``
-     - 0.150
-   * - small
-     - ``u_epoch_unit.u_data_router.head_q``
+     - ``u_epoch_unit.u_data_router.u_head.copy_c_q``
      - ``u_core_main.u_ex.u_mul.partial_low_q[48]``
-     - 0.397
+     - 0.099
+   * - large
+     - ``u_epoch_unit.u_data_router.u_head.copy_c_q``
+     - ``u_core_main.u_ex.ex_q[41]``
+     - 0.130
+   * - large
+     - ``u_epoch_unit.u_data_router.u_head.copy_c_q``
+     - ``u_periph.u_vic.u_state.copy_c_q[0]``
+     - 0.143
    * - small
-     - ``u_epoch_unit.u_data_router.head_q``
-     - ``u_core_main.u_fetch.count_q[3]``
-     - 0.404
-   * - small
-     - ``u_epoch_unit.u_data_router.head_q``
-     - ``u_core_main.u_ex.ex_q[46]``
-     - 0.429
-   * - small
-     - ``u_regbus.rsp_block_q[3]``
+     - ``u_epoch_unit.u_data_router.u_head.copy_c_q``
      - ``u_core_main.u_wb.mem_q[0]``
-     - 0.433
+     - 0.029
+   * - small
+     - ``u_epoch_unit.u_data_router.u_head.copy_c_q``
+     - ``u_core_main.u_fetch.count_q[3]``
+     - 0.077
 
-The latest paths of the large top run from the main core's execute stage into the store buffer's
-commit error detail, inside the checker core from its writeback stage into its multiplier, and
-from the register bus into the main core's execute stage. Those of the small top start at the data
-router's head pointer or the register bus and end in the main core's multiplier, fetch, execute
-and writeback stages. Where such a path crosses from one unit into another, the unit layouts
-cannot see it and the top-level estimate is its only timing. The worst input path is ``hready_i``
-into the AHB manager's address queue (1.21 ns large, 2.75 ns small).
+The latest paths start at the data router's triplicated head pointer and end in the cores' multiplier, execute, fetch and writeback
+stages and in the VIC's state. In the large top the checker core's writeback into its own fetch
+counter is as late. Where such a path crosses from one unit into another, the unit layouts
+cannot see it and the top-level estimate is its only timing. The worst input path is
+``hready_i`` into the AHB manager's triplicated state (1.91 ns large, 3.19 ns small).
 
-These runs predate the move of the peripheral units into ``dor_periph``. The register bus that the
-table names ``u_regbus`` is now ``u_periph.u_regbus``, and the other peripheral units gain the same
-prefix. The wrapper only connects the units, and the tops have not been synthesized again since.
-``dor_periph`` is not listed in ``syn/units.mk``. Its safety, sensor and actuator units are, and
-the smaller blocks beside them are synthesized only as part of the top, as before.
+The tops were synthesized after the move of the peripheral units into ``dor_periph``, so the
+peripheral paths carry the ``u_periph`` prefix. ``dor_periph`` is not listed in
+``syn/units.mk``. Its safety, sensor and actuator units are, and the smaller blocks beside them
+are synthesized only as part of the top, as before.
 
 Units
 ~~~~~
