@@ -805,6 +805,137 @@ Escapes of the core population:
 Flops outside the cores
 -----------------------
 
+Campaign on this release's RTL
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make campaign-block`` ran all 80 runs on commit 716e9bb, whose RTL is this release's, with
+the flop list of every unit outside the cores (28,318 bits in 25 units), eight flips a run drawn
+by bit. 636 flips were applied (four landed on a bit that a run had flipped already).
+
+.. list-table:: Outcome per unit
+   :header-rows: 1
+
+   * - Unit
+     - Bits
+     - Flips
+     - No event
+     - Rolled back
+     - No rewind
+     - Differences
+     - Charged alone
+   * - store buffer
+     - 2,135
+     - 45
+     - 43
+     - 2
+     - 0
+     - 0
+     - 0
+   * - lockstep
+     - 2,457
+     - 55
+     - 17
+     - 38
+     - 0
+     - 1
+     - 0
+   * - checkpoint
+     - 3,501
+     - 80
+     - 10
+     - 36
+     - 34
+     - 0
+     - 0
+   * - actuator
+     - 2,190
+     - 54
+     - 45
+     - 0
+     - 9
+     - 2
+     - 2
+   * - replay log
+     - 3,212
+     - 68
+     - 68
+     - 0
+     - 0
+     - 1
+     - 0
+   * - AHB manager
+     - 685
+     - 16
+     - 16
+     - 0
+     - 0
+     - 1
+     - 0
+   * - timer
+     - 262
+     - 6
+     - 6
+     - 0
+     - 0
+     - 0
+     - 2
+   * - sensor
+     - 5,823
+     - 126
+     - 126
+     - 0
+     - 0
+     - 0
+     - 2
+   * - scrub error merge
+     - 135
+     - 5
+     - 3
+     - 0
+     - 2
+     - 0
+     - 0
+   * - the 16 other units
+     - 5,918
+     - 181
+     - 181
+     - 0
+     - 0
+     - 0
+     - 0
+   * - all
+     - 28,318
+     - 636
+     - 515
+     - 76
+     - 45
+     - 5
+     - 6
+
+No flip ended in a core reset or a stop. The 76 recoveries took 61 cycles median and 238 worst
+from the error event to the resumed commit. Five runs sent a wheel command that the fault-free
+run does not send, and each flip of those runs was replayed alone. The difference is charged to
+the flip that gives it alone:
+
+* An applied wheel command that fails its check is zeroed by design (review row WT-5), so one
+  upset of ``gen_wheel[2].u_limit.applied_q`` sends a zero command until software writes the
+  wheel again (seed 22).
+* An upset of the timer's ``phase_q`` (bits 18 and 20, seeds 37 and 77) moves the control tick.
+  The program then samples the sensors at another time and computes another command (4,920
+  against 4,840). The phase counter is single.
+* An upset of the star-tracker receiver's frame registers (``gen_uart[0].u_frame.work_q`` bit
+  31, seed 41, and ``frame_q`` bit 22, seed 71) after the CRC check changes the attitude that
+  software reads as good, and the command follows (5,480 against 4,840, and 32,767 against
+  5,250). These registers are single and carry no check after the CRC.
+
+The campaign counts a run as failed when a flip is detected but no rewind follows. That is the
+specified response of the checkpoint walker (``ERR_CKPT_WALK`` closes the epoch and the next
+commit rewrites the entry), of the actuator's checks (``ERR_ACT_CHECK``) and of the scrubber's
+error queue, so those 34 runs failed without a difference. Run 74 failed on the fault log's
+assertion ``FillTracksIndex`` about 25,000 cycles after an upset of a wheel sequence number, and
+run 76 on the register fabric's response assertions after an upset of the sensor unit's
+response register. Neither was replayed alone.
+
 Partial campaign on main 1437e21
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
