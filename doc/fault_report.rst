@@ -810,7 +810,7 @@ Campaign on this release's RTL
 
 ``make campaign-block`` ran all 80 runs on commit 716e9bb, whose RTL is this release's, with
 the flop list of every unit outside the cores (28,318 bits in 25 units), eight flips a run drawn
-by bit. 636 flips were applied (four landed on a bit that a run had flipped already).
+by bit. The summary counts 636 flips.
 
 .. list-table:: Outcome per unit
    :header-rows: 1
@@ -896,7 +896,7 @@ by bit. 636 flips were applied (four landed on a bit that a run had flipped alre
      - 0
      - 0
    * - the 16 other units
-     - 5,918
+     - 7,918
      - 181
      - 181
      - 0
