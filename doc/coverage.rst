@@ -309,7 +309,11 @@ Results
      - Large build, lines and branches
      - Small build, lines and branches
      - Cover points of the test plan
-   * - ``make coverage``, CI subset of 140 tests
+   * - ``make coverage`` in the CI rehearsal on 716e9bb, the subset's 157 tests
+     - 97.7 % and 97.5 %
+     - 97.9 % and 97.7 %
+     - 45 of 45
+   * - ``make coverage``, CI subset of 140 tests, before this release's RTL changes
      - 98.0 % (3,884 of 3,964) and 97.6 % (1,786 of 1,829)
      - 98.2 % (3,698 of 3,765) and 97.8 % (1,524 of 1,558)
      - 45 of 45
@@ -322,7 +326,8 @@ Results
      - 98.4 % and 98.4 %
      - 45 of 45
 
-Every test passed in each of these runs. The CI subset was run once in full with ``JOBS=4`` on
+Every test passed in each of these runs. The first three rows are the subset. Before this
+release's RTL changes the CI subset was run once in full with ``JOBS=4`` on
 the shared eight-core machine at a load of 30 to 50: 140 tests passed in 1,617 s, and the run
 took 2,209 CPU s. It reaches 0.2 to 1.0 point less than the whole suite, so it stays far above
 the 90 % target. Left out on their own, the unit benches of
@@ -409,37 +414,41 @@ so one CI run reports them all.
 
 CI is limited in CPU time as well as in wall time, because a machine of this project can have
 two cores, on which a CI run must still end within two hours. The budget is 200 CPU minutes
-(user plus system time) for the whole of ``.ci/run``, and we aim at 150 to leave room for new
-tests. Before coverage joined, ``.ci/run`` took 18 to 26 minutes on the eight-core machine and
-about 110 CPU minutes, 90 of them in ``make test``.
+(user plus system time) for the whole of ``.ci/run``.
+
+The whole ``.ci/run`` was rehearsed once on a clean clone of commit 716e9bb with an empty
+``HOME``, on the eight-core machine while a synthesis run and, for its last 20 minutes, a fault
+campaign used the same cores. It passed. It took 63 minutes and 254 CPU minutes (14,362 s user
+and 909 s system), and its largest process, the C++ compile of the large build's top-level
+model, reached 10 GB.
 
 .. list-table::
    :header-rows: 1
    :widths: 50 50
 
-   * - Part of ``.ci/run``
-     - CPU time
-   * - ``make lint``, ``make elab``, ``make mutants``, ``make formal``
-     - about 20 CPU minutes
-   * - ``make test``, 357 tests in the simulator
-     - about 90 CPU minutes
-   * - ``make coverage``, the subset of 140 tests
-     - 37 CPU minutes (2,209 CPU s: 15 builds 1,435, 140 runs 699)
-   * - Whole run
-     - about 147 CPU minutes
+   * - Part of ``.ci/run`` on 716e9bb
+     - Figure
+   * - ``make test``
+     - 422 tests, 419 passed, the 3 listed known failures failed
+   * - ``make coverage``, the subset
+     - 157 tests passed; 61 CPU minutes (15 builds 2,768 CPU s, of which the large top-level
+       model 1,384 and the small one 629; 157 runs 877 CPU s); 3,745 s from start to end at
+       ``nice`` 10
+   * - the other targets and ``make test``
+     - about 193 CPU minutes, the rest of the total
 
-The whole ``.ci/run`` with coverage was not rehearsed on the shared machine, so the total is the
-sum of the parts. On eight idle cores the coverage run's critical path is the large build's
-top-level model (Verilator itself about a minute, then the scenario coroutine at ``-O0``) and its
-top-level runs, which fit in the time that ``make test`` takes beside it. On two cores the CPU
-time alone gives about 75 minutes. Every new top-level test adds about 23 CPU s to ``make test``,
-so the 20 to 30 tests under way bring the whole run to about 155 to 160 CPU minutes, and a new
-test joins the coverage subset only when its family is listed.
+Both budgets are missed: the half-hour aim by the coverage run, whose large top-level model
+alone took 3,586 s to build at low priority, and the 200 CPU minutes by about 54. On two cores
+the CPU time alone would take about two hours, which is CI's limit. The cost grew with this
+release: the scenario coroutine holds ``flip_register`` (the flop table of every unit outside
+the cores, now 948 registers, each arm with a 4,096-bit write and a 1 ps delay) inlined at
+every upset task that calls it, and ``make test`` has about 65 more top-level tests than when
+the parts were first measured. The fix named under "Known issues" below, and moving the delay
+out of the table's arms, are the next steps; neither is built.
 
-We timed ``make test`` on a sample rather than in full, because the shared machine could not
+We timed ``make test`` on a sample before this release, because the shared machine could not
 spare a whole run: 45 top-level runs of 44 tests took 1,025 CPU s in the simulator, 22.8 CPU s
-on average, which gives about 85 CPU minutes for the 215 top-level tests and their fault-free
-reference runs. The most expensive are the long use-case runs (``top_uc4_random_s1_large`` 64
+on average. The most expensive are the long use-case runs (``top_uc4_random_s1_large`` 64
 CPU s, ``top_control_large`` 59, ``top_uc5_scrub_large`` 50, ``top_late_commit_large`` 41), then
 the upset tests on ``control_short`` at 19 to 31 CPU s each, which make up most of the suite. The
 ISA programs take 4 to 11 CPU s. None of the long tests can be shortened without changing what
