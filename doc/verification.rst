@@ -383,7 +383,8 @@ Test plan
    * - ``top_rb_flip_<build>``, ``top_rb_meet_<build>``, ``top_rb_second_<build>``
      - An ALU flip landing while a rollback restores and during the re-execution (one retry
        each), a flag that a rollback request overtakes (one restore), and a second
-       rollback-class event in either phase (``ERR_ROLLBACK_FAIL``, core reset).
+       rollback-class event in either phase, which rolls back again, followed by a third in
+       the second re-execution (``ERR_ROLLBACK_FAIL``, core reset).
      - Upsets during a rollback.
    * - ``top_vcopy_retry_<build>``, ``top_ckpt_restore_<build>``
      - A verified-copy register flipped just before a retry (``ERR_VCOPY_PARITY``, rollback),
