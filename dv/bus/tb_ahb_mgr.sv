@@ -1,4 +1,5 @@
 // AHB-Lite manager unit testbench with a behavioural subordinate
+`include "dor_tb_flip.svh"
 `timescale 1ns / 1ps
 
 module tb_ahb_mgr;
@@ -345,29 +346,20 @@ module tb_ahb_mgr;
   logic [255:0] upset_word;
   int upsets = 0;
 
-`define TB_AHB_UPSET(COPY) \
-        begin \
-          upset_word = 256'(COPY) ^ (256'(1) << ($urandom() % $bits(COPY))); \
-          force COPY = upset_word; \
-          #0.1; \
-          release COPY; \
-        end
-
   task automatic upset_loop();
     forever begin
       repeat (7) @(negedge clk);
       if (rst_n && !dut.bus_idle) begin
         case (upsets % 3)
-          0: `TB_AHB_UPSET(dut.u_state.copy_a_q)
-          1: `TB_AHB_UPSET(dut.u_state.copy_b_q)
-          default: `TB_AHB_UPSET(dut.u_state.copy_c_q)
+          0: `DOR_TB_FLIP_COPY(dut.u_state.copy_a_q, upset_word)
+          1: `DOR_TB_FLIP_COPY(dut.u_state.copy_b_q, upset_word)
+          default: `DOR_TB_FLIP_COPY(dut.u_state.copy_c_q, upset_word)
         endcase
         upsets++;
       end
     end
   endtask
 
-`undef TB_AHB_UPSET
 
   task automatic test_upset();
     fork

@@ -1,4 +1,5 @@
 -Irtl/include
+-Idv/tb
 rtl/pkg/dor_pkg.sv
 rtl/common/dor_tmr_reg.sv
 rtl/bus/dor_regbus.sv

@@ -1,4 +1,5 @@
 // APB4 subordinate and register fabric testbench
+`include "dor_tb_flip.svh"
 `timescale 1ns / 1ps
 
 module tb_apb_regbus;
@@ -324,29 +325,20 @@ module tb_apb_regbus;
   logic [255:0] upset_word;
   int upsets = 0;
 
-`define TB_ROUTE_UPSET(COPY) \
-        begin \
-          upset_word = 256'(COPY) ^ (256'(1) << ($urandom() % $bits(COPY))); \
-          force COPY = upset_word; \
-          #0.1; \
-          release COPY; \
-        end
-
   task automatic upset_loop();
     forever begin
       @(negedge clk);
       if (u_regbus.rsp_pending_q) begin
         case (upsets % 3)
-          0: `TB_ROUTE_UPSET(u_regbus.u_route.copy_a_q)
-          1: `TB_ROUTE_UPSET(u_regbus.u_route.copy_b_q)
-          default: `TB_ROUTE_UPSET(u_regbus.u_route.copy_c_q)
+          0: `DOR_TB_FLIP_COPY(u_regbus.u_route.copy_a_q, upset_word)
+          1: `DOR_TB_FLIP_COPY(u_regbus.u_route.copy_b_q, upset_word)
+          default: `DOR_TB_FLIP_COPY(u_regbus.u_route.copy_c_q, upset_word)
         endcase
         upsets++;
       end
     end
   endtask
 
-`undef TB_ROUTE_UPSET
 
   task automatic test_upset();
     fork

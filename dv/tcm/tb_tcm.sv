@@ -1,4 +1,5 @@
 // TCM unit testbench with a reference memory model
+`include "dor_tb_flip.svh"
 `timescale 1ns / 1ps
 
 module tb_tcm #(
@@ -591,32 +592,23 @@ module tb_tcm #(
   logic [255:0] upset_word;
   int upsets = 0;
 
-`define TB_TCM_UPSET(COPY) \
-        begin \
-          upset_word = 256'(COPY) ^ (256'(1) << ($urandom() % $bits(COPY))); \
-          force COPY = upset_word; \
-          #0.1; \
-          release COPY; \
-        end
-
   task automatic upset_loop();
     forever begin
       repeat (5) @(negedge clk);
       if (dut.s1_valid_q || dut.s2_valid_q) begin
         case (upsets % 6)
-          0: `TB_TCM_UPSET(dut.u_s1.copy_a_q)
-          1: `TB_TCM_UPSET(dut.u_s2.copy_b_q)
-          2: `TB_TCM_UPSET(dut.u_s1.copy_c_q)
-          3: `TB_TCM_UPSET(dut.u_s2.copy_a_q)
-          4: `TB_TCM_UPSET(dut.u_s1.copy_b_q)
-          default: `TB_TCM_UPSET(dut.u_s2.copy_c_q)
+          0: `DOR_TB_FLIP_COPY(dut.u_s1.copy_a_q, upset_word)
+          1: `DOR_TB_FLIP_COPY(dut.u_s2.copy_b_q, upset_word)
+          2: `DOR_TB_FLIP_COPY(dut.u_s1.copy_c_q, upset_word)
+          3: `DOR_TB_FLIP_COPY(dut.u_s2.copy_a_q, upset_word)
+          4: `DOR_TB_FLIP_COPY(dut.u_s1.copy_b_q, upset_word)
+          default: `DOR_TB_FLIP_COPY(dut.u_s2.copy_c_q, upset_word)
         endcase
         upsets++;
       end
     end
   endtask
 
-`undef TB_TCM_UPSET
 
   task automatic test_upset();
     fork
