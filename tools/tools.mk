@@ -8,11 +8,17 @@ EQUIV      ?= eqcheck
 
 SIM_FLAGS  ?= --timescale 1ns/1ps
 
+# A run that shares the cores with other runs (SIM_SHARED set, as the test and mutant runners
+# do) compiles and simulates on one thread. The simulator's own threads only add overhead when
+# every core already runs a test of its own.
+SIM_SHARED_FLAGS ?= --threads 1 --build-threads 1
+sim_flags = $(SIM_FLAGS) $(if $(SIM_SHARED),$(SIM_SHARED_FLAGS))
+
 # $(call sim_run,FILELIST,TOP,SEED,ARGS,WORKDIR)
 # Passes when the run exits 0 and the testbench printed its pass line.
 define sim_run
 	@mkdir -p $(5)
-	@$(SIM) sim $(SIM_FLAGS) -f $(1) --top $(2) --seed $(3) $(4) > $(5)/sim.log 2>&1; \
+	@$(SIM) sim $(sim_flags) -f $(1) --top $(2) --seed $(3) $(4) > $(5)/sim.log 2>&1; \
 	  rc=$$?; \
 	  if [ $$rc -ne 0 ] || ! grep -q '^TEST PASSED' $(5)/sim.log; then \
 	    tail -n 30 $(5)/sim.log; echo "FAILED: $(2) seed $(3) (exit $$rc), log $(5)/sim.log"; exit 1; \
@@ -27,7 +33,7 @@ gate_sim_run = $(call sim_run,$(1),$(2),$(3),$(SIM_GATE_FLAGS) $(4),$(5))
 
 # $(call sim_lint,FILELIST,TOP): parse and elaborate only
 define sim_lint
-	$(SIM) sim $(SIM_FLAGS) --lint-only -f $(1) --top $(2)
+	$(SIM) sim $(sim_flags) --lint-only -f $(1) --top $(2)
 endef
 
 # Structural checks of the synthesis front end: latches, loops, undriven and
