@@ -4,6 +4,10 @@ set -u
 : "${TESTS:?no tests listed}"
 jobs=${JOBS:-$(nproc)}
 results="$BUILD_DIR/results"
+# Runs side by side take one core each (tools/tools.mk)
+if [ "$jobs" -gt 1 ]; then
+  export SIM_SHARED=1
+fi
 rm -rf "$results"
 mkdir -p "$results"
 

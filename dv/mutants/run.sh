@@ -10,6 +10,9 @@ waived=" ${MUTANT_WAIVED:-} "
 equivalent=" ${MUTANT_EQUIVALENT:-} "
 units=" ${MUTANT_UNITS:-} "
 jobs=${JOBS:-$(nproc)}
+if [ "$jobs" -gt 1 ]; then
+  export SIM_SHARED=1
+fi
 rm -rf "$work"
 mkdir -p "$work"
 
