@@ -301,4 +301,17 @@ module tb_dcls_top;
     end
   end
 
+  // Flip server of the register table (tb_uc2_flips.svh). A flip that named a register takes
+  // 1 ps, so the caller goes on once the design has seen it. This process is declared last
+  // because static processes take their random seeds in declaration order, and a process
+  // declared earlier would change the flips that every seed draws.
+  initial begin
+    forever begin
+      wait (flip_requested);
+      flop_flip(flip_request_register, flip_request_bit, flip_request_name);
+      if (flip_request_name != "") #1ps;
+      flip_requested = 1'b0;
+    end
+  end
+
 endmodule

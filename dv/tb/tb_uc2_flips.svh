@@ -22,20 +22,21 @@
   bit uc2_dry;
   int uc2_only = -1;
 
-  // Register table of the populations, generated from the elaborated design. An enum register
-  // takes the flipped word through a cast to its own type.
+  // Register table of the populations, generated from the elaborated design. Each register is
+  // flipped at its own width, and an enum register takes the flipped word through a cast to its
+  // own type.
 `define FLOP_FLIP_AS(PATH, NAME, WIDTH, VALUE) \
     begin \
       name = NAME; \
       if ($bits(PATH) != WIDTH) begin \
         fail($sformatf("%s is %0d bits wide, the flop list says %0d: regenerate it", NAME, $bits(PATH), WIDTH)); \
       end \
-      flip_word = FlipWordW'(PATH) ^ (FlipWordW'(1) << bit_index); \
       if (!uc2_dry) PATH = VALUE; \
-      #1ps; \
     end
-`define FLOP_FLIP(PATH, NAME, WIDTH) `FLOP_FLIP_AS(PATH, NAME, WIDTH, flip_word)
-`define FLOP_FLIP_ENUM(PATH, NAME, WIDTH) `FLOP_FLIP_AS(PATH, NAME, WIDTH, type(PATH)'(flip_word))
+`define FLOP_FLIP(PATH, NAME, WIDTH) \
+    `FLOP_FLIP_AS(PATH, NAME, WIDTH, WIDTH'(PATH) ^ (WIDTH'(1) << bit_index))
+`define FLOP_FLIP_ENUM(PATH, NAME, WIDTH) \
+    `FLOP_FLIP_AS(PATH, NAME, WIDTH, type(PATH)'(WIDTH'(PATH) ^ (WIDTH'(1) << bit_index)))
 
 `include "tb_uc2_flops.svh"
 
@@ -43,14 +44,29 @@
 `undef FLOP_FLIP
 `undef FLOP_FLIP_AS
 
+  // Every flip of the register table runs in one process, the flip server at the end of
+  // tb_dcls_top.sv. Verilator inlines a function at each caller, and the table has about a
+  // thousand registers, so it is called from there alone.
+  int unsigned flip_request_register;
+  int unsigned flip_request_bit;
+  string flip_request_name;
+  bit flip_requested;
+
+  task automatic flip_register(int unsigned register, int unsigned bit_index, output string name);
+    wait (!flip_requested);
+    flip_request_register = register;
+    flip_request_bit = bit_index;
+    flip_requested = 1'b1;
+    wait (!flip_requested);
+    name = flip_request_name;
+  endtask
+
   // Earlier hand-picked list
 `define UC2_FLIP(PATH, NAME) \
     begin \
       name = NAME; \
       bit_index = seed % $bits(PATH); \
-      flip_word = FlipWordW'(PATH) ^ (FlipWordW'(1) << bit_index); \
-      if (!uc2_dry) PATH = flip_word; \
-      #1ps; \
+      if (!uc2_dry) PATH = PATH ^ (($bits(PATH))'(1) << bit_index); \
     end
 
 `define UC2_FLOPS(CORE) \
@@ -125,6 +141,7 @@
     end
 `endif
     if (name == "") fail($sformatf("no flop %0d in core %0d", index, core));
+    else #1ps;
   endtask
 
 `undef UC2_FLOPS

@@ -2,6 +2,7 @@
 
   localparam int unsigned FlopUnits = 27;
   localparam int unsigned FlopRuns = 2455;
+  localparam int unsigned FlopRegisters = 948;
   localparam int unsigned FlopBits = 34496;
   localparam int unsigned FlopUnitBase[FlopUnits] = '{
     0, 3089, 6178, 6499, 8634, 11091, 11351, 11420, 14921, 16178, 16181, 18371,
@@ -12,6 +13,13 @@
     3089, 3089, 321, 2135, 2457, 260, 69, 3501, 1257, 3, 2190, 3212,
     516, 516, 685, 106, 27, 327, 1012, 32, 262, 3299, 135, 135,
     35, 5823, 3
+  };
+  localparam string FlopUnitName[FlopUnits] = '{
+    "main", "checker", "epoch_ctrl", "store_buffer", "lockstep", "retry",
+    "rollback", "checkpoint", "data_router", "epoch_entry", "actuator", "replay_log",
+    "itcm", "dtcm", "ahb_manager", "apb", "regbus", "sys_regs",
+    "vic", "irq_sync", "timer", "safety", "merge_ce", "merge_scrub_ue",
+    "merge_ue_load", "sensor", "reset_gen"
   };
   localparam int unsigned FlopRunStart[FlopRuns] = '{
     0, 1, 7, 13, 19, 25, 31, 36, 68, 78, 110, 113,
@@ -634,4410 +642,680 @@
     84, 0, 0, 0, 0, 0, 1, 33, 32, 48, 64, 80,
     82, 84, 0, 0, 0, 0, 0
   };
+  localparam string FlopRunField[FlopRuns] = '{
+    "after_serial_q", "[0]", "[1]", "[2]", "[3]", "[4]",
+    "inj_pend_q", "state_sig_q", "tag_q", "mcause", "mcounteren", "mepc",
+    "mie_meie", "minstret", "mscratch", "mstatus_mie", "mstatus_mpie", "mstatus_mpp",
+    "mstatus_mprv", "mtval", "mtvec", "pmpaddr[0]", "pmpaddr[1]", "pmpaddr[2]",
+    "pmpaddr[3]", "pmpaddr[4]", "pmpaddr[5]", "pmpaddr[6]", "pmpaddr[7]", "pmpcfg[0]",
+    "pmpcfg[1]", "pmpcfg[2]", "pmpcfg[3]", "pmpcfg[4]", "pmpcfg[5]", "pmpcfg[6]",
+    "pmpcfg[7]", "priv", "div_done_q", "div_err_q", "residue", "value",
+    "div_started_q", "ex_issued_q", "addr_flip", "addr_flip_bit", "imm_res", "op.alu_op",
+    "op.branch_op", "op.cls", "op.compressed", "op.csr_addr", "op.csr_imm", "op.csr_op",
+    "op.csr_write", "op.div_op", "op.exc", "op.exc_code", "op.imm", "op.insn",
+    "op.load_unsigned", "op.mem_size", "op.mul_op", "op.opa_pc", "op.opb_imm", "op.pc",
+    "op.rd", "op.rd_we", "op.rs1", "op.rs2", "op.serial", "op.shift_op",
+    "op.sys_op", "op.tval", "op.unit", "op.use_rs1", "op.use_rs2", "pc_res",
+    "rs1.residue", "rs1.value", "rs2.residue", "rs2.value", "tag", "valid",
+    "b_top_q", "count_q", "digit_sum_q", "div_zero_q", "dividend_magnitude_res_q", "dividend_q",
+    "divisor3_q", "divisor_magnitude_res_q", "divisor_q", "err_q", "form_q", "operand_err_q",
+    "overflow_q", "quotient_neg_q", "remainder_neg_q", "remainder_q", "result_q", "state_q",
+    "timer_q", "want_remainder_q", "work_q", "a_neg_q", "a_res_q", "a_top_q",
+    "b_neg_q", "b_res_q", "b_top_q", "high_half_q", "low_nonzero_q", "op_q",
+    "operand_err_q", "partial_high_q", "partial_low_q", "product_neg_q", "valid_q", "[0].data",
+    "[0].ecc", "[0].err", "[1].data", "[1].ecc", "[1].err", "[2].data",
+    "[2].ecc", "[2].err", "[3].data", "[3].ecc", "[3].err", "[4].data",
+    "[4].ecc", "[4].err", "[5].data", "[5].ecc", "[5].err", "[6].data",
+    "[6].ecc", "[6].err", "[7].data", "[7].ecc", "[7].err", "count_q",
+    "fetch_addr_q", "head_q", "pc_q", "[0].fault", "[0].live", "[0].skip_low",
+    "[1].fault", "[1].live", "[1].skip_low", "running_q", "skip_q", "copy_a_q",
+    "copy_b_q", "copy_c_q", "[10]", "[11]", "[12]", "[13]",
+    "[14]", "[15]", "[16]", "[17]", "[18]", "[19]",
+    "[1]", "[20]", "[21]", "[22]", "[23]", "[24]",
+    "[25]", "[26]", "[27]", "[28]", "[29]", "[2]",
+    "[30]", "[31]", "[3]", "[4]", "[5]", "[6]",
+    "[7]", "[8]", "[9]", "discard_q", "flag_seen_q", "addr_low",
+    "cls", "csr_addr", "csr_wdata", "csr_write", "dev_read", "exc",
+    "exc_code", "is_load", "is_mul", "load_unsigned", "mem_size", "npc",
+    "pc", "rd", "rd_we", "res_err", "result.residue", "result.value",
+    "serial", "store", "sys_op", "tag", "tval", "valid",
+    "retired_q", "rsp_count_q", "[0].ecc_err", "[0].err", "[0].rdata", "[1].ecc_err",
+    "[1].err", "[1].rdata", "rsp_head_q", "addr_low", "cls", "csr_addr",
+    "csr_wdata", "csr_write", "dev_read", "exc", "exc_code", "is_load",
+    "is_mul", "load_unsigned", "mem_size", "npc", "pc", "rd",
+    "rd_we", "res_err", "result.residue", "result.value", "serial", "store",
+    "sys_op", "tag", "tval", "valid", "wfi_q", "after_serial_q",
+    "[0]", "[1]", "[2]", "[3]", "[4]", "inj_pend_q",
+    "state_sig_q", "tag_q", "mcause", "mcounteren", "mepc", "mie_meie",
+    "minstret", "mscratch", "mstatus_mie", "mstatus_mpie", "mstatus_mpp", "mstatus_mprv",
+    "mtval", "mtvec", "pmpaddr[0]", "pmpaddr[1]", "pmpaddr[2]", "pmpaddr[3]",
+    "pmpaddr[4]", "pmpaddr[5]", "pmpaddr[6]", "pmpaddr[7]", "pmpcfg[0]", "pmpcfg[1]",
+    "pmpcfg[2]", "pmpcfg[3]", "pmpcfg[4]", "pmpcfg[5]", "pmpcfg[6]", "pmpcfg[7]",
+    "priv", "div_done_q", "div_err_q", "residue", "value", "div_started_q",
+    "ex_issued_q", "addr_flip", "addr_flip_bit", "imm_res", "op.alu_op", "op.branch_op",
+    "op.cls", "op.compressed", "op.csr_addr", "op.csr_imm", "op.csr_op", "op.csr_write",
+    "op.div_op", "op.exc", "op.exc_code", "op.imm", "op.insn", "op.load_unsigned",
+    "op.mem_size", "op.mul_op", "op.opa_pc", "op.opb_imm", "op.pc", "op.rd",
+    "op.rd_we", "op.rs1", "op.rs2", "op.serial", "op.shift_op", "op.sys_op",
+    "op.tval", "op.unit", "op.use_rs1", "op.use_rs2", "pc_res", "rs1.residue",
+    "rs1.value", "rs2.residue", "rs2.value", "tag", "valid", "b_top_q",
+    "count_q", "digit_sum_q", "div_zero_q", "dividend_magnitude_res_q", "dividend_q", "divisor3_q",
+    "divisor_magnitude_res_q", "divisor_q", "err_q", "form_q", "operand_err_q", "overflow_q",
+    "quotient_neg_q", "remainder_neg_q", "remainder_q", "result_q", "state_q", "timer_q",
+    "want_remainder_q", "work_q", "a_neg_q", "a_res_q", "a_top_q", "b_neg_q",
+    "b_res_q", "b_top_q", "high_half_q", "low_nonzero_q", "op_q", "operand_err_q",
+    "partial_high_q", "partial_low_q", "product_neg_q", "valid_q", "[0].data", "[0].ecc",
+    "[0].err", "[1].data", "[1].ecc", "[1].err", "[2].data", "[2].ecc",
+    "[2].err", "[3].data", "[3].ecc", "[3].err", "[4].data", "[4].ecc",
+    "[4].err", "[5].data", "[5].ecc", "[5].err", "[6].data", "[6].ecc",
+    "[6].err", "[7].data", "[7].ecc", "[7].err", "count_q", "fetch_addr_q",
+    "head_q", "pc_q", "[0].fault", "[0].live", "[0].skip_low", "[1].fault",
+    "[1].live", "[1].skip_low", "running_q", "skip_q", "copy_a_q", "copy_b_q",
+    "copy_c_q", "[10]", "[11]", "[12]", "[13]", "[14]",
+    "[15]", "[16]", "[17]", "[18]", "[19]", "[1]",
+    "[20]", "[21]", "[22]", "[23]", "[24]", "[25]",
+    "[26]", "[27]", "[28]", "[29]", "[2]", "[30]",
+    "[31]", "[3]", "[4]", "[5]", "[6]", "[7]",
+    "[8]", "[9]", "discard_q", "flag_seen_q", "addr_low", "cls",
+    "csr_addr", "csr_wdata", "csr_write", "dev_read", "exc", "exc_code",
+    "is_load", "is_mul", "load_unsigned", "mem_size", "npc", "pc",
+    "rd", "rd_we", "res_err", "result.residue", "result.value", "serial",
+    "store", "sys_op", "tag", "tval", "valid", "retired_q",
+    "rsp_count_q", "[0].ecc_err", "[0].err", "[0].rdata", "[1].ecc_err", "[1].err",
+    "[1].rdata", "rsp_head_q", "addr_low", "cls", "csr_addr", "csr_wdata",
+    "csr_write", "dev_read", "exc", "exc_code", "is_load", "is_mul",
+    "load_unsigned", "mem_size", "npc", "pc", "rd", "rd_we",
+    "res_err", "result.residue", "result.value", "serial", "store", "sys_op",
+    "tag", "tval", "valid", "wfi_q", "copy_a_q", "copy_b_q",
+    "copy_c_q", "copy_a_q", "copy_b_q", "copy_c_q", "copy_a_q", "copy_b_q",
+    "copy_c_q", "copy_a_q", "copy_b_q", "copy_c_q", "copy_a_q", "copy_b_q",
+    "copy_c_q", "copy_a_q", "copy_b_q", "copy_c_q", "copy_a_q", "copy_b_q",
+    "copy_c_q", "copy_a_q", "copy_b_q", "copy_c_q", "copy_a_q", "copy_b_q",
+    "copy_c_q", "copy_a_q", "copy_b_q", "copy_c_q", "copy_a_q", "copy_b_q",
+    "copy_c_q", "[0]", "[10]", "[11]", "[12]", "[13]",
+    "[14]", "[15]", "[1]", "[2]", "[3]", "[4]",
+    "[5]", "[6]", "[7]", "[8]", "[9]", "[0]",
+    "[10]", "[11]", "[12]", "[13]", "[14]", "[15]",
+    "[1]", "[2]", "[3]", "[4]", "[5]", "[6]",
+    "[7]", "[8]", "[9]", "err_commit_detail_q", "err_commit_parity_q", "err_uncommit_detail_q",
+    "err_uncommit_parity_q", "[0].device", "[0].offset", "[0].size", "[0].strb", "[0].tag",
+    "[0].target", "[0].waddr", "[10].device", "[10].offset", "[10].size", "[10].strb",
+    "[10].tag", "[10].target", "[10].waddr", "[11].device", "[11].offset", "[11].size",
+    "[11].strb", "[11].tag", "[11].target", "[11].waddr", "[12].device", "[12].offset",
+    "[12].size", "[12].strb", "[12].tag", "[12].target", "[12].waddr", "[13].device",
+    "[13].offset", "[13].size", "[13].strb", "[13].tag", "[13].target", "[13].waddr",
+    "[14].device", "[14].offset", "[14].size", "[14].strb", "[14].tag", "[14].target",
+    "[14].waddr", "[15].device", "[15].offset", "[15].size", "[15].strb", "[15].tag",
+    "[15].target", "[15].waddr", "[1].device", "[1].offset", "[1].size", "[1].strb",
+    "[1].tag", "[1].target", "[1].waddr", "[2].device", "[2].offset", "[2].size",
+    "[2].strb", "[2].tag", "[2].target", "[2].waddr", "[3].device", "[3].offset",
+    "[3].size", "[3].strb", "[3].tag", "[3].target", "[3].waddr", "[4].device",
+    "[4].offset", "[4].size", "[4].strb", "[4].tag", "[4].target", "[4].waddr",
+    "[5].device", "[5].offset", "[5].size", "[5].strb", "[5].tag", "[5].target",
+    "[5].waddr", "[6].device", "[6].offset", "[6].size", "[6].strb", "[6].tag",
+    "[6].target", "[6].waddr", "[7].device", "[7].offset", "[7].size", "[7].strb",
+    "[7].tag", "[7].target", "[7].waddr", "[8].device", "[8].offset", "[8].size",
+    "[8].strb", "[8].tag", "[8].target", "[8].waddr", "[9].device", "[9].offset",
+    "[9].size", "[9].strb", "[9].tag", "[9].target", "[9].waddr", "parity_q",
+    "copy_a_q", "copy_b_q", "copy_c_q", "copy_a_q", "copy_b_q", "copy_c_q",
+    "copy_a_q", "copy_b_q", "copy_c_q", "copy_a_q", "copy_b_q", "copy_c_q",
+    "copy_a_q", "copy_b_q", "copy_c_q", "copy_a_q", "copy_b_q", "copy_c_q",
+    "copy_a_q", "copy_b_q", "copy_c_q", "copy_a_q", "copy_b_q", "copy_c_q",
+    "copy_a_q", "copy_b_q", "copy_c_q", "copy_a_q", "copy_b_q", "copy_c_q",
+    "copy_a_q", "copy_b_q", "copy_c_q", "copy_a_q", "copy_b_q", "copy_c_q",
+    "copy_a_q", "copy_b_q", "copy_c_q", "copy_a_q", "copy_b_q", "copy_c_q",
+    "copy_a_q", "copy_b_q", "copy_c_q", "copy_a_q", "copy_b_q", "copy_c_q",
+    "crst_q", "flag_pc_q", "[0].all_verified", "[0].drained", "[0].dreq_ready", "[0].drsp.ecc_err",
+    "[0].drsp.err", "[0].drsp.rdata", "[0].drsp.valid", "[0].fetch_ready", "[0].fetch_rsp.data", "[0].fetch_rsp.ecc_err",
+    "[0].fetch_rsp.err", "[0].flush", "[0].irq.id", "[0].irq.valid", "[0].restart", "[0].restore_valid",
+    "[0].stall", "[1].all_verified", "[1].drained", "[1].dreq_ready", "[1].drsp.ecc_err", "[1].drsp.err",
+    "[1].drsp.rdata", "[1].drsp.valid", "[1].fetch_ready", "[1].fetch_rsp.data", "[1].fetch_rsp.ecc_err", "[1].fetch_rsp.err",
+    "[1].flush", "[1].irq.id", "[1].irq.valid", "[1].restart", "[1].restore_valid", "[1].stall",
+    "inj_pend_q", "detail", "parity", "valid", "[0].csr.mcause", "[0].csr.mcounteren",
+    "[0].csr.mepc", "[0].csr.mie_meie", "[0].csr.minstret", "[0].csr.mscratch", "[0].csr.mstatus_mie", "[0].csr.mstatus_mpie",
+    "[0].csr.mstatus_mpp", "[0].csr.mstatus_mprv", "[0].csr.mtval", "[0].csr.mtvec", "[0].csr.pmpaddr[0]", "[0].csr.pmpaddr[1]",
+    "[0].csr.pmpaddr[2]", "[0].csr.pmpaddr[3]", "[0].csr.pmpaddr[4]", "[0].csr.pmpaddr[5]", "[0].csr.pmpaddr[6]", "[0].csr.pmpaddr[7]",
+    "[0].csr.pmpcfg[0]", "[0].csr.pmpcfg[1]", "[0].csr.pmpcfg[2]", "[0].csr.pmpcfg[3]", "[0].csr.pmpcfg[4]", "[0].csr.pmpcfg[5]",
+    "[0].csr.pmpcfg[6]", "[0].csr.pmpcfg[7]", "[0].csr.priv", "[0].dreq.addr", "[0].dreq.addr_ok", "[0].dreq.size",
+    "[0].dreq.strb", "[0].dreq.tag", "[0].dreq.valid", "[0].dreq.wdata", "[0].dreq.write", "[0].fetch_req.addr",
+    "[0].fetch_req.valid", "[0].kill.tag", "[0].kill.valid", "[0].retire.cause", "[0].retire.cls", "[0].retire.dev_read",
+    "[0].retire.irq_id", "[0].retire.npc", "[0].retire.pc", "[0].retire.rd", "[0].retire.rd_we", "[0].retire.res_err",
+    "[0].retire.serial", "[0].retire.store", "[0].retire.tag", "[0].retire.tval", "[0].retire.valid", "[0].retire.wdata.residue",
+    "[0].retire.wdata.value", "[0].sync_wait", "[1].csr.mcause", "[1].csr.mcounteren", "[1].csr.mepc", "[1].csr.mie_meie",
+    "[1].csr.minstret", "[1].csr.mscratch", "[1].csr.mstatus_mie", "[1].csr.mstatus_mpie", "[1].csr.mstatus_mpp", "[1].csr.mstatus_mprv",
+    "[1].csr.mtval", "[1].csr.mtvec", "[1].csr.pmpaddr[0]", "[1].csr.pmpaddr[1]", "[1].csr.pmpaddr[2]", "[1].csr.pmpaddr[3]",
+    "[1].csr.pmpaddr[4]", "[1].csr.pmpaddr[5]", "[1].csr.pmpaddr[6]", "[1].csr.pmpaddr[7]", "[1].csr.pmpcfg[0]", "[1].csr.pmpcfg[1]",
+    "[1].csr.pmpcfg[2]", "[1].csr.pmpcfg[3]", "[1].csr.pmpcfg[4]", "[1].csr.pmpcfg[5]", "[1].csr.pmpcfg[6]", "[1].csr.pmpcfg[7]",
+    "[1].csr.priv", "[1].dreq.addr", "[1].dreq.addr_ok", "[1].dreq.size", "[1].dreq.strb", "[1].dreq.tag",
+    "[1].dreq.valid", "[1].dreq.wdata", "[1].dreq.write", "[1].fetch_req.addr", "[1].fetch_req.valid", "[1].kill.tag",
+    "[1].kill.valid", "[1].retire.cause", "[1].retire.cls", "[1].retire.dev_read", "[1].retire.irq_id", "[1].retire.npc",
+    "[1].retire.pc", "[1].retire.rd", "[1].retire.rd_we", "[1].retire.res_err", "[1].retire.serial", "[1].retire.store",
+    "[1].retire.tag", "[1].retire.tval", "[1].retire.valid", "[1].retire.wdata.residue", "[1].retire.wdata.value", "[1].sync_wait",
+    "pend_detail_q", "pend_fetch_q", "pend_tag_q", "pend_valid_q", "pend_wait_q", "sig_detail_q",
+    "sig_pend_q", "[0]", "[1]", "sig_tag_q", "sig_wait_q", "copy_a_q",
+    "copy_b_q", "copy_c_q", "vret_par_q", "cause", "cls", "dev_read",
+    "irq_id", "npc", "pc", "rd", "rd_we", "res_err",
+    "serial", "store", "tag", "tval", "valid", "wdata.residue",
+    "wdata.value", "flag_pc_q", "limit_detail_q", "limit_parity_q", "residue_detail_q", "residue_parity_q",
+    "copy_a_q", "copy_b_q", "copy_c_q", "vcopy_detail_q", "vcopy_parity_q", "restore_detail_q",
+    "restore_parity_q", "copy_a_q", "copy_b_q", "copy_c_q", "copy_a_q", "copy_b_q",
+    "copy_c_q", "copy_a_q", "copy_b_q", "copy_c_q", "csr", "csr_par",
+    "pc", "pc_par", "regs[0]", "regs[10]", "regs[11]", "regs[12]",
+    "regs[13]", "regs[14]", "regs[15]", "regs[16]", "regs[17]", "regs[18]",
+    "regs[19]", "regs[1]", "regs[20]", "regs[21]", "regs[22]", "regs[23]",
+    "regs[24]", "regs[25]", "regs[26]", "regs[27]", "regs[28]", "regs[29]",
+    "regs[2]", "regs[30]", "regs[3]", "regs[4]", "regs[5]", "regs[6]",
+    "regs[7]", "regs[8]", "regs[9]", "regs_par", "tag", "close_q",
+    "found_commit_q", "found_entry_q", "found_parity_q", "found_q", "reported_q", "copy_a_q",
+    "copy_b_q", "copy_c_q", "copy_a_q", "copy_b_q", "copy_c_q", "vcopy_bad_q",
+    "csr", "csr_par", "pc", "pc_par", "regs[0]", "regs[10]",
+    "regs[11]", "regs[12]", "regs[13]", "regs[14]", "regs[15]", "regs[16]",
+    "regs[17]", "regs[18]", "regs[19]", "regs[1]", "regs[20]", "regs[21]",
+    "regs[22]", "regs[23]", "regs[24]", "regs[25]", "regs[26]", "regs[27]",
+    "regs[28]", "regs[29]", "regs[2]", "regs[30]", "regs[3]", "regs[4]",
+    "regs[5]", "regs[6]", "regs[7]", "regs[8]", "regs[9]", "regs_par",
+    "tag", "walk_detail_q", "walk_parity_q", "walk_q", "copy_a_q", "copy_b_q",
+    "copy_c_q", "copy_a_q", "copy_b_q", "copy_c_q", "copy_a_q", "copy_b_q",
+    "copy_c_q", "copy_a_q", "copy_b_q", "copy_c_q", "copy_a_q", "copy_b_q",
+    "copy_c_q", "copy_a_q", "copy_b_q", "copy_c_q", "copy_a_q", "copy_b_q",
+    "copy_c_q", "copy_a_q", "copy_b_q", "copy_c_q", "copy_a_q", "copy_b_q",
+    "copy_c_q", "copy_a_q", "copy_b_q", "copy_c_q", "copy_a_q", "copy_b_q",
+    "copy_c_q", "copy_a_q", "copy_b_q", "copy_c_q", "copy_a_q", "copy_b_q",
+    "copy_c_q", "copy_a_q", "copy_b_q", "copy_c_q", "copy_a_q", "copy_b_q",
+    "copy_c_q", "copy_a_q", "copy_b_q", "copy_c_q", "copy_a_q", "copy_b_q",
+    "copy_c_q", "copy_a_q", "copy_b_q", "copy_c_q", "copy_a_q", "copy_b_q",
+    "copy_c_q", "copy_a_q", "copy_b_q", "copy_c_q", "copy_a_q", "copy_b_q",
+    "copy_c_q", "copy_a_q", "copy_b_q", "copy_c_q", "copy_a_q", "copy_b_q",
+    "copy_c_q", "copy_a_q", "copy_b_q", "copy_c_q", "copy_a_q", "copy_b_q",
+    "copy_c_q", "copy_a_q", "copy_b_q", "copy_c_q", "copy_a_q", "copy_b_q",
+    "copy_c_q", "copy_a_q", "copy_b_q", "copy_c_q", "copy_a_q", "copy_b_q",
+    "copy_c_q", "copy_a_q", "copy_b_q", "copy_c_q", "copy_a_q", "copy_b_q",
+    "copy_c_q", "abandon_pending_q", "any_busy_q", "applied_pending_q", "err_pending_q", "detail",
+    "parity", "valid", "applied_err_q", "check", "value", "check_err_q",
+    "clamp_magnitude_q", "clamp_slew_q", "staged_reported_q", "check_err_q", "check", "value",
+    "copy_a_q", "copy_b_q", "copy_c_q", "copy_a_q", "copy_b_q", "copy_c_q",
+    "copy_a_q", "copy_b_q", "copy_c_q", "applied_err_q", "check", "value",
+    "check_err_q", "clamp_magnitude_q", "clamp_slew_q", "staged_reported_q", "check_err_q", "check",
+    "value", "copy_a_q", "copy_b_q", "copy_c_q", "copy_a_q", "copy_b_q",
+    "copy_c_q", "copy_a_q", "copy_b_q", "copy_c_q", "applied_err_q", "check",
+    "value", "check_err_q", "clamp_magnitude_q", "clamp_slew_q", "staged_reported_q", "check_err_q",
+    "check", "value", "copy_a_q", "copy_b_q", "copy_c_q", "copy_a_q",
+    "copy_b_q", "copy_c_q", "copy_a_q", "copy_b_q", "copy_c_q", "applied_err_q",
+    "check", "value", "check_err_q", "clamp_magnitude_q", "clamp_slew_q", "staged_reported_q",
+    "abandon_q", "baud_q", "bit_idx_q", "byte_idx_q", "check_err_q", "control_parity_q",
+    "crc_parity_q", "crc_q", "done_q", "check", "value", "frame_seq_parity_q",
+    "frame_seq_q", "gap_q", "safe_done_q", "safe_frame_q", "seq_parity_q", "seq_q",
+    "shift_parity_q", "shift_q", "state_q", "copy_a_q", "copy_b_q", "copy_c_q",
+    "applied_err_q", "check", "value", "check_err_q", "clamp_magnitude_q", "clamp_slew_q",
+    "staged_reported_q", "abandon_q", "baud_q", "bit_idx_q", "byte_idx_q", "check_err_q",
+    "control_parity_q", "crc_parity_q", "crc_q", "done_q", "check", "value",
+    "frame_seq_parity_q", "frame_seq_q", "gap_q", "safe_done_q", "safe_frame_q", "seq_parity_q",
+    "seq_q", "shift_parity_q", "shift_q", "state_q", "copy_a_q", "copy_b_q",
+    "copy_c_q", "applied_err_q", "check", "value", "check_err_q", "clamp_magnitude_q",
+    "clamp_slew_q", "staged_reported_q", "abandon_q", "baud_q", "bit_idx_q", "byte_idx_q",
+    "check_err_q", "control_parity_q", "crc_parity_q", "crc_q", "done_q", "check",
+    "value", "frame_seq_parity_q", "frame_seq_q", "gap_q", "safe_done_q", "safe_frame_q",
+    "seq_parity_q", "seq_q", "shift_parity_q", "shift_q", "state_q", "copy_a_q",
+    "copy_b_q", "copy_c_q", "applied_err_q", "check", "value", "check_err_q",
+    "clamp_magnitude_q", "clamp_slew_q", "staged_reported_q", "abandon_q", "baud_q", "bit_idx_q",
+    "byte_idx_q", "check_err_q", "control_parity_q", "crc_parity_q", "crc_q", "done_q",
+    "check", "value", "frame_seq_parity_q", "frame_seq_q", "gap_q", "safe_done_q",
+    "safe_frame_q", "seq_parity_q", "seq_q", "shift_parity_q", "shift_q", "state_q",
+    "copy_a_q", "copy_b_q", "copy_c_q", "irq_q", "clamp_magnitude_q", "clamp_slew_q",
+    "copy_a_q", "copy_b_q", "copy_c_q", "copy_a_q", "copy_b_q", "copy_c_q",
+    "copy_a_q", "copy_b_q", "copy_c_q", "copy_a_q", "copy_b_q", "copy_c_q",
+    "copy_a_q", "copy_b_q", "copy_c_q", "copy_a_q", "copy_b_q", "copy_c_q",
+    "copy_a_q", "copy_b_q", "copy_c_q", "copy_a_q", "copy_b_q", "copy_c_q",
+    "copy_a_q", "copy_b_q", "copy_c_q", "copy_a_q", "copy_b_q", "copy_c_q",
+    "[0].check", "[0].value", "[1].check", "[1].value", "[2].check", "[2].value",
+    "release_count_q", "copy_a_q", "copy_b_q", "copy_c_q", "copy_a_q", "copy_b_q",
+    "copy_c_q", "err", "rdata", "valid", "[0].check", "[0].value",
+    "[1].check", "[1].value", "[2].check", "[2].value", "[3].check", "[3].value",
+    "copy_a_q", "copy_b_q", "copy_c_q", "[0].addr", "[0].data", "[0].meta",
+    "[10].addr", "[10].data", "[10].meta", "[11].addr", "[11].data", "[11].meta",
+    "[12].addr", "[12].data", "[12].meta", "[13].addr", "[13].data", "[13].meta",
+    "[14].addr", "[14].data", "[14].meta", "[15].addr", "[15].data", "[15].meta",
+    "[16].addr", "[16].data", "[16].meta", "[17].addr", "[17].data", "[17].meta",
+    "[18].addr", "[18].data", "[18].meta", "[19].addr", "[19].data", "[19].meta",
+    "[1].addr", "[1].data", "[1].meta", "[20].addr", "[20].data", "[20].meta",
+    "[21].addr", "[21].data", "[21].meta", "[22].addr", "[22].data", "[22].meta",
+    "[23].addr", "[23].data", "[23].meta", "[24].addr", "[24].data", "[24].meta",
+    "[25].addr", "[25].data", "[25].meta", "[26].addr", "[26].data", "[26].meta",
+    "[27].addr", "[27].data", "[27].meta", "[28].addr", "[28].data", "[28].meta",
+    "[29].addr", "[29].data", "[29].meta", "[2].addr", "[2].data", "[2].meta",
+    "[30].addr", "[30].data", "[30].meta", "[31].addr", "[31].data", "[31].meta",
+    "[3].addr", "[3].data", "[3].meta", "[4].addr", "[4].data", "[4].meta",
+    "[5].addr", "[5].data", "[5].meta", "[6].addr", "[6].data", "[6].meta",
+    "[7].addr", "[7].data", "[7].meta", "[8].addr", "[8].data", "[8].meta",
+    "[9].addr", "[9].data", "[9].meta", "[0].addr", "[0].data", "[0].err",
+    "[0].tag", "[10].addr", "[10].data", "[10].err", "[10].tag", "[11].addr",
+    "[11].data", "[11].err", "[11].tag", "[12].addr", "[12].data", "[12].err",
+    "[12].tag", "[13].addr", "[13].data", "[13].err", "[13].tag", "[14].addr",
+    "[14].data", "[14].err", "[14].tag", "[15].addr", "[15].data", "[15].err",
+    "[15].tag", "[16].addr", "[16].data", "[16].err", "[16].tag", "[17].addr",
+    "[17].data", "[17].err", "[17].tag", "[18].addr", "[18].data", "[18].err",
+    "[18].tag", "[19].addr", "[19].data", "[19].err", "[19].tag", "[1].addr",
+    "[1].data", "[1].err", "[1].tag", "[20].addr", "[20].data", "[20].err",
+    "[20].tag", "[21].addr", "[21].data", "[21].err", "[21].tag", "[22].addr",
+    "[22].data", "[22].err", "[22].tag", "[23].addr", "[23].data", "[23].err",
+    "[23].tag", "[24].addr", "[24].data", "[24].err", "[24].tag", "[25].addr",
+    "[25].data", "[25].err", "[25].tag", "[26].addr", "[26].data", "[26].err",
+    "[26].tag", "[27].addr", "[27].data", "[27].err", "[27].tag", "[28].addr",
+    "[28].data", "[28].err", "[28].tag", "[29].addr", "[29].data", "[29].err",
+    "[29].tag", "[2].addr", "[2].data", "[2].err", "[2].tag", "[30].addr",
+    "[30].data", "[30].err", "[30].tag", "[31].addr", "[31].data", "[31].err",
+    "[31].tag", "[3].addr", "[3].data", "[3].err", "[3].tag", "[4].addr",
+    "[4].data", "[4].err", "[4].tag", "[5].addr", "[5].data", "[5].err",
+    "[5].tag", "[6].addr", "[6].data", "[6].err", "[6].tag", "[7].addr",
+    "[7].data", "[7].err", "[7].tag", "[8].addr", "[8].data", "[8].err",
+    "[8].tag", "[9].addr", "[9].data", "[9].err", "[9].tag", "detail",
+    "parity", "valid", "detail", "parity", "valid", "copy_a_q",
+    "copy_b_q", "copy_c_q", "copy_a_q", "copy_b_q", "copy_c_q", "copy_a_q",
+    "copy_b_q", "copy_c_q", "copy_a_q", "copy_b_q", "copy_c_q", "init_busy_q",
+    "init_row_q", "inj_bit_q", "inj_pending_q", "apb_wait_q", "drain_wait_q", "scrub_wait_q",
+    "copy_a_q", "copy_b_q", "copy_c_q", "copy_a_q", "copy_b_q", "copy_c_q",
+    "count_q", "word_q", "init_busy_q", "init_row_q", "inj_bit_q", "inj_pending_q",
+    "apb_wait_q", "drain_wait_q", "scrub_wait_q", "copy_a_q", "copy_b_q", "copy_c_q",
+    "copy_a_q", "copy_b_q", "copy_c_q", "count_q", "word_q", "data_addr_q",
+    "event_addr_q", "event_parity_q", "hwdata_q", "copy_a_q", "copy_b_q", "copy_c_q",
+    "addr_q", "rdata_q", "slverr_q", "state_q", "strb_q", "target_q",
+    "wdata_q", "write_q", "active_q", "apb_wait_q", "copy_a_q", "copy_b_q",
+    "copy_c_q", "commits_q", "core_resets_q", "retries_q", "rollbacks_q", "copy_a_q",
+    "copy_b_q", "copy_c_q", "err", "rdata", "valid", "copy_a_q",
+    "copy_b_q", "copy_c_q", "copy_a_q", "copy_b_q", "copy_c_q", "copy_a_q",
+    "copy_b_q", "copy_c_q", "err", "rdata", "valid", "copy_a_q",
+    "copy_b_q", "copy_c_q", "meta_q", "sync_q", "cycle_hi_q", "cycle_lo_q",
+    "period_count_q", "phase_q", "tick_q", "copy_a_q", "copy_b_q", "copy_c_q",
+    "err", "rdata", "valid", "cls", "valid", "[0]",
+    "[10]", "[11]", "[12]", "[13]", "[14]", "[15]",
+    "[16]", "[17]", "[18]", "[19]", "[1]", "[20]",
+    "[21]", "[2]", "[3]", "[4]", "[5]", "[6]",
+    "[7]", "[8]", "[9]", "[0]", "[10]", "[11]",
+    "[12]", "[13]", "[14]", "[15]", "[16]", "[17]",
+    "[18]", "[19]", "[1]", "[20]", "[21]", "[2]",
+    "[3]", "[4]", "[5]", "[6]", "[7]", "[8]",
+    "[9]", "[0]", "[10]", "[11]", "[12]", "[13]",
+    "[14]", "[15]", "[16]", "[17]", "[18]", "[19]",
+    "[1]", "[20]", "[21]", "[2]", "[3]", "[4]",
+    "[5]", "[6]", "[7]", "[8]", "[9]", "held_parity_q",
+    "held_q", "[0]", "[10]", "[11]", "[12]", "[13]",
+    "[14]", "[15]", "[16]", "[17]", "[18]", "[19]",
+    "[1]", "[20]", "[21]", "[2]", "[3]", "[4]",
+    "[5]", "[6]", "[7]", "[8]", "[9]", "cls",
+    "detail", "detail_bad", "src", "stamp", "valid", "lost_q",
+    "sticky_q", "armed_q", "cycles_q", "done_q", "elapsed_q", "detail",
+    "parity", "valid", "last_q", "misses_q", "drain_q", "detail",
+    "parity", "valid", "detail", "parity", "valid", "hold_q",
+    "reset_start_q", "rollback_q", "rollback_req_q", "state_q", "copy_a_q", "copy_b_q",
+    "copy_c_q", "window_q", "detail", "parity", "valid", "ckpt.bit_index",
+    "ckpt.entry", "ckpt.valid", "comparator.bit_index", "comparator.valid", "core_checker.bit_index", "core_checker.reg_index",
+    "core_checker.unit", "core_checker.valid", "core_main.bit_index", "core_main.reg_index", "core_main.unit", "core_main.valid",
+    "dtcm.bit_index", "dtcm.valid", "itcm.bit_index", "itcm.valid", "sensor.bit_index", "sensor.channel",
+    "sensor.valid", "fill_q", "lost_q", "seq_q", "wraps_q", "write_index_q",
+    "fault_q", "irq_q", "copy_a_q", "copy_b_q", "copy_c_q", "copy_a_q",
+    "copy_b_q", "copy_c_q", "copy_a_q", "copy_b_q", "copy_c_q", "copy_a_q",
+    "copy_b_q", "copy_c_q", "copy_a_q", "copy_b_q", "copy_c_q", "err",
+    "rdata", "valid", "copy_a_q", "copy_b_q", "copy_c_q", "count_q",
+    "detail", "parity", "valid", "count_q", "[0].detail", "[0].parity",
+    "[1].detail", "[1].parity", "[2].detail", "[2].parity", "[3].detail", "[3].parity",
+    "count_q", "[0].detail", "[0].parity", "[1].detail", "[1].parity", "[2].detail",
+    "[2].parity", "[3].detail", "[3].parity", "count_q", "[0].detail", "[0].parity",
+    "have_prev_q", "range", "rate", "stale", "stuck", "inj_bit_q",
+    "inj_pending_q", "[0]", "[1]", "[2]", "[0]", "[1]",
+    "[2]", "reference_valid_q", "[0]", "[1]", "[2]", "axis[0]",
+    "axis[1]", "axis[2]", "extra", "flags.axis_good", "flags.fresh", "flags.range_fail",
+    "flags.rate_fail", "flags.stuck_fail", "flags.valid", "stamp", "sample_valid_q", "since_good_q",
+    "stale_q", "start_stamp_q", "command", "cpha", "cpol", "half_period",
+    "num_bytes", "command_q", "cs_n_q", "done_q", "edge_q", "half_count_q",
+    "mosi_q", "sclk_q", "shift_q", "state_q", "have_prev_q", "range",
+    "rate", "stale", "stuck", "inj_bit_q", "inj_pending_q", "[0]",
+    "[1]", "[2]", "[0]", "[1]", "[2]", "reference_valid_q",
+    "[0]", "[1]", "[2]", "axis[0]", "axis[1]", "axis[2]",
+    "extra", "flags.axis_good", "flags.fresh", "flags.range_fail", "flags.rate_fail", "flags.stuck_fail",
+    "flags.valid", "stamp", "sample_valid_q", "since_good_q", "stale_q", "start_stamp_q",
+    "command", "cpha", "cpol", "half_period", "num_bytes", "command_q",
+    "cs_n_q", "done_q", "edge_q", "half_count_q", "mosi_q", "sclk_q",
+    "shift_q", "state_q", "have_prev_q", "range", "rate", "stale",
+    "stuck", "inj_bit_q", "inj_pending_q", "[0]", "[1]", "[2]",
+    "[0]", "[1]", "[2]", "reference_valid_q", "[0]", "[1]",
+    "[2]", "axis[0]", "axis[1]", "axis[2]", "extra", "flags.axis_good",
+    "flags.fresh", "flags.range_fail", "flags.rate_fail", "flags.stuck_fail", "flags.valid", "stamp",
+    "sample_valid_q", "since_good_q", "stale_q", "start_stamp_q", "command", "cpha",
+    "cpol", "half_period", "num_bytes", "command_q", "cs_n_q", "done_q",
+    "edge_q", "half_count_q", "mosi_q", "sclk_q", "shift_q", "state_q",
+    "have_prev_q", "range", "rate", "stale", "stuck", "inj_bit_q",
+    "inj_pending_q", "[0]", "[1]", "[2]", "[0]", "[1]",
+    "[2]", "reference_valid_q", "[0]", "[1]", "[2]", "axis[0]",
+    "axis[1]", "axis[2]", "extra", "flags.axis_good", "flags.fresh", "flags.range_fail",
+    "flags.rate_fail", "flags.stuck_fail", "flags.valid", "stamp", "sample_valid_q", "since_good_q",
+    "stale_q", "start_stamp_q", "command", "cpha", "cpol", "half_period",
+    "num_bytes", "command_q", "cs_n_q", "done_q", "edge_q", "half_count_q",
+    "mosi_q", "sclk_q", "shift_q", "state_q", "candidate_stamp_q", "good",
+    "junk", "crc_high_q", "crc_q", "frame_done_q", "fresh", "length",
+    "payload[0]", "payload[10]", "payload[11]", "payload[12]", "payload[13]", "payload[14]",
+    "payload[15]", "payload[16]", "payload[17]", "payload[18]", "payload[19]", "payload[1]",
+    "payload[20]", "payload[21]", "payload[22]", "payload[23]", "payload[24]", "payload[25]",
+    "payload[26]", "payload[27]", "payload[28]", "payload[29]", "payload[2]", "payload[30]",
+    "payload[31]", "payload[3]", "payload[4]", "payload[5]", "payload[6]", "payload[7]",
+    "payload[8]", "payload[9]", "stamp", "valid", "gap_q", "crc",
+    "framing", "overrun", "timeout", "inj_bit_q", "inj_pending_q", "length_q",
+    "pos_q", "stamp_q", "state_q", "[0]", "[10]", "[11]",
+    "[12]", "[13]", "[14]", "[15]", "[16]", "[17]",
+    "[18]", "[19]", "[1]", "[20]", "[21]", "[22]",
+    "[23]", "[24]", "[25]", "[26]", "[27]", "[28]",
+    "[29]", "[2]", "[30]", "[31]", "[3]", "[4]",
+    "[5]", "[6]", "[7]", "[8]", "[9]", "bit_q",
+    "byte_valid_q", "count_q", "framing_q", "line_idle_q", "shift_q", "state_q",
+    "meta_q", "sync_q", "candidate_stamp_q", "good", "junk", "crc_high_q",
+    "crc_q", "frame_done_q", "fresh", "length", "payload[0]", "payload[10]",
+    "payload[11]", "payload[12]", "payload[13]", "payload[14]", "payload[15]", "payload[16]",
+    "payload[17]", "payload[18]", "payload[19]", "payload[1]", "payload[20]", "payload[21]",
+    "payload[22]", "payload[23]", "payload[24]", "payload[25]", "payload[26]", "payload[27]",
+    "payload[28]", "payload[29]", "payload[2]", "payload[30]", "payload[31]", "payload[3]",
+    "payload[4]", "payload[5]", "payload[6]", "payload[7]", "payload[8]", "payload[9]",
+    "stamp", "valid", "gap_q", "crc", "framing", "overrun",
+    "timeout", "inj_bit_q", "inj_pending_q", "length_q", "pos_q", "stamp_q",
+    "state_q", "[0]", "[10]", "[11]", "[12]", "[13]",
+    "[14]", "[15]", "[16]", "[17]", "[18]", "[19]",
+    "[1]", "[20]", "[21]", "[22]", "[23]", "[24]",
+    "[25]", "[26]", "[27]", "[28]", "[29]", "[2]",
+    "[30]", "[31]", "[3]", "[4]", "[5]", "[6]",
+    "[7]", "[8]", "[9]", "bit_q", "byte_valid_q", "count_q",
+    "framing_q", "line_idle_q", "shift_q", "state_q", "meta_q", "sync_q",
+    "in_set_q", "irq_frame_q", "pending_q", "set_active_q", "set_seq_q", "set_stamp_q",
+    "copy_a_q", "copy_b_q", "copy_c_q", "copy_a_q", "copy_b_q", "copy_c_q",
+    "copy_a_q", "copy_b_q", "copy_c_q", "copy_a_q", "copy_b_q", "copy_c_q",
+    "copy_a_q", "copy_b_q", "copy_c_q", "copy_a_q", "copy_b_q", "copy_c_q",
+    "copy_a_q", "copy_b_q", "copy_c_q", "copy_a_q", "copy_b_q", "copy_c_q",
+    "copy_a_q", "copy_b_q", "copy_c_q", "copy_a_q", "copy_b_q", "copy_c_q",
+    "[0].fresh", "[0].length", "[0].payload[0]", "[0].payload[10]", "[0].payload[11]", "[0].payload[12]",
+    "[0].payload[13]", "[0].payload[14]", "[0].payload[15]", "[0].payload[16]", "[0].payload[17]", "[0].payload[18]",
+    "[0].payload[19]", "[0].payload[1]", "[0].payload[20]", "[0].payload[21]", "[0].payload[22]", "[0].payload[23]",
+    "[0].payload[24]", "[0].payload[25]", "[0].payload[26]", "[0].payload[27]", "[0].payload[28]", "[0].payload[29]",
+    "[0].payload[2]", "[0].payload[30]", "[0].payload[31]", "[0].payload[3]", "[0].payload[4]", "[0].payload[5]",
+    "[0].payload[6]", "[0].payload[7]", "[0].payload[8]", "[0].payload[9]", "[0].stamp", "[0].valid",
+    "[1].fresh", "[1].length", "[1].payload[0]", "[1].payload[10]", "[1].payload[11]", "[1].payload[12]",
+    "[1].payload[13]", "[1].payload[14]", "[1].payload[15]", "[1].payload[16]", "[1].payload[17]", "[1].payload[18]",
+    "[1].payload[19]", "[1].payload[1]", "[1].payload[20]", "[1].payload[21]", "[1].payload[22]", "[1].payload[23]",
+    "[1].payload[24]", "[1].payload[25]", "[1].payload[26]", "[1].payload[27]", "[1].payload[28]", "[1].payload[29]",
+    "[1].payload[2]", "[1].payload[30]", "[1].payload[31]", "[1].payload[3]", "[1].payload[4]", "[1].payload[5]",
+    "[1].payload[6]", "[1].payload[7]", "[1].payload[8]", "[1].payload[9]", "[1].stamp", "[1].valid",
+    "[0].axis[0]", "[0].axis[1]", "[0].axis[2]", "[0].extra", "[0].flags.axis_good", "[0].flags.fresh",
+    "[0].flags.range_fail", "[0].flags.rate_fail", "[0].flags.stale", "[0].flags.stuck_fail", "[0].flags.valid", "[0].stamp",
+    "[1].axis[0]", "[1].axis[1]", "[1].axis[2]", "[1].extra", "[1].flags.axis_good", "[1].flags.fresh",
+    "[1].flags.range_fail", "[1].flags.rate_fail", "[1].flags.stale", "[1].flags.stuck_fail", "[1].flags.valid", "[1].stamp",
+    "[2].axis[0]", "[2].axis[1]", "[2].axis[2]", "[2].extra", "[2].flags.axis_good", "[2].flags.fresh",
+    "[2].flags.range_fail", "[2].flags.rate_fail", "[2].flags.stale", "[2].flags.stuck_fail", "[2].flags.valid", "[2].stamp",
+    "[3].axis[0]", "[3].axis[1]", "[3].axis[2]", "[3].extra", "[3].flags.axis_good", "[3].flags.fresh",
+    "[3].flags.range_fail", "[3].flags.rate_fail", "[3].flags.stale", "[3].flags.stuck_fail", "[3].flags.valid", "[3].stamp",
+    "snap_seq_q", "axis[0]", "axis[1]", "axis[2]", "kind[0]", "kind[1]",
+    "kind[2]", "stamp", "copy_a_q", "copy_b_q", "copy_c_q", "err",
+    "rdata", "valid", "axis[0]", "axis[1]", "axis[2]", "kind[0]",
+    "kind[1]", "kind[2]", "stamp", "valid_q", "core_rst_q", "por_meta_q",
+    "por_sync_q"
+  };
+  localparam string FlopRegisterName[FlopRegisters] = '{
+    "main after_serial_q", "main inj_bit_q", "main inj_pend_q", "main state_sig_q", "main tag_q", "main u_csr.state_q",
+    "main u_ex.div_done_q", "main u_ex.div_err_q", "main u_ex.div_result_q", "main u_ex.div_started_q", "main u_ex.ex_issued_q", "main u_ex.ex_q",
+    "main u_ex.u_div.b_top_q", "main u_ex.u_div.count_q", "main u_ex.u_div.digit_sum_q", "main u_ex.u_div.div_zero_q", "main u_ex.u_div.dividend_magnitude_res_q", "main u_ex.u_div.dividend_q",
+    "main u_ex.u_div.divisor3_q", "main u_ex.u_div.divisor_magnitude_res_q", "main u_ex.u_div.divisor_q", "main u_ex.u_div.err_q", "main u_ex.u_div.form_q", "main u_ex.u_div.operand_err_q",
+    "main u_ex.u_div.overflow_q", "main u_ex.u_div.quotient_neg_q", "main u_ex.u_div.remainder_neg_q", "main u_ex.u_div.remainder_q", "main u_ex.u_div.result_q", "main u_ex.u_div.state_q",
+    "main u_ex.u_div.timer_q", "main u_ex.u_div.want_remainder_q", "main u_ex.u_div.work_q", "main u_ex.u_mul.a_neg_q", "main u_ex.u_mul.a_res_q", "main u_ex.u_mul.a_top_q",
+    "main u_ex.u_mul.b_neg_q", "main u_ex.u_mul.b_res_q", "main u_ex.u_mul.b_top_q", "main u_ex.u_mul.high_half_q", "main u_ex.u_mul.low_nonzero_q", "main u_ex.u_mul.op_q",
+    "main u_ex.u_mul.operand_err_q", "main u_ex.u_mul.partial_high_q", "main u_ex.u_mul.partial_low_q", "main u_ex.u_mul.product_neg_q", "main u_ex.u_mul.valid_q", "main u_fetch.buf_q",
+    "main u_fetch.count_q", "main u_fetch.fetch_addr_q", "main u_fetch.head_q", "main u_fetch.pc_q", "main u_fetch.pend_q", "main u_fetch.running_q",
+    "main u_fetch.skip_q", "main u_halted.copy_a_q", "main u_halted.copy_b_q", "main u_halted.copy_c_q", "main u_regfile.regs_q", "main u_wb.discard_q",
+    "main u_wb.flag_seen_q", "main u_wb.mem_q", "main u_wb.retired_q", "main u_wb.rsp_count_q", "main u_wb.rsp_fifo_q", "main u_wb.rsp_head_q",
+    "main u_wb.wb_q", "main wfi_q", "checker after_serial_q", "checker inj_bit_q", "checker inj_pend_q", "checker state_sig_q",
+    "checker tag_q", "checker u_csr.state_q", "checker u_ex.div_done_q", "checker u_ex.div_err_q", "checker u_ex.div_result_q", "checker u_ex.div_started_q",
+    "checker u_ex.ex_issued_q", "checker u_ex.ex_q", "checker u_ex.u_div.b_top_q", "checker u_ex.u_div.count_q", "checker u_ex.u_div.digit_sum_q", "checker u_ex.u_div.div_zero_q",
+    "checker u_ex.u_div.dividend_magnitude_res_q", "checker u_ex.u_div.dividend_q", "checker u_ex.u_div.divisor3_q", "checker u_ex.u_div.divisor_magnitude_res_q", "checker u_ex.u_div.divisor_q", "checker u_ex.u_div.err_q",
+    "checker u_ex.u_div.form_q", "checker u_ex.u_div.operand_err_q", "checker u_ex.u_div.overflow_q", "checker u_ex.u_div.quotient_neg_q", "checker u_ex.u_div.remainder_neg_q", "checker u_ex.u_div.remainder_q",
+    "checker u_ex.u_div.result_q", "checker u_ex.u_div.state_q", "checker u_ex.u_div.timer_q", "checker u_ex.u_div.want_remainder_q", "checker u_ex.u_div.work_q", "checker u_ex.u_mul.a_neg_q",
+    "checker u_ex.u_mul.a_res_q", "checker u_ex.u_mul.a_top_q", "checker u_ex.u_mul.b_neg_q", "checker u_ex.u_mul.b_res_q", "checker u_ex.u_mul.b_top_q", "checker u_ex.u_mul.high_half_q",
+    "checker u_ex.u_mul.low_nonzero_q", "checker u_ex.u_mul.op_q", "checker u_ex.u_mul.operand_err_q", "checker u_ex.u_mul.partial_high_q", "checker u_ex.u_mul.partial_low_q", "checker u_ex.u_mul.product_neg_q",
+    "checker u_ex.u_mul.valid_q", "checker u_fetch.buf_q", "checker u_fetch.count_q", "checker u_fetch.fetch_addr_q", "checker u_fetch.head_q", "checker u_fetch.pc_q",
+    "checker u_fetch.pend_q", "checker u_fetch.running_q", "checker u_fetch.skip_q", "checker u_halted.copy_a_q", "checker u_halted.copy_b_q", "checker u_halted.copy_c_q",
+    "checker u_regfile.regs_q", "checker u_wb.discard_q", "checker u_wb.flag_seen_q", "checker u_wb.mem_q", "checker u_wb.retired_q", "checker u_wb.rsp_count_q",
+    "checker u_wb.rsp_fifo_q", "checker u_wb.rsp_head_q", "checker u_wb.wb_q", "checker wfi_q", "epoch_ctrl u_ckpt_valid.copy_a_q", "epoch_ctrl u_ckpt_valid.copy_b_q",
+    "epoch_ctrl u_ckpt_valid.copy_c_q", "epoch_ctrl u_closed.copy_a_q", "epoch_ctrl u_closed.copy_b_q", "epoch_ctrl u_closed.copy_c_q", "epoch_ctrl u_closed_count.copy_a_q", "epoch_ctrl u_closed_count.copy_b_q",
+    "epoch_ctrl u_closed_count.copy_c_q", "epoch_ctrl u_count.copy_a_q", "epoch_ctrl u_count.copy_b_q", "epoch_ctrl u_count.copy_c_q", "epoch_ctrl u_defer.copy_a_q", "epoch_ctrl u_defer.copy_b_q",
+    "epoch_ctrl u_defer.copy_c_q", "epoch_ctrl u_last_retired.copy_a_q", "epoch_ctrl u_last_retired.copy_b_q", "epoch_ctrl u_last_retired.copy_c_q", "epoch_ctrl u_mode.copy_a_q", "epoch_ctrl u_mode.copy_b_q",
+    "epoch_ctrl u_mode.copy_c_q", "epoch_ctrl u_open_first.copy_a_q", "epoch_ctrl u_open_first.copy_b_q", "epoch_ctrl u_open_first.copy_c_q", "epoch_ctrl u_outstanding.copy_a_q", "epoch_ctrl u_outstanding.copy_b_q",
+    "epoch_ctrl u_outstanding.copy_c_q", "epoch_ctrl u_verified_any.copy_a_q", "epoch_ctrl u_verified_any.copy_b_q", "epoch_ctrl u_verified_any.copy_c_q", "epoch_ctrl u_verify_next.copy_a_q", "epoch_ctrl u_verify_next.copy_b_q",
+    "epoch_ctrl u_verify_next.copy_c_q", "store_buffer check_q", "store_buffer data_q", "store_buffer err_commit_detail_q", "store_buffer err_commit_parity_q", "store_buffer err_uncommit_detail_q",
+    "store_buffer err_uncommit_parity_q", "store_buffer meta_q", "store_buffer parity_q", "store_buffer u_bad.copy_a_q", "store_buffer u_bad.copy_b_q", "store_buffer u_bad.copy_c_q",
+    "store_buffer u_commit_tag.copy_a_q", "store_buffer u_commit_tag.copy_b_q", "store_buffer u_commit_tag.copy_c_q", "store_buffer u_committed.copy_a_q", "store_buffer u_committed.copy_b_q", "store_buffer u_committed.copy_c_q",
+    "store_buffer u_err_commit_valid.copy_a_q", "store_buffer u_err_commit_valid.copy_b_q", "store_buffer u_err_commit_valid.copy_c_q", "store_buffer u_err_uncommit_valid.copy_a_q", "store_buffer u_err_uncommit_valid.copy_b_q", "store_buffer u_err_uncommit_valid.copy_c_q",
+    "store_buffer u_head.copy_a_q", "store_buffer u_head.copy_b_q", "store_buffer u_head.copy_c_q", "store_buffer u_lk_hit.copy_a_q", "store_buffer u_lk_hit.copy_b_q", "store_buffer u_lk_hit.copy_c_q",
+    "store_buffer u_lk_idx.copy_a_q", "store_buffer u_lk_idx.copy_b_q", "store_buffer u_lk_idx.copy_c_q", "store_buffer u_lk_perr.copy_a_q", "store_buffer u_lk_perr.copy_b_q", "store_buffer u_lk_perr.copy_c_q",
+    "store_buffer u_lk_valid.copy_a_q", "store_buffer u_lk_valid.copy_b_q", "store_buffer u_lk_valid.copy_c_q", "store_buffer u_ostage.copy_a_q", "store_buffer u_ostage.copy_b_q", "store_buffer u_ostage.copy_c_q",
+    "store_buffer u_ostage_valid.copy_a_q", "store_buffer u_ostage_valid.copy_b_q", "store_buffer u_ostage_valid.copy_c_q", "store_buffer u_released.copy_a_q", "store_buffer u_released.copy_b_q", "store_buffer u_released.copy_c_q",
+    "store_buffer u_retired.copy_a_q", "store_buffer u_retired.copy_b_q", "store_buffer u_retired.copy_c_q", "store_buffer u_tail.copy_a_q", "store_buffer u_tail.copy_b_q", "store_buffer u_tail.copy_c_q",
+    "store_buffer u_valid.copy_a_q", "store_buffer u_valid.copy_b_q", "store_buffer u_valid.copy_c_q", "lockstep gen_lockstep.crst_q", "lockstep gen_lockstep.flag_pc_q", "lockstep gen_lockstep.in_q",
+    "lockstep gen_lockstep.inj_pend_q", "lockstep gen_lockstep.mismatch_q", "lockstep gen_lockstep.out_q", "lockstep gen_lockstep.pend_detail_q", "lockstep gen_lockstep.pend_fetch_q", "lockstep gen_lockstep.pend_tag_q",
+    "lockstep gen_lockstep.pend_valid_q", "lockstep gen_lockstep.pend_wait_q", "lockstep gen_lockstep.sig_detail_q", "lockstep gen_lockstep.sig_pend_q", "lockstep gen_lockstep.sig_q", "lockstep gen_lockstep.sig_tag_q",
+    "lockstep gen_lockstep.sig_wait_q", "lockstep gen_lockstep.u_control.copy_a_q", "lockstep gen_lockstep.u_control.copy_b_q", "lockstep gen_lockstep.u_control.copy_c_q", "lockstep gen_lockstep.vret_par_q", "lockstep gen_lockstep.vret_q",
+    "retry flag_pc_q", "retry limit_detail_q", "retry limit_parity_q", "retry residue_detail_q", "retry residue_parity_q", "retry u_control.copy_a_q",
+    "retry u_control.copy_b_q", "retry u_control.copy_c_q", "retry vcopy_detail_q", "retry vcopy_parity_q", "rollback restore_detail_q", "rollback restore_parity_q",
+    "rollback u_restore_valid.copy_a_q", "rollback u_restore_valid.copy_b_q", "rollback u_restore_valid.copy_c_q", "rollback u_state.copy_a_q", "rollback u_state.copy_b_q", "rollback u_state.copy_c_q",
+    "rollback u_wait.copy_a_q", "rollback u_wait.copy_b_q", "rollback u_wait.copy_c_q", "checkpoint ckpt_q", "checkpoint close_q", "checkpoint found_commit_q",
+    "checkpoint found_entry_q", "checkpoint found_parity_q", "checkpoint found_q", "checkpoint reported_q", "checkpoint u_src_bad.copy_a_q", "checkpoint u_src_bad.copy_b_q",
+    "checkpoint u_src_bad.copy_c_q", "checkpoint u_walk_valid.copy_a_q", "checkpoint u_walk_valid.copy_b_q", "checkpoint u_walk_valid.copy_c_q", "checkpoint vcopy_bad_q", "checkpoint vcopy_q",
+    "checkpoint walk_detail_q", "checkpoint walk_parity_q", "checkpoint walk_q", "data_router g_slot[0].u_slot.copy_a_q", "data_router g_slot[0].u_slot.copy_b_q", "data_router g_slot[0].u_slot.copy_c_q",
+    "data_router g_slot[1].u_slot.copy_a_q", "data_router g_slot[1].u_slot.copy_b_q", "data_router g_slot[1].u_slot.copy_c_q", "data_router u_alloc.copy_a_q", "data_router u_alloc.copy_b_q", "data_router u_alloc.copy_c_q",
+    "data_router u_head.copy_a_q", "data_router u_head.copy_b_q", "data_router u_head.copy_c_q", "data_router u_issue.g_ahb_fifo[0].u_entry.copy_a_q", "data_router u_issue.g_ahb_fifo[0].u_entry.copy_b_q", "data_router u_issue.g_ahb_fifo[0].u_entry.copy_c_q",
+    "data_router u_issue.g_ahb_fifo[1].u_entry.copy_a_q", "data_router u_issue.g_ahb_fifo[1].u_entry.copy_b_q", "data_router u_issue.g_ahb_fifo[1].u_entry.copy_c_q", "data_router u_issue.g_ahb_fifo[2].u_entry.copy_a_q", "data_router u_issue.g_ahb_fifo[2].u_entry.copy_b_q", "data_router u_issue.g_ahb_fifo[2].u_entry.copy_c_q",
+    "data_router u_issue.g_ahb_fifo[3].u_entry.copy_a_q", "data_router u_issue.g_ahb_fifo[3].u_entry.copy_b_q", "data_router u_issue.g_ahb_fifo[3].u_entry.copy_c_q", "data_router u_issue.u_ahb_hold_drain.copy_a_q", "data_router u_issue.u_ahb_hold_drain.copy_b_q", "data_router u_issue.u_ahb_hold_drain.copy_c_q",
+    "data_router u_issue.u_ahb_rd.copy_a_q", "data_router u_issue.u_ahb_rd.copy_b_q", "data_router u_issue.u_ahb_rd.copy_c_q", "data_router u_issue.u_ahb_wr.copy_a_q", "data_router u_issue.u_ahb_wr.copy_b_q", "data_router u_issue.u_ahb_wr.copy_c_q",
+    "data_router u_issue.u_issue_hold.copy_a_q", "data_router u_issue.u_issue_hold.copy_b_q", "data_router u_issue.u_issue_hold.copy_c_q", "data_router u_issue.u_issue_hold_slot.copy_a_q", "data_router u_issue.u_issue_hold_slot.copy_b_q", "data_router u_issue.u_issue_hold_slot.copy_c_q",
+    "data_router u_issue.u_reg_hold_drain.copy_a_q", "data_router u_issue.u_reg_hold_drain.copy_b_q", "data_router u_issue.u_reg_hold_drain.copy_c_q", "data_router u_issue.u_reg_pend.copy_a_q", "data_router u_issue.u_reg_pend.copy_b_q", "data_router u_issue.u_reg_pend.copy_c_q",
+    "data_router u_issue.u_reg_pend_slot.copy_a_q", "data_router u_issue.u_reg_pend_slot.copy_b_q", "data_router u_issue.u_reg_pend_slot.copy_c_q", "data_router u_lk_slot.copy_a_q", "data_router u_lk_slot.copy_b_q", "data_router u_lk_slot.copy_c_q",
+    "data_router u_lk_valid.copy_a_q", "data_router u_lk_valid.copy_b_q", "data_router u_lk_valid.copy_c_q", "data_router u_match.g_match_fifo[0].u_entry.copy_a_q", "data_router u_match.g_match_fifo[0].u_entry.copy_b_q", "data_router u_match.g_match_fifo[0].u_entry.copy_c_q",
+    "data_router u_match.g_match_fifo[1].u_entry.copy_a_q", "data_router u_match.g_match_fifo[1].u_entry.copy_b_q", "data_router u_match.g_match_fifo[1].u_entry.copy_c_q", "data_router u_match.g_match_fifo[2].u_entry.copy_a_q", "data_router u_match.g_match_fifo[2].u_entry.copy_b_q", "data_router u_match.g_match_fifo[2].u_entry.copy_c_q",
+    "data_router u_match.g_match_fifo[3].u_entry.copy_a_q", "data_router u_match.g_match_fifo[3].u_entry.copy_b_q", "data_router u_match.g_match_fifo[3].u_entry.copy_c_q", "data_router u_match.g_match_fifo[4].u_entry.copy_a_q", "data_router u_match.g_match_fifo[4].u_entry.copy_b_q", "data_router u_match.g_match_fifo[4].u_entry.copy_c_q",
+    "data_router u_match.g_match_fifo[5].u_entry.copy_a_q", "data_router u_match.g_match_fifo[5].u_entry.copy_b_q", "data_router u_match.g_match_fifo[5].u_entry.copy_c_q", "data_router u_match.g_match_fifo[6].u_entry.copy_a_q", "data_router u_match.g_match_fifo[6].u_entry.copy_b_q", "data_router u_match.g_match_fifo[6].u_entry.copy_c_q",
+    "data_router u_match.g_match_fifo[7].u_entry.copy_a_q", "data_router u_match.g_match_fifo[7].u_entry.copy_b_q", "data_router u_match.g_match_fifo[7].u_entry.copy_c_q", "data_router u_match.u_match_rd.copy_a_q", "data_router u_match.u_match_rd.copy_b_q", "data_router u_match.u_match_rd.copy_c_q",
+    "data_router u_match.u_match_stale.copy_a_q", "data_router u_match.u_match_stale.copy_b_q", "data_router u_match.u_match_stale.copy_c_q", "data_router u_match.u_match_wr.copy_a_q", "data_router u_match.u_match_wr.copy_b_q", "data_router u_match.u_match_wr.copy_c_q",
+    "data_router u_slot_valid.copy_a_q", "data_router u_slot_valid.copy_b_q", "data_router u_slot_valid.copy_c_q", "epoch_entry copy_a_q", "epoch_entry copy_b_q", "epoch_entry copy_c_q",
+    "actuator abandon_pending_q", "actuator any_busy_q", "actuator applied_pending_q", "actuator err_pending_q", "actuator err_q", "actuator gen_mtq[0].u_limit.applied_err_q",
+    "actuator gen_mtq[0].u_limit.applied_q", "actuator gen_mtq[0].u_limit.check_err_q", "actuator gen_mtq[0].u_limit.clamp_magnitude_q", "actuator gen_mtq[0].u_limit.clamp_slew_q", "actuator gen_mtq[0].u_limit.staged_reported_q", "actuator gen_mtq[0].u_pwm.check_err_q",
+    "actuator gen_mtq[0].u_pwm.duty_q", "actuator gen_mtq[0].u_pwm.gen_leg[0].u_leg.copy_a_q", "actuator gen_mtq[0].u_pwm.gen_leg[0].u_leg.copy_b_q", "actuator gen_mtq[0].u_pwm.gen_leg[0].u_leg.copy_c_q", "actuator gen_mtq[0].u_pwm.gen_leg[1].u_leg.copy_a_q", "actuator gen_mtq[0].u_pwm.gen_leg[1].u_leg.copy_b_q",
+    "actuator gen_mtq[0].u_pwm.gen_leg[1].u_leg.copy_c_q", "actuator gen_mtq[0].u_pwm.u_period.copy_a_q", "actuator gen_mtq[0].u_pwm.u_period.copy_b_q", "actuator gen_mtq[0].u_pwm.u_period.copy_c_q", "actuator gen_mtq[1].u_limit.applied_err_q", "actuator gen_mtq[1].u_limit.applied_q",
+    "actuator gen_mtq[1].u_limit.check_err_q", "actuator gen_mtq[1].u_limit.clamp_magnitude_q", "actuator gen_mtq[1].u_limit.clamp_slew_q", "actuator gen_mtq[1].u_limit.staged_reported_q", "actuator gen_mtq[1].u_pwm.check_err_q", "actuator gen_mtq[1].u_pwm.duty_q",
+    "actuator gen_mtq[1].u_pwm.gen_leg[0].u_leg.copy_a_q", "actuator gen_mtq[1].u_pwm.gen_leg[0].u_leg.copy_b_q", "actuator gen_mtq[1].u_pwm.gen_leg[0].u_leg.copy_c_q", "actuator gen_mtq[1].u_pwm.gen_leg[1].u_leg.copy_a_q", "actuator gen_mtq[1].u_pwm.gen_leg[1].u_leg.copy_b_q", "actuator gen_mtq[1].u_pwm.gen_leg[1].u_leg.copy_c_q",
+    "actuator gen_mtq[1].u_pwm.u_period.copy_a_q", "actuator gen_mtq[1].u_pwm.u_period.copy_b_q", "actuator gen_mtq[1].u_pwm.u_period.copy_c_q", "actuator gen_mtq[2].u_limit.applied_err_q", "actuator gen_mtq[2].u_limit.applied_q", "actuator gen_mtq[2].u_limit.check_err_q",
+    "actuator gen_mtq[2].u_limit.clamp_magnitude_q", "actuator gen_mtq[2].u_limit.clamp_slew_q", "actuator gen_mtq[2].u_limit.staged_reported_q", "actuator gen_mtq[2].u_pwm.check_err_q", "actuator gen_mtq[2].u_pwm.duty_q", "actuator gen_mtq[2].u_pwm.gen_leg[0].u_leg.copy_a_q",
+    "actuator gen_mtq[2].u_pwm.gen_leg[0].u_leg.copy_b_q", "actuator gen_mtq[2].u_pwm.gen_leg[0].u_leg.copy_c_q", "actuator gen_mtq[2].u_pwm.gen_leg[1].u_leg.copy_a_q", "actuator gen_mtq[2].u_pwm.gen_leg[1].u_leg.copy_b_q", "actuator gen_mtq[2].u_pwm.gen_leg[1].u_leg.copy_c_q", "actuator gen_mtq[2].u_pwm.u_period.copy_a_q",
+    "actuator gen_mtq[2].u_pwm.u_period.copy_b_q", "actuator gen_mtq[2].u_pwm.u_period.copy_c_q", "actuator gen_wheel[0].u_limit.applied_err_q", "actuator gen_wheel[0].u_limit.applied_q", "actuator gen_wheel[0].u_limit.check_err_q", "actuator gen_wheel[0].u_limit.clamp_magnitude_q",
+    "actuator gen_wheel[0].u_limit.clamp_slew_q", "actuator gen_wheel[0].u_limit.staged_reported_q", "actuator gen_wheel[0].u_tx.abandon_q", "actuator gen_wheel[0].u_tx.baud_q", "actuator gen_wheel[0].u_tx.bit_idx_q", "actuator gen_wheel[0].u_tx.byte_idx_q",
+    "actuator gen_wheel[0].u_tx.check_err_q", "actuator gen_wheel[0].u_tx.control_parity_q", "actuator gen_wheel[0].u_tx.crc_parity_q", "actuator gen_wheel[0].u_tx.crc_q", "actuator gen_wheel[0].u_tx.done_q", "actuator gen_wheel[0].u_tx.frame_cmd_q",
+    "actuator gen_wheel[0].u_tx.frame_seq_parity_q", "actuator gen_wheel[0].u_tx.frame_seq_q", "actuator gen_wheel[0].u_tx.gap_q", "actuator gen_wheel[0].u_tx.safe_done_q", "actuator gen_wheel[0].u_tx.safe_frame_q", "actuator gen_wheel[0].u_tx.seq_parity_q",
+    "actuator gen_wheel[0].u_tx.seq_q", "actuator gen_wheel[0].u_tx.shift_parity_q", "actuator gen_wheel[0].u_tx.shift_q", "actuator gen_wheel[0].u_tx.state_q", "actuator gen_wheel[0].u_tx.u_queue.copy_a_q", "actuator gen_wheel[0].u_tx.u_queue.copy_b_q",
+    "actuator gen_wheel[0].u_tx.u_queue.copy_c_q", "actuator gen_wheel[1].u_limit.applied_err_q", "actuator gen_wheel[1].u_limit.applied_q", "actuator gen_wheel[1].u_limit.check_err_q", "actuator gen_wheel[1].u_limit.clamp_magnitude_q", "actuator gen_wheel[1].u_limit.clamp_slew_q",
+    "actuator gen_wheel[1].u_limit.staged_reported_q", "actuator gen_wheel[1].u_tx.abandon_q", "actuator gen_wheel[1].u_tx.baud_q", "actuator gen_wheel[1].u_tx.bit_idx_q", "actuator gen_wheel[1].u_tx.byte_idx_q", "actuator gen_wheel[1].u_tx.check_err_q",
+    "actuator gen_wheel[1].u_tx.control_parity_q", "actuator gen_wheel[1].u_tx.crc_parity_q", "actuator gen_wheel[1].u_tx.crc_q", "actuator gen_wheel[1].u_tx.done_q", "actuator gen_wheel[1].u_tx.frame_cmd_q", "actuator gen_wheel[1].u_tx.frame_seq_parity_q",
+    "actuator gen_wheel[1].u_tx.frame_seq_q", "actuator gen_wheel[1].u_tx.gap_q", "actuator gen_wheel[1].u_tx.safe_done_q", "actuator gen_wheel[1].u_tx.safe_frame_q", "actuator gen_wheel[1].u_tx.seq_parity_q", "actuator gen_wheel[1].u_tx.seq_q",
+    "actuator gen_wheel[1].u_tx.shift_parity_q", "actuator gen_wheel[1].u_tx.shift_q", "actuator gen_wheel[1].u_tx.state_q", "actuator gen_wheel[1].u_tx.u_queue.copy_a_q", "actuator gen_wheel[1].u_tx.u_queue.copy_b_q", "actuator gen_wheel[1].u_tx.u_queue.copy_c_q",
+    "actuator gen_wheel[2].u_limit.applied_err_q", "actuator gen_wheel[2].u_limit.applied_q", "actuator gen_wheel[2].u_limit.check_err_q", "actuator gen_wheel[2].u_limit.clamp_magnitude_q", "actuator gen_wheel[2].u_limit.clamp_slew_q", "actuator gen_wheel[2].u_limit.staged_reported_q",
+    "actuator gen_wheel[2].u_tx.abandon_q", "actuator gen_wheel[2].u_tx.baud_q", "actuator gen_wheel[2].u_tx.bit_idx_q", "actuator gen_wheel[2].u_tx.byte_idx_q", "actuator gen_wheel[2].u_tx.check_err_q", "actuator gen_wheel[2].u_tx.control_parity_q",
+    "actuator gen_wheel[2].u_tx.crc_parity_q", "actuator gen_wheel[2].u_tx.crc_q", "actuator gen_wheel[2].u_tx.done_q", "actuator gen_wheel[2].u_tx.frame_cmd_q", "actuator gen_wheel[2].u_tx.frame_seq_parity_q", "actuator gen_wheel[2].u_tx.frame_seq_q",
+    "actuator gen_wheel[2].u_tx.gap_q", "actuator gen_wheel[2].u_tx.safe_done_q", "actuator gen_wheel[2].u_tx.safe_frame_q", "actuator gen_wheel[2].u_tx.seq_parity_q", "actuator gen_wheel[2].u_tx.seq_q", "actuator gen_wheel[2].u_tx.shift_parity_q",
+    "actuator gen_wheel[2].u_tx.shift_q", "actuator gen_wheel[2].u_tx.state_q", "actuator gen_wheel[2].u_tx.u_queue.copy_a_q", "actuator gen_wheel[2].u_tx.u_queue.copy_b_q", "actuator gen_wheel[2].u_tx.u_queue.copy_c_q", "actuator gen_wheel[3].u_limit.applied_err_q",
+    "actuator gen_wheel[3].u_limit.applied_q", "actuator gen_wheel[3].u_limit.check_err_q", "actuator gen_wheel[3].u_limit.clamp_magnitude_q", "actuator gen_wheel[3].u_limit.clamp_slew_q", "actuator gen_wheel[3].u_limit.staged_reported_q", "actuator gen_wheel[3].u_tx.abandon_q",
+    "actuator gen_wheel[3].u_tx.baud_q", "actuator gen_wheel[3].u_tx.bit_idx_q", "actuator gen_wheel[3].u_tx.byte_idx_q", "actuator gen_wheel[3].u_tx.check_err_q", "actuator gen_wheel[3].u_tx.control_parity_q", "actuator gen_wheel[3].u_tx.crc_parity_q",
+    "actuator gen_wheel[3].u_tx.crc_q", "actuator gen_wheel[3].u_tx.done_q", "actuator gen_wheel[3].u_tx.frame_cmd_q", "actuator gen_wheel[3].u_tx.frame_seq_parity_q", "actuator gen_wheel[3].u_tx.frame_seq_q", "actuator gen_wheel[3].u_tx.gap_q",
+    "actuator gen_wheel[3].u_tx.safe_done_q", "actuator gen_wheel[3].u_tx.safe_frame_q", "actuator gen_wheel[3].u_tx.seq_parity_q", "actuator gen_wheel[3].u_tx.seq_q", "actuator gen_wheel[3].u_tx.shift_parity_q", "actuator gen_wheel[3].u_tx.shift_q",
+    "actuator gen_wheel[3].u_tx.state_q", "actuator gen_wheel[3].u_tx.u_queue.copy_a_q", "actuator gen_wheel[3].u_tx.u_queue.copy_b_q", "actuator gen_wheel[3].u_tx.u_queue.copy_c_q", "actuator irq_q", "actuator u_regs.clamp_magnitude_q",
+    "actuator u_regs.clamp_slew_q", "actuator u_regs.gen_mtq_settings[0].u_limit.copy_a_q", "actuator u_regs.gen_mtq_settings[0].u_limit.copy_b_q", "actuator u_regs.gen_mtq_settings[0].u_limit.copy_c_q", "actuator u_regs.gen_mtq_settings[0].u_pwm_cfg.copy_a_q", "actuator u_regs.gen_mtq_settings[0].u_pwm_cfg.copy_b_q",
+    "actuator u_regs.gen_mtq_settings[0].u_pwm_cfg.copy_c_q", "actuator u_regs.gen_mtq_settings[1].u_limit.copy_a_q", "actuator u_regs.gen_mtq_settings[1].u_limit.copy_b_q", "actuator u_regs.gen_mtq_settings[1].u_limit.copy_c_q", "actuator u_regs.gen_mtq_settings[1].u_pwm_cfg.copy_a_q", "actuator u_regs.gen_mtq_settings[1].u_pwm_cfg.copy_b_q",
+    "actuator u_regs.gen_mtq_settings[1].u_pwm_cfg.copy_c_q", "actuator u_regs.gen_mtq_settings[2].u_limit.copy_a_q", "actuator u_regs.gen_mtq_settings[2].u_limit.copy_b_q", "actuator u_regs.gen_mtq_settings[2].u_limit.copy_c_q", "actuator u_regs.gen_mtq_settings[2].u_pwm_cfg.copy_a_q", "actuator u_regs.gen_mtq_settings[2].u_pwm_cfg.copy_b_q",
+    "actuator u_regs.gen_mtq_settings[2].u_pwm_cfg.copy_c_q", "actuator u_regs.gen_wheel_limit[0].u_limit.copy_a_q", "actuator u_regs.gen_wheel_limit[0].u_limit.copy_b_q", "actuator u_regs.gen_wheel_limit[0].u_limit.copy_c_q", "actuator u_regs.gen_wheel_limit[1].u_limit.copy_a_q", "actuator u_regs.gen_wheel_limit[1].u_limit.copy_b_q",
+    "actuator u_regs.gen_wheel_limit[1].u_limit.copy_c_q", "actuator u_regs.gen_wheel_limit[2].u_limit.copy_a_q", "actuator u_regs.gen_wheel_limit[2].u_limit.copy_b_q", "actuator u_regs.gen_wheel_limit[2].u_limit.copy_c_q", "actuator u_regs.gen_wheel_limit[3].u_limit.copy_a_q", "actuator u_regs.gen_wheel_limit[3].u_limit.copy_b_q",
+    "actuator u_regs.gen_wheel_limit[3].u_limit.copy_c_q", "actuator u_regs.mtq_staged_q", "actuator u_regs.release_count_q", "actuator u_regs.u_baud_div.copy_a_q", "actuator u_regs.u_baud_div.copy_b_q", "actuator u_regs.u_baud_div.copy_c_q",
+    "actuator u_regs.u_check_err.copy_a_q", "actuator u_regs.u_check_err.copy_b_q", "actuator u_regs.u_check_err.copy_c_q", "actuator u_regs.u_reg_rsp.rsp_q", "actuator u_regs.wheel_staged_q", "actuator u_release.copy_a_q",
+    "actuator u_release.copy_b_q", "actuator u_release.copy_c_q", "replay_log check_q", "replay_log entry_q", "replay_log err_parity_o", "replay_log err_replay_o",
+    "replay_log u_head.copy_a_q", "replay_log u_head.copy_b_q", "replay_log u_head.copy_c_q", "replay_log u_replay.copy_a_q", "replay_log u_replay.copy_b_q", "replay_log u_replay.copy_c_q",
+    "replay_log u_tail.copy_a_q", "replay_log u_tail.copy_b_q", "replay_log u_tail.copy_c_q", "replay_log u_verify.copy_a_q", "replay_log u_verify.copy_b_q", "replay_log u_verify.copy_c_q",
+    "itcm init_busy_q", "itcm init_row_q", "itcm inj_bit_q", "itcm inj_pending_q", "itcm u_arb.apb_wait_q", "itcm u_arb.drain_wait_q",
+    "itcm u_arb.scrub_wait_q", "itcm u_s1.copy_a_q", "itcm u_s1.copy_b_q", "itcm u_s1.copy_c_q", "itcm u_s2.copy_a_q", "itcm u_s2.copy_b_q",
+    "itcm u_s2.copy_c_q", "itcm u_scrubber.count_q", "itcm u_scrubber.word_q", "dtcm init_busy_q", "dtcm init_row_q", "dtcm inj_bit_q",
+    "dtcm inj_pending_q", "dtcm u_arb.apb_wait_q", "dtcm u_arb.drain_wait_q", "dtcm u_arb.scrub_wait_q", "dtcm u_s1.copy_a_q", "dtcm u_s1.copy_b_q",
+    "dtcm u_s1.copy_c_q", "dtcm u_s2.copy_a_q", "dtcm u_s2.copy_b_q", "dtcm u_s2.copy_c_q", "dtcm u_scrubber.count_q", "dtcm u_scrubber.word_q",
+    "ahb_manager data_addr_q", "ahb_manager event_addr_q", "ahb_manager event_parity_q", "ahb_manager hwdata_q", "ahb_manager u_state.copy_a_q", "ahb_manager u_state.copy_b_q",
+    "ahb_manager u_state.copy_c_q", "apb addr_q", "apb rdata_q", "apb slverr_q", "apb state_q", "apb strb_q",
+    "apb target_q", "apb wdata_q", "apb write_q", "regbus active_q", "regbus apb_wait_q", "regbus u_route.copy_a_q",
+    "regbus u_route.copy_b_q", "regbus u_route.copy_c_q", "sys_regs commits_q", "sys_regs core_resets_q", "sys_regs retries_q", "sys_regs rollbacks_q",
+    "sys_regs u_cfg.copy_a_q", "sys_regs u_cfg.copy_b_q", "sys_regs u_cfg.copy_c_q", "sys_regs u_reg_rsp.rsp_q", "vic u_edge.copy_a_q", "vic u_edge.copy_b_q",
+    "vic u_edge.copy_c_q", "vic u_enable.copy_a_q", "vic u_enable.copy_b_q", "vic u_enable.copy_c_q", "vic u_prio.copy_a_q", "vic u_prio.copy_b_q",
+    "vic u_prio.copy_c_q", "vic u_reg_rsp.rsp_q", "vic u_state.copy_a_q", "vic u_state.copy_b_q", "vic u_state.copy_c_q", "irq_sync meta_q",
+    "irq_sync sync_q", "timer cycle_hi_q", "timer cycle_lo_q", "timer period_count_q", "timer phase_q", "timer tick_q",
+    "timer u_cfg.copy_a_q", "timer u_cfg.copy_b_q", "timer u_cfg.copy_c_q", "timer u_reg_rsp.rsp_q", "safety u_collect.class_event_q", "safety u_collect.count_q",
+    "safety u_collect.held_class_q", "safety u_collect.held_detail_q", "safety u_collect.held_parity_q", "safety u_collect.held_q", "safety u_collect.held_stamp_q", "safety u_collect.log_event_q",
+    "safety u_collect.lost_q", "safety u_collect.sticky_q", "safety u_deadline.armed_q", "safety u_deadline.cycles_q", "safety u_deadline.done_q", "safety u_deadline.elapsed_q",
+    "safety u_deadline.err_q", "safety u_deadline.last_q", "safety u_deadline.misses_q", "safety u_escalation.drain_q", "safety u_escalation.drop_event_q", "safety u_escalation.fail_event_q",
+    "safety u_escalation.hold_q", "safety u_escalation.reset_start_q", "safety u_escalation.rollback_q", "safety u_escalation.rollback_req_q", "safety u_escalation.state_q", "safety u_escalation.u_budget.copy_a_q",
+    "safety u_escalation.u_budget.copy_b_q", "safety u_escalation.u_budget.copy_c_q", "safety u_escalation.window_q", "safety u_inject.err_q", "safety u_inject.inj_q", "safety u_log.fill_q",
+    "safety u_log.lost_q", "safety u_log.seq_q", "safety u_log.wraps_q", "safety u_log.write_index_q", "safety u_regs.fault_q", "safety u_regs.irq_q",
+    "safety u_regs.u_classes.copy_a_q", "safety u_regs.u_classes.copy_b_q", "safety u_regs.u_classes.copy_c_q", "safety u_regs.u_inject.copy_a_q", "safety u_regs.u_inject.copy_b_q", "safety u_regs.u_inject.copy_c_q",
+    "safety u_regs.u_ladder.copy_a_q", "safety u_regs.u_ladder.copy_b_q", "safety u_regs.u_ladder.copy_c_q", "safety u_regs.u_lock.copy_a_q", "safety u_regs.u_lock.copy_b_q", "safety u_regs.u_lock.copy_c_q",
+    "safety u_regs.u_notify.copy_a_q", "safety u_regs.u_notify.copy_b_q", "safety u_regs.u_notify.copy_c_q", "safety u_regs.u_reg_rsp.rsp_q", "safety u_regs.u_wdog.copy_a_q", "safety u_regs.u_wdog.copy_b_q",
+    "safety u_regs.u_wdog.copy_c_q", "safety u_wdog.count_q", "safety u_wdog.err_q", "merge_ce count_q", "merge_ce detail_q", "merge_scrub_ue count_q",
+    "merge_scrub_ue detail_q", "merge_ue_load count_q", "merge_ue_load detail_q", "sensor gen_spi[0].u_chan.have_prev_q", "sensor gen_spi[0].u_chan.health_q", "sensor gen_spi[0].u_chan.inj_bit_q",
+    "sensor gen_spi[0].u_chan.inj_pending_q", "sensor gen_spi[0].u_chan.prev_raw_q", "sensor gen_spi[0].u_chan.reference_q", "sensor gen_spi[0].u_chan.reference_valid_q", "sensor gen_spi[0].u_chan.repeat_q", "sensor gen_spi[0].u_chan.sample_q",
+    "sensor gen_spi[0].u_chan.sample_valid_q", "sensor gen_spi[0].u_chan.since_good_q", "sensor gen_spi[0].u_chan.stale_q", "sensor gen_spi[0].u_chan.start_stamp_q", "sensor gen_spi[0].u_spi.cfg_q", "sensor gen_spi[0].u_spi.command_q",
+    "sensor gen_spi[0].u_spi.cs_n_q", "sensor gen_spi[0].u_spi.done_q", "sensor gen_spi[0].u_spi.edge_q", "sensor gen_spi[0].u_spi.half_count_q", "sensor gen_spi[0].u_spi.mosi_q", "sensor gen_spi[0].u_spi.sclk_q",
+    "sensor gen_spi[0].u_spi.shift_q", "sensor gen_spi[0].u_spi.state_q", "sensor gen_spi[1].u_chan.have_prev_q", "sensor gen_spi[1].u_chan.health_q", "sensor gen_spi[1].u_chan.inj_bit_q", "sensor gen_spi[1].u_chan.inj_pending_q",
+    "sensor gen_spi[1].u_chan.prev_raw_q", "sensor gen_spi[1].u_chan.reference_q", "sensor gen_spi[1].u_chan.reference_valid_q", "sensor gen_spi[1].u_chan.repeat_q", "sensor gen_spi[1].u_chan.sample_q", "sensor gen_spi[1].u_chan.sample_valid_q",
+    "sensor gen_spi[1].u_chan.since_good_q", "sensor gen_spi[1].u_chan.stale_q", "sensor gen_spi[1].u_chan.start_stamp_q", "sensor gen_spi[1].u_spi.cfg_q", "sensor gen_spi[1].u_spi.command_q", "sensor gen_spi[1].u_spi.cs_n_q",
+    "sensor gen_spi[1].u_spi.done_q", "sensor gen_spi[1].u_spi.edge_q", "sensor gen_spi[1].u_spi.half_count_q", "sensor gen_spi[1].u_spi.mosi_q", "sensor gen_spi[1].u_spi.sclk_q", "sensor gen_spi[1].u_spi.shift_q",
+    "sensor gen_spi[1].u_spi.state_q", "sensor gen_spi[2].u_chan.have_prev_q", "sensor gen_spi[2].u_chan.health_q", "sensor gen_spi[2].u_chan.inj_bit_q", "sensor gen_spi[2].u_chan.inj_pending_q", "sensor gen_spi[2].u_chan.prev_raw_q",
+    "sensor gen_spi[2].u_chan.reference_q", "sensor gen_spi[2].u_chan.reference_valid_q", "sensor gen_spi[2].u_chan.repeat_q", "sensor gen_spi[2].u_chan.sample_q", "sensor gen_spi[2].u_chan.sample_valid_q", "sensor gen_spi[2].u_chan.since_good_q",
+    "sensor gen_spi[2].u_chan.stale_q", "sensor gen_spi[2].u_chan.start_stamp_q", "sensor gen_spi[2].u_spi.cfg_q", "sensor gen_spi[2].u_spi.command_q", "sensor gen_spi[2].u_spi.cs_n_q", "sensor gen_spi[2].u_spi.done_q",
+    "sensor gen_spi[2].u_spi.edge_q", "sensor gen_spi[2].u_spi.half_count_q", "sensor gen_spi[2].u_spi.mosi_q", "sensor gen_spi[2].u_spi.sclk_q", "sensor gen_spi[2].u_spi.shift_q", "sensor gen_spi[2].u_spi.state_q",
+    "sensor gen_spi[3].u_chan.have_prev_q", "sensor gen_spi[3].u_chan.health_q", "sensor gen_spi[3].u_chan.inj_bit_q", "sensor gen_spi[3].u_chan.inj_pending_q", "sensor gen_spi[3].u_chan.prev_raw_q", "sensor gen_spi[3].u_chan.reference_q",
+    "sensor gen_spi[3].u_chan.reference_valid_q", "sensor gen_spi[3].u_chan.repeat_q", "sensor gen_spi[3].u_chan.sample_q", "sensor gen_spi[3].u_chan.sample_valid_q", "sensor gen_spi[3].u_chan.since_good_q", "sensor gen_spi[3].u_chan.stale_q",
+    "sensor gen_spi[3].u_chan.start_stamp_q", "sensor gen_spi[3].u_spi.cfg_q", "sensor gen_spi[3].u_spi.command_q", "sensor gen_spi[3].u_spi.cs_n_q", "sensor gen_spi[3].u_spi.done_q", "sensor gen_spi[3].u_spi.edge_q",
+    "sensor gen_spi[3].u_spi.half_count_q", "sensor gen_spi[3].u_spi.mosi_q", "sensor gen_spi[3].u_spi.sclk_q", "sensor gen_spi[3].u_spi.shift_q", "sensor gen_spi[3].u_spi.state_q", "sensor gen_uart[0].u_frame.candidate_stamp_q",
+    "sensor gen_uart[0].u_frame.count_q", "sensor gen_uart[0].u_frame.crc_high_q", "sensor gen_uart[0].u_frame.crc_q", "sensor gen_uart[0].u_frame.frame_done_q", "sensor gen_uart[0].u_frame.frame_q", "sensor gen_uart[0].u_frame.gap_q",
+    "sensor gen_uart[0].u_frame.health_q", "sensor gen_uart[0].u_frame.inj_bit_q", "sensor gen_uart[0].u_frame.inj_pending_q", "sensor gen_uart[0].u_frame.length_q", "sensor gen_uart[0].u_frame.pos_q", "sensor gen_uart[0].u_frame.stamp_q",
+    "sensor gen_uart[0].u_frame.state_q", "sensor gen_uart[0].u_frame.work_q", "sensor gen_uart[0].u_rx.bit_q", "sensor gen_uart[0].u_rx.byte_valid_q", "sensor gen_uart[0].u_rx.count_q", "sensor gen_uart[0].u_rx.framing_q",
+    "sensor gen_uart[0].u_rx.line_idle_q", "sensor gen_uart[0].u_rx.shift_q", "sensor gen_uart[0].u_rx.state_q", "sensor gen_uart[0].u_rx_sync.meta_q", "sensor gen_uart[0].u_rx_sync.sync_q", "sensor gen_uart[1].u_frame.candidate_stamp_q",
+    "sensor gen_uart[1].u_frame.count_q", "sensor gen_uart[1].u_frame.crc_high_q", "sensor gen_uart[1].u_frame.crc_q", "sensor gen_uart[1].u_frame.frame_done_q", "sensor gen_uart[1].u_frame.frame_q", "sensor gen_uart[1].u_frame.gap_q",
+    "sensor gen_uart[1].u_frame.health_q", "sensor gen_uart[1].u_frame.inj_bit_q", "sensor gen_uart[1].u_frame.inj_pending_q", "sensor gen_uart[1].u_frame.length_q", "sensor gen_uart[1].u_frame.pos_q", "sensor gen_uart[1].u_frame.stamp_q",
+    "sensor gen_uart[1].u_frame.state_q", "sensor gen_uart[1].u_frame.work_q", "sensor gen_uart[1].u_rx.bit_q", "sensor gen_uart[1].u_rx.byte_valid_q", "sensor gen_uart[1].u_rx.count_q", "sensor gen_uart[1].u_rx.framing_q",
+    "sensor gen_uart[1].u_rx.line_idle_q", "sensor gen_uart[1].u_rx.shift_q", "sensor gen_uart[1].u_rx.state_q", "sensor gen_uart[1].u_rx_sync.meta_q", "sensor gen_uart[1].u_rx_sync.sync_q", "sensor in_set_q",
+    "sensor irq_frame_q", "sensor pending_q", "sensor set_active_q", "sensor set_seq_q", "sensor set_stamp_q", "sensor u_regs.gen_spi_cfg[0].u_check_cfg.copy_a_q",
+    "sensor u_regs.gen_spi_cfg[0].u_check_cfg.copy_b_q", "sensor u_regs.gen_spi_cfg[0].u_check_cfg.copy_c_q", "sensor u_regs.gen_spi_cfg[0].u_spi_cfg.copy_a_q", "sensor u_regs.gen_spi_cfg[0].u_spi_cfg.copy_b_q", "sensor u_regs.gen_spi_cfg[0].u_spi_cfg.copy_c_q", "sensor u_regs.gen_spi_cfg[1].u_check_cfg.copy_a_q",
+    "sensor u_regs.gen_spi_cfg[1].u_check_cfg.copy_b_q", "sensor u_regs.gen_spi_cfg[1].u_check_cfg.copy_c_q", "sensor u_regs.gen_spi_cfg[1].u_spi_cfg.copy_a_q", "sensor u_regs.gen_spi_cfg[1].u_spi_cfg.copy_b_q", "sensor u_regs.gen_spi_cfg[1].u_spi_cfg.copy_c_q", "sensor u_regs.gen_spi_cfg[2].u_check_cfg.copy_a_q",
+    "sensor u_regs.gen_spi_cfg[2].u_check_cfg.copy_b_q", "sensor u_regs.gen_spi_cfg[2].u_check_cfg.copy_c_q", "sensor u_regs.gen_spi_cfg[2].u_spi_cfg.copy_a_q", "sensor u_regs.gen_spi_cfg[2].u_spi_cfg.copy_b_q", "sensor u_regs.gen_spi_cfg[2].u_spi_cfg.copy_c_q", "sensor u_regs.gen_spi_cfg[3].u_check_cfg.copy_a_q",
+    "sensor u_regs.gen_spi_cfg[3].u_check_cfg.copy_b_q", "sensor u_regs.gen_spi_cfg[3].u_check_cfg.copy_c_q", "sensor u_regs.gen_spi_cfg[3].u_spi_cfg.copy_a_q", "sensor u_regs.gen_spi_cfg[3].u_spi_cfg.copy_b_q", "sensor u_regs.gen_spi_cfg[3].u_spi_cfg.copy_c_q", "sensor u_regs.gen_uart_cfg[0].u_uart_cfg.copy_a_q",
+    "sensor u_regs.gen_uart_cfg[0].u_uart_cfg.copy_b_q", "sensor u_regs.gen_uart_cfg[0].u_uart_cfg.copy_c_q", "sensor u_regs.gen_uart_cfg[1].u_uart_cfg.copy_a_q", "sensor u_regs.gen_uart_cfg[1].u_uart_cfg.copy_b_q", "sensor u_regs.gen_uart_cfg[1].u_uart_cfg.copy_c_q", "sensor u_regs.snap_frame_q",
+    "sensor u_regs.snap_sample_q", "sensor u_regs.snap_seq_q", "sensor u_regs.snap_vote_q", "sensor u_regs.u_enables.copy_a_q", "sensor u_regs.u_enables.copy_b_q", "sensor u_regs.u_enables.copy_c_q",
+    "sensor u_regs.u_reg_rsp.rsp_q", "sensor u_vote.result_q", "sensor u_vote.valid_q", "reset_gen core_rst_q", "reset_gen por_meta_q", "reset_gen por_sync_q"
+  };
+  localparam int unsigned FlopRegisterUnit[FlopRegisters] = '{
+    0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0,
+    0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0,
+    0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0,
+    0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0,
+    0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0,
+    0, 0, 0, 0, 0, 0, 0, 0, 1, 1, 1, 1,
+    1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1,
+    1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1,
+    1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1,
+    1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1,
+    1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1,
+    1, 1, 1, 1, 2, 2, 2, 2, 2, 2, 2, 2,
+    2, 2, 2, 2, 2, 2, 2, 2, 2, 2, 2, 2,
+    2, 2, 2, 2, 2, 2, 2, 2, 2, 2, 2, 2,
+    2, 3, 3, 3, 3, 3, 3, 3, 3, 3, 3, 3,
+    3, 3, 3, 3, 3, 3, 3, 3, 3, 3, 3, 3,
+    3, 3, 3, 3, 3, 3, 3, 3, 3, 3, 3, 3,
+    3, 3, 3, 3, 3, 3, 3, 3, 3, 3, 3, 3,
+    3, 3, 3, 3, 3, 3, 3, 3, 3, 4, 4, 4,
+    4, 4, 4, 4, 4, 4, 4, 4, 4, 4, 4, 4,
+    4, 4, 4, 4, 4, 4, 5, 5, 5, 5, 5, 5,
+    5, 5, 5, 5, 6, 6, 6, 6, 6, 6, 6, 6,
+    6, 6, 6, 7, 7, 7, 7, 7, 7, 7, 7, 7,
+    7, 7, 7, 7, 7, 7, 7, 7, 7, 8, 8, 8,
+    8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8,
+    8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8,
+    8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8,
+    8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8,
+    8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8,
+    8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8,
+    8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8,
+    8, 8, 8, 9, 9, 9, 10, 10, 10, 10, 10, 10,
+    10, 10, 10, 10, 10, 10, 10, 10, 10, 10, 10, 10,
+    10, 10, 10, 10, 10, 10, 10, 10, 10, 10, 10, 10,
+    10, 10, 10, 10, 10, 10, 10, 10, 10, 10, 10, 10,
+    10, 10, 10, 10, 10, 10, 10, 10, 10, 10, 10, 10,
+    10, 10, 10, 10, 10, 10, 10, 10, 10, 10, 10, 10,
+    10, 10, 10, 10, 10, 10, 10, 10, 10, 10, 10, 10,
+    10, 10, 10, 10, 10, 10, 10, 10, 10, 10, 10, 10,
+    10, 10, 10, 10, 10, 10, 10, 10, 10, 10, 10, 10,
+    10, 10, 10, 10, 10, 10, 10, 10, 10, 10, 10, 10,
+    10, 10, 10, 10, 10, 10, 10, 10, 10, 10, 10, 10,
+    10, 10, 10, 10, 10, 10, 10, 10, 10, 10, 10, 10,
+    10, 10, 10, 10, 10, 10, 10, 10, 10, 10, 10, 10,
+    10, 10, 10, 10, 10, 10, 10, 10, 10, 10, 10, 10,
+    10, 10, 10, 10, 10, 10, 10, 10, 10, 10, 10, 10,
+    10, 10, 10, 10, 10, 10, 10, 10, 10, 10, 10, 10,
+    10, 10, 10, 10, 10, 10, 10, 10, 10, 10, 10, 10,
+    10, 10, 10, 10, 10, 10, 10, 10, 10, 10, 10, 10,
+    10, 10, 10, 10, 10, 10, 10, 10, 11, 11, 11, 11,
+    11, 11, 11, 11, 11, 11, 11, 11, 11, 11, 11, 11,
+    12, 12, 12, 12, 12, 12, 12, 12, 12, 12, 12, 12,
+    12, 12, 12, 13, 13, 13, 13, 13, 13, 13, 13, 13,
+    13, 13, 13, 13, 13, 13, 14, 14, 14, 14, 14, 14,
+    14, 15, 15, 15, 15, 15, 15, 15, 15, 16, 16, 16,
+    16, 16, 17, 17, 17, 17, 17, 17, 17, 17, 18, 18,
+    18, 18, 18, 18, 18, 18, 18, 18, 18, 18, 18, 19,
+    19, 20, 20, 20, 20, 20, 20, 20, 20, 20, 21, 21,
+    21, 21, 21, 21, 21, 21, 21, 21, 21, 21, 21, 21,
+    21, 21, 21, 21, 21, 21, 21, 21, 21, 21, 21, 21,
+    21, 21, 21, 21, 21, 21, 21, 21, 21, 21, 21, 21,
+    21, 21, 21, 21, 21, 21, 21, 21, 21, 21, 21, 21,
+    21, 21, 21, 21, 21, 21, 21, 21, 21, 22, 22, 23,
+    23, 24, 24, 25, 25, 25, 25, 25, 25, 25, 25, 25,
+    25, 25, 25, 25, 25, 25, 25, 25, 25, 25, 25, 25,
+    25, 25, 25, 25, 25, 25, 25, 25, 25, 25, 25, 25,
+    25, 25, 25, 25, 25, 25, 25, 25, 25, 25, 25, 25,
+    25, 25, 25, 25, 25, 25, 25, 25, 25, 25, 25, 25,
+    25, 25, 25, 25, 25, 25, 25, 25, 25, 25, 25, 25,
+    25, 25, 25, 25, 25, 25, 25, 25, 25, 25, 25, 25,
+    25, 25, 25, 25, 25, 25, 25, 25, 25, 25, 25, 25,
+    25, 25, 25, 25, 25, 25, 25, 25, 25, 25, 25, 25,
+    25, 25, 25, 25, 25, 25, 25, 25, 25, 25, 25, 25,
+    25, 25, 25, 25, 25, 25, 25, 25, 25, 25, 25, 25,
+    25, 25, 25, 25, 25, 25, 25, 25, 25, 25, 25, 25,
+    25, 25, 25, 25, 25, 25, 25, 25, 25, 25, 25, 25,
+    25, 25, 25, 25, 25, 25, 25, 25, 25, 25, 25, 25,
+    25, 25, 25, 25, 25, 25, 25, 25, 25, 25, 25, 25,
+    25, 25, 25, 25, 25, 25, 25, 25, 25, 26, 26, 26
+  };
 
   function automatic string flop_unit_name(int unsigned unit);
-    case (unit)
-      0: return "main";
-      1: return "checker";
-      2: return "epoch_ctrl";
-      3: return "store_buffer";
-      4: return "lockstep";
-      5: return "retry";
-      6: return "rollback";
-      7: return "checkpoint";
-      8: return "data_router";
-      9: return "epoch_entry";
-      10: return "actuator";
-      11: return "replay_log";
-      12: return "itcm";
-      13: return "dtcm";
-      14: return "ahb_manager";
-      15: return "apb";
-      16: return "regbus";
-      17: return "sys_regs";
-      18: return "vic";
-      19: return "irq_sync";
-      20: return "timer";
-      21: return "safety";
-      22: return "merge_ce";
-      23: return "merge_scrub_ue";
-      24: return "merge_ue_load";
-      25: return "sensor";
-      26: return "reset_gen";
-      default: return "";
-    endcase
+    return (unit < FlopUnits) ? FlopUnitName[unit] : "";
   endfunction
 
   function automatic string flop_run_field(int unsigned run);
-    case (run)
-      0: return "after_serial_q";
-      1: return "[0]";
-      2: return "[1]";
-      3: return "[2]";
-      4: return "[3]";
-      5: return "[4]";
-      6: return "inj_pend_q";
-      7: return "state_sig_q";
-      8: return "tag_q";
-      9: return "mcause";
-      10: return "mcounteren";
-      11: return "mepc";
-      12: return "mie_meie";
-      13: return "minstret";
-      14: return "mscratch";
-      15: return "mstatus_mie";
-      16: return "mstatus_mpie";
-      17: return "mstatus_mpp";
-      18: return "mstatus_mprv";
-      19: return "mtval";
-      20: return "mtvec";
-      21: return "pmpaddr[0]";
-      22: return "pmpaddr[1]";
-      23: return "pmpaddr[2]";
-      24: return "pmpaddr[3]";
-      25: return "pmpaddr[4]";
-      26: return "pmpaddr[5]";
-      27: return "pmpaddr[6]";
-      28: return "pmpaddr[7]";
-      29: return "pmpcfg[0]";
-      30: return "pmpcfg[1]";
-      31: return "pmpcfg[2]";
-      32: return "pmpcfg[3]";
-      33: return "pmpcfg[4]";
-      34: return "pmpcfg[5]";
-      35: return "pmpcfg[6]";
-      36: return "pmpcfg[7]";
-      37: return "priv";
-      38: return "div_done_q";
-      39: return "div_err_q";
-      40: return "residue";
-      41: return "value";
-      42: return "div_started_q";
-      43: return "ex_issued_q";
-      44: return "addr_flip";
-      45: return "addr_flip_bit";
-      46: return "imm_res";
-      47: return "op.alu_op";
-      48: return "op.branch_op";
-      49: return "op.cls";
-      50: return "op.compressed";
-      51: return "op.csr_addr";
-      52: return "op.csr_imm";
-      53: return "op.csr_op";
-      54: return "op.csr_write";
-      55: return "op.div_op";
-      56: return "op.exc";
-      57: return "op.exc_code";
-      58: return "op.imm";
-      59: return "op.insn";
-      60: return "op.load_unsigned";
-      61: return "op.mem_size";
-      62: return "op.mul_op";
-      63: return "op.opa_pc";
-      64: return "op.opb_imm";
-      65: return "op.pc";
-      66: return "op.rd";
-      67: return "op.rd_we";
-      68: return "op.rs1";
-      69: return "op.rs2";
-      70: return "op.serial";
-      71: return "op.shift_op";
-      72: return "op.sys_op";
-      73: return "op.tval";
-      74: return "op.unit";
-      75: return "op.use_rs1";
-      76: return "op.use_rs2";
-      77: return "pc_res";
-      78: return "rs1.residue";
-      79: return "rs1.value";
-      80: return "rs2.residue";
-      81: return "rs2.value";
-      82: return "tag";
-      83: return "valid";
-      84: return "b_top_q";
-      85: return "count_q";
-      86: return "digit_sum_q";
-      87: return "div_zero_q";
-      88: return "dividend_magnitude_res_q";
-      89: return "dividend_q";
-      90: return "divisor3_q";
-      91: return "divisor_magnitude_res_q";
-      92: return "divisor_q";
-      93: return "err_q";
-      94: return "form_q";
-      95: return "operand_err_q";
-      96: return "overflow_q";
-      97: return "quotient_neg_q";
-      98: return "remainder_neg_q";
-      99: return "remainder_q";
-      100: return "result_q";
-      101: return "state_q";
-      102: return "timer_q";
-      103: return "want_remainder_q";
-      104: return "work_q";
-      105: return "a_neg_q";
-      106: return "a_res_q";
-      107: return "a_top_q";
-      108: return "b_neg_q";
-      109: return "b_res_q";
-      110: return "b_top_q";
-      111: return "high_half_q";
-      112: return "low_nonzero_q";
-      113: return "op_q";
-      114: return "operand_err_q";
-      115: return "partial_high_q";
-      116: return "partial_low_q";
-      117: return "product_neg_q";
-      118: return "valid_q";
-      119: return "[0].data";
-      120: return "[0].ecc";
-      121: return "[0].err";
-      122: return "[1].data";
-      123: return "[1].ecc";
-      124: return "[1].err";
-      125: return "[2].data";
-      126: return "[2].ecc";
-      127: return "[2].err";
-      128: return "[3].data";
-      129: return "[3].ecc";
-      130: return "[3].err";
-      131: return "[4].data";
-      132: return "[4].ecc";
-      133: return "[4].err";
-      134: return "[5].data";
-      135: return "[5].ecc";
-      136: return "[5].err";
-      137: return "[6].data";
-      138: return "[6].ecc";
-      139: return "[6].err";
-      140: return "[7].data";
-      141: return "[7].ecc";
-      142: return "[7].err";
-      143: return "count_q";
-      144: return "fetch_addr_q";
-      145: return "head_q";
-      146: return "pc_q";
-      147: return "[0].fault";
-      148: return "[0].live";
-      149: return "[0].skip_low";
-      150: return "[1].fault";
-      151: return "[1].live";
-      152: return "[1].skip_low";
-      153: return "running_q";
-      154: return "skip_q";
-      155: return "copy_a_q";
-      156: return "copy_b_q";
-      157: return "copy_c_q";
-      158: return "[10]";
-      159: return "[11]";
-      160: return "[12]";
-      161: return "[13]";
-      162: return "[14]";
-      163: return "[15]";
-      164: return "[16]";
-      165: return "[17]";
-      166: return "[18]";
-      167: return "[19]";
-      168: return "[1]";
-      169: return "[20]";
-      170: return "[21]";
-      171: return "[22]";
-      172: return "[23]";
-      173: return "[24]";
-      174: return "[25]";
-      175: return "[26]";
-      176: return "[27]";
-      177: return "[28]";
-      178: return "[29]";
-      179: return "[2]";
-      180: return "[30]";
-      181: return "[31]";
-      182: return "[3]";
-      183: return "[4]";
-      184: return "[5]";
-      185: return "[6]";
-      186: return "[7]";
-      187: return "[8]";
-      188: return "[9]";
-      189: return "discard_q";
-      190: return "flag_seen_q";
-      191: return "addr_low";
-      192: return "cls";
-      193: return "csr_addr";
-      194: return "csr_wdata";
-      195: return "csr_write";
-      196: return "dev_read";
-      197: return "exc";
-      198: return "exc_code";
-      199: return "is_load";
-      200: return "is_mul";
-      201: return "load_unsigned";
-      202: return "mem_size";
-      203: return "npc";
-      204: return "pc";
-      205: return "rd";
-      206: return "rd_we";
-      207: return "res_err";
-      208: return "result.residue";
-      209: return "result.value";
-      210: return "serial";
-      211: return "store";
-      212: return "sys_op";
-      213: return "tag";
-      214: return "tval";
-      215: return "valid";
-      216: return "retired_q";
-      217: return "rsp_count_q";
-      218: return "[0].ecc_err";
-      219: return "[0].err";
-      220: return "[0].rdata";
-      221: return "[1].ecc_err";
-      222: return "[1].err";
-      223: return "[1].rdata";
-      224: return "rsp_head_q";
-      225: return "addr_low";
-      226: return "cls";
-      227: return "csr_addr";
-      228: return "csr_wdata";
-      229: return "csr_write";
-      230: return "dev_read";
-      231: return "exc";
-      232: return "exc_code";
-      233: return "is_load";
-      234: return "is_mul";
-      235: return "load_unsigned";
-      236: return "mem_size";
-      237: return "npc";
-      238: return "pc";
-      239: return "rd";
-      240: return "rd_we";
-      241: return "res_err";
-      242: return "result.residue";
-      243: return "result.value";
-      244: return "serial";
-      245: return "store";
-      246: return "sys_op";
-      247: return "tag";
-      248: return "tval";
-      249: return "valid";
-      250: return "wfi_q";
-      251: return "after_serial_q";
-      252: return "[0]";
-      253: return "[1]";
-      254: return "[2]";
-      255: return "[3]";
-      256: return "[4]";
-      257: return "inj_pend_q";
-      258: return "state_sig_q";
-      259: return "tag_q";
-      260: return "mcause";
-      261: return "mcounteren";
-      262: return "mepc";
-      263: return "mie_meie";
-      264: return "minstret";
-      265: return "mscratch";
-      266: return "mstatus_mie";
-      267: return "mstatus_mpie";
-      268: return "mstatus_mpp";
-      269: return "mstatus_mprv";
-      270: return "mtval";
-      271: return "mtvec";
-      272: return "pmpaddr[0]";
-      273: return "pmpaddr[1]";
-      274: return "pmpaddr[2]";
-      275: return "pmpaddr[3]";
-      276: return "pmpaddr[4]";
-      277: return "pmpaddr[5]";
-      278: return "pmpaddr[6]";
-      279: return "pmpaddr[7]";
-      280: return "pmpcfg[0]";
-      281: return "pmpcfg[1]";
-      282: return "pmpcfg[2]";
-      283: return "pmpcfg[3]";
-      284: return "pmpcfg[4]";
-      285: return "pmpcfg[5]";
-      286: return "pmpcfg[6]";
-      287: return "pmpcfg[7]";
-      288: return "priv";
-      289: return "div_done_q";
-      290: return "div_err_q";
-      291: return "residue";
-      292: return "value";
-      293: return "div_started_q";
-      294: return "ex_issued_q";
-      295: return "addr_flip";
-      296: return "addr_flip_bit";
-      297: return "imm_res";
-      298: return "op.alu_op";
-      299: return "op.branch_op";
-      300: return "op.cls";
-      301: return "op.compressed";
-      302: return "op.csr_addr";
-      303: return "op.csr_imm";
-      304: return "op.csr_op";
-      305: return "op.csr_write";
-      306: return "op.div_op";
-      307: return "op.exc";
-      308: return "op.exc_code";
-      309: return "op.imm";
-      310: return "op.insn";
-      311: return "op.load_unsigned";
-      312: return "op.mem_size";
-      313: return "op.mul_op";
-      314: return "op.opa_pc";
-      315: return "op.opb_imm";
-      316: return "op.pc";
-      317: return "op.rd";
-      318: return "op.rd_we";
-      319: return "op.rs1";
-      320: return "op.rs2";
-      321: return "op.serial";
-      322: return "op.shift_op";
-      323: return "op.sys_op";
-      324: return "op.tval";
-      325: return "op.unit";
-      326: return "op.use_rs1";
-      327: return "op.use_rs2";
-      328: return "pc_res";
-      329: return "rs1.residue";
-      330: return "rs1.value";
-      331: return "rs2.residue";
-      332: return "rs2.value";
-      333: return "tag";
-      334: return "valid";
-      335: return "b_top_q";
-      336: return "count_q";
-      337: return "digit_sum_q";
-      338: return "div_zero_q";
-      339: return "dividend_magnitude_res_q";
-      340: return "dividend_q";
-      341: return "divisor3_q";
-      342: return "divisor_magnitude_res_q";
-      343: return "divisor_q";
-      344: return "err_q";
-      345: return "form_q";
-      346: return "operand_err_q";
-      347: return "overflow_q";
-      348: return "quotient_neg_q";
-      349: return "remainder_neg_q";
-      350: return "remainder_q";
-      351: return "result_q";
-      352: return "state_q";
-      353: return "timer_q";
-      354: return "want_remainder_q";
-      355: return "work_q";
-      356: return "a_neg_q";
-      357: return "a_res_q";
-      358: return "a_top_q";
-      359: return "b_neg_q";
-      360: return "b_res_q";
-      361: return "b_top_q";
-      362: return "high_half_q";
-      363: return "low_nonzero_q";
-      364: return "op_q";
-      365: return "operand_err_q";
-      366: return "partial_high_q";
-      367: return "partial_low_q";
-      368: return "product_neg_q";
-      369: return "valid_q";
-      370: return "[0].data";
-      371: return "[0].ecc";
-      372: return "[0].err";
-      373: return "[1].data";
-      374: return "[1].ecc";
-      375: return "[1].err";
-      376: return "[2].data";
-      377: return "[2].ecc";
-      378: return "[2].err";
-      379: return "[3].data";
-      380: return "[3].ecc";
-      381: return "[3].err";
-      382: return "[4].data";
-      383: return "[4].ecc";
-      384: return "[4].err";
-      385: return "[5].data";
-      386: return "[5].ecc";
-      387: return "[5].err";
-      388: return "[6].data";
-      389: return "[6].ecc";
-      390: return "[6].err";
-      391: return "[7].data";
-      392: return "[7].ecc";
-      393: return "[7].err";
-      394: return "count_q";
-      395: return "fetch_addr_q";
-      396: return "head_q";
-      397: return "pc_q";
-      398: return "[0].fault";
-      399: return "[0].live";
-      400: return "[0].skip_low";
-      401: return "[1].fault";
-      402: return "[1].live";
-      403: return "[1].skip_low";
-      404: return "running_q";
-      405: return "skip_q";
-      406: return "copy_a_q";
-      407: return "copy_b_q";
-      408: return "copy_c_q";
-      409: return "[10]";
-      410: return "[11]";
-      411: return "[12]";
-      412: return "[13]";
-      413: return "[14]";
-      414: return "[15]";
-      415: return "[16]";
-      416: return "[17]";
-      417: return "[18]";
-      418: return "[19]";
-      419: return "[1]";
-      420: return "[20]";
-      421: return "[21]";
-      422: return "[22]";
-      423: return "[23]";
-      424: return "[24]";
-      425: return "[25]";
-      426: return "[26]";
-      427: return "[27]";
-      428: return "[28]";
-      429: return "[29]";
-      430: return "[2]";
-      431: return "[30]";
-      432: return "[31]";
-      433: return "[3]";
-      434: return "[4]";
-      435: return "[5]";
-      436: return "[6]";
-      437: return "[7]";
-      438: return "[8]";
-      439: return "[9]";
-      440: return "discard_q";
-      441: return "flag_seen_q";
-      442: return "addr_low";
-      443: return "cls";
-      444: return "csr_addr";
-      445: return "csr_wdata";
-      446: return "csr_write";
-      447: return "dev_read";
-      448: return "exc";
-      449: return "exc_code";
-      450: return "is_load";
-      451: return "is_mul";
-      452: return "load_unsigned";
-      453: return "mem_size";
-      454: return "npc";
-      455: return "pc";
-      456: return "rd";
-      457: return "rd_we";
-      458: return "res_err";
-      459: return "result.residue";
-      460: return "result.value";
-      461: return "serial";
-      462: return "store";
-      463: return "sys_op";
-      464: return "tag";
-      465: return "tval";
-      466: return "valid";
-      467: return "retired_q";
-      468: return "rsp_count_q";
-      469: return "[0].ecc_err";
-      470: return "[0].err";
-      471: return "[0].rdata";
-      472: return "[1].ecc_err";
-      473: return "[1].err";
-      474: return "[1].rdata";
-      475: return "rsp_head_q";
-      476: return "addr_low";
-      477: return "cls";
-      478: return "csr_addr";
-      479: return "csr_wdata";
-      480: return "csr_write";
-      481: return "dev_read";
-      482: return "exc";
-      483: return "exc_code";
-      484: return "is_load";
-      485: return "is_mul";
-      486: return "load_unsigned";
-      487: return "mem_size";
-      488: return "npc";
-      489: return "pc";
-      490: return "rd";
-      491: return "rd_we";
-      492: return "res_err";
-      493: return "result.residue";
-      494: return "result.value";
-      495: return "serial";
-      496: return "store";
-      497: return "sys_op";
-      498: return "tag";
-      499: return "tval";
-      500: return "valid";
-      501: return "wfi_q";
-      502: return "copy_a_q";
-      503: return "copy_b_q";
-      504: return "copy_c_q";
-      505: return "copy_a_q";
-      506: return "copy_b_q";
-      507: return "copy_c_q";
-      508: return "copy_a_q";
-      509: return "copy_b_q";
-      510: return "copy_c_q";
-      511: return "copy_a_q";
-      512: return "copy_b_q";
-      513: return "copy_c_q";
-      514: return "copy_a_q";
-      515: return "copy_b_q";
-      516: return "copy_c_q";
-      517: return "copy_a_q";
-      518: return "copy_b_q";
-      519: return "copy_c_q";
-      520: return "copy_a_q";
-      521: return "copy_b_q";
-      522: return "copy_c_q";
-      523: return "copy_a_q";
-      524: return "copy_b_q";
-      525: return "copy_c_q";
-      526: return "copy_a_q";
-      527: return "copy_b_q";
-      528: return "copy_c_q";
-      529: return "copy_a_q";
-      530: return "copy_b_q";
-      531: return "copy_c_q";
-      532: return "copy_a_q";
-      533: return "copy_b_q";
-      534: return "copy_c_q";
-      535: return "[0]";
-      536: return "[10]";
-      537: return "[11]";
-      538: return "[12]";
-      539: return "[13]";
-      540: return "[14]";
-      541: return "[15]";
-      542: return "[1]";
-      543: return "[2]";
-      544: return "[3]";
-      545: return "[4]";
-      546: return "[5]";
-      547: return "[6]";
-      548: return "[7]";
-      549: return "[8]";
-      550: return "[9]";
-      551: return "[0]";
-      552: return "[10]";
-      553: return "[11]";
-      554: return "[12]";
-      555: return "[13]";
-      556: return "[14]";
-      557: return "[15]";
-      558: return "[1]";
-      559: return "[2]";
-      560: return "[3]";
-      561: return "[4]";
-      562: return "[5]";
-      563: return "[6]";
-      564: return "[7]";
-      565: return "[8]";
-      566: return "[9]";
-      567: return "err_commit_detail_q";
-      568: return "err_commit_parity_q";
-      569: return "err_uncommit_detail_q";
-      570: return "err_uncommit_parity_q";
-      571: return "[0].device";
-      572: return "[0].offset";
-      573: return "[0].size";
-      574: return "[0].strb";
-      575: return "[0].tag";
-      576: return "[0].target";
-      577: return "[0].waddr";
-      578: return "[10].device";
-      579: return "[10].offset";
-      580: return "[10].size";
-      581: return "[10].strb";
-      582: return "[10].tag";
-      583: return "[10].target";
-      584: return "[10].waddr";
-      585: return "[11].device";
-      586: return "[11].offset";
-      587: return "[11].size";
-      588: return "[11].strb";
-      589: return "[11].tag";
-      590: return "[11].target";
-      591: return "[11].waddr";
-      592: return "[12].device";
-      593: return "[12].offset";
-      594: return "[12].size";
-      595: return "[12].strb";
-      596: return "[12].tag";
-      597: return "[12].target";
-      598: return "[12].waddr";
-      599: return "[13].device";
-      600: return "[13].offset";
-      601: return "[13].size";
-      602: return "[13].strb";
-      603: return "[13].tag";
-      604: return "[13].target";
-      605: return "[13].waddr";
-      606: return "[14].device";
-      607: return "[14].offset";
-      608: return "[14].size";
-      609: return "[14].strb";
-      610: return "[14].tag";
-      611: return "[14].target";
-      612: return "[14].waddr";
-      613: return "[15].device";
-      614: return "[15].offset";
-      615: return "[15].size";
-      616: return "[15].strb";
-      617: return "[15].tag";
-      618: return "[15].target";
-      619: return "[15].waddr";
-      620: return "[1].device";
-      621: return "[1].offset";
-      622: return "[1].size";
-      623: return "[1].strb";
-      624: return "[1].tag";
-      625: return "[1].target";
-      626: return "[1].waddr";
-      627: return "[2].device";
-      628: return "[2].offset";
-      629: return "[2].size";
-      630: return "[2].strb";
-      631: return "[2].tag";
-      632: return "[2].target";
-      633: return "[2].waddr";
-      634: return "[3].device";
-      635: return "[3].offset";
-      636: return "[3].size";
-      637: return "[3].strb";
-      638: return "[3].tag";
-      639: return "[3].target";
-      640: return "[3].waddr";
-      641: return "[4].device";
-      642: return "[4].offset";
-      643: return "[4].size";
-      644: return "[4].strb";
-      645: return "[4].tag";
-      646: return "[4].target";
-      647: return "[4].waddr";
-      648: return "[5].device";
-      649: return "[5].offset";
-      650: return "[5].size";
-      651: return "[5].strb";
-      652: return "[5].tag";
-      653: return "[5].target";
-      654: return "[5].waddr";
-      655: return "[6].device";
-      656: return "[6].offset";
-      657: return "[6].size";
-      658: return "[6].strb";
-      659: return "[6].tag";
-      660: return "[6].target";
-      661: return "[6].waddr";
-      662: return "[7].device";
-      663: return "[7].offset";
-      664: return "[7].size";
-      665: return "[7].strb";
-      666: return "[7].tag";
-      667: return "[7].target";
-      668: return "[7].waddr";
-      669: return "[8].device";
-      670: return "[8].offset";
-      671: return "[8].size";
-      672: return "[8].strb";
-      673: return "[8].tag";
-      674: return "[8].target";
-      675: return "[8].waddr";
-      676: return "[9].device";
-      677: return "[9].offset";
-      678: return "[9].size";
-      679: return "[9].strb";
-      680: return "[9].tag";
-      681: return "[9].target";
-      682: return "[9].waddr";
-      683: return "parity_q";
-      684: return "copy_a_q";
-      685: return "copy_b_q";
-      686: return "copy_c_q";
-      687: return "copy_a_q";
-      688: return "copy_b_q";
-      689: return "copy_c_q";
-      690: return "copy_a_q";
-      691: return "copy_b_q";
-      692: return "copy_c_q";
-      693: return "copy_a_q";
-      694: return "copy_b_q";
-      695: return "copy_c_q";
-      696: return "copy_a_q";
-      697: return "copy_b_q";
-      698: return "copy_c_q";
-      699: return "copy_a_q";
-      700: return "copy_b_q";
-      701: return "copy_c_q";
-      702: return "copy_a_q";
-      703: return "copy_b_q";
-      704: return "copy_c_q";
-      705: return "copy_a_q";
-      706: return "copy_b_q";
-      707: return "copy_c_q";
-      708: return "copy_a_q";
-      709: return "copy_b_q";
-      710: return "copy_c_q";
-      711: return "copy_a_q";
-      712: return "copy_b_q";
-      713: return "copy_c_q";
-      714: return "copy_a_q";
-      715: return "copy_b_q";
-      716: return "copy_c_q";
-      717: return "copy_a_q";
-      718: return "copy_b_q";
-      719: return "copy_c_q";
-      720: return "copy_a_q";
-      721: return "copy_b_q";
-      722: return "copy_c_q";
-      723: return "copy_a_q";
-      724: return "copy_b_q";
-      725: return "copy_c_q";
-      726: return "copy_a_q";
-      727: return "copy_b_q";
-      728: return "copy_c_q";
-      729: return "copy_a_q";
-      730: return "copy_b_q";
-      731: return "copy_c_q";
-      732: return "crst_q";
-      733: return "flag_pc_q";
-      734: return "[0].all_verified";
-      735: return "[0].drained";
-      736: return "[0].dreq_ready";
-      737: return "[0].drsp.ecc_err";
-      738: return "[0].drsp.err";
-      739: return "[0].drsp.rdata";
-      740: return "[0].drsp.valid";
-      741: return "[0].fetch_ready";
-      742: return "[0].fetch_rsp.data";
-      743: return "[0].fetch_rsp.ecc_err";
-      744: return "[0].fetch_rsp.err";
-      745: return "[0].flush";
-      746: return "[0].irq.id";
-      747: return "[0].irq.valid";
-      748: return "[0].restart";
-      749: return "[0].restore_valid";
-      750: return "[0].stall";
-      751: return "[1].all_verified";
-      752: return "[1].drained";
-      753: return "[1].dreq_ready";
-      754: return "[1].drsp.ecc_err";
-      755: return "[1].drsp.err";
-      756: return "[1].drsp.rdata";
-      757: return "[1].drsp.valid";
-      758: return "[1].fetch_ready";
-      759: return "[1].fetch_rsp.data";
-      760: return "[1].fetch_rsp.ecc_err";
-      761: return "[1].fetch_rsp.err";
-      762: return "[1].flush";
-      763: return "[1].irq.id";
-      764: return "[1].irq.valid";
-      765: return "[1].restart";
-      766: return "[1].restore_valid";
-      767: return "[1].stall";
-      768: return "inj_pend_q";
-      769: return "detail";
-      770: return "parity";
-      771: return "valid";
-      772: return "[0].csr.mcause";
-      773: return "[0].csr.mcounteren";
-      774: return "[0].csr.mepc";
-      775: return "[0].csr.mie_meie";
-      776: return "[0].csr.minstret";
-      777: return "[0].csr.mscratch";
-      778: return "[0].csr.mstatus_mie";
-      779: return "[0].csr.mstatus_mpie";
-      780: return "[0].csr.mstatus_mpp";
-      781: return "[0].csr.mstatus_mprv";
-      782: return "[0].csr.mtval";
-      783: return "[0].csr.mtvec";
-      784: return "[0].csr.pmpaddr[0]";
-      785: return "[0].csr.pmpaddr[1]";
-      786: return "[0].csr.pmpaddr[2]";
-      787: return "[0].csr.pmpaddr[3]";
-      788: return "[0].csr.pmpaddr[4]";
-      789: return "[0].csr.pmpaddr[5]";
-      790: return "[0].csr.pmpaddr[6]";
-      791: return "[0].csr.pmpaddr[7]";
-      792: return "[0].csr.pmpcfg[0]";
-      793: return "[0].csr.pmpcfg[1]";
-      794: return "[0].csr.pmpcfg[2]";
-      795: return "[0].csr.pmpcfg[3]";
-      796: return "[0].csr.pmpcfg[4]";
-      797: return "[0].csr.pmpcfg[5]";
-      798: return "[0].csr.pmpcfg[6]";
-      799: return "[0].csr.pmpcfg[7]";
-      800: return "[0].csr.priv";
-      801: return "[0].dreq.addr";
-      802: return "[0].dreq.addr_ok";
-      803: return "[0].dreq.size";
-      804: return "[0].dreq.strb";
-      805: return "[0].dreq.tag";
-      806: return "[0].dreq.valid";
-      807: return "[0].dreq.wdata";
-      808: return "[0].dreq.write";
-      809: return "[0].fetch_req.addr";
-      810: return "[0].fetch_req.valid";
-      811: return "[0].kill.tag";
-      812: return "[0].kill.valid";
-      813: return "[0].retire.cause";
-      814: return "[0].retire.cls";
-      815: return "[0].retire.dev_read";
-      816: return "[0].retire.irq_id";
-      817: return "[0].retire.npc";
-      818: return "[0].retire.pc";
-      819: return "[0].retire.rd";
-      820: return "[0].retire.rd_we";
-      821: return "[0].retire.res_err";
-      822: return "[0].retire.serial";
-      823: return "[0].retire.store";
-      824: return "[0].retire.tag";
-      825: return "[0].retire.tval";
-      826: return "[0].retire.valid";
-      827: return "[0].retire.wdata.residue";
-      828: return "[0].retire.wdata.value";
-      829: return "[0].sync_wait";
-      830: return "[1].csr.mcause";
-      831: return "[1].csr.mcounteren";
-      832: return "[1].csr.mepc";
-      833: return "[1].csr.mie_meie";
-      834: return "[1].csr.minstret";
-      835: return "[1].csr.mscratch";
-      836: return "[1].csr.mstatus_mie";
-      837: return "[1].csr.mstatus_mpie";
-      838: return "[1].csr.mstatus_mpp";
-      839: return "[1].csr.mstatus_mprv";
-      840: return "[1].csr.mtval";
-      841: return "[1].csr.mtvec";
-      842: return "[1].csr.pmpaddr[0]";
-      843: return "[1].csr.pmpaddr[1]";
-      844: return "[1].csr.pmpaddr[2]";
-      845: return "[1].csr.pmpaddr[3]";
-      846: return "[1].csr.pmpaddr[4]";
-      847: return "[1].csr.pmpaddr[5]";
-      848: return "[1].csr.pmpaddr[6]";
-      849: return "[1].csr.pmpaddr[7]";
-      850: return "[1].csr.pmpcfg[0]";
-      851: return "[1].csr.pmpcfg[1]";
-      852: return "[1].csr.pmpcfg[2]";
-      853: return "[1].csr.pmpcfg[3]";
-      854: return "[1].csr.pmpcfg[4]";
-      855: return "[1].csr.pmpcfg[5]";
-      856: return "[1].csr.pmpcfg[6]";
-      857: return "[1].csr.pmpcfg[7]";
-      858: return "[1].csr.priv";
-      859: return "[1].dreq.addr";
-      860: return "[1].dreq.addr_ok";
-      861: return "[1].dreq.size";
-      862: return "[1].dreq.strb";
-      863: return "[1].dreq.tag";
-      864: return "[1].dreq.valid";
-      865: return "[1].dreq.wdata";
-      866: return "[1].dreq.write";
-      867: return "[1].fetch_req.addr";
-      868: return "[1].fetch_req.valid";
-      869: return "[1].kill.tag";
-      870: return "[1].kill.valid";
-      871: return "[1].retire.cause";
-      872: return "[1].retire.cls";
-      873: return "[1].retire.dev_read";
-      874: return "[1].retire.irq_id";
-      875: return "[1].retire.npc";
-      876: return "[1].retire.pc";
-      877: return "[1].retire.rd";
-      878: return "[1].retire.rd_we";
-      879: return "[1].retire.res_err";
-      880: return "[1].retire.serial";
-      881: return "[1].retire.store";
-      882: return "[1].retire.tag";
-      883: return "[1].retire.tval";
-      884: return "[1].retire.valid";
-      885: return "[1].retire.wdata.residue";
-      886: return "[1].retire.wdata.value";
-      887: return "[1].sync_wait";
-      888: return "pend_detail_q";
-      889: return "pend_fetch_q";
-      890: return "pend_tag_q";
-      891: return "pend_valid_q";
-      892: return "pend_wait_q";
-      893: return "sig_detail_q";
-      894: return "sig_pend_q";
-      895: return "[0]";
-      896: return "[1]";
-      897: return "sig_tag_q";
-      898: return "sig_wait_q";
-      899: return "copy_a_q";
-      900: return "copy_b_q";
-      901: return "copy_c_q";
-      902: return "vret_par_q";
-      903: return "cause";
-      904: return "cls";
-      905: return "dev_read";
-      906: return "irq_id";
-      907: return "npc";
-      908: return "pc";
-      909: return "rd";
-      910: return "rd_we";
-      911: return "res_err";
-      912: return "serial";
-      913: return "store";
-      914: return "tag";
-      915: return "tval";
-      916: return "valid";
-      917: return "wdata.residue";
-      918: return "wdata.value";
-      919: return "flag_pc_q";
-      920: return "limit_detail_q";
-      921: return "limit_parity_q";
-      922: return "residue_detail_q";
-      923: return "residue_parity_q";
-      924: return "copy_a_q";
-      925: return "copy_b_q";
-      926: return "copy_c_q";
-      927: return "vcopy_detail_q";
-      928: return "vcopy_parity_q";
-      929: return "restore_detail_q";
-      930: return "restore_parity_q";
-      931: return "copy_a_q";
-      932: return "copy_b_q";
-      933: return "copy_c_q";
-      934: return "copy_a_q";
-      935: return "copy_b_q";
-      936: return "copy_c_q";
-      937: return "copy_a_q";
-      938: return "copy_b_q";
-      939: return "copy_c_q";
-      940: return "csr";
-      941: return "csr_par";
-      942: return "pc";
-      943: return "pc_par";
-      944: return "regs[0]";
-      945: return "regs[10]";
-      946: return "regs[11]";
-      947: return "regs[12]";
-      948: return "regs[13]";
-      949: return "regs[14]";
-      950: return "regs[15]";
-      951: return "regs[16]";
-      952: return "regs[17]";
-      953: return "regs[18]";
-      954: return "regs[19]";
-      955: return "regs[1]";
-      956: return "regs[20]";
-      957: return "regs[21]";
-      958: return "regs[22]";
-      959: return "regs[23]";
-      960: return "regs[24]";
-      961: return "regs[25]";
-      962: return "regs[26]";
-      963: return "regs[27]";
-      964: return "regs[28]";
-      965: return "regs[29]";
-      966: return "regs[2]";
-      967: return "regs[30]";
-      968: return "regs[3]";
-      969: return "regs[4]";
-      970: return "regs[5]";
-      971: return "regs[6]";
-      972: return "regs[7]";
-      973: return "regs[8]";
-      974: return "regs[9]";
-      975: return "regs_par";
-      976: return "tag";
-      977: return "close_q";
-      978: return "found_commit_q";
-      979: return "found_entry_q";
-      980: return "found_parity_q";
-      981: return "found_q";
-      982: return "reported_q";
-      983: return "copy_a_q";
-      984: return "copy_b_q";
-      985: return "copy_c_q";
-      986: return "copy_a_q";
-      987: return "copy_b_q";
-      988: return "copy_c_q";
-      989: return "vcopy_bad_q";
-      990: return "csr";
-      991: return "csr_par";
-      992: return "pc";
-      993: return "pc_par";
-      994: return "regs[0]";
-      995: return "regs[10]";
-      996: return "regs[11]";
-      997: return "regs[12]";
-      998: return "regs[13]";
-      999: return "regs[14]";
-      1000: return "regs[15]";
-      1001: return "regs[16]";
-      1002: return "regs[17]";
-      1003: return "regs[18]";
-      1004: return "regs[19]";
-      1005: return "regs[1]";
-      1006: return "regs[20]";
-      1007: return "regs[21]";
-      1008: return "regs[22]";
-      1009: return "regs[23]";
-      1010: return "regs[24]";
-      1011: return "regs[25]";
-      1012: return "regs[26]";
-      1013: return "regs[27]";
-      1014: return "regs[28]";
-      1015: return "regs[29]";
-      1016: return "regs[2]";
-      1017: return "regs[30]";
-      1018: return "regs[3]";
-      1019: return "regs[4]";
-      1020: return "regs[5]";
-      1021: return "regs[6]";
-      1022: return "regs[7]";
-      1023: return "regs[8]";
-      1024: return "regs[9]";
-      1025: return "regs_par";
-      1026: return "tag";
-      1027: return "walk_detail_q";
-      1028: return "walk_parity_q";
-      1029: return "walk_q";
-      1030: return "copy_a_q";
-      1031: return "copy_b_q";
-      1032: return "copy_c_q";
-      1033: return "copy_a_q";
-      1034: return "copy_b_q";
-      1035: return "copy_c_q";
-      1036: return "copy_a_q";
-      1037: return "copy_b_q";
-      1038: return "copy_c_q";
-      1039: return "copy_a_q";
-      1040: return "copy_b_q";
-      1041: return "copy_c_q";
-      1042: return "copy_a_q";
-      1043: return "copy_b_q";
-      1044: return "copy_c_q";
-      1045: return "copy_a_q";
-      1046: return "copy_b_q";
-      1047: return "copy_c_q";
-      1048: return "copy_a_q";
-      1049: return "copy_b_q";
-      1050: return "copy_c_q";
-      1051: return "copy_a_q";
-      1052: return "copy_b_q";
-      1053: return "copy_c_q";
-      1054: return "copy_a_q";
-      1055: return "copy_b_q";
-      1056: return "copy_c_q";
-      1057: return "copy_a_q";
-      1058: return "copy_b_q";
-      1059: return "copy_c_q";
-      1060: return "copy_a_q";
-      1061: return "copy_b_q";
-      1062: return "copy_c_q";
-      1063: return "copy_a_q";
-      1064: return "copy_b_q";
-      1065: return "copy_c_q";
-      1066: return "copy_a_q";
-      1067: return "copy_b_q";
-      1068: return "copy_c_q";
-      1069: return "copy_a_q";
-      1070: return "copy_b_q";
-      1071: return "copy_c_q";
-      1072: return "copy_a_q";
-      1073: return "copy_b_q";
-      1074: return "copy_c_q";
-      1075: return "copy_a_q";
-      1076: return "copy_b_q";
-      1077: return "copy_c_q";
-      1078: return "copy_a_q";
-      1079: return "copy_b_q";
-      1080: return "copy_c_q";
-      1081: return "copy_a_q";
-      1082: return "copy_b_q";
-      1083: return "copy_c_q";
-      1084: return "copy_a_q";
-      1085: return "copy_b_q";
-      1086: return "copy_c_q";
-      1087: return "copy_a_q";
-      1088: return "copy_b_q";
-      1089: return "copy_c_q";
-      1090: return "copy_a_q";
-      1091: return "copy_b_q";
-      1092: return "copy_c_q";
-      1093: return "copy_a_q";
-      1094: return "copy_b_q";
-      1095: return "copy_c_q";
-      1096: return "copy_a_q";
-      1097: return "copy_b_q";
-      1098: return "copy_c_q";
-      1099: return "copy_a_q";
-      1100: return "copy_b_q";
-      1101: return "copy_c_q";
-      1102: return "copy_a_q";
-      1103: return "copy_b_q";
-      1104: return "copy_c_q";
-      1105: return "copy_a_q";
-      1106: return "copy_b_q";
-      1107: return "copy_c_q";
-      1108: return "copy_a_q";
-      1109: return "copy_b_q";
-      1110: return "copy_c_q";
-      1111: return "copy_a_q";
-      1112: return "copy_b_q";
-      1113: return "copy_c_q";
-      1114: return "copy_a_q";
-      1115: return "copy_b_q";
-      1116: return "copy_c_q";
-      1117: return "copy_a_q";
-      1118: return "copy_b_q";
-      1119: return "copy_c_q";
-      1120: return "copy_a_q";
-      1121: return "copy_b_q";
-      1122: return "copy_c_q";
-      1123: return "abandon_pending_q";
-      1124: return "any_busy_q";
-      1125: return "applied_pending_q";
-      1126: return "err_pending_q";
-      1127: return "detail";
-      1128: return "parity";
-      1129: return "valid";
-      1130: return "applied_err_q";
-      1131: return "check";
-      1132: return "value";
-      1133: return "check_err_q";
-      1134: return "clamp_magnitude_q";
-      1135: return "clamp_slew_q";
-      1136: return "staged_reported_q";
-      1137: return "check_err_q";
-      1138: return "check";
-      1139: return "value";
-      1140: return "copy_a_q";
-      1141: return "copy_b_q";
-      1142: return "copy_c_q";
-      1143: return "copy_a_q";
-      1144: return "copy_b_q";
-      1145: return "copy_c_q";
-      1146: return "copy_a_q";
-      1147: return "copy_b_q";
-      1148: return "copy_c_q";
-      1149: return "applied_err_q";
-      1150: return "check";
-      1151: return "value";
-      1152: return "check_err_q";
-      1153: return "clamp_magnitude_q";
-      1154: return "clamp_slew_q";
-      1155: return "staged_reported_q";
-      1156: return "check_err_q";
-      1157: return "check";
-      1158: return "value";
-      1159: return "copy_a_q";
-      1160: return "copy_b_q";
-      1161: return "copy_c_q";
-      1162: return "copy_a_q";
-      1163: return "copy_b_q";
-      1164: return "copy_c_q";
-      1165: return "copy_a_q";
-      1166: return "copy_b_q";
-      1167: return "copy_c_q";
-      1168: return "applied_err_q";
-      1169: return "check";
-      1170: return "value";
-      1171: return "check_err_q";
-      1172: return "clamp_magnitude_q";
-      1173: return "clamp_slew_q";
-      1174: return "staged_reported_q";
-      1175: return "check_err_q";
-      1176: return "check";
-      1177: return "value";
-      1178: return "copy_a_q";
-      1179: return "copy_b_q";
-      1180: return "copy_c_q";
-      1181: return "copy_a_q";
-      1182: return "copy_b_q";
-      1183: return "copy_c_q";
-      1184: return "copy_a_q";
-      1185: return "copy_b_q";
-      1186: return "copy_c_q";
-      1187: return "applied_err_q";
-      1188: return "check";
-      1189: return "value";
-      1190: return "check_err_q";
-      1191: return "clamp_magnitude_q";
-      1192: return "clamp_slew_q";
-      1193: return "staged_reported_q";
-      1194: return "abandon_q";
-      1195: return "baud_q";
-      1196: return "bit_idx_q";
-      1197: return "byte_idx_q";
-      1198: return "check_err_q";
-      1199: return "control_parity_q";
-      1200: return "crc_parity_q";
-      1201: return "crc_q";
-      1202: return "done_q";
-      1203: return "check";
-      1204: return "value";
-      1205: return "frame_seq_parity_q";
-      1206: return "frame_seq_q";
-      1207: return "gap_q";
-      1208: return "safe_done_q";
-      1209: return "safe_frame_q";
-      1210: return "seq_parity_q";
-      1211: return "seq_q";
-      1212: return "shift_parity_q";
-      1213: return "shift_q";
-      1214: return "state_q";
-      1215: return "copy_a_q";
-      1216: return "copy_b_q";
-      1217: return "copy_c_q";
-      1218: return "applied_err_q";
-      1219: return "check";
-      1220: return "value";
-      1221: return "check_err_q";
-      1222: return "clamp_magnitude_q";
-      1223: return "clamp_slew_q";
-      1224: return "staged_reported_q";
-      1225: return "abandon_q";
-      1226: return "baud_q";
-      1227: return "bit_idx_q";
-      1228: return "byte_idx_q";
-      1229: return "check_err_q";
-      1230: return "control_parity_q";
-      1231: return "crc_parity_q";
-      1232: return "crc_q";
-      1233: return "done_q";
-      1234: return "check";
-      1235: return "value";
-      1236: return "frame_seq_parity_q";
-      1237: return "frame_seq_q";
-      1238: return "gap_q";
-      1239: return "safe_done_q";
-      1240: return "safe_frame_q";
-      1241: return "seq_parity_q";
-      1242: return "seq_q";
-      1243: return "shift_parity_q";
-      1244: return "shift_q";
-      1245: return "state_q";
-      1246: return "copy_a_q";
-      1247: return "copy_b_q";
-      1248: return "copy_c_q";
-      1249: return "applied_err_q";
-      1250: return "check";
-      1251: return "value";
-      1252: return "check_err_q";
-      1253: return "clamp_magnitude_q";
-      1254: return "clamp_slew_q";
-      1255: return "staged_reported_q";
-      1256: return "abandon_q";
-      1257: return "baud_q";
-      1258: return "bit_idx_q";
-      1259: return "byte_idx_q";
-      1260: return "check_err_q";
-      1261: return "control_parity_q";
-      1262: return "crc_parity_q";
-      1263: return "crc_q";
-      1264: return "done_q";
-      1265: return "check";
-      1266: return "value";
-      1267: return "frame_seq_parity_q";
-      1268: return "frame_seq_q";
-      1269: return "gap_q";
-      1270: return "safe_done_q";
-      1271: return "safe_frame_q";
-      1272: return "seq_parity_q";
-      1273: return "seq_q";
-      1274: return "shift_parity_q";
-      1275: return "shift_q";
-      1276: return "state_q";
-      1277: return "copy_a_q";
-      1278: return "copy_b_q";
-      1279: return "copy_c_q";
-      1280: return "applied_err_q";
-      1281: return "check";
-      1282: return "value";
-      1283: return "check_err_q";
-      1284: return "clamp_magnitude_q";
-      1285: return "clamp_slew_q";
-      1286: return "staged_reported_q";
-      1287: return "abandon_q";
-      1288: return "baud_q";
-      1289: return "bit_idx_q";
-      1290: return "byte_idx_q";
-      1291: return "check_err_q";
-      1292: return "control_parity_q";
-      1293: return "crc_parity_q";
-      1294: return "crc_q";
-      1295: return "done_q";
-      1296: return "check";
-      1297: return "value";
-      1298: return "frame_seq_parity_q";
-      1299: return "frame_seq_q";
-      1300: return "gap_q";
-      1301: return "safe_done_q";
-      1302: return "safe_frame_q";
-      1303: return "seq_parity_q";
-      1304: return "seq_q";
-      1305: return "shift_parity_q";
-      1306: return "shift_q";
-      1307: return "state_q";
-      1308: return "copy_a_q";
-      1309: return "copy_b_q";
-      1310: return "copy_c_q";
-      1311: return "irq_q";
-      1312: return "clamp_magnitude_q";
-      1313: return "clamp_slew_q";
-      1314: return "copy_a_q";
-      1315: return "copy_b_q";
-      1316: return "copy_c_q";
-      1317: return "copy_a_q";
-      1318: return "copy_b_q";
-      1319: return "copy_c_q";
-      1320: return "copy_a_q";
-      1321: return "copy_b_q";
-      1322: return "copy_c_q";
-      1323: return "copy_a_q";
-      1324: return "copy_b_q";
-      1325: return "copy_c_q";
-      1326: return "copy_a_q";
-      1327: return "copy_b_q";
-      1328: return "copy_c_q";
-      1329: return "copy_a_q";
-      1330: return "copy_b_q";
-      1331: return "copy_c_q";
-      1332: return "copy_a_q";
-      1333: return "copy_b_q";
-      1334: return "copy_c_q";
-      1335: return "copy_a_q";
-      1336: return "copy_b_q";
-      1337: return "copy_c_q";
-      1338: return "copy_a_q";
-      1339: return "copy_b_q";
-      1340: return "copy_c_q";
-      1341: return "copy_a_q";
-      1342: return "copy_b_q";
-      1343: return "copy_c_q";
-      1344: return "[0].check";
-      1345: return "[0].value";
-      1346: return "[1].check";
-      1347: return "[1].value";
-      1348: return "[2].check";
-      1349: return "[2].value";
-      1350: return "release_count_q";
-      1351: return "copy_a_q";
-      1352: return "copy_b_q";
-      1353: return "copy_c_q";
-      1354: return "copy_a_q";
-      1355: return "copy_b_q";
-      1356: return "copy_c_q";
-      1357: return "err";
-      1358: return "rdata";
-      1359: return "valid";
-      1360: return "[0].check";
-      1361: return "[0].value";
-      1362: return "[1].check";
-      1363: return "[1].value";
-      1364: return "[2].check";
-      1365: return "[2].value";
-      1366: return "[3].check";
-      1367: return "[3].value";
-      1368: return "copy_a_q";
-      1369: return "copy_b_q";
-      1370: return "copy_c_q";
-      1371: return "[0].addr";
-      1372: return "[0].data";
-      1373: return "[0].meta";
-      1374: return "[10].addr";
-      1375: return "[10].data";
-      1376: return "[10].meta";
-      1377: return "[11].addr";
-      1378: return "[11].data";
-      1379: return "[11].meta";
-      1380: return "[12].addr";
-      1381: return "[12].data";
-      1382: return "[12].meta";
-      1383: return "[13].addr";
-      1384: return "[13].data";
-      1385: return "[13].meta";
-      1386: return "[14].addr";
-      1387: return "[14].data";
-      1388: return "[14].meta";
-      1389: return "[15].addr";
-      1390: return "[15].data";
-      1391: return "[15].meta";
-      1392: return "[16].addr";
-      1393: return "[16].data";
-      1394: return "[16].meta";
-      1395: return "[17].addr";
-      1396: return "[17].data";
-      1397: return "[17].meta";
-      1398: return "[18].addr";
-      1399: return "[18].data";
-      1400: return "[18].meta";
-      1401: return "[19].addr";
-      1402: return "[19].data";
-      1403: return "[19].meta";
-      1404: return "[1].addr";
-      1405: return "[1].data";
-      1406: return "[1].meta";
-      1407: return "[20].addr";
-      1408: return "[20].data";
-      1409: return "[20].meta";
-      1410: return "[21].addr";
-      1411: return "[21].data";
-      1412: return "[21].meta";
-      1413: return "[22].addr";
-      1414: return "[22].data";
-      1415: return "[22].meta";
-      1416: return "[23].addr";
-      1417: return "[23].data";
-      1418: return "[23].meta";
-      1419: return "[24].addr";
-      1420: return "[24].data";
-      1421: return "[24].meta";
-      1422: return "[25].addr";
-      1423: return "[25].data";
-      1424: return "[25].meta";
-      1425: return "[26].addr";
-      1426: return "[26].data";
-      1427: return "[26].meta";
-      1428: return "[27].addr";
-      1429: return "[27].data";
-      1430: return "[27].meta";
-      1431: return "[28].addr";
-      1432: return "[28].data";
-      1433: return "[28].meta";
-      1434: return "[29].addr";
-      1435: return "[29].data";
-      1436: return "[29].meta";
-      1437: return "[2].addr";
-      1438: return "[2].data";
-      1439: return "[2].meta";
-      1440: return "[30].addr";
-      1441: return "[30].data";
-      1442: return "[30].meta";
-      1443: return "[31].addr";
-      1444: return "[31].data";
-      1445: return "[31].meta";
-      1446: return "[3].addr";
-      1447: return "[3].data";
-      1448: return "[3].meta";
-      1449: return "[4].addr";
-      1450: return "[4].data";
-      1451: return "[4].meta";
-      1452: return "[5].addr";
-      1453: return "[5].data";
-      1454: return "[5].meta";
-      1455: return "[6].addr";
-      1456: return "[6].data";
-      1457: return "[6].meta";
-      1458: return "[7].addr";
-      1459: return "[7].data";
-      1460: return "[7].meta";
-      1461: return "[8].addr";
-      1462: return "[8].data";
-      1463: return "[8].meta";
-      1464: return "[9].addr";
-      1465: return "[9].data";
-      1466: return "[9].meta";
-      1467: return "[0].addr";
-      1468: return "[0].data";
-      1469: return "[0].err";
-      1470: return "[0].tag";
-      1471: return "[10].addr";
-      1472: return "[10].data";
-      1473: return "[10].err";
-      1474: return "[10].tag";
-      1475: return "[11].addr";
-      1476: return "[11].data";
-      1477: return "[11].err";
-      1478: return "[11].tag";
-      1479: return "[12].addr";
-      1480: return "[12].data";
-      1481: return "[12].err";
-      1482: return "[12].tag";
-      1483: return "[13].addr";
-      1484: return "[13].data";
-      1485: return "[13].err";
-      1486: return "[13].tag";
-      1487: return "[14].addr";
-      1488: return "[14].data";
-      1489: return "[14].err";
-      1490: return "[14].tag";
-      1491: return "[15].addr";
-      1492: return "[15].data";
-      1493: return "[15].err";
-      1494: return "[15].tag";
-      1495: return "[16].addr";
-      1496: return "[16].data";
-      1497: return "[16].err";
-      1498: return "[16].tag";
-      1499: return "[17].addr";
-      1500: return "[17].data";
-      1501: return "[17].err";
-      1502: return "[17].tag";
-      1503: return "[18].addr";
-      1504: return "[18].data";
-      1505: return "[18].err";
-      1506: return "[18].tag";
-      1507: return "[19].addr";
-      1508: return "[19].data";
-      1509: return "[19].err";
-      1510: return "[19].tag";
-      1511: return "[1].addr";
-      1512: return "[1].data";
-      1513: return "[1].err";
-      1514: return "[1].tag";
-      1515: return "[20].addr";
-      1516: return "[20].data";
-      1517: return "[20].err";
-      1518: return "[20].tag";
-      1519: return "[21].addr";
-      1520: return "[21].data";
-      1521: return "[21].err";
-      1522: return "[21].tag";
-      1523: return "[22].addr";
-      1524: return "[22].data";
-      1525: return "[22].err";
-      1526: return "[22].tag";
-      1527: return "[23].addr";
-      1528: return "[23].data";
-      1529: return "[23].err";
-      1530: return "[23].tag";
-      1531: return "[24].addr";
-      1532: return "[24].data";
-      1533: return "[24].err";
-      1534: return "[24].tag";
-      1535: return "[25].addr";
-      1536: return "[25].data";
-      1537: return "[25].err";
-      1538: return "[25].tag";
-      1539: return "[26].addr";
-      1540: return "[26].data";
-      1541: return "[26].err";
-      1542: return "[26].tag";
-      1543: return "[27].addr";
-      1544: return "[27].data";
-      1545: return "[27].err";
-      1546: return "[27].tag";
-      1547: return "[28].addr";
-      1548: return "[28].data";
-      1549: return "[28].err";
-      1550: return "[28].tag";
-      1551: return "[29].addr";
-      1552: return "[29].data";
-      1553: return "[29].err";
-      1554: return "[29].tag";
-      1555: return "[2].addr";
-      1556: return "[2].data";
-      1557: return "[2].err";
-      1558: return "[2].tag";
-      1559: return "[30].addr";
-      1560: return "[30].data";
-      1561: return "[30].err";
-      1562: return "[30].tag";
-      1563: return "[31].addr";
-      1564: return "[31].data";
-      1565: return "[31].err";
-      1566: return "[31].tag";
-      1567: return "[3].addr";
-      1568: return "[3].data";
-      1569: return "[3].err";
-      1570: return "[3].tag";
-      1571: return "[4].addr";
-      1572: return "[4].data";
-      1573: return "[4].err";
-      1574: return "[4].tag";
-      1575: return "[5].addr";
-      1576: return "[5].data";
-      1577: return "[5].err";
-      1578: return "[5].tag";
-      1579: return "[6].addr";
-      1580: return "[6].data";
-      1581: return "[6].err";
-      1582: return "[6].tag";
-      1583: return "[7].addr";
-      1584: return "[7].data";
-      1585: return "[7].err";
-      1586: return "[7].tag";
-      1587: return "[8].addr";
-      1588: return "[8].data";
-      1589: return "[8].err";
-      1590: return "[8].tag";
-      1591: return "[9].addr";
-      1592: return "[9].data";
-      1593: return "[9].err";
-      1594: return "[9].tag";
-      1595: return "detail";
-      1596: return "parity";
-      1597: return "valid";
-      1598: return "detail";
-      1599: return "parity";
-      1600: return "valid";
-      1601: return "copy_a_q";
-      1602: return "copy_b_q";
-      1603: return "copy_c_q";
-      1604: return "copy_a_q";
-      1605: return "copy_b_q";
-      1606: return "copy_c_q";
-      1607: return "copy_a_q";
-      1608: return "copy_b_q";
-      1609: return "copy_c_q";
-      1610: return "copy_a_q";
-      1611: return "copy_b_q";
-      1612: return "copy_c_q";
-      1613: return "init_busy_q";
-      1614: return "init_row_q";
-      1615: return "inj_bit_q";
-      1616: return "inj_pending_q";
-      1617: return "apb_wait_q";
-      1618: return "drain_wait_q";
-      1619: return "scrub_wait_q";
-      1620: return "copy_a_q";
-      1621: return "copy_b_q";
-      1622: return "copy_c_q";
-      1623: return "copy_a_q";
-      1624: return "copy_b_q";
-      1625: return "copy_c_q";
-      1626: return "count_q";
-      1627: return "word_q";
-      1628: return "init_busy_q";
-      1629: return "init_row_q";
-      1630: return "inj_bit_q";
-      1631: return "inj_pending_q";
-      1632: return "apb_wait_q";
-      1633: return "drain_wait_q";
-      1634: return "scrub_wait_q";
-      1635: return "copy_a_q";
-      1636: return "copy_b_q";
-      1637: return "copy_c_q";
-      1638: return "copy_a_q";
-      1639: return "copy_b_q";
-      1640: return "copy_c_q";
-      1641: return "count_q";
-      1642: return "word_q";
-      1643: return "data_addr_q";
-      1644: return "event_addr_q";
-      1645: return "event_parity_q";
-      1646: return "hwdata_q";
-      1647: return "copy_a_q";
-      1648: return "copy_b_q";
-      1649: return "copy_c_q";
-      1650: return "addr_q";
-      1651: return "rdata_q";
-      1652: return "slverr_q";
-      1653: return "state_q";
-      1654: return "strb_q";
-      1655: return "target_q";
-      1656: return "wdata_q";
-      1657: return "write_q";
-      1658: return "active_q";
-      1659: return "apb_wait_q";
-      1660: return "copy_a_q";
-      1661: return "copy_b_q";
-      1662: return "copy_c_q";
-      1663: return "commits_q";
-      1664: return "core_resets_q";
-      1665: return "retries_q";
-      1666: return "rollbacks_q";
-      1667: return "copy_a_q";
-      1668: return "copy_b_q";
-      1669: return "copy_c_q";
-      1670: return "err";
-      1671: return "rdata";
-      1672: return "valid";
-      1673: return "copy_a_q";
-      1674: return "copy_b_q";
-      1675: return "copy_c_q";
-      1676: return "copy_a_q";
-      1677: return "copy_b_q";
-      1678: return "copy_c_q";
-      1679: return "copy_a_q";
-      1680: return "copy_b_q";
-      1681: return "copy_c_q";
-      1682: return "err";
-      1683: return "rdata";
-      1684: return "valid";
-      1685: return "copy_a_q";
-      1686: return "copy_b_q";
-      1687: return "copy_c_q";
-      1688: return "meta_q";
-      1689: return "sync_q";
-      1690: return "cycle_hi_q";
-      1691: return "cycle_lo_q";
-      1692: return "period_count_q";
-      1693: return "phase_q";
-      1694: return "tick_q";
-      1695: return "copy_a_q";
-      1696: return "copy_b_q";
-      1697: return "copy_c_q";
-      1698: return "err";
-      1699: return "rdata";
-      1700: return "valid";
-      1701: return "cls";
-      1702: return "valid";
-      1703: return "[0]";
-      1704: return "[10]";
-      1705: return "[11]";
-      1706: return "[12]";
-      1707: return "[13]";
-      1708: return "[14]";
-      1709: return "[15]";
-      1710: return "[16]";
-      1711: return "[17]";
-      1712: return "[18]";
-      1713: return "[19]";
-      1714: return "[1]";
-      1715: return "[20]";
-      1716: return "[21]";
-      1717: return "[2]";
-      1718: return "[3]";
-      1719: return "[4]";
-      1720: return "[5]";
-      1721: return "[6]";
-      1722: return "[7]";
-      1723: return "[8]";
-      1724: return "[9]";
-      1725: return "[0]";
-      1726: return "[10]";
-      1727: return "[11]";
-      1728: return "[12]";
-      1729: return "[13]";
-      1730: return "[14]";
-      1731: return "[15]";
-      1732: return "[16]";
-      1733: return "[17]";
-      1734: return "[18]";
-      1735: return "[19]";
-      1736: return "[1]";
-      1737: return "[20]";
-      1738: return "[21]";
-      1739: return "[2]";
-      1740: return "[3]";
-      1741: return "[4]";
-      1742: return "[5]";
-      1743: return "[6]";
-      1744: return "[7]";
-      1745: return "[8]";
-      1746: return "[9]";
-      1747: return "[0]";
-      1748: return "[10]";
-      1749: return "[11]";
-      1750: return "[12]";
-      1751: return "[13]";
-      1752: return "[14]";
-      1753: return "[15]";
-      1754: return "[16]";
-      1755: return "[17]";
-      1756: return "[18]";
-      1757: return "[19]";
-      1758: return "[1]";
-      1759: return "[20]";
-      1760: return "[21]";
-      1761: return "[2]";
-      1762: return "[3]";
-      1763: return "[4]";
-      1764: return "[5]";
-      1765: return "[6]";
-      1766: return "[7]";
-      1767: return "[8]";
-      1768: return "[9]";
-      1769: return "held_parity_q";
-      1770: return "held_q";
-      1771: return "[0]";
-      1772: return "[10]";
-      1773: return "[11]";
-      1774: return "[12]";
-      1775: return "[13]";
-      1776: return "[14]";
-      1777: return "[15]";
-      1778: return "[16]";
-      1779: return "[17]";
-      1780: return "[18]";
-      1781: return "[19]";
-      1782: return "[1]";
-      1783: return "[20]";
-      1784: return "[21]";
-      1785: return "[2]";
-      1786: return "[3]";
-      1787: return "[4]";
-      1788: return "[5]";
-      1789: return "[6]";
-      1790: return "[7]";
-      1791: return "[8]";
-      1792: return "[9]";
-      1793: return "cls";
-      1794: return "detail";
-      1795: return "detail_bad";
-      1796: return "src";
-      1797: return "stamp";
-      1798: return "valid";
-      1799: return "lost_q";
-      1800: return "sticky_q";
-      1801: return "armed_q";
-      1802: return "cycles_q";
-      1803: return "done_q";
-      1804: return "elapsed_q";
-      1805: return "detail";
-      1806: return "parity";
-      1807: return "valid";
-      1808: return "last_q";
-      1809: return "misses_q";
-      1810: return "drain_q";
-      1811: return "detail";
-      1812: return "parity";
-      1813: return "valid";
-      1814: return "detail";
-      1815: return "parity";
-      1816: return "valid";
-      1817: return "hold_q";
-      1818: return "reset_start_q";
-      1819: return "rollback_q";
-      1820: return "rollback_req_q";
-      1821: return "state_q";
-      1822: return "copy_a_q";
-      1823: return "copy_b_q";
-      1824: return "copy_c_q";
-      1825: return "window_q";
-      1826: return "detail";
-      1827: return "parity";
-      1828: return "valid";
-      1829: return "ckpt.bit_index";
-      1830: return "ckpt.entry";
-      1831: return "ckpt.valid";
-      1832: return "comparator.bit_index";
-      1833: return "comparator.valid";
-      1834: return "core_checker.bit_index";
-      1835: return "core_checker.reg_index";
-      1836: return "core_checker.unit";
-      1837: return "core_checker.valid";
-      1838: return "core_main.bit_index";
-      1839: return "core_main.reg_index";
-      1840: return "core_main.unit";
-      1841: return "core_main.valid";
-      1842: return "dtcm.bit_index";
-      1843: return "dtcm.valid";
-      1844: return "itcm.bit_index";
-      1845: return "itcm.valid";
-      1846: return "sensor.bit_index";
-      1847: return "sensor.channel";
-      1848: return "sensor.valid";
-      1849: return "fill_q";
-      1850: return "lost_q";
-      1851: return "seq_q";
-      1852: return "wraps_q";
-      1853: return "write_index_q";
-      1854: return "fault_q";
-      1855: return "irq_q";
-      1856: return "copy_a_q";
-      1857: return "copy_b_q";
-      1858: return "copy_c_q";
-      1859: return "copy_a_q";
-      1860: return "copy_b_q";
-      1861: return "copy_c_q";
-      1862: return "copy_a_q";
-      1863: return "copy_b_q";
-      1864: return "copy_c_q";
-      1865: return "copy_a_q";
-      1866: return "copy_b_q";
-      1867: return "copy_c_q";
-      1868: return "copy_a_q";
-      1869: return "copy_b_q";
-      1870: return "copy_c_q";
-      1871: return "err";
-      1872: return "rdata";
-      1873: return "valid";
-      1874: return "copy_a_q";
-      1875: return "copy_b_q";
-      1876: return "copy_c_q";
-      1877: return "count_q";
-      1878: return "detail";
-      1879: return "parity";
-      1880: return "valid";
-      1881: return "count_q";
-      1882: return "[0].detail";
-      1883: return "[0].parity";
-      1884: return "[1].detail";
-      1885: return "[1].parity";
-      1886: return "[2].detail";
-      1887: return "[2].parity";
-      1888: return "[3].detail";
-      1889: return "[3].parity";
-      1890: return "count_q";
-      1891: return "[0].detail";
-      1892: return "[0].parity";
-      1893: return "[1].detail";
-      1894: return "[1].parity";
-      1895: return "[2].detail";
-      1896: return "[2].parity";
-      1897: return "[3].detail";
-      1898: return "[3].parity";
-      1899: return "count_q";
-      1900: return "[0].detail";
-      1901: return "[0].parity";
-      1902: return "have_prev_q";
-      1903: return "range";
-      1904: return "rate";
-      1905: return "stale";
-      1906: return "stuck";
-      1907: return "inj_bit_q";
-      1908: return "inj_pending_q";
-      1909: return "[0]";
-      1910: return "[1]";
-      1911: return "[2]";
-      1912: return "[0]";
-      1913: return "[1]";
-      1914: return "[2]";
-      1915: return "reference_valid_q";
-      1916: return "[0]";
-      1917: return "[1]";
-      1918: return "[2]";
-      1919: return "axis[0]";
-      1920: return "axis[1]";
-      1921: return "axis[2]";
-      1922: return "extra";
-      1923: return "flags.axis_good";
-      1924: return "flags.fresh";
-      1925: return "flags.range_fail";
-      1926: return "flags.rate_fail";
-      1927: return "flags.stuck_fail";
-      1928: return "flags.valid";
-      1929: return "stamp";
-      1930: return "sample_valid_q";
-      1931: return "since_good_q";
-      1932: return "stale_q";
-      1933: return "start_stamp_q";
-      1934: return "command";
-      1935: return "cpha";
-      1936: return "cpol";
-      1937: return "half_period";
-      1938: return "num_bytes";
-      1939: return "command_q";
-      1940: return "cs_n_q";
-      1941: return "done_q";
-      1942: return "edge_q";
-      1943: return "half_count_q";
-      1944: return "mosi_q";
-      1945: return "sclk_q";
-      1946: return "shift_q";
-      1947: return "state_q";
-      1948: return "have_prev_q";
-      1949: return "range";
-      1950: return "rate";
-      1951: return "stale";
-      1952: return "stuck";
-      1953: return "inj_bit_q";
-      1954: return "inj_pending_q";
-      1955: return "[0]";
-      1956: return "[1]";
-      1957: return "[2]";
-      1958: return "[0]";
-      1959: return "[1]";
-      1960: return "[2]";
-      1961: return "reference_valid_q";
-      1962: return "[0]";
-      1963: return "[1]";
-      1964: return "[2]";
-      1965: return "axis[0]";
-      1966: return "axis[1]";
-      1967: return "axis[2]";
-      1968: return "extra";
-      1969: return "flags.axis_good";
-      1970: return "flags.fresh";
-      1971: return "flags.range_fail";
-      1972: return "flags.rate_fail";
-      1973: return "flags.stuck_fail";
-      1974: return "flags.valid";
-      1975: return "stamp";
-      1976: return "sample_valid_q";
-      1977: return "since_good_q";
-      1978: return "stale_q";
-      1979: return "start_stamp_q";
-      1980: return "command";
-      1981: return "cpha";
-      1982: return "cpol";
-      1983: return "half_period";
-      1984: return "num_bytes";
-      1985: return "command_q";
-      1986: return "cs_n_q";
-      1987: return "done_q";
-      1988: return "edge_q";
-      1989: return "half_count_q";
-      1990: return "mosi_q";
-      1991: return "sclk_q";
-      1992: return "shift_q";
-      1993: return "state_q";
-      1994: return "have_prev_q";
-      1995: return "range";
-      1996: return "rate";
-      1997: return "stale";
-      1998: return "stuck";
-      1999: return "inj_bit_q";
-      2000: return "inj_pending_q";
-      2001: return "[0]";
-      2002: return "[1]";
-      2003: return "[2]";
-      2004: return "[0]";
-      2005: return "[1]";
-      2006: return "[2]";
-      2007: return "reference_valid_q";
-      2008: return "[0]";
-      2009: return "[1]";
-      2010: return "[2]";
-      2011: return "axis[0]";
-      2012: return "axis[1]";
-      2013: return "axis[2]";
-      2014: return "extra";
-      2015: return "flags.axis_good";
-      2016: return "flags.fresh";
-      2017: return "flags.range_fail";
-      2018: return "flags.rate_fail";
-      2019: return "flags.stuck_fail";
-      2020: return "flags.valid";
-      2021: return "stamp";
-      2022: return "sample_valid_q";
-      2023: return "since_good_q";
-      2024: return "stale_q";
-      2025: return "start_stamp_q";
-      2026: return "command";
-      2027: return "cpha";
-      2028: return "cpol";
-      2029: return "half_period";
-      2030: return "num_bytes";
-      2031: return "command_q";
-      2032: return "cs_n_q";
-      2033: return "done_q";
-      2034: return "edge_q";
-      2035: return "half_count_q";
-      2036: return "mosi_q";
-      2037: return "sclk_q";
-      2038: return "shift_q";
-      2039: return "state_q";
-      2040: return "have_prev_q";
-      2041: return "range";
-      2042: return "rate";
-      2043: return "stale";
-      2044: return "stuck";
-      2045: return "inj_bit_q";
-      2046: return "inj_pending_q";
-      2047: return "[0]";
-      2048: return "[1]";
-      2049: return "[2]";
-      2050: return "[0]";
-      2051: return "[1]";
-      2052: return "[2]";
-      2053: return "reference_valid_q";
-      2054: return "[0]";
-      2055: return "[1]";
-      2056: return "[2]";
-      2057: return "axis[0]";
-      2058: return "axis[1]";
-      2059: return "axis[2]";
-      2060: return "extra";
-      2061: return "flags.axis_good";
-      2062: return "flags.fresh";
-      2063: return "flags.range_fail";
-      2064: return "flags.rate_fail";
-      2065: return "flags.stuck_fail";
-      2066: return "flags.valid";
-      2067: return "stamp";
-      2068: return "sample_valid_q";
-      2069: return "since_good_q";
-      2070: return "stale_q";
-      2071: return "start_stamp_q";
-      2072: return "command";
-      2073: return "cpha";
-      2074: return "cpol";
-      2075: return "half_period";
-      2076: return "num_bytes";
-      2077: return "command_q";
-      2078: return "cs_n_q";
-      2079: return "done_q";
-      2080: return "edge_q";
-      2081: return "half_count_q";
-      2082: return "mosi_q";
-      2083: return "sclk_q";
-      2084: return "shift_q";
-      2085: return "state_q";
-      2086: return "candidate_stamp_q";
-      2087: return "good";
-      2088: return "junk";
-      2089: return "crc_high_q";
-      2090: return "crc_q";
-      2091: return "frame_done_q";
-      2092: return "fresh";
-      2093: return "length";
-      2094: return "payload[0]";
-      2095: return "payload[10]";
-      2096: return "payload[11]";
-      2097: return "payload[12]";
-      2098: return "payload[13]";
-      2099: return "payload[14]";
-      2100: return "payload[15]";
-      2101: return "payload[16]";
-      2102: return "payload[17]";
-      2103: return "payload[18]";
-      2104: return "payload[19]";
-      2105: return "payload[1]";
-      2106: return "payload[20]";
-      2107: return "payload[21]";
-      2108: return "payload[22]";
-      2109: return "payload[23]";
-      2110: return "payload[24]";
-      2111: return "payload[25]";
-      2112: return "payload[26]";
-      2113: return "payload[27]";
-      2114: return "payload[28]";
-      2115: return "payload[29]";
-      2116: return "payload[2]";
-      2117: return "payload[30]";
-      2118: return "payload[31]";
-      2119: return "payload[3]";
-      2120: return "payload[4]";
-      2121: return "payload[5]";
-      2122: return "payload[6]";
-      2123: return "payload[7]";
-      2124: return "payload[8]";
-      2125: return "payload[9]";
-      2126: return "stamp";
-      2127: return "valid";
-      2128: return "gap_q";
-      2129: return "crc";
-      2130: return "framing";
-      2131: return "overrun";
-      2132: return "timeout";
-      2133: return "inj_bit_q";
-      2134: return "inj_pending_q";
-      2135: return "length_q";
-      2136: return "pos_q";
-      2137: return "stamp_q";
-      2138: return "state_q";
-      2139: return "[0]";
-      2140: return "[10]";
-      2141: return "[11]";
-      2142: return "[12]";
-      2143: return "[13]";
-      2144: return "[14]";
-      2145: return "[15]";
-      2146: return "[16]";
-      2147: return "[17]";
-      2148: return "[18]";
-      2149: return "[19]";
-      2150: return "[1]";
-      2151: return "[20]";
-      2152: return "[21]";
-      2153: return "[22]";
-      2154: return "[23]";
-      2155: return "[24]";
-      2156: return "[25]";
-      2157: return "[26]";
-      2158: return "[27]";
-      2159: return "[28]";
-      2160: return "[29]";
-      2161: return "[2]";
-      2162: return "[30]";
-      2163: return "[31]";
-      2164: return "[3]";
-      2165: return "[4]";
-      2166: return "[5]";
-      2167: return "[6]";
-      2168: return "[7]";
-      2169: return "[8]";
-      2170: return "[9]";
-      2171: return "bit_q";
-      2172: return "byte_valid_q";
-      2173: return "count_q";
-      2174: return "framing_q";
-      2175: return "line_idle_q";
-      2176: return "shift_q";
-      2177: return "state_q";
-      2178: return "meta_q";
-      2179: return "sync_q";
-      2180: return "candidate_stamp_q";
-      2181: return "good";
-      2182: return "junk";
-      2183: return "crc_high_q";
-      2184: return "crc_q";
-      2185: return "frame_done_q";
-      2186: return "fresh";
-      2187: return "length";
-      2188: return "payload[0]";
-      2189: return "payload[10]";
-      2190: return "payload[11]";
-      2191: return "payload[12]";
-      2192: return "payload[13]";
-      2193: return "payload[14]";
-      2194: return "payload[15]";
-      2195: return "payload[16]";
-      2196: return "payload[17]";
-      2197: return "payload[18]";
-      2198: return "payload[19]";
-      2199: return "payload[1]";
-      2200: return "payload[20]";
-      2201: return "payload[21]";
-      2202: return "payload[22]";
-      2203: return "payload[23]";
-      2204: return "payload[24]";
-      2205: return "payload[25]";
-      2206: return "payload[26]";
-      2207: return "payload[27]";
-      2208: return "payload[28]";
-      2209: return "payload[29]";
-      2210: return "payload[2]";
-      2211: return "payload[30]";
-      2212: return "payload[31]";
-      2213: return "payload[3]";
-      2214: return "payload[4]";
-      2215: return "payload[5]";
-      2216: return "payload[6]";
-      2217: return "payload[7]";
-      2218: return "payload[8]";
-      2219: return "payload[9]";
-      2220: return "stamp";
-      2221: return "valid";
-      2222: return "gap_q";
-      2223: return "crc";
-      2224: return "framing";
-      2225: return "overrun";
-      2226: return "timeout";
-      2227: return "inj_bit_q";
-      2228: return "inj_pending_q";
-      2229: return "length_q";
-      2230: return "pos_q";
-      2231: return "stamp_q";
-      2232: return "state_q";
-      2233: return "[0]";
-      2234: return "[10]";
-      2235: return "[11]";
-      2236: return "[12]";
-      2237: return "[13]";
-      2238: return "[14]";
-      2239: return "[15]";
-      2240: return "[16]";
-      2241: return "[17]";
-      2242: return "[18]";
-      2243: return "[19]";
-      2244: return "[1]";
-      2245: return "[20]";
-      2246: return "[21]";
-      2247: return "[22]";
-      2248: return "[23]";
-      2249: return "[24]";
-      2250: return "[25]";
-      2251: return "[26]";
-      2252: return "[27]";
-      2253: return "[28]";
-      2254: return "[29]";
-      2255: return "[2]";
-      2256: return "[30]";
-      2257: return "[31]";
-      2258: return "[3]";
-      2259: return "[4]";
-      2260: return "[5]";
-      2261: return "[6]";
-      2262: return "[7]";
-      2263: return "[8]";
-      2264: return "[9]";
-      2265: return "bit_q";
-      2266: return "byte_valid_q";
-      2267: return "count_q";
-      2268: return "framing_q";
-      2269: return "line_idle_q";
-      2270: return "shift_q";
-      2271: return "state_q";
-      2272: return "meta_q";
-      2273: return "sync_q";
-      2274: return "in_set_q";
-      2275: return "irq_frame_q";
-      2276: return "pending_q";
-      2277: return "set_active_q";
-      2278: return "set_seq_q";
-      2279: return "set_stamp_q";
-      2280: return "copy_a_q";
-      2281: return "copy_b_q";
-      2282: return "copy_c_q";
-      2283: return "copy_a_q";
-      2284: return "copy_b_q";
-      2285: return "copy_c_q";
-      2286: return "copy_a_q";
-      2287: return "copy_b_q";
-      2288: return "copy_c_q";
-      2289: return "copy_a_q";
-      2290: return "copy_b_q";
-      2291: return "copy_c_q";
-      2292: return "copy_a_q";
-      2293: return "copy_b_q";
-      2294: return "copy_c_q";
-      2295: return "copy_a_q";
-      2296: return "copy_b_q";
-      2297: return "copy_c_q";
-      2298: return "copy_a_q";
-      2299: return "copy_b_q";
-      2300: return "copy_c_q";
-      2301: return "copy_a_q";
-      2302: return "copy_b_q";
-      2303: return "copy_c_q";
-      2304: return "copy_a_q";
-      2305: return "copy_b_q";
-      2306: return "copy_c_q";
-      2307: return "copy_a_q";
-      2308: return "copy_b_q";
-      2309: return "copy_c_q";
-      2310: return "[0].fresh";
-      2311: return "[0].length";
-      2312: return "[0].payload[0]";
-      2313: return "[0].payload[10]";
-      2314: return "[0].payload[11]";
-      2315: return "[0].payload[12]";
-      2316: return "[0].payload[13]";
-      2317: return "[0].payload[14]";
-      2318: return "[0].payload[15]";
-      2319: return "[0].payload[16]";
-      2320: return "[0].payload[17]";
-      2321: return "[0].payload[18]";
-      2322: return "[0].payload[19]";
-      2323: return "[0].payload[1]";
-      2324: return "[0].payload[20]";
-      2325: return "[0].payload[21]";
-      2326: return "[0].payload[22]";
-      2327: return "[0].payload[23]";
-      2328: return "[0].payload[24]";
-      2329: return "[0].payload[25]";
-      2330: return "[0].payload[26]";
-      2331: return "[0].payload[27]";
-      2332: return "[0].payload[28]";
-      2333: return "[0].payload[29]";
-      2334: return "[0].payload[2]";
-      2335: return "[0].payload[30]";
-      2336: return "[0].payload[31]";
-      2337: return "[0].payload[3]";
-      2338: return "[0].payload[4]";
-      2339: return "[0].payload[5]";
-      2340: return "[0].payload[6]";
-      2341: return "[0].payload[7]";
-      2342: return "[0].payload[8]";
-      2343: return "[0].payload[9]";
-      2344: return "[0].stamp";
-      2345: return "[0].valid";
-      2346: return "[1].fresh";
-      2347: return "[1].length";
-      2348: return "[1].payload[0]";
-      2349: return "[1].payload[10]";
-      2350: return "[1].payload[11]";
-      2351: return "[1].payload[12]";
-      2352: return "[1].payload[13]";
-      2353: return "[1].payload[14]";
-      2354: return "[1].payload[15]";
-      2355: return "[1].payload[16]";
-      2356: return "[1].payload[17]";
-      2357: return "[1].payload[18]";
-      2358: return "[1].payload[19]";
-      2359: return "[1].payload[1]";
-      2360: return "[1].payload[20]";
-      2361: return "[1].payload[21]";
-      2362: return "[1].payload[22]";
-      2363: return "[1].payload[23]";
-      2364: return "[1].payload[24]";
-      2365: return "[1].payload[25]";
-      2366: return "[1].payload[26]";
-      2367: return "[1].payload[27]";
-      2368: return "[1].payload[28]";
-      2369: return "[1].payload[29]";
-      2370: return "[1].payload[2]";
-      2371: return "[1].payload[30]";
-      2372: return "[1].payload[31]";
-      2373: return "[1].payload[3]";
-      2374: return "[1].payload[4]";
-      2375: return "[1].payload[5]";
-      2376: return "[1].payload[6]";
-      2377: return "[1].payload[7]";
-      2378: return "[1].payload[8]";
-      2379: return "[1].payload[9]";
-      2380: return "[1].stamp";
-      2381: return "[1].valid";
-      2382: return "[0].axis[0]";
-      2383: return "[0].axis[1]";
-      2384: return "[0].axis[2]";
-      2385: return "[0].extra";
-      2386: return "[0].flags.axis_good";
-      2387: return "[0].flags.fresh";
-      2388: return "[0].flags.range_fail";
-      2389: return "[0].flags.rate_fail";
-      2390: return "[0].flags.stale";
-      2391: return "[0].flags.stuck_fail";
-      2392: return "[0].flags.valid";
-      2393: return "[0].stamp";
-      2394: return "[1].axis[0]";
-      2395: return "[1].axis[1]";
-      2396: return "[1].axis[2]";
-      2397: return "[1].extra";
-      2398: return "[1].flags.axis_good";
-      2399: return "[1].flags.fresh";
-      2400: return "[1].flags.range_fail";
-      2401: return "[1].flags.rate_fail";
-      2402: return "[1].flags.stale";
-      2403: return "[1].flags.stuck_fail";
-      2404: return "[1].flags.valid";
-      2405: return "[1].stamp";
-      2406: return "[2].axis[0]";
-      2407: return "[2].axis[1]";
-      2408: return "[2].axis[2]";
-      2409: return "[2].extra";
-      2410: return "[2].flags.axis_good";
-      2411: return "[2].flags.fresh";
-      2412: return "[2].flags.range_fail";
-      2413: return "[2].flags.rate_fail";
-      2414: return "[2].flags.stale";
-      2415: return "[2].flags.stuck_fail";
-      2416: return "[2].flags.valid";
-      2417: return "[2].stamp";
-      2418: return "[3].axis[0]";
-      2419: return "[3].axis[1]";
-      2420: return "[3].axis[2]";
-      2421: return "[3].extra";
-      2422: return "[3].flags.axis_good";
-      2423: return "[3].flags.fresh";
-      2424: return "[3].flags.range_fail";
-      2425: return "[3].flags.rate_fail";
-      2426: return "[3].flags.stale";
-      2427: return "[3].flags.stuck_fail";
-      2428: return "[3].flags.valid";
-      2429: return "[3].stamp";
-      2430: return "snap_seq_q";
-      2431: return "axis[0]";
-      2432: return "axis[1]";
-      2433: return "axis[2]";
-      2434: return "kind[0]";
-      2435: return "kind[1]";
-      2436: return "kind[2]";
-      2437: return "stamp";
-      2438: return "copy_a_q";
-      2439: return "copy_b_q";
-      2440: return "copy_c_q";
-      2441: return "err";
-      2442: return "rdata";
-      2443: return "valid";
-      2444: return "axis[0]";
-      2445: return "axis[1]";
-      2446: return "axis[2]";
-      2447: return "kind[0]";
-      2448: return "kind[1]";
-      2449: return "kind[2]";
-      2450: return "stamp";
-      2451: return "valid_q";
-      2452: return "core_rst_q";
-      2453: return "por_meta_q";
-      2454: return "por_sync_q";
-      default: return "";
-    endcase
+    return (run < FlopRuns) ? FlopRunField[run] : "";
   endfunction
 
   function automatic int flop_register_find(string unit, string register);
-    case ({unit, " ", register})
-      "main after_serial_q": return 0;
-      "main inj_bit_q": return 1;
-      "main inj_pend_q": return 2;
-      "main state_sig_q": return 3;
-      "main tag_q": return 4;
-      "main u_csr.state_q": return 5;
-      "main u_ex.div_done_q": return 6;
-      "main u_ex.div_err_q": return 7;
-      "main u_ex.div_result_q": return 8;
-      "main u_ex.div_started_q": return 9;
-      "main u_ex.ex_issued_q": return 10;
-      "main u_ex.ex_q": return 11;
-      "main u_ex.u_div.b_top_q": return 12;
-      "main u_ex.u_div.count_q": return 13;
-      "main u_ex.u_div.digit_sum_q": return 14;
-      "main u_ex.u_div.div_zero_q": return 15;
-      "main u_ex.u_div.dividend_magnitude_res_q": return 16;
-      "main u_ex.u_div.dividend_q": return 17;
-      "main u_ex.u_div.divisor3_q": return 18;
-      "main u_ex.u_div.divisor_magnitude_res_q": return 19;
-      "main u_ex.u_div.divisor_q": return 20;
-      "main u_ex.u_div.err_q": return 21;
-      "main u_ex.u_div.form_q": return 22;
-      "main u_ex.u_div.operand_err_q": return 23;
-      "main u_ex.u_div.overflow_q": return 24;
-      "main u_ex.u_div.quotient_neg_q": return 25;
-      "main u_ex.u_div.remainder_neg_q": return 26;
-      "main u_ex.u_div.remainder_q": return 27;
-      "main u_ex.u_div.result_q": return 28;
-      "main u_ex.u_div.state_q": return 29;
-      "main u_ex.u_div.timer_q": return 30;
-      "main u_ex.u_div.want_remainder_q": return 31;
-      "main u_ex.u_div.work_q": return 32;
-      "main u_ex.u_mul.a_neg_q": return 33;
-      "main u_ex.u_mul.a_res_q": return 34;
-      "main u_ex.u_mul.a_top_q": return 35;
-      "main u_ex.u_mul.b_neg_q": return 36;
-      "main u_ex.u_mul.b_res_q": return 37;
-      "main u_ex.u_mul.b_top_q": return 38;
-      "main u_ex.u_mul.high_half_q": return 39;
-      "main u_ex.u_mul.low_nonzero_q": return 40;
-      "main u_ex.u_mul.op_q": return 41;
-      "main u_ex.u_mul.operand_err_q": return 42;
-      "main u_ex.u_mul.partial_high_q": return 43;
-      "main u_ex.u_mul.partial_low_q": return 44;
-      "main u_ex.u_mul.product_neg_q": return 45;
-      "main u_ex.u_mul.valid_q": return 46;
-      "main u_fetch.buf_q": return 47;
-      "main u_fetch.count_q": return 48;
-      "main u_fetch.fetch_addr_q": return 49;
-      "main u_fetch.head_q": return 50;
-      "main u_fetch.pc_q": return 51;
-      "main u_fetch.pend_q": return 52;
-      "main u_fetch.running_q": return 53;
-      "main u_fetch.skip_q": return 54;
-      "main u_halted.copy_a_q": return 55;
-      "main u_halted.copy_b_q": return 56;
-      "main u_halted.copy_c_q": return 57;
-      "main u_regfile.regs_q": return 58;
-      "main u_wb.discard_q": return 59;
-      "main u_wb.flag_seen_q": return 60;
-      "main u_wb.mem_q": return 61;
-      "main u_wb.retired_q": return 62;
-      "main u_wb.rsp_count_q": return 63;
-      "main u_wb.rsp_fifo_q": return 64;
-      "main u_wb.rsp_head_q": return 65;
-      "main u_wb.wb_q": return 66;
-      "main wfi_q": return 67;
-      "checker after_serial_q": return 68;
-      "checker inj_bit_q": return 69;
-      "checker inj_pend_q": return 70;
-      "checker state_sig_q": return 71;
-      "checker tag_q": return 72;
-      "checker u_csr.state_q": return 73;
-      "checker u_ex.div_done_q": return 74;
-      "checker u_ex.div_err_q": return 75;
-      "checker u_ex.div_result_q": return 76;
-      "checker u_ex.div_started_q": return 77;
-      "checker u_ex.ex_issued_q": return 78;
-      "checker u_ex.ex_q": return 79;
-      "checker u_ex.u_div.b_top_q": return 80;
-      "checker u_ex.u_div.count_q": return 81;
-      "checker u_ex.u_div.digit_sum_q": return 82;
-      "checker u_ex.u_div.div_zero_q": return 83;
-      "checker u_ex.u_div.dividend_magnitude_res_q": return 84;
-      "checker u_ex.u_div.dividend_q": return 85;
-      "checker u_ex.u_div.divisor3_q": return 86;
-      "checker u_ex.u_div.divisor_magnitude_res_q": return 87;
-      "checker u_ex.u_div.divisor_q": return 88;
-      "checker u_ex.u_div.err_q": return 89;
-      "checker u_ex.u_div.form_q": return 90;
-      "checker u_ex.u_div.operand_err_q": return 91;
-      "checker u_ex.u_div.overflow_q": return 92;
-      "checker u_ex.u_div.quotient_neg_q": return 93;
-      "checker u_ex.u_div.remainder_neg_q": return 94;
-      "checker u_ex.u_div.remainder_q": return 95;
-      "checker u_ex.u_div.result_q": return 96;
-      "checker u_ex.u_div.state_q": return 97;
-      "checker u_ex.u_div.timer_q": return 98;
-      "checker u_ex.u_div.want_remainder_q": return 99;
-      "checker u_ex.u_div.work_q": return 100;
-      "checker u_ex.u_mul.a_neg_q": return 101;
-      "checker u_ex.u_mul.a_res_q": return 102;
-      "checker u_ex.u_mul.a_top_q": return 103;
-      "checker u_ex.u_mul.b_neg_q": return 104;
-      "checker u_ex.u_mul.b_res_q": return 105;
-      "checker u_ex.u_mul.b_top_q": return 106;
-      "checker u_ex.u_mul.high_half_q": return 107;
-      "checker u_ex.u_mul.low_nonzero_q": return 108;
-      "checker u_ex.u_mul.op_q": return 109;
-      "checker u_ex.u_mul.operand_err_q": return 110;
-      "checker u_ex.u_mul.partial_high_q": return 111;
-      "checker u_ex.u_mul.partial_low_q": return 112;
-      "checker u_ex.u_mul.product_neg_q": return 113;
-      "checker u_ex.u_mul.valid_q": return 114;
-      "checker u_fetch.buf_q": return 115;
-      "checker u_fetch.count_q": return 116;
-      "checker u_fetch.fetch_addr_q": return 117;
-      "checker u_fetch.head_q": return 118;
-      "checker u_fetch.pc_q": return 119;
-      "checker u_fetch.pend_q": return 120;
-      "checker u_fetch.running_q": return 121;
-      "checker u_fetch.skip_q": return 122;
-      "checker u_halted.copy_a_q": return 123;
-      "checker u_halted.copy_b_q": return 124;
-      "checker u_halted.copy_c_q": return 125;
-      "checker u_regfile.regs_q": return 126;
-      "checker u_wb.discard_q": return 127;
-      "checker u_wb.flag_seen_q": return 128;
-      "checker u_wb.mem_q": return 129;
-      "checker u_wb.retired_q": return 130;
-      "checker u_wb.rsp_count_q": return 131;
-      "checker u_wb.rsp_fifo_q": return 132;
-      "checker u_wb.rsp_head_q": return 133;
-      "checker u_wb.wb_q": return 134;
-      "checker wfi_q": return 135;
-      "epoch_ctrl u_ckpt_valid.copy_a_q": return 136;
-      "epoch_ctrl u_ckpt_valid.copy_b_q": return 137;
-      "epoch_ctrl u_ckpt_valid.copy_c_q": return 138;
-      "epoch_ctrl u_closed.copy_a_q": return 139;
-      "epoch_ctrl u_closed.copy_b_q": return 140;
-      "epoch_ctrl u_closed.copy_c_q": return 141;
-      "epoch_ctrl u_closed_count.copy_a_q": return 142;
-      "epoch_ctrl u_closed_count.copy_b_q": return 143;
-      "epoch_ctrl u_closed_count.copy_c_q": return 144;
-      "epoch_ctrl u_count.copy_a_q": return 145;
-      "epoch_ctrl u_count.copy_b_q": return 146;
-      "epoch_ctrl u_count.copy_c_q": return 147;
-      "epoch_ctrl u_defer.copy_a_q": return 148;
-      "epoch_ctrl u_defer.copy_b_q": return 149;
-      "epoch_ctrl u_defer.copy_c_q": return 150;
-      "epoch_ctrl u_last_retired.copy_a_q": return 151;
-      "epoch_ctrl u_last_retired.copy_b_q": return 152;
-      "epoch_ctrl u_last_retired.copy_c_q": return 153;
-      "epoch_ctrl u_mode.copy_a_q": return 154;
-      "epoch_ctrl u_mode.copy_b_q": return 155;
-      "epoch_ctrl u_mode.copy_c_q": return 156;
-      "epoch_ctrl u_open_first.copy_a_q": return 157;
-      "epoch_ctrl u_open_first.copy_b_q": return 158;
-      "epoch_ctrl u_open_first.copy_c_q": return 159;
-      "epoch_ctrl u_outstanding.copy_a_q": return 160;
-      "epoch_ctrl u_outstanding.copy_b_q": return 161;
-      "epoch_ctrl u_outstanding.copy_c_q": return 162;
-      "epoch_ctrl u_verified_any.copy_a_q": return 163;
-      "epoch_ctrl u_verified_any.copy_b_q": return 164;
-      "epoch_ctrl u_verified_any.copy_c_q": return 165;
-      "epoch_ctrl u_verify_next.copy_a_q": return 166;
-      "epoch_ctrl u_verify_next.copy_b_q": return 167;
-      "epoch_ctrl u_verify_next.copy_c_q": return 168;
-      "store_buffer check_q": return 169;
-      "store_buffer data_q": return 170;
-      "store_buffer err_commit_detail_q": return 171;
-      "store_buffer err_commit_parity_q": return 172;
-      "store_buffer err_uncommit_detail_q": return 173;
-      "store_buffer err_uncommit_parity_q": return 174;
-      "store_buffer meta_q": return 175;
-      "store_buffer parity_q": return 176;
-      "store_buffer u_bad.copy_a_q": return 177;
-      "store_buffer u_bad.copy_b_q": return 178;
-      "store_buffer u_bad.copy_c_q": return 179;
-      "store_buffer u_commit_tag.copy_a_q": return 180;
-      "store_buffer u_commit_tag.copy_b_q": return 181;
-      "store_buffer u_commit_tag.copy_c_q": return 182;
-      "store_buffer u_committed.copy_a_q": return 183;
-      "store_buffer u_committed.copy_b_q": return 184;
-      "store_buffer u_committed.copy_c_q": return 185;
-      "store_buffer u_err_commit_valid.copy_a_q": return 186;
-      "store_buffer u_err_commit_valid.copy_b_q": return 187;
-      "store_buffer u_err_commit_valid.copy_c_q": return 188;
-      "store_buffer u_err_uncommit_valid.copy_a_q": return 189;
-      "store_buffer u_err_uncommit_valid.copy_b_q": return 190;
-      "store_buffer u_err_uncommit_valid.copy_c_q": return 191;
-      "store_buffer u_head.copy_a_q": return 192;
-      "store_buffer u_head.copy_b_q": return 193;
-      "store_buffer u_head.copy_c_q": return 194;
-      "store_buffer u_lk_hit.copy_a_q": return 195;
-      "store_buffer u_lk_hit.copy_b_q": return 196;
-      "store_buffer u_lk_hit.copy_c_q": return 197;
-      "store_buffer u_lk_idx.copy_a_q": return 198;
-      "store_buffer u_lk_idx.copy_b_q": return 199;
-      "store_buffer u_lk_idx.copy_c_q": return 200;
-      "store_buffer u_lk_perr.copy_a_q": return 201;
-      "store_buffer u_lk_perr.copy_b_q": return 202;
-      "store_buffer u_lk_perr.copy_c_q": return 203;
-      "store_buffer u_lk_valid.copy_a_q": return 204;
-      "store_buffer u_lk_valid.copy_b_q": return 205;
-      "store_buffer u_lk_valid.copy_c_q": return 206;
-      "store_buffer u_ostage.copy_a_q": return 207;
-      "store_buffer u_ostage.copy_b_q": return 208;
-      "store_buffer u_ostage.copy_c_q": return 209;
-      "store_buffer u_ostage_valid.copy_a_q": return 210;
-      "store_buffer u_ostage_valid.copy_b_q": return 211;
-      "store_buffer u_ostage_valid.copy_c_q": return 212;
-      "store_buffer u_released.copy_a_q": return 213;
-      "store_buffer u_released.copy_b_q": return 214;
-      "store_buffer u_released.copy_c_q": return 215;
-      "store_buffer u_retired.copy_a_q": return 216;
-      "store_buffer u_retired.copy_b_q": return 217;
-      "store_buffer u_retired.copy_c_q": return 218;
-      "store_buffer u_tail.copy_a_q": return 219;
-      "store_buffer u_tail.copy_b_q": return 220;
-      "store_buffer u_tail.copy_c_q": return 221;
-      "store_buffer u_valid.copy_a_q": return 222;
-      "store_buffer u_valid.copy_b_q": return 223;
-      "store_buffer u_valid.copy_c_q": return 224;
-      "lockstep gen_lockstep.crst_q": return 225;
-      "lockstep gen_lockstep.flag_pc_q": return 226;
-      "lockstep gen_lockstep.in_q": return 227;
-      "lockstep gen_lockstep.inj_pend_q": return 228;
-      "lockstep gen_lockstep.mismatch_q": return 229;
-      "lockstep gen_lockstep.out_q": return 230;
-      "lockstep gen_lockstep.pend_detail_q": return 231;
-      "lockstep gen_lockstep.pend_fetch_q": return 232;
-      "lockstep gen_lockstep.pend_tag_q": return 233;
-      "lockstep gen_lockstep.pend_valid_q": return 234;
-      "lockstep gen_lockstep.pend_wait_q": return 235;
-      "lockstep gen_lockstep.sig_detail_q": return 236;
-      "lockstep gen_lockstep.sig_pend_q": return 237;
-      "lockstep gen_lockstep.sig_q": return 238;
-      "lockstep gen_lockstep.sig_tag_q": return 239;
-      "lockstep gen_lockstep.sig_wait_q": return 240;
-      "lockstep gen_lockstep.u_control.copy_a_q": return 241;
-      "lockstep gen_lockstep.u_control.copy_b_q": return 242;
-      "lockstep gen_lockstep.u_control.copy_c_q": return 243;
-      "lockstep gen_lockstep.vret_par_q": return 244;
-      "lockstep gen_lockstep.vret_q": return 245;
-      "retry flag_pc_q": return 246;
-      "retry limit_detail_q": return 247;
-      "retry limit_parity_q": return 248;
-      "retry residue_detail_q": return 249;
-      "retry residue_parity_q": return 250;
-      "retry u_control.copy_a_q": return 251;
-      "retry u_control.copy_b_q": return 252;
-      "retry u_control.copy_c_q": return 253;
-      "retry vcopy_detail_q": return 254;
-      "retry vcopy_parity_q": return 255;
-      "rollback restore_detail_q": return 256;
-      "rollback restore_parity_q": return 257;
-      "rollback u_restore_valid.copy_a_q": return 258;
-      "rollback u_restore_valid.copy_b_q": return 259;
-      "rollback u_restore_valid.copy_c_q": return 260;
-      "rollback u_state.copy_a_q": return 261;
-      "rollback u_state.copy_b_q": return 262;
-      "rollback u_state.copy_c_q": return 263;
-      "rollback u_wait.copy_a_q": return 264;
-      "rollback u_wait.copy_b_q": return 265;
-      "rollback u_wait.copy_c_q": return 266;
-      "checkpoint ckpt_q": return 267;
-      "checkpoint close_q": return 268;
-      "checkpoint found_commit_q": return 269;
-      "checkpoint found_entry_q": return 270;
-      "checkpoint found_parity_q": return 271;
-      "checkpoint found_q": return 272;
-      "checkpoint reported_q": return 273;
-      "checkpoint u_src_bad.copy_a_q": return 274;
-      "checkpoint u_src_bad.copy_b_q": return 275;
-      "checkpoint u_src_bad.copy_c_q": return 276;
-      "checkpoint u_walk_valid.copy_a_q": return 277;
-      "checkpoint u_walk_valid.copy_b_q": return 278;
-      "checkpoint u_walk_valid.copy_c_q": return 279;
-      "checkpoint vcopy_bad_q": return 280;
-      "checkpoint vcopy_q": return 281;
-      "checkpoint walk_detail_q": return 282;
-      "checkpoint walk_parity_q": return 283;
-      "checkpoint walk_q": return 284;
-      "data_router g_slot[0].u_slot.copy_a_q": return 285;
-      "data_router g_slot[0].u_slot.copy_b_q": return 286;
-      "data_router g_slot[0].u_slot.copy_c_q": return 287;
-      "data_router g_slot[1].u_slot.copy_a_q": return 288;
-      "data_router g_slot[1].u_slot.copy_b_q": return 289;
-      "data_router g_slot[1].u_slot.copy_c_q": return 290;
-      "data_router u_alloc.copy_a_q": return 291;
-      "data_router u_alloc.copy_b_q": return 292;
-      "data_router u_alloc.copy_c_q": return 293;
-      "data_router u_head.copy_a_q": return 294;
-      "data_router u_head.copy_b_q": return 295;
-      "data_router u_head.copy_c_q": return 296;
-      "data_router u_issue.g_ahb_fifo[0].u_entry.copy_a_q": return 297;
-      "data_router u_issue.g_ahb_fifo[0].u_entry.copy_b_q": return 298;
-      "data_router u_issue.g_ahb_fifo[0].u_entry.copy_c_q": return 299;
-      "data_router u_issue.g_ahb_fifo[1].u_entry.copy_a_q": return 300;
-      "data_router u_issue.g_ahb_fifo[1].u_entry.copy_b_q": return 301;
-      "data_router u_issue.g_ahb_fifo[1].u_entry.copy_c_q": return 302;
-      "data_router u_issue.g_ahb_fifo[2].u_entry.copy_a_q": return 303;
-      "data_router u_issue.g_ahb_fifo[2].u_entry.copy_b_q": return 304;
-      "data_router u_issue.g_ahb_fifo[2].u_entry.copy_c_q": return 305;
-      "data_router u_issue.g_ahb_fifo[3].u_entry.copy_a_q": return 306;
-      "data_router u_issue.g_ahb_fifo[3].u_entry.copy_b_q": return 307;
-      "data_router u_issue.g_ahb_fifo[3].u_entry.copy_c_q": return 308;
-      "data_router u_issue.u_ahb_hold_drain.copy_a_q": return 309;
-      "data_router u_issue.u_ahb_hold_drain.copy_b_q": return 310;
-      "data_router u_issue.u_ahb_hold_drain.copy_c_q": return 311;
-      "data_router u_issue.u_ahb_rd.copy_a_q": return 312;
-      "data_router u_issue.u_ahb_rd.copy_b_q": return 313;
-      "data_router u_issue.u_ahb_rd.copy_c_q": return 314;
-      "data_router u_issue.u_ahb_wr.copy_a_q": return 315;
-      "data_router u_issue.u_ahb_wr.copy_b_q": return 316;
-      "data_router u_issue.u_ahb_wr.copy_c_q": return 317;
-      "data_router u_issue.u_issue_hold.copy_a_q": return 318;
-      "data_router u_issue.u_issue_hold.copy_b_q": return 319;
-      "data_router u_issue.u_issue_hold.copy_c_q": return 320;
-      "data_router u_issue.u_issue_hold_slot.copy_a_q": return 321;
-      "data_router u_issue.u_issue_hold_slot.copy_b_q": return 322;
-      "data_router u_issue.u_issue_hold_slot.copy_c_q": return 323;
-      "data_router u_issue.u_reg_hold_drain.copy_a_q": return 324;
-      "data_router u_issue.u_reg_hold_drain.copy_b_q": return 325;
-      "data_router u_issue.u_reg_hold_drain.copy_c_q": return 326;
-      "data_router u_issue.u_reg_pend.copy_a_q": return 327;
-      "data_router u_issue.u_reg_pend.copy_b_q": return 328;
-      "data_router u_issue.u_reg_pend.copy_c_q": return 329;
-      "data_router u_issue.u_reg_pend_slot.copy_a_q": return 330;
-      "data_router u_issue.u_reg_pend_slot.copy_b_q": return 331;
-      "data_router u_issue.u_reg_pend_slot.copy_c_q": return 332;
-      "data_router u_lk_slot.copy_a_q": return 333;
-      "data_router u_lk_slot.copy_b_q": return 334;
-      "data_router u_lk_slot.copy_c_q": return 335;
-      "data_router u_lk_valid.copy_a_q": return 336;
-      "data_router u_lk_valid.copy_b_q": return 337;
-      "data_router u_lk_valid.copy_c_q": return 338;
-      "data_router u_match.g_match_fifo[0].u_entry.copy_a_q": return 339;
-      "data_router u_match.g_match_fifo[0].u_entry.copy_b_q": return 340;
-      "data_router u_match.g_match_fifo[0].u_entry.copy_c_q": return 341;
-      "data_router u_match.g_match_fifo[1].u_entry.copy_a_q": return 342;
-      "data_router u_match.g_match_fifo[1].u_entry.copy_b_q": return 343;
-      "data_router u_match.g_match_fifo[1].u_entry.copy_c_q": return 344;
-      "data_router u_match.g_match_fifo[2].u_entry.copy_a_q": return 345;
-      "data_router u_match.g_match_fifo[2].u_entry.copy_b_q": return 346;
-      "data_router u_match.g_match_fifo[2].u_entry.copy_c_q": return 347;
-      "data_router u_match.g_match_fifo[3].u_entry.copy_a_q": return 348;
-      "data_router u_match.g_match_fifo[3].u_entry.copy_b_q": return 349;
-      "data_router u_match.g_match_fifo[3].u_entry.copy_c_q": return 350;
-      "data_router u_match.g_match_fifo[4].u_entry.copy_a_q": return 351;
-      "data_router u_match.g_match_fifo[4].u_entry.copy_b_q": return 352;
-      "data_router u_match.g_match_fifo[4].u_entry.copy_c_q": return 353;
-      "data_router u_match.g_match_fifo[5].u_entry.copy_a_q": return 354;
-      "data_router u_match.g_match_fifo[5].u_entry.copy_b_q": return 355;
-      "data_router u_match.g_match_fifo[5].u_entry.copy_c_q": return 356;
-      "data_router u_match.g_match_fifo[6].u_entry.copy_a_q": return 357;
-      "data_router u_match.g_match_fifo[6].u_entry.copy_b_q": return 358;
-      "data_router u_match.g_match_fifo[6].u_entry.copy_c_q": return 359;
-      "data_router u_match.g_match_fifo[7].u_entry.copy_a_q": return 360;
-      "data_router u_match.g_match_fifo[7].u_entry.copy_b_q": return 361;
-      "data_router u_match.g_match_fifo[7].u_entry.copy_c_q": return 362;
-      "data_router u_match.u_match_rd.copy_a_q": return 363;
-      "data_router u_match.u_match_rd.copy_b_q": return 364;
-      "data_router u_match.u_match_rd.copy_c_q": return 365;
-      "data_router u_match.u_match_stale.copy_a_q": return 366;
-      "data_router u_match.u_match_stale.copy_b_q": return 367;
-      "data_router u_match.u_match_stale.copy_c_q": return 368;
-      "data_router u_match.u_match_wr.copy_a_q": return 369;
-      "data_router u_match.u_match_wr.copy_b_q": return 370;
-      "data_router u_match.u_match_wr.copy_c_q": return 371;
-      "data_router u_slot_valid.copy_a_q": return 372;
-      "data_router u_slot_valid.copy_b_q": return 373;
-      "data_router u_slot_valid.copy_c_q": return 374;
-      "epoch_entry copy_a_q": return 375;
-      "epoch_entry copy_b_q": return 376;
-      "epoch_entry copy_c_q": return 377;
-      "actuator abandon_pending_q": return 378;
-      "actuator any_busy_q": return 379;
-      "actuator applied_pending_q": return 380;
-      "actuator err_pending_q": return 381;
-      "actuator err_q": return 382;
-      "actuator gen_mtq[0].u_limit.applied_err_q": return 383;
-      "actuator gen_mtq[0].u_limit.applied_q": return 384;
-      "actuator gen_mtq[0].u_limit.check_err_q": return 385;
-      "actuator gen_mtq[0].u_limit.clamp_magnitude_q": return 386;
-      "actuator gen_mtq[0].u_limit.clamp_slew_q": return 387;
-      "actuator gen_mtq[0].u_limit.staged_reported_q": return 388;
-      "actuator gen_mtq[0].u_pwm.check_err_q": return 389;
-      "actuator gen_mtq[0].u_pwm.duty_q": return 390;
-      "actuator gen_mtq[0].u_pwm.gen_leg[0].u_leg.copy_a_q": return 391;
-      "actuator gen_mtq[0].u_pwm.gen_leg[0].u_leg.copy_b_q": return 392;
-      "actuator gen_mtq[0].u_pwm.gen_leg[0].u_leg.copy_c_q": return 393;
-      "actuator gen_mtq[0].u_pwm.gen_leg[1].u_leg.copy_a_q": return 394;
-      "actuator gen_mtq[0].u_pwm.gen_leg[1].u_leg.copy_b_q": return 395;
-      "actuator gen_mtq[0].u_pwm.gen_leg[1].u_leg.copy_c_q": return 396;
-      "actuator gen_mtq[0].u_pwm.u_period.copy_a_q": return 397;
-      "actuator gen_mtq[0].u_pwm.u_period.copy_b_q": return 398;
-      "actuator gen_mtq[0].u_pwm.u_period.copy_c_q": return 399;
-      "actuator gen_mtq[1].u_limit.applied_err_q": return 400;
-      "actuator gen_mtq[1].u_limit.applied_q": return 401;
-      "actuator gen_mtq[1].u_limit.check_err_q": return 402;
-      "actuator gen_mtq[1].u_limit.clamp_magnitude_q": return 403;
-      "actuator gen_mtq[1].u_limit.clamp_slew_q": return 404;
-      "actuator gen_mtq[1].u_limit.staged_reported_q": return 405;
-      "actuator gen_mtq[1].u_pwm.check_err_q": return 406;
-      "actuator gen_mtq[1].u_pwm.duty_q": return 407;
-      "actuator gen_mtq[1].u_pwm.gen_leg[0].u_leg.copy_a_q": return 408;
-      "actuator gen_mtq[1].u_pwm.gen_leg[0].u_leg.copy_b_q": return 409;
-      "actuator gen_mtq[1].u_pwm.gen_leg[0].u_leg.copy_c_q": return 410;
-      "actuator gen_mtq[1].u_pwm.gen_leg[1].u_leg.copy_a_q": return 411;
-      "actuator gen_mtq[1].u_pwm.gen_leg[1].u_leg.copy_b_q": return 412;
-      "actuator gen_mtq[1].u_pwm.gen_leg[1].u_leg.copy_c_q": return 413;
-      "actuator gen_mtq[1].u_pwm.u_period.copy_a_q": return 414;
-      "actuator gen_mtq[1].u_pwm.u_period.copy_b_q": return 415;
-      "actuator gen_mtq[1].u_pwm.u_period.copy_c_q": return 416;
-      "actuator gen_mtq[2].u_limit.applied_err_q": return 417;
-      "actuator gen_mtq[2].u_limit.applied_q": return 418;
-      "actuator gen_mtq[2].u_limit.check_err_q": return 419;
-      "actuator gen_mtq[2].u_limit.clamp_magnitude_q": return 420;
-      "actuator gen_mtq[2].u_limit.clamp_slew_q": return 421;
-      "actuator gen_mtq[2].u_limit.staged_reported_q": return 422;
-      "actuator gen_mtq[2].u_pwm.check_err_q": return 423;
-      "actuator gen_mtq[2].u_pwm.duty_q": return 424;
-      "actuator gen_mtq[2].u_pwm.gen_leg[0].u_leg.copy_a_q": return 425;
-      "actuator gen_mtq[2].u_pwm.gen_leg[0].u_leg.copy_b_q": return 426;
-      "actuator gen_mtq[2].u_pwm.gen_leg[0].u_leg.copy_c_q": return 427;
-      "actuator gen_mtq[2].u_pwm.gen_leg[1].u_leg.copy_a_q": return 428;
-      "actuator gen_mtq[2].u_pwm.gen_leg[1].u_leg.copy_b_q": return 429;
-      "actuator gen_mtq[2].u_pwm.gen_leg[1].u_leg.copy_c_q": return 430;
-      "actuator gen_mtq[2].u_pwm.u_period.copy_a_q": return 431;
-      "actuator gen_mtq[2].u_pwm.u_period.copy_b_q": return 432;
-      "actuator gen_mtq[2].u_pwm.u_period.copy_c_q": return 433;
-      "actuator gen_wheel[0].u_limit.applied_err_q": return 434;
-      "actuator gen_wheel[0].u_limit.applied_q": return 435;
-      "actuator gen_wheel[0].u_limit.check_err_q": return 436;
-      "actuator gen_wheel[0].u_limit.clamp_magnitude_q": return 437;
-      "actuator gen_wheel[0].u_limit.clamp_slew_q": return 438;
-      "actuator gen_wheel[0].u_limit.staged_reported_q": return 439;
-      "actuator gen_wheel[0].u_tx.abandon_q": return 440;
-      "actuator gen_wheel[0].u_tx.baud_q": return 441;
-      "actuator gen_wheel[0].u_tx.bit_idx_q": return 442;
-      "actuator gen_wheel[0].u_tx.byte_idx_q": return 443;
-      "actuator gen_wheel[0].u_tx.check_err_q": return 444;
-      "actuator gen_wheel[0].u_tx.control_parity_q": return 445;
-      "actuator gen_wheel[0].u_tx.crc_parity_q": return 446;
-      "actuator gen_wheel[0].u_tx.crc_q": return 447;
-      "actuator gen_wheel[0].u_tx.done_q": return 448;
-      "actuator gen_wheel[0].u_tx.frame_cmd_q": return 449;
-      "actuator gen_wheel[0].u_tx.frame_seq_parity_q": return 450;
-      "actuator gen_wheel[0].u_tx.frame_seq_q": return 451;
-      "actuator gen_wheel[0].u_tx.gap_q": return 452;
-      "actuator gen_wheel[0].u_tx.safe_done_q": return 453;
-      "actuator gen_wheel[0].u_tx.safe_frame_q": return 454;
-      "actuator gen_wheel[0].u_tx.seq_parity_q": return 455;
-      "actuator gen_wheel[0].u_tx.seq_q": return 456;
-      "actuator gen_wheel[0].u_tx.shift_parity_q": return 457;
-      "actuator gen_wheel[0].u_tx.shift_q": return 458;
-      "actuator gen_wheel[0].u_tx.state_q": return 459;
-      "actuator gen_wheel[0].u_tx.u_queue.copy_a_q": return 460;
-      "actuator gen_wheel[0].u_tx.u_queue.copy_b_q": return 461;
-      "actuator gen_wheel[0].u_tx.u_queue.copy_c_q": return 462;
-      "actuator gen_wheel[1].u_limit.applied_err_q": return 463;
-      "actuator gen_wheel[1].u_limit.applied_q": return 464;
-      "actuator gen_wheel[1].u_limit.check_err_q": return 465;
-      "actuator gen_wheel[1].u_limit.clamp_magnitude_q": return 466;
-      "actuator gen_wheel[1].u_limit.clamp_slew_q": return 467;
-      "actuator gen_wheel[1].u_limit.staged_reported_q": return 468;
-      "actuator gen_wheel[1].u_tx.abandon_q": return 469;
-      "actuator gen_wheel[1].u_tx.baud_q": return 470;
-      "actuator gen_wheel[1].u_tx.bit_idx_q": return 471;
-      "actuator gen_wheel[1].u_tx.byte_idx_q": return 472;
-      "actuator gen_wheel[1].u_tx.check_err_q": return 473;
-      "actuator gen_wheel[1].u_tx.control_parity_q": return 474;
-      "actuator gen_wheel[1].u_tx.crc_parity_q": return 475;
-      "actuator gen_wheel[1].u_tx.crc_q": return 476;
-      "actuator gen_wheel[1].u_tx.done_q": return 477;
-      "actuator gen_wheel[1].u_tx.frame_cmd_q": return 478;
-      "actuator gen_wheel[1].u_tx.frame_seq_parity_q": return 479;
-      "actuator gen_wheel[1].u_tx.frame_seq_q": return 480;
-      "actuator gen_wheel[1].u_tx.gap_q": return 481;
-      "actuator gen_wheel[1].u_tx.safe_done_q": return 482;
-      "actuator gen_wheel[1].u_tx.safe_frame_q": return 483;
-      "actuator gen_wheel[1].u_tx.seq_parity_q": return 484;
-      "actuator gen_wheel[1].u_tx.seq_q": return 485;
-      "actuator gen_wheel[1].u_tx.shift_parity_q": return 486;
-      "actuator gen_wheel[1].u_tx.shift_q": return 487;
-      "actuator gen_wheel[1].u_tx.state_q": return 488;
-      "actuator gen_wheel[1].u_tx.u_queue.copy_a_q": return 489;
-      "actuator gen_wheel[1].u_tx.u_queue.copy_b_q": return 490;
-      "actuator gen_wheel[1].u_tx.u_queue.copy_c_q": return 491;
-      "actuator gen_wheel[2].u_limit.applied_err_q": return 492;
-      "actuator gen_wheel[2].u_limit.applied_q": return 493;
-      "actuator gen_wheel[2].u_limit.check_err_q": return 494;
-      "actuator gen_wheel[2].u_limit.clamp_magnitude_q": return 495;
-      "actuator gen_wheel[2].u_limit.clamp_slew_q": return 496;
-      "actuator gen_wheel[2].u_limit.staged_reported_q": return 497;
-      "actuator gen_wheel[2].u_tx.abandon_q": return 498;
-      "actuator gen_wheel[2].u_tx.baud_q": return 499;
-      "actuator gen_wheel[2].u_tx.bit_idx_q": return 500;
-      "actuator gen_wheel[2].u_tx.byte_idx_q": return 501;
-      "actuator gen_wheel[2].u_tx.check_err_q": return 502;
-      "actuator gen_wheel[2].u_tx.control_parity_q": return 503;
-      "actuator gen_wheel[2].u_tx.crc_parity_q": return 504;
-      "actuator gen_wheel[2].u_tx.crc_q": return 505;
-      "actuator gen_wheel[2].u_tx.done_q": return 506;
-      "actuator gen_wheel[2].u_tx.frame_cmd_q": return 507;
-      "actuator gen_wheel[2].u_tx.frame_seq_parity_q": return 508;
-      "actuator gen_wheel[2].u_tx.frame_seq_q": return 509;
-      "actuator gen_wheel[2].u_tx.gap_q": return 510;
-      "actuator gen_wheel[2].u_tx.safe_done_q": return 511;
-      "actuator gen_wheel[2].u_tx.safe_frame_q": return 512;
-      "actuator gen_wheel[2].u_tx.seq_parity_q": return 513;
-      "actuator gen_wheel[2].u_tx.seq_q": return 514;
-      "actuator gen_wheel[2].u_tx.shift_parity_q": return 515;
-      "actuator gen_wheel[2].u_tx.shift_q": return 516;
-      "actuator gen_wheel[2].u_tx.state_q": return 517;
-      "actuator gen_wheel[2].u_tx.u_queue.copy_a_q": return 518;
-      "actuator gen_wheel[2].u_tx.u_queue.copy_b_q": return 519;
-      "actuator gen_wheel[2].u_tx.u_queue.copy_c_q": return 520;
-      "actuator gen_wheel[3].u_limit.applied_err_q": return 521;
-      "actuator gen_wheel[3].u_limit.applied_q": return 522;
-      "actuator gen_wheel[3].u_limit.check_err_q": return 523;
-      "actuator gen_wheel[3].u_limit.clamp_magnitude_q": return 524;
-      "actuator gen_wheel[3].u_limit.clamp_slew_q": return 525;
-      "actuator gen_wheel[3].u_limit.staged_reported_q": return 526;
-      "actuator gen_wheel[3].u_tx.abandon_q": return 527;
-      "actuator gen_wheel[3].u_tx.baud_q": return 528;
-      "actuator gen_wheel[3].u_tx.bit_idx_q": return 529;
-      "actuator gen_wheel[3].u_tx.byte_idx_q": return 530;
-      "actuator gen_wheel[3].u_tx.check_err_q": return 531;
-      "actuator gen_wheel[3].u_tx.control_parity_q": return 532;
-      "actuator gen_wheel[3].u_tx.crc_parity_q": return 533;
-      "actuator gen_wheel[3].u_tx.crc_q": return 534;
-      "actuator gen_wheel[3].u_tx.done_q": return 535;
-      "actuator gen_wheel[3].u_tx.frame_cmd_q": return 536;
-      "actuator gen_wheel[3].u_tx.frame_seq_parity_q": return 537;
-      "actuator gen_wheel[3].u_tx.frame_seq_q": return 538;
-      "actuator gen_wheel[3].u_tx.gap_q": return 539;
-      "actuator gen_wheel[3].u_tx.safe_done_q": return 540;
-      "actuator gen_wheel[3].u_tx.safe_frame_q": return 541;
-      "actuator gen_wheel[3].u_tx.seq_parity_q": return 542;
-      "actuator gen_wheel[3].u_tx.seq_q": return 543;
-      "actuator gen_wheel[3].u_tx.shift_parity_q": return 544;
-      "actuator gen_wheel[3].u_tx.shift_q": return 545;
-      "actuator gen_wheel[3].u_tx.state_q": return 546;
-      "actuator gen_wheel[3].u_tx.u_queue.copy_a_q": return 547;
-      "actuator gen_wheel[3].u_tx.u_queue.copy_b_q": return 548;
-      "actuator gen_wheel[3].u_tx.u_queue.copy_c_q": return 549;
-      "actuator irq_q": return 550;
-      "actuator u_regs.clamp_magnitude_q": return 551;
-      "actuator u_regs.clamp_slew_q": return 552;
-      "actuator u_regs.gen_mtq_settings[0].u_limit.copy_a_q": return 553;
-      "actuator u_regs.gen_mtq_settings[0].u_limit.copy_b_q": return 554;
-      "actuator u_regs.gen_mtq_settings[0].u_limit.copy_c_q": return 555;
-      "actuator u_regs.gen_mtq_settings[0].u_pwm_cfg.copy_a_q": return 556;
-      "actuator u_regs.gen_mtq_settings[0].u_pwm_cfg.copy_b_q": return 557;
-      "actuator u_regs.gen_mtq_settings[0].u_pwm_cfg.copy_c_q": return 558;
-      "actuator u_regs.gen_mtq_settings[1].u_limit.copy_a_q": return 559;
-      "actuator u_regs.gen_mtq_settings[1].u_limit.copy_b_q": return 560;
-      "actuator u_regs.gen_mtq_settings[1].u_limit.copy_c_q": return 561;
-      "actuator u_regs.gen_mtq_settings[1].u_pwm_cfg.copy_a_q": return 562;
-      "actuator u_regs.gen_mtq_settings[1].u_pwm_cfg.copy_b_q": return 563;
-      "actuator u_regs.gen_mtq_settings[1].u_pwm_cfg.copy_c_q": return 564;
-      "actuator u_regs.gen_mtq_settings[2].u_limit.copy_a_q": return 565;
-      "actuator u_regs.gen_mtq_settings[2].u_limit.copy_b_q": return 566;
-      "actuator u_regs.gen_mtq_settings[2].u_limit.copy_c_q": return 567;
-      "actuator u_regs.gen_mtq_settings[2].u_pwm_cfg.copy_a_q": return 568;
-      "actuator u_regs.gen_mtq_settings[2].u_pwm_cfg.copy_b_q": return 569;
-      "actuator u_regs.gen_mtq_settings[2].u_pwm_cfg.copy_c_q": return 570;
-      "actuator u_regs.gen_wheel_limit[0].u_limit.copy_a_q": return 571;
-      "actuator u_regs.gen_wheel_limit[0].u_limit.copy_b_q": return 572;
-      "actuator u_regs.gen_wheel_limit[0].u_limit.copy_c_q": return 573;
-      "actuator u_regs.gen_wheel_limit[1].u_limit.copy_a_q": return 574;
-      "actuator u_regs.gen_wheel_limit[1].u_limit.copy_b_q": return 575;
-      "actuator u_regs.gen_wheel_limit[1].u_limit.copy_c_q": return 576;
-      "actuator u_regs.gen_wheel_limit[2].u_limit.copy_a_q": return 577;
-      "actuator u_regs.gen_wheel_limit[2].u_limit.copy_b_q": return 578;
-      "actuator u_regs.gen_wheel_limit[2].u_limit.copy_c_q": return 579;
-      "actuator u_regs.gen_wheel_limit[3].u_limit.copy_a_q": return 580;
-      "actuator u_regs.gen_wheel_limit[3].u_limit.copy_b_q": return 581;
-      "actuator u_regs.gen_wheel_limit[3].u_limit.copy_c_q": return 582;
-      "actuator u_regs.mtq_staged_q": return 583;
-      "actuator u_regs.release_count_q": return 584;
-      "actuator u_regs.u_baud_div.copy_a_q": return 585;
-      "actuator u_regs.u_baud_div.copy_b_q": return 586;
-      "actuator u_regs.u_baud_div.copy_c_q": return 587;
-      "actuator u_regs.u_check_err.copy_a_q": return 588;
-      "actuator u_regs.u_check_err.copy_b_q": return 589;
-      "actuator u_regs.u_check_err.copy_c_q": return 590;
-      "actuator u_regs.u_reg_rsp.rsp_q": return 591;
-      "actuator u_regs.wheel_staged_q": return 592;
-      "actuator u_release.copy_a_q": return 593;
-      "actuator u_release.copy_b_q": return 594;
-      "actuator u_release.copy_c_q": return 595;
-      "replay_log check_q": return 596;
-      "replay_log entry_q": return 597;
-      "replay_log err_parity_o": return 598;
-      "replay_log err_replay_o": return 599;
-      "replay_log u_head.copy_a_q": return 600;
-      "replay_log u_head.copy_b_q": return 601;
-      "replay_log u_head.copy_c_q": return 602;
-      "replay_log u_replay.copy_a_q": return 603;
-      "replay_log u_replay.copy_b_q": return 604;
-      "replay_log u_replay.copy_c_q": return 605;
-      "replay_log u_tail.copy_a_q": return 606;
-      "replay_log u_tail.copy_b_q": return 607;
-      "replay_log u_tail.copy_c_q": return 608;
-      "replay_log u_verify.copy_a_q": return 609;
-      "replay_log u_verify.copy_b_q": return 610;
-      "replay_log u_verify.copy_c_q": return 611;
-      "itcm init_busy_q": return 612;
-      "itcm init_row_q": return 613;
-      "itcm inj_bit_q": return 614;
-      "itcm inj_pending_q": return 615;
-      "itcm u_arb.apb_wait_q": return 616;
-      "itcm u_arb.drain_wait_q": return 617;
-      "itcm u_arb.scrub_wait_q": return 618;
-      "itcm u_s1.copy_a_q": return 619;
-      "itcm u_s1.copy_b_q": return 620;
-      "itcm u_s1.copy_c_q": return 621;
-      "itcm u_s2.copy_a_q": return 622;
-      "itcm u_s2.copy_b_q": return 623;
-      "itcm u_s2.copy_c_q": return 624;
-      "itcm u_scrubber.count_q": return 625;
-      "itcm u_scrubber.word_q": return 626;
-      "dtcm init_busy_q": return 627;
-      "dtcm init_row_q": return 628;
-      "dtcm inj_bit_q": return 629;
-      "dtcm inj_pending_q": return 630;
-      "dtcm u_arb.apb_wait_q": return 631;
-      "dtcm u_arb.drain_wait_q": return 632;
-      "dtcm u_arb.scrub_wait_q": return 633;
-      "dtcm u_s1.copy_a_q": return 634;
-      "dtcm u_s1.copy_b_q": return 635;
-      "dtcm u_s1.copy_c_q": return 636;
-      "dtcm u_s2.copy_a_q": return 637;
-      "dtcm u_s2.copy_b_q": return 638;
-      "dtcm u_s2.copy_c_q": return 639;
-      "dtcm u_scrubber.count_q": return 640;
-      "dtcm u_scrubber.word_q": return 641;
-      "ahb_manager data_addr_q": return 642;
-      "ahb_manager event_addr_q": return 643;
-      "ahb_manager event_parity_q": return 644;
-      "ahb_manager hwdata_q": return 645;
-      "ahb_manager u_state.copy_a_q": return 646;
-      "ahb_manager u_state.copy_b_q": return 647;
-      "ahb_manager u_state.copy_c_q": return 648;
-      "apb addr_q": return 649;
-      "apb rdata_q": return 650;
-      "apb slverr_q": return 651;
-      "apb state_q": return 652;
-      "apb strb_q": return 653;
-      "apb target_q": return 654;
-      "apb wdata_q": return 655;
-      "apb write_q": return 656;
-      "regbus active_q": return 657;
-      "regbus apb_wait_q": return 658;
-      "regbus u_route.copy_a_q": return 659;
-      "regbus u_route.copy_b_q": return 660;
-      "regbus u_route.copy_c_q": return 661;
-      "sys_regs commits_q": return 662;
-      "sys_regs core_resets_q": return 663;
-      "sys_regs retries_q": return 664;
-      "sys_regs rollbacks_q": return 665;
-      "sys_regs u_cfg.copy_a_q": return 666;
-      "sys_regs u_cfg.copy_b_q": return 667;
-      "sys_regs u_cfg.copy_c_q": return 668;
-      "sys_regs u_reg_rsp.rsp_q": return 669;
-      "vic u_edge.copy_a_q": return 670;
-      "vic u_edge.copy_b_q": return 671;
-      "vic u_edge.copy_c_q": return 672;
-      "vic u_enable.copy_a_q": return 673;
-      "vic u_enable.copy_b_q": return 674;
-      "vic u_enable.copy_c_q": return 675;
-      "vic u_prio.copy_a_q": return 676;
-      "vic u_prio.copy_b_q": return 677;
-      "vic u_prio.copy_c_q": return 678;
-      "vic u_reg_rsp.rsp_q": return 679;
-      "vic u_state.copy_a_q": return 680;
-      "vic u_state.copy_b_q": return 681;
-      "vic u_state.copy_c_q": return 682;
-      "irq_sync meta_q": return 683;
-      "irq_sync sync_q": return 684;
-      "timer cycle_hi_q": return 685;
-      "timer cycle_lo_q": return 686;
-      "timer period_count_q": return 687;
-      "timer phase_q": return 688;
-      "timer tick_q": return 689;
-      "timer u_cfg.copy_a_q": return 690;
-      "timer u_cfg.copy_b_q": return 691;
-      "timer u_cfg.copy_c_q": return 692;
-      "timer u_reg_rsp.rsp_q": return 693;
-      "safety u_collect.class_event_q": return 694;
-      "safety u_collect.count_q": return 695;
-      "safety u_collect.held_class_q": return 696;
-      "safety u_collect.held_detail_q": return 697;
-      "safety u_collect.held_parity_q": return 698;
-      "safety u_collect.held_q": return 699;
-      "safety u_collect.held_stamp_q": return 700;
-      "safety u_collect.log_event_q": return 701;
-      "safety u_collect.lost_q": return 702;
-      "safety u_collect.sticky_q": return 703;
-      "safety u_deadline.armed_q": return 704;
-      "safety u_deadline.cycles_q": return 705;
-      "safety u_deadline.done_q": return 706;
-      "safety u_deadline.elapsed_q": return 707;
-      "safety u_deadline.err_q": return 708;
-      "safety u_deadline.last_q": return 709;
-      "safety u_deadline.misses_q": return 710;
-      "safety u_escalation.drain_q": return 711;
-      "safety u_escalation.drop_event_q": return 712;
-      "safety u_escalation.fail_event_q": return 713;
-      "safety u_escalation.hold_q": return 714;
-      "safety u_escalation.reset_start_q": return 715;
-      "safety u_escalation.rollback_q": return 716;
-      "safety u_escalation.rollback_req_q": return 717;
-      "safety u_escalation.state_q": return 718;
-      "safety u_escalation.u_budget.copy_a_q": return 719;
-      "safety u_escalation.u_budget.copy_b_q": return 720;
-      "safety u_escalation.u_budget.copy_c_q": return 721;
-      "safety u_escalation.window_q": return 722;
-      "safety u_inject.err_q": return 723;
-      "safety u_inject.inj_q": return 724;
-      "safety u_log.fill_q": return 725;
-      "safety u_log.lost_q": return 726;
-      "safety u_log.seq_q": return 727;
-      "safety u_log.wraps_q": return 728;
-      "safety u_log.write_index_q": return 729;
-      "safety u_regs.fault_q": return 730;
-      "safety u_regs.irq_q": return 731;
-      "safety u_regs.u_classes.copy_a_q": return 732;
-      "safety u_regs.u_classes.copy_b_q": return 733;
-      "safety u_regs.u_classes.copy_c_q": return 734;
-      "safety u_regs.u_inject.copy_a_q": return 735;
-      "safety u_regs.u_inject.copy_b_q": return 736;
-      "safety u_regs.u_inject.copy_c_q": return 737;
-      "safety u_regs.u_ladder.copy_a_q": return 738;
-      "safety u_regs.u_ladder.copy_b_q": return 739;
-      "safety u_regs.u_ladder.copy_c_q": return 740;
-      "safety u_regs.u_lock.copy_a_q": return 741;
-      "safety u_regs.u_lock.copy_b_q": return 742;
-      "safety u_regs.u_lock.copy_c_q": return 743;
-      "safety u_regs.u_notify.copy_a_q": return 744;
-      "safety u_regs.u_notify.copy_b_q": return 745;
-      "safety u_regs.u_notify.copy_c_q": return 746;
-      "safety u_regs.u_reg_rsp.rsp_q": return 747;
-      "safety u_regs.u_wdog.copy_a_q": return 748;
-      "safety u_regs.u_wdog.copy_b_q": return 749;
-      "safety u_regs.u_wdog.copy_c_q": return 750;
-      "safety u_wdog.count_q": return 751;
-      "safety u_wdog.err_q": return 752;
-      "merge_ce count_q": return 753;
-      "merge_ce detail_q": return 754;
-      "merge_scrub_ue count_q": return 755;
-      "merge_scrub_ue detail_q": return 756;
-      "merge_ue_load count_q": return 757;
-      "merge_ue_load detail_q": return 758;
-      "sensor gen_spi[0].u_chan.have_prev_q": return 759;
-      "sensor gen_spi[0].u_chan.health_q": return 760;
-      "sensor gen_spi[0].u_chan.inj_bit_q": return 761;
-      "sensor gen_spi[0].u_chan.inj_pending_q": return 762;
-      "sensor gen_spi[0].u_chan.prev_raw_q": return 763;
-      "sensor gen_spi[0].u_chan.reference_q": return 764;
-      "sensor gen_spi[0].u_chan.reference_valid_q": return 765;
-      "sensor gen_spi[0].u_chan.repeat_q": return 766;
-      "sensor gen_spi[0].u_chan.sample_q": return 767;
-      "sensor gen_spi[0].u_chan.sample_valid_q": return 768;
-      "sensor gen_spi[0].u_chan.since_good_q": return 769;
-      "sensor gen_spi[0].u_chan.stale_q": return 770;
-      "sensor gen_spi[0].u_chan.start_stamp_q": return 771;
-      "sensor gen_spi[0].u_spi.cfg_q": return 772;
-      "sensor gen_spi[0].u_spi.command_q": return 773;
-      "sensor gen_spi[0].u_spi.cs_n_q": return 774;
-      "sensor gen_spi[0].u_spi.done_q": return 775;
-      "sensor gen_spi[0].u_spi.edge_q": return 776;
-      "sensor gen_spi[0].u_spi.half_count_q": return 777;
-      "sensor gen_spi[0].u_spi.mosi_q": return 778;
-      "sensor gen_spi[0].u_spi.sclk_q": return 779;
-      "sensor gen_spi[0].u_spi.shift_q": return 780;
-      "sensor gen_spi[0].u_spi.state_q": return 781;
-      "sensor gen_spi[1].u_chan.have_prev_q": return 782;
-      "sensor gen_spi[1].u_chan.health_q": return 783;
-      "sensor gen_spi[1].u_chan.inj_bit_q": return 784;
-      "sensor gen_spi[1].u_chan.inj_pending_q": return 785;
-      "sensor gen_spi[1].u_chan.prev_raw_q": return 786;
-      "sensor gen_spi[1].u_chan.reference_q": return 787;
-      "sensor gen_spi[1].u_chan.reference_valid_q": return 788;
-      "sensor gen_spi[1].u_chan.repeat_q": return 789;
-      "sensor gen_spi[1].u_chan.sample_q": return 790;
-      "sensor gen_spi[1].u_chan.sample_valid_q": return 791;
-      "sensor gen_spi[1].u_chan.since_good_q": return 792;
-      "sensor gen_spi[1].u_chan.stale_q": return 793;
-      "sensor gen_spi[1].u_chan.start_stamp_q": return 794;
-      "sensor gen_spi[1].u_spi.cfg_q": return 795;
-      "sensor gen_spi[1].u_spi.command_q": return 796;
-      "sensor gen_spi[1].u_spi.cs_n_q": return 797;
-      "sensor gen_spi[1].u_spi.done_q": return 798;
-      "sensor gen_spi[1].u_spi.edge_q": return 799;
-      "sensor gen_spi[1].u_spi.half_count_q": return 800;
-      "sensor gen_spi[1].u_spi.mosi_q": return 801;
-      "sensor gen_spi[1].u_spi.sclk_q": return 802;
-      "sensor gen_spi[1].u_spi.shift_q": return 803;
-      "sensor gen_spi[1].u_spi.state_q": return 804;
-      "sensor gen_spi[2].u_chan.have_prev_q": return 805;
-      "sensor gen_spi[2].u_chan.health_q": return 806;
-      "sensor gen_spi[2].u_chan.inj_bit_q": return 807;
-      "sensor gen_spi[2].u_chan.inj_pending_q": return 808;
-      "sensor gen_spi[2].u_chan.prev_raw_q": return 809;
-      "sensor gen_spi[2].u_chan.reference_q": return 810;
-      "sensor gen_spi[2].u_chan.reference_valid_q": return 811;
-      "sensor gen_spi[2].u_chan.repeat_q": return 812;
-      "sensor gen_spi[2].u_chan.sample_q": return 813;
-      "sensor gen_spi[2].u_chan.sample_valid_q": return 814;
-      "sensor gen_spi[2].u_chan.since_good_q": return 815;
-      "sensor gen_spi[2].u_chan.stale_q": return 816;
-      "sensor gen_spi[2].u_chan.start_stamp_q": return 817;
-      "sensor gen_spi[2].u_spi.cfg_q": return 818;
-      "sensor gen_spi[2].u_spi.command_q": return 819;
-      "sensor gen_spi[2].u_spi.cs_n_q": return 820;
-      "sensor gen_spi[2].u_spi.done_q": return 821;
-      "sensor gen_spi[2].u_spi.edge_q": return 822;
-      "sensor gen_spi[2].u_spi.half_count_q": return 823;
-      "sensor gen_spi[2].u_spi.mosi_q": return 824;
-      "sensor gen_spi[2].u_spi.sclk_q": return 825;
-      "sensor gen_spi[2].u_spi.shift_q": return 826;
-      "sensor gen_spi[2].u_spi.state_q": return 827;
-      "sensor gen_spi[3].u_chan.have_prev_q": return 828;
-      "sensor gen_spi[3].u_chan.health_q": return 829;
-      "sensor gen_spi[3].u_chan.inj_bit_q": return 830;
-      "sensor gen_spi[3].u_chan.inj_pending_q": return 831;
-      "sensor gen_spi[3].u_chan.prev_raw_q": return 832;
-      "sensor gen_spi[3].u_chan.reference_q": return 833;
-      "sensor gen_spi[3].u_chan.reference_valid_q": return 834;
-      "sensor gen_spi[3].u_chan.repeat_q": return 835;
-      "sensor gen_spi[3].u_chan.sample_q": return 836;
-      "sensor gen_spi[3].u_chan.sample_valid_q": return 837;
-      "sensor gen_spi[3].u_chan.since_good_q": return 838;
-      "sensor gen_spi[3].u_chan.stale_q": return 839;
-      "sensor gen_spi[3].u_chan.start_stamp_q": return 840;
-      "sensor gen_spi[3].u_spi.cfg_q": return 841;
-      "sensor gen_spi[3].u_spi.command_q": return 842;
-      "sensor gen_spi[3].u_spi.cs_n_q": return 843;
-      "sensor gen_spi[3].u_spi.done_q": return 844;
-      "sensor gen_spi[3].u_spi.edge_q": return 845;
-      "sensor gen_spi[3].u_spi.half_count_q": return 846;
-      "sensor gen_spi[3].u_spi.mosi_q": return 847;
-      "sensor gen_spi[3].u_spi.sclk_q": return 848;
-      "sensor gen_spi[3].u_spi.shift_q": return 849;
-      "sensor gen_spi[3].u_spi.state_q": return 850;
-      "sensor gen_uart[0].u_frame.candidate_stamp_q": return 851;
-      "sensor gen_uart[0].u_frame.count_q": return 852;
-      "sensor gen_uart[0].u_frame.crc_high_q": return 853;
-      "sensor gen_uart[0].u_frame.crc_q": return 854;
-      "sensor gen_uart[0].u_frame.frame_done_q": return 855;
-      "sensor gen_uart[0].u_frame.frame_q": return 856;
-      "sensor gen_uart[0].u_frame.gap_q": return 857;
-      "sensor gen_uart[0].u_frame.health_q": return 858;
-      "sensor gen_uart[0].u_frame.inj_bit_q": return 859;
-      "sensor gen_uart[0].u_frame.inj_pending_q": return 860;
-      "sensor gen_uart[0].u_frame.length_q": return 861;
-      "sensor gen_uart[0].u_frame.pos_q": return 862;
-      "sensor gen_uart[0].u_frame.stamp_q": return 863;
-      "sensor gen_uart[0].u_frame.state_q": return 864;
-      "sensor gen_uart[0].u_frame.work_q": return 865;
-      "sensor gen_uart[0].u_rx.bit_q": return 866;
-      "sensor gen_uart[0].u_rx.byte_valid_q": return 867;
-      "sensor gen_uart[0].u_rx.count_q": return 868;
-      "sensor gen_uart[0].u_rx.framing_q": return 869;
-      "sensor gen_uart[0].u_rx.line_idle_q": return 870;
-      "sensor gen_uart[0].u_rx.shift_q": return 871;
-      "sensor gen_uart[0].u_rx.state_q": return 872;
-      "sensor gen_uart[0].u_rx_sync.meta_q": return 873;
-      "sensor gen_uart[0].u_rx_sync.sync_q": return 874;
-      "sensor gen_uart[1].u_frame.candidate_stamp_q": return 875;
-      "sensor gen_uart[1].u_frame.count_q": return 876;
-      "sensor gen_uart[1].u_frame.crc_high_q": return 877;
-      "sensor gen_uart[1].u_frame.crc_q": return 878;
-      "sensor gen_uart[1].u_frame.frame_done_q": return 879;
-      "sensor gen_uart[1].u_frame.frame_q": return 880;
-      "sensor gen_uart[1].u_frame.gap_q": return 881;
-      "sensor gen_uart[1].u_frame.health_q": return 882;
-      "sensor gen_uart[1].u_frame.inj_bit_q": return 883;
-      "sensor gen_uart[1].u_frame.inj_pending_q": return 884;
-      "sensor gen_uart[1].u_frame.length_q": return 885;
-      "sensor gen_uart[1].u_frame.pos_q": return 886;
-      "sensor gen_uart[1].u_frame.stamp_q": return 887;
-      "sensor gen_uart[1].u_frame.state_q": return 888;
-      "sensor gen_uart[1].u_frame.work_q": return 889;
-      "sensor gen_uart[1].u_rx.bit_q": return 890;
-      "sensor gen_uart[1].u_rx.byte_valid_q": return 891;
-      "sensor gen_uart[1].u_rx.count_q": return 892;
-      "sensor gen_uart[1].u_rx.framing_q": return 893;
-      "sensor gen_uart[1].u_rx.line_idle_q": return 894;
-      "sensor gen_uart[1].u_rx.shift_q": return 895;
-      "sensor gen_uart[1].u_rx.state_q": return 896;
-      "sensor gen_uart[1].u_rx_sync.meta_q": return 897;
-      "sensor gen_uart[1].u_rx_sync.sync_q": return 898;
-      "sensor in_set_q": return 899;
-      "sensor irq_frame_q": return 900;
-      "sensor pending_q": return 901;
-      "sensor set_active_q": return 902;
-      "sensor set_seq_q": return 903;
-      "sensor set_stamp_q": return 904;
-      "sensor u_regs.gen_spi_cfg[0].u_check_cfg.copy_a_q": return 905;
-      "sensor u_regs.gen_spi_cfg[0].u_check_cfg.copy_b_q": return 906;
-      "sensor u_regs.gen_spi_cfg[0].u_check_cfg.copy_c_q": return 907;
-      "sensor u_regs.gen_spi_cfg[0].u_spi_cfg.copy_a_q": return 908;
-      "sensor u_regs.gen_spi_cfg[0].u_spi_cfg.copy_b_q": return 909;
-      "sensor u_regs.gen_spi_cfg[0].u_spi_cfg.copy_c_q": return 910;
-      "sensor u_regs.gen_spi_cfg[1].u_check_cfg.copy_a_q": return 911;
-      "sensor u_regs.gen_spi_cfg[1].u_check_cfg.copy_b_q": return 912;
-      "sensor u_regs.gen_spi_cfg[1].u_check_cfg.copy_c_q": return 913;
-      "sensor u_regs.gen_spi_cfg[1].u_spi_cfg.copy_a_q": return 914;
-      "sensor u_regs.gen_spi_cfg[1].u_spi_cfg.copy_b_q": return 915;
-      "sensor u_regs.gen_spi_cfg[1].u_spi_cfg.copy_c_q": return 916;
-      "sensor u_regs.gen_spi_cfg[2].u_check_cfg.copy_a_q": return 917;
-      "sensor u_regs.gen_spi_cfg[2].u_check_cfg.copy_b_q": return 918;
-      "sensor u_regs.gen_spi_cfg[2].u_check_cfg.copy_c_q": return 919;
-      "sensor u_regs.gen_spi_cfg[2].u_spi_cfg.copy_a_q": return 920;
-      "sensor u_regs.gen_spi_cfg[2].u_spi_cfg.copy_b_q": return 921;
-      "sensor u_regs.gen_spi_cfg[2].u_spi_cfg.copy_c_q": return 922;
-      "sensor u_regs.gen_spi_cfg[3].u_check_cfg.copy_a_q": return 923;
-      "sensor u_regs.gen_spi_cfg[3].u_check_cfg.copy_b_q": return 924;
-      "sensor u_regs.gen_spi_cfg[3].u_check_cfg.copy_c_q": return 925;
-      "sensor u_regs.gen_spi_cfg[3].u_spi_cfg.copy_a_q": return 926;
-      "sensor u_regs.gen_spi_cfg[3].u_spi_cfg.copy_b_q": return 927;
-      "sensor u_regs.gen_spi_cfg[3].u_spi_cfg.copy_c_q": return 928;
-      "sensor u_regs.gen_uart_cfg[0].u_uart_cfg.copy_a_q": return 929;
-      "sensor u_regs.gen_uart_cfg[0].u_uart_cfg.copy_b_q": return 930;
-      "sensor u_regs.gen_uart_cfg[0].u_uart_cfg.copy_c_q": return 931;
-      "sensor u_regs.gen_uart_cfg[1].u_uart_cfg.copy_a_q": return 932;
-      "sensor u_regs.gen_uart_cfg[1].u_uart_cfg.copy_b_q": return 933;
-      "sensor u_regs.gen_uart_cfg[1].u_uart_cfg.copy_c_q": return 934;
-      "sensor u_regs.snap_frame_q": return 935;
-      "sensor u_regs.snap_sample_q": return 936;
-      "sensor u_regs.snap_seq_q": return 937;
-      "sensor u_regs.snap_vote_q": return 938;
-      "sensor u_regs.u_enables.copy_a_q": return 939;
-      "sensor u_regs.u_enables.copy_b_q": return 940;
-      "sensor u_regs.u_enables.copy_c_q": return 941;
-      "sensor u_regs.u_reg_rsp.rsp_q": return 942;
-      "sensor u_vote.result_q": return 943;
-      "sensor u_vote.valid_q": return 944;
-      "reset_gen core_rst_q": return 945;
-      "reset_gen por_meta_q": return 946;
-      "reset_gen por_sync_q": return 947;
-      default: return -1;
-    endcase
+    for (int i = 0; i < FlopRegisters; i++) begin
+      if (FlopRegisterName[i] == {unit, " ", register}) return i;
+    end
+    return -1;
   endfunction
 
   function automatic int unsigned flop_register_unit(int unsigned register);
-    case (register)
-      0: return 0;
-      1: return 0;
-      2: return 0;
-      3: return 0;
-      4: return 0;
-      5: return 0;
-      6: return 0;
-      7: return 0;
-      8: return 0;
-      9: return 0;
-      10: return 0;
-      11: return 0;
-      12: return 0;
-      13: return 0;
-      14: return 0;
-      15: return 0;
-      16: return 0;
-      17: return 0;
-      18: return 0;
-      19: return 0;
-      20: return 0;
-      21: return 0;
-      22: return 0;
-      23: return 0;
-      24: return 0;
-      25: return 0;
-      26: return 0;
-      27: return 0;
-      28: return 0;
-      29: return 0;
-      30: return 0;
-      31: return 0;
-      32: return 0;
-      33: return 0;
-      34: return 0;
-      35: return 0;
-      36: return 0;
-      37: return 0;
-      38: return 0;
-      39: return 0;
-      40: return 0;
-      41: return 0;
-      42: return 0;
-      43: return 0;
-      44: return 0;
-      45: return 0;
-      46: return 0;
-      47: return 0;
-      48: return 0;
-      49: return 0;
-      50: return 0;
-      51: return 0;
-      52: return 0;
-      53: return 0;
-      54: return 0;
-      55: return 0;
-      56: return 0;
-      57: return 0;
-      58: return 0;
-      59: return 0;
-      60: return 0;
-      61: return 0;
-      62: return 0;
-      63: return 0;
-      64: return 0;
-      65: return 0;
-      66: return 0;
-      67: return 0;
-      68: return 1;
-      69: return 1;
-      70: return 1;
-      71: return 1;
-      72: return 1;
-      73: return 1;
-      74: return 1;
-      75: return 1;
-      76: return 1;
-      77: return 1;
-      78: return 1;
-      79: return 1;
-      80: return 1;
-      81: return 1;
-      82: return 1;
-      83: return 1;
-      84: return 1;
-      85: return 1;
-      86: return 1;
-      87: return 1;
-      88: return 1;
-      89: return 1;
-      90: return 1;
-      91: return 1;
-      92: return 1;
-      93: return 1;
-      94: return 1;
-      95: return 1;
-      96: return 1;
-      97: return 1;
-      98: return 1;
-      99: return 1;
-      100: return 1;
-      101: return 1;
-      102: return 1;
-      103: return 1;
-      104: return 1;
-      105: return 1;
-      106: return 1;
-      107: return 1;
-      108: return 1;
-      109: return 1;
-      110: return 1;
-      111: return 1;
-      112: return 1;
-      113: return 1;
-      114: return 1;
-      115: return 1;
-      116: return 1;
-      117: return 1;
-      118: return 1;
-      119: return 1;
-      120: return 1;
-      121: return 1;
-      122: return 1;
-      123: return 1;
-      124: return 1;
-      125: return 1;
-      126: return 1;
-      127: return 1;
-      128: return 1;
-      129: return 1;
-      130: return 1;
-      131: return 1;
-      132: return 1;
-      133: return 1;
-      134: return 1;
-      135: return 1;
-      136: return 2;
-      137: return 2;
-      138: return 2;
-      139: return 2;
-      140: return 2;
-      141: return 2;
-      142: return 2;
-      143: return 2;
-      144: return 2;
-      145: return 2;
-      146: return 2;
-      147: return 2;
-      148: return 2;
-      149: return 2;
-      150: return 2;
-      151: return 2;
-      152: return 2;
-      153: return 2;
-      154: return 2;
-      155: return 2;
-      156: return 2;
-      157: return 2;
-      158: return 2;
-      159: return 2;
-      160: return 2;
-      161: return 2;
-      162: return 2;
-      163: return 2;
-      164: return 2;
-      165: return 2;
-      166: return 2;
-      167: return 2;
-      168: return 2;
-      169: return 3;
-      170: return 3;
-      171: return 3;
-      172: return 3;
-      173: return 3;
-      174: return 3;
-      175: return 3;
-      176: return 3;
-      177: return 3;
-      178: return 3;
-      179: return 3;
-      180: return 3;
-      181: return 3;
-      182: return 3;
-      183: return 3;
-      184: return 3;
-      185: return 3;
-      186: return 3;
-      187: return 3;
-      188: return 3;
-      189: return 3;
-      190: return 3;
-      191: return 3;
-      192: return 3;
-      193: return 3;
-      194: return 3;
-      195: return 3;
-      196: return 3;
-      197: return 3;
-      198: return 3;
-      199: return 3;
-      200: return 3;
-      201: return 3;
-      202: return 3;
-      203: return 3;
-      204: return 3;
-      205: return 3;
-      206: return 3;
-      207: return 3;
-      208: return 3;
-      209: return 3;
-      210: return 3;
-      211: return 3;
-      212: return 3;
-      213: return 3;
-      214: return 3;
-      215: return 3;
-      216: return 3;
-      217: return 3;
-      218: return 3;
-      219: return 3;
-      220: return 3;
-      221: return 3;
-      222: return 3;
-      223: return 3;
-      224: return 3;
-      225: return 4;
-      226: return 4;
-      227: return 4;
-      228: return 4;
-      229: return 4;
-      230: return 4;
-      231: return 4;
-      232: return 4;
-      233: return 4;
-      234: return 4;
-      235: return 4;
-      236: return 4;
-      237: return 4;
-      238: return 4;
-      239: return 4;
-      240: return 4;
-      241: return 4;
-      242: return 4;
-      243: return 4;
-      244: return 4;
-      245: return 4;
-      246: return 5;
-      247: return 5;
-      248: return 5;
-      249: return 5;
-      250: return 5;
-      251: return 5;
-      252: return 5;
-      253: return 5;
-      254: return 5;
-      255: return 5;
-      256: return 6;
-      257: return 6;
-      258: return 6;
-      259: return 6;
-      260: return 6;
-      261: return 6;
-      262: return 6;
-      263: return 6;
-      264: return 6;
-      265: return 6;
-      266: return 6;
-      267: return 7;
-      268: return 7;
-      269: return 7;
-      270: return 7;
-      271: return 7;
-      272: return 7;
-      273: return 7;
-      274: return 7;
-      275: return 7;
-      276: return 7;
-      277: return 7;
-      278: return 7;
-      279: return 7;
-      280: return 7;
-      281: return 7;
-      282: return 7;
-      283: return 7;
-      284: return 7;
-      285: return 8;
-      286: return 8;
-      287: return 8;
-      288: return 8;
-      289: return 8;
-      290: return 8;
-      291: return 8;
-      292: return 8;
-      293: return 8;
-      294: return 8;
-      295: return 8;
-      296: return 8;
-      297: return 8;
-      298: return 8;
-      299: return 8;
-      300: return 8;
-      301: return 8;
-      302: return 8;
-      303: return 8;
-      304: return 8;
-      305: return 8;
-      306: return 8;
-      307: return 8;
-      308: return 8;
-      309: return 8;
-      310: return 8;
-      311: return 8;
-      312: return 8;
-      313: return 8;
-      314: return 8;
-      315: return 8;
-      316: return 8;
-      317: return 8;
-      318: return 8;
-      319: return 8;
-      320: return 8;
-      321: return 8;
-      322: return 8;
-      323: return 8;
-      324: return 8;
-      325: return 8;
-      326: return 8;
-      327: return 8;
-      328: return 8;
-      329: return 8;
-      330: return 8;
-      331: return 8;
-      332: return 8;
-      333: return 8;
-      334: return 8;
-      335: return 8;
-      336: return 8;
-      337: return 8;
-      338: return 8;
-      339: return 8;
-      340: return 8;
-      341: return 8;
-      342: return 8;
-      343: return 8;
-      344: return 8;
-      345: return 8;
-      346: return 8;
-      347: return 8;
-      348: return 8;
-      349: return 8;
-      350: return 8;
-      351: return 8;
-      352: return 8;
-      353: return 8;
-      354: return 8;
-      355: return 8;
-      356: return 8;
-      357: return 8;
-      358: return 8;
-      359: return 8;
-      360: return 8;
-      361: return 8;
-      362: return 8;
-      363: return 8;
-      364: return 8;
-      365: return 8;
-      366: return 8;
-      367: return 8;
-      368: return 8;
-      369: return 8;
-      370: return 8;
-      371: return 8;
-      372: return 8;
-      373: return 8;
-      374: return 8;
-      375: return 9;
-      376: return 9;
-      377: return 9;
-      378: return 10;
-      379: return 10;
-      380: return 10;
-      381: return 10;
-      382: return 10;
-      383: return 10;
-      384: return 10;
-      385: return 10;
-      386: return 10;
-      387: return 10;
-      388: return 10;
-      389: return 10;
-      390: return 10;
-      391: return 10;
-      392: return 10;
-      393: return 10;
-      394: return 10;
-      395: return 10;
-      396: return 10;
-      397: return 10;
-      398: return 10;
-      399: return 10;
-      400: return 10;
-      401: return 10;
-      402: return 10;
-      403: return 10;
-      404: return 10;
-      405: return 10;
-      406: return 10;
-      407: return 10;
-      408: return 10;
-      409: return 10;
-      410: return 10;
-      411: return 10;
-      412: return 10;
-      413: return 10;
-      414: return 10;
-      415: return 10;
-      416: return 10;
-      417: return 10;
-      418: return 10;
-      419: return 10;
-      420: return 10;
-      421: return 10;
-      422: return 10;
-      423: return 10;
-      424: return 10;
-      425: return 10;
-      426: return 10;
-      427: return 10;
-      428: return 10;
-      429: return 10;
-      430: return 10;
-      431: return 10;
-      432: return 10;
-      433: return 10;
-      434: return 10;
-      435: return 10;
-      436: return 10;
-      437: return 10;
-      438: return 10;
-      439: return 10;
-      440: return 10;
-      441: return 10;
-      442: return 10;
-      443: return 10;
-      444: return 10;
-      445: return 10;
-      446: return 10;
-      447: return 10;
-      448: return 10;
-      449: return 10;
-      450: return 10;
-      451: return 10;
-      452: return 10;
-      453: return 10;
-      454: return 10;
-      455: return 10;
-      456: return 10;
-      457: return 10;
-      458: return 10;
-      459: return 10;
-      460: return 10;
-      461: return 10;
-      462: return 10;
-      463: return 10;
-      464: return 10;
-      465: return 10;
-      466: return 10;
-      467: return 10;
-      468: return 10;
-      469: return 10;
-      470: return 10;
-      471: return 10;
-      472: return 10;
-      473: return 10;
-      474: return 10;
-      475: return 10;
-      476: return 10;
-      477: return 10;
-      478: return 10;
-      479: return 10;
-      480: return 10;
-      481: return 10;
-      482: return 10;
-      483: return 10;
-      484: return 10;
-      485: return 10;
-      486: return 10;
-      487: return 10;
-      488: return 10;
-      489: return 10;
-      490: return 10;
-      491: return 10;
-      492: return 10;
-      493: return 10;
-      494: return 10;
-      495: return 10;
-      496: return 10;
-      497: return 10;
-      498: return 10;
-      499: return 10;
-      500: return 10;
-      501: return 10;
-      502: return 10;
-      503: return 10;
-      504: return 10;
-      505: return 10;
-      506: return 10;
-      507: return 10;
-      508: return 10;
-      509: return 10;
-      510: return 10;
-      511: return 10;
-      512: return 10;
-      513: return 10;
-      514: return 10;
-      515: return 10;
-      516: return 10;
-      517: return 10;
-      518: return 10;
-      519: return 10;
-      520: return 10;
-      521: return 10;
-      522: return 10;
-      523: return 10;
-      524: return 10;
-      525: return 10;
-      526: return 10;
-      527: return 10;
-      528: return 10;
-      529: return 10;
-      530: return 10;
-      531: return 10;
-      532: return 10;
-      533: return 10;
-      534: return 10;
-      535: return 10;
-      536: return 10;
-      537: return 10;
-      538: return 10;
-      539: return 10;
-      540: return 10;
-      541: return 10;
-      542: return 10;
-      543: return 10;
-      544: return 10;
-      545: return 10;
-      546: return 10;
-      547: return 10;
-      548: return 10;
-      549: return 10;
-      550: return 10;
-      551: return 10;
-      552: return 10;
-      553: return 10;
-      554: return 10;
-      555: return 10;
-      556: return 10;
-      557: return 10;
-      558: return 10;
-      559: return 10;
-      560: return 10;
-      561: return 10;
-      562: return 10;
-      563: return 10;
-      564: return 10;
-      565: return 10;
-      566: return 10;
-      567: return 10;
-      568: return 10;
-      569: return 10;
-      570: return 10;
-      571: return 10;
-      572: return 10;
-      573: return 10;
-      574: return 10;
-      575: return 10;
-      576: return 10;
-      577: return 10;
-      578: return 10;
-      579: return 10;
-      580: return 10;
-      581: return 10;
-      582: return 10;
-      583: return 10;
-      584: return 10;
-      585: return 10;
-      586: return 10;
-      587: return 10;
-      588: return 10;
-      589: return 10;
-      590: return 10;
-      591: return 10;
-      592: return 10;
-      593: return 10;
-      594: return 10;
-      595: return 10;
-      596: return 11;
-      597: return 11;
-      598: return 11;
-      599: return 11;
-      600: return 11;
-      601: return 11;
-      602: return 11;
-      603: return 11;
-      604: return 11;
-      605: return 11;
-      606: return 11;
-      607: return 11;
-      608: return 11;
-      609: return 11;
-      610: return 11;
-      611: return 11;
-      612: return 12;
-      613: return 12;
-      614: return 12;
-      615: return 12;
-      616: return 12;
-      617: return 12;
-      618: return 12;
-      619: return 12;
-      620: return 12;
-      621: return 12;
-      622: return 12;
-      623: return 12;
-      624: return 12;
-      625: return 12;
-      626: return 12;
-      627: return 13;
-      628: return 13;
-      629: return 13;
-      630: return 13;
-      631: return 13;
-      632: return 13;
-      633: return 13;
-      634: return 13;
-      635: return 13;
-      636: return 13;
-      637: return 13;
-      638: return 13;
-      639: return 13;
-      640: return 13;
-      641: return 13;
-      642: return 14;
-      643: return 14;
-      644: return 14;
-      645: return 14;
-      646: return 14;
-      647: return 14;
-      648: return 14;
-      649: return 15;
-      650: return 15;
-      651: return 15;
-      652: return 15;
-      653: return 15;
-      654: return 15;
-      655: return 15;
-      656: return 15;
-      657: return 16;
-      658: return 16;
-      659: return 16;
-      660: return 16;
-      661: return 16;
-      662: return 17;
-      663: return 17;
-      664: return 17;
-      665: return 17;
-      666: return 17;
-      667: return 17;
-      668: return 17;
-      669: return 17;
-      670: return 18;
-      671: return 18;
-      672: return 18;
-      673: return 18;
-      674: return 18;
-      675: return 18;
-      676: return 18;
-      677: return 18;
-      678: return 18;
-      679: return 18;
-      680: return 18;
-      681: return 18;
-      682: return 18;
-      683: return 19;
-      684: return 19;
-      685: return 20;
-      686: return 20;
-      687: return 20;
-      688: return 20;
-      689: return 20;
-      690: return 20;
-      691: return 20;
-      692: return 20;
-      693: return 20;
-      694: return 21;
-      695: return 21;
-      696: return 21;
-      697: return 21;
-      698: return 21;
-      699: return 21;
-      700: return 21;
-      701: return 21;
-      702: return 21;
-      703: return 21;
-      704: return 21;
-      705: return 21;
-      706: return 21;
-      707: return 21;
-      708: return 21;
-      709: return 21;
-      710: return 21;
-      711: return 21;
-      712: return 21;
-      713: return 21;
-      714: return 21;
-      715: return 21;
-      716: return 21;
-      717: return 21;
-      718: return 21;
-      719: return 21;
-      720: return 21;
-      721: return 21;
-      722: return 21;
-      723: return 21;
-      724: return 21;
-      725: return 21;
-      726: return 21;
-      727: return 21;
-      728: return 21;
-      729: return 21;
-      730: return 21;
-      731: return 21;
-      732: return 21;
-      733: return 21;
-      734: return 21;
-      735: return 21;
-      736: return 21;
-      737: return 21;
-      738: return 21;
-      739: return 21;
-      740: return 21;
-      741: return 21;
-      742: return 21;
-      743: return 21;
-      744: return 21;
-      745: return 21;
-      746: return 21;
-      747: return 21;
-      748: return 21;
-      749: return 21;
-      750: return 21;
-      751: return 21;
-      752: return 21;
-      753: return 22;
-      754: return 22;
-      755: return 23;
-      756: return 23;
-      757: return 24;
-      758: return 24;
-      759: return 25;
-      760: return 25;
-      761: return 25;
-      762: return 25;
-      763: return 25;
-      764: return 25;
-      765: return 25;
-      766: return 25;
-      767: return 25;
-      768: return 25;
-      769: return 25;
-      770: return 25;
-      771: return 25;
-      772: return 25;
-      773: return 25;
-      774: return 25;
-      775: return 25;
-      776: return 25;
-      777: return 25;
-      778: return 25;
-      779: return 25;
-      780: return 25;
-      781: return 25;
-      782: return 25;
-      783: return 25;
-      784: return 25;
-      785: return 25;
-      786: return 25;
-      787: return 25;
-      788: return 25;
-      789: return 25;
-      790: return 25;
-      791: return 25;
-      792: return 25;
-      793: return 25;
-      794: return 25;
-      795: return 25;
-      796: return 25;
-      797: return 25;
-      798: return 25;
-      799: return 25;
-      800: return 25;
-      801: return 25;
-      802: return 25;
-      803: return 25;
-      804: return 25;
-      805: return 25;
-      806: return 25;
-      807: return 25;
-      808: return 25;
-      809: return 25;
-      810: return 25;
-      811: return 25;
-      812: return 25;
-      813: return 25;
-      814: return 25;
-      815: return 25;
-      816: return 25;
-      817: return 25;
-      818: return 25;
-      819: return 25;
-      820: return 25;
-      821: return 25;
-      822: return 25;
-      823: return 25;
-      824: return 25;
-      825: return 25;
-      826: return 25;
-      827: return 25;
-      828: return 25;
-      829: return 25;
-      830: return 25;
-      831: return 25;
-      832: return 25;
-      833: return 25;
-      834: return 25;
-      835: return 25;
-      836: return 25;
-      837: return 25;
-      838: return 25;
-      839: return 25;
-      840: return 25;
-      841: return 25;
-      842: return 25;
-      843: return 25;
-      844: return 25;
-      845: return 25;
-      846: return 25;
-      847: return 25;
-      848: return 25;
-      849: return 25;
-      850: return 25;
-      851: return 25;
-      852: return 25;
-      853: return 25;
-      854: return 25;
-      855: return 25;
-      856: return 25;
-      857: return 25;
-      858: return 25;
-      859: return 25;
-      860: return 25;
-      861: return 25;
-      862: return 25;
-      863: return 25;
-      864: return 25;
-      865: return 25;
-      866: return 25;
-      867: return 25;
-      868: return 25;
-      869: return 25;
-      870: return 25;
-      871: return 25;
-      872: return 25;
-      873: return 25;
-      874: return 25;
-      875: return 25;
-      876: return 25;
-      877: return 25;
-      878: return 25;
-      879: return 25;
-      880: return 25;
-      881: return 25;
-      882: return 25;
-      883: return 25;
-      884: return 25;
-      885: return 25;
-      886: return 25;
-      887: return 25;
-      888: return 25;
-      889: return 25;
-      890: return 25;
-      891: return 25;
-      892: return 25;
-      893: return 25;
-      894: return 25;
-      895: return 25;
-      896: return 25;
-      897: return 25;
-      898: return 25;
-      899: return 25;
-      900: return 25;
-      901: return 25;
-      902: return 25;
-      903: return 25;
-      904: return 25;
-      905: return 25;
-      906: return 25;
-      907: return 25;
-      908: return 25;
-      909: return 25;
-      910: return 25;
-      911: return 25;
-      912: return 25;
-      913: return 25;
-      914: return 25;
-      915: return 25;
-      916: return 25;
-      917: return 25;
-      918: return 25;
-      919: return 25;
-      920: return 25;
-      921: return 25;
-      922: return 25;
-      923: return 25;
-      924: return 25;
-      925: return 25;
-      926: return 25;
-      927: return 25;
-      928: return 25;
-      929: return 25;
-      930: return 25;
-      931: return 25;
-      932: return 25;
-      933: return 25;
-      934: return 25;
-      935: return 25;
-      936: return 25;
-      937: return 25;
-      938: return 25;
-      939: return 25;
-      940: return 25;
-      941: return 25;
-      942: return 25;
-      943: return 25;
-      944: return 25;
-      945: return 26;
-      946: return 26;
-      947: return 26;
-      default: return FlopUnits;
-    endcase
+    return (register < FlopRegisters) ? FlopRegisterUnit[register] : FlopUnits;
   endfunction
 
-  task automatic flip_register(int unsigned register, int unsigned bit_index, output string name);
+  function automatic void flop_flip(int unsigned register, int unsigned bit_index, output string name);
     name = "";
 `ifndef DOR_BUILD_SMALL
     case (register)
@@ -5992,4 +2270,4 @@
       default: ;
     endcase
 `endif
-  endtask
+  endfunction
