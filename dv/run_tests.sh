@@ -11,6 +11,27 @@ fi
 rm -rf "$results"
 mkdir -p "$results"
 
+# Reference runs that two or more of the tests read (the fault-free streams) are made first,
+# each once. Tests that start side by side would otherwise each make their own copy. A reference
+# run that fails here is tried again by each test that needs it, which then fails with its log.
+# A coverage run skips this step, because its unit tests start before the top-level models are
+# built and should not wait for them.
+shared=
+[ -z "${COV_STEP:-}" ] && shared=$(make -pq --no-print-directory 2> /dev/null |
+  awk -v tests=" $TESTS " -v build="$BUILD_DIR/" '
+    /^test-[^ :]+:( |$)/ {
+      name = substr($1, 6, length($1) - 6)
+      if (index(tests, " " name " ") == 0) next
+      for (i = 2; i <= NF; i++) {
+        if (index($i, build) == 1 && index($i, build "sw/") != 1) count[$i]++
+      }
+    }
+    END { for (file in count) if (count[file] > 1) print file }' | sort)
+if [ -n "$shared" ]; then
+  make -k -s --no-print-directory -j "$jobs" $shared > "$results/shared.out" 2>&1 ||
+    echo "note: a shared reference run failed, log $results/shared.out"
+fi
+
 run_one() {
   local name=$1
   local start=$SECONDS
