@@ -371,13 +371,18 @@ load between 10 and 60. The CPU times are user plus system time.
    * - Whole run, with the plan and the reports
      - 2,896 CPU s (48 CPU minutes), 2,125 s on the loaded machine
 
-A top-level model compiles about 780,000 lines of C++. One function holds a third of them: the
-coroutine of the testbench's scenario fork, into which Verilator inlines every task that it
-calls, because the tasks read the design by hierarchical name and so cannot stay separate
-functions. Most of it is the flop-list task of the upset tests (``flip_register``, one branch with
-a delay for each of about 470 registers), inlined 13 times. That file is compiled at ``-O0`` and
-still sets the length of a top-level build. Turning line points off in the testbench cut it by
-15 %.
+Verilator inlines every task and function that the testbench's scenario fork calls into one
+coroutine, because they read the design by hierarchical name and so cannot stay separate
+functions. Code that many scenarios share is therefore copied once for each caller. The flop
+list of the upset tests (``tb_uc2_flops.svh``, about 950 registers) was the largest case. It is
+now generated as constant tables for its lookups and one function of no time for the flip, in
+which each register is written at its own width. The only caller of that function is the flip
+server at the end of ``tb_dcls_top.sv``, which the upset tasks hand their register and bit to
+and which takes the 1 ps of a flip once. The server is declared after every other process,
+because static processes take their random seeds in declaration order, and every seed still
+draws the same flips. The C++ of the large build's model went from 1.36 million lines to 650,000,
+and its scenario coroutine from 810,000 lines to 85,000. Turning line points off in the
+testbench had cut it by 15 % before.
 
 The top-level runs are cheap compared with the builds. The same tests take about as much CPU
 time under Verilator as in the simulator of ``make test`` (``top_div_large`` 33 CPU s against 24,
@@ -406,11 +411,12 @@ and ``-fno-inline-funcs`` refuses tasks that reach other modules' variables.
 CI
 --
 
-``.ci/run`` starts ``make coverage`` right after ``make lint``, at ``nice`` 10 and in the
-background, and then runs ``make test``, ``make elab``, ``make mutants`` and ``make formal`` as
-before. Coverage builds its models on the cores that the other targets leave idle, and CI waits
-for it at the end and fails when it failed. Every target runs even when an earlier one fails,
-so one CI run reports them all.
+``.ci/run`` starts ``make formal`` and ``make coverage`` right after ``make lint`` and ``make
+gate-lint``, both in the background and coverage at ``nice`` 10, and then runs ``make test``,
+``make elab`` and ``make mutants``. The proofs start first because the TCM proof alone takes
+about eleven minutes on one core, and coverage builds its models on the cores that the other
+targets leave idle. CI waits for both at the end, prints their logs and fails when either
+failed. Every target runs even when an earlier one fails, so one CI run reports them all.
 
 CI is limited in CPU time as well as in wall time, because a machine of this project can have
 two cores, on which a CI run must still end within two hours. The budget is 200 CPU minutes
@@ -437,14 +443,24 @@ model, reached 10 GB.
    * - the other targets and ``make test``
      - about 193 CPU minutes, the rest of the total
 
-Both budgets are missed: the half-hour aim by the coverage run, whose large top-level model
+Both budgets were missed: the half-hour aim by the coverage run, whose large top-level model
 alone took 3,586 s to build at low priority, and the 200 CPU minutes by about 54. On two cores
-the CPU time alone would take about two hours, which is CI's limit. The cost grew with this
-release: the scenario coroutine holds ``flip_register`` (the flop table of every unit outside
-the cores, now 948 registers, each arm with a 4,096-bit write and a 1 ps delay) inlined at
-every upset task that calls it, and ``make test`` has about 65 more top-level tests than when
-the parts were first measured. The fix named under "Known issues" below, and moving the delay
-out of the table's arms, are the next steps; neither is built.
+the CPU time alone would take about two hours, which is CI's limit. The cost had grown with
+this release: the scenario coroutine held the flop table of every unit outside the cores (948
+registers, each arm with a 4,096-bit write and a 1 ps delay) inlined at every upset task that
+called it, and ``make test`` has about 65 more top-level tests than when the parts were first
+measured.
+
+Four changes since then address the largest items. The flop table is called from one process
+(section "Run time"). Built alone with four jobs and an empty cache, the large build's
+top-level model then took 498 CPU s and at most 1.1 GB in one process, against 1,384 CPU s and
+10 GB in the rehearsal, and the small build's took 543 CPU s against 629. The test and mutant
+runners ask the simulator for one thread a test (``SIM_SHARED``, ``tools/tools.mk``), because
+with a test on every core its extra threads only spin. The test runner makes the reference runs
+that two or more tests read (the fault-free streams of ``top_uc2_large``, which 66 tests compare
+against, and six others) once before the tests start, where every test that found none made its
+own copy. The proofs now run beside the tests instead of after the mutants. The whole
+``.ci/run`` has not been rehearsed again since these changes.
 
 We timed ``make test`` on a sample before this release, because the shared machine could not
 spare a whole run: 45 top-level runs of 44 tests took 1,025 CPU s in the simulator, 22.8 CPU s
@@ -457,10 +473,6 @@ runs measure over every sample set and scrub pass that their figures name.
 
 Known issues
 ------------
-
-The CPU time of the top-level builds is mostly the testbench's scenario coroutine (section "Run
-time"). Calling ``flip_register`` from one process instead of from every upset task that needs
-it would leave one copy of it in the model.
 
 The whole suite under Verilator (``make coverage-all``) was last run before this change: 354
 tests passed in 3,224 s on the shared machine.
