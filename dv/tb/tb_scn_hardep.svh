@@ -253,6 +253,7 @@
     uc2_now.flip_cycle = cycle;
     uc2_armed = 1'b1;
     hardep_force(flip.unit, flip.flop, flip.bit_index, found);
+    if (!found) path_force(flip.unit, flip.flop, flip.bit_index, found);
     if (!found) fail($sformatf("hardep: no force for %s %s", flip.unit, flip.flop));
     $display("replay: flip %0d in step %0d, offset %0d, at cycle %0d", number, flip.step,
              flip.offset, cycle);

@@ -89,19 +89,100 @@
     flips_wanted = hardep_plan.size();
   endtask
 
-  // The flips go in through the large build's flop list, and the checks are those of the
-  // triplicated epoch registers: no error event, no rollback, no core reset, and streams equal
-  // to the fault-free run
+  // Small build: the flop list covers the large build only, so the registers are forced here.
+  // Some registers are narrower in the small build (the DTCM stages carry a shorter address),
+  // so the planned bit is taken modulo the width that the register has here.
+  logic [FlipWordW-1:0] path_word;
+  int unsigned path_bit;
+
+`define PATH_FORCE(PATH, BIT) \
+        path_bit = (BIT) % $bits(PATH); \
+        path_word = FlipWordW'(PATH) ^ (FlipWordW'(1) << path_bit); \
+        force PATH = path_word; \
+        #1ps; \
+        release PATH;
+
+`define PATH_FLIP(PATH, NAME) \
+      NAME: begin \
+        found = 1'b1; \
+        case (copy) \
+          "copy_a_q": begin `PATH_FORCE(PATH.copy_a_q, bit_index) end \
+          "copy_b_q": begin `PATH_FORCE(PATH.copy_b_q, bit_index) end \
+          "copy_c_q": begin `PATH_FORCE(PATH.copy_c_q, bit_index) end \
+          default: found = 1'b0; \
+        endcase \
+      end
+
+  task automatic path_force(string unit, string flop, int unsigned bit_index, output bit found);
+    int dot = flop.len() - 9;
+    string copy = dot > 0 ? flop.substr(dot + 1, flop.len() - 1) : "";
+    string reg_name = dot > 0 ? {unit, ".", flop.substr(0, dot - 1)} : {unit, ".", flop};
+    found = 1'b0;
+`ifdef DOR_BUILD_SMALL
+    if (flop == "entry_q" && unit == "replay_log") begin
+      `PATH_FORCE(dut.u_epoch_unit.u_io_log.entry_q, bit_index)
+      found = 1'b1;
+    end else begin
+      case (reg_name)
+        `PATH_FLIP(dut.u_epoch_unit.u_data_router.u_slot_valid, "data_router.u_slot_valid")
+        `PATH_FLIP(dut.u_epoch_unit.u_data_router.g_slot[0].u_slot, "data_router.g_slot[0].u_slot")
+        `PATH_FLIP(dut.u_epoch_unit.u_data_router.g_slot[1].u_slot, "data_router.g_slot[1].u_slot")
+        `PATH_FLIP(dut.u_epoch_unit.u_data_router.u_alloc, "data_router.u_alloc")
+        `PATH_FLIP(dut.u_epoch_unit.u_data_router.u_head, "data_router.u_head")
+        `PATH_FLIP(dut.u_epoch_unit.u_data_router.u_lk_valid, "data_router.u_lk_valid")
+        `PATH_FLIP(dut.u_epoch_unit.u_data_router.u_lk_slot, "data_router.u_lk_slot")
+        `PATH_FLIP(dut.u_epoch_unit.u_data_router.u_match.u_match_rd, "data_router.u_match.u_match_rd")
+        `PATH_FLIP(dut.u_epoch_unit.u_data_router.u_match.u_match_wr, "data_router.u_match.u_match_wr")
+        `PATH_FLIP(dut.u_epoch_unit.u_data_router.u_match.u_match_stale,
+                   "data_router.u_match.u_match_stale")
+        `PATH_FLIP(dut.u_epoch_unit.u_data_router.u_match.g_match_fifo[0].u_entry,
+                   "data_router.u_match.g_match_fifo[0].u_entry")
+        `PATH_FLIP(dut.u_epoch_unit.u_data_router.u_match.g_match_fifo[1].u_entry,
+                   "data_router.u_match.g_match_fifo[1].u_entry")
+        `PATH_FLIP(dut.u_epoch_unit.u_data_router.u_match.g_match_fifo[2].u_entry,
+                   "data_router.u_match.g_match_fifo[2].u_entry")
+        `PATH_FLIP(dut.u_epoch_unit.u_data_router.u_match.g_match_fifo[3].u_entry,
+                   "data_router.u_match.g_match_fifo[3].u_entry")
+        `PATH_FLIP(dut.u_epoch_unit.u_data_router.u_match.g_match_fifo[4].u_entry,
+                   "data_router.u_match.g_match_fifo[4].u_entry")
+        `PATH_FLIP(dut.u_epoch_unit.u_data_router.u_match.g_match_fifo[5].u_entry,
+                   "data_router.u_match.g_match_fifo[5].u_entry")
+        `PATH_FLIP(dut.u_epoch_unit.u_data_router.u_match.g_match_fifo[6].u_entry,
+                   "data_router.u_match.g_match_fifo[6].u_entry")
+        `PATH_FLIP(dut.u_epoch_unit.u_data_router.u_match.g_match_fifo[7].u_entry,
+                   "data_router.u_match.g_match_fifo[7].u_entry")
+        `PATH_FLIP(dut.u_epoch_unit.u_io_log.u_head, "replay_log.u_head")
+        `PATH_FLIP(dut.u_epoch_unit.u_io_log.u_verify, "replay_log.u_verify")
+        `PATH_FLIP(dut.u_epoch_unit.u_io_log.u_replay, "replay_log.u_replay")
+        `PATH_FLIP(dut.u_epoch_unit.u_io_log.u_tail, "replay_log.u_tail")
+        `PATH_FLIP(dut.u_epoch_unit.u_store_buffer.u_ostage, "store_buffer.u_ostage")
+        `PATH_FLIP(dut.u_ahb_mgr.u_state, "ahb_manager.u_state")
+        `PATH_FLIP(dut.u_dtcm.u_s1, "dtcm.u_s1")
+        `PATH_FLIP(dut.u_dtcm.u_s2, "dtcm.u_s2")
+        `PATH_FLIP(dut.u_periph.u_regbus.u_route, "regbus.u_route")
+        default: ;
+      endcase
+    end
+    if (found && path_bit != bit_index) begin
+      $display("path: %s %s is narrower here, bit %0d flipped for %0d", unit, flop, path_bit,
+               bit_index);
+    end
+`endif
+  endtask
+
+`undef PATH_FLIP
+`undef PATH_FORCE
+
+  // The checks are those of the triplicated epoch registers: no error event, no rollback, no
+  // core reset, and streams equal to the fault-free run. The large build plants through the
+  // flop list.
   task automatic path_run(output bit handled);
     handled = path_owns(test_name);
     if (!handled) return;
-    if (Build != BUILD_LARGE) begin
-      fail("path: the flop list covers the large build only");
-      return;
-    end
     hardep_resets_before = core_resets_seen;
     hardep_rollbacks_before = rollbacks_seen;
-    hardep_run_large();
+    if (Build == BUILD_LARGE) hardep_run_large();
+    else hardep_run_small();
   endtask
 
   task automatic path_finish();
