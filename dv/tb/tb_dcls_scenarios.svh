@@ -848,10 +848,10 @@
     end
 
     // A stuck bit in a sleeping core changes nothing, so the onset is its first flagged result
-    if (test_name == "uc3" && entries.size() > 0) begin
+    if (test_name inside {"uc3", "uc3_worst"} && entries.size() > 0) begin
       longint onset = stamp_to_cycle(entries[0].stamp);
-      $display("MEASURE uc3: safe pattern %0d cycles after the first flagged result (target 2000), %0d after the flips began",
-               safe_rise - onset, safe_rise - stuck_start);
+      $display("MEASURE %s: safe pattern %0d cycles after the first flagged result (target 2000), %0d after the flips began",
+               test_name, safe_rise - onset, safe_rise - stuck_start);
       if (safe_rise - onset > 2000) fail("safe pattern later than 2,000 cycles after fault onset");
     end
     if (!fault) fail("fault summary low in safe mode");

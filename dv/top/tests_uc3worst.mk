@@ -1,0 +1,18 @@
+# Use case 3 through its longest path: the stuck adder bit met by the 128th instruction of an
+# epoch, twelve released AHB stores at 200 wait states each holding the drain, two rollbacks
+# before the core reset and two after it. The test reads the region's addresses from the image.
+UC3_WORST_REGION := $(SW_DIR)/uc3_worst/region.txt
+
+$(UC3_WORST_REGION): $(SW_DIR)/uc3_worst/uc3_worst.hex
+	$(RV_PREFIX)nm $(SW_DIR)/uc3_worst/uc3_worst.elf | \
+	  awk '$$3 == "worst_region" { lo = $$1 } $$3 == "worst_add" { add = $$1 } \
+	       END { if (lo == "" || add == "") exit 1; print lo, add }' > $@.tmp
+	@mv $@.tmp $@
+
+$(foreach b,$(TOP_BUILDS),\
+  $(eval $(call top_test,uc3_worst,$(b),uc3_worst,uc3_worst,+worst_region=$(UC3_WORST_REGION) +ahb_wait_min=200 +ahb_wait_max=200 +max_cycles=100000))\
+  $(eval test-top_uc3_worst_$(b): $(UC3_WORST_REGION)))
+
+# top_uc3_worst_large, top_uc3_worst_small: the longest path of use case 3 takes longer than
+# the 2,000 cycles of its bound
+KNOWN_FAILURES += top_uc3_worst_large top_uc3_worst_small
