@@ -13,6 +13,3 @@ $(foreach b,$(TOP_BUILDS),\
   $(eval $(call top_test,uc3_worst,$(b),uc3_worst,uc3_worst,+worst_region=$(UC3_WORST_REGION) +ahb_wait_min=200 +ahb_wait_max=200 +max_cycles=100000))\
   $(eval test-top_uc3_worst_$(b): $(UC3_WORST_REGION)))
 
-# top_uc3_worst_large, top_uc3_worst_small: the longest path of use case 3 takes longer than
-# the 2,000 cycles of its bound
-KNOWN_FAILURES += top_uc3_worst_large top_uc3_worst_small
