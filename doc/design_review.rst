@@ -465,8 +465,10 @@ written yet (``planned``).
      - Accepted. The terms of the bound and the measured figures are given in *Safety manager*,
        section "Escalation ladder". The drain bound is not shortened, because it protects
        committed stores.
-     - Top-level ``top_uc3_large`` and ``top_uc3_small``.
-     - passes
+     - Top-level ``top_uc3_large`` and ``top_uc3_small``, and for the longest path
+       ``top_uc3_worst_large`` and ``top_uc3_worst_small``.
+     - ``top_uc3_*`` pass. ``top_uc3_worst_*`` fail at 2,481 and 2,487 cycles (known
+       failures).
    * - RB-9
      - The again bit had no defined end outside the entry's life: after ``PEND_CLR``, a disable,
        a change of type or a core reset that loses the entry it would give a stale interrupt at
@@ -759,7 +761,7 @@ written yet (``planned``).
        ``top_path_match_large`` also failed, on the design before the fix).
      - Serious
      - Every register of the data router and its match queue is triplicated.
-     - Top-level ``top_path_router_large`` and ``top_path_match_large``, epoch test
+     - Top-level ``top_path_router_*`` and ``top_path_match_*``, epoch test
        ``epoch_upset_router``.
      - passes
    * - EH-8
@@ -772,7 +774,7 @@ written yet (``planned``).
      - The four pointers are triplicated, and each entry carries SECDED check bits per field,
        corrected at every read. ``ERR_LOG_PARITY`` is now raised only for an uncorrectable
        field, which takes two upsets in one word.
-     - Top-level ``top_path_log_ptr_large`` and ``top_path_log_entry_large``, epoch tests
+     - Top-level ``top_path_log_ptr_*`` and ``top_path_log_entry_*``, epoch tests
        ``epoch_upset_router`` and ``epoch_upset_log``.
      - passes
    * - EH-9
@@ -782,7 +784,7 @@ written yet (``planned``).
        a later load).
      - Serious
      - The output stage is triplicated.
-     - Top-level ``top_path_ostage_large``.
+     - Top-level ``top_path_ostage_*``.
      - passes
    * - EH-10
      - A register of the AHB manager ahead of its last stage (skid buffer, address phase,
@@ -797,8 +799,7 @@ written yet (``planned``).
        which drives ``HWDATA``, and the event address. The fabric's route and both TCM stages
        are triplicated.
      - Bus tests ``ahb_upset`` and ``apb_upset``, TCM test ``tcm_upset``, top-level
-       ``top_path_ahb_large``,
-       ``top_path_regbus_large`` and ``top_path_dtcm_large``.
+       ``top_path_ahb_*``, ``top_path_regbus_*`` and ``top_path_dtcm_*``.
      - passes
    * - TG-1
      - The main core's tag register is upset, so every later instruction carries a tag moved by

@@ -1225,9 +1225,10 @@ From the verified commit to the pins
 A store or device read that has passed the lockstep compare is no longer covered by it, so every
 register that holds one, or the state that routes it, is now either triplicated or covered by
 check bits that correct a single upset where the value is read (review rows EH-7 to EH-10). The
-``top_path_*_large`` tests flip one copy or bit of each group, eleven flips a run, and compare
-the wheel and AHB streams with the fault-free run. They pass with no error event, rollback or
-core reset. On the design before these changes the same flips stopped the program or changed a
+``top_path_*`` tests flip one copy or bit of each group, eleven flips a run, and compare the
+wheel and AHB streams with the fault-free run of the same build. They pass in both builds with
+no error event, rollback or core reset. On the design before these changes the same flips in
+the large build stopped the program or changed a
 stream in the router, match queue, log pointer and output stage tests. The log entry, AHB,
 register fabric and TCM tests pass on both designs, because their flips met idle registers or
 entries that were no longer read. The unit tests ``epoch_upset_log``, ``ahb_upset``,

@@ -309,6 +309,18 @@ Test plan
        adder bit. Retries, rollback, core reset and safe mode as the model predicts, the log
        exact, the safe pattern within 2,000 cycles of the onset.
      - The whole ladder from one permanent fault.
+   * - ``top_uc3_worst_<build>``
+     - Use case 3 through its longest path (review row RB-8). The program ``uc3_worst`` drains
+       its buffer with a fence and makes twelve AHB stores, so the twelfth closes the epoch at
+       the watermark and the commit releases all twelve at 200 wait states each. The next
+       epoch holds 126 loads, multiplies and shifts, none of which uses the ALU, and then the
+       add that meets the stuck bit as the epoch's 127th instruction. The testbench fires the
+       ALU flip only while the main core is in that stretch, so the flip always waits for the
+       add, as a stuck bit would that the program's other adds never expose. Retries,
+       rollbacks, the drain, the core reset and safe mode as the model predicts, the log exact,
+       two rollbacks before the core reset and two after it, and the safe pattern within 2,000
+       cycles of the first flag. Known failure, see below.
+     - Worst-case time from a permanent fault to the safe pattern.
    * - ``top_uc6_<build>``
      - Use case 6 in CI: a fault-free run of ``control_slew`` (the control law with the watchdog
        on) with the plant writes the end attitude, then a run with one upset per 10,000 cycles on
@@ -438,7 +450,8 @@ Test plan
        entry's commit while the handler starts. No AHB read between a verified entry and its
        release, every FIFO value popped once, one handler run per interrupt, and the streams of
        a fault-free run. The small build never starts the handler before the rollback, so the
-       test fails its case check there (known issue).
+       test fails its case check there (known issue, see "The interrupt-entry hold in the
+       small build" below).
      - Device reads held behind an interrupt entry.
    * - ``top_irq_again_<build>``
      - A second rise of the source two cycles after the entry is verified, in rounds with and
@@ -476,6 +489,19 @@ Test plan
      - DR-11: every CSR word of the epoch checkpoint (``ERR_CKPT_WALK``) and of the verified
        copy (``ERR_VCOPY_PARITY``, rollback) flipped just before the walker's visit.
      - CSR entries of both copies.
+   * - ``top_path_router_<build>``, ``top_path_match_<build>``, ``top_path_log_ptr_<build>``,
+       ``top_path_log_entry_<build>``, ``top_path_ostage_<build>``, ``top_path_ahb_<build>``,
+       ``top_path_dtcm_<build>``, ``top_path_regbus_<build>``
+     - EH-7 to EH-10: eleven upsets a run, one per control step of ``control_short``, of the
+       data router's slots and pointers, the match queue, the replay log's pointers and entry
+       tags, the store buffer's output stage, the AHB manager's state, the DTCM's two store
+       stages and the register fabric's route. The copy and the bit change with the step. No
+       error event, no rollback, no core reset, and the wheel and AHB streams of a fault-free
+       run of the same build. Every one of these registers is in the small build too, where
+       the copies are forced by name because the flop list covers the large build only. A
+       register that is narrower there (the DTCM stages, with a shorter address) takes the
+       planned bit modulo its width.
+     - Upsets between the verified commit and the pins.
    * - ``top_wheeltx_shift_stop_large``, ``top_wheeltx_shift_data_large``,
        ``top_wheeltx_shift_start_large``, ``top_wheeltx_crc_large``, ``top_wheeltx_pending_large``
      - WT-1 to WT-3: one bit of wheel 1's shift register (stop, data or start bit of the
@@ -581,6 +607,91 @@ sections "Test subset" and "CI"). The tests listed as known failures in the
 ``Makefile`` fail on the design and stand in the README's known issues, each with its reason.
 Every other test passes. The measured figures of the use cases, with the make target that
 measured each, are kept in one place, the results table of the README.
+
+Use case 3 at its longest
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+*Safety manager* gives the terms of the time from the first flag to the safe pattern. The
+longest path of ``top_uc3_worst_<build>`` reaches every term but one, and the safe pattern comes
+2,481 cycles after the first flag in the large build and 2,487 in the small one. The test fails
+its 2,000-cycle check in both builds and is a known failure. The fault log matches the model
+in both. The small build's figures are:
+
+.. list-table:: Use case 3, longest path, small build (cycles after the first flag)
+   :header-rows: 1
+
+   * - Step
+     - Cycle
+     - Takes
+   * - three executions, two retries, ``ERR_RETRY_LIMIT``
+     - 0 to 32
+     - 16 per retry
+   * - first rollback and the 127-instruction epoch again
+     - 32 to 259
+     - 8 to the rewind, 219 to the flag
+   * - second rung and rollback
+     - 259 to 518
+     - 259
+   * - third rung, ``ERR_ROLLBACK_FAIL`` (budget spent)
+     - 518 to 552
+     - 34
+   * - drain of the released AHB stores up to ``DRAIN_BOUND``, ``ERR_STORE_DROP``
+     - 552 to 1,579
+     - 1,027
+   * - HOLD and the reboot
+     - 1,579 to 1,590
+     - 11
+   * - rebooted program to the fault (start-up code, twelve stores, the epoch)
+     - 1,590 to 1,931
+     - 341
+   * - three rungs with two rollbacks, ``ERR_ROLLBACK_FAIL`` inside the reboot window
+     - 1,931 to 2,483
+     - 552
+   * - safe pattern
+     - 2,487
+     - 4
+
+The large build differs by a few cycles per rung. The term that is not reached is the wait for
+outstanding loads before a rollback (up to 255 cycles). A load is outstanding at a flag only
+when it is younger than the flagged add and goes to the AHB, and the retry waits at most 16
+cycles for it before it raises ``ERR_RETRY_LIMIT``. A slow AHB load there therefore cuts the
+rung short instead of lengthening the rollback. Note that the drain alone takes 1,027 of the
+2,487 cycles, and a rung over a full epoch about 260.
+
+The interrupt-entry hold in the small build
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``top_irq_fifo_hold_small`` fails its case check because no rollback in the small build undoes an
+interrupt entry after its handler has started. We believe the case cannot be reached there with
+this core, for these reasons:
+
+* Without a checker the entry is verified one cycle after it retires, and its epoch, which ends
+  at the entry, commits in that same cycle when ``csr_ok`` and ``vcopy_ok`` are high. The
+  release covers the entry, so the hold flag is never set. In every fault-free round of the
+  test the commit and the verified entry fall in one cycle.
+* ``csr_ok`` can only be low in that cycle after a verified serializing instruction in the two
+  cycles before it, or after a flag. Neither can come before the entry is verified, because
+  younger instructions wait in decode for the entry and older ones are verified in order.
+* That leaves a bad verified copy. ``vcopy_ok`` low at a ready commit sets the checkpoint's flag,
+  which raises ``ERR_VCOPY_PARITY`` at once, and the ladder asks for the rollback two edges
+  after it samples the event. The flush therefore comes a few cycles after the entry is
+  verified, while the handler's first instruction, which waits in decode for the entry,
+  retires six cycles after it in the fault-free rounds.
+* A rollback-class event after the commit (``INJ_EVENT`` at a chosen cycle, a slow AHB read
+  holding the rewind) rolls back to the checkpoint that already holds the entry. A longer epoch
+  or a slow drain changes nothing, because the entry ends its epoch and the commit waits for
+  neither.
+
+The test was run with three small-build stimuli to confirm this: the hold-flag upset at the
+entry's retire (rewind 8 cycles after the entry retired, no handler instruction retired
+before it), an upset of x21 in the verified copy at the same point (rewind after 9 cycles, the
+same), and a parity upset of a CSR word of the copy in the cycle the entry was verified and
+one cycle later (the entry's commit had already gone out, so the rollback did not undo the
+entry). In the large build the commit comes two cycles after the entry is verified, as *Epoch
+unit*, section "Interrupt entries", describes, and the handler starts in that gap. In the small
+build it comes in the same cycle, so the hazard that the hold guards against cannot arise
+there either. The description does not say which the small build should do, so the test stays
+a known failure until it does.
 
 The campaigns run outside CI. ``make campaign-uc1`` ran 200 runs of ten flips on each build.
 ``make campaign-uc2`` ran 160 runs (1,600 flips over every flop bit of both cores) on the design

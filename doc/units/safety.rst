@@ -161,8 +161,9 @@ instructions). After the last rung come the drain, which waits up to ``DRAIN_BOU
 program's run to the fault and its own rungs, three when it commits before it meets the fault.
 The stuck adder bit of ``top_uc3_large`` and ``top_uc3_small`` gives the safe pattern 196
 cycles after the first flag in both builds, with two rollbacks and one core reset. When the fault
-is met late in long epochs and released AHB stores hold the drain, the sum can pass 2,000 cycles
-(about 2,500 by estimate). No test covers that case.
+is met late in long epochs and released AHB stores hold the drain, the sum passes 2,000 cycles.
+``top_uc3_worst_large`` and ``top_uc3_worst_small`` drive that path and measure 2,481 and 2,487
+cycles (*Verification*, "Use case 3 at its longest").
 
 The count and the pending flag are triplicated (``dor_tmr_reg``), because an upset of either
 would add a rollback or end in a needless core reset with no compare to see it.
