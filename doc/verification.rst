@@ -499,8 +499,8 @@ Test plan
        error event, no rollback, no core reset, and the wheel and AHB streams of a fault-free
        run of the same build. Every one of these registers is in the small build too, where
        the copies are forced by name because the flop list covers the large build only. A
-       register that is narrower there (the DTCM stages, with a shorter address) takes the
-       planned bit modulo its width.
+       register that is narrower there would take the planned bit modulo its width, and none
+       of the planned bits needed it.
      - Upsets between the verified commit and the pins.
    * - ``top_wheeltx_shift_stop_large``, ``top_wheeltx_shift_data_large``,
        ``top_wheeltx_shift_start_large``, ``top_wheeltx_crc_large``, ``top_wheeltx_pending_large``

@@ -90,8 +90,8 @@
   endtask
 
   // Small build: the flop list covers the large build only, so the registers are forced here.
-  // Some registers are narrower in the small build (the DTCM stages carry a shorter address),
-  // so the planned bit is taken modulo the width that the register has here.
+  // The plan takes its bits from the large build's widths, so a register that is narrower here
+  // takes the planned bit modulo its own width, and the log says so.
   logic [FlipWordW-1:0] path_word;
   int unsigned path_bit;
 
