@@ -449,9 +449,10 @@ Test plan
        also by a parity upset of a verified-copy CSR word just after the entry, which holds the
        entry's commit while the handler starts. No AHB read between a verified entry and its
        release, every FIFO value popped once, one handler run per interrupt, and the streams of
-       a fault-free run. The small build never starts the handler before the rollback, so the
-       test fails its case check there (known issue, see "The interrupt-entry hold in the
-       small build" below).
+       a fault-free run. The case counts as reached when the handler's first instruction
+       retired before the rewind, or a load waited in a router slot while the entry flag was
+       set. The small build never starts the handler before the rollback, so the test fails its
+       case check there (known issue, see "The interrupt-entry hold in the small build" below).
      - Device reads held behind an interrupt entry.
    * - ``top_irq_again_<build>``
      - A second rise of the source two cycles after the entry is verified, in rounds with and
@@ -687,7 +688,10 @@ entry's retire (rewind 8 cycles after the entry retired, no handler instruction 
 before it), an upset of x21 in the verified copy at the same point (rewind after 9 cycles, the
 same), and a parity upset of a CSR word of the copy in the cycle the entry was verified and
 one cycle later (the entry's commit had already gone out, so the rollback did not undo the
-entry). In the large build the commit comes two cycles after the entry is verified, as *Epoch
+entry). A variant of ``irq_fifo`` whose handler pops the FIFO with its first instruction (not
+kept in the suite) did no better. In its fault-free rounds the load entered a router slot five
+cycles after the entry was verified, and in the undone rounds no load reached a slot before the
+flush. In the large build the commit comes two cycles after the entry is verified, as *Epoch
 unit*, section "Interrupt entries", describes, and the handler starts in that gap. In the small
 build it comes in the same cycle, so the hazard that the hold guards against cannot arise
 there either. The description does not say which the small build should do, so the test stays

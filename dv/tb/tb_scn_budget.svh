@@ -24,6 +24,7 @@
   bit budget_in_handler;
   logic [31:0] budget_vcopy_detail = 32'h0004_0000;
   longint budget_hold_end = -1;
+  longint budget_held_at[$];
 
   function automatic bit budget_owns(string name);
     return name inside {"budget_two", "budget_three", "budget_during", "budget_during_spent", "irq_fifo_hold",
@@ -32,6 +33,15 @@
 
   function automatic bit budget_irq_test(string name);
     return name inside {"irq_fifo_hold", "irq_again"};
+  endfunction
+
+  // A load waits in a router slot while the interrupt entry flag is set
+  function automatic bit budget_load_held();
+    logic flag_a = dut.u_epoch_unit.u_entry_open.copy_a_q;
+    logic flag_b = dut.u_epoch_unit.u_entry_open.copy_b_q;
+    logic flag_c = dut.u_epoch_unit.u_entry_open.copy_c_q;
+    return ((flag_a & flag_b) | (flag_a & flag_c) | (flag_b & flag_c)) &&
+           dut.u_epoch_unit.u_data_router.u_slot_valid.copy_a_q != '0;
   endfunction
 
   // Recovery events for the checks, and rollback requests into the model. ERR_VCOPY_PARITY comes
@@ -76,6 +86,11 @@
       if (budget_entry_at >= 0 && budget_hold_end < 0 &&
           (dut.commit.valid || (dut.rewind.valid && dut.rewind.rollback))) begin
         budget_hold_end = cycle;
+      end
+      if (budget_entry_at >= 0 && budget_hold_end < 0 && budget_load_held()) begin
+        if (budget_held_at.size() == 0 || budget_held_at[$] < budget_entry_at) begin
+          budget_held_at.push_back(cycle);
+        end
       end
       if (budget_entry_at >= 0 && budget_hold_end < 0 && cycle > budget_entry_at + 2 &&
           htrans == 2'b10 && !hwrite) begin
@@ -268,6 +283,7 @@
       longint rewind;
       longint commit;
       longint handler;
+      longint held;
       corner_settle(2);
       repeat (BudgetIrqSpacing) @(posedge clk);
       fork
@@ -304,9 +320,10 @@
       rewind = budget_first_after(budget_rewind_at, verified);
       commit = budget_first_after(budget_commit_at, verified);
       handler = budget_first_after(budget_handler_at, main_entry + 1);
-      $display("budget %s %0d: %0s, entry retired %0d, verified %0d, first handler retire %0d, commit %0d, rollback rewind %0d",
+      held = budget_first_after(budget_held_at, verified);
+      $display("budget %s %0d: %0s, entry retired %0d, verified %0d, first handler retire %0d, load held %0d, commit %0d, rollback rewind %0d",
                test_name, round, !undo ? "no upset" : by_parity ? $sformatf("CSR word %0d parity", word) : "hold flag",
-               main_entry, verified, handler, commit, rewind);
+               main_entry, verified, handler, held, commit, rewind);
       if (undo) begin
         bit undone = rewind >= verified && (commit < 0 || commit > rewind);
         if (again) begin
@@ -314,8 +331,12 @@
           budget_count_hit(undone && rewind >= verified + 4, "second rise before the rollback undoes the entry");
         end else begin
           budget_count_hit(undone, "entry undone by the rollback");
-          // The handler's first instruction retired, so its load came to the gate, before the rewind
-          if (undone && handler > 0 && handler < rewind) budget_waits_reached++;
+          // The handler's load came to the gate before the rewind: either the handler's first
+          // instruction retired, so the pop behind it had issued, or a load was seen waiting
+          // in the router while the entry flag was set
+          if (undone && ((handler > 0 && handler < rewind) || (held >= 0 && held < rewind))) begin
+            budget_waits_reached++;
+          end
         end
       end
       corner_wait_phase(CORNER_RUN);
