@@ -1,5 +1,4 @@
-// Use case 3 through its longest path: the stuck adder bit met by the last instruction of a
-// full epoch, with released AHB stores holding the drain
+// Use case 3 through its longest path, with released AHB stores holding the drain
 
   // The program's region runs from its fence to the add that meets the stuck bit. The ALU flip
   // is fired only while the main core is in the region, so it waits for that add whatever runs

@@ -3,11 +3,11 @@
 # before the core reset and two after it. The test reads the region's addresses from the image.
 UC3_WORST_REGION := $(SW_DIR)/uc3_worst/region.txt
 
+# Both builds may ask for the file at once, so each writes a copy of its own and moves it in
 $(UC3_WORST_REGION): $(SW_DIR)/uc3_worst/uc3_worst.hex
 	$(RV_PREFIX)nm $(SW_DIR)/uc3_worst/uc3_worst.elf | \
 	  awk '$$3 == "worst_region" { lo = $$1 } $$3 == "worst_add" { add = $$1 } \
-	       END { if (lo == "" || add == "") exit 1; print lo, add }' > $@.tmp
-	@mv $@.tmp $@
+	       END { if (lo == "" || add == "") exit 1; print lo, add }' > $@.$$$$ && mv $@.$$$$ $@
 
 $(foreach b,$(TOP_BUILDS),\
   $(eval $(call top_test,uc3_worst,$(b),uc3_worst,uc3_worst,+worst_region=$(UC3_WORST_REGION) +ahb_wait_min=200 +ahb_wait_max=200 +max_cycles=100000))\

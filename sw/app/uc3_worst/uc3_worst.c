@@ -1,5 +1,4 @@
-// Use case 3 at its longest: a stuck adder bit met late in a full epoch, with twelve AHB stores
-// released just before that epoch
+// Use case 3 at its longest: the stuck adder bit met late in a full epoch
 #include "dor_top.h"
 
 #define AHB_SCRATCH 0x40000100u
