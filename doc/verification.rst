@@ -675,27 +675,28 @@ this core, for these reasons:
   younger instructions wait in decode for the entry and older ones are verified in order.
 * That leaves a bad verified copy. ``vcopy_ok`` low at a ready commit sets the checkpoint's flag,
   which raises ``ERR_VCOPY_PARITY`` at once, and the ladder asks for the rollback two edges
-  after it samples the event. The flush therefore comes a few cycles after the entry is
-  verified, while the handler's first instruction, which waits in decode for the entry,
+  after it samples the event. We infer that the flush comes a few cycles after the entry
+  is verified, while the handler's first instruction, which waits in decode for the entry,
   retires six cycles after it in the fault-free rounds.
 * A rollback-class event after the commit (``INJ_EVENT`` at a chosen cycle, a slow AHB read
   holding the rewind) rolls back to the checkpoint that already holds the entry. A longer epoch
   or a slow drain changes nothing, because the entry ends its epoch and the commit waits for
   neither.
 
-The test was run with three small-build stimuli to confirm this: the hold-flag upset at the
-entry's retire (rewind 8 cycles after the entry retired, no handler instruction retired
-before it), an upset of x21 in the verified copy at the same point (rewind after 9 cycles, the
-same), and a parity upset of a CSR word of the copy in the cycle the entry was verified and
+The test was run with three small-build stimuli to confirm this: the checkpoint's bad-copy flag
+set as the entry retires, which is the test's own undo (rewind 8 cycles after the entry retired,
+no handler instruction retired before it), an upset of x21 in the verified copy at the same
+point (rewind after 9 cycles, the same), and a parity upset of a CSR word of the copy in the cycle the entry was verified and
 one cycle later (the entry's commit had already gone out, so the rollback did not undo the
 entry). A variant of ``irq_fifo`` whose handler pops the FIFO with its first instruction (not
 kept in the suite) did no better. In its fault-free rounds the load entered a router slot five
 cycles after the entry was verified, and in the undone rounds no load reached a slot before the
-flush. In the large build the commit comes two cycles after the entry is verified, as *Epoch
+rewind. In the large build the commit comes two cycles after the entry is verified, as *Epoch
 unit*, section "Interrupt entries", describes, and the handler starts in that gap. In the small
 build it comes in the same cycle, so the hazard that the hold guards against cannot arise
-there either. The description does not say which the small build should do, so the test stays
-a known failure until it does.
+there either. The description gives the two cycles without naming a build, so either the small
+build departs from it or it holds for the large build only. Until that is settled the test
+stays a known failure.
 
 The campaigns run outside CI. ``make campaign-uc1`` ran 200 runs of ten flips on each build.
 ``make campaign-uc2`` ran 160 runs (1,600 flips over every flop bit of both cores) on the design
