@@ -467,8 +467,8 @@ written yet (``planned``).
        committed stores.
      - Top-level ``top_uc3_large`` and ``top_uc3_small``, and for the longest path
        ``top_uc3_worst_large`` and ``top_uc3_worst_small``.
-     - ``top_uc3_*`` pass. ``top_uc3_worst_*`` fail at 2,481 and 2,487 cycles (known
-       failures).
+     - ``top_uc3_large`` and ``top_uc3_small`` pass. ``top_uc3_worst_large`` and
+       ``top_uc3_worst_small`` fail at 2,481 and 2,487 cycles (known failures).
    * - RB-9
      - The again bit had no defined end outside the entry's life: after ``PEND_CLR``, a disable,
        a change of type or a core reset that loses the entry it would give a stale interrupt at
