@@ -351,13 +351,21 @@ store that passed the alignment, region and PMP checks, with a known address and
 the strobes of its size and address. A response must be aligned as its request
 was, and the loaded value must leave with a residue that matches it.
 
-The decoder and the PMP have no clock, so their invariants are immediate
-assertions, skipped while an input is unknown. In the decoder a trap writes no
-register and is a serializing system instruction, ecall and ebreak never leave
-without their trap, an unused source field is x0 and every ALU, multiply and
-divide code has even parity. In the PMP the verdict is known, an access that
-matches no region is allowed in M mode only, and M mode is refused only where a
-region is locked.
+The decoder and the PMP are combinational, and they too take the clock and the
+reset for their assertions only. The checks are sampled at every rising edge and
+skipped while an input is unknown, which is the case for an empty fetch slot.
+In the decoder an instruction goes to exactly one kind of work (one unit with its
+class, a CSR access, a system operation or a trap). A trap writes no register,
+reads no source, is a serializing system instruction and carries the code of its
+flag, and a fetch fault wins over an illegal instruction, whose ``tval`` is the
+instruction. Ecall and ebreak never leave without their trap, an unused source
+field is x0, x0 is never written, and every ALU, shift, multiply and divide code
+has even parity, the latter two with ``funct3[1:0]`` below the parity bit.
+
+The PMP assertions work out the byte range of each region from its
+configuration, independently of the word-address match of the check. An access that no region matches is allowed in M
+mode only. Otherwise the lowest-numbered match decides with its R, W or X bit in
+U mode and where the region is locked, and M mode passes an unlocked match.
 
 Interface rules
 ---------------

@@ -126,6 +126,8 @@ module dor_core #(
   assign id_insn = id_compressed ? rvc_insn : id_raw;
 
   dor_decode u_decode (
+    .clk_i,
+    .rst_ni,
     .pc_i              (id_pc),
     .insn_i            (id_insn),
     .parcel_i          (id_raw[ParcelW-1:0]),

@@ -5,6 +5,9 @@
 `include "dor_assert.svh"
 
 module dor_decode (
+  // for the assertions only
+  input  logic                                                         clk_i,
+  input  logic                                                         rst_ni,
   input  dor_pkg::word_t                                               pc_i,
   input  logic                        [  dor_core_pipe_pkg::InsnW-1:0] insn_i,
   input  logic                        [dor_core_pipe_pkg::ParcelW-1:0] parcel_i,
@@ -281,31 +284,69 @@ module dor_decode (
 
   assign decoded_o = d;
 
-  // The decoder has no clock, so its invariants are immediate assertions. An unknown
-  // instruction word (an empty fetch slot) is not checked.
+  // Invariants, skipped while an input is unknown (an empty fetch slot)
 `ifndef SYNTHESIS
   logic insn_known;
+  logic [9:0] selected;
+  logic serial_system;
+  logic trap_quiet;
+  logic illegal_entry;
+  logic form_kept;
 
-  assign insn_known = !$isunknown({insn_i, parcel_i, compressed_i, fetch_fault_i, rvc_illegal_i});
+  assign insn_known = !$isunknown(
+      {insn_i, parcel_i, compressed_i, fetch_fault_i, rvc_illegal_i, priv_i}
+  );
 
-  always_comb begin
-    if (insn_known) begin
-      assert (!(decoded_o.exc && decoded_o.rd_we))
-      else $error("%m: a trapping instruction writes a register");
-      assert (!decoded_o.exc || (decoded_o.unit == UNIT_SYSTEM && decoded_o.serial))
-      else $error("%m: a trap is not a serializing system instruction");
-      assert (!(decoded_o.sys_op inside {SYS_ECALL, SYS_EBREAK}))
-      else $error("%m: ecall or ebreak leaves decode without its trap");
-      assert (!decoded_o.rd_we || (decoded_o.rd != '0))
-      else $error("%m: x0 written");
-      assert (decoded_o.use_rs1 || (decoded_o.rs1 == '0))
-      else $error("%m: unused rs1 is not x0");
-      assert (decoded_o.use_rs2 || (decoded_o.rs2 == '0))
-      else $error("%m: unused rs2 is not x0");
-      assert (!(^decoded_o.alu_op) && !(^decoded_o.mul_op) && !(^decoded_o.div_op))
-      else $error("%m: an operation code with odd parity");
-    end
-  end
+  // Where the instruction goes, one bit per kind of work
+  assign selected = {
+    decoded_o.exc && (decoded_o.cls == CLS_TRAP),
+    (decoded_o.unit == UNIT_SYSTEM) && (decoded_o.sys_op != SYS_NONE) &&
+        (decoded_o.cls inside {CLS_SYSTEM, CLS_FENCE, CLS_FENCEI}),
+    (decoded_o.unit == UNIT_CSR) && (decoded_o.cls == CLS_CSR),
+    (decoded_o.unit inside {UNIT_JAL, UNIT_JALR}) && (decoded_o.cls == CLS_JUMP),
+    (decoded_o.unit == UNIT_BRANCH) && (decoded_o.cls == CLS_BRANCH),
+    (decoded_o.unit == UNIT_STORE) && (decoded_o.cls == CLS_STORE),
+    (decoded_o.unit == UNIT_LOAD) && (decoded_o.cls == CLS_LOAD),
+    (decoded_o.unit == UNIT_DIV) && (decoded_o.cls == CLS_DIV),
+    (decoded_o.unit == UNIT_MUL) && (decoded_o.cls == CLS_MUL),
+    (decoded_o.unit inside {UNIT_ALU, UNIT_SHIFT}) && (decoded_o.cls == CLS_ALU)
+  };
+
+  assign serial_system = (decoded_o.unit == UNIT_SYSTEM) && decoded_o.serial;
+  assign trap_quiet = !decoded_o.rd_we && !decoded_o.use_rs1 && !decoded_o.use_rs2 &&
+                      (decoded_o.sys_op == SYS_NONE) && (decoded_o.csr_op == CSR_NONE);
+  assign illegal_entry = (decoded_o.exc_code == EXC_ILLEGAL) && (decoded_o.tval == decoded_o.insn);
+  assign form_kept = (decoded_o.mul_op[MulDivFormW-1:0] == funct3[1:0]) &&
+                     (decoded_o.div_op[MulDivFormW-1:0] == funct3[1:0]);
+
+  // One destination
+  `DOR_ASSERT(OneUnit, insn_known |-> $onehot(selected))
+  `DOR_ASSERT(CsrOpInCsr,
+              insn_known |-> (decoded_o.csr_op != CSR_NONE) == (decoded_o.unit == UNIT_CSR))
+  `DOR_ASSERT(SysOpInSystem, insn_known && (decoded_o.sys_op != SYS_NONE) |-> serial_system)
+
+  // Traps
+  `DOR_ASSERT(TrapCodeMatchesFlag, insn_known |-> decoded_o.exc == (decoded_o.exc_code != EXC_NONE))
+  `DOR_ASSERT(FetchFaultFirst,
+              insn_known && fetch_fault_i |-> decoded_o.exc_code == EXC_FETCH_FAULT)
+  `DOR_ASSERT(IllegalTraps,
+              insn_known && !fetch_fault_i && (illegal || rvc_illegal_i) |-> illegal_entry)
+  `DOR_ASSERT(TrapIsSerialSystem, insn_known && decoded_o.exc |-> serial_system)
+  `DOR_ASSERT(TrapHasNoEffect, insn_known && decoded_o.exc |-> trap_quiet)
+  `DOR_ASSERT(EcallEbreakTrap, insn_known |-> !(decoded_o.sys_op inside {SYS_ECALL, SYS_EBREAK}))
+
+  // Register fields
+  `DOR_ASSERT(NoWriteToZero, insn_known && decoded_o.rd_we |-> decoded_o.rd != '0)
+  `DOR_ASSERT(UnusedRs1IsZero, insn_known && !decoded_o.use_rs1 |-> decoded_o.rs1 == '0)
+  `DOR_ASSERT(UnusedRs2IsZero, insn_known && !decoded_o.use_rs2 |-> decoded_o.rs2 == '0)
+
+  // Operation codes leave with even parity and one of their listed values
+  `DOR_ASSERT(AluCodeEven, insn_known |-> !(^decoded_o.alu_op))
+  `DOR_ASSERT(ShiftCodeLegal,
+              insn_known |-> decoded_o.shift_op inside {SHIFT_SLL, SHIFT_SRL, SHIFT_SRA})
+  `DOR_ASSERT(MulCodeEven, insn_known |-> !(^decoded_o.mul_op))
+  `DOR_ASSERT(DivCodeEven, insn_known |-> !(^decoded_o.div_op))
+  `DOR_ASSERT(MulDivFormKept, insn_known |-> form_kept)
 `endif
 
 endmodule

@@ -33,7 +33,7 @@ module dor_fetch #(
   output dor_pkg::word_t                                                        id_fault_addr_o,
   output logic                                                                  id_ecc_o,
   input  logic                                                                  consume_i,
-  output logic                [                   StateSigW-1:0]                    state_sig_o
+  output logic                [               StateSigW-1:0]                    state_sig_o
 );
 
   import dor_pkg::*;
@@ -116,6 +116,8 @@ module dor_fetch #(
   end
 
   dor_pmp u_pmp (
+    .clk_i,
+    .rst_ni,
     .addr_i   (fetch_addr_q),
     .access_i (ACCESS_FETCH),
     .priv_i   (priv_i),
@@ -250,7 +252,7 @@ module dor_fetch #(
   logic [$bits(live_buf)-1:0] live_bits;
 
   assign state = '{pc: pc_q, fetch_addr: fetch_addr_q, skip: skip_q};
-  assign gate = {head_q, count_q};
+  assign gate  = {head_q, count_q};
 
   always_comb begin
     for (int i = 0; i < BufDepth; i++) begin

@@ -107,6 +107,8 @@ module dor_lsu #(
   end
 
   dor_pmp u_pmp (
+    .clk_i,
+    .rst_ni,
     .addr_i   (addr_o),
     .access_i (store_i ? ACCESS_STORE : ACCESS_LOAD),
     .priv_i   (priv_i),

@@ -6,6 +6,9 @@
 `include "dor_assert.svh"
 
 module dor_pmp (
+  // for the assertions only
+  input  logic                                                                clk_i,
+  input  logic                                                                rst_ni,
   input  dor_pkg::word_t                                                      addr_i,
   input  dor_core_pipe_pkg::access_e                                          access_i,
   input  dor_pkg::priv_e                                                      priv_i,
@@ -65,33 +68,76 @@ module dor_pmp (
     end
   end
 
-  // No clock here, so the checks are immediate assertions, skipped while an input is unknown
+  // Reference verdict, skipped while an input is unknown
 `ifndef SYNTHESIS
+  // A NAPOT region can span all 2^34 bytes, so the bounds take one more bit than pmpaddr shifted
+  localparam int unsigned BoundW = XLEN + 3;
+  localparam int unsigned GranuleBytes = 4;
+
   logic inputs_known;
-  logic [NumPmp-1:0] locked_regions;
+  logic [NumPmp-1:0] region_hit;
+  logic first_found;
+  logic first_locked;
+  logic first_permits;
+  logic permission_binds;
 
   assign inputs_known = !$isunknown({addr_i, access_i, priv_i, pmpcfg_i, pmpaddr_i});
 
+  // Bounds of each region in bytes
   always_comb begin
+    region_hit = '0;
     for (int i = 0; i < NumPmp; i++) begin
-      locked_regions[i] = pmpcfg_i[i][PmpLockBit];
+      logic [BoundW-1:0] base;
+      logic [BoundW-1:0] top;
+      logic [BoundW-1:0] napot_size;
+
+      napot_size = BoundW'({pmpaddr_i[i] ^ (pmpaddr_i[i] + 1'b1), 2'b11}) + 1'b1;
+      base = '0;
+      top = '0;
+      unique case (pmp_mode_e'(pmpcfg_i[i][PmpModeLsb+:2]))
+        PMP_TOR: begin
+          base = (i == 0) ? '0 : BoundW'({pmpaddr_i[(i==0)?0 : i-1], 2'b00});
+          top  = BoundW'({pmpaddr_i[i], 2'b00});
+        end
+        PMP_NA4: begin
+          base = BoundW'({pmpaddr_i[i], 2'b00});
+          top  = base + BoundW'(GranuleBytes);
+        end
+        PMP_NAPOT: begin
+          base = BoundW'({pmpaddr_i[i], 2'b00}) & ~(napot_size - 1'b1);
+          top  = base + napot_size;
+        end
+        default: ;
+      endcase
+      region_hit[i] = (BoundW'(addr_i) >= base) && (BoundW'(addr_i) < top);
     end
   end
 
+  // The lowest-numbered hit
   always_comb begin
-    if (inputs_known) begin
-      assert (!$isunknown(allow_o))
-      else $error("%m: verdict unknown");
-      assert (!((pmpcfg_i == '0) && (priv_i == PRIV_M) && !allow_o))
-      else $error("%m: M mode refused with every region off");
-      assert (!((pmpcfg_i == '0) && (priv_i != PRIV_M) && allow_o))
-      else $error("%m: U mode allowed with every region off");
-      assert (!((match == '0) && (allow_o != (priv_i == PRIV_M))))
-      else $error("%m: an access that matches no region is not decided by the mode");
-      assert (!((priv_i == PRIV_M) && (locked_regions == '0) && !allow_o))
-      else $error("%m: M mode refused without a locked region");
+    first_found   = 1'b0;
+    first_locked  = 1'b0;
+    first_permits = 1'b0;
+    for (int i = NumPmp - 1; i >= 0; i--) begin
+      if (region_hit[i]) begin
+        first_found  = 1'b1;
+        first_locked = pmpcfg_i[i][PmpLockBit];
+        unique case (access_i)
+          ACCESS_LOAD:  first_permits = pmpcfg_i[i][PmpReadBit];
+          ACCESS_STORE: first_permits = pmpcfg_i[i][PmpWriteBit];
+          default:      first_permits = pmpcfg_i[i][PmpExecBit];
+        endcase
+      end
     end
   end
+
+  assign permission_binds = first_found && ((priv_i != PRIV_M) || first_locked);
+
+  `DOR_ASSERT(VerdictKnown, inputs_known |-> !$isunknown(allow_o))
+  `DOR_ASSERT(UnmatchedByMode, inputs_known && !first_found |-> allow_o == (priv_i == PRIV_M))
+  `DOR_ASSERT(MatchedByPermission, inputs_known && permission_binds |-> allow_o == first_permits)
+  `DOR_ASSERT(MachineUnlockedPasses,
+              inputs_known && (priv_i == PRIV_M) && !first_locked |-> allow_o)
 `endif
 
 endmodule

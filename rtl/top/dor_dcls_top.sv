@@ -347,6 +347,8 @@ module dor_dcls_top
   logic fetch_allow;
 
   dor_pmp u_fetch_pmp (
+    .clk_i    (clk_i),
+    .rst_ni   (core_rst_n),
     .addr_i   (main_out.fetch_req.addr),
     .access_i (dor_core_pipe_pkg::ACCESS_FETCH),
     .priv_i   (main_out.csr.priv),
