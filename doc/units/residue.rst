@@ -130,6 +130,13 @@ bit-reversed operand and reverses both halves of the output. The shift amount
 has no residue of its own. A flip in it is caught by the operand check of
 ``rs2`` in the pipeline, or, for an immediate, not at all.
 
+As in the ALU, each shift result carries a residue that is correct for its own
+operation, so a fault that turns SRA into SRL would pass the relation. The codes
+of ``shift_op_e`` therefore carry an even-parity bit above the two bits that
+pick the shift (SLL is 000, SRL 101 and SRA 110), and the shifter flags any code
+of odd parity. The fourth even code, 011, is never decoded and shifts right
+without a sign fill, and it needs two bad bits.
+
 Multiplier
 ----------
 
@@ -324,9 +331,9 @@ definition. Flips are free one-hot masks. A harness checks:
   flagged: any of the three logic forms, the shift result or the shifted-out
   bits, either product half, and the quotient or remainder magnitude before
   the fix-up;
-* a flip of any single bit of the ALU's operation code is flagged, and so is a
-  flip of one bit of the multiplier's or the divider's code, which the harness
-  draws from the same one-hot mask as the operand flips.
+* a flip of any single bit of the ALU's or the shifter's operation code is
+  flagged, and so is a flip of one bit of the multiplier's or the divider's
+  code, which the harness draws from the same one-hot mask as the operand flips.
 
 =========  =================  ==========================  =================
 Harness    Unit               Method                      Run time
@@ -363,8 +370,8 @@ corner values (0, 1, -1, the smallest integer, multiples of 3, divisors that
 are multiples of 3, zero divisors and the overflow case). Every fault-free
 operation must leave ``err_o`` low, and every planted flip must be flagged:
 one bit of an operand word, one bit of the result word (through
-``dor_res_check``), and, in the divider, one bit of the quotient or remainder
-register in the fix-up cycle. The multiplier test then inverts one form or sign
+``dor_res_check``), one bit of the shifter's operation code, and, in the
+divider, one bit of the quotient or remainder register in the fix-up cycle. The multiplier test then inverts one form or sign
 flag in MEM for 400 operations. In the divider test a tenth of the divisions
 get an inverted form or sign flag or a flipped divisor bit in the fix-up cycle,
 and another tenth have the step count held at zero, so that the cycle counter
@@ -375,7 +382,7 @@ mid-operation, with a new operation in the first cycle after the reset.
 Test               Contents
 =================  =============================================================
 ``arith_alu``      every ALU op and the compares, 20,000 operand pairs
-``arith_shift``    the three shifts over every shift amount
+``arith_shift``    the three shifts over every shift amount, code flips
 ``arith_add``      address adder, add and subtract
 ``arith_mul``      four ops with random valid, hold, flush and reset
 ``arith_div``      four ops, 10,000 divisions, flushes and resets mid-division

@@ -231,6 +231,13 @@ module tb_arith;
         #1;
         flips++;
         if (!shift_err) fail($sformatf("shift: flip of a %h not flagged", shift_a));
+
+        // Code flip
+        shift_a  = make_word(a);
+        shift_op = shift_op_e'(ops[k] ^ (3'b001 << $urandom_range(2)));
+        #1;
+        flips++;
+        if (!shift_err) fail($sformatf("shift %s: code flip to %b not flagged", ops[k].name(), shift_op));
       end
     end
   endtask

@@ -18,7 +18,7 @@ REQUIRED_RATIO = 0.97
 # Codes of dor_core_pkg. A mismatch with the RTL shows up as a failed fault-free check.
 ALU_OPS = {"add": 0b0000, "sub": 0b0011, "xor": 0b0101, "or": 0b0110, "and": 0b1001,
            "slt": 0b1010, "sltu": 0b1100, "pass_b": 0b1111}
-SHIFT_OPS = {"sll": 0, "srl": 1, "sra": 2}
+SHIFT_OPS = {"sll": 0b000, "srl": 0b101, "sra": 0b110}
 MUL_OPS = {"mul": 0b000, "mulh": 0b101, "mulhsu": 0b110, "mulhu": 0b011}
 DIV_OPS = {"div": 0b000, "divu": 0b101, "rem": 0b110, "remu": 0b011}
 
@@ -379,7 +379,7 @@ def alu_run(circuit, vectors):
 
 
 def shift_run(circuit, vectors):
-    ports = (("op_i", 2, lambda v: v[0]), ("a_i", W + RES_W, lambda v: word(v[1])),
+    ports = (("op_i", 3, lambda v: v[0]), ("a_i", W + RES_W, lambda v: word(v[1])),
              ("shamt_i", 5, lambda v: v[2]))
     return CombRun(circuit, vectors, ports, False)
 

@@ -12,7 +12,8 @@ module fv_shift #(
   input logic                    [        W+1:0] a_flip_i,
   input logic                    [        W+1:0] result_flip_i,
   input logic                    [        W-1:0] part_flip_i,
-  input logic                                    part_sel_i
+  input logic                                    part_sel_i,
+  input logic                    [          2:0] op_flip_i
 );
 
   import dor_core_pkg::*;
@@ -27,6 +28,8 @@ module fv_shift #(
   logic result_flip_err;
   logic part_flip_err;
   logic [1:0] unused_res;
+  logic [W+1:0] unused_op_result;
+  logic op_flip_err;
 
   assign a_word = {a_value_i, 2'(a_value_i % 3)};
 
@@ -34,6 +37,7 @@ module fv_shift #(
   `FV_ASSUME(AFlipOneHot, `FV_ONEHOT(a_flip_i))
   `FV_ASSUME(ResultFlipOneHot, `FV_ONEHOT(result_flip_i))
   `FV_ASSUME(PartFlipOneHot, `FV_ONEHOT(part_flip_i))
+  `FV_ASSUME(OpFlipOneHot, `FV_ONEHOT(op_flip_i))
 
   dor_shifter #(
     .W(W)
@@ -103,5 +107,17 @@ module fv_shift #(
 
   `FV_ASSERT(PartFlipFlagged, part_flip_err)
 
+  // A flip on the operation code
+  dor_shifter #(
+    .W(W)
+  ) u_op_flip (
+    .op_i    (shift_op_e'(op_i ^ op_flip_i)),
+    .a_i     (a_word),
+    .shamt_i (shamt_i),
+    .result_o(unused_op_result),
+    .err_o   (op_flip_err)
+  );
+
+  `FV_ASSERT(OpFlipFlagged, op_flip_err)
 
 endmodule

@@ -54,6 +54,8 @@ module tb_fv;
   alu_op_e alu_ops[8] = '{ALU_ADD, ALU_SUB, ALU_XOR, ALU_OR, ALU_AND, ALU_SLT, ALU_SLTU, ALU_PASS_B};
 
   shift_op_e shift_op;
+  logic [2:0] shift_op_flip;
+  shift_op_e shift_ops[3] = '{SHIFT_SLL, SHIFT_SRL, SHIFT_SRA};
   logic [W+1:0] shift_a_flip;
   logic [W+1:0] shift_result_flip;
   logic [W-1:0] shift_part_flip;
@@ -108,7 +110,8 @@ module tb_fv;
     alu_form_flip <= flip_value();
     alu_form_sel <= 2'($urandom_range(3));
 
-    shift_op <= shift_op_e'($urandom_range(2));
+    shift_op <= shift_ops[$urandom_range(2)];
+    shift_op_flip <= 3'(1) << $urandom_range(2);
     shift_a_flip <= flip_word();
     shift_result_flip <= flip_word();
     shift_part_flip <= flip_value();
@@ -166,7 +169,8 @@ module tb_fv;
     .a_flip_i     (shift_a_flip),
     .result_flip_i(shift_result_flip),
     .part_flip_i  (shift_part_flip),
-    .part_sel_i   (shift_part_sel)
+    .part_sel_i   (shift_part_sel),
+    .op_flip_i    (shift_op_flip)
   );
 
   fv_add #(

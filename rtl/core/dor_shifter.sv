@@ -1,7 +1,7 @@
 // Barrel shifter with mod-3 residue checking. One right shifter over three words serves all
 // three shifts, and a left shift runs on the bit-reversed operand. The bits that fall off the
 // end are kept, so the unit can check that a times 2^s equals the result plus the
-// shifted-out bits, modulo 3.
+// shifted-out bits, modulo 3. The operation code has even parity, and an odd code is flagged.
 `include "dor_assert.svh"
 
 module dor_shifter #(
@@ -21,6 +21,7 @@ module dor_shifter #(
   logic [W-1:0] a_value;
   dor_pkg::res_t a_res;
   logic a_err;
+  logic op_err;
 
   logic left;
   logic sign_fill;
@@ -48,6 +49,7 @@ module dor_shifter #(
     .err_o (a_err)
   );
 
+  assign op_err    = ^op_i;
   assign left      = (op_i == SHIFT_SLL);
   assign sign_fill = (op_i == SHIFT_SRA) & a_value[W-1];
 
@@ -88,7 +90,7 @@ module dor_shifter #(
   );
 
   assign result_o = {result_value, result_res};
-  assign err_o    = a_err | relation_err;
+  assign err_o    = a_err | relation_err | op_err;
 
   `DOR_ASSERT_INIT(WidthPow2, (W % 2 == 0) && ((1 << $clog2(W)) == W))
 

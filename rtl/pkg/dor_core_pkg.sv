@@ -14,10 +14,11 @@ package dor_core_pkg;
     ALU_PASS_B = 4'b1111  // lui, csr write data
   } alu_op_e;
 
-  typedef enum logic [1:0] {
-    SHIFT_SLL = 2'd0,
-    SHIFT_SRL = 2'd1,
-    SHIFT_SRA = 2'd2
+  // Shift codes carry the same even-parity bit above the two bits that pick the shift
+  typedef enum logic [2:0] {
+    SHIFT_SLL = 3'b000,
+    SHIFT_SRL = 3'b101,
+    SHIFT_SRA = 3'b110
   } shift_op_e;
 
   // Multiply and divide codes hold funct3[1:0] under an even-parity bit, so a single upset or
