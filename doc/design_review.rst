@@ -432,12 +432,13 @@ written yet (``planned``).
      - Serious
      - A rise in the acknowledge cycle (also one that a rollback refuses) sets the again bit,
        a rise in the cycle of the confirming release pends the source directly, and a rollback
-       that re-pends a source already pending sets the again bit. A ``PEND_SET`` after the
-       acknowledge whose second entry is taken and verified before the first is confirmed still
-       merges (documented in *System blocks*).
-     - VIC unit test ``vic_second_edge`` (rises in the acknowledge, rollback and release cycles,
-       between the rollback and the re-taken entry, over two rollbacks, ``PEND_SET``), the
-       protocol model ``dcls_msg`` with a second rise of its interrupt source.
+       that re-pends a source already pending sets the again bit. A ``PEND_SET`` bit of an edge
+       source is a request like a rise, so one after the acknowledge waits in the again bit for
+       the release that confirms the first entry.
+     - VIC unit tests ``vic_second_edge`` (rises in the acknowledge, rollback and release cycles,
+       between the rollback and the re-taken entry, over two rollbacks, ``PEND_SET``) and
+       ``vic_pend_set_again``, the protocol model ``dcls_msg`` with a second rise of its
+       interrupt source.
      - passes
    * - RB-5
      - The pending rollback was not defined where events meet. A rollback-class error in the

@@ -43,18 +43,16 @@ a rise in the cycle of the acknowledge (also one that a rollback in the same cyc
 the release that confirms an entry of the source (the source is unconfirmed, or acknowledged in
 the release's cycle) the again bit moves into pending. A rollback leaves it set, so it waits for
 the re-taken entry to be confirmed. A rollback that makes a source pending again while it is
-already pending (a ``PEND_SET`` after the acknowledge) sets the again bit too. A rise while the
-again bit is set merges with it, as a rise while pending does. A rise in the cycle of a release
-that confirms the source pends it directly.
+already pending sets the again bit too. A rise while the again bit is set merges with it, as a
+rise while pending does. A rise in the cycle of a release that confirms the source pends it
+directly.
 
 The second entry thus waits until the first is confirmed, which takes a few cycles after its
 verification, so one rollback can never undo both entries of a source. ``PEND_CLR`` clears the
 again bit and ends an outstanding re-taken entry with the pending bit. A change of the type to
 level clears them too. A disabled source keeps them, as it keeps its pending bit. A core reset
 leaves the unconfirmed set as it is, so the first release after the reboot moves the again bit
-into pending. A ``PEND_SET`` while an entry is unconfirmed sets the pending bit at once, and if
-the core takes and verifies the second entry before the first is confirmed, a rollback undoes
-both and gives one entry for the two.
+into pending.
 
 For example, the star-tracker entry (source 2) is verified at cycle 100, the next frame rises
 at 101, and a rollback at 102 undoes the entry. Source 2 is pending for the re-taken entry and
@@ -63,6 +61,15 @@ where the again bit moves into pending, and the core takes the second entry.
 
 A level source is pending while its input is high, whatever is acknowledged. Software can set
 and clear pending bits through ``PEND_SET`` and ``PEND_CLR``.
+
+On an edge source a ``PEND_SET`` bit is a request like a rise, and the rules above apply to it
+unchanged. It pends an idle source, it is kept in the again bit while an entry of the source is
+outstanding, and it adds no entry to a source that is already pending or whose again bit is
+set. A ``PEND_SET`` bit and a rise of the same source in one cycle are one request. For example,
+a handler that sets its own source's bit gets a second entry, but only after the release that
+confirms the first, a few cycles after the entry was verified. A rollback in between re-takes
+the first entry and still gives the second. On a level source a ``PEND_SET`` bit sets the
+pending bit at once.
 
 In every cycle the VIC picks the enabled pending source with the highest priority, the lowest
 index winning a tie, and registers it for ``irq_o``. The choice is made from the register values
@@ -73,10 +80,13 @@ level input reaches ``irq_o`` one edge after it is sampled.
 the same cycle. Gating by ``mstatus.MIE`` and ``mie.MEIE`` is done in the core. Source *k* enters
 with ``mcause`` = 0x8000_0000 | (16 + *k*).
 
-When two updates meet on one pending bit in a cycle, a set wins: a ``PEND_SET`` bit in the cycle
-of an acknowledge, and a new edge or a ``PEND_SET`` bit in the cycle of a ``PEND_CLR``, leave the
-source pending. A new edge in the cycle of an acknowledge sets the again bit instead (see
-above), so it pends the source at the release that confirms the entry.
+When two updates meet on one pending bit in a cycle, a set wins. A ``PEND_SET`` bit of a level
+source in the cycle of an acknowledge, and a new edge in the cycle of a ``PEND_CLR``, leave the
+source pending. A new edge or ``PEND_SET`` bit of an edge source in the cycle of an acknowledge
+sets the again bit instead (see above), so it pends the source at the release that confirms the
+entry. A new edge in the cycle of a ``PEND_CLR`` does the same while an entry of the source is
+unconfirmed, because the ``PEND_CLR`` clears the pending and again bits but cannot undo the
+entry.
 
 Both cores take the same interrupt request, so the lockstep compare cannot see an upset of the
 VIC. The previous source levels, the pending, unconfirmed and again sets and the presented
@@ -463,8 +473,8 @@ after its request.
    * - Test
      - Checks
    * - ``vic_priority``
-     - 400 random steps of enables, priorities, set, clear and acknowledges against a reference
-       model of the selection
+     - 400 random steps of enables, priorities, set, clear and acknowledges, each entry confirmed
+       by a release, against a reference model of the selection
    * - ``vic_edge_level``
      - level and edge sources, held inputs, an edge in the acknowledge cycle, ``PEND_CLR``
    * - ``vic_ack``
@@ -481,6 +491,12 @@ after its request.
      - a second rise between the entry's verification and a rollback, and in the cycle of the
        acknowledge, of the rollback and of a release: exactly one more entry after the re-taken
        one, as without the rollback; a third rise merges; ``PEND_CLR`` drops the again bit
+   * - ``vic_pend_set_again``
+     - ``PEND_SET`` on an edge source: with a rise in the same cycle, while pending, after the
+       acknowledge and in the cycles of the acknowledge, the rollback and the release, while
+       the again bit is set and before a re-taken entry, each followed by a rollback or a
+       release. A rise in the cycle of a ``PEND_CLR``, and ``PEND_SET`` of a level source in
+       the acknowledge cycle
    * - ``vic_upset``
      - every bit of one copy of the triplicated state flipped in each cycle of the rollback
        test in turn, with ``irq_o`` and the register responses equal to the run without an

@@ -143,8 +143,11 @@ module tb_vic;
         default: begin
           int winner;
           winner = model_winner();
+          // Each entry is confirmed before the next step, because a PEND_SET of an edge
+          // source with an unconfirmed entry waits for the release
           if (winner >= 0) begin
             retire(CLS_IRQ, winner);
+            pulse_release();
             model_pending[winner] = 1'b0;
           end
         end
@@ -469,6 +472,130 @@ module tb_vic;
     expect_entries(2, 1, "PEND_CLR before the rollback");
   endtask
 
+  // One register write with a rise, an acknowledge, a release or a rollback of the source in the
+  // same cycle
+  task automatic write_in_cycle(logic [15:0] addr, int source, bit with_rise, bit with_ack,
+                                bit with_release, bit with_rollback);
+    fork
+      bfm.write(addr, word_t'(1) << source);
+      begin
+        @(negedge clk);
+        src[source]   = with_rise;
+        vret          = '0;
+        vret.valid    = with_ack;
+        vret.cls      = CLS_IRQ;
+        vret.irq_id   = IrqIdW'(source);
+        release_event = with_release;
+        rewind        = '0;
+        if (with_rollback) begin
+          rewind.valid    = 1'b1;
+          rewind.rollback = 1'b1;
+        end
+        @(negedge clk);
+        src[source]   = 1'b0;
+        vret          = '0;
+        release_event = 1'b0;
+        rewind        = '0;
+      end
+    join
+  endtask
+
+  task automatic expect_held(string what);
+    cycles(1);
+    if (irq.valid) fail($sformatf("%s: presented before the first entry was confirmed", what));
+  endtask
+
+  // On an edge source a PEND_SET bit is a request like a rise. While an entry of the source is
+  // outstanding it is kept in the again bit, and on a source that is already pending it merges.
+  task automatic test_pend_set_again();
+    bfm.write(Enable, 32'h0000_0004);
+
+    // Nothing outstanding: a PEND_SET with a rise, and a PEND_SET while pending, are one entry
+    write_in_cycle(PendSet, 2, 1'b1, 1'b0, 1'b0, 1'b0);
+    expect_entries(2, 1, "PEND_SET with a rise");
+    rise(2);
+    bfm.write(PendSet, 32'h0000_0004);
+    expect_entries(2, 1, "PEND_SET while pending");
+
+    // A PEND_SET with a rise after the acknowledge keeps the again bit
+    rise(2);
+    retire(CLS_IRQ, 2);
+    write_in_cycle(PendSet, 2, 1'b1, 1'b0, 1'b0, 1'b0);
+    expect_held("PEND_SET with a rise after the acknowledge");
+    pulse_rollback();
+    expect_entries(2, 2, "PEND_SET with a rise after the acknowledge, then a rollback");
+    rise(2);
+    retire(CLS_IRQ, 2);
+    write_in_cycle(PendSet, 2, 1'b1, 1'b0, 1'b0, 1'b0);
+    pulse_release();
+    expect_entries(2, 1, "PEND_SET with a rise after the acknowledge, then a release");
+
+    // A PEND_SET while the again bit is set merges with it
+    rise(2);
+    retire(CLS_IRQ, 2);
+    rise(2);
+    bfm.write(PendSet, 32'h0000_0004);
+    pulse_rollback();
+    expect_entries(2, 2, "PEND_SET while the again bit is set");
+
+    // A PEND_SET after the acknowledge waits for the release
+    rise(2);
+    retire(CLS_IRQ, 2);
+    bfm.write(PendSet, 32'h0000_0004);
+    expect_held("PEND_SET after the acknowledge");
+    pulse_rollback();
+    expect_entries(2, 2, "PEND_SET after the acknowledge, then a rollback");
+
+    // PEND_SET in the acknowledge cycle
+    rise(2);
+    write_in_cycle(PendSet, 2, 1'b0, 1'b1, 1'b0, 1'b0);
+    expect_held("PEND_SET in the acknowledge cycle");
+    pulse_rollback();
+    expect_entries(2, 2, "PEND_SET in the acknowledge cycle");
+
+    // PEND_SET in the rollback cycle
+    rise(2);
+    retire(CLS_IRQ, 2);
+    write_in_cycle(PendSet, 2, 1'b0, 1'b0, 1'b0, 1'b1);
+    expect_entries(2, 2, "PEND_SET in the rollback cycle");
+
+    // PEND_SET while the source is pending for the re-taken entry
+    rise(2);
+    retire(CLS_IRQ, 2);
+    pulse_rollback();
+    bfm.write(PendSet, 32'h0000_0004);
+    expect_entries(2, 2, "PEND_SET before the re-taken entry");
+
+    // PEND_SET in the cycle of the release that confirms the entry pends at once
+    rise(2);
+    retire(CLS_IRQ, 2);
+    write_in_cycle(PendSet, 2, 1'b0, 1'b0, 1'b1, 1'b0);
+    cycles(1);
+    if (!irq.valid || irq.id != 2) fail("PEND_SET in the release cycle not pending at once");
+    expect_entries(2, 1, "PEND_SET in the release cycle");
+
+    // A rise in the cycle of a PEND_CLR is kept, as the set wins
+    rise(2);
+    retire(CLS_IRQ, 2);
+    write_in_cycle(PendClr, 2, 1'b1, 1'b0, 1'b0, 1'b0);
+    expect_held("rise in the PEND_CLR cycle");
+    pulse_release();
+    expect_entries(2, 1, "rise in the PEND_CLR cycle, then a release");
+    rise(2);
+    retire(CLS_IRQ, 2);
+    write_in_cycle(PendClr, 2, 1'b1, 1'b0, 1'b0, 1'b0);
+    pulse_rollback();
+    expect_entries(2, 2, "rise in the PEND_CLR cycle, then a rollback");
+
+    // A level source takes PEND_SET at once, also in the acknowledge cycle
+    bfm.write(Type, 32'hFFFF_FFFB);
+    bfm.write(PendSet, 32'h0000_0004);
+    write_in_cycle(PendSet, 2, 1'b0, 1'b1, 1'b0, 1'b0);
+    cycles(1);
+    if (!irq.valid || irq.id != 2) fail("level PEND_SET in the acknowledge cycle was lost");
+    expect_entries(2, 1, "level source, PEND_SET in the acknowledge cycle");
+  endtask
+
   task automatic test_mask();
     bfm.write(Enable, 32'h8000_0000);
     bfm.write(PendSet, 32'h8000_0000);
@@ -642,6 +769,7 @@ module tb_vic;
       "upset":      test_upset();
       "second_edge": test_second_edge();
       "config_upset": test_config_upset();
+      "pend_set_again": test_pend_set_again();
       default:      fail($sformatf("unknown test %s", test));
     endcase
 

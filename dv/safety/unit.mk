@@ -3,7 +3,8 @@
 safety_tests := ladder_retry ladder_rollback ladder_budget ladder_no_ckpt ladder_drain \
                 ladder_reset_pending ladder_window safe_release class_raise lock log_wrap burst wdog \
                 deadline inject reset upset detail_parity detail_upset
-vic_tests    := priority edge_level ack mask reset rollback upset second_edge config_upset
+vic_tests    := priority edge_level ack mask reset rollback upset second_edge config_upset \
+                pend_set_again
 timer_tests  := count tick reset upset
 sys_tests    := regs rst_gen sync upset
 

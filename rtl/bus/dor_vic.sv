@@ -4,7 +4,8 @@
 // verified retire bundle of its interrupt entry arrives. The entry becomes final at
 // the next release of the epoch unit, and a rollback before that sets the source
 // pending again, so the undone entry is taken again. A rise while the entry waits for
-// that release is kept in an again bit and pends the source once the entry is final.
+// that release, or a software set of the source, is kept in an again bit and pends the
+// source once the entry is final.
 // Both cores take the same request, so no compare sees an upset here, and all state,
 // the software-written configuration included, is triplicated.
 `include "dor_assert.svh"
@@ -149,7 +150,9 @@ module dor_vic
   irq_vec_t                      waiting;
   irq_vec_t                      confirm;
   irq_vec_t                      to_again;
+  irq_vec_t                      set_write;
   irq_vec_t                      clr_write;
+  irq_vec_t                      edge_request;
   irq_vec_t                      again_q;
   irq_vec_t                      again_d;
   irq_vec_t                      redo_q;
@@ -178,21 +181,24 @@ module dor_vic
     end
   end
 
-  // Second rises. An entry is outstanding from its acknowledge (even one a rollback refuses)
+  // Second requests. An entry is outstanding from its acknowledge (even one a rollback refuses)
   // to the release that confirms it, and from a rollback that undoes it to its next
-  // acknowledge. A rise meanwhile is held apart, so the next entry is taken only once this
-  // one can no longer be undone. A rollback that re-pends a source already pending also
-  // holds the later request apart.
-  assign waiting = unconfirmed_q | ack_bits | redo_q;
+  // acknowledge. A rise or a PEND_SET bit of an edge source meanwhile is held apart, so the
+  // next entry is taken only once this one can no longer be undone. A rollback that re-pends
+  // a source already pending also holds the later request apart. A PEND_CLR ends a re-taken
+  // entry, and a request in its cycle then pends the source as usual.
+  assign set_write = (wr_en && offset == PendSetOff) ? wr_bits : '0;
+  assign clr_write = (wr_en && offset == PendClrOff) ? wr_bits : '0;
+  assign edge_request = (rise | set_write) & edge_q;
+  assign waiting = unconfirmed_q | ack_bits | (redo_q & ~clr_write);
   assign redo_d = ((redo_q & ~(rollback ? '0 : ack_bits)) | undone_bits) & ~clr_write & edge_d;
   assign confirm = release_i ? (unconfirmed_q | ack_bits) & ~redo_d : '0;
-  assign to_again = rise & edge_q & waiting & ~confirm;
-  assign clr_write = (wr_en && offset == PendClrOff) ? wr_bits : '0;
-  assign again_d = ((again_q & ~confirm) | to_again | (undone_bits & pending_q)) & ~clr_write &
+  assign to_again = edge_request & waiting & ~confirm;
+  assign again_d = ((((again_q & ~confirm) | (undone_bits & pending_q)) & ~clr_write) | to_again) &
       edge_d;
 
-  assign set_bits = (rise & edge_q & ~to_again) | undone_bits | (again_q & confirm) |
-      ((wr_en && offset == PendSetOff) ? wr_bits : '0);
+  assign set_bits = (edge_request & ~to_again) | (set_write & ~edge_q) | undone_bits |
+      (again_q & confirm);
   assign clear_bits = (rollback ? '0 : ack_bits) | clr_write;
   assign pending_d = (pending_q & ~clear_bits) | set_bits;
   assign effective_q = pending_q | (src_i & ~edge_q);
