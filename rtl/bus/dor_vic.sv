@@ -332,6 +332,21 @@ module dor_vic
   `DOR_ASSERT(EdgeIrqIsPending, irq_valid_q && edge_q[irq_id_q] |-> pending_q[irq_id_q])
   `DOR_ASSERT(RollbackNotReleased, rollback |-> !release_i)
   `DOR_ASSERT(AgainOnlyEdge, (again_q & ~edge_q) == '0)
+
+  // A rise or PEND_SET bit of an edge source always leaves it pending or with its again bit set
+`ifndef SYNTHESIS
+  irq_vec_t request_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      request_q <= '0;
+    end else begin
+      request_q <= edge_request & edge_d;
+    end
+  end
+
+  `DOR_ASSERT(EdgeRequestKept, (request_q & ~(pending_q | again_q)) == '0)
+`endif
   `DOR_COVER(AgainSet_C, to_again != '0)
   `DOR_COVER(AgainOverRollback_C, rollback && ((again_q & unconfirmed_q) != '0))
   `DOR_ASSERT_KNOWN(VretValidKnown, vret_i.valid)
