@@ -19,7 +19,11 @@ Small build
 
 The small build has no checker core and no comparator. Arithmetic and register-file upsets are
 still caught by the residue checks and retried, but control-logic upsets in the core are covered
-only by the watchdog, which catches them when they stop the program from kicking it.
+only by the watchdog, which catches them when they stop the program from kicking it. One part
+of the control state is an exception. The operation codes of the ALU, the shifter, the
+multiplier and the divider carry an even-parity bit that the unit checks, so a single upset of
+the code that the instruction in EX uses raises a residue error and is retried like an
+arithmetic upset. The shift codes gained their parity bit after the campaigns below were run.
 ``STATUS.WDOG_ONLY`` reads 1 in that build to record this. An upset that leaves the program
 running on a wrong path is not detected until it stops. In the use-case-6 campaign on the small
 build (``make campaign-uc6``, 286 core flop upsets in 30 runs) the watchdog expired 34 times,

@@ -695,14 +695,14 @@ although a watchdog or the lockstep would see it.
 Unit        Cells  Faults  Vectors   Output-visible  Own ``err_o``      Before commit
 ==========  =====  ======  ========  ==============  =================  ===============
 ALU         1758   3660    1,390     1713            76.59%             99.18%
-Shifter     953    1988    3,120     892             96.86%             98.21%
+Shifter     950    1984    3,120     951             97.90%             98.53%
 Multiplier  5427   11004   1,132     6134            97.10%             99.30%
 Divider     3061   6270    232       2587            93.54%             99.46%
 ==========  =====  ======  ========  ==============  =================  ===============
 
 The target is 97% of the output-visible faults of each unit flagged before commit, and every
-unit meets it. All four rows come from one ``make faultsim`` run, with the even-parity multiply
-and divide operation codes of this release.
+unit meets it. All four rows come from one ``make faultsim`` run, with the even-parity multiply,
+divide and shift operation codes of this release.
 
 The ALU's operation codes have even parity and the ALU flags an odd code (see the residue
 checker's description). Before that change 7 faults on ``op_i`` picked another operation, whose
@@ -743,14 +743,17 @@ These faults remain unflagged:
   this run's netlist were not analysed one by one.
 * Divider, 14: five hangs and nine cells, not analysed one by one.
 
-The multiply and divide operation codes now carry an even-parity bit from the decoder, which
-the multiplier checks on its second-stage copy and the divider when it starts, so no stuck-at
-fault of ``op_i`` is unflagged any more (before, four in each unit). The shift codes carry no
-check bit, and the shifter's four ``op_i`` faults stay unflagged.
+The multiply, divide and shift operation codes now carry an even-parity bit from the decoder,
+which the multiplier checks on its second-stage copy, the divider when it starts and the shifter
+as it shifts, so no stuck-at fault of ``op_i`` is unflagged any more (before, four in each of
+the three units). Before the shift code parity the shifter reached 98.21% (16 of 892 faults
+unflagged). Of the 14 that remain, ten are the stuck-at faults of ``shamt_i``, which has no
+residue (see the residue checker's limits), and four are cells that were not analysed one by
+one.
 
 The script also gives, for each unit, the share of faults whose every wrong value is flagged,
-which is lower (85% for the ALU, 78% for the shifter, 91.65% for the multiplier and 86.43% for
-the divider). Such a fault is flagged on some operands and passes a wrong value on
+which is lower (84.88% for the ALU, 78.65% for the shifter, 91.64% for the multiplier and
+85.70% for the divider). Such a fault is flagged on some operands and passes a wrong value on
 others, which the target as stated does not count. Many faults also raise ``err_o`` on vectors
 whose value is correct, which costs a retry but no wrong result. Fan-out branch faults were not
 simulated.
