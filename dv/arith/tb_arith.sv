@@ -237,7 +237,9 @@ module tb_arith;
         shift_op = shift_op_e'(ops[k] ^ (3'b001 << $urandom_range(2)));
         #1;
         flips++;
-        if (!shift_err) fail($sformatf("shift %s: code flip to %b not flagged", ops[k].name(), shift_op));
+        if (!shift_err) begin
+          fail($sformatf("shift %s: code flip to %b not flagged", ops[k].name(), shift_op));
+        end
       end
     end
   endtask
