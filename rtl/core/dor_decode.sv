@@ -286,8 +286,10 @@ module dor_decode (
 
   // Invariants, skipped while an input is unknown (an empty fetch slot)
 `ifndef SYNTHESIS
+  localparam int unsigned NumWorkKinds = 10;
+
   logic insn_known;
-  logic [9:0] selected;
+  logic [NumWorkKinds-1:0] selected;
   logic serial_system;
   logic trap_quiet;
   logic illegal_entry;
