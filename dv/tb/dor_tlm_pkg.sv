@@ -37,6 +37,9 @@ package dor_tlm_pkg;
 
   localparam int unsigned FlagsPerRetryLimit = 3;
 
+  // Entries of the fault log, the newest of which it keeps
+  localparam int unsigned LogDepth = 64;
+
   function automatic string source_name(err_src_e src);
     return src.name();
   endfunction
@@ -359,7 +362,9 @@ package dor_tlm_pkg;
       int unsigned want_residues;
       int unsigned got_residues;
       int unsigned mismatches = 0;
-      significant(expected, want, want_residues);
+      log_entry_t newest[$] = expected;
+      while (newest.size() > LogDepth) void'(newest.pop_front());
+      significant(newest, want, want_residues);
       significant(seen, got, got_residues);
       if (got.size() != want.size()) begin
         error($sformatf("fault log holds %0d entries besides residue flags, the model predicts %0d",
@@ -367,9 +372,10 @@ package dor_tlm_pkg;
         mismatches++;
       end
       for (int i = 0; i < want.size() && i < got.size(); i++) begin
-        if (got[i].src != want[i].src || got[i].cls != want[i].cls ||
-            ((got[i].detail ^ want[i].detail) & want[i].detail_mask) != 0 ||
-            got[i].detail_bad != want[i].detail_bad) begin
+        // Four-state compares, so an entry read back as X never passes
+        if (got[i].src !== want[i].src || got[i].cls !== want[i].cls ||
+            ((got[i].detail ^ want[i].detail) & want[i].detail_mask) !== '0 ||
+            got[i].detail_bad !== want[i].detail_bad) begin
           error($sformatf("fault log entry %0d: %s class %0d detail %08h bad %0b, predicted %s class %0d detail %08h/%08h bad %0b",
                           i, got[i].src.name(), got[i].cls, got[i].detail, got[i].detail_bad,
                           want[i].src.name(), want[i].cls, want[i].detail, want[i].detail_mask,

@@ -168,8 +168,11 @@
     longint      flip_cycle;
     longint      detect_cycle;
     err_src_e    detect_src;
+    err_class_e  detect_class;
     longint      rewind_cycle;
     bit          rollback;
+    bit          rolled_back;
+    bit          safe;
     bit          core_reset;
     longint      resume_cycle;
   } uc2_flip_t;
@@ -202,10 +205,20 @@
           end
         end
       end
-      if (core_reset && uc2_now.rewind_cycle < 0) begin
-        uc2_now.core_reset = 1'b1;
-        uc2_now.rewind_cycle = cycle;
+
+      // The highest class of the window decides the response that the flip must get. The
+      // classes are the recovery model's, which follows every CLASS write of the test.
+      if (!core_reset) begin
+        for (int s = 0; s < NumErrSrc; s++) begin
+          if (dut.err_events[s].valid && model.source_class[s] > uc2_now.detect_class) begin
+            uc2_now.detect_class = model.source_class[s];
+          end
+        end
       end
+      if (dut.rewind.valid && dut.rewind.rollback && uc2_now.detect_cycle >= 0) uc2_now.rolled_back = 1'b1;
+      if (safe_mode) uc2_now.safe = 1'b1;
+      if (core_reset && uc2_now.rewind_cycle < 0) uc2_now.rewind_cycle = cycle;
+      if (core_reset) uc2_now.core_reset = 1'b1;
       if (uc2_now.detect_cycle >= 0 && uc2_now.rewind_cycle < 0 && dut.rewind.valid) begin
         uc2_now.rewind_cycle = cycle;
         uc2_now.rollback = dut.rewind.rollback;
@@ -447,6 +460,8 @@
       int unsigned seed = 0;
       int unsigned bit_number = 0;
       int unsigned errors_before;
+      int unsigned resets_before;
+      int unsigned safe_before;
 
       // The legacy draws come in their old order, so old seeds repeat their flips
       if (uc2_plan.size() == 0 && population == "legacy") begin
@@ -461,9 +476,11 @@
       repeat ((uc2_plan.size() > 0) ? uc2_plan[i].offset : $urandom_range(Uc2StepOffset)) @(posedge clk);
       if (ahb.mailbox_written) break;
       errors_before = scoreboard.errors;
+      resets_before = model.core_resets;
+      safe_before = model.safe_entries;
       uc2_now = '{unit: "", flop: "", field: "", bit_index: 0, flip_cycle: 0, detect_cycle: -1,
-                  detect_src: ERR_RESIDUE, rewind_cycle: -1, rollback: 1'b0, core_reset: 1'b0,
-                  resume_cycle: -1};
+                  detect_src: ERR_RESIDUE, detect_class: ECLS_LOG, rewind_cycle: -1, rollback: 1'b0,
+                  rolled_back: 1'b0, safe: 1'b0, core_reset: 1'b0, resume_cycle: -1};
       @(negedge clk);
       uc2_now.flip_cycle = cycle;
       uc2_armed = 1'b1;
@@ -485,6 +502,11 @@
       repeat (20) @(posedge clk);
       uc2_core_assertions(uc2_now.unit, 1'b1);
       uc2_armed = 1'b0;
+
+      // The ladder raises its own rollback failure when the budget is spent, and the model
+      // tells when that leads to a core reset or safe mode
+      if (model.core_resets > resets_before && uc2_now.detect_class < ECLS_RESET) uc2_now.detect_class = ECLS_RESET;
+      if (model.safe_entries > safe_before) uc2_now.detect_class = ECLS_SAFE;
       if (uc2_dry) $display("uc2 flip %0d not applied: %s", i, uc2_flip_name(uc2_now));
       else uc2_report(i, uc2_now);
 
@@ -532,27 +554,59 @@
     return 1'b1;
   endfunction
 
+  // The response that the safety chapter gives the highest class of the flip's events: a log
+  // class is only logged, a retry class is rewound by the recovery unit, a rollback class rolls
+  // back, a reset class resets the core and a safe class enters safe mode. A recovery must
+  // resume commits within the window.
+  function automatic string uc2_departure(uc2_flip_t flip);
+    bit rewound = flip.rewind_cycle >= 0 && !flip.core_reset;
+    if (flip.detect_cycle < 0) return flip.core_reset ? "core reset without an error event" : "";
+    unique case (flip.detect_class)
+      ECLS_LOG, ECLS_RETRY, ECLS_ROLLBACK: begin
+        if (flip.safe) return "safe mode after a lower class";
+        if (flip.core_reset) return "core reset after a lower class";
+      end
+      ECLS_RESET: if (!flip.core_reset && !flip.safe) return "no core reset after a reset-class event";
+      ECLS_SAFE: if (!flip.safe) return "no safe mode after a safe-class event";
+      default: return "class out of range";
+    endcase
+    unique case (flip.detect_class)
+      ECLS_LOG: if (rewound) return "rewound after a log-class event";
+      ECLS_RETRY: begin
+        if (!rewound) return "detected, never rewound";
+        if (flip.rolled_back) return "rolled back after a retry-class event";
+      end
+      ECLS_ROLLBACK: begin
+        if (!rewound) return "detected, never rewound";
+        if (!flip.rolled_back) return "retried, not rolled back";
+      end
+      default: ;
+    endcase
+    if (flip.rewind_cycle >= 0 && flip.resume_cycle < 0 && !flip.safe) return "rewound, no commit within the window";
+    return "";
+  endfunction
+
   function automatic void uc2_report(int unsigned number, uc2_flip_t flip);
     string outcome;
+    string departure = uc2_departure(flip);
     longint latency = -1;
     uc2_flips.push_back(flip);
     if (flip.detect_cycle < 0 && !flip.core_reset) outcome = "no error event";
-    else if (flip.rewind_cycle < 0) outcome = "detected, never rewound";
-    else if (flip.resume_cycle < 0) outcome = "rewound, no commit within the window";
+    else if (departure != "") outcome = departure;
+    else if (flip.safe) outcome = "safe mode";
+    else if (flip.rewind_cycle < 0) outcome = "logged, no rewind";
     else begin
       latency = flip.resume_cycle - flip.detect_cycle;
-      outcome = flip.core_reset ? "core reset" : flip.rollback ? "rolled back" : "retried";
+      outcome = flip.core_reset ? "core reset" : flip.rolled_back ? "rolled back" : "retried";
     end
     if (flip.detect_cycle >= 0) begin
-      outcome = $sformatf("%s %0d cycles after the flip, %s", flip.detect_src.name(),
-                          flip.detect_cycle - flip.flip_cycle, outcome);
+      outcome = $sformatf("%s %0d cycles after the flip, class %s, %s", flip.detect_src.name(),
+                          flip.detect_cycle - flip.flip_cycle, flip.detect_class.name(), outcome);
     end
     $display("MEASURE uc2 flip %0d: %s at cycle %0d, %s, latency %0d", number, uc2_flip_name(flip),
              flip.flip_cycle, outcome, latency);
     if (latency >= 0) uc2_latencies.push_back(latency);
-    if (flip.detect_cycle >= 0 && latency < 0) begin
-      fail($sformatf("flip %0d (%s): %s", number, uc2_flip_name(flip), outcome));
-    end
+    if (departure != "") fail($sformatf("flip %0d (%s): %s", number, uc2_flip_name(flip), outcome));
     if (latency >= longint'(Uc2WorstTarget)) begin
       uc2_slow++;
       fail($sformatf("flip %0d (%s): commit resumed %0d cycles after detection (target under %0d)",
