@@ -57,6 +57,57 @@ UC6_FLOPS = (
 )
 
 
+# Minimum class of each error source and the response of each class, as the safety manager's
+# description gives them. The testbench prints the highest class of a flip's events, which
+# software may have raised above the minimum but never below it.
+CLASS_ORDER = ("LOG", "RETRY", "ROLLBACK", "RESET", "SAFE")
+MIN_CLASS = {
+    "LOG": ("ERR_CKPT_WALK", "ERR_TCM_CE", "ERR_SCRUB_UE", "ERR_DEADLINE", "ERR_AHB_STORE", "ERR_AHB_TIMEOUT",
+            "ERR_STORE_DROP", "ERR_ACT_CHECK", "ERR_INJECT"),
+    "RETRY": ("ERR_RESIDUE",),
+    "ROLLBACK": ("ERR_RETRY_LIMIT", "ERR_LOCKSTEP", "ERR_VCOPY_PARITY", "ERR_ITCM_UE_FETCH", "ERR_DTCM_UE_LOAD",
+                 "ERR_SB_UNCOMMIT"),
+    "RESET": ("ERR_CKPT_RESTORE", "ERR_REPLAY_DIV", "ERR_LOG_PARITY", "ERR_SB_COMMIT", "ERR_WDOG",
+              "ERR_ROLLBACK_FAIL"),
+}
+SOURCE_CLASS = {source: name for name, sources in MIN_CLASS.items() for source in sources}
+RESPONSE = {"LOG": "logged, no rewind", "RETRY": "retried", "ROLLBACK": "rolled back", "RESET": "core reset",
+            "SAFE": "safe mode"}
+FIRST_SOURCE = re.compile(r"^(ERR_[A-Z_]+) \d+ cycles after the flip")
+DESIGN_ASSERTION = re.compile(r"^ERROR: rtl/\S+: (\S+): assertion")
+
+
+def flip_verdict(flip):
+    """"" when the flip got the response that its class specifies, else what departs. A core
+    reset or safe mode fails the campaign even where the class asks for it."""
+    if flip["kind"] == "no error event":
+        return ""
+    cls = flip.get("class")
+    if cls not in CLASS_ORDER:
+        return f"{flip['kind']}, no class printed"
+    first = FIRST_SOURCE.match(flip["detail"])
+    source = first.group(1) if first else None
+    if source not in SOURCE_CLASS:
+        return f"{flip['kind']}, unknown source {source}"
+    if CLASS_ORDER.index(cls) < CLASS_ORDER.index(SOURCE_CLASS[source]):
+        return f"class {cls} below the minimum {SOURCE_CLASS[source]} of {source}"
+    if flip["kind"] != RESPONSE[cls]:
+        return f"{flip['kind']} where class {cls} asks for {RESPONSE[cls]}"
+    if flip["kind"] in ("core reset", "safe mode"):
+        return flip["kind"]
+    return ""
+
+
+def design_assertions(lines):
+    """Each design assertion that fired, with the number of times, in the order of first firing."""
+    fired = Counter()
+    for line in lines:
+        match = DESIGN_ASSERTION.match(line)
+        if match:
+            fired[match.group(1).split(".")[-1]] += 1
+    return fired
+
+
 class Draws:
     """The campaign's generator: SHA-256 of campaign, seed and a counter, so that a seed draws the
     same values whatever Python or testbench runs it."""
@@ -292,8 +343,10 @@ class Campaign:
         elif only is not None:
             args.append(f"+{'uc1' if self.name == 'uc1' else 'uc2'}_only={only}")
         code, output = self.simulate(build, args, run_dir)
-        log = os.path.join(run_dir, "sim.log")
-        passed = os.path.exists(log) and "TEST PASSED" in open(log, errors="replace").read().splitlines()
+        lines = log_lines_at(run_dir)
+        # The testbench's pass line comes after a design assertion too, so the exit status and
+        # the assertion lines are read as well
+        passed = code == 0 and "TEST PASSED" in lines and not design_assertions(lines)
         record = {"campaign": self.name, "build": build, "seed": seed, "commit": commit, "plan": plan,
                   "passed": passed, "exit": code, "only": only}
         if self.population is not None:
@@ -369,10 +422,15 @@ def alone_dir(campaign, build, seed, flip):
 
 def differing_runs(campaign, build, seeds):
     run_dir = os.path.join(campaign.root, build)
-    _, escapes, _, _, hangs = uc2_summary.read_runs(run_dir, seeds, "core")
+    flips, escapes, _, assertions, hangs = uc2_summary.read_runs(run_dir, seeds, "core")
     last = {}
     for item in escapes + hangs:
         last[item["seed"]] = max(last.get(item["seed"], -1), item["number"])
+    # A design assertion is replayed up to the last flip planted before it fired
+    for fired in assertions:
+        before = [f["number"] for f in fired["flips"] if f["cycle"] <= fired["cycle"]]
+        if before:
+            last[fired["seed"]] = max(last.get(fired["seed"], -1), before[-1])
     return last
 
 
@@ -387,7 +445,11 @@ def alone_result(campaign, build, seed, flip):
         return "difference: " + seen[0]
     if any("cycle watchdog" in line for line in lines):
         return "stop"
-    return "passed" if "TEST PASSED" in lines else "failed without a difference"
+    fired = design_assertions(lines)
+    if fired:
+        return "assertion " + ", ".join(fired)
+    record = json.load(open(os.path.join(alone_dir(campaign, build, seed, flip), "result.json")))
+    return "passed" if record["passed"] else "failed without a difference"
 
 
 def replay_differences(campaign, pool, seeds, commit):
@@ -472,7 +534,7 @@ def summary_uc1(campaign, build, seeds):
             if line.startswith("uc1 escape: "):
                 words = line.split()
                 escapes[(words[2], " ".join(words[-2:]))] += 1
-        if not measured or "TEST PASSED" not in lines:
+        if not measured or "TEST PASSED" not in lines or design_assertions(lines):
             failed_runs.append(seed)
     flips = totals["flips"]
     out = [f"MEASURE campaign-uc1 {build}: {flips} flips, {totals['retried']} retried, {totals['masked']} without "
@@ -520,11 +582,14 @@ def summary_uc6(campaign, build, seeds):
 SCOREBOARD = re.compile(r"^scoreboard: .* (\d+) core resets, (\d+) errors$")
 
 
+HEADINGS = {"escapes": "differences", "hangs": "stops"}
+
+
 def by_unit_flip(flip, escaped, hung, campaign, build):
     """The table columns that one flip counts in."""
-    column = {"no error event": "no event", "detected, never rewound": "no rewind",
-              "rewound, no commit within the window": "no resume"}.get(flip["kind"], flip["kind"])
     key = (flip["seed"], flip["number"])
+    column = "departs" if flip_verdict(flip) not in ("", "core reset", "safe mode") else \
+        uc2_summary.column_of(flip["kind"])
     return Counter({"flips": 1, column: 1, "escapes": key in escaped, "hangs": key in hung,
                     "alone": alone_result(campaign, build, flip["seed"], flip["number"]) not in (None, "passed")})
 
@@ -534,18 +599,18 @@ def summary_flops(campaign, build, seeds, options):
     flips, escapes, problems, assertions, hangs = uc2_summary.read_runs(run_dir, seeds, "core")
     population = campaign.population
     bits = population.unit_bits()
-    columns = uc2_summary.COLUMNS
     by_unit = defaultdict(Counter)
     escaped = {(e["seed"], e["number"]) for e in escapes}
     hung = {(h["seed"], h["number"]) for h in hangs}
-    columns = columns + ["alone"]
+    columns = uc2_summary.COLUMNS + ["alone"]
     for flip in flips:
         by_unit[flip["unit"]].update(by_unit_flip(flip, escaped, hung, campaign, build))
     out = [f"flop list {campaign.flop_list_hash}: {population.total} bits in {len(bits)} units",
-           "escapes are differences on the pins or from the reference model charged to the flip that the run "
-           "names, hangs are stops charged in the same way, alone counts flips that give a difference or stop "
-           "when replayed alone"]
-    header = f"{'unit':16s} {'bits':>6s} {'flips':>6s} " + " ".join(f"{c:>11s}" for c in columns)
+           "no rewind counts events whose class asks for none, departs counts responses other than the "
+           "class asks for, differences are differences on the pins or from the reference model charged to "
+           "the flip that the run names, stops are charged in the same way, alone counts flips that give a "
+           "difference, stop or design assertion when replayed alone"]
+    header = f"{'unit':16s} {'bits':>6s} {'flips':>6s} " + " ".join(f"{HEADINGS.get(c, c):>11s}" for c in columns)
     out.append(header)
     for unit in bits:
         counts = by_unit[unit]
@@ -586,7 +651,8 @@ def summary_flops(campaign, build, seeds, options):
         out.append(f"only {len(flips)} flips, at least {options.min_flips} wanted")
         failed = True
 
-    # Every difference, stop and core reset with the command that replays its flip alone
+    # Every difference, stop, core reset, departure and design assertion with the command that
+    # replays its flip alone
     def replay(seed, number):
         return f"make campaign-replay CAMPAIGN={campaign.name} SEED={seed} FLIP={number}"
 
@@ -600,38 +666,64 @@ def summary_flops(campaign, build, seeds, options):
                 name = next((f"{f['unit']} {f['register']} bit {f['bit']}" for f in flips
                              if f["seed"] == seed and f["number"] == flip), "")
                 found.append(f"    flip {flip} ({name}) alone: {result}; {replay(seed, flip)}")
-        return "\n".join(found) if found else f"    no flip up to {number} alone gives a difference or stop"
+        return "\n".join(found) if found else f"    no flip up to {number} alone gives a difference, stop or assertion"
 
+    bad_seeds = set()
     for e in escapes:
         late = " (after the last window, charged to the last flip)" if e["late"] else ""
         out.append(f"difference: seed {e['seed']} flip {e['number']} {e['unit']} {e['register']} bit {e['bit']} "
                    f"field {e['field']} cycle {e['cycle']}{late}: {e['seen']}")
         out.append(alone(e["seed"], e["number"]))
+        bad_seeds.add(e["seed"])
     for h in hangs:
         out.append(f"stop: seed {h['seed']} flip {h['number']} {h['unit']} {h['register']} bit {h['bit']} "
                    f"cycle {h['cycle']} ({h['kind']})")
         out.append(alone(h["seed"], h["number"]))
+        bad_seeds.add(h["seed"])
     for f in flips:
-        if f["kind"] == "core reset":
-            out.append(f"core reset: seed {f['seed']} flip {f['number']} {f['unit']} {f['register']} bit {f['bit']} "
-                       f"field {f['field']} cycle {f['cycle']}; {replay(f['seed'], f['number'])}")
+        verdict = flip_verdict(f)
+        if verdict:
+            out.append(f"{'core reset' if verdict == 'core reset' else 'departs'}: seed {f['seed']} flip {f['number']} "
+                       f"{f['unit']} {f['register']} bit {f['bit']} field {f['field']} cycle {f['cycle']}: "
+                       f"{f['detail']}" + ("" if verdict in ("core reset", "safe mode") else f" ({verdict})") +
+                       f"; {replay(f['seed'], f['number'])}")
+            bad_seeds.add(f["seed"])
     for seed in seeds:
         resets = [int(m.group(1)) for m in map(SCOREBOARD.match, log_lines(campaign, build, seed)) if m]
         in_window = sum(1 for f in flips if f["seed"] == seed and f["kind"] == "core reset")
         if resets and resets[0] > in_window:
             out.append(f"core reset outside every flip's window: seed {seed} ({resets[0]} in the run)")
+            bad_seeds.add(seed)
+
+    # An assertion that keeps firing is given once, at its first cycle, with its count
+    first = {}
     for a in assertions:
+        key = (a["seed"], a["name"])
+        if key in first:
+            first[key]["count"] += 1
+        else:
+            first[key] = dict(a, count=1)
+    for a in first.values():
         before = [f for f in a["flips"] if f["cycle"] <= a["cycle"]]
         last = before[-1] if before else None
         where = (f"{a['cycle'] - last['cycle']} cycles after flip {last['number']} {last['unit']} {last['register']} "
-                 f"bit {last['bit']}; {replay(a['seed'], last['number'])}") if last else "before any flip"
-        out.append(f"assertion {a['name']} at cycle {a['cycle']} of seed {a['seed']}, {where}")
+                 f"bit {last['bit']}") if last else "before any flip"
+        times = f", {a['count']} times" if a["count"] > 1 else ""
+        out.append(f"assertion {a['name']} at cycle {a['cycle']} of seed {a['seed']}{times}, {where}")
+        if last:
+            out.append(alone(a["seed"], last["number"]))
+        bad_seeds.add(a["seed"])
     for seed, problem in problems:
         out.append(f"run {seed}: {problem}")
-    failed_runs = [s for s in seeds if "TEST PASSED" not in log_lines(campaign, build, s)]
+        bad_seeds.add(seed)
+    for seed in seeds:
+        path = os.path.join(campaign.run_dir(build, seed), "result.json")
+        if not os.path.exists(path) or not json.load(open(path))["passed"]:
+            bad_seeds.add(seed)
+    failed_runs = sorted(s for s in bad_seeds if s in seeds)
     out.append(f"{len(failed_runs)} of {len(seeds)} runs failed" +
                (f" (seeds {compress(failed_runs)})" if failed_runs else ""))
-    return out, failed or bool(failed_runs) or bool(problems) or not seeds
+    return out, failed or bool(failed_runs) or not seeds
 
 
 def replay_seed(campaign, options):

@@ -21,9 +21,23 @@ RUN_END = re.compile(r"^MEASURE uc2: (\d+) flips")
 ASSERTION = re.compile(r"^ERROR: \S+: (\S+): assertion \S+ failed")
 TIME = re.compile(r"^\s+Time: (\d+)")
 CLOCK_PS = 15625
-OUTCOMES = ["no error event", "retried", "rolled back", "core reset", "detected, never rewound",
-            "rewound, no commit within the window"]
-COLUMNS = ["no event", "retried", "rolled back", "core reset", "no rewind", "no resume", "escapes", "hangs"]
+# Responses that depart from the class of the flip's events come first, because some end in
+# the name of a specified response
+DEPARTURES = ["detected, never rewound", "rewound, no commit within the window", "rewound after a log-class event",
+              "rolled back after a retry-class event", "retried, not rolled back", "core reset after a lower class",
+              "safe mode after a lower class", "no core reset after a reset-class event",
+              "no safe mode after a safe-class event", "core reset without an error event", "class out of range"]
+RESPONSES = ["no error event", "logged, no rewind", "retried", "rolled back", "core reset", "safe mode"]
+OUTCOMES = DEPARTURES + RESPONSES
+COLUMNS = ["no event", "retried", "rolled back", "core reset", "no rewind", "departs", "escapes", "hangs"]
+CLASS = re.compile(r", class ECLS_([A-Z]+), ")
+
+
+def column_of(kind):
+    """The table column of an outcome."""
+    if kind in DEPARTURES:
+        return "departs"
+    return {"no error event": "no event", "logged, no rewind": "no rewind", "safe mode": "core reset"}.get(kind, kind)
 CORE_UNITS = ("main", "checker")
 
 
@@ -100,9 +114,11 @@ def read_runs(run_dir, seeds, population):
                 if kind is None:
                     problems.append((seed, f"unparsed outcome: {line}"))
                     continue
+                found = CLASS.search(outcome)
                 flips.append({"seed": seed, "number": int(number), "unit": unit, "register": register,
                               "bit": int(bit), "field": field, "cycle": int(cycle), "kind": kind,
-                              "detail": outcome, "latency": int(latency)})
+                              "class": found.group(1) if found else None, "detail": outcome,
+                              "latency": int(latency)})
                 run_flips.append(flips[-1])
                 continue
             match = ESCAPE.search(line)
@@ -168,8 +184,7 @@ def main():
     by_module = defaultdict(Counter)
     by_unit = defaultdict(Counter)
     for flip in flips:
-        column = {"no error event": "no event", "detected, never rewound": "no rewind",
-                  "rewound, no commit within the window": "no resume"}.get(flip["kind"], flip["kind"])
+        column = column_of(flip["kind"])
         group = group_of(flip["unit"], flip["register"], args.population)
         for counter in (by_group[group], by_module[group[0]], by_unit[flip["unit"]]):
             counter["flips"] += 1
