@@ -52,7 +52,16 @@ module dor_scoreboard
   int unsigned core_resets;
   int unsigned cause_count[16];
 
+  // Set by a small-build test over the span in which an undetected core upset may run a wrong
+  // path; differences there are counted apart
+  bit wrong_path_allowed = 1'b0;
+  int unsigned wrong_path_differences;
+
   function automatic void report(string text);
+    if (wrong_path_allowed) begin
+      if (wrong_path_differences++ == 0) $display("scoreboard: wrong path allowed, first difference %s", text);
+      return;
+    end
     errors++;
     if (errors <= max_reports) $error("scoreboard: %s", text);
   endfunction

@@ -241,6 +241,10 @@
     end
   endfunction
 
+  // Frames of each wheel that a small-build wrong path may have sent, first and one past the last
+  int unsigned wheel_wrong_first[NumWheel];
+  int unsigned wheel_wrong_end[NumWheel];
+
   function automatic void check_wheel_streams();
     for (int w = 0; w < NumWheel; w++) begin
       shortint seen[$];
@@ -252,7 +256,12 @@
                        seen.size(), want.size()));
       end
       foreach (want[i]) begin
-        if (i < seen.size() && seen[i] != want[i]) begin
+        if (i >= wheel_wrong_first[w] && i < wheel_wrong_end[w]) begin
+          if (i < seen.size() && seen[i] != want[i]) begin
+            $display("wheel %0d frame %0d command %0d, expected %0d, sent on the allowed wrong path", w, i,
+                     seen[i], want[i]);
+          end
+        end else if (i < seen.size() && seen[i] != want[i]) begin
           fail($sformatf("wheel %0d frame %0d command %0d, expected %0d", w, i, seen[i], want[i]));
         end
       end

@@ -24,6 +24,7 @@
 
   bit loop_fault_free;
   bit loop_no_flops;
+  bit loop_watchdog_only;
   int unsigned loop_upsets[NumUpsetKinds];
   int unsigned loop_upset_total;
   int unsigned loop_wdog_bites;
@@ -39,8 +40,10 @@
     if (!loop_test()) return;
     loop_fault_free = $test$plusargs("fault_free");
     loop_no_flops = $test$plusargs("no_flops");
+    loop_watchdog_only = $test$plusargs("uc6_watchdog_only");
     ends_by_testbench = 1'b1;
     if (!closed_loop) fail("the loop test needs +plant");
+    if (loop_watchdog_only && Build == BUILD_LARGE) fail("+uc6_watchdog_only is the small build's allowance");
     host_write(SafInjEnable, 32'h1);
     model.reboot_window = LoopRebootWindow;
   endtask
@@ -132,6 +135,31 @@
     if (--loop_paused[core] == 0) uc2_core_assertions(core_name(core), 1'b1);
   endtask
 
+  // In the small build a core control upset has no detector but the watchdog, so with
+  // +uc6_watchdog_only the program may run a wrong path from the upset until the watchdog's
+  // core reset has ended. The scoreboard counts its differences apart, and the wheel frames sent
+  // in that span may differ. Without a core reset within the timeout the span closes as well.
+  task automatic loop_wrong_path_span();
+    int unsigned start = cycle;
+    int unsigned resets = core_resets_seen;
+    for (int w = 0; w < NumWheel; w++) begin
+      shortint frames[$];
+      wheel_commands(w, frames);
+      wheel_wrong_first[w] = frames.size();
+    end
+    scoreboard.wrong_path_allowed = 1'b1;
+    while (cycle < start + LoopWdogTimeout + Uc2Window && core_resets_seen == resets) @(posedge clk);
+    while (core_reset) @(posedge clk);
+    scoreboard.wrong_path_allowed = 1'b0;
+    for (int w = 0; w < NumWheel; w++) begin
+      shortint frames[$];
+      wheel_commands(w, frames);
+      wheel_wrong_end[w] = frames.size();
+    end
+    $display("uc6 wrong path allowed from cycle %0d to %0d, %0d scoreboard differences", start, cycle,
+             scoreboard.wrong_path_differences);
+  endtask
+
   task automatic loop_flip_flop(int unsigned core, int unsigned index, int unsigned seed);
     string flop;
     int unsigned bit_index;
@@ -139,6 +167,11 @@
     fork
       loop_pause_assertions(core);
     join_none
+    if (loop_watchdog_only) begin
+      fork
+        loop_wrong_path_span();
+      join_none
+    end
     $display("uc6 upset %0d at cycle %0d: core %s flop %s bit %0d", loop_upset_total, cycle,
              core_name(core), flop, bit_index);
     loop_upsets[UPSET_FLOP]++;
@@ -352,7 +385,9 @@
       if (deviation >= 0.0) begin
         $display("MEASURE uc6: end attitude %0.6f deg from the fault-free run at plant step %0d (target %0.2f deg), program ended at step %0d",
                  deviation, loop_end_step, LoopToleranceDeg, loop_mailbox_step);
-        if (deviation > LoopToleranceDeg) begin
+        if (deviation > LoopToleranceDeg && loop_watchdog_only && core_resets_seen > 0) begin
+          $display("uc6 end attitude beyond the target after a watchdog reboot of the small build, which its requirements allow");
+        end else if (deviation > LoopToleranceDeg) begin
           fail($sformatf("end attitude %0.6f deg from the fault-free run, more than %0.2f deg", deviation, LoopToleranceDeg));
         end
       end
@@ -367,6 +402,15 @@
                        core_resets_seen, loop_wdog_bites));
       end
       if (model.retries + rollbacks_seen == 0) fail("no retry and no rollback after the upsets");
+    end
+    // A small-build core upset that only the watchdog sees: at most one expiry, each ending in a
+    // core reset, and no safe mode
+    if (loop_watchdog_only) begin
+      if (safe_rise >= 0) fail("safe mode after an upset that the watchdog must end with a core reset");
+      if (loop_wdog_bites > 1 || core_resets_seen != loop_wdog_bites) begin
+        fail($sformatf("%0d watchdog expiries and %0d core resets, one of each at most", loop_wdog_bites,
+                       core_resets_seen));
+      end
     end
     check_wheel_streams();
     check_fault_log(entries);
