@@ -226,16 +226,33 @@ each unit gets flips in proportion to its size. Besides the wheel frames and AHB
 compares the magnetorquer gates with the fault-free run, as the sequence of pulse widths of each
 gate line with repeats of one width taken once, so that a recovery that moves a release by some
 cycles is not counted as a difference. ``control_short`` commands no torquer, so any gate pulse
-differs. The summary gives per unit the flop bits, the flips and their outcomes (no error event,
-retried, rolled back, core reset, an error event that no rewind follows, no resumed commit), the
-differences and stops charged by the campaign line, and the flips that give a difference or stop
-when replayed alone. It lists every core reset, including one outside every flip's window, every
-stop and every design assertion that fired. A run fails on any of these, as it fails on an error
-event that no rewind follows.
+differs.
+
+A run passes when every output stream equals the fault-free run, no core is reset or stopped,
+no design assertion fires, and every flip gets the response that the safety manager's
+description gives its class. The class of a flip is the highest class of the events raised in
+its window. A log-class event is only logged. For example, the checkpoint walker's
+``ERR_CKPT_WALK`` closes the epoch and the next commit rewrites the entry, the actuator's
+``ERR_ACT_CHECK`` zeroes or cuts the command and sends it again, and the scrubber's error queue
+reports ``ERR_SCRUB_UE``. None of these is followed by a rewind, and none should be. A
+retry-class event must be retried, a rollback-class event rolled back, and a reset-class event
+must reset the core, which fails the campaign all the same. The testbench checks the response
+against the recovery model's classes, and the script checks it again against its own copy of
+the minimum classes, which also catches a class printed below its source's minimum. The
+simulator's exit status and the assertion lines are read as well, because the testbench prints
+its pass line after a design assertion too.
+
+The summary gives per unit the flop bits, the flips and their outcomes (no error event,
+retried, rolled back, core reset, an event whose class asks for no rewind, and a response that
+departs from the class), the differences and stops charged by the campaign line, and the flips
+that give a difference, stop or design assertion when replayed alone. It lists every core
+reset, including one outside every flip's window, every departure and stop, and every design
+assertion that fired, once with its first cycle and the number of times it fired.
 
 A difference that shows only at a later control step is first charged to the flip that was last
 planted. At the end of ``campaign-block`` and ``campaign-uc2`` the script therefore replays every
-flip of each run with a difference or stop alone, up to the flip that the campaign line names,
+flip of each run with a difference, stop or design assertion alone, up to the flip that the
+campaign line names or the last one planted before the assertion,
 and the summary lists which of them give a difference or stop on their own, each with the
 ``make campaign-replay`` command that shows it. The replays resume in the same way as the runs.
 
@@ -928,13 +945,31 @@ the flip that gives it alone:
   software reads as good, and the command follows (5,480 against 4,840, and 32,767 against
   5,250). These registers are single and carry no check after the CRC.
 
-The campaign counts a run as failed when a flip is detected but no rewind follows. That is the
-specified response of the checkpoint walker (``ERR_CKPT_WALK`` closes the epoch and the next
-commit rewrites the entry), of the actuator's checks (``ERR_ACT_CHECK``) and of the scrubber's
-error queue, so those 34 runs failed without a difference. Run 74 failed on the fault log's
-assertion ``FillTracksIndex`` about 25,000 cycles after an upset of a wheel sequence number, and
-run 76 on the register fabric's response assertions after an upset of the sensor unit's
-response register. Neither was replayed alone.
+That campaign still counted a run as failed when a flip was detected but no rewind followed, so
+34 runs failed without a difference on events of the log class (``ERR_CKPT_WALK``,
+``ERR_ACT_CHECK`` and the scrubber's ``ERR_SCRUB_UE``), whose specified response is no rewind.
+The rule has changed since, as "The flop flips" describes, and the 80 runs have not been run
+again under it.
+
+Two runs fired design assertions. Both were replayed on the same flop list, each flip alone, and
+each assertion comes from one flip:
+
+* Run 74, flip 1, bit 3 of the fault log's ``u_periph.u_safety_unit.u_log.write_index_q`` at
+  cycle 28,841. ``FillTracksIndex`` fires two cycles later and then in every cycle to the end of
+  the run. The summary of the campaign charged it to the last flip before its last firing, a
+  wheel sequence number 25,000 cycles earlier, which the script no longer does. No event is
+  raised and no output changes. The log is not protected, and at the end of the run entries 0
+  to 5, below ``LOG_FILL``, read as X in simulation, so none of the run's six events can be read
+  back. ``top_log_index_upset_large`` plants the flip.
+* Run 76, flip 7, the valid bit of the sensor unit's response register
+  (``u_periph.u_sensor_unit.u_regs.u_reg_rsp.rsp_q`` bit 33) at cycle 64,770, with no request
+  in flight. The register fabric's ``a_block_rsp_timing`` and the sensor unit's
+  ``NoResponseWithoutRequest_A`` and ``NoResponseUnasked`` fire four cycles later. No event is
+  raised and no output changes, so the fabric drops the response, but a block must answer only
+  a request. ``top_sensor_rsp_upset_large`` plants the flip.
+
+Short runs of the new rule (``make campaign-block BLOCK_RUNS=74:76``, three runs) counted the
+log-class events of seeds 74 and 76 as specified and failed both runs on their assertions only.
 
 Partial campaign on main 1437e21
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -304,6 +304,19 @@ Test plan
    * - ``top_uc2_flop_list``
      - The flip list is generated again from the design and must equal the committed one.
      - A register added, removed or resized without ``make flop-list``.
+   * - ``top_log_index_upset_large``
+     - Bit 3 of the fault log's write index is flipped in the first control step of the
+       use-case-2 run (block campaign seed 74, flip 1). The log is not protected, so no event is
+       expected, but the wheel, AHB and gate streams must equal the fault-free run and no design
+       assertion may fire. Known failure: ``FillTracksIndex`` fires from two cycles after the flip
+       to the end of the run.
+     - An upset of the log's own state.
+   * - ``top_sensor_rsp_upset_large``
+     - The valid bit of the sensor unit's register response is flipped in the first control step
+       (block campaign seed 76, flip 7), with the checks of ``top_log_index_upset_large``. Known
+       failure: the register fabric's ``a_block_rsp_timing`` and the sensor unit's
+       ``NoResponseWithoutRequest_A`` and ``NoResponseUnasked`` fire two cycles after the flip.
+     - A register response that no request asked for.
    * - ``top_uc3_<build>``
      - Use case 3: the ALU flip fired without a break from the host, which behaves as a stuck
        adder bit. Retries, rollback, core reset and safe mode as the model predicts, the log
@@ -323,6 +336,23 @@ Test plan
        steps. A retry or a rollback must recover it, with no watchdog expiry and no core reset.
      - A device load whose address fails its check only in the checker. Before the ``addr_ok``
        compare (review row HG-1) it stopped both cores with no error event.
+   * - ``top_core_rsp_count_upset_small``
+     - Upset 41 of use-case-6 campaign seed 2 on the small build alone: bit 1 of the main core's
+       ``rsp_count_q`` at cycle 400,354. With ``+uc6_watchdog_only`` the program may run a wrong
+       path until the watchdog's core reset has ended. There must be at most one expiry, a core
+       reset for it and no safe mode, and the reference model, the wheel frames and the fault log
+       must agree outside that span. The end attitude is printed but not bounded after such a
+       reboot.
+     - The small build's watchdog as the only detector of a core control upset. The upset raises
+       no event, the watchdog expires 20,346 cycles later, and the lost control step leaves the
+       attitude 0.106 degree off, which the small build's requirements allow.
+   * - ``top_core_tag_upset_small``
+     - Upset 58 of the same seed alone: bit 6 of the main core's ``tag_q`` at cycle 570,181, with
+       the checks of ``top_core_rsp_count_upset_small``. Known failure: a late commit at cycle
+       570,229 that the top has not reached before, and the epoch controller's
+       ``VerifiedInOrder_A`` at cycle 570,265.
+     - A wrong tag from the core reaching the epoch controller, which has no lockstep in front of
+       it in the small build.
    * - ``top_retry_count_<build>``
      - RC-2: the program's only division is flagged three times (two retries, the retry limit,
        a rollback), then once more. The last flag must be retried, on the same tag, with no core
@@ -549,6 +579,15 @@ The testbench forces the flipped value at the falling edge and releases it 1 ps 
 flop keeps it until the next rising edge loads the flop again. Which error a flip raises cannot
 be known in advance, so the recovery model is fed every error event that reaches the safety
 manager and predicts the ladder and the fault log from those.
+
+Each flip must get the response that the safety manager's description gives the highest class
+of the events it raised in its window, with the classes as the recovery model holds them. A log
+class is only logged and must not be rewound, so ``ERR_CKPT_WALK``, ``ERR_ACT_CHECK`` and
+``ERR_SCRUB_UE`` end as "logged, no rewind". A retry class must be retried and not rolled back, a
+rollback class rolled back, a reset class must reset the core, and a safe class must enter safe
+mode. A rollback that the ladder turns into a core reset because the budget is spent counts as a
+reset class, as the model predicts it. Any other response fails the run and is printed with the
+flip. The flip line gives the first event, its delay, the class and the response.
 
 The latency of a flip runs from its first error event to the first epoch commit after the rewind
 that follows (a retry, a rollback or a core reset). After each flip the wheel frames and AHB writes
