@@ -99,7 +99,8 @@
     errors_before = scoreboard.errors;
     uc2_now = '{unit: flip.core == HALT_MAIN ? "main" : "checker", flop: "u_halted", field: "",
                 bit_index: 0, flip_cycle: cycle, detect_cycle: -1, detect_src: ERR_RESIDUE,
-                rewind_cycle: -1, rollback: 1'b0, core_reset: 1'b0, resume_cycle: -1};
+                detect_class: ECLS_LOG, rolled_back: 1'b0, safe: 1'b0, rewind_cycle: -1,
+                rollback: 1'b0, core_reset: 1'b0, resume_cycle: -1};
     uc2_armed = 1'b1;
     halt_clear_copy(flip.core);
     $display("halt: flip %0d of the %s core's halt flag, %s, at cycle %0d", number, uc2_now.unit,

@@ -155,9 +155,10 @@
     repeat (flip.offset) @(posedge clk);
     if (flip.moment inside {HARDREC_ROLLBACK, HARDREC_RETRY}) hardrec_start(flip.moment);
     errors_before = scoreboard.errors;
-    uc2_now = '{unit: flip.unit, flop: flip.flop, field: "", bit_index: flip.bit_index, flip_cycle: 0,
-                detect_cycle: -1, detect_src: ERR_RESIDUE, rewind_cycle: -1, rollback: 1'b0,
-                core_reset: 1'b0, resume_cycle: -1};
+    uc2_now = '{unit: flip.unit, flop: flip.flop, field: "", bit_index: flip.bit_index,
+                flip_cycle: 0, detect_cycle: -1, detect_src: ERR_RESIDUE, detect_class: ECLS_LOG,
+                rolled_back: 1'b0, safe: 1'b0, rewind_cycle: -1, rollback: 1'b0, core_reset: 1'b0,
+                resume_cycle: -1};
     @(negedge clk);
     if (flip.moment == HARDREC_RETIRE) while (!dut.vret.valid) @(negedge clk);
     uc2_now.flip_cycle = cycle;

@@ -40,7 +40,8 @@
 
     errors_before = scoreboard.errors;
     uc2_now = '{unit: "checkpoint", flop: "vcopy_q", field: "regs", bit_index: LateCopyBit,
-                flip_cycle: cycle, detect_cycle: -1, detect_src: ERR_RESIDUE, rewind_cycle: -1,
+                flip_cycle: cycle, detect_cycle: -1, detect_src: ERR_RESIDUE,
+                detect_class: ECLS_LOG, rolled_back: 1'b0, safe: 1'b0, rewind_cycle: -1,
                 rollback: 1'b0, core_reset: 1'b0, resume_cycle: -1};
     uc2_armed = 1'b1;
     latecopy_flip();

@@ -70,8 +70,8 @@
 
     errors_before = scoreboard.errors;
     uc2_now = '{unit: "", flop: "", field: "", bit_index: 0, flip_cycle: 0, detect_cycle: -1,
-                detect_src: ERR_RESIDUE, rewind_cycle: -1, rollback: 1'b0, core_reset: 1'b0,
-                resume_cycle: -1};
+                detect_src: ERR_RESIDUE, detect_class: ECLS_LOG, rolled_back: 1'b0, safe: 1'b0,
+                rewind_cycle: -1, rollback: 1'b0, core_reset: 1'b0, resume_cycle: -1};
     uc2_now.flip_cycle = cycle;
     uc2_armed = 1'b1;
     uc2_dry = $test$plusargs("replay_dry");
