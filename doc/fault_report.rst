@@ -238,7 +238,7 @@ reports ``ERR_SCRUB_UE``. None of these is followed by a rewind, and none should
 retry-class event must be retried, a rollback-class event rolled back, and a reset-class event
 must reset the core, which fails the campaign all the same. The testbench checks the response
 against the recovery model's classes, and the script checks it again against its own copy of
-the minimum classes, which also catches a class printed below its source's minimum. The
+the minimum classes, which also catches a class printed below the minimum of the first event's source. The
 simulator's exit status and the assertion lines are read as well, because the testbench prints
 its pass line after a design assertion too.
 
@@ -295,6 +295,12 @@ two at a time (``JOBS=2``) on the shared machine, and they give no figure for an
   ``VerifiedInOrder_A`` and ``ClosedRetired_A``. Alone it fires ``VerifiedInOrder_A`` and ends
   in a watchdog expiry and a core reset, within the target (0.000934 degree). Both come from
   the small build's lack of a detector for core control upsets, which the known issues name.
+  The upset is of ``u_core_main.tag_q``. Alone it also gives a late commit at cycle 570,229 of
+  a shape that no top-level test had reached, and ``VerifiedInOrder_A`` fires at cycle 570,265.
+  The last verified retire is at cycle 570,273, and the watchdog expires at cycle 580,657.
+  ``top_core_tag_upset_small`` replays it and fails on the assertion.
+  ``top_core_rsp_count_upset_small`` replays upset 41, which the small build's requirements
+  allow, and passes.
 
 ``make campaign-replay CAMPAIGN=block SEED=2`` was run twice after the campaign run of that
 seed. Both replays planned the flips that the campaign run recorded, and their logs were equal to
