@@ -974,8 +974,13 @@ each assertion comes from one flip:
   raised and no output changes, so the fabric drops the response, but a block must answer only
   a request. ``top_sensor_rsp_upset_large`` plants the flip.
 
-Short runs of the new rule (``make campaign-block BLOCK_RUNS=74:76``, three runs) counted the
-log-class events of seeds 74 and 76 as specified and failed both runs on their assertions only.
+Short runs of the new rule, two at a time, checked it. ``make campaign-block BLOCK_RUNS=74:76``
+counted the log-class events of seeds 74 and 76 (``ERR_SCRUB_UE``, ``ERR_ACT_CHECK`` and
+``ERR_CKPT_WALK``) as specified, passed seed 75, and failed seeds 74 and 76 on their assertions
+only. The fault log compare of the testbench has since been made four-state, and a replay of
+seed 74 now fails on the log as well, whose six entries read back as X. ``make campaign-block
+BLOCK_RUNS=2`` on f9976fa passed both runs (16 flips, one ``ERR_VCOPY_PARITY`` rolled back and one
+``ERR_SCRUB_UE`` logged without a rewind).
 
 Partial campaign on main 1437e21
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
