@@ -61,12 +61,13 @@
     name = flip_request_name;
   endtask
 
-  // Earlier hand-picked list
+  // Earlier hand-picked list. The shifted one is context-determined, so it takes the register's
+  // width from the assignment.
 `define UC2_FLIP(PATH, NAME) \
     begin \
       name = NAME; \
       bit_index = seed % $bits(PATH); \
-      if (!uc2_dry) PATH = PATH ^ (($bits(PATH))'(1) << bit_index); \
+      if (!uc2_dry) PATH = PATH ^ (1'b1 << bit_index); \
     end
 
 `define UC2_FLOPS(CORE) \
