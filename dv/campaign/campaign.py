@@ -349,6 +349,9 @@ def run_campaign(campaign, options):
             if not os.path.exists(os.path.join(campaign.run_dir(build, seed), "result.json"))]
     print(f"campaign {campaign.name} on {commit}: {len(todo)} runs to do, "
           f"{len(seeds) * len(campaign.builds) - len(todo)} already finished, {options.jobs} at a time", flush=True)
+    # Runs side by side take one core each (tools/tools.mk)
+    if options.jobs > 1:
+        os.environ["SIM_SHARED"] = "1"
     with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
         futures = {pool.submit(campaign.one_run, build, seed, commit): (build, seed) for build, seed in todo}
         for done, future in enumerate(concurrent.futures.as_completed(futures), 1):
