@@ -19,43 +19,64 @@ module dor_deadline_mon
   output err_event_t err_o
 );
 
-  logic  armed_q;
-  logic  done_q;
-  word_t misses_q;
-  word_t cycles_q;
-  word_t elapsed_q;
-  word_t last_q;
-  logic  run;
-  logic  first_done;
-  logic  miss;
+  // Arming, the report of the period and the event valid bit
+  typedef struct packed {
+    logic armed;
+    logic done;
+    logic err_valid;
+  } control_t;
 
+  control_t control_q;
+  control_t control_d;
+  logic     armed_q;
+  logic     done_q;
+  word_t    misses_q;
+  word_t    cycles_q;
+  word_t    elapsed_q;
+  word_t    last_q;
+  logic     run;
+  logic     first_done;
+  logic     miss;
+
+  assign armed_q    = control_q.armed;
+  assign done_q     = control_q.done;
   assign run        = enable_i && !core_reset_i;
   assign first_done = run && done_i && !done_q;
   assign miss       = run && armed_q && tick_i && !done_q && !done_i;
 
+  // A report in the tick cycle closes the period that is ending
+  always_comb begin
+    control_d.armed     = run && (armed_q || done_i);
+    control_d.done      = run && !tick_i && (done_q || done_i);
+    control_d.err_valid = miss;
+  end
+
+  // Triplicated, because an upset of any of them raises ERR_DEADLINE, whose class software may
+  // set to rollback or higher
+  dor_tmr_reg #(
+    .Width     ($bits(control_t)),
+    .ResetValue('0)
+  ) u_control (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (control_d),
+    .q_o   (control_q)
+  );
+
+  // Counters, read back only
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      armed_q   <= 1'b0;
-      done_q    <= 1'b0;
       misses_q  <= '0;
       cycles_q  <= '0;
       elapsed_q <= '0;
       last_q    <= '0;
     end else if (!run) begin
-      armed_q   <= 1'b0;
-      done_q    <= 1'b0;
       elapsed_q <= '0;
     end else begin
-      if (done_i) begin
-        armed_q <= 1'b1;
-      end
-
-      // A report in the tick cycle closes the period that is ending
       if (tick_i) begin
-        done_q    <= 1'b0;
         elapsed_q <= '0;
       end else begin
-        done_q    <= done_q || done_i;
         elapsed_q <= elapsed_q + 1'b1;
       end
 
@@ -69,22 +90,25 @@ module dor_deadline_mon
     end
   end
 
-  err_event_t err_q;
+  word_t detail_q;
+  logic  parity_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      err_q <= '0;
+      detail_q <= '0;
+      parity_q <= 1'b0;
     end else begin
-      err_q.valid  <= miss;
-      err_q.detail <= misses_q + 1'b1;
-      err_q.parity <= err_parity(misses_q + 1'b1);
+      detail_q <= misses_q + 1'b1;
+      parity_q <= err_parity(misses_q + 1'b1);
     end
   end
 
-  assign err_o    = err_q;
-  assign misses_o = misses_q;
-  assign cycles_o = cycles_q;
-  assign last_o   = last_q;
+  assign err_o.valid  = control_q.err_valid;
+  assign err_o.detail = detail_q;
+  assign err_o.parity = parity_q;
+  assign misses_o     = misses_q;
+  assign cycles_o     = cycles_q;
+  assign last_o       = last_q;
 
   `DOR_ASSERT(MissOnlyOnTick, err_o.valid |-> $past(tick_i))
   `DOR_ASSERT(NoMissUnarmed, !armed_q |=> !err_o.valid)

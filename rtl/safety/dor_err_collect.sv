@@ -59,16 +59,24 @@ module dor_err_collect
     end
   end
 
+  // Triplicated, because an upset of the valid bit or the class would start a rollback or a
+  // core reset that no error asked for
   class_event_t class_event_q;
+  class_event_t class_event_d;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      class_event_q <= '0;
-    end else begin
-      class_event_q.valid <= |arrive;
-      class_event_q.cls   <= top_class;
-    end
-  end
+  assign class_event_d.valid = |arrive;
+  assign class_event_d.cls   = top_class;
+
+  dor_tmr_reg #(
+    .Width     ($bits(class_event_t)),
+    .ResetValue('0)
+  ) u_class_event (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (class_event_d),
+    .q_o   (class_event_q)
+  );
 
   assign class_event_o = class_event_q;
 
@@ -175,16 +183,27 @@ module dor_err_collect
   assign lost_o      = lost_q;
   assign pending_o   = held_q;
 
-  // Sticky bits and saturating counters
-  src_vec_t                                sticky_q;
-  logic     [NumErrSrc-1:0][ErrCountW-1:0] count_q;
+  // Sticky bits, triplicated because they raise the interrupt
+  src_vec_t sticky_q;
+
+  dor_tmr_reg #(
+    .Width     (NumErrSrc),
+    .ResetValue('0)
+  ) u_sticky (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   ((sticky_q & ~sticky_clear_i) | arrive),
+    .q_o   (sticky_q)
+  );
+
+  // Saturating counters, read back only
+  logic [NumErrSrc-1:0][ErrCountW-1:0] count_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sticky_q <= '0;
-      count_q  <= '0;
+      count_q <= '0;
     end else begin
-      sticky_q <= (sticky_q & ~sticky_clear_i) | arrive;
       for (int s = 0; s < NumErrSrc; s++) begin
         if (arrive[s] && !(&count_q[s])) begin
           count_q[s] <= count_q[s] + 1'b1;

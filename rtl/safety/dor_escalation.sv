@@ -55,6 +55,23 @@ module dor_escalation
     logic               pending;
   } budget_t;
 
+  // Ladder state, its timers and the valid bits of its outputs
+  typedef struct packed {
+    esc_state_e             state;
+    word_t                  window;
+    logic [DrainBoundW-1:0] drain;
+    logic [HoldW-1:0]       hold;
+    logic [RollbackW-1:0]   rollback;
+    logic                   rollback_req;
+    logic                   reset_start;
+    logic                   fail_valid;
+    logic                   drop_valid;
+  } control_t;
+
+  localparam control_t ControlReset = '{state: ESC_RUN, default: '0};
+
+  control_t                     control_q;
+  control_t                     control_d;
   esc_state_e                   state_q;
   esc_state_e                   state_d;
   budget_t                      budget_q;
@@ -64,14 +81,20 @@ module dor_escalation
   logic       [      HoldW-1:0] hold_q;
   logic       [  RollbackW-1:0] rollback_q;
 
-  logic                         is_safe;
-  logic                         is_reset;
-  logic                         is_rollback;
-  logic                         in_window;
-  logic                         drain_done;
-  logic                         drain_expired;
-  logic                         rollback_timeout;
-  logic                         budget_spent;
+  assign state_q    = control_q.state;
+  assign window_q   = control_q.window;
+  assign drain_q    = control_q.drain;
+  assign hold_q     = control_q.hold;
+  assign rollback_q = control_q.rollback;
+
+  logic is_safe;
+  logic is_reset;
+  logic is_rollback;
+  logic in_window;
+  logic drain_done;
+  logic drain_expired;
+  logic rollback_timeout;
+  logic budget_spent;
 
   assign is_safe          = class_event_i.valid && (class_event_i.cls == ECLS_SAFE);
   assign is_reset         = class_event_i.valid && (class_event_i.cls == ECLS_RESET);
@@ -192,12 +215,12 @@ module dor_escalation
     endcase
   end
 
-  // State and timers
+  // Release to RUN
   logic release_now;
 
   assign release_now = (state_q inside {ESC_HOLD, ESC_SAFE}) && (state_d == ESC_RUN);
 
-  // An upset here would add a rollback or cost a needless core reset, and no compare sees it
+  // Budget
   dor_tmr_reg #(
     .Width     ($bits(budget_t)),
     .ResetValue('0)
@@ -209,75 +232,89 @@ module dor_escalation
     .q_o   (budget_q)
   );
 
+  // Timers
+  always_comb begin
+    control_d.state  = state_d;
+
+    control_d.window = window_q;
+    if (release_now) begin
+      control_d.window = reboot_window_i;
+    end else if (in_window) begin
+      control_d.window = window_q - 1'b1;
+    end
+
+    control_d.drain = drain_q;
+    if (state_q == ESC_DRAIN && !drain_expired) begin
+      control_d.drain = drain_q + 1'b1;
+    end else if (state_q != ESC_DRAIN) begin
+      control_d.drain = '0;
+    end
+
+    control_d.hold = '0;
+    if (state_q == ESC_HOLD) begin
+      control_d.hold = hold_q + 1'b1;
+    end
+
+    control_d.rollback = rollback_q;
+    if (state_q != ESC_ROLLBACK || rollback_again) begin
+      control_d.rollback = '0;
+    end else if (!rollback_timeout) begin
+      control_d.rollback = rollback_q + 1'b1;
+    end
+
+    control_d.rollback_req = rollback_req;
+    control_d.reset_start  = reset_start;
+    control_d.fail_valid   = fail_valid;
+    control_d.drop_valid   = drop_valid;
+  end
+
+  // The state, the timers and the output valid bits are triplicated. An upset of any of them
+  // would start a rollback or a core reset, or enter safe mode, and no compare sees it.
+  dor_tmr_reg #(
+    .Width     ($bits(control_t)),
+    .ResetValue(ControlReset)
+  ) u_state (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (control_d),
+    .q_o   (control_q)
+  );
+
+  // Event details stay single, because their parity is checked on the way to the log and they
+  // act on nothing
+  word_t fail_detail_q;
+  logic  fail_parity_q;
+  word_t drop_detail_q;
+  logic  drop_parity_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q    <= ESC_RUN;
-      window_q   <= '0;
-      drain_q    <= '0;
-      hold_q     <= '0;
-      rollback_q <= '0;
+      fail_detail_q <= '0;
+      fail_parity_q <= 1'b0;
+      drop_detail_q <= '0;
+      drop_parity_q <= 1'b0;
     end else begin
-      state_q <= state_d;
-
-      if (release_now) begin
-        window_q <= reboot_window_i;
-      end else if (in_window) begin
-        window_q <= window_q - 1'b1;
-      end
-
-      if (state_q == ESC_DRAIN && !drain_expired) begin
-        drain_q <= drain_q + 1'b1;
-      end else if (state_q != ESC_DRAIN) begin
-        drain_q <= '0;
-      end
-
-      if (state_q == ESC_HOLD) begin
-        hold_q <= hold_q + 1'b1;
-      end else begin
-        hold_q <= '0;
-      end
-
-      if (state_q != ESC_ROLLBACK || rollback_again) begin
-        rollback_q <= '0;
-      end else if (!rollback_timeout) begin
-        rollback_q <= rollback_q + 1'b1;
-      end
+      fail_detail_q <= fail_detail;
+      fail_parity_q <= err_parity(fail_detail);
+      drop_detail_q <= word_t'(released_pending_i);
+      drop_parity_q <= err_parity(word_t'(released_pending_i));
     end
   end
 
-  // Outputs, registered
-  logic       rollback_req_q;
-  logic       reset_start_q;
-  err_event_t fail_event_q;
-  err_event_t drop_event_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rollback_req_q <= 1'b0;
-      reset_start_q  <= 1'b0;
-      fail_event_q   <= '0;
-      drop_event_q   <= '0;
-    end else begin
-      rollback_req_q      <= rollback_req;
-      reset_start_q       <= reset_start;
-      fail_event_q.valid  <= fail_valid;
-      fail_event_q.detail <= fail_detail;
-      fail_event_q.parity <= err_parity(fail_detail);
-      drop_event_q.valid  <= drop_valid;
-      drop_event_q.detail <= word_t'(released_pending_i);
-      drop_event_q.parity <= err_parity(word_t'(released_pending_i));
-    end
-  end
-
-  assign rollback_req_o   = rollback_req_q;
-  assign reset_start_o    = reset_start_q;
-  assign fail_event_o     = fail_event_q;
-  assign drop_event_o     = drop_event_q;
-  assign core_reset_req_o = (state_q == ESC_HOLD) || (state_q == ESC_SAFE);
-  assign safe_mode_o      = (state_q == ESC_SAFE);
-  assign state_o          = state_q;
-  assign await_commit_o   = (budget_q.count != '0);
-  assign in_window_o      = in_window;
+  assign rollback_req_o      = control_q.rollback_req;
+  assign reset_start_o       = control_q.reset_start;
+  assign fail_event_o.valid  = control_q.fail_valid;
+  assign fail_event_o.detail = fail_detail_q;
+  assign fail_event_o.parity = fail_parity_q;
+  assign drop_event_o.valid  = control_q.drop_valid;
+  assign drop_event_o.detail = drop_detail_q;
+  assign drop_event_o.parity = drop_parity_q;
+  assign core_reset_req_o    = (state_q == ESC_HOLD) || (state_q == ESC_SAFE);
+  assign safe_mode_o         = (state_q == ESC_SAFE);
+  assign state_o             = state_q;
+  assign await_commit_o      = (budget_q.count != '0);
+  assign in_window_o         = in_window;
 
   // Only the fact of a commit matters here, not its tag
   logic unused_bits;

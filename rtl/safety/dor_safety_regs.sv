@@ -327,28 +327,38 @@ module dor_safety_regs
   assign inj_event_detail_o = wr_bits;
   assign log_clear_o = wr_en && hit(SafLogClearOff, offset) && wr_bits[0];
 
-  // Fault summary and interrupt
-  logic fault_q;
-  logic irq_q;
-  logic fault_clear;
-  logic fault_set;
+  // Fault summary and interrupt, triplicated because both leave the block as pins or requests
+  typedef struct packed {
+    logic fault;
+    logic irq;
+  } summary_t;
+
+  summary_t summary_q;
+  summary_t summary_d;
+  logic     fault_q;
+  logic     fault_clear;
+  logic     fault_set;
 
   assign fault_clear = wr_en && hit(SafStatusOff, offset) && wr_bits[StatFaultBit];
-  assign fault_set   = (class_event_i.valid && class_event_i.cls >= ECLS_ROLLBACK) ||
-                       (state_i == ESC_SAFE);
+  assign fault_set       = (class_event_i.valid && class_event_i.cls >= ECLS_ROLLBACK) ||
+                           (state_i == ESC_SAFE);
+  assign summary_d.fault = fault_set || (fault_q && !fault_clear);
+  assign summary_d.irq = |(sticky_i & irq_enable_q);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fault_q <= 1'b0;
-      irq_q   <= 1'b0;
-    end else begin
-      fault_q <= fault_set || (fault_q && !fault_clear);
-      irq_q   <= |(sticky_i & irq_enable_q);
-    end
-  end
+  dor_tmr_reg #(
+    .Width     ($bits(summary_t)),
+    .ResetValue('0)
+  ) u_summary (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (summary_d),
+    .q_o   (summary_q)
+  );
 
-  assign fault_o = fault_q;
-  assign irq_o   = irq_q;
+  assign fault_q = summary_q.fault;
+  assign fault_o = summary_q.fault;
+  assign irq_o   = summary_q.irq;
 
   // Read mux
   word_t status;

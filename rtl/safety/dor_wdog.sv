@@ -37,19 +37,42 @@ module dor_wdog
   assign bad_key = kicked && !kick_key_ok_i;
   assign early   = kicked && kick_key_ok_i && (count_q < cfg_i.window);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      count_q <= '0;
-    end else if (!active || kicked || expired) begin
-      count_q <= '0;
-    end else begin
-      count_q <= count_q + 1'b1;
+  // Count and event valid bit
+  typedef struct packed {
+    word_t count;
+    logic  err_valid;
+  } control_t;
+
+  control_t control_q;
+  control_t control_d;
+
+  always_comb begin
+    control_d.count = count_q + 1'b1;
+    if (!active || kicked || expired) begin
+      control_d.count = '0;
     end
+    control_d.err_valid = expired || early || bad_key;
   end
 
-  // Event, registered
-  err_event_t              err_q;
-  logic       [CauseW-1:0] cause;
+  // Triplicated, because an upset of the count moves the timeout and an upset of the valid bit
+  // raises ERR_WDOG, and either ends in a core reset
+  dor_tmr_reg #(
+    .Width     ($bits(control_t)),
+    .ResetValue('0)
+  ) u_count (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (control_d),
+    .q_o   (control_q)
+  );
+
+  assign count_q = control_q.count;
+
+  // Event detail, covered by its parity
+  logic  [CauseW-1:0] cause;
+  word_t              detail_q;
+  logic               parity_q;
 
   always_comb begin
     cause = CauseBadKey;
@@ -62,16 +85,18 @@ module dor_wdog
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      err_q <= '0;
+      detail_q <= '0;
+      parity_q <= 1'b0;
     end else begin
-      err_q.valid  <= expired || early || bad_key;
-      err_q.detail <= {cause, count_q[XLEN-CauseW-1:0]};
-      err_q.parity <= err_parity({cause, count_q[XLEN-CauseW-1:0]});
+      detail_q <= {cause, count_q[XLEN-CauseW-1:0]};
+      parity_q <= err_parity({cause, count_q[XLEN-CauseW-1:0]});
     end
   end
 
-  assign err_o   = err_q;
-  assign count_o = count_q;
+  assign err_o.valid  = control_q.err_valid;
+  assign err_o.detail = detail_q;
+  assign err_o.parity = parity_q;
+  assign count_o      = count_q;
 
   `DOR_ASSERT(QuietWhenDisabled, !cfg_i.enable |=> !err_o.valid)
   `DOR_ASSERT(CountHeldInReset, core_reset_i |=> count_o == '0)
