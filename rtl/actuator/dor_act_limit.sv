@@ -69,52 +69,77 @@ module dor_act_limit
   assign applied_ok = act_word_ok(applied_q);
   assign inputs_ok  = act_word_ok(staged_i) && applied_ok;
 
-  logic clamp_magnitude_q;
-  logic clamp_slew_q;
-  logic check_err_q;
-  logic applied_err_q;
-  logic staged_reported_q;
+  // Flags of the release and the report state
+  typedef struct packed {
+    logic clamp_magnitude;
+    logic clamp_slew;
+    logic check_err;
+    logic applied_err;
+    logic staged_reported;
+  } flags_t;
 
+  flags_t flags_q;
+  flags_t flags_d;
+  logic   check_err_q;
+  logic   applied_err_q;
+
+  always_comb begin
+    flags_d                 = '0;
+    flags_d.staged_reported = flags_q.staged_reported;
+    if (!safe_mode_i && release_i) begin
+      if (inputs_ok) begin
+        flags_d.clamp_magnitude = (limited != slewed);
+        flags_d.clamp_slew      = (slewed != command);
+      end else begin
+        flags_d.check_err       = !applied_ok || !flags_q.staged_reported;
+        flags_d.applied_err     = !applied_ok;
+        flags_d.staged_reported = !act_word_ok(staged_i);
+      end
+    end else if (!safe_mode_i && !applied_ok) begin
+      flags_d.check_err   = 1'b1;
+      flags_d.applied_err = 1'b1;
+    end
+    if (staged_write_i) begin
+      flags_d.staged_reported = 1'b0;
+    end
+  end
+
+  // The flags are triplicated. An upset of applied_err would send a frame, one of check_err
+  // would raise ERR_ACT_CHECK, and the clamp flags are sticky in CLAMP.
+  dor_tmr_reg #(
+    .Width     ($bits(flags_t)),
+    .ResetValue('0)
+  ) u_flags (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (flags_d),
+    .q_o   (flags_q)
+  );
+
+  assign check_err_q   = flags_q.check_err;
+  assign applied_err_q = flags_q.applied_err;
+
+  // Applied value, covered by its check bits
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      applied_q         <= ActZero;
-      clamp_magnitude_q <= 1'b0;
-      clamp_slew_q      <= 1'b0;
-      check_err_q       <= 1'b0;
-      applied_err_q     <= 1'b0;
-      staged_reported_q <= 1'b0;
-    end else begin
-      clamp_magnitude_q <= 1'b0;
-      clamp_slew_q      <= 1'b0;
-      check_err_q       <= 1'b0;
-      applied_err_q     <= 1'b0;
-      if (safe_mode_i) begin
+      applied_q <= ActZero;
+    end else if (safe_mode_i) begin
+      applied_q <= ActZero;
+    end else if (release_i) begin
+      if (inputs_ok) begin
+        applied_q <= act_word(CmdW'(limited));
+      end else begin
         applied_q <= ActZero;
-      end else if (release_i) begin
-        if (inputs_ok) begin
-          applied_q         <= act_word(CmdW'(limited));
-          clamp_magnitude_q <= (limited != slewed);
-          clamp_slew_q      <= (slewed != command);
-        end else begin
-          applied_q         <= ActZero;
-          check_err_q       <= !applied_ok || !staged_reported_q;
-          applied_err_q     <= !applied_ok;
-          staged_reported_q <= !act_word_ok(staged_i);
-        end
-      end else if (!applied_ok) begin
-        applied_q     <= ActZero;
-        check_err_q   <= 1'b1;
-        applied_err_q <= 1'b1;
       end
-      if (staged_write_i) begin
-        staged_reported_q <= 1'b0;
-      end
+    end else if (!applied_ok) begin
+      applied_q <= ActZero;
     end
   end
 
   assign applied_o         = applied_q;
-  assign clamp_magnitude_o = clamp_magnitude_q;
-  assign clamp_slew_o      = clamp_slew_q;
+  assign clamp_magnitude_o = flags_q.clamp_magnitude;
+  assign clamp_slew_o      = flags_q.clamp_slew;
   assign check_err_o       = check_err_q;
   assign applied_err_o     = applied_err_q;
 

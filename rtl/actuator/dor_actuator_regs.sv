@@ -182,17 +182,33 @@ module dor_actuator_regs
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      clamp_magnitude_q <= '0;
-      clamp_slew_q      <= '0;
-    end else begin
-      clamp_magnitude_q <= (clamp_magnitude_q & ~clamp_magnitude_clear) | clamp_magnitude_i;
-      clamp_slew_q      <= (clamp_slew_q & ~clamp_slew_clear) | clamp_slew_i;
-    end
-  end
+  // Software may act on CLAMP as it does on CHECK_ERR, so both are triplicated
+  typedef struct packed {
+    logic [NumActChan-1:0] magnitude;
+    logic [NumActChan-1:0] slew;
+  } clamp_t;
 
-  // Software decides on a new release from CHECK_ERR, so it is triplicated as well
+  clamp_t clamp_q;
+  clamp_t clamp_d;
+
+  assign clamp_d.magnitude = (clamp_magnitude_q & ~clamp_magnitude_clear) | clamp_magnitude_i;
+  assign clamp_d.slew      = (clamp_slew_q & ~clamp_slew_clear) | clamp_slew_i;
+
+  dor_tmr_reg #(
+    .Width     ($bits(clamp_t)),
+    .ResetValue('0)
+  ) u_clamp (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (clamp_d),
+    .q_o   (clamp_q)
+  );
+
+  assign clamp_magnitude_q = clamp_q.magnitude;
+  assign clamp_slew_q      = clamp_q.slew;
+
+  // Software decides on a new release from CHECK_ERR
   dor_tmr_reg #(
     .Width     (NumActChan),
     .ResetValue('0)

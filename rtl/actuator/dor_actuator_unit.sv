@@ -197,19 +197,28 @@ module dor_actuator_unit
 
   // Check errors leave one per cycle, lowest channel first. A zeroed applied value and a
   // resend given up are marked in the detail, so software can tell them from a cut frame.
-  logic [NumActChan-1:0] err_pending_q;
-  logic [NumActChan-1:0] applied_pending_q;
-  logic [NumActChan-1:0] abandon_pending_q;
-  logic [NumActChan-1:0] abandon_all;
-  logic [NumActChan-1:0] err_all;
-  logic [NumActChan-1:0] applied_all;
-  logic [NumActChan-1:0] err_pick;
-  logic [ActChanW-1:0] err_chan;
-  err_event_t err_q;
+  // Pending reports, the event valid bit and the frame-done state, triplicated because an
+  // upset of any would raise ERR_ACT_CHECK or the interrupt
+  typedef struct packed {
+    logic [NumActChan-1:0] err_pending;
+    logic [NumActChan-1:0] applied_pending;
+    logic [NumActChan-1:0] abandon_pending;
+    logic                  err_valid;
+    logic                  any_busy;
+    logic                  irq;
+  } report_t;
 
-  assign err_all     = err_pending_q | check_err;
-  assign applied_all = applied_pending_q | check_applied;
-  assign abandon_all = abandon_pending_q | check_abandon;
+  report_t                  report_q;
+  report_t                  report_d;
+  logic    [NumActChan-1:0] abandon_all;
+  logic    [NumActChan-1:0] err_all;
+  logic    [NumActChan-1:0] applied_all;
+  logic    [NumActChan-1:0] err_pick;
+  logic    [  ActChanW-1:0] err_chan;
+
+  assign err_all     = report_q.err_pending | check_err;
+  assign applied_all = report_q.applied_pending | check_applied;
+  assign abandon_all = report_q.abandon_pending | check_abandon;
   assign err_pick    = err_all & (~err_all + 1'b1);
 
   always_comb begin
@@ -221,39 +230,45 @@ module dor_actuator_unit
     end
   end
 
-  // Parity over the only detail bits that can be set
-  logic err_detail_parity;
-  assign err_detail_parity = ^{err_chan, |(applied_all & err_pick), |(abandon_all & err_pick)};
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      err_pending_q     <= '0;
-      applied_pending_q <= '0;
-      abandon_pending_q <= '0;
-      err_q             <= '0;
-    end else begin
-      err_pending_q                     <= err_all & ~err_pick;
-      applied_pending_q                 <= applied_all & ~err_pick;
-      abandon_pending_q                 <= abandon_all & ~err_pick;
-      err_q.valid                       <= |err_all;
-      err_q.detail                      <= word_t'(err_chan);
-      err_q.detail[ActDetailAppliedBit] <= |(applied_all & err_pick);
-      err_q.detail[ActDetailAbandonBit] <= |(abandon_all & err_pick);
-      err_q.parity                      <= err_detail_parity;
-    end
+  // Frame-done interrupt when the last wheel goes idle
+  always_comb begin
+    report_d.err_pending     = err_all & ~err_pick;
+    report_d.applied_pending = applied_all & ~err_pick;
+    report_d.abandon_pending = abandon_all & ~err_pick;
+    report_d.err_valid       = |err_all;
+    report_d.any_busy        = |wheel_busy;
+    report_d.irq             = report_q.any_busy && !(|wheel_busy) && (|wheel_done);
   end
 
-  // Frame-done interrupt when the last wheel goes idle
-  logic any_busy_q;
-  logic irq_q;
+  dor_tmr_reg #(
+    .Width     ($bits(report_t)),
+    .ResetValue('0)
+  ) u_report (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (report_d),
+    .q_o   (report_q)
+  );
+
+  // Event detail, covered by its parity over the only bits that can be set
+  word_t detail_q;
+  logic  parity_q;
+  word_t detail_d;
+
+  always_comb begin
+    detail_d                      = word_t'(err_chan);
+    detail_d[ActDetailAppliedBit] = |(applied_all & err_pick);
+    detail_d[ActDetailAbandonBit] = |(abandon_all & err_pick);
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      any_busy_q <= 1'b0;
-      irq_q      <= 1'b0;
+      detail_q <= '0;
+      parity_q <= 1'b0;
     end else begin
-      any_busy_q <= |wheel_busy;
-      irq_q      <= any_busy_q && !(|wheel_busy) && (|wheel_done);
+      detail_q <= detail_d;
+      parity_q <= ^{err_chan, detail_d[ActDetailAppliedBit], detail_d[ActDetailAbandonBit]};
     end
   end
 
@@ -262,8 +277,10 @@ module dor_actuator_unit
   assign wheel_tx_o      = wheel_tx | {NumWheel{!rst_ni}};
   assign wheel_inhibit_o = {NumWheel{safe_mode_i}};
   assign mtq_gate_o      = (safe_mode_i || !rst_ni) ? '0 : mtq_gate;
-  assign err_o           = err_q;
-  assign irq_o           = irq_q;
+  assign err_o.valid     = report_q.err_valid;
+  assign err_o.detail    = detail_q;
+  assign err_o.parity    = parity_q;
+  assign irq_o           = report_q.irq;
 
   `DOR_ASSERT_INIT(WheelsFit_A, NumWheel >= 1 && NumWheel <= MaxWheel)
   `DOR_ASSERT_INIT(TorquersFit_A, NumMtq <= MaxMtq)
@@ -272,7 +289,7 @@ module dor_actuator_unit
   `DOR_ASSERT(GatesLowInReset_A, !rst_ni |-> mtq_gate_o == '0, clk_i, 1'b1)
   `DOR_ASSERT(LinesIdleInReset_A, !rst_ni |-> &wheel_tx_o, clk_i, 1'b1)
   `DOR_ASSERT(ErrorPickOneHot_A, $onehot0(err_pick))
-  `DOR_ASSERT(ErrorNotLost_A, check_err != '0 |=> err_q.valid)
+  `DOR_ASSERT(ErrorNotLost_A, check_err != '0 |=> err_o.valid)
   `DOR_ASSERT(AppliedIsError_A, (check_applied & ~check_err) == '0)
   `DOR_ASSERT(AbandonIsError_A, (check_abandon & ~check_err) == '0)
 

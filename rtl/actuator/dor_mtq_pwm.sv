@@ -75,15 +75,23 @@ module dor_mtq_pwm
   // applied value to zero in the next cycle and reports it.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      duty_q      <= ActZero;
-      check_err_q <= 1'b0;
-    end else begin
-      check_err_q <= !period_start && !duty_ok && !period_q.fault;
-      if (period_start) begin
-        duty_q <= act_word_ok(duty_i) ? duty_i : ActZero;
-      end
+      duty_q <= ActZero;
+    end else if (period_start) begin
+      duty_q <= act_word_ok(duty_i) ? duty_i : ActZero;
     end
   end
+
+  // Triplicated, because an upset would raise ERR_ACT_CHECK
+  dor_tmr_reg #(
+    .Width     (1),
+    .ResetValue(1'b0)
+  ) u_check_err (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (!period_start && !duty_ok && !period_q.fault),
+    .q_o   (check_err_q)
+  );
 
   // Leg drive
   logic [MagW-1:0] magnitude;

@@ -303,10 +303,6 @@ module dor_wheel_tx
       frame_seq_parity_q <= 1'b0;
       control_parity_q   <= 1'b0;
       safe_frame_q       <= 1'b0;
-      safe_done_q        <= 1'b0;
-      done_q             <= 1'b0;
-      check_err_q        <= 1'b0;
-      abandon_q          <= 1'b0;
     end else begin
       state_q            <= state_d;
       byte_idx_q         <= byte_idx_d;
@@ -324,12 +320,35 @@ module dor_wheel_tx
       frame_seq_parity_q <= frame_seq_parity_d;
       control_parity_q   <= control_parity_d;
       safe_frame_q       <= safe_frame_d;
-      safe_done_q        <= safe_done_d;
-      done_q             <= done_d;
-      check_err_q        <= check_err_d;
-      abandon_q          <= abandon_d;
     end
   end
+
+  // Report flags and the end of the safe frame, triplicated because an upset of one would raise
+  // ERR_ACT_CHECK or the frame-done interrupt, or skip the safe frame when safe mode arrives
+  typedef struct packed {
+    logic safe_done;
+    logic done;
+    logic check_err;
+    logic abandon;
+  } report_t;
+
+  report_t report_q;
+
+  dor_tmr_reg #(
+    .Width     ($bits(report_t)),
+    .ResetValue('0)
+  ) u_report (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   ({safe_done_d, done_d, check_err_d, abandon_d}),
+    .q_o   (report_q)
+  );
+
+  assign safe_done_q = report_q.safe_done;
+  assign done_q      = report_q.done;
+  assign check_err_q = report_q.check_err;
+  assign abandon_q   = report_q.abandon;
 
   // Flags that decide whether a frame goes out. They are triplicated rather than checked,
   // because a failed check of a flag that starts a frame can only guess what the flag was.

@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # Proves a surviving planted bug equivalent to the unmodified RTL.
-# Usage: equiv.sh ID   (M01, M05 or M23)
+# Usage: equiv.sh ID   (M05 or M23)
 set -euo pipefail
 cd "$(dirname "$0")/../../.."
 root=$PWD
@@ -9,7 +9,6 @@ work=$root/${BUILD_DIR:-build}/mutants-equiv/$id
 here=$root/dv/mutants/equiv
 
 case "$id" in
-  M01) module=dor_actuator_unit; miter=fv_miter_actuator ;;
   M05) module=dor_core; miter=fv_miter_core ;;
   M23) module=dor_data_router; miter= ;;
   *) echo "no equivalence setup for $id"; exit 1 ;;
