@@ -1,5 +1,6 @@
 // Unit testbench of the safety manager; the test is chosen with +test=NAME
 `timescale 1ns / 1ps
+`include "dor_tb_flip.svh"
 
 module tb_safety;
   import dor_pkg::*;
@@ -1141,6 +1142,160 @@ module tb_safety;
     check_log();
   endtask
 
+  // The interrupt enable of ERR_RESIDUE only raises the interrupt. The retry limit that follows
+  // two residue flags must still roll back, with the interrupt high and the sticky bit set.
+  task automatic test_irq_retry_limit();
+    int rollbacks_before;
+    ckpt_valid = 1'b1;
+    bfm.write(addr(SafIrqEnableOff), 32'h1 << ERR_RESIDUE);
+    raise(ERR_RESIDUE, 32'h0000_0400);
+    cycles(3);
+    if (!irq) fail("interrupt not raised by the enabled residue flag");
+    raise(ERR_RESIDUE, 32'h0000_0400);
+    cycles(3);
+    if (rollback_count != 0) fail("a residue flag started a rollback");
+    rollbacks_before = rollback_count;
+    raise(ERR_RETRY_LIMIT, 32'h0000_0400);
+    cycles(3);
+    if (rollback_count != rollbacks_before + 1) begin
+      fail("retry limit with the residue interrupt enabled gave no rollback");
+    end
+    if (!irq) fail("interrupt dropped by the rollback");
+    expect_status(StatRollbackBit, 1'b1, "ROLLBACK");
+    pulse_done();
+    cycles(5);
+    pulse_commit();
+    cycles(5);
+
+    // The same with the sticky bit cleared in the cycle of the retry limit
+    raise(ERR_RESIDUE, 32'h0000_0404);
+    raise(ERR_RESIDUE, 32'h0000_0404);
+    fork
+      raise(ERR_RETRY_LIMIT, 32'h0000_0404);
+      bfm.write(addr(SafStickyOff), 32'h1 << ERR_RESIDUE);
+    join
+    cycles(3);
+    if (rollback_count != rollbacks_before + 2) fail("retry limit with a sticky clear gave no rollback");
+    pulse_done();
+    cycles(5);
+    if (core_reset_req || safe_mode) fail("core reset after two retry limits in two epochs");
+    check_log();
+  endtask
+
+  // Upsets of the triplicated control registers. Slots: ladder state and timers, rollback
+  // budget, class event, sticky bits, fault and interrupt summary, watchdog, deadline monitor.
+  localparam int unsigned CtrlSlots = 7;
+  localparam int unsigned CtrlSpacing = 5;
+
+  bit                ctrl_active;
+  int unsigned       ctrl_upsets;
+  int unsigned       ctrl_irq_cycles;
+  logic [UpsetW-1:0] ctrl_word;
+  logic [UpsetW-1:0] ctrl_voted;
+
+  // One random bit of the copy chosen by the upset count. The voted value must not move, and the
+  // copies must agree again after the next rising edge.
+`define TB_CTRL_UPSET(INST, WHAT) \
+      begin \
+        ctrl_voted = UpsetW'(INST.q_o); \
+        case ((ctrl_upsets / CtrlSlots) % 3) \
+          0: `DOR_TB_FLIP_COPY(INST.copy_a_q, ctrl_word) \
+          1: `DOR_TB_FLIP_COPY(INST.copy_b_q, ctrl_word) \
+          default: `DOR_TB_FLIP_COPY(INST.copy_c_q, ctrl_word) \
+        endcase \
+        if (UpsetW'(INST.q_o) !== ctrl_voted) fail($sformatf("%s: voted value moved", WHAT)); \
+        @(posedge clk); \
+        #1ps; \
+        if (INST.copy_a_q !== INST.copy_b_q || INST.copy_b_q !== INST.copy_c_q) begin \
+          fail($sformatf("%s: upset copy not rewritten", WHAT)); \
+        end \
+      end
+
+  always @(negedge clk) begin
+    if (ctrl_active) begin
+      case (ctrl_upsets % CtrlSlots)
+        0: `TB_CTRL_UPSET(dut.u_escalation.u_state, "ladder state")
+        1: `TB_CTRL_UPSET(dut.u_escalation.u_budget, "rollback budget")
+        2: `TB_CTRL_UPSET(dut.u_collect.u_class_event, "class event")
+        3: `TB_CTRL_UPSET(dut.u_collect.u_sticky, "sticky bits")
+        4: `TB_CTRL_UPSET(dut.u_regs.u_summary, "fault and interrupt summary")
+        5: `TB_CTRL_UPSET(dut.u_wdog.u_count, "watchdog")
+        default: `TB_CTRL_UPSET(dut.u_deadline.u_control, "deadline monitor")
+      endcase
+      ctrl_upsets++;
+      repeat (CtrlSpacing - 1) @(negedge clk);
+    end
+  end
+
+`undef TB_CTRL_UPSET
+
+  always @(posedge clk) begin
+    if (rst_n && irq) ctrl_irq_cycles++;
+  end
+
+  // Good kicks and reported periods, then a rollback and a core reset with a drain, while one
+  // copy of a control register is upset every few cycles. The outcome must be that of the same
+  // sequence without upsets: one rollback, one reset, the raised events logged and nothing else.
+  task automatic test_ctrl_upset();
+    int waited;
+    set_class(ERR_DEADLINE, ECLS_ROLLBACK);
+    bfm.write(addr(SafIrqEnableOff), 32'h1 << ERR_WDOG);
+    bfm.write(addr(SafDrainBoundOff), 32'd200);
+    bfm.write(addr(SafWdogWindowOff), 32'd50);
+    bfm.write(addr(SafWdogTimeoutOff), 32'd200);
+    bfm.write(addr(SafWdogCtrlOff), 32'd1);
+    bfm.write(addr(SafDlCtrlOff), 32'd1);
+    tick_enable = 1'b1;
+    ctrl_upsets = 0;
+    ctrl_irq_cycles = 0;
+    ctrl_active = 1'b1;
+
+    // Running: a kick and a report 60 cycles after every tick
+    for (int period = 0; period < 12; period++) begin
+      @(posedge tick);
+      cycles(60);
+      bfm.write(addr(SafWdogKickOff), WdogKickKey, REG_SRC_DRAIN);
+      bfm.write(addr(SafDlDoneOff), 32'd1, REG_SRC_DRAIN);
+    end
+    bfm.write(addr(SafWdogCtrlOff), 32'd0);
+    bfm.write(addr(SafDlCtrlOff), 32'd0);
+    tick_enable = 1'b0;
+    if (rollback_count != 0 || reset_count != 0 || core_reset_req) fail("ladder moved while running");
+
+    // Rollback, completion and commit
+    ckpt_valid = 1'b1;
+    raise(ERR_LOCKSTEP, 32'h0000_0C01);
+    cycles(50);
+    expect_status(StatRollbackBit, 1'b1, "ROLLBACK");
+    pulse_done();
+    cycles(20);
+    pulse_commit();
+    cycles(20);
+    expect_status(StatAwaitBit, 1'b0, "AWAIT");
+
+    // Core reset with a drain that completes, hold, release into the reboot window
+    released_pending = 3;
+    raise(ERR_SB_COMMIT, 32'h0000_0C02);
+    cycles(30);
+    if (core_reset_req) fail("core held in reset while released stores drain");
+    released_pending = 0;
+    wait_reset_start(4, waited);
+    wait_release(40);
+    cycles(100);
+    expect_status(StatWindowBit, 1'b1, "WINDOW");
+    ctrl_active = 1'b0;
+    cycles(2 * CtrlSpacing);
+
+    if (ctrl_upsets < 3 * CtrlSlots) fail($sformatf("only %0d upsets", ctrl_upsets));
+    if (rollback_count != 1) fail($sformatf("%0d rollbacks, 1 expected", rollback_count));
+    if (reset_count != 1) fail($sformatf("%0d core resets, 1 expected", reset_count));
+    if (safe_mode) fail("safe mode after upsets");
+    if (ctrl_irq_cycles != 0) fail($sformatf("interrupt raised for %0d cycles", ctrl_irq_cycles));
+    bfm.expect_read(addr(SafDlMissesOff), 32'd0);
+    $display("ctrl_upset: %0d copies upset", ctrl_upsets);
+    check_log();
+  endtask
+
   // Cycle watchdog
   initial begin
     repeat (MaxCycles) @(posedge clk);
@@ -1189,6 +1344,8 @@ module tb_safety;
       "detail_upset":         test_detail_upset();
       "reset":                test_reset();
       "upset":                test_upset();
+      "ctrl_upset":           test_ctrl_upset();
+      "irq_retry_limit":      test_irq_retry_limit();
       default:                fail($sformatf("unknown test %s", test));
     endcase
 
