@@ -1,5 +1,6 @@
 // Unit testbench of the actuator output unit
 `timescale 1ns / 1ps
+`include "dor_tb_flip.svh"
 
 module tb_actuator;
 
@@ -967,6 +968,70 @@ module tb_actuator;
     $display("tmr: %0d copies upset", copy_upsets);
   endtask
 
+  // Upsets of the triplicated report flags, one copy every few cycles. Slots: limiter flags of
+  // the first and last wheel, the unit's report queue, the transmitter reports of the first and
+  // last wheel, CLAMP, and in the large build the first torquer's limiter flags and PWM check.
+  localparam int unsigned ReportSlots = (NumMtq > 0) ? 8 : 6;
+  localparam int unsigned ReportSpacing = 7;
+
+  bit           report_active;
+  int unsigned  report_upsets;
+  logic [255:0] report_word;
+  logic [255:0] report_voted;
+
+`define TB_REPORT_UPSET(INST, WHAT) \
+      begin \
+        report_voted = 256'(INST.q_o); \
+        case ((report_upsets / ReportSlots) % 3) \
+          0: `DOR_TB_FLIP_COPY(INST.copy_a_q, report_word) \
+          1: `DOR_TB_FLIP_COPY(INST.copy_b_q, report_word) \
+          default: `DOR_TB_FLIP_COPY(INST.copy_c_q, report_word) \
+        endcase \
+        if (256'(INST.q_o) !== report_voted) fail({WHAT, ": voted value moved by one copy"}); \
+        @(posedge clk); \
+        #1; \
+        if (INST.copy_a_q !== INST.copy_b_q || INST.copy_b_q !== INST.copy_c_q) begin \
+          fail({WHAT, ": upset copy not rewritten"}); \
+        end \
+      end
+
+  always @(negedge clk) begin
+    if (report_active) begin
+      case (report_upsets % ReportSlots)
+        0: `TB_REPORT_UPSET(dut.gen_wheel[0].u_limit.u_flags, "wheel 0 limiter flags")
+        1: `TB_REPORT_UPSET(dut.gen_wheel[LastWheel].u_limit.u_flags, "last wheel limiter flags")
+        2: `TB_REPORT_UPSET(dut.u_report, "report queue")
+        3: `TB_REPORT_UPSET(dut.gen_wheel[0].u_tx.u_report, "wheel 0 transmitter report")
+        4: `TB_REPORT_UPSET(dut.gen_wheel[LastWheel].u_tx.u_report, "last transmitter report")
+        5: `TB_REPORT_UPSET(dut.u_regs.u_clamp, "CLAMP")
+`ifndef DOR_BUILD_SMALL
+        6: `TB_REPORT_UPSET(dut.gen_mtq[0].u_limit.u_flags, "torquer 0 limiter flags")
+        7: `TB_REPORT_UPSET(dut.gen_mtq[0].u_pwm.u_check_err, "torquer 0 PWM check")
+`endif
+        default: ;
+      endcase
+      report_upsets++;
+      repeat (ReportSpacing - 1) @(negedge clk);
+    end
+  end
+
+`undef TB_REPORT_UPSET
+
+  // The limiter test with report flags upset throughout: the same frames, clamp flags and
+  // interrupts, and no check error
+  task automatic test_report_upset();
+    word_t value;
+    report_upsets = 0;
+    report_active = 1'b1;
+    test_limits();
+    report_active = 1'b0;
+    repeat (2 * ReportSpacing) @(posedge clk);
+    if (report_upsets < 3 * ReportSlots) fail($sformatf("only %0d upsets", report_upsets));
+    rd(ActCheckErr, value);
+    if (value != 0) fail($sformatf("CHECK_ERR %h after report upsets", value));
+    $display("report_upset: %0d copies upset", report_upsets);
+  endtask
+
   // Resends of wheel 0: a second cut in a row is given up, a release or safe mode during the
   // gap replaces the resend, and an applied command that fails its check goes out as zero
   task automatic test_resend();
@@ -1152,6 +1217,7 @@ module tb_actuator;
       "upset":  test_upset();
       "tmr":    test_tmr();
       "resend": test_resend();
+      "report_upset": test_report_upset();
       default:  fail($sformatf("unknown test %s", test_name));
     endcase
 
