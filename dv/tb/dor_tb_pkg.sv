@@ -31,11 +31,13 @@ package dor_tb_pkg;
   localparam logic [31:0] SysIdValue = 32'h444F_5201;
 
   localparam logic [31:0] SafStatus = SafetyBase + 32'h000;
+  localparam logic [31:0] SafIrqEnable = SafetyBase + 32'h010;
   localparam logic [31:0] SafDrainBound = SafetyBase + 32'h018;
   localparam logic [31:0] SafRebootWindow = SafetyBase + 32'h01C;
   localparam logic [31:0] SafWdogCtrl = SafetyBase + 32'h030;
   localparam logic [31:0] SafWdogWindow = SafetyBase + 32'h034;
   localparam logic [31:0] SafWdogTimeout = SafetyBase + 32'h038;
+  localparam logic [31:0] SafDlCtrl = SafetyBase + 32'h050;
   localparam logic [31:0] SafDlMisses = SafetyBase + 32'h058;
   localparam logic [31:0] SafInjEnable = SafetyBase + 32'h070;
   localparam logic [31:0] SafInjSel = SafetyBase + 32'h074;
