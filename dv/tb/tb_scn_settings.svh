@@ -25,10 +25,11 @@
   int unsigned settings_flips;
   int unsigned settings_resets_before;
   int unsigned settings_flags;
+  int unsigned settings_irq_cycles;
   tag_t settings_flag_tags[$];
 
   function automatic bit settings_owns(string name);
-    return name inside {"settings_upset", "retry_limit_count"};
+    return name inside {"settings_upset", "retry_limit_count", "retry_limit_irq"};
   endfunction
 
   task automatic settings_configure();
@@ -39,6 +40,10 @@
         host_write(SafWdogCtrl, 32'h1);
       end
       "retry_limit_count": host_write(SafInjEnable, 32'h1);
+      "retry_limit_irq": begin
+        host_write(SafInjEnable, 32'h1);
+        host_write(SafIrqEnable, 32'h1 << ERR_RESIDUE);
+      end
       default: ;
     endcase
   endtask
@@ -158,6 +163,7 @@
   task automatic settings_watch_flags();
     forever begin
       @(posedge clk);
+      if (dut.u_periph.u_safety_unit.irq_o) settings_irq_cycles++;
       if (rst_n && por_done && !core_reset && dut.flag.valid) begin
         settings_flags++;
         settings_flag_tags.push_back(dut.flag.tag);
@@ -187,7 +193,7 @@
     handled = settings_owns(test_name);
     case (test_name)
       "settings_upset": scenario_settings_upset();
-      "retry_limit_count": scenario_retry_limit_count();
+      "retry_limit_count", "retry_limit_irq": scenario_retry_limit_count();
       default: ;
     endcase
   endtask
@@ -215,9 +221,10 @@
         check_wheel_streams();
         check_fault_log(entries);
       end
-      "retry_limit_count": begin
-        $display("MEASURE retry_limit_count: %0d flags, %0d retries, %0d predicted for SYS.RETRIES, %0d rollbacks",
-                 settings_flags, model.retries, model.sys_retries, rollbacks_seen);
+      "retry_limit_count", "retry_limit_irq": begin
+        $display("MEASURE %s: %0d flags, %0d retries, %0d predicted for SYS.RETRIES, %0d rollbacks",
+                 test_name, settings_flags, model.retries, model.sys_retries, rollbacks_seen);
+        if (test_name == "retry_limit_irq" && settings_irq_cycles == 0) fail("the residue flags raised no safety interrupt");
         if (settings_flags != 3) fail($sformatf("%0d flags seen, 3 planted", settings_flags));
         foreach (settings_flag_tags[i]) begin
           if (settings_flag_tags[i] != settings_flag_tags[0]) fail("the flags fell on different instructions");

@@ -23,3 +23,5 @@ $(foreach b,$(TOP_BUILDS),$(eval test-top_settings_upset_$(b): $(call SETTINGS_G
 
 # A stuck divider bit flags the program's only division three times: SYS.RETRIES must read 2
 $(foreach b,$(TOP_BUILDS),$(eval $(call top_test,retry_limit_count,$(b),retry_count,retry_limit_count,+max_cycles=300000)))
+# The same with the safety interrupt enabled for ERR_RESIDUE, which must not change the outcome
+$(foreach b,$(TOP_BUILDS),$(eval $(call top_test,retry_limit_irq,$(b),retry_count,retry_limit_irq,+max_cycles=300000)))
