@@ -1256,6 +1256,142 @@ Only these registers between the commit and the pins of the block's own paths st
 The pins of the APB, SPI, UART and PWM ports belong to the register blocks, the sensor unit and
 the actuator unit, which were not part of this work.
 
+Safety manager and actuator unit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Nothing compares the safety manager or the actuator unit with a second copy, so a single upset
+of one of their flops was seen by no check at all. The ladder's state and timers, the watchdog
+count, the deadline monitor's flags, the collector's class event and the output valid bits of
+both units were single flops. Every flop whose upset could change an output (wheel frame,
+torquer gate, inhibit, safe mode, core reset, fault pin, interrupt) or raise an event that the
+ladder answers is now triplicated with majority feedback, or carries check bits that are tested
+before the value acts.
+
+The tests ``top_ladder_state_upset``, ``top_wdog_count_upset`` and ``top_act_report_upset``, in
+both builds, run the short control law with the watchdog and the deadline monitor on and with
+``ERR_DEADLINE`` and ``ERR_ACT_CHECK`` raised to rollback class, so that a false event of either
+costs a rollback. Each plants one upset per control step, 150 cycles after the step's interrupt
+entry (3,000 for the deadline report flag, which is set only late in a period), and requires the
+wheel and AHB streams of the fault-free run with the same settings, no error event, no rollback,
+no core reset, no safe mode and a low fault pin. They pass in both builds on the changed design.
+On the design before the change, each upset was replayed alone in the large build
+(``+safeupset_only=N``) on the single flop it replaces. The ladder and watchdog upsets gave the
+same outcomes in the small build, whose actuator upsets were not replayed.
+
+.. list-table:: The same upsets on the design before the change, large build
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Upset
+     - What followed
+   * - ladder state, RUN to SAFE
+     - safe mode at once, the program stopped, zero frames from then on
+   * - rollback request
+     - a rollback that no error ordered, which the reference model flags
+   * - ``ERR_ROLLBACK_FAIL`` valid bit
+     - core reset, and the rebooted program's commands differ (wheel 0 frame 4 sends 6,810 for
+       6,200)
+   * - class event valid bit, with class 0 (log)
+     - nothing, because the ladder ignores a log-class event. An upset of a class bit in the
+       cycle of a real event was not planted.
+   * - fault summary
+     - fault pin high until the end of the run (30,423 cycles)
+   * - safety interrupt
+     - nothing seen, because the program does not enable the safety interrupt in the VIC
+   * - watchdog count, bit 31
+     - ``ERR_WDOG`` at once, core reset, wheel 0 frame 2 sends 7,790 for 2,955
+   * - ``ERR_WDOG`` valid bit
+     - core reset, wheel 0 frame 4 sends 6,810 for 6,200
+   * - deadline report flag
+     - ``ERR_DEADLINE`` at the next tick and a rollback, fault pin high
+   * - ``ERR_DEADLINE`` valid bit
+     - a rollback, and the monitor's assertion ``MissOnlyOnTick`` failed
+   * - wheel 0 applied-error flag
+     - an extra frame, so wheel 0 received 13 frames for 12 releases and every later frame was
+       one step late; the assertions ``AppliedIsError_A`` and ``AppliedErrorIsError_A`` failed
+   * - wheel 1 check-error flag
+     - ``ERR_ACT_CHECK`` and a rollback; ``ErrorOnRelease_A`` failed
+   * - ``ERR_ACT_CHECK`` valid bit, wheel 0 pending report, wheel 0 transmitter check error,
+       torquer 0 check error
+     - ``ERR_ACT_CHECK`` and a rollback each
+   * - frame-done interrupt
+     - nothing seen, the interrupt is not enabled in the VIC
+
+The unit tests ``safety_ctrl_upset`` and ``act_report_upset`` flip one copy of each new group
+every few cycles while the units work, each copy in turn, and require the voted value to stay
+still and the outcome of the same run without upsets. The large build's flop list now holds
+3,569 bits of the safety manager (3,299 before) and 2,384 of the actuator unit (2,190 before).
+
+.. list-table:: Flops of the safety manager and the actuator unit, large build
+   :header-rows: 1
+   :widths: 40 18 12 30
+
+   * - Group
+     - Protection
+     - Bits
+     - Response to one upset
+   * - ladder state, timers and output valid bits, rollback budget, class event, sticky bits,
+       fault and interrupt summary, watchdog count and valid bit, deadline flags and valid bit
+     - TMR
+     - 3 x 138
+     - outvoted, no event
+   * - safety settings: lock and key, classes, drain bound and reboot window, watchdog,
+       injection, interrupt and deadline enables
+     - TMR
+     - 3 x 237
+     - outvoted, no event
+   * - event details and their parity bits (ladder, watchdog, deadline monitor, actuator)
+     - parity
+     - 165
+     - logged with the detail-bad flag
+   * - actuator settings, ``CHECK_ERR``, release pulse, transmitter queue flags, PWM period
+       and gate flops
+     - TMR
+     - 3 x 444
+     - outvoted, no event
+   * - actuator report groups: limiter flags, report queue, transmitter reports, torquer
+       checks, ``CLAMP``
+     - TMR
+     - 3 x 97
+     - outvoted, no event
+   * - staged, applied and held commands and duties, frame copy of the command
+     - two check bits
+     - 378
+     - zero command and ``ERR_ACT_CHECK``
+   * - transmitter shift register, CRC, frame state, sequence numbers
+     - parity
+     - 300
+     - frame cut, resent once, ``ERR_ACT_CHECK``
+
+These flops stay single, because their upset only changes what software reads or what the log
+holds, and no action follows:
+
+.. list-table:: Single flops of the safety manager and the actuator unit
+   :header-rows: 1
+   :widths: 50 12 38
+
+   * - Register
+     - Bits
+     - Reason
+   * - ``u_collect.count_q``, the deadline monitor's ``misses_q``, ``cycles_q``, ``elapsed_q``,
+       ``last_q``, the actuator's ``release_count_q``
+     - 496
+     - read back only
+   * - ``u_collect`` holding registers, write stage and lost count, ``u_log`` index, fill,
+       wraps, lost count and sequence number
+     - 1,690
+     - fault log only; an upset adds, drops or misnumbers an entry
+   * - ``u_inject.inj_q``, ``u_inject.err_q``
+     - 108
+     - gated by the triplicated ``INJ_ENABLE``, so they act only while injection is on
+   * - ``u_regs.u_reg_rsp.rsp_q`` of each unit
+     - 2 x 34
+     - the register response of the fabric's responder, outside these units' own RTL
+
+Note that the register response can change a value that software reads, and a program that
+decides on a read (the watchdog kick of a program with a watchdog window reads ``WDOG_COUNT``)
+can then act differently. It is listed here as open, not as harmless.
+
 Arithmetic and register upsets
 ------------------------------
 

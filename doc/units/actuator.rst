@@ -242,6 +242,46 @@ the wheel sees a gap in the numbers and a correct command.
 An upset of a flop that did not matter at that moment, such as the bit-time
 counter of an idle wheel, is reported all the same.
 
+Report flags
+~~~~~~~~~~~~
+
+The flags that raise ``ERR_ACT_CHECK`` or send a frame carry no check bits, so
+they are triplicated as well. A single upset of one of them would otherwise
+send a frame that no release asked for, or raise an event that never happened.
+``ERR_ACT_CHECK`` is of log class at reset, but software can raise its class to
+rollback, and then a false event costs a rollback.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Bits per copy
+     - An upset of a single flop would
+   * - limiter flags: applied error, check error, staged value reported, both
+       clamp flags (one group per channel)
+     - 5
+     - send a frame with the applied command, raise the event, report a bad
+       staged value twice or never, or set a clamp flag
+   * - transmitter report: check error, resend given up, frame done, safe frame
+       sent (one group per wheel)
+     - 4
+     - raise the event or the frame-done interrupt, or skip the zero frame of
+       safe mode
+   * - torquer check error (one per torquer)
+     - 1
+     - raise the event
+   * - report queue: pending error, applied and abandon marks per channel, the
+       event valid bit, the busy state and the frame-done interrupt
+     - 27
+     - raise the event or the interrupt
+   * - ``CLAMP``
+     - 16
+     - set a clamp flag that software may act on
+
+The event detail and its parity bit stay single. The parity is generated with
+the detail, and the safety manager checks it on the way into the fault log, so
+an upset there is logged with the detail-bad flag and changes nothing else.
+
 Stages without a check
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -293,15 +333,16 @@ Offset  Register    Bits    Access  Reset    Protection  Meaning
 0x004   STATUS      3:0     RO      0        \-          wheel busy (frame in flight,
                                                          queued or waiting to be resent)
 \                   31      RO      0        \-          safe mode
-0x008   CLAMP       7:0     W1C     0        none        magnitude clamp per channel
-\                   23:16   W1C     0        none        slew clamp per channel
+0x008   CLAMP       7:0     W1C     0        TMR         magnitude clamp per channel
+\                   23:16   W1C     0        TMR         slew clamp per channel
 0x00C   CHECK_ERR   7:0     W1C     0        TMR         check-bit mismatch per channel
 0x010   BAUD_DIV    11:0    RW      64       TMR         cycles per bit of the wheel UARTs
 ======  ==========  ======  ======  =======  ==========  ===============================
 
 Channel bit ``w`` is wheel ``w``, bit ``4 + m`` is torquer ``m``. The release
-count and the clamp flags are for software's information and shape no output,
-so they are single flops.
+count is for software's information and shapes no output, so it is a single
+register. The clamp flags are triplicated, since software may decide on its
+next commands from them.
 
 Wheel ``w`` at ``0x100 + 0x10 * w``:
 
@@ -343,38 +384,44 @@ every gate pair for overlap and dead time, and predicts applied values and
 clamp flags with a limiter model written from this document. Tests run with seed
 1 through ``make test-act_NAME`` (``test-act_small_NAME`` for the small build).
 
-=======  =====================================================================
-Test     Stimulus and checks
-=======  =====================================================================
-limits   directed, boundary and random commands and limits over 26 releases;
-         frames, applied values and clamp flags against the model
-access   host writes to commands, limits and RELEASE refused; reads allowed;
-         no frame without a release
-queue    two releases during one frame give exactly one more frame with the
-         latest command
-safe     safe mode with a frame in flight: inhibit and idle line in the same
-         cycle, one cut frame, zero frame after the gap, releases ignored
-pwm      positive, negative and zero duties, on-time per period, reversal with
-         dead time, safe mode gates low
-check    planted flips in a staged command, a frame copy, an applied command
-         while idle, a held duty and an applied duty; zero frames and gates,
-         error details, recovery at the next write or release, one event
-         per bad staged command until it is written again
-reset    power-on reset during a frame, access in the first cycle after reset,
-         sequence restarting at zero
-upset    flips in wheel 0's shift register, CRC, bit-time counter and frame
-         sequence number during a frame, in one copy of each queue flag and in
-         its sequence number while idle; cut frames resent whole after the gap
-         under their own number, errors, the sequence number going on after
-         its upset, a queued frame sent in place of the resend
-tmr      one copy of every triplicated group flipped while frames and periods
-         run: bit time, limits, PWM settings, CHECK_ERR, release pulse, period
-         counter, gate and dead-time flops; voted value unchanged, copy
-         rewritten at the next edge, frames and gate on-time as without upsets
-resend   a resent frame cut again (given up, detail bit 9), a release and safe
-         mode during the gap, an applied command that fails its check during
-         the gap (zero frame, detail bit 8)
-=======  =====================================================================
+============  =====================================================================
+Test          Stimulus and checks
+============  =====================================================================
+limits        directed, boundary and random commands and limits over 26 releases;
+              frames, applied values and clamp flags against the model
+access        host writes to commands, limits and RELEASE refused; reads allowed;
+              no frame without a release
+queue         two releases during one frame give exactly one more frame with the
+              latest command
+safe          safe mode with a frame in flight: inhibit and idle line in the same
+              cycle, one cut frame, zero frame after the gap, releases ignored
+pwm           positive, negative and zero duties, on-time per period, reversal with
+              dead time, safe mode gates low
+check         planted flips in a staged command, a frame copy, an applied command
+              while idle, a held duty and an applied duty; zero frames and gates,
+              error details, recovery at the next write or release, one event
+              per bad staged command until it is written again
+reset         power-on reset during a frame, access in the first cycle after reset,
+              sequence restarting at zero
+upset         flips in wheel 0's shift register, CRC, bit-time counter and frame
+              sequence number during a frame, in one copy of each queue flag and in
+              its sequence number while idle; cut frames resent whole after the gap
+              under their own number, errors, the sequence number going on after
+              its upset, a queued frame sent in place of the resend
+tmr           one copy of every triplicated group flipped while frames and periods
+              run: bit time, limits, PWM settings, CHECK_ERR, release pulse, period
+              counter, gate and dead-time flops; voted value unchanged, copy
+              rewritten at the next edge, frames and gate on-time as without upsets
+resend        a resent frame cut again (given up, detail bit 9), a release and safe
+              mode during the gap, an applied command that fails its check during
+              the gap (zero frame, detail bit 8)
+report_upset  the limits test while one copy of a report group is flipped every
+              seven cycles, each copy in turn: limiter flags of the first and last
+              wheel (and torquer 0), report queue, transmitter reports of the first
+              and last wheel, ``CLAMP``, torquer 0's PWM check. Voted value
+              unchanged, copy rewritten at the next edge, the same frames, clamp
+              flags and interrupts as the limits test, and no check error
+============  =====================================================================
 
 In the safe test the inhibit lines and the idle TX level appear in the cycle
 safe mode is asserted (0 cycles), and the zero frames are complete about 6,500

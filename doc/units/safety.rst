@@ -55,7 +55,10 @@ Escalation ladder
 ~~~~~~~~~~~~~~~~~
 
 The ladder (``dor_escalation``) acts on the highest class of each cycle. Log and retry classes
-only log, because the retry itself is done by the recovery unit.
+only log, because the retry itself is done by the recovery unit. ``IRQ_ENABLE`` only decides
+which sticky bits raise ``irq_o``. It changes neither the class of an event nor what the ladder
+does, so a retry limit after residue flags rolls back whether or not ``ERR_RESIDUE`` raises the
+interrupt.
 
 A rollback returns to the epoch checkpoint, and the ladder allows two rollbacks to the same
 checkpoint. It keeps a rollback count (0, 1 or 2) that goes up by one at every rollback it
@@ -163,9 +166,6 @@ The stuck adder bit of ``top_uc3_large`` and ``top_uc3_small`` gives the safe pa
 cycles after the first flag in both builds, with two rollbacks and one core reset. When the fault
 is met late in long epochs and released AHB stores hold the drain, the sum can pass 2,000 cycles
 (about 2,500 by estimate). No test covers that case.
-
-The count and the pending flag are triplicated (``dor_tmr_reg``), because an upset of either
-would add a rollback or end in a needless core reset with no compare to see it.
 
 A core reset first waits in DRAIN until ``released_pending_i`` is zero or ``DRAIN_BOUND``
 cycles have passed. If stores remain, ``ERR_STORE_DROP`` is logged with their number as detail.
@@ -302,6 +302,53 @@ watchdog configuration registers and ``INJ_ENABLE`` until power-on reset. Writes
 then ignored without an error response. The lock cannot be cleared by software. Kicks, reports,
 log clears and the keyed release keep working.
 
+Upsets
+~~~~~~
+
+Nothing compares the safety manager with a second copy, so every flop whose upset could move the
+ladder, raise an event that the ladder answers, or change an output is triplicated
+(``dor_tmr_reg``). Each copy loads the majority of the three every cycle, so an upset copy is
+outvoted at once and rewritten at the next edge, and no event is raised. The event details
+stay single, because each travels with its parity bit, which the collector checks on the way
+into the log. A detail upset is therefore logged with the detail-bad flag and changes nothing
+else.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Bits per copy
+     - An upset of a single flop would
+   * - ladder state, reboot-window, drain, hold and rollback timers, the valid bits of
+       ``rollback_req_o``, ``core_reset_start_o``, ``ERR_ROLLBACK_FAIL`` and
+       ``ERR_STORE_DROP``
+     - 71
+     - enter safe mode, start a rollback or a core reset, end a hold early, or open the reboot
+       window
+   * - rollback count and pending flag
+     - 3
+     - add a rollback or cost a needless core reset
+   * - class event (valid bit and class)
+     - 4
+     - start a rollback or a core reset that no error asked for
+   * - sticky bits
+     - 22
+     - raise ``irq_o``
+   * - fault summary and interrupt
+     - 2
+     - raise ``fault_o`` or ``irq_o``
+   * - watchdog count and ``ERR_WDOG`` valid bit
+     - 33
+     - expire the watchdog early or late, which ends in a core reset
+   * - deadline monitor: armed, reported and ``ERR_DEADLINE`` valid bit
+     - 3
+     - raise ``ERR_DEADLINE``, whose class software may set to rollback or above
+
+The settings are triplicated as described under Registers. The remaining single flops only
+change what software reads: the per-source counters, the deadline monitor's counters, the
+holding registers and write stage of the log, the log's index, fill, wraps, lost count and
+sequence number, and the register response.
+
 Ports
 -----
 
@@ -394,8 +441,9 @@ raised because no output changes. An upset can therefore neither set the lock, a
 key, nor switch injection on. The injector's output and ``ERR_INJECT`` valid registers are gated
 by the voted ``INJ_ENABLE`` as well, so while injection is off an upset there plants no flip and
 raises no event. The deadline monitor has no limit of its own, since its deadline is the control
-tick, whose period the timer holds in a triplicated register as well. Status, counters and the
-fault log are read-only and are not protected.
+tick, whose period the timer holds in a triplicated register as well. ``STATUS``, ``STICKY``
+and ``WDOG_COUNT`` read triplicated state (see Upsets). The other counters and the fault log are
+read-only and are not protected.
 
 .. list-table::
    :header-rows: 1
@@ -730,6 +778,15 @@ whole log with it. All tests are run by ``make test`` with a fixed seed.
        after it, ``STATUS.WDOG_ONLY`` in both builds
    * - ``safety_small_wdog``
      - the watchdog in the small build
+   * - ``safety_irq_retry_limit``
+     - ``IRQ_ENABLE`` set for ``ERR_RESIDUE``: two residue flags raise the interrupt and no
+       rollback, and the retry limit rolls back, also with the sticky bit cleared in its cycle
+   * - ``safety_ctrl_upset``, ``safety_small_ctrl_upset``
+     - one random bit of one copy of a control group (Upsets) flipped every five cycles, each
+       copy of each group in turn, during good kicks and reported periods, a rollback and a
+       core reset with a drain. The voted value never moves, the copies agree after the next
+       edge, and the run ends with one rollback, one reset, no interrupt, no missed deadline
+       and the log of the raised events
    * - ``safety_upset``, ``safety_small_upset``
      - every bit of each copy of every settings group inverted in turn during good kicks, and
        the injector's output and event registers upset with injection off. The voted value
