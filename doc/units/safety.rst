@@ -347,7 +347,9 @@ else.
 The settings are triplicated as described under Registers. The remaining single flops only
 change what software reads: the per-source counters, the deadline monitor's counters, the
 holding registers and write stage of the log, the log's index, fill, wraps, lost count and
-sequence number, and the register response.
+sequence number, and the register response. A program that decides on a value it reads can
+still act on an upset of the register response, which the fault report lists as open (section
+"Flops outside the cores").
 
 Ports
 -----
