@@ -22,6 +22,7 @@
 `include "tb_scn_budget.svh"
 `include "tb_scn_path.svh"
 `include "tb_scn_uc3worst.svh"
+`include "tb_scn_safeupset.svh"
 
   task automatic configure_groups();
     escapes_configure();
@@ -44,6 +45,7 @@
     budget_configure();
     path_configure();
     uc3worst_configure();
+    safeupset_configure();
   endtask
 
   task automatic run_groups(output bit handled);
@@ -69,6 +71,7 @@
     if (!handled) budget_run(handled);
     if (!handled) path_run(handled);
     if (!handled) uc3worst_run(handled);
+    if (!handled) safeupset_run(handled);
   endtask
 
   task automatic finish_groups();
@@ -93,4 +96,5 @@
     budget_finish();
     path_finish();
     uc3worst_finish();
+    safeupset_finish();
   endtask
