@@ -1,4 +1,5 @@
 -Irtl/include
+-Idv/tb
 rtl/pkg/dor_pkg.sv
 rtl/pkg/dor_build_pkg.sv
 rtl/pkg/dor_safety_pkg.sv

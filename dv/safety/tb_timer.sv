@@ -1,5 +1,6 @@
 // Unit testbench of the control-cycle timer; the test is chosen with +test=NAME
 `timescale 1ns / 1ps
+`include "dor_tb_flip.svh"
 
 module tb_timer;
   import dor_pkg::*;
@@ -89,7 +90,9 @@ module tb_timer;
 
     // Carry into the upper half
     @(negedge clk);
-    dut.cycle_lo_q = 32'hFFFF_FFF0;
+    dut.u_cycle_lo.copy_a_q = 32'hFFFF_FFF0;
+    dut.u_cycle_lo.copy_b_q = 32'hFFFF_FFF0;
+    dut.u_cycle_lo.copy_c_q = 32'hFFFF_FFF0;
     cycles(8);
     bfm.expect_read(CycleHi, 32'h0);
     cycles(10);
@@ -194,6 +197,99 @@ module tb_timer;
     bfm.expect_read(Period, 32'd50);
   endtask
 
+  // One random bit of one copy of every triplicated register of the counter, the phase, the
+  // tick and the response, in turn, while the timer ticks every 50 cycles and is read. Nothing
+  // that leaves the timer may move: the tick spacing, PERIOD_COUNT and CYCLE_LO.
+  logic [255:0] flip_word;
+  int unsigned  state_flips;
+
+`define TIMER_FLIP(INST, COPY) \
+      begin \
+        voted = 256'(INST.q_o); \
+        `DOR_TB_FLIP_COPY(INST.COPY, flip_word) \
+        if (256'(INST.q_o) !== voted) fail($sformatf("register %0d: voted value moved", target)); \
+        state_flips++; \
+      end
+
+  task automatic state_flip(int unsigned target, int unsigned copy);
+    logic [255:0] voted;
+    @(negedge clk);
+    case ({target[2:0], copy[1:0]})
+      {3'd0, 2'd0}: `TIMER_FLIP(dut.u_phase, copy_a_q)
+      {3'd0, 2'd1}: `TIMER_FLIP(dut.u_phase, copy_b_q)
+      {3'd0, 2'd2}: `TIMER_FLIP(dut.u_phase, copy_c_q)
+      {3'd1, 2'd0}: `TIMER_FLIP(dut.u_period_count, copy_a_q)
+      {3'd1, 2'd1}: `TIMER_FLIP(dut.u_period_count, copy_b_q)
+      {3'd1, 2'd2}: `TIMER_FLIP(dut.u_period_count, copy_c_q)
+      {3'd2, 2'd0}: `TIMER_FLIP(dut.u_tick, copy_a_q)
+      {3'd2, 2'd1}: `TIMER_FLIP(dut.u_tick, copy_b_q)
+      {3'd2, 2'd2}: `TIMER_FLIP(dut.u_tick, copy_c_q)
+      {3'd3, 2'd0}: `TIMER_FLIP(dut.u_cycle_lo, copy_a_q)
+      {3'd3, 2'd1}: `TIMER_FLIP(dut.u_cycle_lo, copy_b_q)
+      {3'd3, 2'd2}: `TIMER_FLIP(dut.u_cycle_lo, copy_c_q)
+      {3'd4, 2'd0}: `TIMER_FLIP(dut.u_cycle_hi, copy_a_q)
+      {3'd4, 2'd1}: `TIMER_FLIP(dut.u_cycle_hi, copy_b_q)
+      {3'd4, 2'd2}: `TIMER_FLIP(dut.u_cycle_hi, copy_c_q)
+      {3'd5, 2'd0}: `TIMER_FLIP(dut.u_reg_rsp.u_rsp, copy_a_q)
+      {3'd5, 2'd1}: `TIMER_FLIP(dut.u_reg_rsp.u_rsp, copy_b_q)
+      default: `TIMER_FLIP(dut.u_reg_rsp.u_rsp, copy_c_q)
+    endcase
+    @(posedge clk);
+    #1ps;
+    if (dut.u_phase.copy_a_q !== dut.u_phase.copy_b_q
+        || dut.u_phase.copy_b_q !== dut.u_phase.copy_c_q
+        || dut.u_period_count.copy_a_q !== dut.u_period_count.copy_c_q
+        || dut.u_period_count.copy_b_q !== dut.u_period_count.copy_c_q
+        || dut.u_tick.copy_a_q !== dut.u_tick.copy_b_q || dut.u_tick.copy_b_q !== dut.u_tick.copy_c_q
+        || dut.u_cycle_lo.copy_a_q !== dut.u_cycle_lo.copy_b_q
+        || dut.u_cycle_lo.copy_b_q !== dut.u_cycle_lo.copy_c_q
+        || dut.u_cycle_hi.copy_a_q !== dut.u_cycle_hi.copy_c_q
+        || dut.u_cycle_hi.copy_b_q !== dut.u_cycle_hi.copy_c_q) begin
+      fail($sformatf("copy %0d of register %0d not rewritten", copy, target));
+    end
+  endtask
+
+`undef TIMER_FLIP
+
+  localparam int unsigned StateTargets = 6;
+
+  task automatic test_state_upset();
+    word_t           lo;
+    longint unsigned at;
+    longint unsigned enabled;
+    bfm.write(Period, 32'd50, REG_SRC_DRAIN);
+    bfm.write(Ctrl, 32'd1, REG_SRC_DRAIN);
+    enabled = edges;
+    for (int pass = 0; pass < 4; pass++) begin
+      for (int target = 0; target < StateTargets; target++) begin
+        // A read in flight while the response copies are upset
+        fork
+          read_at(CycleLo, lo, at);
+          begin
+            @(negedge clk);
+            state_flip(target, (pass + target) % 3);
+          end
+        join
+        if (lo != word_t'(at)) fail($sformatf("CYCLE_LO %0d, expected %0d", lo, at));
+        cycles($urandom_range(3, 40));
+      end
+    end
+    cycles(60);
+    if (tick_edges.size() < 10) fail($sformatf("%0d ticks during the upsets", tick_edges.size()));
+    for (int i = 1; i < tick_edges.size(); i++) begin
+      if (tick_edges[i] - tick_edges[i-1] != 50) begin
+        fail($sformatf("ticks %0d cycles apart", tick_edges[i] - tick_edges[i-1]));
+      end
+    end
+    bfm.expect_read(PeriodCount, word_t'(tick_edges.size()));
+    read_at(CycleLo, lo, at);
+    if (lo != word_t'(at)) fail($sformatf("CYCLE_LO %0d after the upsets, expected %0d", lo, at));
+    bfm.expect_read(CycleHi, 32'h0);
+    if (state_flips != 4 * StateTargets) fail($sformatf("%0d flips planted", state_flips));
+    $display("timer: %0d upsets, %0d ticks since enable at edge %0d", state_flips,
+             tick_edges.size(), enabled);
+  endtask
+
   task automatic test_reset();
     word_t value;
     logic  err;
@@ -248,6 +344,7 @@ module tb_timer;
       "tick":  test_tick();
       "reset": test_reset();
       "upset": test_upset();
+      "state_upset": test_state_upset();
       default: fail($sformatf("unknown test %s", test));
     endcase
 

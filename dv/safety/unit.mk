@@ -4,7 +4,7 @@ safety_tests := ladder_retry ladder_rollback ladder_budget ladder_no_ckpt ladder
                 ladder_reset_pending ladder_window safe_release class_raise lock log_wrap burst wdog \
                 deadline inject reset upset detail_parity detail_upset
 vic_tests    := priority edge_level ack mask reset rollback upset second_edge config_upset
-timer_tests  := count tick reset upset
+timer_tests  := count tick reset upset state_upset
 sys_tests    := regs rst_gen sync upset
 
 # $(call safety_unit_test,PREFIX,TEST,FILELIST,TOP)

@@ -1,7 +1,9 @@
 // Control-cycle timer: a free-running 64-bit cycle counter for timestamps and
 // the counter CSRs, and a programmable period that raises the control tick.
 // We split the cycle counter into two 32-bit halves so the carry into the upper
-// half is one wide AND rather than a 64-bit chain.
+// half is one wide AND rather than a 64-bit chain. Every register is triplicated:
+// an upset of the phase would move the tick, and one of the counter every stamp
+// after it.
 `include "dor_assert.svh"
 
 module dor_cycle_timer
@@ -39,18 +41,33 @@ module dor_cycle_timer
   // Cycle counter
   word_t cycle_lo_q;
   word_t cycle_hi_q;
+  word_t cycle_lo_d;
+  word_t cycle_hi_d;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cycle_lo_q <= '0;
-      cycle_hi_q <= '0;
-    end else begin
-      cycle_lo_q <= cycle_lo_q + 1'b1;
-      if (&cycle_lo_q) begin
-        cycle_hi_q <= cycle_hi_q + 1'b1;
-      end
-    end
-  end
+  assign cycle_lo_d = cycle_lo_q + 1'b1;
+  assign cycle_hi_d = cycle_hi_q + 1'b1;
+
+  dor_tmr_reg #(
+    .Width     (XLEN),
+    .ResetValue('0)
+  ) u_cycle_lo (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (cycle_lo_d),
+    .q_o   (cycle_lo_q)
+  );
+
+  dor_tmr_reg #(
+    .Width     (XLEN),
+    .ResetValue('0)
+  ) u_cycle_hi (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (&cycle_lo_q),
+    .d_i   (cycle_hi_d),
+    .q_o   (cycle_hi_q)
+  );
 
   // Control registers, triplicated
   typedef struct packed {
@@ -94,33 +111,54 @@ module dor_cycle_timer
 
   // Period phase and tick
   word_t          phase_q;
+  word_t          phase_d;
   word_t          period_count_q;
+  word_t          period_count_d;
   logic           tick_q;
+  logic           tick_d;
   logic  [XLEN:0] phase_next;
   logic           period_end;
   logic           restart;
 
-  assign phase_next = {1'b0, phase_q} + 1'b1;
-  assign period_end = enable_q && (phase_next >= {1'b0, period_q});
-  assign restart    = wr_en && (offset == PeriodOff);
+  assign phase_next     = {1'b0, phase_q} + 1'b1;
+  assign period_end     = enable_q && (phase_next >= {1'b0, period_q});
+  assign restart        = wr_en && (offset == PeriodOff);
+  assign tick_d         = period_end && !restart;
+  assign phase_d        = (!enable_q || restart || period_end) ? '0 : phase_next[XLEN-1:0];
+  assign period_count_d = period_count_q + 1'b1;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      phase_q        <= '0;
-      period_count_q <= '0;
-      tick_q         <= 1'b0;
-    end else begin
-      tick_q <= period_end && !restart;
-      if (!enable_q || restart || period_end) begin
-        phase_q <= '0;
-      end else begin
-        phase_q <= phase_next[XLEN-1:0];
-      end
-      if (period_end && !restart) begin
-        period_count_q <= period_count_q + 1'b1;
-      end
-    end
-  end
+  dor_tmr_reg #(
+    .Width     (XLEN),
+    .ResetValue('0)
+  ) u_phase (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (phase_d),
+    .q_o   (phase_q)
+  );
+
+  dor_tmr_reg #(
+    .Width     (XLEN),
+    .ResetValue('0)
+  ) u_period_count (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (tick_d),
+    .d_i   (period_count_d),
+    .q_o   (period_count_q)
+  );
+
+  dor_tmr_reg #(
+    .Width     (1),
+    .ResetValue(1'b0)
+  ) u_tick (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (tick_d),
+    .q_o   (tick_q)
+  );
 
   assign tick_o = tick_q;
   assign time_o = cycle_lo_q[TimeW-1:0];

@@ -14,16 +14,25 @@ module dor_reg_rsp
 );
 
   reg_rsp_t rsp_q;
+  reg_rsp_t rsp_d;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rsp_q <= '0;
-    end else begin
-      rsp_q.valid <= valid_i;
-      rsp_q.err   <= valid_i && err_i;
-      rsp_q.rdata <= (valid_i && !write_i) ? rdata_i : '0;
-    end
-  end
+  assign rsp_d.valid = valid_i;
+  assign rsp_d.err   = valid_i && err_i;
+  assign rsp_d.rdata = (valid_i && !write_i) ? rdata_i : '0;
+
+  // Triplicated, because read data reaches both cores alike and no compare sees its upset. The
+  // data can hold unknown bytes of an unwritten RAM, so the copies carry no known-value check.
+  dor_tmr_reg #(
+    .Width     ($bits(reg_rsp_t)),
+    .ResetValue('0),
+    .CheckKnown(1'b0)
+  ) u_rsp (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (rsp_d),
+    .q_o   (rsp_q)
+  );
 
   assign rsp_o = rsp_q;
 
