@@ -3,7 +3,9 @@
 // We send the command byte then zeros for the data bytes, toggling SCLK every
 // half period, and shift MISO in on the sampling edges of the chosen mode.
 // The received data is left-aligned so that data byte 0 lands in the top byte.
-// A new start is taken only while idle.
+// A new start is taken only while idle. The settings that a read needs are copied
+// at its start into a triplicated register, which neither a register write nor a
+// single upset can change during the read.
 `include "dor_assert.svh"
 
 module dor_spi_mgr
@@ -32,7 +34,22 @@ module dor_spi_mgr
   } spi_state_e;
 
   spi_state_e state_q, state_d;
-  spi_cfg_t cfg_q, cfg_d;
+  // Settings that the transfer still needs after its start
+  typedef struct packed {
+    logic [SpiHalfW-1:0]  half_period;
+    logic                 cpha;
+    logic [SpiCountW-1:0] num_bytes;
+  } xfer_cfg_t;
+
+  localparam xfer_cfg_t XferCfgReset = '{
+      half_period: SpiCfgReset.half_period,
+      cpha: SpiCfgReset.cpha,
+      num_bytes: SpiCfgReset.num_bytes
+  };
+
+  xfer_cfg_t cfg_q;
+  xfer_cfg_t cfg_d;
+  logic cfg_load;
   logic [SpiHalfW-1:0] half_count_q, half_count_d;
   logic [BitCountW-1:0] edge_q, edge_d;
   logic [BitCountW-1:0] last_edge;
@@ -62,7 +79,6 @@ module dor_spi_mgr
 
   always_comb begin
     state_d      = state_q;
-    cfg_d        = cfg_q;
     half_count_d = half_count_q;
     edge_d       = edge_q;
     command_d    = command_q;
@@ -76,7 +92,6 @@ module dor_spi_mgr
       SPI_IDLE: begin
         sclk_d = cfg_i.cpol;
         if (start_i) begin
-          cfg_d        = cfg_i;
           command_d    = cfg_i.command;
           half_count_d = '0;
           edge_d       = '0;
@@ -140,10 +155,24 @@ module dor_spi_mgr
     endcase
   end
 
+  // Transfer copy of the settings
+  assign cfg_load = (state_q == SPI_IDLE) && start_i;
+  assign cfg_d = '{half_period: cfg_i.half_period, cpha: cfg_i.cpha, num_bytes: cfg_i.num_bytes};
+
+  dor_tmr_reg #(
+    .Width     ($bits(xfer_cfg_t)),
+    .ResetValue(XferCfgReset)
+  ) u_cfg (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (cfg_load),
+    .d_i   (cfg_d),
+    .q_o   (cfg_q)
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q      <= SPI_IDLE;
-      cfg_q        <= SpiCfgReset;
       half_count_q <= '0;
       edge_q       <= '0;
       command_q    <= '0;
@@ -154,7 +183,6 @@ module dor_spi_mgr
       done_q       <= 1'b0;
     end else begin
       state_q      <= state_d;
-      cfg_q        <= cfg_d;
       half_count_q <= half_count_d;
       edge_q       <= edge_d;
       command_q    <= command_d;
