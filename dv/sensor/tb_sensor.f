@@ -1,8 +1,12 @@
 -Irtl/include
+-Idv/tb
 rtl/pkg/dor_pkg.sv
 rtl/pkg/dor_build_pkg.sv
+rtl/pkg/dor_mem_pkg.sv
 rtl/pkg/dor_periph_pkg.sv
 rtl/bus/dor_sync.sv
+rtl/mem/dor_secded_enc.sv
+rtl/mem/dor_secded_dec.sv
 rtl/sensor/dor_crc16.sv
 rtl/sensor/dor_spi_mgr.sv
 rtl/sensor/dor_uart_rx.sv

@@ -1,5 +1,6 @@
 // Unit testbench of the sensor input unit
 `timescale 1ns / 1ps
+`include "dor_tb_flip.svh"
 
 module tb_sensor;
 
@@ -782,6 +783,158 @@ module tb_sensor;
     end
   endtask
 
+  // Star-tracker path upsets
+  //
+  // Good frames on UART 0, each with one upset of a register of the frame path: a random bit of
+  // a coded register, or of one copy of a triplicated one. Every read must still give the
+  // model's value, with no CRC error counted, because each upset is corrected or outvoted.
+  typedef enum {
+    FLIP_WORK,
+    FLIP_WORK_CHECK,
+    FLIP_STAMP,
+    FLIP_STAMP_CHECK,
+    FLIP_LENGTH,
+    FLIP_COUNT,
+    FLIP_HEALTH,
+    FLIP_DONE,
+    FLIP_BUFFER,
+    FLIP_INFO,
+    FLIP_SNAP,
+    FLIP_SNAP_INFO,
+    FLIP_IRQ
+  } frame_flip_e;
+
+  localparam int unsigned FrameFlipKinds = 13;
+
+  logic [255:0] flip_scratch;
+  logic [511:0] flip_wide;
+  int unsigned frame_flips;
+
+  // The frame buffer and its snapshot are wider than the shared macro's scratch word
+`define FRAME_FLIP_WIDE(COPY) \
+        begin \
+          flip_wide = 512'(COPY) ^ (512'(1) << ($urandom() % $bits(COPY))); \
+          force COPY = flip_wide[$bits(COPY)-1:0]; \
+          #0.1; \
+          release COPY; \
+        end
+
+`define FRAME_FLIP_TMR(INST, COPY) \
+        case (COPY) \
+          0: `DOR_TB_FLIP_COPY(INST.copy_a_q, flip_scratch) \
+          1: `DOR_TB_FLIP_COPY(INST.copy_b_q, flip_scratch) \
+          default: `DOR_TB_FLIP_COPY(INST.copy_c_q, flip_scratch) \
+        endcase
+
+  task automatic frame_flip(frame_flip_e kind, int copy);
+    @(negedge clk);
+    case (kind)
+      FLIP_WORK: `DOR_TB_FLIP_COPY(dut.gen_uart[0].u_frame.work_q, flip_scratch)
+      FLIP_WORK_CHECK: `DOR_TB_FLIP_COPY(dut.gen_uart[0].u_frame.work_check_q, flip_scratch)
+      FLIP_STAMP: `DOR_TB_FLIP_COPY(dut.gen_uart[0].u_frame.stamp_q, flip_scratch)
+      FLIP_STAMP_CHECK: `DOR_TB_FLIP_COPY(dut.gen_uart[0].u_frame.stamp_check_q, flip_scratch)
+      FLIP_LENGTH: `FRAME_FLIP_TMR(dut.gen_uart[0].u_frame.u_length, copy)
+      FLIP_COUNT: `FRAME_FLIP_TMR(dut.gen_uart[0].u_frame.u_count, copy)
+      FLIP_HEALTH: `FRAME_FLIP_TMR(dut.gen_uart[0].u_frame.u_health, copy)
+      FLIP_DONE: `FRAME_FLIP_TMR(dut.gen_uart[0].u_frame.u_done, copy)
+      FLIP_BUFFER: `FRAME_FLIP_WIDE(dut.gen_uart[0].u_frame.frame_q)
+      FLIP_INFO: `FRAME_FLIP_TMR(dut.gen_uart[0].u_frame.u_info, copy)
+      FLIP_SNAP: `FRAME_FLIP_WIDE(dut.u_regs.snap_frame_q[0])
+      FLIP_SNAP_INFO: `FRAME_FLIP_TMR(dut.u_regs.gen_snap_info[0].u_info, copy)
+      default: `FRAME_FLIP_TMR(dut.u_irq_frame, copy)
+    endcase
+    frame_flips++;
+  endtask
+
+`undef FRAME_FLIP_TMR
+`undef FRAME_FLIP_WIDE
+
+  // The snapshot of UART 0 against the last good frame
+  task automatic compare_frame(int n, logic [7:0] payload[$], word_t stamp, int good);
+    word_t value;
+    rd(uart_reg(0, SensUartHealth), value);
+    if (value != '0) fail($sformatf("frame %0d: health %h after good frames only", n, value));
+    rd(uart_reg(0, SensUartCount), value);
+    if (value != word_t'(good)) fail($sformatf("frame %0d: count %h, expected %0d", n, value, good));
+    rd(uart_reg(0, SensUartInfo), value);
+    if (value != {22'b0, 2'b11, 2'b0, 6'(payload.size())}) begin
+      fail($sformatf("frame %0d: info %h, expected length %0d", n, value, payload.size()));
+    end
+    rd(uart_reg(0, SensUartTime), value);
+    if (value < stamp || value > stamp + 3 * 4) begin
+      fail($sformatf("frame %0d: stamp %h, start bit at %h", n, value, stamp));
+    end
+    for (int w = 0; w < FrameWords; w++) begin
+      word_t expect_word = '0;
+      for (int b = 0; b < 4; b++) begin
+        if (4 * w + b < payload.size()) expect_word[8*b+:8] = payload[4*w+b];
+      end
+      rd(uart_reg(0, SensUartData + 12'(4 * w)), value);
+      if (value != expect_word) begin
+        fail($sformatf("frame %0d: payload word %0d %h, expected %h", n, w, value, expect_word));
+      end
+    end
+  endtask
+
+  task automatic test_frame_upset();
+    int unsigned frames_before;
+    int good = 0;
+    word_t value;
+    logic rsp_err;
+    uart_bit[0] = BaudDivMin;
+    wr(uart_reg(0, SensUartCfg), {16'(GapReset), 16'(BaudDivMin)});
+    wr(SensCtrl, word_t'(1 << CtrlUartEnLsb));
+    frames_before = frames_seen;
+    for (int n = 0; n < 3 * FrameFlipKinds; n++) begin
+      logic [7:0] payload[$];
+      frame_flip_e kind = frame_flip_e'(n % FrameFlipKinds);
+      int copy = n % 3;
+      word_t stamp;
+      int length = $urandom_range(1, 32);
+      for (int i = 0; i < length; i++) payload.push_back(8'($urandom()));
+      // Upsets inside the frame land while the payload or the CRC bytes arrive
+      if (kind inside {FLIP_WORK, FLIP_WORK_CHECK, FLIP_STAMP, FLIP_STAMP_CHECK, FLIP_LENGTH,
+                       FLIP_COUNT, FLIP_HEALTH}) begin
+        fork
+          uart_frame(0, payload, FRAME_GOOD, stamp);
+          begin
+            repeat ($urandom_range(3, length + 3) * 10 * BaudDivMin) @(posedge clk);
+            frame_flip(kind, copy);
+          end
+        join
+      end else if (kind inside {FLIP_DONE, FLIP_IRQ}) begin
+        fork
+          uart_frame(0, payload, FRAME_GOOD, stamp);
+          begin
+            @(posedge clk iff dut.gen_uart[0].u_frame.good_frame);
+            if (kind == FLIP_IRQ) @(posedge clk);
+            frame_flip(kind, copy);
+          end
+        join
+      end else begin
+        uart_frame(0, payload, FRAME_GOOD, stamp);
+      end
+      good++;
+      if (kind inside {FLIP_BUFFER, FLIP_INFO}) frame_flip(kind, copy);
+      rd(SensSnapLatch, value);
+      if (kind inside {FLIP_SNAP, FLIP_SNAP_INFO}) frame_flip(kind, copy);
+      compare_frame(n, payload, stamp, good);
+    end
+    if (frame_flips != 3 * FrameFlipKinds) fail($sformatf("%0d upsets planted", frame_flips));
+    if (frames_seen - frames_before != good) begin
+      fail($sformatf("%0d frame interrupts, expected %0d", frames_seen - frames_before, good));
+    end
+
+    // Two upsets in one snapshot word are refused rather than read as good
+    @(negedge clk);
+    flip_wide = 512'(dut.u_regs.snap_frame_q[0]) ^ 512'h3;
+    force dut.u_regs.snap_frame_q[0] = flip_wide[$bits(frame_words_t)-1:0];
+    #0.1;
+    release dut.u_regs.snap_frame_q[0];
+    reg_access(1'b0, uart_reg(0, SensUartData), '0, value, rsp_err);
+    if (!rsp_err) fail($sformatf("double error in payload word 0 read as %h", value));
+  endtask
+
   // Injection: a flipped bit reaches the sample, and a flipped frame fails its CRC
   task automatic test_inject();
     check_cfg_t open_cfg;
@@ -1030,6 +1183,7 @@ module tb_sensor;
       "inject":    test_inject();
       "reset":     test_reset();
       "upset":     test_upset();
+      "frame_upset": test_frame_upset();
       default:     fail($sformatf("unknown test %s", test_name));
     endcase
 

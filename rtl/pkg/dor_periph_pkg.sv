@@ -117,12 +117,27 @@ package dor_periph_pkg;
     logic [GapW-1:0]     gap_limit;
   } uart_cfg_t;
 
+  // Frame words carry the SECDED (39,32) check bits of the TCMs from the receiver to the read
+  localparam int unsigned FrameCheckW = 7;
+
+  typedef logic [FrameCheckW-1:0] frame_check_t;
+
   typedef struct packed {
-    logic                              valid;
-    logic                              fresh;
-    logic [FrameLenW-1:0]              length;
+    logic                 valid;
+    logic                 fresh;
+    logic [FrameLenW-1:0] length;
+  } frame_info_t;
+
+  typedef struct packed {
+    frame_check_t [FrameWords-1:0]     payload_check;
+    frame_check_t                      stamp_check;
     word_t                             stamp;
     logic [FrameMaxLen-1:0][ByteW-1:0] payload;
+  } frame_words_t;
+
+  typedef struct packed {
+    frame_info_t  info;
+    frame_words_t words;
   } tracker_frame_t;
 
   typedef struct packed {

@@ -4,7 +4,8 @@
 // SNAP_LATCH or CTRL.LATCH written as one) copies every live sample, the vote
 // and the good star-tracker frames into the snapshot in one cycle, and every
 // snapshot register reads that frozen copy until the next latch. Responses
-// leave exactly one cycle after the request.
+// leave exactly one cycle after the request. Star-tracker words keep their check
+// bits in the snapshot and are corrected on the way out.
 `include "dor_assert.svh"
 
 module dor_sensor_regs
@@ -289,7 +290,8 @@ module dor_sensor_regs
   sensor_sample_t [NumSpi-1:0] snap_sample_q;
   vote_result_t snap_vote_q;
   logic [FrameCntW-1:0] snap_seq_q;
-  tracker_frame_t [NumUart-1:0] snap_frame_q;
+  frame_words_t [NumUart-1:0] snap_frame_q;
+  frame_info_t [NumUart-1:0] snap_info_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -301,17 +303,38 @@ module dor_sensor_regs
       snap_sample_q <= sample_i;
       snap_vote_q   <= vote_i;
       snap_seq_q    <= set_seq_i;
-      snap_frame_q  <= frame_i;
+      for (int u = 0; u < NumUart; u++) begin
+        snap_frame_q[u] <= frame_i[u].words;
+      end
     end
   end
 
+  for (genvar u = 0; u < NumUart; u++) begin : gen_snap_info
+    dor_tmr_reg #(
+      .Width     ($bits(frame_info_t)),
+      .ResetValue('0)
+    ) u_info (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (latch),
+      .d_i   (frame_i[u].info),
+      .q_o   (snap_info_q[u])
+    );
+  end
+
   // Read mux
-  word_t rdata;
-  logic  mapped;
+  word_t        rdata;
+  logic         mapped;
+  logic         coded;
+  word_t        coded_data;
+  frame_check_t coded_check;
 
   always_comb begin
-    rdata  = '0;
-    mapped = 1'b0;
+    rdata       = '0;
+    mapped      = 1'b0;
+    coded       = 1'b0;
+    coded_data  = '0;
+    coded_check = '0;
 
     if (in_global) begin
       mapped = 1'b1;
@@ -355,18 +378,24 @@ module dor_sensor_regs
       if (in_uart && uart_chan == UartChanW'(u)) begin
         mapped = 1'b1;
         if (uart_reg >= SensUartData && uart_reg < SensUartData + reg_off_t'(FrameMaxLen)) begin
-          rdata = snap_frame_q[u].payload[uart_reg[WordSelW+1:2]*4+:4];
+          coded       = 1'b1;
+          coded_data  = snap_frame_q[u].payload[uart_reg[WordSelW+1:2]*4+:4];
+          coded_check = snap_frame_q[u].payload_check[uart_reg[WordSelW+1:2]];
         end else begin
           unique case (uart_reg)
             SensUartCfg:    rdata = uart_cfg_word(uart_cfg_q[u]);
             SensUartHealth: rdata = uart_health_i[u];
             SensUartCount:  rdata = uart_count_i[u];
             SensUartInfo: begin
-              rdata[FrameLenW-1:0] = snap_frame_q[u].length;
-              rdata[8]             = snap_frame_q[u].valid;
-              rdata[9]             = snap_frame_q[u].fresh;
+              rdata[FrameLenW-1:0] = snap_info_q[u].length;
+              rdata[8]             = snap_info_q[u].valid;
+              rdata[9]             = snap_info_q[u].fresh;
             end
-            SensUartTime:   rdata = snap_frame_q[u].stamp;
+            SensUartTime: begin
+              coded       = 1'b1;
+              coded_data  = snap_frame_q[u].stamp;
+              coded_check = snap_frame_q[u].stamp_check;
+            end
             default:        mapped = 1'b0;
           endcase
         end
@@ -374,13 +403,32 @@ module dor_sensor_regs
     end
   end
 
+  // Frame words are corrected after the mux, so one decoder serves every channel. A double
+  // error gives an error response rather than a wrong word.
+  word_t coded_fixed;
+  word_t rsp_data;
+  logic  coded_single;
+  logic  coded_double;
+  logic  unused_coded_single;
+
+  dor_secded_dec u_frame_dec (
+    .data_i  (coded_data),
+    .check_i (coded_check),
+    .data_o  (coded_fixed),
+    .single_o(coded_single),
+    .double_o(coded_double)
+  );
+
+  assign unused_coded_single = coded_single;
+  assign rsp_data = coded ? coded_fixed : rdata;
+
   dor_reg_rsp u_reg_rsp (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
     .valid_i(reg_req_i.valid),
     .write_i(reg_req_i.write),
-    .rdata_i(rdata),
-    .err_i  (!mapped),
+    .rdata_i(rsp_data),
+    .err_i  (!mapped || (coded && coded_double)),
     .rsp_o  (reg_rsp_o)
   );
 

@@ -239,13 +239,16 @@ module dor_sensor_unit
   // Interrupt pulses
   logic irq_frame_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      irq_frame_q <= 1'b0;
-    end else begin
-      irq_frame_q <= |frame_done;
-    end
-  end
+  dor_tmr_reg #(
+    .Width     (1),
+    .ResetValue(1'b0)
+  ) u_irq_frame (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (|frame_done),
+    .q_o   (irq_frame_q)
+  );
 
   assign irq_sample_o = vote_valid;
   assign irq_frame_o  = irq_frame_q;

@@ -4,7 +4,9 @@
 // it to the good-frame buffer in the cycle the CRC matches. A CRC mismatch, a
 // framing error, a length over the buffer (overrun) or a gap between bytes over
 // the limit drops the frame and counts it. The stamp is the time seen at the
-// start bit of the sync byte.
+// start bit of the sync byte. Payload and stamp words carry SECDED check bits from
+// the cycle a byte arrives to the register read, and the control state that
+// decides what software reads (length, flags, counters) is triplicated.
 `include "dor_assert.svh"
 
 module dor_tracker_frame
@@ -48,8 +50,13 @@ module dor_tracker_frame
   crc16_t crc_next;
   byte_t crc_high_q, crc_high_d;
   word_t candidate_stamp_q;
+  frame_check_t candidate_check_q;
+  frame_check_t time_check;
   word_t stamp_q, stamp_d;
+  frame_check_t stamp_check_q, stamp_check_d;
   logic [FrameMaxLen-1:0][ByteW-1:0] work_q;
+  frame_check_t [FrameWords-1:0] work_check_q;
+  logic work_bad_q;
   logic [GapW-1:0] gap_q;
   logic inj_pending_q;
   logic [5:0] inj_bit_q;
@@ -80,24 +87,26 @@ module dor_tracker_frame
   assign gap_expired = in_frame && (gap_q >= gap_limit_i);
 
   always_comb begin
-    state_d    = state_q;
-    pos_d      = pos_q;
-    length_d   = length_q;
-    crc_d      = crc_q;
-    crc_high_d = crc_high_q;
-    stamp_d    = stamp_q;
-    good_frame = 1'b0;
-    crc_bad    = 1'b0;
-    overrun    = 1'b0;
+    state_d       = state_q;
+    pos_d         = pos_q;
+    length_d      = length_q;
+    crc_d         = crc_q;
+    crc_high_d    = crc_high_q;
+    stamp_d       = stamp_q;
+    stamp_check_d = stamp_check_q;
+    good_frame    = 1'b0;
+    crc_bad       = 1'b0;
+    overrun       = 1'b0;
 
     if (byte_valid_i) begin
       unique case (state_q)
         FR_HUNT: begin
           if (byte_i == TrackerSync) begin
-            state_d = FR_LENGTH;
-            pos_d   = '0;
-            crc_d   = Crc16Init;
-            stamp_d = candidate_stamp_q;
+            state_d       = FR_LENGTH;
+            pos_d         = '0;
+            crc_d         = Crc16Init;
+            stamp_d       = candidate_stamp_q;
+            stamp_check_d = candidate_check_q;
           end
         end
 
@@ -129,9 +138,10 @@ module dor_tracker_frame
           state_d    = FR_CRC_LOW;
         end
 
+        // A double error in the working buffer drops the frame as a CRC failure would
         FR_CRC_LOW: begin
           state_d = FR_HUNT;
-          if ({crc_high_q, data} == crc_q) begin
+          if ({crc_high_q, data} == crc_q && !work_bad_q) begin
             good_frame = 1'b1;
           end else begin
             crc_bad = 1'b1;
@@ -151,27 +161,47 @@ module dor_tracker_frame
   assign frame_end = (byte_valid_i && (state_q == FR_CRC_LOW || (state_q == FR_LENGTH && overrun)))
                      || (in_frame && (framing_err_i || gap_expired));
 
+  // The length decides where the CRC sits and what software reads, so it is triplicated
+  dor_tmr_reg #(
+    .Width     (FrameLenW),
+    .ResetValue('0)
+  ) u_length (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (length_d),
+    .q_o   (length_q)
+  );
+
+  // Stamp check bits from the timer value itself
+  dor_secded_enc u_stamp_enc (
+    .data_i (time_i),
+    .check_o(time_check)
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q           <= FR_HUNT;
       pos_q             <= '0;
-      length_q          <= '0;
       crc_q             <= Crc16Init;
       crc_high_q        <= '0;
       candidate_stamp_q <= '0;
+      candidate_check_q <= '0;
       stamp_q           <= '0;
+      stamp_check_q     <= '0;
       gap_q             <= '0;
       inj_pending_q     <= 1'b0;
       inj_bit_q         <= '0;
     end else begin
-      state_q    <= state_d;
-      pos_q      <= pos_d;
-      length_q   <= length_d;
-      crc_q      <= crc_d;
-      crc_high_q <= crc_high_d;
-      stamp_q    <= stamp_d;
+      state_q       <= state_d;
+      pos_q         <= pos_d;
+      crc_q         <= crc_d;
+      crc_high_q    <= crc_high_d;
+      stamp_q       <= stamp_d;
+      stamp_check_q <= stamp_check_d;
       if (start_i && !in_frame) begin
         candidate_stamp_q <= time_i;
+        candidate_check_q <= time_check;
       end
       if (!in_frame || start_i || byte_valid_i || rx_busy_i) begin
         gap_q <= '0;
@@ -188,76 +218,179 @@ module dor_tracker_frame
   end
 
   // Working buffer, cleared at each sync byte
+  //
+  // Each byte is merged into its corrected word and the word is encoded again in the cycle the
+  // byte arrives, from the same value that enters the CRC. An upset that lands after the CRC
+  // has taken a byte is therefore still covered by the check bits, and a single upset of an
+  // older byte of the word is written back corrected.
   localparam int unsigned IndexW = $clog2(FrameMaxLen);
+  localparam int unsigned WordIndexW = $clog2(FrameWords);
+  localparam int unsigned LaneW = IndexW - WordIndexW;
 
   logic [IndexW-1:0] payload_index;
+  logic [WordIndexW-1:0] word_index;
+  logic [LaneW-1:0] byte_lane;
+  logic payload_write;
+  logic frame_sync;
+  word_t work_word;
+  word_t work_fixed;
+  word_t merge_word;
+  frame_check_t merge_check;
+  logic work_single;
+  logic work_double;
+  logic unused_work_single;
 
   assign payload_index = IndexW'(pos_q - 1'b1);
+  assign word_index    = payload_index[IndexW-1:LaneW];
+  assign byte_lane     = payload_index[LaneW-1:0];
+  assign payload_write = byte_valid_i && state_q == FR_PAYLOAD;
+  assign frame_sync    = byte_valid_i && state_q == FR_HUNT && byte_i == TrackerSync;
+  assign work_word     = work_q[word_index*4+:4];
 
+  dor_secded_dec u_work_dec (
+    .data_i  (work_word),
+    .check_i (work_check_q[word_index]),
+    .data_o  (work_fixed),
+    .single_o(work_single),
+    .double_o(work_double)
+  );
+
+  assign unused_work_single = work_single;
+
+  always_comb begin
+    merge_word                         = work_fixed;
+    merge_word[byte_lane*ByteW+:ByteW] = data;
+  end
+
+  dor_secded_enc u_work_enc (
+    .data_i (merge_word),
+    .check_o(merge_check)
+  );
+
+  // Zero data has zero check bits, so the cleared buffer is a valid code
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      work_q <= '0;
-    end else if (byte_valid_i && state_q == FR_HUNT && byte_i == TrackerSync) begin
-      work_q <= '0;
-    end else if (byte_valid_i && state_q == FR_PAYLOAD) begin
-      work_q[payload_index] <= data;
+      work_q       <= '0;
+      work_check_q <= '0;
+      work_bad_q   <= 1'b0;
+    end else if (frame_sync) begin
+      work_q       <= '0;
+      work_check_q <= '0;
+      work_bad_q   <= 1'b0;
+    end else if (payload_write) begin
+      work_q[word_index*4+:4]  <= merge_word;
+      work_check_q[word_index] <= merge_check;
+      if (work_double) begin
+        work_bad_q <= 1'b1;
+      end
     end
   end
 
   // Good frame buffer
-  tracker_frame_t frame_q;
-  logic frame_done_q;
+  //
+  // The words move with their check bits and are corrected only at the read. Length and flags
+  // are triplicated, and so is the done pulse that raises the frame interrupt.
+  frame_words_t frame_q;
+  frame_info_t  info_q;
+  frame_info_t  info_d;
+  logic         frame_done_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      frame_q      <= '0;
-      frame_done_q <= 1'b0;
-    end else begin
-      frame_done_q <= good_frame;
-      if (good_frame) begin
-        frame_q.valid   <= 1'b1;
-        frame_q.fresh   <= 1'b1;
-        frame_q.length  <= length_q;
-        frame_q.stamp   <= stamp_q;
-        frame_q.payload <= work_q;
-      end else if (latch_i) begin
-        frame_q.fresh <= 1'b0;
-      end
+      frame_q <= '0;
+    end else if (good_frame) begin
+      frame_q.payload       <= work_q;
+      frame_q.payload_check <= work_check_q;
+      frame_q.stamp         <= stamp_q;
+      frame_q.stamp_check   <= stamp_check_q;
     end
   end
 
-  assign frame_o      = frame_q;
-  assign frame_done_o = frame_done_q;
+  always_comb begin
+    info_d = info_q;
+    if (good_frame) begin
+      info_d = '{valid: 1'b1, fresh: 1'b1, length: length_q};
+    end else if (latch_i) begin
+      info_d.fresh = 1'b0;
+    end
+  end
 
-  // Health and frame counters
+  dor_tmr_reg #(
+    .Width     ($bits(frame_info_t)),
+    .ResetValue('0)
+  ) u_info (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (info_d),
+    .q_o   (info_q)
+  );
+
+  dor_tmr_reg #(
+    .Width     (1),
+    .ResetValue(1'b0)
+  ) u_done (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (good_frame),
+    .q_o   (frame_done_q)
+  );
+
+  assign frame_o.info  = info_q;
+  assign frame_o.words = frame_q;
+  assign frame_done_o  = frame_done_q;
+
+  // Health and frame counters, triplicated
   uart_health_t health_q;
+  uart_health_t health_d;
   uart_count_t  count_q;
+  uart_count_t  count_d;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      health_q <= '0;
-      count_q  <= '0;
+  always_comb begin
+    health_d = health_q;
+    count_d  = count_q;
+    if (health_clear_i) begin
+      health_d = '0;
     end else begin
-      if (health_clear_i) begin
-        health_q <= '0;
-      end else begin
-        health_q.crc     <= sat_inc(health_q.crc, crc_bad);
-        health_q.framing <= sat_inc(health_q.framing, framing_err_i);
-        health_q.overrun <= sat_inc(health_q.overrun, overrun);
-        health_q.timeout <= sat_inc(health_q.timeout, gap_expired);
+      health_d.crc     = sat_inc(health_q.crc, crc_bad);
+      health_d.framing = sat_inc(health_q.framing, framing_err_i);
+      health_d.overrun = sat_inc(health_q.overrun, overrun);
+      health_d.timeout = sat_inc(health_q.timeout, gap_expired);
+    end
+    if (count_clear_i) begin
+      count_d = '0;
+    end else begin
+      if (good_frame && count_q.good != '1) begin
+        count_d.good = count_q.good + 1'b1;
       end
-      if (count_clear_i) begin
-        count_q <= '0;
-      end else begin
-        if (good_frame && count_q.good != '1) begin
-          count_q.good <= count_q.good + 1'b1;
-        end
-        if (byte_valid_i && state_q == FR_HUNT && byte_i != TrackerSync && count_q.junk != '1) begin
-          count_q.junk <= count_q.junk + 1'b1;
-        end
+      if (byte_valid_i && state_q == FR_HUNT && byte_i != TrackerSync && count_q.junk != '1) begin
+        count_d.junk = count_q.junk + 1'b1;
       end
     end
   end
+
+  dor_tmr_reg #(
+    .Width     ($bits(uart_health_t)),
+    .ResetValue('0)
+  ) u_health (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (health_d),
+    .q_o   (health_q)
+  );
+
+  dor_tmr_reg #(
+    .Width     ($bits(uart_count_t)),
+    .ResetValue('0)
+  ) u_count (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (count_d),
+    .q_o   (count_q)
+  );
 
   assign health_o = health_q;
   assign count_o  = count_q;
@@ -265,6 +398,7 @@ module dor_tracker_frame
   `DOR_ASSERT(LengthWithinBuffer_A, state_q == FR_PAYLOAD |-> length_q <= FrameLenW'(FrameMaxLen))
   `DOR_ASSERT(OneFrameOutcome_A, !(good_frame && crc_bad))
   `DOR_ASSERT(PayloadPosInRange_A, state_q == FR_PAYLOAD |-> pos_q <= PosW'(length_q))
-  `DOR_ASSERT(GoodFrameTakesBuffer_A, good_frame |=> frame_q.valid && frame_q.fresh)
+  `DOR_ASSERT(GoodFrameTakesBuffer_A, good_frame |=> info_q.valid && info_q.fresh)
+  `DOR_ASSERT_INIT(CheckMatchesTcm_A, FrameCheckW == dor_mem_pkg::CheckW)
 
 endmodule
