@@ -21,6 +21,7 @@
 `include "tb_scn_settings.svh"
 `include "tb_scn_budget.svh"
 `include "tb_scn_path.svh"
+`include "tb_scn_sensup.svh"
 
   task automatic configure_groups();
     escapes_configure();
@@ -42,6 +43,7 @@
     settings_configure();
     budget_configure();
     path_configure();
+    sensup_configure();
   endtask
 
   task automatic run_groups(output bit handled);
@@ -66,6 +68,7 @@
     if (!handled) settings_run(handled);
     if (!handled) budget_run(handled);
     if (!handled) path_run(handled);
+    if (!handled) sensup_run(handled);
   endtask
 
   task automatic finish_groups();
@@ -89,4 +92,5 @@
     settings_finish();
     budget_finish();
     path_finish();
+    sensup_finish();
   endtask
