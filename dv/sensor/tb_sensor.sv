@@ -1138,6 +1138,88 @@ module tb_sensor;
     end
   endtask
 
+  // Sample path upsets
+  //
+  // One random bit of a coded register, or of one copy of a triplicated one, in turn for every
+  // register from the SPI transfer settings to the snapshot and the vote, while noisy gyros run
+  // against the models. Every snapshot register and the vote must still match the models.
+  localparam int ChanTargets = 11;
+  localparam int UnitTargets = 5;
+  localparam int SampleSlots = ChanTargets * int'(NumSpi) + UnitTargets;
+  localparam int UnitSlot = ChanTargets * int'(NumSpi);
+
+  int sample_slot = -1;
+  int sample_copy;
+  int unsigned sample_flips;
+  logic [255:0] sample_scratch;
+
+`define SAMPLE_FLIP_TMR(INST) \
+        case (sample_copy) \
+          0: `DOR_TB_FLIP_COPY(INST.copy_a_q, sample_scratch) \
+          1: `DOR_TB_FLIP_COPY(INST.copy_b_q, sample_scratch) \
+          default: `DOR_TB_FLIP_COPY(INST.copy_c_q, sample_scratch) \
+        endcase
+
+  for (genvar c = 0; c < NumSpi; c++) begin : gen_sample_upset
+    always @(negedge clk) begin
+      if (sample_slot >= ChanTargets * c && sample_slot < ChanTargets * (c + 1)) begin
+        case (sample_slot - ChanTargets * c)
+          0: `SAMPLE_FLIP_TMR(dut.gen_spi[c].u_spi.u_cfg)
+          1: `SAMPLE_FLIP_TMR(dut.gen_spi[c].u_chan.u_check)
+          2: `SAMPLE_FLIP_TMR(dut.gen_spi[c].u_chan.u_stale)
+          3: `SAMPLE_FLIP_TMR(dut.gen_spi[c].u_chan.u_flags)
+          4: `SAMPLE_FLIP_TMR(dut.gen_spi[c].u_chan.u_sample_valid)
+          5: `SAMPLE_FLIP_TMR(dut.gen_spi[c].u_chan.u_health)
+          6: `SAMPLE_FLIP_TMR(dut.gen_spi[c].u_chan.u_inj_pending)
+          7: `DOR_TB_FLIP_COPY(dut.gen_spi[c].u_chan.words_q, sample_scratch)
+          8: begin
+            if (sample_copy == 0) `DOR_TB_FLIP_COPY(dut.gen_spi[c].u_chan.start_stamp_q, sample_scratch)
+            else `DOR_TB_FLIP_COPY(dut.gen_spi[c].u_chan.start_check_q, sample_scratch)
+          end
+          9: `SAMPLE_FLIP_TMR(dut.u_regs.gen_snap_flags[c].u_flags)
+          default: `DOR_TB_FLIP_COPY(dut.u_regs.snap_sample_q[c], sample_scratch)
+        endcase
+        sample_flips++;
+        sample_slot = -1;
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    if (sample_slot >= UnitSlot) begin
+      case (sample_slot - UnitSlot)
+        0: `SAMPLE_FLIP_TMR(dut.u_set)
+        1: `SAMPLE_FLIP_TMR(dut.u_vote.u_result)
+        2: `SAMPLE_FLIP_TMR(dut.u_vote.u_valid)
+        3: `SAMPLE_FLIP_TMR(dut.u_regs.u_snap_vote)
+        default: `SAMPLE_FLIP_TMR(dut.u_regs.u_snap_seq)
+      endcase
+      sample_flips++;
+      sample_slot = -1;
+    end
+  end
+
+`undef SAMPLE_FLIP_TMR
+
+  // Two ticks pass between upsets, so that every copy of the last one has been written again
+  // and no word ever holds two
+  task automatic test_sample_upset();
+    sample_flips = 0;
+    fork
+      test_checks(2 * SampleSlots + 4);
+      for (int slot = 0; slot < SampleSlots; slot++) begin
+        repeat (2) @(posedge tick);
+        repeat ($urandom_range(10, 300)) @(posedge clk);
+        sample_copy = slot % 3;
+        sample_slot = slot;
+        wait (sample_slot == -1);
+      end
+    join
+    if (sample_flips != SampleSlots) begin
+      fail($sformatf("%0d of %0d upsets planted", sample_flips, SampleSlots));
+    end
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
@@ -1184,6 +1266,7 @@ module tb_sensor;
       "reset":     test_reset();
       "upset":     test_upset();
       "frame_upset": test_frame_upset();
+      "sample_upset": test_sample_upset();
       default:     fail($sformatf("unknown test %s", test_name));
     endcase
 

@@ -64,6 +64,11 @@ package dor_periph_pkg;
     sensor_limits_t limits;
   } sensor_check_cfg_t;
 
+  // Sample and frame words carry the SECDED (39,32) check bits of the TCMs to the register read
+  localparam int unsigned WordCheckW = 7;
+
+  typedef logic [WordCheckW-1:0] word_check_t;
+
   // Flags of one checked sample
   typedef struct packed {
     logic               valid;       // at least one transfer completed
@@ -75,12 +80,24 @@ package dor_periph_pkg;
     logic [NumAxes-1:0] axis_good;
   } sample_flags_t;
 
-  // One checked sample of an SPI channel
+  // Check bits of the three words that software reads: x and y, z and extra, stamp
   typedef struct packed {
-    sample_flags_t                 flags;
+    word_check_t stamp;
+    word_check_t z;
+    word_check_t xy;
+  } sample_check_t;
+
+  typedef struct packed {
+    sample_check_t                 check;
     logic [NumAxes-1:0][AxisW-1:0] axis;   // x, y, z
     logic [AxisW-1:0]              extra;  // data bytes 6 and 7
     word_t                         stamp;
+  } sample_words_t;
+
+  // One checked sample of an SPI channel
+  typedef struct packed {
+    sample_flags_t flags;
+    sample_words_t words;
   } sensor_sample_t;
 
   typedef struct packed {
@@ -117,11 +134,6 @@ package dor_periph_pkg;
     logic [GapW-1:0]     gap_limit;
   } uart_cfg_t;
 
-  // Frame words carry the SECDED (39,32) check bits of the TCMs from the receiver to the read
-  localparam int unsigned FrameCheckW = 7;
-
-  typedef logic [FrameCheckW-1:0] frame_check_t;
-
   typedef struct packed {
     logic                 valid;
     logic                 fresh;
@@ -129,8 +141,8 @@ package dor_periph_pkg;
   } frame_info_t;
 
   typedef struct packed {
-    frame_check_t [FrameWords-1:0]     payload_check;
-    frame_check_t                      stamp_check;
+    word_check_t [FrameWords-1:0]      payload_check;
+    word_check_t                       stamp_check;
     word_t                             stamp;
     logic [FrameMaxLen-1:0][ByteW-1:0] payload;
   } frame_words_t;

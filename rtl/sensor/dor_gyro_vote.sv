@@ -3,7 +3,8 @@
 // With three good samples we take the median, with two the mean rounded toward
 // minus infinity (arithmetic shift of the 17-bit sum), with one that value marked
 // degraded, and with none the axis is invalid. The result is registered one
-// cycle after the start pulse.
+// cycle after the start pulse, in a triplicated register because software reads
+// it as the body rate.
 `include "dor_assert.svh"
 
 module dor_gyro_vote
@@ -103,17 +104,27 @@ module dor_gyro_vote
 
   assign result_d.stamp = stamp_i;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      result_q <= '0;
-      valid_q  <= 1'b0;
-    end else begin
-      valid_q <= start_i;
-      if (start_i) begin
-        result_q <= result_d;
-      end
-    end
-  end
+  dor_tmr_reg #(
+    .Width     ($bits(vote_result_t)),
+    .ResetValue('0)
+  ) u_result (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (start_i),
+    .d_i   (result_d),
+    .q_o   (result_q)
+  );
+
+  dor_tmr_reg #(
+    .Width     (1),
+    .ResetValue(1'b0)
+  ) u_valid (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (start_i),
+    .q_o   (valid_q)
+  );
 
   assign result_o = result_q;
   assign valid_o  = valid_q;

@@ -4,7 +4,10 @@
 // checked sample is registered one cycle later. The rate check compares with the
 // last good value of the same axis and is skipped while there is none or while
 // the channel is stale, so that a channel can recover after a long outage.
-// Every kind of bad sample has its own saturating counter.
+// Every kind of bad sample has its own saturating counter. The words of the
+// checked sample carry SECDED check bits from the cycle the read ends, and the
+// state that decides the flags, the flags themselves and the counters are
+// triplicated.
 `include "dor_assert.svh"
 
 module dor_sensor_chan
@@ -34,32 +37,64 @@ module dor_sensor_chan
   typedef logic signed [DiffW-1:0] diff_t;
 
   // Start stamp and injection
+  //
+  // A pending injection flips a bit of a read that then passes as good, so its flag is
+  // triplicated. The stamp takes its check bits from the timer value.
   word_t start_stamp_q;
+  word_check_t start_check_q;
+  word_check_t time_check;
   logic inj_pending_q;
+  logic inj_pending_d;
   logic [5:0] inj_bit_q;
   logic [SpiDataW-1:0] data;
+
+  dor_secded_enc u_stamp_enc (
+    .data_i (time_i),
+    .check_o(time_check)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       start_stamp_q <= '0;
-      inj_pending_q <= 1'b0;
+      start_check_q <= '0;
       inj_bit_q     <= '0;
     end else begin
       if (start_i) begin
         start_stamp_q <= time_i;
+        start_check_q <= time_check;
       end
       if (inj_valid_i) begin
-        inj_pending_q <= 1'b1;
-        inj_bit_q     <= inj_bit_i;
-      end else if (done_i) begin
-        inj_pending_q <= 1'b0;
+        inj_bit_q <= inj_bit_i;
       end
     end
   end
 
+  assign inj_pending_d = inj_valid_i || (inj_pending_q && !done_i);
+
+  dor_tmr_reg #(
+    .Width     (1),
+    .ResetValue(1'b0)
+  ) u_inj_pending (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (inj_pending_d),
+    .q_o   (inj_pending_q)
+  );
+
   assign data = data_i ^ ({{(SpiDataW - 1) {1'b0}}, inj_pending_q} << inj_bit_q);
 
   // Per-axis checks
+  typedef struct packed {
+    logic [NumAxes-1:0][AxisW-1:0] prev_raw;
+    logic [NumAxes-1:0][AxisW-1:0] good_value;
+    logic [NumAxes-1:0]            good_valid;
+    logic                          have_prev;
+    health_cnt_t [NumAxes-1:0]     repeats;
+  } check_state_t;
+
+  check_state_t check_q;
+  check_state_t check_d;
   logic [NumAxes-1:0][AxisW-1:0] axis;
   logic [NumAxes-1:0][AxisW-1:0] prev_raw_q;
   logic [NumAxes-1:0][AxisW-1:0] reference_q;
@@ -104,25 +139,35 @@ module dor_sensor_chan
     assign axis_good[a] = !(range_fail[a] || rate_fail[a] || stuck_fail[a]);
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      prev_raw_q        <= '0;
-      reference_q       <= '0;
-      reference_valid_q <= '0;
-      have_prev_q       <= 1'b0;
-      repeat_q          <= '0;
-    end else if (done_i) begin
-      have_prev_q <= 1'b1;
-      prev_raw_q  <= axis;
-      repeat_q    <= repeat_d;
-      for (int a = 0; a < NumAxes; a++) begin
-        if (axis_good[a]) begin
-          reference_q[a]       <= axis[a];
-          reference_valid_q[a] <= 1'b1;
-        end
+  assign prev_raw_q        = check_q.prev_raw;
+  assign reference_q       = check_q.good_value;
+  assign reference_valid_q = check_q.good_valid;
+  assign have_prev_q       = check_q.have_prev;
+  assign repeat_q          = check_q.repeats;
+
+  always_comb begin
+    check_d           = check_q;
+    check_d.have_prev = 1'b1;
+    check_d.prev_raw  = axis;
+    check_d.repeats   = repeat_d;
+    for (int a = 0; a < NumAxes; a++) begin
+      if (axis_good[a]) begin
+        check_d.good_value[a] = axis[a];
+        check_d.good_valid[a] = 1'b1;
       end
     end
   end
+
+  dor_tmr_reg #(
+    .Width     ($bits(check_state_t)),
+    .ResetValue('0)
+  ) u_check (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (done_i),
+    .d_i   (check_d),
+    .q_o   (check_q)
+  );
 
   // Stale timeout in ticks
   logic sample_good;
@@ -138,71 +183,131 @@ module dor_sensor_chan
 
   assign stale_d = (since_good_d > cfg_i.limits.stale_ticks);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      since_good_q <= '0;
-      stale_q      <= 1'b0;
-    end else begin
-      since_good_q <= since_good_d;
-      stale_q      <= stale_d;
-    end
-  end
+  dor_tmr_reg #(
+    .Width     ($bits(health_cnt_t) + 1),
+    .ResetValue('0)
+  ) u_stale (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   ({since_good_d, stale_d}),
+    .q_o   ({since_good_q, stale_q})
+  );
 
   // Checked sample
-  sensor_sample_t sample_q;
+  //
+  // The words are encoded from the values that were just checked and are corrected where they
+  // are used, by the vote and at the register read.
+  sample_words_t words_q;
+  sample_flags_t flags_q;
+  sample_flags_t flags_d;
+  logic [AxisW-1:0] extra;
+  word_check_t xy_check;
+  word_check_t z_check;
   logic sample_valid_q;
+
+  assign extra = data[SpiDataW-1-NumAxes*AxisW-:AxisW];
+
+  dor_secded_enc u_xy_enc (
+    .data_i ({axis[1], axis[0]}),
+    .check_o(xy_check)
+  );
+
+  dor_secded_enc u_z_enc (
+    .data_i ({extra, axis[2]}),
+    .check_o(z_check)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sample_q       <= '0;
-      sample_valid_q <= 1'b0;
-    end else begin
-      sample_valid_q <= done_i;
-      if (done_i) begin
-        sample_q.flags.valid      <= 1'b1;
-        sample_q.flags.fresh      <= 1'b1;
-        sample_q.flags.range_fail <= range_fail;
-        sample_q.flags.rate_fail  <= rate_fail;
-        sample_q.flags.stuck_fail <= stuck_fail;
-        sample_q.flags.axis_good  <= axis_good;
-        sample_q.axis             <= axis;
-        sample_q.extra            <= data[SpiDataW-1-NumAxes*AxisW-:AxisW];
-        sample_q.stamp            <= start_stamp_q;
-      end else if (latch_i) begin
-        sample_q.flags.fresh <= 1'b0;
-      end
+      words_q <= '0;
+    end else if (done_i) begin
+      words_q.axis        <= axis;
+      words_q.extra       <= extra;
+      words_q.stamp       <= start_stamp_q;
+      words_q.check.xy    <= xy_check;
+      words_q.check.z     <= z_check;
+      words_q.check.stamp <= start_check_q;
     end
   end
 
   always_comb begin
-    sample_o             = sample_q;
+    flags_d = flags_q;
+    if (done_i) begin
+      flags_d.valid      = 1'b1;
+      flags_d.fresh      = 1'b1;
+      flags_d.range_fail = range_fail;
+      flags_d.rate_fail  = rate_fail;
+      flags_d.stuck_fail = stuck_fail;
+      flags_d.axis_good  = axis_good;
+    end else if (latch_i) begin
+      flags_d.fresh = 1'b0;
+    end
+  end
+
+  dor_tmr_reg #(
+    .Width     ($bits(sample_flags_t)),
+    .ResetValue('0)
+  ) u_flags (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (flags_d),
+    .q_o   (flags_q)
+  );
+
+  dor_tmr_reg #(
+    .Width     (1),
+    .ResetValue(1'b0)
+  ) u_sample_valid (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (done_i),
+    .q_o   (sample_valid_q)
+  );
+
+  always_comb begin
+    sample_o.flags       = flags_q;
     sample_o.flags.stale = stale_q;
+    sample_o.words       = words_q;
   end
 
   assign sample_valid_o = sample_valid_q;
 
-  // Health counters
+  // Health counters, triplicated
   spi_health_t health_q;
+  spi_health_t health_d;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      health_q <= '0;
-    end else if (health_clear_i) begin
-      health_q <= '0;
+  always_comb begin
+    health_d = health_q;
+    if (health_clear_i) begin
+      health_d = '0;
     end else begin
-      health_q.range <= sat_inc(health_q.range, done_i && (|range_fail));
-      health_q.rate  <= sat_inc(health_q.rate, done_i && (|rate_fail));
-      health_q.stuck <= sat_inc(health_q.stuck, done_i && (|stuck_fail));
-      health_q.stale <= sat_inc(health_q.stale, stale_d && !stale_q);
+      health_d.range = sat_inc(health_q.range, done_i && (|range_fail));
+      health_d.rate  = sat_inc(health_q.rate, done_i && (|rate_fail));
+      health_d.stuck = sat_inc(health_q.stuck, done_i && (|stuck_fail));
+      health_d.stale = sat_inc(health_q.stale, stale_d && !stale_q);
     end
   end
+
+  dor_tmr_reg #(
+    .Width     ($bits(spi_health_t)),
+    .ResetValue('0)
+  ) u_health (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (health_d),
+    .q_o   (health_q)
+  );
 
   assign health_o = health_q;
 
   `DOR_ASSERT(GoodSampleClearsStale_A, sample_good |=> !stale_q || cfg_i.limits.stale_ticks == '0)
   `DOR_ASSERT(
       AxisGoodMatchesFails_A,
-      sample_valid_q |-> sample_q.flags.axis_good == ~(sample_q.flags.range_fail | sample_q.flags.rate_fail | sample_q.flags.stuck_fail))
+      sample_valid_q |-> flags_q.axis_good == ~(flags_q.range_fail | flags_q.rate_fail | flags_q.stuck_fail))
   `DOR_ASSERT_KNOWN(SampleValidKnown_A, sample_valid_q)
 
 endmodule

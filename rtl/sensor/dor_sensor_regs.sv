@@ -4,8 +4,8 @@
 // SNAP_LATCH or CTRL.LATCH written as one) copies every live sample, the vote
 // and the good star-tracker frames into the snapshot in one cycle, and every
 // snapshot register reads that frozen copy until the next latch. Responses
-// leave exactly one cycle after the request. Star-tracker words keep their check
-// bits in the snapshot and are corrected on the way out.
+// leave exactly one cycle after the request. Sample and star-tracker words keep
+// their check bits in the snapshot and are corrected on the way out.
 `include "dor_assert.svh"
 
 module dor_sensor_regs
@@ -287,7 +287,8 @@ module dor_sensor_regs
   assign latch_o     = latch;
 
   // Snapshot
-  sensor_sample_t [NumSpi-1:0] snap_sample_q;
+  sample_words_t [NumSpi-1:0] snap_sample_q;
+  sample_flags_t [NumSpi-1:0] snap_flags_q;
   vote_result_t snap_vote_q;
   logic [FrameCntW-1:0] snap_seq_q;
   frame_words_t [NumUart-1:0] snap_frame_q;
@@ -296,18 +297,53 @@ module dor_sensor_regs
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       snap_sample_q <= '0;
-      snap_vote_q   <= '0;
-      snap_seq_q    <= '0;
       snap_frame_q  <= '0;
     end else if (latch) begin
-      snap_sample_q <= sample_i;
-      snap_vote_q   <= vote_i;
-      snap_seq_q    <= set_seq_i;
+      for (int c = 0; c < NumSpi; c++) begin
+        snap_sample_q[c] <= sample_i[c].words;
+      end
       for (int u = 0; u < NumUart; u++) begin
         snap_frame_q[u] <= frame_i[u].words;
       end
     end
   end
+
+  // The flags, the vote and its set count decide what software does with the words, so they
+  // are triplicated
+  for (genvar c = 0; c < NumSpi; c++) begin : gen_snap_flags
+    dor_tmr_reg #(
+      .Width     ($bits(sample_flags_t)),
+      .ResetValue('0)
+    ) u_flags (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (latch),
+      .d_i   (sample_i[c].flags),
+      .q_o   (snap_flags_q[c])
+    );
+  end
+
+  dor_tmr_reg #(
+    .Width     ($bits(vote_result_t)),
+    .ResetValue('0)
+  ) u_snap_vote (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (latch),
+    .d_i   (vote_i),
+    .q_o   (snap_vote_q)
+  );
+
+  dor_tmr_reg #(
+    .Width     (FrameCntW),
+    .ResetValue('0)
+  ) u_snap_seq (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (latch),
+    .d_i   (set_seq_i),
+    .q_o   (snap_seq_q)
+  );
 
   for (genvar u = 0; u < NumUart; u++) begin : gen_snap_info
     dor_tmr_reg #(
@@ -323,11 +359,11 @@ module dor_sensor_regs
   end
 
   // Read mux
-  word_t        rdata;
-  logic         mapped;
-  logic         coded;
-  word_t        coded_data;
-  frame_check_t coded_check;
+  word_t       rdata;
+  logic        mapped;
+  logic        coded;
+  word_t       coded_data;
+  word_check_t coded_check;
 
   always_comb begin
     rdata       = '0;
@@ -365,10 +401,22 @@ module dor_sensor_regs
           SensSpiRange:  rdata = check_cfg_q[c].range;
           SensSpiCheck:  rdata = check_cfg_q[c].limits;
           SensSpiHealth: rdata = spi_health_i[c];
-          SensSpiSnapXy: rdata = {snap_sample_q[c].axis[1], snap_sample_q[c].axis[0]};
-          SensSpiSnapZ:  rdata = {snap_sample_q[c].extra, snap_sample_q[c].axis[2]};
-          SensSpiFlags:  rdata = sample_flags(snap_sample_q[c].flags);
-          SensSpiTime:   rdata = snap_sample_q[c].stamp;
+          SensSpiSnapXy: begin
+            coded       = 1'b1;
+            coded_data  = {snap_sample_q[c].axis[1], snap_sample_q[c].axis[0]};
+            coded_check = snap_sample_q[c].check.xy;
+          end
+          SensSpiSnapZ: begin
+            coded       = 1'b1;
+            coded_data  = {snap_sample_q[c].extra, snap_sample_q[c].axis[2]};
+            coded_check = snap_sample_q[c].check.z;
+          end
+          SensSpiFlags:  rdata = sample_flags(snap_flags_q[c]);
+          SensSpiTime: begin
+            coded       = 1'b1;
+            coded_data  = snap_sample_q[c].stamp;
+            coded_check = snap_sample_q[c].check.stamp;
+          end
           default:       mapped = 1'b0;
         endcase
       end
@@ -403,8 +451,8 @@ module dor_sensor_regs
     end
   end
 
-  // Frame words are corrected after the mux, so one decoder serves every channel. A double
-  // error gives an error response rather than a wrong word.
+  // Sample and frame words are corrected after the mux, so one decoder serves every channel. A
+  // double error gives an error response rather than a wrong word.
   word_t coded_fixed;
   word_t rsp_data;
   logic  coded_single;

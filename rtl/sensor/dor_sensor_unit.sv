@@ -96,47 +96,96 @@ module dor_sensor_unit
   end
 
   // Sample sets
+  //
+  // The set state decides when the vote runs and which gyros take part, and software reads the
+  // stamp and the count, so all of it is triplicated.
+  typedef struct packed {
+    logic [NumSpi-1:0]    pending;
+    logic [NumSpi-1:0]    in_set;
+    logic                 active;
+    word_t                stamp;
+    logic [FrameCntW-1:0] seq;
+  } set_state_t;
+
+  set_state_t set_q;
+  set_state_t set_d;
   logic [NumSpi-1:0] pending_q;
   logic [NumSpi-1:0] in_set_q;
   logic set_active_q;
   word_t set_stamp_q;
   logic vote_start;
 
-  assign vote_start = set_active_q && (pending_q == '0) && !tick_i;
+  assign pending_q    = set_q.pending;
+  assign in_set_q     = set_q.in_set;
+  assign set_active_q = set_q.active;
+  assign set_stamp_q  = set_q.stamp;
+  assign set_seq_q    = set_q.seq;
+  assign vote_start   = set_active_q && (pending_q == '0) && !tick_i;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pending_q    <= '0;
-      in_set_q     <= '0;
-      set_active_q <= 1'b0;
-      set_stamp_q  <= '0;
-      set_seq_q    <= '0;
+  always_comb begin
+    set_d = set_q;
+    if (tick_i) begin
+      set_d.pending = spi_start;
+      set_d.in_set  = spi_start;
+      set_d.active  = 1'b1;
+      set_d.stamp   = time_i;
     end else begin
-      if (tick_i) begin
-        pending_q    <= spi_start;
-        in_set_q     <= spi_start;
-        set_active_q <= 1'b1;
-        set_stamp_q  <= time_i;
-      end else begin
-        pending_q <= pending_q & ~sample_valid;
-        if (vote_start) begin
-          set_active_q <= 1'b0;
-        end
-      end
-      if (vote_valid) begin
-        set_seq_q <= set_seq_q + 1'b1;
+      set_d.pending = pending_q & ~sample_valid;
+      if (vote_start) begin
+        set_d.active = 1'b0;
       end
     end
+    if (vote_valid) begin
+      set_d.seq = set_seq_q + 1'b1;
+    end
   end
+
+  dor_tmr_reg #(
+    .Width     ($bits(set_state_t)),
+    .ResetValue('0)
+  ) u_set (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (set_d),
+    .q_o   (set_q)
+  );
 
   // Gyro vote
   logic [NumGyro-1:0][NumAxes-1:0][AxisW-1:0] gyro_axis;
   logic [NumGyro-1:0][NumAxes-1:0] gyro_good;
 
+  // Each gyro's words are corrected on the way into the vote. A double error keeps that gyro
+  // out of the vote, as a failed check would.
   for (genvar g = 0; g < NumGyro; g++) begin : gen_gyro
-    assign gyro_axis[g] = sample[g].axis;
+    word_t xy_fixed;
+    word_t z_fixed;
+    logic  xy_single;
+    logic  z_single;
+    logic  xy_double;
+    logic  z_double;
+    logic  unused_fixed;
+
+    dor_secded_dec u_xy_dec (
+      .data_i  ({sample[g].words.axis[1], sample[g].words.axis[0]}),
+      .check_i (sample[g].words.check.xy),
+      .data_o  (xy_fixed),
+      .single_o(xy_single),
+      .double_o(xy_double)
+    );
+
+    dor_secded_dec u_z_dec (
+      .data_i  ({sample[g].words.extra, sample[g].words.axis[2]}),
+      .check_i (sample[g].words.check.z),
+      .data_o  (z_fixed),
+      .single_o(z_single),
+      .double_o(z_double)
+    );
+
+    assign unused_fixed = ^{xy_single, z_single, z_fixed[XLEN-1:AxisW]};
+    assign gyro_axis[g] = {z_fixed[AxisW-1:0], xy_fixed};
     assign gyro_good[g] = sample[g].flags.axis_good
-                          & {NumAxes{in_set_q[g] && !sample[g].flags.stale}};
+                          & {NumAxes{in_set_q[g] && !sample[g].flags.stale && !xy_double && !z_double}};
   end
 
   dor_gyro_vote #(

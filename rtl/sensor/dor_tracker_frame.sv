@@ -50,12 +50,12 @@ module dor_tracker_frame
   crc16_t crc_next;
   byte_t crc_high_q, crc_high_d;
   word_t candidate_stamp_q;
-  frame_check_t candidate_check_q;
-  frame_check_t time_check;
+  word_check_t candidate_check_q;
+  word_check_t time_check;
   word_t stamp_q, stamp_d;
-  frame_check_t stamp_check_q, stamp_check_d;
+  word_check_t stamp_check_q, stamp_check_d;
   logic [FrameMaxLen-1:0][ByteW-1:0] work_q;
-  frame_check_t [FrameWords-1:0] work_check_q;
+  word_check_t [FrameWords-1:0] work_check_q;
   logic work_bad_q;
   logic [GapW-1:0] gap_q;
   logic inj_pending_q;
@@ -235,7 +235,7 @@ module dor_tracker_frame
   word_t work_word;
   word_t work_fixed;
   word_t merge_word;
-  frame_check_t merge_check;
+  word_check_t merge_check;
   logic work_single;
   logic work_double;
   logic unused_work_single;
@@ -399,6 +399,6 @@ module dor_tracker_frame
   `DOR_ASSERT(OneFrameOutcome_A, !(good_frame && crc_bad))
   `DOR_ASSERT(PayloadPosInRange_A, state_q == FR_PAYLOAD |-> pos_q <= PosW'(length_q))
   `DOR_ASSERT(GoodFrameTakesBuffer_A, good_frame |=> info_q.valid && info_q.fresh)
-  `DOR_ASSERT_INIT(CheckMatchesTcm_A, FrameCheckW == dor_mem_pkg::CheckW)
+  `DOR_ASSERT_INIT(CheckMatchesTcm_A, WordCheckW == dor_mem_pkg::CheckW)
 
 endmodule
