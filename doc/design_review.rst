@@ -29,7 +29,10 @@ settings and applied commands, found by reading its RTL after WT-1 to WT-3. RB-1
 from one review of the plan for the rollback budget, the interrupt entry hold, the second rise,
 the store wait behind a slow target, the resend of cut wheel frames, the protection of registers
 that software writes and the parity of error details. RB-3 and RB-4 are answered by the store
-design that was built in place of the reviewed one (WR-3).
+design that was built in place of the reviewed one (WR-3). SN-1 to SN-4 are upsets of the
+timer and the sensor unit. SN-1 and SN-2 are escapes of the campaign over the flops outside the
+cores, SN-3 was listed by that campaign as a single register, and SN-4 was found by reading the
+sensor unit's RTL afterwards.
 
 The status column says whether the covering test exists and passes on the current design
 (``passes``), exists and fails (``fails``, listed in the known issues of the README), or is not
@@ -886,4 +889,50 @@ written yet (``planned``).
        after 512 instructions is gone, so that case now relies on the watchdog, as DR-03 does.
      - Top-level ``top_hready_<build>`` (unchanged), epoch unit tests ``epoch_sb_wait_on`` and
        ``epoch_sb_wait_off``.
+     - passes
+   * - SN-1
+     - The timer's phase counter is upset (bits 18 and 20 in the campaign). The tick comes at
+       once or thousands of cycles late, the program samples the sensors at another time and
+       computes another command (4,920 for 4,840), and one wheel frame can be lost.
+     - Serious
+     - The phase, the period count, the tick, both halves of the cycle counter and the
+       response stage of every register block are triplicated. ``PHASE`` never leaves the
+       period, so the ticks keep their spacing.
+     - Timer test ``timer_state_upset``, top-level ``top_timer_phase_upset_<build>`` (failed on
+       both builds before the fix).
+     - passes
+   * - SN-2
+     - A star-tracker frame is upset after its CRC check, in the working buffer or the good-frame
+       buffer (``work_q`` bit 31, ``frame_q`` bit 22 in the campaign), or in the snapshot. The
+       program reads a wrong attitude as good, and the wheel command follows (32,767 for
+       5,250).
+     - Serious
+     - Payload and stamp words carry SECDED (39,32) check bits from the cycle each byte arrives,
+       computed from the value that enters the CRC, through every buffer to the read, where one
+       decoder corrects a single error. A double error drops the frame as a CRC error while it
+       is received, and gives an error response at the read. Length, flags, counters and the
+       frame interrupt are triplicated.
+     - Sensor tests ``sens_frame_upset`` and ``sens_small_frame_upset``, top-level
+       ``top_tracker_frame_upset_<build>`` (failed on both builds before the fix).
+     - passes
+   * - SN-3
+     - The SPI manager's copy of the settings for the read in progress is upset. A read can end
+       early or sample on the wrong edge, and the sample passes the checks with wrong axes.
+     - Serious
+     - The fields that a read needs after its start (``NBYTES``, ``CPHA``, ``HALF_PERIOD``) are
+       copied into a triplicated register.
+     - Sensor tests ``sens_sample_upset`` and ``sens_small_sample_upset``, top-level
+       ``top_spi_cfg_upset_<build>`` (failed on the large build before the fix, the small build
+       was not run before it).
+     - passes
+   * - SN-4
+     - A register between the end of an SPI read and the software read is upset: the checked
+       sample, the state of the checks (last good value, repeat count, stale count), the sample
+       set, the vote or the snapshot. Software reads a wrong rate, flag or count as good, or a
+       gyro leaves the vote.
+     - Serious
+     - The sample words carry SECDED check bits from the cycle the read ends and are corrected
+       before the vote and at the read. A gyro with a double error leaves the vote. The check
+       state, flags, counters, sample set, vote and their snapshots are triplicated.
+     - Sensor tests ``sens_sample_upset`` and ``sens_small_sample_upset``.
      - passes

@@ -922,11 +922,12 @@ the flip that gives it alone:
   wheel again (seed 22).
 * An upset of the timer's ``phase_q`` (bits 18 and 20, seeds 37 and 77) moves the control tick.
   The program then samples the sensors at another time and computes another command (4,920
-  against 4,840). The phase counter is single.
+  against 4,840). The phase counter was single and is now triplicated (review row SN-1).
 * An upset of the star-tracker receiver's frame registers (``gen_uart[0].u_frame.work_q`` bit
   31, seed 41, and ``frame_q`` bit 22, seed 71) after the CRC check changes the attitude that
   software reads as good, and the command follows (5,480 against 4,840, and 32,767 against
-  5,250). These registers are single and carry no check after the CRC.
+  5,250). These registers carried no check after the CRC. Their words now carry SECDED check
+  bits from the arriving byte to the read (review row SN-2).
 
 The campaign counts a run as failed when a flip is detected but no rewind follows. That is the
 specified response of the checkpoint walker (``ERR_CKPT_WALK`` closes the epoch and the next
@@ -1101,8 +1102,9 @@ because the flop list changed.
 which reports an error that never happened. The lockstep comparator's own delay lines are
 compared, so most of its flips end in a rollback, as they should.
 
-Every flop whose flip changed an output on its own in the earlier runs is listed below with the
-protection it had then and the one it has now.
+Every flop whose flip changed an output on its own in the earlier runs, and in the campaign on
+this release's RTL for the timer and the sensor unit, is listed below with the protection it had
+then and the one it has now.
 "Silent" means that no error event was raised in the block. The program of the campaign does not
 enable the watchdog, so a stopped program ran into the testbench's cycle limit. With the watchdog
 enabled it would be expected to end in a late-kick event and a core reset, which was not run.
@@ -1194,6 +1196,22 @@ enabled it would be expected to end in a late-kick event and a core reset, which
      - Silent. The wheel gets one frame twice, and the frames after it wait behind it.
      - None in that run. An inverted copy now drops the extra frame and raises
        ``ERR_ACT_CHECK`` (WT-3, ``top_wheeltx_pending_large``).
+   * - ``u_cycle_timer.phase_q``
+     - 2
+     - Silent. The control tick moves, and the program computes another command (4,920 for
+       4,840).
+     - None in that run. Every register of the timer and the response stage of every register
+       block is triplicated now, 588 bits in the timer against 262 (SN-1,
+       ``top_timer_phase_upset_*``).
+   * - ``gen_uart[0].u_frame.work_q``, ``gen_uart[0].u_frame.frame_q``
+     - 2
+     - Silent. Software reads a wrong attitude as good (5,480 for 4,840, and 32,767 for 5,250).
+     - None in that run. Payload and stamp words carry SECDED (39,32) check bits from the
+       arriving byte through the frame buffer and snapshot to the read, 2,184 bits with both
+       UARTs, and the length, flags and counters are triplicated (SN-2,
+       ``top_tracker_frame_upset_*``). The SPI transfer settings, the checked samples, the check
+       state, the vote and their snapshots are protected the same way (SN-3, SN-4). The sensor
+       unit holds 8,971 bits against 5,823.
 
 In the rerun with the transmitter checks, 22 actuator flips raised ``ERR_ACT_CHECK``, and no
 actuator flip without an event was followed by a difference on the pins. The 14 flips with an

@@ -197,21 +197,93 @@ samples, snapshot and frame buffers read zero. The receiver waits for the line t
 be high before it looks for a start bit, so a frame cut by reset is never taken
 as good.
 
+Upset protection
+----------------
+
+A single upset of a register that holds a value software reads, or that decides
+what it reads, is either outvoted or corrected before the value is used, and no
+error is raised for it. Control state, flags and counters sit in triplicated
+registers (``dor_tmr_reg``). Each copy loads the majority of the three every
+cycle it is not written, so an upset copy is outvoted at once and rewritten at
+the next edge. Wide data words carry SECDED (39,32) check bits instead, with the
+code of the TCMs, which is cheaper than three copies.
+
+A word gets its check bits where its value is formed, in the same cycle and
+from the same signals as the logic that checks it, so there is no cycle in
+which an upset could slip in unseen. The two data words of a sample (x and y,
+z and ``EXTRA``) are encoded from the data of the read in the cycle the read
+ends and its checks run. A tracker payload byte is merged into its word, and the word is encoded
+again, in the cycle the byte arrives and enters the CRC. The old word is
+corrected on the way in, so a single upset of an earlier byte is written back
+corrected. Stamps are encoded from ``time_i`` in the cycle they are taken. The
+words then move with their check bits through the checked sample, the frame
+buffer and the snapshot, and are corrected after the register read mux by one
+decoder for the whole unit. The gyro words are also corrected on their way into
+the vote.
+
+A double error in one word is not corrected. A register read of such a word
+gets an error response, a gyro whose word has one is left out of the vote on
+every axis, and a tracker frame that meets one in its working buffer is
+dropped and counted as a CRC error.
+
+In the large build the unit holds 8,971 flop bits, against 5,823 when only the
+settings were triplicated. The table counts every copy and check bit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 14 46
+
+   * - Registers
+     - Bits (large)
+     - Protection
+   * - Settings (``CTRL`` enables, ``SPI_CFG``, ``RANGE``, ``CHECK``,
+       ``UART_CFG``)
+     - 1,236
+     - triplicated
+   * - SPI transfer copy of ``NBYTES``, ``CPHA``, ``HALF_PERIOD``
+     - 156
+     - triplicated
+   * - Check state per channel (last raw and last good value, repeat
+       counts), stale count, flags and their snapshot, sample valid,
+       injection flag, health counters
+     - 2,364
+     - triplicated
+   * - Checked sample words and their stamp, and their snapshot
+     - 1,092
+     - SECDED per word
+   * - Sample set (pending, members, stamp, ``SET_SEQ``), vote, snapshot of
+       the vote and of ``SET_SEQ``
+     - 738
+     - triplicated
+   * - Tracker working buffer, stamps, frame buffer and its snapshot
+     - 2,184
+     - SECDED per word
+   * - Tracker length, ``VALID`` and ``FRESH`` with their snapshot, health and
+       frame counters, done pulse, frame interrupt
+     - 525
+     - triplicated
+   * - Register response
+     - 102
+     - triplicated
+
+What stays single is the state of a read or frame in progress: the SPI
+manager's shift register, counters and pins, the UART receivers and
+synchronizers, the frame parser's state, position, CRC, gap count and injection
+registers, and the bit index of a pending SPI injection (574 bits in all). An
+upset of the parser makes the frame fail its CRC, time out or overrun, so it is
+dropped and counted. An
+upset of the SPI manager during a read (about 60 cycles a tick at the reset
+half period) changes that read as noise on MISO would, and the sample is then
+checked and voted like any other.
+
 Registers
 ---------
 
 All registers are 32 bits. Writes follow the byte strobes. An offset that is not
-listed gives an error response. A write to a read-only register is ignored.
-Every requester has the same access. *Snapshot* means the value comes from the
-last latch.
-
-The settings (the enables of ``CTRL``, and ``SPI_CFG``, ``RANGE``, ``CHECK`` and
-``UART_CFG`` of every channel) are held in triplicated registers (``dor_tmr_reg``),
-one for the enables and one per register and channel. Each copy loads the
-majority of the three every cycle it is not written, so an upset copy is
-outvoted at once and rewritten at the next edge, and the channels never see it.
-No error is raised. The health counters, the snapshot and the frame buffers are
-not protected.
+listed gives an error response, and so does a read of a snapshot word with an
+uncorrectable error (see Upset protection). A write to a read-only register is
+ignored. Every requester has the same access. *Snapshot* means the value comes
+from the last latch.
 
 Global registers:
 
@@ -323,4 +395,12 @@ upset      every bit of each copy of every triplicated setting inverted in
            turn during 40 noisy sample sets compared with the models. The voted
            value never moves, the copies agree after the next edge, and every
            setting reads back as written.
+frame_     one upset in each of 39 good frames, a random bit of a coded tracker
+upset      register or of one copy of a triplicated one, every register of the
+           path in turn. Every UART register reads as sent, no CRC error is
+           counted, and a double error in a snapshot word is refused.
+sample_    one upset every two ticks during noisy sample sets, a random bit of
+upset      every coded or triplicated register from the SPI transfer copy to
+           the snapshot and the vote, on every channel. Every snapshot register
+           and the vote match the models.
 =========  ===================================================================

@@ -213,11 +213,13 @@ pulse comes ``PERIOD`` cycles after enabling). ``tick_o`` feeds the sensor unit,
 monitor and VIC source 0. A write to ``PERIOD`` restarts the phase at 0, and a tick that would
 fall in the cycle of that write is dropped. ``PERIOD`` values 0 and 1 give a tick every cycle.
 
-``CTRL.ENABLE`` and ``PERIOD`` are held in one triplicated register (``dor_tmr_reg``). Each copy
-loads the majority of the three every cycle it is not written, so an upset copy is outvoted at
-once and rewritten at the next edge, and the tick keeps its spacing. The counters are not
-protected. An upset of ``PHASE`` moves the ticks that follow by the flipped amount, and the next
-write to ``PERIOD`` realigns them.
+Every register of the timer is triplicated (``dor_tmr_reg``): ``CTRL.ENABLE`` and ``PERIOD`` in
+one register, and the two halves of the cycle counter, the phase, ``PERIOD_COUNT``, the tick and
+the response stage in one each, 588 flop bits in all. Each copy loads the majority of the three
+every cycle, so an upset copy is outvoted at once and rewritten at the next edge. A single upset
+never moves a tick, a stamp or a value read, and no error is raised. The response stage
+(``dor_reg_rsp``) is shared with the VIC, SYS, the safety manager, the sensor unit and the
+actuator unit, so their read data is triplicated the same way.
 
 .. list-table::
    :header-rows: 1
@@ -505,6 +507,11 @@ after its request.
    * - ``timer_upset``
      - each copy of the enable and period inverted in turn while ticks run at period 50. The
        ticks stay 50 cycles apart and the copies agree after the next edge
+   * - ``timer_state_upset``
+     - a random bit of one copy of the phase, the period count, the tick, both counter halves
+       and the response, each in turn four times, while ticks run at period 50 and
+       ``CYCLE_LO`` is read around every upset. The ticks stay 50 cycles apart, and
+       ``PERIOD_COUNT`` and ``CYCLE_LO`` match the testbench's own counts
    * - ``sys_rst_gen``
      - power-on reset assertion and release timing, a core reset alone
    * - ``sys_sync``
