@@ -222,9 +222,9 @@ decoder for the whole unit. The gyro words are also corrected on their way into
 the vote.
 
 A double error in one word is not corrected. A register read of such a word
-gets an error response, a gyro whose word has one is left out of the vote on
-every axis, and a tracker frame that meets one in its working buffer is
-dropped and counted as a CRC error.
+gets an error response, and a gyro whose word has one is left out of the vote
+on every axis. A tracker frame is dropped and counted as a CRC error when a
+byte is merged into a working word with a double error.
 
 In the large build the unit holds 8,971 flop bits, against 5,823 when only the
 settings were triplicated. The table counts every copy and check bit.
