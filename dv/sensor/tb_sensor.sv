@@ -1143,7 +1143,7 @@ module tb_sensor;
   // One random bit of a coded register, or of one copy of a triplicated one, in turn for every
   // register from the SPI transfer settings to the snapshot and the vote, while noisy gyros run
   // against the models. Every snapshot register and the vote must still match the models.
-  localparam int ChanTargets = 11;
+  localparam int ChanTargets = 12;
   localparam int UnitTargets = 5;
   localparam int SampleSlots = ChanTargets * int'(NumSpi) + UnitTargets;
   localparam int UnitSlot = ChanTargets * int'(NumSpi);
@@ -1177,7 +1177,8 @@ module tb_sensor;
             else `DOR_TB_FLIP_COPY(dut.gen_spi[c].u_chan.start_check_q, sample_scratch)
           end
           9: `SAMPLE_FLIP_TMR(dut.u_regs.gen_snap_flags[c].u_flags)
-          default: `DOR_TB_FLIP_COPY(dut.u_regs.snap_sample_q[c], sample_scratch)
+          10: `DOR_TB_FLIP_COPY(dut.u_regs.snap_sample_q[c], sample_scratch)
+          default: `SAMPLE_FLIP_TMR(dut.gen_spi[c].u_spi.u_xfer)
         endcase
         sample_flips++;
         sample_slot = -1;

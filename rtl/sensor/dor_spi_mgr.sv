@@ -5,7 +5,9 @@
 // The received data is left-aligned so that data byte 0 lands in the top byte.
 // A new start is taken only while idle. The settings that a read needs are copied
 // at its start into a triplicated register, which neither a register write nor a
-// single upset can change during the read.
+// single upset can change during the read. The transfer state, the shift register
+// included, is triplicated too, since the data of a read is checked only for
+// range, rate and repeats.
 `include "dor_assert.svh"
 
 module dor_spi_mgr
@@ -170,29 +172,69 @@ module dor_spi_mgr
     .q_o   (cfg_q)
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      state_q      <= SPI_IDLE;
-      half_count_q <= '0;
-      edge_q       <= '0;
-      command_q    <= '0;
-      shift_q      <= '0;
-      sclk_q       <= 1'b0;
-      cs_n_q       <= 1'b1;
-      mosi_q       <= 1'b0;
-      done_q       <= 1'b0;
-    end else begin
-      state_q      <= state_d;
-      half_count_q <= half_count_d;
-      edge_q       <= edge_d;
-      command_q    <= command_d;
-      shift_q      <= shift_d;
-      sclk_q       <= sclk_d;
-      cs_n_q       <= cs_n_d;
-      mosi_q       <= mosi_d;
-      done_q       <= done_d;
-    end
-  end
+  // Transfer state
+  //
+  // SCLK, chip select and MOSI leave through the voter. One upset copy never moves the voted
+  // value, so the pins see no glitch from it.
+  typedef struct packed {
+    spi_state_e           state;
+    logic [SpiHalfW-1:0]  half_count;
+    logic [BitCountW-1:0] edge_count;
+    logic [ByteW-1:0]     command;
+    logic [SpiDataW-1:0]  shift;
+    logic                 sclk;
+    logic                 cs_n;
+    logic                 mosi;
+    logic                 done;
+  } xfer_state_t;
+
+  localparam xfer_state_t XferStateReset = '{
+      state: SPI_IDLE,
+      half_count: '0,
+      edge_count: '0,
+      command: '0,
+      shift: '0,
+      sclk: 1'b0,
+      cs_n: 1'b1,
+      mosi: 1'b0,
+      done: 1'b0
+  };
+
+  xfer_state_t xfer_q;
+  xfer_state_t xfer_d;
+
+  assign xfer_d = '{
+          state: state_d,
+          half_count: half_count_d,
+          edge_count: edge_d,
+          command: command_d,
+          shift: shift_d,
+          sclk: sclk_d,
+          cs_n: cs_n_d,
+          mosi: mosi_d,
+          done: done_d
+      };
+
+  dor_tmr_reg #(
+    .Width     ($bits(xfer_state_t)),
+    .ResetValue(XferStateReset)
+  ) u_xfer (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (xfer_d),
+    .q_o   (xfer_q)
+  );
+
+  assign state_q      = xfer_q.state;
+  assign half_count_q = xfer_q.half_count;
+  assign edge_q       = xfer_q.edge_count;
+  assign command_q    = xfer_q.command;
+  assign shift_q      = xfer_q.shift;
+  assign sclk_q       = xfer_q.sclk;
+  assign cs_n_q       = xfer_q.cs_n;
+  assign mosi_q       = xfer_q.mosi;
+  assign done_q       = xfer_q.done;
 
   // Left-align the data bytes
   always_comb begin
