@@ -920,7 +920,8 @@ written yet (``planned``).
        early or sample on the wrong edge, and the sample passes the checks with wrong axes.
      - Serious
      - The fields that a read needs after its start (``NBYTES``, ``CPHA``, ``HALF_PERIOD``) are
-       copied into a triplicated register.
+       copied into a triplicated register. The transfer state, shift register included, is
+       triplicated too, so no upset during a read changes its data.
      - Sensor tests ``sens_sample_upset`` and ``sens_small_sample_upset``, top-level
        ``top_spi_cfg_upset_<build>`` (failed on the large build before the fix, the small build
        was not run before it).

@@ -1209,9 +1209,9 @@ enabled it would be expected to end in a late-kick event and a core reset, which
      - None in that run. Payload and stamp words carry SECDED (39,32) check bits from the
        arriving byte through the frame buffer and snapshot to the read, 2,184 bits with both
        UARTs, and the length, flags and counters are triplicated (SN-2,
-       ``top_tracker_frame_upset_*``). The SPI transfer settings, the checked samples, the check
-       state, the vote and their snapshots are protected the same way (SN-3, SN-4). The sensor
-       unit holds 8,971 bits against 5,823.
+       ``top_tracker_frame_upset_*``). The SPI transfer settings and state, the checked samples,
+       the check state, the vote and their snapshots are protected the same way (SN-3, SN-4).
+       The sensor unit holds 9,723 bits against 5,823.
 
 In the rerun with the transmitter checks, 22 actuator flips raised ``ERR_ACT_CHECK``, and no
 actuator flip without an event was followed by a difference on the pins. The 14 flips with an

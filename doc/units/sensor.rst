@@ -226,7 +226,7 @@ gets an error response, and a gyro whose word has one is left out of the vote
 on every axis. A tracker frame is dropped and counted as a CRC error when a
 byte is merged into a working word with a double error.
 
-In the large build the unit holds 8,971 flop bits, against 5,823 when only the
+In the large build the unit holds 9,723 flop bits, against 5,823 when only the
 settings were triplicated. The table counts every copy and check bit.
 
 .. list-table::
@@ -240,8 +240,9 @@ settings were triplicated. The table counts every copy and check bit.
        ``UART_CFG``)
      - 1,236
      - triplicated
-   * - SPI transfer copy of ``NBYTES``, ``CPHA``, ``HALF_PERIOD``
-     - 156
+   * - SPI transfer copy of ``NBYTES``, ``CPHA``, ``HALF_PERIOD``, and the
+       transfer state (shift register, counters, pins)
+     - 1,284
      - triplicated
    * - Check state per channel (last raw and last good value, repeat
        counts), stale count, flags and their snapshot, sample valid,
@@ -266,15 +267,12 @@ settings were triplicated. The table counts every copy and check bit.
      - 102
      - triplicated
 
-What stays single is the state of a read or frame in progress: the SPI
-manager's shift register, counters and pins, the UART receivers and
-synchronizers, the frame parser's state, position, CRC, gap count and injection
-registers, and the bit index of a pending SPI injection (574 bits in all). An
-upset of the parser makes the frame fail its CRC, time out or overrun, so it is
-dropped and counted. An
-upset of the SPI manager during a read (about 60 cycles a tick at the reset
-half period) changes that read as noise on MISO would, and the sample is then
-checked and voted like any other.
+What stays single is the state of a frame in progress, which the CRC covers:
+the UART receivers and synchronizers and the frame parser's state, position,
+CRC, gap count and injection registers. The bit index of a pending SPI
+injection stays single too, because it acts only while the triplicated pending
+flag is set. These come to 198 bits. An upset of the receiver or the parser
+makes the frame fail its CRC, time out or overrun, so it is dropped and counted.
 
 Registers
 ---------
