@@ -6,7 +6,7 @@ safety_tests := ladder_retry ladder_rollback ladder_budget ladder_no_ckpt ladder
                 irq_retry_limit
 vic_tests    := priority edge_level ack mask reset rollback upset second_edge config_upset \
                 pend_set_again
-timer_tests  := count tick reset upset
+timer_tests  := count tick reset upset state_upset
 sys_tests    := regs rst_gen sync upset
 
 # $(call safety_unit_test,PREFIX,TEST,FILELIST,TOP)

@@ -23,6 +23,7 @@
 `include "tb_scn_path.svh"
 `include "tb_scn_uc3worst.svh"
 `include "tb_scn_safeupset.svh"
+`include "tb_scn_sensup.svh"
 
   task automatic configure_groups();
     escapes_configure();
@@ -46,6 +47,7 @@
     path_configure();
     uc3worst_configure();
     safeupset_configure();
+    sensup_configure();
   endtask
 
   task automatic run_groups(output bit handled);
@@ -72,6 +74,7 @@
     if (!handled) path_run(handled);
     if (!handled) uc3worst_run(handled);
     if (!handled) safeupset_run(handled);
+    if (!handled) sensup_run(handled);
   endtask
 
   task automatic finish_groups();
@@ -97,4 +100,5 @@
     path_finish();
     uc3worst_finish();
     safeupset_finish();
+    sensup_finish();
   endtask

@@ -64,6 +64,11 @@ package dor_periph_pkg;
     sensor_limits_t limits;
   } sensor_check_cfg_t;
 
+  // Sample and frame words carry the SECDED (39,32) check bits of the TCMs to the register read
+  localparam int unsigned WordCheckW = 7;
+
+  typedef logic [WordCheckW-1:0] word_check_t;
+
   // Flags of one checked sample
   typedef struct packed {
     logic               valid;       // at least one transfer completed
@@ -75,12 +80,24 @@ package dor_periph_pkg;
     logic [NumAxes-1:0] axis_good;
   } sample_flags_t;
 
-  // One checked sample of an SPI channel
+  // Check bits of the three words that software reads: x and y, z and extra, stamp
   typedef struct packed {
-    sample_flags_t                 flags;
+    word_check_t stamp;
+    word_check_t z;
+    word_check_t xy;
+  } sample_check_t;
+
+  typedef struct packed {
+    sample_check_t                 check;
     logic [NumAxes-1:0][AxisW-1:0] axis;   // x, y, z
     logic [AxisW-1:0]              extra;  // data bytes 6 and 7
     word_t                         stamp;
+  } sample_words_t;
+
+  // One checked sample of an SPI channel
+  typedef struct packed {
+    sample_flags_t flags;
+    sample_words_t words;
   } sensor_sample_t;
 
   typedef struct packed {
@@ -118,11 +135,21 @@ package dor_periph_pkg;
   } uart_cfg_t;
 
   typedef struct packed {
-    logic                              valid;
-    logic                              fresh;
-    logic [FrameLenW-1:0]              length;
+    logic                 valid;
+    logic                 fresh;
+    logic [FrameLenW-1:0] length;
+  } frame_info_t;
+
+  typedef struct packed {
+    word_check_t [FrameWords-1:0]      payload_check;
+    word_check_t                       stamp_check;
     word_t                             stamp;
     logic [FrameMaxLen-1:0][ByteW-1:0] payload;
+  } frame_words_t;
+
+  typedef struct packed {
+    frame_info_t  info;
+    frame_words_t words;
   } tracker_frame_t;
 
   typedef struct packed {

@@ -4,7 +4,8 @@
 // SNAP_LATCH or CTRL.LATCH written as one) copies every live sample, the vote
 // and the good star-tracker frames into the snapshot in one cycle, and every
 // snapshot register reads that frozen copy until the next latch. Responses
-// leave exactly one cycle after the request.
+// leave exactly one cycle after the request. Sample and star-tracker words keep
+// their check bits in the snapshot and are corrected on the way out.
 `include "dor_assert.svh"
 
 module dor_sensor_regs
@@ -286,32 +287,90 @@ module dor_sensor_regs
   assign latch_o     = latch;
 
   // Snapshot
-  sensor_sample_t [NumSpi-1:0] snap_sample_q;
+  sample_words_t [NumSpi-1:0] snap_sample_q;
+  sample_flags_t [NumSpi-1:0] snap_flags_q;
   vote_result_t snap_vote_q;
   logic [FrameCntW-1:0] snap_seq_q;
-  tracker_frame_t [NumUart-1:0] snap_frame_q;
+  frame_words_t [NumUart-1:0] snap_frame_q;
+  frame_info_t [NumUart-1:0] snap_info_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       snap_sample_q <= '0;
-      snap_vote_q   <= '0;
-      snap_seq_q    <= '0;
       snap_frame_q  <= '0;
     end else if (latch) begin
-      snap_sample_q <= sample_i;
-      snap_vote_q   <= vote_i;
-      snap_seq_q    <= set_seq_i;
-      snap_frame_q  <= frame_i;
+      for (int c = 0; c < NumSpi; c++) begin
+        snap_sample_q[c] <= sample_i[c].words;
+      end
+      for (int u = 0; u < NumUart; u++) begin
+        snap_frame_q[u] <= frame_i[u].words;
+      end
     end
   end
 
+  // The flags, the vote and its set count decide what software does with the words, so they
+  // are triplicated
+  for (genvar c = 0; c < NumSpi; c++) begin : gen_snap_flags
+    dor_tmr_reg #(
+      .Width     ($bits(sample_flags_t)),
+      .ResetValue('0)
+    ) u_flags (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (latch),
+      .d_i   (sample_i[c].flags),
+      .q_o   (snap_flags_q[c])
+    );
+  end
+
+  dor_tmr_reg #(
+    .Width     ($bits(vote_result_t)),
+    .ResetValue('0)
+  ) u_snap_vote (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (latch),
+    .d_i   (vote_i),
+    .q_o   (snap_vote_q)
+  );
+
+  dor_tmr_reg #(
+    .Width     (FrameCntW),
+    .ResetValue('0)
+  ) u_snap_seq (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (latch),
+    .d_i   (set_seq_i),
+    .q_o   (snap_seq_q)
+  );
+
+  for (genvar u = 0; u < NumUart; u++) begin : gen_snap_info
+    dor_tmr_reg #(
+      .Width     ($bits(frame_info_t)),
+      .ResetValue('0)
+    ) u_info (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (latch),
+      .d_i   (frame_i[u].info),
+      .q_o   (snap_info_q[u])
+    );
+  end
+
   // Read mux
-  word_t rdata;
-  logic  mapped;
+  word_t       rdata;
+  logic        mapped;
+  logic        coded;
+  word_t       coded_data;
+  word_check_t coded_check;
 
   always_comb begin
-    rdata  = '0;
-    mapped = 1'b0;
+    rdata       = '0;
+    mapped      = 1'b0;
+    coded       = 1'b0;
+    coded_data  = '0;
+    coded_check = '0;
 
     if (in_global) begin
       mapped = 1'b1;
@@ -342,10 +401,22 @@ module dor_sensor_regs
           SensSpiRange:  rdata = check_cfg_q[c].range;
           SensSpiCheck:  rdata = check_cfg_q[c].limits;
           SensSpiHealth: rdata = spi_health_i[c];
-          SensSpiSnapXy: rdata = {snap_sample_q[c].axis[1], snap_sample_q[c].axis[0]};
-          SensSpiSnapZ:  rdata = {snap_sample_q[c].extra, snap_sample_q[c].axis[2]};
-          SensSpiFlags:  rdata = sample_flags(snap_sample_q[c].flags);
-          SensSpiTime:   rdata = snap_sample_q[c].stamp;
+          SensSpiSnapXy: begin
+            coded       = 1'b1;
+            coded_data  = {snap_sample_q[c].axis[1], snap_sample_q[c].axis[0]};
+            coded_check = snap_sample_q[c].check.xy;
+          end
+          SensSpiSnapZ: begin
+            coded       = 1'b1;
+            coded_data  = {snap_sample_q[c].extra, snap_sample_q[c].axis[2]};
+            coded_check = snap_sample_q[c].check.z;
+          end
+          SensSpiFlags:  rdata = sample_flags(snap_flags_q[c]);
+          SensSpiTime: begin
+            coded       = 1'b1;
+            coded_data  = snap_sample_q[c].stamp;
+            coded_check = snap_sample_q[c].check.stamp;
+          end
           default:       mapped = 1'b0;
         endcase
       end
@@ -355,18 +426,24 @@ module dor_sensor_regs
       if (in_uart && uart_chan == UartChanW'(u)) begin
         mapped = 1'b1;
         if (uart_reg >= SensUartData && uart_reg < SensUartData + reg_off_t'(FrameMaxLen)) begin
-          rdata = snap_frame_q[u].payload[uart_reg[WordSelW+1:2]*4+:4];
+          coded       = 1'b1;
+          coded_data  = snap_frame_q[u].payload[uart_reg[WordSelW+1:2]*4+:4];
+          coded_check = snap_frame_q[u].payload_check[uart_reg[WordSelW+1:2]];
         end else begin
           unique case (uart_reg)
             SensUartCfg:    rdata = uart_cfg_word(uart_cfg_q[u]);
             SensUartHealth: rdata = uart_health_i[u];
             SensUartCount:  rdata = uart_count_i[u];
             SensUartInfo: begin
-              rdata[FrameLenW-1:0] = snap_frame_q[u].length;
-              rdata[8]             = snap_frame_q[u].valid;
-              rdata[9]             = snap_frame_q[u].fresh;
+              rdata[FrameLenW-1:0] = snap_info_q[u].length;
+              rdata[8]             = snap_info_q[u].valid;
+              rdata[9]             = snap_info_q[u].fresh;
             end
-            SensUartTime:   rdata = snap_frame_q[u].stamp;
+            SensUartTime: begin
+              coded       = 1'b1;
+              coded_data  = snap_frame_q[u].stamp;
+              coded_check = snap_frame_q[u].stamp_check;
+            end
             default:        mapped = 1'b0;
           endcase
         end
@@ -374,13 +451,32 @@ module dor_sensor_regs
     end
   end
 
+  // Sample and frame words are corrected after the mux, so one decoder serves every channel. A
+  // double error gives an error response rather than a wrong word.
+  word_t coded_fixed;
+  word_t rsp_data;
+  logic  coded_single;
+  logic  coded_double;
+  logic  unused_coded_single;
+
+  dor_secded_dec u_frame_dec (
+    .data_i  (coded_data),
+    .check_i (coded_check),
+    .data_o  (coded_fixed),
+    .single_o(coded_single),
+    .double_o(coded_double)
+  );
+
+  assign unused_coded_single = coded_single;
+  assign rsp_data = coded ? coded_fixed : rdata;
+
   dor_reg_rsp u_reg_rsp (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
     .valid_i(reg_req_i.valid),
     .write_i(reg_req_i.write),
-    .rdata_i(rdata),
-    .err_i  (!mapped),
+    .rdata_i(rsp_data),
+    .err_i  (!mapped || (coded && coded_double)),
     .rsp_o  (reg_rsp_o)
   );
 
