@@ -18,7 +18,6 @@ bind dor_store_buffer fv_sb_check u_fv_sb_check (
   .retired_q     (retired_q),
   .released_q    (released_q),
   .bad_q         (bad_q),
-  .parity_q      (parity_q),
   .meta_q        (meta_q),
   .data_q        (data_q),
   .check_q       (check_q),

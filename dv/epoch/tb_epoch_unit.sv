@@ -200,6 +200,7 @@ module tb_epoch_unit;
   bit    check_commit = 1'b1;
   string pattern = "random";
   bit    diverge = 0;
+  bit    meta_upsets = 0;
   int    sb_mark = 4;
   int    entry_rollback_pct = 0;
 
@@ -1112,7 +1113,6 @@ module tb_epoch_unit;
   int inject_cycle = -1;
   int case3_p = -1;
   int early_drain_idx = -1;
-  sb_meta_t [SbDepth-1:0] forced_meta;
   word_t [SbDepth-1:0] forced_data;
   logic [SbDepth-1:0] forced_released;
 
@@ -1169,7 +1169,7 @@ module tb_epoch_unit;
   function automatic int upset_registers(upset_module_e module_sel);
     case (module_sel)
       UPSET_CTRL: return 11;
-      UPSET_SB: return 15;
+      UPSET_SB: return 14 + SbDepth;
       UPSET_ISSUE: return 12;
       UPSET_ROUTER: return 22;
       UPSET_LOG: return 3;
@@ -1195,6 +1195,36 @@ module tb_epoch_unit;
         endcase \
         landed = (INST.copy_a_q !== INST.copy_b_q) || (INST.copy_b_q !== INST.copy_c_q); \
       end
+
+`define TB_META_UPSET(ENTRY) \
+          ENTRY: `TB_UPSET(dut.u_store_buffer.g_entry[ENTRY].u_meta, $sformatf("meta_q[%0d]", ENTRY))
+
+  // One copy of one entry's meta
+  task automatic upset_meta(int entry, int copy, int bit_index, output string name,
+                            output bit landed);
+    name = "";
+    landed = 1'b0;
+    case (entry)
+      `TB_META_UPSET(0)
+      `TB_META_UPSET(1)
+      `TB_META_UPSET(2)
+      `TB_META_UPSET(3)
+      `TB_META_UPSET(4)
+      `TB_META_UPSET(5)
+      `TB_META_UPSET(6)
+      `TB_META_UPSET(7)
+      `TB_META_UPSET(8)
+      `TB_META_UPSET(9)
+      `TB_META_UPSET(10)
+      `TB_META_UPSET(11)
+      `TB_META_UPSET(12)
+      `TB_META_UPSET(13)
+      `TB_META_UPSET(14)
+      default: `TB_UPSET(dut.u_store_buffer.g_entry[15].u_meta, "meta_q[15]")
+    endcase
+  endtask
+
+`undef TB_META_UPSET
 
   task automatic upset_register(upset_module_e module_sel, int index, int copy, int bit_index,
                                 output string name, output bit landed);
@@ -1229,10 +1259,10 @@ module tb_epoch_unit;
           8: `TB_UPSET(dut.u_store_buffer.u_lk_valid, "lk_valid_q")
           9: `TB_UPSET(dut.u_store_buffer.u_lk_hit, "lk_hit_q")
           10: `TB_UPSET(dut.u_store_buffer.u_lk_idx, "lk_idx_q")
-          11: `TB_UPSET(dut.u_store_buffer.u_lk_perr, "lk_perr_q")
-          12: `TB_UPSET(dut.u_store_buffer.u_err_commit_valid, "err_commit_o.valid")
-          13: `TB_UPSET(dut.u_store_buffer.u_committed, "committed_q")
-          default: `TB_UPSET(dut.u_store_buffer.u_err_uncommit_valid, "err_uncommit_o.valid")
+          11: `TB_UPSET(dut.u_store_buffer.u_err_commit_valid, "err_commit_o.valid")
+          12: `TB_UPSET(dut.u_store_buffer.u_committed, "committed_q")
+          13: `TB_UPSET(dut.u_store_buffer.u_err_uncommit_valid, "err_uncommit_o.valid")
+          default: upset_meta(index - 14, copy, bit_index, name, landed);
         endcase
       end
       UPSET_ISSUE: begin
@@ -1351,6 +1381,49 @@ module tb_epoch_unit;
     end
   end
 
+  typedef enum int {
+    META_TAG,
+    META_WADDR,
+    META_STRB
+  } meta_field_e;
+
+  int meta_upset_count = 0;
+  int meta_upset_released = 0;
+
+  // One copy of one bit of an entry's meta, the copy picked at random
+  task automatic flip_meta_field(int entry, meta_field_e field, int field_bit);
+    sb_meta_t mask;
+    string name;
+    bit landed;
+    int flip;
+    mask = '0;
+    case (field)
+      META_TAG: mask.tag[field_bit%TagW] = 1'b1;
+      META_WADDR: mask.waddr[field_bit%WordAddrW] = 1'b1;
+      default: mask.strb[field_bit%NumLanes] = 1'b1;
+    endcase
+    flip = 0;
+    for (int k = 0; k < $bits(sb_meta_t); k++) begin
+      if (mask[k]) flip = k;
+    end
+    upset_meta(entry, $urandom_range(0, 2), flip, name, landed);
+    if (!landed) fail($sformatf("upset of %s did not land", name));
+    meta_upset_count++;
+  endtask
+
+  task automatic flip_meta_waiting(bit want_released);
+    int entry;
+    entry = -1;
+    for (int i = 0; i < SbDepth; i++) begin
+      if (dut.u_store_buffer.valid_q[i] && dut.u_store_buffer.released_q[i] == want_released) begin
+        entry = i;
+      end
+    end
+    if (entry < 0) return;
+    if (want_released) meta_upset_released++;
+    flip_meta_field(entry, meta_field_e'($urandom_range(0, 2)), $urandom_range(0, 31));
+  endtask
+
   task automatic directed_step();
     int idx;
     upset_step();
@@ -1368,12 +1441,8 @@ module tb_epoch_unit;
     // Double-bit error in the fourth released store
     if (pattern == "sberr" && !injected && released_pending >= 6) begin
       idx = (dut.u_store_buffer.head_q + 3) % SbDepth;
-      if (test_name == "sb_commit_parity") begin
-        forced_meta = dut.u_store_buffer.meta_q;
-        forced_meta[idx].strb[1] = !forced_meta[idx].strb[1];
-        force dut.u_store_buffer.meta_q = forced_meta;
-        #0.1;
-        release dut.u_store_buffer.meta_q;
+      if (test_name == "sb_meta_released") begin
+        flip_meta_field(idx, META_STRB, 1);
       end else begin
         forced_data = dut.u_store_buffer.data_q;
         forced_data[idx] = forced_data[idx] ^ 32'h0000_0011;
@@ -1407,43 +1476,34 @@ module tb_epoch_unit;
       inject_cycle = cycle;
       early_drain_idx = drain_idx;
     end
-    // Top tag bit of the youngest store flipped in the cycle of the release that covers it.
-    // The entry can no longer tell whether the release is its own, so it goes with its older
-    // neighbour and is reported as released.
+    // One copy of the top tag bit of the youngest store flipped in the cycle of the release that
+    // covers it. The vote keeps the tag, so the store goes with its own epoch.
     if (pattern == "sbtagrel" && !injected && dut.u_store_buffer.count >= 2 &&
         dut.u_store_buffer.release_i.valid) begin
       idx = (dut.u_store_buffer.tail_q + SbDepth - 1) % SbDepth;
       if (!dut.u_store_buffer.released_q[idx] &&
           tag_ge(dut.u_store_buffer.release_i.tag, dut.u_store_buffer.meta_q[idx].tag)) begin
-        forced_meta = dut.u_store_buffer.meta_q;
-        forced_meta[idx].tag[TagW-1] = !forced_meta[idx].tag[TagW-1];
-        force dut.u_store_buffer.meta_q = forced_meta;
-        #0.1;
-        release dut.u_store_buffer.meta_q;
+        flip_meta_field(idx, META_TAG, TagW - 1);
         injected = 1;
         inject_cycle = cycle;
-        early_drain_idx = drain_idx + int'(dut.u_store_buffer.count) - 1;
       end
     end
-    // Address parity error in the youngest unreleased store
+    // Double-bit error in the oldest unreleased store, which the held load reads
     if (pattern == "sbuncommit" && !injected && p_issue == 8 &&
         dut.u_store_buffer.count == 4 && released_pending == 0) begin
-      idx = (dut.u_store_buffer.tail_q + SbDepth - 1) % SbDepth;
-      forced_meta = dut.u_store_buffer.meta_q;
-      if (test_name == "sb_tag_parity") begin
-        // A tag bit of the second store, which the retire, squash and release decisions read.
-        // The bound checker's flag model follows the true tag, so it is switched off.
-        idx = (dut.u_store_buffer.head_q + 1) % SbDepth;
-        forced_meta[idx].tag[2] = !forced_meta[idx].tag[2];
-        $assertoff(0, dut.u_store_buffer.u_fv_sb_check.SbFlags_P);
-      end else begin
-        forced_meta[idx].waddr[5] = !forced_meta[idx].waddr[5];
-      end
-      force dut.u_store_buffer.meta_q = forced_meta;
+      idx = dut.u_store_buffer.head_q % SbDepth;
+      forced_data = dut.u_store_buffer.data_q;
+      forced_data[idx] = forced_data[idx] ^ 32'h0000_0110;
+      force dut.u_store_buffer.data_q = forced_data;
       #0.1;
-      release dut.u_store_buffer.meta_q;
+      release dut.u_store_buffer.data_q;
       injected = 1;
       inject_cycle = cycle;
+    end
+    // One copy of a tag, address or strobe bit of a waiting store, every few cycles, taking
+    // released and unreleased entries in turn
+    if (meta_upsets && cycle % 17 == 0 && !dut.u_store_buffer.empty_o) begin
+      flip_meta_waiting(meta_upset_count % 2 == 0);
     end
     if (pattern == "sbuncommit" && injected && n_err_uncommit > 0 && rec_state == REC_IDLE &&
         rollbacks == 0) begin
@@ -1536,7 +1596,7 @@ module tb_epoch_unit;
   // ---------------------------------------------------------------------------
   // Main loop
   function automatic bit finished();
-    if (pattern inside {"sberr", "sbearly", "sbtagrel"}) begin
+    if ((pattern == "sberr" && test_name != "sb_meta_released") || pattern == "sbearly") begin
       return (inject_cycle >= 0 && cycle > inject_cycle + 300);
     end
     if (pattern == "case3" && diverge) return (injected && n_err_replay > 0 && cycle > 400);
@@ -1556,7 +1616,7 @@ module tb_epoch_unit;
                upset_registers(upset_module) * UpsetPasses, upset_landed);
       if (upset_done != upset_registers(upset_module) * UpsetPasses) fail("not every upset was planted");
     end
-    if (pattern == "sberr") begin
+    if (pattern == "sberr" && test_name != "sb_meta_released") begin
       if (n_err_commit != 1) fail($sformatf("%0d store-buffer commit errors, expected 1",
                                             n_err_commit));
       if (err_commit_detail != word_address(prog[exp_store_p[3]].addr)) begin
@@ -1568,7 +1628,13 @@ module tb_epoch_unit;
       if (drained) fail("store buffer empty although a bad entry blocks it");
       return;
     end
-    if (pattern inside {"sbearly", "sbtagrel"}) begin
+    if (pattern inside {"sberr", "sbtagrel"} && !injected) fail("no upset planted");
+    if (meta_upsets) begin
+      $display("meta upsets: %0d, %0d of them in released entries", meta_upset_count,
+               meta_upset_released);
+      if (meta_upset_count < 50 || meta_upset_released < 10) fail("too few meta upsets");
+    end
+    if (pattern == "sbearly") begin
       if (!injected) fail("no release came while stores waited");
       if (n_err_commit != 1) fail($sformatf("%0d store-buffer commit errors, expected 1",
                                             n_err_commit));
@@ -1601,11 +1667,6 @@ module tb_epoch_unit;
     if (pattern == "sbuncommit") begin
       if (n_err_uncommit < 1) fail("no unreleased store-buffer error reported");
       if (rollbacks != 1) fail("no rollback after the unreleased error");
-      // Parity is tested at the decisions in every cycle, well before the held load's lookup
-      if (test_name == "sb_tag_parity" && (first_uncommit_cycle - inject_cycle > 3)) begin
-        fail($sformatf("unreleased error %0d cycles after the tag upset, expected at most 3",
-                       first_uncommit_cycle - inject_cycle));
-      end
     end
     if (pattern == "case3") begin
       if (case3_p < 0) fail("no device read was outstanding at the recovery");
@@ -1746,7 +1807,7 @@ module tb_epoch_unit;
         pattern = "case3";
         n_insn = 40;
       end
-      "sb_commit_err", "sb_commit_parity": begin
+      "sb_commit_err", "sb_meta_released": begin
         pattern = "sberr";
         n_insn = 60;
         drain_block = 1;
@@ -1814,7 +1875,14 @@ module tb_epoch_unit;
           check_commit = 0;
         end
       end
-      "sb_uncommit_err", "sb_tag_parity": begin
+      "sb_meta_copy": begin
+        n_insn = 1500;
+        pct_store = 40;
+        lag_max = 30;
+        pct_drain_ready = 40;
+        meta_upsets = 1;
+      end
+      "sb_uncommit_err": begin
         pattern = "sbuncommit";
         n_insn = 40;
         lag_min = 40;

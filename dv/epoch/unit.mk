@@ -2,9 +2,9 @@
 
 EPOCH_TB := dv/epoch/tb_epoch_unit.f
 EPOCH_TESTS := random mix stress off long_epochs log_fill sbfull_lag dr01_on dr01_off \
-  case3_rollback case3_retry replay_div replay_verified sb_commit_err sb_commit_parity \
+  case3_rollback case3_retry replay_div replay_verified sb_commit_err sb_meta_released \
   sb_uncommit_err sb_early_release sb_watermark reset late_commit \
-  upset_ctrl upset_sb upset_issue sb_tag_parity sb_tag_release sb_wait_on sb_wait_off \
+  upset_ctrl upset_sb upset_issue sb_meta_copy sb_tag_release sb_wait_on sb_wait_off \
   irq_hold upset_router upset_log
 
 TESTS += $(addprefix epoch_,$(EPOCH_TESTS))
@@ -29,7 +29,7 @@ $(eval $(call epoch_test,case3_retry,1))
 $(eval $(call epoch_test,replay_div,1))
 $(eval $(call epoch_test,replay_verified,1))
 $(eval $(call epoch_test,sb_commit_err,1))
-$(eval $(call epoch_test,sb_commit_parity,1))
+$(eval $(call epoch_test,sb_meta_released,1))
 $(eval $(call epoch_test,sb_uncommit_err,1))
 $(eval $(call epoch_test,sb_early_release,1))
 $(eval $(call epoch_test,sb_watermark,1))
@@ -39,7 +39,7 @@ $(eval $(call epoch_test,upset_sb,1))
 $(eval $(call epoch_test,upset_issue,1))
 $(eval $(call epoch_test,upset_router,1))
 $(eval $(call epoch_test,upset_log,1))
-$(eval $(call epoch_test,sb_tag_parity,1))
+$(eval $(call epoch_test,sb_meta_copy,1))
 $(eval $(call epoch_test,sb_tag_release,1))
 $(eval $(call epoch_test,sb_wait_on,1))
 $(eval $(call epoch_test,sb_wait_off,1))

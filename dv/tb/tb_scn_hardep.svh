@@ -1,5 +1,4 @@
-// Directed upsets of the epoch unit's triplicated and parity-checked registers, during the
-// short control law
+// Directed upsets of the epoch unit's triplicated registers, during the short control law
 
   // One upset: unit and register as the flop list names them after triplication, the bit, the
   // same register and bit before triplication, and the time as in the replay tests. The older
@@ -17,7 +16,6 @@
   localparam int unsigned HardepMetaW = $bits(dor_epoch_pkg::sb_meta_t);
 
   hardep_flip_t hardep_plan[$];
-  bit hardep_expect_rollback;
   int unsigned hardep_resets_before;
   int unsigned hardep_rollbacks_before;
 
@@ -40,7 +38,6 @@
   endfunction
 
   function automatic void hardep_plan_of(string name);
-    hardep_expect_rollback = 1'b0;
     hardep_plan = {};
     case (name)
       "hardep_outstanding": begin
@@ -57,18 +54,17 @@
         hardep_plan = '{'{"store_buffer", "u_err_commit_valid.copy_a_q", 0, "err_commit_o",
                           $bits(err_event_t) - 1, 3, 100}};
       end
-      // The top tag bit of the youngest store, after the last load of the step and before its
-      // epoch commits. Unchecked, the store is never released and the program stops. Checked,
-      // the unreleased-entry error rolls it back. The builds differ in the entry and the time.
+      // One copy of the top tag bit of the youngest store, after the last load of the step and
+      // before its epoch commits. Without the vote the store is never released and the program
+      // stops. The builds differ in the entry and the time.
       "hardep_sb_tag": begin
         if (Build == BUILD_LARGE) begin
-          hardep_plan = '{'{"store_buffer", "meta_q", 3 * HardepMetaW + TagW - 1, "meta_q",
+          hardep_plan = '{'{"store_buffer", "g_entry[3].u_meta.copy_a_q", TagW - 1, "meta_q",
                             3 * HardepMetaW + TagW - 1, 3, 463}};
         end else begin
-          hardep_plan = '{'{"store_buffer", "meta_q", HardepMetaW + TagW - 1, "meta_q",
+          hardep_plan = '{'{"store_buffer", "g_entry[1].u_meta.copy_b_q", TagW - 1, "meta_q",
                             HardepMetaW + TagW - 1, 3, 398}};
         end
-        hardep_expect_rollback = 1'b1;
       end
       "hardep_ahb_rd": begin
         hardep_plan = '{'{"data_router", "u_issue.u_ahb_rd.copy_b_q", 2, "u_issue.ahb_rd_q", 2, 4,
@@ -90,10 +86,9 @@
       end
       "hardep_sb_lookup": begin
         hardep_sweep("store_buffer", "", '{"u_ostage_valid", "u_lk_valid", "u_lk_hit", "u_lk_idx",
-                                           "u_lk_perr", "u_err_commit_valid",
+                                           "g_entry[5].u_meta", "u_err_commit_valid",
                                            "u_err_uncommit_valid"},
-                     '{"ostage_valid_q", "lk_valid_q", "lk_hit_q", "lk_idx_q", "lk_perr_q", "",
-                       ""});
+                     '{"ostage_valid_q", "lk_valid_q", "lk_hit_q", "lk_idx_q", "", "", ""});
       end
       "hardep_issue_queue": begin
         hardep_sweep("data_router", "u_issue.", '{"u_ahb_rd", "u_ahb_wr", "g_ahb_fifo[0].u_entry",
@@ -193,15 +188,16 @@
                    "store_buffer.u_lk_hit.copy_c_q")
       `HARDEP_FLIP(dut.u_epoch_unit.u_store_buffer.u_lk_idx.copy_a_q,
                    "store_buffer.u_lk_idx.copy_a_q")
-      `HARDEP_FLIP(dut.u_epoch_unit.u_store_buffer.u_lk_perr.copy_b_q,
-                   "store_buffer.u_lk_perr.copy_b_q")
+      `HARDEP_FLIP(dut.u_epoch_unit.u_store_buffer.g_entry[5].u_meta.copy_b_q,
+                   "store_buffer.g_entry[5].u_meta.copy_b_q")
       `HARDEP_FLIP(dut.u_epoch_unit.u_store_buffer.u_err_commit_valid.copy_a_q,
                    "store_buffer.u_err_commit_valid.copy_a_q")
       `HARDEP_FLIP(dut.u_epoch_unit.u_store_buffer.u_err_commit_valid.copy_c_q,
                    "store_buffer.u_err_commit_valid.copy_c_q")
       `HARDEP_FLIP(dut.u_epoch_unit.u_store_buffer.u_err_uncommit_valid.copy_a_q,
                    "store_buffer.u_err_uncommit_valid.copy_a_q")
-      `HARDEP_FLIP(dut.u_epoch_unit.u_store_buffer.meta_q, "store_buffer.meta_q")
+      `HARDEP_FLIP(dut.u_epoch_unit.u_store_buffer.g_entry[1].u_meta.copy_b_q,
+                   "store_buffer.g_entry[1].u_meta.copy_b_q")
       `HARDEP_FLIP(dut.u_epoch_unit.u_data_router.u_issue.u_ahb_rd.copy_a_q,
                    "data_router.u_issue.u_ahb_rd.copy_a_q")
       `HARDEP_FLIP(dut.u_epoch_unit.u_data_router.u_issue.u_ahb_rd.copy_b_q,
@@ -289,8 +285,8 @@
   endtask
 
   // A triplicated register outvotes its upset, so nothing may follow it: no error event, no
-  // rollback and no core reset. A tag upset must raise the unreleased-entry error and be rolled
-  // back. The streams and the verified stream must match the fault-free run and the model.
+  // rollback and no core reset. The streams and the verified stream must match the fault-free
+  // run and the model.
   task automatic hardep_check();
     string path;
     if ($test$plusargs("hardep_dry")) begin
@@ -304,18 +300,8 @@
              uc2_flips.size(), replay_event_cycle.size(), rollbacks_seen - hardep_rollbacks_before,
              core_resets_seen - hardep_resets_before);
     if (core_resets_seen != hardep_resets_before) fail("hardep: the upsets ended in a core reset");
-    if (hardep_expect_rollback) begin
-      if (replay_event_cycle.size() == 0) fail("hardep: no error event after the tag upset");
-      if (rollbacks_seen == hardep_rollbacks_before) fail("hardep: no rollback after the tag upset");
-      foreach (uc2_flips[i]) begin
-        if (uc2_flips[i].detect_cycle >= 0 && uc2_flips[i].detect_src != ERR_SB_UNCOMMIT) begin
-          fail($sformatf("hardep: the tag upset raised %s", uc2_flips[i].detect_src.name()));
-        end
-      end
-    end else begin
-      if (replay_event_cycle.size() != 0) fail("hardep: an error event followed an outvoted upset");
-      if (rollbacks_seen != hardep_rollbacks_before) fail("hardep: a rollback followed an outvoted upset");
-    end
+    if (replay_event_cycle.size() != 0) fail("hardep: an error event followed an outvoted upset");
+    if (rollbacks_seen != hardep_rollbacks_before) fail("hardep: a rollback followed an outvoted upset");
   endtask
 
   task automatic hardep_configure();

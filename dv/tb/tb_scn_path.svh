@@ -85,7 +85,6 @@
     if (!path_owns(test_name)) return;
     path_plan_of(test_name);
     hardep_plan = path_plan;
-    hardep_expect_rollback = 1'b0;
     flips_wanted = hardep_plan.size();
   endtask
 

@@ -199,7 +199,6 @@ module fv_sb
     .retired_q     (u_store_buffer.retired_q),
     .released_q    (u_store_buffer.released_q),
     .bad_q         (u_store_buffer.bad_q),
-    .parity_q      (u_store_buffer.parity_q),
     .meta_q        (u_store_buffer.meta_q),
     .data_q        (u_store_buffer.data_q),
     .check_q       (u_store_buffer.check_q),

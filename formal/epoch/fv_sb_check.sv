@@ -31,7 +31,6 @@ module fv_sb_check
   input logic     [SbDepth-1:0]              retired_q,
   input logic     [SbDepth-1:0]              released_q,
   input logic     [SbDepth-1:0]              bad_q,
-  input logic     [SbDepth-1:0]              parity_q,
   input sb_meta_t [SbDepth-1:0]              meta_q,
   input word_t    [SbDepth-1:0]              data_q,
   input logic     [SbDepth-1:0][TcmEccW-1:0] check_q,
@@ -160,7 +159,7 @@ module fv_sb_check
       age = idx_t'(i) - ref_head_q[SbIdxW-1:0];
       older = idx_t'(i) - idx_t'(1);
       in_window[i] = ({1'b0, age} < ref_count);
-      entry_intact[i] = !bad_q[i] && (parity_q[i] == ^meta_q[i]) && (check_q[i] == entry_check[i]);
+      entry_intact[i] = !bad_q[i] && (check_q[i] == entry_check[i]);
       entry_same[i] = (meta_q[i] == ref_meta_q[i]) && (data_q[i] == ref_data_q[i]);
       entry_committed[i] = !ref_valid_q[i] || !ref_released_q[i] || committed_q[i] ||
           tag_ge(commit_tag_q, ref_meta_q[i].tag);

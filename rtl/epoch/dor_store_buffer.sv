@@ -1,7 +1,8 @@
 // Epoch store buffer. Stores wait here in program order until they are released, and then
 // drain in order through a one-entry output stage. Loads compare every entry by word and byte
 // lane in their request cycle and get the youngest matching bytes, corrected, one cycle later.
-// An entry with bad address parity or an uncorrectable word is blocked and reported.
+// Every entry's address, strobes and tag are voted from three copies, so one upset changes no
+// decision. An entry with an uncorrectable word is blocked and reported.
 `include "dor_assert.svh"
 
 module dor_store_buffer
@@ -48,7 +49,6 @@ module dor_store_buffer
   logic [SbDepth-1:0] retired_q, retired_d;
   logic [SbDepth-1:0] released_q, released_d;
   logic [SbDepth-1:0] bad_q, bad_d;
-  logic     [SbDepth-1:0]              parity_q;
   sb_meta_t [SbDepth-1:0]              meta_q;
   word_t    [SbDepth-1:0]              data_q;
   logic     [SbDepth-1:0][TcmEccW-1:0] check_q;
@@ -76,38 +76,38 @@ module dor_store_buffer
 
   always_ff @(posedge clk_i) begin
     if (push) begin
-      meta_q[tail_idx]   <= push_i.meta;
-      parity_q[tail_idx] <= ^push_i.meta;
-      data_q[tail_idx]   <= push_i.wdata;
-      check_q[tail_idx]  <= push_check;
+      data_q[tail_idx]  <= push_i.wdata;
+      check_q[tail_idx] <= push_check;
     end
   end
 
-  // Address parity of every entry
-  logic [SbDepth-1:0] parity_err;
-  always_comb begin
-    for (int i = 0; i < SbDepth; i++) begin
-      parity_err[i] = valid_q[i] && ((^meta_q[i]) != parity_q[i]);
-    end
+  // Entry meta, triplicated
+  // Every decision reads the tag, address or strobes of every entry in every cycle, and a
+  // check bit would settle later than the bit it guards. A vote of two stable copies does not
+  // glitch, so a late upset of one copy is harmless even in its own cycle.
+  for (genvar i = 0; i < SbDepth; i++) begin : g_entry
+    dor_tmr_reg #(
+      .Width     ($bits(sb_meta_t)),
+      .ResetValue('0)
+    ) u_meta (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (push && (tail_idx == idx_t'(i))),
+      .d_i   (push_i.meta),
+      .q_o   (meta_q[i])
+    );
   end
 
   // Retire, squash and release
   logic [SbDepth-1:0] retiring;
   logic [SbDepth-1:0] squash;
   logic [SbDepth-1:0] releasing;
-  logic [SbDepth-1:0] squash_by_tag;
-  logic [SbDepth-1:0] release_by_tag;
-  logic [SbDepth-1:0] tag_bad;
-  logic [SbDepth-1:0] younger_live;
   logic [ SbPtrW-1:0] squash_count;
-
-  assign tag_bad = parity_err & ~released_q;
 
   // Stores retire in order, so a retiring store takes the oldest unretired entry, and only
   // when that entry's tag is the retire tag. The entry tag is the core's, and no compare has
-  // seen it yet. An entry whose tag an upset moved never retires this way, so no release
-  // reaches it before the lockstep mismatch rolls it back. An entry with bad parity retires
-  // by its place alone.
+  // seen it yet. An entry whose tag an upset in the core moved never retires this way, so no
+  // release reaches it before the lockstep mismatch rolls it back.
   logic [SbDepth-1:0] older_live;
   logic [SbDepth-1:0] retire_next;
 
@@ -123,40 +123,19 @@ module dor_store_buffer
   always_comb begin
     for (int i = 0; i < SbDepth; i++) begin
       retiring[i] = retire_next[i] && retire_i.valid && retire_i.store &&
-          (tag_bad[i] || (meta_q[i].tag == retire_i.tag));
-      squash_by_tag[i] = valid_q[i] && !released_q[i] &&
+          (meta_q[i].tag == retire_i.tag);
+      squash[i] = valid_q[i] && !released_q[i] &&
           ((kill_i.valid && !retired_q[i] && !retiring[i] &&
             tag_ge(meta_q[i].tag, kill_i.tag)) ||
           (rewind_i.valid && (rewind_i.rollback || tag_ge(meta_q[i].tag, rewind_i.tag))));
-      release_by_tag[i] = valid_q[i] && retired_q[i] && !released_q[i] && release_i.valid &&
+      releasing[i] = valid_q[i] && retired_q[i] && !released_q[i] && release_i.valid &&
           tag_ge(release_i.tag, meta_q[i].tag);
     end
   end
 
-  // An unreleased entry with bad address parity cannot trust its tag, so it takes its
-  // neighbours' decisions instead. It is released with its older neighbour, or with any release
-  // when it is the oldest entry, because keeping back a store whose epoch has committed would
-  // lose it in the rollback. A wrong release instead ends in the commit error and a core reset.
-  // It is squashed with its younger neighbour, or by its own tag when it is the youngest, which
-  // the rollback that follows makes safe. Either way the buffer is still cut at one point, so
-  // the pointers keep matching the valid bits.
   always_comb begin
     squash_count = '0;
     for (int i = 0; i < SbDepth; i++) begin
-      idx_t younger;
-      idx_t older;
-      younger = idx_t'(i + 1);
-      older = idx_t'(i - 1);
-      younger_live[i] = (younger != tail_idx) && valid_q[younger];
-      squash[i] = squash_by_tag[i];
-      releasing[i] = release_by_tag[i];
-      if (tag_bad[i]) begin
-        releasing[i] = valid_q[i] && release_i.valid &&
-            (!older_live[i] || released_q[older] || release_by_tag[older]);
-        if (younger_live[i]) begin
-          squash[i] = valid_q[i] && squash_by_tag[younger];
-        end
-      end
       squash_count = squash_count + SbPtrW'(squash[i]);
     end
   end
@@ -175,7 +154,7 @@ module dor_store_buffer
     .q_o   (commit_tag_q)
   );
 
-  // An entry keeps the result once its intact tag is at or before the last committed tag. The
+  // An entry keeps the result once its tag is at or before the last committed tag. The
   // compare is modulo the tag space, so a released store that waits behind a slow target while
   // later releases move the committed tag half the tag space on would otherwise look early.
   logic [SbDepth-1:0] committed_q;
@@ -184,7 +163,7 @@ module dor_store_buffer
 
   always_comb begin
     for (int i = 0; i < SbDepth; i++) begin
-      covered[i] = valid_q[i] && !parity_err[i] && tag_ge(commit_tag_q, meta_q[i].tag);
+      covered[i] = valid_q[i] && tag_ge(commit_tag_q, meta_q[i].tag);
     end
   end
 
@@ -216,9 +195,8 @@ module dor_store_buffer
     .double_o(cand_double)
   );
 
-  // the tag is trusted only with good parity, which the same check requires
   assign cand_early = !committed_q[cand_idx] && !tag_ge(commit_tag_q, meta_q[cand_idx].tag);
-  assign cand_bad = cand_ready && (cand_double || parity_err[cand_idx] || cand_early);
+  assign cand_bad = cand_ready && (cand_double || cand_early);
   assign ostage_load = cand_ready && !cand_bad && (!ostage_valid_q || drain_accept_i);
 
   always_comb begin
@@ -272,7 +250,6 @@ module dor_store_buffer
   logic                lk_valid_q;
   logic [NumLanes-1:0] lk_hit_q;
   idx_t [NumLanes-1:0] lk_idx_q;
-  logic                lk_perr_q;
   logic [ SbDepth-1:0] younger_half;
 
   // Entries below the tail index are younger than those at or above it
@@ -333,17 +310,6 @@ module dor_store_buffer
     .q_o   (lk_idx_q)
   );
 
-  dor_tmr_reg #(
-    .Width     ($bits(lk_perr_q)),
-    .ResetValue(1'b0)
-  ) u_lk_perr (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (lookup_valid_i),
-    .d_i   (|parity_err),
-    .q_o   (lk_perr_q)
-  );
-
   // Lookup, second cycle: correct the selected words
   word_t [NumLanes-1:0] fwd_word;
   logic  [NumLanes-1:0] fwd_single;
@@ -364,7 +330,7 @@ module dor_store_buffer
     fwd_o = '0;
     fwd_o.valid = lk_valid_q;
     fwd_o.mask = lk_hit_q;
-    fwd_o.err = lk_perr_q;
+    fwd_o.err = 1'b0;
     fwd_bad = '0;
     for (int l = 0; l < NumLanes; l++) begin
       fwd_o.data[8*l+:8] = fwd_word[l][8*l+:8];
@@ -389,10 +355,6 @@ module dor_store_buffer
     retired_d = retired_q | retiring;
     released_d = released_q | releasing;
     bad_d = bad_q | fwd_bad;
-    if (lookup_valid_i) begin
-      bad_d = bad_d | parity_err;
-    end
-    bad_d = bad_d | tag_bad;
     if (cand_bad) begin
       bad_d[cand_idx] = 1'b1;
     end
@@ -600,7 +562,7 @@ module dor_store_buffer
   `DOR_COVER(ForwardCorrected_C, lk_valid_q && |(lk_hit_q & fwd_single))
   `DOR_ASSERT(CountBounded_A, count <= SbPtrW'(SbDepth))
   `DOR_ASSERT(PushNotFull_A, push_i.valid |-> !full_o)
-  `DOR_ASSERT(ReleasedRetired_A, (valid_q & released_q & ~retired_q & ~parity_err) == '0)
+  `DOR_ASSERT(ReleasedRetired_A, (valid_q & released_q & ~retired_q) == '0)
   `DOR_ASSERT(DrainReleased_A, drain_o.valid |-> valid_q[head_idx] && released_q[head_idx])
   `DOR_ASSERT(DrainCommitted_A, drain_o.valid |-> committed_q[head_idx])
   `DOR_ASSERT(DrainOnlyOffered_A, drain_accept_i |-> drain_o.valid)
