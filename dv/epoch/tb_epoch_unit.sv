@@ -1114,6 +1114,14 @@ module tb_epoch_unit;
   int case3_p = -1;
   int early_drain_idx = -1;
   word_t [SbDepth-1:0] forced_data;
+  sb_stage_t stage_word;
+  int drain_corrected = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_store_buffer.ostage_valid_q && dut.u_store_buffer.drain_single) begin
+      drain_corrected++;
+    end
+  end
   logic [SbDepth-1:0] forced_released;
 
   function automatic bit inject_allows_issue();
@@ -1438,8 +1446,30 @@ module tb_epoch_unit;
       prog[case3_p].addr = prog[case3_p].addr ^ 32'h4;
       injected = 1;
     end
+    // The outcome of a data bit of the head store that flips late in the cycle the output stage
+    // loads it: the entry and all three copies of the stage hold the flipped bit
+    if (pattern == "sberr" && test_name == "sb_ostage_data" && !injected && released_pending >= 6 &&
+        dut.u_store_buffer.ostage_valid_q) begin
+      idx = dut.u_store_buffer.head_q % SbDepth;
+      forced_data = dut.u_store_buffer.data_q;
+      forced_data[idx][5] = !forced_data[idx][5];
+      force dut.u_store_buffer.data_q = forced_data;
+      stage_word = dut.u_store_buffer.u_ostage.copy_a_q;
+      stage_word.wdata[5] = !stage_word.wdata[5];
+      force dut.u_store_buffer.u_ostage.copy_a_q = stage_word;
+      force dut.u_store_buffer.u_ostage.copy_b_q = stage_word;
+      force dut.u_store_buffer.u_ostage.copy_c_q = stage_word;
+      #0.1;
+      release dut.u_store_buffer.data_q;
+      release dut.u_store_buffer.u_ostage.copy_a_q;
+      release dut.u_store_buffer.u_ostage.copy_b_q;
+      release dut.u_store_buffer.u_ostage.copy_c_q;
+      injected = 1;
+      inject_cycle = cycle;
+      drain_block = 0;
+    end
     // Double-bit error in the fourth released store
-    if (pattern == "sberr" && !injected && released_pending >= 6) begin
+    if (pattern == "sberr" && test_name != "sb_ostage_data" && !injected && released_pending >= 6) begin
       idx = (dut.u_store_buffer.head_q + 3) % SbDepth;
       if (test_name == "sb_meta_released") begin
         flip_meta_field(idx, META_STRB, 1);
@@ -1596,7 +1626,7 @@ module tb_epoch_unit;
   // ---------------------------------------------------------------------------
   // Main loop
   function automatic bit finished();
-    if ((pattern == "sberr" && test_name != "sb_meta_released") || pattern == "sbearly") begin
+    if ((pattern == "sberr" && test_name == "sb_commit_err") || pattern == "sbearly") begin
       return (inject_cycle >= 0 && cycle > inject_cycle + 300);
     end
     if (pattern == "case3" && diverge) return (injected && n_err_replay > 0 && cycle > 400);
@@ -1616,7 +1646,10 @@ module tb_epoch_unit;
                upset_registers(upset_module) * UpsetPasses, upset_landed);
       if (upset_done != upset_registers(upset_module) * UpsetPasses) fail("not every upset was planted");
     end
-    if (pattern == "sberr" && test_name != "sb_meta_released") begin
+    if (test_name == "sb_ostage_data" && drain_corrected == 0) begin
+      fail("the drain never corrected the planted bit");
+    end
+    if (pattern == "sberr" && test_name == "sb_commit_err") begin
       if (n_err_commit != 1) fail($sformatf("%0d store-buffer commit errors, expected 1",
                                             n_err_commit));
       if (err_commit_detail != word_address(prog[exp_store_p[3]].addr)) begin
@@ -1807,7 +1840,7 @@ module tb_epoch_unit;
         pattern = "case3";
         n_insn = 40;
       end
-      "sb_commit_err", "sb_meta_released": begin
+      "sb_commit_err", "sb_meta_released", "sb_ostage_data": begin
         pattern = "sberr";
         n_insn = 60;
         drain_block = 1;

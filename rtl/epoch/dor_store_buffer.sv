@@ -169,17 +169,14 @@ module dor_store_buffer
 
   // Drain candidate: the head, or the entry behind the one in the output stage
   logic ostage_valid_q, ostage_valid_d;
-  sb_drain_t ostage_q, ostage_d;
-  logic  [SbPtrW-1:0] cand_ptr;
-  idx_t               cand_idx;
-  logic               cand_ready;
-  logic               cand_bad;
-  logic               ostage_load;
-  word_t              cand_data;
-  logic               cand_single;
-  logic               cand_double;
-  logic               cand_early;
-  idx_t               head_idx;
+  sb_stage_t ostage_q, ostage_d;
+  logic [SbPtrW-1:0] cand_ptr;
+  idx_t              cand_idx;
+  logic              cand_ready;
+  logic              cand_bad;
+  logic              ostage_load;
+  logic              cand_early;
+  idx_t              head_idx;
 
   assign head_idx = head_q[SbIdxW-1:0];
   assign cand_ptr = ostage_valid_q ? head_q + SbPtrW'(1) : head_q;
@@ -187,16 +184,8 @@ module dor_store_buffer
   assign cand_ready = (cand_ptr != tail_q) && valid_q[cand_idx] && released_q[cand_idx] &&
       !bad_q[cand_idx];
 
-  dor_secded_dec u_drain_dec (
-    .data_i  (data_q[cand_idx]),
-    .check_i (check_q[cand_idx]),
-    .data_o  (cand_data),
-    .single_o(cand_single),
-    .double_o(cand_double)
-  );
-
   assign cand_early = !committed_q[cand_idx] && !tag_ge(commit_tag_q, meta_q[cand_idx].tag);
-  assign cand_bad = cand_ready && (cand_double || cand_early);
+  assign cand_bad = cand_ready && cand_early;
   assign ostage_load = cand_ready && !cand_bad && (!ostage_valid_q || drain_accept_i);
 
   always_comb begin
@@ -207,12 +196,12 @@ module dor_store_buffer
     end
     if (ostage_load) begin
       ostage_valid_d  = 1'b1;
-      ostage_d.valid  = 1'b1;
       ostage_d.target = meta_q[cand_idx].target;
       ostage_d.addr   = {meta_q[cand_idx].waddr, meta_q[cand_idx].offset};
       ostage_d.size   = meta_q[cand_idx].size;
       ostage_d.strb   = meta_q[cand_idx].strb;
-      ostage_d.wdata  = cand_data;
+      ostage_d.wdata  = data_q[cand_idx];
+      ostage_d.check  = check_q[cand_idx];
     end
   end
 
@@ -227,9 +216,12 @@ module dor_store_buffer
     .q_o   (ostage_valid_q)
   );
 
-  // The released store waits here until a port takes it, past its data's check bits
+  // The released store waits here until a port takes it. The word is taken raw and decoded
+  // after the vote, because a data bit that flips late in the load cycle can pass a decoder in
+  // front of the stage uncorrected. Each copy then catches the old or the new bit, and the
+  // voted word is off by one bit at most.
   dor_tmr_reg #(
-    .Width     ($bits(sb_drain_t)),
+    .Width     ($bits(sb_stage_t)),
     .ResetValue('0)
   ) u_ostage (
     .clk_i (clk_i),
@@ -239,9 +231,27 @@ module dor_store_buffer
     .q_o   (ostage_q)
   );
 
+  word_t drain_wdata;
+  logic  drain_single;
+  logic  drain_double;
+
+  dor_secded_dec u_drain_dec (
+    .data_i  (ostage_q.wdata),
+    .check_i (ostage_q.check),
+    .data_o  (drain_wdata),
+    .single_o(drain_single),
+    .double_o(drain_double)
+  );
+
+  // An uncorrectable word stays in the stage and blocks the drain
   always_comb begin
-    drain_o = ostage_q;
-    drain_o.valid = ostage_valid_q;
+    drain_o = '0;
+    drain_o.valid = ostage_valid_q && !drain_double;
+    drain_o.target = ostage_q.target;
+    drain_o.addr = ostage_q.addr;
+    drain_o.size = ostage_q.size;
+    drain_o.strb = ostage_q.strb;
+    drain_o.wdata = drain_wdata;
   end
 
   // Lookup, first cycle: youngest hit per byte lane
@@ -357,6 +367,9 @@ module dor_store_buffer
     bad_d = bad_q | fwd_bad;
     if (cand_bad) begin
       bad_d[cand_idx] = 1'b1;
+    end
+    if (ostage_valid_q && drain_double) begin
+      bad_d[head_idx] = 1'b1;
     end
     bad_d = bad_d & valid_d;
     committed_d = (committed_q | covered) & valid_d;
@@ -558,7 +571,8 @@ module dor_store_buffer
 
 
   // Assertions
-  `DOR_COVER(DrainCorrected_C, cand_ready && cand_single)
+  `DOR_COVER(DrainCorrected_C, ostage_valid_q && drain_single)
+  `DOR_COVER(DrainUncorrectable_C, ostage_valid_q && drain_double)
   `DOR_COVER(ForwardCorrected_C, lk_valid_q && |(lk_hit_q & fwd_single))
   `DOR_ASSERT(CountBounded_A, count <= SbPtrW'(SbDepth))
   `DOR_ASSERT(PushNotFull_A, push_i.valid |-> !full_o)

@@ -86,6 +86,16 @@ package dor_epoch_pkg;
     word_t               wdata;
   } sb_drain_t;
 
+  // Released store in the output stage, its word still encoded
+  typedef struct packed {
+    target_e             target;
+    word_t               addr;
+    size_e               size;
+    logic [NumLanes-1:0] strb;
+    word_t               wdata;
+    logic [TcmEccW-1:0]  check;
+  } sb_stage_t;
+
   // Youngest buffered bytes of a load's word, one cycle after the lookup
   typedef struct packed {
     logic                valid;
