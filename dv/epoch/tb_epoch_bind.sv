@@ -22,7 +22,9 @@ bind dor_store_buffer fv_sb_check u_fv_sb_check (
   .data_q        (data_q),
   .check_q       (check_q),
   .commit_tag_q  (commit_tag_q),
-  .committed_q   (committed_q)
+  .committed_q   (committed_q),
+  .ostage_valid_q(ostage_valid_q),
+  .ostage_q      (ostage_q)
 );
 
 bind dor_io_log fv_log_check u_fv_log_check (

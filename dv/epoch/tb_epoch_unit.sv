@@ -395,7 +395,7 @@ module tb_epoch_unit;
         else if (p % 7 == 1) make_mem_op(rec, K_LOAD, pick_addr(1'b1));
         else rec = random_insn(p);
       end
-      "sbuncommit": begin
+      "sbuncommit", "sbfwd": begin
         if (p == 2) rec.kind = K_SERIAL;
         else if (p >= 4 && p < 8) make_mem_op(rec, K_STORE, 32'h1000_0100 + 4 * (p - 4));
         else if (p == 8) make_mem_op(rec, K_LOAD, 32'h1000_0100);
@@ -1116,10 +1116,15 @@ module tb_epoch_unit;
   word_t [SbDepth-1:0] forced_data;
   sb_stage_t stage_word;
   int drain_corrected = 0;
+  int forward_corrected = 0;
 
   always @(posedge clk) begin
     if (rst_n && dut.u_store_buffer.ostage_valid_q && dut.u_store_buffer.drain_single) begin
       drain_corrected++;
+    end
+    if (rst_n && dut.u_store_buffer.fwd_valid_q &&
+        ((dut.u_store_buffer.fwd_mask_q & dut.u_store_buffer.fwd_single) != '0)) begin
+      forward_corrected++;
     end
   end
   logic [SbDepth-1:0] forced_released;
@@ -1177,9 +1182,9 @@ module tb_epoch_unit;
   function automatic int upset_registers(upset_module_e module_sel);
     case (module_sel)
       UPSET_CTRL: return 11;
-      UPSET_SB: return 14 + SbDepth;
+      UPSET_SB: return 17 + SbDepth;
       UPSET_ISSUE: return 12;
-      UPSET_ROUTER: return 22;
+      UPSET_ROUTER: return 23;
       UPSET_LOG: return 3;
       default: return 0;
     endcase
@@ -1270,7 +1275,10 @@ module tb_epoch_unit;
           11: `TB_UPSET(dut.u_store_buffer.u_err_commit_valid, "err_commit_o.valid")
           12: `TB_UPSET(dut.u_store_buffer.u_committed, "committed_q")
           13: `TB_UPSET(dut.u_store_buffer.u_err_uncommit_valid, "err_uncommit_o.valid")
-          default: upset_meta(index - 14, copy, bit_index, name, landed);
+          14: `TB_UPSET(dut.u_store_buffer.u_fwd_valid, "fwd_valid_q")
+          15: `TB_UPSET(dut.u_store_buffer.u_fwd_mask, "fwd_mask_q")
+          16: `TB_UPSET(dut.u_store_buffer.u_fwd_code, "fwd_code_q")
+          default: upset_meta(index - 17, copy, bit_index, name, landed);
         endcase
       end
       UPSET_ISSUE: begin
@@ -1312,6 +1320,7 @@ module tb_epoch_unit;
           18: `TB_UPSET(dut.u_io_log.u_head, "log head_q")
           19: `TB_UPSET(dut.u_io_log.u_verify, "log verify_q")
           20: `TB_UPSET(dut.u_io_log.u_replay, "log replay_q")
+          21: `TB_UPSET(dut.u_data_router.u_fwd_slot, "fwd_slot_q")
           default: `TB_UPSET(dut.u_io_log.u_tail, "log tail_q")
         endcase
       end
@@ -1530,6 +1539,20 @@ module tb_epoch_unit;
       injected = 1;
       inject_cycle = cycle;
     end
+    // The outcome of a data bit that flips late in the cycle a load's bytes are taken from the
+    // buffer: the entry and all three copies of the forward stage hold the flipped bit
+    if (pattern == "sbfwd" && !injected && dut.u_store_buffer.fwd_wait_o) begin
+      for (int l = NumLanes - 1; l >= 0; l--) begin
+        if (dut.u_store_buffer.lk_hit_q[l]) idx = dut.u_store_buffer.lk_idx_q[l];
+      end
+      forced_data = dut.u_store_buffer.data_q;
+      forced_data[idx][3] = !forced_data[idx][3];
+      force dut.u_store_buffer.data_q = forced_data;
+      #0.1;
+      release dut.u_store_buffer.data_q;
+      injected = 1;
+      inject_cycle = cycle;
+    end
     // One copy of a tag, address or strobe bit of a waiting store, every few cycles, taking
     // released and unreleased entries in turn
     if (meta_upsets && cycle % 17 == 0 && !dut.u_store_buffer.empty_o) begin
@@ -1645,6 +1668,9 @@ module tb_epoch_unit;
       $display("upsets: %0d of %0d registers' copies flipped, %0d landed", upset_done,
                upset_registers(upset_module) * UpsetPasses, upset_landed);
       if (upset_done != upset_registers(upset_module) * UpsetPasses) fail("not every upset was planted");
+    end
+    if (pattern == "sbfwd" && (!injected || forward_corrected == 0)) begin
+      fail("no forwarded word was corrected");
     end
     if (test_name == "sb_ostage_data" && drain_corrected == 0) begin
       fail("the drain never corrected the planted bit");
@@ -1914,6 +1940,12 @@ module tb_epoch_unit;
         lag_max = 30;
         pct_drain_ready = 40;
         meta_upsets = 1;
+      end
+      "sb_forward_data": begin
+        pattern = "sbfwd";
+        n_insn = 40;
+        lag_min = 40;
+        lag_max = 40;
       end
       "sb_uncommit_err": begin
         pattern = "sbuncommit";

@@ -2,7 +2,7 @@
 
 EPOCH_TB := dv/epoch/tb_epoch_unit.f
 EPOCH_TESTS := random mix stress off long_epochs log_fill sbfull_lag dr01_on dr01_off \
-  case3_rollback case3_retry replay_div replay_verified sb_commit_err sb_meta_released sb_ostage_data \
+  case3_rollback case3_retry replay_div replay_verified sb_commit_err sb_meta_released sb_ostage_data sb_forward_data \
   sb_uncommit_err sb_early_release sb_watermark reset late_commit \
   upset_ctrl upset_sb upset_issue sb_meta_copy sb_tag_release sb_wait_on sb_wait_off \
   irq_hold upset_router upset_log
@@ -31,6 +31,7 @@ $(eval $(call epoch_test,replay_verified,1))
 $(eval $(call epoch_test,sb_commit_err,1))
 $(eval $(call epoch_test,sb_meta_released,1))
 $(eval $(call epoch_test,sb_ostage_data,1))
+$(eval $(call epoch_test,sb_forward_data,1))
 $(eval $(call epoch_test,sb_uncommit_err,1))
 $(eval $(call epoch_test,sb_early_release,1))
 $(eval $(call epoch_test,sb_watermark,1))

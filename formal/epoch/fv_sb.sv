@@ -48,6 +48,7 @@ module fv_sb
   kill_t                   kill;
   rewind_t                 rewind;
   release_t                release_event;
+  logic                    sb_fwd_wait;
   sb_fwd_t                 sb_fwd;
   sb_drain_t               sb_drain;
   logic      [SbDepth-1:0] sb_device;
@@ -70,6 +71,7 @@ module fv_sb
     .rewind_i           (rewind),
     .lookup_valid_i     (1'b0),
     .lookup_waddr_i     ('0),
+    .fwd_wait_o         (sb_fwd_wait),
     .fwd_o              (sb_fwd),
     .drain_o            (sb_drain),
     .drain_accept_i     (drain_accept_i),
@@ -203,7 +205,9 @@ module fv_sb
     .data_q        (u_store_buffer.data_q),
     .check_q       (u_store_buffer.check_q),
     .commit_tag_q  (u_store_buffer.commit_tag_q),
-    .committed_q   (u_store_buffer.committed_q)
+    .committed_q   (u_store_buffer.committed_q),
+    .ostage_valid_q(u_store_buffer.ostage_valid_q),
+    .ostage_q      (u_store_buffer.ostage_q)
   );
 
   // Harness invariants for the induction: tags counted from the last release

@@ -35,7 +35,9 @@ module fv_sb_check
   input word_t    [SbDepth-1:0]              data_q,
   input logic     [SbDepth-1:0][TcmEccW-1:0] check_q,
   input tag_t                                commit_tag_q,
-  input logic     [SbDepth-1:0]              committed_q
+  input logic     [SbDepth-1:0]              committed_q,
+  input logic                                ostage_valid_q,
+  input sb_stage_t                           ostage_q
 );
 
   typedef logic [SbIdxW-1:0] idx_t;
@@ -182,6 +184,17 @@ module fv_sb_check
   `FV_CHECK(SbFlags_P, ((released_q & valid_q) == (ref_released_q & ref_valid_q)) &&
             ((retired_q & valid_q) == (ref_retired_q & ref_valid_q)))
   `FV_CHECK(SbEntrySame_P, (valid_q & entry_intact & ~entry_same) == '0)
+
+  // The output stage holds the head entry as it is stored
+  idx_t stage_idx;
+
+  assign stage_idx = head_q[SbIdxW-1:0];
+
+  `FV_CHECK(SbStageSame_P, !ostage_valid_q || (valid_q[stage_idx] &&
+            (ostage_q.addr == {meta_q[stage_idx].waddr, meta_q[stage_idx].offset}) &&
+            (ostage_q.strb == meta_q[stage_idx].strb) && (ostage_q.size == meta_q[stage_idx].size) &&
+            (ostage_q.target == meta_q[stage_idx].target) &&
+            (ostage_q.wdata == data_q[stage_idx]) && (ostage_q.check == check_q[stage_idx])))
   `FV_CHECK(SbEntryOrder_P, &entry_ordered)
 
   // The drain never finds a released entry early, however far later releases have moved the

@@ -29,9 +29,8 @@ module dor_data_router
   input  logic                      sb_full_i,
   output logic                      sb_lookup_valid_o,
   output logic      [WordAddrW-1:0] sb_lookup_waddr_o,
-  // verilator lint_off UNUSEDSIGNAL
+  input  logic                      sb_fwd_wait_i,
   input  sb_fwd_t                   sb_fwd_i,
-  // verilator lint_on UNUSEDSIGNAL
   input  sb_drain_t                 sb_drain_i,
   output logic                      sb_drain_accept_o,
   input  logic      [  SbDepth-1:0] sb_device_i,
@@ -171,6 +170,20 @@ module dor_data_router
       ((req_target == TGT_ITCM) || (req_target == TGT_DTCM) || (req_target == TGT_AHB));
   assign sb_lookup_valid_o = lookup;
   assign sb_lookup_waddr_o = dreq_i.addr[XLEN-1:2];
+
+  // A load that found buffered bytes gets them one cycle later than the rest
+  slot_idx_t fwd_slot_q;
+
+  dor_tmr_reg #(
+    .Width     ($bits(fwd_slot_q)),
+    .ResetValue('0)
+  ) u_fwd_slot (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (lk_slot_q),
+    .q_o   (fwd_slot_q)
+  );
 
   dor_tmr_reg #(
     .Width     ($bits(lk_valid_q)),
@@ -448,11 +461,14 @@ module dor_data_router
       slot_d[issue_slot].state = SLOT_BUSY;
     end
 
-    // Forwarded bytes arrive one cycle after the lookup
-    if (lk_valid_q) begin
-      slot_d[lk_slot_q].fwd_mask = sb_fwd_i.mask;
-      slot_d[lk_slot_q].fwd_data = sb_fwd_i.data;
-      slot_d[lk_slot_q].fwd_err  = sb_fwd_i.err;
+    // Forwarded bytes arrive two cycles after the lookup, and the load stays young until then
+    if (lk_valid_q && sb_fwd_wait_i) begin
+      slot_d[lk_slot_q].young = 1'b1;
+    end
+    if (sb_fwd_i.valid) begin
+      slot_d[fwd_slot_q].fwd_mask = sb_fwd_i.mask;
+      slot_d[fwd_slot_q].fwd_data = sb_fwd_i.data;
+      slot_d[fwd_slot_q].fwd_err  = sb_fwd_i.err;
     end
 
     if (deliver) begin

@@ -140,6 +140,7 @@ module dor_epoch_unit
   logic                      sb_full;
   logic                      sb_lookup_valid;
   logic      [WordAddrW-1:0] sb_lookup_waddr;
+  logic                      sb_fwd_wait;
   sb_fwd_t                   sb_fwd;
   sb_drain_t                 sb_drain;
   logic                      sb_drain_accept;
@@ -159,6 +160,7 @@ module dor_epoch_unit
     .release_i          (release_event),
     .lookup_valid_i     (sb_lookup_valid),
     .lookup_waddr_i     (sb_lookup_waddr),
+    .fwd_wait_o         (sb_fwd_wait),
     .fwd_o              (sb_fwd),
     .drain_o            (sb_drain),
     .drain_accept_i     (sb_drain_accept),
@@ -214,6 +216,7 @@ module dor_epoch_unit
     .sb_full_i             (sb_full),
     .sb_lookup_valid_o     (sb_lookup_valid),
     .sb_lookup_waddr_o     (sb_lookup_waddr),
+    .sb_fwd_wait_i         (sb_fwd_wait),
     .sb_fwd_i              (sb_fwd),
     .sb_drain_i            (sb_drain),
     .sb_drain_accept_o     (sb_drain_accept),

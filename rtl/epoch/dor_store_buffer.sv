@@ -1,6 +1,7 @@
 // Epoch store buffer. Stores wait here in program order until they are released, and then
 // drain in order through a one-entry output stage. Loads compare every entry by word and byte
-// lane in their request cycle and get the youngest matching bytes, corrected, one cycle later.
+// lane in their request cycle, and a load that finds any gets the youngest matching bytes,
+// corrected, two cycles later.
 // Every entry's address, strobes and tag are voted from three copies, so one upset changes no
 // decision. An entry with an uncorrectable word is blocked and reported.
 `include "dor_assert.svh"
@@ -27,6 +28,7 @@ module dor_store_buffer
 
   input  logic                    lookup_valid_i,
   input  logic    [WordAddrW-1:0] lookup_waddr_i,
+  output logic                    fwd_wait_o,
   output sb_fwd_t                 fwd_o,
 
   output sb_drain_t drain_o,
@@ -43,6 +45,11 @@ module dor_store_buffer
 );
 
   typedef logic [SbIdxW-1:0] idx_t;
+
+  typedef struct packed {
+    word_t              data;
+    logic [TcmEccW-1:0] check;
+  } code_t;
 
   // Entries
   logic [SbDepth-1:0] valid_q, valid_d;
@@ -320,34 +327,95 @@ module dor_store_buffer
     .q_o   (lk_idx_q)
   );
 
-  // Lookup, second cycle: correct the selected words
+  // Lookup, second cycle: take the selected words raw
+  // The words are voted before they are decoded, for the reason given at the output stage.
+  code_t [NumLanes-1:0] fwd_code_d;
+  code_t [NumLanes-1:0] fwd_code_q;
+  logic                 fwd_valid_q;
+  logic  [NumLanes-1:0] fwd_mask_q;
+
+  always_comb begin
+    for (int l = 0; l < NumLanes; l++) begin
+      fwd_code_d[l].data  = data_q[lk_idx_q[l]];
+      fwd_code_d[l].check = check_q[lk_idx_q[l]];
+    end
+  end
+
+  assign fwd_wait_o = lk_valid_q && (lk_hit_q != '0);
+
+  dor_tmr_reg #(
+    .Width     ($bits(fwd_valid_q)),
+    .ResetValue(1'b0)
+  ) u_fwd_valid (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (fwd_wait_o),
+    .q_o   (fwd_valid_q)
+  );
+
+  dor_tmr_reg #(
+    .Width     ($bits(fwd_mask_q)),
+    .ResetValue('0)
+  ) u_fwd_mask (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (fwd_wait_o),
+    .d_i   (lk_hit_q),
+    .q_o   (fwd_mask_q)
+  );
+
+  // Lanes without a hit take whatever word their index names, which may never have been written
+  dor_tmr_reg #(
+    .Width     ($bits(fwd_code_q)),
+    .ResetValue('0),
+    .CheckKnown(1'b0)
+  ) u_fwd_code (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (fwd_wait_o),
+    .d_i   (fwd_code_d),
+    .q_o   (fwd_code_q)
+  );
+
+  // Word address of the load, for the error detail only
+  logic [WordAddrW-1:0] lk_waddr_q;
+  logic [WordAddrW-1:0] fwd_waddr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lk_waddr_q  <= '0;
+      fwd_waddr_q <= '0;
+    end else begin
+      lk_waddr_q  <= lookup_waddr_i;
+      fwd_waddr_q <= lk_waddr_q;
+    end
+  end
+
+  // Lookup, third cycle: correct the voted words
   word_t [NumLanes-1:0] fwd_word;
   logic  [NumLanes-1:0] fwd_single;
   logic  [NumLanes-1:0] fwd_double;
-  logic  [ SbDepth-1:0] fwd_bad;
 
   for (genvar l = 0; l < NumLanes; l++) begin : g_fwd_dec
     dor_secded_dec u_fwd_dec (
-      .data_i  (data_q[lk_idx_q[l]]),
-      .check_i (check_q[lk_idx_q[l]]),
+      .data_i  (fwd_code_q[l].data),
+      .check_i (fwd_code_q[l].check),
       .data_o  (fwd_word[l]),
       .single_o(fwd_single[l]),
       .double_o(fwd_double[l])
     );
   end
 
+  // An uncorrectable word marks no entry. The load waits for the flush of the rollback that the
+  // unreleased-entry error starts, and a released entry is stopped at the output stage.
   always_comb begin
     fwd_o = '0;
-    fwd_o.valid = lk_valid_q;
-    fwd_o.mask = lk_hit_q;
-    fwd_o.err = 1'b0;
-    fwd_bad = '0;
+    fwd_o.valid = fwd_valid_q;
+    fwd_o.mask = fwd_mask_q;
+    fwd_o.err = fwd_valid_q && ((fwd_mask_q & fwd_double) != '0);
     for (int l = 0; l < NumLanes; l++) begin
       fwd_o.data[8*l+:8] = fwd_word[l][8*l+:8];
-      if (lk_valid_q && lk_hit_q[l] && fwd_double[l]) begin
-        fwd_o.err = 1'b1;
-        fwd_bad[lk_idx_q[l]] = valid_q[lk_idx_q[l]];
-      end
     end
   end
 
@@ -364,7 +432,7 @@ module dor_store_buffer
     valid_d = valid_q & ~leave_o;
     retired_d = retired_q | retiring;
     released_d = released_q | releasing;
-    bad_d = bad_q | fwd_bad;
+    bad_d = bad_q;
     if (cand_bad) begin
       bad_d[cand_idx] = 1'b1;
     end
@@ -474,31 +542,30 @@ module dor_store_buffer
     device_unreleased_o = device_o & ~released_q;
   end
 
-  // Check errors: a released entry is reset class, an unreleased one is undone by rollback
+  // Check errors
+  // Only released entries are marked bad, and a released store cannot be undone, so a newly bad
+  // entry is reset class. An uncorrectable forward may come from an unreleased entry, which the
+  // rollback removes.
   logic       [SbDepth-1:0] new_bad;
-  logic       [SbDepth-1:0] commit_err;
-  logic       [SbDepth-1:0] uncommit_err;
   err_event_t               err_commit_d;
   err_event_t               err_uncommit_d;
 
   assign new_bad = bad_d & ~bad_q;
-  assign commit_err = (new_bad & released_d) | (bad_q & valid_d & releasing);
-  assign uncommit_err = new_bad & ~released_d;
 
   always_comb begin
-    err_commit_d   = '0;
-    err_uncommit_d = '0;
+    err_commit_d = '0;
     for (int i = SbDepth - 1; i >= 0; i--) begin
-      if (commit_err[i]) begin
+      if (new_bad[i]) begin
         err_commit_d.valid  = 1'b1;
         err_commit_d.detail = {meta_q[i].waddr, 2'b00};
         err_commit_d.parity = err_parity({meta_q[i].waddr, 2'b00});
       end
-      if (uncommit_err[i]) begin
-        err_uncommit_d.valid  = 1'b1;
-        err_uncommit_d.detail = {meta_q[i].waddr, 2'b00};
-        err_uncommit_d.parity = err_parity({meta_q[i].waddr, 2'b00});
-      end
+    end
+    err_uncommit_d = '0;
+    if (fwd_o.err) begin
+      err_uncommit_d.valid  = 1'b1;
+      err_uncommit_d.detail = {fwd_waddr_q, 2'b00};
+      err_uncommit_d.parity = err_parity({fwd_waddr_q, 2'b00});
     end
   end
 
@@ -573,10 +640,12 @@ module dor_store_buffer
   // Assertions
   `DOR_COVER(DrainCorrected_C, ostage_valid_q && drain_single)
   `DOR_COVER(DrainUncorrectable_C, ostage_valid_q && drain_double)
-  `DOR_COVER(ForwardCorrected_C, lk_valid_q && |(lk_hit_q & fwd_single))
+  `DOR_COVER(ForwardCorrected_C, fwd_valid_q && |(fwd_mask_q & fwd_single))
+  `DOR_COVER(ForwardUncorrectable_C, fwd_o.err)
   `DOR_ASSERT(CountBounded_A, count <= SbPtrW'(SbDepth))
   `DOR_ASSERT(PushNotFull_A, push_i.valid |-> !full_o)
   `DOR_ASSERT(ReleasedRetired_A, (valid_q & released_q & ~retired_q) == '0)
+  `DOR_ASSERT(BadOnlyReleased_A, (valid_q & bad_q & ~released_q) == '0)
   `DOR_ASSERT(DrainReleased_A, drain_o.valid |-> valid_q[head_idx] && released_q[head_idx])
   `DOR_ASSERT(DrainCommitted_A, drain_o.valid |-> committed_q[head_idx])
   `DOR_ASSERT(DrainOnlyOffered_A, drain_accept_i |-> drain_o.valid)

@@ -96,7 +96,7 @@ package dor_epoch_pkg;
     logic [TcmEccW-1:0]  check;
   } sb_stage_t;
 
-  // Youngest buffered bytes of a load's word, one cycle after the lookup
+  // Youngest buffered bytes of a load's word, two cycles after a lookup that found any
   typedef struct packed {
     logic                valid;
     logic [NumLanes-1:0] mask;
