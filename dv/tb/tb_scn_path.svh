@@ -5,7 +5,7 @@
 
   function automatic bit path_owns(string name);
     return name inside {"path_router", "path_match", "path_log_ptr", "path_log_entry",
-                        "path_ostage", "path_ahb", "path_dtcm", "path_regbus"};
+                        "path_ostage", "path_ahb", "path_dtcm", "path_regbus", "path_sb_meta"};
   endfunction
 
   // One flip a step, for the eleven steps of the program. The copy and the bit turn with the
@@ -63,7 +63,7 @@
         end
       end
       "path_ostage": begin
-        for (int i = 0; i < 11; i++) path_add("store_buffer", "u_ostage", 74, "ostage_q");
+        for (int i = 0; i < 11; i++) path_add("store_buffer", "u_ostage", 80, "ostage_q", 74);
       end
       "path_ahb": begin
         for (int i = 0; i < 11; i++) path_add("ahb_manager", "u_state", 196, "addr_q", 67);
@@ -86,6 +86,125 @@
     path_plan_of(test_name);
     hardep_plan = path_plan;
     flips_wanted = hardep_plan.size();
+    if (test_name == "path_sb_meta") flips_wanted = $test$plusargs("hardep_dry") ? 0 : 11;
+  endtask
+
+  // The meta test picks its entry when the flip is due, so the copies are forced here
+  localparam int unsigned PathWaddrLsb =
+      $bits(dor_epoch_pkg::sb_meta_t) - dor_epoch_pkg::WordAddrW;
+  logic [$bits(dor_epoch_pkg::sb_meta_t)-1:0] path_meta_word;
+
+`define PATH_META_FLIP(ENTRY, COPY) \
+      ENTRY: begin \
+        path_meta_word = dut.u_epoch_unit.u_store_buffer.g_entry[ENTRY].u_meta.COPY; \
+        path_meta_word[flip] = !path_meta_word[flip]; \
+        force dut.u_epoch_unit.u_store_buffer.g_entry[ENTRY].u_meta.COPY = path_meta_word; \
+        #1ps; \
+        release dut.u_epoch_unit.u_store_buffer.g_entry[ENTRY].u_meta.COPY; \
+      end
+
+`define PATH_META_COPY(COPY) \
+      case (entry) \
+        `PATH_META_FLIP(0, COPY) \
+        `PATH_META_FLIP(1, COPY) \
+        `PATH_META_FLIP(2, COPY) \
+        `PATH_META_FLIP(3, COPY) \
+        `PATH_META_FLIP(4, COPY) \
+        `PATH_META_FLIP(5, COPY) \
+        `PATH_META_FLIP(6, COPY) \
+        `PATH_META_FLIP(7, COPY) \
+        `PATH_META_FLIP(8, COPY) \
+        `PATH_META_FLIP(9, COPY) \
+        `PATH_META_FLIP(10, COPY) \
+        `PATH_META_FLIP(11, COPY) \
+        `PATH_META_FLIP(12, COPY) \
+        `PATH_META_FLIP(13, COPY) \
+        `PATH_META_FLIP(14, COPY) \
+        `PATH_META_FLIP(15, COPY) \
+        default: ; \
+      endcase
+
+  task automatic path_meta_force(int entry, int copy, int unsigned flip);
+    case (copy)
+      0: `PATH_META_COPY(copy_a_q)
+      1: `PATH_META_COPY(copy_b_q)
+      default: `PATH_META_COPY(copy_c_q)
+    endcase
+  endtask
+
+`undef PATH_META_COPY
+`undef PATH_META_FLIP
+
+  // A released AHB store that waits behind the one in the output stage
+  function automatic int path_waiting_ahb_store();
+    int head;
+    head = int'(dut.u_epoch_unit.u_store_buffer.head_q[dor_epoch_pkg::SbIdxW-1:0]);
+    if (!dut.u_epoch_unit.u_store_buffer.ostage_valid_q) return -1;
+    for (int k = 1; k < SbDepth; k++) begin
+      int entry = (head + k) % SbDepth;
+      if (dut.u_epoch_unit.u_store_buffer.valid_q[entry] &&
+          dut.u_epoch_unit.u_store_buffer.released_q[entry] &&
+          dut.u_epoch_unit.u_store_buffer.meta_q[entry].target == dor_epoch_pkg::TGT_AHB) begin
+        return entry;
+      end
+    end
+    return -1;
+  endfunction
+
+  // One copy of one word-address bit of such a store. The copy and the bit turn with the flip.
+  // The flipped copy heals at the next edge, and the store drains within a few AHB transfers,
+  // so a short window is enough.
+  localparam int unsigned PathMetaWindow = 200;
+
+  task automatic path_sb_meta_plant(int unsigned number);
+    string copies[3] = '{"copy_a_q", "copy_b_q", "copy_c_q"};
+    int unsigned errors_before;
+    int unsigned flip;
+    int unsigned waited;
+    int entry;
+    entry = -1;
+    waited = 0;
+    while (entry < 0 && waited < 20000) begin
+      @(negedge clk);
+      entry = path_waiting_ahb_store();
+      waited++;
+    end
+    if (entry < 0) begin
+      fail($sformatf("path: no released AHB store waited for flip %0d", number));
+      return;
+    end
+    flip = PathWaddrLsb + (3 + 7 * number) % dor_epoch_pkg::WordAddrW;
+    errors_before = scoreboard.errors;
+    uc2_now = '{unit: "store_buffer",
+                flop: $sformatf("g_entry[%0d].u_meta.%s", entry, copies[number%3]),
+                field: "waddr", bit_index: flip, flip_cycle: cycle, detect_cycle: -1,
+                detect_src: ERR_RESIDUE, rewind_cycle: -1, rollback: 1'b0, core_reset: 1'b0,
+                resume_cycle: -1};
+    uc2_armed = 1'b1;
+    path_meta_force(entry, number % 3, flip);
+    $display("replay: flip %0d, %s bit %0d at cycle %0d", number, uc2_now.flop, flip, cycle);
+    while (cycle < uc2_now.flip_cycle + PathMetaWindow && uc2_now.resume_cycle < 0) begin
+      @(posedge clk);
+    end
+    uc2_armed = 1'b0;
+    uc2_report(number, uc2_now);
+    void'(uc2_escaped(number, errors_before, 1'b0));
+  endtask
+
+  task automatic path_sb_meta_run();
+    string wheel_path;
+    string ahb_path;
+    if ($value$plusargs("stream_in=%s", wheel_path) && $value$plusargs("ahb_in=%s", ahb_path)) begin
+      uc2_read_golden(wheel_path, ahb_path);
+    end else begin
+      fail("no fault-free wheel and AHB streams to compare with");
+    end
+    fork
+      run_fixed_sensors();
+      replay_monitor();
+    join_none
+    for (int unsigned i = 0; i < 11; i++) path_sb_meta_plant(i);
+    wait (ahb.mailbox_written);
   endtask
 
   // The flips go in through the large build's flop list, and the checks are those of the
@@ -100,7 +219,9 @@
     end
     hardep_resets_before = core_resets_seen;
     hardep_rollbacks_before = rollbacks_seen;
-    hardep_run_large();
+    if ($test$plusargs("hardep_dry")) hardep_run_dry();
+    else if (test_name == "path_sb_meta") path_sb_meta_run();
+    else hardep_run_large();
   endtask
 
   task automatic path_finish();
