@@ -184,10 +184,10 @@ written yet (``planned``).
        entry and both cores agree on the stale word. A rollback cannot help, because the
        checkpoint is already later than the store.
      - Serious
-     - Parity of every valid entry is checked on each load lookup and at drain. An error in an
-       unreleased entry is rollback class. In a released entry it blocks every younger store and
-       forces a core reset.
-     - Epoch unit tests ``epoch_sb_commit_err`` and ``epoch_sb_commit_parity``, ``epoch_sb_uncommit_err``.
+     - Parity of every valid entry was checked on each load lookup and at drain. The entry meta
+       is now triplicated (EH-5), so a single upset of the address is outvoted before any lookup
+       reads it.
+     - Epoch unit tests ``epoch_sb_meta_copy`` and ``epoch_sb_meta_released``.
      - passes
    * - SR-5
      - A flipped base register in the checker core makes its load request differ. The request
@@ -732,14 +732,63 @@ written yet (``planned``).
      - The tag of a store-buffer entry (``meta_q``) is upset. Address parity covers it, but the
        retire, squash and release decisions compared the tag without testing it. An unreleased
        store whose top tag bit flips after the last load of a step is never released, and the
-       program stops with no error.
+       program stops with no error. A parity check in every cycle would settle later than the
+       tag it guards, and an upset in a released entry would still end in ``ERR_SB_COMMIT`` and
+       a core reset.
      - Serious
-     - The parity of every unreleased entry is tested in every cycle. A failing entry is marked
-       bad, which raises ``ERR_SB_UNCOMMIT`` and a rollback, and until then it is released with
-       its older neighbour and squashed with its younger one, so the pointers stay consistent
-       and a committed store is never kept back.
-     - Top-level ``top_hardep_sb_tag_*``, epoch tests ``epoch_sb_tag_parity`` and
-       ``epoch_sb_tag_release``.
+     - The meta of every entry (address, strobes, size, target, device flag and tag) sits in a
+       triplicated register of its own, and every decision reads the vote. The meta parity and
+       the neighbour rules for a bad tag are removed. An upset of one copy changes no decision,
+       even in its own cycle, and raises no event.
+     - Top-level ``top_hardep_sb_tag_*`` and ``top_path_sb_meta_large``, epoch tests
+       ``epoch_sb_meta_copy``, ``epoch_sb_meta_released``, ``epoch_sb_tag_release`` and
+       ``epoch_upset_sb``.
+     - passes
+   * - R8-6
+     - A forward checked by a second decode one cycle later (a proposed fix for the forward's
+       decode race) would mark an entry bad when a data bit flips late in that cycle, because a
+       weight-3 column can settle as a double. One upset would then raise ``ERR_SB_COMMIT`` for
+       a released entry and reset the core.
+     - Serious
+     - The second decode was not built. The four selected words are captured raw, with their
+       check bits, into a triplicated forward stage and decoded after its vote, so a late flip
+       is caught as old or new in each copy and stays correctable. The forward never marks an
+       entry bad.
+     - Epoch tests ``epoch_sb_forward_data`` and ``epoch_upset_sb``.
+     - passes
+   * - R8-7
+     - The same check would compare the entry with a second capture of the forwarded bytes, not
+       with the bytes the router delivers. A late flip caught by the router's slot and missed by
+       the second capture would give both cores a wrong load value with no error.
+     - Serious
+     - No compare is made. The router's slot takes the decoded bytes of the voted forward stage,
+       which are the bytes the core gets.
+     - Epoch test ``epoch_sb_forward_data``.
+     - passes
+   * - R8-8
+     - The same check would read its entry one cycle after the forward. With a full buffer the
+       head can drain in the lookup cycle and a new store take its place before the check, which
+       then differs with no upset and raises ``ERR_SB_UNCOMMIT``. With checkpointing off that
+       ends in ``ERR_ROLLBACK_FAIL`` and a core reset.
+     - Serious
+     - No check reads the entry after the forward. The forward stage captures the words in the
+       cycle after the lookup, while the slot still holds the drained store.
+     - No directed test. Epoch tests ``epoch_stress`` and ``epoch_sbfull_lag`` check every
+       forwarded load against the reference model.
+     - passes
+   * - R8-10
+     - Triplicating the meta and adding the forward stage costs cells and flops, a forwarded
+       load is answered one cycle later, and a check of the forward could add a long path into
+       the core's WB stage, where the top's latest paths end.
+     - Minor
+     - The forward stage ends at the router's slot register, so no new path reaches the core.
+       By the layout estimate of synthesis the epoch unit (large build, 42,882 cells, 9,133
+       flops) meets 64 MHz with 0.19 ns to spare and the large top with 0.26 ns, its latest
+       path ending at the main core's WB stage. A forwarded load takes one more
+       cycle, and the checkpointing overhead is 103.24 % (large) and 102.23 % (small) against
+       the 104 % target.
+     - Top-level ``top_overhead_large`` and ``top_overhead_small``, synthesis of
+       ``dor_epoch_unit``.
      - passes
    * - EH-6
      - The read pointer of the data router's AHB queue (``u_issue.ahb_rd_q``) is upset. The
@@ -781,8 +830,12 @@ written yet (``planned``).
        (``top_path_ostage_large`` failed on the design before the fix, with a wrong value seen by
        a later load).
      - Serious
-     - The output stage is triplicated.
-     - Top-level ``top_path_ostage_large``.
+     - The output stage is triplicated. It holds the entry's raw word with its check bits, and
+       the decoder sits after the vote, so a data bit that flips late in the cycle the stage
+       loads reaches it as a correctable word. An uncorrectable word is not offered to a port,
+       marks the head bad and raises ``ERR_SB_COMMIT``.
+     - Top-level ``top_path_ostage_large``, epoch tests ``epoch_sb_ostage_data`` and
+       ``epoch_sb_commit_err``.
      - passes
    * - EH-10
      - A register of the AHB manager ahead of its last stage (skid buffer, address phase,

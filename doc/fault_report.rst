@@ -1140,15 +1140,14 @@ enabled it would be expected to end in a late-kick event and a core reset, which
    * - ``u_store_buffer.meta_q`` (``tag``)
      - 1
      - Silent. The program stops.
-     - Address parity covers the tag. It is now tested in every unreleased entry every cycle, and
-       a failure raises ``ERR_SB_UNCOMMIT`` and a rollback; until then the entry follows its
-       neighbours (EH-5, ``top_hardep_sb_tag_*``).
+     - Address parity, which the decisions did not test. The meta of every entry is triplicated
+       now, and every decision reads the vote (EH-5, ``top_hardep_sb_tag_*``).
    * - ``u_store_buffer.meta_q`` (``strb``)
      - 1
      - ``ERR_SB_COMMIT`` at the drain, core reset, and the rebooted program's commands differ
        from the fault-free run.
-     - Address parity, which caught it. An unreleased entry is now caught at once (rollback), a
-       released one at the drain.
+     - Address parity, which caught it. The meta is triplicated now, so the flip is outvoted with
+       no event (EH-5, ``epoch_sb_meta_released``, ``top_path_sb_meta_large``).
    * - ``u_store_buffer.bad_q``, ``u_store_buffer.err_commit_o`` (``valid``)
      - 2
      - A false ``ERR_SB_COMMIT`` and a core reset, then the rebooted program's commands.
@@ -1248,10 +1247,14 @@ Only these registers between the commit and the pins of the block's own paths st
    * - ``u_ahb_mgr.data_addr_q``, ``u_ahb_mgr.event_addr_q``
      - 64
      - detail words of the AHB error events only
-   * - ``u_store_buffer.meta_q`` (address, strobes, size, target, device flag, tag)
-     - 52 per entry, 832 in all
-     - one parity bit, tested before the drain; a failure in a released entry raises
-       ``ERR_SB_COMMIT`` and resets the core, since the store can no longer be rolled back
+
+The store buffer's entry meta (address, strobes, size, target, device flag and tag, 52 bits per
+entry) was on this list with one parity bit, so an upset in a released entry ended in
+``ERR_SB_COMMIT`` and a core reset. It is now triplicated, 2,496 flops for the 16 entries in
+place of 848. The entry data keeps its SECDED check bits and is decoded only after the vote of
+the triplicated output stage or forward stage, which hold the raw word and its check bits. With
+these changes the flop list gives the store buffer 4,341 bits in 110 registers (2,135 bits in 56
+registers before).
 
 The pins of the APB, SPI, UART and PWM ports belong to the register blocks, the sensor unit and
 the actuator unit, which were not part of this work.

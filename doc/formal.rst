@@ -95,9 +95,12 @@ around, which the controller never allows.
        have moved the committed tag
    * - ``SbMarkReleased_P``
      - only released entries carry the commit-check flag (intact entries only)
+   * - ``SbStageSame_P``
+     - the output stage holds the head entry's address, strobes, size, target, raw data and
+       check bits as the entry stores them
    * - ``SbEntryIntact_P``
-     - every valid entry has good address parity, check bits that match its data and no error
-       mark (proof only, see below)
+     - every valid entry has check bits that match its data and no error mark (proof only, see
+       below)
    * - ``LogAppendRoom_P``
      - reads are appended only at the tail, outside a replay, with room left
    * - ``LogReplayActive_P``

@@ -192,36 +192,44 @@ the rule above the entry never retires, because the retire tag for it is 301.
 Store buffer
 ------------
 
-Each entry holds one store: word address, byte offset, byte strobes, size, target, device flag,
-tag, the data in its byte lanes with 7 SECDED check bits (``dor_secded_enc`` and
-``dor_secded_dec`` of the TCM), and a parity bit over the address fields. One store is accepted
-per cycle and ``dreq_ready_o`` is low for a store while all 16 entries are used.
+Each entry holds one store. Its meta (word address, byte offset, byte strobes, size, target,
+device flag and tag, 52 bits) sits in a triplicated register of its own, and the data in its byte
+lanes carries 7 SECDED check bits (``dor_secded_enc`` and ``dor_secded_dec`` of the TCM). Every
+decision reads the voted meta. One store is accepted per cycle and ``dreq_ready_o`` is low for a
+store while all 16 entries are used.
 
 An entry is released, once it has retired, by a commit whose tag is at or after its own, or by
-its own verification with checkpointing off. Released entries drain in order through a one-entry output stage to the
-ITCM, DTCM, register fabric or AHB port, one per cycle while the target is ready. An entry stays
-in the buffer, and visible to loads, until its target accepts it.
+its own verification with checkpointing off. Released entries drain in order through a one-entry
+output stage to the ITCM, DTCM, register fabric or AHB port, one per cycle while the target is
+ready. An entry stays in the buffer, and visible to loads, until its target accepts it.
+
+The output stage is triplicated and takes the entry's word raw, with its check bits. The decoder
+sits after the stage's vote and drives the write data of the drain. We do it this way because a
+data bit that flips late in the cycle the stage loads would pass a decoder in front of the stage
+uncorrected (the raw bit is fast and the syndrome slow). Each copy of the stage instead catches
+the old or the new value of that bit, so the voted word is at most one bit off and the decoder
+corrects it. A word that the decoder finds uncorrectable stays in the stage and is never offered
+to a port. The head entry is marked bad and ``ERR_SB_COMMIT`` is raised.
 
 Before an entry enters the output stage, the drain checks it once more without looking at its
 released flag. The buffer keeps the last committed tag in a register of its own, taken from
 every release (with checkpointing off, the last verified tag), and the entry's tag must be at or
-before it. The tag is covered by the address parity, which the same check requires. An entry that
-fails is blocked and reported as ``ERR_SB_COMMIT``, so an upset that sets the released flag of an
-unverified store cannot let it out. For example, a store with tag 300 whose flag flips while the
-last commit was tag 280 stays at the head of the buffer and the safety manager resets the core.
+before it. An entry that fails is blocked and reported as ``ERR_SB_COMMIT``, so an upset that
+sets the released flag of an unverified store cannot let it out. For example, a store with tag
+300 whose flag flips while the last commit was tag 280 stays at the head of the buffer and the
+safety manager resets the core.
 
 Tags are compared modulo the tag space, so the compare alone cannot tell a store that waits
 behind a slow target from an early one once later commits have moved the committed tag half the
 tag space (512 tags) past it. Each entry therefore keeps a commit-check flag. It is set in the
-first cycle in which the entry's tag is at or before the last committed tag and its address
-parity is good, and cleared when the entry is pushed. The drain accepts an entry whose flag is
-set or whose tag passes the compare. A released store gets its flag one cycle after its
-release, while the distance is at most about two epochs, and keeps it however long its target
-holds the drain. An unreleased store never gets the flag, because its tag is after the last
-commit, and a store whose released flag was set by an upset still fails both. For example, six
-AHB stores that each hold the manager for 250 cycles drain over about 1,500 cycles while the
-releases move up to 1,273 tags past the last of them, and none is blocked. The epoch controller is not
-involved, and no close waits for the drain.
+first cycle in which the entry's tag is at or before the last committed tag, and cleared when the
+entry is pushed. The drain accepts an entry whose flag is set or whose tag passes the compare. A
+released store gets its flag one cycle after its release, while the distance is at most about
+two epochs, and keeps it however long its target holds the drain. An unreleased store never gets
+the flag, because its tag is after the last commit, and a store whose released flag was set by
+an upset still fails both. For example, six AHB stores that each hold the manager for 250 cycles
+drain over about 1,500 cycles while the releases move up to 1,273 tags past the last of them,
+and none is blocked. The epoch controller is not involved, and no close waits for the drain.
 
 An unreleased entry is squashed by ``kill_i`` when it has not retired and its tag is at or after
 the kill tag, by a retry when its tag is at or after the rewind tag, and by every rollback.
@@ -239,9 +247,18 @@ the AHB manager and are not logged.
 
 Loads to a TCM or AHB memory compare their word address with every entry in the request cycle.
 For each byte lane the youngest entry that writes that lane is selected and the selection is
-registered. In the next cycle the four selected words are SECDED-corrected, and the bytes are
-merged over the memory data when it arrives. The merge is a byte multiplexer after the TCM's
-output register, so it never shares a cycle with the TCM's own correction.
+registered. A load that found no entry goes on as above. For a load that found one, the next
+cycle takes the four selected words raw, with their check bits, into a triplicated forward stage
+(156 bits). In the cycle after that the voted words are SECDED-corrected and the bytes are
+written into the load's slot, and they are merged over the memory data when the load is
+answered. The merge is a byte multiplexer after the slot register, so it never shares a cycle
+with the TCM's own correction or the forward's.
+
+A forwarded load is therefore answered one cycle later than a load that found nothing. For
+example, a TCM load that hits a waiting store reaches the core three cycles after its grant
+instead of two. The forward stage closes the same race as the output stage. A data bit of the
+selected entry that flips late in the capture cycle lands in the stage as a correctable word, and
+the answered bytes are correct.
 
 .. list-table:: A core load meets buffered stores to its word
    :header-rows: 1
@@ -256,8 +273,8 @@ output register, so it never shares a cycle with the TCM's own correction.
      - the TCM returns the drained value; it forwards its own read-modify-write to later reads
    * - a store to the word arrives after the load
      - not seen by the load
-   * - a forwarded word is uncorrectable, or any entry has bad address parity
-     - ``drsp.ecc_err`` is set, the entry is reported as below
+   * - a forwarded word is uncorrectable (two upsets in one entry)
+     - ``drsp.ecc_err`` is set and ``ERR_SB_UNCOMMIT`` names the load's word; no entry is marked
 
 A response to the core carries ``err`` for a register or AHB error (including an AHB timeout)
 and ``ecc_err`` for an uncorrectable TCM word or forwarded word. Loads to no region are answered
@@ -368,13 +385,12 @@ Errors
      - Raised when
      - Effect in the unit
    * - ``ERR_SB_COMMIT`` (reset class)
-     - a released entry shows bad address parity or an uncorrectable word, at a lookup, at the
-       drain or at a forward, a bad entry is released, or an entry reaches the drain with a tag
+     - the output stage holds an uncorrectable word, or an entry reaches the drain with a tag
        after the last committed tag
      - the entry is blocked, so it and every younger store stay in the buffer
    * - ``ERR_SB_UNCOMMIT`` (rollback class)
-     - the same in an unreleased entry
-     - the entry is blocked and the rollback squashes it
+     - a forwarded word is uncorrectable
+     - the load gets ``ecc_err`` and waits for the rollback's flush; no entry is marked
    * - ``ERR_REPLAY_DIV`` (reset class)
      - a replayed load's address differs from the logged one
      - the load gets ``ecc_err``, the entry stays
@@ -382,9 +398,11 @@ Errors
      - a field of the entry to be replayed is uncorrectable (two upsets in one field)
      - the load gets ``ecc_err``, the entry stays
 
-Address parity of every entry is checked at each load lookup, and that of every unreleased
-entry in every cycle, because the retire, squash and release decisions read its tag. Each event
-is registered and names the word address of the entry or the address of the load.
+Only released entries are ever marked bad. Each event is registered. ``ERR_SB_COMMIT`` names the
+word address of the entry and ``ERR_SB_UNCOMMIT`` that of the load. An uncorrectable forward
+from an unreleased entry is removed by the rollback. One from a released entry repeats after the
+rollback and is stopped at the output stage, which raises ``ERR_SB_COMMIT``. Neither event
+follows a single upset.
 
 Shared ports
 ------------
@@ -440,18 +458,19 @@ the next edge, and the logic never sees it.
      - none
    * - ``dor_store_buffer``
      - valid, retired, released, bad and commit-check flags, head and tail pointers, last
-       committed tag,
-       output stage (valid bit and the 74 bits of target, address, size, strobes and data),
-       lookup valid, hits, indices and parity error, valid bits of ``err_sb_commit_o`` and
-       ``err_sb_uncommit_o``
-     - entry address fields and tag by their parity bit, data by SECDED
+       committed tag, the meta of every entry (52 bits each), output stage (valid bit and the
+       80 bits of target, address, size, strobes, raw data and check bits), lookup valid, hits
+       and indices, forward stage (valid bit, mask and four raw words with their check bits),
+       valid bits of ``err_sb_commit_o`` and ``err_sb_uncommit_o``
+     - entry data by SECDED, decoded after the vote of the output or forward stage
    * - ``dor_router_issue``
      - AHB read and write pointers and queue entries, register and AHB drain holds, issue hold
        and its slot, register response pending and its slot
      - none
    * - ``dor_data_router``
      - both load slots (140 bits each, including a completed device read waiting for delivery),
-       slot valid bits, allocation and head pointers, forwarding lookup valid and slot
+       slot valid bits, allocation and head pointers, forwarding lookup valid and slot, forward
+       slot
      - none
    * - ``dor_router_match``
      - the eight queue entries (tag, slot, device and dead flags), read and write pointers,
@@ -464,20 +483,18 @@ the next edge, and the logic never sees it.
      - the interrupt entry flag
      - none
 
-An unreleased entry whose parity fails can no longer trust its tag. It is marked bad at once,
-which raises ``ERR_SB_UNCOMMIT``, and until the rollback it follows its neighbours instead of
-its tag. It is released with its older neighbour (or with any release when it is the oldest),
-because keeping back a store whose epoch has committed would lose it in the rollback. A wrong
-guess releases a bad entry, which raises ``ERR_SB_COMMIT`` and resets the core. It is squashed
-with its younger neighbour, or by its own tag when it is the youngest. Either way the buffer is
-still cut at one point and the pointers keep matching the valid bits. For example, if the tag
-of the youngest of four waiting stores flips in the cycle before its epoch commits, the commit
-releases the three older stores, the flipped one stays, and the rollback squashes it and runs
-its store again.
+The meta of every entry is read by the retire, squash and release decisions, the commit check,
+the lookups and the drain in every cycle, which is why it is voted rather than checked. A vote of
+two stable copies does not glitch, so an upset of one copy changes no decision, even in its own
+cycle, and the next edge heals it. For example, if one copy of the top tag bit of the youngest
+waiting store flips in the cycle of the release that covers it, the store is released with its
+own epoch and no event is raised. Two upsets of the same bit in two copies of one entry give a
+wrong field and no event, which is the limit of triplication.
 
-The error events' address words are not protected. The store buffer's address fields carry one
-parity bit, so an upset in a released entry is detected but not corrected, and it ends in
-``ERR_SB_COMMIT`` and a core reset.
+A single data upset of an entry is corrected wherever the word is read, including the late flip
+in the cycle the output or forward stage takes it. Two upsets in one word end in
+``ERR_SB_COMMIT`` for a released entry and in ``ERR_SB_UNCOMMIT`` and a rollback for a forward
+from an unreleased one. The error events' address words are not protected.
 
 Verification
 ------------
@@ -542,33 +559,44 @@ memory contents. Commits must advance, follow verification and hold while ``csr_
      - the re-executed device load reads another address: one ``ERR_REPLAY_DIV``, no second
        device read
    * - ``epoch_sb_commit_err``
-     - two bits flipped in the fourth of six released stores: one ``ERR_SB_COMMIT`` naming it,
-       exactly three stores drained
-   * - ``epoch_sb_commit_parity``
-     - the same with a strobe bit of the fourth entry flipped, so its address parity fails
+     - two bits flipped in the fourth of six released stores: one ``ERR_SB_COMMIT`` from the
+       output stage naming it, exactly three stores drained
+   * - ``epoch_sb_meta_released``
+     - one copy of a strobe bit of the fourth of six released stores flipped while the drain is
+       blocked: no event, and every store drains as in the reference model
+   * - ``epoch_sb_ostage_data``
+     - the outcome of a late data flip in the cycle the output stage loads the head: the bit
+       flipped in the entry and in all three stage copies. The drain corrects it, no event, and
+       memory ends as in the reference model
+   * - ``epoch_sb_forward_data``
+     - the outcome of a late data flip in the cycle a load's bytes are taken: the bit flipped in
+       the entry just before the forward stage captures it. The forward corrects it, the load
+       and the drain give the reference model's values, and no event is raised
+   * - ``epoch_sb_meta_copy``
+     - 1,500 instructions with 40% stores and a lag of up to 30 cycles, while one copy of a tag,
+       address or strobe bit of a waiting entry is flipped every 17 cycles, released and
+       unreleased entries in turn: no event, loads, drains and memory as in the reference model
    * - ``epoch_sb_uncommit_err``
-     - an address bit flipped in an unreleased store, then a load: ``ERR_SB_UNCOMMIT``, the load
-       gets ``ecc_err``, a rollback squashes the entry and the program completes correctly
+     - two data bits flipped in the oldest unreleased store, then a load of its word:
+       ``ERR_SB_UNCOMMIT``, the load gets ``ecc_err``, a rollback squashes the entry and the
+       program completes correctly
    * - ``epoch_sb_early_release``
      - the released flag of the oldest unverified store forced on in all three copies: one
        ``ERR_SB_COMMIT`` naming it, and nothing drains from it on
-   * - ``epoch_sb_tag_parity``
-     - a tag bit flipped in the second of four unreleased stores: ``ERR_SB_UNCOMMIT`` within
-       three cycles, a rollback, and the program completes correctly
    * - ``epoch_sb_tag_release``
-     - the top tag bit of the youngest waiting store flipped in the cycle of the release that
-       covers it: the store is released with its older neighbour, one ``ERR_SB_COMMIT`` names
-       it, and the stores before it drain
+     - one copy of the top tag bit of the youngest waiting store flipped in the cycle of the
+       release that covers it: the store is released with its own epoch, no event, and every
+       store drains in order
    * - ``epoch_sb_wait_on``, ``epoch_sb_wait_off``
      - six AHB memory stores that each hold the manager for 250 cycles, then 1,590 instructions
        without stores, checkpointing on and off: the releases pass the last store by more than
        512 tags while it waits, no ``ERR_SB_COMMIT``, and every store drains in order
    * - ``epoch_upset_ctrl``, ``epoch_upset_sb``, ``epoch_upset_issue``, ``epoch_upset_router``
      - as ``epoch_stress`` with 3% rollbacks, while one copy of every triplicated register of
-       the controller, the store buffer, the issue stage or the router, match queue and log
-       pointers is flipped in turn, three times, each time in another copy and a random bit. A
-       second unit on the same inputs is never upset, and every output of the two must agree in
-       every cycle
+       the controller, the store buffer (the meta of all 16 entries included), the issue stage
+       or the router, match queue and log pointers is flipped in turn, three times, each time in
+       another copy and a random bit. A second unit on the same inputs is never upset, and every
+       output of the two must agree in every cycle
    * - ``epoch_upset_log``
      - as ``epoch_log_fill``, with one bit of the address, the data or the flag and tag of the
        entry about to be replayed flipped, nine times, never twice in one entry. The outputs
@@ -577,8 +605,8 @@ memory contents. Commits must advance, follow verification and hold while ``csr_
      - a reset in mid-traffic, no requests in reset, stale target responses after it, a request
        in the first cycle after it, then a new program from the memory left behind
 
-Concurrent assertions in the RTL check, among others, that only released entries drain, that
-an entry on the drain port has its commit-check flag set, that
+Concurrent assertions in the RTL check, among others, that only released entries drain and
+are marked bad, that an entry on the drain port has its commit-check flag set, that
 squashed entries are the youngest, that the FIFO pointers agree with the valid bits, that no
 instruction retires into a third epoch, that a closed epoch never holds an unretired instruction,
 that device reads obey the issue rule, and that nothing is appended to the log during a replay.
