@@ -422,6 +422,19 @@ module dor_store_buffer
   // Entry state
   logic [SbDepth-1:0] drained;
 
+  // Entries found bad at the drain, always released ones
+  logic [SbDepth-1:0] bad_mark;
+
+  always_comb begin
+    bad_mark = '0;
+    if (cand_bad) begin
+      bad_mark[cand_idx] = 1'b1;
+    end
+    if (ostage_valid_q && drain_double) begin
+      bad_mark[head_idx] = 1'b1;
+    end
+  end
+
   always_comb begin
     drained = '0;
     if (drain_accept_i) begin
@@ -432,14 +445,7 @@ module dor_store_buffer
     valid_d = valid_q & ~leave_o;
     retired_d = retired_q | retiring;
     released_d = released_q | releasing;
-    bad_d = bad_q;
-    if (cand_bad) begin
-      bad_d[cand_idx] = 1'b1;
-    end
-    if (ostage_valid_q && drain_double) begin
-      bad_d[head_idx] = 1'b1;
-    end
-    bad_d = bad_d & valid_d;
+    bad_d = (bad_q | bad_mark) & valid_d;
     committed_d = (committed_q | covered) & valid_d;
 
     if (push) begin
@@ -550,7 +556,9 @@ module dor_store_buffer
   err_event_t               err_commit_d;
   err_event_t               err_uncommit_d;
 
-  assign new_bad = bad_d & ~bad_q;
+  // Taken from the marks ahead of the valid mask, which keeps the kill out of the event's path. A
+  // marked entry is released, so no squash clears it, and it is not on a port in that cycle.
+  assign new_bad = bad_mark & ~bad_q;
 
   always_comb begin
     err_commit_d = '0;
@@ -646,6 +654,7 @@ module dor_store_buffer
   `DOR_ASSERT(PushNotFull_A, push_i.valid |-> !full_o)
   `DOR_ASSERT(ReleasedRetired_A, (valid_q & released_q & ~retired_q) == '0)
   `DOR_ASSERT(BadOnlyReleased_A, (valid_q & bad_q & ~released_q) == '0)
+  `DOR_ASSERT(MarkStaysValid_A, (bad_mark & ~valid_d) == '0)
   `DOR_ASSERT(DrainReleased_A, drain_o.valid |-> valid_q[head_idx] && released_q[head_idx])
   `DOR_ASSERT(DrainCommitted_A, drain_o.valid |-> committed_q[head_idx])
   `DOR_ASSERT(DrainOnlyOffered_A, drain_accept_i |-> drain_o.valid)
