@@ -782,9 +782,11 @@ written yet (``planned``).
        the core's WB stage, where the top's latest paths end.
      - Minor
      - The forward stage ends at the router's slot register, so no new path reaches the core.
-       By the layout estimate of synthesis the epoch unit (large build, 42,882 cells, 9,133
-       flops) meets 64 MHz with 0.19 ns to spare and the large top with 0.26 ns, its latest
-       path ending at the main core's WB stage. A forwarded load takes one more
+       By the layout estimate of synthesis the epoch unit (large build, 42,785 cells, 9,133
+       flops) meets 64 MHz with 0.11 ns to spare, the large top with 0.23 ns and the small top
+       with 0.36 ns. In both tops the latest path now runs from the output stage through its
+       decoder and the register fabric into the VIC, and the paths into the main core's WB
+       stage keep 0.33 ns (large) and 0.47 ns (small). A forwarded load takes one more
        cycle, and the checkpointing overhead is 103.24 % (large) and 102.23 % (small) against
        the 104 % target.
      - Top-level ``top_overhead_large`` and ``top_overhead_small``, synthesis of
