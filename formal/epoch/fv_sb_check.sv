@@ -31,12 +31,13 @@ module fv_sb_check
   input logic     [SbDepth-1:0]              retired_q,
   input logic     [SbDepth-1:0]              released_q,
   input logic     [SbDepth-1:0]              bad_q,
-  input logic     [SbDepth-1:0]              parity_q,
   input sb_meta_t [SbDepth-1:0]              meta_q,
   input word_t    [SbDepth-1:0]              data_q,
   input logic     [SbDepth-1:0][TcmEccW-1:0] check_q,
   input tag_t                                commit_tag_q,
-  input logic     [SbDepth-1:0]              committed_q
+  input logic     [SbDepth-1:0]              committed_q,
+  input logic                                ostage_valid_q,
+  input sb_stage_t                           ostage_q
 );
 
   typedef logic [SbIdxW-1:0] idx_t;
@@ -160,7 +161,7 @@ module fv_sb_check
       age = idx_t'(i) - ref_head_q[SbIdxW-1:0];
       older = idx_t'(i) - idx_t'(1);
       in_window[i] = ({1'b0, age} < ref_count);
-      entry_intact[i] = !bad_q[i] && (parity_q[i] == ^meta_q[i]) && (check_q[i] == entry_check[i]);
+      entry_intact[i] = !bad_q[i] && (check_q[i] == entry_check[i]);
       entry_same[i] = (meta_q[i] == ref_meta_q[i]) && (data_q[i] == ref_data_q[i]);
       entry_committed[i] = !ref_valid_q[i] || !ref_released_q[i] || committed_q[i] ||
           tag_ge(commit_tag_q, ref_meta_q[i].tag);
@@ -183,6 +184,17 @@ module fv_sb_check
   `FV_CHECK(SbFlags_P, ((released_q & valid_q) == (ref_released_q & ref_valid_q)) &&
             ((retired_q & valid_q) == (ref_retired_q & ref_valid_q)))
   `FV_CHECK(SbEntrySame_P, (valid_q & entry_intact & ~entry_same) == '0)
+
+  // The output stage holds the head entry as it is stored
+  idx_t stage_idx;
+
+  assign stage_idx = head_q[SbIdxW-1:0];
+
+  `FV_CHECK(SbStageSame_P, !ostage_valid_q || (valid_q[stage_idx] &&
+            (ostage_q.addr == {meta_q[stage_idx].waddr, meta_q[stage_idx].offset}) &&
+            (ostage_q.strb == meta_q[stage_idx].strb) && (ostage_q.size == meta_q[stage_idx].size) &&
+            (ostage_q.target == meta_q[stage_idx].target) &&
+            (ostage_q.wdata == data_q[stage_idx]) && (ostage_q.check == check_q[stage_idx])))
   `FV_CHECK(SbEntryOrder_P, &entry_ordered)
 
   // The drain never finds a released entry early, however far later releases have moved the

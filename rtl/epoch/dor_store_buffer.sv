@@ -1,7 +1,9 @@
 // Epoch store buffer. Stores wait here in program order until they are released, and then
 // drain in order through a one-entry output stage. Loads compare every entry by word and byte
-// lane in their request cycle and get the youngest matching bytes, corrected, one cycle later.
-// An entry with bad address parity or an uncorrectable word is blocked and reported.
+// lane in their request cycle, and a load that finds any gets the youngest matching bytes,
+// corrected, two cycles later.
+// Every entry's address, strobes and tag are voted from three copies, so one upset changes no
+// decision. An entry with an uncorrectable word is blocked and reported.
 `include "dor_assert.svh"
 
 module dor_store_buffer
@@ -26,6 +28,7 @@ module dor_store_buffer
 
   input  logic                    lookup_valid_i,
   input  logic    [WordAddrW-1:0] lookup_waddr_i,
+  output logic                    fwd_wait_o,
   output sb_fwd_t                 fwd_o,
 
   output sb_drain_t drain_o,
@@ -43,12 +46,16 @@ module dor_store_buffer
 
   typedef logic [SbIdxW-1:0] idx_t;
 
+  typedef struct packed {
+    word_t              data;
+    logic [TcmEccW-1:0] check;
+  } code_t;
+
   // Entries
   logic [SbDepth-1:0] valid_q, valid_d;
   logic [SbDepth-1:0] retired_q, retired_d;
   logic [SbDepth-1:0] released_q, released_d;
   logic [SbDepth-1:0] bad_q, bad_d;
-  logic     [SbDepth-1:0]              parity_q;
   sb_meta_t [SbDepth-1:0]              meta_q;
   word_t    [SbDepth-1:0]              data_q;
   logic     [SbDepth-1:0][TcmEccW-1:0] check_q;
@@ -76,38 +83,38 @@ module dor_store_buffer
 
   always_ff @(posedge clk_i) begin
     if (push) begin
-      meta_q[tail_idx]   <= push_i.meta;
-      parity_q[tail_idx] <= ^push_i.meta;
-      data_q[tail_idx]   <= push_i.wdata;
-      check_q[tail_idx]  <= push_check;
+      data_q[tail_idx]  <= push_i.wdata;
+      check_q[tail_idx] <= push_check;
     end
   end
 
-  // Address parity of every entry
-  logic [SbDepth-1:0] parity_err;
-  always_comb begin
-    for (int i = 0; i < SbDepth; i++) begin
-      parity_err[i] = valid_q[i] && ((^meta_q[i]) != parity_q[i]);
-    end
+  // Entry meta, triplicated
+  // Every decision reads the tag, address or strobes of every entry in every cycle, and a
+  // check bit would settle later than the bit it guards. A vote of two stable copies does not
+  // glitch, so a late upset of one copy is harmless even in its own cycle.
+  for (genvar i = 0; i < SbDepth; i++) begin : g_entry
+    dor_tmr_reg #(
+      .Width     ($bits(sb_meta_t)),
+      .ResetValue('0)
+    ) u_meta (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (push && (tail_idx == idx_t'(i))),
+      .d_i   (push_i.meta),
+      .q_o   (meta_q[i])
+    );
   end
 
   // Retire, squash and release
   logic [SbDepth-1:0] retiring;
   logic [SbDepth-1:0] squash;
   logic [SbDepth-1:0] releasing;
-  logic [SbDepth-1:0] squash_by_tag;
-  logic [SbDepth-1:0] release_by_tag;
-  logic [SbDepth-1:0] tag_bad;
-  logic [SbDepth-1:0] younger_live;
   logic [ SbPtrW-1:0] squash_count;
-
-  assign tag_bad = parity_err & ~released_q;
 
   // Stores retire in order, so a retiring store takes the oldest unretired entry, and only
   // when that entry's tag is the retire tag. The entry tag is the core's, and no compare has
-  // seen it yet. An entry whose tag an upset moved never retires this way, so no release
-  // reaches it before the lockstep mismatch rolls it back. An entry with bad parity retires
-  // by its place alone.
+  // seen it yet. An entry whose tag an upset in the core moved never retires this way, so no
+  // release reaches it before the lockstep mismatch rolls it back.
   logic [SbDepth-1:0] older_live;
   logic [SbDepth-1:0] retire_next;
 
@@ -123,40 +130,19 @@ module dor_store_buffer
   always_comb begin
     for (int i = 0; i < SbDepth; i++) begin
       retiring[i] = retire_next[i] && retire_i.valid && retire_i.store &&
-          (tag_bad[i] || (meta_q[i].tag == retire_i.tag));
-      squash_by_tag[i] = valid_q[i] && !released_q[i] &&
+          (meta_q[i].tag == retire_i.tag);
+      squash[i] = valid_q[i] && !released_q[i] &&
           ((kill_i.valid && !retired_q[i] && !retiring[i] &&
             tag_ge(meta_q[i].tag, kill_i.tag)) ||
           (rewind_i.valid && (rewind_i.rollback || tag_ge(meta_q[i].tag, rewind_i.tag))));
-      release_by_tag[i] = valid_q[i] && retired_q[i] && !released_q[i] && release_i.valid &&
+      releasing[i] = valid_q[i] && retired_q[i] && !released_q[i] && release_i.valid &&
           tag_ge(release_i.tag, meta_q[i].tag);
     end
   end
 
-  // An unreleased entry with bad address parity cannot trust its tag, so it takes its
-  // neighbours' decisions instead. It is released with its older neighbour, or with any release
-  // when it is the oldest entry, because keeping back a store whose epoch has committed would
-  // lose it in the rollback. A wrong release instead ends in the commit error and a core reset.
-  // It is squashed with its younger neighbour, or by its own tag when it is the youngest, which
-  // the rollback that follows makes safe. Either way the buffer is still cut at one point, so
-  // the pointers keep matching the valid bits.
   always_comb begin
     squash_count = '0;
     for (int i = 0; i < SbDepth; i++) begin
-      idx_t younger;
-      idx_t older;
-      younger = idx_t'(i + 1);
-      older = idx_t'(i - 1);
-      younger_live[i] = (younger != tail_idx) && valid_q[younger];
-      squash[i] = squash_by_tag[i];
-      releasing[i] = release_by_tag[i];
-      if (tag_bad[i]) begin
-        releasing[i] = valid_q[i] && release_i.valid &&
-            (!older_live[i] || released_q[older] || release_by_tag[older]);
-        if (younger_live[i]) begin
-          squash[i] = valid_q[i] && squash_by_tag[younger];
-        end
-      end
       squash_count = squash_count + SbPtrW'(squash[i]);
     end
   end
@@ -175,7 +161,7 @@ module dor_store_buffer
     .q_o   (commit_tag_q)
   );
 
-  // An entry keeps the result once its intact tag is at or before the last committed tag. The
+  // An entry keeps the result once its tag is at or before the last committed tag. The
   // compare is modulo the tag space, so a released store that waits behind a slow target while
   // later releases move the committed tag half the tag space on would otherwise look early.
   logic [SbDepth-1:0] committed_q;
@@ -184,23 +170,20 @@ module dor_store_buffer
 
   always_comb begin
     for (int i = 0; i < SbDepth; i++) begin
-      covered[i] = valid_q[i] && !parity_err[i] && tag_ge(commit_tag_q, meta_q[i].tag);
+      covered[i] = valid_q[i] && tag_ge(commit_tag_q, meta_q[i].tag);
     end
   end
 
   // Drain candidate: the head, or the entry behind the one in the output stage
   logic ostage_valid_q, ostage_valid_d;
-  sb_drain_t ostage_q, ostage_d;
-  logic  [SbPtrW-1:0] cand_ptr;
-  idx_t               cand_idx;
-  logic               cand_ready;
-  logic               cand_bad;
-  logic               ostage_load;
-  word_t              cand_data;
-  logic               cand_single;
-  logic               cand_double;
-  logic               cand_early;
-  idx_t               head_idx;
+  sb_stage_t ostage_q, ostage_d;
+  logic [SbPtrW-1:0] cand_ptr;
+  idx_t              cand_idx;
+  logic              cand_ready;
+  logic              cand_bad;
+  logic              ostage_load;
+  logic              cand_early;
+  idx_t              head_idx;
 
   assign head_idx = head_q[SbIdxW-1:0];
   assign cand_ptr = ostage_valid_q ? head_q + SbPtrW'(1) : head_q;
@@ -208,17 +191,8 @@ module dor_store_buffer
   assign cand_ready = (cand_ptr != tail_q) && valid_q[cand_idx] && released_q[cand_idx] &&
       !bad_q[cand_idx];
 
-  dor_secded_dec u_drain_dec (
-    .data_i  (data_q[cand_idx]),
-    .check_i (check_q[cand_idx]),
-    .data_o  (cand_data),
-    .single_o(cand_single),
-    .double_o(cand_double)
-  );
-
-  // the tag is trusted only with good parity, which the same check requires
   assign cand_early = !committed_q[cand_idx] && !tag_ge(commit_tag_q, meta_q[cand_idx].tag);
-  assign cand_bad = cand_ready && (cand_double || parity_err[cand_idx] || cand_early);
+  assign cand_bad = cand_ready && cand_early;
   assign ostage_load = cand_ready && !cand_bad && (!ostage_valid_q || drain_accept_i);
 
   always_comb begin
@@ -229,12 +203,12 @@ module dor_store_buffer
     end
     if (ostage_load) begin
       ostage_valid_d  = 1'b1;
-      ostage_d.valid  = 1'b1;
       ostage_d.target = meta_q[cand_idx].target;
       ostage_d.addr   = {meta_q[cand_idx].waddr, meta_q[cand_idx].offset};
       ostage_d.size   = meta_q[cand_idx].size;
       ostage_d.strb   = meta_q[cand_idx].strb;
-      ostage_d.wdata  = cand_data;
+      ostage_d.wdata  = data_q[cand_idx];
+      ostage_d.check  = check_q[cand_idx];
     end
   end
 
@@ -249,9 +223,12 @@ module dor_store_buffer
     .q_o   (ostage_valid_q)
   );
 
-  // The released store waits here until a port takes it, past its data's check bits
+  // The released store waits here until a port takes it. The word is taken raw and decoded
+  // after the vote, because a data bit that flips late in the load cycle can pass a decoder in
+  // front of the stage uncorrected. Each copy then catches the old or the new bit, and the
+  // voted word is off by one bit at most.
   dor_tmr_reg #(
-    .Width     ($bits(sb_drain_t)),
+    .Width     ($bits(sb_stage_t)),
     .ResetValue('0)
   ) u_ostage (
     .clk_i (clk_i),
@@ -261,9 +238,27 @@ module dor_store_buffer
     .q_o   (ostage_q)
   );
 
+  word_t drain_wdata;
+  logic  drain_single;
+  logic  drain_double;
+
+  dor_secded_dec u_drain_dec (
+    .data_i  (ostage_q.wdata),
+    .check_i (ostage_q.check),
+    .data_o  (drain_wdata),
+    .single_o(drain_single),
+    .double_o(drain_double)
+  );
+
+  // An uncorrectable word stays in the stage and blocks the drain
   always_comb begin
-    drain_o = ostage_q;
-    drain_o.valid = ostage_valid_q;
+    drain_o = '0;
+    drain_o.valid = ostage_valid_q && !drain_double;
+    drain_o.target = ostage_q.target;
+    drain_o.addr = ostage_q.addr;
+    drain_o.size = ostage_q.size;
+    drain_o.strb = ostage_q.strb;
+    drain_o.wdata = drain_wdata;
   end
 
   // Lookup, first cycle: youngest hit per byte lane
@@ -272,7 +267,6 @@ module dor_store_buffer
   logic                lk_valid_q;
   logic [NumLanes-1:0] lk_hit_q;
   idx_t [NumLanes-1:0] lk_idx_q;
-  logic                lk_perr_q;
   logic [ SbDepth-1:0] younger_half;
 
   // Entries below the tail index are younger than those at or above it
@@ -333,50 +327,113 @@ module dor_store_buffer
     .q_o   (lk_idx_q)
   );
 
+  // Lookup, second cycle: take the selected words raw
+  // The words are voted before they are decoded, for the reason given at the output stage.
+  code_t [NumLanes-1:0] fwd_code_d;
+  code_t [NumLanes-1:0] fwd_code_q;
+  logic                 fwd_valid_q;
+  logic  [NumLanes-1:0] fwd_mask_q;
+
+  always_comb begin
+    for (int l = 0; l < NumLanes; l++) begin
+      fwd_code_d[l].data  = data_q[lk_idx_q[l]];
+      fwd_code_d[l].check = check_q[lk_idx_q[l]];
+    end
+  end
+
+  assign fwd_wait_o = lk_valid_q && (lk_hit_q != '0);
+
   dor_tmr_reg #(
-    .Width     ($bits(lk_perr_q)),
+    .Width     ($bits(fwd_valid_q)),
     .ResetValue(1'b0)
-  ) u_lk_perr (
+  ) u_fwd_valid (
     .clk_i (clk_i),
     .rst_ni(rst_ni),
-    .en_i  (lookup_valid_i),
-    .d_i   (|parity_err),
-    .q_o   (lk_perr_q)
+    .en_i  (1'b1),
+    .d_i   (fwd_wait_o),
+    .q_o   (fwd_valid_q)
   );
 
-  // Lookup, second cycle: correct the selected words
+  dor_tmr_reg #(
+    .Width     ($bits(fwd_mask_q)),
+    .ResetValue('0)
+  ) u_fwd_mask (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (fwd_wait_o),
+    .d_i   (lk_hit_q),
+    .q_o   (fwd_mask_q)
+  );
+
+  // Lanes without a hit take whatever word their index names, which may never have been written
+  dor_tmr_reg #(
+    .Width     ($bits(fwd_code_q)),
+    .ResetValue('0),
+    .CheckKnown(1'b0)
+  ) u_fwd_code (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (fwd_wait_o),
+    .d_i   (fwd_code_d),
+    .q_o   (fwd_code_q)
+  );
+
+  // Word address of the load, for the error detail only
+  logic [WordAddrW-1:0] lk_waddr_q;
+  logic [WordAddrW-1:0] fwd_waddr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lk_waddr_q  <= '0;
+      fwd_waddr_q <= '0;
+    end else begin
+      lk_waddr_q  <= lookup_waddr_i;
+      fwd_waddr_q <= lk_waddr_q;
+    end
+  end
+
+  // Lookup, third cycle: correct the voted words
   word_t [NumLanes-1:0] fwd_word;
   logic  [NumLanes-1:0] fwd_single;
   logic  [NumLanes-1:0] fwd_double;
-  logic  [ SbDepth-1:0] fwd_bad;
 
   for (genvar l = 0; l < NumLanes; l++) begin : g_fwd_dec
     dor_secded_dec u_fwd_dec (
-      .data_i  (data_q[lk_idx_q[l]]),
-      .check_i (check_q[lk_idx_q[l]]),
+      .data_i  (fwd_code_q[l].data),
+      .check_i (fwd_code_q[l].check),
       .data_o  (fwd_word[l]),
       .single_o(fwd_single[l]),
       .double_o(fwd_double[l])
     );
   end
 
+  // An uncorrectable word marks no entry. The load waits for the flush of the rollback that the
+  // unreleased-entry error starts, and a released entry is stopped at the output stage.
   always_comb begin
     fwd_o = '0;
-    fwd_o.valid = lk_valid_q;
-    fwd_o.mask = lk_hit_q;
-    fwd_o.err = lk_perr_q;
-    fwd_bad = '0;
+    fwd_o.valid = fwd_valid_q;
+    fwd_o.mask = fwd_mask_q;
+    fwd_o.err = fwd_valid_q && ((fwd_mask_q & fwd_double) != '0);
     for (int l = 0; l < NumLanes; l++) begin
       fwd_o.data[8*l+:8] = fwd_word[l][8*l+:8];
-      if (lk_valid_q && lk_hit_q[l] && fwd_double[l]) begin
-        fwd_o.err = 1'b1;
-        fwd_bad[lk_idx_q[l]] = valid_q[lk_idx_q[l]];
-      end
     end
   end
 
   // Entry state
   logic [SbDepth-1:0] drained;
+
+  // Entries found bad at the drain, always released ones
+  logic [SbDepth-1:0] bad_mark;
+
+  always_comb begin
+    bad_mark = '0;
+    if (cand_bad) begin
+      bad_mark[cand_idx] = 1'b1;
+    end
+    if (ostage_valid_q && drain_double) begin
+      bad_mark[head_idx] = 1'b1;
+    end
+  end
 
   always_comb begin
     drained = '0;
@@ -388,15 +445,7 @@ module dor_store_buffer
     valid_d = valid_q & ~leave_o;
     retired_d = retired_q | retiring;
     released_d = released_q | releasing;
-    bad_d = bad_q | fwd_bad;
-    if (lookup_valid_i) begin
-      bad_d = bad_d | parity_err;
-    end
-    bad_d = bad_d | tag_bad;
-    if (cand_bad) begin
-      bad_d[cand_idx] = 1'b1;
-    end
-    bad_d = bad_d & valid_d;
+    bad_d = (bad_q | bad_mark) & valid_d;
     committed_d = (committed_q | covered) & valid_d;
 
     if (push) begin
@@ -499,31 +548,32 @@ module dor_store_buffer
     device_unreleased_o = device_o & ~released_q;
   end
 
-  // Check errors: a released entry is reset class, an unreleased one is undone by rollback
+  // Check errors
+  // Only released entries are marked bad, and a released store cannot be undone, so a newly bad
+  // entry is reset class. An uncorrectable forward may come from an unreleased entry, which the
+  // rollback removes.
   logic       [SbDepth-1:0] new_bad;
-  logic       [SbDepth-1:0] commit_err;
-  logic       [SbDepth-1:0] uncommit_err;
   err_event_t               err_commit_d;
   err_event_t               err_uncommit_d;
 
-  assign new_bad = bad_d & ~bad_q;
-  assign commit_err = (new_bad & released_d) | (bad_q & valid_d & releasing);
-  assign uncommit_err = new_bad & ~released_d;
+  // Taken from the marks ahead of the valid mask, which keeps the kill out of the event's path. A
+  // marked entry is released, so no squash clears it, and it is not on a port in that cycle.
+  assign new_bad = bad_mark & ~bad_q;
 
   always_comb begin
-    err_commit_d   = '0;
-    err_uncommit_d = '0;
+    err_commit_d = '0;
     for (int i = SbDepth - 1; i >= 0; i--) begin
-      if (commit_err[i]) begin
+      if (new_bad[i]) begin
         err_commit_d.valid  = 1'b1;
         err_commit_d.detail = {meta_q[i].waddr, 2'b00};
         err_commit_d.parity = err_parity({meta_q[i].waddr, 2'b00});
       end
-      if (uncommit_err[i]) begin
-        err_uncommit_d.valid  = 1'b1;
-        err_uncommit_d.detail = {meta_q[i].waddr, 2'b00};
-        err_uncommit_d.parity = err_parity({meta_q[i].waddr, 2'b00});
-      end
+    end
+    err_uncommit_d = '0;
+    if (fwd_o.err) begin
+      err_uncommit_d.valid  = 1'b1;
+      err_uncommit_d.detail = {fwd_waddr_q, 2'b00};
+      err_uncommit_d.parity = err_parity({fwd_waddr_q, 2'b00});
     end
   end
 
@@ -596,11 +646,15 @@ module dor_store_buffer
 
 
   // Assertions
-  `DOR_COVER(DrainCorrected_C, cand_ready && cand_single)
-  `DOR_COVER(ForwardCorrected_C, lk_valid_q && |(lk_hit_q & fwd_single))
+  `DOR_COVER(DrainCorrected_C, ostage_valid_q && drain_single)
+  `DOR_COVER(DrainUncorrectable_C, ostage_valid_q && drain_double)
+  `DOR_COVER(ForwardCorrected_C, fwd_valid_q && |(fwd_mask_q & fwd_single))
+  `DOR_COVER(ForwardUncorrectable_C, fwd_o.err)
   `DOR_ASSERT(CountBounded_A, count <= SbPtrW'(SbDepth))
   `DOR_ASSERT(PushNotFull_A, push_i.valid |-> !full_o)
-  `DOR_ASSERT(ReleasedRetired_A, (valid_q & released_q & ~retired_q & ~parity_err) == '0)
+  `DOR_ASSERT(ReleasedRetired_A, (valid_q & released_q & ~retired_q) == '0)
+  `DOR_ASSERT(BadOnlyReleased_A, (valid_q & bad_q & ~released_q) == '0)
+  `DOR_ASSERT(MarkStaysValid_A, (bad_mark & ~valid_d) == '0)
   `DOR_ASSERT(DrainReleased_A, drain_o.valid |-> valid_q[head_idx] && released_q[head_idx])
   `DOR_ASSERT(DrainCommitted_A, drain_o.valid |-> committed_q[head_idx])
   `DOR_ASSERT(DrainOnlyOffered_A, drain_accept_i |-> drain_o.valid)
