@@ -32,9 +32,6 @@ KNOWN_FAILURES += top_log_index_upset_large
 # top_core_tag_upset_small: an upset of the main core's tag in the small build gives a late commit
 # that the top never reached before and fires the epoch controller's VerifiedInOrder_A
 KNOWN_FAILURES += top_core_tag_upset_small
-# top_sensor_rsp_upset_large: an upset of the valid bit of the sensor unit's register response
-# fires the register fabric's and the sensor unit's response assertions
-KNOWN_FAILURES += top_sensor_rsp_upset_large
 
 .PHONY: all lint test elab model formal mutants format clean lint-mutant $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
