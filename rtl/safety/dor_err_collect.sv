@@ -109,30 +109,53 @@ module dor_err_collect
     end
   end
 
+  // The valid bits are triplicated, because an upset would drop an event or log a stale one
+  src_vec_t load;
+  src_vec_t held_d;
+
+  always_comb begin
+    for (int s = 0; s < NumErrSrc; s++) begin
+      load[s]   = arrive[s] && (!held_q[s] || drain_sel[s]);
+      held_d[s] = load[s] || (held_q[s] && !drain_sel[s]);
+    end
+  end
+
+  dor_tmr_reg #(
+    .Width     (NumErrSrc),
+    .ResetValue('0)
+  ) u_held (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (held_d),
+    .q_o   (held_q)
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      held_q        <= '0;
       held_class_q  <= '0;
       held_detail_q <= '0;
       held_parity_q <= '0;
       held_stamp_q  <= '0;
     end else begin
       for (int s = 0; s < NumErrSrc; s++) begin
-        if (arrive[s] && (!held_q[s] || drain_sel[s])) begin
-          held_q[s]        <= 1'b1;
+        if (load[s]) begin
           held_class_q[s]  <= class_i[s];
           held_detail_q[s] <= err_i[s].detail;
           held_parity_q[s] <= err_i[s].parity;
           held_stamp_q[s]  <= time_i;
-        end else if (drain_sel[s]) begin
-          held_q[s] <= 1'b0;
         end
       end
     end
   end
 
   // Log write stage
-  log_event_t                 log_event_q;
+  logic                       log_valid_q;
+  err_src_e                   log_src_q;
+  err_class_e                 log_class_q;
+  word_t                      log_detail_q;
+  logic                       log_detail_bad_q;
+  word_t                      log_stamp_q;
   logic       [SrcCountW-1:0] lost_q;
   logic       [SrcCountW-1:0] lost_sum;
 
@@ -164,24 +187,53 @@ module dor_err_collect
     end
   end
 
+  // Valid bit and lost count triplicated, the entry fields stay single
+  dor_tmr_reg #(
+    .Width     (1),
+    .ResetValue('0)
+  ) u_log_valid (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (|held_q),
+    .q_o   (log_valid_q)
+  );
+
+  dor_tmr_reg #(
+    .Width     (SrcCountW),
+    .ResetValue('0)
+  ) u_lost (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (lost_sum),
+    .q_o   (lost_q)
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      log_event_q <= '0;
-      lost_q      <= '0;
+      log_src_q        <= err_src_e'('0);
+      log_class_q      <= ECLS_LOG;
+      log_detail_q     <= '0;
+      log_detail_bad_q <= 1'b0;
+      log_stamp_q      <= '0;
     end else begin
-      log_event_q.valid      <= |held_q;
-      log_event_q.src        <= err_src_e'(drain_id);
-      log_event_q.cls        <= drain_class;
-      log_event_q.detail     <= drain_detail;
-      log_event_q.detail_bad <= err_parity(drain_detail) != drain_parity;
-      log_event_q.stamp      <= drain_stamp;
-      lost_q                 <= lost_sum;
+      log_src_q        <= err_src_e'(drain_id);
+      log_class_q      <= drain_class;
+      log_detail_q     <= drain_detail;
+      log_detail_bad_q <= err_parity(drain_detail) != drain_parity;
+      log_stamp_q      <= drain_stamp;
     end
   end
 
-  assign log_event_o = log_event_q;
-  assign lost_o      = lost_q;
-  assign pending_o   = held_q;
+  assign log_event_o.valid      = log_valid_q;
+  assign log_event_o.src        = log_src_q;
+  assign log_event_o.cls        = log_class_q;
+  assign log_event_o.detail     = log_detail_q;
+  assign log_event_o.detail_bad = log_detail_bad_q;
+  assign log_event_o.stamp      = log_stamp_q;
+  assign lost_o                 = lost_q;
+  assign pending_o              = held_q;
 
   // Sticky bits, triplicated because they raise the interrupt
   src_vec_t sticky_q;

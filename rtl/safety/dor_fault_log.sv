@@ -1,7 +1,8 @@
 // Fault log: the last 64 events with source, class, sequence number, detail and
 // timestamp. We write one entry a cycle at the write index and count the wraps;
 // entries beyond the fill level read as zero. A clear in the same cycle as a
-// write keeps that event as the first entry of the fresh log.
+// write keeps that event as the first entry of the fresh log. The index, fill,
+// wraps, lost count and sequence number are triplicated, the entries are not.
 `include "dor_assert.svh"
 
 module dor_fault_log
@@ -28,43 +29,94 @@ module dor_fault_log
   word_t                    wraps_q;
   word_t                    lost_q;
   logic  [     LogSeqW-1:0] seq_q;
+  logic  [FaultLogIdxW-1:0] write_index_d;
+  logic  [  FaultLogIdxW:0] fill_d;
+  word_t                    wraps_d;
+  word_t                    lost_d;
+  logic  [     LogSeqW-1:0] seq_d;
 
   // Write position after an optional clear
   logic  [FaultLogIdxW-1:0] base_index;
   logic  [  FaultLogIdxW:0] base_fill;
+  word_t                    base_wraps;
   logic  [     LogSeqW-1:0] base_seq;
 
   assign base_index = clear_i ? '0 : write_index_q;
   assign base_fill  = clear_i ? '0 : fill_q;
+  assign base_wraps = clear_i ? '0 : wraps_q;
   assign base_seq   = clear_i ? '0 : seq_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      write_index_q <= '0;
-      fill_q        <= '0;
-      wraps_q       <= '0;
-      lost_q        <= '0;
-      seq_q         <= '0;
-    end else begin
-      if (clear_i) begin
-        write_index_q <= '0;
-        fill_q        <= '0;
-        wraps_q       <= '0;
-        seq_q         <= '0;
+  // Next pointers and counts
+  always_comb begin
+    write_index_d = base_index;
+    fill_d        = base_fill;
+    wraps_d       = base_wraps;
+    seq_d         = base_seq;
+    if (event_i.valid) begin
+      write_index_d = base_index + 1'b1;
+      seq_d         = base_seq + 1'b1;
+      if (base_fill != FullFill) begin
+        fill_d = base_fill + 1'b1;
       end
-      if (event_i.valid) begin
-        write_index_q <= base_index + 1'b1;
-        seq_q         <= base_seq + 1'b1;
-        if (base_fill != FullFill) begin
-          fill_q <= base_fill + 1'b1;
-        end
-        if (&base_index) begin
-          wraps_q <= (clear_i ? '0 : wraps_q) + 1'b1;
-        end
+      if (&base_index) begin
+        wraps_d = base_wraps + 1'b1;
       end
-      lost_q <= (clear_i ? '0 : lost_q) + XLEN'(lost_i);
     end
   end
+
+  assign lost_d = (clear_i ? '0 : lost_q) + XLEN'(lost_i);
+
+  // Every pointer and count is voted. A lone upset of the index or the fill would otherwise send
+  // every later entry to the wrong place and leave entries below the fill unwritten.
+  dor_tmr_reg #(
+    .Width(FaultLogIdxW)
+  ) u_write_index (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (write_index_d),
+    .q_o   (write_index_q)
+  );
+
+  dor_tmr_reg #(
+    .Width(FaultLogIdxW + 1)
+  ) u_fill (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (fill_d),
+    .q_o   (fill_q)
+  );
+
+  dor_tmr_reg #(
+    .Width(XLEN)
+  ) u_wraps (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (wraps_d),
+    .q_o   (wraps_q)
+  );
+
+  dor_tmr_reg #(
+    .Width(XLEN)
+  ) u_lost (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (lost_d),
+    .q_o   (lost_q)
+  );
+
+  dor_tmr_reg #(
+    .Width(LogSeqW)
+  ) u_seq (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (seq_d),
+    .q_o   (seq_q)
+  );
 
   // Entry storage, in two arrays to stay below the synthesis memory limit
   localparam int unsigned InfoW = $bits(log_entry_t) - XLEN;
