@@ -1296,6 +1296,141 @@ module tb_safety;
     check_log();
   endtask
 
+  // Upsets of the fault log's triplicated pointers, counts and flags. Slots: write index, fill,
+  // wraps, lost count, sequence number, and the collector's holding valid bits, write-stage valid
+  // bit and lost count.
+  localparam int unsigned LogSlots = 8;
+  localparam int unsigned LogSpacing = 3;
+
+  bit                log_upset_active;
+  int unsigned       log_upsets;
+  logic [UpsetW-1:0] log_word;
+  logic [UpsetW-1:0] log_voted;
+
+  // One random bit of the copy chosen by the upset count, as for the control registers
+`define TB_LOG_UPSET(INST, WHAT) \
+      begin \
+        log_voted = UpsetW'(INST.q_o); \
+        case ((log_upsets / LogSlots) % 3) \
+          0: `DOR_TB_FLIP_COPY(INST.copy_a_q, log_word) \
+          1: `DOR_TB_FLIP_COPY(INST.copy_b_q, log_word) \
+          default: `DOR_TB_FLIP_COPY(INST.copy_c_q, log_word) \
+        endcase \
+        if (UpsetW'(INST.q_o) !== log_voted) fail($sformatf("%s: voted value moved", WHAT)); \
+        @(posedge clk); \
+        #1ps; \
+        if (INST.copy_a_q !== INST.copy_b_q || INST.copy_b_q !== INST.copy_c_q) begin \
+          fail($sformatf("%s: upset copy not rewritten", WHAT)); \
+        end \
+      end
+
+  always @(negedge clk) begin
+    if (log_upset_active) begin
+      case (log_upsets % LogSlots)
+        0: `TB_LOG_UPSET(dut.u_log.u_write_index, "log write index")
+        1: `TB_LOG_UPSET(dut.u_log.u_fill, "log fill")
+        2: `TB_LOG_UPSET(dut.u_log.u_wraps, "log wraps")
+        3: `TB_LOG_UPSET(dut.u_log.u_lost, "log lost count")
+        4: `TB_LOG_UPSET(dut.u_log.u_seq, "log sequence number")
+        5: `TB_LOG_UPSET(dut.u_collect.u_held, "holding valid bits")
+        6: `TB_LOG_UPSET(dut.u_collect.u_log_valid, "log write valid bit")
+        default: `TB_LOG_UPSET(dut.u_collect.u_lost, "lost count of the cycle")
+      endcase
+      log_upsets++;
+      repeat (LogSpacing - 1) @(negedge clk);
+    end
+  end
+
+`undef TB_LOG_UPSET
+
+  // The traffic of log_wrap while one copy of a log pointer, count or flag is upset every few
+  // cycles: 70 events wrap the log, then a clear, a few more events and two bursts that lose
+  // events. Every entry, the fill, index, wraps and lost count must read as without upsets.
+  task automatic test_log_upset();
+    localparam int unsigned NumEvents = 70;
+    localparam int unsigned EventsAfterClear = 9;
+    localparam int unsigned BurstSources = 4;
+    err_src_e  sources   [BurstSources] = '{ERR_TCM_CE, ERR_SCRUB_UE, ERR_AHB_STORE, ERR_ACT_CHECK};
+    err_src_e  lowest;
+    expected_t all_events[$];
+    word_t     word0;
+    int        ev;
+
+    log_upsets       = 0;
+    log_upset_active = 1'b1;
+    for (int i = 0; i < NumEvents; i++) begin
+      raise(sources[i%4], 32'hD100_0000 + i);
+      cycles(1);
+    end
+    cycles(5);
+    all_events = expected;
+    bfm.expect_read(addr(SafLogFillOff), FaultLogDepth);
+    bfm.expect_read(addr(SafLogWrapsOff), 32'd1);
+    bfm.expect_read(addr(SafLogIndexOff), NumEvents - FaultLogDepth);
+    bfm.expect_read(addr(SafLogLostOff), 32'd0);
+
+    // Physical entry k holds event k, or event 64 + k once the log has wrapped past it
+    for (int k = 0; k < FaultLogDepth; k++) begin
+      ev = (k < NumEvents - FaultLogDepth) ? FaultLogDepth + k : k;
+      bfm.read(addr(SafLogBase + reg_off_t'(16 * k)), word0);
+      if (word0[4:0] != all_events[ev].src || word0[10:8] != all_events[ev].cls ||
+          word0[31:16] != ev) begin
+        fail($sformatf(
+             "entry %0d: source %0d class %0d sequence %0d, expected event %0d",
+             k,
+             word0[4:0],
+             word0[10:8],
+             word0[31:16],
+             ev
+             ));
+      end
+      bfm.expect_read(addr(SafLogBase + reg_off_t'(16 * k + 4)), all_events[ev].detail);
+      bfm.expect_read(addr(SafLogBase + reg_off_t'(16 * k + 8)), all_events[ev].stamp);
+      bfm.expect_read(addr(SafLogBase + reg_off_t'(16 * k + 12)), 32'd0);
+    end
+    expected.delete();
+
+    // Clear and refill part of the log, still under upsets
+    bfm.write(addr(SafLogClearOff), 32'd1, REG_SRC_DRAIN);
+    bfm.expect_read(addr(SafLogFillOff), 32'd0);
+    bfm.expect_read(addr(SafLogIndexOff), 32'd0);
+    bfm.expect_read(addr(SafLogWrapsOff), 32'd0);
+    for (int i = 0; i < EventsAfterClear; i++) begin
+      raise(sources[i%4], 32'hE100_0000 + i);
+      cycles(1);
+    end
+    cycles(5);
+    bfm.expect_read(addr(SafLogBase + 16 * EventsAfterClear), 32'd0);
+
+    // Two bursts in a row: of the second, only the lowest source is logged, because its first
+    // event is draining at that moment
+    lowest = sources[0];
+    foreach (sources[i]) if (sources[i] < lowest) lowest = sources[i];
+    @(negedge clk);
+    for (int round = 0; round < 2; round++) begin
+      foreach (sources[i]) begin
+        err[sources[i]].valid  = 1'b1;
+        err[sources[i]].detail = 32'hE200_0000 + 16 * round + i;
+        err[sources[i]].parity = ^err[sources[i]].detail;
+      end
+      @(negedge clk);
+    end
+    err = '0;
+    cycles(10);
+    foreach (sources[i]) begin
+      if (sources[i] != lowest) begin
+        for (int k = expected.size() - 1; k >= 0; k--) begin
+          if (expected[k].detail == 32'hE200_0010 + i) expected.delete(k);
+        end
+      end
+    end
+    check_log(BurstSources - 1);
+    log_upset_active = 1'b0;
+    cycles(2 * LogSpacing);
+    if (log_upsets < 3 * LogSlots) fail($sformatf("only %0d upsets", log_upsets));
+    $display("log_upset: %0d copies upset", log_upsets);
+  endtask
+
   // Cycle watchdog
   initial begin
     repeat (MaxCycles) @(posedge clk);
@@ -1336,6 +1471,7 @@ module tb_safety;
       "class_raise":          test_class_raise();
       "lock":                 test_lock();
       "log_wrap":             test_log_wrap();
+      "log_upset":            test_log_upset();
       "burst":                test_burst();
       "wdog":                 test_wdog();
       "deadline":             test_deadline();

@@ -1,8 +1,8 @@
 # Safety manager, interrupt controller, control-cycle timer, system registers and resets
 
 safety_tests := ladder_retry ladder_rollback ladder_budget ladder_no_ckpt ladder_drain \
-                ladder_reset_pending ladder_window safe_release class_raise lock log_wrap burst wdog \
-                deadline inject reset upset detail_parity detail_upset ctrl_upset \
+                ladder_reset_pending ladder_window safe_release class_raise lock log_wrap log_upset \
+                burst wdog deadline inject reset upset detail_parity detail_upset ctrl_upset \
                 irq_retry_limit
 vic_tests    := priority edge_level ack mask reset rollback upset second_edge config_upset \
                 pend_set_again
@@ -22,6 +22,7 @@ $(eval $(call safety_unit_test,safety_small,reset,tb_safety_small,tb_safety))
 $(eval $(call safety_unit_test,safety_small,wdog,tb_safety_small,tb_safety))
 $(eval $(call safety_unit_test,safety_small,upset,tb_safety_small,tb_safety))
 $(eval $(call safety_unit_test,safety_small,ctrl_upset,tb_safety_small,tb_safety))
+$(eval $(call safety_unit_test,safety_small,log_upset,tb_safety_small,tb_safety))
 $(foreach t,$(vic_tests),$(eval $(call safety_unit_test,vic,$(t),tb_vic,tb_vic)))
 $(foreach t,$(timer_tests),$(eval $(call safety_unit_test,timer,$(t),tb_timer,tb_timer)))
 $(foreach t,$(sys_tests),$(eval $(call safety_unit_test,sys,$(t),tb_sys,tb_sys)))
