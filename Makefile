@@ -26,9 +26,6 @@ KNOWN_FAILURES += top_irq_fifo_hold_small
 # top_uc3_worst_large, top_uc3_worst_small: use case 3 at its longest gives the safe pattern
 # 2,481 and 2,487 cycles after the first flag, over the 2,000 allowed
 KNOWN_FAILURES += top_uc3_worst_large top_uc3_worst_small
-# top_log_index_upset_large: an upset of the fault log's write index fires FillTracksIndex in
-# every cycle from two cycles after the flip to the end of the run
-KNOWN_FAILURES += top_log_index_upset_large
 # top_core_tag_upset_small: an upset of the main core's tag in the small build gives a late commit
 # that the top never reached before and fires the epoch controller's VerifiedInOrder_A
 KNOWN_FAILURES += top_core_tag_upset_small

@@ -51,12 +51,12 @@ $(foreach seed,$(UC2_LEGACY_SEEDS),$(eval $(call uc2_legacy_test,$(seed))))
 # Single upsets outside the cores that fired design assertions in the block campaign, each planted
 # in the first control step. The wheel, AHB and gate streams must equal the fault-free run, every
 # event must get the response of its class, and no design assertion may fire.
-#   log_index_upset    bit 3 of the fault log's write index (seed 74 flip 1); the log is not
-#                      protected, so software may read a wrong log, but nothing else may change
+#   log_index_upset    bit 3 of the first copy of the fault log's write index (seed 74 flip 1);
+#                      the log read back at the end must match the model's
 #   sensor_rsp_upset   the valid bit of the sensor unit's register response (seed 76 flip 7), a
 #                      response that no request asked for
 UC2_GATES = +pwm_in=$(UC2_DIR)/golden_pwm.txt
-$(eval $(call top_test,log_index_upset,large,control_short,uc2,$(UC2_ARGS) $(UC2_GATES) +uc2_flip0=769:safety:u_log.write_index_q:3))
+$(eval $(call top_test,log_index_upset,large,control_short,uc2,$(UC2_ARGS) $(UC2_GATES) +uc2_flip0=769:safety:u_log.u_write_index.copy_a_q:3))
 $(eval $(call top_test,sensor_rsp_upset,large,control_short,uc2,$(UC2_ARGS) $(UC2_GATES) +uc2_flip0=698:sensor:u_regs.u_reg_rsp.rsp_q:33))
 test-top_log_index_upset_large test-top_sensor_rsp_upset_large: $(UC2_DIR)/golden_wheel.txt
 
