@@ -21,7 +21,8 @@ router, the replay log, the AHB manager and the TCMs, and shown by directed test
 before their fix. RH-1 to RH-8 are
 upsets of the control registers of the recovery unit, the lockstep comparator and the VIC. RH-1
 to RH-3 and the false events of RH-5 come from the same campaign (*Fault report*, section "Flops
-outside the cores"), and the other cases were found by reading the RTL of those units afterwards. TG-1
+outside the cores"), and the other cases were found by reading the RTL of those units afterwards.
+FL-1 is an upset of the fault log's write index from the same campaign. TG-1
 is an upset of the main core's tag register from the same campaign, and the uses of core tags
 it led to were found by reading the epoch unit's RTL. WR-1 to WR-3 were found by reasoning
 about the RTL and then shown by directed tests. WT-4 and WT-5 are upsets of the actuator's
@@ -888,4 +889,19 @@ written yet (``planned``).
        after 512 instructions is gone, so that case now relies on the watchdog, as DR-03 does.
      - Top-level ``top_hready_<build>`` (unchanged), epoch unit tests ``epoch_sb_wait_on`` and
        ``epoch_sb_wait_off``.
+     - passes
+   * - FL-1
+     - Bit 3 of the fault log's write index is upset early in the control law of the large build,
+       before any event. ``LOG_INDEX`` runs ahead of ``LOG_FILL``, so the next events are written
+       above the fill and the entries below it are never written. Software reads unwritten
+       entries (X in simulation) in place of the run's events, and ``FillTracksIndex`` fires in
+       every cycle to the end of the run. Nothing else changes, but use case 3 asks for an exact
+       log.
+     - Serious
+     - The log's write index, fill, wraps, lost count and sequence number are triplicated, and so
+       are the collector's holding valid bits, its write-stage valid bit and the lost count of
+       the cycle, whose upset would drop or add an entry. The entry fields stay single, so an
+       upset there changes one entry (*Safety manager*, section "Upsets").
+     - Top-level ``top_log_index_upset_large``, safety unit tests ``safety_log_upset`` and
+       ``safety_small_log_upset``.
      - passes

@@ -970,7 +970,10 @@ each assertion comes from one flip:
   wheel sequence number 25,000 cycles earlier, which the script no longer does. No event is
   raised and no output changes. The log is not protected, and at the end of the run entries 0
   to 5, below ``LOG_FILL``, read as X in simulation, so none of the run's six events can be read
-  back. ``top_log_index_upset_large`` plants the flip.
+  back. ``top_log_index_upset_large`` plants the flip. The log's index, fill, wraps, lost count
+  and sequence number are now triplicated, with the valid bits and lost count of the collector
+  that feeds the log. The test plants the same bit in the first copy of the write index at the
+  same point of the program, and passes.
 * Run 76, flip 7, the valid bit of the sensor unit's response register
   (``u_periph.u_sensor_unit.u_regs.u_reg_rsp.rsp_q`` bit 33) at cycle 64,770, with no request
   in flight. The register fabric's ``a_block_rsp_timing`` and the sensor unit's
@@ -1372,6 +1375,8 @@ The unit tests ``safety_ctrl_upset`` and ``act_report_upset`` flip one copy of e
 every few cycles while the units work, each copy in turn, and require the voted value to stay
 still and the outcome of the same run without upsets. The large build's flop list now holds
 3,569 bits of the safety manager (3,299 before) and 2,384 of the actuator unit (2,190 before).
+The fault log's control state followed later, with ``safety_log_upset`` as its unit test, and
+brings the safety manager to 3,811 bits.
 
 .. list-table:: Flops of the safety manager and the actuator unit, large build
    :header-rows: 1
@@ -1391,6 +1396,11 @@ still and the outcome of the same run without upsets. The large build's flop lis
      - TMR
      - 3 x 237
      - outvoted, no event
+   * - fault log index, fill, wraps, lost count and sequence number, the collector's holding
+       valid bits, write-stage valid bit and lost count of the cycle
+     - TMR
+     - 3 x 121
+     - outvoted, no event, the log reads back exactly
    * - event details and their parity bits (ladder, watchdog, deadline monitor, actuator)
      - parity
      - 165
@@ -1428,10 +1438,14 @@ holds, and no action follows:
        ``last_q``, the actuator's ``release_count_q``
      - 496
      - read back only
-   * - ``u_collect`` holding registers, write stage and lost count, ``u_log`` index, fill,
-       wraps, lost count and sequence number
-     - 1,690
-     - fault log only; an upset adds, drops or misnumbers an entry
+   * - ``u_collect`` holding registers and write stage without their valid bits (source,
+       class, detail and its parity, timestamp)
+     - 1,569
+     - one entry only. A detail upset is logged with the detail-bad flag, an upset of the
+       source, class or timestamp is logged without it.
+   * - ``u_log`` entries (``u_info_ram``, ``u_stamp_ram``), 64 x 89
+     - 5,696
+     - that entry only, read back without a flag until it is overwritten
    * - ``u_inject.inj_q``, ``u_inject.err_q``
      - 108
      - gated by the triplicated ``INJ_ENABLE``, so they act only while injection is on

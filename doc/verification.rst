@@ -305,11 +305,10 @@ Test plan
      - The flip list is generated again from the design and must equal the committed one.
      - A register added, removed or resized without ``make flop-list``.
    * - ``top_log_index_upset_large``
-     - Bit 3 of the fault log's write index is flipped in the first control step of the
-       use-case-2 run (block campaign seed 74, flip 1). The log is not protected, so no event is
-       expected, but the wheel, AHB and gate streams must equal the fault-free run and no design
-       assertion may fire. Known failure: ``FillTracksIndex`` fires from two cycles after the flip
-       to the end of the run.
+     - Bit 3 of the first copy of the fault log's write index is flipped in the first control
+       step of the use-case-2 run (block campaign seed 74, flip 1). No event is expected, the
+       wheel, AHB and gate streams must equal the fault-free run, the fault log must equal the
+       model's, and no design assertion may fire.
      - An upset of the log's own state.
    * - ``top_sensor_rsp_upset_large``
      - The valid bit of the sensor unit's register response is flipped in the first control step

@@ -314,6 +314,11 @@ stay single, because each travels with its parity bit, which the collector check
 into the log. A detail upset is therefore logged with the detail-bad flag and changes nothing
 else.
 
+Use case 3 asks for an exact fault log, so the log's own control state is triplicated as well,
+although no action follows from it. Without the vote a single upset of the write index moves
+every later entry and leaves the entries below ``LOG_FILL`` unwritten, and an upset of a holding
+register's valid bit drops an event or logs a stale one.
+
 .. list-table::
    :header-rows: 1
 
@@ -344,13 +349,27 @@ else.
    * - deadline monitor: armed, reported and ``ERR_DEADLINE`` valid bit
      - 3
      - raise ``ERR_DEADLINE``, whose class software may set to rollback or above
+   * - fault log: write index, fill, wraps, lost count and sequence number
+     - 93
+     - write later entries to the wrong place, hide or expose entries, or misnumber or miscount
+       them
+   * - collector: holding valid bits, write-stage valid bit and the lost count of the cycle
+     - 28
+     - drop an event from the log, log a stale one, or miscount ``LOG_LOST``
 
 The settings are triplicated as described under Registers. The remaining single flops only
 change what software reads: the per-source counters, the deadline monitor's counters, the
-holding registers and write stage of the log, the log's index, fill, wraps, lost count and
-sequence number, and the register response. A program that decides on a value it reads can
-still act on an upset of the register response, which the fault report lists as open (section
-"Flops outside the cores").
+source, class, detail and timestamp held for the log and in its write stage, the log entries,
+and the register response. A program that decides on a value it reads can still act on an
+upset of the register response, which the fault report lists as open (section "Flops outside
+the cores").
+
+An upset of an entry's fields changes that one entry and nothing else. The detail-bad flag is
+set only when the detail fails its parity on the way into the log, which covers an upset of a
+held detail. The entries keep no parity of their own, so an upset of a stored entry, or of the
+source, class or timestamp before it is stored, reads back without a flag until the entry is
+overwritten. The entries written after it, the fill, the index and the sequence numbers are not
+affected.
 
 Ports
 -----
@@ -445,8 +464,9 @@ key, nor switch injection on. The injector's output and ``ERR_INJECT`` valid reg
 by the voted ``INJ_ENABLE`` as well, so while injection is off an upset there plants no flip and
 raises no event. The deadline monitor has no limit of its own, since its deadline is the control
 tick, whose period the timer holds in a triplicated register as well. ``STATUS``, ``STICKY``
-and ``WDOG_COUNT`` read triplicated state (see Upsets). The other counters and the fault log are
-read-only and are not protected.
+and ``WDOG_COUNT`` read triplicated state (see Upsets), and so do ``LOG_INDEX``, ``LOG_FILL``,
+``LOG_WRAPS`` and ``LOG_LOST``. The other counters and the log entries are read-only and are not
+protected.
 
 .. list-table::
    :header-rows: 1
@@ -761,6 +781,12 @@ whole log with it. All tests are run by ``make test`` with a fixed seed.
      - every locked register, lock is write-once, unlocked registers and kicks still work
    * - ``safety_log_wrap``
      - 70 events: fill, wraps, entries, timestamps and sequence numbers, clear
+   * - ``safety_log_upset``, ``safety_small_log_upset``
+     - the traffic of ``safety_log_wrap`` and two bursts that lose events, while one random bit
+       of one copy of a log group (Upsets) is flipped every three cycles, each copy of each
+       group in turn. The voted value never moves, the copies agree after the next edge, and
+       every entry, ``LOG_FILL``, ``LOG_INDEX``, ``LOG_WRAPS`` and ``LOG_LOST`` read as the
+       testbench's record of the raised events predicts
    * - ``safety_burst``
      - every outside source in two consecutive cycles: nothing lost except what is counted,
        counters, sticky bits, interrupt and fault summary
