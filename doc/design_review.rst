@@ -994,6 +994,7 @@ written yet (``planned``).
        before the vote and at the read. A gyro with a double error leaves the vote. The check
        state, flags, counters, sample set, vote and their snapshots are triplicated.
      - Sensor tests ``sens_sample_upset`` and ``sens_small_sample_upset``.
+     - passes
    * - FL-1
      - Bit 3 of the fault log's write index is upset early in the control law of the large build,
        before any event. ``LOG_INDEX`` runs ahead of ``LOG_FILL``, so the next events are written
