@@ -1,7 +1,8 @@
 // Epoch controller. We count the main core's retires into the open epoch and close it on the
 // length, store buffer, log and serializing rules, or at the last retire when an instruction
 // waits for a commit. Closed epochs wait in a two-deep queue and commit when their last
-// instruction is verified. With checkpointing off every verified instruction releases at once.
+// instruction is verified, or with checkpointing off every verified instruction releases at once.
+// A verified retire out of tag order raises ERR_LOCKSTEP and stops the stream until the rewind.
 `include "dor_assert.svh"
 
 module dor_epoch_ctrl
@@ -37,7 +38,9 @@ module dor_epoch_ctrl
   output tag_event_t verified_o,
   output tag_t       verify_next_o,
   output tag_t       close_tag_o,
-  output tag_t       retire_tag_o
+  output tag_t       retire_tag_o,
+  output logic       vret_taken_o,
+  output err_event_t err_order_o
 );
 
   typedef struct packed {
@@ -51,6 +54,11 @@ module dor_epoch_ctrl
   localparam logic [EpochCntW-1:0] EpochLast = EpochCntW'(EpochLen - 1);
   localparam logic [EpochCntW-1:0] EpochNear = EpochCntW'(EpochLen - StallMargin);
 
+  // Order event detail: 0x31 in the top byte, the expected tag from bit 12, the received tag
+  // from bit 0. The address is unmapped, like the comparator's signature detail.
+  localparam word_t OrderDetailBase = 32'h3100_0000;
+  localparam int unsigned OrderExpectedLsb = 12;
+
   logic mode_q, mode_d;
   logic ckpt_valid_q, ckpt_valid_d;
   logic [EpochCntW-1:0] count_q, count_d;
@@ -62,10 +70,33 @@ module dor_epoch_ctrl
   epoch_t [NumEpochs-1:0] closed_q, closed_d;
   logic [1:0] closed_count_q, closed_count_d;
 
+  // Tag order of the verified stream. Every legal gap in the tags comes with a rewind, which
+  // sets the next tag, so a bundle with another tag can only come from an upset tag in a core
+  // that no compare saw (the small build). We drop it and every bundle after it until the rewind,
+  // so the commit, the release and the log never see the moved tags, and we report it once.
+  logic tag_gap;
+  logic vret_taken;
+  logic order_error;
+  logic order_stop_q, order_stop_d;
+  err_event_t order_event_d;
+
+  assign tag_gap = vret_i.valid && (vret_i.tag != verify_next_q);
+  assign vret_taken = vret_i.valid && !tag_gap && !order_stop_q;
+  assign order_error = tag_gap && !order_stop_q && !rewind_i.valid;
+  assign order_stop_d = (order_stop_q || order_error) && !rewind_i.valid;
+  assign vret_taken_o = vret_taken;
+
+  always_comb begin
+    order_event_d.valid = order_error;
+    order_event_d.detail = OrderDetailBase |
+        (word_t'(verify_next_q) << OrderExpectedLsb) | word_t'(vret_i.tag);
+    order_event_d.parity = err_parity(order_event_d.detail);
+  end
+
   // Verified position
   tag_t verified_tag;
-  assign verified_tag = vret_i.valid ? vret_i.tag : verify_next_q - tag_t'(1);
-  assign verified_any_d = verified_any_q | vret_i.valid;
+  assign verified_tag = vret_taken ? vret_i.tag : verify_next_q - tag_t'(1);
+  assign verified_any_d = verified_any_q | vret_taken;
 
   assign verified_o.valid = verified_any_d;
   assign verified_o.tag = verified_tag;
@@ -132,7 +163,9 @@ module dor_epoch_ctrl
   assign oldest_done = (closed_count_q != 2'd0) && verified_any_d && tag_ge(
       verified_tag, closed_q[0].last
   );
-  assign commit_ready = mode_q && oldest_done && csr_ok_i && !rewind_i.valid;
+  // The verified copy has already taken a dropped bundle, so no commit may take it from then on
+  assign commit_ready = mode_q && oldest_done && csr_ok_i && !rewind_i.valid && !order_stop_q &&
+      !order_error;
 
   // A verified copy that fails its parity holds the commit. The checkpoint then keeps the
   // refusal until the rollback reloads the copy, so a commit held here never fires late.
@@ -152,7 +185,7 @@ module dor_epoch_ctrl
 
   // Release with checkpointing off follows every verified instruction
   logic insn_commit;
-  assign insn_commit = !mode_q && vret_i.valid && csr_ok_i && !rewind_i.valid;
+  assign insn_commit = !mode_q && vret_taken && csr_ok_i && !rewind_i.valid;
 
   always_comb begin
     release_o = '0;
@@ -174,7 +207,7 @@ module dor_epoch_ctrl
     count_d = count_q;
     open_first_d = open_first_q;
     last_retired_d = retire_i.valid ? retire_tag : last_retired_q;
-    verify_next_d = vret_i.valid ? vret_i.tag + tag_t'(1) : verify_next_q;
+    verify_next_d = vret_taken ? vret_i.tag + tag_t'(1) : verify_next_q;
     outstanding_d = outstanding_q;
     closed_d = closed_q;
     closed_count_d = closed_count_q;
@@ -187,7 +220,7 @@ module dor_epoch_ctrl
     if (retire_i.valid) begin
       outstanding_d = outstanding_d + OutstandingW'(1);
     end
-    if (vret_i.valid) begin
+    if (vret_taken) begin
       outstanding_d = outstanding_d - OutstandingW'(1);
     end
 
@@ -409,6 +442,45 @@ module dor_epoch_ctrl
     .q_o   (defer_q)
   );
 
+  dor_tmr_reg #(
+    .Width     ($bits(order_stop_q)),
+    .ResetValue(1'b0)
+  ) u_order_stop (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (order_stop_d),
+    .q_o   (order_stop_q)
+  );
+
+  // Order event. Only the valid bit is triplicated, as for the store buffer's events.
+  logic  order_valid_q;
+  word_t order_detail_q;
+  logic  order_parity_q;
+
+  dor_tmr_reg #(
+    .Width     (1),
+    .ResetValue(1'b0)
+  ) u_order_valid (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (order_event_d.valid),
+    .q_o   (order_valid_q)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      order_detail_q <= '0;
+      order_parity_q <= 1'b0;
+    end else begin
+      order_detail_q <= order_event_d.detail;
+      order_parity_q <= order_event_d.parity;
+    end
+  end
+
+  assign err_order_o = '{valid: order_valid_q, detail: order_detail_q, parity: order_parity_q};
+
   // Outputs
   assign stall_o = mode_q &&
       ((closed_count_q == 2'd2) || ((closed_count_q == 2'd1) && (count_q >= EpochNear)));
@@ -433,8 +505,13 @@ module dor_epoch_ctrl
                                closed_q[closed_count_q[1]].last,
                                verify_next_q + tag_t'(outstanding_q)))
   `DOR_ASSERT(CountBounded_A, count_q <= EpochCntW'(EpochLen))
-  `DOR_ASSERT(VerifiedInOrder_A, vret_i.valid |-> (vret_i.tag == verify_next_q))
-  `DOR_ASSERT(VerifiedRetired_A, vret_i.valid |-> (outstanding_q != '0) || retire_i.valid)
+  `DOR_COVER(OrderError_C, order_error)
+  `DOR_COVER(OrderStopAtRewind_C, order_stop_q && rewind_i.valid)
+  `DOR_ASSERT(VerifiedInOrder_A, vret_taken |-> (vret_i.tag == verify_next_q))
+  `DOR_ASSERT(OrderReported_A, (tag_gap && !order_stop_q && !rewind_i.valid) |=> err_order_o.valid)
+  `DOR_ASSERT(NoCommitAfterOrderError_A, order_stop_q |-> !commit_o.valid)
+  `DOR_ASSERT(VerifiedRetired_A, vret_taken |-> (outstanding_q != '0) || retire_i.valid)
+  `DOR_ASSERT_INIT(OrderDetailFits_A, TagW <= OrderExpectedLsb)
   `DOR_ASSERT_KNOWN(StallKnown_A, stall_o)
   `DOR_ASSERT_KNOWN(CommitKnown_A, commit_o.valid)
 

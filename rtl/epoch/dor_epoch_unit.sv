@@ -62,7 +62,8 @@ module dor_epoch_unit
   output err_event_t err_replay_o,
   output err_event_t err_log_parity_o,
   output err_event_t err_sb_uncommit_o,
-  output err_event_t err_sb_commit_o
+  output err_event_t err_sb_commit_o,
+  output err_event_t err_order_o
 );
 
   // Epoch control
@@ -75,6 +76,7 @@ module dor_epoch_unit
   tag_t                     verify_next;
   tag_t                     close_tag;
   tag_t                     retire_tag;
+  logic                     vret_taken;
 
   dor_epoch_ctrl u_epoch_ctrl (
     .clk_i         (clk_i),
@@ -100,7 +102,9 @@ module dor_epoch_unit
     .verified_o    (verified),
     .verify_next_o (verify_next),
     .close_tag_o   (close_tag),
-    .retire_tag_o  (retire_tag)
+    .retire_tag_o  (retire_tag),
+    .vret_taken_o  (vret_taken),
+    .err_order_o   (err_order_o)
   );
 
   assign released_o = release_event.valid;
@@ -112,7 +116,7 @@ module dor_epoch_unit
   logic entry_open_d;
   logic entry_verified;
 
-  assign entry_verified = vret_i.valid && (vret_i.cls == CLS_IRQ) && ckpt_valid_o;
+  assign entry_verified = vret_taken && (vret_i.cls == CLS_IRQ) && ckpt_valid_o;
   assign entry_open_d = (entry_open_q || entry_verified) && ckpt_valid_o &&
       !release_event.valid && !(rewind_i.valid && rewind_i.rollback);
 

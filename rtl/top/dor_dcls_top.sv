@@ -117,6 +117,8 @@ module dor_dcls_top
   word_t                      flag_pc;
   logic                       csr_ok;
   err_event_t [NumErrSrc-1:0] err_events;
+  err_event_t                 lockstep_mismatch;
+  err_event_t                 epoch_order;
 
   // Main core
   dor_core #(
@@ -205,7 +207,7 @@ module dor_dcls_top
     .flag_o    (flag),
     .flag_pc_o (flag_pc),
     .csr_ok_o  (csr_ok),
-    .mismatch_o(err_events[ERR_LOCKSTEP])
+    .mismatch_o(lockstep_mismatch)
   );
 
   // Epoch unit: store buffer, replay log and the data side of the main core
@@ -293,8 +295,14 @@ module dor_dcls_top
     .err_replay_o      (err_events[ERR_REPLAY_DIV]),
     .err_log_parity_o  (err_events[ERR_LOG_PARITY]),
     .err_sb_uncommit_o (err_events[ERR_SB_UNCOMMIT]),
-    .err_sb_commit_o   (err_events[ERR_SB_COMMIT])
+    .err_sb_commit_o   (err_events[ERR_SB_COMMIT]),
+    .err_order_o       (epoch_order)
   );
+
+  // The comparator and the epoch unit's tag-order check share ERR_LOCKSTEP. In the large build
+  // the comparator withholds a bundle with a moved tag, so the two never meet there. Should they
+  // meet, the comparator's detail is kept, and both would cost the same rollback.
+  assign err_events[ERR_LOCKSTEP] = lockstep_mismatch.valid ? lockstep_mismatch : epoch_order;
 
   // Recovery: checkpoint, retry and rollback
 
