@@ -17,6 +17,7 @@ module fv_ctrl_check
   input logic       csr_ok_i,
   input logic       vcopy_ok_i,
   input tag_event_t commit_o,
+  input err_event_t err_order_o,
 
   // Controller state
   input logic                 mode_q,
@@ -27,26 +28,44 @@ module fv_ctrl_check
   input logic                 ctrl_verified_any_q
 );
 
-  // Last verified tag as seen on the verified stream
+  // Last verified tag as seen on the verified stream. Only the next tag counts. Any other tag
+  // is reported once and stops the stream until the rewind.
   logic verified_any_q;
   tag_t verified_last_q;
   logic verified_any;
   tag_t verified_last;
   logic committed_any_q;
   tag_t committed_last_q;
+  logic vret_counted;
+  logic order_error;
+  logic order_stop_q;
+  logic order_error_q;
+  tag_t order_expected_q;
+  tag_t order_received_q;
 
-  assign verified_any  = verified_any_q || vret_i.valid;
-  assign verified_last = vret_i.valid ? vret_i.tag : verified_last_q;
+  assign vret_counted = vret_i.valid && !order_stop_q &&
+      (vret_i.tag == verified_last_q + tag_t'(1));
+  assign order_error = vret_i.valid && !order_stop_q && !vret_counted && !rewind_i.valid;
+  assign verified_any = verified_any_q || vret_counted;
+  assign verified_last = vret_counted ? vret_i.tag : verified_last_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       verified_any_q <= 1'b0;
-      verified_last_q <= '0;
+      verified_last_q <= ResetTag - tag_t'(1);
       committed_any_q <= 1'b0;
       committed_last_q <= '0;
+      order_stop_q <= 1'b0;
+      order_error_q <= 1'b0;
+      order_expected_q <= '0;
+      order_received_q <= '0;
     end else begin
       verified_any_q  <= verified_any;
       verified_last_q <= verified_last;
+      order_stop_q <= (order_stop_q || order_error) && !rewind_i.valid;
+      order_error_q <= order_error;
+      order_expected_q <= verified_last_q + tag_t'(1);
+      order_received_q <= vret_i.tag;
       // Releases with checkpointing off count too, or a commit after a long stretch without
       // epochs would be compared with a tag that has since wrapped around
       if (release_o.valid) begin
@@ -69,6 +88,12 @@ module fv_ctrl_check
   // The controller's verify position follows the verified stream
   `FV_CHECK(CtrlVerifyNext_P, (ctrl_verified_any_q == verified_any_q) &&
             (!verified_any_q || (verify_next_q == verified_last_q + tag_t'(1))))
+
+  // One ERR_LOCKSTEP event for the first bundle out of order, naming both tags
+  `FV_CHECK(CtrlOrderEvent_P, (err_order_o.valid == order_error_q) && (!order_error_q ||
+            ((err_order_o.detail[31:24] == 8'h31) &&
+             (err_order_o.detail[12+:TagW] == order_expected_q) &&
+             (err_order_o.detail[0+:TagW] == order_received_q))))
 
   `FV_CHECK(CtrlTwoEpochs_P, !mode_q || (unverified_epochs <= 3'd2))
 

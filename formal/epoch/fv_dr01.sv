@@ -111,7 +111,8 @@ module fv_dr01
     .err_replay_o      (err_replay),
     .err_log_parity_o  (err_log_parity),
     .err_sb_uncommit_o (err_sb_uncommit),
-    .err_sb_commit_o   (err_sb_commit)
+    .err_sb_commit_o   (err_sb_commit),
+    .err_order_o       ()
   );
 
   always_comb begin

@@ -58,6 +58,7 @@ module fv_epoch
   tag_event_t verified;
   tag_t       verify_next;
   tag_t       close_tag;
+  err_event_t err_order;
   logic [LogPtrW-1:0] log_free;
   logic [LogPtrW-1:0] log_mark;
 
@@ -84,7 +85,10 @@ module fv_epoch
     .release_o     (release_event),
     .verified_o    (verified),
     .verify_next_o (verify_next),
-    .close_tag_o   (close_tag)
+    .close_tag_o   (close_tag),
+    .retire_tag_o  (),
+    .vret_taken_o  (),
+    .err_order_o   (err_order)
   );
 
   log_entry_t  append;
@@ -198,6 +202,14 @@ module fv_epoch
   end
 
   // Properties
+  // The model's verified stream is legal (retries, rollbacks, kills, checkpointing switched),
+  // so the tag-order check must stay quiet
+  always_comb begin
+    if (rst_ni) begin
+      FvNoOrderEvent: assert (!err_order.valid);
+    end
+  end
+
   fv_ctrl_check u_ctrl_check (
     .clk_i              (clk_i),
     .rst_ni             (rst_ni),
@@ -208,6 +220,7 @@ module fv_epoch
     .vcopy_ok_i         (vcopy_ok_i),
     .rewind_i           (rewind),
     .commit_o           (commit),
+    .err_order_o        (err_order),
     .mode_q             (u_epoch_ctrl.mode_q),
     .retire_counted     (u_epoch_ctrl.retire_counted),
     .count_q            (u_epoch_ctrl.count_q),
