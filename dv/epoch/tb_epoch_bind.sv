@@ -49,6 +49,7 @@ bind dor_epoch_ctrl fv_ctrl_check u_fv_ctrl_check (
   .vcopy_ok_i         (vcopy_ok_i),
   .rewind_i           (rewind_i),
   .commit_o           (commit_o),
+  .err_order_o        (err_order_o),
   .mode_q             (mode_q),
   .retire_counted     (retire_counted),
   .count_q            (count_q),

@@ -11,6 +11,10 @@ module tb_epoch_unit;
   localparam int PipeDepth = 3;
   localparam int MatchDelayMax = 6;
   localparam int TagSpace = 1 << TagW;
+  // Tag-order event: ERR_LOCKSTEP detail 0x31 in the top byte, expected tag from bit 12,
+  // received tag from bit 0
+  localparam word_t OrderDetailBase = 32'h3100_0000;
+  localparam int OrderTagFlip = 64;
 
   // Clock and reset
   logic clk = 1'b0;
@@ -47,7 +51,7 @@ module tb_epoch_unit;
   ahb_req_t   ahb_req;
   logic       ahb_ready;
   ahb_rsp_t   ahb_rsp;
-  err_event_t err_replay, err_log_parity, err_sb_uncommit, err_sb_commit;
+  err_event_t err_replay, err_log_parity, err_sb_uncommit, err_sb_commit, err_order;
   logic       dut_commit_ready;
   logic       dut_released;
 
@@ -99,7 +103,8 @@ module tb_epoch_unit;
     .err_replay_o       (err_replay),
     .err_log_parity_o   (err_log_parity),
     .err_sb_uncommit_o  (err_sb_uncommit),
-    .err_sb_commit_o    (err_sb_commit)
+    .err_sb_commit_o    (err_sb_commit),
+    .err_order_o        (err_order)
   );
 
   // Shadow unit on the same inputs, never upset. In the upset tests every output of the DUT
@@ -120,6 +125,7 @@ module tb_epoch_unit;
   reg_req_t   sh_reg_req;
   ahb_req_t   sh_ahb_req;
   err_event_t sh_err_replay, sh_err_log_parity, sh_err_sb_uncommit, sh_err_sb_commit;
+  err_event_t sh_err_order;
   dor_epoch_unit #(
     .ItcmBytes (ItcmBytes),
     .DtcmBytes (DtcmBytes)
@@ -168,7 +174,8 @@ module tb_epoch_unit;
     .err_replay_o       (sh_err_replay),
     .err_log_parity_o   (sh_err_log_parity),
     .err_sb_uncommit_o  (sh_err_sb_uncommit),
-    .err_sb_commit_o    (sh_err_sb_commit)
+    .err_sb_commit_o    (sh_err_sb_commit),
+    .err_order_o        (sh_err_order)
   );
 
   // ---------------------------------------------------------------------------
@@ -462,6 +469,12 @@ module tb_epoch_unit;
   int    n_err_uncommit = 0;
   int    first_uncommit_cycle = -1;
   int    n_err_parity = 0;
+  int    n_err_order = 0;
+  word_t err_order_detail;
+  // Tag order test: the verified stream's tags moved from order_p on, as by a core tag upset
+  int    order_p = -1;
+  bit    order_moved = 0;
+  int    order_commits = 0;
   word_t err_commit_detail;
   word_t dev_value[int];
   bit    dev_err_v[int];
@@ -753,6 +766,7 @@ module tb_epoch_unit;
         rewind.valid = 1'b1;
         rewind.rollback = 1'b1;
         rewind.tag = tag_of(committed_p + 1);
+        order_moved = 1'b0;
         mq.delete();
         p_issue = committed_p + 1;
         hold_p = -1;
@@ -783,6 +797,12 @@ module tb_epoch_unit;
     vcopy_ok = (vcopy_low_left == 0);
     if (vq.size() > 0 && vq[0].ready <= cycle && vq[0].p < stop_p && !rewind.valid) begin
       vret = retire_bundle(vq[0].p, 1'b0);
+      if (pattern == "tagorder" && order_p < 0 && ckpt_valid && committed_p >= 0 &&
+          vq[0].p >= 150 && rec_state == REC_IDLE) begin
+        order_p = vq[0].p;
+        order_moved = 1'b1;
+      end
+      if (order_moved) vret.tag = vret.tag ^ tag_t'(OrderTagFlip);
       verified_p = vq[0].p;
       if (verified_p > max_verified_p) max_verified_p = verified_p;
       void'(vq.pop_front());
@@ -816,6 +836,13 @@ module tb_epoch_unit;
           (entry_rollback_due || $urandom_range(0, 99) < entry_rollback_pct)))) begin
       start_rollback();
       entry_rollback_due = 1'b0;
+      no_issue = 1'b1;
+    end
+
+    // The safety manager's answer to the tag-order event
+    if (pattern == "tagorder" && n_err_order > 0 && rollbacks == 0 && rec_state == REC_IDLE &&
+        !rewind.valid) begin
+      start_rollback();
       no_issue = 1'b1;
     end
 
@@ -1053,6 +1080,12 @@ module tb_epoch_unit;
     // Error events
     if (err_replay.valid) n_err_replay++;
     if (err_log_parity.valid) n_err_parity++;
+    if (err_order.valid) begin
+      $display("tag-order event at cycle %0d, detail %h", cycle, err_order.detail);
+      n_err_order++;
+      err_order_detail = err_order.detail;
+    end
+    if (commit.valid && pattern == "tagorder" && order_p >= 0 && rollbacks == 0) order_commits++;
     if (err_sb_uncommit.valid && n_err_uncommit == 0) first_uncommit_cycle = cycle;
     if (err_sb_uncommit.valid) n_err_uncommit++;
     if (err_sb_commit.valid && pattern == "sbwait") begin
@@ -1168,7 +1201,7 @@ module tb_epoch_unit;
 
   function automatic int upset_registers(upset_module_e module_sel);
     case (module_sel)
-      UPSET_CTRL: return 11;
+      UPSET_CTRL: return 13;
       UPSET_SB: return 15;
       UPSET_ISSUE: return 12;
       UPSET_ROUTER: return 22;
@@ -1213,7 +1246,9 @@ module tb_epoch_unit;
           7: `TB_UPSET(dut.u_epoch_ctrl.u_outstanding, "outstanding_q")
           8: `TB_UPSET(dut.u_epoch_ctrl.u_closed, "closed_q")
           9: `TB_UPSET(dut.u_epoch_ctrl.u_closed_count, "closed_count_q")
-          default: `TB_UPSET(dut.u_epoch_ctrl.u_defer, "defer_q")
+          10: `TB_UPSET(dut.u_epoch_ctrl.u_defer, "defer_q")
+          11: `TB_UPSET(dut.u_epoch_ctrl.u_order_stop, "order_stop_q")
+          default: `TB_UPSET(dut.u_epoch_ctrl.u_order_valid, "err_order_o.valid")
         endcase
       end
       UPSET_SB: begin
@@ -1338,12 +1373,12 @@ module tb_epoch_unit;
       if ({dreq_ready, drsp, all_verified, drained, stall, commit, dut_commit_ready, ckpt_valid,
            loads_idle, replay_active, dut_released, released_pending, itcm_load_req,
            dtcm_load_req, itcm_drain_req, dtcm_drain_req, reg_req, ahb_req, err_replay,
-           err_log_parity, err_sb_uncommit, err_sb_commit} !==
+           err_log_parity, err_sb_uncommit, err_sb_commit, err_order} !==
           {sh_dreq_ready, sh_drsp, sh_all_verified, sh_drained, sh_stall, sh_commit,
            sh_commit_ready, sh_ckpt_valid, sh_loads_idle, sh_replay_active, sh_released,
            sh_released_pending, sh_itcm_load_req, sh_dtcm_load_req, sh_itcm_drain_req,
            sh_dtcm_drain_req, sh_reg_req, sh_ahb_req, sh_err_replay, sh_err_log_parity,
-           sh_err_sb_uncommit, sh_err_sb_commit}) begin
+           sh_err_sb_uncommit, sh_err_sb_commit, sh_err_order}) begin
         shadow_mismatch = 1'b1;
         fail($sformatf("outputs differ from the shadow unit, last upset %s at cycle %0d",
                        upset_last, upset_last_cycle));
@@ -1449,6 +1484,7 @@ module tb_epoch_unit;
         rollbacks == 0) begin
       start_rollback();
     end
+
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1551,6 +1587,9 @@ module tb_epoch_unit;
   endfunction
 
   task automatic final_checks();
+    if (pattern != "tagorder" && n_err_order != 0) begin
+      fail($sformatf("%0d tag-order events on a stream in tag order", n_err_order));
+    end
     if (upset_module != UPSET_NONE) begin
       $display("upsets: %0d of %0d registers' copies flipped, %0d landed", upset_done,
                upset_registers(upset_module) * UpsetPasses, upset_landed);
@@ -1613,6 +1652,17 @@ module tb_epoch_unit;
       if (dev_counter != 2) fail($sformatf("%0d device reads, expected 2", dev_counter));
     end
     if (n_err_replay + n_err_parity + n_err_commit != 0) fail("unexpected error events");
+    if (pattern == "tagorder") begin
+      if (order_p < 0) fail("no verified tag was moved");
+      if (n_err_order != 1) fail($sformatf("%0d tag-order events, expected 1", n_err_order));
+      if (n_err_order > 0 && err_order_detail != (OrderDetailBase |
+          (word_t'(tag_of(order_p)) << 12) | word_t'(tag_of(order_p) ^ tag_t'(OrderTagFlip)))) begin
+        fail($sformatf("tag-order detail %h for the moved tag of p %0d", err_order_detail, order_p));
+      end
+      if (order_commits != 0) fail($sformatf("%0d commits between the moved tag and the rollback",
+                                             order_commits));
+      if (rollbacks != 1) fail($sformatf("%0d rollbacks, expected 1", rollbacks));
+    end
     if (pattern != "sbuncommit" && n_err_uncommit != 0) fail("unexpected store-buffer error");
     if (drain_idx != exp_store_p.size()) begin
       fail($sformatf("%0d stores drained, %0d expected", drain_idx, exp_store_p.size()));
@@ -1813,6 +1863,13 @@ module tb_epoch_unit;
           ckpt_on = 0;
           check_commit = 0;
         end
+      end
+      // Moved tags on the verified stream from the first one after p 150 with a valid
+      // checkpoint, until the rollback that the order event asks for
+      "tag_order": begin
+        pattern = "tagorder";
+        n_insn = 600;
+        pct_flag = 0;
       end
       "sb_uncommit_err", "sb_tag_parity": begin
         pattern = "sbuncommit";

@@ -5,7 +5,7 @@ EPOCH_TESTS := random mix stress off long_epochs log_fill sbfull_lag dr01_on dr0
   case3_rollback case3_retry replay_div replay_verified sb_commit_err sb_commit_parity \
   sb_uncommit_err sb_early_release sb_watermark reset late_commit \
   upset_ctrl upset_sb upset_issue sb_tag_parity sb_tag_release sb_wait_on sb_wait_off \
-  irq_hold upset_router upset_log
+  irq_hold upset_router upset_log tag_order
 
 TESTS += $(addprefix epoch_,$(EPOCH_TESTS))
 
@@ -18,6 +18,7 @@ $(eval $(call epoch_test,random,1))
 $(eval $(call epoch_test,mix,3))
 $(eval $(call epoch_test,stress,10))
 $(eval $(call epoch_test,late_commit,1))
+$(eval $(call epoch_test,tag_order,1))
 $(eval $(call epoch_test,off,1))
 $(eval $(call epoch_test,long_epochs,1))
 $(eval $(call epoch_test,log_fill,1))

@@ -77,10 +77,11 @@
       "hardep_ctrl_all": begin
         hardep_sweep("epoch_ctrl", "", '{"u_mode", "u_ckpt_valid", "u_count", "u_open_first",
                                          "u_last_retired", "u_verify_next", "u_verified_any",
-                                         "u_outstanding", "u_closed", "u_closed_count", "u_defer"},
+                                         "u_outstanding", "u_closed", "u_closed_count", "u_defer",
+                                         "u_order_stop", "u_order_valid"},
                      '{"mode_q", "ckpt_valid_q", "count_q", "open_first_q", "last_retired_q",
                        "verify_next_q", "verified_any_q", "outstanding_q", "closed_q",
-                       "closed_count_q", "defer_q"});
+                       "closed_count_q", "defer_q", "order_stop_q", ""});
       end
       "hardep_sb_flags": begin
         hardep_sweep("store_buffer", "", '{"u_valid", "u_retired", "u_released", "u_bad", "u_head",
@@ -174,6 +175,10 @@
       `HARDEP_FLIP(dut.u_epoch_unit.u_epoch_ctrl.u_closed_count.copy_a_q,
                    "epoch_ctrl.u_closed_count.copy_a_q")
       `HARDEP_FLIP(dut.u_epoch_unit.u_epoch_ctrl.u_defer.copy_b_q, "epoch_ctrl.u_defer.copy_b_q")
+      `HARDEP_FLIP(dut.u_epoch_unit.u_epoch_ctrl.u_order_stop.copy_c_q,
+                   "epoch_ctrl.u_order_stop.copy_c_q")
+      `HARDEP_FLIP(dut.u_epoch_unit.u_epoch_ctrl.u_order_valid.copy_a_q,
+                   "epoch_ctrl.u_order_valid.copy_a_q")
       `HARDEP_FLIP(dut.u_epoch_unit.u_store_buffer.u_valid.copy_a_q, "store_buffer.u_valid.copy_a_q")
       `HARDEP_FLIP(dut.u_epoch_unit.u_store_buffer.u_retired.copy_b_q,
                    "store_buffer.u_retired.copy_b_q")
