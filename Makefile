@@ -25,9 +25,6 @@ KNOWN_FAILURES += top_irq_fifo_hold_small
 # top_log_index_upset_large: an upset of the fault log's write index fires FillTracksIndex in
 # every cycle from two cycles after the flip to the end of the run
 KNOWN_FAILURES += top_log_index_upset_large
-# top_core_tag_upset_small: an upset of the main core's tag in the small build gives a late commit
-# that the top never reached before and fires the epoch controller's VerifiedInOrder_A
-KNOWN_FAILURES += top_core_tag_upset_small
 # top_sensor_rsp_upset_large: an upset of the valid bit of the sensor unit's register response
 # fires the register fabric's and the sensor unit's response assertions
 KNOWN_FAILURES += top_sensor_rsp_upset_large

@@ -161,6 +161,17 @@ module tb_dcls_top;
 `include "tb_uc2_flips.svh"
 `include "tb_dcls_groups.svh"
 
+  // The epoch unit's tag-order event belongs to a moved core tag, which only a test that plants
+  // one may see (+uc6_first_lockstep=order)
+  int unsigned tag_order_events;
+  always @(posedge clk) begin
+    if (rst_n && dut.u_epoch_unit.err_order_o.valid) begin
+      tag_order_events++;
+      $display("tag-order event at cycle %0d, detail %08h", cycle,
+               dut.u_epoch_unit.err_order_o.detail);
+    end
+  end
+
   initial begin
     // Power comes up with the reset released and the reset then falls, so every flop sees the
     // asserting edge whatever state it started in
@@ -238,6 +249,9 @@ module tb_dcls_top;
     repeat (200) @(posedge clk);
 
     scoreboard.final_check();
+    if (tag_order_events > 0 && !$test$plusargs("uc6_first_lockstep=order")) begin
+      fail($sformatf("%0d tag-order events with no moved core tag planted", tag_order_events));
+    end
     if (test_name == "uc2") finish_uc2();
     else finish_scenario();
     model.report();

@@ -32,6 +32,15 @@
   int unsigned loop_end_step;
   longint loop_mailbox_step = -1;
 
+  // First ERR_LOCKSTEP event after the upsets. The epoch unit's tag-order check gives 0x31 in
+  // the top byte with the expected and the received tag, and the comparator gives a PC or an
+  // address, which is never in that range.
+  localparam logic [7:0] LoopOrderDetailTop = 8'h31;
+  string loop_first_lockstep = "";
+  logic [31:0] loop_first_lockstep_detail;
+  longint loop_first_lockstep_cycle = -1;
+  int unsigned loop_order_events;
+
   function automatic bit loop_test();
     return test_name == "loop";
   endfunction
@@ -54,7 +63,17 @@
   task automatic loop_follow_errors();
     forever begin
       @(posedge clk);
-      if (rst_n && por_done && scoreboard.enable && !core_reset) forward_error_events("uc6");
+      if (rst_n && por_done && scoreboard.enable && !core_reset) begin
+        if (dut.err_events[ERR_LOCKSTEP].valid && loop_first_lockstep_cycle < 0) begin
+          loop_first_lockstep_cycle = cycle;
+          loop_first_lockstep_detail = dut.err_events[ERR_LOCKSTEP].detail;
+        end
+        if (dut.err_events[ERR_LOCKSTEP].valid &&
+            dut.err_events[ERR_LOCKSTEP].detail[31:24] == LoopOrderDetailTop) begin
+          loop_order_events++;
+        end
+        forward_error_events("uc6");
+      end
     end
   endtask
 
@@ -402,6 +421,26 @@
                        core_resets_seen, loop_wdog_bites));
       end
       if (model.retries + rollbacks_seen == 0) fail("no retry and no rollback after the upsets");
+    end
+    // Which check reports a core upset first: the epoch unit's tag order or the comparator
+    if ($value$plusargs("uc6_first_lockstep=%s", loop_first_lockstep)) begin
+      if (!(loop_first_lockstep inside {"order", "compare"})) begin
+        fail($sformatf("+uc6_first_lockstep=%s, expected order or compare", loop_first_lockstep));
+      end else if (loop_first_lockstep_cycle < 0) begin
+        fail("no ERR_LOCKSTEP event after the upset");
+      end else begin
+        bit order = (loop_first_lockstep_detail[31:24] == LoopOrderDetailTop);
+        $display("MEASURE uc6 first ERR_LOCKSTEP at cycle %0d, detail %08h (%s), %0d tag-order events",
+                 loop_first_lockstep_cycle, loop_first_lockstep_detail,
+                 order ? "tag order" : "comparator", loop_order_events);
+        if (order != (loop_first_lockstep == "order")) begin
+          fail($sformatf("first ERR_LOCKSTEP detail %08h, expected the %s's", loop_first_lockstep_detail,
+                         (loop_first_lockstep == "order") ? "tag-order check" : "comparator"));
+        end
+        if (loop_first_lockstep == "compare" && loop_order_events != 0) begin
+          fail($sformatf("%0d tag-order events behind the comparator", loop_order_events));
+        end
+      end
     end
     // A small-build core upset that only the watchdog sees: at most one expiry, each ending in a
     // core reset, and no safe mode

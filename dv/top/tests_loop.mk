@@ -30,12 +30,20 @@ test-top_uc6_reg_hang_large: $(UC6_PROGRAM) $(UC6_DIR)/uc6_large/golden.txt
 # +uc6_watchdog_only lets the program run a wrong path from the upset until the watchdog's core
 # reset, with at most one expiry and no safe mode, and then bounds nothing but the streams after
 # the reboot. A flip of bit 1 of rsp_count_q raises no event and ends 0.106 degree off, which the
-# small build's requirements allow. A flip of bit 6 of tag_q must end the same way.
-TESTS += top_core_rsp_count_upset_small top_core_tag_upset_small
+# small build's requirements allow.
+TESTS += top_core_rsp_count_upset_small
 test-top_core_rsp_count_upset_small: $(UC6_PROGRAM) $(UC6_DIR)/uc6_small/golden.txt
 	$(call sim_run,dv/top/tb_small.f,tb_dcls_top,1,+prog=$(UC6_PROGRAM) $(UC6_ARGS) +attitude_in=$(UC6_DIR)/uc6_small/golden.txt +uc6_watchdog_only +uc6_upset0=400354:main:rsp_count_q:1,$(UC6_DIR)/core_rsp_count_upset_small)
 
+# A flip of bit 6 of the main core's tag_q (campaign seed 2) moves the tags of the verified
+# stream. In the small build the epoch unit's tag-order check raises ERR_LOCKSTEP and the
+# rollback recovers, with no watchdog expiry or core reset. In the large build the comparator
+# reports the moved tag first.
+TESTS += top_core_tag_upset_small top_core_tag_upset_large
 test-top_core_tag_upset_small: $(UC6_PROGRAM) $(UC6_DIR)/uc6_small/golden.txt
-	$(call sim_run,dv/top/tb_small.f,tb_dcls_top,1,+prog=$(UC6_PROGRAM) $(UC6_ARGS) +attitude_in=$(UC6_DIR)/uc6_small/golden.txt +uc6_watchdog_only +uc6_upset0=570181:main:tag_q:6,$(UC6_DIR)/core_tag_upset_small)
+	$(call sim_run,dv/top/tb_small.f,tb_dcls_top,1,+prog=$(UC6_PROGRAM) $(UC6_ARGS) +attitude_in=$(UC6_DIR)/uc6_small/golden.txt +uc6_recover +uc6_first_lockstep=order +uc6_upset0=570181:main:tag_q:6,$(UC6_DIR)/core_tag_upset_small)
+
+test-top_core_tag_upset_large: $(UC6_PROGRAM) $(UC6_DIR)/uc6_large/golden.txt
+	$(call sim_run,dv/top/tb_large.f,tb_dcls_top,1,+prog=$(UC6_PROGRAM) $(UC6_ARGS) +attitude_in=$(UC6_DIR)/uc6_large/golden.txt +uc6_recover +uc6_first_lockstep=compare +uc6_upset0=570181:main:tag_q:6,$(UC6_DIR)/core_tag_upset_large)
 
 # The campaign is in dv/top/tests_campaign.mk
