@@ -25,6 +25,9 @@ KNOWN_FAILURES += top_irq_fifo_hold_small
 # top_log_index_upset_large: an upset of the fault log's write index fires FillTracksIndex in
 # every cycle from two cycles after the flip to the end of the run
 KNOWN_FAILURES += top_log_index_upset_large
+# top_hardep_ctrl_order_large: the large build's upsets come from the flop list, which does not
+# hold the epoch controller's order stop and order event registers until it is generated again
+KNOWN_FAILURES += top_hardep_ctrl_order_large
 # top_sensor_rsp_upset_large: an upset of the valid bit of the sensor unit's register response
 # fires the register fabric's and the sensor unit's response assertions
 KNOWN_FAILURES += top_sensor_rsp_upset_large

@@ -149,6 +149,9 @@ module tb_dcls_top;
   bit ends_by_testbench;
   bit run_done;
   int unsigned test_errors;
+  // Flips of the main core's tag register, the one upset that the epoch unit's tag-order check
+  // reports
+  int unsigned core_tag_flips;
 
   dor_recovery_model model = new();
 
@@ -161,8 +164,8 @@ module tb_dcls_top;
 `include "tb_uc2_flips.svh"
 `include "tb_dcls_groups.svh"
 
-  // The epoch unit's tag-order event belongs to a moved core tag, which only a test that plants
-  // one may see (+uc6_first_lockstep=order)
+  // The epoch unit's tag-order event belongs to a moved core tag, so a run that planted no flip
+  // of the main core's tag register must not see one
   int unsigned tag_order_events;
   always @(posedge clk) begin
     if (rst_n && dut.u_epoch_unit.err_order_o.valid) begin
@@ -249,7 +252,7 @@ module tb_dcls_top;
     repeat (200) @(posedge clk);
 
     scoreboard.final_check();
-    if (tag_order_events > 0 && !$test$plusargs("uc6_first_lockstep=order")) begin
+    if (tag_order_events > 0 && core_tag_flips == 0) begin
       fail($sformatf("%0d tag-order events with no moved core tag planted", tag_order_events));
     end
     if (test_name == "uc2") finish_uc2();

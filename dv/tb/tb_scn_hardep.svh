@@ -24,7 +24,8 @@
   function automatic bit hardep_owns(string name);
     return name inside {"hardep_outstanding", "hardep_open_first", "hardep_sb_head",
                         "hardep_sb_err_valid", "hardep_sb_tag", "hardep_ahb_rd",
-                        "hardep_ctrl_all", "hardep_sb_flags", "hardep_sb_lookup",
+                        "hardep_ctrl_all", "hardep_ctrl_order", "hardep_sb_flags",
+                        "hardep_sb_lookup",
                         "hardep_issue_queue", "hardep_issue_hold"};
   endfunction
 
@@ -77,11 +78,13 @@
       "hardep_ctrl_all": begin
         hardep_sweep("epoch_ctrl", "", '{"u_mode", "u_ckpt_valid", "u_count", "u_open_first",
                                          "u_last_retired", "u_verify_next", "u_verified_any",
-                                         "u_outstanding", "u_closed", "u_closed_count", "u_defer",
-                                         "u_order_stop", "u_order_valid"},
+                                         "u_outstanding", "u_closed", "u_closed_count", "u_defer"},
                      '{"mode_q", "ckpt_valid_q", "count_q", "open_first_q", "last_retired_q",
                        "verify_next_q", "verified_any_q", "outstanding_q", "closed_q",
-                       "closed_count_q", "defer_q", "order_stop_q", ""});
+                       "closed_count_q", "defer_q"});
+      end
+      "hardep_ctrl_order": begin
+        hardep_sweep("epoch_ctrl", "", '{"u_order_stop", "u_order_valid"}, '{"order_stop_q", ""});
       end
       "hardep_sb_flags": begin
         hardep_sweep("store_buffer", "", '{"u_valid", "u_retired", "u_released", "u_bad", "u_head",
@@ -175,10 +178,10 @@
       `HARDEP_FLIP(dut.u_epoch_unit.u_epoch_ctrl.u_closed_count.copy_a_q,
                    "epoch_ctrl.u_closed_count.copy_a_q")
       `HARDEP_FLIP(dut.u_epoch_unit.u_epoch_ctrl.u_defer.copy_b_q, "epoch_ctrl.u_defer.copy_b_q")
-      `HARDEP_FLIP(dut.u_epoch_unit.u_epoch_ctrl.u_order_stop.copy_c_q,
-                   "epoch_ctrl.u_order_stop.copy_c_q")
-      `HARDEP_FLIP(dut.u_epoch_unit.u_epoch_ctrl.u_order_valid.copy_a_q,
-                   "epoch_ctrl.u_order_valid.copy_a_q")
+      `HARDEP_FLIP(dut.u_epoch_unit.u_epoch_ctrl.u_order_stop.copy_a_q,
+                   "epoch_ctrl.u_order_stop.copy_a_q")
+      `HARDEP_FLIP(dut.u_epoch_unit.u_epoch_ctrl.u_order_valid.copy_b_q,
+                   "epoch_ctrl.u_order_valid.copy_b_q")
       `HARDEP_FLIP(dut.u_epoch_unit.u_store_buffer.u_valid.copy_a_q, "store_buffer.u_valid.copy_a_q")
       `HARDEP_FLIP(dut.u_epoch_unit.u_store_buffer.u_retired.copy_b_q,
                    "store_buffer.u_retired.copy_b_q")

@@ -125,6 +125,7 @@
     end
 `endif
     if (name == "") fail($sformatf("no flop %0d in core %0d", index, core));
+    if (core == 0 && name == "tag_q" && !uc2_dry) core_tag_flips++;
   endtask
 
 `undef UC2_FLOPS

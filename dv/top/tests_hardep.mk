@@ -2,7 +2,7 @@
 # law, compared with a fault-free run of the same build. The large build takes the campaign's
 # fault-free streams; the small build writes its own with a run that plants nothing.
 HARDEP_TESTS := hardep_outstanding hardep_open_first hardep_sb_head hardep_sb_err_valid \
-  hardep_sb_tag hardep_ahb_rd hardep_ctrl_all hardep_sb_flags hardep_sb_lookup \
+  hardep_sb_tag hardep_ahb_rd hardep_ctrl_all hardep_ctrl_order hardep_sb_flags hardep_sb_lookup \
   hardep_issue_queue hardep_issue_hold
 
 HARDEP_GOLDEN_large := $(BUILD_DIR)/top/uc2_large
