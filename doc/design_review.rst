@@ -23,7 +23,8 @@ upsets of the control registers of the recovery unit, the lockstep comparator an
 to RH-3 and the false events of RH-5 come from the same campaign (*Fault report*, section "Flops
 outside the cores"), and the other cases were found by reading the RTL of those units afterwards. TG-1
 is an upset of the main core's tag register from the same campaign, and the uses of core tags
-it led to were found by reading the epoch unit's RTL. WR-1 to WR-3 were found by reasoning
+it led to were found by reading the epoch unit's RTL. TG-2 is the same kind of upset in the small
+build, found by the use-case-6 campaign and replayed alone. WR-1 to WR-3 were found by reasoning
 about the RTL and then shown by directed tests. WT-4 and WT-5 are upsets of the actuator's
 settings and applied commands, found by reading its RTL after WT-1 to WT-3. RB-1 to RB-12 come
 from one review of the plan for the rollback budget, the interrupt entry hold, the second rise,
@@ -819,6 +820,25 @@ written yet (``planned``).
      - Top-level ``top_replay_tag_large`` and ``top_tagguard_*_large`` (stores with moved tags,
        among them three that wait in the buffer through a commit, device reads with moved tags
        and a device read in flight), epoch unit tests.
+     - passes
+   * - TG-2
+     - In the small build no compare stands between the main core and ``vret``, so after an
+       upset of bit 6 of the core's tag register the verified stream itself carries tags 64
+       ahead. The epoch controller took them, committed late at a tag that was never the end
+       of an epoch and failed ``VerifiedInOrder_A``. For about 10,000 cycles it tracked epochs,
+       releases and log entries from the wrong tags, until the watchdog reset the core.
+     - Serious
+     - The controller checks that every verified retire carries the next tag. A bundle out of
+       order raises ``ERR_LOCKSTEP`` (detail 0x31 in the top byte, then the expected and the
+       received tag) and is dropped with every later one until the rewind, with no commit,
+       release or log free meanwhile. The ladder's rollback restores the PC and the tag, or
+       without a checkpoint the core is reset. Each legal break in the tag sequence comes with
+       a rewind, which sets the next tag.
+     - Top-level ``top_core_tag_upset_small`` (one rollback, no watchdog expiry, 0.000000
+       degree) and ``top_core_tag_upset_large`` (the comparator reports first), epoch unit test
+       ``epoch_tag_order``, the ``ctrl`` task of the epoch proof (no event on the harness's
+       legal streams), ``top_hardep_ctrl_order_small`` and ``epoch_upset_ctrl`` for upsets of
+       the two new registers.
      - passes
    * - WR-1
      - A core's halt flag is upset between the flush and the restart of a retry or rollback. The

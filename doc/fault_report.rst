@@ -292,13 +292,19 @@ two at a time (``JOBS=2``) on the shared machine, and they give no figure for an
   upset alone (``make campaign-replay CAMPAIGN=uc6 SEED=2 BUILD=small FLIP=41``) ends at the
   same 0.105754 degree. In the same run upset 58 (bit 6 of the main core's ``tag_q`` at cycle
   570,181) is followed 84 cycles later by the epoch controller's assertions
-  ``VerifiedInOrder_A`` and ``ClosedRetired_A``. Alone it fires ``VerifiedInOrder_A`` and ends
-  in a watchdog expiry and a core reset, within the target (0.000934 degree). Both come from
-  the small build's lack of a detector for core control upsets, which the known issues name.
-  The upset is of ``u_core_main.tag_q``. Alone it also gives a late commit at cycle 570,229 of
-  a shape that no top-level test had reached, and ``VerifiedInOrder_A`` fires at cycle 570,265.
-  The last verified retire is at cycle 570,273, and the watchdog expires at cycle 580,657.
-  ``top_core_tag_upset_small`` replays it and fails on the assertion.
+  ``VerifiedInOrder_A`` and ``ClosedRetired_A``. On that RTL the upset alone gave a late commit
+  at cycle 570,229 of a shape that no top-level test had reached, fired ``VerifiedInOrder_A`` at
+  cycle 570,265 and ended in a watchdog expiry at cycle 580,657 and a core reset, within the
+  target (0.000934 degree). Both upsets come from the small build's lack of a detector for core
+  control upsets, which the known issues name. The epoch controller now checks the tag order of
+  the verified stream (*Epoch unit*, section "Tag order"), which covers upsets of the core's tag.
+  In ``top_core_tag_upset_small``, which replays upset 58 alone, the first verified retire with
+  the moved tag raises ``ERR_LOCKSTEP`` at cycle 570,229 with detail 0x313B_53F5 (tag 949
+  expected, 1013 received). The ladder rolls back once, and the run ends 0.000000 degree from
+  the fault-free run with no watchdog expiry and no core reset. In the large build the same
+  upset (``top_core_tag_upset_large``) is reported first by the comparator, as a signature
+  difference held for 64 cycles (detail 0x3000_02F0 at cycle 570,250), and rolled back the same
+  way with no tag-order event. The campaign run of seed 2 has not been repeated on this RTL.
   ``top_core_rsp_count_upset_small`` replays upset 41, which the small build's requirements
   allow, and passes.
 

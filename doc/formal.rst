@@ -120,7 +120,14 @@ around, which the controller never allows.
      - each commit names a later tag than the previous commit or release (a release with
        checkpointing off counts, so tags cannot wrap around between two commits)
    * - ``CtrlVerifyNext_P``
-     - the controller's next verify tag follows the verified stream, also across rewinds
+     - the controller's next verify tag follows the verified stream, also across rewinds, and
+       stops at the first tag out of order until the next rewind
+   * - ``CtrlOrderEvent_P``
+     - the order event is raised exactly for the first verified tag out of order and names the
+       expected and the received tag
+   * - ``FvNoOrderEvent``
+     - the harness's verified stream, with retries, rollbacks, kills and checkpointing switched,
+       never raises the order event (harness check, in both tasks)
    * - ``CtrlReleaseVerified_P``, ``CtrlReleaseAtCommit_P``, ``CtrlCommitReleases_P``
      - releases name verified tags only, happen at a commit with the commit tag, and without a
        commit only with checkpointing off. A commit whose release has no log mark is a late one
@@ -162,7 +169,7 @@ The committed tag, the output stage's valid bit and the lookup registers are tri
 come from an upset, which the proofs do not model, so every triplicated register asserts under
 ``FORMAL`` that its three copies agree. The proofs prove that assertion with the rest, and the
 induction uses it to rule out states that no run reaches. It joins every epoch proof, so the
-controller and log tasks each count the controller's 11 copy-agreement assertions besides
+controller and log tasks each count the controller's 13 copy-agreement assertions besides
 their own.
 
 The drain stage compares tags modulo the tag space, so the compare alone would see a released

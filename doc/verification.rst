@@ -347,12 +347,18 @@ Test plan
        no event, the watchdog expires 20,346 cycles later, and the lost control step leaves the
        attitude 0.106 degree off, which the small build's requirements allow.
    * - ``top_core_tag_upset_small``
-     - Upset 58 of the same seed alone: bit 6 of the main core's ``tag_q`` at cycle 570,181, with
-       the checks of ``top_core_rsp_count_upset_small``. Known failure: a late commit at cycle
-       570,229 that the top has not reached before, and the epoch controller's
-       ``VerifiedInOrder_A`` at cycle 570,265.
-     - A wrong tag from the core reaching the epoch controller, which has no lockstep in front of
-       it in the small build.
+     - Upset 58 of the same seed alone: bit 6 of the main core's ``tag_q`` at cycle 570,181.
+       With ``+uc6_recover`` there must be no watchdog expiry, no core reset and at least one
+       rollback, and the end attitude must be within the target. With
+       ``+uc6_first_lockstep=order`` the first ``ERR_LOCKSTEP`` must carry the tag-order detail
+       (0x31 in the top byte).
+     - The epoch controller's tag-order check, the only detector of a moved core tag in the small
+       build.
+   * - ``top_core_tag_upset_large``
+     - The same upset in the large build, with ``+uc6_recover`` and
+       ``+uc6_first_lockstep=compare``: the first ``ERR_LOCKSTEP`` must come from the comparator,
+       and no tag-order event may follow.
+     - The comparator reporting a moved core tag ahead of the epoch unit.
    * - ``top_retry_count_<build>``
      - RC-2: the program's only division is flagged three times (two retries, the retry limit,
        a rollback), then once more. The last flag must be retried, on the same tag, with no core
@@ -664,7 +670,8 @@ from them, differ from the reference model until the program stopped (15 exits w
 code in all) and the watchdog rebooted it. Whether a wrong wheel command left the block was not
 checked, because the run keeps no fault-free wheel stream. In the other three only the epoch
 controller's assertions ``VerifiedInOrder_A`` and ``ClosedRetired_A`` failed, after an upset of
-the core's tag.
+the core's tag. The controller now reports such an upset as ``ERR_LOCKSTEP`` and the ladder rolls
+it back (*Epoch unit*, section "Tag order"), but these runs have not been repeated.
 
 An earlier pass of the large campaign (18 runs, before the assertion pause and the reboot kick)
 had one run that stopped with no error event, a checker register flip in the address of a device

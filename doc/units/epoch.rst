@@ -84,6 +84,10 @@ Ports
    * - ``err_replay_o``, ``err_log_parity_o``, ``err_sb_uncommit_o``, ``err_sb_commit_o``
      - ``err_event_t``
      - ``ERR_REPLAY_DIV``, ``ERR_LOG_PARITY``, ``ERR_SB_UNCOMMIT``, ``ERR_SB_COMMIT``
+   * - ``err_order_o``
+     - ``err_event_t``
+     - ``ERR_LOCKSTEP`` for a verified retire out of tag order, shared at the top with the
+       lockstep comparator's event
 
 The parameters ``ItcmBytes`` and ``DtcmBytes`` set the TCM regions for the address decode.
 
@@ -173,7 +177,8 @@ and releases from a core tag that no compare has seen:
   from its triplicated register, which a rewind sets to the rewind tag minus one. The epoch
   count, the close tag and the store buffer's retire match all use this number, and the core's
   own tag is ignored. The lockstep compares the same retire bundle, tag included, and raises
-  ``ERR_LOCKSTEP`` for a moved tag.
+  ``ERR_LOCKSTEP`` for a moved tag. The small build has no compare, and there the moved tag
+  reaches ``vret_i``, where the tag-order check below reports it.
 - A store retires only at the oldest unretired entry of the buffer, and only when the entry's
   tag equals the retire tag. Only a retired entry is released. An entry with a moved tag
   therefore stays unreleased until the rollback squashes it.
@@ -188,6 +193,53 @@ runs both instructions again.
 For example, the store at tag 301 takes tag 813 after an upset of bit 9. A commit at tag 299
 would see 813 as older and release the store, which would then drain before the rollback. With
 the rule above the entry never retires, because the retire tag for it is 301.
+
+Tag order
+~~~~~~~~~
+
+Verified retires arrive in tag order, so each bundle on ``vret_i`` must carry the tag after the
+last one verified (``verify_next_o``). Every legal break in that sequence comes with a rewind,
+which sets the next tag itself:
+
+- a retry restarts at the flagged tag, whose older instructions are all verified;
+- a rollback restarts at the checkpoint's tag;
+- a core reset resets the unit with the core, and both start at tag 0.
+
+Nothing else breaks the sequence. A flush, a trap or an interrupt entry kills only instructions
+that have not retired, and their tags are issued again. A late commit and checkpointing off change
+what is committed and released, not which tags are verified.
+
+In the large build the comparator withholds a bundle whose tag differs between the two cores, so
+a moved tag never gets here. In the small build ``vret_i`` is the main core's own retire stream,
+and an upset of the core's tag register moves every later tag with nothing else to notice it.
+The controller therefore checks the order itself. A bundle whose tag is not ``verify_next_o``
+raises ``ERR_LOCKSTEP`` one cycle later and is dropped. Nothing in the unit takes it: the next
+tag, the outstanding count, the commit, the release, the log's verify pointer and the interrupt
+entry flag all stay as they were. From then on every bundle is dropped and no commit goes out
+until the next rewind. The commits must stop as well, because the recovery unit's verified copy
+has already taken the dropped bundle, and a commit would carry its tag into the checkpoint.
+``all_verified_o`` stays low meanwhile, so a serializing instruction waits for the rewind.
+
+``ERR_LOCKSTEP`` is of rollback class. The ladder rolls back to the checkpoint, which restores
+the PC and the tag, and the rewind clears the stop. Without a valid checkpoint the ladder resets
+the core instead. A bundle out of order in a rewind cycle is dropped without an event, because
+the rewind sets the next tag anyway. The detail tells the event from the comparator's:
+
+.. list-table:: Detail of the tag-order event
+   :header-rows: 1
+
+   * - Bits
+     - Content
+   * - 31:24
+     - 0x31
+   * - 21:12
+     - expected tag (``verify_next_o``)
+   * - 9:0
+     - received tag
+
+The other bits are zero. For example, with tag 949 expected, an upset of bit 6 of the core's
+tag gives tag 1013 and the detail 0x313B_53F5. This is the use-case-6 case of the *Fault report*,
+which now ends in one rollback instead of a watchdog expiry.
 
 Store buffer
 ------------
@@ -381,6 +433,9 @@ Errors
    * - ``ERR_LOG_PARITY`` (reset class)
      - a field of the entry to be replayed is uncorrectable (two upsets in one field)
      - the load gets ``ecc_err``, the entry stays
+   * - ``ERR_LOCKSTEP`` (rollback class)
+     - a verified retire out of tag order (see "Tag order")
+     - the bundle and every later one are dropped and commits stop until the rewind
 
 Address parity of every entry is checked at each load lookup, and that of every unreleased
 entry in every cycle, because the retire, squash and release decisions read its tag. Each event
@@ -434,9 +489,9 @@ the next edge, and the logic never sees it.
      - Triplicated
      - Checked
    * - ``dor_epoch_ctrl``
-     - all eleven registers (107 bits): mode, checkpoint valid, epoch count, open epoch's first
+     - all twelve registers (108 bits): mode, checkpoint valid, epoch count, open epoch's first
        tag, last retired tag, next verified tag, verified flag, outstanding count, closed
-       epochs, closed count, deferred close
+       epochs, closed count, deferred close, order stop; the valid bit of ``err_order_o``
      - none
    * - ``dor_store_buffer``
      - valid, retired, released, bad and commit-check flags, head and tail pointers, last
@@ -563,6 +618,12 @@ memory contents. Commits must advance, follow verification and hold while ``csr_
      - six AHB memory stores that each hold the manager for 250 cycles, then 1,590 instructions
        without stores, checkpointing on and off: the releases pass the last store by more than
        512 tags while it waits, no ``ERR_SB_COMMIT``, and every store drains in order
+   * - ``epoch_tag_order``
+     - 600 instructions. From the first verified retire after instruction 150 with a valid
+       checkpoint, bit 6 of every verified tag is inverted until the rollback that the event
+       asks for. There must be one ``ERR_LOCKSTEP`` with the detail of both tags, no commit
+       before the rollback, and the program must complete correctly. Every other test fails on
+       a tag-order event
    * - ``epoch_upset_ctrl``, ``epoch_upset_sb``, ``epoch_upset_issue``, ``epoch_upset_router``
      - as ``epoch_stress`` with 3% rollbacks, while one copy of every triplicated register of
        the controller, the store buffer, the issue stage or the router, match queue and log
@@ -581,5 +642,7 @@ Concurrent assertions in the RTL check, among others, that only released entries
 an entry on the drain port has its commit-check flag set, that
 squashed entries are the youngest, that the FIFO pointers agree with the valid bits, that no
 instruction retires into a third epoch, that a closed epoch never holds an unretired instruction,
-that device reads obey the issue rule, and that nothing is appended to the log during a replay.
+that device reads obey the issue rule, that nothing is appended to the log during a replay, that
+the controller takes only verified retires in tag order and reports the first one out of order,
+and that no commit follows it before the rewind.
 Each test runs with ``make test-epoch_NAME``.

@@ -237,6 +237,29 @@ waiting detail. Only the fixed detail of a verified-copy report whose entry is n
      - 31:0
      - reads as zero
 
+``ERR_LOCKSTEP`` has two sources, the lockstep comparator and the epoch unit's tag-order check,
+which share its input. Their details tell the causes apart:
+
+.. list-table:: ``ERR_LOCKSTEP`` detail
+   :header-rows: 1
+
+   * - Cause
+     - Detail
+   * - retire, CSR or control mismatch, a held request or signature difference met by its
+       retire, a verified retire that fails its parity
+     - PC of the retire
+   * - request mismatch held for 64 cycles
+     - address of the main core's data or fetch request
+   * - signature difference held for 64 cycles
+     - 0x3000_0000 plus the low 16 bits of the main core's fetch address
+   * - verified retire out of tag order (epoch unit)
+     - 0x3100_0000 with the expected tag in bits 21:12 and the received tag in bits 9:0
+
+The last two are unmapped addresses, so only a mismatched request to that range could be
+confused with them. The comparator withholds a bundle with a moved tag, so in the large build
+the tag-order check stays quiet, and if both sources report in one cycle the comparator's
+detail is logged.
+
 Watchdog
 ~~~~~~~~
 
@@ -250,7 +273,9 @@ program gets a full timeout before its first kick.
 
 In the small build there is no lockstep comparator, so upsets in the control logic of the core
 are caught only when they stop the program from kicking the watchdog. ``STATUS.WDOG_ONLY`` reads
-1 in that build to record this in the fault report.
+1 in that build to record this in the fault report. An upset of the core's tag register is the
+exception: the epoch unit sees the verified tags leave their order and raises ``ERR_LOCKSTEP``
+(*Epoch unit*, section "Tag order").
 
 Deadline monitor
 ~~~~~~~~~~~~~~~~
