@@ -93,9 +93,13 @@ module dor_epoch_ctrl
     order_event_d.parity = err_parity(order_event_d.detail);
   end
 
-  // Verified position
+  // Verified position. A taken bundle carries verify_next_q, so we build the position and the
+  // commit compares below from registers, and only the order compare lies between vret_i and
+  // the commit.
   tag_t verified_tag;
-  assign verified_tag = vret_taken ? vret_i.tag : verify_next_q - tag_t'(1);
+  tag_t verified_prev;
+  assign verified_prev = verify_next_q - tag_t'(1);
+  assign verified_tag = vret_taken ? verify_next_q : verified_prev;
   assign verified_any_d = verified_any_q | vret_taken;
 
   assign verified_o.valid = verified_any_d;
@@ -160,9 +164,18 @@ module dor_epoch_ctrl
   logic late_commit;
   tag_t commit_tag;
 
-  assign oldest_done = (closed_count_q != 2'd0) && verified_any_d && tag_ge(
-      verified_tag, closed_q[0].last
-  );
+  logic oldest_done_taken;
+  logic oldest_done_prev;
+  logic at_end_taken;
+  logic at_end_prev;
+
+  assign oldest_done_taken = tag_ge(verify_next_q, closed_q[0].last);
+  assign oldest_done_prev = tag_ge(verified_prev, closed_q[0].last);
+  assign at_end_taken = (verify_next_q == closed_q[0].last);
+  assign at_end_prev = (verified_prev == closed_q[0].last);
+  assign oldest_done = (closed_count_q != 2'd0) && verified_any_d &&
+      (vret_taken ? oldest_done_taken : oldest_done_prev);
+
   // The verified copy has already taken a dropped bundle, so no commit may take it from then on
   assign commit_ready = mode_q && oldest_done && csr_ok_i && !rewind_i.valid && !order_stop_q &&
       !order_error;
@@ -176,7 +189,7 @@ module dor_epoch_ctrl
   // tag, because the verified copy has already moved past the epoch end and every instruction
   // up to that tag is verified. Its release has no log mark, so the log frees what it has
   // verified.
-  assign late_commit = commit && (verified_tag != closed_q[0].last);
+  assign late_commit = commit && !(vret_taken ? at_end_taken : at_end_prev);
   assign commit_tag = late_commit ? verified_tag : closed_q[0].last;
 
   assign commit_o.valid = commit;
@@ -207,7 +220,7 @@ module dor_epoch_ctrl
     count_d = count_q;
     open_first_d = open_first_q;
     last_retired_d = retire_i.valid ? retire_tag : last_retired_q;
-    verify_next_d = vret_taken ? vret_i.tag + tag_t'(1) : verify_next_q;
+    verify_next_d = vret_taken ? verify_next_q + tag_t'(1) : verify_next_q;
     outstanding_d = outstanding_q;
     closed_d = closed_q;
     closed_count_d = closed_count_q;
@@ -273,7 +286,7 @@ module dor_epoch_ctrl
     // Switched on at a verified instruction: the unverified rest opens the epoch
     if (insn_commit && ckpt_enable_i) begin
       mode_d = 1'b1;
-      open_first_d = vret_i.tag + tag_t'(1);
+      open_first_d = verify_next_q + tag_t'(1);
       count_d = (outstanding_d >= OutstandingW'(EpochLen)) ? EpochLast : EpochCntW'(outstanding_d);
       closed_count_d = 2'd0;
     end
