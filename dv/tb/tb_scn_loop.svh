@@ -430,9 +430,10 @@
         fail("no ERR_LOCKSTEP event after the upset");
       end else begin
         bit order = (loop_first_lockstep_detail[31:24] == LoopOrderDetailTop);
+        string source = "comparator";
+        if (order) source = "tag order";
         $display("MEASURE uc6 first ERR_LOCKSTEP at cycle %0d, detail %08h (%s), %0d tag-order events",
-                 loop_first_lockstep_cycle, loop_first_lockstep_detail,
-                 order ? "tag order" : "comparator", loop_order_events);
+                 loop_first_lockstep_cycle, loop_first_lockstep_detail, source, loop_order_events);
         if (order != (loop_first_lockstep == "order")) begin
           fail($sformatf("first ERR_LOCKSTEP detail %08h, expected the %s's", loop_first_lockstep_detail,
                          (loop_first_lockstep == "order") ? "tag-order check" : "comparator"));
