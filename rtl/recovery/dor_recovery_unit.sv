@@ -56,6 +56,11 @@ module dor_recovery_unit
   logic rollback_restart;
   rewind_t rollback_rewind;
   logic rollback_busy;
+  logic rollback_settle;
+  logic rollback_restoring;
+  logic retry_settle;
+  logic ckpt_repairing;
+  logic ckpt_lost;
 
   logic src_bad;
   tag_t ckpt_tag;
@@ -83,11 +88,15 @@ module dor_recovery_unit
     .commit_ready_i,
     .vcopy_ok_o,
     .src_ckpt_i       (rollback_busy),
+    .src_settle_i     (retry_settle || rollback_settle),
     .restore_valid_i  (retry_restore || rollback_restore),
     .reload_i         (rollback_reload),
+    .restoring_i      (rollback_restoring),
     .restore_o,
     .src_bad_o        (src_bad),
     .ckpt_tag_o       (ckpt_tag),
+    .ckpt_repairing_o (ckpt_repairing),
+    .ckpt_lost_o      (ckpt_lost),
     .inj_i,
     .retry_found_i    (retry_vcopy_err.valid),
     .rollback_active_i(abort_retry),
@@ -115,6 +124,7 @@ module dor_recovery_unit
     .restore_valid_o(retry_restore),
     .restart_o      (retry_restart),
     .rewind_o       (retry_rewind),
+    .settle_o       (retry_settle),
     .busy_o         (retry_busy),
     .err_residue_o,
     .err_limit_o    (err_retry_limit_o),
@@ -130,12 +140,16 @@ module dor_recovery_unit
     .ckpt_valid_i,
     .loads_idle_i,
     .src_bad_i      (src_bad),
+    .repairing_i    (ckpt_repairing),
+    .lost_i         (ckpt_lost),
     .ckpt_tag_i     (ckpt_tag),
     .flush_o        (rollback_flush),
     .restore_valid_o(rollback_restore),
     .reload_o       (rollback_reload),
     .restart_o      (rollback_restart),
     .rewind_o       (rollback_rewind),
+    .settle_o       (rollback_settle),
+    .restoring_o    (rollback_restoring),
     .busy_o         (rollback_busy),
     .done_o         (rollback_done_o),
     .err_restore_o  (err_ckpt_restore_o)

@@ -31,6 +31,7 @@ module dor_retry_ctrl
   output logic    restore_valid_o,
   output logic    restart_o,
   output rewind_t rewind_o,
+  output logic    settle_o,
   output logic    busy_o,
 
   output err_event_t err_residue_o,
@@ -117,6 +118,7 @@ module dor_retry_ctrl
     restart_o = 1'b0;
     rewind_o = '0;
     rewind_o.tag = flag_tag_q;
+    settle_o = 1'b0;
 
     unique case (state_q)
       RETRY_IDLE: begin
@@ -144,7 +146,8 @@ module dor_retry_ctrl
         state_d = RETRY_SETTLE;
       end
       RETRY_SETTLE: begin
-        state_d = RETRY_RESTORE;
+        settle_o = 1'b1;
+        state_d  = RETRY_RESTORE;
       end
       RETRY_RESTORE: begin
         if (src_bad_i) begin
@@ -172,6 +175,7 @@ module dor_retry_ctrl
       restore_valid_o = 1'b0;
       restart_o = 1'b0;
       rewind_o.valid = 1'b0;
+      settle_o = 1'b0;
     end
   end
 

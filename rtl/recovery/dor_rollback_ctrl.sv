@@ -1,11 +1,13 @@
 // Rollback sequencer
 `include "dor_assert.svh"
 
-// On a rollback request we flush, wait for the outstanding loads, rewind the epoch
-// unit to the checkpoint and restore both cores and the verified copy from the epoch
-// checkpoint. A parity error in the checkpoint or a wait that runs past its limit ends
-// in ERR_CKPT_RESTORE, which the safety manager answers with a core reset. No compare
-// watches this sequencer, so every flop of it is triplicated.
+// On a rollback request we flush, wait for the outstanding loads and for any checkpoint
+// repair, rewind the epoch unit to the checkpoint and restore both cores and the verified
+// copy from the epoch checkpoint. A checkpoint that fails its check at the restore sends us
+// back to the wait, so the repair can finish and the rewind is repeated with a checked tag.
+// A lost checkpoint or a wait that runs past its limit ends in ERR_CKPT_RESTORE, which the
+// safety manager answers with a core reset. No compare watches this sequencer, so every flop
+// of it is triplicated.
 module dor_rollback_ctrl
   import dor_pkg::*;
   import dor_recovery_pkg::*;
@@ -19,6 +21,8 @@ module dor_rollback_ctrl
   input logic ckpt_valid_i,
   input logic loads_idle_i,
   input logic src_bad_i,
+  input logic repairing_i,
+  input logic lost_i,
   input tag_t ckpt_tag_i,
 
   output logic       flush_o,
@@ -26,6 +30,8 @@ module dor_rollback_ctrl
   output logic       reload_o,
   output logic       restart_o,
   output rewind_t    rewind_o,
+  output logic       settle_o,
+  output logic       restoring_o,
   output logic       busy_o,
   output logic       done_o,
   output err_event_t err_restore_o
@@ -63,6 +69,8 @@ module dor_rollback_ctrl
     rewind_o = '0;
     rewind_o.rollback = 1'b1;
     rewind_o.tag = ckpt_tag_i;
+    settle_o = 1'b0;
+    restoring_o = 1'b0;
     fail = 1'b0;
     fail_detail = DetailTimeout;
 
@@ -73,11 +81,15 @@ module dor_rollback_ctrl
           state_d = ROLLBACK_WAIT;
         end
       end
+      // A lost checkpoint skips the repair gate, so the restore fails at once with the tag
       ROLLBACK_WAIT: begin
-        if (loads_idle_i && (wait_q > WaitW'(Stagger))) begin
+        if (loads_idle_i && (wait_q > WaitW'(Stagger)) && (!repairing_i || lost_i)) begin
           state_d = ROLLBACK_CHECK;
         end else if (wait_q == WaitW'(WaitLimit)) begin
           fail = 1'b1;
+          if (loads_idle_i) begin
+            fail_detail = RestoreDetailRepair | word_t'(ckpt_tag_i);
+          end
           state_d = ROLLBACK_IDLE;
         end
       end
@@ -89,25 +101,35 @@ module dor_rollback_ctrl
         state_d = ROLLBACK_SETTLE;
       end
       ROLLBACK_SETTLE: begin
-        state_d = ROLLBACK_RESTORE;
+        settle_o = 1'b1;
+        state_d  = ROLLBACK_RESTORE;
       end
+      // The wait is entered again with its count at zero, so a repeated rewind gets a whole
+      // wait of its own
       ROLLBACK_RESTORE: begin
-        if (src_bad_i) begin
+        if (src_bad_i && lost_i) begin
           fail = 1'b1;
           fail_detail = word_t'(ckpt_tag_i);
           state_d = ROLLBACK_IDLE;
+        end else if (src_bad_i) begin
+          state_d = ROLLBACK_WAIT;
         end else begin
           restore_valid_o = 1'b1;
           reload_o = 1'b1;
+          restoring_o = 1'b1;
           state_d = ROLLBACK_RESTART;
         end
       end
+      // The checker takes the restore bus two cycles after the main core, so the checkpoint
+      // stays still until the done cycle
       ROLLBACK_RESTART: begin
         restart_o = 1'b1;
-        state_d   = ROLLBACK_HOLD;
+        restoring_o = 1'b1;
+        state_d = ROLLBACK_HOLD;
       end
       ROLLBACK_HOLD: begin
-        done_o  = 1'b1;
+        done_o = 1'b1;
+        restoring_o = 1'b1;
         state_d = ROLLBACK_IDLE;
       end
       default: begin
@@ -191,6 +213,10 @@ module dor_rollback_ctrl
       WaitBounded,
       ((state_q == ROLLBACK_WAIT) && (wait_q == WaitW'(WaitLimit))) |=> (state_q != ROLLBACK_WAIT))
   `DOR_ASSERT(RestartFollowsRestore, restore_valid_o |=> restart_o)
+  `DOR_ASSERT(RestoreOnlyClean, restore_valid_o |-> !src_bad_i && !lost_i)
+  `DOR_ASSERT(CheckAfterRepair,
+              (state_q == ROLLBACK_WAIT && state_d == ROLLBACK_CHECK) |-> !repairing_i || lost_i)
+  `DOR_COVER(CoverRewindAgain, state_q == ROLLBACK_RESTORE && state_d == ROLLBACK_WAIT)
   `DOR_COVER(CoverFail, fail)
 
 endmodule

@@ -17,12 +17,10 @@ bind dor_escalation dor_cov_escalation u_cov_escalation (
 );
 
 bind dor_checkpoint dor_cov_checkpoint u_cov_checkpoint (
-  .clk_i          (clk_i),
-  .rst_ni         (rst_ni),
-  .cwalk_bad      (cwalk_bad),
-  .restore_valid_i(restore_valid_i),
-  .src_ckpt_i     (src_ckpt_i),
-  .src_bad_o      (src_bad_o)
+  .clk_i       (clk_i),
+  .rst_ni      (rst_ni),
+  .repair_write(repair_write),
+  .lost_event  (lost_event)
 );
 
 bind dor_epoch_ctrl dor_cov_epoch_ctrl u_cov_epoch_ctrl (
