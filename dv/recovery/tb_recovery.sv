@@ -76,6 +76,8 @@ module tb_recovery;
   rword_t ckpt_regs[NumCkptRegs];
   word_t ref_pc;
   word_t ckpt_pc;
+  logic [63:0] ref_count;
+  logic [63:0] ckpt_count;
   tag_t next_tag;
   tag_t ckpt_tag;
 
@@ -89,7 +91,13 @@ module tb_recovery;
   int walk_errs;
   int restore_errs;
   int dones;
+  int rewinds;
   word_t last_vcopy_detail;
+  word_t last_walk_detail;
+  word_t last_restore_detail;
+  int walk_cycle;
+  int done_cycle;
+  int vcopy_cycle;
   restore_t last_restore;
   rewind_t last_rewind;
   int restore_cycle;
@@ -106,7 +114,10 @@ module tb_recovery;
         restore_cycle <= cycle;
       end
       // the rewind comes two cycles ahead of its restore
-      if (rewind.valid) last_rewind <= rewind;
+      if (rewind.valid) begin
+        last_rewind <= rewind;
+        rewinds <= rewinds + 1;
+      end
       if (restart) begin
         restarts <= restarts + 1;
         restart_cycle <= cycle;
@@ -116,10 +127,21 @@ module tb_recovery;
       if (err_vcopy.valid) begin
         vcopy_errs <= vcopy_errs + 1;
         last_vcopy_detail <= err_vcopy.detail;
+        vcopy_cycle <= cycle;
       end
-      if (err_walk.valid) walk_errs <= walk_errs + 1;
-      if (err_restore.valid) restore_errs <= restore_errs + 1;
-      if (rollback_done) dones <= dones + 1;
+      if (err_walk.valid) begin
+        walk_errs <= walk_errs + 1;
+        last_walk_detail <= err_walk.detail;
+        walk_cycle <= cycle;
+      end
+      if (err_restore.valid) begin
+        restore_errs <= restore_errs + 1;
+        last_restore_detail <= err_restore.detail;
+      end
+      if (rollback_done) begin
+        dones <= dones + 1;
+        done_cycle <= cycle;
+      end
     end
   end
 
@@ -159,7 +181,9 @@ module tb_recovery;
     UPSET_ROLLBACK_VALID,
     UPSET_RETRY_CONTROL,
     UPSET_SRC_BAD,
-    UPSET_WALK_VALID
+    UPSET_WALK_VALID,
+    UPSET_CKPT_LOST,
+    UPSET_VCOPY_COUNT
   } upset_e;
 
   logic [63:0] upset_word;
@@ -197,6 +221,16 @@ module tb_recovery;
         force dut.u_checkpoint.u_walk_valid.copy_c_q = upset_word;
         #1 release dut.u_checkpoint.u_walk_valid.copy_c_q;
       end
+      UPSET_CKPT_LOST: begin
+        upset_word = 64'(~dut.u_checkpoint.u_ckpt_lost.copy_a_q);
+        force dut.u_checkpoint.u_ckpt_lost.copy_a_q = upset_word;
+        #1 release dut.u_checkpoint.u_ckpt_lost.copy_a_q;
+      end
+      UPSET_VCOPY_COUNT: begin
+        upset_word = 64'(~dut.u_checkpoint.u_vcopy_count.copy_b_q);
+        force dut.u_checkpoint.u_vcopy_count.copy_b_q = upset_word;
+        #1 release dut.u_checkpoint.u_vcopy_count.copy_b_q;
+      end
       default: ;
     endcase
   endtask
@@ -230,6 +264,7 @@ module tb_recovery;
     wait_idle();
     ref_regs = ckpt_regs;
     ref_pc   = ckpt_pc;
+    ref_count = ckpt_count;
     next_tag = ckpt_tag;
     repeat (3) retire_one(1'b0);
     loads_idle = 1'b0;
@@ -262,6 +297,7 @@ module tb_recovery;
     flushes = 0;
     restores = 0;
     restarts = 0;
+    rewinds = 0;
     residues = 0;
     limits = 0;
     vcopy_errs = 0;
@@ -288,6 +324,8 @@ module tb_recovery;
     end
     ref_pc   = ResetVector;
     ckpt_pc  = ResetVector;
+    ref_count = '0;
+    ckpt_count = '0;
     next_tag = '0;
     ckpt_tag = '0;
     repeat (2) @(posedge clk);
@@ -318,6 +356,7 @@ module tb_recovery;
     vret.wdata = value;
     ref_regs[rd-1] = value;
     ref_pc = ref_pc + 4;
+    ref_count = ref_count + 1;
     next_tag = next_tag + 1;
     commit_req = '0;
     if (with_commit) begin
@@ -327,6 +366,7 @@ module tb_recovery;
     if (with_commit && vcopy_ok) begin
       ckpt_regs = ref_regs;
       ckpt_pc = ref_pc;
+      ckpt_count = ref_count;
       ckpt_tag = next_tag;
       ckpt_valid = 1'b1;
     end
@@ -376,6 +416,10 @@ module tb_recovery;
     end
     check({what, " pc"}, int'(last_restore.pc), int'(from_ckpt ? ckpt_pc : ref_pc));
     check({what, " tag"}, int'(last_restore.tag), int'(from_ckpt ? ckpt_tag : next_tag));
+    if (last_restore.csr.minstret != (from_ckpt ? ckpt_count : ref_count)) begin
+      $error("%s: minstret restored as %0d, expected %0d", what, last_restore.csr.minstret,
+             from_ckpt ? ckpt_count : ref_count);
+    end
   endtask
 
   // Plant one flipped bit in an entry of either copy and let the walker go round once
@@ -391,8 +435,87 @@ module tb_recovery;
     repeat (NumEntries + 2) @(posedge clk);
     #1;
     check({what, " verified copy errors"}, int'(vcopy_errs > 0), int'(to_vcopy));
-    check({what, " checkpoint errors"}, int'(walk_errs > 0), int'(!to_vcopy));
-    check({what, " close request"}, int'(close_req), int'(!to_vcopy));
+    check({what, " checkpoint corrections"}, walk_errs, int'(!to_vcopy));
+    if (!to_vcopy) begin
+      check({what, " correction detail"}, int'(last_walk_detail), 32'h0001_0000 + entry);
+    end
+    check({what, " close request"}, int'(close_req), 0);
+  endtask
+
+
+  // A stuck checkpoint flop, held by writing it back after every edge
+  logic stuck = 1'b0;
+  logic stuck_value;
+
+  always @(posedge clk) begin
+    if (stuck) begin
+      #1 dut.u_checkpoint.ckpt_q.regs[9][0] = stuck_value;
+    end
+  end
+
+  // Checkpoint and verified-copy bits changed in place, as an upset of the stored flop
+  task automatic flip_ckpt_reg(int entry, int bit_index);
+    dut.u_checkpoint.ckpt_q.regs[entry][bit_index] = !dut.u_checkpoint.ckpt_q.regs[entry][bit_index];
+  endtask
+
+  task automatic flip_ckpt_reg_check(int entry, int bit_index);
+    dut.u_checkpoint.ckpt_q.regs_check[entry][bit_index] =
+        !dut.u_checkpoint.ckpt_q.regs_check[entry][bit_index];
+  endtask
+
+  task automatic flip_vcopy_reg(int entry, int bit_index);
+    dut.u_checkpoint.vcopy_q.regs[entry][bit_index] = !dut.u_checkpoint.vcopy_q.regs[entry][bit_index];
+  endtask
+
+  task automatic start_rollback();
+    rollback_req = 1'b1;
+    @(posedge clk);
+    #1 rollback_req = 1'b0;
+  endtask
+
+  // Runs until the rollback sequencer has just entered the given state, then waits n cycles
+  task automatic at_rollback_state(logic [2:0] state, int later);
+    while (3'(dut.u_rollback.state_q) != state) begin
+      @(posedge clk);
+      #1;
+    end
+    repeat (later) @(posedge clk);
+    #1;
+  endtask
+
+  // A few epochs into a run, one checkpoint taken, the rollback state known to the model
+  task automatic ckpt_setup();
+    reset_all();
+    repeat (4) retire_one(1'b0);
+    retire_one(1'b1);
+    repeat (3) retire_one(1'b0);
+    clear_counts();
+  endtask
+
+  task automatic resume_from_ckpt();
+    ref_regs = ckpt_regs;
+    ref_pc = ckpt_pc;
+    ref_count = ckpt_count;
+    next_tag = ckpt_tag;
+  endtask
+
+  // One checkpoint upset in a given cycle of a rollback. An upset up to the settle cycle is
+  // repaired before any restore goes out, with the rewind repeated if the check saw it.
+  task automatic ckpt_upset_in(string what, logic [2:0] state, int later, logic tag_bit,
+                               int rewinds_want);
+    ckpt_setup();
+    start_rollback();
+    at_rollback_state(state, later);
+    if (tag_bit) dut.u_checkpoint.ckpt_q.tag[2] = !dut.u_checkpoint.ckpt_q.tag[2];
+    else flip_ckpt_reg(6, 11);
+    wait_idle();
+    check({what, " restores"}, restores, 1);
+    check({what, " rewinds"}, rewinds, rewinds_want);
+    check({what, " restore errors"}, restore_errs, 0);
+    check({what, " corrections"}, walk_errs, 1);
+    check({what, " verified copy errors"}, vcopy_errs, 0);
+    check({what, " last rewind tag"}, int'(last_rewind.tag), int'(ckpt_tag));
+    check_restore(what, 1'b1);
   endtask
 
   initial begin
@@ -439,6 +562,7 @@ module tb_recovery;
     check("rewind tag", int'(last_rewind.tag), int'(ckpt_tag));
     ref_regs = ckpt_regs;
     ref_pc   = ckpt_pc;
+    ref_count = ckpt_count;
     next_tag = ckpt_tag;
     clear_counts();
     raise_flag(next_tag);
@@ -479,6 +603,7 @@ module tb_recovery;
     check_restore("rollback after the limit", 1'b1);
     ref_regs = ckpt_regs;
     ref_pc   = ckpt_pc;
+    ref_count = ckpt_count;
     next_tag = ckpt_tag;
     repeat (2) retire_one(1'b0);
     clear_counts();
@@ -497,23 +622,28 @@ module tb_recovery;
     repeat (10) @(posedge clk);
     check("no flush without a checkpoint", flushes, 0);
 
-    // Walker finds an upset in the epoch checkpoint and asks for a close
+    // An upset in the epoch checkpoint is corrected in place two cycles after it shows,
+    // reported once, and asks for no close
     reset_all();
     repeat (3) retire_one(1'b0);
     retire_one(1'b1);
+    clear_counts();
     inj.valid = 1'b1;
     inj.entry = 6'd3;
     inj.bit_index = 6'd4;
     @(posedge clk);
     #1 inj = '0;
-    repeat (NumEntries + 2) @(posedge clk);
-    #1;
-    check("walker finds the checkpoint", int'(walk_errs > 0), 1);
-    check("close request", int'(close_req), 1);
-    retire_one(1'b1);
-    @(posedge clk);
-    #1;
-    check("close request after commit", int'(close_req), 0);
+    begin
+      automatic int flipped = cycle;
+      repeat (NumEntries + 2) @(posedge clk);
+      #1;
+      check("checkpoint corrections", walk_errs, 1);
+      check("correction detail", int'(last_walk_detail), 32'h0001_0000 + 3);
+      check("correction latency", walk_cycle - flipped, 2);
+      check("no close request", int'(close_req), 0);
+      check("checkpoint clean after the repair", int'(dut.u_checkpoint.copy_bad(
+            dut.u_checkpoint.ckpt_q)), 0);
+    end
 
     // Clean copies: one whole walk reports nothing, and every report is a known value
     reset_all();
@@ -546,9 +676,10 @@ module tb_recovery;
     repeat (NumEntries + 2) retire_one(1'b0);
     check("verified copy errors after count steps", int'(vcopy_errs > 0), 1);
 
-    // Upset in the checkpoint found at the restore
+    // Upset in the checkpoint just before a rollback: repaired before the check
     reset_all();
     retire_one(1'b1);
+    clear_counts();
     inj.valid = 1'b1;
     inj.entry = 6'd0;
     inj.bit_index = 6'd1;
@@ -558,8 +689,10 @@ module tb_recovery;
     @(posedge clk);
     #1 rollback_req = 1'b0;
     wait_idle();
-    check("restore refused", restores, 0);
-    check("restore error", restore_errs, 1);
+    check("restore after a repair", restores, 1);
+    check("no restore error after a repair", restore_errs, 0);
+    check("one rewind after a repair", rewinds, 1);
+    check_restore("restore after a repair", 1'b1);
 
     // Upset in the verified copy: the retry's restore check refuses it and reports the tag
     reset_all();
@@ -613,6 +746,7 @@ module tb_recovery;
     check("commit free after the reload", int'(vcopy_ok), 1);
     ref_regs = ckpt_regs;
     ref_pc   = ckpt_pc;
+    ref_count = ckpt_count;
     next_tag = ckpt_tag;
     clear_counts();
     retire_one(1'b1);
@@ -673,6 +807,252 @@ module tb_recovery;
     check("rollback over a bad copy", dones, 1);
     check("commit free after that rollback", int'(vcopy_ok), 1);
 
+
+    // Check bits: a checkpoint check bit is corrected like a data bit, a verified-copy one
+    // holds the commits like a data bit
+    reset_all();
+    retire_one(1'b1);
+    clear_counts();
+    flip_ckpt_reg_check(5, 3);
+    dut.u_checkpoint.ckpt_q.pc_check[6] = !dut.u_checkpoint.ckpt_q.pc_check[6];
+    dut.u_checkpoint.ckpt_q.csr_check[4][0] = !dut.u_checkpoint.ckpt_q.csr_check[4][0];
+    repeat (10) @(posedge clk);
+    #1;
+    check("check-bit corrections", walk_errs, 3);
+    check("checkpoint clean after check-bit repairs",
+          int'(dut.u_checkpoint.copy_bad(dut.u_checkpoint.ckpt_q)), 0);
+    check("no close after check-bit repairs", int'(close_req), 0);
+    dut.u_checkpoint.vcopy_q.regs_check[8][2] = !dut.u_checkpoint.vcopy_q.regs_check[8][2];
+    repeat (NumEntries + 2) @(posedge clk);
+    #1;
+    check("verified-copy check bit reported", vcopy_errs, 1);
+    check("verified-copy check bit detail", int'(last_vcopy_detail), 8);
+    check("commit held by a check bit", int'(vcopy_ok), 0);
+
+    // minstret follows the count steps through commits of every kind, rollbacks and retries
+    reset_all();
+    repeat (3) retire_one(1'b0);
+    commit_req.valid = 1'b1;
+    commit_req.tag = next_tag - 1;
+    ckpt_regs = ref_regs;
+    ckpt_pc = ref_pc;
+    ckpt_count = ref_count;
+    ckpt_tag = next_tag;
+    ckpt_valid = 1'b1;
+    @(posedge clk);
+    #1 commit_req = '0;
+    repeat (2) retire_one(1'b0);
+    start_rollback();
+    wait_idle();
+    check_restore("rollback to a late commit", 1'b1);
+    resume_from_ckpt();
+    retire_one(1'b1);
+    csr.minstret = 64'h0000_0001_FFFF_FFF0;
+    vret = '0;
+    vret.valid = 1'b1;
+    vret.tag = next_tag;
+    vret.pc = ref_pc;
+    vret.npc = ref_pc + 4;
+    vret.cls = CLS_CSR;
+    vret.serial = 1'b1;
+    commit_req.valid = 1'b1;
+    commit_req.tag = next_tag;
+    ref_pc = ref_pc + 4;
+    ref_count = csr.minstret;
+    next_tag = next_tag + 1;
+    ckpt_regs = ref_regs;
+    ckpt_pc = ref_pc;
+    ckpt_count = ref_count;
+    ckpt_tag = next_tag;
+    @(posedge clk);
+    #1 vret = '0;
+    commit_req = '0;
+    repeat (20) retire_one(1'b0);
+    raise_flag(next_tag);
+    wait_idle();
+    check_restore("retry across a carry of the count", 1'b0);
+    start_rollback();
+    wait_idle();
+    check_restore("rollback to a serializing commit", 1'b1);
+    resume_from_ckpt();
+    retire_one(1'b1);
+    repeat (2) retire_one(1'b0);
+    start_rollback();
+    wait_idle();
+    check_restore("rollback to a commit with a count step", 1'b1);
+
+    // A commit in the pick cycle leaves nothing to repair; in the write cycle it wins, and the
+    // upset is still reported
+    reset_all();
+    retire_one(1'b1);
+    clear_counts();
+    inj.valid = 1'b1;
+    inj.entry = 6'd12;
+    inj.bit_index = 6'd9;
+    @(posedge clk);
+    #1 inj = '0;
+    retire_one(1'b1);
+    repeat (4) @(posedge clk);
+    #1;
+    check("commit in the pick cycle: reports", walk_errs, 0);
+    check("commit in the pick cycle: clean",
+          int'(dut.u_checkpoint.copy_bad(dut.u_checkpoint.ckpt_q)), 0);
+    inj.valid = 1'b1;
+    inj.entry = 6'd12;
+    inj.bit_index = 6'd9;
+    @(posedge clk);
+    #1 inj = '0;
+    @(posedge clk);
+    #1;
+    retire_one(1'b1);
+    repeat (4) @(posedge clk);
+    #1;
+    check("commit in the write cycle: reports", walk_errs, 1);
+    check("commit in the write cycle: clean",
+          int'(dut.u_checkpoint.copy_bad(dut.u_checkpoint.ckpt_q)), 0);
+    start_rollback();
+    wait_idle();
+    check_restore("rollback after a commit met a repair", 1'b1);
+
+    // Checkpoint upsets during a rollback. In the wait the sequencer waits for the repair. In
+    // the check and settle cycles the restore is refused, the wait is entered again and the
+    // rewind repeated with the repaired tag.
+    ckpt_upset_in("upset in the wait", 3'(dut.u_rollback.ROLLBACK_WAIT), 1, 1'b0, 1);
+    ckpt_upset_in("upset of the tag in the check cycle", 3'(dut.u_rollback.ROLLBACK_CHECK), 0,
+                  1'b1, 2);
+    ckpt_upset_in("upset in the settle cycle", 3'(dut.u_rollback.ROLLBACK_SETTLE), 0, 1'b0, 2);
+
+    // In the restore cycle the upset reaches the cores and the reload. The copy is sampled
+    // after the reload and reported when the rollback ends, and the repair waits until then, so
+    // the second rollback restores a clean checkpoint.
+    ckpt_setup();
+    start_rollback();
+    at_rollback_state(3'(dut.u_rollback.ROLLBACK_RESTORE), 0);
+    dut.u_checkpoint.ckpt_q.pc[6] = !dut.u_checkpoint.ckpt_q.pc[6];
+    wait_idle();
+    check("restore-cycle upset: restores", restores, 1);
+    check("restore-cycle upset: copy reported", vcopy_errs, 1);
+    check("restore-cycle upset: detail", int'(last_vcopy_detail), 32'h0008_0000 + EntryPc);
+    check("restore-cycle upset: report after done", int'(vcopy_cycle > done_cycle), 1);
+    check("restore-cycle upset: corrections", walk_errs, 1);
+    check("restore-cycle upset: repair after done", int'(walk_cycle > done_cycle), 1);
+    start_rollback();
+    wait_idle();
+    check("restore-cycle upset: second restore", restores, 2);
+    check_restore("second rollback after a restore-cycle upset", 1'b1);
+    check("restore-cycle upset: commit free", int'(vcopy_ok), 1);
+
+    // One and two cycles after the restore only the checker can take the upset, which its
+    // compare finds. The repair still waits for the done cycle.
+    for (int later = 1; later <= 2; later++) begin
+      ckpt_setup();
+      start_rollback();
+      at_rollback_state(3'(dut.u_rollback.ROLLBACK_RESTORE), later);
+      flip_ckpt_reg(20, 30);
+      wait_idle();
+      check($sformatf("upset %0d after the restore: copy reports", later), vcopy_errs, 0);
+      check($sformatf("upset %0d after the restore: corrections", later), walk_errs, 1);
+      check($sformatf("upset %0d after the restore: repair after done", later),
+            int'(walk_cycle > done_cycle), 1);
+      check_restore($sformatf("upset %0d after the restore", later), 1'b1);
+    end
+
+    // The same sample after a retry's restore
+    reset_all();
+    repeat (6) retire_one(1'b0);
+    clear_counts();
+    raise_flag(next_tag);
+    while (dut.u_retry.state_q != dut.u_retry.RETRY_RESTORE) begin
+      @(posedge clk);
+      #1;
+    end
+    flip_vcopy_reg(2, 17);
+    wait_idle();
+    check("retry restore-cycle upset: restores", restores, 1);
+    check("retry restore-cycle upset: reports", vcopy_errs, 1);
+    check("retry restore-cycle upset: detail", int'(last_vcopy_detail), 32'h0008_0000 + 2);
+
+    // Two bits of one checkpoint entry: the walker confirms the finding, the checkpoint is lost
+    // until the next commit, and a rollback fails at once with the tag
+    ckpt_setup();
+    flip_ckpt_reg(7, 1);
+    flip_ckpt_reg(7, 2);
+    repeat (NumEntries + 4) @(posedge clk);
+    #1;
+    check("double in the checkpoint: reports", walk_errs, 1);
+    check("double in the checkpoint: detail", int'(last_walk_detail), 32'h0002_0000 + 7);
+    check("double in the checkpoint: close request", int'(close_req), 1);
+    begin
+      automatic int requested = cycle;
+      start_rollback();
+      wait_idle();
+      check("double in the checkpoint: restores", restores, 0);
+      check("double in the checkpoint: restore errors", restore_errs, 1);
+      check("double in the checkpoint: restore detail", int'(last_restore_detail), int'(ckpt_tag));
+      check("double in the checkpoint: refused at once", int'(cycle - requested < 20), 1);
+    end
+    retire_one(1'b1);
+    @(posedge clk);
+    #1;
+    check("double in the checkpoint: close ends with the commit", int'(close_req), 0);
+
+    // Two bits of one verified-copy entry are found by the walker's decode
+    reset_all();
+    retire_one(1'b1);
+    clear_counts();
+    flip_vcopy_reg(13, 4);
+    flip_vcopy_reg(13, 9);
+    repeat (NumEntries + 2) @(posedge clk);
+    #1;
+    check("double in the verified copy: reports", vcopy_errs, 1);
+    check("double in the verified copy: detail", int'(last_vcopy_detail), 13);
+
+    // A decode caught halfway through an upset gives a transient even syndrome; the second
+    // decode finds the entry correct and nothing is given up
+    ckpt_setup();
+    do begin
+      @(posedge clk);
+      #1;
+    end while (32'(dut.u_checkpoint.walk_q) != 9);
+    flip_ckpt_reg(9, 0);
+    flip_ckpt_reg(9, 1);
+    @(posedge clk);
+    #1;
+    check("transient double: walker stays", int'(dut.u_checkpoint.walk_confirm_q), 1);
+    flip_ckpt_reg(9, 0);
+    flip_ckpt_reg(9, 1);
+    repeat (NumEntries + 2) @(posedge clk);
+    #1;
+    check("transient double: reports", walk_errs, 0);
+    check("transient double: close request", int'(close_req), 0);
+
+    // A stuck checkpoint bit is repaired once and then given up, with two reports in all, and
+    // the rollback fails at once with the tag
+    ckpt_setup();
+    stuck_value = !dut.u_checkpoint.ckpt_q.regs[9][0];
+    stuck = 1'b1;
+    repeat (100) @(posedge clk);
+    #1;
+    check("stuck bit: reports", walk_errs, 2);
+    check("stuck bit: last detail", int'(last_walk_detail), 32'h0002_0000 + 9);
+    check("stuck bit: close request", int'(close_req), 1);
+    start_rollback();
+    wait_idle();
+    check("stuck bit: restore errors", restore_errs, 1);
+    check("stuck bit: restore detail", int'(last_restore_detail), int'(ckpt_tag));
+    stuck = 1'b0;
+
+    // A repair that never finishes ends the wait with its own detail
+    ckpt_setup();
+    force dut.u_checkpoint.ckpt_repairing_q = 1'b1;
+    start_rollback();
+    wait_idle();
+    release dut.u_checkpoint.ckpt_repairing_q;
+    check("pending repair: restores", restores, 0);
+    check("pending repair: restore errors", restore_errs, 1);
+    check("pending repair: restore detail", int'(last_restore_detail),
+          32'h0004_0000 + int'(ckpt_tag));
+
     // Upsets of one copy of each triplicated register while a sequencer is busy
     check_upset("rollback state upset", UPSET_ROLLBACK_STATE, 0, 2);
     check_upset("rollback wait count upset", UPSET_ROLLBACK_WAIT, 0, 3);
@@ -681,6 +1061,8 @@ module tb_recovery;
     check_upset("retry control upset during a rollback", UPSET_RETRY_CONTROL, 0, 2);
     check_upset("restore source check upset", UPSET_SRC_BAD, 2, 0);
     check_upset("walker report upset", UPSET_WALK_VALID, 1, 1);
+    check_upset("lost flag upset during a rollback", UPSET_CKPT_LOST, 0, 2);
+    check_upset("verified count upset during a retry", UPSET_VCOPY_COUNT, 1, 2);
 
     $display("TEST PASSED");
     $finish;

@@ -104,20 +104,28 @@
   longint safe_rise = -1;
   bit expect_store_drop;
 
+  // A rollback whose restore check failed rewinds again before its restore. That is the same
+  // rollback, so only the first rewind goes to the model.
+  bit rollback_unrestored;
+
   always @(posedge clk) begin
     if (rst_n && por_done && scoreboard.enable && !core_reset) begin
       if (dut.rewind.valid && !dut.rewind.rollback) model.retry(dut.rewind.tag, cycle);
-      if (dut.rewind.valid && dut.rewind.rollback) begin
+      if (dut.rewind.valid && dut.rewind.rollback && !rollback_unrestored) begin
         model.rollback_seen(cycle);
         restart_pending = 1'b1;
         rollbacks_seen++;
       end
+      if (dut.rewind.valid && dut.rewind.rollback) rollback_unrestored = 1'b1;
+      if (dut.restore.valid || dut.err_events[ERR_CKPT_RESTORE].valid) rollback_unrestored = 1'b0;
       if (dut.vret.valid) begin
         if (restart_pending) model.restarted();
         restart_pending = 1'b0;
         model.verified(dut.vret.tag);
       end
       if (dut.commit.valid) model.commit();
+    end else begin
+      rollback_unrestored = 1'b0;
     end
   end
 

@@ -242,19 +242,23 @@
   endtask
 
   // An entry is undone in one of two ways. The hold flag is upset as the main core retires the
-  // entry, which is reported at once, or (large build, every other undone round) the parity of
+  // entry, which is reported at once, or (large build, every other undone round) a check bit of
   // a CSR word of the verified copy is flipped just after the entry has written it, which holds
   // the commit due two cycles later and is reported then. The CSR word is one the walker does
   // not reach before that commit. With again set a second rise of the source reaches the VIC
   // two cycles after the entry is verified.
   int unsigned budget_waits_reached;
 
+  // The count words are encoded afresh at every count step, which would heal the flip before
+  // the commit, so the flip goes into a word above them
+  localparam int unsigned BudgetFirstStoredWord = 2;
+
   function automatic int unsigned budget_far_csr_word();
     int unsigned walk = 32'(dut.u_recovery_unit.u_checkpoint.walk_q);
-    for (int unsigned word = 0; word < CornerCsrWords; word++) begin
+    for (int unsigned word = BudgetFirstStoredWord; word < CornerCsrWords; word++) begin
       if ((CornerEntryCsr0 + word + CornerEntries - walk) % CornerEntries >= 12) return word;
     end
-    return 0;
+    return BudgetFirstStoredWord;
   endfunction
 
   task automatic budget_irq_rounds(bit again);
@@ -297,7 +301,7 @@
         @(negedge clk);
         word = budget_far_csr_word();
         budget_vcopy_detail = 32'h0001_0000 | (CornerEntryCsr0 + word);
-        dut.u_recovery_unit.u_checkpoint.vcopy_q.csr_par[word] = ~dut.u_recovery_unit.u_checkpoint.vcopy_q.csr_par[word];
+        dut.u_recovery_unit.u_checkpoint.vcopy_q.csr_check[word][0] = ~dut.u_recovery_unit.u_checkpoint.vcopy_q.csr_check[word][0];
         #1;
       end
       repeat (BudgetWatch) @(posedge clk);
@@ -305,7 +309,7 @@
       commit = budget_first_after(budget_commit_at, verified);
       handler = budget_first_after(budget_handler_at, main_entry + 1);
       $display("budget %s %0d: %0s, entry retired %0d, verified %0d, first handler retire %0d, commit %0d, rollback rewind %0d",
-               test_name, round, !undo ? "no upset" : by_parity ? $sformatf("CSR word %0d parity", word) : "hold flag",
+               test_name, round, !undo ? "no upset" : by_parity ? $sformatf("CSR word %0d check bit", word) : "hold flag",
                main_entry, verified, handler, commit, rewind);
       if (undo) begin
         bit undone = rewind >= verified && (commit < 0 || commit > rewind);

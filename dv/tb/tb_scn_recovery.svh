@@ -76,6 +76,18 @@
     end
   end
 
+  // Cycle of the last checkpoint injection and of the last verified serializing retire
+  longint corner_ckpt_inj = -1;
+  longint corner_serial_vret = -1;
+  int unsigned corner_fire_lead = 8;
+
+  always @(posedge clk) begin
+    if (rst_n && por_done && !core_reset) begin
+      if (dut.inj.ckpt.valid) corner_ckpt_inj = cycle;
+      if (dut.vret.valid && dut.vret.serial) corner_serial_vret = cycle;
+    end
+  end
+
   function automatic bit corner_tag_after(tag_t a, tag_t b);
     tag_t diff = a - b;
     return diff != '0 && !diff[TagW-1];
@@ -376,35 +388,153 @@
     corner_count_hit(1'b0, "commit due between a verified-copy flip and its report");
   endtask
 
-  // An epoch-checkpoint entry flipped just before a rollback: the restore's parity check must
-  // fail with ERR_CKPT_RESTORE, and the core reset follows
+  // Checkpoint bits changed in place during a rollback, as an upset of the stored flop
+  function automatic void corner_flip_ckpt(int unsigned entry, int unsigned bit_index);
+    if (entry < CornerEntryPc) begin
+      dut.u_recovery_unit.u_checkpoint.ckpt_q.regs[entry][bit_index] =
+          !dut.u_recovery_unit.u_checkpoint.ckpt_q.regs[entry][bit_index];
+    end else if (entry == CornerEntryPc) begin
+      dut.u_recovery_unit.u_checkpoint.ckpt_q.pc[bit_index] =
+          !dut.u_recovery_unit.u_checkpoint.ckpt_q.pc[bit_index];
+    end else begin
+      dut.u_recovery_unit.u_checkpoint.ckpt_q.csr[32*(entry-CornerEntryCsr0)+bit_index] =
+          !dut.u_recovery_unit.u_checkpoint.ckpt_q.csr[32*(entry-CornerEntryCsr0)+bit_index];
+    end
+  endfunction
+
+  task automatic corner_wait_walk_event(longint limit, output longint seen, output logic [31:0] detail);
+    seen = -1;
+    while (cycle < limit && seen < 0) begin
+      @(posedge clk);
+      if (dut.err_events[ERR_CKPT_WALK].valid) begin
+        seen = cycle;
+        detail = dut.err_events[ERR_CKPT_WALK].detail;
+      end
+    end
+  endtask
+
+  // Part 1: an epoch-checkpoint entry flipped by software just before a rollback is corrected in
+  // place, and the restore goes ahead. Part 2: two bits of the entry just ahead of the walker,
+  // planted while a rollback waits, are given up when the walker confirms them, so the restore
+  // fails with the checkpoint tag and the core complex is reset.
   task automatic recovery_ckpt_restore();
-    int unsigned entries[2] = '{CornerEntryPc, CornerEntryCsr0 + 4};
-    foreach (entries[i]) begin
-      longint restore_event = -1;
-      longint commit_before;
+    begin
+      longint fired;
+      longint seen;
+      logic [31:0] detail = '0;
+      int unsigned restores_before;
+      int unsigned resets_before = core_resets_seen;
       corner_settle(3);
-      host_write(SafInjSel, inj_sel(CornerInjCheckpoint, 0, 5 + 11 * i, entries[i]));
+      host_write(SafInjSel, inj_sel(CornerInjCheckpoint, 0, 5, CornerEntryPc));
       @(posedge clk iff dut.commit.valid);
-      corner_after_walker(entries[i]);
-      commit_before = corner_last_commit;
+      corner_after_walker(CornerEntryPc);
+      restores_before = corner_restores;
       host_write(SafInjFire, 32'h1);
-      corner_rollback(CornerEventFirst + i);
+      fired = cycle;
+      corner_wait_walk_event(cycle + 8, seen, detail);
+      if (seen >= 0) model.raise(ERR_CKPT_WALK, detail, '1, cycle);
+      $display("ckpt_restore: PC entry flipped, ERR_CKPT_WALK %08h %0d cycles after the injection",
+               detail, seen - corner_ckpt_inj);
+      fired = cycle;
+      corner_rollback(CornerEventFirst);
+      corner_wait_rollback_req(fired);
+      corner_wait_phase(CORNER_RUN);
+      corner_count_hit(seen >= 0 && seen - corner_ckpt_inj <= 3 && detail == 32'h0001_0000 + CornerEntryPc &&
+                       corner_restores == restores_before + 1 && core_resets_seen == resets_before,
+                       "corrected checkpoint entry restored by a rollback");
+    end
+    begin
+      longint seen;
+      longint restore_event = -1;
+      logic [31:0] detail = '0;
+      int unsigned entry;
+      longint start;
+      corner_settle(3);
+      start = cycle;
+      corner_rollback(CornerEventFirst + 1);
+      while (corner_rollback_req < start) @(posedge clk);
+      @(negedge clk);
+      entry = (32'(dut.u_recovery_unit.u_checkpoint.walk_q) + 1) % CornerEntries;
+      corner_flip_ckpt(entry, 0);
+      corner_flip_ckpt(entry, 1);
+      corner_wait_walk_event(cycle + 8, seen, detail);
+      if (seen >= 0) model.raise(ERR_CKPT_WALK, detail, '1, cycle);
       begin
         longint limit = cycle + 400;
         while (cycle < limit && restore_event < 0) begin
           @(posedge clk);
           if (dut.err_events[ERR_CKPT_RESTORE].valid) begin
             restore_event = cycle;
-            $display("ckpt_restore entry %0d: ERR_CKPT_RESTORE detail %08h, last commit tag %0d",
-                     entries[i], dut.err_events[ERR_CKPT_RESTORE].detail, corner_last_commit_tag);
+            $display("ckpt_restore: entry %0d lost, ERR_CKPT_RESTORE detail %08h, last commit tag %0d",
+                     entry, dut.err_events[ERR_CKPT_RESTORE].detail, corner_last_commit_tag);
           end
         end
       end
-      model.raise(ERR_CKPT_RESTORE, 32'(tag_t'(corner_last_commit_tag + 1'b1)), 32'((1 << TagW) - 1), cycle);
-      corner_count_hit(restore_event >= 0 && corner_last_commit == commit_before,
-                   "epoch-checkpoint parity error at the rollback restore");
-      wait (core_reset_fall.size() == i + 1);
+      model.raise(ERR_CKPT_RESTORE, 32'(tag_t'(corner_last_commit_tag + 1'b1)), '1, cycle);
+      corner_count_hit(seen >= 0 && detail == 32'h0002_0000 + entry && restore_event >= 0,
+                       "lost checkpoint entry refused at the restore");
+      wait (core_reset_fall.size() == 1);
+    end
+  endtask
+
+  // Checkpoint upsets inside a rollback: a tag bit in the check cycle, which the restore's
+  // sticky check refuses, so the rewind is repeated with the repaired tag; then a PC bit and a
+  // tag bit in the restore cycle, which reach both cores and the reload, so the sample after the
+  // reload reports the copy and a second rollback restores the repaired checkpoint
+  task automatic recovery_ckpt_rewind();
+    for (int round = 0; round < 3; round++) begin
+      longint start;
+      longint seen_walk;
+      logic [31:0] walk_detail = '0;
+      longint seen_vcopy = -1;
+      logic [31:0] vcopy_detail = '0;
+      int unsigned rewinds = 0;
+      int unsigned restores_before;
+      int unsigned resets_before = core_resets_seen;
+      int unsigned bit_index = round == 1 ? 6 : 1;
+      bit in_check = round == 0;
+      corner_settle(3);
+      restores_before = corner_restores;
+      start = cycle;
+      corner_rollback(CornerEventFirst + round);
+      while (corner_rollback_req < start) @(posedge clk);
+      do begin
+        @(posedge clk);
+        #1;
+      end while (dut.u_recovery_unit.u_rollback.state_q != (in_check ? dut.u_recovery_unit.u_rollback.ROLLBACK_CHECK :
+                                                              dut.u_recovery_unit.u_rollback.ROLLBACK_RESTORE));
+      if (round == 1) corner_flip_ckpt(CornerEntryPc, bit_index);
+      else dut.u_recovery_unit.u_checkpoint.ckpt_q.tag[bit_index] = !dut.u_recovery_unit.u_checkpoint.ckpt_q.tag[bit_index];
+      seen_walk = -1;
+      begin
+        longint limit = cycle + 60;
+        while (cycle < limit) begin
+          @(posedge clk);
+          if (dut.rewind.valid && dut.rewind.rollback) rewinds++;
+          if (dut.err_events[ERR_CKPT_WALK].valid && seen_walk < 0) begin
+            seen_walk = cycle;
+            walk_detail = dut.err_events[ERR_CKPT_WALK].detail;
+            model.raise(ERR_CKPT_WALK, walk_detail, '1, cycle);
+          end
+          if (dut.err_events[ERR_VCOPY_PARITY].valid && seen_vcopy < 0) begin
+            seen_vcopy = cycle;
+            vcopy_detail = dut.err_events[ERR_VCOPY_PARITY].detail;
+            model.raise(ERR_VCOPY_PARITY, vcopy_detail, '1, cycle);
+          end
+        end
+      end
+      corner_wait_phase(CORNER_RUN);
+      $display("ckpt_rewind round %0d: %0d rewinds, %0d restores, ERR_CKPT_WALK %08h, ERR_VCOPY_PARITY %08h",
+               round, rewinds, corner_restores - restores_before, walk_detail, vcopy_detail);
+      if (in_check) begin
+        corner_count_hit(rewinds == 2 && corner_restores == restores_before + 1 && seen_vcopy < 0 &&
+                         walk_detail == 32'h0001_0000 + CornerEntryPc && core_resets_seen == resets_before,
+                         "checkpoint tag upset in the check cycle, rewind repeated");
+      end else begin
+        corner_count_hit(seen_vcopy >= 0 && vcopy_detail == 32'h0008_0000 + CornerEntryPc &&
+                         corner_restores == restores_before + 2 && core_resets_seen == resets_before,
+                         "checkpoint upset in the restore cycle, second rollback");
+      end
     end
   endtask
 
@@ -694,31 +824,20 @@
   localparam int unsigned CornerMtvecWord = 16;
   localparam int unsigned CornerMtvecBit = 7;
   int unsigned corner_vcopy_words[16] = '{16, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15, 17};
-  longint corner_ckpt_inj = -1;
-  longint corner_serial_vret = -1;
-  int unsigned corner_fire_lead = 8;
-
-  always @(posedge clk) begin
-    if (rst_n && por_done && !core_reset) begin
-      if (dut.inj.ckpt.valid) corner_ckpt_inj = cycle;
-      if (dut.vret.valid && dut.vret.serial) corner_serial_vret = cycle;
-    end
-  end
-
   // The verified copy's CSR word against the checker's CSR state, which it copies
   task automatic corner_probe_csr_word(int unsigned word);
     csr_state_t state = dut.u_core_main.u_csr.state_q;
     logic [dor_recovery_pkg::CsrPadW-1:0] want;
     logic [31:0] held;
-    logic held_parity;
+    logic [6:0] held_check;
 `ifndef DOR_BUILD_SMALL
     state = dut.gen_checker.u_core_checker.u_csr.state_q;
 `endif
     want = dor_recovery_pkg::CsrPadW'(state);
     held = dut.u_recovery_unit.u_checkpoint.vcopy_q.csr[32*word+:32];
-    held_parity = dut.u_recovery_unit.u_checkpoint.vcopy_q.csr_par[word];
-    $display("%s: verified-copy CSR word %0d holds %08h (parity %0s), the checker's state %08h", test_name,
-             word, held, (^{held, held_parity}) ? "bad" : "good", want[32*word+:32]);
+    held_check = dut.u_recovery_unit.u_checkpoint.vcopy_q.csr_check[word];
+    $display("%s: verified-copy CSR word %0d holds %08h (check bits %0s), the checker's state %08h", test_name,
+             word, held, (^{held, held_check}) ? "bad" : "good", want[32*word+:32]);
   endtask
 
   task automatic corner_walker_flip(int unsigned entry, int unsigned bit_index, bit verified,
@@ -761,11 +880,36 @@
     hit = 1'b0;
   endtask
 
+  // Every CSR word of the checkpoint, flipped by software: corrected within three cycles of the
+  // injection, with the entry in the detail and no close request. A commit that meets the repair
+  // leaves nothing to report, so that word is tried again.
   task automatic recovery_dr11_ckpt();
     for (int unsigned word = 0; word < CornerCsrWords; word++) begin
-      bit hit;
-      corner_walker_flip(CornerEntryCsr0 + word, word % 8, 1'b0, ERR_CKPT_WALK, hit);
-      corner_count_hit(hit, $sformatf("walker finds checkpoint CSR word %0d", word));
+      bit hit = 1'b0;
+      for (int attempt = 0; attempt < 8 && !hit; attempt++) begin
+        longint seen;
+        logic [31:0] detail = '0;
+        bit closed = 1'b0;
+        corner_settle(1);
+        host_write(SafInjSel, inj_sel(CornerInjCheckpoint, 0, word % 8, CornerEntryCsr0 + word));
+        host_write(SafInjFire, 32'h1);
+        @(posedge clk);
+        corner_wait_walk_event(corner_ckpt_inj + 4, seen, detail);
+        for (int c = 0; c < 4; c++) begin
+          if (dut.ckpt_close_req) closed = 1'b1;
+          @(posedge clk);
+        end
+        if (seen >= 0) model.raise(ERR_CKPT_WALK, detail, '1, seen);
+        if (corner_last_commit >= corner_ckpt_inj && corner_last_commit <= corner_ckpt_inj + 3) begin
+          $display("%s: a commit met the repair of word %0d, again", test_name, word);
+          continue;
+        end
+        hit = seen >= 0 && seen - corner_ckpt_inj <= 3 && detail == 32'h0001_0000 + CornerEntryCsr0 + word &&
+              !closed;
+        $display("%s: checkpoint CSR word %0d corrected %0d cycles after the injection, detail %08h", test_name,
+                 word, seen - corner_ckpt_inj, detail);
+      end
+      corner_count_hit(hit, $sformatf("checkpoint CSR word %0d corrected in place", word));
       if (word % 3 == 0) begin
         longint start;
         corner_settle(1);
@@ -932,6 +1076,7 @@
     case (test_name)
       "rb_flip", "replay_read", "irq_reexec", "dr04_last": corner_planned = 6;
       "rb_second", "ckpt_restore": corner_planned = 2;
+      "ckpt_rewind": corner_planned = 3;
       "vcopy_retry": corner_planned = 3;
       "vcopy_commit": corner_planned = 1;
       "rb_meet": corner_planned = 3;
@@ -943,7 +1088,7 @@
     endcase
     case (test_name)
       "rb_flip", "rb_meet", "vcopy_retry", "vcopy_commit", "replay_read", "irq_reexec", "div", "dr11_csr", "dr11_ckpt",
-      "dr11_vcopy": begin
+      "dr11_vcopy", "ckpt_rewind": begin
         host_write(SafInjEnable, 32'h1);
         set_class(ERR_INJECT, int'(ECLS_ROLLBACK));
       end
@@ -977,6 +1122,7 @@
       "vcopy_retry": recovery_vcopy_retry();
       "vcopy_commit": recovery_vcopy_commit();
       "ckpt_restore": recovery_ckpt_restore();
+      "ckpt_rewind": recovery_ckpt_rewind();
       "replay_read": recovery_replay_read();
       "irq_reexec": recovery_irq_reexec();
       "div": recovery_div();

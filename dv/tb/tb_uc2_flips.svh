@@ -537,6 +537,7 @@
     longint latency = -1;
     uc2_flips.push_back(flip);
     if (flip.detect_cycle < 0 && !flip.core_reset) outcome = "no error event";
+    else if (flip.rewind_cycle < 0 && flip.detect_src == ERR_CKPT_WALK) outcome = "corrected in place";
     else if (flip.rewind_cycle < 0) outcome = "detected, never rewound";
     else if (flip.resume_cycle < 0) outcome = "rewound, no commit within the window";
     else begin
@@ -550,7 +551,8 @@
     $display("MEASURE uc2 flip %0d: %s at cycle %0d, %s, latency %0d", number, uc2_flip_name(flip),
              flip.flip_cycle, outcome, latency);
     if (latency >= 0) uc2_latencies.push_back(latency);
-    if (flip.detect_cycle >= 0 && latency < 0) begin
+    // A checkpoint upset corrected in place needs no rewind
+    if (flip.detect_cycle >= 0 && latency < 0 && !(flip.rewind_cycle < 0 && flip.detect_src == ERR_CKPT_WALK)) begin
       fail($sformatf("flip %0d (%s): %s", number, uc2_flip_name(flip), outcome));
     end
     if (latency >= longint'(Uc2WorstTarget)) begin
