@@ -16,9 +16,6 @@ KNOWN_FAILURES :=
 include $(sort $(wildcard dv/*/unit.mk)) $(sort $(wildcard dv/top/tests_*.mk))
 
 # Failing tests kept in the suite; each stands in the README's known issues with its reason
-# top_latecopy_large, top_latecopy_small: a verified-copy upset after the commit's check has
-# settled reaches the checkpoint too, and the rollback's restore check then resets the core
-KNOWN_FAILURES += top_latecopy_large top_latecopy_small
 # top_irq_fifo_hold_small: no small-build stimulus found that undoes an entry after its handler's
 # first instruction retired (the rewind comes first), so the held read is not reached
 KNOWN_FAILURES += top_irq_fifo_hold_small

@@ -10,3 +10,7 @@ corner_args = +max_cycles=400000 $(if $(filter replay_read irq_reexec,$(1)),+ahb
 
 $(foreach t,$(CORNER_BOTH),$(foreach b,$(TOP_BUILDS),$(eval $(call top_test,$(t),$(b),$(call corner_program,$(t)),$(t),$(call corner_args,$(t))))))
 $(foreach t,$(CORNER_LARGE),$(eval $(call top_test,$(t),large,$(call corner_program,$(t)),$(t),$(call corner_args,$(t)))))
+
+# Checkpoint upsets inside a rollback: the rewind repeated after the check cycle, and a second
+# rollback after the restore cycle
+$(foreach b,$(TOP_BUILDS),$(eval $(call top_test,ckpt_rewind,$(b),corner_mix,ckpt_rewind,+max_cycles=400000)))
