@@ -663,9 +663,11 @@ written yet (``planned``).
        good restore is refused, so a rollback ends in ``ERR_CKPT_RESTORE`` and a core reset, or a
        checkpoint error that never happened is reported.
      - Serious
-     - Both bits are triplicated. The walker index, the detail word and the flags of a bad
-       verified copy stay single: an index upset skips or repeats one entry of the walk, and the
-       copy's flags already report their own upsets and end in a rollback.
+     - Both bits are triplicated, and so are the lost-checkpoint flag and the verified copy's
+       ``minstret`` (``u_ckpt_lost``, ``u_vcopy_count``). The walker index, the repair pick, the
+       detail word and the flags of a bad verified copy stay single: an index upset skips or
+       repeats one entry of the walk, a pick upset decodes a clean entry, and the copy's flags
+       already report their own upsets and end in a rollback.
      - Top-level ``top_hardrec_ckpt_valid_<build>``, recovery unit test ``recovery``.
      - passes
    * - RH-7
@@ -842,12 +844,88 @@ written yet (``planned``).
        the walker's report starts fails its restore check, and the core complex is reset, which
        loses a control step.
      - Serious
-     - Not fixed. No check in the commit cycle can close the window. A staging copy between the
-       two copies, with the commit taken from it two cycles after the epoch's last verified
-       retire, would close it (*Lockstep comparator and recovery*, "A bad verified copy and the
-       commit").
-     - Top-level ``top_latecopy_<build>`` (the race's outcome planted after a commit edge).
-     - fails
+     - Every entry of both copies carries SECDED check bits, which are encoded only from data
+       arriving from outside the copies and copied otherwise, so the upset reaches the
+       checkpoint as a correctable error. A repair stage with a registered pick and one
+       corrector writes it back two cycles later. The verified copy ends in one rollback, or
+       heals when the program writes the register first (*Lockstep comparator and recovery*,
+       "Normal operation" and "A bad verified copy and the commit").
+     - Top-level ``top_latecopy_<build>`` and ``top_latecopy_check_<build>`` (a data bit or a
+       check bit of x2 planted in both copies after a commit edge), the ``recovery`` unit test.
+     - passes
+   * - R8-1
+     - A checkpoint upset late in SETTLE, or in the RESTORE cycle, passes the registered restore
+       check and reaches the main core, and the checker through the held bus. The reloaded
+       verified copy is odd, but only a ready commit, the walker or the retry's check would
+       report it, and the first verified retire writes the entry again. Both cores then run
+       from a wrong PC, or with a wrong tag, which stalls the epoch controller until the
+       watchdog. A late CHECK upset of the tag that the rewind used is missed the same way. The
+       retry has the same hole on the verified copy.
+     - Serious
+     - The whole-copy check of the verified copy is sampled in the cycle after a reload and in
+       the cycle after the checker's load in a retry, and a failure sets the bad flag, which is
+       reported when the rollback ends, so a second rollback follows. The checkpoint repair is
+       held until the rollback's done cycle. The registered source check is sticky over CHECK
+       and SETTLE.
+     - ``recovery`` (upsets in the restore cycle and in the two after it, for a rollback and for
+       a retry), top-level ``top_ckpt_rewind_<build>`` (PC and tag bits in the restore cycle,
+       ``ERR_VCOPY_PARITY`` 0x0008_001F and a second rollback).
+     - passes
+   * - R8-2
+     - A repair hold-off that starts at the restore cycle deadlocks after a RESTORE whose check
+       fails. The repair never runs, WAIT runs out and ``ERR_CKPT_RESTORE`` resets the core
+       complex after one upset in CHECK or SETTLE.
+     - Serious
+     - The hold-off starts only at a restore that goes out and ends at ``rollback_done_o``. A
+       RESTORE whose check fails holds nothing and returns to WAIT, whose limit counter starts
+       again from zero.
+     - ``recovery`` (upsets in CHECK and SETTLE, two rewinds and one restore), top-level
+       ``top_ckpt_rewind_<build>`` (tag bit in CHECK).
+     - passes
+   * - R8-3
+     - A checkpoint that defers the count step of ``minstret`` with a flag restores the count one
+       too high after a commit without a count step, or on a retry that shares the restore bus.
+     - Serious
+     - No flag and no restore incrementer. The verified copy keeps ``minstret`` in a triplicated
+       register, so the count step between the copies cannot carry a late upset, and the
+       checkpoint's count words are encoded from the voted count (+ 1 at a commit with a count
+       step).
+     - ``recovery`` (``minstret`` checked at every restore, after a late commit, a serializing
+       commit, a count-step commit and a retry across a carry).
+     - passes
+   * - R8-4
+     - The walker decodes in the cycle of a possible upset. A single late checkpoint upset can
+       leave a partial, even syndrome at the edge, which would mark the checkpoint lost, close
+       the epoch and refuse restores until the next commit.
+     - Moderate
+     - A nonzero even syndrome holds the walker on the entry for one more decode, and the
+       checkpoint is lost only if that decode agrees.
+     - ``recovery`` (two bits flipped for one cycle under the walker: no loss, no event).
+     - passes
+   * - R8-5
+     - A stuck checkpoint flop makes the repair write and report every cycle, which floods the
+       fault log, and an odd syndrome that names no bit, or a second upset between pick and
+       write, leaves WAIT to run out with the wrong detail.
+     - Moderate
+     - An entry is repaired once per checkpoint and reported once. Odd again after its repair,
+       or an even or unnamed syndrome at the repair, marks the checkpoint lost, and WAIT does not
+       wait for a repair of a lost checkpoint, so RESTORE fails at once with the tag.
+     - ``recovery`` (stuck bit: one correction, then lost, and the rollback fails at once with
+       the tag).
+     - passes
+   * - R8-9
+     - After the WR-2 fix the first event of the late upset is the corrected ``ERR_CKPT_WALK``.
+       The rollback waits for the walker or a ready commit, and it does not come at all if the
+       program writes the register first, so latency figures and ``top_latecopy_<build>`` that
+       count from the rollback, or require one, are wrong.
+     - Minor
+     - Latency is counted from the first event (at most about 288 cycles, against the 400-cycle
+       bound). ``top_latecopy_<build>`` accepts a rollback after the walker's report or none when
+       the register was written first, and requires streams equal to the fault-free run and no
+       core reset. The use-case-2 flip check accepts a corrected ``ERR_CKPT_WALK`` without a
+       rewind.
+     - Top-level ``top_latecopy_<build>``, ``top_latecopy_check_<build>``.
+     - passes
    * - WR-3
      - A released store waits behind a slow AHB target, which is legal below the AHB timeout,
        while the program commits more than 512 instructions past it. The drain compares the

@@ -936,6 +936,35 @@ assertion ``FillTracksIndex`` about 25,000 cycles after an upset of a wheel sequ
 run 76 on the register fabric's response assertions after an upset of the sensor unit's
 response register. Neither was replayed alone.
 
+Since that campaign the two checkpoint copies carry SECDED check bits in place of their parity
+bits (review row WR-2). A flip of an epoch-checkpoint bit is now corrected in place two cycles
+after it shows and raises ``ERR_CKPT_WALK`` (log class) without closing the epoch, and the
+use-case-2 flip check accepts a corrected ``ERR_CKPT_WALK`` without a rewind. A flip of a
+verified-copy bit still ends in one rollback, or in none when the program writes the entry
+first. The campaign has not been run again on this RTL.
+
+.. list-table:: Checkpoint registers
+   :header-rows: 1
+
+   * - Register
+     - Bits
+     - Protection
+   * - ``u_checkpoint.ckpt_q``
+     - 2,022
+     - SECDED per entry, corrected in place (WR-2, R8-5)
+   * - ``u_checkpoint.vcopy_q``
+     - 1,958
+     - SECDED per entry, checked every cycle, a bad copy ends in a rollback
+   * - ``u_checkpoint.u_vcopy_count`` (``minstret`` of the verified copy)
+     - 3 × 64
+     - triplicated (R8-3)
+   * - ``u_checkpoint.u_src_bad``, ``u_ckpt_lost``, ``u_walk_valid``
+     - 3 × 3
+     - triplicated (RH-6, R8-1)
+   * - repair pick, repaired entries, pending repair, walker confirm, restore samples
+     - 64
+     - single, an upset decodes a clean entry or samples a good copy
+
 Partial campaign on main 1437e21
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -387,10 +387,22 @@ Test plan
        the second re-execution (``ERR_ROLLBACK_FAIL``, core reset).
      - Upsets during a rollback.
    * - ``top_vcopy_retry_<build>``, ``top_ckpt_restore_<build>``
-     - A verified-copy register flipped just before a retry (``ERR_VCOPY_PARITY``, rollback),
-       and an epoch-checkpoint entry flipped just before a rollback (``ERR_CKPT_RESTORE`` with
-       the checkpoint's tag, core reset).
-     - Parity checks at the retry reload and the rollback restore.
+     - A verified-copy register flipped just before a retry (``ERR_VCOPY_PARITY``, rollback).
+       An epoch-checkpoint entry flipped just before a rollback is corrected in place
+       (``ERR_CKPT_WALK`` 0x0001_001F) and restored. Two bits of one entry planted while a
+       rollback waits are given up (``ERR_CKPT_WALK`` 0x0002_0000 plus the entry), and the
+       restore fails with the checkpoint's tag (``ERR_CKPT_RESTORE``, core reset).
+     - Checks at the retry reload and the rollback restore.
+   * - ``top_ckpt_rewind_<build>``
+     - A checkpoint tag bit flipped in the rollback's check cycle (the rewind is repeated, one
+       restore), then a PC bit and a tag bit flipped in the restore cycle (``ERR_VCOPY_PARITY``
+       0x0008_001F after the rollback, a second rollback).
+     - Checkpoint upsets inside a rollback.
+   * - ``top_latecopy_<build>``, ``top_latecopy_check_<build>``
+     - A data bit or a check bit of x2 in both copies right after a commit edge. The checkpoint
+       is corrected within three cycles, then one rollback or none if x2 is written first, no
+       core reset, streams of the fault-free run.
+     - The late verified-copy upset at a commit (WR-2).
    * - ``top_vcopy_commit_<build>``
      - A verified-copy flip of a register the program never writes, with a commit falling due
        before the walker's visit. The commit is held, ``ERR_VCOPY_PARITY`` names the entry with
@@ -473,8 +485,9 @@ Test plan
        mismatch and a rollback with no commit in between, and interrupts after it enter right.
      - CSR flops of both cores.
    * - ``top_dr11_ckpt_<build>``, ``top_dr11_vcopy_<build>``
-     - DR-11: every CSR word of the epoch checkpoint (``ERR_CKPT_WALK``) and of the verified
-       copy (``ERR_VCOPY_PARITY``, rollback) flipped just before the walker's visit.
+     - DR-11: every CSR word of the epoch checkpoint, corrected within three cycles
+       (``ERR_CKPT_WALK`` 0x0001_0000 plus the entry, no close), and of the verified copy
+       (``ERR_VCOPY_PARITY``, rollback), flipped just before the walker's visit.
      - CSR entries of both copies.
    * - ``top_wheeltx_shift_stop_large``, ``top_wheeltx_shift_data_large``,
        ``top_wheeltx_shift_start_large``, ``top_wheeltx_crc_large``, ``top_wheeltx_pending_large``

@@ -65,12 +65,75 @@ except trap and interrupt entries adds one to ``minstret``. On ``commit_i`` the 
 checkpoint takes the whole verified copy as of the commit tag. When the commit and the
 verified retire of the same tag arrive together, the checkpoint takes the updated value.
 
-Every entry carries even parity: the 31 registers (34 bits each), the PC with its tag,
-and the CSR state in 18 words of 32 bits. A walker checks one entry of each copy per
-cycle, so it goes round both copies every 50 cycles. The count step of ``minstret``
-updates each word's parity by the bits that changed instead of recomputing it, so an upset
-that is already in a CSR word keeps its bad parity until the walker reaches it. Only a
-serializing bundle, which brings the whole CSR state from the core, writes fresh parity.
+The copies hold 50 entries each: the 31 registers (34 bits), the PC with its tag (42 bits) and
+the CSR state in 18 words of 32 bits. Every entry carries 7 check bits of a Hsiao SECDED code
+defined in ``dor_recovery_pkg``. Its first 32 columns are the TCM's, so a CSR word with its
+check bits is a TCM codeword. Columns 32 to 34 are the three weight-3 codes the TCM leaves
+free (0x07, 0x0B, 0x70), and columns 35 to 41 are weight-5 codes. Because every column has odd
+weight, the XOR of all bits of an entry equals the parity of its syndrome. It is zero for a good
+entry and one for any single error, so the per-cycle whole-copy check stays a plain XOR per
+entry, as it was with parity. Like parity it misses two errors in one entry.
+
+Check bits are computed only from data that comes from outside the copies. They are copied
+with their data everywhere else:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Write
+     - Data
+     - Check bits
+   * - Verified retire, destination register
+     - ``vret_i.wdata``
+     - encoded from ``vret_i.wdata``
+   * - Verified retire, PC entry
+     - next PC, tag + 1
+     - encoded from the same
+   * - Serializing retire, CSR words
+     - ``csr_i``
+     - encoded from ``csr_i``
+   * - Count step, CSR words 0 and 1 (``minstret``)
+     - voted count + 1
+     - encoded from the same
+   * - Commit, every entry the bundle does not write
+     - verified copy
+     - copied
+   * - Rollback reload of the verified copy
+     - checkpoint
+     - copied
+   * - Repair of a checkpoint entry
+     - corrected word
+     - corrected check bits
+
+The verified copy keeps ``minstret`` in a triplicated register (``u_vcopy_count``). A voter with
+two stable inputs does not glitch, so the count step may sit between the copies, and the
+checkpoint's count words are encoded from the voted count (+ 1 at a commit whose bundle makes a
+count step). The other 16 CSR words, the registers and the PC entry are single flops with their
+check bits.
+
+The epoch checkpoint corrects itself. Each cycle the lowest odd entry of its XOR vector is
+registered (``repair_entry_q``). In the next cycle that entry is read through a 50:1 multiplexer
+and decoded, and a single error in a data or check bit is written back. We register the pick so
+that the decoder only sees an entry that has been stable for a whole cycle, because a decode in
+the cycle of an upset can settle on a wrong check bit and turn one upset into two. A single
+upset is thus corrected at the end of the second cycle after it becomes visible, and
+``ERR_CKPT_WALK`` reports it with detail 0x0001_0000 plus the entry. An entry is repaired at most
+once per checkpoint. An entry that is odd again after its own repair (a stuck flop), or whose
+syndrome is even or names no bit, marks the checkpoint lost (``ckpt_lost``). A commit wins over
+a repair write in the same cycle, but the event is still raised because the upset was real.
+
+The walker decodes one entry of each copy per cycle, so it goes round both copies every 50
+cycles. It finds what the XOR cannot see. Any nonzero syndrome in the verified copy sets its bad
+flag (see below). A nonzero even syndrome in the checkpoint is decoded again in the next cycle,
+with the walker held on the entry, because the first decode may have caught a single upset
+halfway through the syndrome tree. Only if the second decode is also even and nonzero is the
+checkpoint lost, with detail 0x0002_0000 plus the entry. ``ckpt_lost`` is triplicated. It
+drives ``ckpt_close_req_o``, makes the checkpoint's restore check fail and is cleared by the
+next commit.
+
+The verified copy is not corrected. It also races with verified retires that write the same
+entry, and a bad copy ends in one rollback, which now finds a correctable checkpoint.
 
 The whole verified copy is also checked every cycle, and ``vcopy_ok_o`` tells the epoch unit
 whether a commit may take it (see below).
@@ -95,20 +158,21 @@ verified copy as of the commit tag and ``CommitAligned`` holds.
 A bad verified copy and the commit
 ----------------------------------
 
-An upset of the verified copy must never reach the epoch checkpoint, because parity cannot
-correct it and the commit would overwrite the only good copy. The walker alone is too slow for
-this: it visits an entry once in 50 cycles, and commits come every 100 to 200 cycles, so an
-upset just behind the walker often meets a commit first. We therefore check the parity of the
-whole verified copy combinationally every cycle, and the epoch unit commits only while
-``vcopy_ok_o`` is high.
+An upset of the verified copy should not reach the epoch checkpoint, because the commit would
+overwrite the older good copy. The walker alone is too slow for this: it visits an entry once in
+50 cycles, and commits come every 100 to 200 cycles, so an upset just behind the walker often
+meets a commit first. We therefore check the whole verified copy combinationally every cycle,
+and the epoch unit commits only while ``vcopy_ok_o`` is high.
 
 A commit that has been refused for the copy must stay refused until a rollback. If it went ahead
 once the program had written the bad register again, it would take a copy younger than its
 epoch. The checkpoint therefore keeps a sticky flag, set when
 
 * a commit is ready (``commit_ready_i``) while the whole-copy check fails,
-* the walker finds an entry of the verified copy bad, or
-* the retry's restore check fails.
+* the walker finds an entry of the verified copy bad,
+* the retry's restore check fails, or
+* the whole-copy check fails in the cycle after a rollback's reload, or in the third cycle after
+  a retry's restore (when the checker has taken the restore bus).
 
 The flag holds ``vcopy_ok_o`` low and is cleared only when the rollback reloads the copy, or by
 the core-complex reset. ``ERR_VCOPY_PARITY`` is raised in the first cycle the flag is set, so one
@@ -139,6 +203,8 @@ therefore never waits for the walker or for the program.
      - 0x0002_0000 plus the flagged tag
    * - none (the flag was found set without a finding)
      - 0x0004_0000
+   * - the check after a reload or a retry's restore
+     - 0x0008_0000 plus the lowest bad entry
 
 For example, x16 flips just after the walker has passed entry 15, and the epoch that ends 20
 cycles later falls due. The commit is held in that cycle and ``ERR_VCOPY_PARITY`` with detail
@@ -152,25 +218,24 @@ refused.
 The check narrows the window in which an upset can reach the checkpoint but does not close
 it. An upset of a copy flop late in a commit cycle, after the check has settled, is still
 captured, because the path from the copy through the check to the commit is longer than the
-path from the copy to the checkpoint's data input. Both copies then hold the upset, and the
-rollback that follows the report fails its restore check (``ERR_CKPT_RESTORE``), which ends in
-a core reset. The exposure per commit is about the difference of the two paths out of the
-15.6 ns cycle. It has not been measured, because the top has not been synthesized with this
-path.
+path from the copy to the checkpoint's data input. Both copies then hold the upset. Because the
+checkpoint copies the check bits instead of encoding them, the upset arrives there as one wrong
+bit under unchanged check bits, and the repair corrects it two cycles later. The verified copy
+keeps the error until the walker or a ready commit finds it, and one rollback follows. If the
+program writes the register again first, the verified copy heals and no rollback is needed.
 
-The top-level test ``top_latecopy_<build>`` plants the outcome of this race, since the
-simulator has no delays: right after a commit edge it flips bit 5 of x2 in both copies. In both
-builds the walker reports the copy (``ERR_VCOPY_PARITY``) and the checkpoint
-(``ERR_CKPT_WALK``), the rollback fails its restore check and the core complex is reset, which
-loses a control step. The test is a known failure. No check of the copy in the commit cycle can
-close the window, because any register that takes the copy at the commit edge can take a late
-upset with it. Closing it needs a register between the two copies. One way is a staging copy
-that follows the verified copy one cycle late, from which the checkpoint is taken two cycles
-after the epoch's last verified retire, with the commit gated by the check of the staging copy.
-An upset late in a cycle then reaches only one of the two copies that a recovery can use, and
-is repaired by a rollback or by the next commit (as for ``ERR_CKPT_WALK``). It costs another
-1,722 flops and a later commit, and it changes the epoch unit's commit timing, so it is not
-built.
+The top-level tests ``top_latecopy_<build>`` and ``top_latecopy_check_<build>`` plant the
+outcome of this race, since the simulator has no delays: right after a commit edge they flip bit
+5 of x2, or its check bit 3, in both copies. The checkpoint must report ``ERR_CKPT_WALK``
+0x0001_0001 within three cycles. Then either ``ERR_VCOPY_PARITY`` and one rollback follow, or x2
+is written again before anything finds it and no rollback follows. There must be no core reset,
+and the wheel and AHB streams must equal those of the fault-free run.
+
+For example, the commit at cycle *c* takes x2 with bit 5 flipped late. In *c* + 1 both copies
+fail their XOR, so ``vcopy_ok_o`` is low and the pick takes entry 1. In *c* + 2 the corrector
+writes x2 back, and ``ERR_CKPT_WALK`` 0x0001_0001 is raised in *c* + 3. The walker reaches entry
+1 of the verified copy within 50 cycles (or a ready commit finds the copy first), and
+``ERR_VCOPY_PARITY`` starts the rollback, whose restore passes its check.
 
 Retry
 -----
@@ -186,18 +251,23 @@ A retry runs in these steps:
    loads are idle and the flush has passed the delay line. If the checker flags an older
    tag meanwhile, the retry moves to it. After 16 cycles the wait ends with
    ``ERR_RETRY_LIMIT``.
-#. One cycle checks the parity of the whole verified copy, and ``rewind_o`` (``rollback``
-   low, ``tag`` the flagged tag) is pulsed in it.
+#. One cycle checks the whole verified copy, and ``rewind_o`` (``rollback`` low, ``tag`` the
+   flagged tag) is pulsed in it.
 #. One cycle lets the epoch unit answer any device load that the rewind voided. The answer
    must reach the flushed core before the restore clears the core's response queue, or it
-   would be taken as the data of the first load after the restart.
-#. ``restore_o.valid`` is pulsed, unless the parity check failed, in which case the
+   would be taken as the data of the first load after the restart. The copy is checked again,
+   and a failure in either cycle counts.
+#. ``restore_o.valid`` is pulsed, unless the check failed, in which case the
    sequencer reports ``ERR_VCOPY_PARITY`` (unless the copy was already reported) and stops and
    the safety manager rolls back. The restore data stays still for three cycles.
 #. ``restart_o`` is pulsed in the next cycle. Compares resume with it.
 
 The main core's restore reaches the checker two cycles later through the delay line,
-while the data is still held. A third flag on the same tag before that tag is verified
+while the data is still held. An upset of the verified copy after the check but before the
+restore reaches both cores. The first verified retire would write over it, so the whole-copy
+check is sampled once more in the cycle after the checker's load, and a failure there sets the
+bad flag. The retry's restore bus carries no check bits, so an upset of a verified-copy check bit
+alone also costs a rollback. A third flag on the same tag before that tag is verified
 is not retried. The sequencer reports ``ERR_RETRY_LIMIT`` instead. The restore of a rollback
 clears the count, so an instruction that reached the limit is retried twice more after the
 rollback before it is a hard fault again.
@@ -243,13 +313,69 @@ Rollback
 --------
 
 ``rollback_req_i`` starts a rollback only while ``ckpt_valid_i`` is high. Otherwise
-nothing happens and the safety manager escalates to a core reset. The sequencer flushes,
-waits for ``loads_idle_i`` (up to 255 cycles), checks the parity of the whole epoch
-checkpoint while it pulses ``rewind_o`` with ``rollback`` high and the checkpoint's next tag,
-waits one cycle as the retry does, then pulses ``restore_o.valid`` with the checkpoint,
-reloads the verified copy from it, restarts, and pulses ``rollback_done_o``. A parity error at the check, or a wait that runs
-out, raises ``ERR_CKPT_RESTORE`` (detail: the checkpoint tag, or all ones for the wait)
-and no restore is issued.
+nothing happens and the safety manager escalates to a core reset. The sequencer runs these
+states:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - State
+     - Action
+   * - WAIT
+     - Flushes in the first cycle, then waits for ``loads_idle_i``, for at least three cycles
+       and until no checkpoint repair is pending. With the checkpoint lost it does not wait for
+       the repair.
+   * - CHECK
+     - Pulses ``rewind_o`` with ``rollback`` high and the checkpoint's next tag, and checks the
+       whole checkpoint
+   * - SETTLE
+     - Lets the epoch unit answer a voided device load, as in the retry, and checks again. The
+       registered check is sticky over both cycles.
+   * - RESTORE
+     - Pulses ``restore_o.valid`` with the checkpoint and reloads the verified copy from it
+   * - RESTART, HOLD
+     - Pulses ``restart_o``, then ``rollback_done_o``
+
+When the check failed, RESTORE issues no restore. With the checkpoint lost it raises
+``ERR_CKPT_RESTORE`` with the checkpoint tag. Otherwise it returns to WAIT, where the repair
+finishes, and the rewind is pulsed again from CHECK with the repaired tag. WAIT starts its count
+from zero each time it is entered. A second rewind is harmless, because every register that the
+first one set is set again from the same tag.
+
+WAIT ends in ``ERR_CKPT_RESTORE`` after 255 cycles, with detail all ones if the loads never
+drained, or 0x0004_0000 plus the checkpoint tag if a repair was still pending.
+
+The repair is held off from the cycle in which a restore goes out until ``rollback_done_o``.
+The main core, the reload and the checker read the bus at different edges, and the data must
+not change under them. A RESTORE that issues no restore holds nothing.
+
+An upset of the checkpoint late in SETTLE or in the RESTORE cycle is missed by the check and
+reaches the main core and the reloaded verified copy. The verified copy is sampled in the next
+cycle, before any verified retire can write it. The failing sample sets the bad flag, which is
+reported when the rollback ends, and the second rollback (within the budget of two per
+checkpoint) restores the repaired checkpoint. An upset in the two cycles after the restore
+reaches only the checker, and the compare finds it.
+
+.. list-table:: Added cycles, detection to resumed commit
+   :header-rows: 1
+   :widths: 50 15 35
+
+   * - Case
+     - Added cycles
+     - Detection to resumed commit
+   * - Clean checkpoint
+     - 0
+     - 187 median, 238 worst (*Fault report*)
+   * - Checkpoint upset during WAIT
+     - at most 4
+     - at most 242
+   * - Checkpoint upset in CHECK or SETTLE (back to WAIT)
+     - 7
+     - at most 245
+   * - Late upset at a commit (counted from the first event, ``ERR_CKPT_WALK``)
+     - up to 50 (the walker's round)
+     - at most about 288
 
 Where requests meet
 -------------------
@@ -275,9 +401,17 @@ Where requests meet
      - The write happens first and the flip is applied on top.
    * - Verified-copy injection and a commit in the same cycle
      - The commit takes the copy without the flip, as for an upset of the stored copy.
-   * - Walker finds the epoch checkpoint bad
-     - ``ERR_CKPT_WALK`` and ``ckpt_close_req_o`` until the next commit rewrites the
-       copy.
+   * - Single error in the epoch checkpoint
+     - Corrected two cycles after it shows, one ``ERR_CKPT_WALK`` (log class). No close.
+   * - Commit in the cycle the repair picks an entry
+     - The repair decodes the fresh entry and finds nothing. No write and no report.
+   * - Commit in the cycle of a repair write
+     - The commit wins and the write is dropped. The event is raised.
+   * - Repair pending at the restore
+     - The rollback waits in WAIT, or returns there from RESTORE.
+   * - Walker or repair finds the epoch checkpoint uncorrectable
+     - ``ERR_CKPT_WALK`` with 0x0002_0000 plus the entry, and ``ckpt_close_req_o`` until the next
+       commit rewrites the copy. A rollback before that commit fails at once.
    * - Walker finds the verified copy bad
      - ``ERR_VCOPY_PARITY`` (rollback class), and commits are held. The rollback reloads the
        copy.
@@ -323,14 +457,25 @@ carries a parity bit instead, tested as it leaves the comparator.
      - state, wait count, valid bit of ``ERR_CKPT_RESTORE``
      - Triplicated (``u_state``, ``u_wait``, ``u_restore_valid``)
    * - ``dor_checkpoint``
-     - registered source check of the restore, valid bit of ``ERR_CKPT_WALK``
-     - Triplicated (``u_src_bad``, ``u_walk_valid``)
+     - registered source check of the restore, lost checkpoint, valid bit of ``ERR_CKPT_WALK``,
+       verified ``minstret``
+     - Triplicated (``u_src_bad``, ``u_ckpt_lost``, ``u_walk_valid``, ``u_vcopy_count``)
+   * - ``dor_checkpoint``
+     - both copies (``vcopy_q``, ``ckpt_q``)
+     - SECDED per entry (``regs_check``, ``pc_check``, ``csr_check``)
+   * - ``dor_checkpoint``
+     - repair pick (``repair_valid_q``, ``repair_entry_q``, ``repair_again_q``), repaired
+       entries (``repaired_q``), pending repair (``ckpt_repairing_q``), walker confirm
+     - Single. An upset of the pick decodes a clean entry, which writes nothing. A false pending
+       repair lengthens WAIT by a cycle, and a false clear is caught by the triplicated source
+       check.
 
 The detail words of the error events and the flagged PC are read only with their valid bit and
 stay single. So do the comparator's held-mismatch registers, whose upset either meets no
 difference (a false hold ends in a mismatch and a rollback) or needs a second fault, the
-checkpoint's walker index, whose upset skips or repeats one entry of the walk, and the flags of
-a bad verified copy, which report their own upsets and end in a rollback.
+checkpoint's walker index, whose upset skips or repeats one entry of the walk, the sample
+flags after a restore, whose upset only samples the copy at another time, and the flags of a bad
+verified copy, which report their own upsets and end in a rollback.
 
 Ports
 -----
@@ -420,7 +565,9 @@ Ports
      - ckpt_inj_t
      - ``entry`` 0 to 30 for x1 to x31, 31 for the PC, 32 to 49 for the CSR words.
        ``bit_index`` bit 5 set targets the verified copy, clear the epoch checkpoint, and
-       bits 4:0 pick the bit.
+       bits 4:0 pick a data bit. A checkpoint injection is corrected in place. An injection into
+       the verified copy's count words (32 and 33) flips all three copies of the count, which is
+       seen only until the next count step encodes the words again.
    * - ``flush_o``, ``restart_o``
      - logic
      - One-cycle pulses to the main core
@@ -435,11 +582,11 @@ Ports
      - Status for the safety manager
    * - ``ckpt_close_req_o``
      - logic
-     - Asks the epoch unit to close the open epoch
+     - The checkpoint is lost. Asks the epoch unit to close the open epoch.
    * - ``vcopy_ok_o``
      - logic
-     - The verified copy passes its parity and has not been found bad since the last reload,
-       so a commit may take it
+     - The verified copy passes its whole-copy check and has not been found bad since the last
+       reload, so a commit may take it
    * - ``err_*_o``
      - err_event_t
      - ``ERR_RESIDUE``, ``ERR_RETRY_LIMIT``, ``ERR_VCOPY_PARITY``, ``ERR_CKPT_WALK``,
@@ -453,12 +600,20 @@ Timing
 
 The restore bus comes straight from the copy registers through one 2:1 multiplexer, so
 loading 31 registers of 34 bits and the CSR state takes one cycle. Each copy has its own
-whole-copy parity tree (1,722 bits, about six XOR levels per entry and three OR levels). The
-restore registers the result of its source in the cycle before the restore. The verified
-copy's tree also feeds ``vcopy_ok_o`` without a register, and through the epoch unit it reaches
-the commit, the release and the checkpoint's capture select in the same cycle. That path
-crosses the top from one unit to the other and back. The comparator's widest path is an
+whole-copy XOR tree (41, 49 or 39 bits per entry, six XOR levels, and three OR levels). The
+restore registers the result of its source in the cycle before the restore. The verified copy's
+tree also feeds ``vcopy_ok_o`` without a register, and through the epoch unit it reaches the
+commit, the release and the checkpoint's capture select in the same cycle. That path crosses the
+top from one unit to the other and back. The capture multiplexer keeps the commit select last,
+and the repair multiplexer sits on the hold input ahead of it. The comparator's widest path is an
 equality over about 900 bits followed by the tag decisions.
+
+The unit's own latest path runs from the voted count through the 64-bit count step and the
+encoder of the count words into the checkpoint at a commit that arrives with its last verified
+retire. Synthesis of the unit alone (large build) gives 50,913 cells and 4,528 flops, against
+38,811 and 3,730 with parity. The layout estimate meets the 15.62 ns clock with 0.03 ns to spare
+(0.09 ns before). If this path fails at the top, the count step can move into a second
+triplicated register that holds the count + 1.
 
 Verification
 ------------
@@ -481,17 +636,35 @@ Verification
        verified retire's next PC (withheld and flagged at its tag), and one control copy
        flipped as above
    * - ``recovery``
-     - Retry against a reference register model, the third flag, rollback and a retry
-       after it, three flags on one instruction then a rollback and one more flag (retried),
-       an upset CSR word of the verified copy that must survive count steps until the walker,
-       rollback during a retry, rollback without a checkpoint, walker errors in
-       both copies, a checkpoint parity error at the restore, a commit held over a bad
+     - Retry against a reference register and ``minstret`` model, the third flag, rollback and
+       a retry after it, three flags on one instruction then a rollback and one more flag
+       (retried), an upset CSR word of the verified copy that must survive count steps until the
+       walker, rollback during a retry, rollback without a checkpoint, walker findings in both
+       copies, checkpoint upsets corrected in two cycles (data and check bits of every entry
+       class, no close), a checkpoint upset just before a rollback, a commit held over a bad
        verified copy (one report, held after the entry is written again, free after the
-       reload), one report when the retry or the walker finds the copy first, and every bit of
-       one copy of each triplicated register flipped while a rollback or a retry waits, with
-       the outputs compared cycle by cycle with the run without an upset
+       reload), one report when the retry or the walker finds the copy first, ``minstret``
+       restored after a late commit, a serializing commit and a count-step commit and across a
+       carry, a commit in the repair's pick and write cycles, a checkpoint upset in WAIT, CHECK
+       (tag bit, two rewinds) and SETTLE (two rewinds), in the restore cycle (sampled after the
+       reload, reported after ``rollback_done_o``, repaired after it, then a second rollback)
+       and in the two cycles after it, a verified-copy upset in a retry's restore cycle, two bits
+       in one entry of each copy, a transient even syndrome at the walker (no loss), a stuck
+       checkpoint bit (one correction, then lost, and the rollback fails at once with the tag),
+       a repair that never finishes (detail 0x0004_0000 plus the tag), and every bit of one copy
+       of each triplicated register flipped while a rollback or a retry waits, with the outputs
+       compared cycle by cycle with the run without an upset
 
-Each runs with ``make test-NAME``, and all three pass.
+Each runs with ``make test-NAME``.
+
+The top-level tests ``top_ckpt_restore_<build>``, ``top_ckpt_rewind_<build>`` and
+``top_dr11_ckpt_<build>`` check the checkpoint with the whole system and the reference model.
+``top_ckpt_restore`` injects a checkpoint bit by software before a rollback (corrected, the
+restore goes ahead) and then plants two bits of the entry just ahead of the walker while a
+rollback waits (lost, ``ERR_CKPT_RESTORE`` with the tag, core reset). ``top_ckpt_rewind`` flips a
+tag bit in the check cycle (the rewind is repeated) and a PC bit and a tag bit in the restore
+cycle (``ERR_VCOPY_PARITY`` 0x0008_001F and a second rollback). ``top_dr11_ckpt`` injects every
+CSR word of the checkpoint and expects its correction within three cycles, with no close.
 
 The top-level tests ``top_hardrec_*`` plant one upset of a protected register during the short
 control law, with the testbench's flop list in the large build and a force of the named register

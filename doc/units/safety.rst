@@ -134,9 +134,16 @@ the events of one cycle, so two rollback-class events that arrive together cost 
 ``ERR_ROLLBACK_FAIL`` is raised by the ladder itself and comes back through classification, so
 its own class decides what follows (reset, or safe mode if software raised it). Its detail tells
 why: bit 0 no valid checkpoint, bit 1 the rollback budget is spent (two rollbacks since the last
-commit), bit 2 the rollback did not complete within 2,048 cycles. A restore that fails its
-parity is reported by the recovery unit as ``ERR_CKPT_RESTORE`` (reset class) and never counts
-as a rollback. A rollback that times out, a failed restore and a reset-class error drop the
+commit), bit 2 the rollback did not complete within 2,048 cycles. A rollback that cannot
+restore is reported by the recovery unit as ``ERR_CKPT_RESTORE`` (reset class) and never counts
+as a rollback. Its detail is the checkpoint tag when the checkpoint is lost (two or more errors
+in one entry), 0x0004_0000 plus the tag when a checkpoint repair did not finish within the
+rollback's 255-cycle wait, and all ones when the loads never drained. A single error in the
+checkpoint does not reach the restore, because the recovery unit corrects it in place and reports
+it as ``ERR_CKPT_WALK`` (log class) with detail 0x0001_0000 plus the entry. A checkpoint that
+cannot be corrected is reported as ``ERR_CKPT_WALK`` with 0x0002_0000 plus the entry. It closes
+the open epoch and refuses restores until the next commit (*Lockstep comparator and recovery*,
+"Normal operation"). A rollback that times out, a failed restore and a reset-class error drop the
 pending flag. The count and the flag return to 0 when a core reset or the keyed release lets the
 core complex run again.
 
@@ -288,7 +295,8 @@ with the written value as detail, which tests the log and the ladder from softwa
      - next ITCM or DTCM write
      - BIT
    * - 5
-     - checkpoint entry
+     - checkpoint entry (an epoch-checkpoint flip is corrected in place and gives
+       ``ERR_CKPT_WALK`` with 0x0001_0000 plus the entry)
      - INDEX (entry), BIT
    * - 6
      - sensor frame
