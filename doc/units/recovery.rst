@@ -120,8 +120,10 @@ the cycle of an upset can settle on a wrong check bit and turn one upset into tw
 upset is thus corrected at the end of the second cycle after it becomes visible, and
 ``ERR_CKPT_WALK`` reports it with detail 0x0001_0000 plus the entry. An entry is repaired at most
 once per checkpoint. An entry that is odd again after its own repair (a stuck flop), or whose
-syndrome is even or names no bit, marks the checkpoint lost (``ckpt_lost``). A commit wins over
-a repair write in the same cycle, but the event is still raised because the upset was real.
+syndrome is even or names no bit, marks the checkpoint lost (``ckpt_lost``), and the first loss
+raises ``ERR_CKPT_WALK`` with 0x0002_0000 plus the entry. A commit wins over a repair write in
+the same cycle, but the event is still raised because the upset was real. When a correction and
+a loss fall in the same cycle, only the loss is reported.
 
 The walker decodes one entry of each copy per cycle, so it goes round both copies every 50
 cycles. It finds what the XOR cannot see. Any nonzero syndrome in the verified copy sets its bad
@@ -132,8 +134,9 @@ checkpoint lost, with detail 0x0002_0000 plus the entry. ``ckpt_lost`` is tripli
 drives ``ckpt_close_req_o``, makes the checkpoint's restore check fail and is cleared by the
 next commit.
 
-The verified copy is not corrected. It also races with verified retires that write the same
-entry, and a bad copy ends in one rollback, which now finds a correctable checkpoint.
+The verified copy is not corrected in place, because a correction would race with verified
+retires that write the same entry. A bad verified copy ends in one rollback, which finds a
+correctable checkpoint.
 
 The whole verified copy is also checked every cycle, and ``vcopy_ok_o`` tells the epoch unit
 whether a commit may take it (see below).
