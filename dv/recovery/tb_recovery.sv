@@ -1,4 +1,4 @@
-// Recovery unit testbench: retry, retry limit, rollback and checkpoint parity
+// Recovery unit testbench: retry, retry limit, rollback and the checkpoint's check bits and repair
 `timescale 1ns / 1ps
 
 module tb_recovery;
