@@ -611,12 +611,13 @@ top from one unit to the other and back. The capture multiplexer keeps the commi
 and the repair multiplexer sits on the hold input ahead of it. The comparator's widest path is an
 equality over about 900 bits followed by the tag decisions.
 
-The unit's own latest path runs from the voted count through the 64-bit count step and the
-encoder of the count words into the checkpoint at a commit that arrives with its last verified
-retire. Synthesis of the unit alone (large build) gives 50,913 cells and 4,528 flops, against
-38,811 and 3,730 with parity. The layout estimate meets the 15.62 ns clock with 0.03 ns to spare
-(0.09 ns before). If this path fails at the top, the count step can move into a second
-triplicated register that holds the count + 1.
+The unit's own latest path runs from the voted count through the count step and the mux of
+the verified copy into the checkpoint, at a commit that arrives with its last verified retire.
+The count step is written as one AND reduction per bit, so synthesis builds balanced trees
+instead of a carry chain through 64 bits. Synthesis of the unit alone (large build) gives 50,774
+cells and 4,528 flops, against 38,811 and 3,730 with parity. The worst netlist slack is -0.80 ns
+(-1.48 ns with parity), and the layout estimate meets the 15.62 ns clock with 0.46 ns to spare
+(0.09 ns with parity). The top has not been synthesized with this change.
 
 Verification
 ------------

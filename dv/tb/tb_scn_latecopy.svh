@@ -71,7 +71,9 @@
     @(negedge clk);
 
     errors_before = scoreboard.errors;
-    uc2_now = '{unit: "checkpoint", flop: "vcopy_q", field: "regs", bit_index: LateCopyBit,
+    uc2_now = '{unit: "checkpoint", flop: "vcopy_q",
+                field: test_name == "latecopy_check" ? "regs_check" : "regs",
+                bit_index: test_name == "latecopy_check" ? LateCopyCheckBit : LateCopyBit,
                 flip_cycle: cycle, detect_cycle: -1, detect_src: ERR_RESIDUE, rewind_cycle: -1,
                 rollback: 1'b0, core_reset: 1'b0, resume_cycle: -1};
     uc2_armed = 1'b1;

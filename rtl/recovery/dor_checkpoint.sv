@@ -220,7 +220,15 @@ module dor_checkpoint
 
   assign vinj = inj_i.valid && inj_i.bit_index[InjCopyBit];
   assign cinj = inj_i.valid && !inj_i.bit_index[InjCopyBit];
-  assign count_step = count_q + CountW'(1);
+  // Each bit of the count step toggles under an AND of the bits below it. Written out this way
+  // synthesis builds every AND as a balanced tree instead of one carry chain through 64 bits.
+  for (genvar j = 0; j < CountW; j++) begin : g_count_step
+    if (j == 0) begin : g_lowest
+      assign count_step[j] = !count_q[j];
+    end else begin : g_upper
+      assign count_step[j] = count_q[j] ^ (&count_q[j-1:0]);
+    end
+  end
 
   always_comb begin
     vcopy_next = vcopy;
