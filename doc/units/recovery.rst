@@ -45,8 +45,11 @@ withheld would wait for ever.
 
 A retire is verified when both bundles agree, neither is flagged and nothing else
 differed in that cycle. It then appears on ``vret_o`` one cycle after the checker
-retired it. In the small build there is no checker, and an unflagged retire of the main
-core is registered straight onto ``vret_o``.
+retired it. The other fields of a bundle count only while its valid bit is set. A cycle in
+which neither core retires is never a retire mismatch and verifies nothing, whatever the
+other fields hold, so it also starts no hold of ``csr_ok_o``. In the small build there is
+no checker, and an unflagged retire of the main core is registered straight onto
+``vret_o``.
 
 The checker leaves reset two cycles after the main core (``c_rst_no``), and compares
 start in that cycle. Without this every compare of the first two cycles would fail.
@@ -150,7 +153,13 @@ epoch unit must not commit while it is low. The two cycles let the CSR state aft
 serializing instruction reach the compare before the commit captures it, so a CSR upset
 never reaches the epoch checkpoint. No younger instruction can be verified in those two
 cycles, because younger instructions wait in decode until the serializing one is
-verified. A CSR difference raises ``ERR_LOCKSTEP`` in the cycle after it appears.
+verified. A CSR difference raises ``ERR_LOCKSTEP`` in the cycle after it appears, with the
+PC of the main core's delayed retire of that cycle as the detail. For a difference at a
+serializing retire this is the PC of that instruction.
+
+When the CSR states agree and nothing above holds it low, ``csr_ok_o`` is high. It is low
+while the checker is held in reset. It rises at the latest in the cycle after the checker
+leaves reset, and in the cycle after the checker restarts following a flag or a mismatch.
 
 The hold from a flag is different, because older instructions are still verified during it
 (the retry waits for them). A commit that falls due in that window is taken after the restart,
@@ -629,14 +638,18 @@ Verification
    * - Test
      - What it checks
    * - ``lockstep``
-     - Identical cores, planted differences in retire data, retire valid and fetch
-       address, a flag in either core, a request mismatch followed by a flagged and by an
-       unflagged retire, a CSR difference at a serializing retire, comparator injection, an
+     - Identical cores, four cycles without a retire whose other fields differ between the
+       cores (alone and while a request mismatch is held), planted differences in retire data,
+       retire valid and fetch address, a flag in either core followed by a restart, a request
+       mismatch followed by a flagged and by an unflagged retire, a CSR difference at a
+       serializing retire (cycle and detail), comparator injection, an
        upset of the verified retire's next PC and valid bit (withheld, one mismatch), the same
        upset while halted (no second mismatch), and every bit of one control copy flipped in
-       eight cycles (outputs equal to the run without an upset)
+       eight cycles (outputs equal to the run without an upset). In every run ``csr_ok_o`` is
+       checked cycle by cycle against the rules of "CSR compare and the commit"
    * - ``lockstep_small``
-     - The same testbench without a checker: clean run, a main-core flag, an upset of the
+     - The same testbench without a checker: clean run with and without the four cycles
+       without a retire, a main-core flag, an upset of the
        verified retire's next PC (withheld and flagged at its tag), and one control copy
        flipped as above
    * - ``recovery``
