@@ -8,6 +8,7 @@ module tb_lockstep;
 
   localparam int unsigned Cycles = 60;
   localparam int unsigned Watchdog = 2000;
+  localparam int unsigned GapCycles = 4;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -47,9 +48,20 @@ module tb_lockstep;
       .mismatch_o   (mismatch)
   );
 
+  // Optional stretch of cycles without a retire, starting at gap_at
+  int gap_at;
+
+  function automatic logic in_gap(int cycle);
+    return gap_at >= 0 && cycle >= gap_at && cycle < gap_at + int'(GapCycles);
+  endfunction
+
+  function automatic int cycle_of(int tag);
+    return (gap_at >= 0 && tag >= gap_at) ? tag + int'(GapCycles) : tag;
+  endfunction
+
   // Scripted core: one retire per cycle with tag = cycle, a data request every
   // fourth cycle issued two cycles ahead of its retire, a fetch every cycle
-  function automatic core_out_t script(int cycle);
+  function automatic core_out_t instruction(int cycle);
     core_out_t out;
     out = '0;
     if (cycle < 0 || cycle >= int'(Cycles)) begin
@@ -82,6 +94,28 @@ module tb_lockstep;
     return out;
   endfunction
 
+  // The gap shifts the rest of the script by a multiple of four cycles, so every request is
+  // still accepted once. A bundle in the gap is a serializing retire with a late tag in every
+  // field but valid, so only the valid bit tells it from a retire.
+  function automatic core_out_t script(int cycle);
+    core_out_t out;
+    if (gap_at < 0 || cycle < gap_at) begin
+      return instruction(cycle);
+    end
+    if (!in_gap(cycle)) begin
+      return instruction(cycle - int'(GapCycles));
+    end
+    out = instruction(gap_at - 1);
+    out.dreq = '0;
+    out.retire.valid = 1'b0;
+    out.retire.serial = 1'b1;
+    out.retire.cls = CLS_CSR;
+    out.retire.tag = tag_t'(gap_at + 8);
+    out.retire.pc = 32'h0000_F000 | word_t'(cycle);
+    out.retire.wdata.value = ~word_t'(cycle);
+    return out;
+  endfunction
+
   // Planted differences, applied to the checker's copy of one cycle of the script
   typedef enum int {
     PLANT_NONE,
@@ -103,11 +137,13 @@ module tb_lockstep;
   plant_e plant;
   int     plant_cycle;
   int     cycle;
+  int     restart_cycle;
 
   // each request is accepted once, in the last of its three cycles
   always_comb begin
     m_in = '0;
     m_in.dreq_ready = (cycle % 4) == 2;
+    m_in.restart = cycle == restart_cycle;
   end
 
   always_comb begin
@@ -136,11 +172,18 @@ module tb_lockstep;
       endcase
     end
     // the responsible instruction of a planted request mismatch retires two cycles later
-    if (Lockstep && plant == PLANT_REQ_FLAGGED && cycle - 2 == plant_cycle + 2) begin
+    if (Lockstep && plant == PLANT_REQ_FLAGGED && cycle - 2 == cycle_of(plant_cycle + 2)) begin
       c_out.retire.res_err = 1'b1;
     end
     if (Lockstep && plant inside {PLANT_CSR, PLANT_VRET_HALTED} && cycle - 2 >= plant_cycle) begin
       c_out.csr.mtvec = 32'h0000_0100;
+    end
+    // the checker's bundles in the gap differ from the main core's in every field but valid
+    if (Lockstep && in_gap(cycle - 2)) begin
+      c_out.retire.tag = c_out.retire.tag + tag_t'(1);
+      c_out.retire.pc[4] = !c_out.retire.pc[4];
+      c_out.retire.wdata.value[0] = !c_out.retire.wdata.value[0];
+      c_out.retire.rd = c_out.retire.rd + reg_addr_t'(1);
     end
   end
 
@@ -220,6 +263,7 @@ module tb_lockstep;
   int   first_flag_tag;
   int   first_flag_cycle;
   int   first_mismatch_cycle;
+  word_t first_mismatch_detail;
   int   last_vret_tag;
   logic csr_ok_with_diff;
   logic vret_after_plant;
@@ -243,7 +287,8 @@ module tb_lockstep;
       if (mismatch.valid) begin
         mismatch_count <= mismatch_count + 1;
         if (first_mismatch_cycle < 0) begin
-          first_mismatch_cycle <= cycle;
+          first_mismatch_cycle  <= cycle;
+          first_mismatch_detail <= mismatch.detail;
         end
       end
       if (flag.valid) begin
@@ -262,9 +307,55 @@ module tb_lockstep;
     end
   end
 
-  task automatic run(plant_e kind, int at, int extra = 8);
+  // csr_ok_o model. It must be low before the checker leaves reset, while the delayed CSR
+  // states differed in the cycle before, in the cycle a verified serializing retire appears
+  // and the next, and from a flag or mismatch until the checker restarts. Otherwise it must be
+  // high, except in the cycle the checker leaves reset or restarts, where either level is allowed.
+  csr_state_t m_csr_q[2];
+  logic       chk_up_q;
+  logic       serial_q;
+  logic       quiet_q;
+  logic       csr_diff_q;
+
+  always @(posedge clk) begin
+    logic chk_restart;
+    logic want_low;
+    logic dont_care;
+    if (!rst_n) begin
+      m_csr_q    <= '{default: '0};
+      chk_up_q   <= 1'b0;
+      serial_q   <= 1'b0;
+      quiet_q    <= 1'b0;
+      csr_diff_q <= 1'b0;
+    end else if (Lockstep) begin
+      chk_restart = restart_cycle >= 0 && cycle == restart_cycle + 2;
+      want_low = !c_rst_n || csr_diff_q || (vret.valid && vret.serial) || serial_q ||
+                 quiet_q || flag.valid || mismatch.valid;
+      dont_care = (c_rst_n && !chk_up_q) || chk_restart;
+      if (csr_ok && want_low && !dont_care) begin
+        $error("%s: csr_ok high in cycle %0d", plant.name(), cycle);
+      end
+      if (!csr_ok && !want_low && !dont_care) begin
+        $error("%s: csr_ok low in cycle %0d", plant.name(), cycle);
+      end
+
+      m_csr_q    <= '{m_csr_q[1], m_out.csr};
+      chk_up_q   <= c_rst_n;
+      serial_q   <= vret.valid && vret.serial;
+      csr_diff_q <= c_rst_n && (m_csr_q[0] != c_out.csr);
+      if (flag.valid || mismatch.valid) begin
+        quiet_q <= 1'b1;
+      end else if (chk_restart) begin
+        quiet_q <= 1'b0;
+      end
+    end
+  end
+
+  task automatic run(plant_e kind, int at, int extra = 8, int gap = -1, int restart = -1);
     plant = kind;
     plant_cycle = at;
+    gap_at = gap;
+    restart_cycle = restart;
     cycle = -4;
     vret_count = 0;
     mismatch_count = 0;
@@ -273,6 +364,7 @@ module tb_lockstep;
     first_flag_tag = -1;
     first_flag_cycle = -1;
     first_mismatch_cycle = -1;
+    first_mismatch_detail = '0;
     last_vret_tag = -1;
     csr_ok_with_diff = 1'b0;
     vret_after_plant = 1'b0;
@@ -305,10 +397,19 @@ module tb_lockstep;
   initial begin
     plant = PLANT_NONE;
     plant_cycle = 0;
+    gap_at = -1;
+    restart_cycle = -1;
 
     // Identical cores: every retire verified, every device request matched once
     run(PLANT_NONE, 0);
     clean_trace = trace;
+    expect_eq("verified", vret_count, Cycles);
+    expect_eq("mismatches", mismatch_count, 0);
+    expect_eq("flags", flag_count, 0);
+    expect_eq("matches", match_count, Cycles / 4);
+
+    // Four cycles without a retire in either core, whatever the other retire fields hold
+    run(PLANT_NONE, 0, 8 + GapCycles, 29);
     expect_eq("verified", vret_count, Cycles);
     expect_eq("mismatches", mismatch_count, 0);
     expect_eq("flags", flag_count, 0);
@@ -327,13 +428,14 @@ module tb_lockstep;
       run(PLANT_FETCH_ADDR, 22, 80);
       expect_eq("mismatches", mismatch_count, 1);
 
-      // A flag from either core is a retry, never a mismatch
-      run(PLANT_CHK_FLAG, 25);
+      // A flag from either core is a retry, never a mismatch. The restart after the script
+      // ends lets the CSR compare resume.
+      run(PLANT_CHK_FLAG, 25, 12, -1, Cycles + 4);
       expect_eq("mismatches", mismatch_count, 0);
       expect_eq("flags", flag_count, 1);
       expect_eq("flagged tag", first_flag_tag, 25);
       expect_eq("verified", vret_count, 25);
-      run(PLANT_MAIN_FLAG, 26);
+      run(PLANT_MAIN_FLAG, 26, 12, -1, Cycles + 4);
       expect_eq("mismatches", mismatch_count, 0);
       expect_eq("flags", flag_count, 1);
       expect_eq("flagged tag", first_flag_tag, 26);
@@ -351,11 +453,18 @@ module tb_lockstep;
       expect_eq("flags", flag_count, 0);
       expect_eq("verified", vret_count, 30);
 
+      // The held request mismatch waits through cycles without a retire for its flag
+      run(PLANT_REQ_FLAGGED, 28, 8 + GapCycles, 29);
+      expect_eq("mismatches", mismatch_count, 0);
+      expect_eq("flags", flag_count, 1);
+      expect_eq("flagged tag", first_flag_tag, 30);
+
       // CSR difference: no commit window and a mismatch
       run(PLANT_CSR, 31);
       expect_eq("mismatches", mismatch_count, 1);
       expect_eq("csr_ok with a difference", int'(csr_ok_with_diff), 0);
       expect_eq("mismatch cycle", first_mismatch_cycle, 34);
+      expect_eq("mismatch detail", int'(first_mismatch_detail), 4 * 31);
 
       // An upset of the verified retire is withheld and ends in a mismatch, and every tag
       // before it is verified
