@@ -66,7 +66,7 @@ formal:
 # and waived survivors are listed, each with its reason, in dv/mutants/README.rst.
 MUTANT_UNITS      ?= core mem epoch recovery bus safety sensor actuator
 MUTANT_EQUIVALENT ?= M05 M23
-MUTANT_WAIVED     ?= M33
+MUTANT_WAIVED     ?=
 mutants:
 	@MUTANT_UNITS="$(MUTANT_UNITS)" MUTANT_EQUIVALENT="$(MUTANT_EQUIVALENT)" \
 	  MUTANT_WAIVED="$(MUTANT_WAIVED)" BUILD_DIR=$(BUILD_DIR) bash dv/mutants/run.sh
