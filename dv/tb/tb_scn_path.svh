@@ -178,8 +178,8 @@
     uc2_now = '{unit: "store_buffer",
                 flop: $sformatf("g_entry[%0d].u_meta.%s", entry, copies[number%3]),
                 field: "waddr", bit_index: flip, flip_cycle: cycle, detect_cycle: -1,
-                detect_src: ERR_RESIDUE, rewind_cycle: -1, rollback: 1'b0, core_reset: 1'b0,
-                resume_cycle: -1};
+                detect_src: ERR_RESIDUE, detect_class: ECLS_LOG, rolled_back: 1'b0, safe: 1'b0,
+                rewind_cycle: -1, rollback: 1'b0, core_reset: 1'b0, resume_cycle: -1};
     uc2_armed = 1'b1;
     path_meta_force(entry, number % 3, flip);
     $display("replay: flip %0d, %s bit %0d at cycle %0d", number, uc2_now.flop, flip, cycle);

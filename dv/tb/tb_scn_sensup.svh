@@ -67,7 +67,8 @@
   task automatic sensup_plant(string unit, string flop, int unsigned bit_index);
     int unsigned errors_before = scoreboard.errors;
     uc2_now = '{unit: unit, flop: flop, field: "", bit_index: bit_index, flip_cycle: 0,
-                detect_cycle: -1, detect_src: ERR_RESIDUE, rewind_cycle: -1, rollback: 1'b0,
+                detect_cycle: -1, detect_src: ERR_RESIDUE, detect_class: ECLS_LOG,
+                rolled_back: 1'b0, safe: 1'b0, rewind_cycle: -1, rollback: 1'b0,
                 core_reset: 1'b0, resume_cycle: -1};
     @(negedge clk);
     uc2_now.flip_cycle = cycle;
