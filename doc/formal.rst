@@ -348,7 +348,10 @@ further step about triples the run time (step 16 alone took 20 s and step 17 abo
 proof stops at 18 steps. On the loaded machine the proof ran into its former 10-minute
 ``timeout`` during step 17, because the last steps slow down far more than the early ones. Every
 proof now has a ``timeout`` of 30 minutes, the limit the residue proofs already had, which still
-turns a proof that slows down after a change into a failure rather than a hang.
+turns a proof that slows down after a change into a failure rather than a hang. The TCM proof
+has 60 minutes. It needs about 8.5 minutes of processor time, but in ``.ci/run`` it shares the
+machine with the tests and the coverage builds, and a rehearsal with a second copy of the run
+beside it reached the 30-minute limit.
 
 Residue proofs
 --------------

@@ -1,7 +1,7 @@
 [options]
 mode bmc
 depth 18
-timeout 1800
+timeout 3600
 
 [engines]
 abc bmc3
