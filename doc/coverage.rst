@@ -309,6 +309,10 @@ Results
      - Large build, lines and branches
      - Small build, lines and branches
      - Cover points of the test plan
+   * - ``make coverage`` in the CI rehearsal on fc25151, the subset's 167 tests
+     - 97.6 % and 97.3 %
+     - 97.8 % and 97.4 %
+     - 45 of 45
    * - ``make coverage`` in the CI rehearsal on 716e9bb, the subset's 157 tests
      - 97.7 % and 97.5 %
      - 97.9 % and 97.7 %
@@ -459,8 +463,40 @@ runners ask the simulator for one thread a test (``SIM_SHARED``, ``tools/tools.m
 with a test on every core its extra threads only spin. The test runner makes the reference runs
 that two or more tests read (the fault-free streams of ``top_uc2_large``, which 66 tests compare
 against, and six others) once before the tests start, where every test that found none made its
-own copy. The proofs now run beside the tests instead of after the mutants. The whole
-``.ci/run`` has not been rehearsed again since these changes.
+own copy. The proofs now run beside the tests instead of after the mutants.
+
+``.ci/run`` was rehearsed twice more with these changes, on clean clones with an empty
+``HOME``. Neither run is a clean measurement of the budget.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Rehearsal
+     - Figure
+   * - on 21be4e5, alone
+     - 23 minutes and 175 CPU minutes (10,075 s user, 420 s system). ``make test`` passed (471
+       tests, the 3 listed known failures failed), and so did lint, elab and formal. Both
+       top-level coverage models failed to build, because two flip records left out fields
+       that Verilator requires, so their compiles and the 27 top-level coverage runs are
+       missing from the figure. One planted bug survived, which a lockstep test now kills.
+   * - on fc25151, with a second copy of ``.ci/run`` on the same commit running beside it for
+       its first 53 minutes
+     - 58 minutes and 216 CPU minutes (12,470 s user, 510 s system). Everything passed but
+       ``make formal``, whose TCM proof reached its 30-minute timeout on the doubly loaded
+       machine (it now has 60 minutes). Coverage: 167 tests passed, 45 of 45 cover points,
+       builds 1,872 CPU s, runs 985 CPU s, 3,445 s from start to end at ``nice`` 10.
+       ``make test``: 471 passed, the 3 listed known failures failed. Mutants: 28 killed, 2
+       proved equivalent.
+
+The CPU budget is missed: the second rehearsal took 216 CPU minutes against 200, with its
+formal run cut short by the timeout and every process slowed by the second run beside it, and
+the first would have needed the top-level coverage models (about 940 CPU s to build, from the
+second) and their runs on top of its 175. ``make test`` is the largest part, at about 140 CPU
+minutes (what is left of the total after the other parts), then the coverage builds (31) and
+runs (16) and the proofs (24 in the rehearsal on 716e9bb). The half-hour
+aim is missed as well: the alone run would have lasted longer than its 23 minutes with the
+top-level coverage models, which build at low priority after the tests.
 
 We timed ``make test`` on a sample before this release, because the shared machine could not
 spare a whole run: 45 top-level runs of 44 tests took 1,025 CPU s in the simulator, 22.8 CPU s

@@ -393,11 +393,11 @@ upset      every bit of each copy of every triplicated setting inverted in
            turn during 40 noisy sample sets compared with the models. The voted
            value never moves, the copies agree after the next edge, and every
            setting reads back as written.
-frame_     one upset in each of 39 good frames, a random bit of a coded tracker
+frame\_    one upset in each of 39 good frames, a random bit of a coded tracker
 upset      register or of one copy of a triplicated one, every register of the
            path in turn. Every UART register reads as sent, no CRC error is
            counted, and a double error in a snapshot word is refused.
-sample_    one upset every two ticks during noisy sample sets, a random bit of
+sample\_   one upset every two ticks during noisy sample sets, a random bit of
 upset      every coded or triplicated register from the SPI transfer copy to
            the snapshot and the vote, on every channel. Every snapshot register
            and the vote match the models.
