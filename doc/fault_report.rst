@@ -838,10 +838,280 @@ Escapes of the core population:
 Flops outside the cores
 -----------------------
 
-Campaign on this release's RTL
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Campaign on fc25151
+~~~~~~~~~~~~~~~~~~~
 
-``make campaign-block`` ran all 80 runs on commit 716e9bb, whose RTL is this release's, with
+``make campaign-block`` ran all 80 runs on commit fc25151, whose RTL is this release's, with the
+flop list generated from it (36,589 bits outside the cores, grown from 28,318 by the new
+protection), eight flips a run drawn by bit, and the rule that judges each event by the
+response of its class. The summary counts 635 flips. 101 flips raised an error event, and 59
+recoveries took 192 cycles at the median and 238 at worst from the event to the resumed
+commit. No run stopped. Four runs failed, and each flip of them was replayed alone:
+
+* Seed 3: bit 8 of the star-tracker receiver's bit counter (``gen_uart[0].u_rx.count_q``). The
+  receiver loses its frames for a while, the program computes another command (7,825 against
+  5,025), and the receiver's assertion ``CountBelowBitTime_A`` fires 3,815 times.
+* Seed 10: the valid bit of the replay log's error event register (``err_replay_o``) raises a
+  false ``ERR_REPLAY_DIV``. Its class is reset, so the core complex is reset, and the wheel
+  then receives one frame more than the fault-free run.
+* Seeds 67 and 71: an applied wheel command that fails its check (``u_limit.applied_q``) is
+  zeroed by design (review row WT-5), so the wheel gets a zero command until software writes
+  it again.
+
+The first two are single upsets that the requirements forbid to change an output, and neither
+has a directed test or a fix yet. The table counts each flip where the campaign line charges it.
+
+.. list-table:: Outcome per unit, fc25151
+   :header-rows: 1
+
+   * - Unit
+     - Flop bits
+     - Flips
+     - No event
+     - Retried
+     - Rolled back
+     - Core reset
+     - Logged, no rewind
+     - Differences
+   * - ``epoch_ctrl``
+     - 360
+     - 7
+     - 7
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+   * - ``store_buffer``
+     - 4,341
+     - 86
+     - 86
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+   * - ``lockstep``
+     - 2,457
+     - 32
+     - 9
+     - 0
+     - 23
+     - 0
+     - 0
+     - 0
+   * - ``retry``
+     - 260
+     - 5
+     - 5
+     - 0
+     - 0
+     - 0
+     - 0
+     - 1
+   * - ``rollback``
+     - 69
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+   * - ``checkpoint``
+     - 4,320
+     - 74
+     - 10
+     - 0
+     - 35
+     - 0
+     - 29
+     - 0
+   * - ``data_router``
+     - 1,260
+     - 18
+     - 18
+     - 0
+     - 0
+     - 0
+     - 0
+     - 1
+   * - ``epoch_entry``
+     - 3
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+   * - ``actuator``
+     - 2,452
+     - 44
+     - 32
+     - 0
+     - 0
+     - 0
+     - 12
+     - 0
+   * - ``replay_log``
+     - 3,212
+     - 51
+     - 50
+     - 0
+     - 0
+     - 1
+     - 0
+     - 0
+   * - ``itcm``
+     - 516
+     - 7
+     - 7
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+   * - ``dtcm``
+     - 516
+     - 4
+     - 4
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+   * - ``ahb_manager``
+     - 685
+     - 11
+     - 11
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+   * - ``apb``
+     - 106
+     - 2
+     - 2
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+   * - ``regbus``
+     - 27
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+   * - ``sys_regs``
+     - 395
+     - 2
+     - 2
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+   * - ``vic``
+     - 1,080
+     - 24
+     - 24
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+   * - ``irq_sync``
+     - 32
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+   * - ``timer``
+     - 588
+     - 16
+     - 16
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+   * - ``safety``
+     - 3,879
+     - 69
+     - 69
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+   * - ``merge_ce``
+     - 135
+     - 2
+     - 1
+     - 0
+     - 0
+     - 0
+     - 1
+     - 0
+   * - ``merge_scrub_ue``
+     - 135
+     - 2
+     - 2
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+   * - ``merge_ue_load``
+     - 35
+     - 2
+     - 2
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+   * - ``sensor``
+     - 9,723
+     - 177
+     - 177
+     - 0
+     - 0
+     - 0
+     - 0
+     - 2
+   * - ``reset_gen``
+     - 3
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+   * - all
+     - 36,589
+     - 635
+     - 534
+     - 0
+     - 58
+     - 1
+     - 42
+     - 4
+
+Campaign on 716e9bb
+~~~~~~~~~~~~~~~~~~~
+
+``make campaign-block`` ran all 80 runs on commit 716e9bb, with
 the flop list of every unit outside the cores (28,318 bits in 25 units), eight flips a run drawn
 by bit. The summary counts 636 flips.
 
