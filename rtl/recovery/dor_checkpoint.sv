@@ -301,6 +301,10 @@ module dor_checkpoint
 
   assign repair_candidates = ckpt_odd & ~repair_busy;
 
+  entry_idx_t repair_pick;
+
+  assign repair_pick = lowest(repair_candidates);
+
   // Repair write. The pick is registered, so the decoder sees an entry that has been stable
   // for a whole cycle; a decode in the cycle of an upset could settle on a wrong check bit.
   entry_t repair_word;
@@ -495,8 +499,8 @@ module dor_checkpoint
 
       // repair
       repair_valid_q <= |repair_candidates;
-      repair_entry_q <= lowest(repair_candidates);
-      repair_again_q <= repaired_q[lowest(repair_candidates)] && !commit_i.valid;
+      repair_entry_q <= repair_pick;
+      repair_again_q <= repaired_q[repair_pick] && !commit_i.valid;
       if (commit_i.valid) begin
         repaired_q <= '0;
       end else if (repair_write) begin
