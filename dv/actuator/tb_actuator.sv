@@ -980,20 +980,7 @@ module tb_actuator;
   logic [255:0] report_voted;
 
 `define TB_REPORT_UPSET(INST, WHAT) \
-      begin \
-        report_voted = 256'(INST.q_o); \
-        case ((report_upsets / ReportSlots) % 3) \
-          0: `DOR_TB_FLIP_COPY(INST.copy_a_q, report_word) \
-          1: `DOR_TB_FLIP_COPY(INST.copy_b_q, report_word) \
-          default: `DOR_TB_FLIP_COPY(INST.copy_c_q, report_word) \
-        endcase \
-        if (256'(INST.q_o) !== report_voted) fail({WHAT, ": voted value moved by one copy"}); \
-        @(posedge clk); \
-        #1; \
-        if (INST.copy_a_q !== INST.copy_b_q || INST.copy_b_q !== INST.copy_c_q) begin \
-          fail({WHAT, ": upset copy not rewritten"}); \
-        end \
-      end
+      `DOR_TB_UPSET_VOTED(INST, (report_upsets / ReportSlots) % 3, report_word, report_voted, WHAT)
 
   always @(negedge clk) begin
     if (report_active) begin

@@ -1193,23 +1193,9 @@ module tb_safety;
   logic [UpsetW-1:0] ctrl_word;
   logic [UpsetW-1:0] ctrl_voted;
 
-  // One random bit of the copy chosen by the upset count. The voted value must not move, and the
-  // copies must agree again after the next rising edge.
+  // One random bit of the copy chosen by the upset count
 `define TB_CTRL_UPSET(INST, WHAT) \
-      begin \
-        ctrl_voted = UpsetW'(INST.q_o); \
-        case ((ctrl_upsets / CtrlSlots) % 3) \
-          0: `DOR_TB_FLIP_COPY(INST.copy_a_q, ctrl_word) \
-          1: `DOR_TB_FLIP_COPY(INST.copy_b_q, ctrl_word) \
-          default: `DOR_TB_FLIP_COPY(INST.copy_c_q, ctrl_word) \
-        endcase \
-        if (UpsetW'(INST.q_o) !== ctrl_voted) fail($sformatf("%s: voted value moved", WHAT)); \
-        @(posedge clk); \
-        #1ps; \
-        if (INST.copy_a_q !== INST.copy_b_q || INST.copy_b_q !== INST.copy_c_q) begin \
-          fail($sformatf("%s: upset copy not rewritten", WHAT)); \
-        end \
-      end
+      `DOR_TB_UPSET_VOTED(INST, (ctrl_upsets / CtrlSlots) % 3, ctrl_word, ctrl_voted, WHAT)
 
   always @(negedge clk) begin
     if (ctrl_active) begin
@@ -1309,20 +1295,7 @@ module tb_safety;
 
   // One random bit of the copy chosen by the upset count, as for the control registers
 `define TB_LOG_UPSET(INST, WHAT) \
-      begin \
-        log_voted = UpsetW'(INST.q_o); \
-        case ((log_upsets / LogSlots) % 3) \
-          0: `DOR_TB_FLIP_COPY(INST.copy_a_q, log_word) \
-          1: `DOR_TB_FLIP_COPY(INST.copy_b_q, log_word) \
-          default: `DOR_TB_FLIP_COPY(INST.copy_c_q, log_word) \
-        endcase \
-        if (UpsetW'(INST.q_o) !== log_voted) fail($sformatf("%s: voted value moved", WHAT)); \
-        @(posedge clk); \
-        #1ps; \
-        if (INST.copy_a_q !== INST.copy_b_q || INST.copy_b_q !== INST.copy_c_q) begin \
-          fail($sformatf("%s: upset copy not rewritten", WHAT)); \
-        end \
-      end
+      `DOR_TB_UPSET_VOTED(INST, (log_upsets / LogSlots) % 3, log_word, log_voted, WHAT)
 
   always @(negedge clk) begin
     if (log_upset_active) begin
