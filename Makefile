@@ -23,10 +23,6 @@ KNOWN_FAILURES += top_irq_fifo_hold_small
 # top_uc3_worst_large, top_uc3_worst_small: use case 3 at its longest gives the safe pattern
 # 2,481 and 2,487 cycles after the first flag, over the 2,000 allowed
 KNOWN_FAILURES += top_uc3_worst_large top_uc3_worst_small
-# top_uart_count_upset_<build>, top_uart_state_upset_<build>: one upset of the star-tracker receiver
-# or parser drops a frame, so the program computes another wheel command
-KNOWN_FAILURES += top_uart_count_upset_large top_uart_count_upset_small
-KNOWN_FAILURES += top_uart_state_upset_large top_uart_state_upset_small
 
 .PHONY: all lint test elab model formal mutants format clean lint-mutant $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 

@@ -935,6 +935,88 @@ module tb_sensor;
     if (!rsp_err) fail($sformatf("double error in payload word 0 read as %h", value));
   endtask
 
+  // Receiver and parser upsets
+  //
+  // Good frames on UART 0 while one copy of a register of the receiver or the parser, or one
+  // flop of one line synchronizer chain, is upset at random moments of each frame. The voted
+  // value and the line seen by the receiver never move, and every frame is taken as sent with
+  // no error counted.
+  localparam int unsigned RxTargets = 14;
+  localparam int unsigned RxFlipsPerFrame = 6;
+
+  logic [255:0] rx_scratch;
+  logic [255:0] rx_voted;
+  int unsigned rx_flips;
+  logic rx_line;
+
+`define RX_FLIP_CHAIN(FLOP) \
+        begin \
+          rx_line = dut.gen_uart[0].rx; \
+          case (copy) \
+            0: `DOR_TB_FLIP_COPY(dut.gen_uart[0].gen_rx_sync[0].u_rx_sync.FLOP, rx_scratch) \
+            1: `DOR_TB_FLIP_COPY(dut.gen_uart[0].gen_rx_sync[1].u_rx_sync.FLOP, rx_scratch) \
+            default: `DOR_TB_FLIP_COPY(dut.gen_uart[0].gen_rx_sync[2].u_rx_sync.FLOP, rx_scratch) \
+          endcase \
+          if (dut.gen_uart[0].rx !== rx_line) fail("line synchronizer: voted line moved"); \
+        end
+
+  task automatic rx_flip(int target, int copy);
+    @(negedge clk);
+    case (target)
+      0: `DOR_TB_UPSET_VOTED(dut.gen_uart[0].u_rx.u_state, copy, rx_scratch, rx_voted, "rx state")
+      1: `DOR_TB_UPSET_VOTED(dut.gen_uart[0].u_rx.u_count, copy, rx_scratch, rx_voted, "rx count")
+      2: `DOR_TB_UPSET_VOTED(dut.gen_uart[0].u_rx.u_bit, copy, rx_scratch, rx_voted, "rx bit")
+      3: `DOR_TB_UPSET_VOTED(dut.gen_uart[0].u_rx.u_shift, copy, rx_scratch, rx_voted, "rx shift")
+      4: `DOR_TB_UPSET_VOTED(dut.gen_uart[0].u_rx.u_flags, copy, rx_scratch, rx_voted, "rx flags")
+      5: `DOR_TB_UPSET_VOTED(dut.gen_uart[0].u_frame.u_state, copy, rx_scratch, rx_voted, "frame state")
+      6: `DOR_TB_UPSET_VOTED(dut.gen_uart[0].u_frame.u_pos, copy, rx_scratch, rx_voted, "frame position")
+      7: `DOR_TB_UPSET_VOTED(dut.gen_uart[0].u_frame.u_crc, copy, rx_scratch, rx_voted, "frame CRC")
+      8: `DOR_TB_UPSET_VOTED(dut.gen_uart[0].u_frame.u_crc_high, copy, rx_scratch, rx_voted, "CRC high byte")
+      9: `DOR_TB_UPSET_VOTED(dut.gen_uart[0].u_frame.u_gap, copy, rx_scratch, rx_voted, "gap count")
+      10: `DOR_TB_UPSET_VOTED(dut.gen_uart[0].u_frame.u_work_bad, copy, rx_scratch, rx_voted, "frame bad")
+      11: `DOR_TB_UPSET_VOTED(dut.gen_uart[0].u_frame.u_inj, copy, rx_scratch, rx_voted, "frame injection")
+      12: `RX_FLIP_CHAIN(meta_q)
+      default: `RX_FLIP_CHAIN(sync_q)
+    endcase
+    rx_flips++;
+  endtask
+
+`undef RX_FLIP_CHAIN
+
+  task automatic test_uart_upset();
+    int unsigned frames_before;
+    int good = 0;
+    word_t value;
+    uart_bit[0] = BaudDivMin;
+    wr(uart_reg(0, SensUartCfg), {16'(GapReset), 16'(BaudDivMin)});
+    wr(SensCtrl, word_t'(1 << CtrlUartEnLsb));
+    frames_before = frames_seen;
+    rx_flips = 0;
+    for (int n = 0; n < 3 * RxTargets; n++) begin
+      logic [7:0] payload[$];
+      word_t stamp;
+      int length = $urandom_range(1, 32);
+      int target = n % RxTargets;
+      int copy = (n / RxTargets) % 3;
+      int spacing = (length + 4) * 10 * BaudDivMin / RxFlipsPerFrame;
+      for (int i = 0; i < length; i++) payload.push_back(8'($urandom()));
+      fork
+        uart_frame(0, payload, FRAME_GOOD, stamp);
+        for (int k = 0; k < RxFlipsPerFrame; k++) begin
+          repeat ($urandom_range(1, spacing)) @(posedge clk);
+          rx_flip(target, copy);
+        end
+      join
+      good++;
+      rd(SensSnapLatch, value);
+      compare_frame(n, payload, stamp, good);
+    end
+    if (rx_flips != 3 * RxTargets * RxFlipsPerFrame) fail($sformatf("%0d upsets planted", rx_flips));
+    if (frames_seen - frames_before != good) begin
+      fail($sformatf("%0d frame interrupts, expected %0d", frames_seen - frames_before, good));
+    end
+  endtask
+
   // Injection: a flipped bit reaches the sample, and a flipped frame fails its CRC
   task automatic test_inject();
     check_cfg_t open_cfg;
@@ -1143,7 +1225,7 @@ module tb_sensor;
   // One random bit of a coded register, or of one copy of a triplicated one, in turn for every
   // register from the SPI transfer settings to the snapshot and the vote, while noisy gyros run
   // against the models. Every snapshot register and the vote must still match the models.
-  localparam int ChanTargets = 12;
+  localparam int ChanTargets = 13;
   localparam int UnitTargets = 5;
   localparam int SampleSlots = ChanTargets * int'(NumSpi) + UnitTargets;
   localparam int UnitSlot = ChanTargets * int'(NumSpi);
@@ -1178,6 +1260,7 @@ module tb_sensor;
           end
           9: `SAMPLE_FLIP_TMR(dut.u_regs.gen_snap_flags[c].u_flags)
           10: `DOR_TB_FLIP_COPY(dut.u_regs.snap_sample_q[c], sample_scratch)
+          11: `SAMPLE_FLIP_TMR(dut.gen_spi[c].u_chan.u_inj_bit)
           default: `SAMPLE_FLIP_TMR(dut.gen_spi[c].u_spi.u_xfer)
         endcase
         sample_flips++;
@@ -1268,6 +1351,7 @@ module tb_sensor;
       "upset":     test_upset();
       "frame_upset": test_frame_upset();
       "sample_upset": test_sample_upset();
+      "uart_upset": test_uart_upset();
       default:     fail($sformatf("unknown test %s", test_name));
     endcase
 

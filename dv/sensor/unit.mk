@@ -1,7 +1,7 @@
 # Sensor unit tests, large build and small build
 SENS_TESTS       := modes checks stale snapshot uart uart_fast inject reset upset frame_upset \
-                    sample_upset
-SENS_SMALL_TESTS := modes checks stale uart inject upset frame_upset sample_upset
+                    sample_upset uart_upset
+SENS_SMALL_TESTS := modes checks stale uart inject upset frame_upset sample_upset uart_upset
 
 TESTS += $(addprefix sens_,$(SENS_TESTS)) $(addprefix sens_small_,$(SENS_SMALL_TESTS))
 

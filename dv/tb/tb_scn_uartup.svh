@@ -38,20 +38,22 @@
 `define UARTUP_FLIP(PATH, BIT) \
       begin \
         uartup_word = FlipWordW'(PATH) ^ (FlipWordW'(1) << (BIT)); \
-        force PATH = type(PATH)'(uartup_word[$bits(PATH)-1:0]); \
+        force PATH = uartup_word[$bits(PATH)-1:0]; \
         #1ps; \
         release PATH; \
       end
 
+  // One copy of each triplicated register, one flop of one synchronizer chain
   task automatic uartup_force(string flop, int unsigned bit_index);
     case (flop)
-      "rx_count": `UARTUP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_rx.count_q, bit_index)
-      "rx_state": `UARTUP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_rx.state_q, bit_index)
-      "rx_valid": `UARTUP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_rx.byte_valid_q, bit_index)
-      "rx_sync": `UARTUP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_rx_sync.sync_q, bit_index)
-      "frame_pos": `UARTUP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_frame.pos_q, bit_index)
-      "frame_crc": `UARTUP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_frame.crc_q, bit_index)
-      "frame_gap": `UARTUP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_frame.gap_q, bit_index)
+      "rx_count": `UARTUP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_rx.u_count.copy_b_q, bit_index)
+      "rx_state": `UARTUP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_rx.u_state.copy_a_q, bit_index)
+      "rx_flags": `UARTUP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_rx.u_flags.copy_c_q, bit_index)
+      "rx_sync":
+      `UARTUP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].gen_rx_sync[1].u_rx_sync.sync_q, bit_index)
+      "frame_pos": `UARTUP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_frame.u_pos.copy_c_q, bit_index)
+      "frame_crc": `UARTUP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_frame.u_crc.copy_a_q, bit_index)
+      "frame_gap": `UARTUP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_frame.u_gap.copy_b_q, bit_index)
       default: fail($sformatf("uartup: no force for %s", flop));
     endcase
   endtask
@@ -105,8 +107,8 @@
     uartup_plant("rx_count", UartupCountBit);
   endtask
 
-  // One frame each: receiver state (data to stop), the line as a data bit is sampled, payload
-  // position, CRC, gap count, and a byte-valid pulse of its own
+  // Receiver state (data to stop), the line as a data bit is sampled, payload position, CRC,
+  // gap count, and a byte-valid pulse of its own (bit 1 of the receiver flags)
   task automatic uartup_state();
     int unsigned bit_time = int'(dut.u_periph.u_sensor_unit.gen_uart[0].u_rx.bit_time);
     uartup_next_frame();
@@ -124,7 +126,7 @@
     uartup_wait_between();
     uartup_plant("frame_gap", 12);
     uartup_wait_count(UartupStateAt);
-    uartup_plant("rx_valid", 0);
+    uartup_plant("rx_flags", 1);
   endtask
 
   task automatic uartup_run(output bit handled);

@@ -38,14 +38,15 @@ module dor_sensor_chan
 
   // Start stamp and injection
   //
-  // A pending injection flips a bit of a read that then passes as good, so its flag is
-  // triplicated. The stamp takes its check bits from the timer value.
+  // A pending injection flips a bit of a read that then passes as good, so its flag and bit
+  // index are triplicated. The stamp takes its check bits from the timer value.
   word_t start_stamp_q;
   word_check_t start_check_q;
   word_check_t time_check;
   logic inj_pending_q;
   logic inj_pending_d;
   logic [5:0] inj_bit_q;
+  logic [5:0] inj_bit_d;
   logic [SpiDataW-1:0] data;
 
   dor_secded_enc u_stamp_enc (
@@ -57,19 +58,14 @@ module dor_sensor_chan
     if (!rst_ni) begin
       start_stamp_q <= '0;
       start_check_q <= '0;
-      inj_bit_q     <= '0;
-    end else begin
-      if (start_i) begin
-        start_stamp_q <= time_i;
-        start_check_q <= time_check;
-      end
-      if (inj_valid_i) begin
-        inj_bit_q <= inj_bit_i;
-      end
+    end else if (start_i) begin
+      start_stamp_q <= time_i;
+      start_check_q <= time_check;
     end
   end
 
   assign inj_pending_d = inj_valid_i || (inj_pending_q && !done_i);
+  assign inj_bit_d     = inj_valid_i ? inj_bit_i : inj_bit_q;
 
   dor_tmr_reg #(
     .Width     (1),
@@ -80,6 +76,17 @@ module dor_sensor_chan
     .en_i  (1'b1),
     .d_i   (inj_pending_d),
     .q_o   (inj_pending_q)
+  );
+
+  dor_tmr_reg #(
+    .Width     ($bits(inj_bit_q)),
+    .ResetValue('0)
+  ) u_inj_bit (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (inj_bit_d),
+    .q_o   (inj_bit_q)
   );
 
   assign data = data_i ^ ({{(SpiDataW - 1) {1'b0}}, inj_pending_q} << inj_bit_q);

@@ -5,8 +5,9 @@
 // framing error, a length over the buffer (overrun) or a gap between bytes over
 // the limit drops the frame and counts it. The stamp is the time seen at the
 // start bit of the sync byte. Payload and stamp words carry SECDED check bits from
-// the cycle a byte arrives to the register read, and the control state that
-// decides what software reads (length, flags, counters) is triplicated.
+// the cycle a byte arrives to the register read. The parser's own state, CRC,
+// gap count and injection registers are triplicated, and so are the length,
+// flags and counters that software reads.
 `include "dor_assert.svh"
 
 module dor_tracker_frame
@@ -44,6 +45,7 @@ module dor_tracker_frame
   } frame_state_e;
 
   frame_state_e state_q, state_d;
+  logic [$bits(frame_state_e)-1:0] state_bits;
   logic [PosW-1:0] pos_q, pos_d;
   logic [FrameLenW-1:0] length_q, length_d;
   crc16_t crc_q, crc_d;
@@ -56,17 +58,17 @@ module dor_tracker_frame
   word_check_t stamp_check_q, stamp_check_d;
   logic [FrameMaxLen-1:0][ByteW-1:0] work_q;
   word_check_t [FrameWords-1:0] work_check_q;
-  logic work_bad_q;
-  logic [GapW-1:0] gap_q;
-  logic inj_pending_q;
-  logic [5:0] inj_bit_q;
+  logic work_bad_q, work_bad_d;
+  logic [GapW-1:0] gap_q, gap_d;
+  logic inj_pending_q, inj_pending_d;
+  logic [5:0] inj_bit_q, inj_bit_d;
   byte_t data;
-  logic in_frame;
-  logic gap_expired;
-  logic good_frame;
-  logic crc_bad;
-  logic overrun;
-  logic frame_end;
+  logic  in_frame;
+  logic  gap_expired;
+  logic  good_frame;
+  logic  crc_bad;
+  logic  overrun;
+  logic  frame_end;
 
   assign in_frame = (state_q != FR_HUNT);
 
@@ -78,7 +80,7 @@ module dor_tracker_frame
     end
   end
 
-  dor_crc16 u_crc (
+  dor_crc16 u_crc_update (
     .crc_i (crc_q),
     .data_i(data),
     .crc_o (crc_next)
@@ -179,43 +181,115 @@ module dor_tracker_frame
     .check_o(time_check)
   );
 
+  // Stamps carry check bits, so they stay single
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q           <= FR_HUNT;
-      pos_q             <= '0;
-      crc_q             <= Crc16Init;
-      crc_high_q        <= '0;
       candidate_stamp_q <= '0;
       candidate_check_q <= '0;
       stamp_q           <= '0;
       stamp_check_q     <= '0;
-      gap_q             <= '0;
-      inj_pending_q     <= 1'b0;
-      inj_bit_q         <= '0;
     end else begin
-      state_q       <= state_d;
-      pos_q         <= pos_d;
-      crc_q         <= crc_d;
-      crc_high_q    <= crc_high_d;
       stamp_q       <= stamp_d;
       stamp_check_q <= stamp_check_d;
       if (start_i && !in_frame) begin
         candidate_stamp_q <= time_i;
         candidate_check_q <= time_check;
       end
-      if (!in_frame || start_i || byte_valid_i || rx_busy_i) begin
-        gap_q <= '0;
-      end else if (!gap_expired) begin
-        gap_q <= gap_q + 1'b1;
-      end
-      if (inj_valid_i) begin
-        inj_pending_q <= 1'b1;
-        inj_bit_q     <= inj_bit_i;
-      end else if (frame_end) begin
-        inj_pending_q <= 1'b0;
-      end
     end
   end
+
+  // Gap count and injection
+  always_comb begin
+    gap_d = gap_q;
+    if (!in_frame || start_i || byte_valid_i || rx_busy_i) begin
+      gap_d = '0;
+    end else if (!gap_expired) begin
+      gap_d = gap_q + 1'b1;
+    end
+  end
+
+  always_comb begin
+    inj_pending_d = inj_pending_q;
+    inj_bit_d     = inj_bit_q;
+    if (inj_valid_i) begin
+      inj_pending_d = 1'b1;
+      inj_bit_d     = inj_bit_i;
+    end else if (frame_end) begin
+      inj_pending_d = 1'b0;
+    end
+  end
+
+  // Parser state, triplicated
+  //
+  // A single upset of any of these would drop the frame in progress or, through the CRC, pass
+  // one with a wrong byte, so none of them is left to the CRC.
+  dor_tmr_reg #(
+    .Width     ($bits(frame_state_e)),
+    .ResetValue($bits(frame_state_e)'(FR_HUNT))
+  ) u_state (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (state_d),
+    .q_o   (state_bits)
+  );
+
+  assign state_q = frame_state_e'(state_bits);
+
+  dor_tmr_reg #(
+    .Width     (PosW),
+    .ResetValue('0)
+  ) u_pos (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (pos_d),
+    .q_o   (pos_q)
+  );
+
+  dor_tmr_reg #(
+    .Width     (Crc16W),
+    .ResetValue(Crc16Init)
+  ) u_crc (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (crc_d),
+    .q_o   (crc_q)
+  );
+
+  dor_tmr_reg #(
+    .Width     (ByteW),
+    .ResetValue('0)
+  ) u_crc_high (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (crc_high_d),
+    .q_o   (crc_high_q)
+  );
+
+  dor_tmr_reg #(
+    .Width     (GapW),
+    .ResetValue('0)
+  ) u_gap (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (gap_d),
+    .q_o   (gap_q)
+  );
+
+  dor_tmr_reg #(
+    .Width     (1 + $bits(inj_bit_i)),
+    .ResetValue('0)
+  ) u_inj (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   ({inj_pending_d, inj_bit_d}),
+    .q_o   ({inj_pending_q, inj_bit_q})
+  );
 
   // Working buffer, cleared at each sync byte
   //
@@ -272,19 +346,27 @@ module dor_tracker_frame
     if (!rst_ni) begin
       work_q       <= '0;
       work_check_q <= '0;
-      work_bad_q   <= 1'b0;
     end else if (frame_sync) begin
       work_q       <= '0;
       work_check_q <= '0;
-      work_bad_q   <= 1'b0;
     end else if (payload_write) begin
       work_q[word_index*4+:4]  <= merge_word;
       work_check_q[word_index] <= merge_check;
-      if (work_double) begin
-        work_bad_q <= 1'b1;
-      end
     end
   end
+
+  assign work_bad_d = !frame_sync && (work_bad_q || (payload_write && work_double));
+
+  dor_tmr_reg #(
+    .Width     (1),
+    .ResetValue(1'b0)
+  ) u_work_bad (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (work_bad_d),
+    .q_o   (work_bad_q)
+  );
 
   // Good frame buffer
   //

@@ -3,7 +3,8 @@
 // We look for a falling edge on a line that was seen idle, check the start bit
 // at its middle, then sample eight data bits LSB first and the stop bit at
 // their middles. A low stop bit is a framing error, and the receiver then waits
-// for the line to go high before it looks for the next start bit.
+// for the line to go high before it looks for the next start bit. Every register
+// is triplicated, because a lost or extra byte drops a whole frame.
 `include "dor_assert.svh"
 
 module dor_uart_rx
@@ -30,36 +31,48 @@ module dor_uart_rx
     RX_STOP
   } rx_state_e;
 
+  typedef struct packed {
+    logic line_idle;
+    logic byte_valid;
+    logic framing;
+  } rx_flags_t;
+
   rx_state_e state_q, state_d;
+  logic [$bits(rx_state_e)-1:0] state_bits;
   logic [BaudDivW-1:0] count_q, count_d;
   logic [BitIdxW-1:0] bit_q, bit_d;
   byte_t shift_q, shift_d;
-  logic line_idle_q, line_idle_d;
+  rx_flags_t flags_q, flags_d;
   logic [BaudDivW-1:0] bit_time;
   logic [BaudDivW-1:0] half_time;
-  logic byte_valid_d, byte_valid_q;
-  logic framing_d, framing_q;
+  logic half_end;
+  logic bit_end;
   logic start_d;
 
   assign bit_time  = (baud_div_i < BaudDivW'(BaudDivMin)) ? BaudDivW'(BaudDivMin) : baud_div_i;
   assign half_time = bit_time >> 1;
 
+  // At or past the end, so that a count above the bit time (a shorter BAUD_DIV written in
+  // the middle of a character) ends the bit at once instead of running round the counter
+  assign half_end  = (count_q >= half_time - 1'b1);
+  assign bit_end   = (count_q >= bit_time - 1'b1);
+
   always_comb begin
-    state_d      = state_q;
-    count_d      = count_q + 1'b1;
-    bit_d        = bit_q;
-    shift_d      = shift_q;
-    line_idle_d  = line_idle_q;
-    byte_valid_d = 1'b0;
-    framing_d    = 1'b0;
-    start_d      = 1'b0;
+    state_d            = state_q;
+    count_d            = count_q + 1'b1;
+    bit_d              = bit_q;
+    shift_d            = shift_q;
+    flags_d            = flags_q;
+    flags_d.byte_valid = 1'b0;
+    flags_d.framing    = 1'b0;
+    start_d            = 1'b0;
 
     unique case (state_q)
       RX_IDLE: begin
         count_d = '0;
         if (rx_i) begin
-          line_idle_d = 1'b1;
-        end else if (line_idle_q && enable_i) begin
+          flags_d.line_idle = 1'b1;
+        end else if (flags_q.line_idle && enable_i) begin
           start_d = 1'b1;
           state_d = RX_START;
         end
@@ -67,7 +80,7 @@ module dor_uart_rx
 
       // Middle of the start bit: a high line here was a glitch
       RX_START: begin
-        if (count_q == half_time - 1'b1) begin
+        if (half_end) begin
           count_d = '0;
           bit_d   = '0;
           if (rx_i) begin
@@ -79,7 +92,7 @@ module dor_uart_rx
       end
 
       RX_DATA: begin
-        if (count_q == bit_time - 1'b1) begin
+        if (bit_end) begin
           count_d = '0;
           shift_d = {rx_i, shift_q[ByteW-1:1]};
           bit_d   = bit_q + 1'b1;
@@ -90,14 +103,14 @@ module dor_uart_rx
       end
 
       RX_STOP: begin
-        if (count_q == bit_time - 1'b1) begin
+        if (bit_end) begin
           count_d = '0;
           state_d = RX_IDLE;
           if (rx_i) begin
-            byte_valid_d = 1'b1;
+            flags_d.byte_valid = 1'b1;
           end else begin
-            framing_d   = 1'b1;
-            line_idle_d = 1'b0;
+            flags_d.framing   = 1'b1;
+            flags_d.line_idle = 1'b0;
           end
         end
       end
@@ -106,33 +119,71 @@ module dor_uart_rx
     endcase
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      state_q      <= RX_IDLE;
-      count_q      <= '0;
-      bit_q        <= '0;
-      shift_q      <= '0;
-      line_idle_q  <= 1'b0;
-      byte_valid_q <= 1'b0;
-      framing_q    <= 1'b0;
-    end else begin
-      state_q      <= state_d;
-      count_q      <= count_d;
-      bit_q        <= bit_d;
-      shift_q      <= shift_d;
-      line_idle_q  <= line_idle_d;
-      byte_valid_q <= byte_valid_d;
-      framing_q    <= framing_d;
-    end
-  end
+  // Triplicated state
+  dor_tmr_reg #(
+    .Width     ($bits(rx_state_e)),
+    .ResetValue($bits(rx_state_e)'(RX_IDLE))
+  ) u_state (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (state_d),
+    .q_o   (state_bits)
+  );
+
+  assign state_q = rx_state_e'(state_bits);
+
+  dor_tmr_reg #(
+    .Width     (BaudDivW),
+    .ResetValue('0)
+  ) u_count (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (count_d),
+    .q_o   (count_q)
+  );
+
+  dor_tmr_reg #(
+    .Width     (BitIdxW),
+    .ResetValue('0)
+  ) u_bit (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (bit_d),
+    .q_o   (bit_q)
+  );
+
+  dor_tmr_reg #(
+    .Width     (ByteW),
+    .ResetValue('0)
+  ) u_shift (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (shift_d),
+    .q_o   (shift_q)
+  );
+
+  dor_tmr_reg #(
+    .Width     ($bits(rx_flags_t)),
+    .ResetValue('0)
+  ) u_flags (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (flags_d),
+    .q_o   (flags_q)
+  );
 
   assign start_o       = start_d;
   assign busy_o        = (state_q != RX_IDLE);
-  assign byte_valid_o  = byte_valid_q;
-  assign framing_err_o = framing_q;
+  assign byte_valid_o  = flags_q.byte_valid;
+  assign framing_err_o = flags_q.framing;
   assign byte_o        = shift_q;
 
-  `DOR_ASSERT(OneOutcomePerByte_A, !(byte_valid_q && framing_q))
+  `DOR_ASSERT(OneOutcomePerByte_A, !(flags_q.byte_valid && flags_q.framing))
   `DOR_ASSERT(StartFromIdle_A, start_d |-> state_q == RX_IDLE)
   `DOR_ASSERT(CountBelowBitTime_A, state_q != RX_IDLE |-> count_q < bit_time)
 
