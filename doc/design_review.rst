@@ -31,10 +31,10 @@ settings and applied commands, found by reading its RTL after WT-1 to WT-3. RB-1
 from one review of the plan for the rollback budget, the interrupt entry hold, the second rise,
 the store wait behind a slow target, the resend of cut wheel frames, the protection of registers
 that software writes and the parity of error details. RB-3 and RB-4 are answered by the store
-design that was built in place of the reviewed one (WR-3). SN-1 to SN-4 are upsets of the
-timer and the sensor unit. SN-1 and SN-2 are escapes of the campaign over the flops outside the
-cores, SN-3 was listed by that campaign as a single register, and SN-4 was found by reading the
-sensor unit's RTL afterwards.
+design that was built in place of the reviewed one (WR-3). SN-1 to SN-5 are upsets of the
+timer and the sensor unit. SN-1, SN-2 and SN-5 are escapes of the campaign over the flops outside
+the cores, SN-3 was listed by that campaign as a single register, and SN-4 was found by reading
+the sensor unit's RTL afterwards.
 
 The status column says whether the covering test exists and passes on the current design
 (``passes``), exists and fails (``fails``, listed in the known issues of the README), or is not
@@ -1092,6 +1092,26 @@ written yet (``planned``).
        before the vote and at the read. A gyro with a double error leaves the vote. The check
        state, flags, counters, sample set, vote and their snapshots are triplicated.
      - Sensor tests ``sens_sample_upset`` and ``sens_small_sample_upset``.
+     - passes
+   * - SN-5
+     - Bit 8 of the star-tracker receiver's bit counter is upset in the middle of a character
+       (campaign on fc25151, seed 3). The count is then past the bit time, so the exact compare
+       lets it run round the 12-bit counter, about 3,800 cycles, and the receiver loses the
+       rest of the frame and the start of the next. The frame is dropped and counted, the
+       program keeps the older attitude and computes another command (7,825 for 5,025), and
+       ``CountBelowBitTime_A`` fires 3,815 times. An upset of the receiver's state, shift
+       register or flags, of a synchronizer flop at a sampling edge, or of the parser's state,
+       position, CRC or gap count drops a frame in the same way.
+     - Serious
+     - Every register of the receiver and the parser is triplicated (state, bit counter, bit
+       index, shift register, byte valid, framing and line-idle flags, parser state, position,
+       CRC and received CRC byte, gap count, bad-word flag, injection flag and bit index), and
+       the line passes three voted synchronizer chains. A bit ends when the count is at or past
+       the end of the bit time. The bit index of a pending SPI injection is triplicated too.
+       The stamps and payload words keep their SECDED check bits.
+     - Top-level ``top_uart_count_upset_<build>`` and ``top_uart_state_upset_<build>`` (failed
+       on both builds before the fix), sensor tests ``sens_uart_upset`` and
+       ``sens_small_uart_upset``.
      - passes
    * - FL-1
      - Bit 3 of the fault log's write index is upset early in the control law of the large build,

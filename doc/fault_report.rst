@@ -1568,7 +1568,17 @@ enabled it would be expected to end in a late-kick event and a core reset, which
        UARTs, and the length, flags and counters are triplicated (SN-2,
        ``top_tracker_frame_upset_*``). The SPI transfer settings and state, the checked samples,
        the check state, the vote and their snapshots are protected the same way (SN-3, SN-4).
-       The sensor unit holds 9,723 bits against 5,823.
+   * - ``gen_uart[0].u_rx.count_q``
+     - 1
+     - Silent. Bit 8 set in the middle of a character takes the count past the bit time, and it
+       runs round the counter. Frames are dropped and counted, and the program computes another
+       command (7,825 for 5,025) from the older attitude. ``CountBelowBitTime_A`` fires 3,815
+       times.
+     - The CRC, which drops the frame, in that run. Every register of the receivers and frame
+       parsers is triplicated now, the line passes three voted synchronizer chains, and a bit
+       ends at or past the end of the bit time (SN-5, ``top_uart_count_upset_*``,
+       ``top_uart_state_upset_*``). No flop of the sensor unit is left without three copies or
+       SECDED check bits, and it holds 10,119 bits against 5,823.
 
 In the rerun with the transmitter checks, 22 actuator flips raised ``ERR_ACT_CHECK``, and no
 actuator flip without an event was followed by a difference on the pins. The 14 flips with an

@@ -123,9 +123,12 @@ Star-tracker frames
 
 Each UART receiver takes 8N1 characters with a bit time of ``BAUD_DIV`` cycles
 (reset 64, 1 Mbaud at 64 MHz; values below 8 act as 8). The line passes through
-the two-flop synchronizer first. A start bit is confirmed at its middle, and
-data and stop bits are sampled at their middles. A low stop bit is a framing
-error, after which the receiver waits for the line to be high again.
+three two-flop synchronizer chains, and the receiver takes the majority of the
+three. A start bit is confirmed at its middle, and data and stop bits are
+sampled at their middles. A bit ends when the bit counter is at or past the end
+of the bit time, so a ``BAUD_DIV`` lowered in the middle of a character ends the
+current bit at once. A low stop bit is a framing error, after which the receiver
+waits for the line to be high again.
 
 A frame is laid out as follows. The CRC is CRC-16/CCITT (polynomial 0x1021,
 initial value 0xFFFF, no reflection, no final XOR) over the length byte and the
@@ -226,7 +229,7 @@ gets an error response, and a gyro whose word has one is left out of the vote
 on every axis. A tracker frame is dropped and counted as a CRC error when a
 byte is merged into a working word with a double error.
 
-In the large build the unit holds 9,723 flop bits, against 5,823 when only the
+In the large build the unit holds 10,119 flop bits, against 5,823 when only the
 settings were triplicated. The table counts every copy and check bit.
 
 .. list-table::
@@ -246,8 +249,8 @@ settings were triplicated. The table counts every copy and check bit.
      - triplicated
    * - Check state per channel (last raw and last good value, repeat
        counts), stale count, flags and their snapshot, sample valid,
-       injection flag, health counters
-     - 2,364
+       injection flag and bit index, health counters
+     - 2,436
      - triplicated
    * - Checked sample words and their stamp, and their snapshot
      - 1,092
@@ -266,13 +269,27 @@ settings were triplicated. The table counts every copy and check bit.
    * - Register response
      - 102
      - triplicated
+   * - UART receivers (state, bit counter, bit index, shift register, byte
+       valid, framing and line-idle flags), frame parsers (state, position,
+       CRC and received CRC byte, gap count, bad-word flag, injection flag and
+       bit index)
+     - 510
+     - triplicated
+   * - Line synchronizers
+     - 12
+     - three chains per line, voted
 
-What stays single is the state of a frame in progress, which the CRC covers:
-the UART receivers and synchronizers and the frame parser's state, position,
-CRC, gap count and injection registers. The bit index of a pending SPI
-injection stays single too, because it acts only while the triplicated pending
-flag is set. These come to 198 bits. An upset of the receiver or the parser
-makes the frame fail its CRC, time out or overrun, so it is dropped and counted.
+Every flop of the unit belongs to one of these groups, so none is single
+without check bits. The receivers and parsers are triplicated although the CRC
+would catch an upset there, because the frame would still be dropped, and the
+program would then compute its command from the older attitude. The bit index
+of a pending injection is triplicated for a similar reason. It acts only while
+the pending flag is set, but an upset in that window would flip another bit
+than the one asked for.
+
+The stamp of a read in progress (``start_stamp_q`` with ``start_check_q``) is a
+SECDED word like the others and is corrected at the register read, so a single
+upset of it never changes a sample.
 
 Registers
 ---------
@@ -401,4 +418,10 @@ sample\_   one upset every two ticks during noisy sample sets, a random bit of
 upset      every coded or triplicated register from the SPI transfer copy to
            the snapshot and the vote, on every channel. Every snapshot register
            and the vote match the models.
+uart\_     42 good frames at the shortest bit time, each with six upsets of
+upset      one copy of a receiver or parser register, or of one flop of one
+           line synchronizer chain, at random moments of the frame. The voted
+           value and the voted line never move, the copies agree after the
+           next edge, and every UART register reads as sent with no error
+           counted.
 =========  ===================================================================
