@@ -23,10 +23,6 @@ KNOWN_FAILURES += top_irq_fifo_hold_small
 # top_uc3_worst_large, top_uc3_worst_small: use case 3 at its longest gives the safe pattern
 # 2,481 and 2,487 cycles after the first flag, over the 2,000 allowed
 KNOWN_FAILURES += top_uc3_worst_large top_uc3_worst_small
-# top_applied_upset_*, top_staged_upset_*, top_wheeltx_count_upset_*, top_wheeltx_data_upset_*:
-# one upset of a single actuator command or transmitter register zeroes a command, loses a frame
-# or renumbers the frames, and raises ERR_ACT_CHECK
-KNOWN_FAILURES += $(foreach t,applied staged wheeltx_count wheeltx_data,top_$(t)_upset_large top_$(t)_upset_small)
 
 .PHONY: all lint test elab model formal mutants format clean lint-mutant $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 

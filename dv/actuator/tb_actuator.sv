@@ -594,17 +594,38 @@ module tb_actuator;
     repeat (2 * period) @(posedge clk);
   endtask
 
+  // The same bit of two copies of a triplicated register flipped at a falling edge, the only
+  // upset that reaches a check. The vote takes the flipped value at once, and the next edge
+  // writes it into the third copy unless the register is loaded.
+  logic [255:0] two_word;
+
+`define TB_UPSET_TWO(INST, BIT) \
+    begin \
+      @(negedge clk); \
+      two_word = 256'(INST.copy_a_q) ^ (256'd1 << (BIT)); \
+      force INST.copy_a_q = two_word; \
+      force INST.copy_b_q = two_word; \
+      #1; \
+      release INST.copy_a_q; \
+      release INST.copy_b_q; \
+    end
+
+  // Lowest bit of some fields in a copy of the transmitter's registers
+  localparam int unsigned TxFrameSeqLsb = 1;
+  localparam int unsigned TxSeqLsb = 10;
+  localparam int unsigned TxFrameCmdLsb = 18;
+  localparam int unsigned TxCrcLsb = 37;
+  localparam int unsigned TxShiftLsb = 54;
+  localparam int unsigned TxControlParityLsb = 64;
+  localparam int unsigned TxBaudLsb = 72;
+
   task automatic test_check();
-    logic flip_value;
     int counts[NumWheel];
     int expected_err[$];
     word_t value;
-    // Flip in a staged command: caught at release, the wheel gets zero
+    // Two copies of a staged command upset alike: caught at release, the wheel gets zero
     for (int w = 0; w < NumWheel; w++) wr(wheel_reg(w, ActChanCmd), word_t'(w == 1 ? 500 : 7));
-    flip_value = !dut.u_regs.wheel_staged_q[1].value[3];
-    force dut.u_regs.wheel_staged_q[1].value[3] = flip_value;
-    @(posedge clk);
-    release dut.u_regs.wheel_staged_q[1].value[3];
+    `TB_UPSET_TWO(dut.u_regs.gen_wheel_staged[1].u_staged, CheckW + 3)
     wr(ActRelease, 32'h1);
     for (int w = 0; w < NumWheel; w++) counts[w] = 1;
     wait_frames(counts, 20 * 70 * bit_time);
@@ -617,15 +638,12 @@ module tb_actuator;
     wr(ActCheckErr, 32'hFF);
     wr(wheel_reg(1, ActChanCmd), 32'd7);
 
-    // Flip in the frame copy of wheel 0 while its sync byte goes out: the frame is cut and
-    // sent again from the applied command under the same number
+    // Two copies of the frame command of wheel 0 upset alike while its sync byte goes out: the
+    // frame is cut and sent again from the applied command under the same number
     wr(wheel_reg(0, ActChanCmd), 32'h0000_0102);
     wr(ActRelease, 32'h1);
     repeat (3 * bit_time) @(posedge clk);
-    flip_value = !dut.gen_wheel[0].u_tx.frame_cmd_q.value[9];
-    force dut.gen_wheel[0].u_tx.frame_cmd_q.value[9] = flip_value;
-    @(posedge clk);
-    release dut.gen_wheel[0].u_tx.frame_cmd_q.value[9];
+    `TB_UPSET_TWO(dut.gen_wheel[0].u_tx.u_regs, TxFrameCmdLsb + CheckW + 9)
     for (int w = 0; w < NumWheel; w++) counts[w] = 1;
     wait_frames(counts, 20 * 70 * bit_time);
     wait_idle();
@@ -636,12 +654,9 @@ module tb_actuator;
     expected_err = '{0};
     expect_errors(expected_err);
 
-    // Flip in an applied command while the wheel is idle: the command becomes zero and goes
-    // out at once, and the next release starts again from zero
-    flip_value = !dut.gen_wheel[LastWheel].u_limit.applied_q.value[0];
-    force dut.gen_wheel[LastWheel].u_limit.applied_q.value[0] = flip_value;
-    @(posedge clk);
-    release dut.gen_wheel[LastWheel].u_limit.applied_q.value[0];
+    // Two copies of an applied command upset alike while the wheel is idle: the command becomes
+    // zero and goes out at once, and the next release starts again from zero
+    `TB_UPSET_TWO(dut.gen_wheel[LastWheel].u_limit.u_applied, CheckW)
     for (int w = 0; w < NumWheel; w++) counts[w] = (w == LastWheel) ? 1 : 0;
     wait_frames(counts, 20 * 70 * bit_time);
     wait_idle();
@@ -665,7 +680,7 @@ module tb_actuator;
     expect_errors('{});
     wr(ActCheckErr, 32'hFF);
 
-    // Flip in a held torquer duty: gates off for the period
+    // Two copies of a held torquer duty upset alike: gates off for the period
 `ifndef DOR_BUILD_SMALL
     begin
       dead_time = 4;
@@ -674,10 +689,7 @@ module tb_actuator;
       wr(ActRelease, 32'h1);
       repeat (1100) @(posedge clk);
       wait (dut.gen_mtq[0].u_pwm.period_q.count == 16'd10);
-      flip_value = !dut.gen_mtq[0].u_pwm.duty_q.value[2];
-      force dut.gen_mtq[0].u_pwm.duty_q.value[2] = flip_value;
-      @(posedge clk);
-      release dut.gen_mtq[0].u_pwm.duty_q.value[2];
+      `TB_UPSET_TWO(dut.gen_mtq[0].u_pwm.u_duty, CheckW + 2)
       repeat (3) @(posedge clk);
       if (mtq_gate[0] != '0) fail("torquer 0: gates off after a duty check error");
       wait (dut.gen_mtq[0].u_pwm.period_q.count == 16'd0);
@@ -687,12 +699,10 @@ module tb_actuator;
       expected_err = '{MaxWheel};
       expect_errors(expected_err);
 
-      // Flip in the applied duty: zero from the next period until the next release
+      // Two copies of the applied duty upset alike: zero from the next period until the next
+      // release
       wait (dut.gen_mtq[0].u_pwm.period_q.count == 16'd10);
-      flip_value = !dut.gen_mtq[0].u_limit.applied_q.value[9];
-      force dut.gen_mtq[0].u_limit.applied_q.value[9] = flip_value;
-      @(posedge clk);
-      release dut.gen_mtq[0].u_limit.applied_q.value[9];
+      `TB_UPSET_TWO(dut.gen_mtq[0].u_limit.u_applied, CheckW + 9)
       expected_err = '{MaxWheel + AppliedDetail};
       expect_errors(expected_err);
       repeat (2 * 500) @(posedge clk);
@@ -721,10 +731,7 @@ module tb_actuator;
     for (int w = 0; w < NumWheel; w++) frames[w].delete();
     wr(wheel_reg(0, ActChanCmd), 32'd11);
     for (int round = 0; round < 2; round++) begin
-      flip_value = !dut.u_regs.wheel_staged_q[0].value[5];
-      force dut.u_regs.wheel_staged_q[0].value[5] = flip_value;
-      @(posedge clk);
-      release dut.u_regs.wheel_staged_q[0].value[5];
+      `TB_UPSET_TWO(dut.u_regs.gen_wheel_staged[0].u_staged, CheckW + 5)
       wr(ActRelease, 32'h1);
       wait_idle();
       wr(ActRelease, 32'h1);
@@ -739,55 +746,46 @@ module tb_actuator;
     end
   endtask
 
-  // One bit of a transmitter flop of wheel 0 flipped between two clock edges, as an upset would
-  logic [15:0] upset_word;
-
+  // One bit of a transmitter register of wheel 0 flipped in two copies between two clock edges
   task automatic upset_wheel0(string flop, int unsigned bit_index);
     @(negedge clk);
     upset_wheel0_now(flop, bit_index);
   endtask
 
-  task automatic upset_wheel0_now(string flop, int unsigned bit_index);
-    upset_word = 16'd1 << bit_index;
+  function automatic int unsigned tx_field_lsb(string flop);
     case (flop)
-      "shift": begin
-        upset_word = upset_word ^ 16'(dut.gen_wheel[0].u_tx.shift_q);
-        force dut.gen_wheel[0].u_tx.shift_q = upset_word[9:0];
-        #1 release dut.gen_wheel[0].u_tx.shift_q;
-      end
-      "crc": begin
-        upset_word = upset_word ^ dut.gen_wheel[0].u_tx.crc_q;
-        force dut.gen_wheel[0].u_tx.crc_q = upset_word;
-        #1 release dut.gen_wheel[0].u_tx.crc_q;
-      end
-      "baud": begin
-        upset_word = upset_word ^ 16'(dut.gen_wheel[0].u_tx.baud_q);
-        force dut.gen_wheel[0].u_tx.baud_q = upset_word[11:0];
-        #1 release dut.gen_wheel[0].u_tx.baud_q;
-      end
-      "frame_seq": begin
-        upset_word = upset_word ^ 16'(dut.gen_wheel[0].u_tx.frame_seq_q);
-        force dut.gen_wheel[0].u_tx.frame_seq_q = upset_word[7:0];
-        #1 release dut.gen_wheel[0].u_tx.frame_seq_q;
-      end
-      "seq": begin
-        upset_word = upset_word ^ 16'(dut.gen_wheel[0].u_tx.seq_q);
-        force dut.gen_wheel[0].u_tx.seq_q = upset_word[7:0];
-        #1 release dut.gen_wheel[0].u_tx.seq_q;
-      end
-      "control_parity": begin
-        upset_word[0] = !dut.gen_wheel[0].u_tx.control_parity_q;
-        force dut.gen_wheel[0].u_tx.control_parity_q = upset_word[0];
-        #1 release dut.gen_wheel[0].u_tx.control_parity_q;
+      "shift": return TxShiftLsb;
+      "crc": return TxCrcLsb;
+      "baud": return TxBaudLsb;
+      "frame_seq": return TxFrameSeqLsb;
+      "seq": return TxSeqLsb;
+      "control_parity": return TxControlParityLsb;
+      default: return 0;
+    endcase
+  endfunction
+
+  task automatic upset_wheel0_now(string flop, int unsigned bit_index);
+    case (flop)
+      "shift", "crc", "baud", "frame_seq", "seq", "control_parity": begin
+        two_word = 256'(dut.gen_wheel[0].u_tx.u_regs.copy_a_q) ^
+            (256'd1 << (tx_field_lsb(flop) + bit_index));
+        force dut.gen_wheel[0].u_tx.u_regs.copy_a_q = two_word;
+        force dut.gen_wheel[0].u_tx.u_regs.copy_b_q = two_word;
+        #1;
+        release dut.gen_wheel[0].u_tx.u_regs.copy_a_q;
+        release dut.gen_wheel[0].u_tx.u_regs.copy_b_q;
       end
       "applied": begin
-        upset_word = upset_word ^ 16'(dut.gen_wheel[0].u_limit.applied_q.value);
-        force dut.gen_wheel[0].u_limit.applied_q.value = upset_word;
-        #1 release dut.gen_wheel[0].u_limit.applied_q.value;
+        two_word = 256'(dut.gen_wheel[0].u_limit.u_applied.copy_a_q) ^ (256'd1 << (CheckW + bit_index));
+        force dut.gen_wheel[0].u_limit.u_applied.copy_a_q = two_word;
+        force dut.gen_wheel[0].u_limit.u_applied.copy_b_q = two_word;
+        #1;
+        release dut.gen_wheel[0].u_limit.u_applied.copy_a_q;
+        release dut.gen_wheel[0].u_limit.u_applied.copy_b_q;
       end
       "queue": begin
-        upset_word = upset_word ^ 16'(dut.gen_wheel[0].u_tx.u_queue.copy_b_q);
-        force dut.gen_wheel[0].u_tx.u_queue.copy_b_q = upset_word[3:0];
+        two_word = 256'(dut.gen_wheel[0].u_tx.u_queue.copy_b_q) ^ (256'd1 << bit_index);
+        force dut.gen_wheel[0].u_tx.u_queue.copy_b_q = two_word;
         #1 release dut.gen_wheel[0].u_tx.u_queue.copy_b_q;
       end
       default: fail($sformatf("no flop %s to flip", flop));
@@ -874,7 +872,13 @@ module tb_actuator;
   // move, and after the next edge the copy must hold the voted value again.
   logic [63:0] copy_word;
   logic [63:0] voted_word;
+  logic [255:0] tmr_word;
+  logic [255:0] tmr_voted;
   int unsigned copy_upsets;
+
+  // A frame takes 70 bit times of 8 cycles, so these upsets span most of it
+  localparam int unsigned TxCopyUpsets = 16;
+  localparam int unsigned TxCopySpacing = 30;
 
 `define TB_UPSET_COPY(REG, COPY, BIT, NAME) \
   begin \
@@ -961,6 +965,46 @@ module tb_actuator;
                        periods * (duty - dead_time)));
       end
     end
+
+    // Staged and applied commands, held duties and the transmitter registers while a second
+    // frame goes out: one copy of each, then random bits of the transmitter copies
+    for (int w = 0; w < NumWheel; w++) begin
+      commands[w] = 300 - 200 * w;
+      wr(wheel_reg(w, ActChanCmd), word_t'(commands[w]));
+      expected[w] = model_limit(commands[w], expected[w], 1000 + w, 32'hFFFF, slew_hit,
+                                magnitude_hit);
+    end
+    `TB_UPSET_COPY(dut.u_regs.gen_wheel_staged[0].u_staged, copy_b_q, CheckW + 7,
+                   "wheel 0 staged command")
+    `TB_UPSET_COPY(dut.u_regs.gen_wheel_staged[LastWheel].u_staged, copy_c_q, 0,
+                   "last wheel staged check bit")
+    wr(ActRelease, 32'h1);
+    `TB_UPSET_COPY(dut.gen_wheel[0].u_limit.u_applied, copy_c_q, CheckW + 10, "wheel 0 applied command")
+    `TB_UPSET_COPY(dut.gen_wheel[LastWheel].u_limit.u_applied, copy_a_q, 1,
+                   "last wheel applied check bit")
+`ifndef DOR_BUILD_SMALL
+    `TB_UPSET_COPY(dut.u_regs.gen_mtq_staged[0].u_staged, copy_a_q, CheckW + 3, "torquer 0 staged duty")
+    `TB_UPSET_COPY(dut.gen_mtq[0].u_limit.u_applied, copy_b_q, CheckW + 8, "torquer 0 applied duty")
+    `TB_UPSET_COPY(dut.gen_mtq[NumMtq-1].u_pwm.u_duty, copy_c_q, CheckW + 2, "last torquer held duty")
+`endif
+    for (int k = 0; k < TxCopyUpsets; k++) begin
+      repeat (TxCopySpacing) @(negedge clk);
+      `DOR_TB_UPSET_VOTED(dut.gen_wheel[0].u_tx.u_regs, k % 3, tmr_word, tmr_voted,
+                          "wheel 0 transmitter registers")
+      `DOR_TB_UPSET_VOTED(dut.gen_wheel[LastWheel].u_tx.u_regs, (k + 1) % 3, tmr_word, tmr_voted,
+                          "last transmitter registers")
+      copy_upsets += 2;
+    end
+    for (int w = 0; w < NumWheel; w++) counts[w] = 1;
+    wait_frames(counts, 20 * 70 * bit_time);
+    wait_idle();
+    repeat (3 * 70 * bit_time) @(posedge clk);
+    for (int w = 0; w < NumWheel; w++) begin
+      check_frame(w, expected[w], 1);
+      if (frames[w].size() != 0) fail($sformatf("wheel %0d: frame sent by a copy upset", w));
+    end
+    expect_errors('{});
+
     rd(ActCheckErr, value);
     if (value != 0) fail($sformatf("CHECK_ERR %h after copy upsets", value));
     rd(ActBaudDiv, value);

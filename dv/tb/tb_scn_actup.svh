@@ -93,6 +93,70 @@
     flips_wanted = actup_plan.size();
   endtask
 
+  // Lowest bit of each field in a copy of the transmitter's registers, from the frame sequence
+  // parity at bit 0 up to the state at the top
+  function automatic int unsigned actup_tx_offset(string flop);
+    case (flop)
+      "frame_seq_parity": return 0;
+      "frame_seq": return 1;
+      "seq_parity": return 9;
+      "seq": return 10;
+      "frame_cmd": return 18;
+      "crc_parity": return 36;
+      "crc": return 37;
+      "shift_parity": return 53;
+      "shift": return 54;
+      "control_parity": return 64;
+      "safe_frame": return 65;
+      "gap": return 66;
+      "baud": return 72;
+      "bit_idx": return 84;
+      "byte_idx": return 88;
+      "state": return 91;
+      default: return 0;
+    endcase
+  endfunction
+
+  localparam int unsigned ActupTxRegsW = 93;
+
+`define ACTUP_TX(W, NAME) \
+      ((W) == 0 ? 64'(dut.u_periph.u_actuator_unit.gen_wheel[0].u_tx.NAME) \
+                : 64'(dut.u_periph.u_actuator_unit.gen_wheel[1].u_tx.NAME))
+
+  // A field of the voted transmitter registers, by name and by its place in a copy; the two must
+  // agree, or the flips would land in another field
+  function automatic void actup_check_tx_field(int unsigned wheel, string flop);
+    logic [ActupTxRegsW-1:0] voted;
+    logic [63:0] named;
+    int unsigned width;
+    case (flop)
+      "frame_seq_parity": begin named = `ACTUP_TX(wheel, frame_seq_parity_q); width = 1; end
+      "frame_seq": begin named = `ACTUP_TX(wheel, frame_seq_q); width = 8; end
+      "seq_parity": begin named = `ACTUP_TX(wheel, seq_parity_q); width = 1; end
+      "seq": begin named = `ACTUP_TX(wheel, seq_q); width = 8; end
+      "frame_cmd": begin named = `ACTUP_TX(wheel, frame_cmd_q); width = 18; end
+      "crc_parity": begin named = `ACTUP_TX(wheel, crc_parity_q); width = 1; end
+      "crc": begin named = `ACTUP_TX(wheel, crc_q); width = 16; end
+      "shift_parity": begin named = `ACTUP_TX(wheel, shift_parity_q); width = 1; end
+      "shift": begin named = `ACTUP_TX(wheel, shift_q); width = 10; end
+      "control_parity": begin named = `ACTUP_TX(wheel, control_parity_q); width = 1; end
+      "safe_frame": begin named = `ACTUP_TX(wheel, safe_frame_q); width = 1; end
+      "gap": begin named = `ACTUP_TX(wheel, gap_q); width = 6; end
+      "baud": begin named = `ACTUP_TX(wheel, baud_q); width = 12; end
+      "bit_idx": begin named = `ACTUP_TX(wheel, bit_idx_q); width = 4; end
+      "byte_idx": begin named = `ACTUP_TX(wheel, byte_idx_q); width = 3; end
+      default: begin named = `ACTUP_TX(wheel, state_q); width = 2; end
+    endcase
+    voted = (wheel == 0) ? dut.u_periph.u_actuator_unit.gen_wheel[0].u_tx.u_regs.q_o
+                         : dut.u_periph.u_actuator_unit.gen_wheel[1].u_tx.u_regs.q_o;
+    if (64'((voted >> actup_tx_offset(flop)) & ((1 << width) - 1)) != named) begin
+      fail($sformatf("actup: %s is not at bit %0d of the transmitter's register copies", flop,
+                     actup_tx_offset(flop)));
+    end
+  endfunction
+
+`undef ACTUP_TX
+
 `define ACTUP_FLIP(PATH, BIT) \
       begin \
         actup_word = FlipWordW'(PATH) ^ (FlipWordW'(1) << (BIT)); \
@@ -101,69 +165,56 @@
         release PATH; \
       end
 
-// Enumerated state takes its flipped code through a cast
-`define ACTUP_FLIP_ENUM(PATH, BIT) \
-      begin \
-        actup_word = FlipWordW'(PATH) ^ (FlipWordW'(1) << (BIT)); \
-        force PATH = type(PATH)'(actup_word[$bits(PATH)-1:0]); \
-        #1ps; \
-        release PATH; \
-      end
+  // One copy of the triplicated register, the copy chosen by the flip's number
+`define ACTUP_COPY_FLIP(INST, BIT) \
+      case (actup_number % 3) \
+        0: `ACTUP_FLIP(INST.copy_a_q, BIT) \
+        1: `ACTUP_FLIP(INST.copy_b_q, BIT) \
+        default: `ACTUP_FLIP(INST.copy_c_q, BIT) \
+      endcase
 
-`define ACTUP_WHEEL_FLIP(W, REG, BIT) \
+`define ACTUP_WHEEL_FLIP(W, INST, BIT) \
       case (W) \
-        0: `ACTUP_FLIP(dut.u_periph.u_actuator_unit.gen_wheel[0].REG, BIT) \
-        default: `ACTUP_FLIP(dut.u_periph.u_actuator_unit.gen_wheel[1].REG, BIT) \
+        0: `ACTUP_COPY_FLIP(dut.u_periph.u_actuator_unit.gen_wheel[0].INST, BIT) \
+        default: `ACTUP_COPY_FLIP(dut.u_periph.u_actuator_unit.gen_wheel[1].INST, BIT) \
+      endcase
+
+`define ACTUP_STAGED_FLIP(W, BIT) \
+      case (W) \
+        0: `ACTUP_COPY_FLIP(dut.u_periph.u_actuator_unit.u_regs.gen_wheel_staged[0].u_staged, BIT) \
+        default: `ACTUP_COPY_FLIP(dut.u_periph.u_actuator_unit.u_regs.gen_wheel_staged[1].u_staged, BIT) \
       endcase
 
   // The applied value and the frame command carry their two check bits below the value
   task automatic actup_force(actup_flip_t flip);
     case (flip.flop)
-      "wheel_applied": `ACTUP_WHEEL_FLIP(flip.wheel, u_limit.applied_q, flip.bit_index + 2)
-      "wheel_applied_check": `ACTUP_WHEEL_FLIP(flip.wheel, u_limit.applied_q, flip.bit_index)
-      "wheel_staged": begin
-        if (flip.wheel == 0) `ACTUP_FLIP(dut.u_periph.u_actuator_unit.u_regs.wheel_staged_q[0], flip.bit_index + 2)
-        else `ACTUP_FLIP(dut.u_periph.u_actuator_unit.u_regs.wheel_staged_q[1], flip.bit_index + 2)
-      end
-      "wheel_staged_check": begin
-        if (flip.wheel == 0) `ACTUP_FLIP(dut.u_periph.u_actuator_unit.u_regs.wheel_staged_q[0], flip.bit_index)
-        else `ACTUP_FLIP(dut.u_periph.u_actuator_unit.u_regs.wheel_staged_q[1], flip.bit_index)
-      end
+      "wheel_applied": `ACTUP_WHEEL_FLIP(flip.wheel, u_limit.u_applied, flip.bit_index + 2)
+      "wheel_applied_check": `ACTUP_WHEEL_FLIP(flip.wheel, u_limit.u_applied, flip.bit_index)
+      "wheel_staged": `ACTUP_STAGED_FLIP(flip.wheel, flip.bit_index + 2)
+      "wheel_staged_check": `ACTUP_STAGED_FLIP(flip.wheel, flip.bit_index)
 `ifndef DOR_BUILD_SMALL
-      "mtq_applied_0": `ACTUP_FLIP(dut.u_periph.u_actuator_unit.gen_mtq[0].u_limit.applied_q, flip.bit_index)
-      "mtq_duty_1": `ACTUP_FLIP(dut.u_periph.u_actuator_unit.gen_mtq[1].u_pwm.duty_q, flip.bit_index)
-      "mtq_applied_2": `ACTUP_FLIP(dut.u_periph.u_actuator_unit.gen_mtq[2].u_limit.applied_q, flip.bit_index)
-      "mtq_staged_0": `ACTUP_FLIP(dut.u_periph.u_actuator_unit.u_regs.mtq_staged_q[0], flip.bit_index)
-      "mtq_staged_2": `ACTUP_FLIP(dut.u_periph.u_actuator_unit.u_regs.mtq_staged_q[2], flip.bit_index)
+      "mtq_applied_0": `ACTUP_COPY_FLIP(dut.u_periph.u_actuator_unit.gen_mtq[0].u_limit.u_applied, flip.bit_index)
+      "mtq_duty_1": `ACTUP_COPY_FLIP(dut.u_periph.u_actuator_unit.gen_mtq[1].u_pwm.u_duty, flip.bit_index)
+      "mtq_applied_2": `ACTUP_COPY_FLIP(dut.u_periph.u_actuator_unit.gen_mtq[2].u_limit.u_applied, flip.bit_index)
+      "mtq_staged_0": `ACTUP_COPY_FLIP(dut.u_periph.u_actuator_unit.u_regs.gen_mtq_staged[0].u_staged, flip.bit_index)
+      "mtq_staged_2": `ACTUP_COPY_FLIP(dut.u_periph.u_actuator_unit.u_regs.gen_mtq_staged[2].u_staged, flip.bit_index)
 `endif
-      "baud": `ACTUP_WHEEL_FLIP(flip.wheel, u_tx.baud_q, flip.bit_index)
-      "bit_idx": `ACTUP_WHEEL_FLIP(flip.wheel, u_tx.bit_idx_q, flip.bit_index)
-      "byte_idx": begin
-        if (flip.wheel == 0) `ACTUP_FLIP_ENUM(dut.u_periph.u_actuator_unit.gen_wheel[0].u_tx.byte_idx_q, flip.bit_index)
-        else `ACTUP_FLIP_ENUM(dut.u_periph.u_actuator_unit.gen_wheel[1].u_tx.byte_idx_q, flip.bit_index)
+      default: begin
+        if (flip.flop inside {"frame_seq_parity", "frame_seq", "seq_parity", "seq", "frame_cmd",
+                              "crc_parity", "crc", "shift_parity", "shift", "control_parity",
+                              "safe_frame", "gap", "baud", "bit_idx", "byte_idx", "state"}) begin
+          actup_check_tx_field(flip.wheel, flip.flop);
+          `ACTUP_WHEEL_FLIP(flip.wheel, u_tx.u_regs, actup_tx_offset(flip.flop) + flip.bit_index)
+        end else begin
+          fail($sformatf("actup: no force for %s", flip.flop));
+        end
       end
-      "state": begin
-        if (flip.wheel == 0) `ACTUP_FLIP_ENUM(dut.u_periph.u_actuator_unit.gen_wheel[0].u_tx.state_q, flip.bit_index)
-        else `ACTUP_FLIP_ENUM(dut.u_periph.u_actuator_unit.gen_wheel[1].u_tx.state_q, flip.bit_index)
-      end
-      "gap": `ACTUP_WHEEL_FLIP(flip.wheel, u_tx.gap_q, flip.bit_index)
-      "safe_frame": `ACTUP_WHEEL_FLIP(flip.wheel, u_tx.safe_frame_q, flip.bit_index)
-      "control_parity": `ACTUP_WHEEL_FLIP(flip.wheel, u_tx.control_parity_q, flip.bit_index)
-      "shift": `ACTUP_WHEEL_FLIP(flip.wheel, u_tx.shift_q, flip.bit_index)
-      "shift_parity": `ACTUP_WHEEL_FLIP(flip.wheel, u_tx.shift_parity_q, flip.bit_index)
-      "crc": `ACTUP_WHEEL_FLIP(flip.wheel, u_tx.crc_q, flip.bit_index)
-      "crc_parity": `ACTUP_WHEEL_FLIP(flip.wheel, u_tx.crc_parity_q, flip.bit_index)
-      "frame_cmd": `ACTUP_WHEEL_FLIP(flip.wheel, u_tx.frame_cmd_q, flip.bit_index)
-      "frame_seq": `ACTUP_WHEEL_FLIP(flip.wheel, u_tx.frame_seq_q, flip.bit_index)
-      "frame_seq_parity": `ACTUP_WHEEL_FLIP(flip.wheel, u_tx.frame_seq_parity_q, flip.bit_index)
-      "seq": `ACTUP_WHEEL_FLIP(flip.wheel, u_tx.seq_q, flip.bit_index)
-      "seq_parity": `ACTUP_WHEEL_FLIP(flip.wheel, u_tx.seq_parity_q, flip.bit_index)
-      default: fail($sformatf("actup: no force for %s", flip.flop));
     endcase
   endtask
 
+`undef ACTUP_STAGED_FLIP
 `undef ACTUP_WHEEL_FLIP
-`undef ACTUP_FLIP_ENUM
+`undef ACTUP_COPY_FLIP
 `undef ACTUP_FLIP
 
   function automatic logic [7:0] actup_seq(int unsigned wheel);

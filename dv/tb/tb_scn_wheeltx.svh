@@ -1,5 +1,5 @@
-// Single upsets of the wheel transmitter's own flops and of the actuator settings during the
-// short control law
+// Upsets of the wheel transmitter's registers, two copies alike, and of one copy of the pending
+// flag and the actuator settings during the short control law
 
   // The flipped flop, its bit, and the time as cycles after the start of the given frame of the
   // wheel. The frame numbers count from zero, so frame k goes out with sequence number k.
@@ -45,7 +45,7 @@
                         "wheeltx_limit_copy", "wheeltx_baud_copy"};
   endfunction
 
-  // A cut frame is reported once and sent again. A copy of the pending flag set by the upset
+  // A cut frame, planted in two copies, is reported once and sent again. A copy of the pending flag set by the upset
   // must not send the applied command again. A copy of a triplicated setting is outvoted
   // without an error: the limit copy is cleared whole, which would clamp every later command of
   // the wheel to zero, and the baud copy loses its bit 6, which would turn 64 cycles a bit into 8.
@@ -85,6 +85,23 @@
     end
   endtask
 
+  // The transmitter's registers are triplicated, so a check only fails when two copies are upset
+  // alike. The shifter, CRC and bit-time counter tests flip the same bit of copies a and b.
+  localparam int unsigned WheeltxRegsW = 93;
+  localparam int unsigned WheeltxCrcLsb = 37;
+  localparam int unsigned WheeltxShiftLsb = 54;
+  localparam int unsigned WheeltxBaudLsb = 72;
+
+  logic [WheeltxRegsW-1:0] wheeltx_regs;
+
+  task automatic wheeltx_flip_two(int unsigned bit_index);
+    wheeltx_regs = dut.u_periph.u_actuator_unit.gen_wheel[WheeltxWheel].u_tx.u_regs.copy_a_q;
+    wheeltx_regs[bit_index] = !wheeltx_regs[bit_index];
+    dut.u_periph.u_actuator_unit.gen_wheel[WheeltxWheel].u_tx.u_regs.copy_a_q = wheeltx_regs;
+    dut.u_periph.u_actuator_unit.gen_wheel[WheeltxWheel].u_tx.u_regs.copy_b_q = wheeltx_regs;
+    #1ps;
+  endtask
+
   // The upset lands on the falling edge, as in the campaigns
   task automatic wheeltx_plant(wheeltx_flip_t flip);
     while (dut.u_periph.u_actuator_unit.gen_wheel[WheeltxWheel].u_tx.seq_q != 8'(flip.frame + 1)) begin
@@ -94,30 +111,15 @@
     @(negedge clk);
     wheeltx_flip_cycle = cycle;
     case (flip.flop)
-      WheeltxShift: begin
-        wheeltx_word = 32'(dut.u_periph.u_actuator_unit.gen_wheel[WheeltxWheel].u_tx.shift_q) ^
-            (32'd1 << flip.bit_index);
-        dut.u_periph.u_actuator_unit.gen_wheel[WheeltxWheel].u_tx.shift_q = wheeltx_word[9:0];
-        #1ps;
-      end
-      WheeltxCrc: begin
-        wheeltx_word = 32'(dut.u_periph.u_actuator_unit.gen_wheel[WheeltxWheel].u_tx.crc_q) ^
-            (32'd1 << flip.bit_index);
-        dut.u_periph.u_actuator_unit.gen_wheel[WheeltxWheel].u_tx.crc_q = wheeltx_word[15:0];
-        #1ps;
-      end
+      WheeltxShift: wheeltx_flip_two(WheeltxShiftLsb + flip.bit_index);
+      WheeltxCrc: wheeltx_flip_two(WheeltxCrcLsb + flip.bit_index);
       WheeltxPending: begin
         wheeltx_word = 32'(dut.u_periph.u_actuator_unit.gen_wheel[WheeltxWheel].u_tx.u_queue.copy_b_q) ^
             (32'd1 << flip.bit_index);
         dut.u_periph.u_actuator_unit.gen_wheel[WheeltxWheel].u_tx.u_queue.copy_b_q = wheeltx_word[3:0];
         #1ps;
       end
-      WheeltxBitCount: begin
-        wheeltx_word = 32'(dut.u_periph.u_actuator_unit.gen_wheel[WheeltxWheel].u_tx.baud_q) ^
-            (32'd1 << flip.bit_index);
-        dut.u_periph.u_actuator_unit.gen_wheel[WheeltxWheel].u_tx.baud_q = wheeltx_word[11:0];
-        #1ps;
-      end
+      WheeltxBitCount: wheeltx_flip_two(WheeltxBaudLsb + flip.bit_index);
       WheeltxLimitCopy: begin
         dut.u_periph.u_actuator_unit.u_regs.gen_wheel_limit[WheeltxWheel].u_limit.copy_b_q = '0;
         #1ps;

@@ -1,6 +1,6 @@
-# Single upsets of a wheel transmitter's shifter, CRC register, bit-time counter and pending
-# flag, and of one copy of the triplicated wheel limit and bit time, during the short control
-# law. Every wheel must accept exactly the commands of the fault-free run.
+# Upsets of two copies of a wheel transmitter's shifter, CRC register and bit-time counter, and
+# of one copy of the pending flag and of the triplicated wheel limit and bit time, during the
+# short control law. Every wheel must accept exactly the commands of the fault-free run.
 WHEELTX_TESTS := wheeltx_shift_stop wheeltx_shift_data wheeltx_shift_start wheeltx_crc wheeltx_bit_count \
                  wheeltx_pending wheeltx_limit_copy wheeltx_baud_copy
 

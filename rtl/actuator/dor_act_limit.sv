@@ -3,8 +3,9 @@
 // At each release we check the parity of the staged and the applied value, limit
 // the step from the applied value to the slew limit and then the result to the
 // magnitude limit, and store it with fresh check bits. A check failure stores
-// zero instead and reports the error. Between releases the applied value is
-// checked every cycle and set to zero on a failure, with applied_err_o telling
+// zero instead and reports the error. The applied value is held in three copies
+// and checked every cycle after the vote, so only a voted value that fails (two
+// copies upset alike, or a logic fault) is set to zero, with applied_err_o telling
 // the channel to send the zero on. A staged value that fails its check is
 // reported once, and again only after software has written it. Safe mode holds
 // the applied value at zero.
@@ -120,22 +121,24 @@ module dor_act_limit
   assign check_err_q   = flags_q.check_err;
   assign applied_err_q = flags_q.applied_err;
 
-  // Applied value, covered by its check bits
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      applied_q <= ActZero;
-    end else if (safe_mode_i) begin
-      applied_q <= ActZero;
-    end else if (release_i) begin
-      if (inputs_ok) begin
-        applied_q <= act_word(CmdW'(limited));
-      end else begin
-        applied_q <= ActZero;
-      end
-    end else if (!applied_ok) begin
-      applied_q <= ActZero;
-    end
-  end
+  // Applied value with its check bits, in three copies. The check reads the voted value, so a
+  // single upset never zeroes the command.
+  logic      applied_write;
+  act_word_t applied_d;
+
+  assign applied_write = safe_mode_i || release_i || !applied_ok;
+  assign applied_d = (!safe_mode_i && release_i && inputs_ok) ? act_word(CmdW'(limited)) : ActZero;
+
+  dor_tmr_reg #(
+    .Width     ($bits(act_word_t)),
+    .ResetValue(ActZero)
+  ) u_applied (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (applied_write),
+    .d_i   (applied_d),
+    .q_o   (applied_q)
+  );
 
   assign applied_o         = applied_q;
   assign clamp_magnitude_o = flags_q.clamp_magnitude;

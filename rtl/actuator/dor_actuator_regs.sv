@@ -88,29 +88,54 @@ module dor_actuator_regs
     assign mtq_write[m] = write_allowed && in_mtq && (chan == ChanSelW'(m)) && (NumMtq != 0);
   end
 
-  // Staged commands keep their check bits, the release counter is only read back
+  // The release counter is only read back, so it stays single
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wheel_staged_q  <= '0;
-      mtq_staged_q    <= '0;
       release_count_q <= '0;
-    end else begin
-      if (release_write) begin
-        release_count_q <= release_count_q + 1'b1;
-      end
-      for (int w = 0; w < NumWheel; w++) begin
-        if (wheel_write[w] && chan_reg == ActChanCmd) begin
-          wheel_staged_q[w] <= act_word(
-              CmdW'(apply_strb(word_t'(wheel_staged_q[w].value), reg_req_i.wdata, reg_req_i.strb)));
-        end
-      end
-      for (int m = 0; m < NumMtqW; m++) begin
-        if (mtq_write[m] && chan_reg == ActChanCmd) begin
-          mtq_staged_q[m] <= act_word(
-              CmdW'(apply_strb(word_t'(mtq_staged_q[m].value), reg_req_i.wdata, reg_req_i.strb)));
-        end
-      end
+    end else if (release_write) begin
+      release_count_q <= release_count_q + 1'b1;
     end
+  end
+
+  // Staged commands get their check bits at the write and are held in three copies with them.
+  // A single upset between the write and the release is outvoted, so the command still reaches
+  // the limiter.
+  for (genvar w = 0; w < NumWheel; w++) begin : gen_wheel_staged
+    act_word_t staged_d;
+
+    assign staged_d = act_word(
+        CmdW'(apply_strb(word_t'(wheel_staged_q[w].value), reg_req_i.wdata, reg_req_i.strb))
+    );
+
+    dor_tmr_reg #(
+      .Width     ($bits(act_word_t)),
+      .ResetValue(ActZero)
+    ) u_staged (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (wheel_cmd_write_o[w]),
+      .d_i   (staged_d),
+      .q_o   (wheel_staged_q[w])
+    );
+  end
+
+  for (genvar m = 0; m < NumMtqW; m++) begin : gen_mtq_staged
+    act_word_t staged_d;
+
+    assign staged_d = act_word(
+        CmdW'(apply_strb(word_t'(mtq_staged_q[m].value), reg_req_i.wdata, reg_req_i.strb))
+    );
+
+    dor_tmr_reg #(
+      .Width     ($bits(act_word_t)),
+      .ResetValue(ActZero)
+    ) u_staged (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (mtq_cmd_write_o[m]),
+      .d_i   (staged_d),
+      .q_o   (mtq_staged_q[m])
+    );
   end
 
   // Settings are triplicated. They carry no check bit, and an upset of one would change every

@@ -5,7 +5,8 @@
 // period; a negative duty swaps the legs, and zero leaves every gate off. A gate
 // turns on only after both gates of its leg have been off for the dead time.
 // A parity error in the held duty turns every gate off until the period ends.
-// The counters and the gate flops are triplicated, so one upset changes no edge.
+// The held duty, the counters and the gate flops are triplicated, so one upset
+// changes no edge.
 `include "dor_assert.svh"
 
 module dor_mtq_pwm
@@ -72,14 +73,18 @@ module dor_mtq_pwm
   );
 
   // A duty that fails its check at the period start is taken as zero. The limiter sets the
-  // applied value to zero in the next cycle and reports it.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      duty_q <= ActZero;
-    end else if (period_start) begin
-      duty_q <= act_word_ok(duty_i) ? duty_i : ActZero;
-    end
-  end
+  // applied value to zero in the next cycle and reports it. The held duty is triplicated with its
+  // check bits, so the duty check only fails for a voted value.
+  dor_tmr_reg #(
+    .Width     ($bits(act_word_t)),
+    .ResetValue(ActZero)
+  ) u_duty (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (period_start),
+    .d_i   (act_word_ok(duty_i) ? duty_i : ActZero),
+    .q_o   (duty_q)
+  );
 
   // Triplicated, because an upset would raise ERR_ACT_CHECK
   dor_tmr_reg #(

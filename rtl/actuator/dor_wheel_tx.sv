@@ -1,15 +1,16 @@
 // Wheel command frame transmitter, 8N1 at a programmable bit time.
 //
 // A frame is sync, wheel number, command high and low, sequence number and the
-// CRC-16 over the four bytes between sync and CRC. The shifter, the CRC, the
-// sequence numbers and the frame control state each carry a parity bit checked
-// every cycle, and a failed check cuts the frame, holds the line idle for a gap
-// so that the wheel drops the stub, and raises check_err_o. After the gap we
-// send the cut frame again from the applied command under its own sequence
-// number, once; a second cut in a row gives up and raises abandon_o. A send
-// request during a frame is kept for one more frame, which takes the command
-// applied at its start and replaces a waiting resend. Safe mode cuts the frame
-// in flight at once and, after the same gap, sends one frame with command zero.
+// CRC-16 over the four bytes between sync and CRC. The transmitter's registers
+// are held in three copies, and the shifter, the CRC, the sequence numbers and
+// the frame control state also carry parity bits checked every cycle on the
+// voted value. A failed check cuts the frame, holds the line idle for a gap so
+// that the wheel drops the stub, and raises check_err_o. After the gap we send
+// the cut frame again from the applied command under its own sequence number,
+// once; a second cut in a row gives up and raises abandon_o. A send request
+// during a frame is kept for one more frame, which takes the command applied at
+// its start and replaces a waiting resend. Safe mode cuts the frame in flight at
+// once and, after the same gap, sends one frame with command zero.
 `include "dor_assert.svh"
 
 module dor_wheel_tx
@@ -285,43 +286,96 @@ module dor_wheel_tx
     control_parity_d = ^{state_d, byte_idx_d, bit_idx_d, baud_d, gap_d, safe_frame_d};
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      state_q            <= TX_IDLE;
-      byte_idx_q         <= BYTE_SYNC;
-      bit_idx_q          <= '0;
-      baud_q             <= '0;
-      gap_q              <= '0;
-      shift_q            <= '1;
-      frame_cmd_q        <= ActZero;
-      seq_q              <= '0;
-      frame_seq_q        <= '0;
-      crc_q              <= Crc16Init;
-      shift_parity_q     <= ^{CharBits{1'b1}};
-      crc_parity_q       <= ^Crc16Init;
-      seq_parity_q       <= 1'b0;
-      frame_seq_parity_q <= 1'b0;
-      control_parity_q   <= 1'b0;
-      safe_frame_q       <= 1'b0;
-    end else begin
-      state_q            <= state_d;
-      byte_idx_q         <= byte_idx_d;
-      bit_idx_q          <= bit_idx_d;
-      baud_q             <= baud_d;
-      gap_q              <= gap_d;
-      shift_q            <= shift_d;
-      frame_cmd_q        <= frame_cmd_d;
-      seq_q              <= seq_d;
-      frame_seq_q        <= frame_seq_d;
-      crc_q              <= crc_d;
-      shift_parity_q     <= ^shift_d;
-      crc_parity_q       <= ^crc_d;
-      seq_parity_q       <= ^seq_d;
-      frame_seq_parity_q <= frame_seq_parity_d;
-      control_parity_q   <= control_parity_d;
-      safe_frame_q       <= safe_frame_d;
-    end
+  // Frame state, command, sequence numbers and CRC in three copies, each with its check bits.
+  // A single upset is outvoted before the line or a check sees it, so it neither cuts a frame
+  // nor changes one. The checks above stay for a voted value that fails.
+  typedef struct packed {
+    tx_state_e           state;
+    frame_byte_e         byte_idx;
+    logic [CharIdxW-1:0] bit_idx;
+    logic [BaudDivW-1:0] baud;
+    logic [GapIdxW-1:0]  gap;
+    logic                safe_frame;
+    logic                control_parity;
+    logic [CharBits-1:0] shift;
+    logic                shift_parity;
+    crc16_t              crc;
+    logic                crc_parity;
+    act_word_t           frame_cmd;
+    logic [SeqW-1:0]     seq;
+    logic                seq_parity;
+    logic [SeqW-1:0]     frame_seq;
+    logic                frame_seq_parity;
+  } tx_regs_t;
+
+  localparam tx_regs_t TxRegsReset = '{
+      state: TX_IDLE,
+      byte_idx: BYTE_SYNC,
+      bit_idx: '0,
+      baud: '0,
+      gap: '0,
+      safe_frame: 1'b0,
+      control_parity: 1'b0,
+      shift: '1,
+      shift_parity: ^{CharBits{1'b1}},
+      crc: Crc16Init,
+      crc_parity: ^Crc16Init,
+      frame_cmd: ActZero,
+      seq: '0,
+      seq_parity: 1'b0,
+      frame_seq: '0,
+      frame_seq_parity: 1'b0
+  };
+
+  tx_regs_t regs_d;
+  tx_regs_t regs_q;
+
+  always_comb begin
+    regs_d.state            = state_d;
+    regs_d.byte_idx         = byte_idx_d;
+    regs_d.bit_idx          = bit_idx_d;
+    regs_d.baud             = baud_d;
+    regs_d.gap              = gap_d;
+    regs_d.safe_frame       = safe_frame_d;
+    regs_d.control_parity   = control_parity_d;
+    regs_d.shift            = shift_d;
+    regs_d.shift_parity     = ^shift_d;
+    regs_d.crc              = crc_d;
+    regs_d.crc_parity       = ^crc_d;
+    regs_d.frame_cmd        = frame_cmd_d;
+    regs_d.seq              = seq_d;
+    regs_d.seq_parity       = ^seq_d;
+    regs_d.frame_seq        = frame_seq_d;
+    regs_d.frame_seq_parity = frame_seq_parity_d;
   end
+
+  dor_tmr_reg #(
+    .Width     ($bits(tx_regs_t)),
+    .ResetValue(TxRegsReset)
+  ) u_regs (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (regs_d),
+    .q_o   (regs_q)
+  );
+
+  assign state_q            = regs_q.state;
+  assign byte_idx_q         = regs_q.byte_idx;
+  assign bit_idx_q          = regs_q.bit_idx;
+  assign baud_q             = regs_q.baud;
+  assign gap_q              = regs_q.gap;
+  assign safe_frame_q       = regs_q.safe_frame;
+  assign control_parity_q   = regs_q.control_parity;
+  assign shift_q            = regs_q.shift;
+  assign shift_parity_q     = regs_q.shift_parity;
+  assign crc_q              = regs_q.crc;
+  assign crc_parity_q       = regs_q.crc_parity;
+  assign frame_cmd_q        = regs_q.frame_cmd;
+  assign seq_q              = regs_q.seq;
+  assign seq_parity_q       = regs_q.seq_parity;
+  assign frame_seq_q        = regs_q.frame_seq;
+  assign frame_seq_parity_q = regs_q.frame_seq_parity;
 
   // Report flags and the end of the safe frame, triplicated because an upset of one would raise
   // ERR_ACT_CHECK or the frame-done interrupt, or skip the safe frame when safe mode arrives
