@@ -27,7 +27,9 @@ is an upset of the main core's tag register from the same campaign, and the uses
 it led to were found by reading the epoch unit's RTL. TG-2 is the same kind of upset in the small
 build, found by the use-case-6 campaign and replayed alone. WR-1 to WR-3 were found by reasoning
 about the RTL and then shown by directed tests. WT-4 and WT-5 are upsets of the actuator's
-settings and applied commands, found by reading its RTL after WT-1 to WT-3. RB-1 to RB-12 come
+settings and applied commands, found by reading its RTL after WT-1 to WT-3. WT-6 is the escape
+of that campaign's seeds 67 and 71 on fc25151, and WT-7 was found afterwards by a directed
+upset of each of the wheel transmitter's register groups. RB-1 to RB-12 come
 from one review of the plan for the rollback budget, the interrupt entry hold, the second rise,
 the store wait behind a slow target, the resend of cut wheel frames, the protection of registers
 that software writes and the parity of error details. RB-3 and RB-4 are answered by the store
@@ -544,9 +546,45 @@ written yet (``planned``).
      - Serious
      - The applied value is tested every cycle. A failure sets it to zero, sends the wheel a
        zero frame at once and raises ``ERR_ACT_CHECK`` with detail bit 8. A frame start or a
-       PWM period never takes a value that fails its check.
-     - Actuator tests ``act_check`` and ``act_small_check`` (a wheel and a torquer),
-       ``act_resend`` (during the gap before a resend).
+       PWM period never takes a value that fails its check. Since WT-6 the applied value is
+       held in three copies, so the check and its zeroing answer only a voted value that
+       fails (two copies upset alike, or a logic fault), and a single upset changes nothing.
+     - Actuator tests ``act_check`` and ``act_small_check`` (two copies of a wheel's and a
+       torquer's value), ``act_resend`` (during the gap before a resend).
+     - passes
+   * - WT-6
+     - Bit 6 of wheel 0's applied command is upset between releases (seed 67 of the campaign on
+       fc25151, and bit 10 of wheel 2 in seed 71). By WT-5 the value fails its check and is
+       zeroed, so the wheel gets a zero frame and keeps a zero command until the next release
+       (wheel 0 frame 4 sends 0 for 6,200). A staged command upset between its write and the
+       release is zeroed at the release in the same way, and a held torquer duty for a period.
+     - Serious
+     - The applied value of every wheel and torquer limiter, the staged commands in the
+       register block and the held duty of each torquer are triplicated registers, each copy
+       with its two check bits. Every check reads the voted value, so a single upset is
+       outvoted before any check sees it. The zeroing of WT-5 stays for a voted value that
+       fails.
+     - Top-level ``top_applied_upset_<build>`` and ``top_staged_upset_<build>`` (failed on both
+       builds before the fix), actuator tests ``act_tmr`` and ``act_small_tmr``.
+     - passes
+   * - WT-7
+     - One of the wheel transmitter's single registers is upset in the last character of a
+       frame (the byte counter, the state or the shift register). The check cuts the frame, the
+       next release comes during the 32-bit-time gap and, as designed, replaces the resend, so
+       the cut frame's command never reaches the wheel (wheel 0 loses frame 1, 1,935, in the
+       small build). An upset of the sequence number cuts nothing but renumbers every later
+       frame of the wheel, and one of the safe-frame flag in mid-frame fires
+       ``SafeFrameIsZero_A``. Every other group raises ``ERR_ACT_CHECK``, which costs a rollback
+       when software has raised its class.
+     - Serious
+     - All of the transmitter's registers (frame state and counters, safe-frame flag, shift
+       register, CRC, frame command, both sequence numbers, 93 bits a wheel) are one
+       triplicated register, each copy with its parity bits. A single upset is outvoted before
+       the line or a check sees it. The checks, the cut and the resend stay for a voted value
+       that fails.
+     - Top-level ``top_wheeltx_count_upset_<build>`` and ``top_wheeltx_data_upset_<build>``
+       (failed on both builds before the fix), actuator tests ``act_tmr`` and
+       ``act_small_tmr``.
      - passes
    * - RB-6
      - The proposal's list of software-written registers to triplicate leaves out registers of

@@ -860,6 +860,10 @@ commit. No run stopped. Four runs failed, and each flip of them was replayed alo
 
 The first two are single upsets that the requirements forbid to change an output, and neither
 has a directed test or a fix yet. The table counts each flip where the campaign line charges it.
+The flips of seeds 67 and 71 were fixed afterwards by holding every staged, applied and held
+command in three copies (review row WT-6). ``top_applied_upset_<build>`` and
+``top_staged_upset_<build>`` flip those registers in the short control law. Both fail on the
+design before the change, in both builds, and pass after it.
 
 .. list-table:: Outcome per unit, fc25151
    :header-rows: 1
@@ -1702,7 +1706,10 @@ every few cycles while the units work, each copy in turn, and require the voted 
 still and the outcome of the same run without upsets. The large build's flop list now holds
 3,569 bits of the safety manager (3,299 before) and 2,384 of the actuator unit (2,190 before).
 The fault log's control state followed later, with ``safety_log_upset`` as its unit test, and
-brings the safety manager to 3,811 bits.
+brings the safety manager to 3,811 bits. The actuator's commands and the wheel transmitters'
+registers followed after the campaign on fc25151 (review rows WT-6 and WT-7), which brings the
+actuator unit to 3,808 bits (2,452 before), of which 49 stay single: the release count, the
+event detail and its parity bit.
 
 .. list-table:: Flops of the safety manager and the actuator unit, large build
    :header-rows: 1
@@ -1730,7 +1737,8 @@ brings the safety manager to 3,811 bits.
    * - event details and their parity bits (ladder, watchdog, deadline monitor, actuator)
      - parity
      - 165
-     - logged with the detail-bad flag
+     - logged with the detail-bad flag. The actuator's detail is written in every cycle, so an
+       upset outside the cycle of an event is overwritten unseen.
    * - actuator settings, ``CHECK_ERR``, release pulse, transmitter queue flags, PWM period
        and gate flops
      - TMR
@@ -1741,14 +1749,17 @@ brings the safety manager to 3,811 bits.
      - TMR
      - 3 x 97
      - outvoted, no event
-   * - staged, applied and held commands and duties, frame copy of the command
-     - two check bits
-     - 378
-     - zero command and ``ERR_ACT_CHECK``
-   * - transmitter shift register, CRC, frame state, sequence numbers
-     - parity
-     - 300
-     - frame cut, resent once, ``ERR_ACT_CHECK``
+   * - staged and applied commands and duties, held duties, each copy with its two check bits
+     - TMR
+     - 3 x 306
+     - outvoted, no event. A voted value that fails its check gives a zero command and
+       ``ERR_ACT_CHECK``.
+   * - transmitter registers: shift register, CRC, frame state, frame command, sequence
+       numbers, each copy with its parity bits
+     - TMR
+     - 3 x 372
+     - outvoted, no event. A voted value that fails its check cuts the frame, which is
+       resent once, and raises ``ERR_ACT_CHECK``.
 
 These flops stay single, because their upset only changes what software reads or what the log
 holds, and no action follows:
@@ -1763,7 +1774,8 @@ holds, and no action follows:
    * - ``u_collect.count_q``, the deadline monitor's ``misses_q``, ``cycles_q``, ``elapsed_q``,
        ``last_q``, the actuator's ``release_count_q``
      - 496
-     - read back only
+     - read back only. An upset of ``release_count_q`` changes the count that ``RELEASE``
+       reads until the next reset, and no program of this release reads it.
    * - ``u_collect`` holding registers and write stage without their valid bits (source,
        class, detail and its parity, timestamp)
      - 1,569

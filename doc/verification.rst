@@ -554,12 +554,24 @@ Test plan
    * - ``top_wheeltx_shift_stop_large``, ``top_wheeltx_shift_data_large``,
        ``top_wheeltx_shift_start_large``, ``top_wheeltx_crc_large``, ``top_wheeltx_pending_large``
      - WT-1 to WT-3: one bit of wheel 1's shift register (stop, data or start bit of the
-       command's high byte), CRC register or pending flag flipped in or just after its seventh
-       frame of ``control_short``. Every wheel accepts exactly the committed commands under
-       consecutive numbers, the cut frame through its resend, and exactly one ``ERR_ACT_CHECK``
-       names wheel 1. A copy upset of a triplicated flag raises none. The log matches the
-       model. Both builds, with bit-count, limit-copy and baud-copy upsets besides.
-     - Upsets of the wheel transmitter's own state.
+       command's high byte) or CRC register, flipped in two of its three copies, or one copy of
+       the pending flag, in or just after its seventh frame of ``control_short``. Every wheel
+       accepts exactly the committed commands under consecutive numbers, the cut frame through
+       its resend, and exactly one ``ERR_ACT_CHECK`` names wheel 1. A copy upset of a
+       triplicated flag raises none. The log matches the model. Both builds, with bit-count,
+       limit-copy and baud-copy upsets besides.
+     - Checks of the wheel transmitter's voted state.
+   * - ``top_applied_upset_<build>``, ``top_staged_upset_<build>``,
+       ``top_wheeltx_count_upset_<build>``, ``top_wheeltx_data_upset_<build>``
+     - WT-6 and WT-7: one copy of a wheel's applied command and check bits, of a staged
+       command right after software wrote it, and in the large build of the torquers' staged
+       and applied duties and held duty, in ``control_short``. The transmitter tests flip one
+       copy of each group of wheel 0's or wheel 1's registers (bit-time, bit, byte and gap
+       counters, state, safe-frame flag, shift register, CRC, frame command, both sequence
+       numbers and every parity bit), some in the last character or the last stop bit of a
+       frame. No error event, no rollback, no core reset, the wheel, AHB and (large build) gate
+       streams of the fault-free run, and every wheel's sequence numbers counting from zero.
+     - Upsets of the actuator's commands and transmitter registers.
 
 ``make campaign-uc1`` runs the full use-case-1 campaign outside CI: 200 runs of ten flips on each
 build against the fault-free streams of ``top_uc1_<build>``, with a summary line per build and

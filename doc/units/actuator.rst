@@ -11,12 +11,17 @@ period. Only released stores of the core can write here, so nothing reaches the
 outputs from an epoch that has not been verified.
 
 Every command and duty carries two check bits, one even parity bit per byte,
-from the register write to the pins. A wrong command can therefore only leave
-the chip if it was wrong when software wrote it. The settings that software
-writes (limits, bit time, PWM period and dead time) and the flags that start a
-frame are held in triplicated registers instead, because they have no check
-bits and no later check would see an upset of them. Safe mode overrides
-everything at the pins in the cycle it arrives.
+from the register write to the pins. Each register on that path (the staged
+command, the applied value, the torquer's held duty and the wheel
+transmitter's frame registers) is also held in three copies with their check
+bits, and every copy loads the majority of the three in each cycle it is not
+written. A single upset is therefore outvoted before any check reads the
+value, and the command that leaves the chip is the one software wrote. The
+checks act on the voted value and catch two copies upset alike or a logic
+fault. The settings that software writes (limits, bit time, PWM period and
+dead time) and the flags that start a frame are triplicated too, and carry no
+check bits. Safe mode overrides everything at the pins in the cycle it
+arrives.
 
 The large build has four wheels and three torquers, the small build two wheels
 and no torquer (``mtq_gate_o`` is then one torquer wide and held low). The unit
@@ -120,7 +125,8 @@ with both gates off, and the high-side on-time of a period is about
 Check bits
 ----------
 
-The check bits are tested wherever a stored command or duty is used:
+The check bits of the voted value are tested wherever a stored command or duty
+is used:
 
 =====================  =================================  ========================
 Where                  Tested                             On a mismatch
@@ -152,6 +158,8 @@ Detail    Meaning
 9         a resent frame was cut again and is not sent a third time
 ========  ============================================================
 
+Because every one of these registers is triplicated, a single upset never fails
+a check. A failure needs two copies upset the same way, or a fault in the logic.
 A staged value that fails its check makes the command of its channel zero at
 every release until software writes ``CMD`` again. It raises one event at the
 first such release, and the next one only after that write, to avoid filling
@@ -160,26 +168,33 @@ its check is set to zero in the next cycle, with one event, and a wheel then
 gets a zero frame at once. It stays zero until the next release, which starts
 again from zero, so the slew limit counts from zero as well. A torquer takes
 the zero at its next period start. Until then the duty held for the current
-period keeps driving, because it has its own check bits. For example, a flip of
-bit 9 of torquer 0's applied duty of 300 gives one event with detail 0x104,
-the gates stay as they are until the period ends and then stay low until the
-next release.
+period keeps driving, because it has its own check bits. For example, flipping
+bit 9 in two copies of torquer 0's applied duty of 300 gives one event with
+detail 0x104, the gates stay as they are until the period ends and then stay
+low until the next release. The same flip in one copy changes nothing and
+raises nothing.
 
 Transmitter state
 ~~~~~~~~~~~~~~~~~
 
-The wheel transmitter checks its own flops as well, because an upset there
-changes what the wheel gets without touching the command. For example, one
-flipped data bit of the shift register sends a frame whose CRC the wheel
-rejects, and a flipped start or stop bit makes the wheel drop the frame for a
-framing error. Each register below is written together with its check bit or
-held in three copies, and every check is tested in every cycle.
+An upset in the wheel transmitter changes what the wheel gets without touching
+the command. For example, one flipped data bit of the shift register sends a
+frame whose CRC the wheel rejects, a flipped start or stop bit makes the wheel
+drop the frame for a framing error, and a flipped sequence number sends every
+later frame under another number. So all of the transmitter's registers are
+held in three copies, 93 bits a copy, and a single upset is outvoted in the
+cycle it happens and rewritten at the next edge. Nothing reaches the line, no
+frame is cut and no event is raised.
+
+Each copy also carries the parity bits below, and the checks are tested on the
+voted value in every cycle. They catch two copies upset the same way or a fault
+in the logic, and then cut the frame as described next.
 
 .. list-table::
    :header-rows: 1
 
    * - Register
-     - Protection
+     - Check
      - Tested
    * - shift register
      - parity
@@ -190,6 +205,9 @@ held in three copies, and every check is tested in every cycle.
    * - frame state: state, byte and bit counters, bit-time counter, gap counter, safe-frame flag
      - one parity bit over all of them
      - always
+   * - frame command
+     - the command's two check bits
+     - when a command byte enters the shift register
    * - sequence number
      - parity
      - always
@@ -197,15 +215,13 @@ held in three copies, and every check is tested in every cycle.
      - parity, taken at the frame start
      - when its byte enters the shift register
    * - queue flags: pending, resend, frame in flight, frame is a resend
-     - triplicated
-     - not tested, one copy is outvoted
+     - none (a separate triplicated register)
+     - not tested
 
 A failed check of the shift register, the CRC or the frame state cuts the
 frame, as a failed command check does. The line goes high in the next cycle
 and stays idle for 32 bit times, the gap of safe mode, so the wheel drops the
-stub under its 16-bit-time rule before anything else is sent. A corrupted bit
-can therefore reach the line only in the cycle of the upset itself, and a
-wheel never accepts a frame that an upset has changed.
+stub under its 16-bit-time rule before anything else is sent.
 
 After the gap the cut frame is sent again, built from the applied command
 (whose check bits are tested at the start, as for any frame) and under the
@@ -233,14 +249,19 @@ the wheel has sampled every bit of the frame. The wheel then gets the same
 frame twice under the same number, and must take a repeated number as the same
 command.
 
+Note also that a cut late in a frame can lose the cut command, because a
+release that comes during the gap replaces the resend, and that a cut in the
+data bits of the last character leaves the wheel a complete frame with a wrong
+CRC. These cases need a voted value to fail, so no single upset leads to them.
+
 The queue flags decide whether a frame starts at all, so they are triplicated
 rather than checked. A failed check of such a flag could only drop or send a
 frame on a guess, and either guess loses or adds a command. A failed check of
-the sequence number cuts nothing: the count goes on from the upset value, so
+the sequence number cuts nothing: the count goes on from the failed value, so
 the wheel sees a gap in the numbers and a correct command.
 
-An upset of a flop that did not matter at that moment, such as the bit-time
-counter of an idle wheel, is reported all the same.
+A failed check of a register that did not matter at that moment, such as the
+bit-time counter of an idle wheel, is reported all the same.
 
 Report flags
 ~~~~~~~~~~~~
@@ -278,19 +299,21 @@ rollback, and then a false event costs a rollback.
      - 16
      - set a clamp flag that software may act on
 
-The event detail and its parity bit stay single. The parity is generated with
-the detail, and the safety manager checks it on the way into the fault log, so
-an upset there is logged with the detail-bad flag and changes nothing else.
+The event detail and its parity bit stay single. Both are written in every
+cycle and read only in a cycle that presents an event. An upset in such a cycle
+is caught by the safety manager's parity check on the way into the fault log,
+so the entry is logged with the detail-bad flag and nothing else changes. An
+upset in any other cycle is overwritten at the next edge unseen.
 
 Stages without a check
 ~~~~~~~~~~~~~~~~~~~~~~
 
-Every register between the verified store and the pins carries check bits or
-is triplicated. The line of a wheel is driven from bit 0 of the shift register
-and from the state and safe-frame flops through a few gates. Those flops are
-parity-checked, but an upset of them reaches the line in the cycle of the
-upset, one cycle before the cut. The torquer gates come from the voted outputs
-of triplicated flops, so no single flop drives a gate.
+Every register between the verified store and the pins is triplicated, and the
+commands and duties carry their check bits as well. The line of a wheel is
+driven from the voted bit 0 of the shift register and the voted state and
+safe-frame flag through a few gates, and the torquer gates from the voted gate
+flops, so no single flop drives a pin. The only single registers of the unit
+are the event detail with its parity bit and the release count.
 
 Safe mode
 ---------
@@ -322,7 +345,7 @@ listed gives an error response. A write to a read-only register is ignored.
 The protection column gives how each register is held: ``TMR`` is a
 triplicated register whose copies load their majority every cycle, so one
 upset copy is outvoted at once and rewritten at the next edge with no event,
-and ``parity`` is the two check bits described above.
+and ``TMR parity`` adds the two check bits described above to every copy.
 
 ======  ==========  ======  ======  =======  ==========  ===============================
 Offset  Register    Bits    Access  Reset    Protection  Meaning
@@ -341,7 +364,8 @@ Offset  Register    Bits    Access  Reset    Protection  Meaning
 
 Channel bit ``w`` is wheel ``w``, bit ``4 + m`` is torquer ``m``. The release
 count is for software's information and shapes no output, so it is a single
-register. The clamp flags are triplicated, since software may decide on its
+register. An upset changes the count that ``RELEASE`` reads until the next
+reset, and none of the programs of this release reads it. The clamp flags are triplicated, since software may decide on its
 next commands from them.
 
 Wheel ``w`` at ``0x100 + 0x10 * w``:
@@ -349,11 +373,11 @@ Wheel ``w`` at ``0x100 + 0x10 * w``:
 ======  ==========  ======  ======  =======  ==========  ===============================
 Offset  Register    Bits    Access  Reset    Protection  Meaning
 ======  ==========  ======  ======  =======  ==========  ===============================
-+0x0    CMD         15:0    RW      0        parity      staged command, signed
++0x0    CMD         15:0    RW      0        TMR parity  staged command, signed
 +0x4    LIMIT       15:0    RW      0x7FFF   TMR         M, magnitude limit
 \                   31:16   RW      0xFFFF   TMR         S, slew limit per release
-+0x8    APPLIED     15:0    RO      0        parity      applied command
-\                   23:16   RO      0        parity      next sequence number
++0x8    APPLIED     15:0    RO      0        TMR parity  applied command
+\                   23:16   RO      0        TMR parity  next sequence number
 ======  ==========  ======  ======  =======  ==========  ===============================
 
 Torquer ``m`` at ``0x200 + 0x10 * m`` (large build only):
@@ -361,16 +385,16 @@ Torquer ``m`` at ``0x200 + 0x10 * m`` (large build only):
 ======  ==========  ======  ======  =======  ==========  ===============================
 Offset  Register    Bits    Access  Reset    Protection  Meaning
 ======  ==========  ======  ======  =======  ==========  ===============================
-+0x0    CMD         15:0    RW      0        parity      staged duty, signed, in cycles
++0x0    CMD         15:0    RW      0        TMR parity  staged duty, signed, in cycles
 +0x4    LIMIT       15:0    RW      0x7FFF   TMR         M, magnitude limit
 \                   31:16   RW      0xFFFF   TMR         S, slew limit per release
-+0x8    APPLIED     15:0    RO      0        parity      applied duty
++0x8    APPLIED     15:0    RO      0        TMR parity  applied duty
 +0xC    PWM         15:0    RW      6400     TMR         PERIOD in cycles
 \                   23:16   RW      16       TMR         DEAD_TIME in cycles
 ======  ==========  ======  ======  =======  ==========  ===============================
 
-A parity failure of ``CMD`` or ``APPLIED`` makes the command of that channel
-zero (a zero-torque frame, or every gate of the torquer low) and raises
+A parity failure of the voted ``CMD`` or ``APPLIED`` makes the command of that
+channel zero (a zero-torque frame, or every gate of the torquer low) and raises
 ``ERR_ACT_CHECK``, as described under Check bits. A failed ``CMD`` stays in
 force until software writes it again, a failed ``APPLIED`` until the next
 ``RELEASE``.
@@ -397,24 +421,30 @@ safe          safe mode with a frame in flight: inhibit and idle line in the sam
               cycle, one cut frame, zero frame after the gap, releases ignored
 pwm           positive, negative and zero duties, on-time per period, reversal with
               dead time, safe mode gates low
-check         planted flips in a staged command, a frame copy, an applied command
-              while idle, a held duty and an applied duty; zero frames and gates,
-              error details, recovery at the next write or release, one event
-              per bad staged command until it is written again
+check         the same bit flipped in two copies of a staged command, a frame
+              command, an applied command while idle, a held duty and an applied
+              duty; zero frames and gates, error details, recovery at the next
+              write or release, one event per bad staged command until it is
+              written again
 reset         power-on reset during a frame, access in the first cycle after reset,
               sequence restarting at zero
-upset         flips in wheel 0's shift register, CRC, bit-time counter and frame
-              sequence number during a frame, in one copy of each queue flag and in
-              its sequence number while idle; cut frames resent whole after the gap
-              under their own number, errors, the sequence number going on after
-              its upset, a queued frame sent in place of the resend
+upset         the same bit flipped in two copies of wheel 0's shift register, CRC,
+              bit-time counter and frame sequence number during a frame, and of
+              its sequence number while idle, and one copy of each queue flag;
+              cut frames resent whole after the gap under their own number,
+              errors, the sequence number going on after its failure, a queued
+              frame sent in place of the resend
 tmr           one copy of every triplicated group flipped while frames and periods
               run: bit time, limits, PWM settings, CHECK_ERR, release pulse, period
-              counter, gate and dead-time flops; voted value unchanged, copy
-              rewritten at the next edge, frames and gate on-time as without upsets
+              counter, gate and dead-time flops, staged and applied commands and
+              duties, held duty, and 32 random bits of the first and last
+              transmitter's registers during a frame; voted value unchanged, copy
+              rewritten at the next edge, frames and gate on-time as without
+              upsets, no check error
 resend        a resent frame cut again (given up, detail bit 9), a release and safe
               mode during the gap, an applied command that fails its check during
-              the gap (zero frame, detail bit 8)
+              the gap (zero frame, detail bit 8), each failure planted in two
+              copies
 report_upset  the limits test while one copy of a report group is flipped every
               seven cycles, each copy in turn: limiter flags of the first and last
               wheel (and torquer 0), report queue, transmitter reports of the first
