@@ -25,6 +25,7 @@
 `include "tb_scn_safeupset.svh"
 `include "tb_scn_sensup.svh"
 `include "tb_scn_uartup.svh"
+`include "tb_scn_actup.svh"
 
   task automatic configure_groups();
     escapes_configure();
@@ -50,6 +51,7 @@
     safeupset_configure();
     sensup_configure();
     uartup_configure();
+    actup_configure();
   endtask
 
   task automatic run_groups(output bit handled);
@@ -78,6 +80,7 @@
     if (!handled) safeupset_run(handled);
     if (!handled) sensup_run(handled);
     if (!handled) uartup_run(handled);
+    if (!handled) actup_run(handled);
   endtask
 
   task automatic finish_groups();
@@ -105,4 +108,5 @@
     safeupset_finish();
     sensup_finish();
     uartup_finish();
+    actup_finish();
   endtask
