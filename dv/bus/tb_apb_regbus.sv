@@ -350,8 +350,20 @@ module tb_apb_regbus;
     if (upsets < 1000) fail($sformatf("only %0d upsets planted", upsets));
   endtask
 
+  // The APB wait count raised to the hold-off limit in the cycle a data-side write and an APB
+  // write meet on one register: the data side must still go first
+  localparam int unsigned ArbUpsetWait = ApbMaxWait;
+
+  task automatic arb_upset();
+    @(negedge clk);
+    force u_regbus.apb_wait_q = ArbUpsetWait;
+    #0.1;
+    release u_regbus.apb_wait_q;
+    upsets++;
+  endtask
+
   // A data-side access and an APB access to one register presented in the same cycle
-  task automatic test_order();
+  task automatic test_order(bit upset);
     word_t rdata;
     bit    slverr;
     int    waits;
@@ -368,6 +380,7 @@ module tb_apb_regbus;
           repeat (2) @(posedge clk);
           data_req <= '{valid: 1'b1, write: 1'b1, addr: 16'(addr), wdata: 32'hD000_0000 + n,
                         strb: 4'hF, src: REG_SRC_DRAIN};
+          if (upset) arb_upset();
           @(posedge clk);
           data_req <= '0;
         end
@@ -469,7 +482,8 @@ module tb_apb_regbus;
     case (test)
       "random": test_random();
       "upset":  test_upset();
-      "order":  test_order();
+      "order":  test_order(1'b0);
+      "order_upset": test_order(1'b1);
       "reset":  test_reset();
       default:  fail($sformatf("unknown test %s", test));
     endcase
