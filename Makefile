@@ -23,10 +23,6 @@ KNOWN_FAILURES += top_irq_fifo_hold_small
 # top_uc3_worst_large, top_uc3_worst_small: use case 3 at its longest gives the safe pattern
 # 2,481 and 2,487 cycles after the first flag, over the 2,000 allowed
 KNOWN_FAILURES += top_uc3_worst_large top_uc3_worst_small
-# top_reset_sync_upset_<build>: one upset of the power-on synchronizer resets the whole block
-KNOWN_FAILURES += top_reset_sync_upset_large top_reset_sync_upset_small
-# top_irq_sync_upset_<build>: one upset of an interrupt synchronizer runs the handler once more
-KNOWN_FAILURES += top_irq_sync_upset_large top_irq_sync_upset_small
 # top_apb_capture_upset_<build>: one upset of the APB subordinate's capture writes a wrong word
 KNOWN_FAILURES += top_apb_capture_upset_large top_apb_capture_upset_small
 # top_inject_event_upset_<build>: one upset of the injector plants a flip or raises ERR_INJECT

@@ -41,7 +41,8 @@ Ports
 -----
 
 Every port is synchronous to ``clk_i`` except ``rst_ni``, ``uart_rx_i``, ``spi_miso_i`` and
-``irq_i``, which are synchronized inside the block by two flops.
+``irq_i``, which are synchronized inside the block by two flops. ``rst_ni`` and ``irq_i`` pass
+three such chains each, and the block takes the majority of the three.
 
 .. list-table::
    :header-rows: 1
@@ -122,7 +123,8 @@ Every port is synchronous to ``clk_i`` except ``rst_ni``, ``uart_rx_i``, ``spi_m
    * - ``irq_i``
      - in
      - 16
-     - External interrupts, VIC sources 16 to 31.
+     - External interrupts, VIC sources 16 to 31. A rise is seen for sure when the line stays
+       high for longer than one clock period.
    * - ``safe_mode_o``
      - out
      - 1

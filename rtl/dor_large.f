@@ -51,6 +51,8 @@ rtl/bus/dor_cycle_timer.sv
 rtl/bus/dor_regbus.sv
 rtl/bus/dor_rst_gen.sv
 rtl/bus/dor_sync.sv
+rtl/bus/dor_sync_tmr.sv
+rtl/bus/dor_rst_vote.sv
 rtl/bus/dor_reg_rsp.sv
 rtl/bus/dor_sys_regs.sv
 rtl/bus/dor_vic.sv

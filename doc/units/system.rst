@@ -4,9 +4,9 @@ System blocks
 This unit holds the blocks around the core complex that every program needs: the vectored
 interrupt controller (``dor_vic``), the control-cycle timer (``dor_cycle_timer``), the system
 register block (``dor_sys_regs``), the reset generator (``dor_rst_gen``) and the two-flop
-synchronizer wrapper (``dor_sync``). All three register blocks are targets of the register
-fabric, run on the synchronized power-on reset and answer every request exactly one cycle after
-it. Only the low 12 bits of the offset are decoded, an offset that is not listed is answered with
+synchronizer wrapper (``dor_sync``) with its voted form (``dor_sync_tmr``). All three register
+blocks are targets of the register fabric, run on the synchronized power-on reset and answer
+every request exactly one cycle after it. Only the low 12 bits of the offset are decoded, an offset that is not listed is answered with
 an error and has no effect, writes honour the byte strobes, and no read has a side effect. The
 last point matters because the core's device loads are logged and replayed after a rollback.
 
@@ -455,9 +455,36 @@ after ``por_rst_no``. The core complex (cores, lockstep, checkpoint, epoch logic
 replay log, retry and rollback) runs on ``core_rst_no``. Everything else, these register blocks
 and the safety manager included, runs on ``por_rst_no``, so a core reset leaves them untouched.
 
+Both resets are built three times, because one upset of a last stage would otherwise reset the
+whole block, or the core complex, for a cycle. The power-on reset comes from three ``dor_sync``
+chains that ``rst_ni`` clears and that load 1, and the core-complex reset from three flops that
+each load the voted power-on reset and the request. Each output is the majority of its three
+last stages, formed in ``dor_rst_vote``. An upset copy is outvoted and loads the right value
+again within two edges (one for the core-complex stage), so no copy needs majority feedback.
+When metastability after ``rst_ni`` rises lets the chains release on different edges, the vote
+releases on the second of them, as a single chain would, so the timing above is unchanged.
+
+The vote drives asynchronous resets, so a pulse on it, however short, resets every flop behind
+it. ``dor_rst_vote`` therefore forms the majority as a NAND of three pair terms, each the NAND
+of two copies, and keeps the three pair nets (``keep``), so that synthesis cannot fold one copy
+into the term of the other two. Take the power-on reset in normal running, with all copies at 1,
+and an upset of copy A to 0. Copies B and C do not move, so their pair net stays at 0 and holds
+the output NAND at 1 whatever the other two pair nets do while A switches. With B and C at 0
+(in reset), both pair nets that contain A are already held at 1 by B or C, so A cannot move them.
+Every copy only rises at a release, and the majority of rising inputs rises once, so the release
+has no pulse either. Note that this holds for the netlist only as long as the three pair nets
+survive synthesis, which the synthesis flow does not check yet.
+
 ``dor_sync`` is the two-flop synchronizer wrapper (parameters ``Width`` and ``ResetValue``,
 ports ``clk_i``, ``rst_ni``, ``d_i`` and ``q_o``). The periphery uses it for UART RX and SPI MISO,
-and the top for ``irq_i``. Its output follows the input after two edges.
+and the reset generator for the power-on reset. Its output follows the input after two edges.
+Its flops are kept, so that synthesis neither merges the chains of a voted synchronizer nor
+retimes them. ``dor_sync_tmr`` holds three ``dor_sync`` chains of one input and their bitwise
+majority, with the same parameters and ports. The top uses it for ``irq_i``. An upset of one
+chain's flop used to reach the VIC as a one-cycle pulse, which an edge source takes as one more
+interrupt. Now it is outvoted. A change of the input that the chains catch one edge apart is
+still seen once, two or three edges after it, because every chain moves once and the vote
+follows the second.
 
 During a power-on reset every output of the three register blocks is low and no request is
 answered. A request in the first cycle after ``por_rst_no`` rises is answered normally.
@@ -532,3 +559,11 @@ after its request.
      - power-on reset assertion and release timing, a core reset alone
    * - ``sys_sync``
      - synchronizer delay and reset value, reset in mid-traffic, first-cycle access
+   * - ``sys_rst_gen_upset``
+     - each stage of each copy of both resets flipped in turn, with the core reset released and
+       held. Neither output changes value, and every copy is back within three cycles. The
+       simulation has no gate delays, so it cannot show a pulse of the vote itself
+   * - ``sys_sync_upset``
+     - the voted synchronizer's delay, then twelve upsets of either stage of one chain, half of
+       them followed by a change of the input. The output changes exactly six times, once per
+       input change, and always by the whole input word

@@ -1,4 +1,4 @@
-// Unit testbench of the system registers, the reset generator and the synchronizer
+// Unit testbench of the system registers, the reset generator and the synchronizers
 `timescale 1ns / 1ps
 
 module tb_sys;
@@ -74,6 +74,19 @@ module tb_sys;
       .rst_ni(por_rst_n),
       .d_i   (sync_d),
       .q_o   (sync_q)
+  );
+
+  // Voted synchronizer
+  logic [SyncW-1:0] vote_q;
+
+  dor_sync_tmr #(
+      .Width     (SyncW),
+      .ResetValue(SyncReset)
+  ) u_sync_tmr (
+      .clk_i (clk),
+      .rst_ni(por_rst_n),
+      .d_i   (sync_d),
+      .q_o   (vote_q)
   );
 
   int errors;
@@ -318,6 +331,106 @@ module tb_sys;
     if (err || value != 32'd4) fail($sformatf("SB_WATERMARK in the first cycle reads %0d", value));
   endtask
 
+  // Every value change of the two reset outputs, to check that an upset moves neither
+  int por_changes;
+  int core_changes;
+  always @(por_rst_n) por_changes++;
+  always @(core_rst_n) core_changes++;
+
+  // One flop of one copy at a falling edge; it keeps the flipped value to the next rising edge
+  logic [SyncW-1:0] flip_value;
+`define TB_SYS_FLIP(PATH) \
+      begin \
+        @(negedge clk); \
+        flip_value = SyncW'(~PATH); \
+        force PATH = flip_value[$bits(PATH)-1:0]; \
+        #1ps; \
+        release PATH; \
+      end
+
+  // Each stage of each copy of the reset generator flipped in turn, while both resets are
+  // released and again while the core reset is held by its request. Neither output may move,
+  // and each copy must be back within two edges.
+  task automatic test_rst_gen_upset();
+    for (int held = 0; held < 2; held++) begin
+      @(negedge clk);
+      core_reset_req = held[0];
+      cycles(3);
+      por_changes  = 0;
+      core_changes = 0;
+      for (int flop = 0; flop < 9; flop++) begin
+        case (flop)
+          0: `TB_SYS_FLIP(u_rst_gen.g_por[0].u_sync.meta_q)
+          1: `TB_SYS_FLIP(u_rst_gen.g_por[0].u_sync.sync_q)
+          2: `TB_SYS_FLIP(u_rst_gen.g_por[1].u_sync.meta_q)
+          3: `TB_SYS_FLIP(u_rst_gen.g_por[1].u_sync.sync_q)
+          4: `TB_SYS_FLIP(u_rst_gen.g_por[2].u_sync.meta_q)
+          5: `TB_SYS_FLIP(u_rst_gen.g_por[2].u_sync.sync_q)
+          6: `TB_SYS_FLIP(u_rst_gen.core_rst_a_q)
+          7: `TB_SYS_FLIP(u_rst_gen.core_rst_b_q)
+          default: `TB_SYS_FLIP(u_rst_gen.core_rst_c_q)
+        endcase
+        cycles(3);
+        if (u_rst_gen.por_copy_n !== 3'b111) fail($sformatf("power-on copy not back after flop %0d", flop));
+        if ({u_rst_gen.core_rst_a_q, u_rst_gen.core_rst_b_q, u_rst_gen.core_rst_c_q} !== {3{!held[0]}}) begin
+          fail($sformatf("core reset copy not back after flop %0d", flop));
+        end
+      end
+      if (por_changes != 0) fail($sformatf("power-on reset moved %0d times", por_changes));
+      if (core_changes != 0) fail($sformatf("core reset moved %0d times", core_changes));
+      if (por_rst_n !== 1'b1 || core_rst_n !== !held[0]) fail("reset outputs wrong after the upsets");
+    end
+    @(negedge clk);
+    core_reset_req = 1'b0;
+    cycles(3);
+    if (core_rst_n !== 1'b1) fail("core reset not released after the upsets");
+  endtask
+
+  // The voted synchronizer follows its input after two edges, and an upset of either stage of
+  // one chain, with the input still or changing, does not reach its output
+  logic [SyncW-1:0] vote_seen[$];
+  always @(posedge clk) if (por_rst_n) vote_seen.push_back(vote_q);
+
+  task automatic test_sync_upset();
+    int changes;
+    if (vote_q !== 4'b0000) fail("voted synchronizer output not settled to its input");
+    @(negedge clk);
+    sync_d = 4'b0110;
+    @(posedge clk);
+    #1ns;
+    if (vote_q !== 4'b0000) fail("voted synchronizer passed data after one edge");
+    @(posedge clk);
+    #1ns;
+    if (vote_q !== 4'b0110) fail("voted synchronizer output not there after two edges");
+    cycles(2);
+    vote_seen.delete();
+    for (int round = 0; round < 12; round++) begin
+      case (round % 6)
+        0: `TB_SYS_FLIP(u_sync_tmr.g_chain[0].u_sync.meta_q)
+        1: `TB_SYS_FLIP(u_sync_tmr.g_chain[1].u_sync.sync_q)
+        2: `TB_SYS_FLIP(u_sync_tmr.g_chain[2].u_sync.meta_q)
+        3: `TB_SYS_FLIP(u_sync_tmr.g_chain[0].u_sync.sync_q)
+        4: `TB_SYS_FLIP(u_sync_tmr.g_chain[1].u_sync.meta_q)
+        default: `TB_SYS_FLIP(u_sync_tmr.g_chain[2].u_sync.sync_q)
+      endcase
+      // The input changes in the cycle after the upset in every other round
+      if (round % 2 == 1) sync_d = ~sync_d;
+      cycles(4);
+    end
+    // Each of the six changes of the input reaches the output once, and nothing else does
+    changes = 0;
+    for (int i = 1; i < vote_seen.size(); i++) begin
+      if (vote_seen[i] !== vote_seen[i-1]) changes++;
+      if (vote_seen[i] !== vote_seen[i-1] && vote_seen[i] !== ~vote_seen[i-1]) begin
+        fail($sformatf("voted synchronizer output %b after %b", vote_seen[i], vote_seen[i-1]));
+      end
+    end
+    if (changes != 6) fail($sformatf("voted synchronizer output changed %0d times for 6 input changes", changes));
+    if (vote_q !== sync_d) fail("voted synchronizer output not equal to its input at the end");
+  endtask
+
+`undef TB_SYS_FLIP
+
   initial begin
     repeat (MaxCycles) @(posedge clk);
     $fatal(1, "cycle limit of %0d reached", MaxCycles);
@@ -347,6 +460,8 @@ module tb_sys;
       "regs":    test_regs();
       "rst_gen": test_rst_gen();
       "sync":    test_sync();
+      "rst_gen_upset": test_rst_gen_upset();
+      "sync_upset": test_sync_upset();
       "upset":   test_upset();
       default:   fail($sformatf("unknown test %s", test));
     endcase

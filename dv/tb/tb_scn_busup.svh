@@ -62,15 +62,16 @@
         release PATH; \
       end
 
+  // One copy of each triplicated group, a different copy for each flip
   task automatic busup_force(string flop, int unsigned bit_index);
     case (flop)
-      "por_sync": `BUSUP_FLIP(dut.u_rst_gen.por_sync_q, bit_index)
-      "por_meta": `BUSUP_FLIP(dut.u_rst_gen.por_meta_q, bit_index)
-      "core_rst": `BUSUP_FLIP(dut.u_rst_gen.core_rst_q, bit_index)
-      "irq_meta_a": `BUSUP_FLIP(dut.u_periph.u_irq_sync.meta_q, bit_index)
-      "irq_sync_b": `BUSUP_FLIP(dut.u_periph.u_irq_sync.sync_q, bit_index)
-      "irq_sync_c": `BUSUP_FLIP(dut.u_periph.u_irq_sync.sync_q, bit_index)
-      "irq_meta_c": `BUSUP_FLIP(dut.u_periph.u_irq_sync.meta_q, bit_index)
+      "por_sync": `BUSUP_FLIP(dut.u_rst_gen.g_por[0].u_sync.sync_q, bit_index)
+      "por_meta": `BUSUP_FLIP(dut.u_rst_gen.g_por[1].u_sync.meta_q, bit_index)
+      "core_rst": `BUSUP_FLIP(dut.u_rst_gen.core_rst_c_q, bit_index)
+      "irq_meta_a": `BUSUP_FLIP(dut.u_periph.u_irq_sync.g_chain[0].u_sync.meta_q, bit_index)
+      "irq_sync_b": `BUSUP_FLIP(dut.u_periph.u_irq_sync.g_chain[1].u_sync.sync_q, bit_index)
+      "irq_sync_c": `BUSUP_FLIP(dut.u_periph.u_irq_sync.g_chain[2].u_sync.sync_q, bit_index)
+      "irq_meta_c": `BUSUP_FLIP(dut.u_periph.u_irq_sync.g_chain[2].u_sync.meta_q, bit_index)
       "apb_wdata": `BUSUP_FLIP(dut.u_periph.u_apb_sub.wdata_q, bit_index)
       "apb_addr": `BUSUP_FLIP(dut.u_periph.u_apb_sub.addr_q, bit_index)
       "apb_state": `BUSUP_FLIP(dut.u_periph.u_apb_sub.state_q, bit_index)

@@ -11,8 +11,9 @@ module dor_sync #(
   output logic [Width-1:0] q_o
 );
 
-  logic [Width-1:0] meta_q;
-  logic [Width-1:0] sync_q;
+  // Kept, so that synthesis neither merges the chains of a voted synchronizer nor retimes them
+  (* keep *)logic [Width-1:0] meta_q;
+  (* keep *)logic [Width-1:0] sync_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

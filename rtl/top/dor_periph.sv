@@ -150,7 +150,7 @@ module dor_periph
   logic                 irq_actuator;
   logic                 irq_safety;
 
-  dor_sync #(
+  dor_sync_tmr #(
     .Width(NumExtIrq)
   ) u_irq_sync (
     .clk_i (clk_i),
