@@ -127,8 +127,23 @@ sub-word write passes ``PSTRB`` on, and the TCM turns it into a read-modify-writ
 ``PSTRB`` zero to a mapped address changes nothing and ends without error. ``PPROT`` is not
 checked.
 
-``PREADY`` comes from a register and is low in reset and in the first cycle after it. It is also
-gated by the reset itself, because a state register that powers up in the DONE state and sees no
+The subordinate's transfer state (state, target and the PSLVERR flag, 5 bits) and its capture of
+the transfer (``PWRITE``, ``PADDR``, ``PWDATA`` and ``PSTRB``, 69 bits) are triplicated in two
+``dor_tmr_reg``. Without the vote, an upset between the capture and the grant wrote a wrong word
+or to a wrong address, and an upset of the state ended a transfer early or sent it to another
+target. A TCM can hold the request for up to 21 cycles (*Tightly coupled memories*), so that window
+is long. The request goes to the targets from the voter, so it stays registered and its timing
+does not change. Only the read data register, the last stage before ``PRDATA``, stays single.
+
+We first meant to drop the capture and compare the captured request with the live bus in the
+cycle it is issued. That was not built. To stop a wrong write, the request would have had to be
+withdrawn while a TCM or the fabric still held it waiting, which both forbid, and a withdrawn
+request loses the hold-off count it has built up. The compare would also have put the APB pins
+on the TCM's ready path into the cores' fetch, and a copy that had failed for good would have
+made the subordinate capture again forever, so that ``PREADY`` never rose.
+
+``PREADY`` comes from the voted state register and is low in reset and in the first cycle after
+it. It is also gated by the reset itself, because a state register that powers up in the DONE state and sees no
 falling reset edge (the power-on reset can come up already low) would otherwise signal a transfer
 end before the first clock. A transfer that the host started while reset was held is served once
 reset ends. The subordinate is on the power-on reset.
@@ -170,7 +185,10 @@ hold-off limit above, where the APB goes first.
 
 The fabric holds no request. The route of each response (pending flag, APB or data side, missing
 block and block number, 7 bits) is triplicated, because an upset there would hand a device read
-to the wrong requester or drop it.
+to the wrong requester or drop it. The ready flag after reset and the APB wait count (1 and 5
+bits) are triplicated as well. An upset of the wait count could make the APB urgent, so that an
+APB write that met a data-side write on one register landed first and was then overwritten, and
+an upset of the ready flag held both sides back for a cycle.
 
 Verification
 ------------
@@ -208,5 +226,11 @@ Verification
      - a transfer started in reset, a setup phase in the first cycle after reset, a reset in
        mid-transfer with data-side traffic, no PREADY in reset
    * - ``apb_upset``
-     - as ``apb_random``, with a bit of one copy of the fabric's response route flipped at a
-       falling edge in every cycle with a response pending; the same checks must pass
+     - as ``apb_random``, with a bit of one copy flipped at a falling edge in every cycle: the
+       fabric's response route while a response is pending, otherwise, while ``PSEL`` is high,
+       the subordinate's state or capture, the fabric's ready flag or its APB wait count, each
+       group and copy in turn; the same checks must pass
+   * - ``apb_order_upset``
+     - as ``apb_order``, with one copy of the APB wait count set to the hold-off limit in the
+       cycle the two writes meet: the data side still goes first (with a single wait count the
+       APB went first in all 20 rounds)

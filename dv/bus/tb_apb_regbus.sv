@@ -320,25 +320,45 @@ module tb_apb_regbus;
     end
   endtask
 
-  // Upsets: one copy of the fabric's response route takes a flipped bit at a falling edge in
-  // every cycle with a response pending. Every access must be answered as without them.
+  // Upsets: one copy of a triplicated register takes a flipped bit at a falling edge in every
+  // cycle, the fabric's response route while a response is pending and the subordinate's
+  // transfer state and captured transfer, the fabric's ready flag and the APB wait count while
+  // a transfer is in flight. Every access must be answered as without them.
   logic [255:0] upset_word;
   int upsets = 0;
+
+  task automatic upset_copy(int unsigned group, int unsigned copy);
+    case (group * 3 + copy)
+      0: `DOR_TB_FLIP_COPY(u_regbus.u_route.copy_a_q, upset_word)
+      1: `DOR_TB_FLIP_COPY(u_regbus.u_route.copy_b_q, upset_word)
+      2: `DOR_TB_FLIP_COPY(u_regbus.u_route.copy_c_q, upset_word)
+      3: `DOR_TB_FLIP_COPY(u_apb.u_capture.copy_a_q, upset_word)
+      4: `DOR_TB_FLIP_COPY(u_apb.u_capture.copy_b_q, upset_word)
+      5: `DOR_TB_FLIP_COPY(u_apb.u_capture.copy_c_q, upset_word)
+      6: `DOR_TB_FLIP_COPY(u_apb.u_ctrl.copy_a_q, upset_word)
+      7: `DOR_TB_FLIP_COPY(u_apb.u_ctrl.copy_b_q, upset_word)
+      8: `DOR_TB_FLIP_COPY(u_apb.u_ctrl.copy_c_q, upset_word)
+      9: `DOR_TB_FLIP_COPY(u_regbus.u_active.copy_a_q, upset_word)
+      10: `DOR_TB_FLIP_COPY(u_regbus.u_active.copy_b_q, upset_word)
+      11: `DOR_TB_FLIP_COPY(u_regbus.u_active.copy_c_q, upset_word)
+      12: `DOR_TB_FLIP_COPY(u_regbus.u_apb_wait.copy_a_q, upset_word)
+      13: `DOR_TB_FLIP_COPY(u_regbus.u_apb_wait.copy_b_q, upset_word)
+      default: `DOR_TB_FLIP_COPY(u_regbus.u_apb_wait.copy_c_q, upset_word)
+    endcase
+  endtask
 
   task automatic upset_loop();
     forever begin
       @(negedge clk);
       if (u_regbus.rsp_pending_q) begin
-        case (upsets % 3)
-          0: `DOR_TB_FLIP_COPY(u_regbus.u_route.copy_a_q, upset_word)
-          1: `DOR_TB_FLIP_COPY(u_regbus.u_route.copy_b_q, upset_word)
-          default: `DOR_TB_FLIP_COPY(u_regbus.u_route.copy_c_q, upset_word)
-        endcase
+        upset_copy(0, upsets % 3);
+        upsets++;
+      end else if (psel) begin
+        upset_copy(1 + (upsets / 3) % 4, upsets % 3);
         upsets++;
       end
     end
   endtask
-
 
   task automatic test_upset();
     fork
@@ -350,15 +370,22 @@ module tb_apb_regbus;
     if (upsets < 1000) fail($sformatf("only %0d upsets planted", upsets));
   endtask
 
-  // The APB wait count raised to the hold-off limit in the cycle a data-side write and an APB
-  // write meet on one register: the data side must still go first
+  // The APB wait count of one copy raised to the hold-off limit in the cycle a data-side write
+  // and an APB write meet on one register: the data side must still go first
   localparam int unsigned ArbUpsetWait = ApbMaxWait;
 
   task automatic arb_upset();
     @(negedge clk);
-    force u_regbus.apb_wait_q = ArbUpsetWait;
+    upset_word = 256'(ArbUpsetWait);
+    case (upsets % 3)
+      0: force u_regbus.u_apb_wait.copy_a_q = upset_word[$bits(u_regbus.u_apb_wait.copy_a_q)-1:0];
+      1: force u_regbus.u_apb_wait.copy_b_q = upset_word[$bits(u_regbus.u_apb_wait.copy_b_q)-1:0];
+      default: force u_regbus.u_apb_wait.copy_c_q = upset_word[$bits(u_regbus.u_apb_wait.copy_c_q)-1:0];
+    endcase
     #0.1;
-    release u_regbus.apb_wait_q;
+    release u_regbus.u_apb_wait.copy_a_q;
+    release u_regbus.u_apb_wait.copy_b_q;
+    release u_regbus.u_apb_wait.copy_c_q;
     upsets++;
   endtask
 

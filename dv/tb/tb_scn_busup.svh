@@ -62,6 +62,14 @@
         release PATH; \
       end
 
+  // Field offsets in the subordinate's triplicated capture and control registers
+  localparam int unsigned BusupCaptureStrb = 0;
+  localparam int unsigned BusupCaptureWdata = 4;
+  localparam int unsigned BusupCaptureAddr = 36;
+  localparam int unsigned BusupCaptureWrite = 68;
+  localparam int unsigned BusupCtrlTarget = 1;
+  localparam int unsigned BusupCtrlState = 3;
+
   // One copy of each triplicated group, a different copy for each flip
   task automatic busup_force(string flop, int unsigned bit_index);
     case (flop)
@@ -72,12 +80,12 @@
       "irq_sync_b": `BUSUP_FLIP(dut.u_periph.u_irq_sync.g_chain[1].u_sync.sync_q, bit_index)
       "irq_sync_c": `BUSUP_FLIP(dut.u_periph.u_irq_sync.g_chain[2].u_sync.sync_q, bit_index)
       "irq_meta_c": `BUSUP_FLIP(dut.u_periph.u_irq_sync.g_chain[2].u_sync.meta_q, bit_index)
-      "apb_wdata": `BUSUP_FLIP(dut.u_periph.u_apb_sub.wdata_q, bit_index)
-      "apb_addr": `BUSUP_FLIP(dut.u_periph.u_apb_sub.addr_q, bit_index)
-      "apb_state": `BUSUP_FLIP(dut.u_periph.u_apb_sub.state_q, bit_index)
-      "apb_target": `BUSUP_FLIP(dut.u_periph.u_apb_sub.target_q, bit_index)
-      "apb_strb": `BUSUP_FLIP(dut.u_periph.u_apb_sub.strb_q, bit_index)
-      "apb_write": `BUSUP_FLIP(dut.u_periph.u_apb_sub.write_q, bit_index)
+      "apb_wdata": `BUSUP_FLIP(dut.u_periph.u_apb_sub.u_capture.copy_a_q, BusupCaptureWdata + bit_index)
+      "apb_addr": `BUSUP_FLIP(dut.u_periph.u_apb_sub.u_capture.copy_b_q, BusupCaptureAddr + bit_index)
+      "apb_state": `BUSUP_FLIP(dut.u_periph.u_apb_sub.u_ctrl.copy_b_q, BusupCtrlState + bit_index)
+      "apb_target": `BUSUP_FLIP(dut.u_periph.u_apb_sub.u_ctrl.copy_c_q, BusupCtrlTarget + bit_index)
+      "apb_strb": `BUSUP_FLIP(dut.u_periph.u_apb_sub.u_capture.copy_c_q, BusupCaptureStrb + bit_index)
+      "apb_write": `BUSUP_FLIP(dut.u_periph.u_apb_sub.u_capture.copy_a_q, BusupCaptureWrite + bit_index)
       "inj_err": `BUSUP_FLIP(dut.u_periph.u_safety_unit.u_inject.err_q, bit_index)
       "inj_out": `BUSUP_FLIP(dut.u_periph.u_safety_unit.u_inject.inj_q, bit_index)
       default: fail($sformatf("busup: no force for %s", flop));

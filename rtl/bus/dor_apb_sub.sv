@@ -1,8 +1,8 @@
 // APB4 subordinate for the host: TCM image loading and device registers.
 // We decode each transfer with the core's memory map, pass it to the ITCM, the DTCM or the
 // register fabric and end the access phase once the target has answered. Unmapped and AHB
-// addresses end at once with PSLVERR. PREADY comes from the state register and is also gated by
-// the reset, so it stays low in reset and in the first cycle after it.
+// addresses end at once with PSLVERR. PREADY comes from the voted state register and is also
+// gated by the reset, so it stays low in reset and in the first cycle after it.
 `include "dor_assert.svh"
 
 module dor_apb_sub
@@ -70,21 +70,51 @@ module dor_apb_sub
     endcase
   endfunction
 
-  state_e                 state_q;
-  target_e                target_q;
-  logic                   write_q;
-  word_t                  addr_q;
-  word_t                  wdata_q;
-  logic    [NumBytes-1:0] strb_q;
-  word_t                  rdata_q;
-  logic                   slverr_q;
+  // Transfer state, triplicated: an upset here would end a transfer early, send it to another
+  // target or report a wrong PSLVERR
+  typedef struct packed {
+    state_e  state;
+    target_e target;
+    logic    slverr;
+  } ctrl_t;
+
+  // Captured transfer, triplicated: an upset between the capture and the grant would write a
+  // wrong word or address
+  typedef struct packed {
+    logic                write;
+    word_t               addr;
+    word_t               wdata;
+    logic [NumBytes-1:0] strb;
+  } capture_t;
+
+  ctrl_t                   ctrl_q;
+  ctrl_t                   ctrl_d;
+  capture_t                capture_q;
+  capture_t                capture_d;
+  logic                    capture;
+  state_e                  state_q;
+  target_e                 target_q;
+  logic                    write_q;
+  word_t                   addr_q;
+  word_t                   wdata_q;
+  logic     [NumBytes-1:0] strb_q;
+  logic                    slverr_q;
+  word_t                   rdata_q;
+
+  assign state_q  = ctrl_q.state;
+  assign target_q = ctrl_q.target;
+  assign slverr_q = ctrl_q.slverr;
+  assign write_q  = capture_q.write;
+  assign addr_q   = capture_q.addr;
+  assign wdata_q  = capture_q.wdata;
+  assign strb_q   = capture_q.strb;
 
   // Transfer capture and sequencing
-  target_e                target;
-  logic                   target_ready;
-  logic                   rsp_valid;
-  word_t                  rsp_rdata;
-  logic                   rsp_err;
+  target_e target;
+  logic    target_ready;
+  logic    rsp_valid;
+  word_t   rsp_rdata;
+  logic    rsp_err;
 
   assign target = target_of(paddr_i);
 
@@ -117,52 +147,73 @@ module dor_apb_sub
     endcase
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      state_q  <= ST_IDLE;
-      target_q <= TARGET_NONE;
-      write_q  <= 1'b0;
-      slverr_q <= 1'b0;
-    end else begin
-      unique case (state_q)
-        ST_IDLE: begin
-          if (psel_i) begin
-            target_q <= target;
-            write_q <= pwrite_i;
-            slverr_q <= (target == TARGET_NONE);
-            // Unmapped, or a write that enables no byte: nothing to pass on
-            state_q  <= (target == TARGET_NONE || (pwrite_i && pstrb_i == '0)) ? ST_DONE
-                      : ST_REQUEST;
-          end
+  always_comb begin
+    ctrl_d = ctrl_q;
+    unique case (state_q)
+      ST_IDLE: begin
+        if (psel_i) begin
+          ctrl_d.target = target;
+          ctrl_d.slverr = (target == TARGET_NONE);
+          // Unmapped, or a write that enables no byte: nothing to pass on
+          ctrl_d.state  = (target == TARGET_NONE || (pwrite_i && pstrb_i == '0)) ? ST_DONE
+                        : ST_REQUEST;
         end
-        ST_REQUEST: begin
-          if (target_ready) begin
-            // A TCM write is complete once granted; register writes wait for err
-            state_q <= (write_q && target_q != TARGET_REG) ? ST_DONE : ST_WAIT;
-          end
+      end
+      ST_REQUEST: begin
+        if (target_ready) begin
+          // A TCM write is complete once granted; register writes wait for err
+          ctrl_d.state = (write_q && target_q != TARGET_REG) ? ST_DONE : ST_WAIT;
         end
-        ST_WAIT: begin
-          if (rsp_valid) begin
-            slverr_q <= rsp_err;
-            state_q  <= ST_DONE;
-          end
+      end
+      ST_WAIT: begin
+        if (rsp_valid) begin
+          ctrl_d.slverr = rsp_err;
+          ctrl_d.state  = ST_DONE;
         end
-        ST_DONE: begin
-          state_q <= ST_IDLE;
-        end
-        default: begin
-          state_q <= ST_IDLE;
-        end
-      endcase
-    end
+      end
+      ST_DONE: begin
+        ctrl_d.state = ST_IDLE;
+      end
+      default: begin
+        ctrl_d.state = ST_IDLE;
+      end
+    endcase
   end
 
+  dor_tmr_reg #(
+    .Width     ($bits(ctrl_t)),
+    .ResetValue({ST_IDLE, TARGET_NONE, 1'b0})
+  ) u_ctrl (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (ctrl_d),
+    .q_o   (ctrl_q)
+  );
+
+  // PWDATA need not be valid in a read, so the copies may hold unknown data that nothing reads
+  assign capture = (state_q == ST_IDLE) && psel_i;
+  assign capture_d = '{
+          write: pwrite_i,
+          addr: paddr_i,
+          wdata: pwdata_i,
+          strb: pwrite_i ? pstrb_i : '0
+      };
+
+  dor_tmr_reg #(
+    .Width     ($bits(capture_t)),
+    .ResetValue('0),
+    .CheckKnown(1'b0)
+  ) u_capture (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (capture),
+    .d_i   (capture_d),
+    .q_o   (capture_q)
+  );
+
+  // Read data, the last stage before PRDATA
   always_ff @(posedge clk_i) begin
-    if (state_q == ST_IDLE && psel_i) begin
-      addr_q  <= paddr_i;
-      wdata_q <= pwdata_i;
-      strb_q  <= pwrite_i ? pstrb_i : '0;
-    end
     if (state_q == ST_IDLE) begin
       rdata_q <= '0;
     end else if (state_q == ST_WAIT && rsp_valid && !write_q) begin

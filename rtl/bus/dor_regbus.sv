@@ -45,16 +45,21 @@ module dor_regbus
 
   // Neither side is ready in reset or in the cycle after it. The reset also gates ready
   // directly, because a flop that powers up set and never sees a reset edge would otherwise
-  // open the port until the first clock.
+  // open the port until the first clock. The flag and the wait count are triplicated, because
+  // an upset of either would change which side reaches a register first.
   logic                  active_q;
+  logic      [WaitW-1:0] apb_wait_d;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      active_q <= 1'b0;
-    end else begin
-      active_q <= 1'b1;
-    end
-  end
+  dor_tmr_reg #(
+    .Width     (1),
+    .ResetValue(1'b0)
+  ) u_active (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (1'b1),
+    .q_o   (active_q)
+  );
 
   assign apb_urgent   = apb_req_i.valid && (apb_wait_q >= WaitW'(ApbMaxWait));
   assign data_ready_o = rst_ni && active_q && !apb_urgent;
@@ -77,15 +82,24 @@ module dor_regbus
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      apb_wait_q <= '0;
-    end else if (apb_req_i.valid && !grant_apb) begin
-      apb_wait_q <= (apb_wait_q == '1) ? apb_wait_q : apb_wait_q + 1'b1;
+  always_comb begin
+    if (apb_req_i.valid && !grant_apb) begin
+      apb_wait_d = (apb_wait_q == '1) ? apb_wait_q : apb_wait_q + 1'b1;
     end else begin
-      apb_wait_q <= '0;
+      apb_wait_d = '0;
     end
   end
+
+  dor_tmr_reg #(
+    .Width     (WaitW),
+    .ResetValue('0)
+  ) u_apb_wait (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (apb_wait_d),
+    .q_o   (apb_wait_q)
+  );
 
   // Fan-out; only the addressed block sees valid
   for (genvar b = 0; b < NumBlocks; b++) begin : g_block
