@@ -23,8 +23,6 @@ KNOWN_FAILURES += top_irq_fifo_hold_small
 # top_uc3_worst_large, top_uc3_worst_small: use case 3 at its longest gives the safe pattern
 # 2,481 and 2,487 cycles after the first flag, over the 2,000 allowed
 KNOWN_FAILURES += top_uc3_worst_large top_uc3_worst_small
-# top_inject_event_upset_<build>: one upset of the injector plants a flip or raises ERR_INJECT
-KNOWN_FAILURES += top_inject_event_upset_large top_inject_event_upset_small
 
 .PHONY: all lint test elab model formal mutants format clean lint-mutant $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 

@@ -389,11 +389,21 @@ register's valid bit drops an event or logs a stale one.
    * - collector: holding valid bits, write-stage valid bit and the lost count of the cycle
      - 28
      - drop an event from the log, log a stale one, or miscount ``LOG_LOST``
+   * - injector: the request register of ``inj_o`` and the valid bit of ``ERR_INJECT``
+     - 75
+     - plant a flip in a core, a TCM, the checkpoint or a sensor frame, or raise ``ERR_INJECT``,
+       while injection is on
 
 The settings are triplicated as described under Registers. The remaining single flops only
 change what software reads: the per-source counters, the deadline monitor's counters, the
 source, class, detail and timestamp held for the log and in its write stage, the log entries,
-and the register response. A program that decides on a value it reads can still act on an
+and the register response. The class held for the log and the class in the write stage are
+among them. They do not choose the response, because the ladder acts on the class event of the
+arrival cycle, which is triplicated. They only go into the log entry, next to the source and
+the timestamp, which stay single too, and the stored entries carry no check at all. Note that
+the fault log is therefore exact only as long as no upset hits the collector's holding
+registers, its write stage or the entries. An upset there changes one entry (its source, class
+or timestamp without a flag, its detail with the detail-bad flag) and nothing else. A program that decides on a value it reads can still act on an
 upset of the register response, which the fault report lists as open (section "Flops outside
 the cores").
 
@@ -493,9 +503,9 @@ lock with the first half of the release key, the classes, ``DRAIN_BOUND`` with
 ``IRQ_ENABLE`` with ``DL_CTRL``. Each copy loads the majority of the three every cycle it is not
 written, so an upset copy is outvoted at once and rewritten at the next edge, and no error is
 raised because no output changes. An upset can therefore neither set the lock, arm the release
-key, nor switch injection on. The injector's output and ``ERR_INJECT`` valid registers are gated
-by the voted ``INJ_ENABLE`` as well, so while injection is off an upset there plants no flip and
-raises no event. The deadline monitor has no limit of its own, since its deadline is the control
+key, nor switch injection on. The injector's request register and the valid bit of
+``ERR_INJECT`` are triplicated too (see Upsets), so an upset there plants no flip and raises no
+event while injection is on, and both are gated by the voted ``INJ_ENABLE`` as well. The deadline monitor has no limit of its own, since its deadline is the control
 tick, whose period the timer holds in a triplicated register as well. ``STATUS``, ``STICKY``
 and ``WDOG_COUNT`` read triplicated state (see Upsets), and so do ``LOG_INDEX``, ``LOG_FILL``,
 ``LOG_WRAPS`` and ``LOG_LOST``. The other counters and the log entries are read-only and are not
@@ -851,6 +861,6 @@ whole log with it. All tests are run by ``make test`` with a fixed seed.
        and the log of the raised events
    * - ``safety_upset``, ``safety_small_upset``
      - every bit of each copy of every settings group inverted in turn during good kicks, and
-       the injector's output and event registers upset with injection off. The voted value
-       never moves, the copies agree after the next edge, no event, reset or injection follows,
-       and every setting reads back as written.
+       one copy of the injector's request and event valid registers set, with injection off and
+       then on. The voted value never moves, the copies agree after the next edge, no event,
+       reset or injection follows, and every setting reads back as written.

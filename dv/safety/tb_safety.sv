@@ -929,18 +929,17 @@ module tb_safety;
   task automatic test_detail_upset();
     localparam word_t Detail = 32'h1234_5678;
     localparam word_t FlipMask = 32'h0000_0010;
-    err_event_t upset_event;
+    word_t upset_detail;
 
     bfm.write(addr(SafInjEnableOff), 32'd1);
     fork
       bfm.write(addr(SafInjEventOff), Detail);
       begin
-        @(negedge clk iff dut.u_inject.err_q.valid);
-        upset_event = dut.u_inject.err_q;
-        upset_event.detail ^= FlipMask;
-        force dut.u_inject.err_q = upset_event;
+        @(negedge clk iff dut.u_inject.err_valid_q);
+        upset_detail = dut.u_inject.err_detail_q ^ FlipMask;
+        force dut.u_inject.err_detail_q = upset_detail;
         #1ps;
-        release dut.u_inject.err_q;
+        release dut.u_inject.err_detail_q;
       end
     join
     expected.push_back('{int'(ERR_INJECT), ECLS_LOG, Detail ^ FlipMask, 1'b1, '0, 1'b0, 1'b1});
@@ -1080,11 +1079,10 @@ module tb_safety;
   endtask
 
   // Good kicks while every copy of every setting is upset in turn: no event, no reset and no
-  // injection, and every setting reads back as written. The injector's own output and event
-  // registers are upset as well while injection is off.
+  // injection, and every setting reads back as written. One copy of the injector's request and
+  // of its event valid bit is upset as well, with injection off and on.
   task automatic test_upset();
     inj_sel_t   sel;
-    err_event_t false_event;
     word_t      value;
 
     sel           = '0;
@@ -1110,20 +1108,25 @@ module tb_safety;
     join
     if (upsets_done != 3 * UpsetSlots) fail($sformatf("%0d of %0d upsets", upsets_done, 3 * UpsetSlots));
 
-    @(negedge clk);
-    upset_word  = '1;
-    false_event = '{valid: 1'b1, detail: 32'hDEAD_0001, parity: 1'b0};
-    force dut.u_inject.inj_q = upset_word;
-    force dut.u_inject.err_q = false_event;
-    #1ps;
-    release dut.u_inject.inj_q;
-    release dut.u_inject.err_q;
-    cycles(4);
+    // One copy of the injector's request and of its event valid bit, with injection off and on
+    for (int enabled = 0; enabled < 2; enabled++) begin
+      bfm.write(addr(SafInjEnableOff), 32'(enabled));
+      @(negedge clk);
+      force dut.u_inject.u_inj.copy_a_q = '1;
+      force dut.u_inject.u_err_valid.copy_b_q = 1'b1;
+      force dut.u_inject.err_detail_q = 32'hDEAD_0001;
+      #1ps;
+      release dut.u_inject.u_inj.copy_a_q;
+      release dut.u_inject.u_err_valid.copy_b_q;
+      release dut.u_inject.err_detail_q;
+      cycles(4);
+    end
+    bfm.write(addr(SafInjEnableOff), 32'd0);
 
     bfm.write(addr(SafWdogCtrlOff), 32'd0);
     cycles(5);
     if (reset_count != 0 || rollback_count != 0 || safe_mode) fail("an upset setting changed the ladder");
-    if (inj_pulses != 0) fail($sformatf("%0d injection cycles with injection off", inj_pulses));
+    if (inj_pulses != 0) fail($sformatf("%0d injection cycles after upsets of one copy", inj_pulses));
     bfm.expect_read(addr(SafLockOff), 32'd0);
     bfm.expect_read(addr(SafClassBase + reg_off_t'(4 * ERR_DEADLINE)), word_t'(ECLS_ROLLBACK));
     bfm.expect_read(addr(SafDrainBoundOff), 32'd500);

@@ -21,8 +21,8 @@
   localparam logic [31:0] BusupItcmData = 32'h5EA1_C0DE;
   localparam logic [31:0] BusupInjSel = 32'h0025_2513;
 
-  // Valid bits of the injector's event register and of its checkpoint request
-  localparam int unsigned BusupErrValidBit = 33;
+  // Valid bits of the injector's event and of its checkpoint request
+  localparam int unsigned BusupErrValidBit = 0;
   localparam int unsigned BusupInjCkptValidBit = 22;
 
   // With +busup_dry every wait runs and nothing is planted, for the fault-free streams
@@ -86,8 +86,8 @@
       "apb_target": `BUSUP_FLIP(dut.u_periph.u_apb_sub.u_ctrl.copy_c_q, BusupCtrlTarget + bit_index)
       "apb_strb": `BUSUP_FLIP(dut.u_periph.u_apb_sub.u_capture.copy_c_q, BusupCaptureStrb + bit_index)
       "apb_write": `BUSUP_FLIP(dut.u_periph.u_apb_sub.u_capture.copy_a_q, BusupCaptureWrite + bit_index)
-      "inj_err": `BUSUP_FLIP(dut.u_periph.u_safety_unit.u_inject.err_q, bit_index)
-      "inj_out": `BUSUP_FLIP(dut.u_periph.u_safety_unit.u_inject.inj_q, bit_index)
+      "inj_err": `BUSUP_FLIP(dut.u_periph.u_safety_unit.u_inject.u_err_valid.copy_a_q, bit_index)
+      "inj_out": `BUSUP_FLIP(dut.u_periph.u_safety_unit.u_inject.u_inj.copy_b_q, bit_index)
       default: fail($sformatf("busup: no force for %s", flop));
     endcase
   endtask

@@ -61,26 +61,50 @@ module dor_err_inject
     end
   end
 
-  err_event_t err_q;
+  // The request register and the event's valid bit are triplicated, because an upset of either
+  // would plant a flip or raise ERR_INJECT while injection is on. The detail keeps its parity.
+  logic  err_valid_q;
+  word_t err_detail_q;
+  logic  err_parity_q;
+
+  dor_tmr_reg #(
+    .Width     ($bits(inj_bus_t)),
+    .ResetValue('0)
+  ) u_inj (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (inj_d),
+    .q_o   (inj_q)
+  );
+
+  dor_tmr_reg #(
+    .Width     (1),
+    .ResetValue(1'b0)
+  ) u_err_valid (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (enable_i && event_i),
+    .q_o   (err_valid_q)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      inj_q <= '0;
-      err_q <= '0;
+      err_detail_q <= '0;
+      err_parity_q <= 1'b0;
     end else begin
-      inj_q        <= inj_d;
-      err_q.valid  <= enable_i && event_i;
-      err_q.detail <= event_detail_i;
-      err_q.parity <= err_parity(event_detail_i);
+      err_detail_q <= event_detail_i;
+      err_parity_q <= err_parity(event_detail_i);
     end
   end
 
-  // Gate the outputs with the triplicated enable as well, so an upset of inj_q or of the event
-  // valid bit cannot plant a flip or raise ERR_INJECT while injection is off
+  // Gate the outputs with the triplicated enable as well, so that nothing is planted or raised
+  // after injection is switched off
   assign inj_o        = enable_i ? inj_q : '0;
-  assign err_o.valid  = enable_i && err_q.valid;
-  assign err_o.detail = err_q.detail;
-  assign err_o.parity = err_q.parity;
+  assign err_o.valid  = enable_i && err_valid_q;
+  assign err_o.detail = err_detail_q;
+  assign err_o.parity = err_parity_q;
 
   logic unused_bits;
   assign unused_bits = ^{sel_i.reserved_hi, sel_i.reserved_mid, sel_i.reserved_lo,
