@@ -34,7 +34,11 @@ that software writes and the parity of error details. RB-3 and RB-4 are answered
 design that was built in place of the reviewed one (WR-3). SN-1 to SN-4 are upsets of the
 timer and the sensor unit. SN-1 and SN-2 are escapes of the campaign over the flops outside the
 cores, SN-3 was listed by that campaign as a single register, and SN-4 was found by reading the
-sensor unit's RTL afterwards.
+sensor unit's RTL afterwards. BU-1 to BU-5 are the last single flops of the reset generator, the
+interrupt synchronizers, the APB subordinate, the register fabric and the error injector, found
+in the listing of the flops outside the cores that are neither triplicated nor covered by check
+bits. Each was shown by a directed test on the design before its fix. R9-1, R9-2 and R9-5 come
+from one review of the plan for these and the other last single flops.
 
 The status column says whether the covering test exists and passes on the current design
 (``passes``), exists and fails (``fails``, listed in the known issues of the README), or is not
@@ -1107,4 +1111,95 @@ written yet (``planned``).
        upset there changes one entry (*Safety manager*, section "Upsets").
      - Top-level ``top_log_index_upset_large``, safety unit tests ``safety_log_upset`` and
        ``safety_small_log_upset``.
+     - passes
+   * - BU-1
+     - The power-on synchronizer's last stage is upset in normal running. The power-on reset
+       drops for a cycle and resets every flop outside the core complex, the safety manager,
+       the fault log and ``SYS.RUN`` included, so the program stops for good. An upset of the
+       core-complex reset stage resets the cores with no error event.
+     - Critical
+     - Both synchronizer stages and the core-complex stage are built three times, and each
+       reset net takes the 2-of-3 vote of its three last stages through ``dor_rst_vote``
+       (R9-2). The release timing is unchanged.
+     - Top-level ``top_reset_sync_upset_<build>`` (failed before the fix: whole-block reset,
+       program never ended), system test ``sys_rst_gen_upset``.
+     - passes
+   * - BU-2
+     - A flop of an interrupt line's synchronizer is upset. The VIC sees a one-cycle pulse, an
+       edge source becomes pending, and the handler runs once more than the fault-free run
+       (12 runs for 8 rises in the test, each sending a wheel command).
+     - Serious
+     - Three two-flop chains per line (``dor_sync_tmr``) and their majority. A line change that
+       the chains catch one edge apart is still seen once.
+     - Top-level ``top_irq_sync_upset_<build>`` (failed before the fix), system test
+       ``sys_sync_upset``.
+     - passes
+   * - BU-3
+     - The APB subordinate's captured transfer is upset between the capture and the grant, which
+       a busy TCM can hold off for 21 cycles. A wrong word, or a word at a wrong address, is
+       written into the image or a register such as a class or limit. An upset of its state or
+       target ends the transfer early or sends it to another target.
+     - Serious
+     - The captured write flag, address, data and strobes and the state, target and PSLVERR
+       flag are triplicated, and the request goes out from the voter (R9-1). Only the read
+       data register, the last stage before ``PRDATA``, stays single.
+     - Top-level ``top_apb_capture_upset_<build>`` (all seven flipped transfers failed before
+       the fix), bus test ``apb_upset``.
+     - passes
+   * - BU-4
+     - The register fabric's APB wait count is upset to the hold-off limit while an APB write
+       and a data-side write meet on one register. The APB goes first and the data side's value
+       is left, against the documented order. An upset of the ready flag holds both sides back
+       for a cycle.
+     - Moderate
+     - The ready flag and the wait count are triplicated.
+     - Bus test ``apb_order_upset`` (failed before the fix in all 20 rounds), ``apb_upset``.
+     - passes
+   * - BU-5
+     - With injection on, a valid bit of the injector's request register or of its
+       ``ERR_INJECT`` register is upset. A flip is planted that software never fired (a
+       checkpoint entry in the test, logged as ``ERR_CKPT_WALK``), or a false ``ERR_INJECT``
+       is raised, whose class software may have set to rollback or above.
+     - Moderate
+     - The request register and the event's valid bit are triplicated. The detail keeps its
+       parity bit.
+     - Top-level ``top_inject_event_upset_<build>`` (failed before the fix), safety test
+       ``safety_upset``.
+     - passes
+   * - R9-1
+     - The plan compared the captured APB request with the live bus in the cycle it is issued
+       and captured again on a difference. To stop the wrong write the request must fall while
+       a TCM still holds it waiting, which breaks the TCM's hold rule (``a_apb_stable``) and
+       clears its hold-off count, so the 21-cycle bound becomes 43. The APB pins would reach the
+       TCM's ready and the cores' fetch through a 69-bit compare, and a copy failed for good
+       would make the subordinate capture again forever, so that ``PREADY`` never rises.
+     - Serious
+     - No live compare. The captured transfer is triplicated beside the state (BU-3), so the
+       request stays registered, is never withdrawn and keeps its timing.
+     - Bus tests ``apb_upset`` (one copy of the capture or the state flipped in every cycle of a
+       transfer while the TCM models are ready 3 cycles in 4), ``apb_random`` (wait states),
+       top-level ``top_apb_capture_upset_<build>``.
+     - passes
+   * - R9-2
+     - The voted resets are combinational logic on asynchronous reset nets. If synthesis maps
+       the majority as a multiplexer on one copy, or folds a copy into the term of the other
+       two, an upset of that copy can pulse the reset for a gate delay and reset the whole block
+       after all. A simulation without gate delays cannot show it.
+     - Serious
+     - ``dor_rst_vote`` builds the majority as a NAND of three kept pair nets, each the NAND of
+       two copies, so with two copies agreeing their pair net holds the output (*System
+       blocks*, section "Resets and synchronizers"). Synthesis of the generator alone gives
+       three ``nand2`` and a ``nand3`` per vote. A check in the flow that fails when a netlist
+       loses them, and a simulation with gate delays of one flipped chain, are not built yet.
+     - System test ``sys_rst_gen_upset`` (function only).
+     - planned
+   * - R9-5
+     - The plan triplicated the collector's held class and the class in its write stage because
+       the class chooses the response. It does not: the ladder acts on the triplicated class
+       event, and these classes only go into the fault log entry, beside the source and
+       timestamp, which stay single. An upset there still changes one entry.
+     - Minor
+     - Kept single. The safety manager's chapter says that the fault log is exact only while no
+       upset hits the collector's holding registers, its write stage or the entries.
+     - Safety test ``safety_detail_upset`` (an upset entry field changes that entry only).
      - passes

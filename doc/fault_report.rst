@@ -1727,6 +1727,10 @@ brings the safety manager to 3,811 bits.
      - TMR
      - 3 x 121
      - outvoted, no event, the log reads back exactly
+   * - injector request register and ``ERR_INJECT`` valid bit
+     - TMR
+     - 3 x 75
+     - outvoted, nothing planted, no event, with injection on as well
    * - event details and their parity bits (ladder, watchdog, deadline monitor, actuator)
      - parity
      - 165
@@ -1768,13 +1772,14 @@ holds, and no action follows:
        class, detail and its parity, timestamp)
      - 1,569
      - one entry only. A detail upset is logged with the detail-bad flag, an upset of the
-       source, class or timestamp is logged without it.
+       source, class or timestamp is logged without it. The class here only goes into the
+       entry; the ladder acts on the triplicated class event (review row R9-5).
    * - ``u_log`` entries (``u_info_ram``, ``u_stamp_ram``), 64 x 89
      - 5,696
      - that entry only, read back without a flag until it is overwritten
-   * - ``u_inject.inj_q``, ``u_inject.err_q``
-     - 108
-     - gated by the triplicated ``INJ_ENABLE``, so they act only while injection is on
+   * - ``u_inject.err_detail_q``, ``u_inject.err_parity_q``
+     - 33
+     - the detail of ``ERR_INJECT``, logged with the detail-bad flag after an upset
    * - ``u_regs.u_reg_rsp.rsp_q`` of each unit
      - 2 x 34
      - the register response of the fabric's responder, outside these units' own RTL
@@ -1782,6 +1787,90 @@ holds, and no action follows:
 Note that the register response can change a value that software reads, and a program that
 decides on a read (the watchdog kick of a program with a watchdog window reads ``WDOG_COUNT``)
 can then act differently. It is listed here as open, not as harmless.
+
+Reset generator, synchronizers, buses and the injector
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+After the campaign on fc25151 the last single flops of the reset generator, the interrupt
+synchronizers, the APB subordinate, the register fabric's arbitration and the error injector
+were triplicated. That campaign's 635 flips drew each of these bits with a chance of about 2 %
+and made only two flips in these units (in the APB subordinate, neither with a difference), so
+each group was planted on purpose in a directed test first. Every
+top-level test failed on the design before the change in both builds, with the same outcomes in
+the small build as in the large one, and passes after it in both. The bit counts are those of a
+flop list generated from the changed RTL of the large build.
+
+.. list-table:: Groups triplicated after fc25151, large build
+   :header-rows: 1
+   :widths: 34 12 10 44
+
+   * - Group
+     - Bits before
+     - Bits now
+     - A single upset before the change
+   * - ``u_rst_gen``: power-on synchronizer (two stages) and core-complex reset stage, each
+       copy voted by ``dor_rst_vote``
+     - 3
+     - 9
+     - reset the whole block or the core complex for a cycle
+   * - ``u_periph.u_irq_sync``: two stages per line, three chains of 16 lines
+     - 32
+     - 96
+     - a one-cycle pulse, which an edge source took as one more interrupt
+   * - ``u_periph.u_apb_sub``: state, target and PSLVERR flag, and the captured write flag,
+       address, write data and strobes
+     - 74
+     - 222
+     - a wrong word or address written, or a transfer ended early or at another target
+   * - ``u_periph.u_regbus``: ready flag after reset and APB wait count
+     - 6
+     - 18
+     - the APB write landed before a data-side write that met it on one register
+   * - ``u_periph.u_safety_unit.u_inject``: request register and ``ERR_INJECT`` valid bit,
+       with injection on
+     - 75
+     - 225
+     - a flip planted that software did not fire, or a false ``ERR_INJECT``
+
+Two single registers remain in these units. ``u_apb_sub.rdata_q`` (32 bits) is the last stage
+before ``PRDATA``, and the injector's event detail with its parity bit (33 bits) is flagged when
+it is logged. The collector's held class per source and the class in its write stage were
+planned for the vote, but they stay single (review row R9-5): the response comes from the
+triplicated class event, and these only go into the log entry.
+
+.. list-table:: Directed tests of these groups, on the design before the change (large build)
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What the flips gave
+   * - ``top_reset_sync_upset_<build>``
+     - The first flip, of the power-on synchronizer's last stage at cycle 28,222, reset the
+       whole block. ``CoreResetFollowsPor`` fired, the program never ended (the cycle watchdog
+       stopped the run at 300,000 cycles) and wheel 0 received 2 of its 12 frames. The
+       second-stage and core-reset flips were not reached in that run.
+   * - ``top_irq_sync_upset_<build>``
+     - Four flips of line 0's synchronizer, three with the line low and one while a long pulse
+       held it high: the handler ran 12 times for 8 rises, and wheel 0 received more frames than
+       the fault-free run.
+   * - ``top_apb_capture_upset_<build>``
+     - Seven host transfers during the control law, each with one flip in the first cycle of its
+       access phase (write data, address, strobes, write flag, state and target). Every one left
+       or read a wrong word, for example 0x5EA1_C0FE read back for 0x5EA1_C0DE written, and
+       ``INJ_SEL`` 0x0025_2413 for 0x0025_2513.
+   * - ``top_inject_event_upset_<build>``
+     - With injection on and nothing fired, the event valid bit raised ``ERR_INJECT``, and the
+       checkpoint request planted a flip that gave ``ERR_CKPT_WALK`` and fired
+       ``InjectOnlyOnFire``; the fault log held two entries for none.
+   * - ``apb_order_upset`` (bus unit test)
+     - The APB wait count set to the hold-off limit as an APB write and a data-side write met on
+       one register: the APB went first in all 20 rounds.
+
+The top-level tests compare the wheel, PWM and AHB streams with the fault-free run of the same
+build and require no error event (the safety manager's own sources included), no rollback and no
+core reset. The interrupt test runs ``irq_fifo`` against a fault-free run of its own and also
+requires one handler run per rise. The capture test reads every word back against what the host
+wrote.
 
 Arithmetic and register upsets
 ------------------------------

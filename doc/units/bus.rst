@@ -135,10 +135,10 @@ target. A TCM can hold the request for up to 21 cycles (*Tightly coupled memorie
 is long. The request goes to the targets from the voter, so it stays registered and its timing
 does not change. Only the read data register, the last stage before ``PRDATA``, stays single.
 
-We first meant to drop the capture and compare the captured request with the live bus in the
-cycle it is issued. That was not built. To stop a wrong write, the request would have had to be
-withdrawn while a TCM or the fabric still held it waiting, which both forbid, and a withdrawn
-request loses the hold-off count it has built up. The compare would also have put the APB pins
+Comparing the captured request with the live bus in the cycle it is issued, and capturing
+again on a difference, was considered and not built (design review row R9-1). To stop a wrong
+write, the request would have had to be withdrawn while a TCM or the fabric still held it
+waiting, which both forbid, and a withdrawn request loses the hold-off count it has built up. The compare would also have put the APB pins
 on the TCM's ready path into the cores' fetch, and a copy that had failed for good would have
 made the subordinate capture again forever, so that ``PREADY`` never rose.
 

@@ -473,7 +473,9 @@ the output NAND at 1 whatever the other two pair nets do while A switches. With 
 (in reset), both pair nets that contain A are already held at 1 by B or C, so A cannot move them.
 Every copy only rises at a release, and the majority of rising inputs rises once, so the release
 has no pulse either. Note that this holds for the netlist only as long as the three pair nets
-survive synthesis, which the synthesis flow does not check yet.
+survive synthesis. Synthesis of ``dor_rst_gen`` on its own maps each vote to three ``nand2``
+cells and one ``nand3`` and keeps all nine flops apart, but the flow has no check that fails when
+a netlist loses them, and the whole top has not been synthesized with this generator yet.
 
 ``dor_sync`` is the two-flop synchronizer wrapper (parameters ``Width`` and ``ResetValue``,
 ports ``clk_i``, ``rst_ni``, ``d_i`` and ``q_o``). The periphery uses it for UART RX and SPI MISO,
