@@ -320,25 +320,45 @@ module tb_apb_regbus;
     end
   endtask
 
-  // Upsets: one copy of the fabric's response route takes a flipped bit at a falling edge in
-  // every cycle with a response pending. Every access must be answered as without them.
+  // Upsets: one copy of a triplicated register takes a flipped bit at a falling edge in every
+  // cycle, the fabric's response route while a response is pending and the subordinate's
+  // transfer state and captured transfer, the fabric's ready flag and the APB wait count while
+  // a transfer is in flight. Every access must be answered as without them.
   logic [255:0] upset_word;
   int upsets = 0;
+
+  task automatic upset_copy(int unsigned group, int unsigned copy);
+    case (group * 3 + copy)
+      0: `DOR_TB_FLIP_COPY(u_regbus.u_route.copy_a_q, upset_word)
+      1: `DOR_TB_FLIP_COPY(u_regbus.u_route.copy_b_q, upset_word)
+      2: `DOR_TB_FLIP_COPY(u_regbus.u_route.copy_c_q, upset_word)
+      3: `DOR_TB_FLIP_COPY(u_apb.u_capture.copy_a_q, upset_word)
+      4: `DOR_TB_FLIP_COPY(u_apb.u_capture.copy_b_q, upset_word)
+      5: `DOR_TB_FLIP_COPY(u_apb.u_capture.copy_c_q, upset_word)
+      6: `DOR_TB_FLIP_COPY(u_apb.u_ctrl.copy_a_q, upset_word)
+      7: `DOR_TB_FLIP_COPY(u_apb.u_ctrl.copy_b_q, upset_word)
+      8: `DOR_TB_FLIP_COPY(u_apb.u_ctrl.copy_c_q, upset_word)
+      9: `DOR_TB_FLIP_COPY(u_regbus.u_active.copy_a_q, upset_word)
+      10: `DOR_TB_FLIP_COPY(u_regbus.u_active.copy_b_q, upset_word)
+      11: `DOR_TB_FLIP_COPY(u_regbus.u_active.copy_c_q, upset_word)
+      12: `DOR_TB_FLIP_COPY(u_regbus.u_apb_wait.copy_a_q, upset_word)
+      13: `DOR_TB_FLIP_COPY(u_regbus.u_apb_wait.copy_b_q, upset_word)
+      default: `DOR_TB_FLIP_COPY(u_regbus.u_apb_wait.copy_c_q, upset_word)
+    endcase
+  endtask
 
   task automatic upset_loop();
     forever begin
       @(negedge clk);
       if (u_regbus.rsp_pending_q) begin
-        case (upsets % 3)
-          0: `DOR_TB_FLIP_COPY(u_regbus.u_route.copy_a_q, upset_word)
-          1: `DOR_TB_FLIP_COPY(u_regbus.u_route.copy_b_q, upset_word)
-          default: `DOR_TB_FLIP_COPY(u_regbus.u_route.copy_c_q, upset_word)
-        endcase
+        upset_copy(0, upsets % 3);
+        upsets++;
+      end else if (psel) begin
+        upset_copy(1 + (upsets / 3) % 4, upsets % 3);
         upsets++;
       end
     end
   endtask
-
 
   task automatic test_upset();
     fork
@@ -350,8 +370,27 @@ module tb_apb_regbus;
     if (upsets < 1000) fail($sformatf("only %0d upsets planted", upsets));
   endtask
 
+  // The APB wait count of one copy raised to the hold-off limit in the cycle a data-side write
+  // and an APB write meet on one register: the data side must still go first
+  localparam int unsigned ArbUpsetWait = ApbMaxWait;
+
+  task automatic arb_upset();
+    @(negedge clk);
+    upset_word = 256'(ArbUpsetWait);
+    case (upsets % 3)
+      0: force u_regbus.u_apb_wait.copy_a_q = upset_word[$bits(u_regbus.u_apb_wait.copy_a_q)-1:0];
+      1: force u_regbus.u_apb_wait.copy_b_q = upset_word[$bits(u_regbus.u_apb_wait.copy_b_q)-1:0];
+      default: force u_regbus.u_apb_wait.copy_c_q = upset_word[$bits(u_regbus.u_apb_wait.copy_c_q)-1:0];
+    endcase
+    #0.1;
+    release u_regbus.u_apb_wait.copy_a_q;
+    release u_regbus.u_apb_wait.copy_b_q;
+    release u_regbus.u_apb_wait.copy_c_q;
+    upsets++;
+  endtask
+
   // A data-side access and an APB access to one register presented in the same cycle
-  task automatic test_order();
+  task automatic test_order(bit upset);
     word_t rdata;
     bit    slverr;
     int    waits;
@@ -368,6 +407,7 @@ module tb_apb_regbus;
           repeat (2) @(posedge clk);
           data_req <= '{valid: 1'b1, write: 1'b1, addr: 16'(addr), wdata: 32'hD000_0000 + n,
                         strb: 4'hF, src: REG_SRC_DRAIN};
+          if (upset) arb_upset();
           @(posedge clk);
           data_req <= '0;
         end
@@ -469,7 +509,8 @@ module tb_apb_regbus;
     case (test)
       "random": test_random();
       "upset":  test_upset();
-      "order":  test_order();
+      "order":  test_order(1'b0);
+      "order_upset": test_order(1'b1);
       "reset":  test_reset();
       default:  fail($sformatf("unknown test %s", test));
     endcase

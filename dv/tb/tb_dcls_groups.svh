@@ -26,6 +26,7 @@
 `include "tb_scn_sensup.svh"
 `include "tb_scn_uartup.svh"
 `include "tb_scn_actup.svh"
+`include "tb_scn_busup.svh"
 
   task automatic configure_groups();
     escapes_configure();
@@ -52,6 +53,7 @@
     sensup_configure();
     uartup_configure();
     actup_configure();
+    busup_configure();
   endtask
 
   task automatic run_groups(output bit handled);
@@ -81,6 +83,7 @@
     if (!handled) sensup_run(handled);
     if (!handled) uartup_run(handled);
     if (!handled) actup_run(handled);
+    if (!handled) busup_run(handled);
   endtask
 
   task automatic finish_groups();
@@ -109,4 +112,5 @@
     sensup_finish();
     uartup_finish();
     actup_finish();
+    busup_finish();
   endtask
