@@ -24,6 +24,7 @@
 `include "tb_scn_uc3worst.svh"
 `include "tb_scn_safeupset.svh"
 `include "tb_scn_sensup.svh"
+`include "tb_scn_evup.svh"
 
   task automatic configure_groups();
     escapes_configure();
@@ -48,6 +49,7 @@
     uc3worst_configure();
     safeupset_configure();
     sensup_configure();
+    evup_configure();
   endtask
 
   task automatic run_groups(output bit handled);
@@ -75,6 +77,7 @@
     if (!handled) uc3worst_run(handled);
     if (!handled) safeupset_run(handled);
     if (!handled) sensup_run(handled);
+    if (!handled) evup_run(handled);
   endtask
 
   task automatic finish_groups();
@@ -101,4 +104,5 @@
     uc3worst_finish();
     safeupset_finish();
     sensup_finish();
+    evup_finish();
   endtask
