@@ -532,7 +532,8 @@ the next edge, and the logic never sees it.
        stale-match flag
      - none
    * - ``dor_io_log``
-     - head, verify, replay and tail pointers
+     - head, verify, replay and tail pointers, valid bits of ``err_replay_o`` and
+       ``err_parity_o``
      - entries by SECDED per field, corrected at every read
    * - ``dor_epoch_unit``
      - the interrupt entry flag
@@ -549,7 +550,11 @@ wrong field and no event, which is the limit of triplication.
 A single data upset of an entry is corrected wherever the word is read, including the late flip
 in the cycle the output or forward stage takes it. Two upsets in one word end in
 ``ERR_SB_COMMIT`` for a released entry and in ``ERR_SB_UNCOMMIT`` and a rollback for a forward
-from an unreleased one. The error events' address words are not protected.
+from an unreleased one. The error events' address words carry only their parity bit, so an
+upset of one is logged with the detail-bad flag.
+
+Both replay-log events are reset class, so before their valid bits were triplicated one upset of
+either bit reset the core complex, and a second one inside the reboot window entered safe mode.
 
 Verification
 ------------
@@ -655,7 +660,7 @@ memory contents. Commits must advance, follow verification and hold while ``csr_
    * - ``epoch_upset_ctrl``, ``epoch_upset_sb``, ``epoch_upset_issue``, ``epoch_upset_router``
      - as ``epoch_stress`` with 3% rollbacks, while one copy of every triplicated register of
        the controller, the store buffer (the meta of all 16 entries included), the issue stage
-       or the router, match queue and log pointers is flipped in turn, three times, each time in
+       or the router, match queue, log pointers and log event valid bits is flipped in turn, three times, each time in
        another copy and a random bit. A second unit on the same inputs is never upset, and every
        output of the two must agree in every cycle
    * - ``epoch_upset_log``

@@ -1217,7 +1217,7 @@ module tb_epoch_unit;
       UPSET_CTRL: return 13;
       UPSET_SB: return 17 + SbDepth;
       UPSET_ISSUE: return 12;
-      UPSET_ROUTER: return 23;
+      UPSET_ROUTER: return 25;
       UPSET_LOG: return 3;
       default: return 0;
     endcase
@@ -1356,7 +1356,9 @@ module tb_epoch_unit;
           19: `TB_UPSET(dut.u_io_log.u_verify, "log verify_q")
           20: `TB_UPSET(dut.u_io_log.u_replay, "log replay_q")
           21: `TB_UPSET(dut.u_data_router.u_fwd_slot, "fwd_slot_q")
-          default: `TB_UPSET(dut.u_io_log.u_tail, "log tail_q")
+          22: `TB_UPSET(dut.u_io_log.u_tail, "log tail_q")
+          23: `TB_UPSET(dut.u_io_log.u_err_replay_valid, "log err_replay_o.valid")
+          default: `TB_UPSET(dut.u_io_log.u_err_parity_valid, "log err_parity_o.valid")
         endcase
       end
       // One bit of the entry about to be replayed: address, data, or error flag and tag. Each

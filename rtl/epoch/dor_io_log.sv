@@ -294,15 +294,61 @@ module dor_io_log
     end
   end
 
+  // Both events are reset class, so a flipped valid bit alone would reset the core complex.
+  // The valid bits are triplicated, and the details keep their parity bits.
+  logic  err_replay_valid;
+  logic  err_parity_valid;
+  word_t err_replay_detail_q;
+  word_t err_parity_detail_q;
+  logic  err_replay_parity_q;
+  logic  err_parity_parity_q;
+
+  dor_tmr_reg #(
+    .Width     (1),
+    .ResetValue(1'b0)
+  ) u_err_replay_valid (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (err_replay_d.valid),
+    .q_o   (err_replay_valid)
+  );
+
+  dor_tmr_reg #(
+    .Width     (1),
+    .ResetValue(1'b0)
+  ) u_err_parity_valid (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (err_parity_d.valid),
+    .q_o   (err_parity_valid)
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      err_replay_o <= '0;
-      err_parity_o <= '0;
+      err_replay_detail_q <= '0;
+      err_parity_detail_q <= '0;
+      err_replay_parity_q <= 1'b0;
+      err_parity_parity_q <= 1'b0;
     end else begin
-      err_replay_o <= err_replay_d;
-      err_parity_o <= err_parity_d;
+      err_replay_detail_q <= err_replay_d.detail;
+      err_parity_detail_q <= err_parity_d.detail;
+      err_replay_parity_q <= err_replay_d.parity;
+      err_parity_parity_q <= err_parity_d.parity;
     end
   end
+
+  assign err_replay_o = '{
+          valid: err_replay_valid,
+          detail: err_replay_detail_q,
+          parity: err_replay_parity_q
+      };
+  assign err_parity_o = '{
+          valid: err_parity_valid,
+          detail: err_parity_detail_q,
+          parity: err_parity_parity_q
+      };
 
   // Pointer order: head <= verify <= replay <= tail
   logic [LogPtrW-1:0] verify_span;
