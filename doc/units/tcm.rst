@@ -329,6 +329,47 @@ They exist only in simulation, and no product port is used.
 The model starts from random contents drawn from the run seed, so a test passes only if the
 clearing works. The plusarg ``+sram_zero`` starts it from zero instead.
 
+Upset protection
+----------------
+
+Nothing compares a TCM with a second copy, so every flop whose single upset could change a
+stored word, a response or an error event is either triplicated in ``dor_tmr_reg`` or read only
+together with a triplicated flag. A triplicated register reloads the majority of its three
+copies every cycle, so an upset of one copy is outvoted at once and healed at the next edge.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - Register
+     - Bits
+     - Why it is triplicated
+   * - stage 1 and stage 2
+     - 56, 92
+     - a sub-word store waits in them, and its write-back encodes fresh check bits
+   * - clearing flag and row (``u_init_busy``, ``u_init_row``)
+     - 1, 13
+     - a flipped flag would clear the whole array again under a running program, and a flipped
+       row during the clearing would leave rows uncleared
+   * - armed injection flag (``u_inj_pending``)
+     - 1
+     - a flipped flag would plant an error in the next word written
+   * - hold-off counters of the drain, the APB port and the scrubber (``u_arb.u_wait``)
+     - 21
+     - a flipped count could hold a requester past its bound
+   * - scrub position (``u_scrubber.u_word``)
+     - 14 (13 in a 32 KiB TCM)
+     - a flipped position would skip part of the array for a whole pass, so a single-bit
+       error there could wait two passes for its correction
+   * - event count of each ``dor_tcm_err_merge``
+     - 3 (2 for the load events)
+     - a flipped count would send a waiting detail again as a new event or drop a real one
+
+These stay single. The armed injection's bit index is read only while the triplicated flag is
+set, which needs a software request with injection enabled. The scrubber's interval count can
+move the next scrub read by at most one period. The details waiting in an event queue carry
+their parity bits, so an upset of one is logged with the detail-bad flag.
+
 Reset
 -----
 
@@ -363,7 +404,13 @@ words with no access in flight, so the reference stays exact.
    * - ``tcm_upset``
      - 6,000 cycles of random traffic with 70% sub-word drains and no planted errors, a bit of
        one copy of a stage register flipped at a falling edge every five cycles while a stage
-       is busy; responses and the final read-back must match the model
+       is busy, and every fourth upset in one copy of the clearing flag or row, the armed
+       injection flag, the hold-off counters or the scrub position instead; responses and the
+       final read-back must match the model, and the clearing must not start again
+   * - ``tcm_init_upset``
+     - one copy of the clearing flag or row flipped every three cycles during the clearing,
+       which must still take 8,192 cycles and leave every word clear, then ``tcm_init`` with
+       the upsets of ``tcm_upset``
    * - ``tcm_race``
      - DR-07: single error planted, a drain (whole word and sub-word) racing the rewrite of a
        scrub read and of a load at offsets of 0 to 2 cycles, then a load right behind the
@@ -387,7 +434,8 @@ words with no access in flight, so the reference stays exact.
        sub-word stores over the whole array, with no error event allowed
    * - ``tcm_err_merge``
      - ``dor_tcm_err_merge`` alone: 20,000 cycles of random events from both TCMs at 30 and 70 %,
-       about a quarter of them in pairs, each checked in arrival order against a reference queue
+       about a quarter of them in pairs, each checked in arrival order against a reference queue,
+       with one copy of the count flipped every seven cycles
    * - ``top_tcm_ce_pair_large``, ``top_tcm_ce_pair_small``
      - top level: both scrubbers at period 1 and 20 pairs of single-bit errors met in one cycle;
        ``COUNT[ERR_TCM_CE]`` must be 40 and the log must hold each address once
@@ -395,9 +443,12 @@ words with no access in flight, so the reference stays exact.
      - 16 single and 8 double errors fetched with ``fetch_denied_i`` high: correct responses, no
        event and no rewrite; then fetched again without it: every word corrected or reported
 
-All thirteen unit tests pass (``make test TESTS="tcm_secded tcm_random tcm_race tcm_ce_race
-tcm_holdoff tcm_scrub tcm_reset tcm_init tcm_denied tcm_small_random tcm_small_reset
-tcm_small_init tcm_err_merge"``), and so do both top-level tests.
+All fifteen unit tests pass (``make test TESTS="tcm_secded tcm_random tcm_upset tcm_race
+tcm_ce_race tcm_holdoff tcm_scrub tcm_reset tcm_init tcm_init_upset tcm_denied tcm_small_random
+tcm_small_reset tcm_small_init tcm_err_merge"``). The top-level tests ``top_tcm_init_upset`` and
+``top_tcm_event_upset`` flip one copy of the clearing flag, the armed injection flag and the
+count of each event queue during the short control law of each build and require the
+fault-free run's streams with no event.
 
 The RTL carries the DR-07 rule as two assertions. At the ports, a read granted two cycles after a
 whole-word write to the same word, with no write in between, must return that write with

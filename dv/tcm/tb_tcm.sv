@@ -588,14 +588,41 @@ module tb_tcm #(
   endtask
 
   // Upsets: one copy of a stage register takes a flipped bit at a falling edge every five
-  // cycles while the stage holds an access. Responses and the array must be as without them.
+  // cycles while the stage holds an access, and every fourth upset goes to one copy of the
+  // clearing flags, the injection flag, the hold-off counters or the scrub position instead.
+  // Responses and the array must be as without them.
   logic [255:0] upset_word;
   int upsets = 0;
+  int flag_upsets = 0;
+
+  task automatic upset_flag(int index, int copy);
+    case (3 * index + copy)
+      0: `DOR_TB_FLIP_COPY(dut.u_init_busy.copy_a_q, upset_word)
+      1: `DOR_TB_FLIP_COPY(dut.u_init_busy.copy_b_q, upset_word)
+      2: `DOR_TB_FLIP_COPY(dut.u_init_busy.copy_c_q, upset_word)
+      3: `DOR_TB_FLIP_COPY(dut.u_init_row.copy_a_q, upset_word)
+      4: `DOR_TB_FLIP_COPY(dut.u_init_row.copy_b_q, upset_word)
+      5: `DOR_TB_FLIP_COPY(dut.u_init_row.copy_c_q, upset_word)
+      6: `DOR_TB_FLIP_COPY(dut.u_inj_pending.copy_a_q, upset_word)
+      7: `DOR_TB_FLIP_COPY(dut.u_inj_pending.copy_b_q, upset_word)
+      8: `DOR_TB_FLIP_COPY(dut.u_inj_pending.copy_c_q, upset_word)
+      9: `DOR_TB_FLIP_COPY(dut.u_arb.u_wait.copy_a_q, upset_word)
+      10: `DOR_TB_FLIP_COPY(dut.u_arb.u_wait.copy_b_q, upset_word)
+      11: `DOR_TB_FLIP_COPY(dut.u_arb.u_wait.copy_c_q, upset_word)
+      12: `DOR_TB_FLIP_COPY(dut.u_scrubber.u_word.copy_a_q, upset_word)
+      13: `DOR_TB_FLIP_COPY(dut.u_scrubber.u_word.copy_b_q, upset_word)
+      default: `DOR_TB_FLIP_COPY(dut.u_scrubber.u_word.copy_c_q, upset_word)
+    endcase
+  endtask
 
   task automatic upset_loop();
     forever begin
       repeat (5) @(negedge clk);
-      if (dut.s1_valid_q || dut.s2_valid_q) begin
+      if (upsets % 4 == 3) begin
+        upset_flag(flag_upsets % 5, (flag_upsets / 5) % 3);
+        flag_upsets++;
+        upsets++;
+      end else if (dut.s1_valid_q || dut.s2_valid_q) begin
         case (upsets % 6)
           0: `DOR_TB_FLIP_COPY(dut.u_s1.copy_a_q, upset_word)
           1: `DOR_TB_FLIP_COPY(dut.u_s2.copy_b_q, upset_word)
@@ -609,6 +636,30 @@ module tb_tcm #(
     end
   endtask
 
+  // Upsets of the clearing flags while the array is cleared, one copy every three cycles. The
+  // clearing must end on time and leave every word clear.
+  int clear_upsets = 0;
+
+  task automatic clear_upset_loop();
+    wait (rst_n);
+    while (!init_done) begin
+      repeat (3) @(negedge clk);
+      if (!init_done) begin
+        upset_flag(clear_upsets % 2, (clear_upsets / 2) % 3);
+        clear_upsets++;
+      end
+    end
+  endtask
+
+  task automatic test_init_upset();
+    if (clear_upsets < 100) fail($sformatf("only %0d upsets while clearing", clear_upsets));
+    fork
+      upset_loop();
+    join_none
+    test_init();
+    disable fork;
+    $display("init_upset: %0d upsets while clearing, %0d after", clear_upsets, upsets);
+  endtask
 
   task automatic test_upset();
     fork
@@ -617,7 +668,8 @@ module tb_tcm #(
     run_random(6000, 60, 30, 60, 20, 70, 0, 0, 48);
     disable fork;
     readback(0, 47);
-    $display("upset: %0d upsets, %0d responses", upsets, responses);
+    $display("upset: %0d upsets, %0d of them in the flags, %0d responses", upsets, flag_upsets,
+             responses);
     if (upsets < 500) fail($sformatf("only %0d upsets planted", upsets));
   endtask
 
@@ -986,11 +1038,16 @@ module tb_tcm #(
     apb_wait_max = 0;
     scrub_wait_max = 0;
     forget_errors();
+    if (test == "init_upset") begin
+      fork
+        clear_upset_loop();
+      join_none
+    end
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     do @(negedge clk); while (!init_done);
     check_cleared();
-    if (test != "secded" && test != "init") preload();
+    if (test != "secded" && test != "init" && test != "init_upset") preload();
     repeat (2) @(posedge clk);
     case (test)
       "secded":  test_secded();
@@ -1002,6 +1059,7 @@ module tb_tcm #(
       "holdoff": test_holdoff();
       "reset":   test_reset();
       "init":    test_init();
+      "init_upset": test_init_upset();
       "denied":  test_denied();
       default:   fail($sformatf("unknown test %s", test));
     endcase

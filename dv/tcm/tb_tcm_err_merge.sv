@@ -1,12 +1,14 @@
 // Unit testbench of the TCM error-event merge: random events of both TCMs against an
-// arrival-order queue
+// arrival-order queue, with upsets of one copy of the triplicated count
 `timescale 1ns / 1ps
+`include "dor_tb_flip.svh"
 
 module tb_tcm_err_merge;
   import dor_pkg::*;
 
   localparam int unsigned Depth = 4;
   localparam int unsigned Cycles = 20000;
+  localparam int unsigned UpsetSpacing = 7;
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
@@ -38,6 +40,9 @@ module tb_tcm_err_merge;
   int pairs = 0;
   int passed_at_once = 0;
   int deepest = 0;
+  int upsets = 0;
+  int upsets_waiting = 0;
+  logic [255:0] upset_word;
 
   function automatic void fail(string msg);
     errors++;
@@ -75,6 +80,21 @@ module tb_tcm_err_merge;
     end
   endfunction
 
+  // One copy of the count, in turn, every few cycles. The events must still leave in order, so
+  // a lost or invented event shows in the reference queue.
+  task automatic upset_loop();
+    forever begin
+      repeat (UpsetSpacing) @(negedge clk);
+      if (dut.count_q != '0) upsets_waiting++;
+      case (upsets % 3)
+        0: `DOR_TB_FLIP_COPY(dut.u_count.copy_a_q, upset_word)
+        1: `DOR_TB_FLIP_COPY(dut.u_count.copy_b_q, upset_word)
+        default: `DOR_TB_FLIP_COPY(dut.u_count.copy_c_q, upset_word)
+      endcase
+      upsets++;
+    end
+  endtask
+
   // Both sources fire at random while the queue has room for two more; with a backlog a
   // source that models a scrubber stays quiet, as the top holds the scrubbers then
   initial begin
@@ -83,6 +103,9 @@ module tb_tcm_err_merge;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
+    fork
+      upset_loop();
+    join_none
     for (int i = 0; i < Cycles; i++) begin
       int unsigned rate;
       bit room;
@@ -100,12 +123,14 @@ module tb_tcm_err_merge;
     @(negedge clk);
     itcm = '0;
     dtcm = '0;
+    disable fork;
     repeat (Depth + 4) @(posedge clk);
     if (received != sent) fail($sformatf("%0d events out for %0d in", received, sent));
     if (expected.size() != 0) fail($sformatf("%0d events still waiting", expected.size()));
     if (pairs == 0 || deepest < 2) fail("the queue was never exercised");
-    $display("merge: %0d events, %0d same-cycle pairs, %0d passed at once, deepest queue %0d",
-             sent, pairs, passed_at_once, deepest);
+    if (upsets_waiting < 100) fail($sformatf("only %0d upsets with events waiting", upsets_waiting));
+    $display("merge: %0d events, %0d same-cycle pairs, %0d passed at once, deepest queue %0d, %0d upsets, %0d with events waiting",
+             sent, pairs, passed_at_once, deepest, upsets, upsets_waiting);
     if (errors == 0) $display("TEST PASSED merge");
     else $display("TEST FAILED merge: %0d errors", errors);
     $finish;

@@ -1,6 +1,6 @@
 # TCM unit tests
 
-TESTS += tcm_secded tcm_random tcm_upset tcm_race tcm_ce_race tcm_holdoff tcm_scrub tcm_reset tcm_init tcm_denied
+TESTS += tcm_secded tcm_random tcm_upset tcm_race tcm_ce_race tcm_holdoff tcm_scrub tcm_reset tcm_init tcm_init_upset tcm_denied
 TESTS += tcm_small_random tcm_small_reset tcm_small_init tcm_err_merge
 
 test-tcm_secded:
@@ -30,6 +30,10 @@ test-tcm_reset:
 
 test-tcm_init:
 	$(call sim_run,dv/tcm/tb_tcm.f,tb_tcm,1,+test=init,$(BUILD_DIR)/tcm/init)
+
+# Upsets of the clearing flags while the array is cleared, then of every flag under traffic
+test-tcm_init_upset:
+	$(call sim_run,dv/tcm/tb_tcm.f,tb_tcm,1,+test=init_upset,$(BUILD_DIR)/tcm/init_upset)
 
 test-tcm_denied:
 	$(call sim_run,dv/tcm/tb_tcm.f,tb_tcm,1,+test=denied,$(BUILD_DIR)/tcm/denied)

@@ -38,15 +38,26 @@ module dor_scrubber #(
     end
   end
 
+  // A flipped position would skip part of the array for a whole pass, so it is triplicated. A
+  // flipped interval count only moves the next read by at most one period.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       count_q <= '0;
-      word_q  <= '0;
     end else begin
       count_q <= count_d;
-      word_q  <= word_d;
     end
   end
+
+  dor_tmr_reg #(
+    .Width     (WordAddrW),
+    .ResetValue('0)
+  ) u_word (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (word_d),
+    .q_o   (word_q)
+  );
 
   `DOR_ASSERT(a_grant_only_on_request, grant_i |-> req_o)
   // A new period can take back a waiting request in the cycle it arrives

@@ -215,19 +215,32 @@ module dor_tcm
   word_t     wb_data;
   logic      blocked;
 
-  // Power-on clearing
+  // Power-on clearing. A flipped busy flag would clear the whole array again under a running
+  // program, and a flipped row would leave rows uncleared, so both are triplicated.
   logic      init_busy_q;
   init_row_t init_row_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      init_busy_q <= 1'b1;
-      init_row_q  <= '0;
-    end else if (init_busy_q) begin
-      init_busy_q <= (init_row_q != init_row_t'(InitCycles - 1));
-      init_row_q  <= init_row_q + 1'b1;
-    end
-  end
+  dor_tmr_reg #(
+    .Width     (1),
+    .ResetValue(1'b1)
+  ) u_init_busy (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (init_busy_q),
+    .d_i   (init_row_q != init_row_t'(InitCycles - 1)),
+    .q_o   (init_busy_q)
+  );
+
+  dor_tmr_reg #(
+    .Width     (DataAddrW),
+    .ResetValue('0)
+  ) u_init_row (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (init_busy_q),
+    .d_i   (init_row_q + 1'b1),
+    .q_o   (init_row_q)
+  );
 
   assign init_done_o = !init_busy_q;
 
@@ -337,15 +350,24 @@ module dor_tcm
   assign access_stored = {access_check ^ ((wb_active && s2_poison_q) ? PoisonMask : '0),
                           access_data} ^ inj_mask;
 
+  // The pending flag is triplicated, because a flipped flag would plant an error in the next
+  // word written. The bit index is read only while a planted flip is pending.
+  dor_tmr_reg #(
+    .Width     (1),
+    .ResetValue(1'b0)
+  ) u_inj_pending (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (inj_i.valid || (access_en && access_we)),
+    .d_i   (inj_i.valid),
+    .q_o   (inj_pending_q)
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      inj_pending_q <= 1'b0;
-      inj_bit_q     <= '0;
+      inj_bit_q <= '0;
     end else if (inj_i.valid) begin
-      inj_pending_q <= 1'b1;
-      inj_bit_q     <= inj_i.bit_index;
-    end else if (access_en && access_we) begin
-      inj_pending_q <= 1'b0;
+      inj_bit_q <= inj_i.bit_index;
     end
   end
 

@@ -61,6 +61,12 @@ module dor_tcm_arb
   typedef logic [WordAddrW-1:0] tcm_word_t;
   typedef logic [WaitW-1:0] wait_t;
 
+  typedef struct packed {
+    wait_t drain;
+    wait_t apb;
+    wait_t scrub;
+  } hold_off_t;
+
   // Bits above the array and the byte offset are ignored
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic tcm_word_t word_of(word_t addr);
@@ -167,21 +173,34 @@ module dor_tcm_arb
 
   assign grant_full_write_o = (grant_drain && drain_full) || (grant_apb && apb_full);
 
-  // Hold-off counters
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      drain_wait_q <= '0;
-      apb_wait_q   <= '0;
-      scrub_wait_q <= '0;
-    end else if (!clearing_i) begin
-      drain_wait_q <= (drain_valid && !grant_drain && !(&drain_wait_q)) ? drain_wait_q + 1'b1
-                    : (drain_valid && !grant_drain) ? drain_wait_q : '0;
-      apb_wait_q   <= (apb_valid && !grant_apb && !(&apb_wait_q)) ? apb_wait_q + 1'b1
-                    : (apb_valid && !grant_apb) ? apb_wait_q : '0;
-      scrub_wait_q <= (scrub_valid_i && !scrub_grant_o && !(&scrub_wait_q)) ? scrub_wait_q + 1'b1
-                    : (scrub_valid_i && !scrub_grant_o) ? scrub_wait_q : '0;
-    end
+  // Hold-off counters. They are triplicated, because a flipped count could hold a requester
+  // past its bound, and the drain's bound is part of the core reset's drain time.
+  hold_off_t wait_d;
+  hold_off_t wait_q;
+
+  assign drain_wait_q = wait_q.drain;
+  assign apb_wait_q   = wait_q.apb;
+  assign scrub_wait_q = wait_q.scrub;
+
+  always_comb begin
+    wait_d.drain = (drain_valid && !grant_drain && !(&drain_wait_q)) ? drain_wait_q + 1'b1
+                 : (drain_valid && !grant_drain) ? drain_wait_q : '0;
+    wait_d.apb   = (apb_valid && !grant_apb && !(&apb_wait_q)) ? apb_wait_q + 1'b1
+                 : (apb_valid && !grant_apb) ? apb_wait_q : '0;
+    wait_d.scrub = (scrub_valid_i && !scrub_grant_o && !(&scrub_wait_q)) ? scrub_wait_q + 1'b1
+                 : (scrub_valid_i && !scrub_grant_o) ? scrub_wait_q : '0;
   end
+
+  dor_tmr_reg #(
+    .Width     ($bits(hold_off_t)),
+    .ResetValue('0)
+  ) u_wait (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (!clearing_i),
+    .d_i   (wait_d),
+    .q_o   (wait_q)
+  );
 
   // Grants and hold-off bounds
   `DOR_ASSERT(a_grant_onehot, $onehot0({grant_load, grant_fetch_o, grant_drain, grant_apb,

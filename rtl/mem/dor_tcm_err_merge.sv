@@ -72,13 +72,18 @@ module dor_tcm_err_merge
     count_d = (line_count != '0) ? line_count - 1'b1 : '0;
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      count_q <= '0;
-    end else begin
-      count_q <= count_d;
-    end
-  end
+  // A flipped count would send a stale detail as a new event or drop a waiting one, so the
+  // count is triplicated. The details carry their parity bits.
+  dor_tmr_reg #(
+    .Width     (CountW),
+    .ResetValue('0)
+  ) u_count (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (count_d),
+    .q_o   (count_q)
+  );
 
   // Only entries below the count are ever read, so the details need no reset
   always_ff @(posedge clk_i) begin
