@@ -188,9 +188,10 @@ epoch. The checkpoint therefore keeps a sticky flag, set when
 
 The flag holds ``vcopy_ok_o`` low and is cleared only when the rollback reloads the copy, or by
 the core-complex reset. ``ERR_VCOPY_PARITY`` is raised in the first cycle the flag is set, so one
-cycle after the finding, and not again until the reload. The report follows the flag itself, so
-an upset of the flag with a good copy is reported and rolled back like a bad copy instead of
-holding the commits until the watchdog. When the retry's restore check finds the copy bad, the
+cycle after the finding, and not again until the reload. The flag and the flag that marks it
+reported are triplicated, so an upset of one copy of either changes nothing. The report still
+follows the flag itself, so a flag set with a good copy (two upsets of one bit) is reported and
+rolled back like a bad copy instead of holding the commits until the watchdog. When the retry's restore check finds the copy bad, the
 retry's own report stands for the upset. While a rollback is requested or under way nothing is
 reported, because its reload repairs the copy anyway and a second rollback-class event would
 cost a second rollback. A flag that the rollback leaves set is reported when it ends. One
@@ -454,7 +455,9 @@ carries a parity bit instead, tested as it leaves the comparator.
        it before a commit can take it. While halted the register holds no retire, and a bad
        parity only withholds.
    * - ``dor_lockstep``
-     - halt, quiet, CSR-equal, settle count, suppression after a flag, match and flag events
+     - halt, quiet, CSR-equal, settle count, suppression after a flag, match and flag events,
+       valid bit of ``ERR_LOCKSTEP``, held request and signature differences, armed comparator
+       fault
      - Triplicated (``u_control``)
    * - ``dor_lockstep`` without a checker
      - verified retire
@@ -470,8 +473,9 @@ carries a parity bit instead, tested as it leaves the comparator.
      - Triplicated (``u_state``, ``u_wait``, ``u_restore_valid``)
    * - ``dor_checkpoint``
      - registered source check of the restore, lost checkpoint, valid bit of ``ERR_CKPT_WALK``,
-       verified ``minstret``
-     - Triplicated (``u_src_bad``, ``u_ckpt_lost``, ``u_walk_valid``, ``u_vcopy_count``)
+       verified ``minstret``, bad verified copy and its report flag
+     - Triplicated (``u_src_bad``, ``u_ckpt_lost``, ``u_walk_valid``, ``u_vcopy_count``,
+       ``u_vcopy_bad``, ``u_reported``)
    * - ``dor_checkpoint``
      - both copies (``vcopy_q``, ``ckpt_q``)
      - SECDED per entry (``regs_check``, ``pc_check``, ``csr_check``)
@@ -483,11 +487,20 @@ carries a parity bit instead, tested as it leaves the comparator.
        check.
 
 The detail words of the error events and the flagged PC are read only with their valid bit and
-stay single. So do the comparator's held-mismatch registers, whose upset either meets no
-difference (a false hold ends in a mismatch and a rollback) or needs a second fault, the
-checkpoint's walker index, whose upset skips or repeats one entry of the walk, the sample
-flags after a restore, whose upset only samples the copy at another time, and the flags of a bad
-verified copy, which report their own upsets and end in a rollback.
+stay single. So do the tags, wait counts and details of the comparator's held differences, which
+are read only while their triplicated valid bit is set, the checkpoint's walker index, whose
+upset skips or repeats one entry of the walk, the sample flags after a restore, whose upset only
+samples the copy at another time, and the flag that picks the detail of ``ERR_VCOPY_PARITY``.
+
+The comparator's delay lines of the main core's inputs, outputs and signature (``in_q``,
+``out_q``, ``sig_q``) and the checker's delayed reset release (``crst_q``) are single too. An
+upset there makes the two cores differ, which the compare reports as ``ERR_LOCKSTEP``, and the
+rollback reloads both cores from the checkpoint. The rollback re-executes the epoch, replays its
+device reads from the log and releases no store before the commit, so no output changes. The
+block campaign on fc25151 saw 23 such rollbacks and no difference at the pins. ``crst_q`` drives
+the checker's asynchronous reset, so a vote there would put combinational logic on a reset
+net, and an upset of it resets the checker for one cycle and ends in the same rollback. That
+case was reasoned from the RTL and has no directed test.
 
 Ports
 -----

@@ -183,7 +183,9 @@ module tb_recovery;
     UPSET_SRC_BAD,
     UPSET_WALK_VALID,
     UPSET_CKPT_LOST,
-    UPSET_VCOPY_COUNT
+    UPSET_VCOPY_COUNT,
+    UPSET_VCOPY_BAD,
+    UPSET_REPORTED
   } upset_e;
 
   logic [63:0] upset_word;
@@ -230,6 +232,16 @@ module tb_recovery;
         upset_word = 64'(~dut.u_checkpoint.u_vcopy_count.copy_b_q);
         force dut.u_checkpoint.u_vcopy_count.copy_b_q = upset_word;
         #1 release dut.u_checkpoint.u_vcopy_count.copy_b_q;
+      end
+      UPSET_VCOPY_BAD: begin
+        upset_word = 64'(~dut.u_checkpoint.u_vcopy_bad.copy_c_q);
+        force dut.u_checkpoint.u_vcopy_bad.copy_c_q = upset_word;
+        #1 release dut.u_checkpoint.u_vcopy_bad.copy_c_q;
+      end
+      UPSET_REPORTED: begin
+        upset_word = 64'(~dut.u_checkpoint.u_reported.copy_a_q);
+        force dut.u_checkpoint.u_reported.copy_a_q = upset_word;
+        #1 release dut.u_checkpoint.u_reported.copy_a_q;
       end
       default: ;
     endcase
@@ -767,13 +779,16 @@ module tb_recovery;
     check("walker detail", int'(last_vcopy_detail), EntryPc);
     check("commit held after the walker", int'(vcopy_ok), 0);
 
-    // An upset of the hold flag itself, with a good copy, is reported and cleared by the reload
+    // The hold flag set in all three copies with a good copy (two upsets or a logic fault) is
+    // reported and cleared by the reload
     reset_all();
     retire_one(1'b1);
     clear_counts();
     @(negedge clk);
-    force dut.u_checkpoint.vcopy_bad_q = 1'b1;
-    #1 release dut.u_checkpoint.vcopy_bad_q;
+    dut.u_checkpoint.u_vcopy_bad.copy_a_q = 1'b1;
+    dut.u_checkpoint.u_vcopy_bad.copy_b_q = 1'b1;
+    dut.u_checkpoint.u_vcopy_bad.copy_c_q = 1'b1;
+    #1;
     repeat (3) @(posedge clk);
     #1;
     check("flag upset reports", vcopy_errs, 1);
@@ -1063,6 +1078,9 @@ module tb_recovery;
     check_upset("walker report upset", UPSET_WALK_VALID, 1, 1);
     check_upset("lost flag upset during a rollback", UPSET_CKPT_LOST, 0, 2);
     check_upset("verified count upset during a retry", UPSET_VCOPY_COUNT, 1, 2);
+    check_upset("bad-copy flag upset during a retry", UPSET_VCOPY_BAD, 1, 2);
+    check_upset("bad-copy flag upset during a rollback", UPSET_VCOPY_BAD, 0, 2);
+    check_upset("report flag upset during a retry", UPSET_REPORTED, 1, 1);
 
     $display("TEST PASSED");
     $finish;

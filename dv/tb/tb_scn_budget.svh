@@ -256,8 +256,8 @@
     budget_rises++;
   endtask
 
-  // An entry is undone in one of two ways. The hold flag is upset as the main core retires the
-  // entry, which is reported at once, or (large build, every other undone round) a check bit of
+  // An entry is undone in one of two ways. The hold flag is set in all three copies as the main
+  // core retires the entry, which is reported at once, or (large build, every other undone round) a check bit of
   // a CSR word of the verified copy is flipped just after the entry has written it, which holds
   // the commit due two cycles later and is reported then. The CSR word is one the walker does
   // not reach before that commit. With again set a second rise of the source reaches the VIC
@@ -298,7 +298,7 @@
       if (undo && !by_parity) begin
         budget_vcopy_detail = 32'h0004_0000;
         @(negedge clk);
-        dut.u_recovery_unit.u_checkpoint.vcopy_bad_q = 1'b1;
+        vcopy_set_flag();
         #1;
       end
       while (!(dut.vret.valid && dut.vret.cls == CLS_IRQ)) @(posedge clk);

@@ -185,14 +185,20 @@
     vcopy_flag_upset();
   endtask
 
-  // An upset of the hold flag itself, with a good copy: it must be reported and rolled back
-  // like a bad copy, not hold the commits until the watchdog
+  // The hold flag set in all three copies with a good copy (two upsets or a logic fault): it
+  // must be reported and rolled back like a bad copy, not hold the commits until the watchdog
+  task automatic vcopy_set_flag();
+    dut.u_recovery_unit.u_checkpoint.u_vcopy_bad.copy_a_q = 1'b1;
+    dut.u_recovery_unit.u_checkpoint.u_vcopy_bad.copy_b_q = 1'b1;
+    dut.u_recovery_unit.u_checkpoint.u_vcopy_bad.copy_c_q = 1'b1;
+  endtask
+
   task automatic vcopy_flag_upset();
     longint start;
     longint seen = -1;
     corner_settle(2);
     @(negedge clk);
-    dut.u_recovery_unit.u_checkpoint.vcopy_bad_q = 1'b1;
+    vcopy_set_flag();
     #1;
     start = cycle;
     while (seen < 0 && cycle < start + 20) begin
@@ -273,7 +279,7 @@
           do @(posedge clk); while (!(dut.main_out.retire.valid && dut.main_out.retire.cls == CLS_IRQ));
           entry_at = cycle;
           @(negedge clk);
-          dut.u_recovery_unit.u_checkpoint.vcopy_bad_q = 1'b1;
+          vcopy_set_flag();
           #1;
         end
       join

@@ -414,7 +414,7 @@ module dor_checkpoint
 
   // Bad verified copy. The flag holds the commit until the reload, because a commit taken after
   // the bad entry is written again would capture a copy younger than its epoch. The report
-  // follows the flag rather than what set it, so an upset of the flag itself is reported and
+  // follows the flag rather than what set it, so a flag set with a good copy is reported and
   // rolled back too. The retry's restore check reports on its own and only sets the flag.
   // Nothing is reported while a rollback runs, since its reload repairs the copy anyway and a
   // second rollback-class event would turn it into a core reset. A flag that the rollback has
@@ -462,15 +462,12 @@ module dor_checkpoint
     end
   end
 
-  // An upset of reported_q alone clears in the next cycle
   assign report_kept = vcopy_bad_q && (reported_q || vcopy_err_o.valid);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       vcopy_q <= vcopy_store(reset_copy());
       ckpt_q <= reset_copy();
-      vcopy_bad_q <= 1'b0;
-      reported_q <= 1'b0;
       found_q <= 1'b0;
       found_detail_q <= '0;
       found_parity_q <= 1'b0;
@@ -512,12 +509,6 @@ module dor_checkpoint
       reload_q <= reload_i;
       retry_load_q <= {retry_load_q[RetrySampleDelay-2:0], restore_valid_i && !src_ckpt_i};
       if (reload_i) begin
-        vcopy_bad_q <= 1'b0;
-      end else if (found_walk || found_commit || found_sample || retry_found_i) begin
-        vcopy_bad_q <= 1'b1;
-      end
-      reported_q <= !reload_i && (retry_found_i || report_kept);
-      if (reload_i) begin
         found_q <= 1'b0;
       end else if (found_new) begin
         found_q <= 1'b1;
@@ -526,6 +517,30 @@ module dor_checkpoint
       end
     end
   end
+
+  // The bad-copy flag raises a rollback-class event and holds the commit, and the report flag
+  // keeps that event to one, so both are triplicated. The found flag only picks the detail.
+  dor_tmr_reg #(
+    .Width     (1),
+    .ResetValue(1'b0)
+  ) u_vcopy_bad (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .en_i(1'b1),
+    .d_i(!reload_i && (vcopy_bad_q || found_walk || found_commit || found_sample || retry_found_i)),
+    .q_o(vcopy_bad_q)
+  );
+
+  dor_tmr_reg #(
+    .Width     (1),
+    .ResetValue(1'b0)
+  ) u_reported (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (!reload_i && (retry_found_i || report_kept)),
+    .q_o   (reported_q)
+  );
 
   // The restore's source check, the lost flag and the walker's report valid bit decide a
   // recovery or a reset on their own, so they are triplicated. The source check is sticky

@@ -53,29 +53,33 @@ module dor_lockstep
 
   if (Lockstep) begin : gen_lockstep
 
-    core_in_t   [Stagger-1:0]                in_q;
-    core_out_t  [Stagger-1:0]                out_q;
-    logic       [Stagger-1:0][StateSigW-1:0] sig_q;
-    logic       [Stagger-1:0]                crst_q;
-    logic                                    cmp_en;
-    core_out_t                               main_d;
-    core_out_t                               chk;
+    core_in_t  [Stagger-1:0]                in_q;
+    core_out_t [Stagger-1:0]                out_q;
+    logic      [Stagger-1:0][StateSigW-1:0] sig_q;
+    logic      [Stagger-1:0]                crst_q;
+    logic                                   cmp_en;
+    core_out_t                              main_d;
+    core_out_t                              chk;
 
-    logic                                    inj_pend_q;
-    logic                                    pend_valid_q;
-    logic                                    pend_fetch_q;
-    tag_t                                    pend_tag_q;
-    logic       [  WaitW-1:0]                pend_wait_q;
-    word_t                                   pend_detail_q;
-    logic                                    sig_pend_q;
-    tag_t                                    sig_tag_q;
-    logic       [  WaitW-1:0]                sig_wait_q;
-    word_t                                   sig_detail_q;
+    logic                                   inj_pend_q;
+    logic                                   pend_valid_q;
+    logic                                   pend_valid_d;
+    logic                                   pend_take;
+    logic                                   pend_fetch_q;
+    tag_t                                   pend_tag_q;
+    logic      [  WaitW-1:0]                pend_wait_q;
+    word_t                                  pend_detail_q;
+    logic                                   sig_pend_q;
+    logic                                   sig_pend_d;
+    tag_t                                   sig_tag_q;
+    logic      [  WaitW-1:0]                sig_wait_q;
+    word_t                                  sig_detail_q;
 
-    retire_t                                 vret_q;
-    logic                                    vret_par_q;
-    word_t                                   flag_pc_q;
-    err_event_t                              mismatch_q;
+    retire_t                                vret_q;
+    logic                                   vret_par_q;
+    word_t                                  flag_pc_q;
+    word_t                                  mismatch_detail_q;
+    logic                                   mismatch_parity_q;
 
     // Input delay line and the checker's late reset release
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -145,8 +149,14 @@ module dor_lockstep
       sig_diff = sig_q[Stagger-1] != c_sig_i;
     end
 
-    // Triplicated control after the compare
+    // Triplicated control after the compare. The mismatch event's valid bit, the held request
+    // and signature differences and the planted-fault flag each raise a rollback on their own,
+    // so they live here too. The wide fields beside them are read only with these bits.
     typedef struct packed {
+      logic               mismatch;
+      logic               pend_valid;
+      logic               sig_pend;
+      logic               inj_pend;
       logic               halted;
       logic               quiet;
       logic               csr_eq;
@@ -169,14 +179,17 @@ module dor_lockstep
     tag_event_t                        match_q;
     tag_event_t                        flag_q;
 
-    assign halted_q    = control_q.halted;
-    assign quiet_q     = control_q.quiet;
-    assign csr_eq_q    = control_q.csr_eq;
-    assign settle_q    = control_q.settle;
-    assign sup_valid_q = control_q.sup_valid;
-    assign sup_tag_q   = control_q.sup_tag;
-    assign match_q     = control_q.match;
-    assign flag_q      = control_q.flag;
+    assign inj_pend_q   = control_q.inj_pend;
+    assign pend_valid_q = control_q.pend_valid;
+    assign sig_pend_q   = control_q.sig_pend;
+    assign halted_q     = control_q.halted;
+    assign quiet_q      = control_q.quiet;
+    assign csr_eq_q     = control_q.csr_eq;
+    assign settle_q     = control_q.settle;
+    assign sup_valid_q  = control_q.sup_valid;
+    assign sup_tag_q    = control_q.sup_tag;
+    assign match_q      = control_q.match;
+    assign flag_q       = control_q.flag;
 
     // The verified retire is too wide to triplicate. Its parity is tested as it leaves, and a
     // bad bundle is withheld and ends in a lockstep mismatch, so the rollback undoes it
@@ -347,33 +360,22 @@ module dor_lockstep
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        inj_pend_q <= 1'b0;
-        pend_valid_q <= 1'b0;
         pend_fetch_q <= 1'b0;
         pend_tag_q <= '0;
         pend_wait_q <= '0;
         pend_detail_q <= '0;
-        sig_pend_q <= 1'b0;
         sig_tag_q <= '0;
         sig_wait_q <= '0;
         sig_detail_q <= '0;
         vret_q <= '0;
         vret_par_q <= 1'b0;
         flag_pc_q <= '0;
-        mismatch_q <= '0;
+        mismatch_detail_q <= '0;
+        mismatch_parity_q <= 1'b0;
       end else begin
-        if (inj_i.valid) begin
-          inj_pend_q <= 1'b1;
-        end else if (chk.retire.valid) begin
-          inj_pend_q <= 1'b0;
-        end
-
         // Held request mismatch. A held data mismatch is only settled by a flag at or
         // before its tag, even when a fetch mismatch joins it.
-        if (restart_now || pend_hit_flag || mismatch) begin
-          pend_valid_q <= 1'b0;
-        end else if (req_bad || fetch_bad) begin
-          pend_valid_q <= 1'b1;
+        if (pend_take) begin
           pend_fetch_q <= (pend_fetch_q || !pend_valid_q) && !req_bad;
           pend_tag_q   <= new_tag;
           if (!pend_valid_q) begin
@@ -389,10 +391,7 @@ module dor_lockstep
         // Held signature difference, dropped in the first cycle the signatures agree. The
         // detail is an unmapped address (0x3000_0000 plus the low half of the main core's
         // fetch address), so the log tells it from a request mismatch.
-        if (restart_now || mismatch || flag_now || !sig_bad) begin
-          sig_pend_q <= 1'b0;
-        end else if (!sig_pend_q) begin
-          sig_pend_q <= 1'b1;
+        if (sig_pend_d && !sig_pend_q) begin
           sig_tag_q <= fetch_tag;
           sig_detail_q <= SigDetailBase | {16'd0, main_d.fetch_req.addr[15:0]};
         end
@@ -411,14 +410,26 @@ module dor_lockstep
         if (flag_now) begin
           flag_pc_q <= flag_pc;
         end
-        mismatch_q.valid  <= mismatch;
-        mismatch_q.detail <= mismatch_detail;
-        mismatch_q.parity <= err_parity(mismatch_detail);
+        mismatch_detail_q <= mismatch_detail;
+        mismatch_parity_q <= err_parity(mismatch_detail);
       end
     end
 
+    assign pend_take = (req_bad || fetch_bad) && !restart_now && !pend_hit_flag && !mismatch;
+    assign pend_valid_d = pend_take || (pend_valid_q && !restart_now && !pend_hit_flag && !mismatch);
+    assign sig_pend_d = sig_bad && !restart_now && !mismatch && !flag_now;
+
     always_comb begin
       control_d = control_q;
+
+      control_d.mismatch = mismatch;
+      control_d.pend_valid = pend_valid_d;
+      control_d.sig_pend = sig_pend_d;
+      if (inj_i.valid) begin
+        control_d.inj_pend = 1'b1;
+      end else if (chk.retire.valid) begin
+        control_d.inj_pend = 1'b0;
+      end
 
       if (restart_now) begin
         control_d.halted = 1'b0;
@@ -470,13 +481,17 @@ module dor_lockstep
     assign match_o = match_q;
     assign flag_o = flag_q;
     assign flag_pc_o = flag_pc_q;
-    assign mismatch_o = mismatch_q;
+    assign mismatch_o = '{
+            valid: control_q.mismatch,
+            detail: mismatch_detail_q,
+            parity: mismatch_parity_q
+        };
     assign csr_ok_o = cmp_en && !quiet_q && csr_eq_q && (settle_q == '0) && !halted_q;
 
     // Invariants
     `DOR_ASSERT(VretInOrder, vret_q.valid |-> !halted_q)
     `DOR_ASSERT(NoVerifyFlagged, verify |-> !chk.retire.res_err && !main_d.retire.res_err)
-    `DOR_ASSERT(OneOutcome, !(vret_o.valid && mismatch_q.valid))
+    `DOR_ASSERT(OneOutcome, !(vret_o.valid && mismatch_o.valid))
     `DOR_ASSERT(BadRetireWithheld, vret_bad |-> !vret_o.valid)
     `DOR_ASSERT(PendBounded, pend_valid_q |-> pend_wait_q <= WaitW'(ReqWaitCycles))
     `DOR_ASSERT(SigPendBounded, sig_pend_q |-> sig_wait_q <= WaitW'(ReqWaitCycles))
