@@ -23,10 +23,6 @@ KNOWN_FAILURES += top_irq_fifo_hold_small
 # top_uc3_worst_large, top_uc3_worst_small: use case 3 at its longest gives the safe pattern
 # 2,481 and 2,487 cycles after the first flag, over the 2,000 allowed
 KNOWN_FAILURES += top_uc3_worst_large top_uc3_worst_small
-# top_replay_event_upset_*, top_tcm_init_upset_*, top_tcm_event_upset_*,
-# top_recovery_event_upset_*: a single upset of an event valid bit or status flag raises a false
-# error event, a core reset or a second clearing of a TCM
-KNOWN_FAILURES += $(foreach t,replay_event tcm_init tcm_event recovery_event,$(addprefix top_$(t)_upset_,large small))
 
 .PHONY: all lint test elab model formal mutants format clean lint-mutant $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 

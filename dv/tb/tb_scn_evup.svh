@@ -3,8 +3,12 @@
 
   localparam int unsigned EvupOffset = 150;
 
-  // Bit of the valid field in an error event register
-  localparam int unsigned EvupEventValid = $bits(err_event_t) - 1;
+  // Bits of the comparator's triplicated control word: the mismatch event's valid bit, the held
+  // request and signature differences and the planted-fault flag sit above the halted flag
+  localparam int unsigned EvupLockInjPend = 38;
+  localparam int unsigned EvupLockSigPend = 39;
+  localparam int unsigned EvupLockPendValid = 40;
+  localparam int unsigned EvupLockMismatch = 41;
 
   typedef struct {
     string       flop;
@@ -29,8 +33,7 @@
     bit is_large = Build == BUILD_LARGE;
     case (name)
       "replay_event_upset": begin
-        evup_plan = '{'{"log_replay_valid", EvupEventValid, 3},
-                      '{"log_parity_valid", EvupEventValid, 6}};
+        evup_plan = '{'{"log_replay_valid", 0, 3}, '{"log_parity_valid", 0, 6}};
       end
       "tcm_init_upset": begin
         evup_plan = '{'{"itcm_init_busy", 0, 3}, '{"dtcm_init_busy", 0, 6}};
@@ -43,10 +46,10 @@
       "recovery_event_upset": begin
         evup_plan = '{'{"ckpt_vcopy_bad", 0, 3}};
         if (is_large) begin
-          evup_plan.push_back('{"lockstep_mismatch_valid", EvupEventValid, 5});
-          evup_plan.push_back('{"lockstep_pend_valid", 0, 7});
-          evup_plan.push_back('{"lockstep_inj_pend", 0, 9});
-          evup_plan.push_back('{"lockstep_sig_pend", 0, 11});
+          evup_plan.push_back('{"lockstep_mismatch_valid", EvupLockMismatch, 5});
+          evup_plan.push_back('{"lockstep_pend_valid", EvupLockPendValid, 7});
+          evup_plan.push_back('{"lockstep_inj_pend", EvupLockInjPend, 9});
+          evup_plan.push_back('{"lockstep_sig_pend", EvupLockSigPend, 11});
         end
       end
       default: evup_plan = {};
@@ -57,6 +60,11 @@
     if (!evup_owns(test_name)) return;
     evup_plan_of(test_name);
     flips_wanted = evup_plan.size();
+`ifndef DOR_BUILD_SMALL
+    if ($bits(dut.u_lockstep.gen_lockstep.control_q) != EvupLockMismatch + 1) begin
+      fail("evup: the comparator's control word no longer has the mismatch valid bit on top");
+    end
+`endif
   endtask
 
 `define EVUP_FLIP(PATH) \
@@ -69,21 +77,21 @@
 
   task automatic evup_force(string flop, int unsigned bit_index);
     case (flop)
-      "log_replay_valid": `EVUP_FLIP(dut.u_epoch_unit.u_io_log.err_replay_o)
-      "log_parity_valid": `EVUP_FLIP(dut.u_epoch_unit.u_io_log.err_parity_o)
-      "itcm_init_busy": `EVUP_FLIP(dut.u_itcm.init_busy_q)
-      "dtcm_init_busy": `EVUP_FLIP(dut.u_dtcm.init_busy_q)
-      "itcm_inj_pending": `EVUP_FLIP(dut.u_itcm.inj_pending_q)
-      "dtcm_inj_pending": `EVUP_FLIP(dut.u_dtcm.inj_pending_q)
-      "merge_ce_count": `EVUP_FLIP(dut.u_merge_ce.count_q)
-      "merge_scrub_ue_count": `EVUP_FLIP(dut.u_merge_scrub_ue.count_q)
-      "merge_ue_load_count": `EVUP_FLIP(dut.u_merge_ue_load.count_q)
-      "ckpt_vcopy_bad": `EVUP_FLIP(dut.u_recovery_unit.u_checkpoint.vcopy_bad_q)
+      "log_replay_valid": `EVUP_FLIP(dut.u_epoch_unit.u_io_log.u_err_replay_valid.copy_b_q)
+      "log_parity_valid": `EVUP_FLIP(dut.u_epoch_unit.u_io_log.u_err_parity_valid.copy_c_q)
+      "itcm_init_busy": `EVUP_FLIP(dut.u_itcm.u_init_busy.copy_a_q)
+      "dtcm_init_busy": `EVUP_FLIP(dut.u_dtcm.u_init_busy.copy_b_q)
+      "itcm_inj_pending": `EVUP_FLIP(dut.u_itcm.u_inj_pending.copy_c_q)
+      "dtcm_inj_pending": `EVUP_FLIP(dut.u_dtcm.u_inj_pending.copy_a_q)
+      "merge_ce_count": `EVUP_FLIP(dut.u_merge_ce.u_count.copy_b_q)
+      "merge_scrub_ue_count": `EVUP_FLIP(dut.u_merge_scrub_ue.u_count.copy_c_q)
+      "merge_ue_load_count": `EVUP_FLIP(dut.u_merge_ue_load.u_count.copy_a_q)
+      "ckpt_vcopy_bad": `EVUP_FLIP(dut.u_recovery_unit.u_checkpoint.u_vcopy_bad.copy_b_q)
 `ifndef DOR_BUILD_SMALL
-      "lockstep_mismatch_valid": `EVUP_FLIP(dut.u_lockstep.gen_lockstep.mismatch_q)
-      "lockstep_pend_valid": `EVUP_FLIP(dut.u_lockstep.gen_lockstep.pend_valid_q)
-      "lockstep_inj_pend": `EVUP_FLIP(dut.u_lockstep.gen_lockstep.inj_pend_q)
-      "lockstep_sig_pend": `EVUP_FLIP(dut.u_lockstep.gen_lockstep.sig_pend_q)
+      "lockstep_mismatch_valid", "lockstep_pend_valid":
+      `EVUP_FLIP(dut.u_lockstep.gen_lockstep.u_control.copy_c_q)
+      "lockstep_inj_pend", "lockstep_sig_pend":
+      `EVUP_FLIP(dut.u_lockstep.gen_lockstep.u_control.copy_a_q)
 `endif
       default: fail($sformatf("evup: no force for %s", flop));
     endcase
