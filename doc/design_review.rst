@@ -34,7 +34,10 @@ that software writes and the parity of error details. RB-3 and RB-4 are answered
 design that was built in place of the reviewed one (WR-3). SN-1 to SN-4 are upsets of the
 timer and the sensor unit. SN-1 and SN-2 are escapes of the campaign over the flops outside the
 cores, SN-3 was listed by that campaign as a single register, and SN-4 was found by reading the
-sensor unit's RTL afterwards.
+sensor unit's RTL afterwards. EV-1 to EV-4 are upsets of the error event registers and status
+flags of the epoch unit, the TCMs and the recovery unit. EV-1 is an escape of the campaign over
+the flops outside the cores, and the others were found by reading the RTL of the same units
+afterwards. R9-4 comes from a review of the plan for the last single flops outside the cores.
 
 The status column says whether the covering test exists and passes on the current design
 (``passes``), exists and fails (``fails``, listed in the known issues of the README), or is not
@@ -1107,4 +1110,55 @@ written yet (``planned``).
        upset there changes one entry (*Safety manager*, section "Upsets").
      - Top-level ``top_log_index_upset_large``, safety unit tests ``safety_log_upset`` and
        ``safety_small_log_upset``.
+     - passes
+   * - EV-1
+     - The valid bit of the replay log's ``err_replay_o`` is upset. ``ERR_REPLAY_DIV`` is raised
+       with no replay under way, its class is reset, so the core complex is reset and the wheel
+       receives one frame more than in the fault-free run (block campaign on fc25151, seed 10).
+       An upset of the valid bit of ``err_parity_o`` raises ``ERR_LOG_PARITY`` in the same way.
+     - Serious
+     - Both valid bits are triplicated. The details keep their parity bits.
+     - Top-level ``top_replay_event_upset_<build>``, epoch test ``epoch_upset_router``.
+     - passes
+   * - EV-2
+     - The clearing flag of a TCM (``init_busy_q``) is upset under a running program. The
+       whole array is cleared again, the cores run on zero words, and the wheels get no more
+       frames. An upset of the clearing row during the power-on clearing leaves a row with
+       random contents.
+     - Critical
+     - The flag and the row are triplicated.
+     - Top-level ``top_tcm_init_upset_<build>``, TCM tests ``tcm_init_upset`` and ``tcm_upset``.
+     - passes
+   * - EV-3
+     - The count of a TCM event queue (``dor_tcm_err_merge``) is upset. A stale detail leaves as
+       a new ``ERR_TCM_CE``, ``ERR_SCRUB_UE`` or ``ERR_DTCM_UE_LOAD``, the last with a
+       rollback, or a waiting event is dropped. An upset of a TCM's armed injection flag plants
+       an error in the next word written.
+     - Serious
+     - The counts and the armed injection flags are triplicated, and so are the TCM arbiters'
+       hold-off counters, whose upset could hold a requester past its bound.
+     - Top-level ``top_tcm_event_upset_<build>``, TCM tests ``tcm_err_merge`` and
+       ``tcm_upset``.
+     - passes
+   * - EV-4
+     - The checkpoint's bad-copy flag, the comparator's ``ERR_LOCKSTEP`` valid bit, its held
+       request or signature difference or its armed comparator fault is upset. A false
+       ``ERR_VCOPY_PARITY`` or ``ERR_LOCKSTEP`` costs a rollback, and inside the window after a
+       real rollback it would end in ``ERR_ROLLBACK_FAIL`` and a core reset.
+     - Moderate
+     - These flags and the report flag of the bad copy are triplicated. The comparator's delay
+       lines stay single, because an upset there is a real difference of the cores and rolls
+       back with no output change.
+     - Top-level ``top_recovery_event_upset_<build>``, recovery tests ``recovery`` and
+       ``lockstep``.
+     - passes
+   * - R9-4
+     - The scrub position (``word_q``) is upset, for example bit 13 at position 0x0100 of a
+       64 KiB TCM. Words 0x0100 to 0x20FF are skipped until the next pass, so a single-bit error
+       there waits two passes for its correction, and a second upset of the word in that time
+       makes it uncorrectable.
+     - Minor
+     - The position is triplicated. The interval count stays single, because its upset moves
+       the next scrub read by at most one period.
+     - TCM test ``tcm_upset``.
      - passes

@@ -858,8 +858,9 @@ commit. No run stopped. Four runs failed, and each flip of them was replayed alo
   zeroed by design (review row WT-5), so the wheel gets a zero command until software writes
   it again.
 
-The first two are single upsets that the requirements forbid to change an output, and neither
-has a directed test or a fix yet. The table counts each flip where the campaign line charges it.
+The first two are single upsets that the requirements forbid to change an output. The
+replay-log one has a directed test and a fix now (section "Error events and status flags of the
+epoch, recovery and memory units"). The table counts each flip where the campaign line charges it.
 
 .. list-table:: Outcome per unit, fc25151
    :header-rows: 1
@@ -1532,6 +1533,12 @@ enabled it would be expected to end in a late-kick event and a core reset, which
      - None in that run. Even parity is now tested as the retire leaves the comparator; a bad
        bundle is withheld and raises ``ERR_LOCKSTEP``, and the rollback undoes it (RH-3,
        ``top_hardrec_vret_npc_large``).
+   * - ``u_io_log.err_replay_o`` (``valid``)
+     - 1
+     - A false ``ERR_REPLAY_DIV`` and a core reset, and the wheel received one frame more than in
+       the fault-free run (campaign on fc25151, seed 10).
+     - None in that run. The valid bits of both replay-log events are triplicated now, and the
+       details keep their parity bits (EV-1, ``top_replay_event_upset_*``).
    * - ``u_actuator_unit`` ``u_limit.applied_q``
      - 4
      - ``ERR_ACT_CHECK``, then a frame with command 0 at the next release, as designed.
@@ -1782,6 +1789,147 @@ holds, and no action follows:
 Note that the register response can change a value that software reads, and a program that
 decides on a read (the watchdog kick of a program with a watchdog window reads ``WDOG_COUNT``)
 can then act differently. It is listed here as open, not as harmless.
+
+Error events and status flags of the epoch, recovery and memory units
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The replay-log escape of seed 10 was one of a kind. Every error event register outside the
+cores whose valid bit was a single flop could raise its event on its own, and so could the
+status flags that start a response. These flops of the replay log, the TCMs, their event
+queues, the checkpoint and the comparator are now triplicated, and every detail word keeps its
+parity bit. The store buffer's, the epoch controller's and the two sequencers' event valid bits
+were already triplicated (review rows EH-4, RH-2 and the retry's ``u_control``).
+
+The top-level tests ``top_replay_event_upset``, ``top_tcm_init_upset``, ``top_tcm_event_upset``
+and ``top_recovery_event_upset``, in both builds, flip one of these flops 150 cycles after the
+verified interrupt entry of a control step of the short control law, one flop per step, and
+require the fault-free run's wheel and AHB streams, no error event, no rollback and no core
+reset. On the design before the change they flipped the single flop and all eight failed:
+
+.. list-table:: The same upsets on the design before the change
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Upset
+     - What followed
+   * - replay log, ``err_replay_o`` valid bit
+     - ``ERR_REPLAY_DIV`` in the next cycle and a core reset (the seed-10 escape)
+   * - replay log, ``err_parity_o`` valid bit, later in the same run
+     - ``ERR_LOG_PARITY`` and a second core reset inside the reboot window, so safe mode. Wheel 0
+       frame 2 sent 7,790 (large) and -6,935 (small) for 2,955.
+   * - ITCM ``init_busy_q``
+     - the ITCM was cleared again under the running program, the cores ran on zero words, the
+       testbench saw a core reset with no error event, and wheel 0 received 2 of its 12 frames
+       (both builds)
+   * - ``count_q`` of the corrected, scrub and load event queues
+     - a false ``ERR_TCM_CE`` and ``ERR_SCRUB_UE`` (log class, each with a stale detail) and a
+       false ``ERR_DTCM_UE_LOAD`` with a rollback
+   * - ITCM and DTCM ``inj_pending_q``
+     - no event in the run. The armed flip waits for the next write and is corrected when the
+       word is read, as ``ERR_TCM_CE``.
+   * - checkpoint ``vcopy_bad_q``
+     - ``ERR_VCOPY_PARITY`` and a rollback (both builds)
+   * - comparator ``mismatch_q`` valid bit, ``inj_pend_q``
+     - ``ERR_LOCKSTEP`` and a rollback each. The first also failed the assertion ``OneOutcome``.
+   * - comparator ``pend_valid_q``
+     - ``ERR_LOCKSTEP`` with detail 0 and a rollback when the false hold expired 64 cycles later
+   * - comparator ``sig_pend_q``
+     - nothing, because no retire met the false hold in its one cycle
+
+On the changed design the tests flip one copy of each and pass in both builds. The unit tests
+``tcm_upset``, ``tcm_init_upset``, ``tcm_err_merge``, ``epoch_upset_router``, ``recovery`` and
+``lockstep`` flip copies of the new groups while the units work.
+
+.. list-table:: Event registers and status flags of the epoch, recovery and memory units, large build
+   :header-rows: 1
+   :widths: 34 14 12 40
+
+   * - Group
+     - Protection
+     - Bits
+     - Response to one upset
+   * - replay log, valid bits of ``ERR_REPLAY_DIV`` and ``ERR_LOG_PARITY``
+     - TMR (was single)
+     - 3 x 2
+     - outvoted, no event
+   * - ITCM and DTCM clearing flag and row
+     - TMR (was single)
+     - 3 x 28
+     - outvoted, the array is not cleared again
+   * - ITCM and DTCM armed injection flag
+     - TMR (was single)
+     - 3 x 2
+     - outvoted, no planted error
+   * - ITCM and DTCM hold-off counters (drain, APB, scrubber)
+     - TMR (was single)
+     - 3 x 42
+     - outvoted, the bounds hold
+   * - ITCM and DTCM scrub position
+     - TMR (was single)
+     - 3 x 28
+     - outvoted, no word skipped (review row R9-4)
+   * - counts of the three TCM event queues
+     - TMR (was single)
+     - 3 x 8
+     - outvoted, no event invented or lost
+   * - checkpoint, bad verified copy and its report flag
+     - TMR (was single)
+     - 3 x 2
+     - outvoted, no event
+   * - comparator, ``ERR_LOCKSTEP`` valid bit, held request and signature differences, armed
+       comparator fault
+     - TMR (was single)
+     - 3 x 4
+     - outvoted, no event
+   * - the details of all these events and of the queued TCM events
+     - parity
+     - 429
+     - logged with the detail-bad flag
+   * - already triplicated before: store-buffer and tag-order valid bits, retry and rollback
+       valid bits, walker report, lost checkpoint, restore source check
+     - TMR
+     - 3 x 10
+     - outvoted, no event
+
+These flops of the same units stay single:
+
+.. list-table:: Single flops of the event paths of the epoch, recovery and memory units
+   :header-rows: 1
+   :widths: 50 12 38
+
+   * - Register
+     - Bits
+     - Reason
+   * - ``u_itcm.inj_bit_q``, ``u_dtcm.inj_bit_q``
+     - 12
+     - read only while the triplicated armed flag is set, which needs a software request with
+       injection enabled
+   * - ``u_itcm.u_scrubber.count_q``, ``u_dtcm.u_scrubber.count_q``
+     - 32
+     - moves the next scrub read by at most one period
+   * - comparator held-difference tags, wait counts and details (``pend_tag_q``,
+       ``pend_fetch_q``, ``pend_wait_q``, ``pend_detail_q``, ``sig_tag_q``, ``sig_wait_q``,
+       ``sig_detail_q``), the flagged PC in the comparator and the retry (``flag_pc_q``),
+       checkpoint ``found_q``
+     - 164
+     - read only while their triplicated valid bit is set, or they pick only a detail. An
+       upset of a detail taken into an event is logged without the detail-bad flag.
+   * - checkpoint repair pick, repaired entries, pending repair, walker index and confirm,
+       restore sample flags
+     - 70
+     - a clean entry decodes clean, so an upset writes nothing and raises nothing. A false
+       pending repair lengthens the rollback's wait by a cycle.
+   * - comparator delay lines (``in_q``, ``out_q``, ``sig_q``) and the checker's reset release
+       (``crst_q``)
+     - 1,982
+     - the cores then differ, ``ERR_LOCKSTEP`` rolls back, and the rollback changes no output
+       (23 such rollbacks in the campaign on fc25151, no difference). The ``crst_q`` case has
+       no directed test.
+
+With these changes the flop list gives the replay log 3,216 bits (3,212 before), each TCM 616
+(516), the event queues 141, 141 and 39 (135, 135 and 35), the checkpoint 4,324 (4,320) and the
+comparator 2,465 (2,457), 36,821 bits outside the cores in all. The list was generated in the
+working copy for the testbench only, and the campaign has not been run on it.
 
 Arithmetic and register upsets
 ------------------------------
