@@ -445,10 +445,10 @@ words with no access in flight, so the reference stays exact.
 
 All fifteen unit tests pass (``make test TESTS="tcm_secded tcm_random tcm_upset tcm_race
 tcm_ce_race tcm_holdoff tcm_scrub tcm_reset tcm_init tcm_init_upset tcm_denied tcm_small_random
-tcm_small_reset tcm_small_init tcm_err_merge"``). The top-level tests ``top_tcm_init_upset`` and
-``top_tcm_event_upset`` flip one copy of the clearing flag, the armed injection flag and the
-count of each event queue during the short control law of each build and require the
-fault-free run's streams with no event.
+tcm_small_reset tcm_small_init tcm_err_merge"``), and so do both ``top_tcm_ce_pair`` tests.
+The top-level tests ``top_tcm_init_upset`` and ``top_tcm_event_upset`` flip one copy of the
+clearing flag, the armed injection flag and the count of each event queue during the short
+control law of each build and require the fault-free run's streams with no event.
 
 The RTL carries the DR-07 rule as two assertions. At the ports, a read granted two cycles after a
 whole-word write to the same word, with no write in between, must return that write with
