@@ -172,8 +172,8 @@ The committed tag, the output stage's valid bit and the lookup registers are tri
 come from an upset, which the proofs do not model, so every triplicated register asserts under
 ``FORMAL`` that its three copies agree. The proofs prove that assertion with the rest, and the
 induction uses it to rule out states that no run reaches. It joins every epoch proof, so the
-controller and log tasks each count the controller's 13 copy-agreement assertions besides
-their own.
+controller and log tasks each count 19 copy-agreement assertions besides their own, 13 of the
+controller and 6 of the log (its four pointers and the valid bits of its two error events).
 
 The drain stage compares tags modulo the tag space, so the compare alone would see a released
 store as early once later releases had moved the committed tag half the tag space (512 tags
