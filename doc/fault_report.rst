@@ -1928,8 +1928,9 @@ These flops of the same units stay single:
 
 With these changes the flop list gives the replay log 3,216 bits (3,212 before), each TCM 616
 (516), the event queues 141, 141 and 39 (135, 135 and 35), the checkpoint 4,324 (4,320) and the
-comparator 2,465 (2,457), 36,821 bits outside the cores in all. The list was generated in the
-working copy for the testbench only, and the campaign has not been run on it.
+comparator 2,465 (2,457), 36,821 bits outside the cores in all. Only the testbench's register
+table was regenerated from the changed design, not the campaign's text list, and no campaign
+has been run on the change.
 
 Arithmetic and register upsets
 ------------------------------
