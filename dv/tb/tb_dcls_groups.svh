@@ -27,6 +27,7 @@
 `include "tb_scn_uartup.svh"
 `include "tb_scn_actup.svh"
 `include "tb_scn_busup.svh"
+`include "tb_scn_evup.svh"
 
   task automatic configure_groups();
     escapes_configure();
@@ -54,6 +55,7 @@
     uartup_configure();
     actup_configure();
     busup_configure();
+    evup_configure();
   endtask
 
   task automatic run_groups(output bit handled);
@@ -84,6 +86,7 @@
     if (!handled) uartup_run(handled);
     if (!handled) actup_run(handled);
     if (!handled) busup_run(handled);
+    if (!handled) evup_run(handled);
   endtask
 
   task automatic finish_groups();
@@ -113,4 +116,5 @@
     uartup_finish();
     actup_finish();
     busup_finish();
+    evup_finish();
   endtask
