@@ -34,6 +34,11 @@ test-top_uc2_flop_list:
 	@diff -q $(UC2_FLOP_LIST) $(BUILD_DIR)/campaign/check/flops.svh && diff -q $(FLOP_TABLE) $(BUILD_DIR)/campaign/check/flops.tsv || \
 	  { echo "FAILED: $(UC2_FLOP_LIST) or $(FLOP_TABLE) does not match the design, run make flop-list"; exit 1; }
 
+# Every register outside the cores has a stated protection (kind and reason per register)
+TESTS += top_flop_protection
+test-top_flop_protection:
+	@python3 dv/campaign/protection.py --flops $(FLOP_TABLE) --table dv/campaign/protection.tsv
+
 # CI: eight flips of the whole core population, and the five seeds that escaped with the earlier
 # hand-picked list, replayed on that list
 TESTS += top_uc2_large
