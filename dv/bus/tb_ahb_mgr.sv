@@ -7,11 +7,13 @@ module tb_ahb_mgr;
 
   localparam longint Watchdog   = 200000;
   localparam word_t  StuckAddr  = 32'h8000_0F00;
+  localparam word_t  ErrAddr    = 32'h8000_0F40;
   localparam int     Timeout    = 12;
   localparam int     StuckLong  = 60;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
+  logic core_rst_n = 1'b1;
   always #7.8125 clk = ~clk;
 
   ahb_req_t    req;
@@ -27,7 +29,7 @@ module tb_ahb_mgr;
 
   dor_ahb_mgr dut (
     .clk_i        (clk),
-    .rst_ni       (rst_n),
+    .rst_ni       (rst_n && core_rst_n),
     .req_i        (req),
     .ready_o      (ready),
     .rsp_o        (rsp),
@@ -76,6 +78,7 @@ module tb_ahb_mgr;
     word_t  rdata;
     bit     err;
     longint start;
+    longint done;
   } bus_xfer_t;
 
   bus_xfer_t bus_log[$];
@@ -99,6 +102,7 @@ module tb_ahb_mgr;
         item.rdata = hrdata;
         item.err   = dp_err;
         item.start = dp_start;
+        item.done  = cycle;
         if (dp_write && !dp_err) mem[{dp_addr[31:2], 2'b00}] = hwdata;
         bus_log.push_back(item);
         bus_count++;
@@ -109,7 +113,7 @@ module tb_ahb_mgr;
         dp_write = hwrite;
         dp_count = 0;
         dp_start = cycle + 1;
-        dp_err   = ($urandom_range(99) < err_pct);
+        dp_err   = ($urandom_range(99) < err_pct) || (haddr == ErrAddr);
         dp_waits = (haddr == StuckAddr) ? stuck_cycles : $urandom_range(max_wait);
         if (haddr == StuckAddr) stuck_start = dp_start;
       end
@@ -145,8 +149,24 @@ module tb_ahb_mgr;
   int     timeout_events;
   bit     timing_out;
 
+  // The requester is reset with the core complex: its record goes, and from the second cycle
+  // of the reset on nothing may reach it
+  bit core_rst_seen;
+  int late_responses;
+
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (rst_n && !core_rst_n) begin
+      sent.delete();
+      timing_out = 1'b0;
+      if (ready) fail("ready in core reset");
+      if (rsp.valid && core_rst_seen) late_responses++;
+      if (err_store.valid) store_errors++;
+      if (err_timeout.valid) timeout_events++;
+      core_rst_seen = 1'b1;
+    end else begin
+      core_rst_seen = 1'b0;
+    end
+    if (rst_n && core_rst_n) begin
       if (req.valid && ready) begin
         sent_t item;
         item.req = req;
@@ -203,19 +223,25 @@ module tb_ahb_mgr;
     if (cycle > Watchdog) $fatal(1, "watchdog: test did not finish");
   end
 
-  // Independent AHB-Lite checks on the pins
+  // Independent AHB-Lite checks on the pins. They hold through a core reset, because the
+  // subordinate is not reset with the core complex.
   logic [1:0]  htrans_q;
   logic [31:0] haddr_q;
+  logic        hwrite_q;
+  logic [2:0]  hsize_q;
   logic        hready_q;
   always @(posedge clk) begin
     if (rst_n && $past(rst_n)) begin
-      if (htrans_q == 2'b10 && !hready_q && (htrans != 2'b10 || haddr != haddr_q)) begin
-        fail("address phase changed while HREADY was low");
+      if (htrans_q == 2'b10 && !hready_q &&
+          (htrans != 2'b10 || haddr != haddr_q || hwrite != hwrite_q || hsize != hsize_q)) begin
+        fail($sformatf("address phase to %08h changed while HREADY was low", haddr_q));
       end
       if (hburst != 3'b000 || hmastlock) fail("burst or lock driven");
     end
     htrans_q <= htrans;
     haddr_q  <= haddr;
+    hwrite_q <= hwrite;
+    hsize_q  <= hsize;
     hready_q <= hready;
   end
 
@@ -340,6 +366,135 @@ module tb_ahb_mgr;
     if (nonseq_in_reset != 0) fail("NONSEQ driven during reset");
   endtask
 
+  // Core reset while an address phase waits behind a stretched data phase. The transfers the
+  // bus had started, and stores the manager had taken, must reach the subordinate with their
+  // own data, a read still in the skid buffer must not, no response may come for any of them,
+  // and the manager must take nothing new until they are done and the core is out of reset.
+  task automatic start_req(ahb_req_t r);
+    req <= r;
+    do @(posedge clk); while (!ready);
+  endtask
+
+  function automatic ahb_req_t fixed_req(bit write, word_t addr, word_t wdata);
+    return '{valid: 1'b1, write: write, addr: addr, size: SIZE_WORD, wdata: wdata};
+  endfunction
+
+  task automatic core_reset_case(string name, ahb_req_t first, ahb_req_t second, ahb_req_t third,
+                                 int wait_before, int reset_cycles, int hang,
+                                 ahb_req_t expected[$]);
+    ahb_req_t late;
+    longint   release_cycle;
+    longint   accept_cycle;
+    int       guard;
+    int       stores_before;
+
+    max_wait     = 0;
+    err_pct      = 0;
+    stuck_cycles = hang;
+    stream(8, AhbMemBase);
+    drain_all();
+    bus_log.delete();
+    stores_before = store_errors;
+    late_responses = 0;
+
+    // Hung data phase, an address phase behind it and one request in the skid buffer
+    start_req(first);
+    start_req(second);
+    req <= third;
+    @(posedge clk);
+    if (!ready) fail($sformatf("%s: third request not taken", name));
+    req <= '0;
+    repeat (wait_before) @(posedge clk);
+    if (!(htrans == 2'b10 && !hready)) fail($sformatf("%s: no address phase waiting at the reset", name));
+
+    core_rst_n <= 1'b0;
+    repeat (reset_cycles) @(posedge clk);
+    core_rst_n <= 1'b1;
+    release_cycle = cycle;
+
+    // A request held from the release is taken only once the old transfers are done
+    late = random_req(AhbMemBase);
+    req <= late;
+    guard = 0;
+    do begin
+      @(posedge clk);
+      guard++;
+    end while (!ready && guard < 1000);
+    accept_cycle = cycle;
+    req <= '0;
+    #1;
+    if (accept_cycle <= release_cycle + 1) fail($sformatf("%s: request taken in the first cycle after the reset", name));
+    if (bus_log.size() != expected.size()) begin
+      fail($sformatf("%s: %0d transfers finished on the bus before the next was taken, %0d expected",
+                     name, bus_log.size(), expected.size()));
+    end
+    foreach (expected[i]) begin
+      if (i < bus_log.size()) begin
+        bus_xfer_t done = bus_log[i];
+        if (done.addr != expected[i].addr || done.write != expected[i].write ||
+            (done.write && done.wdata != expected[i].wdata)) begin
+          fail($sformatf("%s: bus transfer %0d was %08h write %0b data %08h, expected %08h write %0b data %08h",
+                         name, i, done.addr, done.write, done.wdata, expected[i].addr,
+                         expected[i].write, expected[i].wdata));
+        end
+        if (done.done >= accept_cycle) fail($sformatf("%s: new request taken while %08h was on the bus", name, done.addr));
+      end
+    end
+    bus_log.delete();
+    if (late_responses != 0) fail($sformatf("%s: %0d responses in core reset", name, late_responses));
+    foreach (expected[i]) begin
+      if (expected[i].addr == ErrAddr && store_errors != stores_before + 1) begin
+        fail($sformatf("%s: store error during the reset not raised", name));
+      end
+    end
+    drain_all();
+    stream(30, AhbMemBase);
+    drain_all();
+    $display("%s: released in cycle %0d, next request taken in cycle %0d", name, release_cycle,
+             accept_cycle);
+  endtask
+
+  task automatic test_core_reset();
+    ahb_req_t hung, read_dev, store_mem, store_err, read_skid;
+    ahb_req_t expected[$];
+    timeout <= 16'd0;
+    hung      = fixed_req(1'b1, StuckAddr, 32'h5EED_0001);
+    read_dev  = fixed_req(1'b0, AhbDevBase + 32'h10, '0);
+    store_mem = fixed_req(1'b1, AhbMemBase + 32'h40, 32'h5EED_0002);
+    store_err = fixed_req(1'b1, ErrAddr, 32'h5EED_0003);
+    read_skid = fixed_req(1'b0, AhbDevBase + 32'h20, '0);
+
+    // Store in the data phase, device read waiting, store in the skid buffer
+    expected = {};
+    expected.push_back(hung);
+    expected.push_back(read_dev);
+    expected.push_back(store_mem);
+    core_reset_case("reset9", hung, read_dev, store_mem, 3, 9, 20, expected);
+    core_reset_case("reset1", hung, read_dev, store_mem, 3, 1, 20, expected);
+
+    // A read in the skid buffer never reaches the bus
+    expected = {};
+    expected.push_back(hung);
+    expected.push_back(store_mem);
+    core_reset_case("skid_read", hung, store_mem, read_skid, 3, 9, 20, expected);
+
+    // Everything ends inside a long reset, a store with an error among it
+    expected = {};
+    expected.push_back(hung);
+    expected.push_back(read_dev);
+    expected.push_back(store_err);
+    core_reset_case("reset100", hung, read_dev, store_err, 3, 100, 20, expected);
+
+    // Reset after a timeout: the answered transfers still hold the bus
+    timeout  <= 16'(Timeout);
+    expected = {};
+    expected.push_back(hung);
+    expected.push_back(read_dev);
+    core_reset_case("after_timeout", hung, read_dev, store_mem, Timeout + 6, 9, StuckLong, expected);
+    timeout  <= 16'd0;
+    if (timeout_events != 1) fail($sformatf("%0d timeout events", timeout_events));
+  endtask
+
   // Upsets: one copy of the manager's triplicated state takes a flipped bit at a falling edge
   // every seven cycles while a transfer is in flight. The subordinate's record must be as
   // without them.
@@ -388,6 +543,7 @@ module tb_ahb_mgr;
       "timeout":  test_timeout();
       "reset":    test_reset();
       "upset":    test_upset();
+      "core_reset": test_core_reset();
       default:    fail($sformatf("unknown test %s", test));
     endcase
     repeat (5) @(posedge clk);

@@ -1,6 +1,6 @@
 # Bus unit tests: AHB-Lite manager, APB subordinate with the register fabric
 
-TESTS += ahb_random ahb_pipeline ahb_timeout ahb_reset ahb_upset apb_random apb_order apb_reset apb_upset
+TESTS += ahb_random ahb_pipeline ahb_timeout ahb_reset ahb_core_reset ahb_upset apb_random apb_order apb_reset apb_upset
 
 test-ahb_random:
 	$(call sim_run,dv/bus/tb_ahb_mgr.f,tb_ahb_mgr,1,+test=random,$(BUILD_DIR)/bus/ahb_random)
@@ -28,3 +28,6 @@ test-apb_reset:
 
 test-apb_upset:
 	$(call sim_run,dv/bus/tb_apb_regbus.f,tb_apb_regbus,1,+test=upset,$(BUILD_DIR)/bus/apb_upset)
+
+test-ahb_core_reset:
+	$(call sim_run,dv/bus/tb_ahb_mgr.f,tb_ahb_mgr,1,+test=core_reset,$(BUILD_DIR)/bus/ahb_core_reset)

@@ -29,6 +29,8 @@ module dor_ahb_sub
   logic [31:0] error_hi = 32'h0000_0000;
   logic [31:0] stuck_addr = 32'h0000_0000;
   bit stuck_enable = 1'b0;
+  // Keeps a data phase waiting while set; set it only while HREADY is low
+  bit hold = 1'b0;
 
   // Observations
   logic [31:0] memory[logic [29:0]];
@@ -150,12 +152,38 @@ module dor_ahb_sub
         hready_o <= 1'b1;
       end else if (phase == DATA && !hready_o) begin
         if (wait_left > 0) wait_left--;
-        hready_o <= (wait_left == 0) && !stuck;
+        hready_o <= (wait_left == 0) && !stuck && !hold;
         if (!data_write) hrdata_o <= read_word(data_addr);
       end else begin
         hready_o <= !stuck;
         hresp_o <= 1'b0;
       end
+    end
+  end
+
+  // AHB-Lite rule on the manager: an address phase seen with HREADY low is driven unchanged
+  // until HREADY is high. The first cycle of an ERROR response, where a manager may cancel, and
+  // the power-on reset, which resets this model too, are the only exceptions.
+  int unsigned protocol_errors;
+  logic        waiting;
+  logic [31:0] waiting_addr;
+  logic        waiting_write;
+  logic [2:0]  waiting_size;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      waiting <= 1'b0;
+    end else begin
+      if (waiting && (htrans_i != 2'b10 || haddr_i != waiting_addr || hwrite_i != waiting_write ||
+                      hsize_i != waiting_size)) begin
+        protocol_errors++;
+        $error("AHB address phase to %08h (write %0b) changed while HREADY was low: HTRANS %02b HADDR %08h",
+               waiting_addr, waiting_write, htrans_i, haddr_i);
+      end
+      waiting       <= htrans_i == 2'b10 && !hready_o && !hresp_o;
+      waiting_addr  <= haddr_i;
+      waiting_write <= hwrite_i;
+      waiting_size  <= hsize_i;
     end
   end
 

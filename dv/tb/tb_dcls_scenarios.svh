@@ -381,7 +381,7 @@
         host_write(SafWdogCtrl, 32'h1);
         model.reboot_window = 0;
       end
-      "reset_core": begin
+      "reset_core", "reset_ahb": begin
         host_write(SafInjEnable, 32'h1);
         set_class(ERR_INJECT, int'(ECLS_RESET));
       end
@@ -403,6 +403,7 @@
       "wdog": scenario_wdog();
       "reset_por": scenario_reset_por();
       "reset_core": scenario_reset_core();
+      "reset_ahb": scenario_reset_ahb();
       "overhead": scenario_overhead();
       "uc1": scenario_uc1();
       "uc3": scenario_uc3();
@@ -585,6 +586,36 @@
     @(negedge core_reset);
     host_read(ItcmBase, data);
     if (data != image[0]) fail("ITCM read in the first cycle after the core reset failed");
+    reset_done = 1'b1;
+  endtask
+
+  // Core-complex reset while an AHB transfer waits in its address phase behind a stretched data
+  // phase. With slow data phases the error is injected while an address phase waits, the reset
+  // comes a few cycles later, and the subordinate then holds the data phase four cycles into the
+  // reset. Its checker sees whether the manager keeps the address phase on the bus until HREADY.
+  task automatic scenario_reset_ahb();
+    logic [31:0] waiting_addr;
+    repeat (1500) @(posedge clk);
+    ahb.wait_min = 30;
+    ahb.wait_max = 30;
+    @(negedge clk iff (htrans == 2'b10 && !hready && !hresp));
+    host_write(SafInjEvent, 32'hC0DE_0002);
+    model.raise(ERR_INJECT, 32'hC0DE_0002, '1, cycle);
+    @(negedge clk iff dut.core_reset_req);
+    waiting_addr = haddr;
+    if (htrans == 2'b10 && !hready && !hresp) begin
+      ahb.hold = 1'b1;
+      wait (core_reset);
+      repeat (4) @(negedge clk);
+      ahb.hold = 1'b0;
+      $display("reset_ahb: core reset in cycle %0d with an address phase to %08h waiting", cycle,
+               waiting_addr);
+    end else begin
+      fail("no address phase waiting when the core reset came");
+    end
+    @(negedge core_reset);
+    ahb.wait_min = ahb_wait_min;
+    ahb.wait_max = ahb_wait_max;
     reset_done = 1'b1;
   endtask
 
@@ -784,7 +815,7 @@
           if (late < WdogPhaseTimeout - 2 || late > WdogPhaseTimeout + 4) fail("late expiry off its timeout");
         end
       end
-      "reset_core": begin
+      "reset_core", "reset_ahb": begin
         if (!reset_done) fail("the program ended before the core reset was made");
         check_fault_log(entries);
         check_counter(SysCoreResets, 1, "SYS.CORE_RESETS");

@@ -252,6 +252,7 @@ module tb_dcls_top;
     repeat (200) @(posedge clk);
 
     scoreboard.final_check();
+    if (ahb.protocol_errors != 0) fail($sformatf("%0d AHB-Lite protocol errors", ahb.protocol_errors));
     if (tag_order_events > 0 && core_tag_flips == 0) begin
       fail($sformatf("%0d tag-order events with no moved core tag planted", tag_order_events));
     end

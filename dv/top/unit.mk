@@ -41,6 +41,7 @@ $(foreach b,$(TOP_BUILDS),$(eval $(call top_test,apb_race,$(b),apb_race,apb_race
 $(foreach b,$(TOP_BUILDS),$(eval $(call top_test,wdog,$(b),wdog_phases,wdog,+max_cycles=400000)))
 $(foreach b,$(TOP_BUILDS),$(eval $(call top_test,reset_por,$(b),traffic,reset_por,+ahb_wait_max=3 +max_cycles=400000)))
 $(foreach b,$(TOP_BUILDS),$(eval $(call top_test,reset_core,$(b),traffic,reset_core,+ahb_wait_max=3 +max_cycles=400000)))
+$(foreach b,$(TOP_BUILDS),$(eval $(call top_test,reset_ahb,$(b),traffic,reset_ahb,+ahb_wait_min=4 +ahb_wait_max=12 +max_cycles=400000)))
 
 # Fault-free control steps with checkpointing on and off
 $(foreach b,$(TOP_BUILDS),$(eval $(call top_test,overhead,$(b),control_bench,overhead,+max_cycles=400000)))
