@@ -23,11 +23,6 @@ KNOWN_FAILURES += top_irq_fifo_hold_small
 # top_uc3_worst_large, top_uc3_worst_small: use case 3 at its longest gives the safe pattern
 # 2,481 and 2,487 cycles after the first flag, over the 2,000 allowed
 KNOWN_FAILURES += top_uc3_worst_large top_uc3_worst_small
-# ahb_core_reset, top_reset_ahb_large, top_reset_ahb_small, top_hready_large, top_hready_small:
-# the AHB manager is on the core-complex reset, so a reset withdraws a waiting address phase,
-# which the testbench subordinate's AHB-Lite checker reports, and loses the stores it holds
-KNOWN_FAILURES += ahb_core_reset top_reset_ahb_large top_reset_ahb_small
-KNOWN_FAILURES += top_hready_large top_hready_small
 
 .PHONY: all lint test elab model formal mutants format clean lint-mutant $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 

@@ -14,6 +14,7 @@ module tb_ahb_mgr;
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   logic core_rst_n = 1'b1;
+  logic core_reset_req = 1'b0;
   always #7.8125 clk = ~clk;
 
   ahb_req_t    req;
@@ -29,7 +30,9 @@ module tb_ahb_mgr;
 
   dor_ahb_mgr dut (
     .clk_i        (clk),
-    .rst_ni       (rst_n && core_rst_n),
+    .rst_ni          (rst_n),
+    .core_rst_ni     (core_rst_n),
+    .core_reset_req_i(core_reset_req),
     .req_i        (req),
     .ready_o      (ready),
     .rsp_o        (rsp),
@@ -51,6 +54,12 @@ module tb_ahb_mgr;
 
   int errors = 0;
   longint cycle = 0;
+
+  // Core-complex reset, registered from its request as in the design
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) core_rst_n <= 1'b0;
+    else core_rst_n <= !core_reset_req;
+  end
 
   function automatic void fail(string msg);
     errors++;
@@ -167,6 +176,7 @@ module tb_ahb_mgr;
       core_rst_seen = 1'b0;
     end
     if (rst_n && core_rst_n) begin
+      if (core_reset_req && ready) fail("ready while the core reset is requested");
       if (req.valid && ready) begin
         sent_t item;
         item.req = req;
@@ -312,6 +322,8 @@ module tb_ahb_mgr;
 
   task automatic test_timeout();
     int ready_low;
+    ahb_req_t skid_store;
+    skid_store = fixed_req(1'b1, AhbDevBase + 32'h30, 32'h5EED_0004);
     max_wait = 2;
     err_pct  = 0;
     timeout  <= 16'(Timeout);
@@ -319,7 +331,11 @@ module tb_ahb_mgr;
     // The hung transfer with two more behind it
     req <= '{valid: 1'b1, write: 1'b1, addr: StuckAddr, size: SIZE_WORD, wdata: 32'h1234_5678};
     do @(posedge clk); while (!ready);
-    stream(2, AhbDevBase);
+    req <= random_req(AhbDevBase);
+    do @(posedge clk); while (!ready);
+    req <= skid_store;
+    do @(posedge clk); while (!ready);
+    req <= '0;
     // Every accepted transfer is answered while the bus still hangs
     repeat (Timeout + 12) @(posedge clk);
     if (sent.size() != 0) fail("transfers behind the hung data phase not answered");
@@ -335,6 +351,11 @@ module tb_ahb_mgr;
     if (ready_low < StuckLong - Timeout - 20) fail($sformatf("ready back after %0d cycles", ready_low));
     @(posedge clk);
     req <= '0;
+    // The store that waited in the skid buffer was answered with the others but still written
+    if (bus_log.size() != 3 || bus_log[2].addr != skid_store.addr || !bus_log[2].write ||
+        bus_log[2].wdata != skid_store.wdata) begin
+      fail("store in the skid buffer at the timeout not written after the hung transfer");
+    end
     bus_log.delete();
     // The late transfer above was accepted after the bus freed and is checked normally
     stream(50, AhbMemBase);
@@ -407,9 +428,10 @@ module tb_ahb_mgr;
     repeat (wait_before) @(posedge clk);
     if (!(htrans == 2'b10 && !hready)) fail($sformatf("%s: no address phase waiting at the reset", name));
 
-    core_rst_n <= 1'b0;
+    core_reset_req <= 1'b1;
     repeat (reset_cycles) @(posedge clk);
-    core_rst_n <= 1'b1;
+    core_reset_req <= 1'b0;
+    @(posedge clk);
     release_cycle = cycle;
 
     // A request held from the release is taken only once the old transfers are done
@@ -485,14 +507,30 @@ module tb_ahb_mgr;
     expected.push_back(store_err);
     core_reset_case("reset100", hung, read_dev, store_err, 3, 100, 20, expected);
 
-    // Reset after a timeout: the answered transfers still hold the bus
+    // Reset after a timeout and a timeout inside the reset: the answered transfers still hold
+    // the bus, and the store in the skid buffer is still written
     timeout  <= 16'(Timeout);
     expected = {};
     expected.push_back(hung);
     expected.push_back(read_dev);
+    expected.push_back(store_mem);
     core_reset_case("after_timeout", hung, read_dev, store_mem, Timeout + 6, 9, StuckLong, expected);
+    core_reset_case("timeout_in_reset", hung, read_dev, store_mem, 3, 20, 40, expected);
     timeout  <= 16'd0;
-    if (timeout_events != 1) fail($sformatf("%0d timeout events", timeout_events));
+    if (timeout_events != 2) fail($sformatf("%0d timeout events", timeout_events));
+
+    // A read offered in the cycle the reset is requested is refused and never issued
+    bus_log.delete();
+    req <= read_skid;
+    core_reset_req <= 1'b1;
+    @(posedge clk);
+    req <= '0;
+    repeat (5) @(posedge clk);
+    core_reset_req <= 1'b0;
+    repeat (10) @(posedge clk);
+    if (bus_log.size() != 0) fail("read offered with the reset request reached the bus");
+    stream(20, AhbMemBase);
+    drain_all();
   endtask
 
   // Upsets: one copy of the manager's triplicated state takes a flipped bit at a falling edge

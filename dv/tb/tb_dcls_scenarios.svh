@@ -177,12 +177,18 @@
     end
   end
 
-  // No transfer is issued while the core complex is in reset, after the cycle it starts
+  // The AHB manager takes no request while the core complex is in reset, after the cycle it
+  // starts. It only finishes what it holds, which is the waiting address phase and at most one
+  // store from its skid buffer, because AHB-Lite lets no address phase be withdrawn.
   logic core_reset_q;
+  int unsigned reset_address_phases;
   always @(posedge clk) begin
     core_reset_q <= core_reset;
-    if (rst_n && por_done && core_reset && core_reset_q && htrans != 2'b00) begin
-      fail("AHB transfer issued during a core reset");
+    if (!core_reset) reset_address_phases = 0;
+    if (rst_n && por_done && core_reset && core_reset_q) begin
+      if (dut.ahb_req.valid && dut.ahb_ready) fail("AHB request taken during a core reset");
+      if (htrans == 2'b10 && hready) reset_address_phases++;
+      if (reset_address_phases > 2) fail("more AHB transfers during a core reset than the manager held");
     end
   end
 
@@ -886,8 +892,8 @@
                entries[cause].src.name());
       if (latency < SafeLatencyMin - 1 || latency > SafeLatencyMax + 1) fail("safe-mode latency off the model");
     end
-    // The rebooted program gets its first kick through before the bus stalls it, so the expiry
-    // comes one timeout after that kick; the log detail fixes the count itself
+    // The rebooted program stalls on the hung bus, before or after its first kick, so the
+    // expiry comes at least one timeout after the reboot; the log detail fixes the count itself
     if (test_name == "hready" && core_reset_fall.size() >= 1) begin
       longint expiry = safe_rise - core_reset_fall[0];
       $display("MEASURE hready: safe mode %0d cycles after the reboot (watchdog %0d)", expiry,

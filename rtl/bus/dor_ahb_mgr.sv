@@ -3,6 +3,8 @@
 // buffer so that the request ready is a register. A data phase that outlasts the timeout is
 // answered at once with an error, and so is every transfer accepted behind it; those transfers
 // still finish on the bus, silently, and no new request is taken until the bus is free.
+// The manager runs on the power-on reset. A core-complex reset only flushes it: what is on the
+// bus finishes, stores finish, reads not yet on the bus are dropped, and nothing is answered.
 `include "dor_assert.svh"
 
 module dor_ahb_mgr
@@ -12,6 +14,8 @@ module dor_ahb_mgr
 ) (
   input logic clk_i,
   input logic rst_ni,
+  input logic core_rst_ni,
+  input logic core_reset_req_i,
 
   input  ahb_req_t                req_i,
   output logic                    ready_o,
@@ -67,6 +71,7 @@ module dor_ahb_mgr
   typedef struct packed {
     logic                active;
     logic                skid_valid;
+    logic                skid_dropped;
     xfer_t               skid;
     logic                addr_valid;
     logic                addr_dropped;
@@ -77,6 +82,7 @@ module dor_ahb_mgr
     logic [TimeoutW-1:0] wait_count;
     logic [OwedW-1:0]    owed;
     logic                blocked;
+    logic                flush;
     ahb_rsp_t            rsp;
     logic                store_err;
     logic                timeout_event;
@@ -86,6 +92,7 @@ module dor_ahb_mgr
 
   logic                    active_q;
   logic                    skid_valid_q;
+  logic                    skid_dropped_q;
   xfer_t                   skid_q;
   logic                    addr_valid_q;
   logic                    addr_dropped_q;
@@ -102,6 +109,12 @@ module dor_ahb_mgr
   logic     [   OwedW-1:0] owed_q;
   logic                    blocked_q;
 
+  // Core reset
+  logic                    core_live;
+  logic                    flush_q;
+  logic                    discard;
+  logic                    skid_kept;
+
   // Response register
   ahb_rsp_t                rsp_q;
   logic                    store_err_q;
@@ -111,6 +124,7 @@ module dor_ahb_mgr
 
   assign active_q        = state_q.active;
   assign skid_valid_q    = state_q.skid_valid;
+  assign skid_dropped_q  = state_q.skid_dropped;
   assign skid_q          = state_q.skid;
   assign addr_valid_q    = state_q.addr_valid;
   assign addr_dropped_q  = state_q.addr_dropped;
@@ -121,6 +135,7 @@ module dor_ahb_mgr
   assign wait_q          = state_q.wait_count;
   assign owed_q          = state_q.owed;
   assign blocked_q       = state_q.blocked;
+  assign flush_q         = state_q.flush;
   assign rsp_q           = state_q.rsp;
   assign store_err_q     = state_q.store_err;
   assign timeout_event_q = state_q.timeout_event;
@@ -137,29 +152,44 @@ module dor_ahb_mgr
   assign addr_free = !addr_valid_q || hready_i;
   assign bus_idle = !skid_valid_q && !addr_valid_q && !data_valid_q;
 
+  // Transfers taken before a core reset belong to a requester that is gone. They stay in the
+  // pipeline until the bus is free, because an address phase may not be withdrawn and a store
+  // in the skid buffer has already left the store buffer. A read still in the skid buffer has
+  // not reached the bus and is dropped, so no device sees a read that nobody takes. We start
+  // one cycle early, with the reset request, so that the requester's last offer before the
+  // reset edge is refused rather than taken from a buffer whose drop count is already logged.
+  assign core_live = core_rst_ni && !core_reset_req_i;
+  assign discard = !core_live || flush_q;
+  assign skid_kept = skid_valid_q && (core_live || skid_q.write);
+
   assign timeout = data_valid_q && !data_dropped_q && !hready_i && (timeout_i != '0)
                    && (wait_q + 1'b1 >= timeout_i);
 
   // Not ready in reset or in the cycle after it. Ready and HTRANS are also gated by the reset
   // level itself, because a flop whose reset is already low at start-up holds its start value
   // until the first clock edge in simulation.
-  assign ready_o = rst_ni && active_q && !skid_valid_q && !blocked_q;
+  assign ready_o = rst_ni && core_live && active_q && !skid_valid_q && !blocked_q && !flush_q;
 
   always_comb begin
     state_d = state_q;
     state_d.active = 1'b1;
 
     // Skid buffer and address phase. A request accepted in the timeout cycle is answered
-    // with the others and never issued.
+    // with the others. A store in the skid buffer is still issued, unanswered, because it has
+    // left the store buffer; a read there never is.
     if (timeout) begin
-      state_d.skid_valid   = 1'b0;
+      state_d.skid_valid   = accept ? req_i.write : skid_valid_q && skid_q.write;
+      state_d.skid_dropped = 1'b1;
       state_d.addr_dropped = addr_valid_q;
     end else if (addr_free) begin
       state_d.skid_valid   = 1'b0;
-      state_d.addr_valid   = skid_valid_q || accept;
-      state_d.addr_dropped = 1'b0;
+      state_d.addr_valid   = skid_kept || accept;
+      state_d.addr_dropped = skid_kept && skid_dropped_q;
     end else if (accept) begin
-      state_d.skid_valid = 1'b1;
+      state_d.skid_valid   = 1'b1;
+      state_d.skid_dropped = 1'b0;
+    end else begin
+      state_d.skid_valid = skid_kept;
     end
     if (accept && !addr_free) begin
       state_d.skid = request;
@@ -202,6 +232,14 @@ module dor_ahb_mgr
     if (blocked_q && bus_idle && (owed_q == '0)) begin
       state_d.blocked = 1'b0;
     end
+
+    // Flush after a core reset. Events are still raised, because the safety manager is not
+    // reset with the core complex.
+    if (discard) begin
+      state_d.rsp  = '0;
+      state_d.owed = '0;
+    end
+    state_d.flush = !core_live || (flush_q && !bus_idle);
   end
 
   dor_tmr_reg #(
@@ -226,8 +264,7 @@ module dor_ahb_mgr
     end
   end
 
-  // Write data is not reset: a data phase left hanging by a core reset still completes with
-  // the data it started with, not with zeros.
+  // Data path, not reset
   always_ff @(posedge clk_i) begin
     if (hready_i) begin
       data_addr_q <= addr_q.addr;
@@ -260,9 +297,17 @@ module dor_ahb_mgr
   `DOR_ASSERT(a_word_aligned, addr_valid_q && addr_q.size == SIZE_WORD |-> haddr_o[1:0] == 2'b00)
   `DOR_ASSERT(a_half_aligned, addr_valid_q && addr_q.size == SIZE_HALF |-> !haddr_o[0])
 
-  // Requester handshake
-  `DOR_ASSERT(a_request_held, req_i.valid && !ready_o |=> req_i.valid && $stable(req_i))
+  // Requester handshake. The requester is reset with the core complex and may drop its offer
+  // then.
+  logic offer_waiting;
+  assign offer_waiting = core_live && req_i.valid && !ready_o;
+
+  `DOR_ASSERT(a_request_held, offer_waiting |=> req_i.valid && $stable(req_i))
   `DOR_ASSERT(a_no_accept_while_blocked, blocked_q |-> !ready_o)
+  `DOR_ASSERT(a_not_ready_in_core_reset, !core_live |-> !ready_o)
+  `DOR_ASSERT(a_no_response_while_flushing, flush_q |-> !rsp_o.valid)
+  `DOR_ASSERT(a_no_read_kept_in_core_reset, !core_live |=> !(skid_valid_q && !skid_q.write))
+  `DOR_ASSERT(a_kept_store_dropped, timeout |=> !skid_valid_q || (skid_dropped_q && skid_q.write))
   `DOR_ASSERT(a_not_ready_in_reset, !rst_ni |-> ready_o !== 1'b1, clk_i, 1'b1)
   `DOR_ASSERT(a_idle_in_reset, !rst_ni |-> htrans_o !== HtransNonseq, clk_i, 1'b1)
   `DOR_ASSERT(a_owed_bounded, owed_q <= OwedW'(2))
@@ -271,5 +316,6 @@ module dor_ahb_mgr
   `DOR_ASSERT_KNOWN(a_rsp_known, rsp_o.valid)
   `DOR_COVER(c_pipelined, addr_done && data_done)
   `DOR_COVER(c_timeout, timeout)
+  `DOR_COVER(c_core_reset_waiting, !core_rst_ni && addr_valid_q && !hready_i)
 
 endmodule

@@ -500,25 +500,27 @@ module dor_dcls_top
 
   // Buses
   dor_ahb_mgr u_ahb_mgr (
-    .clk_i        (clk_i),
-    .rst_ni       (core_rst_n),
-    .req_i        (ahb_req),
-    .ready_o      (ahb_ready),
-    .rsp_o        (ahb_rsp),
-    .timeout_i    (sys_cfg.ahb_timeout),
-    .haddr_o      (haddr_o),
-    .htrans_o     (htrans_o),
-    .hwrite_o     (hwrite_o),
-    .hsize_o      (hsize_o),
-    .hburst_o     (hburst_o),
-    .hprot_o      (hprot_o),
-    .hmastlock_o  (hmastlock_o),
-    .hwdata_o     (hwdata_o),
-    .hrdata_i     (hrdata_i),
-    .hready_i     (hready_i),
-    .hresp_i      (hresp_i),
-    .err_store_o  (err_events[ERR_AHB_STORE]),
-    .err_timeout_o(err_events[ERR_AHB_TIMEOUT])
+    .clk_i           (clk_i),
+    .rst_ni          (por_rst_n),
+    .core_rst_ni     (core_rst_n),
+    .core_reset_req_i(core_hold),
+    .req_i           (ahb_req),
+    .ready_o         (ahb_ready),
+    .rsp_o           (ahb_rsp),
+    .timeout_i       (sys_cfg.ahb_timeout),
+    .haddr_o         (haddr_o),
+    .htrans_o        (htrans_o),
+    .hwrite_o        (hwrite_o),
+    .hsize_o         (hsize_o),
+    .hburst_o        (hburst_o),
+    .hprot_o         (hprot_o),
+    .hmastlock_o     (hmastlock_o),
+    .hwdata_o        (hwdata_o),
+    .hrdata_i        (hrdata_i),
+    .hready_i        (hready_i),
+    .hresp_i         (hresp_i),
+    .err_store_o     (err_events[ERR_AHB_STORE]),
+    .err_timeout_o   (err_events[ERR_AHB_TIMEOUT])
   );
 
   // Host bus, register blocks, interrupts, safety manager and periphery
