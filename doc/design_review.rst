@@ -34,7 +34,9 @@ that software writes and the parity of error details. RB-3 and RB-4 are answered
 design that was built in place of the reviewed one (WR-3). SN-1 to SN-4 are upsets of the
 timer and the sensor unit. SN-1 and SN-2 are escapes of the campaign over the flops outside the
 cores, SN-3 was listed by that campaign as a single register, and SN-4 was found by reading the
-sensor unit's RTL afterwards.
+sensor unit's RTL afterwards. R9A-4 is the AHB manager's withdrawn address phase at a core
+reset, found by reading the manager against AHB-Lite, and R9A-1 to R9A-3 come from the review of
+the plan for its fix.
 
 The status column says whether the covering test exists and passes on the current design
 (``passes``), exists and fails (``fails``, listed in the known issues of the README), or is not
@@ -1107,4 +1109,58 @@ written yet (``planned``).
        upset there changes one entry (*Safety manager*, section "Upsets").
      - Top-level ``top_log_index_upset_large``, safety unit tests ``safety_log_upset`` and
        ``safety_small_log_upset``.
+     - passes
+   * - R9A-4
+     - A core reset comes while the AHB manager holds a transfer in its address phase behind a
+       data phase that the subordinate stretches. The manager is on the core-complex reset and
+       drives HTRANS IDLE, so it withdraws an address phase that AHB-Lite requires to be held
+       until HREADY, although the subordinate is not reset and may already have registered it.
+       A released store in that address phase or in the skid buffer is lost without
+       ``ERR_STORE_DROP``, and so is a device read taken before the reset. The DR-03 run shows
+       the withdrawal at both of its core resets.
+     - Serious
+     - The manager is on the power-on reset, and a core reset only flushes it. An address phase
+       is held until HREADY and completes, every store it has taken is written, a read not yet
+       on the bus is dropped, nothing is answered, and ``ready_o`` stays low until the bus is
+       free (*Buses and register fabric*, "Reset").
+     - AHB manager test ``ahb_core_reset``, top-level ``top_reset_ahb_<build>`` and
+       ``top_hready_<build>`` with the AHB-Lite checker of the testbench subordinate, all of
+       which failed before the fix.
+     - passes
+   * - R9A-1
+     - ``ERR_STORE_DROP`` counts the stores left when DRAIN ends, two edges before the reset
+       reaches the store buffer. An epoch commit in the first HOLD cycle releases stores that
+       no drain takes before the reset, so they are lost without a count, and a safe-mode entry
+       skips DRAIN and logs no drop at all. With the manager flushed rather than reset, a store
+       offered in the first HOLD cycle would also be taken, and written after it was counted as
+       dropped.
+     - Serious
+     - The manager refuses requests from the cycle the reset is requested, so a store counted
+       as dropped stays in the store buffer and goes with it. Still open: the epoch unit must
+       neither release nor drain while the reset is requested, and the ladder must take the
+       count in the first HOLD cycle, for a safe-mode entry as well.
+     - ``ahb_core_reset`` (no request taken in the cycle of the reset request). A top-level test
+       with a commit in the first HOLD cycle and a drain that ends with a free skid buffer is
+       not written yet.
+     - planned
+   * - R9A-2
+     - A data phase times out while a released store waits in the manager's skid buffer, with
+       or without a core reset. The store is answered with ``err`` and never issued, so it is
+       lost, and the only event is the timeout, which names the hung transfer.
+     - Serious
+     - A store in the skid buffer at a timeout is issued after the hung transfer, unanswered
+       like it. Only a read there is dropped.
+     - ``ahb_timeout`` (the skid store written), ``ahb_core_reset`` (a timeout before the
+       reset and one inside it).
+     - passes
+   * - R9A-3
+     - A device read taken at the edge where the core reset starts would be issued in the first
+       reset cycle, although it was never on the bus and could be dropped legally. The device
+       pops a value that nobody reads.
+     - Minor
+     - Requests are refused from the cycle the reset is requested, and a read in the skid
+       buffer is dropped from that cycle, so no read reaches the bus for the first time once
+       the reset is known.
+     - ``ahb_core_reset`` (a read offered in the cycle of the reset request never reaches the
+       bus).
      - passes

@@ -291,16 +291,21 @@ all-zero codeword, so the program image must be loaded again (see Start-up).
 
 The core-complex reset is internal. The safety manager asserts it for a core reset and holds it
 through safe mode. It resets both cores, the lockstep comparator, the checkpoint, the epoch
-controller, the store buffer, the replay log, the retry and rollback controllers and the AHB
-manager. It does not reset the safety manager, fault log, VIC, timer, system registers, TCMs,
-APB subordinate or peripherals. When it ends, the main core fetches from the reset vector.
+controller, the store buffer, the replay log and the retry and rollback controllers. It does not
+reset the safety manager, fault log, VIC, timer, system registers, TCMs, APB subordinate, AHB
+manager or peripherals. When it ends, the main core fetches from the reset vector.
 
 No port accepts a transfer while the logic behind it is in reset:
 
 * ``pready_o`` stays low while ``rst_ni`` is asserted and in the first cycle after its
   synchronized release. An APB transfer that starts then waits.
-* The AHB manager drives IDLE transfers while the core complex is in reset. A transfer already in
-  its data phase when the core reset starts is completed on the bus and its result is discarded.
+* The AHB manager drives IDLE transfers while ``rst_ni`` is asserted, so the AHB subordinates
+  must be reset with the block. From the cycle the core-complex reset is requested and during the reset it takes no
+  request. It completes
+  the transfers already on the bus, holding a waiting address phase until ``HREADY`` as AHB-Lite
+  requires, and issues a store it had taken but not yet issued. Read data of these transfers is
+  discarded, and a read not yet issued is dropped. It takes requests again once these transfers
+  have completed, and never in the first cycle after the core reset.
 * The SPI and UART lines are idle while in power-on reset. Wheel lines stay idle high.
 
 Where requests meet

@@ -115,7 +115,8 @@ Testbench
    * - AHB subordinate
      - Memory, the result mailbox, a device at 0x8000_0100 whose every read returns the next
        value of a counter, random wait states, an address range with error responses and an
-       address that holds HREADY low for good.
+       address that holds HREADY low for good. It checks that an address phase seen with HREADY
+       low is held unchanged until HREADY is high, and every test fails on a violation.
    * - SPI sensors
      - Three 16-bit signed axes, high byte first, after the command byte, in any CPOL and CPHA.
        Gyros have 10,000 LSB per rad/s. Noise, a one-sample spike, a stuck value and a dropout
@@ -275,9 +276,16 @@ Test plan
      - Power-on reset alone in mid-traffic, first-cycle access.
    * - ``top_reset_core_<build>``
      - Core reset alone (``ERR_INJECT`` raised to the reset class) in mid-traffic. Host reads
-       during the reset and in the first cycle after it, no AHB transfer during it, the program
-       passes after the reboot, the log and ``SYS.CORE_RESETS`` match.
+       during the reset and in the first cycle after it, no AHB request taken during it and at
+       most the two transfers the manager held issued, the program passes after the reboot, the
+       log and ``SYS.CORE_RESETS`` match.
      - Core reset alone in mid-traffic, first-cycle access.
+   * - ``top_reset_ahb_<build>``
+     - As ``top_reset_core_<build>`` with 30 wait states on every AHB data phase from cycle 1,500
+       on. The error is injected while an address phase waits, and the subordinate holds the
+       data phase four cycles into the reset. The address phase must stay on the bus until
+       ``HREADY``, and the AHB writes must match the reference model.
+     - Core reset during an AHB wait state, released stores held by the manager.
    * - ``top_random_init_<build>``
      - ``isa_alu`` started from a random initial state of every flop.
      - Reset of every control flop.

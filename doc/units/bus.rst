@@ -16,6 +16,9 @@ AHB-Lite manager
    * - Port
      - Type
      - Use
+   * - ``core_rst_ni``
+     - 1 bit
+     - the core complex is in reset (low), see Reset
    * - ``req_i``, ``ready_o``
      - ``ahb_req_t``
      - transfer request, taken when ``valid`` and ``ready_o`` are high
@@ -62,25 +65,77 @@ taken (at most two: one in the address phase, one in the skid buffer or taken in
 cycle) is answered with ``err`` in the cycles that follow, so no requester waits on the bus. The
 manager then keeps ``ready_o`` low until the bus is free. On the bus itself nothing is cut
 short: the hung data phase and the waiting address phase stay as AHB-Lite requires and finish,
-unanswered, when ``HREADY`` rises. A transfer that was only in the skid buffer is never issued.
-Note that a store answered with a timeout can still be written when the subordinate recovers.
+unanswered, when ``HREADY`` rises. A read that was only in the skid buffer is never issued. A
+store there is issued after them, also unanswered, because it has already left the store buffer
+and would otherwise be lost without a trace. Note that a store answered with a timeout can
+therefore still be written when the subordinate recovers.
 
 Reset
 ~~~~~
 
-The manager is on the core-complex reset. ``ready_o`` is low in reset and in the first cycle
-after it, and ``HTRANS`` is IDLE throughout reset, so nothing is issued. An address phase that
-was waiting when reset came is withdrawn before the subordinate sampled it. A data phase already
-on the bus completes there with the write data it started with, because ``HWDATA`` is not reset.
+The manager is on the power-on reset. ``ready_o`` is low in reset and in the first cycle after
+it, and ``HTRANS`` is IDLE throughout reset, so nothing is issued. A power-on reset withdraws a
+waiting address phase, so the AHB subordinates must be reset with the block.
+
+The core-complex reset (``core_rst_ni``) does not reset the manager. The subordinate is not
+reset with the core complex, and AHB-Lite does not let a manager withdraw an address phase, so
+the manager flushes itself instead. Every transfer it took before the reset belongs to a
+requester that is now in reset, so none of them is answered, and each is handled by where it is
+when the reset starts:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Where the transfer is
+     - What happens
+   * - data phase
+     - completes on the bus, read data is dropped
+   * - address phase
+     - held until ``HREADY``, then its data phase runs with its own write data
+   * - skid buffer, store
+     - issued behind the address phase like any store
+   * - skid buffer, read
+     - dropped, never issued
+   * - response register, errors still owed after a timeout
+     - cleared
+
+A store in the skid buffer is issued because it has already left the store buffer, so dropping
+it would lose a released store without ``ERR_STORE_DROP``. A read there has not reached the bus
+yet, and we drop it so that no device sees a read (a FIFO pop, for example) whose data nobody
+takes. A store that ends with ERROR during the flush still raises ``ERR_AHB_STORE``, and a data
+phase that times out still raises ``ERR_AHB_TIMEOUT``, because the safety manager is not reset
+with the core complex.
+
+The flush starts one cycle before the reset, in the cycle the reset is requested
+(``core_reset_req_i``). ``ready_o`` is low from that cycle on, through the reset and the first
+cycle after it, and then until the data phase, the address phase and the skid buffer are empty.
+``rsp_o`` is quiet from the first cycle of the reset until the flush ends. The early start keeps
+the requester's last offer before the reset edge in the store buffer, where the drain's count
+(below) still sees it, and keeps a read offered then off the bus.
+
+For example, take a store that hangs 20 cycles in its data phase, with a device read waiting in
+the address phase and a store in the skid buffer, and a core reset of 9 cycles that starts 3
+cycles into the wait. The read is held and follows the first store, the second store follows
+the read, and a request held from the release is taken only after the second store's data phase
+has ended (``ahb_core_reset``).
+
+The ladder's drain (*Safety manager*, "Escalation ladder") waits only for stores still in the
+store buffer. The stores the manager took before the reset, up to three, are written after the
+reset starts, so they are neither lost nor counted in ``ERR_STORE_DROP``. When ``DRAIN_BOUND``
+runs out, the stores left in the buffer are dropped and counted as before. A subordinate that
+holds ``HREADY`` low (DR-03) keeps the hung data phase and the address phase behind it on the
+bus through the reset. The timeout answers them once, before or during the reset, and after the
+reboot the first AHB access waits until the bus is free, as it would with a new address phase
+in place of the old one.
 
 Upset protection
 ~~~~~~~~~~~~~~~~
 
 A released store or the address of a device read waits in the skid buffer and the address
 phase, and the read itself waits in the response register. None of them is compared, so every
-register of the manager except two is triplicated in one ``dor_tmr_reg`` (196 bits: skid buffer,
-address phase, data-phase flags, wait count, owed count, block flag, response and event valid
-bits). An upset there is outvoted in the same cycle and changes nothing on the pins or at
+register of the manager except two is triplicated in one ``dor_tmr_reg`` (197 bits: skid buffer,
+address phase, data-phase flags, wait count, owed count, block and flush flags, response and
+event valid bits). An upset there is outvoted in the same cycle and changes nothing on the pins or at
 ``rsp_o``. The address phase drives ``HADDR``, ``HWRITE`` and ``HSIZE`` through the voter.
 
 .. list-table::
@@ -189,11 +244,21 @@ Verification
    * - ``ahb_timeout``
      - a store that hangs for 60 cycles with two transfers behind it and a timeout of 12: the
        hung transfer answered exactly 12 cycles into its data phase, the others at once, one
-       timeout event with the right address, ``ready_o`` low until the bus is free, legal bus
-       signals throughout, normal traffic after
+       timeout event with the right address, ``ready_o`` low until the bus is free, the store
+       from the skid buffer written after the hung transfer, legal bus signals throughout,
+       normal traffic after
    * - ``ahb_reset``
-     - reset in mid-traffic, IDLE in reset, a request held from reset taken after the first
-       cycle, traffic after
+     - power-on reset in mid-traffic, IDLE in reset, a request held from reset taken after the
+       first cycle, traffic after
+   * - ``ahb_core_reset``
+     - core reset while a store hangs in its data phase with a transfer waiting in the address
+       phase and one in the skid buffer, for resets of 1, 9 and 100 cycles, with a read in the
+       skid buffer, with a store error inside the reset, after a timeout and with a timeout
+       inside the reset, and a read offered in the cycle the reset is requested. Address phase
+       held while ``HREADY`` is low, the subordinate's record (stores with their own data, the
+       waiting read, no skid read), no response in reset or for any transfer taken before it,
+       no request taken before the bus is free and the first cycle after the release has
+       passed, traffic after
    * - ``ahb_upset``
      - as ``ahb_random``, with a bit of one copy of the triplicated state flipped at a falling
        edge every seven cycles while a transfer is in flight; the same checks must pass
