@@ -361,6 +361,29 @@ module tb_ahb_mgr;
     stream(50, AhbMemBase);
     drain_all();
     $display("timeout: ready low %0d cycles after the answers", ready_low);
+
+    // A store taken in the timeout cycle itself, with the address phase empty, is answered
+    // with the hung one and still written after it
+    bus_log.delete();
+    req <= '{valid: 1'b1, write: 1'b1, addr: StuckAddr, size: SIZE_WORD, wdata: 32'h1234_5679};
+    do @(posedge clk); while (!ready);
+    req <= '0;
+    @(posedge clk iff (dut.data_valid_q && dut.wait_q == 16'(Timeout - 2)));
+    req <= skid_store;
+    @(posedge clk);
+    if (!(ready && dut.timeout)) fail("store not taken in the timeout cycle");
+    req <= '0;
+    for (int guard = 0; guard < 200 && bus_log.size() < 2; guard++) @(posedge clk);
+    if (bus_log.size() < 2) fail("hung transfer or the store behind it never finished");
+    else if (bus_log[1].addr != skid_store.addr || bus_log[1].wdata != skid_store.wdata) begin
+      fail("store taken in the timeout cycle not written");
+    end
+    if (timeout_events != 2) fail($sformatf("%0d timeout events", timeout_events));
+    repeat (5) @(posedge clk);
+    timing_out = 1'b0;
+    bus_log.delete();
+    stream(20, AhbMemBase);
+    drain_all();
   endtask
 
   task automatic test_reset();

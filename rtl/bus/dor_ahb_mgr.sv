@@ -191,7 +191,7 @@ module dor_ahb_mgr
     end else begin
       state_d.skid_valid = skid_kept;
     end
-    if (accept && !addr_free) begin
+    if (accept && (!addr_free || timeout)) begin
       state_d.skid = request;
     end
     if (addr_free && !timeout) begin
