@@ -133,10 +133,11 @@ Upset protection
 
 A released store or the address of a device read waits in the skid buffer and the address
 phase, and the read itself waits in the response register. None of them is compared, so every
-register of the manager except two is triplicated in one ``dor_tmr_reg`` (197 bits: skid buffer,
-address phase, data-phase flags, wait count, owed count, block and flush flags, response and
-event valid bits). An upset there is outvoted in the same cycle and changes nothing on the pins or at
-``rsp_o``. The address phase drives ``HADDR``, ``HWRITE`` and ``HSIZE`` through the voter.
+register of the manager except two is triplicated in one ``dor_tmr_reg`` (198 bits: skid
+buffer and its dropped flag, address phase, data-phase flags, wait count, owed count, block and
+flush flags, response and event valid bits). An upset there is outvoted in the same cycle and
+changes nothing on the pins or at ``rsp_o``. The address phase drives ``HADDR``, ``HWRITE`` and
+``HSIZE`` through the voter.
 
 .. list-table::
    :header-rows: 1
