@@ -19,6 +19,9 @@ AHB-Lite manager
    * - ``core_rst_ni``
      - 1 bit
      - the core complex is in reset (low), see Reset
+   * - ``core_reset_req_i``
+     - 1 bit
+     - the core complex will be in reset from the next cycle on
    * - ``req_i``, ``ready_o``
      - ``ahb_req_t``
      - transfer request, taken when ``valid`` and ``ready_o`` are high
