@@ -300,12 +300,12 @@ No port accepts a transfer while the logic behind it is in reset:
 * ``pready_o`` stays low while ``rst_ni`` is asserted and in the first cycle after its
   synchronized release. An APB transfer that starts then waits.
 * The AHB manager drives IDLE transfers while ``rst_ni`` is asserted, so the AHB subordinates
-  must be reset with the block. From the cycle the core-complex reset is requested and during the reset it takes no
-  request. It completes
-  the transfers already on the bus, holding a waiting address phase until ``HREADY`` as AHB-Lite
-  requires, and issues a store it had taken but not yet issued. Read data of these transfers is
-  discarded, and a read not yet issued is dropped. It takes requests again once these transfers
-  have completed, and never in the first cycle after the core reset.
+  must be reset with the block. It takes no request from the cycle the core-complex reset is
+  requested until the reset has ended. It completes the transfers already on the bus, holding a
+  waiting address phase until ``HREADY`` as AHB-Lite requires, and issues a store it had taken
+  but not yet issued. Read data of these transfers is discarded, and a read not yet issued is
+  dropped. It takes requests again once these transfers have completed, and never in the first
+  cycle after the core reset.
 * The SPI and UART lines are idle while in power-on reset. Wheel lines stay idle high.
 
 Where requests meet
