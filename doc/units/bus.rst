@@ -107,7 +107,8 @@ it would lose a released store without ``ERR_STORE_DROP``. A read there has not 
 yet, and we drop it so that no device sees a read (a FIFO pop, for example) whose data nobody
 takes. A store that ends with ERROR during the flush still raises ``ERR_AHB_STORE``, and a data
 phase that times out still raises ``ERR_AHB_TIMEOUT``, because the safety manager is not reset
-with the core complex.
+with the core complex. The rebooted program can therefore find VIC source 5 pending for a store
+of the run before the reset.
 
 The flush starts one cycle before the reset, in the cycle the reset is requested
 (``core_reset_req_i``). ``ready_o`` is low from that cycle on, through the reset and the first
