@@ -33,17 +33,20 @@ upset of each of the wheel transmitter's register groups. RB-1 to RB-12 come
 from one review of the plan for the rollback budget, the interrupt entry hold, the second rise,
 the store wait behind a slow target, the resend of cut wheel frames, the protection of registers
 that software writes and the parity of error details. RB-3 and RB-4 are answered by the store
-design that was built in place of the reviewed one (WR-3). SN-1 to SN-5 are upsets of the
-timer and the sensor unit. SN-1, SN-2 and SN-5 are escapes of the campaign over the flops outside
-the cores, SN-3 was listed by that campaign as a single register, and SN-4 was found by reading
-the sensor unit's RTL afterwards. BU-1 to BU-5 are the last single flops of the reset generator, the
-interrupt synchronizers, the APB subordinate, the register fabric and the error injector, found
-in the listing of the flops outside the cores that are neither triplicated nor covered by check
-bits. Each was shown by a directed test on the design before its fix. R9-1, R9-2 and R9-5 come
-from one review of the plan for these and the other last single flops. EV-1 to EV-4 are upsets of the error event registers and status
-flags of the epoch unit, the TCMs and the recovery unit. EV-1 is an escape of the campaign over
-the flops outside the cores, and the others were found by reading the RTL of the same units
-afterwards. R9-4 comes from a review of the plan for the last single flops outside the cores.
+design that was built in place of the reviewed one (WR-3). SN-1 to SN-5 are upsets of the timer
+and the sensor unit. SN-1, SN-2 and SN-5 are escapes of the campaign over the flops outside the
+cores, SN-3 was listed by that campaign as a single register, and SN-4 was found by reading the
+sensor unit's RTL afterwards. BU-1 to BU-5 are the last single flops of the reset generator, the
+interrupt synchronizers, the APB subordinate, the register fabric and the error injector, found in
+the listing of the flops outside the cores that are neither triplicated nor covered by check bits.
+Each was shown by a directed test on the design before its fix. R9-1, R9-2 and R9-5 come from one
+review of the plan for these and the other last single flops. EV-1 to EV-4 are upsets of the error
+event registers and status flags of the epoch unit, the TCMs and the recovery unit. EV-1 is an
+escape of the campaign over the flops outside the cores, and the others were found by reading the
+RTL of the same units afterwards. R9-4 comes from a review of the plan for the last single flops
+outside the cores. R9A-4 is the AHB manager's withdrawn address phase at a core reset, found by
+reading the manager against AHB-Lite, and R9A-1 to R9A-3 come from the review of the plan for its
+fix.
 
 The status column says whether the covering test exists and passes on the current design
 (``passes``), exists and fails (``fails``, listed in the known issues of the README), or is not
@@ -1314,4 +1317,58 @@ written yet (``planned``).
      - The position is triplicated. The interval count stays single, because its upset moves
        the next scrub read by at most one period.
      - TCM test ``tcm_upset``.
+     - passes
+   * - R9A-4
+     - A core reset comes while the AHB manager holds a transfer in its address phase behind a
+       data phase that the subordinate stretches. The manager is on the core-complex reset and
+       drives HTRANS IDLE, so it withdraws an address phase that AHB-Lite requires to be held
+       until HREADY, although the subordinate is not reset and may already have registered it.
+       A released store in that address phase or in the skid buffer is lost without
+       ``ERR_STORE_DROP``, and so is a device read taken before the reset. The DR-03 run shows
+       the withdrawal at both of its core resets.
+     - Serious
+     - The manager is on the power-on reset, and a core reset only flushes it. An address phase
+       is held until HREADY and completes, every store it has taken is written, a read not yet
+       on the bus is dropped, nothing is answered, and ``ready_o`` stays low until the bus is
+       free (*Buses and register fabric*, "Reset").
+     - AHB manager test ``ahb_core_reset``, top-level ``top_reset_ahb_<build>`` and
+       ``top_hready_<build>`` with the AHB-Lite checker of the testbench subordinate, all of
+       which failed before the fix.
+     - passes
+   * - R9A-1
+     - ``ERR_STORE_DROP`` counts the stores left when DRAIN ends, two edges before the reset
+       reaches the store buffer. An epoch commit in the first HOLD cycle releases stores that
+       no drain takes before the reset, so they are lost without a count, and a safe-mode entry
+       skips DRAIN and logs no drop at all. With the manager flushed rather than reset, a store
+       offered in the first HOLD cycle would also be taken, and written after it was counted as
+       dropped.
+     - Serious
+     - The manager refuses requests from the cycle the reset is requested, so a store counted
+       as dropped stays in the store buffer and goes with it. Still open: the epoch unit must
+       neither release nor drain while the reset is requested, and the ladder must take the
+       count in the first HOLD cycle, for a safe-mode entry as well.
+     - ``ahb_core_reset`` (no request taken in the cycle of the reset request). A top-level test
+       with a commit in the first HOLD cycle and a drain that ends with a free skid buffer is
+       not written yet.
+     - planned
+   * - R9A-2
+     - A data phase times out while a released store waits in the manager's skid buffer, with
+       or without a core reset. The store is answered with ``err`` and never issued, so it is
+       lost, and the only event is the timeout, which names the hung transfer.
+     - Serious
+     - A store in the skid buffer at a timeout is issued after the hung transfer, unanswered
+       like it. Only a read there is dropped.
+     - ``ahb_timeout`` (the skid store written), ``ahb_core_reset`` (a timeout before the
+       reset and one inside it).
+     - passes
+   * - R9A-3
+     - A device read taken at the edge where the core reset starts would be issued in the first
+       reset cycle, although it was never on the bus and could be dropped legally. The device
+       pops a value that nobody reads.
+     - Minor
+     - Requests are refused from the cycle the reset is requested, and a read in the skid
+       buffer is dropped from that cycle, so no read reaches the bus for the first time once
+       the reset is known.
+     - ``ahb_core_reset`` (a read offered in the cycle of the reset request never reaches the
+       bus).
      - passes

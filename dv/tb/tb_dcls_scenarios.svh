@@ -177,12 +177,18 @@
     end
   end
 
-  // No transfer is issued while the core complex is in reset, after the cycle it starts
+  // The AHB manager takes no request while the core complex is in reset, after the cycle it
+  // starts. It only finishes what it holds, which is the waiting address phase and at most one
+  // store from its skid buffer, because AHB-Lite lets no address phase be withdrawn.
   logic core_reset_q;
+  int unsigned reset_address_phases;
   always @(posedge clk) begin
     core_reset_q <= core_reset;
-    if (rst_n && por_done && core_reset && core_reset_q && htrans != 2'b00) begin
-      fail("AHB transfer issued during a core reset");
+    if (!core_reset) reset_address_phases = 0;
+    if (rst_n && por_done && core_reset && core_reset_q) begin
+      if (dut.ahb_req.valid && dut.ahb_ready) fail("AHB request taken during a core reset");
+      if (htrans == 2'b10 && hready) reset_address_phases++;
+      if (reset_address_phases > 2) fail("more AHB transfers during a core reset than the manager held");
     end
   end
 
@@ -381,7 +387,7 @@
         host_write(SafWdogCtrl, 32'h1);
         model.reboot_window = 0;
       end
-      "reset_core": begin
+      "reset_core", "reset_ahb": begin
         host_write(SafInjEnable, 32'h1);
         set_class(ERR_INJECT, int'(ECLS_RESET));
       end
@@ -403,6 +409,7 @@
       "wdog": scenario_wdog();
       "reset_por": scenario_reset_por();
       "reset_core": scenario_reset_core();
+      "reset_ahb": scenario_reset_ahb();
       "overhead": scenario_overhead();
       "uc1": scenario_uc1();
       "uc3": scenario_uc3();
@@ -585,6 +592,36 @@
     @(negedge core_reset);
     host_read(ItcmBase, data);
     if (data != image[0]) fail("ITCM read in the first cycle after the core reset failed");
+    reset_done = 1'b1;
+  endtask
+
+  // Core-complex reset while an AHB transfer waits in its address phase behind a stretched data
+  // phase. With slow data phases the error is injected while an address phase waits, the reset
+  // comes a few cycles later, and the subordinate then holds the data phase four cycles into the
+  // reset. Its checker sees whether the manager keeps the address phase on the bus until HREADY.
+  task automatic scenario_reset_ahb();
+    logic [31:0] waiting_addr;
+    repeat (1500) @(posedge clk);
+    ahb.wait_min = 30;
+    ahb.wait_max = 30;
+    @(negedge clk iff (htrans == 2'b10 && !hready && !hresp));
+    host_write(SafInjEvent, 32'hC0DE_0002);
+    model.raise(ERR_INJECT, 32'hC0DE_0002, '1, cycle);
+    @(negedge clk iff dut.core_reset_req);
+    waiting_addr = haddr;
+    if (htrans == 2'b10 && !hready && !hresp) begin
+      ahb.hold = 1'b1;
+      wait (core_reset);
+      repeat (4) @(negedge clk);
+      ahb.hold = 1'b0;
+      $display("reset_ahb: core reset in cycle %0d with an address phase to %08h waiting", cycle,
+               waiting_addr);
+    end else begin
+      fail("no address phase waiting when the core reset came");
+    end
+    @(negedge core_reset);
+    ahb.wait_min = ahb_wait_min;
+    ahb.wait_max = ahb_wait_max;
     reset_done = 1'b1;
   endtask
 
@@ -784,7 +821,7 @@
           if (late < WdogPhaseTimeout - 2 || late > WdogPhaseTimeout + 4) fail("late expiry off its timeout");
         end
       end
-      "reset_core": begin
+      "reset_core", "reset_ahb": begin
         if (!reset_done) fail("the program ended before the core reset was made");
         check_fault_log(entries);
         check_counter(SysCoreResets, 1, "SYS.CORE_RESETS");
@@ -855,8 +892,8 @@
                entries[cause].src.name());
       if (latency < SafeLatencyMin - 1 || latency > SafeLatencyMax + 1) fail("safe-mode latency off the model");
     end
-    // The rebooted program gets its first kick through before the bus stalls it, so the expiry
-    // comes one timeout after that kick; the log detail fixes the count itself
+    // The rebooted program stalls on the hung bus, before or after its first kick, so the
+    // expiry comes at least one timeout after the reboot; the log detail fixes the count itself
     if (test_name == "hready" && core_reset_fall.size() >= 1) begin
       longint expiry = safe_rise - core_reset_fall[0];
       $display("MEASURE hready: safe mode %0d cycles after the reboot (watchdog %0d)", expiry,
