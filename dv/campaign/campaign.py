@@ -20,6 +20,7 @@ import uc2_summary  # noqa: E402
 FLOP_TABLE = "dv/campaign/flops_large.tsv"
 FLOP_SVH = "dv/tb/tb_uc2_flops.svh"
 CORE_UNITS = ("main", "checker")
+FLOP_CAMPAIGNS = ("uc2", "block", "sweep")
 
 # Use case 1: arithmetic and register-file flips through the injection port
 UC1_FLIPS = 10
@@ -30,6 +31,10 @@ UC1_OFFSET = 200
 UC2_FLIPS = 10
 BLOCK_FLIPS = 8
 UC2_OFFSET = 800
+
+# The sweep: every register outside the cores once, as many to a run as the block campaign
+SWEEP_FLIPS = BLOCK_FLIPS
+OTHER_COPY = re.compile(r"^(.*)copy_[bc]_q$")
 
 # Use case 6: upsets at gaps of 1 to 19,999 cycles from the start of the cores until the program
 # has ended. The cores start before cycle 10,000 in both builds (the image is 331 words), and the
@@ -170,6 +175,48 @@ class Population:
         return bits
 
 
+class Sweep:
+    """The registers outside the cores in the order of the flop list, with one copy of each
+    triplicated register, dealt over the runs like cards so that a run holds registers of
+    several units."""
+
+    def __init__(self, rows, units):
+        spans = defaultdict(list)
+        for row in rows:
+            if row["unit"] in units:
+                spans[(row["unit"], row["register"])].append(row)
+
+        def other_copy(unit, register):
+            match = OTHER_COPY.match(register)
+            return bool(match) and (unit, match.group(1) + "copy_a_q") in spans
+
+        self.registers = [(key, spans[key]) for key in spans if not other_copy(*key)]
+        self.runs = -(-len(self.registers) // SWEEP_FLIPS)
+
+    def of_seed(self, seed):
+        return self.registers[seed - 1::self.runs]
+
+    def unit_registers(self):
+        return Counter(unit for (unit, _), _ in self.registers)
+
+
+def plan_sweep(seed, sweep):
+    if not 1 <= seed <= sweep.runs:
+        sys.exit(f"the sweep of this flop list has runs 1 to {sweep.runs}, not {seed}")
+    draws = Draws("sweep", seed)
+    plan = []
+    for (unit, register), spans in sweep.of_seed(seed):
+        number = draws.below(sum(span["bits"] for span in spans))
+        for span in spans:
+            if number < span["bits"]:
+                bit = span["first"] + number
+                break
+            number -= span["bits"]
+        offset = draws.between(0, UC2_OFFSET)
+        plan.append(f"{offset}:{unit}:{register}:{bit}")
+    return [f"+uc2_flip{i}={spec}" for i, spec in enumerate(plan)]
+
+
 def plan_uc1(seed):
     draws = Draws("uc1", seed)
     plan = []
@@ -233,6 +280,7 @@ class Campaign:
         else:
             self.builds = ["large"]
         self.population = None
+        self.sweep = None
 
     # Programs, arguments and fault-free runs of each campaign
     def program(self):
@@ -265,6 +313,8 @@ class Campaign:
             return plan_uc1(seed)
         if self.name == "uc6":
             return plan_uc6(seed, build, "+no_flops" in (self.options.extra or ""))
+        if self.name == "sweep":
+            return plan_sweep(seed, self.sweep)
         flips = UC2_FLIPS if self.name == "uc2" else BLOCK_FLIPS
         return plan_flops(self.name, seed, self.population, flips)
 
@@ -273,7 +323,7 @@ class Campaign:
 
     # The flop list of the design as it is now, compared with the committed one
     def prepare_flops(self):
-        if self.name not in ("uc2", "block"):
+        if self.name not in FLOP_CAMPAIGNS:
             return
         work = os.path.join(self.build_dir, "campaign", "flop_list")
         os.makedirs(work, exist_ok=True)
@@ -295,24 +345,29 @@ class Campaign:
                   "by it (" + (", ".join(changes) if changes else "same bits per unit, other registers") + ")")
             shutil.copyfile(svh, FLOP_SVH)
             shutil.copyfile(table, FLOP_TABLE)
-        rows = read_flop_table(FLOP_TABLE)
-        units = CORE_UNITS if self.name == "uc2" else set(r["unit"] for r in rows) - set(CORE_UNITS)
-        self.population = Population(rows, units)
-        self.flop_list_hash = hashlib.sha256(open(FLOP_TABLE, "rb").read()).hexdigest()[:12]
+        self.load_population()
 
     def load_population(self):
-        if self.name in ("uc2", "block"):
+        if self.name in FLOP_CAMPAIGNS:
             rows = read_flop_table(FLOP_TABLE)
             units = CORE_UNITS if self.name == "uc2" else set(r["unit"] for r in rows) - set(CORE_UNITS)
             self.population = Population(rows, units)
+            if self.name == "sweep":
+                self.sweep = Sweep(rows, units)
             self.flop_list_hash = hashlib.sha256(open(FLOP_TABLE, "rb").read()).hexdigest()[:12]
+
+    # The sweep runs every seed of its list unless told otherwise
+    def seeds(self, runs):
+        if runs is None and self.name == "sweep":
+            return list(range(1, self.sweep.runs + 1))
+        return parse_runs(runs or "1")
 
     # The fault-free gate pulses come with the wheel stream, so a stream from before them is
     # made again
     def make_golden(self, build):
         for target in self.golden_targets(build):
             pulses = os.path.join(os.path.dirname(target), "golden_pwm.txt")
-            if self.name in ("uc2", "block") and os.path.exists(target) and not os.path.exists(pulses):
+            if self.name in FLOP_CAMPAIGNS and os.path.exists(target) and not os.path.exists(pulses):
                 os.remove(target)
             result = self.make(target, quiet=False)
             if result.returncode != 0:
@@ -383,8 +438,8 @@ def read_results(campaign, build, seeds):
 
 def run_campaign(campaign, options):
     commit = git_commit()
-    seeds = parse_runs(options.runs)
     campaign.prepare_flops()
+    seeds = campaign.seeds(options.runs)
     os.makedirs(campaign.root, exist_ok=True)
 
     # A folder of runs on another flop list draws other flips for the same seeds
@@ -397,7 +452,7 @@ def run_campaign(campaign, options):
         campaign.make_golden(build)
 
     with open(os.path.join(campaign.root, "commits.txt"), "a") as out:
-        out.write(f"{commit} {' '.join(campaign.builds)} runs {options.runs} jobs {options.jobs}\n")
+        out.write(f"{commit} {' '.join(campaign.builds)} runs {options.runs or compress(seeds)} jobs {options.jobs}\n")
     todo = [(build, seed) for build in campaign.builds for seed in seeds
             if not os.path.exists(os.path.join(campaign.run_dir(build, seed), "result.json"))]
     print(f"campaign {campaign.name} on {commit}: {len(todo)} runs to do, "
@@ -412,7 +467,7 @@ def run_campaign(campaign, options):
             record = future.result()
             print(f"[{done}/{len(todo)}] {build} seed {seed}: {'passed' if record['passed'] else 'FAILED'}",
                   flush=True)
-        if campaign.name in ("uc2", "block"):
+        if campaign.name in FLOP_CAMPAIGNS:
             replay_differences(campaign, pool, seeds, commit)
     return summarize(campaign, options, seeds)
 
@@ -455,14 +510,30 @@ def alone_result(campaign, build, seed, flip):
     return "passed" if record["passed"] else "failed without a difference"
 
 
+# A sweep run stops flipping at its first difference or stop, so there every flip of the run is
+# replayed alone, the later ones to flip their registers at all. The same holds for a run that
+# reported fewer flips than it planned.
+def sweep_replays(campaign, build, seeds):
+    flips = uc2_summary.read_runs(os.path.join(campaign.root, build), seeds, "core")[0]
+    reported = Counter(flip["seed"] for flip in flips)
+    differing = differing_runs(campaign, build, seeds)
+    last = {}
+    for seed, record in read_results(campaign, build, seeds).items():
+        if seed in differing or reported[seed] < len(record["plan"]):
+            last[seed] = len(record["plan"]) - 1
+    return last
+
+
 def replay_differences(campaign, pool, seeds, commit):
     build = campaign.builds[0]
-    todo = [(seed, flip) for seed, last in sorted(differing_runs(campaign, build, seeds).items())
+    last_flips = sweep_replays(campaign, build, seeds) if campaign.name == "sweep" else \
+        differing_runs(campaign, build, seeds)
+    todo = [(seed, flip) for seed, last in sorted(last_flips.items())
             for flip in range(last + 1)
             if not os.path.exists(os.path.join(alone_dir(campaign, build, seed, flip), "result.json"))]
     if not todo:
         return
-    print(f"{len(todo)} flips of runs with a difference or stop to replay alone", flush=True)
+    print(f"{len(todo)} flips of runs with a difference, stop or assertion to replay alone", flush=True)
     futures = [pool.submit(campaign.one_run, build, seed, commit, flip, alone_dir(campaign, build, seed, flip))
                for seed, flip in todo]
     for future in concurrent.futures.as_completed(futures):
@@ -597,9 +668,33 @@ def by_unit_flip(flip, escaped, hung, campaign, build):
                     "alone": alone_result(campaign, build, flip["seed"], flip["number"]) not in (None, "passed")})
 
 
+def replayed_flips(campaign, build, seeds, flips):
+    """The flips of a sweep run that the run itself never applied, as their replays alone report
+    them."""
+    applied = {(f["seed"], f["number"]) for f in flips}
+    found = []
+    for seed, record in read_results(campaign, build, seeds).items():
+        for number in range(len(record["plan"])):
+            if (seed, number) in applied:
+                continue
+            for line in log_lines_at(alone_dir(campaign, build, seed, number)):
+                match = uc2_summary.FLIP.match(line)
+                if match and int(match.group(1)) == number:
+                    unit, register, bit, field, cycle, outcome, latency = match.groups()[1:]
+                    found_class = uc2_summary.CLASS.search(outcome)
+                    found.append({"seed": seed, "number": number, "unit": unit, "register": register,
+                                  "bit": int(bit), "field": field, "cycle": int(cycle),
+                                  "kind": uc2_summary.outcome_class(outcome) or "unparsed",
+                                  "class": found_class.group(1) if found_class else None, "detail": outcome,
+                                  "latency": int(latency), "replayed": True})
+    return found
+
+
 def summary_flops(campaign, build, seeds, options):
     run_dir = os.path.join(campaign.root, build)
     flips, escapes, problems, assertions, hangs = uc2_summary.read_runs(run_dir, seeds, "core")
+    if campaign.sweep is not None:
+        flips += replayed_flips(campaign, build, seeds, flips)
     population = campaign.population
     bits = population.unit_bits()
     by_unit = defaultdict(Counter)
@@ -613,15 +708,31 @@ def summary_flops(campaign, build, seeds, options):
            "class asks for, differences are differences on the pins or from the reference model charged to "
            "the flip that the run names, stops are charged in the same way, alone counts flips that give a "
            "difference, stop or design assertion when replayed alone"]
-    header = f"{'unit':16s} {'bits':>6s} {'flips':>6s} " + " ".join(f"{HEADINGS.get(c, c):>11s}" for c in columns)
+
+    # The sweep also counts the registers of each unit and those that some flip reached
+    registers = campaign.sweep.unit_registers() if campaign.sweep is not None else None
+    reached = Counter(unit for unit, _ in {(f["unit"], f["register"]) for f in flips})
+
+    def sweep_counts(unit):
+        if registers is None:
+            return ""
+        return f"{registers[unit]:9d} {reached[unit]:7d} " if unit else \
+            f"{sum(registers.values()):9d} {sum(reached.values()):7d} "
+
+    if registers is not None:
+        out.append("registers counts one copy of a triplicated register, reached those flipped in a run or alone")
+    header = f"{'unit':16s} {'bits':>6s} " + ("registers reached " if registers is not None else "") + \
+        f"{'flips':>6s} " + " ".join(f"{HEADINGS.get(c, c):>11s}" for c in columns)
     out.append(header)
     for unit in bits:
         counts = by_unit[unit]
-        out.append(f"{unit:16s} {bits[unit]:6d} {counts['flips']:6d} " + " ".join(f"{counts[c]:11d}" for c in columns))
+        out.append(f"{unit:16s} {bits[unit]:6d} {sweep_counts(unit)}{counts['flips']:6d} " +
+                   " ".join(f"{counts[c]:11d}" for c in columns))
     total = Counter()
     for counts in by_unit.values():
         total.update(counts)
-    out.append(f"{'all':16s} {population.total:6d} {total['flips']:6d} " + " ".join(f"{total[c]:11d}" for c in columns))
+    out.append(f"{'all':16s} {population.total:6d} {sweep_counts(None)}{total['flips']:6d} " +
+               " ".join(f"{total[c]:11d}" for c in columns))
 
     # The cores by module, both cores together
     if campaign.name == "uc2":
@@ -693,7 +804,7 @@ def summary_flops(campaign, build, seeds, options):
             bad_seeds.add(f["seed"])
     for seed in seeds:
         resets = [int(m.group(1)) for m in map(SCOREBOARD.match, log_lines(campaign, build, seed)) if m]
-        in_window = sum(1 for f in flips if f["seed"] == seed and f["kind"] == "core reset")
+        in_window = sum(1 for f in flips if f["seed"] == seed and f["kind"] == "core reset" and not f.get("replayed"))
         if resets and resets[0] > in_window:
             out.append(f"core reset outside every flip's window: seed {seed} ({resets[0]} in the run)")
             bad_seeds.add(seed)
@@ -726,7 +837,49 @@ def summary_flops(campaign, build, seeds, options):
     failed_runs = sorted(s for s in bad_seeds if s in seeds)
     out.append(f"{len(failed_runs)} of {len(seeds)} runs failed" +
                (f" (seeds {compress(failed_runs)})" if failed_runs else ""))
+    if campaign.sweep is not None:
+        part, incomplete = sweep_flops(campaign, build, seeds, flips, escaped, hung)
+        out += part
+        failed = failed or incomplete
     return out, failed or bool(failed_runs) or not seeds
+
+
+def sweep_flops(campaign, build, seeds, flips, escaped, hung):
+    """Each flop of the sweep that fails the pass, with what it did in its run and alone, and
+    every planned register that no flip reached."""
+    out = []
+    failing = 0
+    for flip in sorted(flips, key=lambda f: (f["unit"], f["register"], f["seed"], f["number"])):
+        seen = []
+        key = (flip["seed"], flip["number"])
+        if key in escaped:
+            seen.append("difference in the run")
+        if key in hung:
+            seen.append("stop in the run")
+        verdict = flip_verdict(flip)
+        if verdict:
+            seen.append(verdict + (" alone" if flip.get("replayed") else " in the run"))
+        alone = alone_result(campaign, build, *key)
+        if alone not in (None, "passed"):
+            seen.append(f"alone {alone}")
+        if alone is None and (key in escaped or key in hung):
+            seen.append("not yet replayed alone")
+        if flip["kind"] == "unparsed":
+            seen.append(f"unparsed outcome {flip['detail']}")
+        if seen:
+            failing += 1
+            out.append(f"flop {flip['unit']} {flip['register']} bit {flip['bit']} field {flip['field']}, cycle "
+                       f"{flip['cycle']}: " + "; ".join(seen) + f"; make campaign-replay CAMPAIGN={campaign.name} "
+                       f"SEED={flip['seed']} FLIP={flip['number']}")
+    reached = {(f["unit"], f["register"]) for f in flips}
+    planned = [key for seed in seeds for key, _ in campaign.sweep.of_seed(seed)]
+    missed = [key for key in planned if key not in reached]
+    out.insert(0, f"MEASURE campaign-sweep: {len(planned) - len(missed)} of {len(planned)} planned registers "
+                  f"flipped ({len(campaign.sweep.registers)} in the sweep), {failing} flops fail the pass")
+    for unit, register in missed:
+        out.append(f"not flipped: {unit} {register}")
+    unparsed = any(f["kind"] == "unparsed" for f in flips)
+    return out, bool(missed) or unparsed or failing > 0
 
 
 def replay_seed(campaign, options):
@@ -760,10 +913,10 @@ def log_lines_at(run_dir):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("action", choices=["run", "summary", "replay", "plan"])
-    parser.add_argument("campaign", choices=["uc1", "uc2", "block", "uc6"])
+    parser.add_argument("campaign", choices=["uc1", "uc2", "block", "sweep", "uc6"])
     parser.add_argument("--build-dir", default="build")
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
-    parser.add_argument("--runs", default="1", help="last seed, or first:last")
+    parser.add_argument("--runs", help="last seed, or first:last (default 1, every run of the sweep)")
     parser.add_argument("--builds", type=lambda text: text.split(), default=None)
     parser.add_argument("--min-flips", type=int, default=0)
     parser.add_argument("--extra", default="", help="more plusargs of the use-case-6 runs")
@@ -776,7 +929,8 @@ def main():
     if options.action == "run":
         sys.exit(run_campaign(campaign, options))
     if options.action == "summary":
-        sys.exit(summarize(campaign, options, parse_runs(options.runs)))
+        campaign.load_population()
+        sys.exit(summarize(campaign, options, campaign.seeds(options.runs)))
     if options.seed is None:
         sys.exit("--seed is needed")
     if options.action == "plan":

@@ -68,8 +68,10 @@ test-top_log_index_upset_large test-top_sensor_rsp_upset_large: $(UC2_DIR)/golde
 #   campaign-uc1    arithmetic and register flips, 200 runs of ten on each build
 #   campaign-uc2    every flop bit of both cores, 520 runs of ten flips, at least 5,000 flips
 #   campaign-block  every flop bit outside the cores, weighted by bit, 80 runs of eight flips
+#   campaign-sweep  every register outside the cores once, eight to a run, about 65 runs
 #   campaign-uc6    the slew with one upset per 10,000 cycles, 30 runs on each build
-# RUNS takes the last seed or FIRST:LAST, for example make campaign-block BLOCK_RUNS=3
+# RUNS takes the last seed or FIRST:LAST, for example make campaign-block BLOCK_RUNS=3. The
+# sweep takes all its runs when SWEEP_RUNS is empty, because their number follows the flop list.
 JOBS ?= $(shell nproc)
 CAMPAIGN_SCRIPT = python3 dv/campaign/campaign.py --build-dir $(BUILD_DIR) --jobs $(JOBS)
 
@@ -79,12 +81,13 @@ UC2_RUNS            ?= 520
 UC2_MIN_FLIPS       ?= 5000
 BLOCK_RUNS          ?= 80
 BLOCK_MIN_FLIPS     ?= 500
+SWEEP_RUNS          ?=
 UC6_CAMPAIGN_RUNS   ?= 30
 UC6_CAMPAIGN_BUILDS ?= large small
 # +no_flops leaves the core flop upsets out of the use-case-6 runs, whose folder then takes its name
 UC6_EXTRA           ?=
 
-.PHONY: campaign-uc1 campaign-uc2 campaign-block campaign-uc6 campaign-summary campaign-replay campaign-sim
+.PHONY: campaign-uc1 campaign-uc2 campaign-block campaign-sweep campaign-uc6 campaign-summary campaign-replay campaign-sim
 campaign-uc1:
 	$(CAMPAIGN_SCRIPT) run uc1 --runs $(UC1_CAMPAIGN_RUNS) --builds "$(UC1_CAMPAIGN_BUILDS)"
 
@@ -93,6 +96,9 @@ campaign-uc2:
 
 campaign-block:
 	$(CAMPAIGN_SCRIPT) run block --runs $(BLOCK_RUNS) --min-flips $(BLOCK_MIN_FLIPS)
+
+campaign-sweep:
+	$(CAMPAIGN_SCRIPT) run sweep $(if $(SWEEP_RUNS),--runs $(SWEEP_RUNS))
 
 campaign-uc6:
 	$(CAMPAIGN_SCRIPT) run uc6 --runs $(UC6_CAMPAIGN_RUNS) --builds "$(UC6_CAMPAIGN_BUILDS)" --extra "$(UC6_EXTRA)"
@@ -111,6 +117,7 @@ campaign_options = $(strip \
   $(if $(filter uc1,$(CAMPAIGN)),--runs $(UC1_CAMPAIGN_RUNS) --builds "$(UC1_CAMPAIGN_BUILDS)") \
   $(if $(filter uc2,$(CAMPAIGN)),--runs $(UC2_RUNS) --min-flips $(UC2_MIN_FLIPS)) \
   $(if $(filter block,$(CAMPAIGN)),--runs $(BLOCK_RUNS) --min-flips $(BLOCK_MIN_FLIPS)) \
+  $(if $(filter sweep,$(CAMPAIGN)),$(if $(SWEEP_RUNS),--runs $(SWEEP_RUNS))) \
   $(if $(filter uc6,$(CAMPAIGN)),--runs $(UC6_CAMPAIGN_RUNS) --builds "$(UC6_CAMPAIGN_BUILDS)" --extra "$(UC6_EXTRA)"))
 campaign-summary:
 	$(CAMPAIGN_SCRIPT) summary $(CAMPAIGN) $(campaign_options)
