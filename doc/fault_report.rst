@@ -36,11 +36,11 @@ How the campaigns run
 
 Each campaign is a set of seeds, and each seed is one simulation run. The campaign script
 (``dv/campaign/campaign.py``, called by ``make campaign-uc1``, ``campaign-uc2``,
-``campaign-block`` and ``campaign-uc6``) draws every flip of a run before the run starts: the
-flop, the bit and the cycle of each flop flip, or the unit, bit, register and cycle of each
-injected arithmetic or register upset. It passes them to the testbench as plusargs
-(``+uc1_flipN``, ``+uc2_flipN``, ``+uc6_upsetN``), and the testbench then draws nothing of its
-own. The simulator seed is fixed at 1 for every run.
+``campaign-block``, ``campaign-sweep`` and ``campaign-uc6``) draws every flip of a run before
+the run starts: the flop, the bit and the cycle of each flop flip, or the unit, bit, register
+and cycle of each injected arithmetic or register upset. It passes them to the testbench as
+plusargs (``+uc1_flipN``, ``+uc2_flipN``, ``+uc6_upsetN``), and the testbench then draws nothing
+of its own. The simulator seed is fixed at 1 for every run.
 
 The script's generator is its own. Draw number k of seed N of campaign C is taken from the
 SHA-256 digest of the text ``C:N:k``, so a seed plans the same flips whatever the testbench,
@@ -49,12 +49,12 @@ flips in the testbench, and their seeds depended on its process structure, so th
 replay on the current testbench. The escapes among them that needed a closer look were rebuilt
 as directed tests, which the replays below describe.
 
-A seed of ``campaign-uc2`` or ``campaign-block`` picks its flops by position in the flop list,
-so it plans the same flips as long as the list is the same. Every run records the list's hash
-together with its plan. ``make campaign-replay CAMPAIGN=block SEED=16`` runs a seed again, and
-``FLIP=3`` applies only flip 3 of it while keeping every wait of the run (in ``uc6``, only
-upset 3 at its cycle). ``BUILD=small`` selects the build of ``uc1`` and ``uc6``. The replay prints whether its plan is the one that
-the campaign run recorded.
+A seed of ``campaign-uc2``, ``campaign-block`` or ``campaign-sweep`` picks its flops by position
+in the flop list, so it plans the same flips as long as the list is the same. Every run records
+the list's hash together with its plan. ``make campaign-replay CAMPAIGN=block SEED=16`` runs a
+seed again, and ``FLIP=3`` applies only flip 3 of it while keeping every wait of the run (in
+``uc6``, only upset 3 at its cycle). ``BUILD=small`` selects the build of ``uc1`` and ``uc6``.
+The replay prints whether its plan is the one that the campaign run recorded.
 
 The runs go ``JOBS`` at a time, by default one per core of the machine. Each run writes
 ``result.json`` into its folder (``build/campaign/NAME/BUILD/run_SEED``) when it ends, with the
@@ -65,6 +65,27 @@ names the commits of the runs it counts, and ``make campaign-summary CAMPAIGN=NA
 for the runs finished so far. A commit with changes to ``rtl``, ``dv`` or ``sw`` that
 were not committed is recorded with ``+changes``. The script refuses to resume a folder whose
 runs used another flop list, because its seeds would then draw other flips.
+
+The block campaign draws bits by weight, so a register of a few bits is rarely hit (the reset
+generator's three synchronizer bits never were). ``campaign-sweep`` flips every register outside
+the cores instead. A register is an instance and register name of the flop list, and a
+triplicated register counts once, through its first copy (``copy_a_q``). The registers are dealt
+over the runs in the order of the list, register i (counted from 0) to run i mod R + 1, where R
+is the fewest runs that take them at most eight to a run. A run therefore holds registers of
+several units. The flop list of this release has 518 such registers, which gives 65 runs. Seed N
+draws the bit of each of its registers and the offset into its control step from the generator
+above (campaign ``sweep``), and the flips are spaced as in ``campaign-block``. The number of
+runs follows the flop list, so ``make campaign-sweep`` runs all of them unless ``SWEEP_RUNS``
+names some, and a seed past the last one is refused.
+
+A run stops flipping at its first difference, so the flips after it are never applied there.
+For the sweep, the script therefore replays alone every flip of a run with a difference, stop or
+design assertion, and every flip of a run that reported fewer flips than it planned. The
+replays charge each difference to its own flop, and they apply the flips that the run never
+reached. The sweep summary adds the registers of each unit and how many of them were flipped,
+in the run or alone, and lists every flop that fails the pass with what it did in the run and
+alone and the command that replays it (``make campaign-replay CAMPAIGN=sweep SEED=12 FLIP=5``,
+for example). It fails when a planned register was not flipped.
 
 The flop list
 ~~~~~~~~~~~~~
@@ -81,11 +102,11 @@ synthesis reads the macros as empty boxes. A flop outside the cores that belongs
 the list stops the generator, so a new unit must be named before a campaign can run.
 
 ``make flop-list`` writes both files, and the test ``top_uc2_flop_list`` fails when they differ
-from what the design gives. ``campaign-uc2`` and ``campaign-block`` also generate the list from
-the RTL as it is when they start and compare it with the files in the tree. Where the two
-differ, the script prints the units whose bit counts changed and replaces the files in the tree,
-so a campaign never runs on a stale list. The replaced files must then be committed with the
-results.
+from what the design gives. ``campaign-uc2``, ``campaign-block`` and ``campaign-sweep`` also
+generate the list from the RTL as it is when they start and compare it with the files in the
+tree. Where the two differ, the script prints the units whose bit counts changed and replaces
+the files in the tree, so a campaign never runs on a stale list. The replaced files must then be
+committed with the results.
 
 .. list-table:: Flip populations, large build, commit 074db9e
    :header-rows: 1
@@ -216,14 +237,14 @@ entry-open flag (``u_epoch_unit.u_entry_open``, 3 bits) as a unit of its own.
 The flop flips
 ~~~~~~~~~~~~~~
 
-Each run of ``campaign-uc2`` and ``campaign-block`` executes ``control_short`` with fixed sensor
-inputs and flips one bit per control step, at a point drawn from the first 800 cycles after the
-sample-set interrupt. The testbench writes the flipped value at the falling edge, so the flop
-keeps it until the next rising edge loads it again. After a window of 3,000 cycles, or when
-commits have resumed, the wheel frames and AHB writes seen so far are compared with the
-fault-free run, and the verified retire stream is compared with the reference model throughout.
-The first difference is an escape, and the run stops flipping there. ``campaign-uc2`` draws ten
-bits a run uniformly from the 6,168 bits of both cores.
+Each run of ``campaign-uc2``, ``campaign-block`` and ``campaign-sweep`` executes
+``control_short`` with fixed sensor inputs and flips one bit per control step, at a point drawn
+from the first 800 cycles after the sample-set interrupt. The testbench writes the flipped value
+at the falling edge, so the flop keeps it until the next rising edge loads it again. After a
+window of 3,000 cycles, or when commits have resumed, the wheel frames and AHB writes seen so
+far are compared with the fault-free run, and the verified retire stream is compared with the
+reference model throughout. The first difference is an escape, and the run stops flipping there.
+``campaign-uc2`` draws ten bits a run uniformly from the 6,168 bits of both cores.
 
 ``campaign-block`` draws eight bits a run uniformly from the 22,680 bits outside the cores, so
 each unit gets flips in proportion to its size. Besides the wheel frames and AHB writes it
