@@ -838,17 +838,25 @@ def summary_flops(campaign, build, seeds, options):
     out.append(f"{len(failed_runs)} of {len(seeds)} runs failed" +
                (f" (seeds {compress(failed_runs)})" if failed_runs else ""))
     if campaign.sweep is not None:
-        part, incomplete = sweep_flops(campaign, build, seeds, flips, escaped, hung)
+        part, incomplete = sweep_flops(campaign, build, seeds, flips, escaped, hung, assertions)
         out += part
         failed = failed or incomplete
     return out, failed or bool(failed_runs) or not seeds
 
 
-def sweep_flops(campaign, build, seeds, flips, escaped, hung):
+def sweep_flops(campaign, build, seeds, flips, escaped, hung, assertions):
     """Each flop of the sweep that fails the pass, with what it did in its run and alone, and
     every planned register that no flip reached."""
     out = []
     failing = 0
+
+    # A design assertion of a run is charged to the last flip planted before it fired
+    asserted = defaultdict(list)
+    for fired in assertions:
+        before = [f["number"] for f in fired["flips"] if f["cycle"] <= fired["cycle"]]
+        name = fired["name"].split(".")[-1]
+        if before and name not in asserted[(fired["seed"], before[-1])]:
+            asserted[(fired["seed"], before[-1])].append(name)
     for flip in sorted(flips, key=lambda f: (f["unit"], f["register"], f["seed"], f["number"])):
         seen = []
         key = (flip["seed"], flip["number"])
@@ -856,13 +864,15 @@ def sweep_flops(campaign, build, seeds, flips, escaped, hung):
             seen.append("difference in the run")
         if key in hung:
             seen.append("stop in the run")
+        if key in asserted:
+            seen.append(f"assertion {', '.join(asserted[key])} in the run")
         verdict = flip_verdict(flip)
         if verdict:
             seen.append(verdict + (" alone" if flip.get("replayed") else " in the run"))
         alone = alone_result(campaign, build, *key)
         if alone not in (None, "passed"):
             seen.append(f"alone {alone}")
-        if alone is None and (key in escaped or key in hung):
+        if alone is None and (key in escaped or key in hung or key in asserted):
             seen.append("not yet replayed alone")
         if flip["kind"] == "unparsed":
             seen.append(f"unparsed outcome {flip['detail']}")
@@ -874,8 +884,8 @@ def sweep_flops(campaign, build, seeds, flips, escaped, hung):
     reached = {(f["unit"], f["register"]) for f in flips}
     planned = [key for seed in seeds for key, _ in campaign.sweep.of_seed(seed)]
     missed = [key for key in planned if key not in reached]
-    out.insert(0, f"MEASURE campaign-sweep: {len(planned) - len(missed)} of {len(planned)} planned registers "
-                  f"flipped ({len(campaign.sweep.registers)} in the sweep), {failing} flops fail the pass")
+    out.insert(0, f"MEASURE campaign-sweep registers: {len(planned) - len(missed)} of {len(planned)} planned "
+                  f"registers flipped ({len(campaign.sweep.registers)} in the sweep), {failing} flops fail the pass")
     for unit, register in missed:
         out.append(f"not flipped: {unit} {register}")
     unparsed = any(f["kind"] == "unparsed" for f in flips)
