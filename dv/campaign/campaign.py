@@ -653,6 +653,8 @@ def summary_uc6(campaign, build, seeds):
     return out, bool(failed_runs) or not seeds
 
 
+# Outcomes of a flip whose window holds a core reset
+RESET_KINDS = ("core reset", "core reset without an error event", "core reset after a lower class")
 SCOREBOARD = re.compile(r"^scoreboard: .* (\d+) core resets, (\d+) errors$")
 
 
@@ -804,7 +806,7 @@ def summary_flops(campaign, build, seeds, options):
             bad_seeds.add(f["seed"])
     for seed in seeds:
         resets = [int(m.group(1)) for m in map(SCOREBOARD.match, log_lines(campaign, build, seed)) if m]
-        in_window = sum(1 for f in flips if f["seed"] == seed and f["kind"] == "core reset" and not f.get("replayed"))
+        in_window = sum(1 for f in flips if f["seed"] == seed and f["kind"] in RESET_KINDS and not f.get("replayed"))
         if resets and resets[0] > in_window:
             out.append(f"core reset outside every flip's window: seed {seed} ({resets[0]} in the run)")
             bad_seeds.add(seed)
