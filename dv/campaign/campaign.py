@@ -493,33 +493,46 @@ def differing_runs(campaign, build, seeds):
 
 
 def alone_result(campaign, build, seed, flip):
-    """What the flip did alone: a difference, a stop, a pass, or None when not replayed."""
+    """What the flip did alone: a difference, a stop, a design assertion, another failure, a pass,
+    or None when not replayed."""
     path = os.path.join(alone_dir(campaign, build, seed, flip), "result.json")
     if not os.path.exists(path):
         return None
     lines = log_lines_at(alone_dir(campaign, build, seed, flip))
-    seen = [line.split(": ", 3)[-1] for line in lines if "uc2 escape" in line]
-    if seen:
-        return "difference: " + seen[0]
+    found = []
+
+    # The escape line names the flip in whose window the difference showed, which in a replay
+    # alone can be a later flip that was not applied, so only what was seen is kept
+    for line in lines:
+        if "uc2 escape" in line:
+            escape = uc2_summary.ESCAPE.search(line)
+            seen = escape.group(8) if escape else line.split(": ", 3)[-1]
+            found.append(("difference at the end: " if escape and escape.group(1) else "difference: ") + seen)
+            break
     if any("cycle watchdog" in line for line in lines):
-        return "stop"
+        found.append("stop")
     fired = design_assertions(lines)
     if fired:
-        return "assertion " + ", ".join(fired)
-    record = json.load(open(os.path.join(alone_dir(campaign, build, seed, flip), "result.json")))
-    return "passed" if record["passed"] else "failed without a difference"
+        found.append("assertion " + ", ".join(fired))
+    if found:
+        return "; ".join(found)
+    record = json.load(open(path))
+    if record["passed"]:
+        return "passed"
+    failure = next((line for line in lines if line.startswith(("ERROR:", "FATAL:"))), None)
+    return "failed: " + re.sub(r"^[A-Z]+: \S+:\d+: ", "", failure) if failure else "failed with no error line"
 
 
 # A sweep run stops flipping at its first difference or stop, so there every flip of the run is
 # replayed alone, the later ones to flip their registers at all. The same holds for a run that
-# reported fewer flips than it planned.
+# reported fewer flips than it planned, and for a run that failed in its final checks.
 def sweep_replays(campaign, build, seeds):
     flips = uc2_summary.read_runs(os.path.join(campaign.root, build), seeds, "core")[0]
     reported = Counter(flip["seed"] for flip in flips)
     differing = differing_runs(campaign, build, seeds)
     last = {}
     for seed, record in read_results(campaign, build, seeds).items():
-        if seed in differing or reported[seed] < len(record["plan"]):
+        if seed in differing or reported[seed] < len(record["plan"]) or not record["passed"]:
             last[seed] = len(record["plan"]) - 1
     return last
 
@@ -850,6 +863,7 @@ def sweep_flops(campaign, build, seeds, flips, escaped, hung, assertions):
     """Each flop of the sweep that fails the pass, with what it did in its run and alone, and
     every planned register that no flip reached."""
     out = []
+    cleared = []
     failing = 0
 
     # A design assertion of a run is charged to the last flip planted before it fired
@@ -878,11 +892,18 @@ def sweep_flops(campaign, build, seeds, flips, escaped, hung, assertions):
             seen.append("not yet replayed alone")
         if flip["kind"] == "unparsed":
             seen.append(f"unparsed outcome {flip['detail']}")
-        if seen:
+        if not seen:
+            continue
+        line = f"{flip['unit']} {flip['register']} bit {flip['bit']} field {flip['field']}, cycle {flip['cycle']}: " + \
+            "; ".join(seen) + f"; make campaign-replay CAMPAIGN={campaign.name} SEED={flip['seed']} FLIP={flip['number']}"
+
+        # A difference charged in the run that the flip does not give alone came from an earlier flip
+        if alone == "passed" and not verdict and flip["kind"] != "unparsed":
+            cleared.append("passes alone: " + line)
+        else:
             failing += 1
-            out.append(f"flop {flip['unit']} {flip['register']} bit {flip['bit']} field {flip['field']}, cycle "
-                       f"{flip['cycle']}: " + "; ".join(seen) + f"; make campaign-replay CAMPAIGN={campaign.name} "
-                       f"SEED={flip['seed']} FLIP={flip['number']}")
+            out.append("flop " + line)
+    out += cleared
     reached = {(f["unit"], f["register"]) for f in flips}
     planned = [key for seed in seeds for key, _ in campaign.sweep.of_seed(seed)]
     missed = [key for key in planned if key not in reached]
