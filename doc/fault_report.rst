@@ -78,14 +78,17 @@ above (campaign ``sweep``), and the flips are spaced as in ``campaign-block``. T
 runs follows the flop list, so ``make campaign-sweep`` runs all of them unless ``SWEEP_RUNS``
 names some, and a seed past the last one is refused.
 
-A run stops flipping at its first difference, so the flips after it are never applied there.
-For the sweep, the script therefore replays alone every flip of a run with a difference, stop or
-design assertion, and every flip of a run that reported fewer flips than it planned. The
-replays charge each difference to its own flop, and they apply the flips that the run never
-reached. The sweep summary adds the registers of each unit and how many of them were flipped,
-in the run or alone, and lists every flop that fails the pass with what it did in the run and
-alone and the command that replays it (``make campaign-replay CAMPAIGN=sweep SEED=12 FLIP=5``,
-for example). It fails when a planned register was not flipped.
+A run stops flipping at its first difference, so the flips after it are never applied there. For
+the sweep, the script therefore replays alone every flip of a run that failed, whether by a
+difference, a stop, a design assertion or a final check of the testbench (an APB transfer that
+never completes, for example), and every flip of a run that reported fewer flips than it
+planned. The replays charge each difference to its own flop, and they apply the flips that the
+run never reached. The sweep summary adds the registers of each unit and how many of them were
+flipped, in the run or alone. It lists every flop that fails the pass with what it did in the
+run and alone and the command that replays it
+(``make campaign-replay CAMPAIGN=sweep SEED=12 FLIP=5``, for example), and apart from them the
+flops that were charged a difference in the run but pass alone. It fails when a planned register
+was not flipped.
 
 The flop list
 ~~~~~~~~~~~~~

@@ -546,7 +546,7 @@ def replay_differences(campaign, pool, seeds, commit):
             if not os.path.exists(os.path.join(alone_dir(campaign, build, seed, flip), "result.json"))]
     if not todo:
         return
-    print(f"{len(todo)} flips of runs with a difference, stop or assertion to replay alone", flush=True)
+    print(f"{len(todo)} flips of runs with a difference, stop, assertion or failure to replay alone", flush=True)
     futures = [pool.submit(campaign.one_run, build, seed, commit, flip, alone_dir(campaign, build, seed, flip))
                for seed, flip in todo]
     for future in concurrent.futures.as_completed(futures):
