@@ -200,10 +200,10 @@ class Sweep:
         return Counter(unit for (unit, _), _ in self.registers)
 
 
-def plan_sweep(seed, sweep):
+def plan_sweep(seed, sweep, sweep_pass):
     if not 1 <= seed <= sweep.runs:
         sys.exit(f"the sweep of this flop list has runs 1 to {sweep.runs}, not {seed}")
-    draws = Draws("sweep", seed)
+    draws = Draws("sweep" if sweep_pass == 1 else f"sweep{sweep_pass}", seed)
     plan = []
     for (unit, register), spans in sweep.of_seed(seed):
         number = draws.below(sum(span["bits"] for span in spans))
@@ -273,6 +273,11 @@ class Campaign:
         # Runs with other plusargs draw other upsets, so they keep a folder of their own
         extra = re.sub(r"[^A-Za-z0-9]+", "_", options.extra or "").strip("_")
         self.root = os.path.join(self.build_dir, "campaign", name + (f"_{extra}" if extra else ""))
+
+        # Each further pass of the sweep draws other bits and offsets for the same registers
+        self.sweep_pass = options.sweep_pass if name == "sweep" else 1
+        if self.sweep_pass > 1:
+            self.root = os.path.join(self.build_dir, "campaign", f"sweep_pass{self.sweep_pass}")
         if name == "uc1":
             self.builds = options.builds or ["large", "small"]
         elif name == "uc6":
@@ -314,7 +319,7 @@ class Campaign:
         if self.name == "uc6":
             return plan_uc6(seed, build, "+no_flops" in (self.options.extra or ""))
         if self.name == "sweep":
-            return plan_sweep(seed, self.sweep)
+            return plan_sweep(seed, self.sweep, self.sweep_pass)
         flips = UC2_FLIPS if self.name == "uc2" else BLOCK_FLIPS
         return plan_flops(self.name, seed, self.population, flips)
 
@@ -783,7 +788,7 @@ def summary_flops(campaign, build, seeds, options):
     # Every difference, stop, core reset, departure and design assertion with the command that
     # replays its flip alone
     def replay(seed, number):
-        return f"make campaign-replay CAMPAIGN={campaign.name} SEED={seed} FLIP={number}"
+        return replay_command(campaign, seed, number)
 
     def alone(seed, number):
         found = []
@@ -859,6 +864,11 @@ def summary_flops(campaign, build, seeds, options):
     return out, failed or bool(failed_runs) or not seeds
 
 
+def replay_command(campaign, seed, number):
+    later = f" SWEEP_PASS={campaign.sweep_pass}" if campaign.sweep_pass > 1 else ""
+    return f"make campaign-replay CAMPAIGN={campaign.name}{later} SEED={seed} FLIP={number}"
+
+
 def sweep_flops(campaign, build, seeds, flips, escaped, hung, assertions):
     """Each flop of the sweep that fails the pass, with what it did in its run and alone, and
     every planned register that no flip reached."""
@@ -895,7 +905,7 @@ def sweep_flops(campaign, build, seeds, flips, escaped, hung, assertions):
         if not seen:
             continue
         line = f"{flip['unit']} {flip['register']} bit {flip['bit']} field {flip['field']}, cycle {flip['cycle']}: " + \
-            "; ".join(seen) + f"; make campaign-replay CAMPAIGN={campaign.name} SEED={flip['seed']} FLIP={flip['number']}"
+            "; ".join(seen) + "; " + replay_command(campaign, flip["seed"], flip["number"])
 
         # A difference charged in the run that the flip does not give alone came from an earlier flip
         if alone == "passed" and not verdict and flip["kind"] != "unparsed":
@@ -953,6 +963,8 @@ def main():
     parser.add_argument("--builds", type=lambda text: text.split(), default=None)
     parser.add_argument("--min-flips", type=int, default=0)
     parser.add_argument("--extra", default="", help="more plusargs of the use-case-6 runs")
+    parser.add_argument("--pass", dest="sweep_pass", type=int, default=1,
+                        help="pass of the sweep, each drawing other bits of the same registers")
     parser.add_argument("--seed", type=int)
     parser.add_argument("--flip", type=int, help="replay this flip alone")
     parser.add_argument("--build")

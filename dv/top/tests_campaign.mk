@@ -82,6 +82,8 @@ UC2_MIN_FLIPS       ?= 5000
 BLOCK_RUNS          ?= 80
 BLOCK_MIN_FLIPS     ?= 500
 SWEEP_RUNS          ?=
+# A later pass of the sweep draws other bits and offsets and keeps its own folder
+SWEEP_PASS          ?= 1
 UC6_CAMPAIGN_RUNS   ?= 30
 UC6_CAMPAIGN_BUILDS ?= large small
 # +no_flops leaves the core flop upsets out of the use-case-6 runs, whose folder then takes its name
@@ -98,7 +100,7 @@ campaign-block:
 	$(CAMPAIGN_SCRIPT) run block --runs $(BLOCK_RUNS) --min-flips $(BLOCK_MIN_FLIPS)
 
 campaign-sweep:
-	$(CAMPAIGN_SCRIPT) run sweep $(if $(SWEEP_RUNS),--runs $(SWEEP_RUNS))
+	$(CAMPAIGN_SCRIPT) run sweep --pass $(SWEEP_PASS) $(if $(SWEEP_RUNS),--runs $(SWEEP_RUNS))
 
 campaign-uc6:
 	$(CAMPAIGN_SCRIPT) run uc6 --runs $(UC6_CAMPAIGN_RUNS) --builds "$(UC6_CAMPAIGN_BUILDS)" --extra "$(UC6_EXTRA)"
@@ -110,14 +112,14 @@ CAMPAIGN ?= block
 BUILD    ?= large
 campaign-replay:
 	$(CAMPAIGN_SCRIPT) replay $(CAMPAIGN) --seed $(SEED) --build $(BUILD) $(if $(FLIP),--flip $(FLIP)) \
-	  --extra "$(UC6_EXTRA)"
+	  --extra "$(UC6_EXTRA)" --pass $(SWEEP_PASS)
 
 # The summary of the runs already in a campaign's folders, for example while it runs
 campaign_options = $(strip \
   $(if $(filter uc1,$(CAMPAIGN)),--runs $(UC1_CAMPAIGN_RUNS) --builds "$(UC1_CAMPAIGN_BUILDS)") \
   $(if $(filter uc2,$(CAMPAIGN)),--runs $(UC2_RUNS) --min-flips $(UC2_MIN_FLIPS)) \
   $(if $(filter block,$(CAMPAIGN)),--runs $(BLOCK_RUNS) --min-flips $(BLOCK_MIN_FLIPS)) \
-  $(if $(filter sweep,$(CAMPAIGN)),$(if $(SWEEP_RUNS),--runs $(SWEEP_RUNS))) \
+  $(if $(filter sweep,$(CAMPAIGN)),--pass $(SWEEP_PASS) $(if $(SWEEP_RUNS),--runs $(SWEEP_RUNS))) \
   $(if $(filter uc6,$(CAMPAIGN)),--runs $(UC6_CAMPAIGN_RUNS) --builds "$(UC6_CAMPAIGN_BUILDS)" --extra "$(UC6_EXTRA)"))
 campaign-summary:
 	$(CAMPAIGN_SCRIPT) summary $(CAMPAIGN) $(campaign_options)
