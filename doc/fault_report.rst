@@ -90,6 +90,12 @@ run and alone and the command that replays it
 flops that were charged a difference in the run but pass alone. It fails when a planned register
 was not flipped.
 
+One bit of a register leaves its other bits untried, and a multi-bit register can fail for some
+of its bits only (a counter whose top bit alone matters, for example). A further pass (``make
+campaign-sweep SWEEP_PASS=2``) flips the same registers in the same runs with bits and offsets
+drawn under its own generator key (``sweep2``), and keeps its runs in a folder of its own
+(``build/campaign/sweep_pass2``). Its replays take the same ``SWEEP_PASS``.
+
 The flop list
 ~~~~~~~~~~~~~
 
