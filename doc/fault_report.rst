@@ -91,10 +91,10 @@ flops that were charged a difference in the run but pass alone. It fails when a 
 was not flipped.
 
 One bit of a register leaves its other bits untried, and a multi-bit register can fail for some
-of its bits only (a counter whose top bit alone matters, for example). A further pass (``make
-campaign-sweep SWEEP_PASS=2``) flips the same registers in the same runs with bits and offsets
-drawn under its own generator key (``sweep2``), and keeps its runs in a folder of its own
-(``build/campaign/sweep_pass2``). Its replays take the same ``SWEEP_PASS``.
+of its bits only (a counter whose top bit alone matters, for example). A further pass
+(``make campaign-sweep SWEEP_PASS=2``) flips the same registers in the same runs with bits and
+offsets drawn under its own generator key (``sweep2``), and keeps its runs in a folder of its
+own (``build/campaign/sweep_pass2``). Its replays take the same ``SWEEP_PASS``.
 
 The flop list
 ~~~~~~~~~~~~~
