@@ -46,7 +46,8 @@ escape of the campaign over the flops outside the cores, and the others were fou
 RTL of the same units afterwards. R9-4 comes from a review of the plan for the last single flops
 outside the cores. R9A-4 is the AHB manager's withdrawn address phase at a core reset, found by
 reading the manager against AHB-Lite, and R9A-1 to R9A-3 come from the review of the plan for its
-fix.
+fix. R9U-1 to R9U-6 come from the review of a plan to let a core reset go without waiting for
+the drain, which was withdrawn after its draft missed use case 3, and have the status withdrawn.
 
 The status column says whether the covering test exists and passes on the current design
 (``passes``), exists and fails (``fails``, listed in the known issues of the README), or is not
@@ -482,7 +483,9 @@ written yet (``planned``).
      - Minor
      - Accepted. The terms of the bound and the measured figures are given in *Safety manager*,
        section "Escalation ladder". The drain bound is not shortened, because it protects
-       committed stores.
+       committed stores. A core reset that does not wait for the drain was drafted later and
+       withdrawn (R9U-1): the rebooted program's stores queue behind the old AHB stores, and the
+       path stays at 2,371 to 2,396 cycles.
      - Top-level ``top_uc3_large`` and ``top_uc3_small``, and for the longest path
        ``top_uc3_worst_large`` and ``top_uc3_worst_small``.
      - ``top_uc3_large`` and ``top_uc3_small`` pass. ``top_uc3_worst_large`` and
@@ -1372,3 +1375,43 @@ written yet (``planned``).
      - ``ahb_core_reset`` (a read offered in the cycle of the reset request never reaches the
        bus).
      - passes
+   * - R9U-1
+     - The core reset no longer waits for the drain, and the store buffer and AHB manager keep
+       draining through the reboot. The rebooted program makes five stack stores before the
+       region's ``fence``, which queue behind the previous run's twelve slow AHB stores, so the
+       fence waits for all of them. The draft measured 2,394 cycles (large) and 2,396 (small),
+       and 2,371 with a ``fence`` that never waits, against 2,481 today. A device store behind
+       the old AHB stores, or 16 stores at 255 wait states, makes the path longer than today's.
+     - Critical
+     - The plan was withdrawn. With unbounded wait states below the AHB timeout, keeping every
+       committed store in order and 2,000 cycles cannot all hold on this path. Use case 3 stays
+       a listed miss (RB-8).
+     - The draft's runs of ``top_uc3_worst_<build>``.
+     - withdrawn
+   * - R9U-2
+     - Stores still waiting when HOLD ends at ``DRAIN_BOUND`` would land inside the rebooted
+       program: an old watchdog kick early in the reboot window, or an ITCM patch written word by
+       word while the rebooted program runs it.
+     - Serious
+     - Not built, the plan was withdrawn. The current design drops them at the bound and logs
+       ``ERR_STORE_DROP``.
+     - None.
+     - withdrawn
+   * - R9U-3
+     - A blocked head entry of a store buffer on the power-on reset (hung subordinate,
+       uncorrectable entry, or an entry falsely marked released) would block every later run,
+       and the keyed release from safe mode could not clear it.
+     - Serious
+     - Not built, the plan was withdrawn. The current store buffer is on the core-complex reset.
+     - None.
+     - withdrawn
+   * - R9U-4 to R9U-6
+     - A device read taken by the AHB manager before the core reset would be issued after it and
+       its value lost; no unit test of the epoch unit's core reset was planned; the predicted
+       fault log was not exact.
+     - Minor to Serious
+     - Not built, the plan was withdrawn. In the AHB manager's flush (R9A-3) a read not yet on
+       the bus is dropped, and a read already in its address phase completes and its value is
+       lost, as AHB-Lite requires.
+     - None.
+     - withdrawn
