@@ -27,19 +27,24 @@ shared=
       }
     }
     END { for (file in count) if (count[file] > 1) print file }' | sort)
+# CPU time is user plus system time of a command's whole process tree, as bash's time keyword
+# gives it for the children it waited for
+TIMEFORMAT='%U %S'
+shared_cpu=0
 if [ -n "$shared" ]; then
-  make -k -s --no-print-directory -j "$jobs" $shared > "$results/shared.out" 2>&1 ||
-    echo "note: a shared reference run failed, log $results/shared.out"
+  { time make -k -s --no-print-directory -j "$jobs" $shared > "$results/shared.out" 2>&1 ||
+    echo "note: a shared reference run failed, log $results/shared.out" >&3; } 3>&1 2> "$results/shared.cpu"
+  shared_cpu=$(awk '{ printf "%.1f", $1 + $2 }' "$results/shared.cpu")
 fi
 
 run_one() {
   local name=$1
-  local start=$SECONDS
-  if make -s --no-print-directory "test-$name" > "$results/$name.out" 2>&1; then
-    echo "pass $((SECONDS - start))" > "$results/$name.status"
-  else
-    echo "fail $((SECONDS - start))" > "$results/$name.status"
-  fi
+  local start=$SECONDS verdict=pass
+  local TIMEFORMAT='%U %S'
+  { time make -s --no-print-directory "test-$name" > "$results/$name.out" 2>&1 || verdict=fail; } \
+    2> "$results/$name.cpu"
+  echo "$verdict $((SECONDS - start)) $(awk '{ printf "%.1f", $1 + $2 }' "$results/$name.cpu")" \
+    > "$results/$name.status"
 }
 export -f run_one
 export results
@@ -53,22 +58,28 @@ for name in $TESTS; do
   # A test that left no status (killed, or never started) counts as failed
   verdict=missing
   secs=-
-  [ -f "$results/$name.status" ] && read -r verdict secs < "$results/$name.status"
+  cpu=-
+  [ -f "$results/$name.status" ] && read -r verdict secs cpu < "$results/$name.status"
   if [ "$verdict" = pass ]; then
     passed=$((passed + 1))
-    printf 'PASS  %-40s %4ss\n' "$name" "$secs"
+    printf 'PASS  %-40s %4ss %7s CPU s\n' "$name" "$secs" "$cpu"
   else
     failed=$((failed + 1))
     if [[ " $KNOWN_FAILURES " == *" $name "* ]]; then
-      printf 'FAIL  %-40s %4ss  (known issue)\n' "$name" "$secs"
+      printf 'FAIL  %-40s %4ss %7s CPU s  (known issue)\n' "$name" "$secs" "$cpu"
     else
       unexpected=$((unexpected + 1))
-      printf 'FAIL  %-40s %4ss\n' "$name" "$secs"
+      printf 'FAIL  %-40s %4ss %7s CPU s\n' "$name" "$secs" "$cpu"
       sed 's/^/      /' "$results/$name.out" | tail -n 15
     fi
   fi
 done
 
+# CPU time of the run: the shared reference runs and every test, in CPU seconds
+cat "$results"/*.status 2> /dev/null |
+  awk -v shared="$shared_cpu" '{ tests += $3; count++ }
+    END { printf "CPU time: %.0f s, of which %.0f s in %d tests and %.0f s in shared reference runs\n",
+      tests + shared, tests, count, shared }'
 echo "$passed passed, $failed failed"
 if [ "$unexpected" -ne 0 ]; then
   echo "$unexpected failures are not listed as known issues"
