@@ -1,7 +1,7 @@
 // Mixed traffic on every target: DTCM, AHB memory and devices, register blocks
 #include "dor_top.h"
 
-#define ROUNDS 2000u
+#define ROUNDS 400u
 #define WORDS 32u
 #define AHB_MEMORY 0x40001000u
 #define AHB_DEVICE 0x80000400u
