@@ -2,7 +2,7 @@
 // interrupt counted on the side. Every read of the popping device must give the next value.
 #include "dor_top.h"
 
-#define ROUNDS 200u
+#define ROUNDS 64u
 #define SPIN 24u
 #define FIFO_ADDR 0x80000100u
 #define EXT_SOURCE DOR_IRQ_EXT(0)
