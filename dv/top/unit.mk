@@ -59,15 +59,20 @@ test-top_random_init_$(1): $(SW_DIR)/isa_alu/isa_alu.hex
 endef
 $(foreach b,$(TOP_BUILDS),$(eval $(call top_random_init_test,$(b))))
 
-# Use case 1: a fault-free run writes the wheel streams, then a run with flips must match them
+# Use case 1: a run with flips must give the wheel streams of the fault-free run of the same build.
+# That run is the use-case-2 one with no flips, which the upset tests compare with too
+# (dv/top/tests_campaign.mk and dv/top/tests_hardrec.mk).
 UC1_FLIPS ?= 6
+UC1_GOLDEN_large := $(TOP_DIR)/uc2_large/golden_wheel.txt
+UC1_GOLDEN_small := $(TOP_DIR)/hardrec_small/golden_wheel.txt
 define top_uc1_test
+# The campaign script compares with a fault-free run of its own
 $(TOP_DIR)/uc1_$(1)/golden.txt: $(SW_DIR)/control_short/control_short.hex
 	$$(call sim_run,dv/top/tb_$(1).f,tb_dcls_top,1,+prog=$$< +test=uc1 +flips=0 +stream_out=$$@ +max_cycles=300000,$(TOP_DIR)/uc1_$(1)/golden)
 
 TESTS += top_uc1_$(1)
-test-top_uc1_$(1): $(SW_DIR)/control_short/control_short.hex $(TOP_DIR)/uc1_$(1)/golden.txt
-	$$(call sim_run,dv/top/tb_$(1).f,tb_dcls_top,1,+prog=$$< +test=uc1 +flips=$(UC1_FLIPS) +stream_in=$(TOP_DIR)/uc1_$(1)/golden.txt +max_cycles=300000,$(TOP_DIR)/uc1_$(1))
+test-top_uc1_$(1): $(SW_DIR)/control_short/control_short.hex $(UC1_GOLDEN_$(1))
+	$$(call sim_run,dv/top/tb_$(1).f,tb_dcls_top,1,+prog=$$< +test=uc1 +flips=$(UC1_FLIPS) +stream_in=$(UC1_GOLDEN_$(1)) +max_cycles=300000,$(TOP_DIR)/uc1_$(1))
 endef
 $(foreach b,$(TOP_BUILDS),$(eval $(call top_uc1_test,$(b))))
 
@@ -83,5 +88,5 @@ test-top_ckpt_switch_large: $(SW_DIR)/traffic/traffic.hex
 
 # DR-04: flips in the checker core only must all be retried, none rolled back
 TESTS += top_checker_flips_large
-test-top_checker_flips_large: $(SW_DIR)/control_short/control_short.hex $(TOP_DIR)/uc1_large/golden.txt
-	$(call sim_run,dv/top/tb_large.f,tb_dcls_top,1,+prog=$< +test=uc1 +flips=6 +flip_target=1 +stream_in=$(TOP_DIR)/uc1_large/golden.txt +max_cycles=300000,$(TOP_DIR)/checker_flips_large)
+test-top_checker_flips_large: $(SW_DIR)/control_short/control_short.hex $(UC1_GOLDEN_large)
+	$(call sim_run,dv/top/tb_large.f,tb_dcls_top,1,+prog=$< +test=uc1 +flips=6 +flip_target=1 +stream_in=$(UC1_GOLDEN_large) +max_cycles=300000,$(TOP_DIR)/checker_flips_large)
