@@ -1,6 +1,9 @@
 // A store loop and a load loop whose base registers the testbench upsets
 #include "dor_top.h"
 
+// Rounds of each loop. The upset comes 500 cycles into a loop and its retry a few cycles later.
+#define LOOP_ROUNDS 1000
+
 static volatile uint32_t slots[8];
 
 int main(void) {
@@ -11,7 +14,7 @@ int main(void) {
   reg_write(DOR_MARKER, 1u);
   asm volatile(
       "  mv   s2, %[base]\n"
-      "  li   s3, 4000\n"
+      "  li   s3, %[rounds]\n"
       "1:\n"
       "  xor  t0, t0, s3\n"
       "  slli t1, t0, 3\n"
@@ -23,14 +26,14 @@ int main(void) {
       "  addi s3, s3, -1\n"
       "  bnez s3, 1b\n"
       :
-      : [base] "r"(&slots[3])
+      : [base] "r"(&slots[3]), [rounds] "i"(LOOP_ROUNDS)
       : "s2", "s3", "t0", "t1", "memory");
 
   // The same with a load through s4
   reg_write(DOR_MARKER, 2u);
   asm volatile(
       "  mv   s4, %[base]\n"
-      "  li   s3, 4000\n"
+      "  li   s3, %[rounds]\n"
       "2:\n"
       "  xor  t0, t0, s3\n"
       "  slli t1, t0, 3\n"
@@ -43,11 +46,11 @@ int main(void) {
       "  addi s3, s3, -1\n"
       "  bnez s3, 2b\n"
       : [sum] "+r"(sum)
-      : [base] "r"(&slots[3])
+      : [base] "r"(&slots[3]), [rounds] "i"(LOOP_ROUNDS)
       : "s3", "s4", "t0", "t1", "memory");
 
   report(0, slots[3]);
   report(1, sum);
-  if (slots[3] != 1u || sum != 4000u) DOR_FAIL(1);
+  if (slots[3] != 1u || sum != LOOP_ROUNDS) DOR_FAIL(1);
   return (int)DOR_PASS;
 }
