@@ -91,22 +91,28 @@ points that are bound into ``dor_dcls_top``. Each family is in the subset for th
 
    * - Family (``top_<family>_<build>``)
      - Paths at the top
-   * - ``isa_mem``, ``isa_mem_ahb_wait``, ``exc_traps``
+   * - ``isa_mem_ahb_wait``
      - Loads and stores of every width through the data router to both TCMs and to the AHB
-       pins, with and without wait states, and trap entries through the epoch unit.
+       pins, with wait states.
    * - ``ahb_errors``, ``hready``
      - AHB error responses to loads and stores, and a stuck ``HREADY`` up to the AHB timeout.
-   * - ``wdog``, ``reset_por``, ``apb_race``, ``safe_frame``
-     - Watchdog expiry and the core reset, a power-on reset in mid-run, host and core on the
-       register bus in the same cycles, and safe mode while a wheel frame is on the line.
-   * - ``uc3``, ``uc5_itcm_ue``, ``uc5_dtcm_ue``
-     - The escalation ladder from retries to safe mode, and uncorrectable TCM errors on fetch and
-       load through rollback failure, core reset and reboot.
-   * - ``div``, ``irq_reexec``, ``replay_read``, ``ckpt_restore``, ``rb_second``, ``sb_full``
+   * - ``apb_race``
+     - Host and core on the register bus in the same cycles.
+   * - ``uc5_itcm_ue``
+     - An uncorrectable ITCM error on fetch through rollback failure, core reset and reboot.
+   * - ``div``, ``irq_reexec``, ``ckpt_restore``, ``sb_full``
      - The corner cases of the recovery path that carry cover points of the test plan: a
-       mismatch during a division, an interrupt and a device read during re-execution, a parity
-       error in the shadow copy, an error during a rollback, and a full store buffer while the
-       checker lags.
+       mismatch during a division, an interrupt during re-execution, a parity error in the
+       shadow copy, and a full store buffer while the checker lags.
+
+The list was cut from 18 families to these 9 after a run of the old subset on 9d1ceaf. We
+merged the data of that run again without one family at a time, from the most expensive down,
+and left a family out when the rest still hit every line, branch and cover point that it hit.
+``uc5_dtcm_ue``, ``wdog``, ``reset_por``, ``replay_read``, ``rb_second``, ``safe_frame``,
+``uc3``, ``exc_traps`` and ``isa_mem`` went, 337 CPU s of the run's 690 CPU s of runs. The
+figures are in section "Results". Leaving out ``uc5_itcm_ue``, ``ahb_errors`` or
+``isa_mem_ahb_wait`` as well would have cost one to twelve branches, so they stay. The tests
+that left the subset still run in ``make test`` and in ``make coverage-all``.
 
 ``COV_UNIT_SKIP`` leaves out the unit tests of the arithmetic units, the VIC and the SYS block,
 the small-build variants of the unit testbenches and the reference model's own tests. Each of
@@ -309,6 +315,15 @@ Results
      - Large build, lines and branches
      - Small build, lines and branches
      - Cover points of the test plan
+   * - This subset's 149 tests, merged from the run below and from runs of ``top_div_*``,
+       ``top_irq_reexec_*`` and ``top_ckpt_restore_*`` on the shortened corner-case program
+     - 97.6 % (3,853 of 3,948) and 97.3 % (1,754 of 1,803)
+     - 97.8 % (3,674 of 3,755) and 97.4 % (1,498 of 1,538)
+     - 45 of 45
+   * - ``make coverage JOBS=2`` on 9d1ceaf, the old subset's 167 tests
+     - 97.6 % (3,853 of 3,948) and 97.3 % (1,754 of 1,803)
+     - 97.8 % (3,674 of 3,755) and 97.4 % (1,498 of 1,538)
+     - 45 of 45
    * - ``make coverage`` in the CI rehearsal on fc25151, the subset's 167 tests
      - 97.6 % and 97.3 %
      - 97.8 % and 97.4 %
@@ -330,7 +345,12 @@ Results
      - 98.4 % and 98.4 %
      - 45 of 45
 
-Every test passed in each of these runs. The first three rows are the subset. Before this
+Every test passed in each of these runs. The first five rows are subsets. The first row
+is not a run of ``make coverage`` of its own: it merges the data of the 143 tests of the second
+row's run that the new subset keeps unchanged with that of six runs of the three families on the
+shortened corner-case program, made with ``dv/coverage/coverage.sh`` on the same models. Merged
+that way, the old subset with all twelve of its tests on the shortened corner-case and traffic
+programs gives the same counts as well. Before this
 release's RTL changes the CI subset was run once in full with ``JOBS=4`` on
 the shared eight-core machine at a load of 30 to 50: 140 tests passed in 1,617 s, and the run
 took 2,209 CPU s. It reaches 0.2 to 1.0 point less than the whole suite, so it stays far above

@@ -6,9 +6,8 @@ COV_DIR ?= $(BUILD_DIR)/coverage
 # each build that has them. The families reach every part of the top that the unit testbenches
 # do not instantiate and every cover point that needs the whole block (Coverage, section "Test
 # subset"). A new test of a listed family joins the subset by its name.
-COV_TOP_FAMILIES ?= isa_mem isa_mem_ahb_wait exc_traps ahb_errors hready wdog reset_por \
-                    apb_race safe_frame uc3 uc5_itcm_ue uc5_dtcm_ue div irq_reexec replay_read \
-                    ckpt_restore rb_second sb_full
+COV_TOP_FAMILIES ?= isa_mem_ahb_wait ahb_errors hready apb_race uc5_itcm_ue div irq_reexec \
+                    ckpt_restore sb_full
 # Unit tests whose every line and branch the rest of the subset reaches too: the arithmetic
 # units, the VIC, the SYS block and the small-build variants of the unit testbenches. The
 # reference model's own tests hold no RTL.
