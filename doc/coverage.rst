@@ -527,6 +527,101 @@ ISA programs take 4 to 11 CPU s. None of the long tests can be shortened without
 it checks: the closed loop needs its 60 control periods to settle, and the use-case-4 and -5
 runs measure over every sample set and scrub pass that their figures name.
 
+CPU time of make test by family
+-------------------------------
+
+The test runner prints the CPU time of every test (user plus system time of the test's whole
+process tree) beside its wall time, and closes with their sum and the time of the shared
+reference runs. We measured ``make test`` family by family with it on 9d1ceaf, because the
+shared machine could not take the whole suite at once. A family is the tests of one make file,
+run as ``TESTS="<its tests>" JOBS=4 bash dv/run_tests.sh`` with ``SIM_SHARED=1``, one family after
+another, at a load of 25 to 50 on the eight cores. These are measurements of partial runs. A
+reference run is counted in the first family that needed it, and a test's CPU time on the
+loaded machine moved by up to a fifth between two runs (``top_hardep_outstanding_small`` took
+15.8 and 18.6 CPU s with the same program and streams). The "after" figures are runs of only
+the changed tests, with ``JOBS=2``. The other tests were not run again.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 10 25 25
+
+   * - Family (make file)
+     - Tests
+     - CPU s before (9d1ceaf)
+     - CPU s after
+   * - ``dv/top/unit.mk``
+     - 52
+     - 767
+     - 665 (traffic program, use case 1)
+   * - ``dv/top/tests_corner.mk``
+     - 32
+     - 713
+     - 560 (corner-case program)
+   * - ``dv/top/tests_vcopy.mk``
+     - 6
+     - 190
+     - 125 (corner-case program)
+   * - ``dv/top/tests_recovery.mk``
+     - 9
+     - 309
+     - 219 (flag-fault program)
+   * - ``dv/top/tests_budget.mk``, ``dv/top/tests_hardep.mk``
+     - 36
+     - 842
+     - 841 (tests not changed)
+   * - 29 other families, 22 of them top-level
+     - 339
+     - 4,410
+     - not run again
+   * - Shared reference runs
+     - 10 runs
+     - 320
+     - about 240 (four runs fewer, estimated from the runs they replace)
+   * - ``make test``
+     - 474
+     - 7,553 (126 CPU minutes)
+     - about 7,060 (118 CPU minutes)
+
+The unit tests of all unit testbenches together took 176 CPU s. The top-level tests take the
+rest, 20 to 50 CPU s each on the short control law and up to 115 CPU s for the use-case-4 and -6
+runs. The simulator compiles the model for each test, about 2.7 CPU s of a top-level test. Its
+compile cache stored nothing for the top-level testbench, and its batch mode took more CPU time
+for two top-level tests than two separate runs, so neither is used.
+
+The cuts, each with the reason that the checks stay the same:
+
+- The traffic program runs 400 rounds instead of 2,000. Its three tests make their reset or
+  mismatch 1,500 to 3,000 cycles in, about a fifth of the way through, and then only need the
+  program to pass after its restart. Each fails if the program ends before its event.
+- The corner-case program runs 64 rounds instead of 200. Its 31 tests plant all their cases in
+  the first rounds and fail when the program ends before every planned case was reached. Every
+  case, retry, rollback, core reset and log entry is as before; only the count of device reads
+  follows the rounds.
+- The flag-fault program's two loops run 1,000 rounds instead of 4,000. The upset comes 500
+  cycles into a loop and is retried within a few cycles, and the program still checks the
+  stored word and the sum of the loads. The counts are as before; the log entry's tag moved by
+  two, because the shorter count loads in one instruction.
+- The small build's epoch upset tests, the use-case-1 tests and the rollback budget tests on the
+  short control law made fault-free runs of their own, whose wheel and AHB streams were the same
+  byte for byte as those of the use-case-2 run with no flips of the same build. They now read
+  that run, so four reference runs are gone. The safety-manager and settings upset tests keep
+  their own fault-free runs, which are also the same byte for byte, because those runs have the
+  watchdog and the raised classes of the upset runs on purpose.
+- Coverage runs 9 top-level families instead of 18 (section "Test subset"). In the run of the
+  old subset on 9d1ceaf (``make coverage JOBS=2``: 15 builds 1,924 CPU s, 167 runs 690 CPU s) the
+  families left out took 337 CPU s.
+
+Every changed test passed in the simulator (``make test`` runs above) and under Verilator
+(``COV_KEEP=1 dv/coverage/coverage.sh`` with the 56 changed tests on the models of the coverage
+run, 1,364 CPU s). ccache is used by the coverage builds with ``CCACHE_DIR`` in the build folder,
+so it works with an empty ``HOME``; on a clean clone it only saves the run-time library's
+compiles. No proof is run twice: the tasks of each ``.sby`` file check disjoint sets of
+properties.
+
+Together the cuts save about 500 CPU s of ``make test`` and about 340 CPU s of ``make coverage``,
+14 CPU minutes. From the 216 CPU minutes of the rehearsal on fc25151 that gives about 202, which
+is still above the aim of 170 minutes. ``.ci/run`` has not been rehearsed with these changes.
+
 Known issues
 ------------
 
