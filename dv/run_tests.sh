@@ -30,6 +30,7 @@ shared=
 # CPU time is user plus system time of a command's whole process tree, as bash's time keyword
 # gives it for the children it waited for
 TIMEFORMAT='%U %S'
+export LC_NUMERIC=C
 shared_cpu=0
 if [ -n "$shared" ]; then
   { time make -k -s --no-print-directory -j "$jobs" $shared > "$results/shared.out" 2>&1 ||
