@@ -611,9 +611,12 @@ The cuts, each with the reason that the checks stay the same:
   old subset on 9d1ceaf (``make coverage JOBS=2``: 15 builds 1,924 CPU s, 167 runs 690 CPU s) the
   families left out took 337 CPU s.
 
-Every changed test passed in the simulator (``make test`` runs above) and under Verilator
-(``COV_KEEP=1 dv/coverage/coverage.sh`` with the 56 changed tests on the models of the coverage
-run, 1,364 CPU s). ccache is used by the coverage builds with ``CCACHE_DIR`` in the build folder,
+Every changed test passed in the simulator: the 43 tests on the three shortened programs, the
+three use-case-1 tests and the 31 upset and budget tests that now read the use-case-2 streams,
+the last with the same log as before line for line. Under Verilator the 43 tests on the shortened
+programs, the use-case-1 tests, the eight budget tests and two of the small build's epoch and
+path upset tests passed (``COV_KEEP=1 dv/coverage/coverage.sh`` with these 56 tests on the models
+of the coverage run, 1,364 CPU s). ccache is used by the coverage builds with ``CCACHE_DIR`` in the build folder,
 so it works with an empty ``HOME``; on a clean clone it only saves the run-time library's
 compiles. No proof is run twice: the tasks of each ``.sby`` file check disjoint sets of
 properties.
