@@ -868,6 +868,112 @@ Escapes of the core population:
 Flops outside the cores
 -----------------------
 
+Campaigns on 7ed584b
+~~~~~~~~~~~~~~~~~~~~
+
+Commit 7ed584b holds every fix of the sections below. Its flop list has 38,959 bits outside the
+cores in 1,100 registers, and ``make test-top_flop_protection`` gives each register its
+protection: 22,164 bits in triplicated registers, 11,002 in SECDED words, 117 in voted
+synchronizer and reset chains, 2,012 compared with the other core, 193 parity-checked, 2,574 in
+error details, 64 in the last stages before the AHB and APB pins, 656 in counters that software
+only reads, and 177 single bits, each with its reason in ``dv/campaign/protection.tsv``.
+
+``make campaign-sweep`` flipped one bit of each of the 470 registers (one copy of a triplicated
+register) in 59 runs. No run failed: 465 flips raised no event, 4 (in the comparator's delay
+lines and in the checkpoint) rolled back with a median of 197 and a worst of 238 cycles from
+the event to the resumed commit, and none changed a wheel frame, PWM output or AHB write, reset
+the core complex or stopped the run. The same sweep on 9d1ceaf, before the fixes, failed on 17
+flops in each of two passes (star-tracker receiver and parser state and line synchronizer, every
+wheel's applied value and safe-frame flag, the APB subordinate's state, both TCMs' clearing
+flags and arbiter wait counters, and the three flops of the reset generator).
+
+``make campaign-block`` ran its 80 runs on the same commit: 640 flips drawn by bit over the
+38,959 bits, eight a run. No run failed. 81 flips raised an error event, 49 recoveries (all
+rollbacks, 20 from the comparator and 29 from the checkpoint) took 31 cycles at the median and
+238 at worst, and 32 checkpoint events were corrected in place without a rewind. No flip
+changed an output, reset the core complex or stopped the run.
+
+.. list-table:: Outcome per unit, ``make campaign-block`` on 7ed584b
+   :header-rows: 1
+   :widths: 22 13 11 13 13 14 14
+
+   * - Unit
+     - Bits
+     - Flips
+     - No event
+     - Rolled back
+     - No rewind
+     - Differences
+   * - sensor
+     - 10,119
+     - 161
+     - 161
+     - 0
+     - 0
+     - 0
+   * - store buffer
+     - 4,341
+     - 79
+     - 79
+     - 0
+     - 0
+     - 0
+   * - checkpoint
+     - 4,324
+     - 66
+     - 5
+     - 29
+     - 32
+     - 0
+   * - safety manager
+     - 4,029
+     - 65
+     - 65
+     - 0
+     - 0
+     - 0
+   * - actuator
+     - 3,808
+     - 59
+     - 59
+     - 0
+     - 0
+     - 0
+   * - replay log
+     - 3,216
+     - 58
+     - 58
+     - 0
+     - 0
+     - 0
+   * - comparator
+     - 2,465
+     - 32
+     - 12
+     - 20
+     - 0
+     - 0
+   * - the 18 other units
+     - 6,657
+     - 120
+     - 120
+     - 0
+     - 0
+     - 0
+   * - all
+     - 38,959
+     - 640
+     - 559
+     - 49
+     - 32
+     - 0
+
+A campaign of 640 flips hits a given bit with a chance of under 2 %, so it says little about a
+small register on its own. The sweep reaches every register once but only one of its bits, at
+one time in the control step. The two together, the directed tests of each fixed group and the
+protection table are the evidence for the pass; none of them is a proof that no single flop
+remains.
+
 Campaign on fc25151
 ~~~~~~~~~~~~~~~~~~~
 
