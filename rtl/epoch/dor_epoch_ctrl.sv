@@ -24,6 +24,7 @@ module dor_epoch_ctrl
   input logic    [4:0] sb_watermark_i,
   input logic          sync_wait_i,
   input logic          wait_commit_i,
+  input logic          core_reset_req_i,
 
   input logic [ SbPtrW-1:0] sb_free_i,
   input logic [LogPtrW-1:0] log_free_i,
@@ -182,7 +183,7 @@ module dor_epoch_ctrl
 
   // A verified copy that fails its parity holds the commit. The checkpoint then keeps the
   // refusal until the rollback reloads the copy, so a commit held here never fires late.
-  assign commit = commit_ready && vcopy_ok_i;
+  assign commit = commit_ready && vcopy_ok_i && !core_reset_req_i;
 
   // A commit held by csr_ok while the verified stream went on (a flag that stops the compares
   // comes before the checker reaches the epoch end) is late. It commits at the newest verified
@@ -198,7 +199,7 @@ module dor_epoch_ctrl
 
   // Release with checkpointing off follows every verified instruction
   logic insn_commit;
-  assign insn_commit = !mode_q && vret_taken && csr_ok_i && !rewind_i.valid;
+  assign insn_commit = !mode_q && vret_taken && csr_ok_i && !rewind_i.valid && !core_reset_req_i;
 
   always_comb begin
     release_o = '0;
@@ -207,7 +208,7 @@ module dor_epoch_ctrl
       release_o.tag = commit_tag;
       release_o.epoch = !late_commit;
       release_o.log_ptr = closed_q[0].log_ptr;
-    end else if (!mode_q && verified_any_d && csr_ok_i && !rewind_i.valid) begin
+    end else if (!mode_q && verified_any_d && csr_ok_i && !rewind_i.valid && !core_reset_req_i) begin
       release_o.valid = 1'b1;
       release_o.tag   = verified_tag;
     end

@@ -26,6 +26,7 @@ module dor_epoch_unit
   input logic       csr_ok_i,
   input logic       vcopy_ok_i,
   input rewind_t    rewind_i,
+  input logic       core_reset_req_i,
   // The scrub periods and the AHB timeout belong to other units
   // verilator lint_off UNUSEDSIGNAL
   input sys_cfg_t   cfg_i,
@@ -79,32 +80,33 @@ module dor_epoch_unit
   logic                     vret_taken;
 
   dor_epoch_ctrl u_epoch_ctrl (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .retire_i      (retire_i),
-    .vret_i        (vret_i),
-    .csr_ok_i      (csr_ok_i),
-    .vcopy_ok_i    (vcopy_ok_i),
-    .rewind_i      (rewind_i),
-    .ckpt_enable_i (cfg_i.ckpt_enable),
-    .sb_watermark_i(cfg_i.sb_watermark),
-    .sync_wait_i   (sync_wait_i || close_req_i),
-    .wait_commit_i (wait_commit),
-    .sb_free_i     (sb_free),
-    .log_free_i    (log_free),
-    .log_mark_i    (log_mark),
-    .all_verified_o(all_verified_o),
-    .stall_o       (stall_o),
-    .commit_o      (commit_o),
-    .commit_ready_o(commit_ready_o),
-    .ckpt_valid_o  (ckpt_valid_o),
-    .release_o     (release_event),
-    .verified_o    (verified),
-    .verify_next_o (verify_next),
-    .close_tag_o   (close_tag),
-    .retire_tag_o  (retire_tag),
-    .vret_taken_o  (vret_taken),
-    .err_order_o   (err_order_o)
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .retire_i        (retire_i),
+    .vret_i          (vret_i),
+    .csr_ok_i        (csr_ok_i),
+    .vcopy_ok_i      (vcopy_ok_i),
+    .rewind_i        (rewind_i),
+    .ckpt_enable_i   (cfg_i.ckpt_enable),
+    .sb_watermark_i  (cfg_i.sb_watermark),
+    .sync_wait_i     (sync_wait_i || close_req_i),
+    .wait_commit_i   (wait_commit),
+    .core_reset_req_i(core_reset_req_i),
+    .sb_free_i       (sb_free),
+    .log_free_i      (log_free),
+    .log_mark_i      (log_mark),
+    .all_verified_o  (all_verified_o),
+    .stall_o         (stall_o),
+    .commit_o        (commit_o),
+    .commit_ready_o  (commit_ready_o),
+    .ckpt_valid_o    (ckpt_valid_o),
+    .release_o       (release_event),
+    .verified_o      (verified),
+    .verify_next_o   (verify_next),
+    .close_tag_o     (close_tag),
+    .retire_tag_o    (retire_tag),
+    .vret_taken_o    (vret_taken),
+    .err_order_o     (err_order_o)
   );
 
   assign released_o = release_event.valid;
@@ -151,6 +153,7 @@ module dor_epoch_unit
   logic      [  SbDepth-1:0] sb_device;
   logic      [  SbDepth-1:0] sb_device_unreleased;
   logic      [  SbDepth-1:0] sb_leave;
+  logic      [   SbPtrW-1:0] sb_released_pending;
 
   dor_store_buffer u_store_buffer (
     .clk_i              (clk_i),
@@ -171,11 +174,17 @@ module dor_epoch_unit
     .device_o           (sb_device),
     .device_unreleased_o(sb_device_unreleased),
     .leave_o            (sb_leave),
-    .released_pending_o (released_pending_o),
+    .released_pending_o (sb_released_pending),
     .empty_o            (drained_o),
     .err_commit_o       (err_sb_commit_o),
     .err_uncommit_o     (err_sb_uncommit_o)
   );
+
+  // The ladder counts the released stores left in the first cycle of a core reset request, and
+  // the reset takes the buffer at the next edge. Nothing is released in that cycle, but an offer
+  // already on a port must stay there and may still be taken, so the store taken in this cycle
+  // is not counted. This puts the target's ready on the path to the ladder's registers.
+  assign released_pending_o = sb_released_pending - SbPtrW'(sb_drain_accept);
 
   // Replay log
   log_entry_t  log_append;
@@ -258,6 +267,8 @@ module dor_epoch_unit
               (reg_req_o.valid && (reg_req_o.src == REG_SRC_CORE)) |-> !replay_active_o)
   `DOR_ASSERT(NoDeviceReadAtOpenEntry_A,
               (reg_req_o.valid && (reg_req_o.src == REG_SRC_CORE)) |-> !entry_open_q)
+  `DOR_ASSERT(NoReleaseAtResetRequest_A, core_reset_req_i |-> !release_event.valid)
+  `DOR_COVER(DrainAtResetRequest_C, core_reset_req_i && sb_drain_accept)
   `DOR_COVER(EntryOpenAtRollback_C, entry_open_q && rewind_i.valid && rewind_i.rollback)
   `DOR_ASSERT_KNOWN(StallKnown_A, stall_o)
   `DOR_ASSERT_KNOWN(LoadsIdleKnown_A, loads_idle_o)

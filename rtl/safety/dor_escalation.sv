@@ -1,6 +1,8 @@
 // Escalation ladder: retry-class errors are only logged, a rollback-class error
 // asks the recovery unit for a rollback, and a reset-class error drains the
 // released stores for a bounded time and then holds the core complex in reset.
+// Released stores still waiting in the first cycle of the reset request, or of
+// safe mode, are counted in ERR_STORE_DROP.
 // We allow two rollbacks to one checkpoint. An error during a rollback waits for
 // its end, and a third error before a commit, like a rollback that cannot be
 // trusted, comes back as ERR_ROLLBACK_FAIL through classification. A reset-class
@@ -66,6 +68,7 @@ module dor_escalation
     logic                   reset_start;
     logic                   fail_valid;
     logic                   drop_valid;
+    logic                   reset_first;
   } control_t;
 
   localparam control_t ControlReset = '{state: ESC_RUN, default: '0};
@@ -92,6 +95,7 @@ module dor_escalation
   logic is_rollback;
   logic in_window;
   logic drain_done;
+  logic stores_left;
   logic drain_expired;
   logic rollback_timeout;
   logic budget_spent;
@@ -102,6 +106,7 @@ module dor_escalation
   assign in_window        = (window_q != '0);
 
   assign drain_done       = (released_pending_i == '0);
+  assign stores_left      = !drain_done;
   assign drain_expired    = (drain_q >= drain_bound_i);
   assign rollback_timeout = (rollback_q == RollbackW'(RollbackLimit));
   assign budget_spent     = (budget_q.count == BudgetW'(RollbackBudget));
@@ -110,7 +115,6 @@ module dor_escalation
   logic  rollback_req;
   logic  fail_valid;
   word_t fail_detail;
-  logic  drop_valid;
   logic  reset_start;
   logic  rollback_again;
 
@@ -121,7 +125,6 @@ module dor_escalation
     rollback_again = 1'b0;
     fail_valid     = 1'b0;
     fail_detail    = '0;
-    drop_valid     = 1'b0;
     reset_start    = 1'b0;
 
     unique case (state_q)
@@ -189,7 +192,6 @@ module dor_escalation
         if (is_safe || is_reset) begin
           state_d = ESC_SAFE;
         end else if (drain_done || drain_expired) begin
-          drop_valid  = !drain_done;
           reset_start = 1'b1;
           state_d     = ESC_HOLD;
         end
@@ -219,6 +221,18 @@ module dor_escalation
   logic release_now;
 
   assign release_now = (state_q inside {ESC_HOLD, ESC_SAFE}) && (state_d == ESC_RUN);
+
+  // The epoch unit neither releases nor drains while the reset is requested, and the reset
+  // takes the store buffer at the next edge. The released stores of the first cycle of the
+  // request are therefore exactly the ones lost, whether the drain ended, hit its bound or was
+  // skipped for safe mode.
+  logic reset_req_d;
+  logic reset_first;
+  logic drop_valid;
+
+  assign reset_req_d = (state_d == ESC_HOLD) || (state_d == ESC_SAFE);
+  assign reset_first = control_q.reset_first;
+  assign drop_valid  = reset_first && stores_left;
 
   // Budget
   dor_tmr_reg #(
@@ -266,6 +280,7 @@ module dor_escalation
     control_d.reset_start  = reset_start;
     control_d.fail_valid   = fail_valid;
     control_d.drop_valid   = drop_valid;
+    control_d.reset_first  = reset_req_d && !core_reset_req_o;
   end
 
   // The state, the timers and the output valid bits are triplicated. An upset of any of them
@@ -330,9 +345,11 @@ module dor_escalation
   `DOR_ASSERT(PendingHasBudget, budget_q.pending |-> !budget_spent)
   `DOR_ASSERT(DrainBounded, state_q == ESC_DRAIN && drain_expired |=> state_q != ESC_DRAIN)
   `DOR_ASSERT(ResetInDrainIsSafe, state_q == ESC_DRAIN && is_reset |=> safe_mode_o)
+  `DOR_ASSERT(DropAtResetRequest, drop_valid |-> core_reset_req_o)
   `DOR_ASSERT(HoldReleases, state_q == ESC_HOLD |-> hold_q <= HoldW'(HoldCycles))
   `DOR_ASSERT_KNOWN(StateKnown, state_q)
-  `DOR_COVER(DrainDropped, drop_valid)
+  `DOR_COVER(DrainDropped, drop_valid && state_q == ESC_HOLD)
+  `DOR_COVER(SafeDropped, drop_valid && state_q == ESC_SAFE)
   `DOR_COVER(RollbackTimedOut, state_q == ESC_ROLLBACK && rollback_timeout)
   `DOR_COVER(PendingRollback, rollback_again)
   `DOR_COVER(BudgetSpent, is_rollback && budget_spent)

@@ -265,6 +265,7 @@ module dor_dcls_top
     .csr_ok_i          (csr_ok),
     .vcopy_ok_i        (vcopy_ok),
     .rewind_i          (rewind),
+    .core_reset_req_i  (core_hold),
     .cfg_i             (sys_cfg),
     .all_verified_o    (all_verified),
     .drained_o         (drained),
