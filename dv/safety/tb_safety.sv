@@ -481,6 +481,8 @@ module tb_safety;
            "core reset %0d cycles after the error, expected the 40-cycle bound", int'(now) - start
            ));
     end
+    // The stores stay in the buffer until the reset takes it, one edge later
+    cycles(1);
     released_pending = 0;
     wait_release(40);
     if (safe_mode || reset_count != 2) fail("drain sequence did not end in two plain resets");
@@ -494,12 +496,62 @@ module tb_safety;
     cycles(10);
     if (safe_mode) fail("safe mode entered too early");
     raise(ERR_CKPT_RESTORE, 32'h0000_0604);
+    expect_internal(ERR_STORE_DROP, ECLS_LOG, 32'd2);
     @(negedge clk);
     if (!safe_mode) fail("safe mode not entered after the second edge");
     cycles(2);
     if (!safe_mode || !core_reset_req)
       fail("reset-class error during the drain did not enter safe mode");
     expect_status(StatSafeBit, 1'b1, "SAFE");
+    check_log();
+  endtask
+
+  // The drop count is taken in the first cycle of the reset request, from the released stores
+  // of that cycle. A commit at the edge that ends the drain, a store released at the bound and
+  // a safe-mode entry with stores waiting all count.
+  task automatic test_ladder_drop();
+    int waited;
+    bfm.write(addr(SafDrainBoundOff), 32'd40);
+    bfm.write(addr(SafRebootWinOff), 32'd50);
+    set_class(ERR_AHB_TIMEOUT, ECLS_SAFE);
+
+    // Drain complete, then a commit releases four stores as the hold starts
+    released_pending = 0;
+    raise(ERR_REPLAY_DIV, 32'h0000_0a00);
+    wait_reset_start(4, waited);
+    released_pending = 4;
+    expect_internal(ERR_STORE_DROP, ECLS_LOG, 32'd4);
+    cycles(1);
+    released_pending = 0;
+    wait_release(40);
+    cycles(60);
+
+    // Bound reached with five stores, and a commit adds two more at that edge
+    released_pending = 5;
+    raise(ERR_SB_COMMIT, 32'h0000_0a04);
+    wait_reset_start(60, waited);
+    released_pending = 7;
+    expect_internal(ERR_STORE_DROP, ECLS_LOG, 32'd7);
+    cycles(1);
+    released_pending = 0;
+    wait_release(40);
+    cycles(60);
+
+    // Drain complete and nothing released in the first hold cycle: no drop
+    raise(ERR_REPLAY_DIV, 32'h0000_0a08);
+    wait_reset_start(4, waited);
+    wait_release(40);
+    cycles(60);
+
+    // Safe mode from running with three released stores; the count is taken once
+    released_pending = 3;
+    raise(ERR_AHB_TIMEOUT, 32'h8000_0a0c);
+    expect_internal(ERR_STORE_DROP, ECLS_LOG, 32'd3);
+    cycles(3);
+    if (!safe_mode) fail("safe-class error did not enter safe mode");
+    cycles(10);
+    released_pending = 0;
+    if (reset_count != 3) fail($sformatf("%0d core resets, expected 3", reset_count));
     check_log();
   endtask
 
@@ -1442,6 +1494,7 @@ module tb_safety;
       "ladder_no_ckpt":       test_ladder_no_ckpt();
       "ladder_drain":         test_ladder_drain();
       "ladder_reset_pending": test_ladder_reset_pending();
+      "ladder_drop":          test_ladder_drop();
       "ladder_window":        test_ladder_window();
       "safe_release":         test_safe_release();
       "class_raise":          test_class_raise();

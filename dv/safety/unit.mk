@@ -1,6 +1,7 @@
 # Safety manager, interrupt controller, control-cycle timer, system registers and resets
 
 safety_tests := ladder_retry ladder_rollback ladder_budget ladder_no_ckpt ladder_drain \
+                ladder_drop \
                 ladder_reset_pending ladder_window safe_release class_raise lock log_wrap log_upset \
                 burst wdog deadline inject reset upset detail_parity detail_upset ctrl_upset \
                 irq_retry_limit
