@@ -50,6 +50,7 @@ package dor_tlm_pkg;
     longint unsigned reboot_window = 64'h0100_0000;
     bit          ckpt_enable = 1'b1;
     bit          stuck_fault;        // the flip comes back on every re-execution
+    bit          safe_store_drop;    // released stores still wait when safe mode is entered
 
     // Ladder state
     ladder_e     state = LADDER_RUN;
@@ -114,7 +115,11 @@ package dor_tlm_pkg;
       expected.push_back(entry);
     endfunction
 
+    // The drop count is taken when the reset request rises, so an entry from HOLD adds none
     function automatic void enter_safe(longint unsigned cycle);
+      if (state != LADDER_SAFE && state != LADDER_HOLD && safe_store_drop) begin
+        expect_entry(ERR_STORE_DROP, '0, '0);
+      end
       if (state != LADDER_SAFE) begin
         state = LADDER_SAFE;
         safe_entries++;
@@ -301,7 +306,7 @@ package dor_tlm_pkg;
       ckpt_enable = enable;
     endfunction
 
-    // Drain ends: stores left behind are dropped and logged
+    // The reset request rises after the drain: stores left then are dropped and logged
     function automatic void drain_end(bit dropped);
       if (state != LADDER_DRAIN) return;
       if (dropped) expect_entry(ERR_STORE_DROP, '0, '0);

@@ -365,6 +365,7 @@
         ahb.stuck_enable = 1'b1;
         scoreboard.allow_unsent = 1'b1;
         expect_store_drop = 1'b1;
+        model.safe_store_drop = 1'b1;
         ends_by_testbench = 1'b1;
         host_write(SysAhbTimeout, AhbTimeoutCycles);
         host_write(SafDrainBound, 32'd300);

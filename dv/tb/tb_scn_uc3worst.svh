@@ -20,6 +20,7 @@
     ends_by_testbench = 1'b1;
     scoreboard.allow_unsent = 1'b1;
     expect_store_drop = 1'b1;
+    model.safe_store_drop = 1'b1;
     model.stuck_fault = 1'b1;
   endtask
 
