@@ -1344,13 +1344,18 @@ written yet (``planned``).
        dropped.
      - Serious
      - The manager refuses requests from the cycle the reset is requested, so a store counted
-       as dropped stays in the store buffer and goes with it. Still open: the epoch unit must
-       neither release nor drain while the reset is requested, and the ladder must take the
-       count in the first HOLD cycle, for a safe-mode entry as well.
-     - ``ahb_core_reset`` (no request taken in the cycle of the reset request). A top-level test
-       with a commit in the first HOLD cycle and a drain that ends with a free skid buffer is
-       not written yet.
-     - planned
+       as dropped stays in the store buffer and goes with it. The epoch unit releases nothing
+       while the reset is requested, and its released count leaves out a store that a TCM or
+       the register fabric takes in that cycle, because an offer on a port may not be
+       withdrawn. The ladder takes the count in the first cycle of the reset request, after
+       DRAIN or on an entry to safe mode, and logs ``ERR_STORE_DROP`` whenever it is not zero
+       (*Safety manager*, "Escalation ladder").
+     - Safety manager test ``safety_ladder_drop`` (a commit of four stores at the edge that
+       ends a complete drain, stores added at the bound, a safe-mode entry with three waiting),
+       which failed before the fix, and ``ahb_core_reset``. ``top_hready_<build>`` and
+       ``top_uc3_worst_<build>`` now expect the drop at their safe-mode entry. A top-level test
+       that checks the count against the bus record is not written yet.
+     - passes
    * - R9A-2
      - A data phase times out while a released store waits in the manager's skid buffer, with
        or without a core reset. The store is answered with ``err`` and never issued, so it is

@@ -237,9 +237,10 @@ Test plan
      - Retry inside a handler, ``mret`` after a retry, CSRs reloaded from the verified copy.
    * - ``top_hready_<build>``
      - DR-03: a released store whose data phase never ends. The log must read AHB timeout, late
-       watchdog, dropped stores, late watchdog, and safe mode must come one watchdog timeout
-       after the reboot.
-     - AHB timeout, bounded drain with a drop, reset-class error in the reboot window.
+       watchdog, dropped stores, late watchdog, and the stores dropped at the safe-mode entry,
+       and safe mode must come one watchdog timeout after the reboot.
+     - AHB timeout, bounded drain with a drop, reset-class error in the reboot window, drop
+       count at a safe-mode entry.
    * - ``top_irq_upset_<build>``
      - DR-05: ten flips from 30 cycles before to 10 cycles after a tick entry, alternating
        comparator flips (rollback) and ALU flips (retry) in the large build, ALU flips in the

@@ -47,6 +47,9 @@ Ports
    * - ``rewind_i``
      - ``rewind_t``
      - recovery: retry to a tag or rollback to the oldest unverified epoch
+   * - ``core_reset_req_i``
+     - logic
+     - the core reset is requested (ladder or system registers): no release
    * - ``cfg_i``
      - ``sys_cfg_t``
      - ``ckpt_enable`` and ``sb_watermark`` are used
@@ -58,7 +61,8 @@ Ports
      - to the checkpoint: epoch commit with its last tag, the epoch checkpoint is whole
    * - ``commit_ready_o``
      - logic
-     - to the checkpoint: a commit would go out now if ``vcopy_ok_i`` were high
+     - to the checkpoint: a commit would go out now if ``vcopy_ok_i`` were high and no core
+       reset were requested
    * - ``loads_idle_o``, ``replay_active_o``
      - logic
      - to recovery and the VIC: no load at a target, replay entries remain
@@ -68,7 +72,8 @@ Ports
        checkpointing off) goes out this cycle
    * - ``released_pending_o``
      - 5 bits
-     - released stores not yet drained, for the core reset's drain wait
+     - released stores that no target has taken by the end of the cycle, for the core reset's
+       drain wait and drop count
    * - ``itcm_load_req_o``, ``itcm_load_ready_i``, ``itcm_load_rsp_i`` (and DTCM)
      - ``tcm_req_t``, ``tcm_rsp_t``
      - core loads to the TCMs
@@ -254,6 +259,16 @@ An entry is released, once it has retired, by a commit whose tag is at or after 
 its own verification with checkpointing off. Released entries drain in order through a one-entry
 output stage to the ITCM, DTCM, register fabric or AHB port, one per cycle while the target is
 ready. An entry stays in the buffer, and visible to loads, until its target accepts it.
+
+While ``core_reset_req_i`` is high, nothing is released, and a commit that would have fallen in
+that cycle is left to the reset like any unverified epoch. The reset takes the buffer one edge
+after the request rises. A drain already offered to a port must stay there by the handshake
+rule and may still be taken in that cycle, so ``released_pending_o`` leaves out the store taken
+in the current cycle. The AHB manager takes nothing while the reset is requested, and a TCM or
+the register fabric writes what it takes. The number the safety manager reads in the first cycle
+of the request is therefore exactly the released stores that are lost (*Safety manager*,
+"Escalation ladder"). This puts the targets' ready signals on a path to the safety manager's
+registers.
 
 The output stage is triplicated and takes the entry's word raw, with its check bits. The decoder
 sits after the stage's vote and drives the write data of the drain. We do it this way because a

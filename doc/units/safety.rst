@@ -176,12 +176,25 @@ is met late in long epochs and released AHB stores hold the drain, the sum passe
 cycles (*Verification*, "Use case 3 at its longest").
 
 A core reset first waits in DRAIN until ``released_pending_i`` is zero or ``DRAIN_BOUND``
-cycles have passed. If stores remain, ``ERR_STORE_DROP`` is logged with their number as detail.
-The ladder then holds ``core_reset_req_o`` for 9 cycles (HOLD) and releases the core complex,
-which restarts at the ITCM reset vector. The reboot window (``REBOOT_WINDOW`` cycles) starts at
-that release. Safe mode holds ``core_reset_req_o`` and ``safe_mode_o`` high until power-on reset
-or the keyed release, which also starts the reboot window. The actuator unit applies the safe
-pattern in the cycle ``safe_mode_o`` rises.
+cycles have passed. The ladder then holds ``core_reset_req_o`` for 9 cycles (HOLD) and releases
+the core complex, which restarts at the ITCM reset vector. The reboot window
+(``REBOOT_WINDOW`` cycles) starts at that release. Safe mode holds ``core_reset_req_o`` and
+``safe_mode_o`` high until power-on reset or the keyed release, which also starts the reboot
+window. The actuator unit applies the safe pattern in the cycle ``safe_mode_o`` rises.
+
+Released stores are counted in the first cycle ``core_reset_req_o`` is high, which is the first
+HOLD cycle or the first cycle of safe mode entered from running, ROLLBACK or DRAIN. If
+``released_pending_i`` is not zero then, ``ERR_STORE_DROP`` is logged one cycle later with that
+number as detail. The epoch unit releases nothing while the reset is requested and leaves a
+store taken in that cycle out of ``released_pending_i``, and the reset takes the store buffer
+at the next edge, so the count is exactly the released stores that are never written (*Epoch
+unit*, "Store buffer"). We cannot count at the end of DRAIN, because a commit at the edge that
+ends DRAIN releases stores that no drain takes before the reset. For example, a drain that
+ends with an empty buffer, followed by a commit of four AHB stores at that edge, logs
+``ERR_STORE_DROP`` with detail 4. A safe-mode entry skips DRAIN, so every released store still
+in the buffer is counted. An entry to safe mode from HOLD adds no count, because the count was
+taken when HOLD began. Stores that the AHB manager took before the request are written during
+the reset and are not counted (*Buses and register fabric*, "Reset").
 
 Counting clock edges from the one that samples an error, ``rollback_req_o`` and ``safe_mode_o``
 are high after the second edge, and ``core_reset_req_o`` after the third when no released store
@@ -360,10 +373,10 @@ register's valid bit drops an event or logs a stale one.
      - An upset of a single flop would
    * - ladder state, reboot-window, drain, hold and rollback timers, the valid bits of
        ``rollback_req_o``, ``core_reset_start_o``, ``ERR_ROLLBACK_FAIL`` and
-       ``ERR_STORE_DROP``
-     - 71
-     - enter safe mode, start a rollback or a core reset, end a hold early, or open the reboot
-       window
+       ``ERR_STORE_DROP``, the flag of the first cycle of a reset request
+     - 72
+     - enter safe mode, start a rollback or a core reset, end a hold early, open the reboot
+       window, or log a wrong drop count
    * - rollback count and pending flag
      - 3
      - add a rollback or cost a needless core reset
