@@ -21,7 +21,8 @@ include $(sort $(wildcard dv/*/unit.mk)) $(sort $(wildcard dv/top/tests_*.mk))
 # reached
 KNOWN_FAILURES += top_irq_fifo_hold_small
 # top_uc3_worst_large, top_uc3_worst_small: use case 3 at its longest gives the safe pattern
-# 2,481 and 2,487 cycles after the first flag, over the 2,000 allowed
+# 2,481 and 2,487 cycles after the first flag, over the 2,000 allowed, and the scoreboard still
+# discards the released stores that the flushed AHB manager writes after the core reset
 KNOWN_FAILURES += top_uc3_worst_large top_uc3_worst_small
 
 .PHONY: all lint test elab model formal mutants format clean lint-mutant $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
