@@ -289,7 +289,6 @@ module fv_dr01
     .dreq_ready_o      (dreq_ready),
     .kill_i            (kill),
     .rewind_i          (rewind),
-    .core_reset_req_i  (1'b0),
     .csr_ok_i          (1'b1),
     .vcopy_ok_i        (1'b1),
     .reg_ready_i       (1'b1),
