@@ -9,13 +9,18 @@ UC6_BUILDS := large small
 UC6_PROGRAM := $(SW_DIR)/control_slew/control_slew.hex
 UC6_ARGS := +test=loop +plant +max_cycles=800000
 
+# The small build's requirements cover a core control upset by the watchdog alone, so its run
+# takes the wrong-path allowance of the scenario (one watchdog core reset, no safe mode)
+UC6_ALLOW_large :=
+UC6_ALLOW_small := +uc6_watchdog_only
+
 define top_uc6_test
 $(UC6_DIR)/uc6_$(1)/golden.txt: $(UC6_PROGRAM)
 	$$(call sim_run,dv/top/tb_$(1).f,tb_dcls_top,1,+prog=$$< $(UC6_ARGS) +fault_free +attitude_out=$$@,$(UC6_DIR)/uc6_$(1)/golden)
 
 TESTS += top_uc6_$(1)
 test-top_uc6_$(1): $(UC6_PROGRAM) $(UC6_DIR)/uc6_$(1)/golden.txt
-	$$(call sim_run,dv/top/tb_$(1).f,tb_dcls_top,1,+prog=$$< $(UC6_ARGS) +attitude_in=$(UC6_DIR)/uc6_$(1)/golden.txt,$(UC6_DIR)/uc6_$(1)/ci)
+	$$(call sim_run,dv/top/tb_$(1).f,tb_dcls_top,1,+prog=$$< $(UC6_ARGS) $(UC6_ALLOW_$(1)) +attitude_in=$(UC6_DIR)/uc6_$(1)/golden.txt,$(UC6_DIR)/uc6_$(1)/ci)
 endef
 $(foreach b,$(UC6_BUILDS),$(eval $(call top_uc6_test,$(b))))
 
