@@ -872,12 +872,12 @@ Campaigns on 7ed584b
 ~~~~~~~~~~~~~~~~~~~~
 
 Commit 7ed584b holds every fix of the sections below. The release adds one change after it, the
-store drop count at the core reset request (review row R9A-1, three more flop bits in the
-ladder's triplicated control word), on which the campaigns were not run again. The flop list of 7ed584b has 38,959 bits outside the
-cores in 1,100 registers, and ``make test-top_flop_protection`` gives each register its
-protection: 22,164 bits in triplicated registers, 11,002 in SECDED words, 117 in voted
-synchronizer and reset chains, 2,012 compared with the other core, 193 parity-checked, 2,574 in
-error details, 64 in the last stages before the AHB and APB pins, 656 in counters that software
+store drop count at the core reset request (review row R9A-1, three more flop bits in the ladder's
+triplicated control word), on which the campaigns were not run again. The flop list of 7ed584b has
+38,959 bits outside the cores in 1,100 registers, and ``make test-top_flop_protection`` gives each
+register its protection: 22,164 bits in triplicated registers, 11,002 in SECDED words, 117 in
+voted synchronizer and reset chains, 2,012 compared with the other core, 193 parity-checked, 2,574
+in error details, 64 in the last stages before the AHB and APB pins, 656 in counters that software
 only reads, and 177 single bits, each with its reason in ``dv/campaign/protection.tsv``.
 
 ``make campaign-sweep`` flipped one bit of each of the 470 registers (one copy of a triplicated
