@@ -871,7 +871,7 @@ Flops outside the cores
 Campaigns on 7ed584b
 ~~~~~~~~~~~~~~~~~~~~
 
-Commit 7ed584b holds every fix of the sections below. The release adds one change after it, the
+Commit 7ed584b holds every fix of the sections below. The design adds one change after it, the
 store drop count at the core reset request (review row R9A-1, three more flop bits in the ladder's
 triplicated control word), on which the campaigns were not run again. The flop list of 7ed584b has
 38,959 bits outside the cores in 1,100 registers, and ``make test-top_flop_protection`` gives each
