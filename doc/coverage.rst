@@ -634,6 +634,13 @@ and 97.5 % branches, small build 97.8 % and 97.5 %, 45 of 45 cover points). Ever
 but one test, ``top_uc6_small``, whose upset draw had changed with the testbench (README, known
 issues). The builds of the coverage models are now the largest item after ``make test``.
 
+A second rehearsal on aa85bc5, after that test was mended and with the store drop count change,
+ran alone on the machine. It passed every target in 30 minutes and took 216.7 CPU minutes
+(12,406 s user, 596 s system): ``make test`` 513 tests in 8,838 CPU s, coverage 154 tests with
+2,321 CPU s of builds and 336 of runs, at the same figures. The same work took 16 CPU minutes
+more than on the shared machine, mostly in ``make test``, because the simulator's extra threads
+spin on idle cores. The budget of 200 CPU minutes is missed.
+
 Known issues
 ------------
 
