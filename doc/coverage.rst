@@ -638,8 +638,8 @@ A second rehearsal on aa85bc5, after that test was mended and with the store dro
 ran alone on the machine. It passed every target in 30 minutes and took 216.7 CPU minutes
 (12,406 s user, 596 s system): ``make test`` 513 tests in 8,838 CPU s, coverage 154 tests with
 2,321 CPU s of builds and 336 of runs, at the same figures. The same work took 16 CPU minutes
-more than on the shared machine, mostly in ``make test``, because the simulator's extra threads
-spin on idle cores. The budget of 200 CPU minutes is missed.
+more than on the shared machine, mostly in ``make test``, probably because the simulator's extra
+threads spin on idle cores; this was not examined further. The budget of 200 CPU minutes is missed.
 
 Known issues
 ------------
