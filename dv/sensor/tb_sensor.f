@@ -5,6 +5,7 @@ rtl/pkg/dor_build_pkg.sv
 rtl/pkg/dor_mem_pkg.sv
 rtl/pkg/dor_periph_pkg.sv
 rtl/bus/dor_sync.sv
+rtl/bus/dor_sync_tmr.sv
 rtl/mem/dor_secded_enc.sv
 rtl/mem/dor_secded_dec.sv
 rtl/sensor/dor_crc16.sv

@@ -953,9 +953,9 @@ module tb_sensor;
         begin \
           rx_line = dut.gen_uart[0].rx; \
           case (copy) \
-            0: `DOR_TB_FLIP_COPY(dut.gen_uart[0].gen_rx_sync[0].u_rx_sync.FLOP, rx_scratch) \
-            1: `DOR_TB_FLIP_COPY(dut.gen_uart[0].gen_rx_sync[1].u_rx_sync.FLOP, rx_scratch) \
-            default: `DOR_TB_FLIP_COPY(dut.gen_uart[0].gen_rx_sync[2].u_rx_sync.FLOP, rx_scratch) \
+            0: `DOR_TB_FLIP_COPY(dut.gen_uart[0].u_rx_sync.g_chain[0].u_sync.FLOP, rx_scratch) \
+            1: `DOR_TB_FLIP_COPY(dut.gen_uart[0].u_rx_sync.g_chain[1].u_sync.FLOP, rx_scratch) \
+            default: `DOR_TB_FLIP_COPY(dut.gen_uart[0].u_rx_sync.g_chain[2].u_sync.FLOP, rx_scratch) \
           endcase \
           if (dut.gen_uart[0].rx !== rx_line) fail("line synchronizer: voted line moved"); \
         end

@@ -50,7 +50,7 @@
       "rx_state": `UARTUP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_rx.u_state.copy_a_q, bit_index)
       "rx_flags": `UARTUP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_rx.u_flags.copy_c_q, bit_index)
       "rx_sync":
-      `UARTUP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].gen_rx_sync[1].u_rx_sync.sync_q, bit_index)
+      `UARTUP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_rx_sync.g_chain[1].u_sync.sync_q, bit_index)
       "frame_pos": `UARTUP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_frame.u_pos.copy_c_q, bit_index)
       "frame_crc": `UARTUP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_frame.u_crc.copy_a_q, bit_index)
       "frame_gap": `UARTUP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_frame.u_gap.copy_b_q, bit_index)

@@ -197,30 +197,30 @@
     38144, 38176, 38300, 38424, 38548, 38563, 38578, 38593, 38625, 38657, 38689, 38695,
     38701, 38707, 38708, 38709, 38710, 38711, 38712, 38713, 38722, 38731, 38740, 38756,
     38772, 38788, 38795, 38802, 38809, 38825, 38857, 38870, 38883, 38896, 38990, 39084,
-    39178, 39179, 39180, 39181, 39182, 39183, 39184, 39191, 39223, 39231, 39239, 39247,
-    39255, 39263, 39271, 39279, 39287, 39295, 39303, 39311, 39319, 39327, 39335, 39343,
-    39351, 39359, 39367, 39375, 39383, 39391, 39399, 39407, 39415, 39423, 39431, 39439,
-    39447, 39455, 39463, 39471, 39479, 39486, 39493, 39500, 39507, 39514, 39521, 39528,
-    39535, 39567, 39574, 39581, 39613, 39645, 39677, 39709, 39725, 39741, 39757, 39765,
-    39773, 39781, 39782, 39783, 39784, 39800, 39816, 39832, 39864, 39896, 39928, 39936,
-    39944, 39952, 39959, 39966, 39973, 39979, 39985, 39991, 39997, 40003, 40009, 40012,
-    40015, 40018, 40019, 40020, 40021, 40028, 40035, 40042, 40049, 40056, 40063, 40070,
-    40077, 40085, 40093, 40101, 40109, 40117, 40125, 40133, 40141, 40149, 40157, 40165,
-    40173, 40181, 40189, 40197, 40205, 40213, 40221, 40229, 40237, 40245, 40253, 40261,
-    40269, 40277, 40285, 40293, 40301, 40309, 40317, 40325, 40333, 40336, 40339, 40342,
-    40354, 40366, 40378, 40381, 40384, 40387, 40395, 40403, 40411, 40413, 40415, 40417,
-    40418, 40419, 40420, 40421, 40422, 40423, 40430, 40462, 40470, 40478, 40486, 40494,
-    40502, 40510, 40518, 40526, 40534, 40542, 40550, 40558, 40566, 40574, 40582, 40590,
-    40598, 40606, 40614, 40622, 40630, 40638, 40646, 40654, 40662, 40670, 40678, 40686,
-    40694, 40702, 40710, 40718, 40725, 40732, 40739, 40746, 40753, 40760, 40767, 40774,
-    40806, 40813, 40820, 40852, 40884, 40916, 40948, 40964, 40980, 40996, 41004, 41012,
-    41020, 41021, 41022, 41023, 41039, 41055, 41071, 41103, 41135, 41167, 41175, 41183,
-    41191, 41198, 41205, 41212, 41218, 41224, 41230, 41236, 41242, 41248, 41251, 41254,
-    41257, 41258, 41259, 41260, 41267, 41274, 41281, 41288, 41295, 41302, 41309, 41316,
-    41324, 41332, 41340, 41348, 41356, 41364, 41372, 41380, 41388, 41396, 41404, 41412,
-    41420, 41428, 41436, 41444, 41452, 41460, 41468, 41476, 41484, 41492, 41500, 41508,
-    41516, 41524, 41532, 41540, 41548, 41556, 41564, 41572, 41575, 41578, 41581, 41593,
-    41605, 41617, 41620, 41623, 41626, 41634, 41642, 41650, 41652, 41654, 41656, 41657,
+    39178, 39185, 39217, 39225, 39233, 39241, 39249, 39257, 39265, 39273, 39281, 39289,
+    39297, 39305, 39313, 39321, 39329, 39337, 39345, 39353, 39361, 39369, 39377, 39385,
+    39393, 39401, 39409, 39417, 39425, 39433, 39441, 39449, 39457, 39465, 39473, 39480,
+    39487, 39494, 39501, 39508, 39515, 39522, 39529, 39561, 39568, 39575, 39607, 39639,
+    39671, 39703, 39719, 39735, 39751, 39759, 39767, 39775, 39776, 39777, 39778, 39794,
+    39810, 39826, 39858, 39890, 39922, 39930, 39938, 39946, 39953, 39960, 39967, 39973,
+    39979, 39985, 39991, 39997, 40003, 40006, 40009, 40012, 40013, 40014, 40015, 40022,
+    40029, 40036, 40043, 40050, 40057, 40064, 40071, 40079, 40087, 40095, 40103, 40111,
+    40119, 40127, 40135, 40143, 40151, 40159, 40167, 40175, 40183, 40191, 40199, 40207,
+    40215, 40223, 40231, 40239, 40247, 40255, 40263, 40271, 40279, 40287, 40295, 40303,
+    40311, 40319, 40327, 40330, 40333, 40336, 40348, 40360, 40372, 40375, 40378, 40381,
+    40389, 40397, 40405, 40407, 40409, 40411, 40412, 40413, 40414, 40415, 40416, 40417,
+    40424, 40456, 40464, 40472, 40480, 40488, 40496, 40504, 40512, 40520, 40528, 40536,
+    40544, 40552, 40560, 40568, 40576, 40584, 40592, 40600, 40608, 40616, 40624, 40632,
+    40640, 40648, 40656, 40664, 40672, 40680, 40688, 40696, 40704, 40712, 40719, 40726,
+    40733, 40740, 40747, 40754, 40761, 40768, 40800, 40807, 40814, 40846, 40878, 40910,
+    40942, 40958, 40974, 40990, 40998, 41006, 41014, 41015, 41016, 41017, 41033, 41049,
+    41065, 41097, 41129, 41161, 41169, 41177, 41185, 41192, 41199, 41206, 41212, 41218,
+    41224, 41230, 41236, 41242, 41245, 41248, 41251, 41252, 41253, 41254, 41261, 41268,
+    41275, 41282, 41289, 41296, 41303, 41310, 41318, 41326, 41334, 41342, 41350, 41358,
+    41366, 41374, 41382, 41390, 41398, 41406, 41414, 41422, 41430, 41438, 41446, 41454,
+    41462, 41470, 41478, 41486, 41494, 41502, 41510, 41518, 41526, 41534, 41542, 41550,
+    41558, 41566, 41569, 41572, 41575, 41587, 41599, 41611, 41614, 41617, 41620, 41628,
+    41636, 41644, 41646, 41648, 41650, 41651, 41652, 41653, 41654, 41655, 41656, 41657,
     41658, 41659, 41674, 41689, 41704, 41719, 41734, 41749, 41764, 41779, 41794, 41809,
     41824, 41839, 41847, 41855, 41863, 41871, 41879, 41887, 41951, 42015, 42079, 42101,
     42123, 42145, 42209, 42273, 42337, 42359, 42381, 42403, 42467, 42531, 42595, 42617,
@@ -415,29 +415,29 @@
     996, 997, 998, 999, 1000, 1001, 1002, 1003, 1004, 1005, 1006, 1007,
     1008, 1009, 1010, 1011, 1012, 1013, 1014, 1015, 1016, 1017, 1018, 1018,
     1018, 1018, 1018, 1018, 1018, 1018, 1019, 1020, 1021, 1022, 1023, 1024,
-    1025, 1026, 1027, 1028, 1029, 1030, 1031, 1032, 1033, 1033, 1033, 1033,
-    1033, 1033, 1033, 1033, 1033, 1033, 1033, 1033, 1033, 1033, 1033, 1033,
-    1033, 1033, 1033, 1033, 1033, 1033, 1033, 1033, 1033, 1033, 1033, 1033,
-    1033, 1033, 1033, 1033, 1033, 1033, 1033, 1033, 1033, 1033, 1033, 1033,
-    1033, 1033, 1034, 1035, 1036, 1037, 1038, 1039, 1040, 1041, 1042, 1043,
+    1025, 1026, 1027, 1027, 1027, 1027, 1027, 1027, 1027, 1027, 1027, 1027,
+    1027, 1027, 1027, 1027, 1027, 1027, 1027, 1027, 1027, 1027, 1027, 1027,
+    1027, 1027, 1027, 1027, 1027, 1027, 1027, 1027, 1027, 1027, 1027, 1027,
+    1027, 1027, 1027, 1027, 1027, 1027, 1027, 1027, 1028, 1029, 1030, 1031,
+    1032, 1033, 1034, 1035, 1036, 1037, 1038, 1039, 1040, 1041, 1042, 1043,
     1044, 1045, 1046, 1047, 1048, 1049, 1050, 1051, 1052, 1053, 1054, 1055,
-    1056, 1057, 1058, 1059, 1060, 1061, 1062, 1063, 1064, 1065, 1066, 1067,
-    1068, 1069, 1070, 1071, 1072, 1072, 1072, 1072, 1072, 1072, 1072, 1072,
-    1073, 1073, 1073, 1073, 1073, 1073, 1073, 1073, 1073, 1073, 1073, 1073,
-    1073, 1073, 1073, 1073, 1073, 1073, 1073, 1073, 1073, 1073, 1073, 1073,
-    1073, 1073, 1073, 1073, 1073, 1073, 1073, 1073, 1074, 1075, 1076, 1077,
+    1056, 1057, 1058, 1059, 1060, 1061, 1062, 1063, 1064, 1065, 1066, 1066,
+    1066, 1066, 1066, 1066, 1066, 1066, 1067, 1067, 1067, 1067, 1067, 1067,
+    1067, 1067, 1067, 1067, 1067, 1067, 1067, 1067, 1067, 1067, 1067, 1067,
+    1067, 1067, 1067, 1067, 1067, 1067, 1067, 1067, 1067, 1067, 1067, 1067,
+    1067, 1067, 1068, 1069, 1070, 1071, 1072, 1073, 1074, 1075, 1076, 1077,
     1078, 1079, 1080, 1081, 1082, 1083, 1084, 1085, 1086, 1087, 1088, 1089,
-    1090, 1091, 1092, 1093, 1094, 1095, 1096, 1097, 1097, 1097, 1097, 1097,
-    1097, 1097, 1097, 1097, 1097, 1097, 1097, 1097, 1097, 1097, 1097, 1097,
-    1097, 1097, 1097, 1097, 1097, 1097, 1097, 1097, 1097, 1097, 1097, 1097,
-    1097, 1097, 1097, 1097, 1097, 1097, 1097, 1097, 1097, 1097, 1097, 1097,
+    1090, 1091, 1091, 1091, 1091, 1091, 1091, 1091, 1091, 1091, 1091, 1091,
+    1091, 1091, 1091, 1091, 1091, 1091, 1091, 1091, 1091, 1091, 1091, 1091,
+    1091, 1091, 1091, 1091, 1091, 1091, 1091, 1091, 1091, 1091, 1091, 1091,
+    1091, 1091, 1091, 1091, 1091, 1091, 1091, 1092, 1093, 1094, 1095, 1096,
     1097, 1098, 1099, 1100, 1101, 1102, 1103, 1104, 1105, 1106, 1107, 1108,
     1109, 1110, 1111, 1112, 1113, 1114, 1115, 1116, 1117, 1118, 1119, 1120,
-    1121, 1122, 1123, 1124, 1125, 1126, 1127, 1128, 1129, 1130, 1131, 1132,
-    1133, 1134, 1135, 1136, 1136, 1136, 1136, 1136, 1136, 1136, 1136, 1137,
-    1137, 1137, 1137, 1137, 1137, 1137, 1137, 1137, 1137, 1137, 1137, 1137,
-    1137, 1137, 1137, 1137, 1137, 1137, 1137, 1137, 1137, 1137, 1137, 1137,
-    1137, 1137, 1137, 1137, 1137, 1137, 1137, 1138, 1139, 1140, 1141, 1142,
+    1121, 1122, 1123, 1124, 1125, 1126, 1127, 1128, 1129, 1130, 1130, 1130,
+    1130, 1130, 1130, 1130, 1130, 1131, 1131, 1131, 1131, 1131, 1131, 1131,
+    1131, 1131, 1131, 1131, 1131, 1131, 1131, 1131, 1131, 1131, 1131, 1131,
+    1131, 1131, 1131, 1131, 1131, 1131, 1131, 1131, 1131, 1131, 1131, 1131,
+    1131, 1132, 1133, 1134, 1135, 1136, 1137, 1138, 1139, 1140, 1141, 1142,
     1143, 1144, 1145, 1146, 1147, 1148, 1149, 1150, 1151, 1152, 1153, 1154,
     1155, 1156, 1157, 1158, 1159, 1160, 1161, 1162, 1163, 1164, 1165, 1166,
     1167, 1168, 1169, 1170, 1171, 1172, 1173, 1174, 1175, 1176, 1177, 1178,
@@ -633,29 +633,29 @@
     0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0,
     0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 48, 64,
     80, 110, 96, 103, 32, 0, 0, 0, 0, 0, 0, 0,
-    0, 0, 0, 0, 0, 0, 0, 0, 0, 80, 88, 96,
-    104, 112, 120, 128, 136, 144, 152, 8, 160, 168, 176, 184,
-    192, 200, 208, 216, 224, 232, 16, 240, 248, 24, 32, 40,
-    48, 56, 64, 72, 295, 302, 309, 316, 323, 330, 337, 344,
-    256, 288, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0,
+    0, 0, 0, 80, 88, 96, 104, 112, 120, 128, 136, 144,
+    152, 8, 160, 168, 176, 184, 192, 200, 208, 216, 224, 232,
+    16, 240, 248, 24, 32, 40, 48, 56, 64, 72, 295, 302,
+    309, 316, 323, 330, 337, 344, 256, 288, 0, 0, 0, 0,
     0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0,
     0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0,
-    0, 0, 0, 0, 0, 7, 14, 21, 28, 35, 42, 49,
-    0, 80, 88, 96, 104, 112, 120, 128, 136, 144, 152, 8,
-    160, 168, 176, 184, 192, 200, 208, 216, 224, 232, 16, 240,
-    248, 24, 32, 40, 48, 56, 64, 72, 0, 0, 0, 0,
+    0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 7,
+    14, 21, 28, 35, 42, 49, 0, 80, 88, 96, 104, 112,
+    120, 128, 136, 144, 152, 8, 160, 168, 176, 184, 192, 200,
+    208, 216, 224, 232, 16, 240, 248, 24, 32, 40, 48, 56,
+    64, 72, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0,
     0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0,
-    0, 0, 0, 0, 0, 0, 0, 0, 80, 88, 96, 104,
-    112, 120, 128, 136, 144, 152, 8, 160, 168, 176, 184, 192,
-    200, 208, 216, 224, 232, 16, 240, 248, 24, 32, 40, 48,
-    56, 64, 72, 295, 302, 309, 316, 323, 330, 337, 344, 256,
-    288, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0,
+    0, 0, 80, 88, 96, 104, 112, 120, 128, 136, 144, 152,
+    8, 160, 168, 176, 184, 192, 200, 208, 216, 224, 232, 16,
+    240, 248, 24, 32, 40, 48, 56, 64, 72, 295, 302, 309,
+    316, 323, 330, 337, 344, 256, 288, 0, 0, 0, 0, 0,
     0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0,
     0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0,
-    0, 0, 0, 0, 7, 14, 21, 28, 35, 42, 49, 0,
-    80, 88, 96, 104, 112, 120, 128, 136, 144, 152, 8, 160,
-    168, 176, 184, 192, 200, 208, 216, 224, 232, 16, 240, 248,
-    24, 32, 40, 48, 56, 64, 72, 0, 0, 0, 0, 0,
+    0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 7, 14,
+    21, 28, 35, 42, 49, 0, 80, 88, 96, 104, 112, 120,
+    128, 136, 144, 152, 8, 160, 168, 176, 184, 192, 200, 208,
+    216, 224, 232, 16, 240, 248, 24, 32, 40, 48, 56, 64,
+    72, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0,
     0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0,
     0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0,
     0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0,
@@ -1026,7 +1026,6 @@
     "copy_c_q", "copy_a_q", "copy_b_q", "copy_c_q", "axis[0]", "axis[1]",
     "axis[2]", "check.stamp", "check.xy", "check.z", "extra", "stamp",
     "copy_a_q", "copy_b_q", "copy_c_q", "copy_a_q", "copy_b_q", "copy_c_q",
-    "meta_q", "sync_q", "meta_q", "sync_q", "meta_q", "sync_q",
     "candidate_check_q", "candidate_stamp_q", "payload[0]", "payload[10]", "payload[11]", "payload[12]",
     "payload[13]", "payload[14]", "payload[15]", "payload[16]", "payload[17]", "payload[18]",
     "payload[19]", "payload[1]", "payload[20]", "payload[21]", "payload[22]", "payload[23]",
@@ -1073,7 +1072,8 @@
     "[3]", "[4]", "[5]", "[6]", "[7]", "[8]",
     "[9]", "copy_a_q", "copy_b_q", "copy_c_q", "copy_a_q", "copy_b_q",
     "copy_c_q", "copy_a_q", "copy_b_q", "copy_c_q", "copy_a_q", "copy_b_q",
-    "copy_c_q", "copy_a_q", "copy_b_q", "copy_c_q", "copy_a_q", "copy_b_q",
+    "copy_c_q", "copy_a_q", "copy_b_q", "copy_c_q", "meta_q", "sync_q",
+    "meta_q", "sync_q", "meta_q", "sync_q", "copy_a_q", "copy_b_q",
     "copy_c_q", "copy_a_q", "copy_b_q", "copy_c_q", "copy_a_q", "copy_b_q",
     "copy_c_q", "copy_a_q", "copy_b_q", "copy_c_q", "copy_a_q", "copy_b_q",
     "copy_c_q", "copy_a_q", "copy_b_q", "copy_c_q", "copy_a_q", "copy_b_q",
@@ -1279,8 +1279,7 @@
     "sensor gen_spi[3].u_chan.u_flags.copy_c_q", "sensor gen_spi[3].u_chan.u_health.copy_a_q", "sensor gen_spi[3].u_chan.u_health.copy_b_q", "sensor gen_spi[3].u_chan.u_health.copy_c_q", "sensor gen_spi[3].u_chan.u_inj_bit.copy_a_q", "sensor gen_spi[3].u_chan.u_inj_bit.copy_b_q",
     "sensor gen_spi[3].u_chan.u_inj_bit.copy_c_q", "sensor gen_spi[3].u_chan.u_inj_pending.copy_a_q", "sensor gen_spi[3].u_chan.u_inj_pending.copy_b_q", "sensor gen_spi[3].u_chan.u_inj_pending.copy_c_q", "sensor gen_spi[3].u_chan.u_sample_valid.copy_a_q", "sensor gen_spi[3].u_chan.u_sample_valid.copy_b_q",
     "sensor gen_spi[3].u_chan.u_sample_valid.copy_c_q", "sensor gen_spi[3].u_chan.u_stale.copy_a_q", "sensor gen_spi[3].u_chan.u_stale.copy_b_q", "sensor gen_spi[3].u_chan.u_stale.copy_c_q", "sensor gen_spi[3].u_chan.words_q", "sensor gen_spi[3].u_spi.u_cfg.copy_a_q",
-    "sensor gen_spi[3].u_spi.u_cfg.copy_b_q", "sensor gen_spi[3].u_spi.u_cfg.copy_c_q", "sensor gen_spi[3].u_spi.u_xfer.copy_a_q", "sensor gen_spi[3].u_spi.u_xfer.copy_b_q", "sensor gen_spi[3].u_spi.u_xfer.copy_c_q", "sensor gen_uart[0].gen_rx_sync[0].u_rx_sync.meta_q",
-    "sensor gen_uart[0].gen_rx_sync[0].u_rx_sync.sync_q", "sensor gen_uart[0].gen_rx_sync[1].u_rx_sync.meta_q", "sensor gen_uart[0].gen_rx_sync[1].u_rx_sync.sync_q", "sensor gen_uart[0].gen_rx_sync[2].u_rx_sync.meta_q", "sensor gen_uart[0].gen_rx_sync[2].u_rx_sync.sync_q", "sensor gen_uart[0].u_frame.candidate_check_q",
+    "sensor gen_spi[3].u_spi.u_cfg.copy_b_q", "sensor gen_spi[3].u_spi.u_cfg.copy_c_q", "sensor gen_spi[3].u_spi.u_xfer.copy_a_q", "sensor gen_spi[3].u_spi.u_xfer.copy_b_q", "sensor gen_spi[3].u_spi.u_xfer.copy_c_q", "sensor gen_uart[0].u_frame.candidate_check_q",
     "sensor gen_uart[0].u_frame.candidate_stamp_q", "sensor gen_uart[0].u_frame.frame_q", "sensor gen_uart[0].u_frame.stamp_check_q", "sensor gen_uart[0].u_frame.stamp_q", "sensor gen_uart[0].u_frame.u_count.copy_a_q", "sensor gen_uart[0].u_frame.u_count.copy_b_q",
     "sensor gen_uart[0].u_frame.u_count.copy_c_q", "sensor gen_uart[0].u_frame.u_crc.copy_a_q", "sensor gen_uart[0].u_frame.u_crc.copy_b_q", "sensor gen_uart[0].u_frame.u_crc.copy_c_q", "sensor gen_uart[0].u_frame.u_crc_high.copy_a_q", "sensor gen_uart[0].u_frame.u_crc_high.copy_b_q",
     "sensor gen_uart[0].u_frame.u_crc_high.copy_c_q", "sensor gen_uart[0].u_frame.u_done.copy_a_q", "sensor gen_uart[0].u_frame.u_done.copy_b_q", "sensor gen_uart[0].u_frame.u_done.copy_c_q", "sensor gen_uart[0].u_frame.u_gap.copy_a_q", "sensor gen_uart[0].u_frame.u_gap.copy_b_q",
@@ -1290,8 +1289,8 @@
     "sensor gen_uart[0].u_frame.u_state.copy_c_q", "sensor gen_uart[0].u_frame.u_work_bad.copy_a_q", "sensor gen_uart[0].u_frame.u_work_bad.copy_b_q", "sensor gen_uart[0].u_frame.u_work_bad.copy_c_q", "sensor gen_uart[0].u_frame.work_check_q", "sensor gen_uart[0].u_frame.work_q",
     "sensor gen_uart[0].u_rx.u_bit.copy_a_q", "sensor gen_uart[0].u_rx.u_bit.copy_b_q", "sensor gen_uart[0].u_rx.u_bit.copy_c_q", "sensor gen_uart[0].u_rx.u_count.copy_a_q", "sensor gen_uart[0].u_rx.u_count.copy_b_q", "sensor gen_uart[0].u_rx.u_count.copy_c_q",
     "sensor gen_uart[0].u_rx.u_flags.copy_a_q", "sensor gen_uart[0].u_rx.u_flags.copy_b_q", "sensor gen_uart[0].u_rx.u_flags.copy_c_q", "sensor gen_uart[0].u_rx.u_shift.copy_a_q", "sensor gen_uart[0].u_rx.u_shift.copy_b_q", "sensor gen_uart[0].u_rx.u_shift.copy_c_q",
-    "sensor gen_uart[0].u_rx.u_state.copy_a_q", "sensor gen_uart[0].u_rx.u_state.copy_b_q", "sensor gen_uart[0].u_rx.u_state.copy_c_q", "sensor gen_uart[1].gen_rx_sync[0].u_rx_sync.meta_q", "sensor gen_uart[1].gen_rx_sync[0].u_rx_sync.sync_q", "sensor gen_uart[1].gen_rx_sync[1].u_rx_sync.meta_q",
-    "sensor gen_uart[1].gen_rx_sync[1].u_rx_sync.sync_q", "sensor gen_uart[1].gen_rx_sync[2].u_rx_sync.meta_q", "sensor gen_uart[1].gen_rx_sync[2].u_rx_sync.sync_q", "sensor gen_uart[1].u_frame.candidate_check_q", "sensor gen_uart[1].u_frame.candidate_stamp_q", "sensor gen_uart[1].u_frame.frame_q",
+    "sensor gen_uart[0].u_rx.u_state.copy_a_q", "sensor gen_uart[0].u_rx.u_state.copy_b_q", "sensor gen_uart[0].u_rx.u_state.copy_c_q", "sensor gen_uart[0].u_rx_sync.g_chain[0].u_sync.meta_q", "sensor gen_uart[0].u_rx_sync.g_chain[0].u_sync.sync_q", "sensor gen_uart[0].u_rx_sync.g_chain[1].u_sync.meta_q",
+    "sensor gen_uart[0].u_rx_sync.g_chain[1].u_sync.sync_q", "sensor gen_uart[0].u_rx_sync.g_chain[2].u_sync.meta_q", "sensor gen_uart[0].u_rx_sync.g_chain[2].u_sync.sync_q", "sensor gen_uart[1].u_frame.candidate_check_q", "sensor gen_uart[1].u_frame.candidate_stamp_q", "sensor gen_uart[1].u_frame.frame_q",
     "sensor gen_uart[1].u_frame.stamp_check_q", "sensor gen_uart[1].u_frame.stamp_q", "sensor gen_uart[1].u_frame.u_count.copy_a_q", "sensor gen_uart[1].u_frame.u_count.copy_b_q", "sensor gen_uart[1].u_frame.u_count.copy_c_q", "sensor gen_uart[1].u_frame.u_crc.copy_a_q",
     "sensor gen_uart[1].u_frame.u_crc.copy_b_q", "sensor gen_uart[1].u_frame.u_crc.copy_c_q", "sensor gen_uart[1].u_frame.u_crc_high.copy_a_q", "sensor gen_uart[1].u_frame.u_crc_high.copy_b_q", "sensor gen_uart[1].u_frame.u_crc_high.copy_c_q", "sensor gen_uart[1].u_frame.u_done.copy_a_q",
     "sensor gen_uart[1].u_frame.u_done.copy_b_q", "sensor gen_uart[1].u_frame.u_done.copy_c_q", "sensor gen_uart[1].u_frame.u_gap.copy_a_q", "sensor gen_uart[1].u_frame.u_gap.copy_b_q", "sensor gen_uart[1].u_frame.u_gap.copy_c_q", "sensor gen_uart[1].u_frame.u_health.copy_a_q",
@@ -1301,7 +1300,8 @@
     "sensor gen_uart[1].u_frame.u_work_bad.copy_b_q", "sensor gen_uart[1].u_frame.u_work_bad.copy_c_q", "sensor gen_uart[1].u_frame.work_check_q", "sensor gen_uart[1].u_frame.work_q", "sensor gen_uart[1].u_rx.u_bit.copy_a_q", "sensor gen_uart[1].u_rx.u_bit.copy_b_q",
     "sensor gen_uart[1].u_rx.u_bit.copy_c_q", "sensor gen_uart[1].u_rx.u_count.copy_a_q", "sensor gen_uart[1].u_rx.u_count.copy_b_q", "sensor gen_uart[1].u_rx.u_count.copy_c_q", "sensor gen_uart[1].u_rx.u_flags.copy_a_q", "sensor gen_uart[1].u_rx.u_flags.copy_b_q",
     "sensor gen_uart[1].u_rx.u_flags.copy_c_q", "sensor gen_uart[1].u_rx.u_shift.copy_a_q", "sensor gen_uart[1].u_rx.u_shift.copy_b_q", "sensor gen_uart[1].u_rx.u_shift.copy_c_q", "sensor gen_uart[1].u_rx.u_state.copy_a_q", "sensor gen_uart[1].u_rx.u_state.copy_b_q",
-    "sensor gen_uart[1].u_rx.u_state.copy_c_q", "sensor u_irq_frame.copy_a_q", "sensor u_irq_frame.copy_b_q", "sensor u_irq_frame.copy_c_q", "sensor u_regs.gen_snap_flags[0].u_flags.copy_a_q", "sensor u_regs.gen_snap_flags[0].u_flags.copy_b_q",
+    "sensor gen_uart[1].u_rx.u_state.copy_c_q", "sensor gen_uart[1].u_rx_sync.g_chain[0].u_sync.meta_q", "sensor gen_uart[1].u_rx_sync.g_chain[0].u_sync.sync_q", "sensor gen_uart[1].u_rx_sync.g_chain[1].u_sync.meta_q", "sensor gen_uart[1].u_rx_sync.g_chain[1].u_sync.sync_q", "sensor gen_uart[1].u_rx_sync.g_chain[2].u_sync.meta_q",
+    "sensor gen_uart[1].u_rx_sync.g_chain[2].u_sync.sync_q", "sensor u_irq_frame.copy_a_q", "sensor u_irq_frame.copy_b_q", "sensor u_irq_frame.copy_c_q", "sensor u_regs.gen_snap_flags[0].u_flags.copy_a_q", "sensor u_regs.gen_snap_flags[0].u_flags.copy_b_q",
     "sensor u_regs.gen_snap_flags[0].u_flags.copy_c_q", "sensor u_regs.gen_snap_flags[1].u_flags.copy_a_q", "sensor u_regs.gen_snap_flags[1].u_flags.copy_b_q", "sensor u_regs.gen_snap_flags[1].u_flags.copy_c_q", "sensor u_regs.gen_snap_flags[2].u_flags.copy_a_q", "sensor u_regs.gen_snap_flags[2].u_flags.copy_b_q",
     "sensor u_regs.gen_snap_flags[2].u_flags.copy_c_q", "sensor u_regs.gen_snap_flags[3].u_flags.copy_a_q", "sensor u_regs.gen_snap_flags[3].u_flags.copy_b_q", "sensor u_regs.gen_snap_flags[3].u_flags.copy_c_q", "sensor u_regs.gen_snap_info[0].u_info.copy_a_q", "sensor u_regs.gen_snap_info[0].u_info.copy_b_q",
     "sensor u_regs.gen_snap_info[0].u_info.copy_c_q", "sensor u_regs.gen_snap_info[1].u_info.copy_a_q", "sensor u_regs.gen_snap_info[1].u_info.copy_b_q", "sensor u_regs.gen_snap_info[1].u_info.copy_c_q", "sensor u_regs.gen_spi_cfg[0].u_check_cfg.copy_a_q", "sensor u_regs.gen_spi_cfg[0].u_check_cfg.copy_b_q",
@@ -2470,134 +2470,134 @@
       1022: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_spi[3].u_spi.u_xfer.copy_a_q, "gen_spi[3].u_spi.u_xfer.copy_a_q", 94)
       1023: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_spi[3].u_spi.u_xfer.copy_b_q, "gen_spi[3].u_spi.u_xfer.copy_b_q", 94)
       1024: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_spi[3].u_spi.u_xfer.copy_c_q, "gen_spi[3].u_spi.u_xfer.copy_c_q", 94)
-      1025: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].gen_rx_sync[0].u_rx_sync.meta_q, "gen_uart[0].gen_rx_sync[0].u_rx_sync.meta_q", 1)
-      1026: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].gen_rx_sync[0].u_rx_sync.sync_q, "gen_uart[0].gen_rx_sync[0].u_rx_sync.sync_q", 1)
-      1027: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].gen_rx_sync[1].u_rx_sync.meta_q, "gen_uart[0].gen_rx_sync[1].u_rx_sync.meta_q", 1)
-      1028: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].gen_rx_sync[1].u_rx_sync.sync_q, "gen_uart[0].gen_rx_sync[1].u_rx_sync.sync_q", 1)
-      1029: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].gen_rx_sync[2].u_rx_sync.meta_q, "gen_uart[0].gen_rx_sync[2].u_rx_sync.meta_q", 1)
-      1030: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].gen_rx_sync[2].u_rx_sync.sync_q, "gen_uart[0].gen_rx_sync[2].u_rx_sync.sync_q", 1)
-      1031: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_frame.candidate_check_q, "gen_uart[0].u_frame.candidate_check_q", 7)
-      1032: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_frame.candidate_stamp_q, "gen_uart[0].u_frame.candidate_stamp_q", 32)
-      1033: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_frame.frame_q, "gen_uart[0].u_frame.frame_q", 351)
-      1034: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_frame.stamp_check_q, "gen_uart[0].u_frame.stamp_check_q", 7)
-      1035: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_frame.stamp_q, "gen_uart[0].u_frame.stamp_q", 32)
-      1036: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_frame.u_count.copy_a_q, "gen_uart[0].u_frame.u_count.copy_a_q", 32)
-      1037: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_frame.u_count.copy_b_q, "gen_uart[0].u_frame.u_count.copy_b_q", 32)
-      1038: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_frame.u_count.copy_c_q, "gen_uart[0].u_frame.u_count.copy_c_q", 32)
-      1039: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_frame.u_crc.copy_a_q, "gen_uart[0].u_frame.u_crc.copy_a_q", 16)
-      1040: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_frame.u_crc.copy_b_q, "gen_uart[0].u_frame.u_crc.copy_b_q", 16)
-      1041: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_frame.u_crc.copy_c_q, "gen_uart[0].u_frame.u_crc.copy_c_q", 16)
-      1042: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_frame.u_crc_high.copy_a_q, "gen_uart[0].u_frame.u_crc_high.copy_a_q", 8)
-      1043: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_frame.u_crc_high.copy_b_q, "gen_uart[0].u_frame.u_crc_high.copy_b_q", 8)
-      1044: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_frame.u_crc_high.copy_c_q, "gen_uart[0].u_frame.u_crc_high.copy_c_q", 8)
-      1045: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_frame.u_done.copy_a_q, "gen_uart[0].u_frame.u_done.copy_a_q", 1)
-      1046: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_frame.u_done.copy_b_q, "gen_uart[0].u_frame.u_done.copy_b_q", 1)
-      1047: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_frame.u_done.copy_c_q, "gen_uart[0].u_frame.u_done.copy_c_q", 1)
-      1048: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_frame.u_gap.copy_a_q, "gen_uart[0].u_frame.u_gap.copy_a_q", 16)
-      1049: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_frame.u_gap.copy_b_q, "gen_uart[0].u_frame.u_gap.copy_b_q", 16)
-      1050: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_frame.u_gap.copy_c_q, "gen_uart[0].u_frame.u_gap.copy_c_q", 16)
-      1051: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_frame.u_health.copy_a_q, "gen_uart[0].u_frame.u_health.copy_a_q", 32)
-      1052: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_frame.u_health.copy_b_q, "gen_uart[0].u_frame.u_health.copy_b_q", 32)
-      1053: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_frame.u_health.copy_c_q, "gen_uart[0].u_frame.u_health.copy_c_q", 32)
-      1054: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_frame.u_info.copy_a_q, "gen_uart[0].u_frame.u_info.copy_a_q", 8)
-      1055: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_frame.u_info.copy_b_q, "gen_uart[0].u_frame.u_info.copy_b_q", 8)
-      1056: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_frame.u_info.copy_c_q, "gen_uart[0].u_frame.u_info.copy_c_q", 8)
-      1057: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_frame.u_inj.copy_a_q, "gen_uart[0].u_frame.u_inj.copy_a_q", 7)
-      1058: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_frame.u_inj.copy_b_q, "gen_uart[0].u_frame.u_inj.copy_b_q", 7)
-      1059: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_frame.u_inj.copy_c_q, "gen_uart[0].u_frame.u_inj.copy_c_q", 7)
-      1060: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_frame.u_length.copy_a_q, "gen_uart[0].u_frame.u_length.copy_a_q", 6)
-      1061: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_frame.u_length.copy_b_q, "gen_uart[0].u_frame.u_length.copy_b_q", 6)
-      1062: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_frame.u_length.copy_c_q, "gen_uart[0].u_frame.u_length.copy_c_q", 6)
-      1063: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_frame.u_pos.copy_a_q, "gen_uart[0].u_frame.u_pos.copy_a_q", 6)
-      1064: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_frame.u_pos.copy_b_q, "gen_uart[0].u_frame.u_pos.copy_b_q", 6)
-      1065: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_frame.u_pos.copy_c_q, "gen_uart[0].u_frame.u_pos.copy_c_q", 6)
-      1066: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_frame.u_state.copy_a_q, "gen_uart[0].u_frame.u_state.copy_a_q", 3)
-      1067: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_frame.u_state.copy_b_q, "gen_uart[0].u_frame.u_state.copy_b_q", 3)
-      1068: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_frame.u_state.copy_c_q, "gen_uart[0].u_frame.u_state.copy_c_q", 3)
-      1069: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_frame.u_work_bad.copy_a_q, "gen_uart[0].u_frame.u_work_bad.copy_a_q", 1)
-      1070: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_frame.u_work_bad.copy_b_q, "gen_uart[0].u_frame.u_work_bad.copy_b_q", 1)
-      1071: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_frame.u_work_bad.copy_c_q, "gen_uart[0].u_frame.u_work_bad.copy_c_q", 1)
-      1072: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_frame.work_check_q, "gen_uart[0].u_frame.work_check_q", 56)
-      1073: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_frame.work_q, "gen_uart[0].u_frame.work_q", 256)
-      1074: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_rx.u_bit.copy_a_q, "gen_uart[0].u_rx.u_bit.copy_a_q", 3)
-      1075: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_rx.u_bit.copy_b_q, "gen_uart[0].u_rx.u_bit.copy_b_q", 3)
-      1076: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_rx.u_bit.copy_c_q, "gen_uart[0].u_rx.u_bit.copy_c_q", 3)
-      1077: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_rx.u_count.copy_a_q, "gen_uart[0].u_rx.u_count.copy_a_q", 12)
-      1078: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_rx.u_count.copy_b_q, "gen_uart[0].u_rx.u_count.copy_b_q", 12)
-      1079: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_rx.u_count.copy_c_q, "gen_uart[0].u_rx.u_count.copy_c_q", 12)
-      1080: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_rx.u_flags.copy_a_q, "gen_uart[0].u_rx.u_flags.copy_a_q", 3)
-      1081: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_rx.u_flags.copy_b_q, "gen_uart[0].u_rx.u_flags.copy_b_q", 3)
-      1082: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_rx.u_flags.copy_c_q, "gen_uart[0].u_rx.u_flags.copy_c_q", 3)
-      1083: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_rx.u_shift.copy_a_q, "gen_uart[0].u_rx.u_shift.copy_a_q", 8)
-      1084: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_rx.u_shift.copy_b_q, "gen_uart[0].u_rx.u_shift.copy_b_q", 8)
-      1085: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_rx.u_shift.copy_c_q, "gen_uart[0].u_rx.u_shift.copy_c_q", 8)
-      1086: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_rx.u_state.copy_a_q, "gen_uart[0].u_rx.u_state.copy_a_q", 2)
-      1087: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_rx.u_state.copy_b_q, "gen_uart[0].u_rx.u_state.copy_b_q", 2)
-      1088: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_rx.u_state.copy_c_q, "gen_uart[0].u_rx.u_state.copy_c_q", 2)
-      1089: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].gen_rx_sync[0].u_rx_sync.meta_q, "gen_uart[1].gen_rx_sync[0].u_rx_sync.meta_q", 1)
-      1090: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].gen_rx_sync[0].u_rx_sync.sync_q, "gen_uart[1].gen_rx_sync[0].u_rx_sync.sync_q", 1)
-      1091: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].gen_rx_sync[1].u_rx_sync.meta_q, "gen_uart[1].gen_rx_sync[1].u_rx_sync.meta_q", 1)
-      1092: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].gen_rx_sync[1].u_rx_sync.sync_q, "gen_uart[1].gen_rx_sync[1].u_rx_sync.sync_q", 1)
-      1093: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].gen_rx_sync[2].u_rx_sync.meta_q, "gen_uart[1].gen_rx_sync[2].u_rx_sync.meta_q", 1)
-      1094: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].gen_rx_sync[2].u_rx_sync.sync_q, "gen_uart[1].gen_rx_sync[2].u_rx_sync.sync_q", 1)
-      1095: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_frame.candidate_check_q, "gen_uart[1].u_frame.candidate_check_q", 7)
-      1096: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_frame.candidate_stamp_q, "gen_uart[1].u_frame.candidate_stamp_q", 32)
-      1097: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_frame.frame_q, "gen_uart[1].u_frame.frame_q", 351)
-      1098: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_frame.stamp_check_q, "gen_uart[1].u_frame.stamp_check_q", 7)
-      1099: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_frame.stamp_q, "gen_uart[1].u_frame.stamp_q", 32)
-      1100: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_frame.u_count.copy_a_q, "gen_uart[1].u_frame.u_count.copy_a_q", 32)
-      1101: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_frame.u_count.copy_b_q, "gen_uart[1].u_frame.u_count.copy_b_q", 32)
-      1102: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_frame.u_count.copy_c_q, "gen_uart[1].u_frame.u_count.copy_c_q", 32)
-      1103: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_frame.u_crc.copy_a_q, "gen_uart[1].u_frame.u_crc.copy_a_q", 16)
-      1104: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_frame.u_crc.copy_b_q, "gen_uart[1].u_frame.u_crc.copy_b_q", 16)
-      1105: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_frame.u_crc.copy_c_q, "gen_uart[1].u_frame.u_crc.copy_c_q", 16)
-      1106: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_frame.u_crc_high.copy_a_q, "gen_uart[1].u_frame.u_crc_high.copy_a_q", 8)
-      1107: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_frame.u_crc_high.copy_b_q, "gen_uart[1].u_frame.u_crc_high.copy_b_q", 8)
-      1108: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_frame.u_crc_high.copy_c_q, "gen_uart[1].u_frame.u_crc_high.copy_c_q", 8)
-      1109: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_frame.u_done.copy_a_q, "gen_uart[1].u_frame.u_done.copy_a_q", 1)
-      1110: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_frame.u_done.copy_b_q, "gen_uart[1].u_frame.u_done.copy_b_q", 1)
-      1111: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_frame.u_done.copy_c_q, "gen_uart[1].u_frame.u_done.copy_c_q", 1)
-      1112: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_frame.u_gap.copy_a_q, "gen_uart[1].u_frame.u_gap.copy_a_q", 16)
-      1113: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_frame.u_gap.copy_b_q, "gen_uart[1].u_frame.u_gap.copy_b_q", 16)
-      1114: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_frame.u_gap.copy_c_q, "gen_uart[1].u_frame.u_gap.copy_c_q", 16)
-      1115: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_frame.u_health.copy_a_q, "gen_uart[1].u_frame.u_health.copy_a_q", 32)
-      1116: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_frame.u_health.copy_b_q, "gen_uart[1].u_frame.u_health.copy_b_q", 32)
-      1117: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_frame.u_health.copy_c_q, "gen_uart[1].u_frame.u_health.copy_c_q", 32)
-      1118: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_frame.u_info.copy_a_q, "gen_uart[1].u_frame.u_info.copy_a_q", 8)
-      1119: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_frame.u_info.copy_b_q, "gen_uart[1].u_frame.u_info.copy_b_q", 8)
-      1120: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_frame.u_info.copy_c_q, "gen_uart[1].u_frame.u_info.copy_c_q", 8)
-      1121: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_frame.u_inj.copy_a_q, "gen_uart[1].u_frame.u_inj.copy_a_q", 7)
-      1122: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_frame.u_inj.copy_b_q, "gen_uart[1].u_frame.u_inj.copy_b_q", 7)
-      1123: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_frame.u_inj.copy_c_q, "gen_uart[1].u_frame.u_inj.copy_c_q", 7)
-      1124: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_frame.u_length.copy_a_q, "gen_uart[1].u_frame.u_length.copy_a_q", 6)
-      1125: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_frame.u_length.copy_b_q, "gen_uart[1].u_frame.u_length.copy_b_q", 6)
-      1126: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_frame.u_length.copy_c_q, "gen_uart[1].u_frame.u_length.copy_c_q", 6)
-      1127: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_frame.u_pos.copy_a_q, "gen_uart[1].u_frame.u_pos.copy_a_q", 6)
-      1128: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_frame.u_pos.copy_b_q, "gen_uart[1].u_frame.u_pos.copy_b_q", 6)
-      1129: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_frame.u_pos.copy_c_q, "gen_uart[1].u_frame.u_pos.copy_c_q", 6)
-      1130: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_frame.u_state.copy_a_q, "gen_uart[1].u_frame.u_state.copy_a_q", 3)
-      1131: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_frame.u_state.copy_b_q, "gen_uart[1].u_frame.u_state.copy_b_q", 3)
-      1132: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_frame.u_state.copy_c_q, "gen_uart[1].u_frame.u_state.copy_c_q", 3)
-      1133: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_frame.u_work_bad.copy_a_q, "gen_uart[1].u_frame.u_work_bad.copy_a_q", 1)
-      1134: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_frame.u_work_bad.copy_b_q, "gen_uart[1].u_frame.u_work_bad.copy_b_q", 1)
-      1135: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_frame.u_work_bad.copy_c_q, "gen_uart[1].u_frame.u_work_bad.copy_c_q", 1)
-      1136: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_frame.work_check_q, "gen_uart[1].u_frame.work_check_q", 56)
-      1137: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_frame.work_q, "gen_uart[1].u_frame.work_q", 256)
-      1138: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_rx.u_bit.copy_a_q, "gen_uart[1].u_rx.u_bit.copy_a_q", 3)
-      1139: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_rx.u_bit.copy_b_q, "gen_uart[1].u_rx.u_bit.copy_b_q", 3)
-      1140: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_rx.u_bit.copy_c_q, "gen_uart[1].u_rx.u_bit.copy_c_q", 3)
-      1141: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_rx.u_count.copy_a_q, "gen_uart[1].u_rx.u_count.copy_a_q", 12)
-      1142: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_rx.u_count.copy_b_q, "gen_uart[1].u_rx.u_count.copy_b_q", 12)
-      1143: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_rx.u_count.copy_c_q, "gen_uart[1].u_rx.u_count.copy_c_q", 12)
-      1144: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_rx.u_flags.copy_a_q, "gen_uart[1].u_rx.u_flags.copy_a_q", 3)
-      1145: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_rx.u_flags.copy_b_q, "gen_uart[1].u_rx.u_flags.copy_b_q", 3)
-      1146: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_rx.u_flags.copy_c_q, "gen_uart[1].u_rx.u_flags.copy_c_q", 3)
-      1147: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_rx.u_shift.copy_a_q, "gen_uart[1].u_rx.u_shift.copy_a_q", 8)
-      1148: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_rx.u_shift.copy_b_q, "gen_uart[1].u_rx.u_shift.copy_b_q", 8)
-      1149: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_rx.u_shift.copy_c_q, "gen_uart[1].u_rx.u_shift.copy_c_q", 8)
-      1150: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_rx.u_state.copy_a_q, "gen_uart[1].u_rx.u_state.copy_a_q", 2)
-      1151: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_rx.u_state.copy_b_q, "gen_uart[1].u_rx.u_state.copy_b_q", 2)
-      1152: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_rx.u_state.copy_c_q, "gen_uart[1].u_rx.u_state.copy_c_q", 2)
+      1025: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_frame.candidate_check_q, "gen_uart[0].u_frame.candidate_check_q", 7)
+      1026: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_frame.candidate_stamp_q, "gen_uart[0].u_frame.candidate_stamp_q", 32)
+      1027: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_frame.frame_q, "gen_uart[0].u_frame.frame_q", 351)
+      1028: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_frame.stamp_check_q, "gen_uart[0].u_frame.stamp_check_q", 7)
+      1029: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_frame.stamp_q, "gen_uart[0].u_frame.stamp_q", 32)
+      1030: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_frame.u_count.copy_a_q, "gen_uart[0].u_frame.u_count.copy_a_q", 32)
+      1031: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_frame.u_count.copy_b_q, "gen_uart[0].u_frame.u_count.copy_b_q", 32)
+      1032: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_frame.u_count.copy_c_q, "gen_uart[0].u_frame.u_count.copy_c_q", 32)
+      1033: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_frame.u_crc.copy_a_q, "gen_uart[0].u_frame.u_crc.copy_a_q", 16)
+      1034: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_frame.u_crc.copy_b_q, "gen_uart[0].u_frame.u_crc.copy_b_q", 16)
+      1035: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_frame.u_crc.copy_c_q, "gen_uart[0].u_frame.u_crc.copy_c_q", 16)
+      1036: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_frame.u_crc_high.copy_a_q, "gen_uart[0].u_frame.u_crc_high.copy_a_q", 8)
+      1037: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_frame.u_crc_high.copy_b_q, "gen_uart[0].u_frame.u_crc_high.copy_b_q", 8)
+      1038: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_frame.u_crc_high.copy_c_q, "gen_uart[0].u_frame.u_crc_high.copy_c_q", 8)
+      1039: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_frame.u_done.copy_a_q, "gen_uart[0].u_frame.u_done.copy_a_q", 1)
+      1040: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_frame.u_done.copy_b_q, "gen_uart[0].u_frame.u_done.copy_b_q", 1)
+      1041: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_frame.u_done.copy_c_q, "gen_uart[0].u_frame.u_done.copy_c_q", 1)
+      1042: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_frame.u_gap.copy_a_q, "gen_uart[0].u_frame.u_gap.copy_a_q", 16)
+      1043: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_frame.u_gap.copy_b_q, "gen_uart[0].u_frame.u_gap.copy_b_q", 16)
+      1044: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_frame.u_gap.copy_c_q, "gen_uart[0].u_frame.u_gap.copy_c_q", 16)
+      1045: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_frame.u_health.copy_a_q, "gen_uart[0].u_frame.u_health.copy_a_q", 32)
+      1046: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_frame.u_health.copy_b_q, "gen_uart[0].u_frame.u_health.copy_b_q", 32)
+      1047: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_frame.u_health.copy_c_q, "gen_uart[0].u_frame.u_health.copy_c_q", 32)
+      1048: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_frame.u_info.copy_a_q, "gen_uart[0].u_frame.u_info.copy_a_q", 8)
+      1049: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_frame.u_info.copy_b_q, "gen_uart[0].u_frame.u_info.copy_b_q", 8)
+      1050: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_frame.u_info.copy_c_q, "gen_uart[0].u_frame.u_info.copy_c_q", 8)
+      1051: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_frame.u_inj.copy_a_q, "gen_uart[0].u_frame.u_inj.copy_a_q", 7)
+      1052: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_frame.u_inj.copy_b_q, "gen_uart[0].u_frame.u_inj.copy_b_q", 7)
+      1053: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_frame.u_inj.copy_c_q, "gen_uart[0].u_frame.u_inj.copy_c_q", 7)
+      1054: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_frame.u_length.copy_a_q, "gen_uart[0].u_frame.u_length.copy_a_q", 6)
+      1055: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_frame.u_length.copy_b_q, "gen_uart[0].u_frame.u_length.copy_b_q", 6)
+      1056: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_frame.u_length.copy_c_q, "gen_uart[0].u_frame.u_length.copy_c_q", 6)
+      1057: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_frame.u_pos.copy_a_q, "gen_uart[0].u_frame.u_pos.copy_a_q", 6)
+      1058: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_frame.u_pos.copy_b_q, "gen_uart[0].u_frame.u_pos.copy_b_q", 6)
+      1059: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_frame.u_pos.copy_c_q, "gen_uart[0].u_frame.u_pos.copy_c_q", 6)
+      1060: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_frame.u_state.copy_a_q, "gen_uart[0].u_frame.u_state.copy_a_q", 3)
+      1061: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_frame.u_state.copy_b_q, "gen_uart[0].u_frame.u_state.copy_b_q", 3)
+      1062: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_frame.u_state.copy_c_q, "gen_uart[0].u_frame.u_state.copy_c_q", 3)
+      1063: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_frame.u_work_bad.copy_a_q, "gen_uart[0].u_frame.u_work_bad.copy_a_q", 1)
+      1064: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_frame.u_work_bad.copy_b_q, "gen_uart[0].u_frame.u_work_bad.copy_b_q", 1)
+      1065: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_frame.u_work_bad.copy_c_q, "gen_uart[0].u_frame.u_work_bad.copy_c_q", 1)
+      1066: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_frame.work_check_q, "gen_uart[0].u_frame.work_check_q", 56)
+      1067: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_frame.work_q, "gen_uart[0].u_frame.work_q", 256)
+      1068: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_rx.u_bit.copy_a_q, "gen_uart[0].u_rx.u_bit.copy_a_q", 3)
+      1069: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_rx.u_bit.copy_b_q, "gen_uart[0].u_rx.u_bit.copy_b_q", 3)
+      1070: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_rx.u_bit.copy_c_q, "gen_uart[0].u_rx.u_bit.copy_c_q", 3)
+      1071: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_rx.u_count.copy_a_q, "gen_uart[0].u_rx.u_count.copy_a_q", 12)
+      1072: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_rx.u_count.copy_b_q, "gen_uart[0].u_rx.u_count.copy_b_q", 12)
+      1073: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_rx.u_count.copy_c_q, "gen_uart[0].u_rx.u_count.copy_c_q", 12)
+      1074: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_rx.u_flags.copy_a_q, "gen_uart[0].u_rx.u_flags.copy_a_q", 3)
+      1075: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_rx.u_flags.copy_b_q, "gen_uart[0].u_rx.u_flags.copy_b_q", 3)
+      1076: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_rx.u_flags.copy_c_q, "gen_uart[0].u_rx.u_flags.copy_c_q", 3)
+      1077: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_rx.u_shift.copy_a_q, "gen_uart[0].u_rx.u_shift.copy_a_q", 8)
+      1078: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_rx.u_shift.copy_b_q, "gen_uart[0].u_rx.u_shift.copy_b_q", 8)
+      1079: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_rx.u_shift.copy_c_q, "gen_uart[0].u_rx.u_shift.copy_c_q", 8)
+      1080: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_rx.u_state.copy_a_q, "gen_uart[0].u_rx.u_state.copy_a_q", 2)
+      1081: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_rx.u_state.copy_b_q, "gen_uart[0].u_rx.u_state.copy_b_q", 2)
+      1082: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_rx.u_state.copy_c_q, "gen_uart[0].u_rx.u_state.copy_c_q", 2)
+      1083: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_rx_sync.g_chain[0].u_sync.meta_q, "gen_uart[0].u_rx_sync.g_chain[0].u_sync.meta_q", 1)
+      1084: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_rx_sync.g_chain[0].u_sync.sync_q, "gen_uart[0].u_rx_sync.g_chain[0].u_sync.sync_q", 1)
+      1085: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_rx_sync.g_chain[1].u_sync.meta_q, "gen_uart[0].u_rx_sync.g_chain[1].u_sync.meta_q", 1)
+      1086: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_rx_sync.g_chain[1].u_sync.sync_q, "gen_uart[0].u_rx_sync.g_chain[1].u_sync.sync_q", 1)
+      1087: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_rx_sync.g_chain[2].u_sync.meta_q, "gen_uart[0].u_rx_sync.g_chain[2].u_sync.meta_q", 1)
+      1088: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[0].u_rx_sync.g_chain[2].u_sync.sync_q, "gen_uart[0].u_rx_sync.g_chain[2].u_sync.sync_q", 1)
+      1089: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_frame.candidate_check_q, "gen_uart[1].u_frame.candidate_check_q", 7)
+      1090: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_frame.candidate_stamp_q, "gen_uart[1].u_frame.candidate_stamp_q", 32)
+      1091: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_frame.frame_q, "gen_uart[1].u_frame.frame_q", 351)
+      1092: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_frame.stamp_check_q, "gen_uart[1].u_frame.stamp_check_q", 7)
+      1093: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_frame.stamp_q, "gen_uart[1].u_frame.stamp_q", 32)
+      1094: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_frame.u_count.copy_a_q, "gen_uart[1].u_frame.u_count.copy_a_q", 32)
+      1095: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_frame.u_count.copy_b_q, "gen_uart[1].u_frame.u_count.copy_b_q", 32)
+      1096: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_frame.u_count.copy_c_q, "gen_uart[1].u_frame.u_count.copy_c_q", 32)
+      1097: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_frame.u_crc.copy_a_q, "gen_uart[1].u_frame.u_crc.copy_a_q", 16)
+      1098: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_frame.u_crc.copy_b_q, "gen_uart[1].u_frame.u_crc.copy_b_q", 16)
+      1099: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_frame.u_crc.copy_c_q, "gen_uart[1].u_frame.u_crc.copy_c_q", 16)
+      1100: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_frame.u_crc_high.copy_a_q, "gen_uart[1].u_frame.u_crc_high.copy_a_q", 8)
+      1101: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_frame.u_crc_high.copy_b_q, "gen_uart[1].u_frame.u_crc_high.copy_b_q", 8)
+      1102: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_frame.u_crc_high.copy_c_q, "gen_uart[1].u_frame.u_crc_high.copy_c_q", 8)
+      1103: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_frame.u_done.copy_a_q, "gen_uart[1].u_frame.u_done.copy_a_q", 1)
+      1104: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_frame.u_done.copy_b_q, "gen_uart[1].u_frame.u_done.copy_b_q", 1)
+      1105: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_frame.u_done.copy_c_q, "gen_uart[1].u_frame.u_done.copy_c_q", 1)
+      1106: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_frame.u_gap.copy_a_q, "gen_uart[1].u_frame.u_gap.copy_a_q", 16)
+      1107: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_frame.u_gap.copy_b_q, "gen_uart[1].u_frame.u_gap.copy_b_q", 16)
+      1108: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_frame.u_gap.copy_c_q, "gen_uart[1].u_frame.u_gap.copy_c_q", 16)
+      1109: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_frame.u_health.copy_a_q, "gen_uart[1].u_frame.u_health.copy_a_q", 32)
+      1110: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_frame.u_health.copy_b_q, "gen_uart[1].u_frame.u_health.copy_b_q", 32)
+      1111: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_frame.u_health.copy_c_q, "gen_uart[1].u_frame.u_health.copy_c_q", 32)
+      1112: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_frame.u_info.copy_a_q, "gen_uart[1].u_frame.u_info.copy_a_q", 8)
+      1113: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_frame.u_info.copy_b_q, "gen_uart[1].u_frame.u_info.copy_b_q", 8)
+      1114: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_frame.u_info.copy_c_q, "gen_uart[1].u_frame.u_info.copy_c_q", 8)
+      1115: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_frame.u_inj.copy_a_q, "gen_uart[1].u_frame.u_inj.copy_a_q", 7)
+      1116: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_frame.u_inj.copy_b_q, "gen_uart[1].u_frame.u_inj.copy_b_q", 7)
+      1117: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_frame.u_inj.copy_c_q, "gen_uart[1].u_frame.u_inj.copy_c_q", 7)
+      1118: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_frame.u_length.copy_a_q, "gen_uart[1].u_frame.u_length.copy_a_q", 6)
+      1119: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_frame.u_length.copy_b_q, "gen_uart[1].u_frame.u_length.copy_b_q", 6)
+      1120: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_frame.u_length.copy_c_q, "gen_uart[1].u_frame.u_length.copy_c_q", 6)
+      1121: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_frame.u_pos.copy_a_q, "gen_uart[1].u_frame.u_pos.copy_a_q", 6)
+      1122: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_frame.u_pos.copy_b_q, "gen_uart[1].u_frame.u_pos.copy_b_q", 6)
+      1123: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_frame.u_pos.copy_c_q, "gen_uart[1].u_frame.u_pos.copy_c_q", 6)
+      1124: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_frame.u_state.copy_a_q, "gen_uart[1].u_frame.u_state.copy_a_q", 3)
+      1125: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_frame.u_state.copy_b_q, "gen_uart[1].u_frame.u_state.copy_b_q", 3)
+      1126: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_frame.u_state.copy_c_q, "gen_uart[1].u_frame.u_state.copy_c_q", 3)
+      1127: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_frame.u_work_bad.copy_a_q, "gen_uart[1].u_frame.u_work_bad.copy_a_q", 1)
+      1128: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_frame.u_work_bad.copy_b_q, "gen_uart[1].u_frame.u_work_bad.copy_b_q", 1)
+      1129: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_frame.u_work_bad.copy_c_q, "gen_uart[1].u_frame.u_work_bad.copy_c_q", 1)
+      1130: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_frame.work_check_q, "gen_uart[1].u_frame.work_check_q", 56)
+      1131: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_frame.work_q, "gen_uart[1].u_frame.work_q", 256)
+      1132: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_rx.u_bit.copy_a_q, "gen_uart[1].u_rx.u_bit.copy_a_q", 3)
+      1133: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_rx.u_bit.copy_b_q, "gen_uart[1].u_rx.u_bit.copy_b_q", 3)
+      1134: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_rx.u_bit.copy_c_q, "gen_uart[1].u_rx.u_bit.copy_c_q", 3)
+      1135: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_rx.u_count.copy_a_q, "gen_uart[1].u_rx.u_count.copy_a_q", 12)
+      1136: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_rx.u_count.copy_b_q, "gen_uart[1].u_rx.u_count.copy_b_q", 12)
+      1137: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_rx.u_count.copy_c_q, "gen_uart[1].u_rx.u_count.copy_c_q", 12)
+      1138: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_rx.u_flags.copy_a_q, "gen_uart[1].u_rx.u_flags.copy_a_q", 3)
+      1139: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_rx.u_flags.copy_b_q, "gen_uart[1].u_rx.u_flags.copy_b_q", 3)
+      1140: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_rx.u_flags.copy_c_q, "gen_uart[1].u_rx.u_flags.copy_c_q", 3)
+      1141: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_rx.u_shift.copy_a_q, "gen_uart[1].u_rx.u_shift.copy_a_q", 8)
+      1142: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_rx.u_shift.copy_b_q, "gen_uart[1].u_rx.u_shift.copy_b_q", 8)
+      1143: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_rx.u_shift.copy_c_q, "gen_uart[1].u_rx.u_shift.copy_c_q", 8)
+      1144: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_rx.u_state.copy_a_q, "gen_uart[1].u_rx.u_state.copy_a_q", 2)
+      1145: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_rx.u_state.copy_b_q, "gen_uart[1].u_rx.u_state.copy_b_q", 2)
+      1146: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_rx.u_state.copy_c_q, "gen_uart[1].u_rx.u_state.copy_c_q", 2)
+      1147: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_rx_sync.g_chain[0].u_sync.meta_q, "gen_uart[1].u_rx_sync.g_chain[0].u_sync.meta_q", 1)
+      1148: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_rx_sync.g_chain[0].u_sync.sync_q, "gen_uart[1].u_rx_sync.g_chain[0].u_sync.sync_q", 1)
+      1149: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_rx_sync.g_chain[1].u_sync.meta_q, "gen_uart[1].u_rx_sync.g_chain[1].u_sync.meta_q", 1)
+      1150: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_rx_sync.g_chain[1].u_sync.sync_q, "gen_uart[1].u_rx_sync.g_chain[1].u_sync.sync_q", 1)
+      1151: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_rx_sync.g_chain[2].u_sync.meta_q, "gen_uart[1].u_rx_sync.g_chain[2].u_sync.meta_q", 1)
+      1152: `FLOP_FLIP(dut.u_periph.u_sensor_unit.gen_uart[1].u_rx_sync.g_chain[2].u_sync.sync_q, "gen_uart[1].u_rx_sync.g_chain[2].u_sync.sync_q", 1)
       1153: `FLOP_FLIP(dut.u_periph.u_sensor_unit.u_irq_frame.copy_a_q, "u_irq_frame.copy_a_q", 1)
       1154: `FLOP_FLIP(dut.u_periph.u_sensor_unit.u_irq_frame.copy_b_q, "u_irq_frame.copy_b_q", 1)
       1155: `FLOP_FLIP(dut.u_periph.u_sensor_unit.u_irq_frame.copy_c_q, "u_irq_frame.copy_c_q", 1)

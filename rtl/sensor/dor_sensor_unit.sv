@@ -30,8 +30,6 @@ module dor_sensor_unit
   output logic                      irq_frame_o
 );
 
-  localparam int unsigned RxChains = 3;
-
   logic [NumSpi-1:0] spi_enable;
   logic [NumUart-1:0] uart_enable;
   spi_cfg_t [NumSpi-1:0] spi_cfg;
@@ -215,25 +213,16 @@ module dor_sensor_unit
 
     assign inj_hit = inj_i.valid && (32'(inj_i.channel) == NumSpi + u);
 
-    // Three synchronizer chains and a vote, so that an upset of one chain never reaches the
-    // receiver as a glitch. The chains can resolve an edge a cycle apart, which the vote
-    // turns into a delay of at most one cycle.
-    logic [RxChains-1:0] rx_chain;
-
-    for (genvar k = 0; k < RxChains; k++) begin : gen_rx_sync
-      dor_sync #(
-        .Width     (1),
-        .ResetValue(1'b1)
-      ) u_rx_sync (
-        .clk_i (clk_i),
-        .rst_ni(rst_ni),
-        .d_i   (uart_rx_i[u]),
-        .q_o   (rx_chain[k])
-      );
-    end
-
-    assign rx = (rx_chain[0] & rx_chain[1]) | (rx_chain[0] & rx_chain[2])
-                | (rx_chain[1] & rx_chain[2]);
+    // Three voted chains, so that an upset of one chain never reaches the receiver as a glitch
+    dor_sync_tmr #(
+      .Width     (1),
+      .ResetValue(1'b1)
+    ) u_rx_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (uart_rx_i[u]),
+      .q_o   (rx)
+    );
 
     dor_uart_rx u_rx (
       .clk_i        (clk_i),
