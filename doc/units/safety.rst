@@ -629,7 +629,7 @@ protected.
      - DRAIN_BOUND
      - 15:0
      - RW, locked
-     - 1024
+     - 256
      - cycles a core reset waits for released stores
    * - 0x01C
      - REBOOT_WINDOW

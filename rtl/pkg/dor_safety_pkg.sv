@@ -57,7 +57,7 @@ package dor_safety_pkg;
 
   // Reset values of the safety configuration
   localparam int unsigned DrainBoundW = 16;
-  localparam logic [DrainBoundW-1:0] DrainBoundReset = 16'd1024;
+  localparam logic [DrainBoundW-1:0] DrainBoundReset = 16'd256;
   localparam word_t RebootWindowReset = 32'h0100_0000;
   localparam word_t WdogWindowReset = 32'h0000_0000;
   localparam word_t WdogTimeoutReset = 32'h0100_0000;
