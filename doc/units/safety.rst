@@ -58,7 +58,10 @@ The ladder (``dor_escalation``) acts on the highest class of each cycle. Log and
 only log, because the retry itself is done by the recovery unit. ``IRQ_ENABLE`` only decides
 which sticky bits raise ``irq_o``. It changes neither the class of an event nor what the ladder
 does, so a retry limit after residue flags rolls back whether or not ``ERR_RESIDUE`` raises the
-interrupt.
+interrupt. The core takes no interrupt while the retry count of an instruction is held or
+while the rollback budget is in use (*System blocks*, "Interrupt controller"), so the commit
+that returns the budget to zero is always the program's own and the interrupt never keeps a
+stuck unit off the ladder. ``irq_hold_o`` gives the budget condition to the interrupt mask.
 
 A rollback returns to the epoch checkpoint, and the ladder allows two rollbacks to the same
 checkpoint. It keeps a rollback count (0, 1 or 2) that goes up by one at every rollback it

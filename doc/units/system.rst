@@ -76,8 +76,23 @@ index winning a tie, and registers it for ``irq_o``. The choice is made from the
 as they will be after the writes and acknowledges of that cycle, so ``irq_o`` and ``ACTIVE``
 change at the same edge as ``PENDING``, ``ENABLE`` and ``PRIO`` and always agree with them. A
 level input reaches ``irq_o`` one edge after it is sampled.
-``irq_o.valid`` is forced low while ``mask_i`` (the epoch unit's replay-active flag) is high, in
-the same cycle. Gating by ``mstatus.MIE`` and ``mie.MEIE`` is done in the core. Source *k* enters
+``irq_o.valid`` is forced low while ``mask_i`` is high, in the same cycle. The peripheral block
+raises ``mask_i`` while any of three conditions holds: replay entries remain in the I/O log (the
+epoch unit's replay-active flag), the retry sequencer holds a retry count for an instruction not
+yet verified, or the ladder's rollback budget is in use while the checkpoint is valid. Pending
+bits are kept and the winner is taken when the mask falls.
+
+The last two conditions keep a stuck unit on the ladder. Without them, a residue flag that raises
+the safety interrupt is followed by an interrupt entry, and the entry's own epoch commit gives
+back the rollback budget, while its retire tag restarts the retry count. With them, the commit
+that ends a rollback budget belongs to the program, so a stuck adder climbs retry, rollback,
+core reset and safe mode whatever interrupts are enabled. The mask never holds an interrupt for
+long. A retry count ends when the counted instruction is verified, at most three executions
+later, or at the rollback that the third flag starts. A budget ends at the first commit of the
+re-executed program, or at the core reset that a spent budget leads to. A ``wfi`` in those
+windows still ends its own epoch, so that commit ends the budget and the interrupt can wake the
+core. The budget condition is gated by the checkpoint's valid flag, because a rollback that
+switches checkpointing off at its last commit leaves the count at one with no commit to come. Gating by ``mstatus.MIE`` and ``mie.MEIE`` is done in the core. Source *k* enters
 with ``mcause`` = 0x8000_0000 | (16 + *k*).
 
 When two updates meet on one pending bit in a cycle, a set wins. A ``PEND_SET`` bit of a level
@@ -129,7 +144,7 @@ them never changes a request and needs no write from software.
    * - ``mask_i``
      - in
      - logic
-     - replay active: hold the interrupt off
+     - replay active, retry count held or rollback budget in use: hold the interrupt off
    * - ``irq_o``
      - out
      - ``irq_req_t``

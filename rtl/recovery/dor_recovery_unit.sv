@@ -32,6 +32,7 @@ module dor_recovery_unit
   output rewind_t  rewind_o,
   output logic     rollback_done_o,
   output logic     busy_o,
+  output logic     retry_held_o,
   output logic     retry_start_o,
   output logic     ckpt_close_req_o,
   output logic     vcopy_ok_o,
@@ -126,6 +127,7 @@ module dor_recovery_unit
     .rewind_o       (retry_rewind),
     .settle_o       (retry_settle),
     .busy_o         (retry_busy),
+    .count_held_o   (retry_held_o),
     .err_residue_o,
     .err_limit_o    (err_retry_limit_o),
     .err_vcopy_o    (retry_vcopy_err)

@@ -33,6 +33,7 @@ module dor_retry_ctrl
   output rewind_t rewind_o,
   output logic    settle_o,
   output logic    busy_o,
+  output logic    count_held_o,
 
   output err_event_t err_residue_o,
   output err_event_t err_limit_o,
@@ -273,6 +274,10 @@ module dor_retry_ctrl
   assign err_vcopy_o.parity   = vcopy_parity_q;
 
   assign busy_o = state_q != RETRY_IDLE;
+
+  // Interrupts wait until the counted instruction is verified, because an interrupt entry
+  // retired in its place would take its tag and restart the count
+  assign count_held_o = (count_q != '0);
 
   logic unused;
   assign unused = ^{vret_i.pc, vret_i.npc, vret_i.cls, vret_i.rd, vret_i.rd_we, vret_i.wdata,

@@ -32,6 +32,7 @@ module dor_escalation
   output err_event_t                     drop_event_o,
   output esc_state_e                     state_o,
   output logic                           await_commit_o,
+  output logic                           irq_hold_o,
   output logic                           in_window_o
 );
 
@@ -330,6 +331,11 @@ module dor_escalation
   assign state_o             = state_q;
   assign await_commit_o      = (budget_q.count != '0);
   assign in_window_o         = in_window;
+
+  // Interrupts wait while a rollback budget is in use, so the commit that gives the budget back
+  // is the program's own and a stuck unit still climbs the ladder. Without a valid checkpoint no
+  // commit may come to clear the count, and a rollback-class error resets the core anyway.
+  assign irq_hold_o          = await_commit_o && ckpt_valid_i;
 
   // Only the fact of a commit matters here, not its tag
   logic unused_bits;

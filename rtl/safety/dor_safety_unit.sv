@@ -28,6 +28,7 @@ module dor_safety_unit
   output inj_bus_t                   inj_o,
   output logic                       fault_o,
   output logic                       irq_o,
+  output logic                       irq_hold_o,
   output logic                       core_reset_start_o
 );
 
@@ -166,6 +167,7 @@ module dor_safety_unit
     .drop_event_o      (drop_event),
     .state_o           (esc_state),
     .await_commit_o    (await_commit),
+    .irq_hold_o        (irq_hold_o),
     .in_window_o       (in_window)
   );
 

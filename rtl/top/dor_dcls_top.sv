@@ -226,6 +226,7 @@ module dor_dcls_top
   logic           ckpt_valid;
   logic           loads_idle;
   logic           replay_active;
+  logic           retry_held;
   logic           released;
   logic     [4:0] released_pending;
   tcm_req_t       itcm_load_req;
@@ -328,6 +329,7 @@ module dor_dcls_top
     .rewind_o          (rewind),
     .rollback_done_o   (rollback_done),
     .busy_o            (recovery_busy),
+    .retry_held_o      (retry_held),
     .retry_start_o     (retry_start),
     .ckpt_close_req_o  (ckpt_close_req),
     .vcopy_ok_o        (vcopy_ok),
@@ -559,6 +561,7 @@ module dor_dcls_top
     .released_i        (released),
     .released_pending_i(released_pending),
     .replay_active_i   (replay_active),
+    .retry_held_i      (retry_held),
     .ckpt_valid_i      (ckpt_valid),
     .rollback_done_i   (rollback_done),
     .retry_start_i     (retry_start),

@@ -48,6 +48,7 @@ module dor_periph
   input logic                                      released_i,
   input logic       [dor_safety_pkg::SbCountW-1:0] released_pending_i,
   input logic                                      replay_active_i,
+  input logic                                      retry_held_i,
   input logic                                      ckpt_valid_i,
   input logic                                      rollback_done_i,
   input logic                                      retry_start_i,
@@ -149,6 +150,8 @@ module dor_periph
   logic                 irq_frame;
   logic                 irq_actuator;
   logic                 irq_safety;
+  logic                 irq_budget_hold;
+  logic                 irq_mask;
 
   dor_sync_tmr #(
     .Width(NumExtIrq)
@@ -170,6 +173,11 @@ module dor_periph
     irq_sources[NumIrq-1:NumIrq-NumExtIrq] = irq_sync;
   end
 
+  // Every source waits while replay entries remain, while an instruction's retries are under way
+  // and while a rollback budget is in use. An interrupt entry in those windows would commit an
+  // epoch of its own and give back the retry count or the rollback budget of a stuck unit.
+  assign irq_mask = replay_active_i || retry_held_i || irq_budget_hold;
+
   dor_vic u_vic (
     .clk_i    (clk_i),
     .rst_ni   (rst_ni),
@@ -179,7 +187,7 @@ module dor_periph
     .vret_i   (vret_i),
     .release_i(released_i),
     .rewind_i (rewind_i),
-    .mask_i   (replay_active_i),
+    .mask_i   (irq_mask),
     .irq_o    (irq_o)
   );
 
@@ -215,6 +223,7 @@ module dor_periph
     .inj_o             (inj_o),
     .fault_o           (fault_o),
     .irq_o             (irq_safety),
+    .irq_hold_o        (irq_budget_hold),
     .core_reset_start_o(core_reset_start)
   );
 
