@@ -139,8 +139,12 @@ module dor_checkpoint
     copy_t result;
     result = copy;
     if (32'(index) < NumCkptRegs) begin
-      result.regs[index[RegIdxW-1:0]] = entry.data[RWordW-1:0];
-      result.regs_check[index[RegIdxW-1:0]] = entry.check;
+      for (int r = 0; r < NumCkptRegs; r++) begin
+        if (32'(index) == r) begin
+          result.regs[r] = entry.data[RWordW-1:0];
+          result.regs_check[r] = entry.check;
+        end
+      end
     end else if (32'(index) == EntryPc) begin
       {result.tag, result.pc} = entry.data;
       result.pc_check = entry.check;
@@ -172,6 +176,25 @@ module dor_checkpoint
     return |entries_odd(copy);
   endfunction
 
+  function automatic entry_mask_t entry_decode(entry_idx_t index);
+    entry_mask_t decoded;
+    for (int e = 0; e < NumEntries; e++) begin
+      decoded[e] = 32'(index) == e;
+    end
+    return decoded;
+  endfunction
+
+  function automatic entry_mask_t lowest_mask(entry_mask_t mask);
+    entry_mask_t first;
+    logic seen;
+    seen = 1'b0;
+    for (int e = 0; e < NumEntries; e++) begin
+      first[e] = mask[e] && !seen;
+      seen = seen || mask[e];
+    end
+    return first;
+  endfunction
+
   function automatic entry_idx_t lowest(entry_mask_t mask);
     entry_idx_t index;
     index = '0;
@@ -186,11 +209,13 @@ module dor_checkpoint
   // Planted flip of one stored bit
   function automatic copy_t flip(copy_t copy, logic [5:0] entry, logic [4:0] bit_index);
     copy_t result;
-    logic [RegIdxW-1:0] reg_index;
     result = copy;
-    reg_index = entry[RegIdxW-1:0];
     if (32'(entry) < NumCkptRegs) begin
-      result.regs[reg_index][RegBitW'(bit_index)] = !copy.regs[reg_index][RegBitW'(bit_index)];
+      for (int r = 0; r < NumCkptRegs; r++) begin
+        if (32'(entry) == r) begin
+          result.regs[r][RegBitW'(bit_index)] = !copy.regs[r][RegBitW'(bit_index)];
+        end
+      end
     end else if (32'(entry) == EntryPc) begin
       result.pc[bit_index] = !copy.pc[bit_index];
     end else if (32'(entry) < NumEntries) begin
@@ -236,9 +261,13 @@ module dor_checkpoint
     if (reload_i) begin
       vcopy_next = ckpt_q;
     end else if (vret_i.valid) begin
-      if (vret_i.rd_we && (vret_i.rd != '0)) begin
-        vcopy_next.regs[vret_i.rd-reg_addr_t'(1)] = vret_i.wdata;
-        vcopy_next.regs_check[vret_i.rd-reg_addr_t'(1)] = entry_encode(EntryW'(vret_i.wdata));
+      if (vret_i.rd_we) begin
+        for (int r = 0; r < NumCkptRegs; r++) begin
+          if (32'(vret_i.rd) == r + 1) begin
+            vcopy_next.regs[r] = vret_i.wdata;
+            vcopy_next.regs_check[r] = entry_encode(EntryW'(vret_i.wdata));
+          end
+        end
       end
       vcopy_next.pc = vret_i.npc;
       vcopy_next.tag = vret_i.tag + tag_t'(1);
@@ -285,6 +314,7 @@ module dor_checkpoint
   entry_mask_t repair_busy;
   entry_mask_t repair_candidates;
   entry_mask_t repaired_q;
+  entry_mask_t repair_entry_mask;
   logic ckpt_bad_now;
   logic repair_valid_q;
   entry_idx_t repair_entry_q;
@@ -294,16 +324,16 @@ module dor_checkpoint
   assign ckpt_odd = entries_odd(ckpt_q);
   assign ckpt_bad_now = |ckpt_odd;
 
-  always_comb begin
-    repair_busy = '0;
-    repair_busy[repair_entry_q] = repair_valid_q;
-  end
-
+  // The repair entry goes by mask, since its six-bit index reaches past the last entry
+  assign repair_entry_mask = entry_decode(repair_entry_q);
+  assign repair_busy = repair_valid_q ? repair_entry_mask : '0;
   assign repair_candidates = ckpt_odd & ~repair_busy;
 
-  entry_idx_t repair_pick;
+  entry_idx_t  repair_pick;
+  entry_mask_t repair_pick_mask;
 
   assign repair_pick = lowest(repair_candidates);
+  assign repair_pick_mask = lowest_mask(repair_candidates);
 
   // Repair write. The pick is registered, so the decoder sees an entry that has been stable
   // for a whole cycle; a decode in the cycle of an upset could settle on a wrong check bit.
@@ -497,11 +527,11 @@ module dor_checkpoint
       // repair
       repair_valid_q <= |repair_candidates;
       repair_entry_q <= repair_pick;
-      repair_again_q <= repaired_q[repair_pick] && !commit_i.valid;
+      repair_again_q <= |(repaired_q & repair_pick_mask) && !commit_i.valid;
       if (commit_i.valid) begin
         repaired_q <= '0;
       end else if (repair_write) begin
-        repaired_q[repair_entry_q] <= 1'b1;
+        repaired_q <= repaired_q | repair_entry_mask;
       end
       ckpt_repairing_q <= ckpt_bad_now;
 
@@ -624,8 +654,8 @@ module dor_checkpoint
   `DOR_ASSERT(
       CheckCopied,
       commit_late && !cinj |-> (ckpt_d.regs_check == vcopy.regs_check) && (ckpt_d.pc_check == vcopy.pc_check) && (ckpt_d.csr_check == vcopy.csr_check))
-  `DOR_ASSERT(RepairOnOddEntry, repair_write |-> ckpt_odd[repair_entry_q])
-  `DOR_ASSERT(RepairOncePerCheckpoint, repair_write |-> !repaired_q[repair_entry_q])
+  `DOR_ASSERT(RepairOnOddEntry, repair_write |-> |(ckpt_odd & repair_entry_mask))
+  `DOR_ASSERT(RepairOncePerCheckpoint, repair_write |-> !(|(repaired_q & repair_entry_mask)))
   `DOR_ASSERT(NoRepairWhileRestoring, restoring_i |-> !repair_write)
   `DOR_ASSERT(LostRefusesRestore, ckpt_lost && src_ckpt_i |=> src_bad_o)
   `DOR_COVER(CoverRepair, repair_write)
