@@ -43,13 +43,24 @@ SRAM_MODELS := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/verilog
 ELAB_OURS  ?= $(foreach model,RM_IHPSG13_1P_core_behavioral_bm_bist RM_IHPSG13_1P_core_behavioral \
                 RM_IHPSG13_1P_8192x32_c4 RM_IHPSG13_1P_4096x8_c3_bm_bist,--ours $(SRAM_MODELS)/$(model).v)
 
+elab_space := $(subst ,, )
+
+# Indexes that can pass the end of their array or vector: SV-276 a read (x in simulation, any
+# value in the netlist), SV-254 a write, SV-250 a constant index or one always out of range.
+# The write findings are told only with --cases, so every run writes that list too. With it the
+# log also warns of the timing checks in the trusted macro models, which the tail leaves out.
+ELAB_INDEX_CODES ?= SV-250 SV-254 SV-276
+
 # $(call elab_run,FILELIST,TOP,LOG)
 define elab_run
 	@test -n "$(PDK_ROOT)" || { echo "FAILED: PDK_ROOT is not set, the SRAM macro models are needed"; exit 1; }
 	@mkdir -p $(dir $(3))
-	@$(SYNTH) lint --top $(2) $(ELAB_FLAGS) $(ELAB_OURS) -f $(1) > $(3) 2>&1; \
-	  rc=$$?; tail -n 20 $(3); \
-	  if [ $$rc -ne 0 ]; then echo "FAILED: elaboration of $(2), log $(3)"; exit 1; fi
+	@$(SYNTH) lint --top $(2) $(ELAB_FLAGS) $(ELAB_OURS) --cases $(basename $(3)).cases -f $(1) > $(3) 2>&1; \
+	  rc=$$?; grep -v -F '$(SRAM_MODELS)/' $(3) | tail -n 20; \
+	  if [ $$rc -ne 0 ]; then echo "FAILED: elaboration of $(2), log $(3)"; exit 1; fi; \
+	  if grep -E '\[($(subst $(elab_space),|,$(strip $(ELAB_INDEX_CODES))))\]' $(3); then \
+	    echo "FAILED: elaboration of $(2) has an index that can pass the end of its array, log $(3)"; exit 1; \
+	  fi
 endef
 
 .PHONY: tools-check
