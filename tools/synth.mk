@@ -34,6 +34,20 @@ endef
 
 synth:
 	$(call synth_run,dor_dcls_top,$(SYNTH_DIR)/dor_dcls_top,)
+	$(call copy_check_run,dor_dcls_top,$(SYNTH_DIR)/dor_dcls_top)
+
+# Copies of the triplicated registers and terms of the reset voters in the netlist, counted
+# against the RTL as slang elaborates it with the sources that synthesis reads
+# $(call copy_check_run,TOP,OUTDIR)
+define copy_check_run
+	@$(SLANG) -q -D SYNTHESIS -f rtl/dor_$(BUILD).f $(SRAM_MODEL_FILES) --top $(1) \
+	  --ast-json $(2)/rtl_ast.json > $(2)/copy_check.log 2>&1 || \
+	  { tail -n 20 $(2)/copy_check.log; echo "FAILED: elaboration for the copy check of $(1)"; exit 1; }
+	@python3 syn/check_tmr.py --ast $(2)/rtl_ast.json --netlist $(2)/netlist.v \
+	  $(foreach lib,$(SYNTH_LIBS),--lib $(lib)) > $(2)/copy_check.txt 2>&1; \
+	  rc=$$?; head -n 30 $(2)/copy_check.txt; \
+	  if [ $$rc -ne 0 ]; then echo "FAILED: copy check of $(1), report $(2)/copy_check.txt"; exit 1; fi
+endef
 
 synth-units: $(addprefix synth-,$(SYNTH_UNITS))
 

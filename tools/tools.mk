@@ -40,8 +40,9 @@ endef
 # multiply driven nets. SRAM macro models are trusted black boxes.
 ELAB_FLAGS ?= --rules chip --no-latches
 SRAM_MODELS := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/verilog
-ELAB_OURS  ?= $(foreach model,RM_IHPSG13_1P_core_behavioral_bm_bist RM_IHPSG13_1P_core_behavioral \
-                RM_IHPSG13_1P_8192x32_c4 RM_IHPSG13_1P_4096x8_c3_bm_bist,--ours $(SRAM_MODELS)/$(model).v)
+SRAM_MODEL_FILES := $(foreach model,RM_IHPSG13_1P_core_behavioral_bm_bist RM_IHPSG13_1P_core_behavioral \
+                      RM_IHPSG13_1P_8192x32_c4 RM_IHPSG13_1P_4096x8_c3_bm_bist,$(SRAM_MODELS)/$(model).v)
+ELAB_OURS  ?= $(addprefix --ours ,$(SRAM_MODEL_FILES))
 
 elab_space := $(subst ,, )
 
