@@ -9,6 +9,7 @@ EQUIV_DIR     := $(BUILD_DIR)/equiv/$(BUILD)
 SYNTH_SDC     := syn/dor_dcls_top.sdc
 SYNTH_THREADS ?= $(shell nproc)
 PNR_CONFIG    := syn/orfs/config.mk
+SYNTH_GROUPS  := syn/path_groups.txt
 EQUIV_WALL_S  ?= 1200
 
 SYNTH_LIB_DIR  = $(PDK_ROOT)/ihp-sg13g2/libs.ref
@@ -17,7 +18,8 @@ SYNTH_CELL_LIB = $(SYNTH_LIB_DIR)/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_1
 .PHONY: synth synth-units pnr equiv equiv-routed
 
 # $(call synth_run,TOP,OUTDIR,PARAMS,EXTRA WORDS)
-# Writes netlist.v, timing.rpt (ten worst paths) and summary.txt into OUTDIR.
+# Writes netlist.v, timing.rpt (ten worst paths) and summary.txt into OUTDIR, and groups.txt
+# (the worst path of each named group) when the words name a groups file.
 define synth_run
 	@mkdir -p $(2)
 	@echo "synthesis of $(1) ($(BUILD) build)"
@@ -33,7 +35,7 @@ define synth_run
 endef
 
 synth:
-	$(call synth_run,dor_dcls_top,$(SYNTH_DIR)/dor_dcls_top,)
+	$(call synth_run,dor_dcls_top,$(SYNTH_DIR)/dor_dcls_top,,groups=$(SYNTH_GROUPS))
 	$(call copy_check_run,dor_dcls_top,$(SYNTH_DIR)/dor_dcls_top)
 
 # Copies of the triplicated registers and terms of the reset voters in the netlist, counted

@@ -1,6 +1,7 @@
 # gatesyn script: the top or one design unit against the slow corner of SG13G2
 
-# Command-line words, key=value; params is a list of Name=Value, stages a folder for eqcheck
+# Command-line words, key=value; params is a list of Name=Value, stages a folder for eqcheck,
+# groups a file of named path groups
 array set opt {
   top      dor_dcls_top
   filelist rtl/dor_large.f
@@ -8,6 +9,7 @@ array set opt {
   sdc      syn/dor_dcls_top.sdc
   params   {}
   stages   {}
+  groups   {}
   threads  4
 }
 foreach word $argv {
@@ -100,6 +102,47 @@ report_estimate -path_count 4 > $opt(out)/estimate.txt
 report_checks -path_count 10 > $opt(out)/timing.rpt
 report_checks -path_count 200 -format end > $opt(out)/endpoints.txt
 
+# Named path groups, one a line: name, start patterns (* for every start), end patterns. A
+# pattern that matches no port or cell stops the run, so a renamed block cannot drop a group.
+proc group_objects {patterns} {
+  set objects {}
+  foreach pattern $patterns {
+    set found [concat [get_ports -quiet $pattern] [get_cells -quiet $pattern]]
+    if {[llength $found] == 0} {
+      error "path group pattern '$pattern' matches nothing"
+    }
+    set objects [concat $objects $found]
+  }
+  return $objects
+}
+
+set groups {}
+file delete $opt(out)/groups.txt
+if {$opt(groups) ne ""} {
+  set handle [open $opt(groups) r]
+  foreach line [split [read $handle] "\n"] {
+    regsub {#.*$} $line {} line
+    if {[llength $line] == 0} {
+      continue
+    }
+    if {[llength $line] != 3} {
+      error "path group line '$line' is not name, starts, ends"
+    }
+    lassign $line name starts ends
+    set range {}
+    if {$starts ne "*"} {
+      lappend range -from [group_objects $starts]
+    }
+    lappend range -to [group_objects $ends]
+    set out [open $opt(out)/groups.txt a]
+    puts $out "Group $name"
+    close $out
+    report_checks {*}$range -path_count 1 >> $opt(out)/groups.txt
+    lappend groups $name
+  }
+  close $handle
+}
+
 # Summary: one line per path with its start, end, slack and cell count
 set handle [open $opt(out)/timing.rpt r]
 set report [read $handle]
@@ -114,6 +157,23 @@ foreach line [split $report "\n"] {
   } elseif {[string match {*slack (*} $line]} {
     lappend paths [list $start $end $slack $depth]
   }
+}
+
+set group_paths {}
+if {[file exists $opt(out)/groups.txt]} {
+  set handle [open $opt(out)/groups.txt r]
+  foreach line [split [read $handle] "\n"] {
+    if {[regexp {^Group (\S+)} $line -> group]} {
+    } elseif {[regexp {^Endpoint (\S+), slack (\S+)} $line -> end slack]} {
+      set depth -1
+    } elseif {[regexp {^Startpoint (\S+),} $line -> start]} {
+    } elseif {[string match {* -> *} $line]} {
+      incr depth
+    } elseif {[string match {*slack (*} $line]} {
+      lappend group_paths [list $group $start $end $slack $depth]
+    }
+  }
+  close $handle
 }
 
 set results {}
@@ -151,5 +211,17 @@ foreach path $paths {
 puts $handle "latest paths by the layout estimate (start, end, slack)"
 foreach path $estimated {
   puts $handle "  [join $path { }]"
+}
+if {[llength $groups] > 0} {
+  puts $handle "worst path of each group, ideal clock and fan-out wires (group, start, end, slack, cells)"
+  foreach group $groups {
+    set paths [lsearch -all -inline -index 0 $group_paths $group]
+    if {[llength $paths] == 0} {
+      set paths [list [list $group - - none -]]
+    }
+    foreach path $paths {
+      puts $handle "  [join $path { }]"
+    }
+  }
 }
 close $handle
