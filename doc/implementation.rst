@@ -17,7 +17,9 @@ bit watches, adds parity on the lockstep's verified retire and tests the store b
 where it decides. The epoch unit of both builds was laid out and proved again, both whole tops
 synthesized again and every gate-level test run again on commit ``1437e21``, in which the epoch
 controller numbers the retires itself and the store buffer releases only retired stores. The other
-units' RTL is the same on both commits.
+units' RTL is the same on both commits. Both whole tops were synthesized once more on commit
+``c4642f0``, an intermediate state of the RTL whose safety, epoch, recovery and common blocks are
+still changing (section "Whole top").
 
 Synthesis
 ---------
@@ -49,6 +51,11 @@ The units and the small build's parameters are listed in ``syn/units.mk``. Each 
      - The latest paths of each kind by the layout estimate, and the largest operators
    * - ``cells.txt``, ``endpoints.txt``
      - Cell usage, and the 200 worst endpoints
+   * - ``groups.txt``
+     - Whole top only: the worst path of each group of ``syn/path_groups.txt`` in full
+   * - ``copy_check.txt``
+     - Whole top only: the copies of the triplicated registers and the reset voter terms found
+       in the netlist against those of the RTL (section "Triplicated registers")
 
 Constraints
 ~~~~~~~~~~~
@@ -76,23 +83,23 @@ Synthesis gives two setup figures, and they differ a lot on large blocks.
   Synthesis sizes the logic against it, so this is the figure we judge a netlist by.
 * The netlist slack in ``summary.txt`` and ``timing.rpt`` times the netlist as written, with an
   ideal clock, wire loads from fan-out alone and no repair. It is useful to find deep logic, but it
-  is pessimistic. On the large top it reports -5.78 ns inside the checker core's CSR state
-  (``u_csr.state_q[1]`` to ``state_q[63]``, 60 cells) and -5.32 ns from the verified copy into the
-  checkpoint (``u_checkpoint.vcopy_q`` to ``ckpt_q``, 60 cells). On the small top it reports
-  -4.07 ns inside the main core's CSR state and -3.53 ns on the same checkpoint path. The core's
-  layout meets setup, and the recovery unit's layout meets its own part of the checkpoint path
-  with more than 3 ns to spare.
+  is pessimistic. On the large top of ``c4642f0`` it reports -3.67 ns from the checker core's CSR
+  state into the lockstep's pending tag (``u_csr.state_q[289]`` to ``pend_tag_q[9]``, 78 cells).
+  On the small top it reports -4.41 ns inside the main core's CSR state (``state_q[0]`` to
+  ``state_q[61]``, 55 cells). The core's layout meets setup.
 
 Layout (below) is the sign-off figure.
 
 Whole top
 ~~~~~~~~~
 
-Both tops meet 64 MHz by the layout estimate on this release's RTL (``make synth``, after the
-triplicated settings and datapath, the rollback budget and the split of the top), and synthesis
-did not relax the clock. Synthesis uses time left over to save area, so the estimated slack of
-a top stays small. The netlist slack is taken with an ideal clock and fan-out wires and is not
-a sign-off figure.
+The figures below were taken with ``make synth`` and ``make synth BUILD=small`` on commit
+``c4642f0``. Its RTL is an intermediate state. The safety manager, the epoch unit, the recovery
+unit other than the checkpoint and the common blocks are still being changed, so the figures will
+move before the release and are not the release's. Both tops meet 64 MHz by the layout estimate,
+and synthesis did not relax the clock. Synthesis uses time left over to save area, so the
+estimated slack of a top stays small. The netlist slack is taken with an ideal clock and fan-out
+wires and is not a sign-off figure.
 
 .. list-table::
    :header-rows: 1
@@ -105,19 +112,19 @@ a sign-off figure.
      - Estimated slack (ns)
      - Netlist slack (ns)
    * - large
-     - 256,085
-     - 39,264
-     - 8,883,002
-     - 0.09
-     - -5.47
+     - 295,662
+     - 50,089
+     - 9,692,679
+     - 0.14
+     - -3.67
    * - small
-     - 188,382
-     - 29,974
-     - 5,409,747
-     - 0.03
-     - -5.15
+     - 218,369
+     - 38,124
+     - 6,022,644
+     - 0.25
+     - -4.41
 
-The margins are thin. These are the latest paths of each top by the layout estimate:
+The estimate reports the four latest register-to-register paths of each top:
 
 .. list-table::
    :header-rows: 1
@@ -128,35 +135,101 @@ The margins are thin. These are the latest paths of each top by the layout estim
      - End
      - Slack (ns)
    * - large
-     - ``gen_checker.u_core_checker.u_wb.wb_q[95]``
-     - ``gen_checker.u_core_checker.u_fetch.count_q[3]``
-     - 0.087
+     - ``gen_checker.u_core_checker.u_wb.wb_q[135]``
+     - ``gen_checker.u_core_checker.u_wb.mem_q[0]``
+     - 0.142
    * - large
-     - ``u_epoch_unit.u_data_router.u_head.copy_c_q``
-     - ``u_core_main.u_ex.u_mul.partial_low_q[48]``
-     - 0.099
+     - ``gen_checker.u_core_checker.u_wb.rsp_count_q[1]``
+     - ``gen_checker.u_core_checker.u_ex.u_mul.partial_high_q[47]``
+     - 0.203
    * - large
-     - ``u_epoch_unit.u_data_router.u_head.copy_c_q``
-     - ``u_core_main.u_ex.ex_q[41]``
-     - 0.130
+     - ``u_epoch_unit.u_data_router.u_head.copy_b_q``
+     - ``u_core_main.u_wb.mem_q[0]``
+     - 0.251
    * - large
-     - ``u_epoch_unit.u_data_router.u_head.copy_c_q``
-     - ``u_periph.u_vic.u_state.copy_c_q[0]``
-     - 0.143
+     - ``gen_checker.u_core_checker.u_wb.rsp_head_q``
+     - ``gen_checker.u_core_checker.u_ex.ex_q[32]``
+     - 0.252
    * - small
      - ``u_epoch_unit.u_data_router.u_head.copy_c_q``
      - ``u_core_main.u_wb.mem_q[0]``
-     - 0.029
+     - 0.250
    * - small
-     - ``u_epoch_unit.u_data_router.u_head.copy_c_q``
-     - ``u_core_main.u_fetch.count_q[3]``
-     - 0.077
+     - ``u_epoch_unit.u_store_buffer.u_ostage.copy_b_q[24]``
+     - ``u_periph.u_vic.u_state.copy_c_q[0]``
+     - 0.321
+   * - small
+     - ``u_core_main.u_ex.u_mul.partial_low_q[17]``
+     - ``u_core_main.u_wb.wb_q[0]``
+     - 0.435
+   * - small
+     - ``u_epoch_unit.u_store_buffer.u_ostage.copy_b_q[24]``
+     - ``u_periph.u_sensor_unit.u_regs.u_reg_rsp.u_rsp.copy_a_q[10]``
+     - 0.570
 
-The latest paths start at the data router's triplicated head pointer and end in the cores' multiplier, execute, fetch and writeback
-stages and in the VIC's state. In the large top the checker core's writeback into its own fetch
-counter is as late. Where such a path crosses from one unit into another, the unit layouts
-cannot see it and the top-level estimate is its only timing. The worst input path is
-``hready_i`` into the AHB manager's triplicated state (1.91 ns large, 3.19 ns small).
+The latest paths end in the cores' writeback, multiplier and execute stages, in the VIC's state and
+in a sensor register response. In the large top the checker core's own writeback is the latest,
+and in both tops the data router's triplicated head pointer starts a path into the main core's
+writeback. Where such a path crosses from one unit into another, the unit layouts cannot see it
+and the top-level estimate is its only timing. The worst input path is ``hready_i`` into the AHB
+manager's triplicated state (2.21 ns large, 2.48 ns small). The worst output path runs from the
+escalation ladder's state to ``mtq_gate_o`` in the large top (2.49 ns) and from the reset
+synchronizer to ``pslverr_o`` in the small one (5.37 ns).
+
+The estimate names only four paths of each kind, so the paths that matter for the actuators and
+the safety manager are also reported by group (``syn/path_groups.txt``, written to ``groups.txt``
+and to the end of ``summary.txt``). A group gives the worst path into its end registers from its
+start registers and ports, with the netlist timing. None of these paths is among the four of the
+estimate, so each has at least 0.25 ns (large) and 0.57 ns (small) by the estimate.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 26 40 10 10
+
+   * - Group
+     - Start, large top
+     - End, large top
+     - Netlist slack, large (ns)
+     - Netlist slack, small (ns)
+   * - Actuator limiter
+     - ``gen_wheel[3].u_limit.u_applied.copy_c_q[3]``
+     - ``gen_wheel[3].u_limit.u_applied.copy_c_q[1]``
+     - -3.58
+     - -1.78
+   * - Escalation ladder, any start
+     - ``u_core_main.u_csr.state_q[193]``
+     - ``u_escalation.u_state.copy_a_q[50]``
+     - -1.61
+     - -1.83
+   * - ITCM drain ready into the ladder
+     - ``u_itcm.u_scrubber.count_q[1]``
+     - ``u_escalation.u_state.copy_a_q[50]``
+     - 6.37
+     - 7.42
+   * - DTCM drain ready into the ladder
+     - ``u_dtcm.u_scrubber.count_q[1]``
+     - ``u_escalation.u_state.copy_a_q[50]``
+     - 6.17
+     - 7.49
+   * - Register fabric ready into the ladder
+     - ``u_periph.u_apb_sub.u_ctrl.copy_a_q[2]``
+     - ``u_escalation.u_state.copy_a_q[50]``
+     - 6.20
+     - 5.66
+   * - AHB ready into the ladder
+     - ``u_ahb_mgr.u_state.copy_a_q[196]``
+     - ``u_escalation.u_state.copy_a_q[50]``
+     - 9.15
+     - 9.25
+
+The limiter and ladder names are shortened. Their full prefixes are ``u_periph.u_actuator_unit``
+and ``u_periph.u_safety_unit``. In the large top the limiter's worst path stays inside one wheel's
+limiter, from its applied command back into it through the slew and magnitude limits (65 cells).
+In the small top it starts at the wheel's limit setting (``u_regs.gen_wheel_limit[0].u_limit``).
+The ladder's worst path starts in the main core's CSR state in both tops. The drop count that the
+ladder takes at a reset request puts the drain targets' ready signals on a path into its state,
+and these paths have more than 5 ns to spare even with the netlist timing. ``hready_i`` itself
+reaches the ladder by no combinational path in either netlist.
 
 The tops were synthesized after the move of the peripheral units into ``dor_periph``, so the
 peripheral paths carry the ``u_periph`` prefix. ``dor_periph`` is not listed in
@@ -292,8 +365,8 @@ The hold of a commit over a bad verified copy adds a path that crosses the top t
 controller's commit, and back to the checkpoint's capture select and to the release of the store
 buffer and the log. The unit layouts give its ports 40 % of the period on each side, so only the
 top-level estimate times the whole path. It is not among the four latest paths that the estimate
-reports in either build, so it has at least 0.15 ns (large) and 0.43 ns (small) to spare, but it
-was not reported on its own. Inside the recovery unit's layout every register-to-register path has
+reports in either build on ``c4642f0``, so it has at least 0.25 ns (large) and 0.57 ns (small) to
+spare, but it was not reported on its own. Inside the recovery unit's layout every register-to-register path has
 at least 3.12 ns to spare.
 
 Triplicated registers
@@ -303,11 +376,34 @@ Control state that no compare or check bit watches sits in ``dor_tmr_reg``, thre
 load the majority of the three. The copies always hold the same value in a fault-free run, so
 synthesis would join them into one flop, which a netlist proof with freely matched registers still
 accepts. Each copy therefore carries a keep attribute, and we check its survival by counting flops
-rather than by the proof. In every synthesized unit netlist we counted the flops of ``copy_a_q``,
-``copy_b_q`` and ``copy_c_q`` of each instance, compared each count with the instance's width in
-the elaborated RTL, and checked that every copy's output has a load. The routed netlists of the
-same units give the same counts. In both whole tops every instance keeps its three copies, the
-units' counts are the same as in their own runs, and the VIC adds one instance of 102 bits.
+rather than by the proof. The reset voter ``dor_rst_vote`` keeps its three NAND pair nets in the
+same way, so that no copy of the reset is folded into the term of the other two.
+
+``make synth`` checks both whole tops after synthesis (``syn/check_tmr.py``, report in
+``copy_check.txt``). The expected counts come from the RTL and not from the netlist. slang
+elaborates the build from the same sources as synthesis, and every ``dor_tmr_reg`` instance in
+the hierarchy adds its ``Width`` to each of the three copies, and every voter its three pair
+terms. In the netlist the check then wants:
+
+* a flop for every bit of ``copy_a_q``, ``copy_b_q`` and ``copy_c_q`` of every instance, and no
+  copy flop that the RTL does not have;
+* a cell reading each copy of a bit wherever any copy of that bit is read, because a copy that
+  nothing reads has been dropped from the vote;
+* for every pair net of every voter, one gate driving it that reads a pair of its own, and at
+  least one load.
+
+A missing or unread copy, a missing or shared pair term, and a check that cannot run (no netlist,
+an elaboration error, a cell that no library describes) fail the run. A bit whose three copies
+no cell reads is only listed, since nothing reads its vote either. On ``c4642f0`` these are 11 bits
+in the large top (bit 0 of the DTCM's second pipeline stage and bits 76 to 85 of the VIC state)
+and 33 in the small one (the same and bits 37 to 58 of the safety manager's injection register).
+As a test of the check, the small top was also synthesized with its keep attributes ignored. That
+netlist kept 1,608, 1,734 and 2,018 of the 5,657 bits of the three copies and none of the six
+pair terms, and the check failed it.
+
+The unit rows below were counted on ``e78890c`` (lockstep and recovery units) and ``1437e21``
+(epoch unit). The top rows are the check's figures on ``c4642f0``, where both tops hold far more
+triplicated state than the units did then. Both voters keep their three pair terms in both tops.
 
 .. list-table::
    :header-rows: 1
@@ -342,13 +438,13 @@ units' counts are the same as in their own runs, and the VIC adds one instance o
      - 236
      - 236, 236, 236
    * - ``dor_dcls_top``, large
-     - 45
-     - 433
-     - 433, 433, 433
+     - 317
+     - 7,391
+     - 7,391, 7,391, 7,391
    * - ``dor_dcls_top``, small
-     - 45
-     - 439
-     - 439, 439, 439
+     - 232
+     - 5,657
+     - 5,657, 5,657, 5,657
 
 The sizes before and after the triplication are given below. The figures before are the previous
 rows of this document, taken on ``01a3072`` and ``898c455``, whose RTL of these units is that of
@@ -441,10 +537,12 @@ the registered response queue, and the PMP result marks a refused fetch when its
 instead of gating the request. ``dreq_o``, ``kill_o`` and the trap fields of ``retire_o`` no
 longer depend on ``drsp_i``.
 
-Synthesis warns that ``dor_checkpoint`` reads ``copy.csr`` at an index that can pass the end of
-the vector (the parity walker and the fault injector). Simulation gives x there while the netlist
-gives any value. The reads are guarded by the entry range, so no reachable state is affected, but
-an explicit bound on the index would remove the warning.
+``make elab`` fails when an index can pass the end of its array or vector, for a read (where
+simulation gives x and the netlist any value) and for a write. The last such places were in
+``dor_checkpoint``: the repaired-entry read of the repair pick, whose six-bit index reaches past the
+50 entries, and the register writes of the verified copy, the repair and the fault injector,
+whose five-bit indexes reach past the 31 registers. The repair now goes by entry masks and the
+writes by a compare per register, and both builds elaborate with no such finding.
 
 Layout
 ------
