@@ -273,4 +273,49 @@ module dor_epoch_unit
   `DOR_ASSERT_KNOWN(StallKnown_A, stall_o)
   `DOR_ASSERT_KNOWN(LoadsIdleKnown_A, loads_idle_o)
 
+`ifndef SYNTHESIS
+  // Handler reads against the entry's release. We follow the entry by its tag rather than by
+  // the hold flag, so a release that leaves the entry unreleased shows up here.
+  logic    handler_entry_q;
+  tag_t    handler_entry_tag_q;
+  logic    release_covers_new;
+  logic    release_covers_held;
+  logic    handler_entry_new;
+  logic    handler_entry_released;
+  logic    handler_entry_waits;
+  region_e ahb_region;
+  logic    ahb_device_read;
+  logic    device_read_leaves;
+
+  assign release_covers_new = tag_ge(release_event.tag, vret_i.tag);
+  assign release_covers_held = tag_ge(release_event.tag, handler_entry_tag_q);
+  assign handler_entry_new = vret_taken && (vret_i.cls == CLS_IRQ) && ckpt_valid_o &&
+      !(release_event.valid && release_covers_new);
+  assign handler_entry_released = release_event.valid && release_covers_held;
+  assign handler_entry_waits = handler_entry_q && !handler_entry_released;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      handler_entry_q <= 1'b0;
+      handler_entry_tag_q <= '0;
+    end else if (rewind_i.valid && rewind_i.rollback) begin
+      handler_entry_q <= 1'b0;
+    end else if (handler_entry_new) begin
+      handler_entry_q <= 1'b1;
+      handler_entry_tag_q <= vret_i.tag;
+    end else if (handler_entry_released) begin
+      handler_entry_q <= 1'b0;
+    end
+  end
+
+  // To a device through either port, or to the log as a replayed value
+  assign ahb_region = addr_region(ahb_req_o.addr, ItcmBytes, DtcmBytes);
+  assign ahb_device_read = ahb_req_o.valid && !ahb_req_o.write && region_is_device(ahb_region);
+  assign device_read_leaves = (reg_req_o.valid && (reg_req_o.src == REG_SRC_CORE)) ||
+      ahb_device_read || log_take.valid;
+
+  `DOR_ASSERT(NoHandlerReadBeforeRelease_A, handler_entry_waits |-> !device_read_leaves)
+  `DOR_COVER(HandlerEntryWaits_C, handler_entry_waits)
+`endif
+
 endmodule
