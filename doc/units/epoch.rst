@@ -380,12 +380,13 @@ before the rewind. A device load that waits in its slot is not counted.
 Interrupt entries
 ~~~~~~~~~~~~~~~~~
 
-An interrupt entry is serializing, so its epoch ends at the entry and commits a few cycles
-after the entry is verified (two, for the CSR compare). The handler's first instructions can
-run in that gap. If a rollback comes before the commit (a held commit over a bad verified copy,
-or a rollback-class error in those cycles), it undoes the entry. A handler read that had already
-been logged would then stay in the replay log, and since the VIC holds interrupts off while
-replay entries remain, the main program's next device load would take it.
+An interrupt entry is serializing, so its epoch ends at the entry. In the large build that
+epoch commits two cycles after the entry is verified, for the CSR compare, and the handler's
+first instructions can run in that gap. If a rollback comes before the commit (a held commit
+over a bad verified copy, or a rollback-class error in those cycles), it undoes the entry. A
+handler read that had already been logged would then stay in the replay log, and since the VIC
+holds interrupts off while replay entries remain, the main program's next device load would
+take it.
 
 We therefore keep one flag, set by a verified interrupt entry (``vret_i.cls`` is ``CLS_IRQ``)
 while ``ckpt_valid_o`` is high, and cleared by the next release, by a rollback rewind, by
@@ -408,6 +409,24 @@ tick entry is verified at cycle 200 and the handler's load of the sensor status 
 at 201. The epoch commits at 202, the flag falls, and the load leaves at 203. Had a rollback
 come at 201, the load would have been answered with a dummy word and voided, and the re-taken
 entry would read the sensor once after the replay.
+
+The rule and the flag are the same in both builds, but in the small build no handler load ever
+waits on the flag. There ``vret_i`` carries each retire one cycle later and ``csr_ok_i`` is
+always high, so the entry's epoch commits in the very cycle the entry is verified, and that
+release leaves the flag clear. Only a bad verified copy can hold this commit (a core reset
+request also does, but the reset then clears the log). When ``vcopy_ok_i`` is low, the
+checkpoint's bad-copy flag is set by the next edge at the latest and raises
+``ERR_VCOPY_PARITY`` in its first cycle. The ladder requests the rollback two cycles after the
+event, and the rollback's flush goes out in that same cycle. The handler meanwhile waits for its
+fetch. The redirect, the fetch request and the two-cycle ITCM read bring its first instruction
+to decode four cycles after the entry retired, and nothing issues in a flush cycle.
+
+For example, the tick entry retires at cycle 100 and is verified at 101, where the ready commit
+finds the verified copy bad. The bad-copy flag, ``ERR_VCOPY_PARITY`` and the entry flag are all
+set at 102. At 104 the ladder requests the rollback and the core is flushed, which is the cycle
+in which the handler's first instruction would have issued. A bad-copy flag set earlier is
+reported earlier, and the flush then comes sooner. The rollback thus always undoes the entry
+before any handler load reaches the router, so the small build never reaches the held read.
 
 Replay log
 ----------
@@ -690,7 +709,8 @@ Concurrent assertions in the RTL check, among others, that only released entries
 are marked bad, that an entry on the drain port has its commit-check flag set, that
 squashed entries are the youngest, that the FIFO pointers agree with the valid bits, that no
 instruction retires into a third epoch, that a closed epoch never holds an unretired instruction,
-that device reads obey the issue rule, that nothing is appended to the log during a replay, that
-the controller takes only verified retires in tag order and reports the first one out of order,
-and that no commit follows it before the rewind.
+that device reads obey the issue rule, that no device read of an interrupt handler reaches a
+device or the log before a release covers the entry's tag, that nothing is appended to the log
+during a replay, that the controller takes only verified retires in tag order and reports the
+first one out of order, and that no commit follows it before the rewind.
 Each test runs with ``make test-epoch_NAME``.
