@@ -72,6 +72,16 @@ package dor_tlm_pkg;
     longint unsigned window_end;
     bit          enable_pending;     // checkpointing switched on, first commit not yet seen
 
+    // Interrupt rule. With irq_rule set, an interrupt entry must not be taken while a retry
+    // count is held for an unverified instruction or while the rollback budget is in use, so
+    // the commit that clears the budget is the program's own.
+    bit          irq_rule;
+    bit          budget_rewound;     // a rollback has rewound since the budget was last whole
+    bit          masked_entry_open;  // an entry taken against the rule, not yet committed
+    tag_t        masked_entry_tag;
+    int unsigned irq_entries;
+    int unsigned irq_entries_masked;
+
     // Predictions and counts
     log_entry_t  expected[$];
     int unsigned retries;
@@ -87,6 +97,7 @@ package dor_tlm_pkg;
     int unsigned sys_retries;         // SYS.RETRIES as the flag stream predicts it
     int unsigned flags_since_clear[int unsigned];
     string       errors[$];
+    string       steps[$];            // ladder steps in the order the model takes them
 
     function new();
       foreach (source_class[s]) source_class[s] = err_min_class(err_src_e'(s));
@@ -94,6 +105,16 @@ package dor_tlm_pkg;
 
     function automatic void error(string text);
       errors.push_back(text);
+    endfunction
+
+    function automatic void step(string text);
+      steps.push_back(text);
+    endfunction
+
+    // Tags wrap, so a tag is at or after another when it lies less than half the tag space on
+    function automatic bit tag_at_or_after(tag_t tag, tag_t first);
+      tag_t distance = tag - first;
+      return !distance[TagW-1];
     endfunction
 
     // CLASS[s] write: raised above the minimum, never below it, values above safe are safe
@@ -124,6 +145,7 @@ package dor_tlm_pkg;
         state = LADDER_SAFE;
         safe_entries++;
         safe_cycle = cycle;
+        step("safe mode");
       end
     endfunction
 
@@ -132,6 +154,7 @@ package dor_tlm_pkg;
                                   longint unsigned cycle);
       err_class_e cls = source_class[src];
       expect_entry(src, detail, detail_mask);
+      if (cls >= ECLS_ROLLBACK) step($sformatf("%s detail %08h", src.name(), detail & detail_mask));
       unique case (cls)
         ECLS_LOG, ECLS_RETRY: ;
         // Two rollbacks to one checkpoint. An error during a rollback waits for its end.
@@ -142,6 +165,7 @@ package dor_tlm_pkg;
           if (commit_time == $realtime) begin
             rollback_count = count_before_commit;
             commit_since_rollback = rollback_count == 0;
+            budget_rewound = rollback_count > 0;
           end
           rollback_error_time = $realtime;
           budget_left = rollback_count < RollbackBudget;
@@ -154,6 +178,7 @@ package dor_tlm_pkg;
               requests_due++;
               rewinds_due++;
               commit_since_rollback = 1'b0;
+              step($sformatf("rollback %0d", rollback_count));
             end else begin
               raise(ERR_ROLLBACK_FAIL, (ckpt_valid && !enable_pending ? 32'h0 : FailNoCkpt) |
                     (budget_left ? 32'h0 : FailNoCommit),
@@ -179,6 +204,7 @@ package dor_tlm_pkg;
           else begin
             state = LADDER_DRAIN;
             core_resets++;
+            step("core reset");
           end
         end
         ECLS_SAFE: begin
@@ -206,6 +232,7 @@ package dor_tlm_pkg;
       int unsigned key = int'(tag);
       if (state inside {LADDER_HOLD, LADDER_SAFE}) return;
       retries++;
+      step($sformatf("retry of tag %0d", key));
       if (pending_injections > 0) pending_injections--;
       else if (!stuck_fault) unmatched_retries++;
       expect_entry(ERR_RESIDUE, '0, '0);
@@ -256,6 +283,7 @@ package dor_tlm_pkg;
       rollbacks++;
       rollback_count++;
       rewinds_due++;
+      step($sformatf("rollback %0d (pending)", rollback_count));
     endfunction
 
     // A rollback clears the flag counts, as the retry controller does, so the instruction that
@@ -275,6 +303,7 @@ package dor_tlm_pkg;
       flags_by_tag.delete();
       hard_tags.delete();
       flags_since_clear.delete();
+      budget_rewound = 1'b1;
     endfunction
 
     // The first verified retire after a rollback. The ladder runs again from the rollback's end,
@@ -285,19 +314,57 @@ package dor_tlm_pkg;
       end
     endfunction
 
-    // Commits during a rollback belong to the discarded epochs
-    function automatic void commit();
+    // Commits during a rollback belong to the discarded epochs. Under the interrupt rule the
+    // commit of an entry taken against it leaves the budget alone, because the rule leaves no
+    // such entry to commit.
+    function automatic void commit(tag_t tag);
       if (state != LADDER_RUN) return;
       if (rollback_error_time == $realtime) return;
-      commit_time = $realtime;
-      count_before_commit = rollback_count;
-      rollback_count = 0;
-      commit_since_rollback = 1'b1;
+      if (masked_entry_open && tag_at_or_after(tag, masked_entry_tag)) begin
+        masked_entry_open = 1'b0;
+      end else begin
+        commit_time = $realtime;
+        count_before_commit = rollback_count;
+        rollback_count = 0;
+        commit_since_rollback = 1'b1;
+        budget_rewound = 1'b0;
+      end
       if (ckpt_enable) begin
         ckpt_valid = 1'b1;
         enable_pending = 1'b0;
       end else begin
         ckpt_valid = 1'b0;
+      end
+    endfunction
+
+    // Why the VIC holds its request off for an entry with this tag, or "" if it may present it.
+    // A retry count masks from the retry's rewind, although the rule masks from the flag: an
+    // entry verified in between is older than the flagged instruction. The budget masks from
+    // the rollback's rewind, because entries verified before it are undone by it.
+    function automatic string irq_mask_reason(tag_t tag);
+      foreach (flags_by_tag[key]) begin
+        if (tag_at_or_after(tag, tag_t'(key))) return $sformatf("retry count held for tag %0d", key);
+      end
+      if (budget_rewound && (state == LADDER_ROLLBACK || rollback_count > 0)) begin
+        return $sformatf("rollback budget in use (count %0d)", rollback_count);
+      end
+      return "";
+    endfunction
+
+    // A verified interrupt entry, reported before its retire goes to verified()
+    function automatic void irq_entry(tag_t tag, longint unsigned cycle);
+      string reason;
+      irq_entries++;
+      if (!irq_rule) return;
+      reason = irq_mask_reason(tag);
+      if (reason == "") return;
+      irq_entries_masked++;
+      masked_entry_open = 1'b1;
+      masked_entry_tag = tag;
+      step($sformatf("interrupt entry of tag %0d against the rule", tag));
+      if (irq_entries_masked <= 4) begin
+        error($sformatf("interrupt entry of tag %0d verified at cycle %0d while the VIC must hold it off: %s",
+                        tag, cycle, reason));
       end
     endfunction
 
@@ -311,14 +378,18 @@ package dor_tlm_pkg;
       if (state != LADDER_DRAIN) return;
       if (dropped) expect_entry(ERR_STORE_DROP, '0, '0);
       state = LADDER_HOLD;
+      step("drain ends, hold");
     endfunction
 
     // core_reset_o falls: the core complex reboots and the reboot window opens
     function automatic void core_reset_released(longint unsigned cycle);
       if (state == LADDER_SAFE) error("core reset released in safe mode");
       state = LADDER_RUN;
+      step("reboot");
       ckpt_valid = 1'b0;
       rollback_count = 0;
+      budget_rewound = 1'b0;
+      masked_entry_open = 1'b0;
       rollback_pending = 1'b0;
       requests_due = 0;
       rewinds_due = 0;
@@ -335,6 +406,8 @@ package dor_tlm_pkg;
       state = LADDER_RUN;
       ckpt_valid = 1'b0;
       rollback_count = 0;
+      budget_rewound = 1'b0;
+      masked_entry_open = 1'b0;
       rollback_pending = 1'b0;
       requests_due = 0;
       rewinds_due = 0;
@@ -413,6 +486,19 @@ package dor_tlm_pkg;
     function automatic void report();
       $display("model: %0d retries, %0d retry limits, %0d rollbacks, %0d core resets, %0d safe-mode entries, %0d log entries predicted",
                retries, retry_limits, rollbacks, core_resets, safe_entries, expected.size());
+      if (irq_rule) begin
+        $display("model: %0d interrupt entries verified, %0d of them against the interrupt rule",
+                 irq_entries, irq_entries_masked);
+      end
+    endfunction
+
+    // The ladder steps and the predicted log
+    function automatic void report_prediction();
+      foreach (steps[i]) $display("model step %0d: %s", i, steps[i]);
+      foreach (expected[i]) begin
+        $display("model log %2d: %s class %0d detail %08h mask %08h", i, expected[i].src.name(),
+                 expected[i].cls, expected[i].detail, expected[i].detail_mask);
+      end
     endfunction
 
   endclass

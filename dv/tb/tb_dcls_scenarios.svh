@@ -110,6 +110,9 @@
 
   always @(posedge clk) begin
     if (rst_n && por_done && scoreboard.enable && !core_reset) begin
+      // An entry verified in the cycle of a rollback's rewind is undone by it, so the entry is
+      // judged before the rewind
+      if (dut.vret.valid && dut.vret.cls == CLS_IRQ) model.irq_entry(dut.vret.tag, cycle);
       if (dut.rewind.valid && !dut.rewind.rollback) model.retry(dut.rewind.tag, cycle);
       if (dut.rewind.valid && dut.rewind.rollback && !rollback_unrestored) begin
         model.rollback_seen(cycle);
@@ -123,7 +126,7 @@
         restart_pending = 1'b0;
         model.verified(dut.vret.tag);
       end
-      if (dut.commit.valid) model.commit();
+      if (dut.commit.valid) model.commit(dut.commit.tag);
     end else begin
       rollback_unrestored = 1'b0;
     end
