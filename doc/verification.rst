@@ -342,6 +342,19 @@ Test plan
        two rollbacks before the core reset and two after it, and the safe pattern within 2,000
        cycles of the first flag. Known failure, see below.
      - Worst-case time from a permanent fault to the safe pattern.
+   * - ``top_uc3_irq_<build>``
+     - Use case 3 with the safety interrupt on for every source (``IRQ_ENABLE`` all ones, VIC
+       source 4 enabled). The program ``uc3_irq`` runs the control law with the watchdog on and
+       computes between control steps with interrupts enabled, so the stuck bit is met where an
+       interrupt can be taken. Its safety handler kicks the watchdog, reads the newest log entry
+       and clears the sticky bits it saw. An ``INJ_EVENT`` before the fault must run the handler
+       once, and the handler must read that entry. The model checks that no interrupt entry is
+       verified while a retry count is held or the rollback budget is in use, and the commit of
+       an entry taken against that rule does not clear its budget. Then as
+       ``top_uc3_<build>``: two rollbacks, one core reset, the log exact and the safe pattern
+       within 2,000 cycles of the first flag. Known failure until the VIC holds its request off
+       under that rule.
+     - The ladder with the safety interrupt on.
    * - ``top_uc6_<build>``
      - Use case 6 in CI: a fault-free run of ``control_slew`` (the control law with the watchdog
        on) with the plant writes the end attitude, then a run with one upset per 10,000 cycles on

@@ -22,6 +22,7 @@
 `include "tb_scn_budget.svh"
 `include "tb_scn_path.svh"
 `include "tb_scn_uc3worst.svh"
+`include "tb_scn_uc3irq.svh"
 `include "tb_scn_safeupset.svh"
 `include "tb_scn_sensup.svh"
 `include "tb_scn_uartup.svh"
@@ -50,6 +51,7 @@
     budget_configure();
     path_configure();
     uc3worst_configure();
+    uc3irq_configure();
     safeupset_configure();
     sensup_configure();
     uartup_configure();
@@ -81,6 +83,7 @@
     if (!handled) budget_run(handled);
     if (!handled) path_run(handled);
     if (!handled) uc3worst_run(handled);
+    if (!handled) uc3irq_run(handled);
     if (!handled) safeupset_run(handled);
     if (!handled) sensup_run(handled);
     if (!handled) uartup_run(handled);
@@ -111,6 +114,7 @@
     budget_finish();
     path_finish();
     uc3worst_finish();
+    uc3irq_finish();
     safeupset_finish();
     sensup_finish();
     uartup_finish();

@@ -94,6 +94,12 @@
     return found;
   endfunction
 
+  // First log entry of a source, or -1
+  function automatic int first_entry(log_entry_t entries[$], err_src_e src);
+    foreach (entries[i]) if (entries[i].src == src) return i;
+    return -1;
+  endfunction
+
   // Recovery events into the model: retries and rollbacks from the rewind stream, commits, and
   // the verified stream for restarts
   bit restart_pending;
@@ -906,8 +912,9 @@
     end
 
     // A stuck bit in a sleeping core changes nothing, so the onset is its first flagged result
-    if (test_name inside {"uc3", "uc3_worst"} && entries.size() > 0) begin
-      longint onset = stamp_to_cycle(entries[0].stamp);
+    if (test_name inside {"uc3", "uc3_worst", "uc3_irq"} && entries.size() > 0) begin
+      int first = first_entry(entries, ERR_RESIDUE);
+      longint onset = stamp_to_cycle(entries[first < 0 ? 0 : first].stamp);
       $display("MEASURE %s: safe pattern %0d cycles after the first flagged result (target 2000), %0d after the flips began",
                test_name, safe_rise - onset, safe_rise - stuck_start);
       if (safe_rise - onset > 2000) fail("safe pattern later than 2,000 cycles after fault onset");
