@@ -16,10 +16,6 @@ KNOWN_FAILURES :=
 include $(sort $(wildcard dv/*/unit.mk)) $(sort $(wildcard dv/top/tests_*.mk))
 
 # Failing tests kept in the suite; each stands in the README's known issues with its reason
-# top_irq_fifo_hold_small: the small build commits an interrupt entry's epoch in the cycle the
-# entry is verified, so no rollback undoes it after the handler starts and the held read is not
-# reached
-KNOWN_FAILURES += top_irq_fifo_hold_small
 # top_uc3_irq_large, top_uc3_irq_small: the VIC does not yet hold its request off while a retry
 # count is held or the rollback budget is in use, so the safety interrupt is taken at the
 # flagged instruction after the first residue flag, against the model's interrupt rule

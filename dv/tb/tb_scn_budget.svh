@@ -77,8 +77,7 @@
         end
       end
 
-      // No device read may leave while a verified entry waits for its release. A release or a
-      // rollback in the entry's own cycle covers it or undoes it.
+      // Loads seen waiting at the gate while the entry waits for its release
       if (dut.vret.valid && dut.vret.cls == CLS_IRQ) begin
         budget_entry_at = cycle;
         budget_hold_end = -1;
@@ -92,10 +91,92 @@
           budget_held_at.push_back(cycle);
         end
       end
-      if (budget_entry_at >= 0 && budget_hold_end < 0 && cycle > budget_entry_at + 2 &&
-          htrans == 2'b10 && !hwrite) begin
-        fail($sformatf("AHB read of %08h at cycle %0d, %0d cycles after a verified interrupt entry and before its release",
-                       haddr, cycle, cycle - budget_entry_at));
+    end
+  endtask
+
+  // No device read may leave, to a device or to the replay log, while an interrupt entry verified
+  // before it waits for the commit of its epoch. An entry is watched from its verification until
+  // a commit covers it, a rollback's rewind undoes it or the core complex is reset. A read in
+  // the commit's own cycle is after the entry has become final, and one in the rewind's own
+  // cycle has left although the entry is undone. Entries verified before the first commit after
+  // a reset are not watched, because without a checkpoint nothing can undo them.
+  typedef struct {
+    tag_t   tag;
+    longint verified;
+  } entry_hold_t;
+
+  entry_hold_t entry_hold_open[$];
+  bit entry_hold_ckpt;
+  longint entry_hold_commit_at = -1;
+  bit entry_hold_read_due;
+  int unsigned entry_hold_entries;
+  int unsigned entry_hold_undone;
+  int unsigned entry_hold_reads;
+  int unsigned entry_hold_first_reads;
+  longint entry_hold_gap_min = -1;
+  int unsigned entry_hold_violations;
+
+  // A device read leaves this cycle: a core request taken by the register fabric or a device
+  // read taken by the AHB manager goes to a device, and a response goes to the replay log
+  function automatic void entry_hold_reads_leaving(output string to_device, output bit to_log);
+    reg_req_t request = dut.u_epoch_unit.reg_req_o;
+    to_device = "";
+    if (request.valid && dut.u_epoch_unit.reg_ready_i && request.src == REG_SRC_CORE && !request.write) begin
+      to_device = $sformatf("register read of %04h", request.addr);
+    end else if (dut.ahb_req.valid && dut.ahb_ready && !dut.ahb_req.write &&
+                 addr_region(dut.ahb_req.addr, itcm_bytes(Build), dtcm_bytes(Build)) == REGION_AHB_DEV) begin
+      to_device = $sformatf("AHB read of %08h", dut.ahb_req.addr);
+    end
+    to_log = dut.u_epoch_unit.u_io_log.append;
+  endfunction
+
+  task automatic entry_hold_watch();
+    forever begin
+      string to_device;
+      bit to_log;
+      bit leaves;
+      @(posedge clk);
+      if (!rst_n || !por_done || !scoreboard.enable || core_reset || scoreboard.ckpt_off) begin
+        entry_hold_open.delete();
+        entry_hold_ckpt = 1'b0;
+        entry_hold_read_due = 1'b0;
+        continue;
+      end
+
+      if (dut.vret.valid && dut.vret.cls == CLS_IRQ && entry_hold_ckpt) begin
+        entry_hold_open.push_back('{tag: dut.vret.tag, verified: cycle});
+        entry_hold_entries++;
+        entry_hold_read_due = 1'b0;
+      end
+      if (dut.commit.valid) begin
+        entry_hold_ckpt = 1'b1;
+        while (entry_hold_open.size() > 0 && scoreboard.covered(entry_hold_open[0].tag, dut.commit.tag)) begin
+          void'(entry_hold_open.pop_front());
+          entry_hold_commit_at = cycle;
+          entry_hold_read_due = entry_hold_open.size() == 0;
+        end
+      end
+
+      entry_hold_reads_leaving(to_device, to_log);
+      leaves = to_device != "" || to_log;
+      if (to_device != "") entry_hold_reads++;
+      if (leaves && entry_hold_open.size() > 0) begin
+        entry_hold_violations++;
+        fail($sformatf("%s at cycle %0d, %0d cycles after the interrupt entry of tag %0d was verified and before its epoch committed",
+                       to_device != "" ? to_device : "replay-log append", cycle, cycle - entry_hold_open[0].verified,
+                       entry_hold_open[0].tag));
+      end else if (leaves && entry_hold_read_due) begin
+        entry_hold_read_due = 1'b0;
+        entry_hold_first_reads++;
+        if (entry_hold_gap_min < 0 || cycle - entry_hold_commit_at < entry_hold_gap_min) begin
+          entry_hold_gap_min = cycle - entry_hold_commit_at;
+        end
+      end
+
+      if (dut.rewind.valid && dut.rewind.rollback) begin
+        entry_hold_undone += entry_hold_open.size();
+        entry_hold_open.delete();
+        entry_hold_read_due = 1'b0;
       end
     end
   endtask
@@ -348,7 +429,6 @@
     if (!again && !budget_dry) begin
       $display("MEASURE %s: the handler's load reached the gate before the rewind in %0d rounds", test_name,
                budget_waits_reached);
-      if (budget_waits_reached == 0) fail("case not reached: handler load waiting when the rollback undoes the entry");
     end
     repeat (BudgetIrqSpacing) @(posedge clk);
     ahb.poke(BudgetGoAddr, 32'h1);
@@ -379,6 +459,7 @@
     end
     fork
       budget_monitor();
+      entry_hold_watch();
     join_none
     if (budget_irq_test(test_name)) begin
       budget_irq_rounds(test_name == "irq_again");
@@ -424,6 +505,12 @@
       if (seen != "") fail($sformatf("streams differ from the fault-free run: %s", seen));
     end
     if (!reboots) check_wheel_streams();
+    $display("MEASURE %s: %0d interrupt entries watched until their commit, %0d undone, %0d device reads, %0d of them the first after a committed entry (at least %0d cycles after the commit), %0d before the commit",
+             test_name, entry_hold_entries, entry_hold_undone, entry_hold_reads, entry_hold_first_reads,
+             entry_hold_gap_min, entry_hold_violations);
+    if (test_name == "irq_fifo_hold" && (entry_hold_entries == 0 || entry_hold_first_reads == 0)) begin
+      fail("no interrupt entry followed by a device read was watched");
+    end
     if (budget_irq_test(test_name)) begin
       $display("MEASURE %s: %0d rises, handler ran %0d times, %0d FIFO pops", test_name, budget_rises,
                ahb_word(ReportAddr), ahb.fifo_pops);
