@@ -16,10 +16,6 @@ KNOWN_FAILURES :=
 include $(sort $(wildcard dv/*/unit.mk)) $(sort $(wildcard dv/top/tests_*.mk))
 
 # Failing tests kept in the suite; each stands in the README's known issues with its reason
-# top_uc3_irq_large, top_uc3_irq_small: the VIC does not yet hold its request off while a retry
-# count is held or the rollback budget is in use, so the safety interrupt is taken at the
-# flagged instruction after the first residue flag, against the model's interrupt rule
-KNOWN_FAILURES += top_uc3_irq_large top_uc3_irq_small
 # top_uc3_worst_large, top_uc3_worst_small: use case 3 at its longest gives the safe pattern
 # 2,481 and 2,487 cycles after the first flag, over the 2,000 allowed, and the scoreboard still
 # discards the released stores that the flushed AHB manager writes after the core reset
