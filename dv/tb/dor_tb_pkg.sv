@@ -28,6 +28,8 @@ package dor_tb_pkg;
   localparam logic [31:0] SysRollbacks = SysBase + 32'h034;
   localparam logic [31:0] SysCoreResets = SysBase + 32'h038;
   localparam logic [31:0] SysCommits = SysBase + 32'h03C;
+  localparam logic [31:0] SysTmrCorrections = SysBase + 32'h040;
+  localparam logic [31:0] SysTmrStuck = SysBase + 32'h044;
   localparam logic [31:0] SysIdValue = 32'h444F_5201;
 
   localparam logic [31:0] SafStatus = SafetyBase + 32'h000;

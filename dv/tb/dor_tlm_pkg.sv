@@ -40,13 +40,79 @@ package dor_tlm_pkg;
   // Entries of the fault log, the newest of which it keeps
   localparam int unsigned LogDepth = 64;
 
+  // Source 22, a copy of a triplicated register that stops following the other two, under the
+  // name and value that the RTL package gives it with the triplication reports
+  localparam err_src_e ERR_TMR_STUCK = err_src_e'(22);
+
+  // Sources the model keeps a class for, with ERR_TMR_STUCK whether or not the RTL has it yet
+  localparam int unsigned ModelErrSrc = (NumErrSrc > int'(ERR_TMR_STUCK)) ? NumErrSrc :
+                                        int'(ERR_TMR_STUCK) + 1;
+
   function automatic string source_name(err_src_e src);
+    if (src == ERR_TMR_STUCK) return "ERR_TMR_STUCK";
     return src.name();
   endfunction
 
+  // Units of the triplication reports, in the bit order of SYS.TMR_STUCK
+  localparam int unsigned TmrUnits = 10;
+
+  typedef enum int unsigned {
+    TMR_MAIN = 0,
+    TMR_CHECKER = 1,
+    TMR_RECOVERY = 2,
+    TMR_EPOCH = 3,
+    TMR_ITCM = 4,
+    TMR_DTCM = 5,
+    TMR_BUS = 6,
+    TMR_SENSOR = 7,
+    TMR_ACTUATOR = 8,
+    TMR_SAFETY = 9
+  } tmr_unit_e;
+
+  typedef logic [TmrUnits-1:0] tmr_units_t;
+
+  // SYS.TMR_CORRECTIONS, SYS.TMR_STUCK and the ERR_TMR_STUCK details from the unit bits of each
+  // cycle. A unit bit is high in every cycle in which the copies of one of the unit's
+  // triplicated registers differ.
+  class dor_tmr_model;
+    tmr_units_t  stuck = '0;
+    tmr_units_t  last = '0;
+    tmr_units_t  before_last = '0;
+    int unsigned corrections;
+    tmr_units_t  events[$];
+
+    // One cycle. A rise counts unless the unit's TMR_STUCK bit is already set, and a unit high
+    // in two of the last three cycles sets its bit. Returns the bits this cycle sets, which are
+    // the detail of its ERR_TMR_STUCK, or zero when it raises none.
+    function automatic tmr_units_t step(tmr_units_t high);
+      tmr_units_t rise = high & ~last;
+      tmr_units_t twice = (high & last) | (high & before_last) | (last & before_last);
+      tmr_units_t newly = twice & ~stuck;
+      corrections += $countones(rise & ~stuck);
+      stuck |= newly;
+      before_last = last;
+      last = high;
+      if (newly != '0) events.push_back(newly);
+      return newly;
+    endfunction
+
+    // Write of TMR_STUCK: every one clears its bit
+    function automatic void clear(tmr_units_t bits);
+      stuck &= ~bits;
+    endfunction
+
+    function automatic void power_on_reset();
+      stuck = '0;
+      last = '0;
+      before_last = '0;
+      corrections = 0;
+      events.delete();
+    endfunction
+  endclass
+
   class dor_recovery_model;
     // Configuration, as the test writes it into the SAFETY and SYS blocks
-    err_class_e  source_class[NumErrSrc];
+    err_class_e  source_class[ModelErrSrc];
     longint unsigned reboot_window = 64'h0100_0000;
     bit          ckpt_enable = 1'b1;
     bit          stuck_fault;        // the flip comes back on every re-execution
@@ -98,6 +164,7 @@ package dor_tlm_pkg;
     int unsigned flags_since_clear[int unsigned];
     string       errors[$];
     string       steps[$];            // ladder steps in the order the model takes them
+    dor_tmr_model tmr = new();
 
     function new();
       foreach (source_class[s]) source_class[s] = err_min_class(err_src_e'(s));
@@ -211,8 +278,15 @@ package dor_tlm_pkg;
           rollback_pending = 1'b0;
           enter_safe(cycle);
         end
-        default: error($sformatf("class %0d of %s out of range", cls, src.name()));
+        default: error($sformatf("class %0d of %s out of range", cls, source_name(src)));
       endcase
+    endfunction
+
+    // The triplication reports of one cycle. A stuck copy raises ERR_TMR_STUCK with the units
+    // whose TMR_STUCK bit it sets.
+    function automatic void tmr_cycle(tmr_units_t high, longint unsigned cycle);
+      tmr_units_t newly = tmr.step(high);
+      if (newly != '0) raise(ERR_TMR_STUCK, 32'(newly), '1, cycle);
     endfunction
 
     // A rollback-class source injected directly, for example a comparator flip
@@ -418,6 +492,7 @@ package dor_tlm_pkg;
       hard_tags.delete();
       pending_injections = 0;
       expected.delete();
+      tmr.power_on_reset();
       foreach (source_class[s]) source_class[s] = err_min_class(err_src_e'(s));
     endfunction
 
@@ -455,8 +530,8 @@ package dor_tlm_pkg;
             ((got[i].detail ^ want[i].detail) & want[i].detail_mask) !== '0 ||
             got[i].detail_bad !== want[i].detail_bad) begin
           error($sformatf("fault log entry %0d: %s class %0d detail %08h bad %0b, predicted %s class %0d detail %08h/%08h bad %0b",
-                          i, got[i].src.name(), got[i].cls, got[i].detail, got[i].detail_bad,
-                          want[i].src.name(), want[i].cls, want[i].detail, want[i].detail_mask,
+                          i, source_name(got[i].src), got[i].cls, got[i].detail, got[i].detail_bad,
+                          source_name(want[i].src), want[i].cls, want[i].detail, want[i].detail_mask,
                           want[i].detail_bad));
           mismatches++;
         end

@@ -75,7 +75,7 @@
     int unsigned lost;
     read_fault_log(entries, lost);
     foreach (entries[i]) begin
-      $display("log %2d: %s class %0d detail %08h time %0d", i, entries[i].src.name(),
+      $display("log %2d: %s class %0d detail %08h time %0d", i, source_name(entries[i].src),
                entries[i].cls, entries[i].detail, stamp_to_cycle(entries[i].stamp));
     end
     void'(model.compare_log(entries, lost));
