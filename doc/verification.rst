@@ -594,6 +594,25 @@ Test plan
        frame. No error event, no rollback, no core reset, the wheel, AHB and (large build) gate
        streams of the fault-free run, and every wheel's sequence numbers counting from zero.
      - Upsets of the actuator's commands and transmitter registers.
+   * - ``top_tmr_transient_<build>``
+     - One copy of a triplicated register of every unit that the build has, then one of each
+       other block that reports into the recovery, epoch and bus units (24 flips in the small
+       build, 26 in the large), three to a control step of ``control_short``, 400 cycles apart.
+       After each flip the host reads ``TMR_CORRECTIONS`` one higher and ``TMR_STUCK`` at 0.
+       No error event, no rollback, no core reset, the streams of the fault-free run, and the
+       log that the model predicts, which holds no ``ERR_TMR_STUCK``. Known failure until the
+       RTL has the reports.
+     - Triplication reports of transient upsets.
+   * - ``top_tmr_stuck_<build>``
+     - One copy of a setting of the SYS block, the safety manager and the sensor unit, and of
+       the main core's halt flag, forced to another value for 300 cycles. Each hold counts once,
+       sets its unit's ``TMR_STUCK`` bit and raises one ``ERR_TMR_STUCK`` with that bit as
+       detail, stamped during the hold. A hold of the timer's settings while the bus unit's bit
+       is set raises nothing and counts nothing, and a hold of SYS after the host cleared the
+       bit raises the event again. The host clears the bits three times, once three at a time.
+       Log, counts and ``COUNT[22]`` as the model predicts them, no other event, the streams of
+       the fault-free run. Known failure until the RTL has the reports.
+     - Triplication reports of a stuck copy.
 
 ``make campaign-uc1`` runs the full use-case-1 campaign outside CI: 200 runs of ten flips on each
 build against the fault-free streams of ``top_uc1_<build>``, with a summary line per build and

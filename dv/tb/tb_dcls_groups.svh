@@ -29,6 +29,7 @@
 `include "tb_scn_actup.svh"
 `include "tb_scn_busup.svh"
 `include "tb_scn_evup.svh"
+`include "tb_scn_tmr.svh"
 
   task automatic configure_groups();
     escapes_configure();
@@ -58,6 +59,7 @@
     actup_configure();
     busup_configure();
     evup_configure();
+    tmr_configure();
   endtask
 
   task automatic run_groups(output bit handled);
@@ -90,6 +92,7 @@
     if (!handled) actup_run(handled);
     if (!handled) busup_run(handled);
     if (!handled) evup_run(handled);
+    if (!handled) tmr_run(handled);
   endtask
 
   task automatic finish_groups();
@@ -121,4 +124,5 @@
     actup_finish();
     busup_finish();
     evup_finish();
+    tmr_finish();
   endtask
