@@ -706,6 +706,15 @@ bit of the generated flop list, every bit with the same weight. The pass rule is
 report*'s. The results and
 the protection of every flop that corrupted an output are in *Fault report*.
 
+At the end of every run of ``campaign-uc2``, ``campaign-block`` and ``campaign-sweep`` the
+testbench reads ``TMR_CORRECTIONS`` and ``TMR_STUCK``. A flip of a copy of a triplicated
+register makes the copies differ until the next edge, even in a cycle where the copy is written
+anyway, so it counts exactly once. The script fails a run whose count differs from the number
+of its flips that hit such a copy (a register ending in ``copy_a_q``, ``copy_b_q`` or
+``copy_c_q`` in the flop list), or whose ``TMR_STUCK`` is not clear, and prints a line with the
+count and the flips. The flips of a run are a control step apart, so no two of them reach one
+unit within three cycles.
+
 Every figure that a test measures is printed on a line beginning ``MEASURE``.
 
 What was run

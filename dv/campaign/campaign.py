@@ -16,6 +16,7 @@ from collections import Counter, defaultdict
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import uc2_summary  # noqa: E402
+from protection import TMR_COPY  # noqa: E402
 
 FLOP_TABLE = "dv/campaign/flops_large.tsv"
 FLOP_SVH = "dv/tb/tb_uc2_flops.svh"
@@ -68,7 +69,7 @@ UC6_FLOPS = (
 CLASS_ORDER = ("LOG", "RETRY", "ROLLBACK", "RESET", "SAFE")
 MIN_CLASS = {
     "LOG": ("ERR_CKPT_WALK", "ERR_TCM_CE", "ERR_SCRUB_UE", "ERR_DEADLINE", "ERR_AHB_STORE", "ERR_AHB_TIMEOUT",
-            "ERR_STORE_DROP", "ERR_ACT_CHECK", "ERR_INJECT"),
+            "ERR_STORE_DROP", "ERR_ACT_CHECK", "ERR_INJECT", "ERR_TMR_STUCK"),
     "RETRY": ("ERR_RESIDUE",),
     "ROLLBACK": ("ERR_RETRY_LIMIT", "ERR_LOCKSTEP", "ERR_VCOPY_PARITY", "ERR_ITCM_UE_FETCH", "ERR_DTCM_UE_LOAD",
                  "ERR_SB_UNCOMMIT"),
@@ -101,6 +102,40 @@ def flip_verdict(flip):
     if flip["kind"] in ("core reset", "safe mode"):
         return flip["kind"]
     return ""
+
+
+# The triplication reports that the testbench reads at the end of a flop run
+TMR_REPORT = re.compile(r"^MEASURE uc2 tmr: (?:TMR_CORRECTIONS (\d+), TMR_STUCK ([0-9a-fA-F]+)|(.*))$")
+
+
+def tmr_copies(path):
+    """(unit, register) of every copy of a triplicated register in the flop list."""
+    return {(r["unit"], r["register"]) for r in read_flop_table(path)
+            if TMR_COPY.search(f"{r['instance']}.{r['register']}")}
+
+
+def tmr_verdict(lines, run_flips, copies):
+    """The count of the run and "" when TMR_CORRECTIONS equals the run's flips of triplicated
+    copies and TMR_STUCK is clear, else what departs. Each such flip makes the copies differ
+    until the next edge, also in a cycle where the copy is written anyway, so each counts once.
+    A run that stopped before its end checks is already charged with that."""
+    hits = [f for f in run_flips if (f["unit"], f["register"]) in copies]
+    if not any(uc2_summary.RUN_END.match(line) for line in lines):
+        return len(hits), None, ""
+    reports = [m for m in map(TMR_REPORT.match, lines) if m]
+    if not reports:
+        return len(hits), None, "no TMR_CORRECTIONS read at the end of the run"
+    if reports[-1].group(1) is None:
+        return len(hits), None, f"TMR_CORRECTIONS not read: {reports[-1].group(3)}"
+    count, stuck = int(reports[-1].group(1)), int(reports[-1].group(2), 16)
+    departs = []
+    if count != len(hits):
+        named = ", ".join(f"{f['number']} {f['unit']} {f['register']}" for f in hits)
+        departs.append(f"TMR_CORRECTIONS {count}, {len(hits)} flips of triplicated copies" +
+                       (f" ({named})" if named else ""))
+    if stuck:
+        departs.append(f"TMR_STUCK {stuck:03x} after transient flips")
+    return len(hits), count, "; ".join(departs)
 
 
 def design_assertions(lines):
@@ -822,6 +857,20 @@ def summary_flops(campaign, build, seeds, options):
                        f"{f['detail']}" + ("" if verdict in ("core reset", "safe mode") else f" ({verdict})") +
                        f"; {replay(f['seed'], f['number'])}")
             bad_seeds.add(f["seed"])
+    copies = tmr_copies(FLOP_TABLE)
+    tmr_hits = tmr_counted = tmr_read = 0
+    for seed in seeds:
+        run_flips = [f for f in flips if f["seed"] == seed and not f.get("replayed")]
+        hits, count, departs = tmr_verdict(log_lines(campaign, build, seed), run_flips, copies)
+        tmr_hits += hits
+        if count is not None:
+            tmr_read += 1
+            tmr_counted += count
+        if departs:
+            out.append(f"triplication reports: seed {seed}: {departs}")
+            bad_seeds.add(seed)
+    out.append(f"MEASURE campaign-{campaign.name} triplication reports: {tmr_hits} flips of triplicated copies, "
+               f"TMR_CORRECTIONS read in {tmr_read} of {len(seeds)} runs, {tmr_counted} counted")
     for seed in seeds:
         resets = [int(m.group(1)) for m in map(SCOREBOARD.match, log_lines(campaign, build, seed)) if m]
         in_window = sum(1 for f in flips if f["seed"] == seed and f["kind"] in RESET_KINDS and not f.get("replayed"))

@@ -676,4 +676,25 @@
     end
     check_wheel_streams();
     check_fault_log(entries);
+    uc2_tmr_report();
+  endtask
+
+  // The triplication reports at the end of the run, for the campaign script, which knows the
+  // flips that hit a copy of a triplicated register. A design without the registers answers
+  // with an error, which only the script holds against the run, so the tests that end here do
+  // not fail on it.
+  task automatic uc2_tmr_report();
+    logic [31:0] corrections;
+    logic [31:0] stuck;
+    logic corrections_err;
+    logic stuck_err;
+    apb_lock.get();
+    apb.read(SysTmrCorrections, corrections, corrections_err);
+    apb.read(SysTmrStuck, stuck, stuck_err);
+    apb_lock.put();
+    if (corrections_err || stuck_err) begin
+      $display("MEASURE uc2 tmr: TMR_CORRECTIONS and TMR_STUCK answered with an error");
+    end else begin
+      $display("MEASURE uc2 tmr: TMR_CORRECTIONS %0d, TMR_STUCK %08h", corrections, stuck);
+    end
   endtask

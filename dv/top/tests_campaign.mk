@@ -75,6 +75,9 @@ test-top_log_index_upset_large test-top_sensor_rsp_upset_large: $(UC2_DIR)/golde
 #   campaign-block  every flop bit outside the cores, weighted by bit, 80 runs of eight flips
 #   campaign-sweep  every register outside the cores once, eight to a run, about 65 runs
 #   campaign-uc6    the slew with one upset per 10,000 cycles, 30 runs on each build
+# At the end of every run of uc2, block and sweep the testbench reads SYS.TMR_CORRECTIONS and
+# SYS.TMR_STUCK. The script fails a run whose count differs from its flips of triplicated copies
+# (dor_tmr_reg copies in the flop list) or whose TMR_STUCK is not clear.
 # RUNS takes the last seed or FIRST:LAST, for example make campaign-block BLOCK_RUNS=3. The
 # sweep takes all its runs when SWEEP_RUNS is empty, because their number follows the flop list.
 JOBS ?= $(shell nproc)
