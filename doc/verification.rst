@@ -188,6 +188,14 @@ missing residue entries only. Safe mode must follow the event that caused it wit
 cycles, which is checked against the entry's timestamp after the timer has been calibrated with
 one host read of ``CYCLE_LO``.
 
+The model also holds the triplication reports of the SYS block (``dor_tmr_model``). The test
+gives it, cycle by cycle, the units in which a copy it planted differs from the other two, and
+the model applies the rules of the specification to them: a rise counts in ``TMR_CORRECTIONS``
+unless the unit's ``TMR_STUCK`` bit is already set, and a unit high in two of three consecutive
+cycles sets its bit and raises ``ERR_TMR_STUCK`` (log class) with the bits set in that cycle as
+detail. A held copy therefore counts once, in its first cycle. Source 22 is named in the model's
+package until the RTL package has it.
+
 The expected wheel stream is built from the committed stores to the actuator block that the
 reference model produced: every ``RELEASE`` gives one frame per wheel with the staged command.
 The fault runs also compare the wheel streams with those of a fault-free run of the same program
