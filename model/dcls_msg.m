@@ -6,12 +6,15 @@ const
   SbDepth:    2;
   LogDepth:   2;
   QueueDepth: 3;
-  MaxTag:     9;
-  Rises:      2;    -- rises of the interrupt source
+  MaxTag:     20;
+  Rises:      2;    -- rises of the tick source
+  SafetyEvents: 1;  -- safety events other than residue flags, with transient upsets
+  StuckEvents: 2;   -- the same with the stuck divider
   Faults:     2;    -- transient upsets per run
   RetryMax:   2;    -- the third flag on one instruction is a hard fault
   RollbackMax: 2;   -- rollbacks to one checkpoint; the next rollback-class error fails
   Bound:      90;   -- protocol steps from an error to progress or escalation
+  IrqMask:    true; -- no interrupt during a retry count or while the rollback budget is in use
 
 type
   slot_t:  0..NumSlots;
@@ -19,7 +22,7 @@ type
   ptag_t:  -1..MaxTag;
   val_t:   0..7;
   addr_t:  enum { ADDR_DEV, ADDR_VIC };
-  kind_t:  enum { K_DSTORE, K_DLOAD, K_DIV, K_MSTORE, K_IRQ, K_HLOAD };
+  kind_t:  enum { K_DSTORE, K_DLOAD, K_DIV, K_MSTORE, K_IRQ, K_HLOAD, K_SIRQ, K_WFI };
   fault_t: enum { F_NONE, F_FLAG_MAIN, F_FLAG_CHECKER, F_CTRL };
 
   arch_t: record
@@ -31,7 +34,7 @@ type
   end;
 
   msg_kind_t: enum { M_RETIRE, M_FLAG, M_ERR, M_ROLLBACK, M_FLUSH, M_RESTORE,
-                     M_RESTART, M_LOADREQ, M_LOADRSP, M_RBDONE };
+                     M_RESTART, M_LOADREQ, M_LOADRSP };
   err_t: enum { E_LOCKSTEP, E_RETRY_LIMIT, E_VCOPY, E_CKPT_RESTORE, E_REPLAY };
 
   msg_t: record
@@ -77,7 +80,8 @@ var
   core: core_state_t;
   arch: arch_t;
   gen: 0..1;
-  serial_wait: boolean;         -- an interrupt entry waits for its verification
+  serial_wait: boolean;         -- a serializing instruction waits for its verification
+  asleep: boolean;              -- in wfi, until an interrupt is presented or a flush
   load_tag: tag_t;
   load_irq: boolean;
   stuck: boolean;               -- permanent fault on the divide
@@ -128,6 +132,10 @@ var
   rises: 0..Rises;
   first_acked: boolean;         -- the first entry was verified once, so a rise now is a new one
   rebooted: boolean;
+  sirq: boolean;                -- safety source: a sticky bit with its IRQ_ENABLE bit
+  sirq_unconfirmed: boolean;    -- safety entry verified, the handler's clear not yet final
+  sirq_entry: tag_t;
+  safety_events: 0..StuckEvents;  -- other safety events still to come
   pops: array [addr_t] of 0..3;
   drained_last: -1..NumSlots;
 
@@ -136,6 +144,9 @@ var
   rb_count: 0..RollbackMax;     -- rollbacks since the last commit outside a rollback
   rb_pending: boolean;          -- a rollback-class error arrived during a rollback
   reboot_window: boolean;       -- independent of the rollback state
+  sm_commit: boolean;           -- a commit the ladder has not taken yet
+  rung_flags: 0..RetryMax+2;    -- stuck divider: flags since the last rollback request or reset
+  rung_rollbacks: 0..RollbackMax+1;  -- stuck divider: rollbacks since the last core reset
   steps: 0..Bound;
   pending_err: boolean;
 
@@ -224,9 +235,33 @@ begin
   return false;
 end;
 
+procedure drop_device_load();
+begin
+  pend_valid := false;
+  undefine pend_tag;
+  undefine pend_addr;
+end;
+
 function loads_idle(): boolean;
 begin
   return queued(U_CORE, M_LOADRSP) = 0 & queued(U_EPU, M_LOADREQ) = 0 & !pend_valid;
+end;
+
+-- the VIC's request to the core is forced low for every source
+function irq_masked(): boolean;
+begin
+  return replay < log_n | (IrqMask & (count_tag != -1 | rb_count > 0));
+end;
+
+function tick_presented(): boolean;
+begin
+  return vic_pending & arch.irqs % 2 = 0 & arch.irqs < 2 * Rises & !irq_masked();
+end;
+
+-- the handlers run with interrupts off, and the safety handler is folded into its entry
+function safety_presented(): boolean;
+begin
+  return sirq & arch.irqs % 2 = 0 & !irq_masked();
 end;
 
 -- close at the last retired instruction; a third unverified epoch is never opened
@@ -270,6 +305,12 @@ begin
         endif;
       endif;
     endif;
+    if sirq_unconfirmed then
+      if sirq_entry <= committed then
+        sirq_unconfirmed := false;
+        undefine sirq_entry;
+      endif;
+    endif;
     ckpt := vcopy;
     ckpt_valid := true;
     ckpt_bad := false;
@@ -305,7 +346,7 @@ begin
     end;
     log_n := keep;
 
-    if sm = S_RUN then rb_count := 0; endif;
+    if rb_count > 0 then sm_commit := true; endif;
     if rcv = R_IDLE & !reboot_window then
       pending_err := false;
       steps := 0;
@@ -322,7 +363,7 @@ begin
   core := C_RUN;
   arch.pc := 0; arch.data := 0; arch.irqs := 0; arch.next := 0; arch.corrupt := false;
   rebooted := true;
-  gen := 0; serial_wait := false;
+  gen := 0; serial_wait := false; asleep := false;
   undefine load_tag; load_irq := false;
   ls_gen := 0; ls_halted := false; ls_flag := -1;
   open_start := 0; open_count := 0; closed_last := -1; close_pending := false;
@@ -331,7 +372,7 @@ begin
   undefine log; log_n := 0; replay := 0;
   pend_valid := false; undefine pend_tag; undefine pend_addr;
   vcopy := arch; vcopy_bad := false; vcopy_hold := false;
-  ckpt := arch; ckpt_valid := false; ckpt_bad := false;
+  undefine ckpt; ckpt_valid := false; ckpt_bad := false;
   rcv := R_IDLE;
   undefine flag_tag; flag_count := 0; count_tag := -1;
   pops[ADDR_DEV] := 0; pops[ADDR_VIC] := 0;
@@ -345,6 +386,12 @@ begin
   undefine vic_entry;
   entry_open := false;
   undefine entry_tag;
+  -- the handler's clear of the sticky bit was never released
+  if sirq_unconfirmed then sirq := true; endif;
+  sirq_unconfirmed := false;
+  undefine sirq_entry;
+  rung_flags := 0;
+  rung_rollbacks := 0;
 end;
 
 procedure power_on(permanent: boolean);
@@ -352,6 +399,8 @@ begin
   undefine q; undefine arch; undefine vcopy; undefine ckpt;
   vic_unconfirmed := false;
   vic_again := false;
+  sirq := false;
+  sirq_unconfirmed := false;
   core_reset();
   pending_err := false;
   steps := 0;
@@ -364,11 +413,13 @@ begin
   undefine vic_entry;
   rises := 0;
   first_acked := false;
+  if permanent then safety_events := StuckEvents; else safety_events := SafetyEvents; endif;
   rebooted := false;
   sm := S_RUN;
   rb_count := 0;
   rb_pending := false;
   reboot_window := false;
+  sm_commit := false;
 end;
 
 startstate "transient upsets"
@@ -390,6 +441,11 @@ begin
   return f = F_NONE | faults < Faults;
 end;
 
+function serializing(k: kind_t): boolean;
+begin
+  return k = K_IRQ | k = K_SIRQ | k = K_WFI;
+end;
+
 procedure retire(k: kind_t; f: fault_t);
 var m: msg_t; flag_main: boolean;
 begin
@@ -404,11 +460,11 @@ begin
   if f != F_NONE then faults := faults + 1; endif;
 
   -- a flagged result is not written back; the other core's flag does not stop the main core
-  if k = K_IRQ | k = K_HLOAD then
-    arch.irqs := arch.irqs + 1;
-  else
-    arch.pc := arch.pc + 1;
-  endif;
+  switch k
+  case K_IRQ, K_HLOAD: arch.irqs := arch.irqs + 1;
+  case K_SIRQ, K_WFI:
+  else arch.pc := arch.pc + 1;
+  endswitch;
   if flag_main then arch.data := 0; endif;
   if f = F_CTRL then arch.corrupt := true; endif;
   arch.next := arch.next + 1;
@@ -417,18 +473,18 @@ begin
 
   -- epoch accounting sees every main-core retire, flagged or not
   open_count := open_count + 1;
-  if open_count = EpochLen | k = K_IRQ | sb_n = SbDepth |
+  if open_count = EpochLen | serializing(k) | sb_n = SbDepth |
      log_n = LogDepth then
     if closed_last = -1 then close_epoch(); else close_pending := true; endif;
   endif;
-  if k = K_IRQ then serial_wait := true; endif;
+  if serializing(k) then serial_wait := true; endif;
 end;
 
 -- the core stalls while a closed epoch and a full open epoch are both unverified
 function issue_ok(): boolean;
 begin
   -- the comparator lags by a fixed depth, modelled by its queue
-  return core = C_RUN & q[U_CORE].n = 0 & arch.next < MaxTag & q[U_LS].n < QueueDepth &
+  return sm != S_SAFE & core = C_RUN & q[U_CORE].n = 0 & q[U_LS].n < QueueDepth &
          !close_pending & (!serial_wait | all_verified());
 end;
 
@@ -451,7 +507,7 @@ end;
 ruleset f: fault_t do
   rule "core executes"
     issue_ok() & (arch.pc < NumSlots | arch.irqs % 2 = 1) & fault_ok(f) & slot_ready(f) &
-    !(vic_pending & arch.irqs % 2 = 0 & replay = log_n)
+    !tick_presented() & !safety_presented()
   ==>
   var m: msg_t; k: kind_t;
   begin
@@ -486,14 +542,37 @@ ruleset f: fault_t do
   end;
 endruleset;
 
--- interrupts are held off while replay entries remain
+-- the idle loop: wfi is serializing and ends its epoch, and a restart resumes behind it
+ruleset f: fault_t do
+  rule "core executes wfi"
+    issue_ok() & arch.pc = NumSlots & arch.irqs % 2 = 0 & !asleep & all_verified() &
+    fault_ok(f) & !tick_presented() & !safety_presented()
+  ==>
+  begin
+    retire(K_WFI, f);
+    asleep := true;
+    tick();
+  end;
+endruleset;
+
 ruleset f: fault_t do
   rule "core takes the interrupt"
-    issue_ok() & vic_pending & arch.irqs % 2 = 0 & arch.irqs < 2 * Rises & replay = log_n &
-    all_verified() & fault_ok(f)
+    issue_ok() & tick_presented() & all_verified() & fault_ok(f)
   ==>
   begin
     retire(K_IRQ, f);
+    asleep := false;
+    tick();
+  end;
+endruleset;
+
+ruleset f: fault_t do
+  rule "core takes the safety interrupt"
+    issue_ok() & safety_presented() & all_verified() & fault_ok(f)
+  ==>
+  begin
+    retire(K_SIRQ, f);
+    asleep := false;
     tick();
   end;
 endruleset;
@@ -513,6 +592,16 @@ begin
   tick();
 end;
 
+-- another safety event whose sticky bit raises the interrupt
+rule "safety source fires"
+  safety_events > 0 & !sirq & sm != S_SAFE
+==>
+begin
+  safety_events := safety_events - 1;
+  sirq := true;
+  tick();
+end;
+
 ruleset f: fault_t do
   rule "core receives"
     q[U_CORE].n > 0 & fault_ok(f) & q[U_LS].n < QueueDepth
@@ -527,6 +616,8 @@ ruleset f: fault_t do
         core := C_RUN;
         arch.data := (arch.data + m.value) % 8;
         if load_irq then retire(K_HLOAD, f); else retire(K_DLOAD, f); endif;
+        undefine load_tag;
+        load_irq := false;
       elsif core = C_FLUSHED then
         -- a response to a flushed load is dropped
       else
@@ -536,8 +627,11 @@ ruleset f: fault_t do
       if core = C_RESTORED then error "flush between restore and restart"; endif;
       core := C_FLUSHED;
       serial_wait := false;
+      asleep := false;
+      undefine load_tag;
+      load_irq := false;
       -- the core's kill also voids a device load the epoch unit still holds
-      pend_valid := false;
+      drop_device_load();
     case M_RESTORE:
       if core != C_FLUSHED then error "restore without a flush"; endif;
       core := C_RESTORED;
@@ -593,11 +687,17 @@ begin
       first_acked := true;
       vic_unconfirmed := true;
       vic_entry := m.tag;
-      -- without a checkpoint no rollback can undo the entry
-      if ckpt_valid then
-        entry_open := true;
-        entry_tag := m.tag;
-      endif;
+    endif;
+    -- the handler clears the sticky bit, which is final once a commit covers the entry
+    if m.cls = K_SIRQ then
+      sirq := false;
+      sirq_unconfirmed := true;
+      sirq_entry := m.tag;
+    endif;
+    -- without a checkpoint no rollback can undo the entry
+    if (m.cls = K_IRQ | m.cls = K_SIRQ) & ckpt_valid then
+      entry_open := true;
+      entry_tag := m.tag;
     endif;
     commit_if_done();
   endif;
@@ -618,9 +718,11 @@ begin
   case M_LOADREQ:
     if pend_valid then error "second device load in flight"; endif;
     -- a request from before the flush is void
-    pend_valid := core = C_LOADW;
-    pend_tag := m.tag;
-    pend_addr := m.addr;
+    if core = C_LOADW then
+      pend_valid := true;
+      pend_tag := m.tag;
+      pend_addr := m.addr;
+    endif;
   else
     error "epoch unit: unexpected message";
   endswitch;
@@ -640,7 +742,7 @@ begin
   if replay < log_n then
     if log[replay].addr != pend_addr | log[replay].tag != pend_tag then
       error_event(E_REPLAY);
-      pend_valid := false;
+      drop_device_load();
       return;
     endif;
     m.value := log[replay].value;
@@ -655,7 +757,7 @@ begin
     log_n := log_n + 1;
     replay := log_n;
   endif;
-  pend_valid := false;
+  drop_device_load();
   send(U_CORE, m);
   tick();
 end;
@@ -663,15 +765,6 @@ end;
 -- an instruction that waits for a commit closes the open epoch
 rule "epoch closes for a waiting device load"
   pend_valid & (older_dev_store() | log_n = LogDepth) & closed_last = -1 & open_count > 0
-==>
-begin
-  close_epoch();
-  commit_if_done();
-  tick();
-end;
-
-rule "epoch closes after the last instruction"
-  arch.pc = NumSlots & arch.irqs % 2 = 0 & core = C_RUN & closed_last = -1 & open_count > 0
 ==>
 begin
   close_epoch();
@@ -716,6 +809,11 @@ begin
       vic_redo := true;
       vic_unconfirmed := false;
       undefine vic_entry;
+    endif;
+    if sirq_unconfirmed then
+      sirq := true;
+      sirq_unconfirmed := false;
+      undefine sirq_entry;
     endif;
   elsif closed_last != -1 & t <= closed_last then
     -- the rest of a closed epoch is verified, so it commits at once
@@ -771,6 +869,28 @@ begin
   simple(U_CORE, M_FLUSH);
 end;
 
+procedure request_rollback();
+begin
+  simple(U_RCV, M_ROLLBACK);
+  rb_count := rb_count + 1;
+  sm := S_ROLLBACK;
+  rung_flags := 0;
+  if stuck then rung_rollbacks := rung_rollbacks + 1; endif;
+end;
+
+-- rollback_done_i follows the restart within a few cycles, long before anything re-executed
+-- can commit, so the ladder takes it with the restore
+procedure rollback_done();
+begin
+  sm_commit := false;
+  if rb_pending then
+    rb_pending := false;
+    request_rollback();
+  else
+    sm := S_RUN;
+  endif;
+end;
+
 rule "recovery receives"
   q[U_RCV].n > 0
 ==>
@@ -783,6 +903,9 @@ begin
     if m.gen != ls_gen then
       -- a flag from before a restore is void
     elsif rcv = R_IDLE then
+      -- ERR_RESIDUE sets its sticky bit, and IRQ_ENABLE is set for it
+      sirq := true;
+      if stuck & rung_flags <= RetryMax + 1 then rung_flags := rung_flags + 1; endif;
       if m.tag = count_tag then
         if flag_count <= RetryMax then flag_count := flag_count + 1; endif;
       else
@@ -798,8 +921,9 @@ begin
         rcv := R_RETRY;
       endif;
       if !pending_err then pending_err := true; steps := 0; endif;
-    elsif rcv = R_RETRY then
-      if m.tag < flag_tag then flag_tag := m.tag; endif;
+    else
+      sirq := true;
+      if rcv = R_RETRY & m.tag < flag_tag then flag_tag := m.tag; endif;
     endif;
   case M_ROLLBACK:
     if !ckpt_valid then error "rollback requested without a checkpoint"; endif;
@@ -826,6 +950,7 @@ begin
     assert vcopy.next = flag_tag "verified copy is not at the flagged tag";
     restore(vcopy, false, flag_tag);
     rcv := R_IDLE;
+    undefine flag_tag;
   endif;
   tick();
 end;
@@ -844,7 +969,10 @@ begin
     vcopy_hold := false;
     restore(ckpt, true, committed + 1);
     rcv := R_IDLE;
-    simple(U_SM, M_RBDONE);
+    undefine flag_tag;
+    flag_count := 0;
+    count_tag := -1;
+    rollback_done();
   endif;
   tick();
 end;
@@ -933,6 +1061,8 @@ begin
     -- every rung of the ladder restarts the bound
     steps := 0;
     if reset & reboot_window then
+      -- safe mode holds the core complex in reset
+      core_reset();
       sm := S_SAFE;
       pending_err := false;
     elsif reset then
@@ -940,27 +1070,28 @@ begin
       sm := S_RUN;
       rb_count := 0;
       rb_pending := false;
+      sm_commit := false;
       reboot_window := true;
       pending_err := false;
     elsif sm = S_ROLLBACK then
       rb_pending := true;
     else
-      simple(U_RCV, M_ROLLBACK);
-      rb_count := rb_count + 1;
-      sm := S_ROLLBACK;
-    endif;
-  case M_RBDONE:
-    if sm = S_ROLLBACK & rb_pending then
-      rb_pending := false;
-      simple(U_RCV, M_ROLLBACK);
-      rb_count := rb_count + 1;
-    elsif sm = S_ROLLBACK then
-      sm := S_RUN;
+      request_rollback();
     endif;
   else
     error "safety manager: unexpected message";
   endswitch;
   tick();
+end;
+
+-- A commit counts only while no rollback is under way. Taken after an error of the same cycle,
+-- it falls into the rollback that error starts.
+rule "safety manager takes the commit"
+  sm_commit
+==>
+begin
+  if sm = S_RUN then rb_count := 0; endif;
+  sm_commit := false;
 end;
 
 -- the reboot window closes once the program has run through again
@@ -977,7 +1108,7 @@ function finished(): boolean;
 begin
   return sm = S_SAFE |
          (!reboot_window & core = C_RUN & arch.pc = NumSlots & arch.irqs % 2 = 0 &
-          !vic_pending & !vic_again & !vic_unconfirmed &
+          !vic_pending & !vic_again & !vic_unconfirmed & !sirq & !sirq_unconfirmed &
           committed + 1 = arch.next &
           sb_n = 0 & rcv = R_IDLE & q[U_LS].n = 0 & q[U_EPU].n = 0 & q[U_RCV].n = 0 &
           q[U_CORE].n = 0 & q[U_SM].n = 0 & !vcopy_bad & !vcopy_hold & !pend_valid);
@@ -1003,6 +1134,12 @@ invariant "finished run is exact"
   (arch.data = (pops[ADDR_DEV] * (pops[ADDR_DEV] + 1) / 2 +
                 pops[ADDR_VIC] * (pops[ADDR_VIC] + 1) / 2) % 8 &
    drained_last = 3 & !arch.corrupt);
+
+invariant "stuck divider retried past the limit without a rollback"
+  rung_flags <= RetryMax + 1;
+
+invariant "stuck divider rolled back past the budget without a core reset"
+  rung_rollbacks <= RollbackMax;
 
 invariant "checkpoint never corrupted"
   !ckpt_valid | !ckpt.corrupt;
