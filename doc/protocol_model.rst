@@ -3,9 +3,12 @@ Protocol models
 
 The retry, rollback and escalation protocol was model-checked with rumur before the
 recovery RTL was written. There are two Murphi models in ``model/``, and ``make model``
-builds and runs both. On the shared machine under load the whole run took about six minutes,
-most of it compiling the generated C with ``-O2 -mcx16``. The message-level check itself takes
-about 72 s and the cycle-level one 2 s.
+builds and runs both, together with a copy of the message-level model without the interrupt
+mask, which must fail (see "Interrupts between rollbacks"). The verifiers run with two threads
+(``THREADS`` in ``model/Makefile``). With ``make -j2 model`` the whole run took 287 s on the
+shared machine under a load of about 13, of which about 100 s per model went into compiling the
+generated C with ``-O2 -mcx16``. The message-level check itself takes 171 s, most of it in the
+liveness pass, the copy without the mask under a second and the cycle-level check 1 s.
 
 Message-level model
 -------------------
@@ -14,14 +17,35 @@ Message-level model
 recovery unit and the safety manager as units with one inbound queue each. A unit that
 receives a message its state does not expect stops the check with an error. The program
 is four instructions: a device store, a device load from the same register (the
-store-then-poll case of DR-01), a divide and a memory store. Epochs hold two
-instructions, and the store buffer and the replay log two entries each, so every close
-rule fires. The interrupt source rises twice, the second time only after the first entry has
-been verified once, so that without an upset the two rises are never merged. Each entry is
-serializing and its handler starts with a device read of the source register. The safety
-manager allows two rollbacks to one checkpoint, keeps an error that arrives during a rollback
-pending until the rollback is done, and resets the core complex at the third rollback-class
-error before a commit.
+store-then-poll case of DR-01), a divide and a memory store. After them the core sits in its
+idle loop. The wfi there is serializing, so it ends its epoch, and the core sleeps until an
+interrupt is presented or a flush comes. A restart resumes behind the wfi, and the loop runs it
+again with a new tag. Epochs hold two instructions, and the store buffer and the replay log two
+entries each, so every close rule fires.
+
+There are two interrupt sources. The tick rises twice, the second time only after the first
+entry has been verified once, so that without an upset the two rises are never merged. Each
+tick entry is serializing and its handler starts with a device read of the source register.
+The safety source (VIC source 4) stands for a sticky bit whose ``IRQ_ENABLE`` bit is set.
+Every residue flag that reaches the recovery unit raises it, since ``ERR_RESIDUE`` is enabled,
+and other safety events can raise it at any time, once in a run with transient upsets and
+twice with the stuck divider. Its handler is folded into the entry, which is serializing and
+commits its own epoch. The handler's clear of the sticky bit is final only once a commit covers
+the entry, so a rollback or a core reset before that commit leaves the source pending.
+
+The VIC holds its request to the core low for every source while replay entries remain, while
+the retry sequencer holds a count for an instruction that is not yet verified, and while the
+rollback budget is in use. A pending interrupt is kept and taken when the mask falls. The
+constant ``IrqMask`` switches the last two conditions off.
+
+The safety manager allows two rollbacks to one checkpoint, keeps an error that arrives during a
+rollback pending until the rollback is done, and resets the core complex at the third
+rollback-class error before a commit. Commits reach it as an input of their own, and a commit
+and an error that arrive together are taken in either order. A commit taken during a rollback
+does not count, which covers the RTL's rule for a commit in the cycle of a rollback-class error.
+The model takes ``rollback_done_i`` with the restore, because in the RTL it follows the restart
+by a few cycles, long before a re-executed instruction can commit. The restore of a rollback
+clears the retry count, and safe mode holds the core complex in reset.
 
 Up to two transient upsets are planted anywhere: a residue flag in the main core or in
 the checker, a control upset that makes the retire bundles differ, a flip in the verified
@@ -41,20 +65,42 @@ The model checks these properties:
   freed before it was replayed;
 * the commit captures the verified copy exactly at the epoch's last tag, and a restore
   hands the cores the same tag the epoch unit was rewound to;
-* every error reaches a commit or the next rung of the ladder within 90 protocol steps (60
-  before the second interrupt rise: an interrupt entry between two flags of the stuck divider
-  moves it to a new tag and costs two more retries, and the second entry adds those steps);
-* in a finished run without a core reset, every rise of the interrupt source has given exactly
-  one handler run;
+* every error reaches a commit or the next rung of the ladder within 90 protocol steps;
+* the stuck divider is flagged at most three times between two rungs of the ladder (a rollback
+  request or a core reset) and rolled back at most twice between core resets, so it climbs to
+  the core reset and on to safe mode whatever interrupts are pending;
+* in a finished run without a core reset, every rise of the tick source has given exactly one
+  handler run;
 * from every state the run can still finish or reach safe mode (liveness), and no state
-  is stuck.
+  is stuck. A core asleep in wfi while the mask holds an interrupt off would fail this.
 
 The VIC pends an entry again when a rollback undoes it before its commit, and keeps a rise
 during an outstanding entry in its again bit, as the RTL does. The epoch unit holds the
 handler's device read while a verified entry is unreleased and the checkpoint is valid (design
 review VC-3). Without that hold the handler's read is logged, the rollback leaves it in the
 log, and the re-taken interrupt is held off, so the finished run's sum differs. The model passes
-and explores about MSGSTATES states.
+and explores 4,272,170 states.
+
+Interrupts between rollbacks
+----------------------------
+
+Without the mask for the retry count and the rollback budget (``IrqMask`` false), the
+checker finds an endless climb of the stuck divider. The device store at tag 0 commits, the
+device load at tag 1 follows, and the divide at tag 2 is flagged. The flag raises the safety
+interrupt, the retry restarts the core at tag 2 and the core takes the entry there. The entry
+is verified at tag 2, which clears the retry count of that tag, and its commit returns the
+rollback budget to 0. The divide runs again at tag 3 and is flagged with a count of one, and so
+on at tags 4 and 5, where the fourth flag without a rollback breaks the invariant. In the RTL
+only the watchdog ends this, and a handler that kicks the watchdog loops for good.
+``make model`` builds this copy as ``dcls_msg_nomask`` and passes only if it finds the loop.
+The trace is 39 protocol steps long.
+
+The designer had to decide how long an interrupt may wait. With the mask a flagged instruction
+keeps its count until it is verified, so no entry can come between its flags. After a rollback
+every interrupt waits for the first commit that counts, which comes at the latest with the idle
+loop's wfi. A tick that comes while a stuck unit climbs the ladder therefore waits for the core
+reset. With the mask the model passes, with no deadlock and the ladder climbed whatever the two
+sources do.
 
 Cycle-level model
 -----------------
@@ -82,10 +128,17 @@ What the models leave out
 -------------------------
 
 Data values are abstract (a running sum of the device values), and the cycle model has
-no device loads and no replay log, which the message model covers. Register and CSR
-contents are not modelled, so the CSR compare of case 1 is tested in simulation only.
+no device loads, no replay log and no interrupts, which the message model covers. Register
+and CSR contents are not modelled, so the CSR compare of case 1 is tested in simulation only.
 Request mismatches and their hold (case 5) are in the RTL testbench, not in the models.
-Neither model has a core reset from the watchdog or an AHB timeout.
+Neither model has a core reset from the watchdog or an AHB timeout, or checkpointing off.
+
+The VIC of the message model has two sources and no priorities, and the safety handler has no
+instructions of its own (no write that clears the sticky bit, no watchdog kick, no ``mret``).
+Safety events other than residue flags are limited to one per run with transient upsets and two
+with the stuck divider, because every entry takes a tag. Without the one in the start state
+with transient upsets the check took 39 s and 1,127,211 states, so that event is the first thing
+to drop if the run grows past five minutes.
 
 Findings and decisions
 ----------------------
@@ -144,9 +197,18 @@ repeats it, or the top-level test it asks for.
      - top level: use case 3 (stuck adder bit)
    * - An interrupt moved the stuck instruction to a new tag, which restarted its flag
        count.
-     - Accepted. The count is per tag, and each extra interrupt costs at most two more
-       retries before the limit.
+     - First accepted, because the count is per tag and each extra interrupt cost at most two
+       more retries. With the residue flag raising the safety interrupt it became the loop
+       of the next row.
      - model only
+   * - A stuck divider with the safety interrupt enabled for ``ERR_RESIDUE``: each flag is
+       followed by an entry whose verification clears the count and whose commit frees the
+       rollback budget, so the ladder is never climbed.
+     - The VIC masks every source while a retry count is held for an unverified instruction
+       and while the rollback budget is in use, as well as during a replay. Pending
+       interrupts are kept.
+     - ``dcls_msg_nomask``, top level: stuck divider whose flags raise the safety
+       interrupt, with the core taking it between the retries
 
 Two more decisions were made while writing the models. A rollback clears the retry
 count, so the instruction that reached the limit gets its two retries again, and a
