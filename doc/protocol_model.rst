@@ -207,8 +207,8 @@ repeats it, or the top-level test it asks for.
      - The VIC masks every source while a retry count is held for an unverified instruction
        and while the rollback budget is in use, as well as during a replay. Pending
        interrupts are kept.
-     - ``dcls_msg_nomask``, top level: stuck divider whose flags raise the safety
-       interrupt, with the core taking it between the retries
+     - ``dcls_msg_nomask``, top level ``top_uc3_irq_<build>`` (stuck adder bit with every
+       safety interrupt enabled, a handler that kicks the watchdog and reads the log)
 
 Two more decisions were made while writing the models. A rollback clears the retry
 count, so the instruction that reached the limit gets its two retries again, and a
