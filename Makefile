@@ -16,10 +16,6 @@ KNOWN_FAILURES :=
 include $(sort $(wildcard dv/*/unit.mk)) $(sort $(wildcard dv/top/tests_*.mk))
 
 # Failing tests kept in the suite; each stands in the README's known issues with its reason
-# top_uc3_worst_large, top_uc3_worst_small: use case 3 at its longest gives the safe pattern
-# 2,481 and 2,487 cycles after the first flag, over the 2,000 allowed, and the scoreboard still
-# discards the released stores that the flushed AHB manager writes after the core reset
-KNOWN_FAILURES += top_uc3_worst_large top_uc3_worst_small
 # top_tmr_transient_<build>, top_tmr_stuck_<build>: the triplication reports, SYS.TMR_CORRECTIONS,
 # SYS.TMR_STUCK and ERR_TMR_STUCK are specified but not yet in the RTL, so SYS answers the
 # registers with an error and the predicted ERR_TMR_STUCK entries are missing from the log

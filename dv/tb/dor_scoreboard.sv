@@ -6,6 +6,9 @@ module dor_scoreboard
   input logic       clk_i,
   input logic       rst_ni,
   input logic       core_reset_i,
+  input logic       core_reset_req_i,
+  input ahb_req_t   ahb_req_i,
+  input logic       ahb_ready_i,
   input retire_t    vret_i,
   input tag_event_t commit_i,
   input rewind_t    rewind_i
@@ -32,14 +35,23 @@ module dor_scoreboard
   mismatch_t pending[$];
   store_t pending_stores[$];
   store_t released_stores[$];
+  // Every released AHB store, in release order
+  store_t released_log[$];
 
   // Committed stores to the actuator block, in program order, for the expected wheel stream
   store_t pending_act[$];
   store_t committed_act[$];
 
-  // Set by a test whose stores may be dropped by a core reset or a hung bus
+  // Set by a test whose stores may stay on a hung bus
   bit allow_unsent = 1'b0;
   int unsigned dropped_stores;
+
+  // Released AHB stores and those the AHB manager has taken, and the stores dropped at each
+  // core reset request
+  int unsigned ahb_released;
+  int unsigned ahb_taken;
+  int unsigned reset_drops[$];
+  bit reset_req_q;
   int unsigned errors;
   int unsigned retired;
   int unsigned commits;
@@ -78,7 +90,9 @@ module dor_scoreboard
       report($sformatf("tag %0d pc %08h: %s", entry.tag, entry.pc, entry.text));
     end
     while (pending_stores.size() > 0 && covered(pending_stores[0].tag, tag)) begin
+      released_log.push_back(pending_stores[0]);
       released_stores.push_back(pending_stores.pop_front());
+      ahb_released++;
     end
     while (pending_act.size() > 0 && covered(pending_act[0].tag, tag)) begin
       committed_act.push_back(pending_act.pop_front());
@@ -163,7 +177,6 @@ module dor_scoreboard
   // A write seen on the AHB pins must be the oldest released store
   function automatic void check_ahb_write(logic [31:0] addr, logic [31:0] data, logic [3:0] strb);
     store_t expected;
-    if (released_stores.size() == 0 && allow_unsent) return;
     if (released_stores.size() == 0) begin
       report($sformatf("AHB write %08h=%08h left before its epoch committed", addr, data));
       return;
@@ -182,19 +195,29 @@ module dor_scoreboard
     end
   endfunction
 
-  // Retires first, then the commit and rewind events of the same cycle
+  // The AHB manager is flushed, not reset. The stores it has taken are still written after the
+  // reset, and the released stores it has not taken are dropped. Those are the newest, so they
+  // come off the back of the queue.
+  function automatic void drop_untaken();
+    int unsigned untaken = (ahb_released > ahb_taken) ? ahb_released - ahb_taken : 0;
+    if (untaken > released_stores.size()) untaken = released_stores.size();
+    repeat (untaken) void'(released_stores.pop_back());
+    if (untaken > 0) $display("scoreboard: core reset requested, %0d released AHB stores dropped", untaken);
+    dropped_stores += untaken;
+    reset_drops.push_back(untaken);
+    ahb_released = ahb_taken;
+  endfunction
+
+  // Retires first, then the commit and rewind events of the same cycle. Nothing is released
+  // while a core reset is requested, so a commit then is left to the reset.
   always @(posedge clk_i) begin
     if (rst_ni && enable) begin
-      if (core_reset_i) begin
-        if (pending.size() > 0 || pending_stores.size() > 0) begin
-          discarded += pending.size();
-          pending.delete();
-          pending_stores.delete();
-          pending_act.delete();
-        end
-      end else begin
+      if (ahb_req_i.valid && ahb_req_i.write && ahb_ready_i) ahb_taken++;
+      if (core_reset_req_i && !reset_req_q) drop_untaken();
+      reset_req_q <= core_reset_req_i;
+      if (!core_reset_i) begin
         if (vret_i.valid) check_retire(vret_i);
-        if (commit_i.valid) begin
+        if (commit_i.valid && !core_reset_req_i) begin
           commits++;
           if (dor_iss_dpi_commit(32'(commit_i.tag)) < 0 && !ckpt_off) begin
             report($sformatf("commit of tag %0d that was never retired", commit_i.tag));
@@ -215,17 +238,23 @@ module dor_scoreboard
     end
   end
 
-  // The core complex restarts from the reset vector with the memories as they are. Released
-  // stores that a bounded drain gave up on never reach the bus.
+  // The core complex restarts from the reset vector with the memories as they are. Its
+  // uncommitted epochs are lost, but a verified retire that differs from the model is still an
+  // error.
   always @(posedge core_reset_i) begin
     if (enable) begin
       core_resets++;
+      if (rst_ni) begin
+        foreach (pending[i]) begin
+          report($sformatf("tag %0d pc %08h: %s, held at the core reset", pending[i].tag,
+                           pending[i].pc, pending[i].text));
+        end
+      end
+      pending.delete();
+      pending_stores.delete();
+      pending_act.delete();
       void'(dor_iss_dpi_rollback());
       dor_iss_dpi_reset();
-      if (allow_unsent) begin
-        dropped_stores += released_stores.size();
-        released_stores.delete();
-      end
     end
   end
 
@@ -239,6 +268,9 @@ module dor_scoreboard
     pending_act.delete();
     dropped_stores += released_stores.size();
     released_stores.delete();
+    ahb_released = 0;
+    ahb_taken = 0;
+    reset_req_q = 1'b0;
   endfunction
 
   function automatic void final_check();
@@ -248,9 +280,9 @@ module dor_scoreboard
     if (released_stores.size() > 0 && !allow_unsent) begin
       report($sformatf("%0d committed AHB stores never reached the bus", released_stores.size()));
     end
-    $display("scoreboard: %0d retired, %0d commits, %0d rollbacks, %0d retries, %0d traps, %0d interrupts, %0d device reads, %0d core resets, %0d errors",
+    $display("scoreboard: %0d retired, %0d commits, %0d rollbacks, %0d retries, %0d traps, %0d interrupts, %0d device reads, %0d core resets, %0d released AHB stores dropped, %0d errors",
              retired, commits, rollbacks, retries, traps, interrupts, device_reads, core_resets,
-             errors);
+             dropped_stores, errors);
   endfunction
 
 endmodule

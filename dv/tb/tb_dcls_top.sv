@@ -24,12 +24,15 @@ module tb_dcls_top;
 
   // Scoreboard on the verified retire stream and the epoch events
   dor_scoreboard scoreboard (
-    .clk_i       (clk),
-    .rst_ni      (rst_n),
-    .core_reset_i(core_reset),
-    .vret_i      (dut.vret),
-    .commit_i    (dut.commit),
-    .rewind_i    (dut.rewind)
+    .clk_i           (clk),
+    .rst_ni          (rst_n),
+    .core_reset_i    (core_reset),
+    .core_reset_req_i(dut.core_reset_req),
+    .ahb_req_i       (dut.ahb_req),
+    .ahb_ready_i     (dut.ahb_ready),
+    .vret_i          (dut.vret),
+    .commit_i        (dut.commit),
+    .rewind_i        (dut.rewind)
   );
 
   // AHB writes as they complete on the pins
@@ -252,6 +255,12 @@ module tb_dcls_top;
     disable fork;
     apb_lock = new(1);
     repeat (200) @(posedge clk);
+
+    // Stores that the AHB manager still holds after a core reset or safe-mode entry are written
+    // at the subordinate's pace, up to three of them
+    for (int n = 0; n < 4000 && !scoreboard.allow_unsent && scoreboard.released_stores.size() > 0; n++) begin
+      @(posedge clk);
+    end
 
     scoreboard.final_check();
     if (ahb.protocol_errors != 0) fail($sformatf("%0d AHB-Lite protocol errors", ahb.protocol_errors));

@@ -143,8 +143,8 @@
     end
   endtask
 
-  // Mismatches the scoreboard still holds are dropped with the uncommitted epoch at a core
-  // reset, so they are counted here, before the scoreboard clears them
+  // Mismatches the scoreboard still holds at a core reset are counted here for the report. The
+  // scoreboard fails the test on each of them as well.
   task automatic dbl_reset_watch();
     @(posedge core_reset);
     dbl_reset_cycle = cycle;

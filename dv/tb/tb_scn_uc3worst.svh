@@ -18,7 +18,6 @@
     if (!uc3worst_owns(test_name)) return;
     host_write(SafInjEnable, 32'h1);
     ends_by_testbench = 1'b1;
-    scoreboard.allow_unsent = 1'b1;
     expect_store_drop = 1'b1;
     model.safe_store_drop = 1'b1;
     model.stuck_fault = 1'b1;
@@ -85,6 +84,8 @@
   // The escalation checks, and the timeline from the first flag to the safe pattern
   task automatic uc3worst_finish();
     log_entry_t entries[$];
+    log_entry_t logged[$];
+    int unsigned drops[$];
     int unsigned lost;
     longint onset;
     if (!uc3worst_owns(test_name)) return;
@@ -104,4 +105,20 @@
              core_reset_fall.size() > 0 ? core_reset_fall[0] - onset : -1, safe_rise - onset);
     if (core_reset_fall.size() != 1) fail("the ladder did not reach safe mode through one core reset");
     if (rollbacks_seen != 4) fail($sformatf("%0d rollbacks, the longest path takes four", rollbacks_seen));
+
+    // Drop counts of the core reset and the safe-mode entry
+    drops = scoreboard.reset_drops.find with (item != 0);
+    logged = entries.find with (item.src == ERR_STORE_DROP);
+    $display("MEASURE uc3_worst: %0d released AHB stores dropped at the core reset and %0d at the safe-mode entry",
+             (scoreboard.reset_drops.size() > 0) ? scoreboard.reset_drops[0] : 0,
+             (scoreboard.reset_drops.size() > 1) ? scoreboard.reset_drops[1] : 0);
+    if (logged.size() != drops.size()) begin
+      fail($sformatf("%0d ERR_STORE_DROP entries, the scoreboard dropped stores at %0d requests",
+                     logged.size(), drops.size()));
+    end
+    foreach (logged[i]) begin
+      if (i < drops.size() && logged[i].detail != drops[i]) begin
+        fail($sformatf("ERR_STORE_DROP detail %0d, the scoreboard dropped %0d", logged[i].detail, drops[i]));
+      end
+    end
   endtask
