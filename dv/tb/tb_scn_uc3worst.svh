@@ -14,8 +14,15 @@
     return name == "uc3_worst";
   endfunction
 
+  // +drain_bound=N programs DRAIN_BOUND for a measurement of the path against it. Without it
+  // the register keeps its reset value.
   task automatic uc3worst_configure();
+    int unsigned drain_bound;
     if (!uc3worst_owns(test_name)) return;
+    if ($value$plusargs("drain_bound=%d", drain_bound)) begin
+      host_write(SafDrainBound, drain_bound);
+      $display("uc3_worst: DRAIN_BOUND set to %0d", drain_bound);
+    end
     host_write(SafInjEnable, 32'h1);
     ends_by_testbench = 1'b1;
     expect_store_drop = 1'b1;

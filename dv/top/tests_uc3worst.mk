@@ -9,7 +9,11 @@ $(UC3_WORST_REGION): $(SW_DIR)/uc3_worst/uc3_worst.hex
 	  awk '$$3 == "worst_region" { lo = $$1 } $$3 == "worst_add" { add = $$1 } \
 	       END { if (lo == "" || add == "") exit 1; print lo, add }' > $@.$$$$ && mv $@.$$$$ $@
 
+# UC3_DRAIN_BOUND=N has the host program DRAIN_BOUND to N, to measure the path against it. The
+# suite leaves it at its reset value.
+UC3_DRAIN_BOUND ?=
+
 $(foreach b,$(TOP_BUILDS),\
-  $(eval $(call top_test,uc3_worst,$(b),uc3_worst,uc3_worst,+worst_region=$(UC3_WORST_REGION) +ahb_wait_min=200 +ahb_wait_max=200 +max_cycles=100000))\
+  $(eval $(call top_test,uc3_worst,$(b),uc3_worst,uc3_worst,+worst_region=$(UC3_WORST_REGION) +ahb_wait_min=200 +ahb_wait_max=200 +max_cycles=100000 $(if $(UC3_DRAIN_BOUND),+drain_bound=$(UC3_DRAIN_BOUND))))\
   $(eval test-top_uc3_worst_$(b): $(UC3_WORST_REGION)))
 
