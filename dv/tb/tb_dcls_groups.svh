@@ -23,6 +23,7 @@
 `include "tb_scn_path.svh"
 `include "tb_scn_uc3worst.svh"
 `include "tb_scn_uc3irq.svh"
+`include "tb_scn_storedrop.svh"
 `include "tb_scn_safeupset.svh"
 `include "tb_scn_sensup.svh"
 `include "tb_scn_uartup.svh"
@@ -53,6 +54,7 @@
     path_configure();
     uc3worst_configure();
     uc3irq_configure();
+    storedrop_configure();
     safeupset_configure();
     sensup_configure();
     uartup_configure();
@@ -86,6 +88,7 @@
     if (!handled) path_run(handled);
     if (!handled) uc3worst_run(handled);
     if (!handled) uc3irq_run(handled);
+    if (!handled) storedrop_run(handled);
     if (!handled) safeupset_run(handled);
     if (!handled) sensup_run(handled);
     if (!handled) uartup_run(handled);
@@ -118,6 +121,7 @@
     path_finish();
     uc3worst_finish();
     uc3irq_finish();
+    storedrop_finish();
     safeupset_finish();
     sensup_finish();
     uartup_finish();
