@@ -489,7 +489,8 @@ written yet (``planned``).
      - Top-level ``top_uc3_large`` and ``top_uc3_small``, and for the longest path
        ``top_uc3_worst_large`` and ``top_uc3_worst_small``.
      - ``top_uc3_large`` and ``top_uc3_small`` pass. ``top_uc3_worst_large`` and
-       ``top_uc3_worst_small`` fail at 2,481 and 2,487 cycles (known failures).
+       ``top_uc3_worst_small`` failed at 2,481 and 2,487 cycles with ``DRAIN_BOUND`` at 1,024
+       and pass at 1,713 and 1,719 with its reset value of 256.
    * - RB-9
      - The again bit had no defined end outside the entry's life: after ``PEND_CLR``, a disable,
        a change of type or a core reset that loses the entry it would give a stale interrupt at
@@ -1356,8 +1357,8 @@ written yet (``planned``).
      - Safety manager test ``safety_ladder_drop`` (a commit of four stores at the edge that
        ends a complete drain, stores added at the bound, a safe-mode entry with three waiting),
        which failed before the fix, and ``ahb_core_reset``. ``top_hready_<build>`` and
-       ``top_uc3_worst_<build>`` now expect the drop at their safe-mode entry. A top-level test
-       that checks the count against the bus record is not written yet.
+       ``top_uc3_worst_<build>`` now expect the drop at their safe-mode entry, and
+       ``top_store_drop_<build>`` checks the count of a core reset against the bus record.
      - passes
    * - R9A-2
      - A data phase times out while a released store waits in the manager's skid buffer, with

@@ -141,6 +141,11 @@ Testbench
        the last commit. With checkpointing off every entry is final at once. Stores to the AHB
        regions are released at commit and must then appear on the AHB pins in the same order
        with the same address, strobes and data. A write that appears earlier fails the test.
+       At a core reset every difference still held fails the test. The AHB manager is flushed,
+       not reset, so the released stores it has taken (counted at its request handshake up to
+       the cycle the reset is requested) are still expected on the pins, and the rest are
+       expected dropped. Before its final check a test waits up to 4,000 cycles for the stores
+       the manager still holds.
 
 The plant runs 640 times faster than chip time. It takes a step every 640 cycles, which is
 6.4 ms of plant time, and a control period of 10,000 cycles is 0.1 s of plant time. The control
@@ -295,6 +300,14 @@ Test plan
        data phase four cycles into the reset. The address phase must stay on the bus until
        ``HREADY``, and the AHB writes must match the reference model.
      - Core reset during an AHB wait state, released stores held by the manager.
+   * - ``top_store_drop_<build>``
+     - The program ``store_drop`` makes twelve AHB stores that one commit releases, at 200
+       wait states each, and the host forces a core reset (``ERR_INJECT`` raised to the reset
+       class) once the first is on the bus. The rebooted program makes no scratch store. The
+       ``ERR_STORE_DROP`` detail must equal the released stores that never appear in the AHB
+       record and must not be zero, and at most three may be written after the reset began.
+       Both builds drop 7 of the 12 and write 3 after the reset began.
+     - Bounded drain with a drop at a core reset, stores held by the flushed manager.
    * - ``top_random_init_<build>``
      - ``isa_alu`` started from a random initial state of every flop.
      - Reset of every control flop.
@@ -347,8 +360,9 @@ Test plan
        ALU flip only while the main core is in that stretch, so the flip always waits for the
        add, as a stuck bit would that the program's other adds never expose. Retries,
        rollbacks, the drain, the core reset and safe mode as the model predicts, the log exact,
-       two rollbacks before the core reset and two after it, and the safe pattern within 2,000
-       cycles of the first flag. Known failure, see below.
+       two rollbacks before the core reset and two after it, the safe pattern within 2,000
+       cycles of the first flag, and each ``ERR_STORE_DROP`` detail equal to the released
+       stores that the scoreboard saw dropped. See below.
      - Worst-case time from a permanent fault to the safe pattern.
    * - ``top_uc3_irq_<build>``
      - Use case 3 with the safety interrupt on for every source (``IRQ_ENABLE`` all ones, VIC
@@ -740,10 +754,11 @@ Use case 3 at its longest
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 *Safety manager* gives the terms of the time from the first flag to the safe pattern. The
-longest path of ``top_uc3_worst_<build>`` reaches every term but one, and the safe pattern comes
-2,481 cycles after the first flag in the large build and 2,487 in the small one. The test fails
-its 2,000-cycle check in both builds and is a known failure. The fault log matches the model
-in both. The small build's figures are:
+longest path of ``top_uc3_worst_<build>`` reaches every term but one, and with ``DRAIN_BOUND``
+at its reset value of 256 the safe pattern comes 1,713 cycles after the first flag in the large
+build and 1,719 in the small one, within the 2,000 cycles. The fault log matches the model in
+both, with 4 stores dropped at the core reset and 8 at the safe-mode entry, as the scoreboard
+counts them. The small build's figures are:
 
 .. list-table:: Use case 3, longest path, small build (cycles after the first flag)
    :header-rows: 1
@@ -764,27 +779,30 @@ in both. The small build's figures are:
      - 518 to 552
      - 34
    * - drain of the released AHB stores up to ``DRAIN_BOUND``, ``ERR_STORE_DROP``
-     - 552 to 1,579
-     - 1,027
+     - 552 to 812
+     - 260
    * - HOLD and the reboot
-     - 1,579 to 1,590
-     - 11
+     - 812 to 822
+     - 10
    * - rebooted program to the fault (start-up code, twelve stores, the epoch)
-     - 1,590 to 1,931
+     - 822 to 1,163
      - 341
    * - three rungs with two rollbacks, ``ERR_ROLLBACK_FAIL`` inside the reboot window
-     - 1,931 to 2,483
+     - 1,163 to 1,715
      - 552
    * - safe pattern
-     - 2,487
+     - 1,719
      - 4
 
 The large build differs by a few cycles per rung. The term that is not reached is the wait for
 outstanding loads before a rollback (up to 255 cycles). A load is outstanding at a flag only
 when it is younger than the flagged add and goes to the AHB, and the retry waits at most 16
 cycles for it before it raises ``ERR_RETRY_LIMIT``. A slow AHB load there therefore cuts the
-rung short instead of lengthening the rollback. Note that the drain alone takes 1,027 of the
-2,487 cycles, and a rung over a full epoch about 260.
+rung short instead of lengthening the rollback. Only the drain depends on a setting, so the path
+grows cycle for cycle with ``DRAIN_BOUND``. *Safety manager* (section "Escalation ladder") gives
+the runs with other values of the bound and the largest value that keeps the path within 2,000
+cycles. With the earlier reset value of 1,024 the drain took 1,028 cycles and the path 2,481
+and 2,487.
 
 The interrupt-entry hold in the small build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -166,17 +166,74 @@ reset reboots from the ITCM, the program meets the fault again inside the reboot
 the reset-class error there enters safe mode.
 
 Use case 3 asks for the safe pattern within 2,000 cycles of the first flagged result. The time
-is the sum of the rungs. Each rung takes three executions of the failing instruction with two
-retries, the rollback (flush, wait for outstanding loads, restore) and the re-execution from
-the checkpoint to the failing instruction, which can be up to the two unverified epochs (255
-instructions). After the last rung come the drain, which waits up to ``DRAIN_BOUND`` cycles
-(1,024 at reset) while released stores are pending, the 9 cycles of HOLD, the rebooted
-program's run to the fault and its own rungs, three when it commits before it meets the fault.
-The stuck adder bit of ``top_uc3_large`` and ``top_uc3_small`` gives the safe pattern 196
-cycles after the first flag in both builds, with two rollbacks and one core reset. When the fault
-is met late in long epochs and released AHB stores hold the drain, the sum passes 2,000 cycles.
-``top_uc3_worst_large`` and ``top_uc3_worst_small`` drive that path and measure 2,481 and 2,487
-cycles (*Verification*, "Use case 3 at its longest").
+is the sum of the ladder's steps, in cycles::
+
+   T = R_before + D + 10 + P + R_after + 4
+
+``R_before`` is the rungs up to ``ERR_ROLLBACK_FAIL``. Each rung takes three executions of the
+failing instruction with two retries, the rollback (flush, wait for outstanding loads, restore)
+and the re-execution from the checkpoint to the failing instruction, which can be up to the two
+unverified epochs (255 instructions). ``D`` is the drain, from ``ERR_ROLLBACK_FAIL`` to the drop
+count. It takes ``DRAIN_BOUND`` + 4 cycles when released stores are still pending at the bound,
+and less when the buffer empties first. HOLD and the release take 10 cycles. ``P`` is the
+rebooted program's run to the fault and ``R_after`` its own rungs, three when it commits before
+it meets the fault, and safe mode follows the last ``ERR_ROLLBACK_FAIL`` 4 cycles later. The
+stuck adder bit of ``top_uc3_large`` and ``top_uc3_small`` gives the safe pattern 196 cycles
+after the first flag in both builds, with two rollbacks and one core reset.
+
+On the longest path the fault is met late in long epochs and twelve released AHB stores at 200
+wait states hold the drain for the whole bound (*Verification*, "Use case 3 at its longest").
+Every term but ``D`` is then fixed by the program: ``R_before`` and ``R_after`` are 548 cycles
+each in the large build and 552 in the small one, and ``P`` is 343 and 341. The sum is therefore
+1,457 + ``DRAIN_BOUND`` cycles in the large build and 1,463 + ``DRAIN_BOUND`` in the small one.
+``top_uc3_worst_large`` and ``top_uc3_worst_small`` measure it with ``DRAIN_BOUND`` at its reset
+value, and ``make test-top_uc3_worst_<build> UC3_DRAIN_BOUND=N`` has the host program N before
+the cores start:
+
+.. list-table:: Use case 3, longest path, against ``DRAIN_BOUND``
+   :header-rows: 1
+
+   * - ``DRAIN_BOUND``
+     - Safe pattern after the first flag, large build
+     - Small build
+     - Stores dropped at the core reset
+   * - 256 (reset)
+     - 1,713
+     - 1,719
+     - 4
+   * - 384
+     - 1,841
+     - 1,847
+     - 4
+   * - 512
+     - 1,969
+     - 1,975
+     - 3
+   * - 537
+     - 1,994
+     - 2,000
+     - 3
+   * - 543
+     - 2,000
+     - 2,006
+     - 3
+   * - 768
+     - 2,225
+     - 2,231
+     - 2
+   * - 1,024
+     - 2,481
+     - 2,487
+     - 1
+
+The longest path stays within 2,000 cycles up to a ``DRAIN_BOUND`` of 543 in the large build
+and 537 in the small one, so 537 is the largest value that holds in both. Software that raises
+the bound trades a later safe pattern for fewer dropped stores. Every cycle added to the bound
+delays the safe pattern by a cycle whenever a core reset meets a slow drain, and in return the
+drain writes more of the committed stores before the reset, so fewer are lost and counted in
+``ERR_STORE_DROP``. With stores of 200 wait states each, one store more is saved for about 200
+cycles of bound: 1,024 drops one store where 256 drops four, and gives the safe pattern 768
+cycles later.
 
 A core reset first waits in DRAIN until ``released_pending_i`` is zero or ``DRAIN_BOUND``
 cycles have passed. The ladder then holds ``core_reset_req_o`` for 9 cycles (HOLD) and releases
