@@ -3,6 +3,8 @@
 // reset the whole block or the core complex for a cycle. Each power-on chain is a two-flop
 // synchronizer that the pin clears and that loads 1, so an upset copy heals within two edges.
 // The core-complex stage loads the voted power-on reset and the request every cycle.
+// Unlike dor_tmr_reg, the copies report no mismatch, because the power-on chains can differ
+// for a cycle when the pin is released near a clock edge.
 `include "dor_assert.svh"
 
 module dor_rst_gen (

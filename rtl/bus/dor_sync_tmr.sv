@@ -26,7 +26,8 @@ module dor_sync_tmr #(
   end
 
   // A change of the input that the chains catch one edge apart still gives one change here,
-  // because each chain moves once and the vote follows the second
+  // because each chain moves once and the vote follows the second. For the same reason the
+  // chains report no mismatch, unlike dor_tmr_reg: they can differ for a cycle with no upset.
   assign q_o = (chain[0] & chain[1]) | (chain[0] & chain[2]) | (chain[1] & chain[2]);
 
 endmodule

@@ -1,6 +1,7 @@
 // Triplicated register for control state that no compare or check bit watches. Every copy
 // loads the majority of the three each cycle it is not written, so a single upset is outvoted
 // at once and rewritten at the next edge, and the state seen by the logic never changes.
+// mismatch_o is high while the copies differ, which the system registers count per unit.
 `include "dor_assert.svh"
 
 module dor_tmr_reg #(
@@ -14,7 +15,8 @@ module dor_tmr_reg #(
   input  logic             rst_ni,
   input  logic             en_i,
   input  logic [Width-1:0] d_i,
-  output logic [Width-1:0] q_o
+  output logic [Width-1:0] q_o,
+  output logic             mismatch_o
 );
 
   // Synthesis joins equal flops unless each copy is kept
@@ -40,8 +42,26 @@ module dor_tmr_reg #(
     end
   end
 
+  // Copies that differ
+  logic [Width-1:0] differ;
+
+  assign differ = (copy_a_q ^ copy_b_q) | (copy_a_q ^ copy_c_q);
+
   if (CheckKnown) begin : g_known
+    assign mismatch_o = |differ;
+
     `DOR_ASSERT_KNOWN(VotedKnown_A, q_o)
+    `DOR_ASSERT_KNOWN(MismatchKnown_A, mismatch_o)
+  end else begin : g_known_bits
+    // All three copies of a data word can hold the same unknown bits in four-state simulation,
+    // and their XOR is then unknown. We report only known differences: the if takes its else
+    // branch on an unknown condition, and synthesis sees the plain OR of the XORs.
+    always_comb begin
+      mismatch_o = 1'b0;
+      if (|differ) begin
+        mismatch_o = 1'b1;
+      end
+    end
   end
 
 `ifdef FORMAL

@@ -347,6 +347,21 @@ package dor_pkg;
     logic [15:0] ahb_timeout;
   } sys_cfg_t;
 
+  // Units whose triplicated registers report copy mismatches to the system registers
+  typedef enum logic [3:0] {
+    TMR_CORE_MAIN    = 4'd0,
+    TMR_CORE_CHECKER = 4'd1,
+    TMR_RECOVERY     = 4'd2,  // lockstep comparator, checkpoint, retry, rollback
+    TMR_EPOCH        = 4'd3,
+    TMR_ITCM         = 4'd4,
+    TMR_DTCM         = 4'd5,
+    TMR_SYSTEM       = 4'd6,  // buses, TCM error merge, VIC, timer, system registers
+    TMR_SENSOR       = 4'd7,
+    TMR_ACTUATOR     = 4'd8,
+    TMR_SAFETY       = 4'd9
+  } tmr_unit_e;
+  localparam int unsigned NumTmrUnits = 10;
+
   // Injection requests from the safety manager, one-cycle pulses
   typedef struct packed {
     logic       valid;
