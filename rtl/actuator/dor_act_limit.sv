@@ -25,7 +25,8 @@ module dor_act_limit
   output logic       clamp_magnitude_o,
   output logic       clamp_slew_o,
   output logic       check_err_o,
-  output logic       applied_err_o
+  output logic       applied_err_o,
+  output logic       tmr_mismatch_o
 );
 
   localparam int unsigned WideW = CmdW + 2;
@@ -50,6 +51,12 @@ module dor_act_limit
   assign magnitude = wide_t'(limit_i.magnitude);
   assign slew_low  = previous - slew;
   assign slew_high = previous + slew;
+
+  // Copy mismatches of the triplicated registers
+  logic flags_mismatch;
+  logic applied_mismatch;
+
+  assign tmr_mismatch_o = flags_mismatch || applied_mismatch;
 
   // Slew first, so that the magnitude limit always holds
   always_comb begin
@@ -111,11 +118,12 @@ module dor_act_limit
     .Width     ($bits(flags_t)),
     .ResetValue('0)
   ) u_flags (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (flags_d),
-    .q_o   (flags_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (flags_d),
+    .q_o       (flags_q),
+    .mismatch_o(flags_mismatch)
   );
 
   assign check_err_q   = flags_q.check_err;
@@ -133,11 +141,12 @@ module dor_act_limit
     .Width     ($bits(act_word_t)),
     .ResetValue(ActZero)
   ) u_applied (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (applied_write),
-    .d_i   (applied_d),
-    .q_o   (applied_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (applied_write),
+    .d_i       (applied_d),
+    .q_o       (applied_q),
+    .mismatch_o(applied_mismatch)
   );
 
   assign applied_o         = applied_q;

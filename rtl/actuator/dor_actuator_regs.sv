@@ -35,12 +35,28 @@ module dor_actuator_regs
   input  act_word_t  [   NumMtqW-1:0]           mtq_applied_i,
   input  logic       [NumActChan-1:0]           clamp_magnitude_i,
   input  logic       [NumActChan-1:0]           clamp_slew_i,
-  input  logic       [NumActChan-1:0]           check_err_i
+  input  logic       [NumActChan-1:0]           check_err_i,
+  output logic                                  tmr_mismatch_o
 );
 
   localparam int unsigned ChanSelW = 4;
   localparam int unsigned PageLsb = 8;
   localparam int unsigned ReleaseCntW = 16;
+
+  // Copy mismatches of the triplicated registers
+  logic [NumWheel-1:0] wheel_staged_mismatch;
+  logic [NumMtqW-1:0] mtq_staged_mismatch;
+  logic baud_div_mismatch;
+  logic [NumWheel-1:0] wheel_limit_mismatch;
+  logic [NumMtqW-1:0] mtq_limit_mismatch;
+  logic [NumMtqW-1:0] pwm_cfg_mismatch;
+  logic clamp_mismatch;
+  logic check_err_mismatch;
+  logic rsp_mismatch;
+
+  assign tmr_mismatch_o = |{wheel_staged_mismatch, mtq_staged_mismatch, baud_div_mismatch,
+                            wheel_limit_mismatch, mtq_limit_mismatch, pwm_cfg_mismatch,
+                            clamp_mismatch, check_err_mismatch, rsp_mismatch};
 
   // Request decode
   reg_off_t offset;
@@ -111,11 +127,12 @@ module dor_actuator_regs
       .Width     ($bits(act_word_t)),
       .ResetValue(ActZero)
     ) u_staged (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .en_i  (wheel_cmd_write_o[w]),
-      .d_i   (staged_d),
-      .q_o   (wheel_staged_q[w])
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (wheel_cmd_write_o[w]),
+      .d_i       (staged_d),
+      .q_o       (wheel_staged_q[w]),
+      .mismatch_o(wheel_staged_mismatch[w])
     );
   end
 
@@ -130,11 +147,12 @@ module dor_actuator_regs
       .Width     ($bits(act_word_t)),
       .ResetValue(ActZero)
     ) u_staged (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .en_i  (mtq_cmd_write_o[m]),
-      .d_i   (staged_d),
-      .q_o   (mtq_staged_q[m])
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (mtq_cmd_write_o[m]),
+      .d_i       (staged_d),
+      .q_o       (mtq_staged_q[m]),
+      .mismatch_o(mtq_staged_mismatch[m])
     );
   end
 
@@ -144,11 +162,12 @@ module dor_actuator_regs
     .Width     (BaudDivW),
     .ResetValue(BaudDivW'(BaudDivReset))
   ) u_baud_div (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (baud_div_write),
-    .d_i   (BaudDivW'(apply_strb(word_t'(baud_div_q), reg_req_i.wdata, reg_req_i.strb))),
-    .q_o   (baud_div_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (baud_div_write),
+    .d_i       (BaudDivW'(apply_strb(word_t'(baud_div_q), reg_req_i.wdata, reg_req_i.strb))),
+    .q_o       (baud_div_q),
+    .mismatch_o(baud_div_mismatch)
   );
 
   for (genvar w = 0; w < NumWheel; w++) begin : gen_wheel_limit
@@ -156,11 +175,12 @@ module dor_actuator_regs
       .Width     ($bits(act_limit_t)),
       .ResetValue(ActLimitReset)
     ) u_limit (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .en_i  (wheel_write[w] && chan_reg == ActChanLimit),
-      .d_i   (apply_strb(wheel_limit_q[w], reg_req_i.wdata, reg_req_i.strb)),
-      .q_o   (wheel_limit_q[w])
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (wheel_write[w] && chan_reg == ActChanLimit),
+      .d_i       (apply_strb(wheel_limit_q[w], reg_req_i.wdata, reg_req_i.strb)),
+      .q_o       (wheel_limit_q[w]),
+      .mismatch_o(wheel_limit_mismatch[w])
     );
   end
 
@@ -169,22 +189,24 @@ module dor_actuator_regs
       .Width     ($bits(act_limit_t)),
       .ResetValue(ActLimitReset)
     ) u_limit (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .en_i  (mtq_write[m] && chan_reg == ActChanLimit),
-      .d_i   (apply_strb(mtq_limit_q[m], reg_req_i.wdata, reg_req_i.strb)),
-      .q_o   (mtq_limit_q[m])
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (mtq_write[m] && chan_reg == ActChanLimit),
+      .d_i       (apply_strb(mtq_limit_q[m], reg_req_i.wdata, reg_req_i.strb)),
+      .q_o       (mtq_limit_q[m]),
+      .mismatch_o(mtq_limit_mismatch[m])
     );
 
     dor_tmr_reg #(
       .Width     ($bits(pwm_cfg_t)),
       .ResetValue(PwmCfgReset)
     ) u_pwm_cfg (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .en_i  (mtq_write[m] && chan_reg == ActChanPwm),
-      .d_i   (pwm_cfg_t'(apply_strb(word_t'(pwm_cfg_q[m]), reg_req_i.wdata, reg_req_i.strb))),
-      .q_o   (pwm_cfg_q[m])
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (mtq_write[m] && chan_reg == ActChanPwm),
+      .d_i       (pwm_cfg_t'(apply_strb(word_t'(pwm_cfg_q[m]), reg_req_i.wdata, reg_req_i.strb))),
+      .q_o       (pwm_cfg_q[m]),
+      .mismatch_o(pwm_cfg_mismatch[m])
     );
   end
 
@@ -223,11 +245,12 @@ module dor_actuator_regs
     .Width     ($bits(clamp_t)),
     .ResetValue('0)
   ) u_clamp (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (clamp_d),
-    .q_o   (clamp_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (clamp_d),
+    .q_o       (clamp_q),
+    .mismatch_o(clamp_mismatch)
   );
 
   assign clamp_magnitude_q = clamp_q.magnitude;
@@ -238,11 +261,12 @@ module dor_actuator_regs
     .Width     (NumActChan),
     .ResetValue('0)
   ) u_check_err (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   ((check_err_q & ~check_err_clear) | check_err_i),
-    .q_o   (check_err_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       ((check_err_q & ~check_err_clear) | check_err_i),
+    .q_o       (check_err_q),
+    .mismatch_o(check_err_mismatch)
   );
 
   // Read mux
@@ -305,13 +329,14 @@ module dor_actuator_regs
   end
 
   dor_reg_rsp u_reg_rsp (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .valid_i(reg_req_i.valid),
-    .write_i(reg_req_i.write),
-    .rdata_i(rdata),
-    .err_i  (!mapped || (is_write && !write_allowed)),
-    .rsp_o  (reg_rsp_o)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .valid_i       (reg_req_i.valid),
+    .write_i       (reg_req_i.write),
+    .rdata_i       (rdata),
+    .err_i         (!mapped || (is_write && !write_allowed)),
+    .rsp_o         (reg_rsp_o),
+    .tmr_mismatch_o(rsp_mismatch)
   );
   assign release_o = release_write;
   for (genvar w = 0; w < NumWheel; w++) begin : gen_wheel_cmd_write

@@ -24,7 +24,8 @@ module dor_actuator_unit
   output logic       [NumWheel-1:0]               wheel_inhibit_o,
   output logic       [ NumMtqW-1:0][NumGates-1:0] mtq_gate_o,
   output err_event_t                              err_o,
-  output logic                                    irq_o
+  output logic                                    irq_o,
+  output logic                                    tmr_mismatch_o
 );
 
   logic release_write;
@@ -50,6 +51,18 @@ module dor_actuator_unit
   logic [NumActChan-1:0] check_applied;
   logic [NumActChan-1:0] check_abandon;
 
+  // Copy mismatches of the triplicated registers
+  logic regs_mismatch;
+  logic release_mismatch;
+  logic [NumWheel-1:0] wheel_limit_mismatch;
+  logic [NumWheel-1:0] tx_mismatch;
+  logic [NumMtqW-1:0] mtq_limit_mismatch;
+  logic [NumMtqW-1:0] pwm_mismatch;
+  logic report_mismatch;
+
+  assign tmr_mismatch_o = |{regs_mismatch, release_mismatch, wheel_limit_mismatch, tx_mismatch,
+                            mtq_limit_mismatch, pwm_mismatch, report_mismatch};
+
   dor_actuator_regs #(
     .NumWheel(NumWheel),
     .NumMtq  (NumMtq)
@@ -74,7 +87,8 @@ module dor_actuator_unit
     .mtq_applied_i    (mtq_applied),
     .clamp_magnitude_i(clamp_magnitude),
     .clamp_slew_i     (clamp_slew),
-    .check_err_i      (check_err)
+    .check_err_i      (check_err),
+    .tmr_mismatch_o   (regs_mismatch)
   );
 
   // Frames go out the cycle after the limiters took the release. The pulse is triplicated,
@@ -83,11 +97,12 @@ module dor_actuator_unit
     .Width     (1),
     .ResetValue(1'b0)
   ) u_release (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (release_write && !safe_mode_i),
-    .q_o   (release_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (release_write && !safe_mode_i),
+    .q_o       (release_q),
+    .mismatch_o(release_mismatch)
   );
 
   // Wheels
@@ -109,25 +124,27 @@ module dor_actuator_unit
       .clamp_magnitude_o(clamp_magnitude[w]),
       .clamp_slew_o     (clamp_slew[w]),
       .check_err_o      (limit_err),
-      .applied_err_o    (applied_err)
+      .applied_err_o    (applied_err),
+      .tmr_mismatch_o   (wheel_limit_mismatch[w])
     );
 
     // A zeroed applied command goes to the wheel at once
     dor_wheel_tx #(
       .WheelIndex(w)
     ) u_tx (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .send_i     (release_q || applied_err),
-      .command_i  (wheel_applied[w]),
-      .baud_div_i (baud_div),
-      .safe_mode_i(safe_mode_i),
-      .tx_o       (wheel_tx[w]),
-      .busy_o     (wheel_busy[w]),
-      .done_o     (wheel_done[w]),
-      .check_err_o(tx_err),
-      .abandon_o  (tx_abandon),
-      .seq_o      (wheel_seq[w])
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .send_i        (release_q || applied_err),
+      .command_i     (wheel_applied[w]),
+      .baud_div_i    (baud_div),
+      .safe_mode_i   (safe_mode_i),
+      .tx_o          (wheel_tx[w]),
+      .busy_o        (wheel_busy[w]),
+      .done_o        (wheel_done[w]),
+      .check_err_o   (tx_err),
+      .abandon_o     (tx_abandon),
+      .seq_o         (wheel_seq[w]),
+      .tmr_mismatch_o(tx_mismatch[w])
     );
 
     assign check_err[w]     = limit_err || tx_err;
@@ -161,17 +178,19 @@ module dor_actuator_unit
       .clamp_magnitude_o(clamp_magnitude[MaxWheel+m]),
       .clamp_slew_o     (clamp_slew[MaxWheel+m]),
       .check_err_o      (limit_err),
-      .applied_err_o    (applied_err)
+      .applied_err_o    (applied_err),
+      .tmr_mismatch_o   (mtq_limit_mismatch[m])
     );
 
     dor_mtq_pwm u_pwm (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .duty_i     (mtq_applied[m]),
-      .cfg_i      (pwm_cfg[m]),
-      .safe_mode_i(safe_mode_i),
-      .gate_o     (mtq_gate[m]),
-      .check_err_o(pwm_err)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .duty_i        (mtq_applied[m]),
+      .cfg_i         (pwm_cfg[m]),
+      .safe_mode_i   (safe_mode_i),
+      .gate_o        (mtq_gate[m]),
+      .check_err_o   (pwm_err),
+      .tmr_mismatch_o(pwm_mismatch[m])
     );
 
     assign check_err[MaxWheel+m]     = limit_err || pwm_err;
@@ -190,9 +209,11 @@ module dor_actuator_unit
   if (NumMtq == 0) begin : gen_mtq_absent
     logic unused_mtq;
 
-    assign unused_mtq  = ^{mtq_staged, mtq_limit, pwm_cfg, mtq_cmd_write};
-    assign mtq_applied = '0;
-    assign mtq_gate    = '0;
+    assign unused_mtq         = ^{mtq_staged, mtq_limit, pwm_cfg, mtq_cmd_write};
+    assign mtq_applied        = '0;
+    assign mtq_gate           = '0;
+    assign mtq_limit_mismatch = '0;
+    assign pwm_mismatch       = '0;
   end
 
   // Check errors leave one per cycle, lowest channel first. A zeroed applied value and a
@@ -244,11 +265,12 @@ module dor_actuator_unit
     .Width     ($bits(report_t)),
     .ResetValue('0)
   ) u_report (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (report_d),
-    .q_o   (report_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (report_d),
+    .q_o       (report_q),
+    .mismatch_o(report_mismatch)
   );
 
   // Event detail, covered by its parity over the only bits that can be set

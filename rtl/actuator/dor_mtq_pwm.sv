@@ -18,7 +18,8 @@ module dor_mtq_pwm
   input  pwm_cfg_t                 cfg_i,
   input  logic                     safe_mode_i,
   output logic      [NumGates-1:0] gate_o,
-  output logic                     check_err_o
+  output logic                     check_err_o,
+  output logic                     tmr_mismatch_o
 );
 
   localparam int unsigned MagW = CmdW + 1;
@@ -31,6 +32,14 @@ module dor_mtq_pwm
     LEG_HIGH,
     LEG_LOW
   } leg_drive_e;
+
+  // Copy mismatches of the triplicated registers
+  logic period_mismatch;
+  logic duty_mismatch;
+  logic check_err_mismatch;
+  logic [NumLegs-1:0] leg_mismatch;
+
+  assign tmr_mismatch_o = |{period_mismatch, duty_mismatch, check_err_mismatch, leg_mismatch};
 
   // Period counter and held duty
   typedef struct packed {
@@ -65,11 +74,12 @@ module dor_mtq_pwm
     .Width     ($bits(period_state_t)),
     .ResetValue('0)
   ) u_period (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (period_d),
-    .q_o   (period_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (period_d),
+    .q_o       (period_q),
+    .mismatch_o(period_mismatch)
   );
 
   // A duty that fails its check at the period start is taken as zero. The limiter sets the
@@ -79,11 +89,12 @@ module dor_mtq_pwm
     .Width     ($bits(act_word_t)),
     .ResetValue(ActZero)
   ) u_duty (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (period_start),
-    .d_i   (act_word_ok(duty_i) ? duty_i : ActZero),
-    .q_o   (duty_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (period_start),
+    .d_i       (act_word_ok(duty_i) ? duty_i : ActZero),
+    .q_o       (duty_q),
+    .mismatch_o(duty_mismatch)
   );
 
   // Triplicated, because an upset would raise ERR_ACT_CHECK
@@ -91,11 +102,12 @@ module dor_mtq_pwm
     .Width     (1),
     .ResetValue(1'b0)
   ) u_check_err (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (!period_start && !duty_ok && !period_q.fault),
-    .q_o   (check_err_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (!period_start && !duty_ok && !period_q.fault),
+    .q_o       (check_err_q),
+    .mismatch_o(check_err_mismatch)
   );
 
   // Leg drive
@@ -160,11 +172,12 @@ module dor_mtq_pwm
       .Width     ($bits(leg_state_t)),
       .ResetValue('0)
     ) u_leg (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .en_i  (1'b1),
-      .d_i   (leg_d),
-      .q_o   (leg_q)
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (1'b1),
+      .d_i       (leg_d),
+      .q_o       (leg_q),
+      .mismatch_o(leg_mismatch[l])
     );
 
     assign high_on_q[l] = leg_q.high_on;

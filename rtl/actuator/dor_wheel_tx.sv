@@ -29,7 +29,8 @@ module dor_wheel_tx
   output logic                     done_o,
   output logic                     check_err_o,
   output logic                     abandon_o,
-  output logic      [    SeqW-1:0] seq_o
+  output logic      [    SeqW-1:0] seq_o,
+  output logic                     tmr_mismatch_o
 );
 
   localparam int unsigned ByteIdxW = $clog2(WheelFrameBytes);
@@ -82,6 +83,13 @@ module dor_wheel_tx
   logic start_frame;
   act_word_t start_cmd;
   logic cut;
+
+  // Copy mismatches of the triplicated registers
+  logic regs_mismatch;
+  logic report_mismatch;
+  logic queue_mismatch;
+
+  assign tmr_mismatch_o = regs_mismatch || report_mismatch || queue_mismatch;
 
   // Check bits of the transmitter's own state
   logic shift_parity_q;
@@ -353,11 +361,12 @@ module dor_wheel_tx
     .Width     ($bits(tx_regs_t)),
     .ResetValue(TxRegsReset)
   ) u_regs (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (regs_d),
-    .q_o   (regs_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (regs_d),
+    .q_o       (regs_q),
+    .mismatch_o(regs_mismatch)
   );
 
   assign state_q            = regs_q.state;
@@ -392,11 +401,12 @@ module dor_wheel_tx
     .Width     ($bits(report_t)),
     .ResetValue('0)
   ) u_report (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   ({safe_done_d, done_d, check_err_d, abandon_d}),
-    .q_o   (report_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       ({safe_done_d, done_d, check_err_d, abandon_d}),
+    .q_o       (report_q),
+    .mismatch_o(report_mismatch)
   );
 
   assign safe_done_q = report_q.safe_done;
@@ -419,11 +429,12 @@ module dor_wheel_tx
     .Width     ($bits(queue_t)),
     .ResetValue('0)
   ) u_queue (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   ({pending_d, resend_d, in_flight_d, resent_d}),
-    .q_o   (queue_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       ({pending_d, resend_d, in_flight_d, resent_d}),
+    .q_o       (queue_q),
+    .mismatch_o(queue_mismatch)
   );
 
   assign pending_q   = queue_q.pending;

@@ -35,7 +35,8 @@ module dor_ahb_mgr
   input  logic        hresp_i,
 
   output err_event_t err_store_o,
-  output err_event_t err_timeout_o
+  output err_event_t err_timeout_o,
+  output logic       tmr_mismatch_o
 );
 
   // AHB encodings
@@ -246,11 +247,12 @@ module dor_ahb_mgr
     .Width     ($bits(state_t)),
     .ResetValue('0)
   ) u_state (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (state_d),
-    .q_o   (state_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (state_d),
+    .q_o       (state_q),
+    .mismatch_o(tmr_mismatch_o)
   );
 
   // Event address, single like the detail of every error event

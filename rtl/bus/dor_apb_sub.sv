@@ -40,7 +40,8 @@ module dor_apb_sub
   // Register fabric
   output reg_req_t reg_req_o,
   input  logic     reg_ready_i,
-  input  reg_rsp_t reg_rsp_i
+  input  reg_rsp_t reg_rsp_i,
+  output logic     tmr_mismatch_o
 );
 
   localparam int unsigned NumBytes = XLEN / 8;
@@ -108,6 +109,12 @@ module dor_apb_sub
   assign addr_q   = capture_q.addr;
   assign wdata_q  = capture_q.wdata;
   assign strb_q   = capture_q.strb;
+
+  // Copy mismatches of the triplicated registers
+  logic ctrl_mismatch;
+  logic capture_mismatch;
+
+  assign tmr_mismatch_o = ctrl_mismatch || capture_mismatch;
 
   // Transfer capture and sequencing
   target_e target;
@@ -184,11 +191,12 @@ module dor_apb_sub
     .Width     ($bits(ctrl_t)),
     .ResetValue({ST_IDLE, TARGET_NONE, 1'b0})
   ) u_ctrl (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (ctrl_d),
-    .q_o   (ctrl_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (ctrl_d),
+    .q_o       (ctrl_q),
+    .mismatch_o(ctrl_mismatch)
   );
 
   // PWDATA need not be valid in a read, so the copies may hold unknown data that nothing reads
@@ -205,11 +213,12 @@ module dor_apb_sub
     .ResetValue('0),
     .CheckKnown(1'b0)
   ) u_capture (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (capture),
-    .d_i   (capture_d),
-    .q_o   (capture_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (capture),
+    .d_i       (capture_d),
+    .q_o       (capture_q),
+    .mismatch_o(capture_mismatch)
   );
 
   // Read data, the last stage before PRDATA

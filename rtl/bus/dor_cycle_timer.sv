@@ -15,7 +15,8 @@ module dor_cycle_timer
   input  reg_req_t             reg_req_i,
   output reg_rsp_t             reg_rsp_o,
   output logic                 tick_o,
-  output logic     [TimeW-1:0] time_o
+  output logic     [TimeW-1:0] time_o,
+  output logic                 tmr_mismatch_o
 );
 
   localparam reg_off_t CycleLoOff = 12'h000;
@@ -30,6 +31,18 @@ module dor_cycle_timer
   // 64 cycles make one microsecond at 64 MHz
   localparam int unsigned TimeShift = 6;
   localparam word_t PeriodReset = 32'd64000;
+
+  // Copy mismatches of the triplicated registers
+  logic cycle_lo_mismatch;
+  logic cycle_hi_mismatch;
+  logic cfg_mismatch;
+  logic phase_mismatch;
+  logic period_count_mismatch;
+  logic tick_mismatch;
+  logic rsp_mismatch;
+
+  assign tmr_mismatch_o = |{cycle_lo_mismatch, cycle_hi_mismatch, cfg_mismatch, phase_mismatch,
+                            period_count_mismatch, tick_mismatch, rsp_mismatch};
 
   // Register access
   reg_off_t offset;
@@ -51,22 +64,24 @@ module dor_cycle_timer
     .Width     (XLEN),
     .ResetValue('0)
   ) u_cycle_lo (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (cycle_lo_d),
-    .q_o   (cycle_lo_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (cycle_lo_d),
+    .q_o       (cycle_lo_q),
+    .mismatch_o(cycle_lo_mismatch)
   );
 
   dor_tmr_reg #(
     .Width     (XLEN),
     .ResetValue('0)
   ) u_cycle_hi (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (&cycle_lo_q),
-    .d_i   (cycle_hi_d),
-    .q_o   (cycle_hi_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (&cycle_lo_q),
+    .d_i       (cycle_hi_d),
+    .q_o       (cycle_hi_q),
+    .mismatch_o(cycle_hi_mismatch)
   );
 
   // Control registers, triplicated
@@ -99,11 +114,12 @@ module dor_cycle_timer
     .Width     ($bits(timer_cfg_t)),
     .ResetValue(CfgReset)
   ) u_cfg (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (cfg_d),
-    .q_o   (cfg_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (cfg_d),
+    .q_o       (cfg_q),
+    .mismatch_o(cfg_mismatch)
   );
 
   assign enable_q = cfg_q.enable;
@@ -131,33 +147,36 @@ module dor_cycle_timer
     .Width     (XLEN),
     .ResetValue('0)
   ) u_phase (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (phase_d),
-    .q_o   (phase_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (phase_d),
+    .q_o       (phase_q),
+    .mismatch_o(phase_mismatch)
   );
 
   dor_tmr_reg #(
     .Width     (XLEN),
     .ResetValue('0)
   ) u_period_count (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (tick_d),
-    .d_i   (period_count_d),
-    .q_o   (period_count_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (tick_d),
+    .d_i       (period_count_d),
+    .q_o       (period_count_q),
+    .mismatch_o(period_count_mismatch)
   );
 
   dor_tmr_reg #(
     .Width     (1),
     .ResetValue(1'b0)
   ) u_tick (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (tick_d),
-    .q_o   (tick_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (tick_d),
+    .q_o       (tick_q),
+    .mismatch_o(tick_mismatch)
   );
 
   assign tick_o = tick_q;
@@ -188,13 +207,14 @@ module dor_cycle_timer
 
   // Response one cycle after the request
   dor_reg_rsp u_reg_rsp (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .valid_i(reg_req_i.valid),
-    .write_i(reg_req_i.write),
-    .rdata_i(rd_data),
-    .err_i  (rd_err),
-    .rsp_o  (reg_rsp_o)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .valid_i       (reg_req_i.valid),
+    .write_i       (reg_req_i.write),
+    .rdata_i       (rd_data),
+    .err_i         (rd_err),
+    .rsp_o         (reg_rsp_o),
+    .tmr_mismatch_o(rsp_mismatch)
   );
 
   logic unused_bits;

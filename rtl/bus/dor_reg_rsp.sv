@@ -10,7 +10,8 @@ module dor_reg_rsp
   input  logic     write_i,
   input  word_t    rdata_i,
   input  logic     err_i,
-  output reg_rsp_t rsp_o
+  output reg_rsp_t rsp_o,
+  output logic     tmr_mismatch_o
 );
 
   reg_rsp_t rsp_q;
@@ -27,11 +28,12 @@ module dor_reg_rsp
     .ResetValue('0),
     .CheckKnown(1'b0)
   ) u_rsp (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (rsp_d),
-    .q_o   (rsp_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (rsp_d),
+    .q_o       (rsp_q),
+    .mismatch_o(tmr_mismatch_o)
   );
 
   assign rsp_o = rsp_q;

@@ -26,13 +26,21 @@ module dor_regbus
 
   // Register blocks
   output reg_req_t [NumBlocks-1:0] block_req_o,
-  input  reg_rsp_t [NumBlocks-1:0] block_rsp_i
+  input  reg_rsp_t [NumBlocks-1:0] block_rsp_i,
+  output logic                     tmr_mismatch_o
 );
 
   localparam int unsigned BlockIdW = RegAddrBits - DevBlockW;
   localparam int unsigned WaitW = $clog2(ApbMaxWait + 2);
 
   typedef logic [BlockIdW-1:0] block_id_t;
+
+  // Copy mismatches of the triplicated registers
+  logic active_mismatch;
+  logic apb_wait_mismatch;
+  logic route_mismatch;
+
+  assign tmr_mismatch_o = active_mismatch || apb_wait_mismatch || route_mismatch;
 
   // Arbitration
   logic      [WaitW-1:0] apb_wait_q;
@@ -54,11 +62,12 @@ module dor_regbus
     .Width     (1),
     .ResetValue(1'b0)
   ) u_active (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (1'b1),
-    .q_o   (active_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (1'b1),
+    .q_o       (active_q),
+    .mismatch_o(active_mismatch)
   );
 
   assign apb_urgent   = apb_req_i.valid && (apb_wait_q >= WaitW'(ApbMaxWait));
@@ -94,11 +103,12 @@ module dor_regbus
     .Width     (WaitW),
     .ResetValue('0)
   ) u_apb_wait (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (apb_wait_d),
-    .q_o   (apb_wait_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (apb_wait_d),
+    .q_o       (apb_wait_q),
+    .mismatch_o(apb_wait_mismatch)
   );
 
   // Fan-out; only the addressed block sees valid
@@ -137,11 +147,12 @@ module dor_regbus
     .Width     ($bits(route_t)),
     .ResetValue('0)
   ) u_route (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (route_d),
-    .q_o   (route_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (route_d),
+    .q_o       (route_q),
+    .mismatch_o(route_mismatch)
   );
 
   assign rsp_pending_q = route_q.pending;

@@ -23,7 +23,8 @@ module dor_vic
   input  logic                  release_i,
   input  rewind_t               rewind_i,
   input  logic                  mask_i,
-  output irq_req_t              irq_o
+  output irq_req_t              irq_o,
+  output logic                  tmr_mismatch_o
 );
 
   localparam int unsigned PrioW = 3;
@@ -45,6 +46,16 @@ module dor_vic
 
   typedef logic [NumIrq-1:0] irq_vec_t;
   typedef logic [PrioW-1:0] prio_t;
+
+  // Copy mismatches of the triplicated registers
+  logic enable_mismatch;
+  logic edge_mismatch;
+  logic prio_mismatch;
+  logic state_mismatch;
+  logic rsp_mismatch;
+
+  assign tmr_mismatch_o = |{enable_mismatch, edge_mismatch, prio_mismatch, state_mismatch,
+                            rsp_mismatch};
 
   // Register access
   reg_off_t       offset;
@@ -90,33 +101,36 @@ module dor_vic
     .Width     (NumIrq),
     .ResetValue('0)
   ) u_enable (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (enable_d),
-    .q_o   (enable_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (enable_d),
+    .q_o       (enable_q),
+    .mismatch_o(enable_mismatch)
   );
 
   dor_tmr_reg #(
     .Width     (NumIrq),
     .ResetValue('1)
   ) u_edge (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (edge_d),
-    .q_o   (edge_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (edge_d),
+    .q_o       (edge_q),
+    .mismatch_o(edge_mismatch)
   );
 
   dor_tmr_reg #(
     .Width     ($bits(prio_q)),
     .ResetValue('0)
   ) u_prio (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (prio_d),
-    .q_o   (prio_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (prio_d),
+    .q_o       (prio_q),
+    .mismatch_o(prio_mismatch)
   );
 
   // Pending bits
@@ -267,11 +281,12 @@ module dor_vic
     .Width     ($bits(state_t)),
     .ResetValue('0)
   ) u_state (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (state_d),
-    .q_o   (state_bits)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (state_d),
+    .q_o       (state_bits),
+    .mismatch_o(state_mismatch)
   );
 
   assign state_q = state_t'(state_bits);
@@ -311,13 +326,14 @@ module dor_vic
 
   // Response one cycle after the request
   dor_reg_rsp u_reg_rsp (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .valid_i(reg_req_i.valid),
-    .write_i(reg_req_i.write),
-    .rdata_i(rd_data),
-    .err_i  (rd_err),
-    .rsp_o  (reg_rsp_o)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .valid_i       (reg_req_i.valid),
+    .write_i       (reg_req_i.write),
+    .rdata_i       (rd_data),
+    .err_i         (rd_err),
+    .rsp_o         (reg_rsp_o),
+    .tmr_mismatch_o(rsp_mismatch)
   );
 
   // Only the entry marker and the source number of a retire bundle matter here

@@ -35,7 +35,8 @@ module dor_core #(
   input  logic                                all_verified_i,
   input  logic                                drained_i,
   input  dor_pkg::core_inj_t                  inj_i,
-  output logic                [StateSigW-1:0] state_sig_o
+  output logic                [StateSigW-1:0] state_sig_o,
+  output logic                                tmr_mismatch_o
 );
 
   import dor_pkg::*;
@@ -464,11 +465,12 @@ module dor_core #(
     .Width     (1),
     .ResetValue(1'b0)
   ) u_halted (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (halted_en),
-    .d_i   (halted_d),
-    .q_o   (halted_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (halted_en),
+    .d_i       (halted_d),
+    .q_o       (halted_q),
+    .mismatch_o(tmr_mismatch_o)
   );
 
   // Pending injections apply to the next result of their unit

@@ -61,7 +61,8 @@ module dor_data_router
   input  ahb_rsp_t ahb_rsp_i,
 
   output logic loads_idle_o,
-  output logic wait_commit_o
+  output logic wait_commit_o,
+  output logic tmr_mismatch_o
 );
 
   localparam word_t TcmOffsetMask = 32'h0FFF_FFFF;
@@ -171,6 +172,21 @@ module dor_data_router
   assign sb_lookup_valid_o = lookup;
   assign sb_lookup_waddr_o = dreq_i.addr[XLEN-1:2];
 
+  // Copy mismatches of the triplicated registers
+  logic fwd_slot_mismatch;
+  logic lk_valid_mismatch;
+  logic lk_slot_mismatch;
+  logic match_mismatch;
+  logic issue_mismatch;
+  logic slot_valid_mismatch;
+  logic [NumLoadSlots-1:0] slot_mismatch;
+  logic alloc_mismatch;
+  logic head_mismatch;
+
+  assign tmr_mismatch_o = |{fwd_slot_mismatch, lk_valid_mismatch, lk_slot_mismatch, match_mismatch,
+                            issue_mismatch, slot_valid_mismatch, slot_mismatch, alloc_mismatch,
+                            head_mismatch};
+
   // A load that found buffered bytes gets them one cycle later than the rest
   slot_idx_t fwd_slot_q;
 
@@ -178,33 +194,36 @@ module dor_data_router
     .Width     ($bits(fwd_slot_q)),
     .ResetValue('0)
   ) u_fwd_slot (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (lk_slot_q),
-    .q_o   (fwd_slot_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (lk_slot_q),
+    .q_o       (fwd_slot_q),
+    .mismatch_o(fwd_slot_mismatch)
   );
 
   dor_tmr_reg #(
     .Width     ($bits(lk_valid_q)),
     .ResetValue(1'b0)
   ) u_lk_valid (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (lookup),
-    .q_o   (lk_valid_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (lookup),
+    .q_o       (lk_valid_q),
+    .mismatch_o(lk_valid_mismatch)
   );
 
   dor_tmr_reg #(
     .Width     ($bits(lk_slot_q)),
     .ResetValue('0)
   ) u_lk_slot (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (alloc_q),
-    .q_o   (lk_slot_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (alloc_q),
+    .q_o       (lk_slot_q),
+    .mismatch_o(lk_slot_mismatch)
   );
 
   // Requests waiting for their compare
@@ -217,19 +236,20 @@ module dor_data_router
   assign match_device = req_device && !dreq_i.write;
 
   dor_router_match u_match (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .push_i       (match_push),
-    .push_tag_i   (dreq_i.tag),
-    .push_slot_i  (alloc_q),
-    .push_device_i(match_device),
-    .push_dead_i  (store_squash),
-    .kill_i       (kill_i),
-    .rewind_i     (rewind_i),
-    .match_i      (match_i),
-    .full_o       (match_full),
-    .hit_o        (match_hit),
-    .slot_o       (match_slot)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .push_i        (match_push),
+    .push_tag_i    (dreq_i.tag),
+    .push_slot_i   (alloc_q),
+    .push_device_i (match_device),
+    .push_dead_i   (store_squash),
+    .kill_i        (kill_i),
+    .rewind_i      (rewind_i),
+    .match_i       (match_i),
+    .full_o        (match_full),
+    .hit_o         (match_hit),
+    .slot_o        (match_slot),
+    .tmr_mismatch_o(match_mismatch)
   );
 
   // Device load gate at the head slot
@@ -315,7 +335,8 @@ module dor_data_router
     .reg_done_o        (reg_done),
     .reg_done_slot_o   (reg_done_slot),
     .ahb_done_o        (ahb_done),
-    .ahb_done_slot_o   (ahb_done_slot)
+    .ahb_done_slot_o   (ahb_done_slot),
+    .tmr_mismatch_o    (issue_mismatch)
   );
 
   // Completions
@@ -509,11 +530,12 @@ module dor_data_router
     .Width     ($bits(slot_valid_q)),
     .ResetValue('0)
   ) u_slot_valid (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (slot_valid_d),
-    .q_o   (slot_valid_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (slot_valid_d),
+    .q_o       (slot_valid_q),
+    .mismatch_o(slot_valid_mismatch)
   );
 
   for (genvar s = 0; s < NumLoadSlots; s++) begin : g_slot
@@ -522,11 +544,12 @@ module dor_data_router
       .ResetValue('0),
       .CheckKnown(1'b0)
     ) u_slot (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .en_i  (1'b1),
-      .d_i   (slot_d[s]),
-      .q_o   (slot_q[s])
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (1'b1),
+      .d_i       (slot_d[s]),
+      .q_o       (slot_q[s]),
+      .mismatch_o(slot_mismatch[s])
     );
   end
 
@@ -534,22 +557,24 @@ module dor_data_router
     .Width     ($bits(alloc_q)),
     .ResetValue('0)
   ) u_alloc (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (alloc_d),
-    .q_o   (alloc_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (alloc_d),
+    .q_o       (alloc_q),
+    .mismatch_o(alloc_mismatch)
   );
 
   dor_tmr_reg #(
     .Width     ($bits(head_q)),
     .ResetValue('0)
   ) u_head (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (head_d),
-    .q_o   (head_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (head_d),
+    .q_o       (head_q),
+    .mismatch_o(head_mismatch)
   );
 
   always_comb begin

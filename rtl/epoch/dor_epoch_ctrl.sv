@@ -41,7 +41,8 @@ module dor_epoch_ctrl
   output tag_t       close_tag_o,
   output tag_t       retire_tag_o,
   output logic       vret_taken_o,
-  output err_event_t err_order_o
+  output err_event_t err_order_o,
+  output logic       tmr_mismatch_o
 );
 
   typedef struct packed {
@@ -333,138 +334,165 @@ module dor_epoch_ctrl
     end
   end
 
+  // Copy mismatches of the triplicated registers
+  logic mode_mismatch;
+  logic ckpt_valid_mismatch;
+  logic count_mismatch;
+  logic open_first_mismatch;
+  logic last_retired_mismatch;
+  logic verify_next_mismatch;
+  logic verified_any_mismatch;
+  logic outstanding_mismatch;
+  logic closed_mismatch;
+  logic closed_count_mismatch;
+  logic defer_mismatch;
+  logic order_stop_mismatch;
+  logic order_valid_mismatch;
+
   // Every control register is triplicated, because no compare or check bit watches this
   // state and a single upset here stalls the pair or loses the epoch end.
   dor_tmr_reg #(
     .Width     ($bits(mode_q)),
     .ResetValue(1'b1)
   ) u_mode (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (mode_d),
-    .q_o   (mode_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (mode_d),
+    .q_o       (mode_q),
+    .mismatch_o(mode_mismatch)
   );
 
   dor_tmr_reg #(
     .Width     ($bits(ckpt_valid_q)),
     .ResetValue(1'b0)
   ) u_ckpt_valid (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (ckpt_valid_d),
-    .q_o   (ckpt_valid_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (ckpt_valid_d),
+    .q_o       (ckpt_valid_q),
+    .mismatch_o(ckpt_valid_mismatch)
   );
 
   dor_tmr_reg #(
     .Width     ($bits(count_q)),
     .ResetValue('0)
   ) u_count (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (count_d),
-    .q_o   (count_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (count_d),
+    .q_o       (count_q),
+    .mismatch_o(count_mismatch)
   );
 
   dor_tmr_reg #(
     .Width     ($bits(open_first_q)),
     .ResetValue(ResetTag)
   ) u_open_first (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (open_first_d),
-    .q_o   (open_first_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (open_first_d),
+    .q_o       (open_first_q),
+    .mismatch_o(open_first_mismatch)
   );
 
   dor_tmr_reg #(
     .Width     ($bits(last_retired_q)),
     .ResetValue(ResetTag - tag_t'(1))
   ) u_last_retired (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (last_retired_d),
-    .q_o   (last_retired_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (last_retired_d),
+    .q_o       (last_retired_q),
+    .mismatch_o(last_retired_mismatch)
   );
 
   dor_tmr_reg #(
     .Width     ($bits(verify_next_q)),
     .ResetValue(ResetTag)
   ) u_verify_next (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (verify_next_d),
-    .q_o   (verify_next_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (verify_next_d),
+    .q_o       (verify_next_q),
+    .mismatch_o(verify_next_mismatch)
   );
 
   dor_tmr_reg #(
     .Width     ($bits(verified_any_q)),
     .ResetValue(1'b0)
   ) u_verified_any (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (verified_any_d),
-    .q_o   (verified_any_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (verified_any_d),
+    .q_o       (verified_any_q),
+    .mismatch_o(verified_any_mismatch)
   );
 
   dor_tmr_reg #(
     .Width     ($bits(outstanding_q)),
     .ResetValue('0)
   ) u_outstanding (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (outstanding_d),
-    .q_o   (outstanding_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (outstanding_d),
+    .q_o       (outstanding_q),
+    .mismatch_o(outstanding_mismatch)
   );
 
   dor_tmr_reg #(
     .Width     (ClosedW),
     .ResetValue('0)
   ) u_closed (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (ClosedW'(closed_d)),
-    .q_o   (closed_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (ClosedW'(closed_d)),
+    .q_o       (closed_q),
+    .mismatch_o(closed_mismatch)
   );
 
   dor_tmr_reg #(
     .Width     ($bits(closed_count_q)),
     .ResetValue(2'd0)
   ) u_closed_count (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (closed_count_d),
-    .q_o   (closed_count_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (closed_count_d),
+    .q_o       (closed_count_q),
+    .mismatch_o(closed_count_mismatch)
   );
 
   dor_tmr_reg #(
     .Width     ($bits(defer_q)),
     .ResetValue(1'b0)
   ) u_defer (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (defer_d),
-    .q_o   (defer_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (defer_d),
+    .q_o       (defer_q),
+    .mismatch_o(defer_mismatch)
   );
 
   dor_tmr_reg #(
     .Width     ($bits(order_stop_q)),
     .ResetValue(1'b0)
   ) u_order_stop (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (order_stop_d),
-    .q_o   (order_stop_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (order_stop_d),
+    .q_o       (order_stop_q),
+    .mismatch_o(order_stop_mismatch)
   );
 
   // Order event. Only the valid bit is triplicated, as for the store buffer's events.
@@ -476,11 +504,12 @@ module dor_epoch_ctrl
     .Width     (1),
     .ResetValue(1'b0)
   ) u_order_valid (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (order_event_d.valid),
-    .q_o   (order_valid_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (order_event_d.valid),
+    .q_o       (order_valid_q),
+    .mismatch_o(order_valid_mismatch)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -494,6 +523,12 @@ module dor_epoch_ctrl
   end
 
   assign err_order_o = '{valid: order_valid_q, detail: order_detail_q, parity: order_parity_q};
+
+  assign tmr_mismatch_o = |{mode_mismatch, ckpt_valid_mismatch, count_mismatch,
+                            open_first_mismatch, last_retired_mismatch, verify_next_mismatch,
+                            verified_any_mismatch, outstanding_mismatch, closed_mismatch,
+                            closed_count_mismatch, defer_mismatch, order_stop_mismatch,
+                            order_valid_mismatch};
 
   // Outputs
   assign stall_o = mode_q &&

@@ -64,8 +64,19 @@ module dor_epoch_unit
   output err_event_t err_log_parity_o,
   output err_event_t err_sb_uncommit_o,
   output err_event_t err_sb_commit_o,
-  output err_event_t err_order_o
+  output err_event_t err_order_o,
+  output logic       tmr_mismatch_o
 );
+
+  // Copy mismatches of the triplicated registers
+  logic ctrl_mismatch;
+  logic entry_open_mismatch;
+  logic sb_mismatch;
+  logic log_mismatch;
+  logic router_mismatch;
+
+  assign tmr_mismatch_o = |{ctrl_mismatch, entry_open_mismatch, sb_mismatch, log_mismatch,
+                            router_mismatch};
 
   // Epoch control
   logic                     wait_commit;
@@ -106,7 +117,8 @@ module dor_epoch_unit
     .close_tag_o     (close_tag),
     .retire_tag_o    (retire_tag),
     .vret_taken_o    (vret_taken),
-    .err_order_o     (err_order_o)
+    .err_order_o     (err_order_o),
+    .tmr_mismatch_o  (ctrl_mismatch)
   );
 
   assign released_o = release_event.valid;
@@ -126,11 +138,12 @@ module dor_epoch_unit
     .Width     ($bits(entry_open_q)),
     .ResetValue(1'b0)
   ) u_entry_open (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (entry_open_d),
-    .q_o   (entry_open_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (entry_open_d),
+    .q_o       (entry_open_q),
+    .mismatch_o(entry_open_mismatch)
   );
 
   // The store buffer matches its entries against the controller's retire count
@@ -177,7 +190,8 @@ module dor_epoch_unit
     .released_pending_o (sb_released_pending),
     .empty_o            (drained_o),
     .err_commit_o       (err_sb_commit_o),
-    .err_uncommit_o     (err_sb_uncommit_o)
+    .err_uncommit_o     (err_sb_uncommit_o),
+    .tmr_mismatch_o     (sb_mismatch)
   );
 
   // The ladder counts the released stores left in the first cycle of a core reset request, and
@@ -207,7 +221,8 @@ module dor_epoch_unit
     .verified_i     (verified),
     .rewind_i       (rewind_i),
     .err_replay_o   (err_replay_o),
-    .err_parity_o   (err_log_parity_o)
+    .err_parity_o   (err_log_parity_o),
+    .tmr_mismatch_o (log_mismatch)
   );
 
   // Loads, stores and drains
@@ -258,7 +273,8 @@ module dor_epoch_unit
     .ahb_ready_i           (ahb_ready_i),
     .ahb_rsp_i             (ahb_rsp_i),
     .loads_idle_o          (loads_idle_o),
-    .wait_commit_o         (wait_commit)
+    .wait_commit_o         (wait_commit),
+    .tmr_mismatch_o        (router_mismatch)
   );
 
   // Assertions

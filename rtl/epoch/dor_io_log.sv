@@ -29,7 +29,8 @@ module dor_io_log
   input tag_event_t verified_i,
 
   output err_event_t err_replay_o,
-  output err_event_t err_parity_o
+  output err_event_t err_parity_o,
+  output logic       tmr_mismatch_o
 );
 
   typedef logic [LogIdxW-1:0] idx_t;
@@ -202,49 +203,64 @@ module dor_io_log
     end
   end
 
+  // Copy mismatches of the triplicated registers
+  logic head_mismatch;
+  logic verify_mismatch;
+  logic replay_mismatch;
+  logic tail_mismatch;
+  logic err_replay_valid_mismatch;
+  logic err_parity_valid_mismatch;
+
+  assign tmr_mismatch_o = |{head_mismatch, verify_mismatch, replay_mismatch, tail_mismatch,
+                            err_replay_valid_mismatch, err_parity_valid_mismatch};
+
   // Pointers are triplicated, because a flipped pointer replays the wrong entry or drops one
   dor_tmr_reg #(
     .Width     (LogPtrW),
     .ResetValue('0)
   ) u_head (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (head_d),
-    .q_o   (head_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (head_d),
+    .q_o       (head_q),
+    .mismatch_o(head_mismatch)
   );
 
   dor_tmr_reg #(
     .Width     (LogPtrW),
     .ResetValue('0)
   ) u_verify (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (verify_d),
-    .q_o   (verify_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (verify_d),
+    .q_o       (verify_q),
+    .mismatch_o(verify_mismatch)
   );
 
   dor_tmr_reg #(
     .Width     (LogPtrW),
     .ResetValue('0)
   ) u_replay (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (replay_d),
-    .q_o   (replay_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (replay_d),
+    .q_o       (replay_q),
+    .mismatch_o(replay_mismatch)
   );
 
   dor_tmr_reg #(
     .Width     (LogPtrW),
     .ResetValue('0)
   ) u_tail (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (tail_d),
-    .q_o   (tail_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (tail_d),
+    .q_o       (tail_q),
+    .mismatch_o(tail_mismatch)
   );
 
   // End of an epoch that closes now. A device load younger than the closing
@@ -307,22 +323,24 @@ module dor_io_log
     .Width     (1),
     .ResetValue(1'b0)
   ) u_err_replay_valid (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (err_replay_d.valid),
-    .q_o   (err_replay_valid)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (err_replay_d.valid),
+    .q_o       (err_replay_valid),
+    .mismatch_o(err_replay_valid_mismatch)
   );
 
   dor_tmr_reg #(
     .Width     (1),
     .ResetValue(1'b0)
   ) u_err_parity_valid (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (err_parity_d.valid),
-    .q_o   (err_parity_valid)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (err_parity_d.valid),
+    .q_o       (err_parity_valid),
+    .mismatch_o(err_parity_valid_mismatch)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -45,7 +45,8 @@ module dor_router_issue
   output logic                reg_done_o,
   output logic [SlotIdxW-1:0] reg_done_slot_o,
   output logic                ahb_done_o,
-  output logic [SlotIdxW-1:0] ahb_done_slot_o
+  output logic [SlotIdxW-1:0] ahb_done_slot_o,
+  output logic                tmr_mismatch_o
 );
 
   localparam int unsigned AhbPtrW = $clog2(AhbDepth) + 1;
@@ -121,50 +122,69 @@ module dor_router_issue
   assign ahb_hold_drain_d = ahb_drain && !ahb_ready_i;
   assign issue_hold_d = (reg_load && !reg_ready_i) || (ahb_load && !ahb_ready_i);
 
+  // Copy mismatches of the triplicated registers
+  logic reg_hold_drain_mismatch;
+  logic ahb_hold_drain_mismatch;
+  logic issue_hold_mismatch;
+  logic issue_hold_slot_mismatch;
+  logic [AhbDepth-1:0] entry_mismatch;
+  logic ahb_wr_mismatch;
+  logic ahb_rd_mismatch;
+  logic reg_pend_mismatch;
+  logic reg_pend_slot_mismatch;
+
+  assign tmr_mismatch_o = |{reg_hold_drain_mismatch, ahb_hold_drain_mismatch, issue_hold_mismatch,
+                            issue_hold_slot_mismatch, entry_mismatch, ahb_wr_mismatch,
+                            ahb_rd_mismatch, reg_pend_mismatch, reg_pend_slot_mismatch};
+
   // Every control register of the issue stage is triplicated, because a single upset here
   // loses or repeats a bus transfer with no check to see it
   dor_tmr_reg #(
     .Width     ($bits(reg_hold_drain_q)),
     .ResetValue(1'b0)
   ) u_reg_hold_drain (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (reg_hold_drain_d),
-    .q_o   (reg_hold_drain_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (reg_hold_drain_d),
+    .q_o       (reg_hold_drain_q),
+    .mismatch_o(reg_hold_drain_mismatch)
   );
 
   dor_tmr_reg #(
     .Width     ($bits(ahb_hold_drain_q)),
     .ResetValue(1'b0)
   ) u_ahb_hold_drain (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (ahb_hold_drain_d),
-    .q_o   (ahb_hold_drain_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (ahb_hold_drain_d),
+    .q_o       (ahb_hold_drain_q),
+    .mismatch_o(ahb_hold_drain_mismatch)
   );
 
   dor_tmr_reg #(
     .Width     ($bits(issue_hold_q)),
     .ResetValue(1'b0)
   ) u_issue_hold (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (issue_hold_d),
-    .q_o   (issue_hold_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (issue_hold_d),
+    .q_o       (issue_hold_q),
+    .mismatch_o(issue_hold_mismatch)
   );
 
   dor_tmr_reg #(
     .Width     ($bits(issue_hold_slot_q)),
     .ResetValue('0)
   ) u_issue_hold_slot (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (issue_slot_i),
-    .q_o   (issue_hold_slot_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (issue_slot_i),
+    .q_o       (issue_hold_slot_q),
+    .mismatch_o(issue_hold_slot_mismatch)
   );
 
   // Drains to the TCMs
@@ -206,11 +226,12 @@ module dor_router_issue
       .Width     ($bits(ahb_tag_t)),
       .ResetValue('0)
     ) u_entry (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .en_i  (ahb_accept && (ahb_wr_q[AhbPtrW-2:0] == (AhbPtrW - 1)'(i))),
-      .d_i   (ahb_push),
-      .q_o   (ahb_fifo_q[i])
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (ahb_accept && (ahb_wr_q[AhbPtrW-2:0] == (AhbPtrW - 1)'(i))),
+      .d_i       (ahb_push),
+      .q_o       (ahb_fifo_q[i]),
+      .mismatch_o(entry_mismatch[i])
     );
   end
 
@@ -218,22 +239,24 @@ module dor_router_issue
     .Width     ($bits(ahb_wr_q)),
     .ResetValue('0)
   ) u_ahb_wr (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (ahb_accept),
-    .d_i   (ahb_wr_q + AhbPtrW'(1)),
-    .q_o   (ahb_wr_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (ahb_accept),
+    .d_i       (ahb_wr_q + AhbPtrW'(1)),
+    .q_o       (ahb_wr_q),
+    .mismatch_o(ahb_wr_mismatch)
   );
 
   dor_tmr_reg #(
     .Width     ($bits(ahb_rd_q)),
     .ResetValue('0)
   ) u_ahb_rd (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (ahb_rsp_valid),
-    .d_i   (ahb_rd_q + AhbPtrW'(1)),
-    .q_o   (ahb_rd_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (ahb_rsp_valid),
+    .d_i       (ahb_rd_q + AhbPtrW'(1)),
+    .q_o       (ahb_rd_q),
+    .mismatch_o(ahb_rd_mismatch)
   );
 
   assign ahb_done_o = ahb_rsp_valid && ahb_first.load;
@@ -247,22 +270,24 @@ module dor_router_issue
     .Width     ($bits(reg_pend_q)),
     .ResetValue(1'b0)
   ) u_reg_pend (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (reg_load && reg_ready_i),
-    .q_o   (reg_pend_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (reg_load && reg_ready_i),
+    .q_o       (reg_pend_q),
+    .mismatch_o(reg_pend_mismatch)
   );
 
   dor_tmr_reg #(
     .Width     ($bits(reg_pend_slot_q)),
     .ResetValue('0)
   ) u_reg_pend_slot (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (issue_slot_i),
-    .q_o   (reg_pend_slot_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (issue_slot_i),
+    .q_o       (reg_pend_slot_q),
+    .mismatch_o(reg_pend_slot_mismatch)
   );
 
   assign reg_done_o = reg_pend_q && reg_rsp_valid_i;

@@ -27,7 +27,8 @@ module dor_router_match
 
   output logic                full_o,
   output logic                hit_o,
-  output logic [SlotIdxW-1:0] slot_o
+  output logic [SlotIdxW-1:0] slot_o,
+  output logic                tmr_mismatch_o
 );
 
   localparam int unsigned MatchPtrW = $clog2(MatchDepth) + 1;
@@ -57,6 +58,15 @@ module dor_router_match
   assign match_next_idx = match_rd_q[MatchPtrW-2:0] + 1'b1;
   assign match_next = match_fifo_q[match_next_idx];
 
+  // Copy mismatches of the triplicated registers
+  logic match_stale_mismatch;
+  logic [MatchDepth-1:0] entry_mismatch;
+  logic match_rd_mismatch;
+  logic match_wr_mismatch;
+
+  assign tmr_mismatch_o = |{match_stale_mismatch, entry_mismatch, match_rd_mismatch,
+                            match_wr_mismatch};
+
   // After a rewind every match is stale until the first new request is queued: the
   // checker's last request before its flush is compared before the restarted core can
   // issue again, so matches of the new requests always come after that push.
@@ -67,11 +77,12 @@ module dor_router_match
     .Width     ($bits(match_stale_q)),
     .ResetValue(1'b0)
   ) u_match_stale (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (rewind_i || push_i),
-    .d_i   (rewind_i),
-    .q_o   (match_stale_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (rewind_i || push_i),
+    .d_i       (rewind_i),
+    .q_o       (match_stale_q),
+    .mismatch_o(match_stale_mismatch)
   );
 
   assign match_live = match_i.valid && !match_stale_q && !rewind_i;
@@ -121,11 +132,12 @@ module dor_router_match
       .Width     ($bits(match_wait_t)),
       .ResetValue('0)
     ) u_entry (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .en_i  (1'b1),
-      .d_i   (match_fifo_d[i]),
-      .q_o   (match_fifo_q[i])
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (1'b1),
+      .d_i       (match_fifo_d[i]),
+      .q_o       (match_fifo_q[i]),
+      .mismatch_o(entry_mismatch[i])
     );
   end
 
@@ -133,22 +145,24 @@ module dor_router_match
     .Width     ($bits(match_rd_q)),
     .ResetValue('0)
   ) u_match_rd (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (match_rd_d),
-    .q_o   (match_rd_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (match_rd_d),
+    .q_o       (match_rd_q),
+    .mismatch_o(match_rd_mismatch)
   );
 
   dor_tmr_reg #(
     .Width     ($bits(match_wr_q)),
     .ResetValue('0)
   ) u_match_wr (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (match_wr_d),
-    .q_o   (match_wr_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (match_wr_d),
+    .q_o       (match_wr_q),
+    .mismatch_o(match_wr_mismatch)
   );
 
   `DOR_COVER(StaleMatch_C, match_first && match_head.dead)

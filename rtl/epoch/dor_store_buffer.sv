@@ -41,7 +41,8 @@ module dor_store_buffer
   output logic               empty_o,
 
   output err_event_t err_commit_o,
-  output err_event_t err_uncommit_o
+  output err_event_t err_uncommit_o,
+  output logic       tmr_mismatch_o
 );
 
   typedef logic [SbIdxW-1:0] idx_t;
@@ -88,6 +89,27 @@ module dor_store_buffer
     end
   end
 
+  // Copy mismatches of the triplicated registers
+  logic [SbDepth-1:0] meta_mismatch;
+  logic commit_tag_mismatch;
+  logic ostage_valid_mismatch;
+  logic ostage_mismatch;
+  logic lk_valid_mismatch;
+  logic lk_hit_mismatch;
+  logic lk_idx_mismatch;
+  logic fwd_valid_mismatch;
+  logic fwd_mask_mismatch;
+  logic fwd_code_mismatch;
+  logic valid_mismatch;
+  logic retired_mismatch;
+  logic released_mismatch;
+  logic bad_mismatch;
+  logic committed_mismatch;
+  logic head_mismatch;
+  logic tail_mismatch;
+  logic err_commit_valid_mismatch;
+  logic err_uncommit_valid_mismatch;
+
   // Entry meta, triplicated
   // Every decision reads the tag, address or strobes of every entry in every cycle, and a
   // check bit would settle later than the bit it guards. A vote of two stable copies does not
@@ -97,11 +119,12 @@ module dor_store_buffer
       .Width     ($bits(sb_meta_t)),
       .ResetValue('0)
     ) u_meta (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .en_i  (push && (tail_idx == idx_t'(i))),
-      .d_i   (push_i.meta),
-      .q_o   (meta_q[i])
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (push && (tail_idx == idx_t'(i))),
+      .d_i       (push_i.meta),
+      .q_o       (meta_q[i]),
+      .mismatch_o(meta_mismatch[i])
     );
   end
 
@@ -154,11 +177,12 @@ module dor_store_buffer
     .Width     ($bits(commit_tag_q)),
     .ResetValue('1)
   ) u_commit_tag (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (release_i.valid),
-    .d_i   (release_i.tag),
-    .q_o   (commit_tag_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (release_i.valid),
+    .d_i       (release_i.tag),
+    .q_o       (commit_tag_q),
+    .mismatch_o(commit_tag_mismatch)
   );
 
   // An entry keeps the result once its tag is at or before the last committed tag. The
@@ -216,11 +240,12 @@ module dor_store_buffer
     .Width     ($bits(ostage_valid_q)),
     .ResetValue(1'b0)
   ) u_ostage_valid (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (ostage_valid_d),
-    .q_o   (ostage_valid_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (ostage_valid_d),
+    .q_o       (ostage_valid_q),
+    .mismatch_o(ostage_valid_mismatch)
   );
 
   // The released store waits here until a port takes it. The word is taken raw and decoded
@@ -231,11 +256,12 @@ module dor_store_buffer
     .Width     ($bits(sb_stage_t)),
     .ResetValue('0)
   ) u_ostage (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (ostage_d),
-    .q_o   (ostage_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (ostage_d),
+    .q_o       (ostage_q),
+    .mismatch_o(ostage_mismatch)
   );
 
   word_t drain_wdata;
@@ -298,33 +324,36 @@ module dor_store_buffer
     .Width     ($bits(lk_valid_q)),
     .ResetValue(1'b0)
   ) u_lk_valid (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (lookup_valid_i),
-    .q_o   (lk_valid_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (lookup_valid_i),
+    .q_o       (lk_valid_q),
+    .mismatch_o(lk_valid_mismatch)
   );
 
   dor_tmr_reg #(
     .Width     ($bits(lk_hit_q)),
     .ResetValue('0)
   ) u_lk_hit (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (lookup_valid_i),
-    .d_i   (lane_hit),
-    .q_o   (lk_hit_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (lookup_valid_i),
+    .d_i       (lane_hit),
+    .q_o       (lk_hit_q),
+    .mismatch_o(lk_hit_mismatch)
   );
 
   dor_tmr_reg #(
     .Width     ($bits(lk_idx_q)),
     .ResetValue('0)
   ) u_lk_idx (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (lookup_valid_i),
-    .d_i   (lane_idx),
-    .q_o   (lk_idx_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (lookup_valid_i),
+    .d_i       (lane_idx),
+    .q_o       (lk_idx_q),
+    .mismatch_o(lk_idx_mismatch)
   );
 
   // Lookup, second cycle: take the selected words raw
@@ -347,22 +376,24 @@ module dor_store_buffer
     .Width     ($bits(fwd_valid_q)),
     .ResetValue(1'b0)
   ) u_fwd_valid (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (fwd_wait_o),
-    .q_o   (fwd_valid_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (fwd_wait_o),
+    .q_o       (fwd_valid_q),
+    .mismatch_o(fwd_valid_mismatch)
   );
 
   dor_tmr_reg #(
     .Width     ($bits(fwd_mask_q)),
     .ResetValue('0)
   ) u_fwd_mask (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (fwd_wait_o),
-    .d_i   (lk_hit_q),
-    .q_o   (fwd_mask_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (fwd_wait_o),
+    .d_i       (lk_hit_q),
+    .q_o       (fwd_mask_q),
+    .mismatch_o(fwd_mask_mismatch)
   );
 
   // Lanes without a hit take whatever word their index names, which may never have been written
@@ -371,11 +402,12 @@ module dor_store_buffer
     .ResetValue('0),
     .CheckKnown(1'b0)
   ) u_fwd_code (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (fwd_wait_o),
-    .d_i   (fwd_code_d),
-    .q_o   (fwd_code_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (fwd_wait_o),
+    .d_i       (fwd_code_d),
+    .q_o       (fwd_code_q),
+    .mismatch_o(fwd_code_mismatch)
   );
 
   // Word address of the load, for the error detail only
@@ -465,77 +497,84 @@ module dor_store_buffer
     .Width     ($bits(valid_q)),
     .ResetValue('0)
   ) u_valid (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (valid_d),
-    .q_o   (valid_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (valid_d),
+    .q_o       (valid_q),
+    .mismatch_o(valid_mismatch)
   );
 
   dor_tmr_reg #(
     .Width     ($bits(retired_q)),
     .ResetValue('0)
   ) u_retired (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (retired_d),
-    .q_o   (retired_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (retired_d),
+    .q_o       (retired_q),
+    .mismatch_o(retired_mismatch)
   );
 
   dor_tmr_reg #(
     .Width     ($bits(released_q)),
     .ResetValue('0)
   ) u_released (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (released_d),
-    .q_o   (released_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (released_d),
+    .q_o       (released_q),
+    .mismatch_o(released_mismatch)
   );
 
   dor_tmr_reg #(
     .Width     ($bits(bad_q)),
     .ResetValue('0)
   ) u_bad (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (bad_d),
-    .q_o   (bad_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (bad_d),
+    .q_o       (bad_q),
+    .mismatch_o(bad_mismatch)
   );
 
   dor_tmr_reg #(
     .Width     ($bits(committed_q)),
     .ResetValue('0)
   ) u_committed (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (committed_d),
-    .q_o   (committed_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (committed_d),
+    .q_o       (committed_q),
+    .mismatch_o(committed_mismatch)
   );
 
   dor_tmr_reg #(
     .Width     ($bits(head_q)),
     .ResetValue('0)
   ) u_head (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (head_d),
-    .q_o   (head_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (head_d),
+    .q_o       (head_q),
+    .mismatch_o(head_mismatch)
   );
 
   dor_tmr_reg #(
     .Width     ($bits(tail_q)),
     .ResetValue('0)
   ) u_tail (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (tail_d),
-    .q_o   (tail_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (tail_d),
+    .q_o       (tail_q),
+    .mismatch_o(tail_mismatch)
   );
 
   // Status
@@ -590,22 +629,24 @@ module dor_store_buffer
     .Width     (1),
     .ResetValue(1'b0)
   ) u_err_commit_valid (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (err_commit_d.valid),
-    .q_o   (err_commit_valid)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (err_commit_d.valid),
+    .q_o       (err_commit_valid),
+    .mismatch_o(err_commit_valid_mismatch)
   );
 
   dor_tmr_reg #(
     .Width     (1),
     .ResetValue(1'b0)
   ) u_err_uncommit_valid (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (err_uncommit_d.valid),
-    .q_o   (err_uncommit_valid)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (err_uncommit_d.valid),
+    .q_o       (err_uncommit_valid),
+    .mismatch_o(err_uncommit_valid_mismatch)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -632,6 +673,13 @@ module dor_store_buffer
           detail: err_uncommit_detail_q,
           parity: err_uncommit_parity_q
       };
+
+  assign tmr_mismatch_o = |{meta_mismatch, commit_tag_mismatch, ostage_valid_mismatch,
+                            ostage_mismatch, lk_valid_mismatch, lk_hit_mismatch, lk_idx_mismatch,
+                            fwd_valid_mismatch, fwd_mask_mismatch, fwd_code_mismatch,
+                            valid_mismatch, retired_mismatch, released_mismatch, bad_mismatch,
+                            committed_mismatch, head_mismatch, tail_mismatch,
+                            err_commit_valid_mismatch, err_uncommit_valid_mismatch};
 
   // Squashed entries must be the youngest ones
   logic [SbDepth-1:0] squash_expected;

@@ -11,7 +11,8 @@ module dor_scrubber #(
   input  logic [  PeriodW-1:0] period_i,
   input  logic                 grant_i,
   output logic                 req_o,
-  output logic [WordAddrW-1:0] word_o
+  output logic [WordAddrW-1:0] word_o,
+  output logic                 tmr_mismatch_o
 );
 
   localparam logic [WordAddrW-1:0] LastWord = WordAddrW'(Words - 1);
@@ -52,11 +53,12 @@ module dor_scrubber #(
     .Width     (WordAddrW),
     .ResetValue('0)
   ) u_word (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (word_d),
-    .q_o   (word_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (word_d),
+    .q_o       (word_q),
+    .mismatch_o(tmr_mismatch_o)
   );
 
   `DOR_ASSERT(a_grant_only_on_request, grant_i |-> req_o)

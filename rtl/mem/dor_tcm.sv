@@ -56,7 +56,8 @@ module dor_tcm
   output err_event_t err_ce_o,
   output err_event_t err_scrub_ue_o,
 
-  output logic init_done_o
+  output logic init_done_o,
+  output logic tmr_mismatch_o
 );
 
   // Geometry
@@ -71,6 +72,18 @@ module dor_tcm
   localparam int unsigned DataBankW = (NumDataMacros > 1) ? $clog2(NumDataMacros) : 1;
   localparam int unsigned CheckBankW = (NumCheckMacros > 1) ? $clog2(NumCheckMacros) : 1;
   localparam int unsigned InjBitW = $bits(inj_i.bit_index);
+
+  // Copy mismatches of the triplicated registers
+  logic init_busy_mismatch;
+  logic init_row_mismatch;
+  logic arb_mismatch;
+  logic scrubber_mismatch;
+  logic inj_pending_mismatch;
+  logic s1_mismatch;
+  logic s2_mismatch;
+
+  assign tmr_mismatch_o = |{init_busy_mismatch, init_row_mismatch, arb_mismatch, scrubber_mismatch,
+                            inj_pending_mismatch, s1_mismatch, s2_mismatch};
 
   // Check macros behind one data macro
   localparam int unsigned ChecksPerData = DataDepth / CheckDepth;
@@ -224,22 +237,24 @@ module dor_tcm
     .Width     (1),
     .ResetValue(1'b1)
   ) u_init_busy (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (init_busy_q),
-    .d_i   (init_row_q != init_row_t'(InitCycles - 1)),
-    .q_o   (init_busy_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (init_busy_q),
+    .d_i       (init_row_q != init_row_t'(InitCycles - 1)),
+    .q_o       (init_busy_q),
+    .mismatch_o(init_busy_mismatch)
   );
 
   dor_tmr_reg #(
     .Width     (DataAddrW),
     .ResetValue('0)
   ) u_init_row (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (init_busy_q),
-    .d_i   (init_row_q + 1'b1),
-    .q_o   (init_row_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (init_busy_q),
+    .d_i       (init_row_q + 1'b1),
+    .q_o       (init_row_q),
+    .mismatch_o(init_row_mismatch)
   );
 
   assign init_done_o = !init_busy_q;
@@ -302,7 +317,8 @@ module dor_tcm
     .grant_strb_o      (grant_strb),
     .grant_src_o       (grant_src),
     .grant_rmw_o       (grant_rmw),
-    .grant_full_write_o(grant_full_write)
+    .grant_full_write_o(grant_full_write),
+    .tmr_mismatch_o    (arb_mismatch)
   );
 
   // Scrubber, stopped until the array is clear
@@ -314,12 +330,13 @@ module dor_tcm
     .Words  (Words),
     .PeriodW(PeriodW)
   ) u_scrubber (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .period_i(scrub_period),
-    .grant_i (grant_scrub),
-    .req_o   (scrub_valid),
-    .word_o  (scrub_word)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .period_i      (scrub_period),
+    .grant_i       (grant_scrub),
+    .req_o         (scrub_valid),
+    .word_o        (scrub_word),
+    .tmr_mismatch_o(scrubber_mismatch)
   );
 
   // Fault injection: flip one stored bit of the next write
@@ -356,11 +373,12 @@ module dor_tcm
     .Width     (1),
     .ResetValue(1'b0)
   ) u_inj_pending (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (inj_i.valid || (access_en && access_we)),
-    .d_i   (inj_i.valid),
-    .q_o   (inj_pending_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (inj_i.valid || (access_en && access_we)),
+    .d_i       (inj_i.valid),
+    .q_o       (inj_pending_q),
+    .mismatch_o(inj_pending_mismatch)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -448,11 +466,12 @@ module dor_tcm
     .Width     ($bits(stage1_t)),
     .ResetValue('0)
   ) u_s1 (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (s1_d),
-    .q_o   (s1_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (s1_d),
+    .q_o       (s1_q),
+    .mismatch_o(s1_mismatch)
   );
 
   // Bank select and correction; the macro output arrives late in this cycle
@@ -511,11 +530,12 @@ module dor_tcm
     .Width     ($bits(stage2_t)),
     .ResetValue('0)
   ) u_s2 (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (s2_d),
-    .q_o   (s2_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (s2_d),
+    .q_o       (s2_q),
+    .mismatch_o(s2_mismatch)
   );
 
   // Responses

@@ -49,7 +49,8 @@ module dor_tcm_arb
   output logic     [ NumBytes-1:0] grant_strb_o,
   output tcm_src_e                 grant_src_o,
   output logic                     grant_rmw_o,
-  output logic                     grant_full_write_o
+  output logic                     grant_full_write_o,
+  output logic                     tmr_mismatch_o
 );
 
   // Hold-off counters count a little past their limit so the bound assertions can see it
@@ -195,11 +196,12 @@ module dor_tcm_arb
     .Width     ($bits(hold_off_t)),
     .ResetValue('0)
   ) u_wait (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (!clearing_i),
-    .d_i   (wait_d),
-    .q_o   (wait_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (!clearing_i),
+    .d_i       (wait_d),
+    .q_o       (wait_q),
+    .mismatch_o(tmr_mismatch_o)
   );
 
   // Grants and hold-off bounds

@@ -16,7 +16,8 @@ module dor_tcm_err_merge
   input  err_event_t itcm_i,
   input  err_event_t dtcm_i,
   output err_event_t event_o,
-  output logic       backlog_o
+  output logic       backlog_o,
+  output logic       tmr_mismatch_o
 );
 
   localparam int unsigned CountW = $clog2(Depth + 3);
@@ -78,11 +79,12 @@ module dor_tcm_err_merge
     .Width     (CountW),
     .ResetValue('0)
   ) u_count (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (count_d),
-    .q_o   (count_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (count_d),
+    .q_o       (count_q),
+    .mismatch_o(tmr_mismatch_o)
   );
 
   // Only entries below the count are ever read, so the details need no reset

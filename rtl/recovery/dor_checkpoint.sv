@@ -39,7 +39,8 @@ module dor_checkpoint
   output logic       vcopy_bad_o,
   output err_event_t vcopy_err_o,
   output err_event_t walk_err_o,
-  output logic       close_req_o
+  output logic       close_req_o,
+  output logic       tmr_mismatch_o
 );
 
   localparam int unsigned RegIdxW = $clog2(NumCkptRegs);
@@ -47,6 +48,14 @@ module dor_checkpoint
   localparam int unsigned CountW = 64;
   localparam int unsigned CountWords = CountW / XLEN;
   localparam int unsigned RetrySampleDelay = Stagger + 1;
+
+  // Copy mismatches of the triplicated registers
+  logic vcopy_count_mismatch;
+  logic vcopy_bad_mismatch;
+  logic reported_mismatch;
+  logic src_bad_mismatch;
+  logic ckpt_lost_mismatch;
+  logic walk_valid_mismatch;
 
   typedef logic [NumEntries-1:0] entry_mask_t;
   typedef logic [EntryIdxW-1:0] entry_idx_t;
@@ -306,7 +315,8 @@ module dor_checkpoint
     .rst_ni(rst_ni),
     .en_i  (1'b1),
     .d_i   (vcopy_d.csr[CountW-1:0]),
-    .q_o   (count_q)
+    .q_o   (count_q),
+    .mismatch_o(vcopy_count_mismatch)
   );
 
   // Repair pick
@@ -558,7 +568,8 @@ module dor_checkpoint
     .rst_ni(rst_ni),
     .en_i(1'b1),
     .d_i(!reload_i && (vcopy_bad_q || found_walk || found_commit || found_sample || retry_found_i)),
-    .q_o(vcopy_bad_q)
+    .q_o(vcopy_bad_q),
+    .mismatch_o(vcopy_bad_mismatch)
   );
 
   dor_tmr_reg #(
@@ -569,7 +580,8 @@ module dor_checkpoint
     .rst_ni(rst_ni),
     .en_i  (1'b1),
     .d_i   (!reload_i && (retry_found_i || report_kept)),
-    .q_o   (reported_q)
+    .q_o   (reported_q),
+    .mismatch_o(reported_mismatch)
   );
 
   // The restore's source check, the lost flag and the walker's report valid bit decide a
@@ -589,7 +601,8 @@ module dor_checkpoint
     .rst_ni(rst_ni),
     .en_i  (1'b1),
     .d_i   (src_bad_now || (src_settle_i && src_bad_q)),
-    .q_o   (src_bad_q)
+    .q_o   (src_bad_q),
+    .mismatch_o(src_bad_mismatch)
   );
 
   dor_tmr_reg #(
@@ -600,7 +613,8 @@ module dor_checkpoint
     .rst_ni(rst_ni),
     .en_i  (1'b1),
     .d_i   (!commit_i.valid && (ckpt_lost || set_lost)),
-    .q_o   (ckpt_lost)
+    .q_o   (ckpt_lost),
+    .mismatch_o(ckpt_lost_mismatch)
   );
 
   dor_tmr_reg #(
@@ -611,7 +625,8 @@ module dor_checkpoint
     .rst_ni(rst_ni),
     .en_i  (1'b1),
     .d_i   (walk_event),
-    .q_o   (walk_valid)
+    .q_o   (walk_valid),
+    .mismatch_o(walk_valid_mismatch)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -640,6 +655,9 @@ module dor_checkpoint
   assign walk_err_o.detail = walk_detail_q;
   assign walk_err_o.parity = walk_parity_q;
   assign close_req_o = ckpt_lost;
+
+  assign tmr_mismatch_o = |{vcopy_count_mismatch, vcopy_bad_mismatch, reported_mismatch,
+                            src_bad_mismatch, ckpt_lost_mismatch, walk_valid_mismatch};
 
   // The commit captures exactly the state of its last instruction
   `DOR_ASSERT(CommitAligned, commit_late |-> (vcopy_q.tag == commit_i.tag + tag_t'(1)))

@@ -44,7 +44,8 @@ module dor_lockstep
   output tag_event_t flag_o,
   output word_t      flag_pc_o,
   output logic       csr_ok_o,
-  output err_event_t mismatch_o
+  output err_event_t mismatch_o,
+  output logic       tmr_mismatch_o
 );
 
   localparam int unsigned WaitW = $clog2(ReqWaitCycles + 1);
@@ -464,11 +465,12 @@ module dor_lockstep
       .Width     ($bits(control_t)),
       .ResetValue('0)
     ) u_control (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .en_i  (1'b1),
-      .d_i   (control_d),
-      .q_o   (control_bits)
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (1'b1),
+      .d_i       (control_d),
+      .q_o       (control_bits),
+      .mismatch_o(tmr_mismatch_o)
     );
 
     assign control_q = control_t'(control_bits);
@@ -574,11 +576,12 @@ module dor_lockstep
       .Width     ($bits(control_t)),
       .ResetValue('0)
     ) u_control (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .en_i  (1'b1),
-      .d_i   (control_d),
-      .q_o   (control_bits)
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (1'b1),
+      .d_i       (control_d),
+      .q_o       (control_bits),
+      .mismatch_o(tmr_mismatch_o)
     );
 
     assign control_q = control_t'(control_bits);

@@ -41,7 +41,8 @@ module dor_recovery_unit
   output err_event_t err_retry_limit_o,
   output err_event_t err_vcopy_parity_o,
   output err_event_t err_ckpt_walk_o,
-  output err_event_t err_ckpt_restore_o
+  output err_event_t err_ckpt_restore_o,
+  output logic       tmr_mismatch_o
 );
 
   logic retry_flush;
@@ -67,6 +68,11 @@ module dor_recovery_unit
   tag_t ckpt_tag;
   logic vcopy_bad;
   err_event_t walk_vcopy_err;
+
+  // Copy mismatches of the triplicated registers
+  logic checkpoint_mismatch;
+  logic retry_mismatch;
+  logic rollback_mismatch;
 
   // CSR capture source: the checker as of its verified retire, or the main core alone
   csr_state_t capture_csr;
@@ -104,7 +110,8 @@ module dor_recovery_unit
     .vcopy_bad_o      (vcopy_bad),
     .vcopy_err_o      (walk_vcopy_err),
     .walk_err_o       (err_ckpt_walk_o),
-    .close_req_o      (ckpt_close_req_o)
+    .close_req_o      (ckpt_close_req_o),
+    .tmr_mismatch_o   (checkpoint_mismatch)
   );
 
   dor_retry_ctrl #(
@@ -130,7 +137,8 @@ module dor_recovery_unit
     .count_held_o   (retry_held_o),
     .err_residue_o,
     .err_limit_o    (err_retry_limit_o),
-    .err_vcopy_o    (retry_vcopy_err)
+    .err_vcopy_o    (retry_vcopy_err),
+    .tmr_mismatch_o (retry_mismatch)
   );
 
   dor_rollback_ctrl #(
@@ -154,7 +162,8 @@ module dor_recovery_unit
     .restoring_o    (rollback_restoring),
     .busy_o         (rollback_busy),
     .done_o         (rollback_done_o),
-    .err_restore_o  (err_ckpt_restore_o)
+    .err_restore_o  (err_ckpt_restore_o),
+    .tmr_mismatch_o (rollback_mismatch)
   );
 
   assign flush_o = retry_flush || rollback_flush;
@@ -162,6 +171,8 @@ module dor_recovery_unit
   assign rewind_o = rollback_rewind.valid ? rollback_rewind : retry_rewind;
   assign busy_o = retry_busy || rollback_busy;
   assign retry_start_o = retry_flush;
+
+  assign tmr_mismatch_o = checkpoint_mismatch || retry_mismatch || rollback_mismatch;
 
   // One report per bad copy: the retry's restore check reports only while the checkpoint has
   // not, and in the same cycle the two are one event

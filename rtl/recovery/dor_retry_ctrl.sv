@@ -37,7 +37,8 @@ module dor_retry_ctrl
 
   output err_event_t err_residue_o,
   output err_event_t err_limit_o,
-  output err_event_t err_vcopy_o
+  output err_event_t err_vcopy_o,
+  output logic tmr_mismatch_o
 );
 
   localparam int unsigned CountW = $clog2(RetryMax + 2);
@@ -224,11 +225,12 @@ module dor_retry_ctrl
     .Width     ($bits(control_t)),
     .ResetValue(ControlReset)
   ) u_control (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (control_d),
-    .q_o   (control_bits)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (control_d),
+    .q_o       (control_bits),
+    .mismatch_o(tmr_mismatch_o)
   );
 
   assign control_q = control_t'(control_bits);

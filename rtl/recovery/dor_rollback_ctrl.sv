@@ -34,7 +34,8 @@ module dor_rollback_ctrl
   output logic       restoring_o,
   output logic       busy_o,
   output logic       done_o,
-  output err_event_t err_restore_o
+  output err_event_t err_restore_o,
+  output logic       tmr_mismatch_o
 );
 
   localparam int unsigned WaitW = $clog2(WaitLimit + 1);
@@ -149,16 +150,20 @@ module dor_rollback_ctrl
 
   // Triplicated registers
   logic [$bits(rollback_state_e)-1:0] state_bits;
+  logic                               state_mismatch;
+  logic                               wait_mismatch;
+  logic                               restore_valid_mismatch;
 
   dor_tmr_reg #(
     .Width     ($bits(rollback_state_e)),
     .ResetValue($bits(rollback_state_e)'(ROLLBACK_IDLE))
   ) u_state (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (state_d),
-    .q_o   (state_bits)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (state_d),
+    .q_o       (state_bits),
+    .mismatch_o(state_mismatch)
   );
 
   assign state_q = rollback_state_e'(state_bits);
@@ -167,11 +172,12 @@ module dor_rollback_ctrl
     .Width     (WaitW),
     .ResetValue('0)
   ) u_wait (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (wait_d),
-    .q_o   (wait_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (wait_d),
+    .q_o       (wait_q),
+    .mismatch_o(wait_mismatch)
   );
 
   // The detail is read only with the valid bit, so it is left single
@@ -181,11 +187,12 @@ module dor_rollback_ctrl
     .Width     (1),
     .ResetValue(1'b0)
   ) u_restore_valid (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (fail),
-    .q_o   (restore_valid)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (fail),
+    .q_o       (restore_valid),
+    .mismatch_o(restore_valid_mismatch)
   );
 
   word_t restore_detail_q;
@@ -206,6 +213,8 @@ module dor_rollback_ctrl
   assign err_restore_o.parity = restore_parity_q;
 
   assign busy_o = state_q != ROLLBACK_IDLE;
+
+  assign tmr_mismatch_o = state_mismatch || wait_mismatch || restore_valid_mismatch;
 
   `DOR_ASSERT(OnlyWithCheckpoint,
               (state_q == ROLLBACK_IDLE && state_d == ROLLBACK_WAIT) |-> ckpt_valid_i)

@@ -16,7 +16,8 @@ module dor_deadline_mon
   output word_t      misses_o,
   output word_t      cycles_o,
   output word_t      last_o,
-  output err_event_t err_o
+  output err_event_t err_o,
+  output logic       tmr_mismatch_o
 );
 
   // Arming, the report of the period and the event valid bit
@@ -57,11 +58,12 @@ module dor_deadline_mon
     .Width     ($bits(control_t)),
     .ResetValue('0)
   ) u_control (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (control_d),
-    .q_o   (control_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (control_d),
+    .q_o       (control_q),
+    .mismatch_o(tmr_mismatch_o)
   );
 
   // Counters, read back only

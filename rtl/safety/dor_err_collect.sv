@@ -21,13 +21,24 @@ module dor_err_collect
   output logic         [SrcCountW-1:0]                lost_o,
   output logic         [NumErrSrc-1:0]                sticky_o,
   output logic         [NumErrSrc-1:0]                pending_o,
-  output logic         [NumErrSrc-1:0][ErrCountW-1:0] count_o
+  output logic         [NumErrSrc-1:0][ErrCountW-1:0] count_o,
+  output logic                                        tmr_mismatch_o
 );
 
   localparam int unsigned NumClasses = 5;
   localparam int unsigned SrcIdW = $bits(err_src_e);
 
   typedef logic [NumErrSrc-1:0] src_vec_t;
+
+  // Copy mismatches of the triplicated registers
+  logic class_event_mismatch;
+  logic held_mismatch;
+  logic log_valid_mismatch;
+  logic lost_mismatch;
+  logic sticky_mismatch;
+
+  assign tmr_mismatch_o = |{class_event_mismatch, held_mismatch, log_valid_mismatch, lost_mismatch,
+                            sticky_mismatch};
 
   src_vec_t arrive;
 
@@ -71,6 +82,7 @@ module dor_err_collect
     .Width     ($bits(class_event_t)),
     .ResetValue('0)
   ) u_class_event (
+    .mismatch_o(class_event_mismatch),
     .clk_i (clk_i),
     .rst_ni(rst_ni),
     .en_i  (1'b1),
@@ -124,6 +136,7 @@ module dor_err_collect
     .Width     (NumErrSrc),
     .ResetValue('0)
   ) u_held (
+    .mismatch_o(held_mismatch),
     .clk_i (clk_i),
     .rst_ni(rst_ni),
     .en_i  (1'b1),
@@ -192,6 +205,7 @@ module dor_err_collect
     .Width     (1),
     .ResetValue('0)
   ) u_log_valid (
+    .mismatch_o(log_valid_mismatch),
     .clk_i (clk_i),
     .rst_ni(rst_ni),
     .en_i  (1'b1),
@@ -203,6 +217,7 @@ module dor_err_collect
     .Width     (SrcCountW),
     .ResetValue('0)
   ) u_lost (
+    .mismatch_o(lost_mismatch),
     .clk_i (clk_i),
     .rst_ni(rst_ni),
     .en_i  (1'b1),
@@ -242,6 +257,7 @@ module dor_err_collect
     .Width     (NumErrSrc),
     .ResetValue('0)
   ) u_sticky (
+    .mismatch_o(sticky_mismatch),
     .clk_i (clk_i),
     .rst_ni(rst_ni),
     .en_i  (1'b1),

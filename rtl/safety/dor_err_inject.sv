@@ -13,8 +13,15 @@ module dor_err_inject
   input  logic       event_i,
   input  word_t      event_detail_i,
   output inj_bus_t   inj_o,
-  output err_event_t err_o
+  output err_event_t err_o,
+  output logic       tmr_mismatch_o
 );
+
+  // Copy mismatches of the triplicated registers
+  logic inj_mismatch;
+  logic err_valid_mismatch;
+
+  assign tmr_mismatch_o = inj_mismatch || err_valid_mismatch;
 
   logic      fire;
   core_inj_t core_flip;
@@ -71,22 +78,24 @@ module dor_err_inject
     .Width     ($bits(inj_bus_t)),
     .ResetValue('0)
   ) u_inj (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (inj_d),
-    .q_o   (inj_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (inj_d),
+    .q_o       (inj_q),
+    .mismatch_o(inj_mismatch)
   );
 
   dor_tmr_reg #(
     .Width     (1),
     .ResetValue(1'b0)
   ) u_err_valid (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (enable_i && event_i),
-    .q_o   (err_valid_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (enable_i && event_i),
+    .q_o       (err_valid_q),
+    .mismatch_o(err_valid_mismatch)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -33,7 +33,8 @@ module dor_escalation
   output esc_state_e                     state_o,
   output logic                           await_commit_o,
   output logic                           irq_hold_o,
-  output logic                           in_window_o
+  output logic                           in_window_o,
+  output logic                           tmr_mismatch_o
 );
 
   // Core complex held in reset this long before release
@@ -52,6 +53,12 @@ module dor_escalation
   localparam int unsigned FailNoCkptBit = 0;
   localparam int unsigned FailBudgetBit = 1;
   localparam int unsigned FailTimeoutBit = 2;
+
+  // Copy mismatches of the triplicated registers
+  logic budget_mismatch;
+  logic state_mismatch;
+
+  assign tmr_mismatch_o = budget_mismatch || state_mismatch;
 
   typedef struct packed {
     logic [BudgetW-1:0] count;
@@ -240,11 +247,12 @@ module dor_escalation
     .Width     ($bits(budget_t)),
     .ResetValue('0)
   ) u_budget (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (budget_d),
-    .q_o   (budget_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (budget_d),
+    .q_o       (budget_q),
+    .mismatch_o(budget_mismatch)
   );
 
   // Timers
@@ -290,11 +298,12 @@ module dor_escalation
     .Width     ($bits(control_t)),
     .ResetValue(ControlReset)
   ) u_state (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (control_d),
-    .q_o   (control_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (control_d),
+    .q_o       (control_q),
+    .mismatch_o(state_mismatch)
   );
 
   // Event details stay single, because their parity is checked on the way to the log and they

@@ -19,10 +19,21 @@ module dor_fault_log
   output logic       [FaultLogIdxW-1:0] write_index_o,
   output logic       [  FaultLogIdxW:0] fill_o,
   output word_t                         wraps_o,
-  output word_t                         lost_count_o
+  output word_t                         lost_count_o,
+  output logic                          tmr_mismatch_o
 );
 
   localparam logic [FaultLogIdxW:0] FullFill = (FaultLogIdxW + 1)'(FaultLogDepth);
+
+  // Copy mismatches of the triplicated registers
+  logic write_index_mismatch;
+  logic fill_mismatch;
+  logic wraps_mismatch;
+  logic lost_mismatch;
+  logic seq_mismatch;
+
+  assign tmr_mismatch_o = |{write_index_mismatch, fill_mismatch, wraps_mismatch, lost_mismatch,
+                            seq_mismatch};
 
   logic  [FaultLogIdxW-1:0] write_index_q;
   logic  [  FaultLogIdxW:0] fill_q;
@@ -71,6 +82,7 @@ module dor_fault_log
   dor_tmr_reg #(
     .Width(FaultLogIdxW)
   ) u_write_index (
+    .mismatch_o(write_index_mismatch),
     .clk_i (clk_i),
     .rst_ni(rst_ni),
     .en_i  (1'b1),
@@ -81,6 +93,7 @@ module dor_fault_log
   dor_tmr_reg #(
     .Width(FaultLogIdxW + 1)
   ) u_fill (
+    .mismatch_o(fill_mismatch),
     .clk_i (clk_i),
     .rst_ni(rst_ni),
     .en_i  (1'b1),
@@ -91,6 +104,7 @@ module dor_fault_log
   dor_tmr_reg #(
     .Width(XLEN)
   ) u_wraps (
+    .mismatch_o(wraps_mismatch),
     .clk_i (clk_i),
     .rst_ni(rst_ni),
     .en_i  (1'b1),
@@ -101,6 +115,7 @@ module dor_fault_log
   dor_tmr_reg #(
     .Width(XLEN)
   ) u_lost (
+    .mismatch_o(lost_mismatch),
     .clk_i (clk_i),
     .rst_ni(rst_ni),
     .en_i  (1'b1),
@@ -111,6 +126,7 @@ module dor_fault_log
   dor_tmr_reg #(
     .Width(LogSeqW)
   ) u_seq (
+    .mismatch_o(seq_mismatch),
     .clk_i (clk_i),
     .rst_ni(rst_ni),
     .en_i  (1'b1),

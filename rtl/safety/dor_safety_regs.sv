@@ -55,7 +55,8 @@ module dor_safety_regs
   output logic                          log_clear_o,
   output logic       [FaultLogIdxW-1:0] log_rd_index_o,
   output logic                          fault_o,
-  output logic                          irq_o
+  output logic                          irq_o,
+  output logic                          tmr_mismatch_o
 );
 
   localparam int unsigned SrcIdxLsb = 2;
@@ -64,6 +65,19 @@ module dor_safety_regs
   localparam int unsigned LogIdxLsb = 4;
   localparam logic [3:0] AllBytes = 4'hF;
   localparam int unsigned StateW = $bits(esc_state_e);
+
+  // Copy mismatches of the triplicated registers
+  logic lock_mismatch;
+  logic classes_mismatch;
+  logic ladder_mismatch;
+  logic wdog_mismatch;
+  logic inject_mismatch;
+  logic notify_mismatch;
+  logic summary_mismatch;
+  logic rsp_mismatch;
+
+  assign tmr_mismatch_o = |{lock_mismatch, classes_mismatch, ladder_mismatch, wdog_mismatch,
+                            inject_mismatch, notify_mismatch, summary_mismatch, rsp_mismatch};
 
   // Register access
   reg_off_t offset;
@@ -253,66 +267,72 @@ module dor_safety_regs
     .Width     ($bits(lock_t)),
     .ResetValue(SettingsReset.lock)
   ) u_lock (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (settings_d.lock),
-    .q_o   (lock_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (settings_d.lock),
+    .q_o       (lock_q),
+    .mismatch_o(lock_mismatch)
   );
 
   dor_tmr_reg #(
     .Width     ($bits(class_q)),
     .ResetValue(SettingsReset.classes)
   ) u_classes (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (settings_d.classes),
-    .q_o   (class_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (settings_d.classes),
+    .q_o       (class_q),
+    .mismatch_o(classes_mismatch)
   );
 
   dor_tmr_reg #(
     .Width     ($bits(ladder_t)),
     .ResetValue(SettingsReset.ladder)
   ) u_ladder (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (settings_d.ladder),
-    .q_o   (ladder_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (settings_d.ladder),
+    .q_o       (ladder_q),
+    .mismatch_o(ladder_mismatch)
   );
 
   dor_tmr_reg #(
     .Width     ($bits(wdog_cfg_t)),
     .ResetValue(SettingsReset.wdog)
   ) u_wdog (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (settings_d.wdog),
-    .q_o   (wdog_cfg_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (settings_d.wdog),
+    .q_o       (wdog_cfg_q),
+    .mismatch_o(wdog_mismatch)
   );
 
   dor_tmr_reg #(
     .Width     ($bits(inject_t)),
     .ResetValue(SettingsReset.inject)
   ) u_inject (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (settings_d.inject),
-    .q_o   (inject_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (settings_d.inject),
+    .q_o       (inject_q),
+    .mismatch_o(inject_mismatch)
   );
 
   dor_tmr_reg #(
     .Width     ($bits(notify_t)),
     .ResetValue(SettingsReset.notify)
   ) u_notify (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (settings_d.notify),
-    .q_o   (notify_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (settings_d.notify),
+    .q_o       (notify_q),
+    .mismatch_o(notify_mismatch)
   );
 
   assign safe_release_o = key_wr && key_full && key_armed_q && (reg_req_i.wdata == SafeKeySecond);
@@ -349,11 +369,12 @@ module dor_safety_regs
     .Width     ($bits(summary_t)),
     .ResetValue('0)
   ) u_summary (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (summary_d),
-    .q_o   (summary_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (summary_d),
+    .q_o       (summary_q),
+    .mismatch_o(summary_mismatch)
   );
 
   assign fault_q = summary_q.fault;
@@ -441,13 +462,14 @@ module dor_safety_regs
 
   // Response one cycle after the request
   dor_reg_rsp u_reg_rsp (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .valid_i(reg_req_i.valid),
-    .write_i(reg_req_i.write),
-    .rdata_i(rd_data),
-    .err_i  (rd_err),
-    .rsp_o  (reg_rsp_o)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .valid_i       (reg_req_i.valid),
+    .write_i       (reg_req_i.write),
+    .rdata_i       (rd_data),
+    .err_i         (rd_err),
+    .rsp_o         (reg_rsp_o),
+    .tmr_mismatch_o(rsp_mismatch)
   );
 
   assign class_o         = class_q;

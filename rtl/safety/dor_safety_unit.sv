@@ -29,8 +29,21 @@ module dor_safety_unit
   output logic                       fault_o,
   output logic                       irq_o,
   output logic                       irq_hold_o,
-  output logic                       core_reset_start_o
+  output logic                       core_reset_start_o,
+  output logic                       tmr_mismatch_o
 );
+
+  // Copy mismatches of the triplicated registers
+  logic regs_mismatch;
+  logic collect_mismatch;
+  logic escalation_mismatch;
+  logic log_mismatch;
+  logic wdog_mismatch;
+  logic deadline_mismatch;
+  logic inject_mismatch;
+
+  assign tmr_mismatch_o = |{regs_mismatch, collect_mismatch, escalation_mismatch, log_mismatch,
+                            wdog_mismatch, deadline_mismatch, inject_mismatch};
 
   // Sources raised inside the safety manager
   err_event_t wdog_event;
@@ -128,7 +141,8 @@ module dor_safety_unit
     .log_clear_o       (log_clear),
     .log_rd_index_o    (log_rd_index),
     .fault_o           (fault_o),
-    .irq_o             (irq_o)
+    .irq_o             (irq_o),
+    .tmr_mismatch_o    (regs_mismatch)
   );
 
   // Classification
@@ -144,7 +158,8 @@ module dor_safety_unit
     .lost_o        (log_lost),
     .sticky_o      (sticky),
     .pending_o     (pending),
-    .count_o       (counts)
+    .count_o       (counts),
+    .tmr_mismatch_o(collect_mismatch)
   );
 
   // Ladder
@@ -168,47 +183,51 @@ module dor_safety_unit
     .state_o           (esc_state),
     .await_commit_o    (await_commit),
     .irq_hold_o        (irq_hold_o),
-    .in_window_o       (in_window)
+    .in_window_o       (in_window),
+    .tmr_mismatch_o    (escalation_mismatch)
   );
 
   // Fault log
   dor_fault_log u_log (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .event_i      (log_event),
-    .lost_i       (log_lost),
-    .clear_i      (log_clear),
-    .rd_index_i   (log_rd_index),
-    .rd_entry_o   (log_entry),
-    .write_index_o(log_write_index),
-    .fill_o       (log_fill),
-    .wraps_o      (log_wraps),
-    .lost_count_o (log_lost_count)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .event_i       (log_event),
+    .lost_i        (log_lost),
+    .clear_i       (log_clear),
+    .rd_index_i    (log_rd_index),
+    .rd_entry_o    (log_entry),
+    .write_index_o (log_write_index),
+    .fill_o        (log_fill),
+    .wraps_o       (log_wraps),
+    .lost_count_o  (log_lost_count),
+    .tmr_mismatch_o(log_mismatch)
   );
 
   // Watchdog and deadline monitor
   dor_wdog u_wdog (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .cfg_i        (wdog_cfg),
-    .kick_i       (kick),
-    .kick_key_ok_i(kick_key_ok),
-    .core_reset_i (core_reset_req_o),
-    .count_o      (wdog_count),
-    .err_o        (wdog_event)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .cfg_i         (wdog_cfg),
+    .kick_i        (kick),
+    .kick_key_ok_i (kick_key_ok),
+    .core_reset_i  (core_reset_req_o),
+    .count_o       (wdog_count),
+    .err_o         (wdog_event),
+    .tmr_mismatch_o(wdog_mismatch)
   );
 
   dor_deadline_mon u_deadline (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .enable_i    (dl_enable),
-    .done_i      (dl_done),
-    .tick_i      (tick_i),
-    .core_reset_i(core_reset_req_o),
-    .misses_o    (dl_misses),
-    .cycles_o    (dl_cycles),
-    .last_o      (dl_last),
-    .err_o       (deadline_event)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .enable_i      (dl_enable),
+    .done_i        (dl_done),
+    .tick_i        (tick_i),
+    .core_reset_i  (core_reset_req_o),
+    .misses_o      (dl_misses),
+    .cycles_o      (dl_cycles),
+    .last_o        (dl_last),
+    .err_o         (deadline_event),
+    .tmr_mismatch_o(deadline_mismatch)
   );
 
   // Injection
@@ -221,7 +240,8 @@ module dor_safety_unit
     .event_i       (inj_event),
     .event_detail_i(inj_event_detail),
     .inj_o         (inj_o),
-    .err_o         (inject_event)
+    .err_o         (inject_event),
+    .tmr_mismatch_o(inject_mismatch)
   );
 
   // The sources raised here are never driven from outside

@@ -15,7 +15,8 @@ module dor_wdog
   input  logic       kick_key_ok_i,
   input  logic       core_reset_i,
   output word_t      count_o,
-  output err_event_t err_o
+  output err_event_t err_o,
+  output logic       tmr_mismatch_o
 );
 
   // Cause code in the top bits of the event detail
@@ -60,11 +61,12 @@ module dor_wdog
     .Width     ($bits(control_t)),
     .ResetValue('0)
   ) u_count (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (control_d),
-    .q_o   (control_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (control_d),
+    .q_o       (control_q),
+    .mismatch_o(tmr_mismatch_o)
   );
 
   assign count_q = control_q.count;

@@ -20,7 +20,8 @@ module dor_gyro_vote
   input  logic         [NumGyro-1:0][NumAxes-1:0][AxisW-1:0] axis_i,
   input  logic         [NumGyro-1:0][NumAxes-1:0]            good_i,
   output vote_result_t                                       result_o,
-  output logic                                               valid_o
+  output logic                                               valid_o,
+  output logic                                               tmr_mismatch_o
 );
 
   localparam int unsigned VoteInputs = 3;
@@ -28,6 +29,12 @@ module dor_gyro_vote
   vote_result_t result_d;
   vote_result_t result_q;
   logic valid_q;
+
+  // Copy mismatches of the triplicated registers
+  logic result_mismatch;
+  logic valid_mismatch;
+
+  assign tmr_mismatch_o = result_mismatch || valid_mismatch;
 
   for (genvar a = 0; a < NumAxes; a++) begin : gen_axis
     axis_t value[VoteInputs];
@@ -108,22 +115,24 @@ module dor_gyro_vote
     .Width     ($bits(vote_result_t)),
     .ResetValue('0)
   ) u_result (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (start_i),
-    .d_i   (result_d),
-    .q_o   (result_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (start_i),
+    .d_i       (result_d),
+    .q_o       (result_q),
+    .mismatch_o(result_mismatch)
   );
 
   dor_tmr_reg #(
     .Width     (1),
     .ResetValue(1'b0)
   ) u_valid (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (start_i),
-    .q_o   (valid_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (start_i),
+    .q_o       (valid_q),
+    .mismatch_o(valid_mismatch)
   );
 
   assign result_o = result_q;

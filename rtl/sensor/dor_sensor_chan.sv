@@ -29,12 +29,25 @@ module dor_sensor_chan
   input  logic                              health_clear_i,
   output sensor_sample_t                    sample_o,
   output logic                              sample_valid_o,
-  output spi_health_t                       health_o
+  output spi_health_t                       health_o,
+  output logic                              tmr_mismatch_o
 );
 
   localparam int unsigned DiffW = AxisW + 2;
 
   typedef logic signed [DiffW-1:0] diff_t;
+
+  // Copy mismatches of the triplicated registers
+  logic inj_pending_mismatch;
+  logic inj_bit_mismatch;
+  logic check_mismatch;
+  logic stale_mismatch;
+  logic flags_mismatch;
+  logic sample_valid_mismatch;
+  logic health_mismatch;
+
+  assign tmr_mismatch_o = |{inj_pending_mismatch, inj_bit_mismatch, check_mismatch, stale_mismatch,
+                            flags_mismatch, sample_valid_mismatch, health_mismatch};
 
   // Start stamp and injection
   //
@@ -71,22 +84,24 @@ module dor_sensor_chan
     .Width     (1),
     .ResetValue(1'b0)
   ) u_inj_pending (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (inj_pending_d),
-    .q_o   (inj_pending_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (inj_pending_d),
+    .q_o       (inj_pending_q),
+    .mismatch_o(inj_pending_mismatch)
   );
 
   dor_tmr_reg #(
     .Width     ($bits(inj_bit_q)),
     .ResetValue('0)
   ) u_inj_bit (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (inj_bit_d),
-    .q_o   (inj_bit_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (inj_bit_d),
+    .q_o       (inj_bit_q),
+    .mismatch_o(inj_bit_mismatch)
   );
 
   assign data = data_i ^ ({{(SpiDataW - 1) {1'b0}}, inj_pending_q} << inj_bit_q);
@@ -169,11 +184,12 @@ module dor_sensor_chan
     .Width     ($bits(check_state_t)),
     .ResetValue('0)
   ) u_check (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (done_i),
-    .d_i   (check_d),
-    .q_o   (check_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (done_i),
+    .d_i       (check_d),
+    .q_o       (check_q),
+    .mismatch_o(check_mismatch)
   );
 
   // Stale timeout in ticks
@@ -194,11 +210,12 @@ module dor_sensor_chan
     .Width     ($bits(health_cnt_t) + 1),
     .ResetValue('0)
   ) u_stale (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   ({since_good_d, stale_d}),
-    .q_o   ({since_good_q, stale_q})
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       ({since_good_d, stale_d}),
+    .q_o       ({since_good_q, stale_q}),
+    .mismatch_o(stale_mismatch)
   );
 
   // Checked sample
@@ -256,22 +273,24 @@ module dor_sensor_chan
     .Width     ($bits(sample_flags_t)),
     .ResetValue('0)
   ) u_flags (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (flags_d),
-    .q_o   (flags_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (flags_d),
+    .q_o       (flags_q),
+    .mismatch_o(flags_mismatch)
   );
 
   dor_tmr_reg #(
     .Width     (1),
     .ResetValue(1'b0)
   ) u_sample_valid (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (done_i),
-    .q_o   (sample_valid_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (done_i),
+    .q_o       (sample_valid_q),
+    .mismatch_o(sample_valid_mismatch)
   );
 
   always_comb begin
@@ -302,11 +321,12 @@ module dor_sensor_chan
     .Width     ($bits(spi_health_t)),
     .ResetValue('0)
   ) u_health (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (health_d),
-    .q_o   (health_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (health_d),
+    .q_o       (health_q),
+    .mismatch_o(health_mismatch)
   );
 
   assign health_o = health_q;

@@ -35,7 +35,8 @@ module dor_sensor_regs
   input  logic              [FrameCntW-1:0] set_seq_i,
   input  tracker_frame_t    [  NumUart-1:0] frame_i,
   input  uart_health_t      [  NumUart-1:0] uart_health_i,
-  input  uart_count_t       [  NumUart-1:0] uart_count_i
+  input  uart_count_t       [  NumUart-1:0] uart_count_i,
+  output logic                              tmr_mismatch_o
 );
 
   localparam int unsigned SpiChanW = 3;
@@ -109,6 +110,21 @@ module dor_sensor_regs
     end
     return word;
   endfunction
+
+  // Copy mismatches of the triplicated registers
+  logic enables_mismatch;
+  logic [NumSpi-1:0] spi_cfg_mismatch;
+  logic [NumSpi-1:0] check_cfg_mismatch;
+  logic [NumUart-1:0] uart_cfg_mismatch;
+  logic [NumSpi-1:0] flags_mismatch;
+  logic snap_vote_mismatch;
+  logic snap_seq_mismatch;
+  logic [NumUart-1:0] info_mismatch;
+  logic rsp_mismatch;
+
+  assign tmr_mismatch_o = |{enables_mismatch, spi_cfg_mismatch, check_cfg_mismatch,
+                            uart_cfg_mismatch, flags_mismatch, snap_vote_mismatch,
+                            snap_seq_mismatch, info_mismatch, rsp_mismatch};
 
   // Request decode, same access for every requester
   logic unused_src;
@@ -188,11 +204,12 @@ module dor_sensor_regs
     .Width     ($bits(enables_t)),
     .ResetValue('0)
   ) u_enables (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (enables_d),
-    .q_o   (enables_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (enables_d),
+    .q_o       (enables_q),
+    .mismatch_o(enables_mismatch)
   );
 
   for (genvar c = 0; c < NumSpi; c++) begin : gen_spi_cfg
@@ -226,22 +243,24 @@ module dor_sensor_regs
       .Width     ($bits(spi_cfg_t)),
       .ResetValue(SpiCfgReset)
     ) u_spi_cfg (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .en_i  (1'b1),
-      .d_i   (spi_cfg_d),
-      .q_o   (spi_cfg_q[c])
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (1'b1),
+      .d_i       (spi_cfg_d),
+      .q_o       (spi_cfg_q[c]),
+      .mismatch_o(spi_cfg_mismatch[c])
     );
 
     dor_tmr_reg #(
       .Width     ($bits(sensor_check_cfg_t)),
       .ResetValue(SensorCheckReset)
     ) u_check_cfg (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .en_i  (1'b1),
-      .d_i   (check_cfg_d),
-      .q_o   (check_cfg_q[c])
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (1'b1),
+      .d_i       (check_cfg_d),
+      .q_o       (check_cfg_q[c]),
+      .mismatch_o(check_cfg_mismatch[c])
     );
   end
 
@@ -259,11 +278,12 @@ module dor_sensor_regs
       .Width     ($bits(uart_cfg_t)),
       .ResetValue(UartCfgReset)
     ) u_uart_cfg (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .en_i  (1'b1),
-      .d_i   (uart_cfg_d),
-      .q_o   (uart_cfg_q[u])
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (1'b1),
+      .d_i       (uart_cfg_d),
+      .q_o       (uart_cfg_q[u]),
+      .mismatch_o(uart_cfg_mismatch[u])
     );
   end
 
@@ -315,11 +335,12 @@ module dor_sensor_regs
       .Width     ($bits(sample_flags_t)),
       .ResetValue('0)
     ) u_flags (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .en_i  (latch),
-      .d_i   (sample_i[c].flags),
-      .q_o   (snap_flags_q[c])
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (latch),
+      .d_i       (sample_i[c].flags),
+      .q_o       (snap_flags_q[c]),
+      .mismatch_o(flags_mismatch[c])
     );
   end
 
@@ -327,22 +348,24 @@ module dor_sensor_regs
     .Width     ($bits(vote_result_t)),
     .ResetValue('0)
   ) u_snap_vote (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (latch),
-    .d_i   (vote_i),
-    .q_o   (snap_vote_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (latch),
+    .d_i       (vote_i),
+    .q_o       (snap_vote_q),
+    .mismatch_o(snap_vote_mismatch)
   );
 
   dor_tmr_reg #(
     .Width     (FrameCntW),
     .ResetValue('0)
   ) u_snap_seq (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (latch),
-    .d_i   (set_seq_i),
-    .q_o   (snap_seq_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (latch),
+    .d_i       (set_seq_i),
+    .q_o       (snap_seq_q),
+    .mismatch_o(snap_seq_mismatch)
   );
 
   for (genvar u = 0; u < NumUart; u++) begin : gen_snap_info
@@ -350,11 +373,12 @@ module dor_sensor_regs
       .Width     ($bits(frame_info_t)),
       .ResetValue('0)
     ) u_info (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .en_i  (latch),
-      .d_i   (frame_i[u].info),
-      .q_o   (snap_info_q[u])
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (latch),
+      .d_i       (frame_i[u].info),
+      .q_o       (snap_info_q[u]),
+      .mismatch_o(info_mismatch[u])
     );
   end
 
@@ -471,13 +495,14 @@ module dor_sensor_regs
   assign rsp_data = coded ? coded_fixed : rdata;
 
   dor_reg_rsp u_reg_rsp (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .valid_i(reg_req_i.valid),
-    .write_i(reg_req_i.write),
-    .rdata_i(rsp_data),
-    .err_i  (!mapped || (coded && coded_double)),
-    .rsp_o  (reg_rsp_o)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .valid_i       (reg_req_i.valid),
+    .write_i       (reg_req_i.write),
+    .rdata_i       (rsp_data),
+    .err_i         (!mapped || (coded && coded_double)),
+    .rsp_o         (reg_rsp_o),
+    .tmr_mismatch_o(rsp_mismatch)
   );
 
   `DOR_ASSERT(ResponseOneCycleLater_A, reg_req_i.valid |=> reg_rsp_o.valid)

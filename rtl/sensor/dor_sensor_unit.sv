@@ -27,7 +27,8 @@ module dor_sensor_unit
   input  logic        [NumUart-1:0] uart_rx_i,
   input  sensor_inj_t               inj_i,
   output logic                      irq_sample_o,
-  output logic                      irq_frame_o
+  output logic                      irq_frame_o,
+  output logic                      tmr_mismatch_o
 );
 
   logic [NumSpi-1:0] spi_enable;
@@ -54,6 +55,19 @@ module dor_sensor_unit
   logic vote_valid;
   logic [FrameCntW-1:0] set_seq_q;
 
+  // Copy mismatches of the triplicated registers
+  logic [NumSpi-1:0] spi_mismatch;
+  logic [NumSpi-1:0] chan_mismatch;
+  logic set_mismatch;
+  logic vote_mismatch;
+  logic [NumUart-1:0] rx_mismatch;
+  logic [NumUart-1:0] frame_mismatch;
+  logic regs_mismatch;
+  logic irq_frame_mismatch;
+
+  assign tmr_mismatch_o = |{spi_mismatch, chan_mismatch, set_mismatch, vote_mismatch, rx_mismatch,
+                            frame_mismatch, regs_mismatch, irq_frame_mismatch};
+
   // SPI channels
   for (genvar c = 0; c < NumSpi; c++) begin : gen_spi
     logic inj_hit;
@@ -62,17 +76,18 @@ module dor_sensor_unit
     assign inj_hit = inj_i.valid && (32'(inj_i.channel) == c);
 
     dor_spi_mgr u_spi (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .start_i(spi_start[c]),
-      .cfg_i  (spi_cfg[c]),
-      .busy_o (spi_busy[c]),
-      .done_o (spi_done[c]),
-      .data_o (spi_data[c]),
-      .sclk_o (spi_sclk_o[c]),
-      .cs_no  (spi_cs_no[c]),
-      .mosi_o (spi_mosi_o[c]),
-      .miso_i (spi_miso_i[c])
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .start_i       (spi_start[c]),
+      .cfg_i         (spi_cfg[c]),
+      .busy_o        (spi_busy[c]),
+      .done_o        (spi_done[c]),
+      .data_o        (spi_data[c]),
+      .sclk_o        (spi_sclk_o[c]),
+      .cs_no         (spi_cs_no[c]),
+      .mosi_o        (spi_mosi_o[c]),
+      .miso_i        (spi_miso_i[c]),
+      .tmr_mismatch_o(spi_mismatch[c])
     );
 
     dor_sensor_chan u_chan (
@@ -91,7 +106,8 @@ module dor_sensor_unit
       .health_clear_i(spi_health_clear[c]),
       .sample_o      (sample[c]),
       .sample_valid_o(sample_valid[c]),
-      .health_o      (spi_health[c])
+      .health_o      (spi_health[c]),
+      .tmr_mismatch_o(chan_mismatch[c])
     );
   end
 
@@ -144,11 +160,12 @@ module dor_sensor_unit
     .Width     ($bits(set_state_t)),
     .ResetValue('0)
   ) u_set (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (set_d),
-    .q_o   (set_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (set_d),
+    .q_o       (set_q),
+    .mismatch_o(set_mismatch)
   );
 
   // Gyro vote
@@ -191,14 +208,15 @@ module dor_sensor_unit
   dor_gyro_vote #(
     .NumGyro(NumGyro)
   ) u_vote (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .start_i (vote_start),
-    .stamp_i (set_stamp_q),
-    .axis_i  (gyro_axis),
-    .good_i  (gyro_good),
-    .result_o(vote),
-    .valid_o (vote_valid)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .start_i       (vote_start),
+    .stamp_i       (set_stamp_q),
+    .axis_i        (gyro_axis),
+    .good_i        (gyro_good),
+    .result_o      (vote),
+    .valid_o       (vote_valid),
+    .tmr_mismatch_o(vote_mismatch)
   );
 
   // Star-tracker receivers
@@ -225,16 +243,17 @@ module dor_sensor_unit
     );
 
     dor_uart_rx u_rx (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .enable_i     (uart_enable[u]),
-      .baud_div_i   (uart_cfg[u].baud_div),
-      .rx_i         (rx),
-      .start_o      (rx_start),
-      .busy_o       (rx_busy),
-      .byte_valid_o (byte_valid),
-      .framing_err_o(framing_err),
-      .byte_o       (rx_byte)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .enable_i      (uart_enable[u]),
+      .baud_div_i    (uart_cfg[u].baud_div),
+      .rx_i          (rx),
+      .start_o       (rx_start),
+      .busy_o        (rx_busy),
+      .byte_valid_o  (byte_valid),
+      .framing_err_o (framing_err),
+      .byte_o        (rx_byte),
+      .tmr_mismatch_o(rx_mismatch[u])
     );
 
     dor_tracker_frame u_frame (
@@ -255,7 +274,8 @@ module dor_sensor_unit
       .frame_o       (frame[u]),
       .frame_done_o  (frame_done[u]),
       .health_o      (uart_health[u]),
-      .count_o       (uart_count[u])
+      .count_o       (uart_count[u]),
+      .tmr_mismatch_o(frame_mismatch[u])
     );
   end
 
@@ -283,7 +303,8 @@ module dor_sensor_unit
     .set_seq_i          (set_seq_q),
     .frame_i            (frame),
     .uart_health_i      (uart_health),
-    .uart_count_i       (uart_count)
+    .uart_count_i       (uart_count),
+    .tmr_mismatch_o     (regs_mismatch)
   );
 
   // Interrupt pulses
@@ -293,11 +314,12 @@ module dor_sensor_unit
     .Width     (1),
     .ResetValue(1'b0)
   ) u_irq_frame (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (|frame_done),
-    .q_o   (irq_frame_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (|frame_done),
+    .q_o       (irq_frame_q),
+    .mismatch_o(irq_frame_mismatch)
   );
 
   assign irq_sample_o = vote_valid;

@@ -23,7 +23,8 @@ module dor_spi_mgr
   output logic                    sclk_o,
   output logic                    cs_no,
   output logic                    mosi_o,
-  input  logic                    miso_i
+  input  logic                    miso_i,
+  output logic                    tmr_mismatch_o
 );
 
   localparam int unsigned BitCountW = $clog2((SpiMaxData + 1) * ByteW * 2 + 1);
@@ -36,6 +37,12 @@ module dor_spi_mgr
   } spi_state_e;
 
   spi_state_e state_q, state_d;
+  // Copy mismatches of the triplicated registers
+  logic cfg_mismatch;
+  logic xfer_mismatch;
+
+  assign tmr_mismatch_o = cfg_mismatch || xfer_mismatch;
+
   // Settings that the transfer still needs after its start
   typedef struct packed {
     logic [SpiHalfW-1:0]  half_period;
@@ -165,11 +172,12 @@ module dor_spi_mgr
     .Width     ($bits(xfer_cfg_t)),
     .ResetValue(XferCfgReset)
   ) u_cfg (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (cfg_load),
-    .d_i   (cfg_d),
-    .q_o   (cfg_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (cfg_load),
+    .d_i       (cfg_d),
+    .q_o       (cfg_q),
+    .mismatch_o(cfg_mismatch)
   );
 
   // Transfer state
@@ -219,11 +227,12 @@ module dor_spi_mgr
     .Width     ($bits(xfer_state_t)),
     .ResetValue(XferStateReset)
   ) u_xfer (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (xfer_d),
-    .q_o   (xfer_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (xfer_d),
+    .q_o       (xfer_q),
+    .mismatch_o(xfer_mismatch)
   );
 
   assign state_q      = xfer_q.state;

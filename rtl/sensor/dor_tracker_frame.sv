@@ -31,7 +31,8 @@ module dor_tracker_frame
   output tracker_frame_t            frame_o,
   output logic                      frame_done_o,
   output uart_health_t              health_o,
-  output uart_count_t               count_o
+  output uart_count_t               count_o,
+  output logic                      tmr_mismatch_o
 );
 
   localparam int unsigned PosW = FrameLenW;
@@ -69,6 +70,24 @@ module dor_tracker_frame
   logic  crc_bad;
   logic  overrun;
   logic  frame_end;
+
+  // Copy mismatches of the triplicated registers
+  logic  length_mismatch;
+  logic  state_mismatch;
+  logic  pos_mismatch;
+  logic  crc_mismatch;
+  logic  crc_high_mismatch;
+  logic  gap_mismatch;
+  logic  inj_mismatch;
+  logic  work_bad_mismatch;
+  logic  info_mismatch;
+  logic  done_mismatch;
+  logic  health_mismatch;
+  logic  count_mismatch;
+
+  assign tmr_mismatch_o = |{length_mismatch, state_mismatch, pos_mismatch, crc_mismatch,
+                            crc_high_mismatch, gap_mismatch, inj_mismatch, work_bad_mismatch,
+                            info_mismatch, done_mismatch, health_mismatch, count_mismatch};
 
   assign in_frame = (state_q != FR_HUNT);
 
@@ -168,11 +187,12 @@ module dor_tracker_frame
     .Width     (FrameLenW),
     .ResetValue('0)
   ) u_length (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (length_d),
-    .q_o   (length_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (length_d),
+    .q_o       (length_q),
+    .mismatch_o(length_mismatch)
   );
 
   // Stamp check bits from the timer value itself
@@ -227,11 +247,12 @@ module dor_tracker_frame
     .Width     ($bits(frame_state_e)),
     .ResetValue($bits(frame_state_e)'(FR_HUNT))
   ) u_state (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (state_d),
-    .q_o   (state_bits)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (state_d),
+    .q_o       (state_bits),
+    .mismatch_o(state_mismatch)
   );
 
   assign state_q = frame_state_e'(state_bits);
@@ -240,55 +261,60 @@ module dor_tracker_frame
     .Width     (PosW),
     .ResetValue('0)
   ) u_pos (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (pos_d),
-    .q_o   (pos_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (pos_d),
+    .q_o       (pos_q),
+    .mismatch_o(pos_mismatch)
   );
 
   dor_tmr_reg #(
     .Width     (Crc16W),
     .ResetValue(Crc16Init)
   ) u_crc (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (crc_d),
-    .q_o   (crc_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (crc_d),
+    .q_o       (crc_q),
+    .mismatch_o(crc_mismatch)
   );
 
   dor_tmr_reg #(
     .Width     (ByteW),
     .ResetValue('0)
   ) u_crc_high (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (crc_high_d),
-    .q_o   (crc_high_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (crc_high_d),
+    .q_o       (crc_high_q),
+    .mismatch_o(crc_high_mismatch)
   );
 
   dor_tmr_reg #(
     .Width     (GapW),
     .ResetValue('0)
   ) u_gap (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (gap_d),
-    .q_o   (gap_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (gap_d),
+    .q_o       (gap_q),
+    .mismatch_o(gap_mismatch)
   );
 
   dor_tmr_reg #(
     .Width     (1 + $bits(inj_bit_i)),
     .ResetValue('0)
   ) u_inj (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   ({inj_pending_d, inj_bit_d}),
-    .q_o   ({inj_pending_q, inj_bit_q})
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       ({inj_pending_d, inj_bit_d}),
+    .q_o       ({inj_pending_q, inj_bit_q}),
+    .mismatch_o(inj_mismatch)
   );
 
   // Working buffer, cleared at each sync byte
@@ -361,11 +387,12 @@ module dor_tracker_frame
     .Width     (1),
     .ResetValue(1'b0)
   ) u_work_bad (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (work_bad_d),
-    .q_o   (work_bad_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (work_bad_d),
+    .q_o       (work_bad_q),
+    .mismatch_o(work_bad_mismatch)
   );
 
   // Good frame buffer
@@ -401,22 +428,24 @@ module dor_tracker_frame
     .Width     ($bits(frame_info_t)),
     .ResetValue('0)
   ) u_info (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (info_d),
-    .q_o   (info_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (info_d),
+    .q_o       (info_q),
+    .mismatch_o(info_mismatch)
   );
 
   dor_tmr_reg #(
     .Width     (1),
     .ResetValue(1'b0)
   ) u_done (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (good_frame),
-    .q_o   (frame_done_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (good_frame),
+    .q_o       (frame_done_q),
+    .mismatch_o(done_mismatch)
   );
 
   assign frame_o.info  = info_q;
@@ -456,22 +485,24 @@ module dor_tracker_frame
     .Width     ($bits(uart_health_t)),
     .ResetValue('0)
   ) u_health (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (health_d),
-    .q_o   (health_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (health_d),
+    .q_o       (health_q),
+    .mismatch_o(health_mismatch)
   );
 
   dor_tmr_reg #(
     .Width     ($bits(uart_count_t)),
     .ResetValue('0)
   ) u_count (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (count_d),
-    .q_o   (count_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (count_d),
+    .q_o       (count_q),
+    .mismatch_o(count_mismatch)
   );
 
   assign health_o = health_q;

@@ -19,7 +19,8 @@ module dor_uart_rx
   output logic                 busy_o,
   output logic                 byte_valid_o,
   output logic                 framing_err_o,
-  output byte_t                byte_o
+  output byte_t                byte_o,
+  output logic                 tmr_mismatch_o
 );
 
   localparam int unsigned BitIdxW = 3;
@@ -119,16 +120,27 @@ module dor_uart_rx
     endcase
   end
 
+  // Copy mismatches of the triplicated registers
+  logic state_mismatch;
+  logic count_mismatch;
+  logic bit_mismatch;
+  logic shift_mismatch;
+  logic flags_mismatch;
+
+  assign tmr_mismatch_o = |{state_mismatch, count_mismatch, bit_mismatch, shift_mismatch,
+                            flags_mismatch};
+
   // Triplicated state
   dor_tmr_reg #(
     .Width     ($bits(rx_state_e)),
     .ResetValue($bits(rx_state_e)'(RX_IDLE))
   ) u_state (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (state_d),
-    .q_o   (state_bits)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (state_d),
+    .q_o       (state_bits),
+    .mismatch_o(state_mismatch)
   );
 
   assign state_q = rx_state_e'(state_bits);
@@ -137,44 +149,48 @@ module dor_uart_rx
     .Width     (BaudDivW),
     .ResetValue('0)
   ) u_count (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (count_d),
-    .q_o   (count_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (count_d),
+    .q_o       (count_q),
+    .mismatch_o(count_mismatch)
   );
 
   dor_tmr_reg #(
     .Width     (BitIdxW),
     .ResetValue('0)
   ) u_bit (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (bit_d),
-    .q_o   (bit_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (bit_d),
+    .q_o       (bit_q),
+    .mismatch_o(bit_mismatch)
   );
 
   dor_tmr_reg #(
     .Width     (ByteW),
     .ResetValue('0)
   ) u_shift (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (shift_d),
-    .q_o   (shift_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (shift_d),
+    .q_o       (shift_q),
+    .mismatch_o(shift_mismatch)
   );
 
   dor_tmr_reg #(
     .Width     ($bits(rx_flags_t)),
     .ResetValue('0)
   ) u_flags (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (flags_d),
-    .q_o   (flags_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (flags_d),
+    .q_o       (flags_q),
+    .mismatch_o(flags_mismatch)
   );
 
   assign start_o       = start_d;
