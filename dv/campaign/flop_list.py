@@ -44,6 +44,8 @@ BLOCK_UNITS = [
     ("merge_ue_load", "u_merge_ue_load"),
     ("sensor", "u_periph.u_sensor_unit"),
     ("reset_gen", "u_rst_gen"),
+    ("tmr_report", "u_tmr_report"),
+    ("periph_tmr_report", "u_periph.u_tmr_report"),
 ]
 
 # The SRAM macros hold no flops of interest, so synthesis reads empty boxes with their ports

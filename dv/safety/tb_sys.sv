@@ -44,6 +44,10 @@ module tb_sys;
   logic     fault;
   sys_cfg_t cfg;
 
+  logic       [NumTmrUnits-1:0] tmr_unit;
+  err_event_t                   tmr_stuck;
+  logic                         tmr_mismatch;
+
   dor_sys_regs #(
       .Build(DefaultBuild)
   ) dut (
@@ -59,7 +63,10 @@ module tb_sys;
       .core_in_reset_i(core_in_reset),
       .fault_i        (fault),
       .recovering_i   (1'b0),
-      .sys_cfg_o      (cfg)
+      .sys_cfg_o      (cfg),
+      .tmr_unit_i     (tmr_unit),
+      .err_tmr_stuck_o(tmr_stuck),
+      .tmr_mismatch_o (tmr_mismatch)
   );
 
   // Synchronizer
@@ -176,7 +183,7 @@ module tb_sys;
     fault         = 1'b1;
     core_in_reset = 1'b0;
     bfm.expect_read(addr('h0C), 32'h5);
-    bfm.expect_error(1'b0, addr('h40));
+    bfm.expect_error(1'b0, addr('h48));
     bfm.expect_error(1'b1, addr('hFFC));
   endtask
 
@@ -448,6 +455,7 @@ module tb_sys;
     safe_mode      = 1'b0;
     core_in_reset  = 1'b0;
     fault          = 1'b0;
+    tmr_unit       = '0;
     sync_d         = '0;
     cfg_watch      = 1'b0;
     rst_n          = 1'b0;

@@ -1,4 +1,7 @@
-// System register block: identification, build, configuration and statistics
+// System register block: identification, build, configuration and statistics.
+// It also takes the copy mismatch reports of the units' triplicated registers. One-cycle reports
+// of transient upsets are counted, and a unit whose reports show a copy that does not follow
+// the vote is marked in TMR_STUCK and raises ERR_TMR_STUCK.
 `include "dor_assert.svh"
 
 module dor_sys_regs
@@ -20,7 +23,12 @@ module dor_sys_regs
   input  logic     core_in_reset_i,
   input  logic     fault_i,
   input  logic     recovering_i,
-  output sys_cfg_t sys_cfg_o
+  output sys_cfg_t sys_cfg_o,
+
+  // Copy mismatch reports by unit, registered once in the parent
+  input  logic       [NumTmrUnits-1:0] tmr_unit_i,
+  output err_event_t                   err_tmr_stuck_o,
+  output logic                         tmr_mismatch_o
 );
 
   localparam reg_off_t IdOff = 12'h000;
@@ -37,6 +45,8 @@ module dor_sys_regs
   localparam reg_off_t RollbacksOff = 12'h034;
   localparam reg_off_t CoreResetsOff = 12'h038;
   localparam reg_off_t CommitsOff = 12'h03C;
+  localparam reg_off_t TmrCorrectionsOff = 12'h040;
+  localparam reg_off_t TmrStuckOff = 12'h044;
 
   // "DOR" and the register map revision
   localparam word_t IdValue = 32'h444F_5201;
@@ -90,6 +100,8 @@ module dor_sys_regs
 
   sys_cfg_t cfg_q;
   sys_cfg_t cfg_d;
+  logic     cfg_mismatch;
+  logic     rsp_mismatch;
   word_t    ckpt_wdata;
   word_t    watermark_wdata;
   word_t    itcm_wdata;
@@ -130,11 +142,12 @@ module dor_sys_regs
     .Width     ($bits(sys_cfg_t)),
     .ResetValue(CfgReset)
   ) u_cfg (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (cfg_d),
-    .q_o   (cfg_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (cfg_d),
+    .q_o       (cfg_q),
+    .mismatch_o(cfg_mismatch)
   );
 
   assign sys_cfg_o = cfg_q;
@@ -167,6 +180,117 @@ module dor_sys_regs
     end
   end
 
+  // Copy mismatch reports
+  //
+  // A transient upset makes the copies of its register differ until the next edge, when every
+  // copy loads the majority again, so its unit reports for exactly one cycle. A copy that does
+  // not follow the majority or a write keeps the report up, or brings it back every other cycle
+  // for a bit that toggles every cycle. We keep two older samples of each unit and call a unit
+  // stuck when it reported in two of the last three cycles.
+  typedef logic [NumTmrUnits-1:0] unit_vec_t;
+
+  unit_vec_t sample_q;
+  unit_vec_t sample_prev_q;
+  unit_vec_t sample_prev2_q;
+  unit_vec_t stuck_seen;
+  unit_vec_t stuck_new;
+  unit_vec_t stuck_clear;
+  unit_vec_t stuck_kept;
+  unit_vec_t rise;
+  word_t     stuck_wdata;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sample_q       <= '0;
+      sample_prev_q  <= '0;
+      sample_prev2_q <= '0;
+    end else begin
+      sample_q       <= tmr_unit_i;
+      sample_prev_q  <= sample_q;
+      sample_prev2_q <= sample_prev_q;
+    end
+  end
+
+  assign stuck_seen = (sample_q & sample_prev_q) | (sample_q & sample_prev2_q) |
+                      (sample_prev_q & sample_prev2_q);
+
+  // TMR_STUCK and the valid bit of its event, triplicated because the event reaches the ladder.
+  // A unit already marked raises nothing until software clears its bit. A detection in the
+  // cycle of the clear counts as new, so a copy that is still stuck keeps its bit and raises
+  // the event again.
+  typedef struct packed {
+    unit_vec_t stuck;
+    logic      event_valid;
+  } stuck_state_t;
+
+  stuck_state_t stuck_q;
+  stuck_state_t stuck_d;
+  logic         stuck_mismatch;
+
+  assign stuck_wdata = strb_merge('0, reg_req_i.wdata, reg_req_i.strb);
+  assign stuck_clear = wr_hit(TmrStuckOff, offset, wr_en) ? stuck_wdata[NumTmrUnits-1:0] : '0;
+  assign stuck_kept = stuck_q.stuck & ~stuck_clear;
+  assign stuck_new = stuck_seen & ~stuck_kept;
+
+  assign stuck_d.stuck = stuck_kept | stuck_seen;
+  assign stuck_d.event_valid = |stuck_new;
+
+  dor_tmr_reg #(
+    .Width     ($bits(stuck_state_t)),
+    .ResetValue('0)
+  ) u_stuck (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (stuck_d),
+    .q_o       (stuck_q),
+    .mismatch_o(stuck_mismatch)
+  );
+
+  // Event detail: the units marked in that cycle, covered by its parity
+  word_t stuck_detail_q;
+  logic  stuck_parity_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stuck_detail_q <= '0;
+      stuck_parity_q <= 1'b0;
+    end else begin
+      stuck_detail_q <= word_t'(stuck_new);
+      stuck_parity_q <= err_parity(word_t'(stuck_new));
+    end
+  end
+
+  assign err_tmr_stuck_o.valid  = stuck_q.event_valid;
+  assign err_tmr_stuck_o.detail = stuck_detail_q;
+  assign err_tmr_stuck_o.parity = stuck_parity_q;
+
+  // Corrections: units whose report rises, leaving out the stuck ones and a rise that is part of
+  // the pattern that marks its unit now. Like the other statistics the count is single and wraps.
+  localparam int unsigned RiseCountW = $clog2(NumTmrUnits + 1);
+
+  logic  [RiseCountW-1:0] rise_count;
+  word_t                  corrections_q;
+
+  assign rise = sample_q & ~sample_prev_q & ~stuck_q.stuck & ~stuck_seen;
+
+  always_comb begin
+    rise_count = '0;
+    for (int u = 0; u < NumTmrUnits; u++) begin
+      rise_count = rise_count + RiseCountW'(rise[u]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      corrections_q <= '0;
+    end else begin
+      corrections_q <= corrections_q + XLEN'(rise_count);
+    end
+  end
+
+  assign tmr_mismatch_o = cfg_mismatch || stuck_mismatch || rsp_mismatch;
+
   // Read mux
   word_t rd_data;
   logic  rd_err;
@@ -175,43 +299,49 @@ module dor_sys_regs
     rd_data = '0;
     rd_err  = 1'b0;
     unique case (offset)
-      IdOff:          rd_data = IdValue;
-      BuildOff:       rd_data = BuildValue;
-      ChannelsOff:    rd_data = ChannelsValue;
-      StatusOff:      rd_data = {28'b0, recovering_i, fault_i, core_in_reset_i, safe_mode_i};
-      CkptCtrlOff:    rd_data = word_t'(cfg_q.ckpt_enable);
-      SbWatermarkOff: rd_data = word_t'(cfg_q.sb_watermark);
-      ItcmScrubOff:   rd_data = word_t'(cfg_q.itcm_scrub_period);
-      DtcmScrubOff:   rd_data = word_t'(cfg_q.dtcm_scrub_period);
-      AhbTimeoutOff:  rd_data = word_t'(cfg_q.ahb_timeout);
-      RunOff:         rd_data = word_t'(cfg_q.core_run);
-      RetriesOff:     rd_data = retries_q;
-      RollbacksOff:   rd_data = rollbacks_q;
-      CoreResetsOff:  rd_data = core_resets_q;
-      CommitsOff:     rd_data = commits_q;
-      default:        rd_err = 1'b1;
+      IdOff:             rd_data = IdValue;
+      BuildOff:          rd_data = BuildValue;
+      ChannelsOff:       rd_data = ChannelsValue;
+      StatusOff:         rd_data = {28'b0, recovering_i, fault_i, core_in_reset_i, safe_mode_i};
+      CkptCtrlOff:       rd_data = word_t'(cfg_q.ckpt_enable);
+      SbWatermarkOff:    rd_data = word_t'(cfg_q.sb_watermark);
+      ItcmScrubOff:      rd_data = word_t'(cfg_q.itcm_scrub_period);
+      DtcmScrubOff:      rd_data = word_t'(cfg_q.dtcm_scrub_period);
+      AhbTimeoutOff:     rd_data = word_t'(cfg_q.ahb_timeout);
+      RunOff:            rd_data = word_t'(cfg_q.core_run);
+      RetriesOff:        rd_data = retries_q;
+      RollbacksOff:      rd_data = rollbacks_q;
+      CoreResetsOff:     rd_data = core_resets_q;
+      CommitsOff:        rd_data = commits_q;
+      TmrCorrectionsOff: rd_data = corrections_q;
+      TmrStuckOff:       rd_data = word_t'(stuck_q.stuck);
+      default:           rd_err = 1'b1;
     endcase
   end
 
   // Response one cycle after the request
   dor_reg_rsp u_reg_rsp (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .valid_i(reg_req_i.valid),
-    .write_i(reg_req_i.write),
-    .rdata_i(rd_data),
-    .err_i  (rd_err),
-    .rsp_o  (reg_rsp_o)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .valid_i       (reg_req_i.valid),
+    .write_i       (reg_req_i.write),
+    .rdata_i       (rd_data),
+    .err_i         (rd_err),
+    .rsp_o         (reg_rsp_o),
+    .tmr_mismatch_o(rsp_mismatch)
   );
 
   logic unused_bits;
   assign unused_bits = ^{reg_req_i.addr[RegAddrBits-1:RegOffW], reg_req_i.addr[1:0],
                          reg_req_i.src, ckpt_wdata[XLEN-1:1], watermark_wdata[XLEN-1:WmarkW],
                          itcm_wdata[XLEN-1:ScrubW], dtcm_wdata[XLEN-1:ScrubW],
-                         timeout_wdata[XLEN-1:ScrubW]};
+                         timeout_wdata[XLEN-1:ScrubW], stuck_wdata[XLEN-1:NumTmrUnits]};
 
   `DOR_ASSERT(RspFollowsReq, reg_req_i.valid |=> reg_rsp_o.valid)
   `DOR_ASSERT(RspOnlyAfterReq, !reg_req_i.valid |=> !reg_rsp_o.valid)
   `DOR_ASSERT_KNOWN(CfgKnown, sys_cfg_o)
+  `DOR_ASSERT_KNOWN(TmrUnitKnown, tmr_unit_i)
+  `DOR_ASSERT(StuckEventOnce,
+              err_tmr_stuck_o.valid |-> (stuck_detail_q[NumTmrUnits-1:0] & ~stuck_q.stuck) == '0)
 
 endmodule

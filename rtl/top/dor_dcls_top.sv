@@ -84,6 +84,21 @@ module dor_dcls_top
   // loaded the image
   assign core_hold = core_reset_req || !sys_cfg.core_run || !itcm_init_done || !dtcm_init_done;
 
+  // Copy mismatches of the triplicated registers, by unit
+  logic                   tmr_main;
+  logic                   tmr_checker;
+  logic                   tmr_lockstep;
+  logic                   tmr_recovery;
+  logic                   tmr_epoch;
+  logic                   tmr_itcm;
+  logic                   tmr_dtcm;
+  logic                   tmr_merge_ue_load;
+  logic                   tmr_merge_ce;
+  logic                   tmr_merge_scrub_ue;
+  logic                   tmr_ahb;
+  logic [NumTmrUnits-1:0] tmr_unit_d;
+  logic [NumTmrUnits-1:0] tmr_unit;
+
   dor_rst_gen u_rst_gen (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
@@ -145,7 +160,8 @@ module dor_dcls_top
     .all_verified_i(main_in.all_verified),
     .drained_i     (main_in.drained),
     .inj_i         (inj.core_main),
-    .state_sig_o   (main_sig)
+    .state_sig_o   (main_sig),
+    .tmr_mismatch_o(tmr_main)
   );
 
   // Checker core, fed through the two-cycle delay line
@@ -180,34 +196,37 @@ module dor_dcls_top
       .all_verified_i(checker_in.all_verified),
       .drained_i     (checker_in.drained),
       .inj_i         (inj.core_checker),
-      .state_sig_o   (checker_sig)
+      .state_sig_o   (checker_sig),
+      .tmr_mismatch_o(tmr_checker)
     );
   end else begin : gen_no_checker
     assign checker_out     = '0;
     assign checker_restore = '0;
     assign checker_sig     = '0;
+    assign tmr_checker     = 1'b0;
   end
 
   dor_lockstep #(
     .Lockstep (Lockstep),
     .StateSigW(StateSigW)
   ) u_lockstep (
-    .clk_i     (clk_i),
-    .rst_ni    (core_rst_n),
-    .m_in_i    (main_in),
-    .c_in_o    (checker_in),
-    .c_rst_no  (checker_rst_n),
-    .m_out_i   (main_out),
-    .c_out_i   (checker_out),
-    .inj_i     (inj.comparator),
-    .m_sig_i   (main_sig),
-    .c_sig_i   (checker_sig),
-    .vret_o    (vret),
-    .match_o   (match),
-    .flag_o    (flag),
-    .flag_pc_o (flag_pc),
-    .csr_ok_o  (csr_ok),
-    .mismatch_o(lockstep_mismatch)
+    .clk_i         (clk_i),
+    .rst_ni        (core_rst_n),
+    .m_in_i        (main_in),
+    .c_in_o        (checker_in),
+    .c_rst_no      (checker_rst_n),
+    .m_out_i       (main_out),
+    .c_out_i       (checker_out),
+    .inj_i         (inj.comparator),
+    .m_sig_i       (main_sig),
+    .c_sig_i       (checker_sig),
+    .vret_o        (vret),
+    .match_o       (match),
+    .flag_o        (flag),
+    .flag_pc_o     (flag_pc),
+    .csr_ok_o      (csr_ok),
+    .mismatch_o    (lockstep_mismatch),
+    .tmr_mismatch_o(tmr_lockstep)
   );
 
   // Epoch unit: store buffer, replay log and the data side of the main core
@@ -298,7 +317,8 @@ module dor_dcls_top
     .err_log_parity_o  (err_events[ERR_LOG_PARITY]),
     .err_sb_uncommit_o (err_events[ERR_SB_UNCOMMIT]),
     .err_sb_commit_o   (err_events[ERR_SB_COMMIT]),
-    .err_order_o       (epoch_order)
+    .err_order_o       (epoch_order),
+    .tmr_mismatch_o    (tmr_epoch)
   );
 
   // The comparator and the epoch unit's tag-order check share ERR_LOCKSTEP. In the large build
@@ -337,7 +357,8 @@ module dor_dcls_top
     .err_retry_limit_o (err_events[ERR_RETRY_LIMIT]),
     .err_vcopy_parity_o(err_events[ERR_VCOPY_PARITY]),
     .err_ckpt_walk_o   (err_events[ERR_CKPT_WALK]),
-    .err_ckpt_restore_o(err_events[ERR_CKPT_RESTORE])
+    .err_ckpt_restore_o(err_events[ERR_CKPT_RESTORE]),
+    .tmr_mismatch_o    (tmr_recovery)
   );
 
   // Main core inputs
@@ -429,7 +450,8 @@ module dor_dcls_top
     .err_ue_load_o (itcm_err_ue_load),
     .err_ce_o      (itcm_err_ce),
     .err_scrub_ue_o(itcm_err_scrub_ue),
-    .init_done_o   (itcm_init_done)
+    .init_done_o   (itcm_init_done),
+    .tmr_mismatch_o(tmr_itcm)
   );
 
   dor_tcm #(
@@ -458,7 +480,8 @@ module dor_dcls_top
     .err_ue_load_o (dtcm_err_ue_load),
     .err_ce_o      (dtcm_err_ce),
     .err_scrub_ue_o(dtcm_err_scrub_ue),
-    .init_done_o   (dtcm_init_done)
+    .init_done_o   (dtcm_init_done),
+    .tmr_mismatch_o(tmr_dtcm)
   );
 
   // Both TCMs report through one source each. Events of one cycle queue and leave one a cycle,
@@ -470,30 +493,33 @@ module dor_dcls_top
   dor_tcm_err_merge #(
     .Depth(1)
   ) u_merge_ue_load (
-    .clk_i    (clk_i),
-    .rst_ni   (por_rst_n),
-    .itcm_i   (itcm_err_ue_load),
-    .dtcm_i   (dtcm_err_ue_load),
-    .event_o  (err_events[ERR_DTCM_UE_LOAD]),
-    .backlog_o(load_ue_backlog)
+    .clk_i         (clk_i),
+    .rst_ni        (por_rst_n),
+    .itcm_i        (itcm_err_ue_load),
+    .dtcm_i        (dtcm_err_ue_load),
+    .event_o       (err_events[ERR_DTCM_UE_LOAD]),
+    .backlog_o     (load_ue_backlog),
+    .tmr_mismatch_o(tmr_merge_ue_load)
   );
 
   dor_tcm_err_merge u_merge_ce (
-    .clk_i    (clk_i),
-    .rst_ni   (por_rst_n),
-    .itcm_i   (itcm_err_ce),
-    .dtcm_i   (dtcm_err_ce),
-    .event_o  (err_events[ERR_TCM_CE]),
-    .backlog_o(ce_backlog)
+    .clk_i         (clk_i),
+    .rst_ni        (por_rst_n),
+    .itcm_i        (itcm_err_ce),
+    .dtcm_i        (dtcm_err_ce),
+    .event_o       (err_events[ERR_TCM_CE]),
+    .backlog_o     (ce_backlog),
+    .tmr_mismatch_o(tmr_merge_ce)
   );
 
   dor_tcm_err_merge u_merge_scrub_ue (
-    .clk_i    (clk_i),
-    .rst_ni   (por_rst_n),
-    .itcm_i   (itcm_err_scrub_ue),
-    .dtcm_i   (dtcm_err_scrub_ue),
-    .event_o  (err_events[ERR_SCRUB_UE]),
-    .backlog_o(scrub_ue_backlog)
+    .clk_i         (clk_i),
+    .rst_ni        (por_rst_n),
+    .itcm_i        (itcm_err_scrub_ue),
+    .dtcm_i        (dtcm_err_scrub_ue),
+    .event_o       (err_events[ERR_SCRUB_UE]),
+    .backlog_o     (scrub_ue_backlog),
+    .tmr_mismatch_o(tmr_merge_scrub_ue)
   );
 
   assign scrub_hold = load_ue_backlog || ce_backlog || scrub_ue_backlog;
@@ -523,7 +549,32 @@ module dor_dcls_top
     .hready_i        (hready_i),
     .hresp_i         (hresp_i),
     .err_store_o     (err_events[ERR_AHB_STORE]),
-    .err_timeout_o   (err_events[ERR_AHB_TIMEOUT])
+    .err_timeout_o   (err_events[ERR_AHB_TIMEOUT]),
+    .tmr_mismatch_o  (tmr_ahb)
+  );
+
+  // Mismatch reports of the units on this side. Each unit's OR tree ends in a register here,
+  // so no path runs from one unit into another. The system registers take it from there.
+  logic tmr_system;
+
+  assign tmr_system = tmr_ahb || tmr_merge_ue_load || tmr_merge_ce || tmr_merge_scrub_ue;
+
+  always_comb begin
+    tmr_unit_d                   = '0;
+    tmr_unit_d[TMR_CORE_MAIN]    = tmr_main;
+    tmr_unit_d[TMR_CORE_CHECKER] = tmr_checker;
+    tmr_unit_d[TMR_RECOVERY]     = tmr_lockstep || tmr_recovery;
+    tmr_unit_d[TMR_EPOCH]        = tmr_epoch;
+    tmr_unit_d[TMR_ITCM]         = tmr_itcm;
+    tmr_unit_d[TMR_DTCM]         = tmr_dtcm;
+    tmr_unit_d[TMR_SYSTEM]       = tmr_system;
+  end
+
+  dor_tmr_report u_tmr_report (
+    .clk_i (clk_i),
+    .rst_ni(por_rst_n),
+    .unit_i(tmr_unit_d),
+    .unit_o(tmr_unit)
   );
 
   // Host bus, register blocks, interrupts, safety manager and periphery
@@ -583,7 +634,8 @@ module dor_dcls_top
     .uart_rx_i         (uart_rx_i),
     .wheel_tx_o        (wheel_tx_o),
     .wheel_inhibit_o   (wheel_inhibit_o),
-    .mtq_gate_o        (mtq_gate_o)
+    .mtq_gate_o        (mtq_gate_o),
+    .tmr_unit_i        (tmr_unit)
   );
 
   // Sources raised inside the safety manager itself

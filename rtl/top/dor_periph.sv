@@ -58,6 +58,9 @@ module dor_periph
   input  err_event_t [NumErrSrc-1:0] err_events_i,
   output err_event_t                 err_act_check_o,
 
+  // Copy mismatches of the units in the top, registered there
+  input logic [NumTmrUnits-1:0] tmr_unit_i,
+
   // Safety manager and system registers
   output logic     rollback_req_o,
   output logic     core_reset_req_o,
@@ -92,6 +95,19 @@ module dor_periph
   localparam int unsigned NumGyro = num_gyros(Build);
   localparam int unsigned NumMtq = num_mtq(Build);
 
+  // Copy mismatches of the triplicated registers, by unit
+  logic                        tmr_apb;
+  logic                        tmr_regbus;
+  logic                        tmr_vic;
+  logic                        tmr_timer;
+  logic                        tmr_sys;
+  logic                        tmr_safety;
+  logic                        tmr_sensor;
+  logic                        tmr_actuator;
+  logic     [ NumTmrUnits-1:0] tmr_periph_d;
+  logic     [ NumTmrUnits-1:0] tmr_periph;
+  logic     [ NumTmrUnits-1:0] tmr_unit;
+
   // Time base of the timer
   logic     [       TimeW-1:0] timestamp;
   logic                        tick;
@@ -107,40 +123,42 @@ module dor_periph
     .ItcmBytes(ItcmBytes),
     .DtcmBytes(DtcmBytes)
   ) u_apb_sub (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .psel_i      (psel_i),
-    .penable_i   (penable_i),
-    .pwrite_i    (pwrite_i),
-    .paddr_i     (paddr_i),
-    .pwdata_i    (pwdata_i),
-    .pstrb_i     (pstrb_i),
-    .pprot_i     (pprot_i),
-    .prdata_o    (prdata_o),
-    .pready_o    (pready_o),
-    .pslverr_o   (pslverr_o),
-    .itcm_req_o  (itcm_apb_req_o),
-    .itcm_ready_i(itcm_apb_ready_i),
-    .itcm_rsp_i  (itcm_apb_rsp_i),
-    .dtcm_req_o  (dtcm_apb_req_o),
-    .dtcm_ready_i(dtcm_apb_ready_i),
-    .dtcm_rsp_i  (dtcm_apb_rsp_i),
-    .reg_req_o   (apb_reg_req),
-    .reg_ready_i (apb_reg_ready),
-    .reg_rsp_i   (apb_reg_rsp)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .psel_i        (psel_i),
+    .penable_i     (penable_i),
+    .pwrite_i      (pwrite_i),
+    .paddr_i       (paddr_i),
+    .pwdata_i      (pwdata_i),
+    .pstrb_i       (pstrb_i),
+    .pprot_i       (pprot_i),
+    .prdata_o      (prdata_o),
+    .pready_o      (pready_o),
+    .pslverr_o     (pslverr_o),
+    .itcm_req_o    (itcm_apb_req_o),
+    .itcm_ready_i  (itcm_apb_ready_i),
+    .itcm_rsp_i    (itcm_apb_rsp_i),
+    .dtcm_req_o    (dtcm_apb_req_o),
+    .dtcm_ready_i  (dtcm_apb_ready_i),
+    .dtcm_rsp_i    (dtcm_apb_rsp_i),
+    .reg_req_o     (apb_reg_req),
+    .reg_ready_i   (apb_reg_ready),
+    .reg_rsp_i     (apb_reg_rsp),
+    .tmr_mismatch_o(tmr_apb)
   );
 
   dor_regbus u_regbus (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .data_req_i  (data_reg_req_i),
-    .data_ready_o(data_reg_ready_o),
-    .data_rsp_o  (data_reg_rsp_o),
-    .apb_req_i   (apb_reg_req),
-    .apb_ready_o (apb_reg_ready),
-    .apb_rsp_o   (apb_reg_rsp),
-    .block_req_o (block_req),
-    .block_rsp_i (block_rsp)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .data_req_i    (data_reg_req_i),
+    .data_ready_o  (data_reg_ready_o),
+    .data_rsp_o    (data_reg_rsp_o),
+    .apb_req_i     (apb_reg_req),
+    .apb_ready_o   (apb_reg_ready),
+    .apb_rsp_o     (apb_reg_rsp),
+    .block_req_o   (block_req),
+    .block_rsp_i   (block_rsp),
+    .tmr_mismatch_o(tmr_regbus)
   );
 
   // Interrupts
@@ -179,29 +197,32 @@ module dor_periph
   assign irq_mask = replay_active_i || retry_held_i || irq_budget_hold;
 
   dor_vic u_vic (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .reg_req_i(block_req[DEV_VIC]),
-    .reg_rsp_o(block_rsp[DEV_VIC]),
-    .src_i    (irq_sources),
-    .vret_i   (vret_i),
-    .release_i(released_i),
-    .rewind_i (rewind_i),
-    .mask_i   (irq_mask),
-    .irq_o    (irq_o)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .reg_req_i     (block_req[DEV_VIC]),
+    .reg_rsp_o     (block_rsp[DEV_VIC]),
+    .src_i         (irq_sources),
+    .vret_i        (vret_i),
+    .release_i     (released_i),
+    .rewind_i      (rewind_i),
+    .mask_i        (irq_mask),
+    .irq_o         (irq_o),
+    .tmr_mismatch_o(tmr_vic)
   );
 
   dor_cycle_timer u_cycle_timer (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .reg_req_i(block_req[DEV_TIMER]),
-    .reg_rsp_o(block_rsp[DEV_TIMER]),
-    .tick_o   (tick),
-    .time_o   (timestamp)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .reg_req_i     (block_req[DEV_TIMER]),
+    .reg_rsp_o     (block_rsp[DEV_TIMER]),
+    .tick_o        (tick),
+    .time_o        (timestamp),
+    .tmr_mismatch_o(tmr_timer)
   );
 
   // Safety manager and system registers
-  logic core_reset_start;
+  logic       core_reset_start;
+  err_event_t tmr_stuck_event;
 
   dor_safety_unit #(
     .Build(Build)
@@ -224,7 +245,8 @@ module dor_periph
     .fault_o           (fault_o),
     .irq_o             (irq_safety),
     .irq_hold_o        (irq_budget_hold),
-    .core_reset_start_o(core_reset_start)
+    .core_reset_start_o(core_reset_start),
+    .tmr_mismatch_o    (tmr_safety)
   );
 
   dor_sys_regs #(
@@ -242,7 +264,10 @@ module dor_periph
     .core_in_reset_i(!core_rst_ni),
     .fault_i        (fault_o),
     .recovering_i   (recovery_busy_i),
-    .sys_cfg_o      (sys_cfg_o)
+    .sys_cfg_o      (sys_cfg_o),
+    .tmr_mismatch_o (tmr_sys),
+    .tmr_unit_i     (tmr_unit),
+    .err_tmr_stuck_o(tmr_stuck_event)
   );
 
   // Periphery
@@ -251,20 +276,21 @@ module dor_periph
     .NumGyro(NumGyro),
     .NumUart(NumUart)
   ) u_sensor_unit (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .tick_i      (tick),
-    .time_i      (timestamp),
-    .reg_req_i   (block_req[DEV_SENSOR]),
-    .reg_rsp_o   (block_rsp[DEV_SENSOR]),
-    .spi_sclk_o  (spi_sclk_o),
-    .spi_cs_no   (spi_cs_no),
-    .spi_mosi_o  (spi_mosi_o),
-    .spi_miso_i  (spi_miso_i),
-    .uart_rx_i   (uart_rx_i),
-    .inj_i       (inj_o.sensor),
-    .irq_sample_o(irq_sample),
-    .irq_frame_o (irq_frame)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .tick_i        (tick),
+    .time_i        (timestamp),
+    .reg_req_i     (block_req[DEV_SENSOR]),
+    .reg_rsp_o     (block_rsp[DEV_SENSOR]),
+    .spi_sclk_o    (spi_sclk_o),
+    .spi_cs_no     (spi_cs_no),
+    .spi_mosi_o    (spi_mosi_o),
+    .spi_miso_i    (spi_miso_i),
+    .uart_rx_i     (uart_rx_i),
+    .inj_i         (inj_o.sensor),
+    .irq_sample_o  (irq_sample),
+    .irq_frame_o   (irq_frame),
+    .tmr_mismatch_o(tmr_sensor)
   );
 
   dor_actuator_unit #(
@@ -280,7 +306,27 @@ module dor_periph
     .wheel_inhibit_o(wheel_inhibit_o),
     .mtq_gate_o     (mtq_gate_o),
     .err_o          (err_act_check_o),
-    .irq_o          (irq_actuator)
+    .irq_o          (irq_actuator),
+    .tmr_mismatch_o (tmr_actuator)
   );
+
+  // Mismatch reports of the units on this side, registered at their boundary like those of the
+  // top. The system blocks span both sides, so their bit is joined after the registers.
+  always_comb begin
+    tmr_periph_d               = '0;
+    tmr_periph_d[TMR_SYSTEM]   = tmr_apb || tmr_regbus || tmr_vic || tmr_timer || tmr_sys;
+    tmr_periph_d[TMR_SENSOR]   = tmr_sensor;
+    tmr_periph_d[TMR_ACTUATOR] = tmr_actuator;
+    tmr_periph_d[TMR_SAFETY]   = tmr_safety;
+  end
+
+  dor_tmr_report u_tmr_report (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .unit_i(tmr_periph_d),
+    .unit_o(tmr_periph)
+  );
+
+  assign tmr_unit = tmr_unit_i | tmr_periph;
 
 endmodule
