@@ -269,7 +269,7 @@ the data or has no hit fails the target by name.
      - Points
    * - Error sources
      - ``dor_err_collect``
-     - An event of each of the 22 sources at the safety manager's input.
+     - An event of each of the 23 sources at the safety manager's input.
    * - Ladder steps
      - ``dor_escalation``
      - Run to rollback, rollback done, rollback refused or failed, run to drain, drain bound

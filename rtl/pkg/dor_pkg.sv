@@ -421,9 +421,10 @@ package dor_pkg;
     ERR_STORE_DROP    = 5'd18,  // released stores dropped by a core reset
     ERR_ACT_CHECK     = 5'd19,  // actuator command check bits
     ERR_ROLLBACK_FAIL = 5'd20,  // rollback-class error before the first commit after rollback
-    ERR_INJECT        = 5'd21   // software-requested test event
+    ERR_INJECT        = 5'd21,  // software-requested test event
+    ERR_TMR_STUCK     = 5'd22   // a triplicated register copy does not follow the vote
   } err_src_e;
-  localparam int unsigned NumErrSrc = 22;
+  localparam int unsigned NumErrSrc = 23;
 
   // The parity is even over the detail, so an all-zero event is consistent
   typedef struct packed {

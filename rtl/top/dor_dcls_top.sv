@@ -638,12 +638,13 @@ module dor_dcls_top
     .tmr_unit_i        (tmr_unit)
   );
 
-  // Sources raised inside the safety manager itself
+  // Sources raised inside the safety manager itself, and by the system registers
   assign err_events[ERR_WDOG]          = '0;
   assign err_events[ERR_DEADLINE]      = '0;
   assign err_events[ERR_STORE_DROP]    = '0;
   assign err_events[ERR_ROLLBACK_FAIL] = '0;
   assign err_events[ERR_INJECT]        = '0;
+  assign err_events[ERR_TMR_STUCK]     = '0;
 
   // Status
   assign safe_mode_o                   = safe_mode;

@@ -220,9 +220,15 @@ module dor_periph
     .tmr_mismatch_o(tmr_timer)
   );
 
-  // Safety manager and system registers
-  logic       core_reset_start;
-  err_event_t tmr_stuck_event;
+  // Safety manager and system registers. ERR_TMR_STUCK comes from the system registers here.
+  logic                       core_reset_start;
+  err_event_t                 tmr_stuck_event;
+  err_event_t [NumErrSrc-1:0] safety_events;
+
+  always_comb begin
+    safety_events                = err_events_i;
+    safety_events[ERR_TMR_STUCK] = tmr_stuck_event;
+  end
 
   dor_safety_unit #(
     .Build(Build)
@@ -231,7 +237,7 @@ module dor_periph
     .rst_ni            (rst_ni),
     .reg_req_i         (block_req[DEV_SAFETY]),
     .reg_rsp_o         (block_rsp[DEV_SAFETY]),
-    .err_i             (err_events_i),
+    .err_i             (safety_events),
     .time_i            (timestamp),
     .tick_i            (tick),
     .ckpt_valid_i      (ckpt_valid_i),

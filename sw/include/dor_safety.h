@@ -95,7 +95,8 @@
 #define DOR_ERR_ACT_CHECK      19u
 #define DOR_ERR_ROLLBACK_FAIL  20u
 #define DOR_ERR_INJECT         21u
-#define DOR_ERR_NUM_SOURCES    22u
+#define DOR_ERR_TMR_STUCK      22u
+#define DOR_ERR_NUM_SOURCES    23u
 
 /* Keys */
 #define DOR_SAFETY_KEY_FIRST   0x5AFEC0DEu

@@ -18,6 +18,8 @@
 #define DOR_SYS_ROLLBACKS     0x034u
 #define DOR_SYS_CORE_RESETS   0x038u
 #define DOR_SYS_COMMITS       0x03Cu
+#define DOR_SYS_TMR_CORRECTIONS 0x040u
+#define DOR_SYS_TMR_STUCK     0x044u
 
 #define DOR_SYS_ID_VALUE      0x444F5201u
 
@@ -38,5 +40,18 @@
 
 #define DOR_SYS_CKPT_CTRL_ENABLE   (1u << 0)
 #define DOR_SYS_RUN_CORES          (1u << 0)
+
+/* Units of TMR_STUCK and of the ERR_TMR_STUCK detail */
+#define DOR_TMR_CORE_MAIN     0u
+#define DOR_TMR_CORE_CHECKER  1u
+#define DOR_TMR_RECOVERY      2u
+#define DOR_TMR_EPOCH         3u
+#define DOR_TMR_ITCM          4u
+#define DOR_TMR_DTCM          5u
+#define DOR_TMR_SYSTEM        6u
+#define DOR_TMR_SENSOR        7u
+#define DOR_TMR_ACTUATOR      8u
+#define DOR_TMR_SAFETY        9u
+#define DOR_TMR_NUM_UNITS     10u
 
 #endif

@@ -32,5 +32,6 @@ module dor_cov_collect
   SrcActCheck_C: cover property (err_i[ERR_ACT_CHECK].valid);
   SrcRollbackFail_C: cover property (err_i[ERR_ROLLBACK_FAIL].valid);
   SrcInject_C: cover property (err_i[ERR_INJECT].valid);
+  SrcTmrStuck_C: cover property (err_i[ERR_TMR_STUCK].valid);
 
 endmodule
