@@ -645,14 +645,15 @@ written yet (``planned``).
        the same bit changes the voted value with no event, for example a magnitude limit of 950
        that becomes 17,334.
      - Minor
-     - Not fixed yet. ``dor_tmr_reg`` gets an output that flags copies that disagree, the
-       flags of each unit are ORed into one signal, and a new log-class source raises one event
-       per unit with the unit as detail. An upset copy is rewritten at the next edge, so a
-       disagreement of one cycle is normal and is not reported. One that lasts a second cycle
-       needs a copy that does not take the voted value, which is a permanent fault. The event
-       is raised once per such episode and re-armed when the copies agree again.
-     - Nothing yet.
-     - planned
+     - ``dor_tmr_reg`` reports copies that disagree (``mismatch_o``). The reports of each of
+       ten units are ORed, registered at the unit's boundary and again in SYS. A report of one
+       cycle is a corrected upset and is counted in ``SYS.TMR_CORRECTIONS``. A unit that
+       reports in two of three consecutive cycles has a copy that does not take the voted value
+       or a write. It sets the unit's bit in ``SYS.TMR_STUCK`` and raises the new log-class
+       source ``ERR_TMR_STUCK`` with the newly marked units as detail, once until software
+       clears the bit (*System blocks*, "Copy mismatch reports").
+     - SYS unit test ``sys_tmr``; ``sys_upset`` checks the block's own report.
+     - passes
    * - RB-12
      - The proposed detail-bad flag of a fault-log entry is bit 31 of word 0, which is the top
        bit of the sequence number. A flagged entry would read as one 32,768 entries later, and

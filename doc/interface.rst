@@ -185,7 +185,7 @@ The device region holds one 4 KiB block per unit.
    * - SYS
      - 0x2000_0000
      - Identification, checkpoint enable, store-buffer watermark, scrub periods, AHB timeout,
-       statistics.
+       statistics, copy mismatch reports of the triplicated registers.
    * - SAFETY
      - 0x2000_1000
      - Error classes, escalation, fault log, watchdog, deadline monitor, injection, lock.

@@ -45,6 +45,8 @@ Port                  Direction  Meaning
                                  leg B, bit 3 low side of leg B
 ``err_o``             out        ``err_event_t`` of source ERR_ACT_CHECK
 ``irq_o``             out        VIC source 3, frame done, one-cycle pulse
+``tmr_mismatch_o``    out        copies of a triplicated register differ
+                                 (*System blocks*, "Copy mismatch reports")
 ====================  =========  ==============================================
 
 Staging and release

@@ -40,6 +40,9 @@ AHB-Lite manager
    * - ``err_timeout_o``
      - ``err_event_t``
      - data-phase timeout (``ERR_AHB_TIMEOUT``), detail is the address
+   * - ``tmr_mismatch_o``
+     - 1 bit
+     - copies of a triplicated register differ (*System blocks*, "Copy mismatch reports")
 
 Every transfer is a single (``HBURST`` SINGLE, ``HTRANS`` NONSEQ) with ``HMASTLOCK`` low and
 ``HPROT`` 0011 (data, privileged, not bufferable, not cacheable). ``HSIZE`` follows the request

@@ -69,6 +69,8 @@ Port                      Direction  Meaning
 ``drained_i``             in         the store buffer is empty
 ``inj_i``                 in         fault injection request
 ``state_sig_o``           out        signature of the control state, for the lockstep
+``tmr_mismatch_o``        out        copies of the halt flag differ (*System blocks*,
+                                     "Copy mismatch reports")
 ========================  =========  ===================================================
 
 The core has one parameter, ``Build``, which sets the ITCM and DTCM sizes used

@@ -93,6 +93,9 @@ Ports
      - ``err_event_t``
      - ``ERR_LOCKSTEP`` for a verified retire out of tag order, shared at the top with the
        lockstep comparator's event
+   * - ``tmr_mismatch_o``
+     - logic
+     - copies of a triplicated register differ (*System blocks*, "Copy mismatch reports")
 
 The parameters ``ItcmBytes`` and ``DtcmBytes`` set the TCM regions for the address decode.
 

@@ -550,6 +550,9 @@ Ports
    * - ``mismatch_o``
      - err_event_t
      - ``ERR_LOCKSTEP``
+   * - ``tmr_mismatch_o``
+     - logic
+     - copies of a triplicated register differ (*System blocks*, "Copy mismatch reports")
 
 ``dor_recovery_unit``:
 
@@ -616,6 +619,9 @@ Ports
      - err_event_t
      - ``ERR_RESIDUE``, ``ERR_RETRY_LIMIT``, ``ERR_VCOPY_PARITY``, ``ERR_CKPT_WALK``,
        ``ERR_CKPT_RESTORE``
+   * - ``tmr_mismatch_o``
+     - logic
+     - copies of a triplicated register differ (*System blocks*, "Copy mismatch reports")
 
 The unit has no software-visible registers. Injection comes from the safety manager's
 registers.

@@ -35,7 +35,8 @@ corrected TCM error start a rollback.
    * - Log
      - 0
      - ``ERR_CKPT_WALK``, ``ERR_TCM_CE``, ``ERR_SCRUB_UE``, ``ERR_DEADLINE``, ``ERR_AHB_STORE``,
-       ``ERR_AHB_TIMEOUT``, ``ERR_STORE_DROP``, ``ERR_ACT_CHECK``, ``ERR_INJECT``
+       ``ERR_AHB_TIMEOUT``, ``ERR_STORE_DROP``, ``ERR_ACT_CHECK``, ``ERR_INJECT``,
+       ``ERR_TMR_STUCK``
    * - Retry
      - 1
      - ``ERR_RESIDUE``
@@ -341,6 +342,14 @@ confused with them. The comparator withholds a bundle with a moved tag, so in th
 the tag-order check stays quiet, and if both sources report in one cycle the comparator's
 detail is logged.
 
+``ERR_TMR_STUCK`` (source 22) comes from the system registers, which raise it when a copy of a
+triplicated register in some unit no longer follows the vote (*System blocks*, "Copy mismatch
+reports"). Its detail has bit *u* set for every unit *u* (``tmr_unit_e``) whose ``TMR_STUCK``
+bit was set in that cycle, and zeros above bit 9. Its class is log at reset, so it is logged and
+counted like ``ERR_TCM_CE`` and nothing else happens. For example, a stuck copy in the safety
+manager's own registers is logged as source 22 with detail 0x0000_0200. The event is raised once
+per marked unit, and again only after software has cleared the unit's bit in ``TMR_STUCK``.
+
 Watchdog
 ~~~~~~~~
 
@@ -420,6 +429,13 @@ stay single, because each travels with its parity bit, which the collector check
 into the log. A detail upset is therefore logged with the detail-bad flag and changes nothing
 else.
 
+The copies still tell on themselves. Every triplicated register of the block reports its copy
+mismatches to the system registers as unit 9 (*System blocks*, "Copy mismatch reports"). A
+transient upset only adds one to ``SYS.TMR_CORRECTIONS``, while a copy that has stopped
+following the vote sets bit 9 of ``SYS.TMR_STUCK`` and raises ``ERR_TMR_STUCK``, so a lasting
+fault is logged before a second fault in the same register can change its value. The same
+holds for the triplicated registers of every other unit.
+
 Use case 3 asks for an exact fault log, so the log's own control state is triplicated as well,
 although no action follows from it. Without the vote a single upset of the write index moves
 every later entry and leaves the entries below ``LOG_FILL`` unwritten, and an upset of a holding
@@ -444,7 +460,7 @@ register's valid bit drops an event or logs a stale one.
      - 4
      - start a rollback or a core reset that no error asked for
    * - sticky bits
-     - 22
+     - 23
      - raise ``irq_o``
    * - fault summary and interrupt
      - 2
@@ -460,7 +476,7 @@ register's valid bit drops an event or logs a stale one.
      - write later entries to the wrong place, hide or expose entries, or misnumber or miscount
        them
    * - collector: holding valid bits, write-stage valid bit and the lost count of the cycle
-     - 28
+     - 29
      - drop an event from the log, log a stale one, or miscount ``LOG_LOST``
    * - injector: the request register of ``inj_o`` and the valid bit of ``ERR_INJECT``
      - 75
@@ -509,7 +525,8 @@ Ports
      - in
      - ``err_event_t [NumErrSrc]``
      - error events indexed by source; ``ERR_WDOG``, ``ERR_DEADLINE``, ``ERR_INJECT``,
-       ``ERR_ROLLBACK_FAIL`` and ``ERR_STORE_DROP`` are raised inside and must be tied low
+       ``ERR_ROLLBACK_FAIL`` and ``ERR_STORE_DROP`` are raised inside and must be tied low.
+       ``dor_periph`` drives ``ERR_TMR_STUCK`` from the system registers
    * - ``time_i``
      - in
      - ``logic [TimeW]``
@@ -562,6 +579,10 @@ Ports
      - out
      - logic
      - pulse when a core reset leaves DRAIN, for the SYS statistics
+   * - ``tmr_mismatch_o``
+     - out
+     - logic
+     - copies of a triplicated register differ (*System blocks*, "Copy mismatch reports")
 
 Registers
 ---------
@@ -663,19 +684,19 @@ protected.
      - write-once lock
    * - 0x008
      - STICKY
-     - 21:0
+     - 22:0
      - W1C
      - 0
      - one bit per source, set by every event; a new event wins over a clear in the same cycle
    * - 0x00C
      - PENDING
-     - 21:0
+     - 22:0
      - RO
      - 0
      - an event of the source is waiting to be logged
    * - 0x010
      - IRQ_ENABLE
-     - 21:0
+     - 22:0
      - RW
      - 0
      - sticky bits that raise ``irq_o``
@@ -836,7 +857,7 @@ protected.
      - 2:0
      - RW, locked
      - minimum
-     - class of source *s* (0 to 21)
+     - class of source *s* (0 to 22)
    * - 0x200 + 4 *s*
      - COUNT[s]
      - 15:0

@@ -17,24 +17,26 @@ the power-on reset only.
 Ports
 -----
 
-=================  =========  ==================================================
-Port               Direction  Meaning
-=================  =========  ==================================================
-``clk_i``          in         64 MHz clock
-``rst_ni``         in         power-on reset, asynchronous, active low
-``tick_i``         in         control tick, one-cycle pulse
-``time_i``         in         32-bit timestamp from the control-cycle timer
-``reg_req_i``      in         register request (``reg_req_t``), low 12 bits decoded
-``reg_rsp_o``      out        response, exactly one cycle after the request
-``spi_sclk_o``     out        SPI clock per channel
-``spi_cs_no``      out        SPI chip select per channel, active low
-``spi_mosi_o``     out        SPI data to the device per channel
-``spi_miso_i``     in         SPI data from the device per channel
-``uart_rx_i``      in         star-tracker UART line per channel, asynchronous
-``inj_i``          in         ``sensor_inj_t`` fault injection
-``irq_sample_o``   out        VIC source 1, one-cycle pulse per sample set
-``irq_frame_o``    out        VIC source 2, one-cycle pulse per good frame
-=================  =========  ==================================================
+==================  =========  ==================================================
+Port                Direction  Meaning
+==================  =========  ==================================================
+``clk_i``           in         64 MHz clock
+``rst_ni``          in         power-on reset, asynchronous, active low
+``tick_i``          in         control tick, one-cycle pulse
+``time_i``          in         32-bit timestamp from the control-cycle timer
+``reg_req_i``       in         register request (``reg_req_t``), low 12 bits decoded
+``reg_rsp_o``       out        response, exactly one cycle after the request
+``spi_sclk_o``      out        SPI clock per channel
+``spi_cs_no``       out        SPI chip select per channel, active low
+``spi_mosi_o``      out        SPI data to the device per channel
+``spi_miso_i``      in         SPI data from the device per channel
+``uart_rx_i``       in         star-tracker UART line per channel, asynchronous
+``inj_i``           in         ``sensor_inj_t`` fault injection
+``irq_sample_o``    out        VIC source 1, one-cycle pulse per sample set
+``irq_frame_o``     out        VIC source 2, one-cycle pulse per good frame
+``tmr_mismatch_o``  out        copies of a triplicated register differ (*System
+                               blocks*, "Copy mismatch reports")
+==================  =========  ==================================================
 
 SPI acquisition
 ---------------

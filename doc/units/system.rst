@@ -314,8 +314,10 @@ unit and the safety manager. The counters wrap. The block is at 0x2000_0000.
 
 Every RW register of the block (``CKPT_CTRL``, ``SB_WATERMARK``, both scrub periods,
 ``AHB_TIMEOUT`` and ``RUN``) is held in one triplicated register, so a single upset never reaches
-``sys_cfg_o``. The scrub periods that the TCM scrubbers run at live here and nowhere else. The
-identification words are constants, and the statistics counters and status are not protected.
+``sys_cfg_o``. The scrub periods that the TCM scrubbers run at live here and nowhere else.
+``TMR_STUCK`` is triplicated as well, together with the valid bit of ``ERR_TMR_STUCK`` (see
+"Copy mismatch reports" below). The identification words are constants, and the statistics
+counters and status are not protected.
 
 .. list-table::
    :header-rows: 1
@@ -453,11 +455,124 @@ identification words are constants, and the statistics counters and status are n
      - RO
      - 0
      - epoch commits
+   * - 0x040
+     - TMR_CORRECTIONS
+     - 31:0
+     - RO
+     - 0
+     - copy mismatches of triplicated registers that the vote corrected: the number of units
+       whose report rose, counted as described under "Copy mismatch reports"
+   * - 0x044
+     - TMR_STUCK
+     - 9:0
+     - W1C
+     - 0
+     - one bit per unit (``tmr_unit_e``): a copy of a triplicated register of the unit does not
+       follow the vote. Setting a bit raises ``ERR_TMR_STUCK``
 
 ``dor_sys_regs`` has the ports ``clk_i``, ``rst_ni``, ``reg_req_i``, ``reg_rsp_o``, the pulses
 ``retry_i``, ``rollback_i``, ``core_reset_i`` and ``epoch_commit_i``, the levels
-``safe_mode_i``, ``core_in_reset_i`` and ``fault_i``, and the output ``sys_cfg_o``
-(``sys_cfg_t``).
+``safe_mode_i``, ``core_in_reset_i``, ``fault_i`` and ``recovering_i``, and the output
+``sys_cfg_o`` (``sys_cfg_t``). ``tmr_unit_i`` (``logic [NumTmrUnits]``) takes the registered
+mismatch reports of the units, ``err_tmr_stuck_o`` (``err_event_t``) is ``ERR_TMR_STUCK``, and
+``tmr_mismatch_o`` is the block's own report, like that of every module with triplicated
+registers.
+
+Copy mismatch reports
+---------------------
+
+The vote of a triplicated register (``dor_tmr_reg``) hides a copy that has failed for good,
+and a second fault in the same register then changes its value. Each ``dor_tmr_reg`` therefore
+drives ``mismatch_o``, which is high while its three copies differ. A transient upset makes one
+copy differ until the next edge, when every copy loads the majority again, so it shows for
+exactly one cycle. A copy that does not follow the majority or a write shows for longer, or
+again and again.
+
+Every module ORs the reports of its triplicated registers and of its children into its own
+``tmr_mismatch_o``. At the boundary of a unit the OR is registered once (stage 1), in the parent
+of the unit, ``dor_dcls_top`` or ``dor_periph``, by a ``dor_tmr_report``. The system blocks
+have parts on both sides. Each part is registered in its own parent, and the two are ORed after
+the registers. The SYS block registers the whole vector again (stage 2) and decides from there,
+so the only combinational path is the XOR and OR tree inside one unit. A report is registered
+at the edge that ends the upset's cycle and again at the next edge, and the count and
+``TMR_STUCK`` follow one edge later.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 24 68
+
+   * - Bit
+     - Unit (``tmr_unit_e``)
+     - Modules
+   * - 0
+     - ``TMR_CORE_MAIN``
+     - main core
+   * - 1
+     - ``TMR_CORE_CHECKER``
+     - checker core, always 0 in the small build
+   * - 2
+     - ``TMR_RECOVERY``
+     - lockstep comparator, checkpoint, retry and rollback
+   * - 3
+     - ``TMR_EPOCH``
+     - epoch unit
+   * - 4
+     - ``TMR_ITCM``
+     - ITCM
+   * - 5
+     - ``TMR_DTCM``
+     - DTCM
+   * - 6
+     - ``TMR_SYSTEM``
+     - AHB manager, TCM error merges, APB subordinate, register bus, VIC, timer, SYS
+   * - 7
+     - ``TMR_SENSOR``
+     - sensor unit
+   * - 8
+     - ``TMR_ACTUATOR``
+     - actuator unit
+   * - 9
+     - ``TMR_SAFETY``
+     - safety manager
+
+SYS keeps the two samples before the current one of each unit. A unit that reports in two of
+any three consecutive cycles has a copy that does not follow the majority or a write. The rule
+also catches a stuck copy of a bit that toggles every cycle, which differs only every other
+cycle. It sets the unit's bit in ``TMR_STUCK``, and in a cycle in which one or more bits are set
+SYS raises ``ERR_TMR_STUCK`` with the newly set bits as detail (*Safety manager*, "Fault log").
+A unit whose bit is set raises no further event and adds nothing to ``TMR_CORRECTIONS`` until
+software clears the bit. A detection in the cycle of the clear counts as new, so a copy that
+stays stuck keeps its bit set through the clear and raises ``ERR_TMR_STUCK`` again. A copy of a
+toggling bit can be cleared in a cycle between its reports and is marked again a cycle later.
+
+``TMR_CORRECTIONS`` counts, in each cycle, the units whose report rises from 0 to 1, leaving out
+the units marked in ``TMR_STUCK`` and a rise that completes the two-of-three pattern, since that
+rise marks its unit instead. Like ``RETRIES`` it is a plain statistics counter, and it wraps.
+
+For example, an upset of one copy of the VIC state gives unit 6 a report of one cycle, and
+``TMR_CORRECTIONS`` goes up by one. A copy of ``SB_WATERMARK`` stuck at 0 in a bit that holds 1
+keeps unit 6 reporting. The first cycle of the report counts one correction, and the second
+sets bit 6 of ``TMR_STUCK`` and raises ``ERR_TMR_STUCK`` with detail 0x0000_0040.
+
+The reports have limits that software should know:
+
+- A stuck copy of a register that is high for one cycle at a time (an event valid bit, for
+  example) differs only while the register is high, so each pulse looks like a transient. It
+  shows only as a steady rate of corrections.
+- An upset of ``TMR_CORRECTIONS`` itself can change the count by any amount, as for every
+  statistics counter.
+- Two transients in one unit two cycles apart (or in consecutive cycles) look like a stuck copy.
+- A unit report does not tell which register of the unit differs.
+
+The three-chain synchronizers (``dor_sync_tmr`` and the reset chains of ``dor_rst_gen``) are
+not ``dor_tmr_reg`` and do not report, because their chains can differ for a cycle with no
+upset when the input changes near a clock edge.
+
+In four-state simulation the copies of a register that also carries data words
+(``CheckKnown`` cleared: ``dor_reg_rsp``, ``dor_apb_sub``, ``dor_data_router`` and
+``dor_store_buffer``) can all hold the same unknown bits. Such a register reports only
+differences of known bits, so the unknown bits never make a report unknown. In a netlist every
+bit is known and the report is the plain OR of the differences.
 
 Resets and synchronizers
 ------------------------
@@ -560,6 +675,12 @@ after its request.
      - reset in mid-traffic, access in the first cycle after reset
    * - ``sys_regs``, ``sys_small_regs``
      - identification and build words of both builds, configuration, statistics, status
+   * - ``sys_tmr``
+     - mismatch reports driven on ``tmr_unit_i``: a one-cycle report counts once and sets
+       nothing; reports in two of three cycles, held and every other cycle, set ``TMR_STUCK``
+       once with one ``ERR_TMR_STUCK`` event and its detail and parity; no event or count while
+       marked; clear and re-raise; a detection in the cycle of the clear; the count leaves out
+       marked units; several units in one cycle; the copy mismatch output of the block itself
    * - ``sys_upset``, ``sys_small_upset``
      - every bit of each copy of the triplicated configuration inverted in turn, twice. The
        configuration output never moves, the copies agree after the next edge, and every

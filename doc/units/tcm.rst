@@ -91,6 +91,9 @@ Parameters and ports
    * - ``init_done_o``
      - 1 bit
      - the array has been cleared since the last reset; no port is ready before it rises
+   * - ``tmr_mismatch_o``
+     - 1 bit
+     - copies of a triplicated register differ (*System blocks*, "Copy mismatch reports")
 
 A request is taken in a cycle where ``valid`` and ``ready`` are both high (the grant). The
 address is the byte offset into the TCM, and bits above the array are ignored. The event detail
