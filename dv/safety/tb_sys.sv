@@ -214,11 +214,13 @@ module tb_sys;
       end
     endcase
     if (UpsetW'(dut.u_cfg.q_o) !== voted) fail($sformatf("%s: voted value moved", what));
+    if (tmr_mismatch !== 1'b1) fail($sformatf("%s: copy %0d upset not reported", what, copy));
     @(posedge clk);
     #1ps;
     if (dut.u_cfg.copy_a_q !== dut.u_cfg.copy_b_q || dut.u_cfg.copy_b_q !== dut.u_cfg.copy_c_q) begin
       fail($sformatf("%s: copy %0d not rewritten", what, copy));
     end
+    if (tmr_mismatch !== 1'b0) fail($sformatf("%s: report after the copies agree", what));
   endtask
 
   // The configuration output holds still while each copy is upset in turn, and reads back
@@ -259,6 +261,184 @@ module tb_sys;
     bfm.expect_read(addr('h18), 32'd2);
     bfm.expect_read(addr('h1C), 32'd3);
     bfm.expect_read(addr('h20), 32'h0000_0123);
+  endtask
+
+  // Copy mismatch reports. The testbench drives the stage-1 vector at falling edges and keeps
+  // its own account of the rule sample by sample: a unit marked stuck when it reported in two of
+  // the last three samples, an event for the units newly marked, and a count of the rises of
+  // units that are neither marked nor being marked. A clear write takes effect with the samples
+  // of its own cycle.
+  typedef logic [NumTmrUnits-1:0] unit_vec_t;
+
+  localparam logic [15:0] TmrCorrectionsOff = 16'h040;
+  localparam logic [15:0] TmrStuckOff = 16'h044;
+
+  unit_vec_t   model_sample;
+  unit_vec_t   model_prev;
+  unit_vec_t   model_prev2;
+  unit_vec_t   model_stuck;
+  int unsigned model_count;
+  unit_vec_t   model_events[$];
+  unit_vec_t   seen_events[$];
+
+  function automatic unit_vec_t clear_of(reg_req_t req);
+    word_t bits;
+    if (!req.valid || !req.write || req.addr[11:0] != TmrStuckOff[11:0]) return '0;
+    for (int b = 0; b < 4; b++) bits[8*b+:8] = req.strb[b] ? req.wdata[8*b+:8] : 8'h00;
+    return bits[NumTmrUnits-1:0];
+  endfunction
+
+  function automatic void model_step(unit_vec_t clear);
+    unit_vec_t two_of_three;
+    unit_vec_t kept;
+    unit_vec_t fresh;
+    two_of_three = (model_sample & model_prev) | (model_sample & model_prev2) |
+                   (model_prev & model_prev2);
+    for (int u = 0; u < NumTmrUnits; u++) begin
+      if (model_sample[u] && !model_prev[u] && !model_stuck[u] && !two_of_three[u]) model_count++;
+    end
+    kept  = model_stuck & ~clear;
+    fresh = two_of_three & ~kept;
+    if (fresh != '0) model_events.push_back(fresh);
+    model_stuck = kept | two_of_three;
+  endfunction
+
+  // The sample taken at an edge is judged in the cycle after it, together with the request
+  // of that cycle, which the next edge shows
+  always @(posedge clk) begin
+    if (por_rst_n) begin
+      model_step(clear_of(bfm.req));
+      model_prev2  = model_prev;
+      model_prev   = model_sample;
+      model_sample = tmr_unit;
+      if (tmr_stuck.valid) begin
+        if (tmr_stuck.parity !== ^tmr_stuck.detail) fail("ERR_TMR_STUCK detail parity");
+        if (tmr_stuck.detail[XLEN-1:NumTmrUnits] != '0) fail("ERR_TMR_STUCK detail above the units");
+        seen_events.push_back(tmr_stuck.detail[NumTmrUnits-1:0]);
+      end
+    end else begin
+      model_sample = '0;
+      model_prev   = '0;
+      model_prev2  = '0;
+      model_stuck  = '0;
+      model_count  = 0;
+    end
+  end
+
+  // One vector per cycle, then quiet long enough for every decision to settle
+  task automatic drive_units(unit_vec_t vectors[$]);
+    foreach (vectors[i]) begin
+      @(negedge clk);
+      tmr_unit = vectors[i];
+    end
+    @(negedge clk);
+    tmr_unit = '0;
+    cycles(4);
+  endtask
+
+  // The design against the testbench's account and against the figures the step expects
+  task automatic check_tmr(string what, int unsigned count, unit_vec_t stuck, unit_vec_t events[$]);
+    if (model_count != count || model_stuck != stuck || model_events != events) begin
+      fail($sformatf("%s: the testbench's account (%0d, %03h, %p) differs from the expected one",
+                     what, model_count, model_stuck, model_events));
+    end
+    bfm.expect_read(TmrCorrectionsOff, count);
+    bfm.expect_read(TmrStuckOff, word_t'(stuck));
+    if (seen_events != events) begin
+      fail($sformatf("%s: ERR_TMR_STUCK details %p, expected %p", what, seen_events, events));
+    end
+  endtask
+
+  task automatic test_tmr();
+    unit_vec_t events[$];
+    unit_vec_t held[$];
+    unit_vec_t toggling[$];
+    logic [UpsetW-1:0] word;
+
+    check_tmr("after reset", 0, '0, events);
+
+    // A one-cycle report counts once and sets nothing, also for two units at once and for
+    // reports of one unit three cycles apart
+    drive_units('{10'h008});
+    check_tmr("one-cycle report", 1, '0, events);
+    drive_units('{10'h024});
+    check_tmr("two units in one cycle", 3, '0, events);
+    drive_units('{10'h010, 10'h000, 10'h000, 10'h010});
+    check_tmr("reports three cycles apart", 5, '0, events);
+
+    // Held for five cycles: the first cycle counts, the second marks the unit with one event
+    held = '{10'h040, 10'h040, 10'h040, 10'h040, 10'h040};
+    drive_units(held);
+    events.push_back(10'h040);
+    check_tmr("held report", 6, 10'h040, events);
+
+    // A stuck copy of a toggling bit differs every other cycle
+    toggling = '{10'h100, 10'h000, 10'h100, 10'h000, 10'h100, 10'h000, 10'h100, 10'h000};
+    drive_units(toggling);
+    events.push_back(10'h100);
+    check_tmr("every other cycle", 7, 10'h140, events);
+
+    // Two units marked in one cycle give one event with both
+    drive_units('{10'h201, 10'h201, 10'h201});
+    events.push_back(10'h201);
+    check_tmr("two units marked together", 9, 10'h341, events);
+
+    // Marked units raise nothing and count nothing; an unmarked unit in the same cycle counts
+    drive_units('{10'h343});
+    drive_units('{10'h040, 10'h040, 10'h040});
+    check_tmr("marked units", 10, 10'h341, events);
+
+    // Clear with the unit quiet, then the fault again: a new event
+    bfm.write(TmrStuckOff, 32'h0000_0040);
+    check_tmr("cleared", 10, 10'h301, events);
+    drive_units(held);
+    events.push_back(10'h040);
+    check_tmr("marked again", 11, 10'h341, events);
+
+    // Byte strobes: bit 9 sits in byte 1, so a write of byte 0 alone clears only bit 0
+    bfm.write(TmrStuckOff, 32'h0000_0201, REG_SRC_APB, 4'h1);
+    check_tmr("clear of byte 0", 11, 10'h340, events);
+    bfm.write(TmrStuckOff, 32'h0000_0200, REG_SRC_CORE, 4'h2);
+    check_tmr("clear of byte 1", 11, 10'h140, events);
+
+    // A clear while the unit still reports: the detection in that cycle counts as new, so the
+    // bit stays and the event comes again
+    fork
+      drive_units('{10'h080, 10'h080, 10'h080, 10'h080, 10'h080, 10'h080, 10'h080, 10'h080});
+      begin
+        cycles(4);
+        bfm.write(TmrStuckOff, 32'h0000_0080);
+      end
+    join
+    events.push_back(10'h080);
+    events.push_back(10'h080);
+    check_tmr("clear while stuck", 12, 10'h1C0, events);
+
+    // A clear between the reports of a toggling unit: marked again one cycle later
+    fork
+      drive_units('{10'h100, 10'h000, 10'h100, 10'h000, 10'h100, 10'h000, 10'h100, 10'h000});
+      begin
+        @(posedge clk);
+        wait (model_prev == 10'h100);
+        bfm.write(TmrStuckOff, 32'h0000_0100);
+      end
+    join
+    events.push_back(10'h100);
+    check_tmr("clear of a toggling unit", 12, 10'h1C0, events);
+
+    // The block's own registers report their copies
+    bfm.write(TmrStuckOff, 32'h0000_03FF);
+    check_tmr("all cleared", 12, '0, events);
+    @(negedge clk);
+    word = UpsetW'(dut.u_stuck.copy_b_q) ^ UpsetW'(1);
+    force dut.u_stuck.copy_b_q = word[$bits(dut.u_stuck.copy_b_q)-1:0];
+    #1ps release dut.u_stuck.copy_b_q;
+    if (tmr_mismatch !== 1'b1) fail("upset of a TMR_STUCK copy not reported");
+    @(posedge clk);
+    #1ps;
+    if (tmr_mismatch !== 1'b0) fail("TMR_STUCK copies still differ after the edge");
+    cycles(4);
+    check_tmr("TMR_STUCK copy upset", 12, '0, events);
   endtask
 
   task automatic test_rst_gen();
@@ -471,6 +651,7 @@ module tb_sys;
       "rst_gen_upset": test_rst_gen_upset();
       "sync_upset": test_sync_upset();
       "upset":   test_upset();
+      "tmr":     test_tmr();
       default:   fail($sformatf("unknown test %s", test));
     endcase
 

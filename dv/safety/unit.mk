@@ -8,7 +8,7 @@ safety_tests := ladder_retry ladder_rollback ladder_budget ladder_no_ckpt ladder
 vic_tests    := priority edge_level ack mask reset rollback upset second_edge config_upset \
                 pend_set_again
 timer_tests  := count tick reset upset state_upset
-sys_tests    := regs rst_gen sync upset rst_gen_upset sync_upset
+sys_tests    := regs rst_gen sync upset rst_gen_upset sync_upset tmr
 
 # $(call safety_unit_test,PREFIX,TEST,FILELIST,TOP)
 define safety_unit_test
