@@ -16,10 +16,6 @@ KNOWN_FAILURES :=
 include $(sort $(wildcard dv/*/unit.mk)) $(sort $(wildcard dv/top/tests_*.mk))
 
 # Failing tests kept in the suite; each stands in the README's known issues with its reason
-# top_tmr_transient_<build>, top_tmr_stuck_<build>: the triplication reports, SYS.TMR_CORRECTIONS,
-# SYS.TMR_STUCK and ERR_TMR_STUCK are specified but not yet in the RTL, so SYS answers the
-# registers with an error and the predicted ERR_TMR_STUCK entries are missing from the log
-KNOWN_FAILURES += top_tmr_transient_large top_tmr_transient_small top_tmr_stuck_large top_tmr_stuck_small
 
 .PHONY: all lint test elab model formal mutants format clean lint-mutant $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 

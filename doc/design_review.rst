@@ -481,11 +481,13 @@ written yet (``planned``).
        epoch and released AHB stores hold the drain, the worst case comes to about 2,500 cycles
        from the first flag to the safe pattern, over the 2,000 required.
      - Minor
-     - Accepted. The terms of the bound and the measured figures are given in *Safety manager*,
-       section "Escalation ladder". The drain bound is not shortened, because it protects
-       committed stores. A core reset that does not wait for the drain was drafted later and
+     - The terms of the bound and the measured figures are given in *Safety manager*, section
+       "Escalation ladder". A core reset that does not wait for the drain was drafted and
        withdrawn (R9U-1): the rebooted program's stores queue behind the old AHB stores, and the
-       path stays at 2,371 to 2,396 cycles.
+       path stays at 2,371 to 2,396 cycles. ``DRAIN_BOUND`` now resets to 256 cycles in place of
+       1,024. More committed stores can be dropped and counted in ``ERR_STORE_DROP``, and
+       software that prefers to keep them can raise the bound, up to 537 cycles within the
+       2,000-cycle bound on this path.
      - Top-level ``top_uc3_large`` and ``top_uc3_small``, and for the longest path
        ``top_uc3_worst_large`` and ``top_uc3_worst_small``.
      - ``top_uc3_large`` and ``top_uc3_small`` pass. ``top_uc3_worst_large`` and
@@ -1258,10 +1260,12 @@ written yet (``planned``).
      - ``dor_rst_vote`` builds the majority as a NAND of three kept pair nets, each the NAND of
        two copies, so with two copies agreeing their pair net holds the output (*System
        blocks*, section "Resets and synchronizers"). Synthesis of the generator alone gives
-       three ``nand2`` and a ``nand3`` per vote. A check in the flow that fails when a netlist
-       loses them, and a simulation with gate delays of one flipped chain, are not built yet.
-     - System test ``sys_rst_gen_upset`` (function only).
-     - planned
+       three ``nand2`` and a ``nand3`` per vote. ``make synth`` checks both whole-top netlists
+       against the elaborated RTL and fails when a voter term or a copy of a triplicated
+       register is missing (``syn/check_tmr.py``). A simulation with gate delays of one flipped
+       chain is not built.
+     - System test ``sys_rst_gen_upset`` (function only); the netlist check of ``make synth``.
+     - passes
    * - R9-5
      - The plan triplicated the collector's held class and the class in its write stage because
        the class chooses the response. It does not: the ladder acts on the triplicated class

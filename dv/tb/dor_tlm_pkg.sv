@@ -40,16 +40,7 @@ package dor_tlm_pkg;
   // Entries of the fault log, the newest of which it keeps
   localparam int unsigned LogDepth = 64;
 
-  // Source 22, a copy of a triplicated register that stops following the other two, under the
-  // name and value that the RTL package gives it with the triplication reports
-  localparam err_src_e ERR_TMR_STUCK = err_src_e'(22);
-
-  // Sources the model keeps a class for, with ERR_TMR_STUCK whether or not the RTL has it yet
-  localparam int unsigned ModelErrSrc = (NumErrSrc > int'(ERR_TMR_STUCK)) ? NumErrSrc :
-                                        int'(ERR_TMR_STUCK) + 1;
-
   function automatic string source_name(err_src_e src);
-    if (src == ERR_TMR_STUCK) return "ERR_TMR_STUCK";
     return src.name();
   endfunction
 
@@ -57,17 +48,17 @@ package dor_tlm_pkg;
   localparam int unsigned TmrUnits = 10;
 
   typedef enum int unsigned {
-    TMR_MAIN = 0,
-    TMR_CHECKER = 1,
-    TMR_RECOVERY = 2,
-    TMR_EPOCH = 3,
-    TMR_ITCM = 4,
-    TMR_DTCM = 5,
-    TMR_BUS = 6,
-    TMR_SENSOR = 7,
-    TMR_ACTUATOR = 8,
-    TMR_SAFETY = 9
-  } tmr_unit_e;
+    UNIT_MAIN = 0,
+    UNIT_CHECKER = 1,
+    UNIT_RECOVERY = 2,
+    UNIT_EPOCH = 3,
+    UNIT_ITCM = 4,
+    UNIT_DTCM = 5,
+    UNIT_BUS = 6,
+    UNIT_SENSOR = 7,
+    UNIT_ACTUATOR = 8,
+    UNIT_SAFETY = 9
+  } report_unit_e;
 
   typedef logic [TmrUnits-1:0] tmr_units_t;
 
@@ -112,7 +103,7 @@ package dor_tlm_pkg;
 
   class dor_recovery_model;
     // Configuration, as the test writes it into the SAFETY and SYS blocks
-    err_class_e  source_class[ModelErrSrc];
+    err_class_e  source_class[NumErrSrc];
     longint unsigned reboot_window = 64'h0100_0000;
     bit          ckpt_enable = 1'b1;
     bit          stuck_fault;        // the flip comes back on every re-execution

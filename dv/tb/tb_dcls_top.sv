@@ -8,8 +8,6 @@ module tb_dcls_top;
   import dor_tb_pkg::*;
   import dor_iss_pkg::*;
   import dor_tlm_pkg::*;
-  // Named here, so that the RTL package's source of the same name does not make it ambiguous
-  import dor_tlm_pkg::ERR_TMR_STUCK;
 
 `include "tb_dcls_hookup.svh"
 

@@ -17,7 +17,7 @@
   typedef struct {
     tmr_action_e action;
     string       flop;
-    tmr_unit_e   unit;
+    report_unit_e   unit;
     int unsigned copy;
     int unsigned bit_index;
     int unsigned step;
@@ -51,7 +51,7 @@
 
   // Three items a control step, each TmrSpacing cycles after the last, and the copy turns with
   // the item
-  function automatic void tmr_add(tmr_action_e action, string flop, tmr_unit_e unit,
+  function automatic void tmr_add(tmr_action_e action, string flop, report_unit_e unit,
                                   int unsigned bit_index, tmr_units_t clear = '0);
     int unsigned number = tmr_plan.size();
     tmr_plan.push_back('{action, flop, unit, number % 3, bit_index,
@@ -60,49 +60,49 @@
 
   // One register of each unit, then the other blocks of the units that gather several
   function automatic void tmr_plan_transient();
-    tmr_add(TMR_FLIP, "u_core_main.u_halted", TMR_MAIN, 0);
-    if (Build == BUILD_LARGE) tmr_add(TMR_FLIP, "gen_checker.u_core_checker.u_halted", TMR_CHECKER, 0);
-    tmr_add(TMR_FLIP, "u_recovery_unit.u_rollback.u_wait", TMR_RECOVERY, 3);
-    tmr_add(TMR_FLIP, "u_epoch_unit.u_epoch_ctrl.u_count", TMR_EPOCH, 2);
-    tmr_add(TMR_FLIP, "u_itcm.u_init_row", TMR_ITCM, 5);
-    tmr_add(TMR_FLIP, "u_dtcm.u_arb.u_wait", TMR_DTCM, 7);
-    tmr_add(TMR_FLIP, "u_periph.u_vic.u_prio", TMR_BUS, 17);
-    tmr_add(TMR_FLIP, "u_periph.u_sensor_unit.u_regs.u_enables", TMR_SENSOR, 1);
-    tmr_add(TMR_FLIP, "u_periph.u_actuator_unit.u_regs.u_clamp", TMR_ACTUATOR, 4);
-    tmr_add(TMR_FLIP, "u_periph.u_safety_unit.u_regs.u_classes", TMR_SAFETY, 10);
+    tmr_add(TMR_FLIP, "u_core_main.u_halted", UNIT_MAIN, 0);
+    if (Build == BUILD_LARGE) tmr_add(TMR_FLIP, "gen_checker.u_core_checker.u_halted", UNIT_CHECKER, 0);
+    tmr_add(TMR_FLIP, "u_recovery_unit.u_rollback.u_wait", UNIT_RECOVERY, 3);
+    tmr_add(TMR_FLIP, "u_epoch_unit.u_epoch_ctrl.u_count", UNIT_EPOCH, 2);
+    tmr_add(TMR_FLIP, "u_itcm.u_init_row", UNIT_ITCM, 5);
+    tmr_add(TMR_FLIP, "u_dtcm.u_arb.u_wait", UNIT_DTCM, 7);
+    tmr_add(TMR_FLIP, "u_periph.u_vic.u_prio", UNIT_BUS, 17);
+    tmr_add(TMR_FLIP, "u_periph.u_sensor_unit.u_regs.u_enables", UNIT_SENSOR, 1);
+    tmr_add(TMR_FLIP, "u_periph.u_actuator_unit.u_regs.u_clamp", UNIT_ACTUATOR, 4);
+    tmr_add(TMR_FLIP, "u_periph.u_safety_unit.u_regs.u_classes", UNIT_SAFETY, 10);
 
-    if (Build == BUILD_LARGE) tmr_add(TMR_FLIP, "u_lockstep.gen_lockstep.u_control", TMR_RECOVERY, 5);
-    tmr_add(TMR_FLIP, "u_recovery_unit.u_checkpoint.u_vcopy_count", TMR_RECOVERY, 9);
-    tmr_add(TMR_FLIP, "u_recovery_unit.u_retry.u_control", TMR_RECOVERY, 1);
-    tmr_add(TMR_FLIP, "u_epoch_unit.u_store_buffer.u_head", TMR_EPOCH, 1);
-    tmr_add(TMR_FLIP, "u_epoch_unit.u_io_log.u_tail", TMR_EPOCH, 2);
-    tmr_add(TMR_FLIP, "u_epoch_unit.u_data_router.u_head", TMR_EPOCH, 0);
-    tmr_add(TMR_FLIP, "u_epoch_unit.u_entry_open", TMR_EPOCH, 0);
-    tmr_add(TMR_FLIP, "u_ahb_mgr.u_state", TMR_BUS, 20);
-    tmr_add(TMR_FLIP, "u_merge_ce.u_count", TMR_BUS, 1);
-    tmr_add(TMR_FLIP, "u_periph.u_apb_sub.u_ctrl", TMR_BUS, 2);
-    tmr_add(TMR_FLIP, "u_periph.u_regbus.u_route", TMR_BUS, 3);
-    tmr_add(TMR_FLIP, "u_periph.u_cycle_timer.u_phase", TMR_BUS, 4);
-    tmr_add(TMR_FLIP, "u_periph.u_sys_regs.u_cfg", TMR_BUS, 6);
-    tmr_add(TMR_FLIP, "u_periph.u_sensor_unit.gen_uart[0].u_rx.u_count", TMR_SENSOR, 3);
-    tmr_add(TMR_FLIP, "u_periph.u_actuator_unit.gen_wheel[0].u_tx.u_regs", TMR_ACTUATOR, 72);
-    tmr_add(TMR_FLIP, "u_periph.u_safety_unit.u_log.u_seq", TMR_SAFETY, 0);
+    if (Build == BUILD_LARGE) tmr_add(TMR_FLIP, "u_lockstep.gen_lockstep.u_control", UNIT_RECOVERY, 5);
+    tmr_add(TMR_FLIP, "u_recovery_unit.u_checkpoint.u_vcopy_count", UNIT_RECOVERY, 9);
+    tmr_add(TMR_FLIP, "u_recovery_unit.u_retry.u_control", UNIT_RECOVERY, 1);
+    tmr_add(TMR_FLIP, "u_epoch_unit.u_store_buffer.u_head", UNIT_EPOCH, 1);
+    tmr_add(TMR_FLIP, "u_epoch_unit.u_io_log.u_tail", UNIT_EPOCH, 2);
+    tmr_add(TMR_FLIP, "u_epoch_unit.u_data_router.u_head", UNIT_EPOCH, 0);
+    tmr_add(TMR_FLIP, "u_epoch_unit.u_entry_open", UNIT_EPOCH, 0);
+    tmr_add(TMR_FLIP, "u_ahb_mgr.u_state", UNIT_BUS, 20);
+    tmr_add(TMR_FLIP, "u_merge_ce.u_count", UNIT_BUS, 1);
+    tmr_add(TMR_FLIP, "u_periph.u_apb_sub.u_ctrl", UNIT_BUS, 2);
+    tmr_add(TMR_FLIP, "u_periph.u_regbus.u_route", UNIT_BUS, 3);
+    tmr_add(TMR_FLIP, "u_periph.u_cycle_timer.u_phase", UNIT_BUS, 4);
+    tmr_add(TMR_FLIP, "u_periph.u_sys_regs.u_cfg", UNIT_BUS, 6);
+    tmr_add(TMR_FLIP, "u_periph.u_sensor_unit.gen_uart[0].u_rx.u_count", UNIT_SENSOR, 3);
+    tmr_add(TMR_FLIP, "u_periph.u_actuator_unit.gen_wheel[0].u_tx.u_regs", UNIT_ACTUATOR, 72);
+    tmr_add(TMR_FLIP, "u_periph.u_safety_unit.u_log.u_seq", UNIT_SAFETY, 0);
   endfunction
 
   // Settings that nothing writes during the run and a flag that stays low, so a held copy
   // differs from the other two in every cycle. The second hold of the bus unit comes while its
   // TMR_STUCK bit is set, and the last one after the bit was cleared.
   function automatic void tmr_plan_stuck();
-    tmr_add(TMR_HOLD, "u_periph.u_sys_regs.u_cfg", TMR_BUS, 3);
-    tmr_add(TMR_HOLD, "u_periph.u_cycle_timer.u_cfg", TMR_BUS, 5);
-    tmr_add(TMR_CLEAR, "", TMR_BUS, 0, tmr_units_t'(1) << TMR_BUS);
-    tmr_add(TMR_HOLD, "u_periph.u_safety_unit.u_regs.u_classes", TMR_SAFETY, 7);
-    tmr_add(TMR_HOLD, "u_core_main.u_halted", TMR_MAIN, 0);
-    tmr_add(TMR_HOLD, "u_periph.u_sensor_unit.u_regs.u_enables", TMR_SENSOR, 0);
-    tmr_add(TMR_CLEAR, "", TMR_BUS, 0, (tmr_units_t'(1) << TMR_SAFETY) | (tmr_units_t'(1) << TMR_MAIN) |
-            (tmr_units_t'(1) << TMR_SENSOR));
-    tmr_add(TMR_HOLD, "u_periph.u_sys_regs.u_cfg", TMR_BUS, 3);
-    tmr_add(TMR_CLEAR, "", TMR_BUS, 0, tmr_units_t'(1) << TMR_BUS);
+    tmr_add(TMR_HOLD, "u_periph.u_sys_regs.u_cfg", UNIT_BUS, 3);
+    tmr_add(TMR_HOLD, "u_periph.u_cycle_timer.u_cfg", UNIT_BUS, 5);
+    tmr_add(TMR_CLEAR, "", UNIT_BUS, 0, tmr_units_t'(1) << UNIT_BUS);
+    tmr_add(TMR_HOLD, "u_periph.u_safety_unit.u_regs.u_classes", UNIT_SAFETY, 7);
+    tmr_add(TMR_HOLD, "u_core_main.u_halted", UNIT_MAIN, 0);
+    tmr_add(TMR_HOLD, "u_periph.u_sensor_unit.u_regs.u_enables", UNIT_SENSOR, 0);
+    tmr_add(TMR_CLEAR, "", UNIT_BUS, 0, (tmr_units_t'(1) << UNIT_SAFETY) | (tmr_units_t'(1) << UNIT_MAIN) |
+            (tmr_units_t'(1) << UNIT_SENSOR));
+    tmr_add(TMR_HOLD, "u_periph.u_sys_regs.u_cfg", UNIT_BUS, 3);
+    tmr_add(TMR_CLEAR, "", UNIT_BUS, 0, tmr_units_t'(1) << UNIT_BUS);
   endfunction
 
   task automatic tmr_configure();
