@@ -50,6 +50,10 @@ Ports
    * - ``core_reset_req_i``
      - logic
      - the core reset is requested (ladder or system registers): no release
+   * - ``ckpt_switch_hold_i``
+     - logic
+     - safety manager: a rollback-class error is taken or a rollback is under way, so a commit
+       keeps the checkpointing mode
    * - ``cfg_i``
      - ``sys_cfg_t``
      - ``ckpt_enable`` and ``sb_watermark`` are used
@@ -159,6 +163,18 @@ and frees its log entries in the same cycle (again only while ``csr_ok_i`` is hi
 is set again, it takes effect at the next verified instruction, and the instructions retired
 after it open the first epoch. ``ckpt_valid_o`` is low after reset, low while checkpointing is
 off, and rises at the first commit after checkpointing is on.
+
+A commit switches checkpointing only outside a rollback. From the cycle in which the ladder
+takes a rollback-class error until its rollback ends (``switch_hold_i``, the ladder's
+``rollback_pending_o``), a commit keeps the current mode and ``ckpt_valid_o``, and the next
+commit after the rollback applies the bit. Otherwise a commit in the ladder's cycle of the error
+would take away the checkpoint that the ladder decided the rollback on, and the rollback would
+never start. A commit one or two cycles into the rollback would switch to releasing every
+verified instruction at once, and the rewind to that commit's checkpoint would then run the
+released stores again. For example, with ``ENABLE`` cleared, epoch 918 commits in the cycle after
+the rollback request. Checkpointing stays on, the store of instruction 919 stays in the buffer
+and is squashed by the rewind to 919, and the first commit of the re-executed program switches
+checkpointing off.
 
 ``all_verified_o`` is registered. It covers the retires up to the previous cycle, so a core that
 checks its own pipeline is empty can use it for serializing instructions.

@@ -62,7 +62,9 @@ does, so a retry limit after residue flags rolls back whether or not ``ERR_RESID
 interrupt. The core takes no interrupt while the retry count of an instruction is held or
 while the rollback budget is in use (*System blocks*, "Interrupt controller"), so the commit
 that returns the budget to zero is always the program's own and the interrupt never keeps a
-stuck unit off the ladder. ``irq_hold_o`` gives the budget condition to the interrupt mask.
+stuck unit off the ladder. ``irq_hold_o`` gives the budget condition to the interrupt mask, and
+``rollback_pending_o`` (a rollback-class error taken in this cycle, or the ladder in ROLLBACK)
+tells the epoch unit that a commit must not switch checkpointing (*Epoch unit*, "Epochs").
 
 A rollback returns to the epoch checkpoint, and the ladder allows two rollbacks to the same
 checkpoint. It keeps a rollback count (0, 1 or 2) that goes up by one at every rollback it

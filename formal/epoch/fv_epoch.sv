@@ -71,6 +71,7 @@ module fv_epoch
     .vcopy_ok_i    (vcopy_ok_i),
     .rewind_i      (rewind),
     .core_reset_req_i(1'b0),
+    .switch_hold_i(1'b0),
     .ckpt_enable_i (ckpt_enable_i),
     .sb_watermark_i(sb_watermark_i),
     .sync_wait_i   (sync_wait_i),

@@ -25,6 +25,7 @@ module dor_epoch_ctrl
   input logic          sync_wait_i,
   input logic          wait_commit_i,
   input logic          core_reset_req_i,
+  input logic          switch_hold_i,
 
   input logic [ SbPtrW-1:0] sb_free_i,
   input logic [LogPtrW-1:0] log_free_i,
@@ -247,6 +248,12 @@ module dor_epoch_ctrl
     if (commit) begin
       closed_d[0] = closed_q[1];
       closed_count_d = closed_count_d - 2'd1;
+    end
+
+    // The enable takes effect at a commit outside a rollback. A commit that switched
+    // checkpointing off while the ladder rolls back would leave the rollback without its
+    // checkpoint and release stores that the rewind then runs again.
+    if (commit && !switch_hold_i) begin
       mode_d = ckpt_enable_i;
       ckpt_valid_d = ckpt_enable_i;
     end
@@ -280,7 +287,7 @@ module dor_epoch_ctrl
     end
 
     // Checkpointing switched off at this commit: no epochs from here on
-    if (commit && !ckpt_enable_i) begin
+    if (commit && !switch_hold_i && !ckpt_enable_i) begin
       closed_count_d = 2'd0;
       count_d = '0;
     end

@@ -27,6 +27,7 @@ module dor_epoch_unit
   input logic       vcopy_ok_i,
   input rewind_t    rewind_i,
   input logic       core_reset_req_i,
+  input logic       ckpt_switch_hold_i,
   // The scrub periods and the AHB timeout belong to other units
   // verilator lint_off UNUSEDSIGNAL
   input sys_cfg_t   cfg_i,
@@ -103,6 +104,7 @@ module dor_epoch_unit
     .sync_wait_i     (sync_wait_i || close_req_i),
     .wait_commit_i   (wait_commit),
     .core_reset_req_i(core_reset_req_i),
+    .switch_hold_i   (ckpt_switch_hold_i),
     .sb_free_i       (sb_free),
     .log_free_i      (log_free),
     .log_mark_i      (log_mark),

@@ -33,6 +33,7 @@ module dor_escalation
   output esc_state_e                     state_o,
   output logic                           await_commit_o,
   output logic                           irq_hold_o,
+  output logic                           rollback_pending_o,
   output logic                           in_window_o,
   output logic                           tmr_mismatch_o
 );
@@ -345,6 +346,10 @@ module dor_escalation
   // is the program's own and a stuck unit still climbs the ladder. Without a valid checkpoint no
   // commit may come to clear the count, and a rollback-class error resets the core anyway.
   assign irq_hold_o          = await_commit_o && ckpt_valid_i;
+
+  // From the cycle a rollback-class error is taken until the rollback ends, a commit must not
+  // switch checkpointing, because the rollback still needs the checkpoint it was decided on
+  assign rollback_pending_o  = is_rollback || (state_q == ESC_ROLLBACK);
 
   // Only the fact of a commit matters here, not its tag
   logic unused_bits;

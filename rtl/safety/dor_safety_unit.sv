@@ -29,6 +29,7 @@ module dor_safety_unit
   output logic                       fault_o,
   output logic                       irq_o,
   output logic                       irq_hold_o,
+  output logic                       rollback_pending_o,
   output logic                       core_reset_start_o,
   output logic                       tmr_mismatch_o
 );
@@ -183,6 +184,7 @@ module dor_safety_unit
     .state_o           (esc_state),
     .await_commit_o    (await_commit),
     .irq_hold_o        (irq_hold_o),
+    .rollback_pending_o(rollback_pending_o),
     .in_window_o       (in_window),
     .tmr_mismatch_o    (escalation_mismatch)
   );

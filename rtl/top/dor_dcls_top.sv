@@ -246,6 +246,7 @@ module dor_dcls_top
   logic           loads_idle;
   logic           replay_active;
   logic           retry_held;
+  logic           ckpt_switch_hold;
   logic           released;
   logic     [4:0] released_pending;
   tcm_req_t       itcm_load_req;
@@ -286,6 +287,7 @@ module dor_dcls_top
     .vcopy_ok_i        (vcopy_ok),
     .rewind_i          (rewind),
     .core_reset_req_i  (core_hold),
+    .ckpt_switch_hold_i(ckpt_switch_hold),
     .cfg_i             (sys_cfg),
     .all_verified_o    (all_verified),
     .drained_o         (drained),
@@ -621,6 +623,7 @@ module dor_dcls_top
     .err_act_check_o   (err_events[ERR_ACT_CHECK]),
     .rollback_req_o    (rollback_req),
     .core_reset_req_o  (core_reset_req),
+    .ckpt_switch_hold_o(ckpt_switch_hold),
     .safe_mode_o       (safe_mode),
     .fault_o           (fault),
     .inj_o             (inj),

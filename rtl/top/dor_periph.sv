@@ -64,6 +64,7 @@ module dor_periph
   // Safety manager and system registers
   output logic     rollback_req_o,
   output logic     core_reset_req_o,
+  output logic     ckpt_switch_hold_o,
   output logic     safe_mode_o,
   output logic     fault_o,
   output inj_bus_t inj_o,
@@ -251,6 +252,7 @@ module dor_periph
     .fault_o           (fault_o),
     .irq_o             (irq_safety),
     .irq_hold_o        (irq_budget_hold),
+    .rollback_pending_o(ckpt_switch_hold_o),
     .core_reset_start_o(core_reset_start),
     .tmr_mismatch_o    (tmr_safety)
   );
