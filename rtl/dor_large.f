@@ -11,6 +11,8 @@ rtl/pkg/dor_periph_pkg.sv
 rtl/pkg/dor_recovery_pkg.sv
 rtl/common/dor_tmr_reg.sv
 rtl/common/dor_tmr_report.sv
+rtl/common/dor_hamming_enc.sv
+rtl/common/dor_hamming_dec.sv
 rtl/core/dor_res_gen.sv
 rtl/core/dor_res_check.sv
 rtl/core/dor_res_addsub.sv

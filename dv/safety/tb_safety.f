@@ -4,6 +4,8 @@ rtl/pkg/dor_pkg.sv
 rtl/pkg/dor_build_pkg.sv
 rtl/pkg/dor_safety_pkg.sv
 rtl/common/dor_tmr_reg.sv
+rtl/common/dor_hamming_enc.sv
+rtl/common/dor_hamming_dec.sv
 rtl/safety/dor_log_ram.sv
 rtl/safety/dor_err_collect.sv
 rtl/safety/dor_escalation.sv

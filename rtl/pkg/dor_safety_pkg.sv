@@ -110,16 +110,51 @@ package dor_safety_pkg;
     err_class_e cls;
   } class_event_t;
 
+  // Fault log codewords, each an extended Hamming SECDED code with its check bits above the data.
+  // The detail word holds the detail and its parity, the class word the class and the timestamp,
+  // and the source word the source and the sequence number.
+  localparam int unsigned LogDetailCheckW = 7;
+  localparam int unsigned LogClassCheckW = 7;
+  localparam int unsigned LogSourceCheckW = 6;
+
+  typedef struct packed {
+    logic [LogDetailCheckW-1:0] check;
+    word_t                      detail;
+    logic                       parity;
+  } log_detail_word_t;
+
+  typedef struct packed {
+    logic [LogClassCheckW-1:0] check;
+    err_class_e                cls;
+    word_t                     stamp;
+  } log_class_word_t;
+
+  typedef struct packed {
+    logic [LogSourceCheckW-1:0] check;
+    err_src_e                   src;
+    logic [LogSeqW-1:0]         seq;
+  } log_source_word_t;
+
+  localparam int unsigned LogDetailDataW = $bits(log_detail_word_t) - LogDetailCheckW;
+  localparam int unsigned LogClassDataW = $bits(log_class_word_t) - LogClassCheckW;
+  localparam int unsigned LogSourceDataW = $bits(log_source_word_t) - LogSourceCheckW;
+
   // One event on its way into the fault log
   typedef struct packed {
-    logic       valid;
-    err_src_e   src;
-    err_class_e cls;
-    word_t      detail;
-    logic       detail_bad;
-    word_t      stamp;
+    logic             valid;
+    err_src_e         src;
+    log_detail_word_t detail_word;
+    log_class_word_t  class_word;
   } log_event_t;
 
+  // Words of an entry read with a double error, in the bit order of entry word 3
+  typedef struct packed {
+    logic class_word;
+    logic detail_word;
+    logic source_word;
+  } log_double_t;
+
+  // One entry as read, after correction
   typedef struct packed {
     err_src_e           src;
     err_class_e         cls;
@@ -127,6 +162,7 @@ package dor_safety_pkg;
     logic               detail_bad;
     word_t              detail;
     word_t              stamp;
+    log_double_t        double_err;
   } log_entry_t;
 
   typedef struct packed {

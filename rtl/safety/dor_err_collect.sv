@@ -1,9 +1,10 @@
 // Error collection: every event of every source is classified, counted and kept
 // sticky in the cycle it arrives. We hand the highest class of the cycle to the
 // ladder at once and queue each event in its own per-source holding register,
-// from which one event a cycle goes to the fault log, lowest source first, with
-// its detail parity checked on the way. An event that finds its holding register
-// still full is counted as lost to the log.
+// from which one event a cycle goes to the fault log, lowest source first. The
+// holding register keeps the event as two SECDED codewords formed on arrival, which
+// travel unchanged into the log and are decoded only when software reads the entry.
+// An event that finds its holding register still full is counted as lost to the log.
 `include "dor_assert.svh"
 
 module dor_err_collect
@@ -93,13 +94,11 @@ module dor_err_collect
   assign class_event_o = class_event_q;
 
   // Drain order: lowest held source first
-  src_vec_t                   held_q;
-  err_class_e [NumErrSrc-1:0] held_class_q;
-  word_t      [NumErrSrc-1:0] held_detail_q;
-  src_vec_t                   held_parity_q;
-  word_t      [NumErrSrc-1:0] held_stamp_q;
-  src_vec_t                   drain_sel;
-  logic       [   SrcIdW-1:0] drain_id;
+  src_vec_t                         held_q;
+  log_detail_word_t [NumErrSrc-1:0] held_detail_word_q;
+  log_class_word_t  [NumErrSrc-1:0] held_class_word_q;
+  src_vec_t                         drain_sel;
+  logic             [   SrcIdW-1:0] drain_id;
 
   always_comb begin
     drain_sel = '0;
@@ -144,33 +143,78 @@ module dor_err_collect
     .q_o   (held_q)
   );
 
+  // Codewords of the arriving events. The detail and the class go into separate words, so that
+  // a detail register upset late in this cycle, which can leave a double error, marks only the
+  // detail untrusted. The timestamp is the same for every source, so its share of the class
+  // word's check bits is computed once, and each source adds the share of its class.
+  localparam int unsigned ClassW = $bits(err_class_e);
+
+  logic             [LogClassCheckW-1:0]                     stamp_check;
+  logic             [     NumErrSrc-1:0][LogClassCheckW-1:0] class_check;
+  log_detail_word_t [     NumErrSrc-1:0]                     arrive_detail_word;
+  log_class_word_t  [     NumErrSrc-1:0]                     arrive_class_word;
+
+  dor_hamming_enc #(
+    .DataW (LogClassDataW),
+    .CheckW(LogClassCheckW)
+  ) u_stamp_enc (
+    .data_i ({ClassW'(0), time_i}),
+    .check_o(stamp_check)
+  );
+
+  for (genvar s = 0; s < NumErrSrc; s++) begin : g_encode
+    logic [LogDetailCheckW-1:0] detail_check;
+
+    dor_hamming_enc #(
+      .DataW (LogDetailDataW),
+      .CheckW(LogDetailCheckW)
+    ) u_detail_enc (
+      .data_i ({err_i[s].detail, err_i[s].parity}),
+      .check_o(detail_check)
+    );
+
+    dor_hamming_enc #(
+      .DataW (LogClassDataW),
+      .CheckW(LogClassCheckW)
+    ) u_class_enc (
+      .data_i ({class_i[s], TimeW'(0)}),
+      .check_o(class_check[s])
+    );
+
+    assign arrive_detail_word[s] = '{
+            check: detail_check,
+            detail: err_i[s].detail,
+            parity: err_i[s].parity
+        };
+    assign arrive_class_word[s] = '{
+            check: class_check[s] ^ stamp_check,
+            cls: class_i[s],
+            stamp: time_i
+        };
+  end
+
+  // Holding codewords, single: an upset is corrected when the entry is read
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      held_class_q  <= '0;
-      held_detail_q <= '0;
-      held_parity_q <= '0;
-      held_stamp_q  <= '0;
+      held_detail_word_q <= '0;
+      held_class_word_q  <= '0;
     end else begin
       for (int s = 0; s < NumErrSrc; s++) begin
         if (load[s]) begin
-          held_class_q[s]  <= class_i[s];
-          held_detail_q[s] <= err_i[s].detail;
-          held_parity_q[s] <= err_i[s].parity;
-          held_stamp_q[s]  <= time_i;
+          held_detail_word_q[s] <= arrive_detail_word[s];
+          held_class_word_q[s]  <= arrive_class_word[s];
         end
       end
     end
   end
 
   // Log write stage
-  logic                       log_valid_q;
-  err_src_e                   log_src_q;
-  err_class_e                 log_class_q;
-  word_t                      log_detail_q;
-  logic                       log_detail_bad_q;
-  word_t                      log_stamp_q;
-  logic       [SrcCountW-1:0] lost_q;
-  logic       [SrcCountW-1:0] lost_sum;
+  logic                             log_valid_q;
+  logic             [   SrcIdW-1:0] log_src_q;
+  log_detail_word_t                 log_detail_word_q;
+  log_class_word_t                  log_class_word_q;
+  logic             [SrcCountW-1:0] lost_q;
+  logic             [SrcCountW-1:0] lost_sum;
 
   always_comb begin
     lost_sum = '0;
@@ -180,27 +224,21 @@ module dor_err_collect
   end
 
   // One-hot select of the drained holding register
-  err_class_e drain_class;
-  word_t      drain_detail;
-  logic       drain_parity;
-  word_t      drain_stamp;
+  log_detail_word_t drain_detail_word;
+  log_class_word_t  drain_class_word;
 
   always_comb begin
-    drain_class  = ECLS_LOG;
-    drain_detail = '0;
-    drain_parity = 1'b0;
-    drain_stamp  = '0;
+    drain_detail_word = '0;
+    drain_class_word  = '0;
     for (int s = 0; s < NumErrSrc; s++) begin
       if (drain_sel[s]) begin
-        drain_class  = held_class_q[s];
-        drain_detail = held_detail_q[s];
-        drain_parity = held_parity_q[s];
-        drain_stamp  = held_stamp_q[s];
+        drain_detail_word = held_detail_word_q[s];
+        drain_class_word  = held_class_word_q[s];
       end
     end
   end
 
-  // Valid bit and lost count triplicated, the entry fields stay single
+  // Valid bit, source and lost count triplicated. The codewords pass unchanged and stay single.
   dor_tmr_reg #(
     .Width     (1),
     .ResetValue('0)
@@ -225,30 +263,33 @@ module dor_err_collect
     .q_o   (lost_q)
   );
 
+  dor_tmr_reg #(
+    .Width     (SrcIdW),
+    .ResetValue('0)
+  ) u_log_src (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b1),
+    .d_i   (drain_id),
+    .q_o   (log_src_q)
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      log_src_q        <= err_src_e'('0);
-      log_class_q      <= ECLS_LOG;
-      log_detail_q     <= '0;
-      log_detail_bad_q <= 1'b0;
-      log_stamp_q      <= '0;
+      log_detail_word_q <= '0;
+      log_class_word_q  <= '0;
     end else begin
-      log_src_q        <= err_src_e'(drain_id);
-      log_class_q      <= drain_class;
-      log_detail_q     <= drain_detail;
-      log_detail_bad_q <= err_parity(drain_detail) != drain_parity;
-      log_stamp_q      <= drain_stamp;
+      log_detail_word_q <= drain_detail_word;
+      log_class_word_q  <= drain_class_word;
     end
   end
 
-  assign log_event_o.valid      = log_valid_q;
-  assign log_event_o.src        = log_src_q;
-  assign log_event_o.cls        = log_class_q;
-  assign log_event_o.detail     = log_detail_q;
-  assign log_event_o.detail_bad = log_detail_bad_q;
-  assign log_event_o.stamp      = log_stamp_q;
-  assign lost_o                 = lost_q;
-  assign pending_o              = held_q;
+  assign log_event_o.valid       = log_valid_q;
+  assign log_event_o.src         = err_src_e'(log_src_q);
+  assign log_event_o.detail_word = log_detail_word_q;
+  assign log_event_o.class_word  = log_class_word_q;
+  assign lost_o                  = lost_q;
+  assign pending_o               = held_q;
 
   // Sticky bits, triplicated because they raise the interrupt
   src_vec_t sticky_q;
@@ -289,6 +330,9 @@ module dor_err_collect
   end
   `DOR_ASSERT(DrainedOneAtATime, $onehot0(drain_sel))
   `DOR_ASSERT(HeldIsLogged, |held_q |=> log_event_o.valid)
+  `DOR_ASSERT(LoggedSourceDrained, |held_q |=> log_src_q == $past(drain_id))
+  `DOR_ASSERT(WriteWordsKnown, log_event_o.valid |-> !$isunknown({log_event_o.detail_word,
+                                                                  log_event_o.class_word}))
   `DOR_ASSERT_KNOWN(ArriveKnown, arrive)
 
 endmodule

@@ -2,7 +2,8 @@
 // timestamp. We write one entry a cycle at the write index and count the wraps;
 // entries beyond the fill level read as zero. A clear in the same cycle as a
 // write keeps that event as the first entry of the fresh log. The index, fill,
-// wraps, lost count and sequence number are triplicated, the entries are not.
+// wraps, lost count and sequence number are triplicated. Each entry is kept as
+// three SECDED codewords, which are corrected on the read path but never rewritten.
 `include "dor_assert.svh"
 
 module dor_fault_log
@@ -134,44 +135,125 @@ module dor_fault_log
     .q_o   (seq_q)
   );
 
-  // Entry storage, in two arrays to stay below the synthesis memory limit
-  localparam int unsigned InfoW = $bits(log_entry_t) - XLEN;
+  // Source word, coded from the voted source and sequence number
+  log_source_word_t write_source_word;
+  logic [LogSourceCheckW-1:0] source_check;
 
-  log_entry_t write_entry;
+  dor_hamming_enc #(
+    .DataW (LogSourceDataW),
+    .CheckW(LogSourceCheckW)
+  ) u_source_enc (
+    .data_i ({event_i.src, base_seq}),
+    .check_o(source_check)
+  );
+
+  assign write_source_word = '{check: source_check, src: event_i.src, seq: base_seq};
+
+  // Entry storage. Each array holds under 4,096 bits, the memory limit of synthesis, so all
+  // three stay in flops.
+  log_source_word_t read_source_word;
+  log_detail_word_t read_detail_word;
+  log_class_word_t  read_class_word;
+
+  dor_log_ram #(
+    .Depth(FaultLogDepth),
+    .Width($bits(log_source_word_t))
+  ) u_source_ram (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .we_i   (event_i.valid),
+    .waddr_i(base_index),
+    .wdata_i(write_source_word),
+    .raddr_i(rd_index_i),
+    .rdata_o(read_source_word)
+  );
+
+  dor_log_ram #(
+    .Depth(FaultLogDepth),
+    .Width($bits(log_detail_word_t))
+  ) u_detail_ram (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .we_i   (event_i.valid),
+    .waddr_i(base_index),
+    .wdata_i(event_i.detail_word),
+    .raddr_i(rd_index_i),
+    .rdata_o(read_detail_word)
+  );
+
+  dor_log_ram #(
+    .Depth(FaultLogDepth),
+    .Width($bits(log_class_word_t))
+  ) u_class_ram (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .we_i   (event_i.valid),
+    .waddr_i(base_index),
+    .wdata_i(event_i.class_word),
+    .raddr_i(rd_index_i),
+    .rdata_o(read_class_word)
+  );
+
+  // Correction on the read path
+  logic        [LogSourceDataW-1:0] source_data;
+  logic        [LogDetailDataW-1:0] detail_data;
+  logic        [ LogClassDataW-1:0] class_data;
+  logic        [               2:0] single_err;
+  log_double_t                      double_err;
+
+  dor_hamming_dec #(
+    .DataW (LogSourceDataW),
+    .CheckW(LogSourceCheckW)
+  ) u_source_dec (
+    .data_i  ({read_source_word.src, read_source_word.seq}),
+    .check_i (read_source_word.check),
+    .data_o  (source_data),
+    .single_o(single_err[0]),
+    .double_o(double_err.source_word)
+  );
+
+  dor_hamming_dec #(
+    .DataW (LogDetailDataW),
+    .CheckW(LogDetailCheckW)
+  ) u_detail_dec (
+    .data_i  ({read_detail_word.detail, read_detail_word.parity}),
+    .check_i (read_detail_word.check),
+    .data_o  (detail_data),
+    .single_o(single_err[1]),
+    .double_o(double_err.detail_word)
+  );
+
+  dor_hamming_dec #(
+    .DataW (LogClassDataW),
+    .CheckW(LogClassCheckW)
+  ) u_class_dec (
+    .data_i  ({read_class_word.cls, read_class_word.stamp}),
+    .check_i (read_class_word.check),
+    .data_o  (class_data),
+    .single_o(single_err[2]),
+    .double_o(double_err.class_word)
+  );
+
+  // The detail is untrusted when it fails its parity or its word cannot be corrected
   log_entry_t read_entry;
+  word_t      read_detail;
+  logic       read_parity;
 
-  assign write_entry.src    = event_i.src;
-  assign write_entry.cls    = event_i.cls;
-  assign write_entry.seq    = base_seq;
-  assign write_entry.detail_bad = event_i.detail_bad;
-  assign write_entry.detail = event_i.detail;
-  assign write_entry.stamp  = event_i.stamp;
+  assign {read_detail, read_parity} = detail_data;
 
-  dor_log_ram #(
-    .Depth(FaultLogDepth),
-    .Width(InfoW)
-  ) u_info_ram (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .we_i   (event_i.valid),
-    .waddr_i(base_index),
-    .wdata_i(write_entry[$bits(log_entry_t)-1:XLEN]),
-    .raddr_i(rd_index_i),
-    .rdata_o(read_entry[$bits(log_entry_t)-1:XLEN])
-  );
+  assign read_entry = '{
+          src: err_src_e'(source_data[LogSourceDataW-1-:$bits(err_src_e)]),
+          cls: err_class_e'(class_data[LogClassDataW-1-:$bits(err_class_e)]),
+          seq: source_data[LogSeqW-1:0],
+          detail_bad: (err_parity(read_detail) != read_parity) || double_err.detail_word,
+          detail: read_detail,
+          stamp: class_data[XLEN-1:0],
+          double_err: double_err
+      };
 
-  dor_log_ram #(
-    .Depth(FaultLogDepth),
-    .Width(XLEN)
-  ) u_stamp_ram (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .we_i   (event_i.valid),
-    .waddr_i(base_index),
-    .wdata_i(write_entry.stamp),
-    .raddr_i(rd_index_i),
-    .rdata_o(read_entry.stamp)
-  );
+  // Corrected words are not written back, so a second upset of the same word gives the flag
+  logic unused_single;
+  assign unused_single = ^single_err;
 
   assign rd_entry_o    = ({1'b0, rd_index_i} < fill_q) ? read_entry : '0;
   assign write_index_o = write_index_q;
@@ -184,5 +266,8 @@ module dor_fault_log
   `DOR_ASSERT(WriteAdvances, event_i.valid && !clear_i |=> write_index_o == $past(write_index_o)
                              + 1'b1)
   `DOR_ASSERT_KNOWN(EventValidKnown, event_i.valid)
+  `DOR_ASSERT(BeyondFillReadsZero, {1'b0, rd_index_i} >= fill_o |-> rd_entry_o == '0)
+  `DOR_ASSERT(WriteWordsKnown, event_i.valid |-> !$isunknown
+                               ({write_source_word, event_i.detail_word, event_i.class_word}))
 
 endmodule

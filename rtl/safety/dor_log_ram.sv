@@ -26,6 +26,8 @@ module dor_log_ram #(
 
   assign rdata_o = mem_q[raddr_i];
 
+  // Synthesis builds an array from flops only below its memory limit
+  `DOR_ASSERT_INIT(BelowMemoryLimit, Depth * Width < 4096)
   `DOR_ASSERT_KNOWN(WriteEnableKnown, we_i)
   `DOR_ASSERT(WriteAddressKnown, we_i |-> !$isunknown(waddr_i))
 

@@ -403,7 +403,13 @@ module dor_safety_regs
 
   word_t log_info;
   assign log_info = {
-    log_entry_i.seq, log_entry_i.detail_bad, 4'b0, log_entry_i.cls, 3'b0, log_entry_i.src
+    log_entry_i.seq,
+    log_entry_i.detail_bad,
+    |log_entry_i.double_err,
+    3'b0,
+    log_entry_i.cls,
+    3'b0,
+    log_entry_i.src
   };
 
   always_comb begin
@@ -411,7 +417,7 @@ module dor_safety_regs
       2'd0:    log_data = log_info;
       2'd1:    log_data = log_entry_i.detail;
       2'd2:    log_data = log_entry_i.stamp;
-      default: log_data = '0;
+      default: log_data = word_t'(log_entry_i.double_err);
     endcase
   end
 
