@@ -12,6 +12,7 @@ module tb_safety;
   localparam logic [15:0] SafetyBase = 16'h1000;
   localparam int unsigned TickPeriod = 100;
   localparam int unsigned LogDetailBadBit = 15;
+  localparam int unsigned LogDoubleBit = 14;
 
   // Clock, reset, time
   logic  clk;
@@ -1339,8 +1340,8 @@ module tb_safety;
 
   // Upsets of the fault log's triplicated pointers, counts and flags. Slots: write index, fill,
   // wraps, lost count, sequence number, and the collector's holding valid bits, write-stage valid
-  // bit and lost count.
-  localparam int unsigned LogSlots = 8;
+  // bit and source, and lost count.
+  localparam int unsigned LogSlots = 9;
   localparam int unsigned LogSpacing = 3;
 
   bit                log_upset_active;
@@ -1362,6 +1363,7 @@ module tb_safety;
         4: `TB_LOG_UPSET(dut.u_log.u_seq, "log sequence number")
         5: `TB_LOG_UPSET(dut.u_collect.u_held, "holding valid bits")
         6: `TB_LOG_UPSET(dut.u_collect.u_log_valid, "log write valid bit")
+        7: `TB_LOG_UPSET(dut.u_collect.u_log_src, "log write source")
         default: `TB_LOG_UPSET(dut.u_collect.u_lost, "lost count of the cycle")
       endcase
       log_upsets++;
@@ -1459,6 +1461,211 @@ module tb_safety;
     $display("log_upset: %0d copies upset", log_upsets);
   endtask
 
+  // Fault log codewords. Targets: the stored source, detail and class words of one entry, the
+  // holding detail and class words of one source, and the write stage's detail and class words.
+  localparam int unsigned LogWordTargets = 7;
+  localparam int unsigned LogWordCount = 4;
+
+  typedef word_t entry_words_t[LogWordCount];
+
+  function automatic int unsigned log_word_width(int unsigned target);
+    case (target)
+      0: return $bits(log_source_word_t);
+      1, 3, 5: return $bits(log_detail_word_t);
+      default: return $bits(log_class_word_t);
+    endcase
+  endfunction
+
+  // Which of the three words of an entry a target belongs to: 0 source, 1 detail, 2 class
+  function automatic int unsigned log_word_kind(int unsigned target);
+    case (target)
+      0: return 0;
+      1, 3, 5: return 1;
+      default: return 2;
+    endcase
+  endfunction
+
+  // Inverts the bits of mask in one codeword at a falling edge. The register keeps the value
+  // until its next load, so a stored word keeps it until the entry is overwritten.
+  task automatic flip_log_word(int unsigned target, int unsigned index, logic [63:0] mask);
+    case (target)
+      0:
+      dut.u_log.u_source_ram.mem_q[index] =
+          dut.u_log.u_source_ram.mem_q[index] ^ mask[$bits(log_source_word_t)-1:0];
+      1:
+      dut.u_log.u_detail_ram.mem_q[index] =
+          dut.u_log.u_detail_ram.mem_q[index] ^ mask[$bits(log_detail_word_t)-1:0];
+      2:
+      dut.u_log.u_class_ram.mem_q[index] =
+          dut.u_log.u_class_ram.mem_q[index] ^ mask[$bits(log_class_word_t)-1:0];
+      3:
+      dut.u_collect.held_detail_word_q[index] = log_detail_word_t'(
+          dut.u_collect.held_detail_word_q[index] ^ mask[$bits(log_detail_word_t)-1:0]);
+      4:
+      dut.u_collect.held_class_word_q[index] = log_class_word_t'(
+          dut.u_collect.held_class_word_q[index] ^ mask[$bits(log_class_word_t)-1:0]);
+      5:
+      dut.u_collect.log_detail_word_q = log_detail_word_t'(
+          dut.u_collect.log_detail_word_q ^ mask[$bits(log_detail_word_t)-1:0]);
+      default:
+      dut.u_collect.log_class_word_q = log_class_word_t'(
+          dut.u_collect.log_class_word_q ^ mask[$bits(log_class_word_t)-1:0]);
+    endcase
+  endtask
+
+  // The four words of an entry, by the specification, for an event of the testbench's record.
+  // With a double error in word kind double_kind, the fields of that word are left unchecked and
+  // the flags are set.
+  task automatic expect_entry_words(expected_t event_seen, int unsigned seq, int double_kind,
+                                    output entry_words_t want, output entry_words_t care);
+    want[0] = {
+      16'(seq), event_seen.detail_bad, 1'b0, 3'd0, 3'(event_seen.cls), 3'd0, 5'(event_seen.src)
+    };
+    want[1] = event_seen.detail;
+    want[2] = event_seen.stamp;
+    want[3] = '0;
+    care    = '{default: '1};
+    if (double_kind >= 0) begin
+      want[0][LogDoubleBit] = 1'b1;
+      want[3] = word_t'(1) << double_kind;
+      case (double_kind)
+        0: care[0] = 32'h0000_FFE0;
+        1: begin
+          want[0][LogDetailBadBit] = 1'b1;
+          care[1] = '0;
+        end
+        default: begin
+          care[0] = 32'hFFFF_F8FF;
+          care[2] = '0;
+        end
+      endcase
+    end
+  endtask
+
+  task automatic check_entry_words(int unsigned entry, entry_words_t want, entry_words_t care,
+                                   string what);
+    word_t value;
+    for (int w = 0; w < LogWordCount; w++) begin
+      bfm.read(addr(SafLogBase + reg_off_t'(16 * entry + 4 * w)), value);
+      if (((value ^ want[w]) & care[w]) != '0) begin
+        fail($sformatf(
+             "%s: entry %0d word %0d reads 0x%08h, expected 0x%08h under mask 0x%08h",
+             what,
+             entry,
+             w,
+             value,
+             want[w],
+             care[w]
+             ));
+      end
+    end
+  endtask
+
+  // One event of a log-class source, with the flip applied while it is held (stage 0) or in the
+  // write stage (stage 1). Its entry must read as raised, or with the flag of a double error.
+  int unsigned secded_logged;
+
+  task automatic log_event_flipped(int unsigned target, logic [63:0] mask, bit is_double);
+    err_src_e     sources[4] = '{ERR_TCM_CE, ERR_SCRUB_UE, ERR_AHB_STORE, ERR_ACT_CHECK};
+    err_src_e     src;
+    bit           parity_ok;
+    expected_t    event_seen;
+    entry_words_t want;
+    entry_words_t care;
+
+    src       = sources[secded_logged%4];
+    parity_ok = (secded_logged % 7) != 3;
+    raise(src, $urandom(), parity_ok);
+    if (target >= 5) begin
+      @(negedge clk);
+      if (!(dut.u_collect.log_event_o.valid && dut.u_collect.log_event_o.src == src)) begin
+        fail($sformatf("event of source %0d not in the write stage", src));
+      end
+    end else if (!dut.u_collect.held_q[src]) begin
+      fail($sformatf("event of source %0d not held", src));
+    end
+    flip_log_word(target, src, mask);
+    cycles(3);
+    event_seen = expected.pop_front();
+    expect_entry_words(event_seen, secded_logged, is_double ? log_word_kind(target) : -1, want,
+                       care);
+    check_entry_words(secded_logged % FaultLogDepth, want, care,
+                      $sformatf("target %0d mask 0x%011h", target, mask));
+    secded_logged++;
+  endtask
+
+  // Single flips of every third bit of each holding and write-stage codeword, and of every bit
+  // of one stored entry per array, read back as raised. Double flips, two of each holding and
+  // write-stage word and one for every other bit of the stored words, set the flag of that word
+  // and leave the others intact. Flipped words beyond the fill level still read as zero.
+  task automatic test_log_secded();
+    localparam int unsigned StoredEntries = 4;
+    localparam int unsigned BeyondFill = 10;
+    err_src_e     sources[StoredEntries] = '{ERR_TCM_CE, ERR_AHB_STORE, ERR_SCRUB_UE, ERR_ACT_CHECK};
+    expected_t    stored[StoredEntries];
+    entry_words_t want;
+    entry_words_t care;
+    int unsigned  width;
+    int unsigned  entry;
+    int unsigned  flips;
+
+    // Holding and write-stage codewords, one event at a time
+    secded_logged = 0;
+    flips = 0;
+    for (int target = 3; target < LogWordTargets; target++) begin
+      width = log_word_width(target);
+      for (int b = target % 3; b < width; b += 3) begin
+        log_event_flipped(target, 64'(1) << b, 1'b0);
+        flips++;
+      end
+      log_event_flipped(target, (64'(1) << (width - 1)) | 64'(1), 1'b1);
+      log_event_flipped(target, (64'(1) << (width / 2)) | (64'(1) << (width / 3)), 1'b1);
+    end
+
+    // Stored words: a fresh log of four entries, the second with a bad detail
+    bfm.write(addr(SafLogClearOff), 32'd1, REG_SRC_DRAIN);
+    expected.delete();
+    for (int i = 0; i < StoredEntries; i++) begin
+      raise(sources[i], 32'hC300_0000 + 32'h0101 * i, i != 1);
+    end
+    cycles(3);
+    for (int i = 0; i < StoredEntries; i++) stored[i] = expected.pop_front();
+
+    for (int target = 0; target < 3; target++) begin
+      width = log_word_width(target);
+      entry = target + 1;
+      for (int b = 0; b < width; b++) begin
+        flip_log_word(target, entry, 64'(1) << b);
+        expect_entry_words(stored[entry], entry, -1, want, care);
+        check_entry_words(entry, want, care, $sformatf("stored word %0d bit %0d", target, b));
+        flip_log_word(target, entry, 64'(1) << b);
+        flips++;
+      end
+      for (int b = 0; b < width; b += 2) begin
+        int c = (b + 1 + b / 2) % width;
+        flip_log_word(target, entry, (64'(1) << b) | (64'(1) << c));
+        expect_entry_words(stored[entry], entry, target, want, care);
+        check_entry_words(entry, want, care,
+                          $sformatf("stored word %0d bits %0d and %0d", target, b, c));
+        flip_log_word(target, entry, (64'(1) << b) | (64'(1) << c));
+        flips++;
+      end
+    end
+
+    // Beyond the fill level
+    for (int target = 0; target < 3; target++) begin
+      flip_log_word(target, BeyondFill, 64'h3);
+    end
+    check_entry_words(BeyondFill, '{default: '0}, '{default: '1}, "entry beyond the fill");
+
+    // The words were restored, so the log reads clean
+    for (int i = 0; i < StoredEntries; i++) begin
+      expect_entry_words(stored[i], i, -1, want, care);
+      check_entry_words(i, want, care, "restored entry");
+    end
+    $display("log_secded: %0d flips", flips);
+  endtask
+
   // Cycle watchdog
   initial begin
     repeat (MaxCycles) @(posedge clk);
@@ -1501,6 +1708,7 @@ module tb_safety;
       "lock":                 test_lock();
       "log_wrap":             test_log_wrap();
       "log_upset":            test_log_upset();
+      "log_secded":           test_log_secded();
       "burst":                test_burst();
       "wdog":                 test_wdog();
       "deadline":             test_deadline();

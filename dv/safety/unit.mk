@@ -3,6 +3,7 @@
 safety_tests := ladder_retry ladder_rollback ladder_budget ladder_no_ckpt ladder_drain \
                 ladder_drop \
                 ladder_reset_pending ladder_window safe_release class_raise lock log_wrap log_upset \
+                log_secded \
                 burst wdog deadline inject reset upset detail_parity detail_upset ctrl_upset \
                 irq_retry_limit
 vic_tests    := priority edge_level ack mask reset rollback upset second_edge config_upset \

@@ -67,6 +67,7 @@
       entry.cls = err_class_e'(info[10:8]);
       entry.seq = info[31:16];
       entry.detail_bad = info[15];
+      if (info[14]) fail($sformatf("fault log entry %0d reads a double error", slot));
       entries.push_back(entry);
     end
   endtask
