@@ -1272,9 +1272,11 @@ written yet (``planned``).
        event, and these classes only go into the fault log entry, beside the source and
        timestamp, which stay single. An upset there still changes one entry.
      - Minor
-     - Kept single. The safety manager's chapter says that the fault log is exact only while no
-       upset hits the collector's holding registers, its write stage or the entries.
-     - Safety test ``safety_detail_upset`` (an upset entry field changes that entry only).
+     - Kept single, without a vote. The held class and timestamp, the detail and its parity, the
+       write stage and the stored entries are SECDED codewords since, corrected when the entry is
+       read, and the source in the write stage is triplicated (*Safety manager*, "Fault log").
+     - Safety tests ``safety_detail_upset`` and ``safety_log_secded`` (every single flip of
+       each codeword reads back as raised).
      - passes
    * - EV-1
      - The valid bit of the replay log's ``err_replay_o`` is upset. ``ERR_REPLAY_DIV`` is raised

@@ -1887,10 +1887,15 @@ event detail and its parity bit.
      - 3 x 237
      - outvoted, no event
    * - fault log index, fill, wraps, lost count and sequence number, the collector's holding
-       valid bits, write-stage valid bit and lost count of the cycle
+       valid bits, write-stage valid bit and source, and lost count of the cycle
      - TMR
-     - 3 x 121
+     - 3 x 126
      - outvoted, no event, the log reads back exactly
+   * - fault log words: the collector's holding and write-stage detail and class words, the
+       log's source, detail and class arrays (64 words each)
+     - SECDED
+     - 1,886 + 6,976
+     - corrected when the entry is read, the log reads back exactly
    * - injector request register and ``ERR_INJECT`` valid bit
      - TMR
      - 3 x 75
@@ -1937,15 +1942,6 @@ holds, and no action follows:
      - 496
      - read back only. An upset of ``release_count_q`` changes the count that ``RELEASE``
        reads until the next reset, and no program of this release reads it.
-   * - ``u_collect`` holding registers and write stage without their valid bits (source,
-       class, detail and its parity, timestamp)
-     - 1,569
-     - one entry only. A detail upset is logged with the detail-bad flag, an upset of the
-       source, class or timestamp is logged without it. The class here only goes into the
-       entry; the ladder acts on the triplicated class event (review row R9-5).
-   * - ``u_log`` entries (``u_info_ram``, ``u_stamp_ram``), 64 x 89
-     - 5,696
-     - that entry only, read back without a flag until it is overwritten
    * - ``u_inject.err_detail_q``, ``u_inject.err_parity_q``
      - 33
      - the detail of ``ERR_INJECT``, logged with the detail-bad flag after an upset
@@ -2004,8 +2000,10 @@ flop list generated from the changed RTL of the large build.
 Two single registers remain in these units. ``u_apb_sub.rdata_q`` (32 bits) is the last stage
 before ``PRDATA``, and the injector's event detail with its parity bit (33 bits) is flagged when
 it is logged. The collector's held class per source and the class in its write stage were
-planned for the vote, but they stay single (review row R9-5): the response comes from the
-triplicated class event, and these only go into the log entry.
+planned for the vote, but they stay without one (review row R9-5): the response comes from the
+triplicated class event, and these only go into the log entry. The collector's holding
+registers and write stage and the log entries were made SECDED codewords after this campaign,
+and the source in the write stage was triplicated (*Safety manager*, "Fault log").
 
 .. list-table:: Directed tests of these groups, on the design before the change (large build)
    :header-rows: 1

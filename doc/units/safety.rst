@@ -281,17 +281,49 @@ counted in ``LOG_LOST`` and not logged, but it is still classified, counted and 
 
 Each event's detail word travels with an even parity bit (``err_event_t.parity``, the XOR of the
 32 detail bits). The source generates it where it registers the detail, and the collector keeps
-it in the source's holding register and checks it as the event drains to the log. A detail
-that fails the check is logged as it arrived, with the detail-bad flag set, so software knows
-not to trust it. The flag changes nothing else: the event is classified, counted and acted on
-like any other. Note that the valid bit and the source identifier are not covered, because the
-source is the position of the valid bit in the event vector.
+it next to the detail all the way into the log. The parity is checked when software reads the
+entry. A detail that fails the check reads as it arrived, with the detail-bad flag set, so
+software knows not to trust it. The flag changes nothing else: the event is classified, counted
+and acted on like any other. Note that the valid bit and the source identifier are not covered,
+because the source is the position of the valid bit in the event vector.
 
 Every source generates the parity from the value it loads into its detail register, so an
 upset of that register is caught. The TCMs keep the parity of the address in their last
 pipeline stage next to the address, and the two TCM merge queues carry it along with each
 waiting detail. Only the fixed detail of a verified-copy report whose entry is not known yet
 (``ERR_VCOPY_PARITY`` before the walker has found it) takes its parity from a constant.
+
+The collector codes each event in the cycle it arrives as two SECDED codewords (extended
+Hamming, which corrects one flipped bit and detects two). The detail word holds the detail and
+its parity bit (33 data bits and 7 check bits), and the class word holds the class and the
+timestamp (35 data bits and 7 check bits). Both words pass unchanged from the source's holding
+register through the write stage into the log, which adds a source word for the source and the
+sequence number (21 data bits and 6 check bits), coded from the voted source and sequence
+counter when the entry is written. Each kind of word has its own array of 64 words
+(``u_source_ram``, ``u_detail_ram`` and ``u_class_ram``). Every array stays below the
+synthesis memory limit of 4,096 bits, so all three are built from flops.
+
+Every word is decoded and corrected on the read path, so one upset of a word anywhere between
+the arrival of the event and the read leaves the entry reading as the event arrived. The
+correction is not written back, because the log is never scrubbed. Two upsets in one word
+before it is read therefore give that word's double-error bit in word 3, together with bit 14
+of word 0, and the fields of that word are not to be trusted. A double error in the detail word
+sets the detail-bad flag as well. The other two words are still corrected, so, for example, an
+entry whose class word holds a double error still gives its source, sequence number and detail.
+
+We keep the detail and the class in separate words because a source's detail register can be
+upset late in the cycle in which the collector codes its event. The holding register can then
+take the new detail with check bits that are partly those of the old one, which can decode as a
+double error.
+That marks the detail as untrusted, which is what it is, and leaves the class and timestamp
+readable.
+
+The decoders sit on the register read path behind the 64-to-1 read multiplexers, in the cycle
+of the read, because every register block answers one cycle after its request (*Buses and
+register fabric*, "Register fabric"). Synthesis of both tops meets 64 MHz with them. In the
+large top the read of a log word, from the data side through the fabric into the SAFETY
+response register, is among the latest paths.
+
 
 .. list-table::
    :header-rows: 1
@@ -306,8 +338,11 @@ waiting detail. Only the fixed detail of a verified-copy report whose entry is n
      - 10:8
      - class at arrival
    * - 0
+     - 14
+     - double error: a word of the entry could not be corrected (the OR of word 3, bits 2:0)
+   * - 0
      - 15
-     - detail bad: the detail failed its parity between its source and the log
+     - detail bad: the detail fails its parity, or the detail word has a double error
    * - 0
      - 31:16
      - sequence number
@@ -318,7 +353,16 @@ waiting detail. Only the fixed detail of a verified-copy report whose entry is n
      - 31:0
      - timestamp: ``time_i`` in the cycle the event arrived
    * - 3
-     - 31:0
+     - 0
+     - double error in the source word (source and sequence number)
+   * - 3
+     - 1
+     - double error in the detail word (detail and its parity)
+   * - 3
+     - 2
+     - double error in the class word (class and timestamp)
+   * - 3
+     - 31:3
      - reads as zero
 
 ``ERR_LOCKSTEP`` has two sources, the lockstep comparator and the epoch unit's tag-order check,
@@ -427,9 +471,9 @@ Nothing compares the safety manager with a second copy, so every flop whose upse
 ladder, raise an event that the ladder answers, or change an output is triplicated
 (``dor_tmr_reg``). Each copy loads the majority of the three every cycle, so an upset copy is
 outvoted at once and rewritten at the next edge, and no event is raised. The event details
-stay single, because each travels with its parity bit, which the collector checks on the way
-into the log. A detail upset is therefore logged with the detail-bad flag and changes nothing
-else.
+stay single at their sources, because each travels with its parity bit, which is checked when
+the entry is read. A detail upset before the collector codes the event is therefore logged with
+the detail-bad flag and changes nothing else.
 
 The copies still tell on themselves. Every triplicated register of the block reports its copy
 mismatches to the system registers as unit 9 (*System blocks*, "Copy mismatch reports"). A
@@ -439,9 +483,9 @@ fault is logged before a second fault in the same register can change its value.
 holds for the triplicated registers of every other unit.
 
 Use case 3 asks for an exact fault log, so the log's own control state is triplicated as well,
-although no action follows from it. Without the vote a single upset of the write index moves
-every later entry and leaves the entries below ``LOG_FILL`` unwritten, and an upset of a holding
-register's valid bit drops an event or logs a stale one.
+although no action follows from it, and its contents are coded. Without the vote a single upset
+of the write index moves every later entry and leaves the entries below ``LOG_FILL``
+unwritten, and an upset of a holding register's valid bit drops an event or logs a stale one.
 
 .. list-table::
    :header-rows: 1
@@ -477,33 +521,46 @@ register's valid bit drops an event or logs a stale one.
      - 93
      - write later entries to the wrong place, hide or expose entries, or misnumber or miscount
        them
-   * - collector: holding valid bits, write-stage valid bit and the lost count of the cycle
-     - 29
-     - drop an event from the log, log a stale one, or miscount ``LOG_LOST``
+   * - collector: holding valid bits, write-stage valid bit and source, and the lost count of
+       the cycle
+     - 34
+     - drop an event from the log, log a stale one, log it under another source, or miscount
+       ``LOG_LOST``
    * - injector: the request register of ``inj_o`` and the valid bit of ``ERR_INJECT``
      - 75
      - plant a flip in a core, a TCM, the checkpoint or a sensor frame, or raise ``ERR_INJECT``,
        while injection is on
 
-The settings are triplicated as described under Registers. The remaining single flops only
-change what software reads: the per-source counters, the deadline monitor's counters, the
-source, class, detail and timestamp held for the log and in its write stage, the log entries,
-and the register response. The class held for the log and the class in the write stage are
-among them. They do not choose the response, because the ladder acts on the class event of the
-arrival cycle, which is triplicated. They only go into the log entry, next to the source and
-the timestamp, which stay single too, and the stored entries carry no check at all. Note that
-the fault log is therefore exact only as long as no upset hits the collector's holding
-registers, its write stage or the entries. An upset there changes one entry (its source, class
-or timestamp without a flag, its detail with the detail-bad flag) and nothing else. A program that decides on a value it reads can still act on an
-upset of the register response, which the fault report lists as open (section "Flops outside
-the cores").
+The settings are triplicated as described under Registers. The contents of the fault log are
+the SECDED words of the section Fault log, in these registers:
 
-An upset of an entry's fields changes that one entry and nothing else. The detail-bad flag is
-set only when the detail fails its parity on the way into the log, which covers an upset of a
-held detail. The entries keep no parity of their own, so an upset of a stored entry, or of the
-source, class or timestamp before it is stored, reads back without a flag until the entry is
-overwritten. The entries written after it, the fill, the index and the sequence numbers are not
-affected.
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Registers
+     - Bits
+   * - detail word
+     - ``u_collect.held_detail_word_q`` (one per source), ``u_collect.log_detail_word_q``,
+       ``u_log.u_detail_ram.mem_q`` (64 words)
+     - 40 each
+   * - class word
+     - ``u_collect.held_class_word_q`` (one per source), ``u_collect.log_class_word_q``,
+       ``u_log.u_class_ram.mem_q`` (64 words)
+     - 42 each
+   * - source word
+     - ``u_log.u_source_ram.mem_q`` (64 words)
+     - 27 each
+
+One upset of any of them is corrected when the entry is read and changes nothing that software
+sees. The held class and the class in the write stage do not choose the response, because the
+ladder acts on the class event of the arrival cycle, which is triplicated, so they need no vote.
+The fault log is therefore exact as long as no word takes two upsets before it is read. Two
+upsets in one word give that word's double-error flag instead, and the rest of the entry, the
+entries around it, the fill, the index and the sequence numbers are not affected.
+
+The remaining single flops only change what software reads: the per-source counters and the
+deadline monitor's counters.
 
 Ports
 -----
@@ -604,8 +661,8 @@ key, nor switch injection on. The injector's request register and the valid bit 
 event while injection is on, and both are gated by the voted ``INJ_ENABLE`` as well. The deadline monitor has no limit of its own, since its deadline is the control
 tick, whose period the timer holds in a triplicated register as well. ``STATUS``, ``STICKY``
 and ``WDOG_COUNT`` read triplicated state (see Upsets), and so do ``LOG_INDEX``, ``LOG_FILL``,
-``LOG_WRAPS`` and ``LOG_LOST``. The other counters and the log entries are read-only and are not
-protected.
+``LOG_WRAPS`` and ``LOG_LOST``. The log entries are coded (see Fault log). The other counters are
+read-only and are not protected.
 
 .. list-table::
    :header-rows: 1
@@ -926,6 +983,13 @@ whole log with it. All tests are run by ``make test`` with a fixed seed.
        group in turn. The voted value never moves, the copies agree after the next edge, and
        every entry, ``LOG_FILL``, ``LOG_INDEX``, ``LOG_WRAPS`` and ``LOG_LOST`` read as the
        testbench's record of the raised events predicts
+   * - ``safety_log_secded``
+     - single flips of every third bit of each holding and write-stage codeword while an event
+       passes, and of every bit of one stored entry's source, detail and class word, read back
+       as raised. Double flips, two in each holding and write-stage word and one from every
+       other bit of the stored words, set bit 14 of word 0, the word's bit in word 3 and, for the
+       detail word, the detail-bad flag, and leave the other words intact. Flipped words beyond
+       ``LOG_FILL`` read as zero
    * - ``safety_burst``
      - every outside source in two consecutive cycles: nothing lost except what is counted,
        counters, sticky bits, interrupt and fault summary

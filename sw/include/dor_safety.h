@@ -39,12 +39,19 @@
 #define DOR_SAFETY_LOG_INFO(e)    (DOR_SAFETY_LOG_ENTRY(e) + 0x0u)
 #define DOR_SAFETY_LOG_DETAIL(e)  (DOR_SAFETY_LOG_ENTRY(e) + 0x4u)
 #define DOR_SAFETY_LOG_TIME(e)    (DOR_SAFETY_LOG_ENTRY(e) + 0x8u)
+#define DOR_SAFETY_LOG_DOUBLE(e)  (DOR_SAFETY_LOG_ENTRY(e) + 0xCu)
 #define DOR_SAFETY_LOG_DEPTH      64u
 
 #define DOR_SAFETY_LOG_INFO_SRC(w)   ((w) & 0x1Fu)
 #define DOR_SAFETY_LOG_INFO_CLASS(w) (((w) >> 8) & 0x7u)
+#define DOR_SAFETY_LOG_INFO_DOUBLE(w) (((w) >> 14) & 0x1u)
 #define DOR_SAFETY_LOG_INFO_DETAIL_BAD(w) (((w) >> 15) & 0x1u)
 #define DOR_SAFETY_LOG_INFO_SEQ(w)   (((w) >> 16) & 0xFFFFu)
+
+/* Word 3 of an entry: the stored words that read with a double error */
+#define DOR_SAFETY_LOG_DOUBLE_SOURCE (1u << 0) /* source and sequence number */
+#define DOR_SAFETY_LOG_DOUBLE_DETAIL (1u << 1) /* detail, also sets detail bad */
+#define DOR_SAFETY_LOG_DOUBLE_CLASS  (1u << 2) /* class and timestamp */
 
 /* STATUS */
 #define DOR_SAFETY_STATUS_SAFE       (1u << 0)
