@@ -35,11 +35,12 @@ module dor_err_collect
   logic class_event_mismatch;
   logic held_mismatch;
   logic log_valid_mismatch;
+  logic log_src_mismatch;
   logic lost_mismatch;
   logic sticky_mismatch;
 
-  assign tmr_mismatch_o = |{class_event_mismatch, held_mismatch, log_valid_mismatch, lost_mismatch,
-                            sticky_mismatch};
+  assign tmr_mismatch_o = |{class_event_mismatch, held_mismatch, log_valid_mismatch,
+                            log_src_mismatch, lost_mismatch, sticky_mismatch};
 
   src_vec_t arrive;
 
@@ -267,11 +268,12 @@ module dor_err_collect
     .Width     (SrcIdW),
     .ResetValue('0)
   ) u_log_src (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .d_i   (drain_id),
-    .q_o   (log_src_q)
+    .mismatch_o(log_src_mismatch),
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (drain_id),
+    .q_o       (log_src_q)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
