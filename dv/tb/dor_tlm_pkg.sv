@@ -145,6 +145,7 @@ package dor_tlm_pkg;
     int unsigned rollbacks;
     int unsigned core_resets;
     int unsigned retry_limits;
+    int unsigned wait_limits;         // retries whose wait for idle loads ran out
     int unsigned safe_entries;
     longint unsigned safe_cycle;      // cycle of the event that entered safe mode
     int unsigned flags_by_tag[int unsigned];
@@ -310,6 +311,21 @@ package dor_tlm_pkg;
         hard_tags[key] = 1'b1;
         raise(ERR_RETRY_LIMIT, '0, '0, cycle);
       end
+    endfunction
+
+    // A flag whose retry finds a load still outstanding when its wait for idle loads runs out.
+    // The flag is logged and the wait ends in ERR_RETRY_LIMIT, with no retry.
+    function automatic void retry_wait_expired(longint unsigned cycle);
+      if (state inside {LADDER_HOLD, LADDER_SAFE}) return;
+      wait_limits++;
+      expect_entry(ERR_RESIDUE, '0, '0);
+      raise(ERR_RETRY_LIMIT, '0, '0, cycle);
+    endfunction
+
+    // A rollback whose wait for idle loads runs out (255 cycles in WAIT) restores nothing and
+    // reports ERR_CKPT_RESTORE with all ones as detail, a reset-class error
+    function automatic void restore_wait_expired(longint unsigned cycle);
+      raise(ERR_CKPT_RESTORE, '1, '1, cycle);
     endfunction
 
     // A residue flag. SYS.RETRIES counts the retries that flags start: the first and second flag
@@ -550,8 +566,8 @@ package dor_tlm_pkg;
     endfunction
 
     function automatic void report();
-      $display("model: %0d retries, %0d retry limits, %0d rollbacks, %0d core resets, %0d safe-mode entries, %0d log entries predicted",
-               retries, retry_limits, rollbacks, core_resets, safe_entries, expected.size());
+      $display("model: %0d retries, %0d retry limits, %0d retry waits expired, %0d rollbacks, %0d core resets, %0d safe-mode entries, %0d log entries predicted",
+               retries, retry_limits, wait_limits, rollbacks, core_resets, safe_entries, expected.size());
       if (irq_rule) begin
         $display("model: %0d interrupt entries verified, %0d of them against the interrupt rule",
                  irq_entries, irq_entries_masked);
