@@ -16,6 +16,10 @@ KNOWN_FAILURES :=
 include $(sort $(wildcard dv/*/unit.mk)) $(sort $(wildcard dv/top/tests_*.mk))
 
 # Failing tests kept in the suite; each stands in the README's known issues with its reason
+# top_uc3_ahb_load_alone_large, top_uc3_ahb_load_alone_small: with an AHB load at 200 wait states
+# behind the stuck add, each of the four rollbacks waits for that load, and the safe pattern
+# comes 2,087 and 2,085 cycles after the first flag, over the 2,000 allowed
+KNOWN_FAILURES += top_uc3_ahb_load_alone_large top_uc3_ahb_load_alone_small
 
 .PHONY: all lint test elab model formal mutants format clean lint-mutant $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 

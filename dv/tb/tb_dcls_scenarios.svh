@@ -913,7 +913,8 @@
     end
 
     // A stuck bit in a sleeping core changes nothing, so the onset is its first flagged result
-    if (test_name inside {"uc3", "uc3_worst", "uc3_irq"} && entries.size() > 0) begin
+    if (test_name inside {"uc3", "uc3_worst", "uc3_irq", "uc3_ahb_load",
+                         "uc3_ahb_load_alone"} && entries.size() > 0) begin
       int first = first_entry(entries, ERR_RESIDUE);
       longint onset = stamp_to_cycle(entries[first < 0 ? 0 : first].stamp);
       $display("MEASURE %s: safe pattern %0d cycles after the first flagged result (target 2000), %0d after the flips began",
