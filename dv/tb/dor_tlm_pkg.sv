@@ -128,6 +128,11 @@ package dor_tlm_pkg;
     bit          window_open;
     longint unsigned window_end;
     bit          enable_pending;     // checkpointing switched on, first commit not yet seen
+    bit          ckpt_on = 1'b1;     // the epoch unit's mode, set by the last switching commit
+    realtime     switch_time = -1;   // the last commit that applied the enable, and what it changed
+    bit          valid_before_switch;
+    bit          pending_before_switch;
+    bit          on_before_switch;
 
     // Interrupt rule. With irq_rule set, an interrupt entry must not be taken while a retry
     // count is held for an unverified instruction or while the rollback budget is in use, so
@@ -225,6 +230,13 @@ package dor_tlm_pkg;
             rollback_count = count_before_commit;
             commit_since_rollback = rollback_count == 0;
             budget_rewound = rollback_count > 0;
+          end
+          // Nor does such a commit switch checkpointing, so the ladder judges the valid flag it had
+          if (switch_time == $realtime) begin
+            ckpt_valid = valid_before_switch;
+            enable_pending = pending_before_switch;
+            ckpt_on = on_before_switch;
+            switch_time = -1;
           end
           rollback_error_time = $realtime;
           budget_left = rollback_count < RollbackBudget;
@@ -397,10 +409,20 @@ package dor_tlm_pkg;
 
     // Commits during a rollback belong to the discarded epochs. Under the interrupt rule the
     // commit of an entry taken against it leaves the budget alone, because the rule leaves no
-    // such entry to commit.
+    // such entry to commit. The epoch unit applies the checkpoint enable only at a commit outside
+    // a rollback, so from the ladder's cycle of a rollback-class error until the rollback ends a
+    // commit keeps the mode and the valid flag, and the first commit after it applies the enable.
     function automatic void commit(tag_t tag);
+      if (state == LADDER_ROLLBACK || rollback_error_time == $realtime) return;
+      switch_time = $realtime;
+      valid_before_switch = ckpt_valid;
+      pending_before_switch = enable_pending;
+      on_before_switch = ckpt_on;
+      ckpt_on = ckpt_enable;
+      ckpt_valid = ckpt_enable;
+      if (ckpt_enable) enable_pending = 1'b0;
+
       if (state != LADDER_RUN) return;
-      if (rollback_error_time == $realtime) return;
       if (masked_entry_open && tag_at_or_after(tag, masked_entry_tag)) begin
         masked_entry_open = 1'b0;
       end else begin
@@ -409,12 +431,6 @@ package dor_tlm_pkg;
         rollback_count = 0;
         commit_since_rollback = 1'b1;
         budget_rewound = 1'b0;
-      end
-      if (ckpt_enable) begin
-        ckpt_valid = 1'b1;
-        enable_pending = 1'b0;
-      end else begin
-        ckpt_valid = 1'b0;
       end
     endfunction
 
@@ -495,6 +511,8 @@ package dor_tlm_pkg;
       commit_since_rollback = 1'b1;
       window_open = 1'b0;
       enable_pending = 1'b0;
+      ckpt_on = 1'b1;
+      switch_time = -1;
       flags_by_tag.delete();
       hard_tags.delete();
       pending_injections = 0;
