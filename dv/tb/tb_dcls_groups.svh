@@ -31,6 +31,7 @@
 `include "tb_scn_busup.svh"
 `include "tb_scn_evup.svh"
 `include "tb_scn_tmr.svh"
+`include "tb_scn_ckptirq.svh"
 
   task automatic configure_groups();
     escapes_configure();
@@ -62,6 +63,7 @@
     busup_configure();
     evup_configure();
     tmr_configure();
+    ckptirq_configure();
   endtask
 
   task automatic run_groups(output bit handled);
@@ -96,6 +98,7 @@
     if (!handled) busup_run(handled);
     if (!handled) evup_run(handled);
     if (!handled) tmr_run(handled);
+    if (!handled) ckptirq_run(handled);
   endtask
 
   task automatic finish_groups();
@@ -129,4 +132,5 @@
     busup_finish();
     evup_finish();
     tmr_finish();
+    ckptirq_finish();
   endtask
