@@ -83,22 +83,15 @@
     return -1;
   endfunction
 
-  // Checkpointing takes effect at a commit, so the scoreboard treats verified instructions as
-  // final from there. A commit inside a rollback is followed by the rewind to it, so the
-  // scoreboard switches only after that rewind, whose rollback it has then applied. A rollback
-  // takes well under 100 cycles here, so one that has not rewound by then never will.
-  task automatic ckptirq_scoreboard_off(int k);
-    repeat (2) @(posedge clk);
-    if (ckptirq[k].request_at >= 0 && ckptirq[k].rewind_at < 0) begin
-      while (ckptirq[k].rewind_at < 0 && cycle < ckptirq[k].request_at + 100) @(posedge clk);
+  // The scoreboard treats verified instructions as final while the model's epoch unit has
+  // checkpointing off. The model switches at the first commit outside a rollback and hears a
+  // cycle's commit and ladder events by its end, so the scoreboard follows at the falling edge
+  // after it, ahead of the next verified retire.
+  task automatic ckptirq_follow_model();
+    forever begin
+      @(negedge clk);
+      scoreboard.ckpt_off = !model.ckpt_on;
     end
-    @(negedge clk);
-    scoreboard.ckpt_off = 1'b1;
-  endtask
-
-  task automatic ckptirq_scoreboard_on();
-    @(negedge clk);
-    scoreboard.ckpt_off = 1'b0;
   endtask
 
   // The ladder takes an event in the cycle after its arrival and judges it by the checkpoint's
@@ -140,9 +133,6 @@
         end
         if (!enable_q && enable) begin
           model.set_ckpt_enable(1'b1);
-          fork
-            ckptirq_scoreboard_on();
-          join_none
         end
         enable_q = enable;
         k = ckptirq_current;
@@ -178,9 +168,6 @@
             if (k == 0 && ckptirq[k].commit_at >= 0 && ckptirq[k].start_tick >= 0) begin
               ckptirq_delay = ckptirq[k].commit_at - ckptirq[k].start_tick;
             end
-            fork
-              ckptirq_scoreboard_off(k);
-            join_none
           end
         end
         valid_q = valid;
@@ -221,10 +208,6 @@
         if (k == 1 && ckptirq[k].request_at >= 0) ckptirq_latency = ckptirq[k].request_at - ckptirq[k].write_at;
         while (ckptirq[k].request_at >= 0 && ckptirq[k].done_at < 0 &&
                cycle < ckptirq[k].request_at + 100) @(posedge clk);
-        if (ckptirq[k].request_at >= 0 && ckptirq[k].done_at < 0) begin
-          fail($sformatf("trial %0d: rollback requested at cycle %0d and not done 100 cycles later",
-                         k, ckptirq[k].request_at));
-        end
       end
       while (ckptirq[k].valid_fall < 0 && cycle < ckptirq[k].off_at + 4000) @(posedge clk);
 
@@ -260,6 +243,7 @@
     if (!handled) return;
     fork
       ckptirq_monitor();
+      ckptirq_follow_model();
       ckptirq_drive();
       ckptirq_end();
     join_none
@@ -317,6 +301,7 @@
         $display("MEASURE ckpt_off_irq: trial %0d (%s, planned %0d): rollback requested at cycle %0d and never done, core reset %0s",
                  k, kind, CkptIrqDeltas[k], t.request_at,
                  t.reset_at >= 0 ? $sformatf("%0d cycles after the request", t.reset_at - t.request_at) : "not seen");
+        fail($sformatf("trial %0d: rollback requested at cycle %0d and never done", k, t.request_at));
         continue;
       end
       if (t.tick_at < 0 || t.tick_at > settled + CkptIrqPeriod + CkptIrqEntryCycles) begin
