@@ -186,7 +186,11 @@ inside the reboot window.
 A few rules are fixed in the model and checked by it. A planted result flip must give exactly one
 retry and no other. One instruction is retried at most twice, and a rollback clears its count
 as it does in the retry sequencer. With a stuck fault the third flag
-on an instruction is predicted as ``ERR_RETRY_LIMIT``. The third flag may also appear in the log
+on an instruction is predicted as ``ERR_RETRY_LIMIT``. A retry or a rollback whose wait for idle
+loads runs out (16 and 255 cycles) is predicted as ``ERR_RETRY_LIMIT`` or as ``ERR_CKPT_RESTORE``
+with all ones as detail. The model cannot see a load, so the test tells it at the end of each
+wait whether the AHB pins still owed the load's answer. A commit during a rollback leaves the
+count alone but still takes the checkpoint enable. The third flag may also appear in the log
 as a residue flag, so residue entries are counted within a range, while every other entry must
 match in order. Events lost because their source was still pending (``LOG_LOST``) excuse
 missing residue entries only. Safe mode must follow the event that caused it within one to four
@@ -377,6 +381,28 @@ Test plan
        within 2,000 cycles of the first flag. Known failure until the VIC holds its request off
        under that rule.
      - The ladder with the safety interrupt on.
+   * - ``top_uc3_ahb_load_<build>``, ``top_uc3_ahb_load_alone_<build>``
+     - Use case 3 with a load of AHB memory behind every execution of the stuck add (review row
+       R10-2), at 200 wait states. The program ``uc3_ahb_load`` is ``uc3_worst`` with the load
+       added, and ``uc3_ahb_load_alone`` leaves out the twelve stores, so that the load has the
+       bus to itself. The load leaves before the add's flag, and the testbench tells the model
+       from the AHB pins when the retry's or the rollback's wait for idle loads ran out. A read
+       answered within four cycles of the end of a wait leaves the case undecided and fails the
+       test. The log must match the model and the safe pattern must come within 2,000 cycles of
+       the first flag. Known failure of the second test, see below.
+     - Loads that hold the retry and the rollback.
+   * - ``top_ckpt_off_rollback_irq_<build>``
+     - Review row R10-1. The program ``ckpt_off_irq`` switches checkpointing off through
+       ``CKPT_CTRL`` in eleven trials, each just after a control tick. The testbench raises
+       ``ERR_INJECT`` at the rollback class through ``INJ_EVENT`` so that the ladder takes it
+       from twelve cycles before the commit that takes the new value up to that commit's cycle,
+       and judges each trial by where the commit fell. Where it fell in the ladder's cycle or
+       during the rollback, the rollback must run, the VIC's mask be low within four cycles of its
+       end, ``STATUS.AWAIT`` stay set, a tick entry be verified within 2,024 cycles (a period of
+       2,000 and 24 for the entry), no core reset follow, and the program's four AHB stores
+       behind the commit each be written once. The test fails when no trial reaches the case.
+       Known failure, see below.
+     - Interrupt mask with the rollback budget in use and the checkpoint switched off.
    * - ``top_uc6_<build>``
      - Use case 6 in CI: a fault-free run of ``control_slew`` (the control law with the watchdog
        on) with the plant writes the end attitude, then a run with one upset per 10,000 cycles on
@@ -804,6 +830,65 @@ the runs with other values of the bound and the largest value that keeps the pat
 cycles. With the earlier reset value of 1,024 the drain took 1,028 cycles and the path 2,481
 and 2,487.
 
+A load behind the stuck add
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The rollback's wait for outstanding loads is the term that the longest path leaves out.
+``top_uc3_ahb_load_alone_<build>`` reaches it with a load of AHB memory at 200 wait states
+behind every execution of the add. The load leaves before the add's flag, so the retry finds it
+outstanding, waits its 16 cycles and raises ``ERR_RETRY_LIMIT`` without retrying. Each rung
+therefore runs the add once instead of three times, but the rollback then waits in WAIT until the
+load is answered, 202 cycles after the flag, and a rung takes 425 cycles instead of 259. No store
+is released, so the core reset does not wait for a drain. The safe pattern comes 2,087 cycles
+after the first flag in the large build and 2,085 in the small one, over the 2,000 allowed, and
+the test is a known failure. The fault log matches the model in both. The small build's figures
+are:
+
+.. list-table:: Use case 3 with a load behind the add, small build (cycles after the first flag)
+   :header-rows: 1
+
+   * - Step
+     - Cycle
+     - Takes
+   * - the retry's wait runs out, ``ERR_RETRY_LIMIT``
+     - 0 to 17
+     - 17
+   * - rollback request, WAIT until the load is answered, rewind
+     - 17 to 204
+     - 187
+   * - the 127-instruction epoch again, to the next flag
+     - 204 to 425
+     - 221
+   * - second rung
+     - 425 to 850
+     - 425
+   * - third rung, ``ERR_ROLLBACK_FAIL`` (budget spent)
+     - 850 to 869
+     - 19
+   * - core reset with no drain, HOLD and the reboot
+     - 869 to 883
+     - 14
+   * - rebooted program to the fault
+     - 883 to 1,212
+     - 329
+   * - three rungs with two rollbacks, ``ERR_ROLLBACK_FAIL`` inside the reboot window
+     - 1,212 to 2,081
+     - 869
+   * - safe pattern
+     - 2,085
+     - 4
+
+With the twelve released stores of ``uc3_worst`` in front of it (``top_uc3_ahb_load_<build>``),
+the load queues behind the stores that the AHB port has already taken, at 200 wait states each,
+and is still unanswered when the rollback's 255 cycles in WAIT run out. In both rungs the load
+never reached the bus before the core reset. The rollback ends in ``ERR_CKPT_RESTORE`` with
+detail all ones, a reset-class error, so the first flag resets the core complex and the first
+flag after the reboot enters safe mode, 1,169 cycles after the first flag in the large build and
+1,167 in the small one. No rollback is restored on this path. The test passes, and the review's
+estimate of about 2,380 cycles for this program does not hold, because it assumed that the
+rollback gets the load's answer. By the same rules a single transient flag on an instruction
+followed by such a load would cost a core reset instead of a retry. No test runs that case.
+
 The interrupt-entry hold in the small build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -845,6 +930,51 @@ for the held read. In every run of both builds it checks the property that the h
 no device read leaves, to a device or to the replay log, between a verified entry and the
 commit that covers it. It reports the rounds in which a load waited at the gate before the
 rewind, two in the large build and none in the small one.
+
+Checkpointing switched off inside a rollback
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``top_ckpt_off_rollback_irq_<build>`` aims a rollback-class event at the commit that switches
+checkpointing off. The commit lands a cycle away from its plan now and then, so the test judges
+each trial by where the commit fell. In the large build it fell one, two and three cycles after
+the ladder's cycle of the event (planned offsets -1 to -4) and in that cycle (planned -1 and 0).
+In the small build it fell one cycle after (planned -2 and -1) and in the cycle itself (planned
+0). Earlier offsets gave a rollback that ends before the commit, whose first commit after the
+rollback ends the budget as usual. Once in the large build the commit fell a cycle before the
+ladder's cycle, and the ladder refused the rollback with ``ERR_ROLLBACK_FAIL`` detail 0x1 and
+reset the core, as its table prescribes for an event with no valid checkpoint.
+
+A commit inside the rollback is the case of the mask's valid-flag gate. The rollback restores the
+checkpoint that the commit wrote, the count stays at one with no commit to come (``STATUS.AWAIT``
+reads 1), the mask is low in the cycle the rollback ends, and the next tick entry is verified
+1,625 to 1,633 cycles later, within the 2,024 allowed. No core reset follows. This part passes in
+both builds.
+
+Two other outcomes fail the test:
+
+* A commit in the ladder's cycle. The ladder judges the event by the count and the valid flag of
+  that cycle and asks for a rollback. The rollback never runs: there is no rewind and no
+  ``rollback_done_i``, and the ladder waits out its 2,048 cycles, raises ``ERR_ROLLBACK_FAIL``
+  with detail 0x4 and resets the core complex, 2,053 cycles after the request, in both builds.
+  Meanwhile the program runs on, and its ticks are taken. We infer from *Lockstep comparator
+  and recovery*, section "Rollback", that the recovery unit sees the request one cycle after the
+  ladder's cycle, when the valid flag is already low, and so starts nothing. The model predicts
+  the rollback and no reset.
+* A commit one or two cycles into the rollback, large build. The checker still verifies the
+  instructions that the main core retired before the flush. Checkpointing is off from the
+  commit on, so each of them releases its stores as it is verified, and the rewind then returns
+  to the commit's checkpoint and executes them once more. Of the program's four AHB stores right
+  behind the commit, one (commit two cycles in) or two (one cycle in) reached the bus twice. For
+  example, the commit of tag 918 comes two cycles into the rollback, the store of tag 919 is
+  verified in the next cycle and its address phase follows three cycles later, in the cycle of
+  the rewind to tag 919, and the store is verified and written again 16 cycles later. A commit
+  three cycles in, and the small build's commit one cycle in, came after the flush had stopped
+  those stores.
+
+In the second case the scoreboard reports the double execution too. It takes every instruction
+verified after the commit as final, as the epoch unit does, so it reports the instruction of tag
+919 when it retires again and, because its reference model is then a step ahead, every
+instruction after it.
 
 The campaigns run outside CI. ``make campaign-uc1`` ran 200 runs of ten flips on each build.
 ``make campaign-uc2`` ran 160 runs (1,600 flips over every flop bit of both cores) on the design
