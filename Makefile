@@ -20,13 +20,6 @@ include $(sort $(wildcard dv/*/unit.mk)) $(sort $(wildcard dv/top/tests_*.mk))
 # behind the stuck add, each of the four rollbacks waits for that load, and the safe pattern
 # comes 2,087 and 2,085 cycles after the first flag, over the 2,000 allowed
 KNOWN_FAILURES += top_uc3_ahb_load_alone_large top_uc3_ahb_load_alone_small
-# top_ckpt_off_rollback_irq_large, top_ckpt_off_rollback_irq_small: when the commit that switches
-# checkpointing off falls in the cycle in which the ladder takes a rollback-class error, the
-# ladder asks for the rollback, but the recovery unit sees the checkpoint's valid flag one cycle
-# later, low, and never starts it. The ladder waits out its 2,048 cycles and resets the core. In
-# the large build a commit one or two cycles into the rollback also releases the stores verified
-# behind it before the rewind, and those stores are written twice
-KNOWN_FAILURES += top_ckpt_off_rollback_irq_large top_ckpt_off_rollback_irq_small
 
 .PHONY: all lint test elab model formal mutants format clean lint-mutant $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 

@@ -2,16 +2,19 @@
 // tick after it (review row R10-1)
 
   // The program ckpt_off_irq runs eleven trials. Each switches checkpointing off through
-  // SYS.CKPT_CTRL, and the commit of the second epoch after the store takes the new value. The
-  // first trial is dry and gives the delay from the tick entry that starts the trial to that
-  // commit, which stays the same from trial to trial within a cycle. Every other trial raises
-  // ERR_INJECT, of rollback class here, so that the ladder takes it a set number of cycles
-  // before that commit (CkptIrqDeltas, 0 for the ladder's own cycle). The second trial lies well
-  // before the commit and gives the delay from the host write to the rollback request, which
-  // places the later trials. Because the commit can land a cycle off the plan, the last offsets
-  // are tried twice, and each trial is judged by where its commit really fell. A trial that ends
-  // in a core reset does not stop the plan, because the rebooted program starts its trials
-  // again.
+  // SYS.CKPT_CTRL, and the commit of the second epoch after the store (the trial's commit) is the
+  // first that could take the new value. The first trial is dry and gives the delay from the tick
+  // entry that starts the trial to that commit, which stays the same from trial to trial within a
+  // cycle. Every other trial raises ERR_INJECT, of rollback class here, so that the ladder takes
+  // it a set number of cycles before that commit (CkptIrqDeltas, 0 for the ladder's own cycle).
+  // The second trial lies well before the commit and gives the delay from the host write to the
+  // rollback request, which places the later trials. Because the commit can land a cycle off the
+  // plan, the last offsets are tried twice, and each trial is judged by where its commit really
+  // fell. A trial that ends in a core reset does not stop the plan, because the rebooted program
+  // starts its trials again.
+  //
+  // A trial's commit in the ladder's cycle or inside the rollback keeps checkpointing on, and the
+  // first commit after the rollback switches it off. That commit also ends the rollback budget.
   localparam int unsigned CkptIrqTrials = 11;
   localparam int CkptIrqDeltas[CkptIrqTrials] = '{0, -12, -4, -3, -3, -2, -2, -1, -1, 0, 0};
   // After the last trial the run goes on for longer than that limit
@@ -24,8 +27,8 @@
   // the trial's last recovery event, since the mask holds nothing back once that has ended.
   localparam int unsigned CkptIrqPeriod = 2000;
   localparam int unsigned CkptIrqEntryCycles = 24;
-  // Once the rollback is done no replay entry, retry count or budget with a valid checkpoint
-  // remains, so the VIC's mask must be low within a few cycles
+  // Once the commit after the rollback has ended the budget, no replay entry, retry count or
+  // budget remains, so the VIC's mask must be low within a few cycles of that commit
   localparam int unsigned CkptIrqMaskCycles = 4;
 
   // The program's four AHB stores behind the switching commit
@@ -37,13 +40,14 @@
     longint start_tick;    // the tick entry verified before it
     longint write_at;      // host write of INJ_EVENT started
     longint ladder_at;     // the cycle in which the ladder takes the event
-    longint commit_at;     // the commit that switched checkpointing off, at the safety manager
+    longint commit_at;     // the trial's commit, the first after the register fall, at the safety manager
+    longint switch_at;     // the commit that switched checkpointing off
     longint valid_fall;    // ckpt_valid_i seen low after it
     longint request_at;    // rollback request
     longint done_at;       // rollback done
     longint rewind_at;     // rollback rewind
     longint tick_at;       // first tick entry verified after the trial's last recovery event
-    longint mask_low_at;   // first cycle with the mask low at or after the rollback's end
+    longint mask_low_at;   // first cycle with the mask low at or after the switching commit
     longint reset_at;      // a core reset during the trial
     int     stores;        // AHB writes of the program's four stores
     logic [31:0] status;   // SAFETY.STATUS read once the trial has settled
@@ -53,9 +57,10 @@
   int ckptirq_current = -1;
   longint ckptirq_commits[$];
   longint ckptirq_ticks[$];
-  longint ckptirq_delay = -1;     // starting tick entry to switching commit, from the dry trial
+  longint ckptirq_delay = -1;     // starting tick entry to the trial's commit, from the dry trial
   longint ckptirq_latency = -1;   // host write to rollback request, from the second trial
-  int unsigned ckptirq_hits;
+  int unsigned ckptirq_ladder_hits;
+  int unsigned ckptirq_rollback_hits;
   bit ckptirq_plan_done;
 
   function automatic bit ckptirq_owns(string name);
@@ -141,7 +146,13 @@
             ckptirq_raise(k);
           join_none
         end
-        if (dut.u_periph.u_safety_unit.commit_i.valid) ckptirq_commits.push_back(cycle);
+        if (dut.u_periph.u_safety_unit.commit_i.valid) begin
+          ckptirq_commits.push_back(cycle);
+          if (k >= 0 && ckptirq[k].commit_at < 0 && cycle > ckptirq[k].off_at) begin
+            ckptirq[k].commit_at = cycle;
+            if (k == 0 && ckptirq[k].start_tick >= 0) ckptirq_delay = cycle - ckptirq[k].start_tick;
+          end
+        end
         if (dut.vret.valid && dut.vret.cls == CLS_IRQ && dut.vret.irq_id == 0) ckptirq_ticks.push_back(cycle);
         if (k >= 0) begin
           if (ckptirq[k].write_at >= 0 && ckptirq[k].request_at < 0 &&
@@ -156,18 +167,15 @@
               dut.rewind.rollback) begin
             ckptirq[k].rewind_at = cycle;
           end
-          if (ckptirq[k].done_at >= 0 && ckptirq[k].mask_low_at < 0 && !dut.u_periph.u_vic.mask_i) begin
-            ckptirq[k].mask_low_at = cycle;
-          end
           // The switching commit is the last one up to the fall of the checkpoint's valid flag
           if (valid_q && !valid && ckptirq[k].valid_fall < 0) begin
             ckptirq[k].valid_fall = cycle;
-            if (ckptirq_commits.size() > 0 && ckptirq_commits[$] >= ckptirq[k].off_at) begin
-              ckptirq[k].commit_at = ckptirq_commits[$];
+            if (ckptirq_commits.size() > 0 && ckptirq_commits[$] > ckptirq[k].off_at) begin
+              ckptirq[k].switch_at = ckptirq_commits[$];
             end
-            if (k == 0 && ckptirq[k].commit_at >= 0 && ckptirq[k].start_tick >= 0) begin
-              ckptirq_delay = ckptirq[k].commit_at - ckptirq[k].start_tick;
-            end
+          end
+          if (ckptirq[k].switch_at >= 0 && ckptirq[k].mask_low_at < 0 && !dut.u_periph.u_vic.mask_i) begin
+            ckptirq[k].mask_low_at = cycle;
           end
         end
         valid_q = valid;
@@ -175,10 +183,11 @@
     end
   endtask
 
-  // The trial's last recovery event: its switching commit or the end of its rollback
+  // The trial's last recovery event: its commit, the end of its rollback or the switching commit
   function automatic longint ckptirq_settled(int k);
     longint last = ckptirq[k].commit_at;
     if (ckptirq[k].done_at > last) last = ckptirq[k].done_at;
+    if (ckptirq[k].switch_at > last) last = ckptirq[k].switch_at;
     return last;
   endfunction
 
@@ -190,7 +199,7 @@
       if (k > 0) begin
         longint latency = (ckptirq_latency >= 0) ? ckptirq_latency : 6;
         if (ckptirq_delay < 0) begin
-          fail("the dry trial gave no switching commit");
+          fail("the dry trial gave no commit");
           ckptirq_plan_done = 1'b1;
           return;
         end
@@ -211,8 +220,8 @@
       end
       while (ckptirq[k].valid_fall < 0 && cycle < ckptirq[k].off_at + 4000) @(posedge clk);
 
-      // After a hit the rollback count stays at one, because no commit comes with checkpointing
-      // off. Nothing commits until the program switches it on again after the next tick.
+      // The switching commit ends the rollback count, and nothing commits after it until the
+      // program switches checkpointing on again after the next tick
       while (cycle < ckptirq_settled(k) + 8) @(posedge clk);
       host_read(SafStatus, status);
       ckptirq[k].status = status;
@@ -252,7 +261,7 @@
   task automatic ckptirq_finish();
     log_entry_t entries[$];
     if (!ckptirq_owns(test_name)) return;
-    $display("ckpt_off_irq: switching commit %0d cycles after the starting tick entry, rollback request %0d cycles after the host write",
+    $display("ckpt_off_irq: the trial's commit %0d cycles after the starting tick entry, rollback request %0d cycles after the host write",
              ckptirq_delay, ckptirq_latency);
     for (int k = 0; k < CkptIrqTrials; k++) begin
       ckptirq_trial_t t = ckptirq[k];
@@ -267,7 +276,7 @@
       end
       if (k == 0) kind = "dry";
       else if (ladder < 0) kind = "no event";
-      else if (t.commit_at < 0) kind = "no switching commit";
+      else if (t.commit_at < 0) kind = "no commit";
       else if (t.commit_at == ladder) kind = "commit in the ladder's cycle";
       else if (t.commit_at < ladder) kind = "commit before the ladder's cycle";
       else if (t.request_at < 0) kind = "no rollback";
@@ -275,15 +284,16 @@
       else kind = "commit during the rollback";
       hit = kind inside {"commit in the ladder's cycle", "commit during the rollback"};
       late = kind == "commit before the ladder's cycle";
-      $display("ckpt_off_irq trial %0d (planned %0d): tick entry %0d, register fall %0d, write %0d, ladder %0d, request %0d, commit %0d, valid low %0d, rewind %0d, done %0d, reset %0d, next tick +%0d, mask low +%0d, STATUS %03h, %0d AHB writes: %s",
+      $display("ckpt_off_irq trial %0d (planned %0d): tick entry %0d, register fall %0d, write %0d, ladder %0d, request %0d, commit %0d, rewind %0d, done %0d, switching commit %0d, valid low %0d, reset %0d, next tick +%0d, mask low +%0d, STATUS %03h, %0d AHB writes: %s",
                k, CkptIrqDeltas[k], t.start_tick, t.off_at, t.write_at, ladder, t.request_at, t.commit_at,
-               t.valid_fall, t.rewind_at, t.done_at, t.reset_at, t.tick_at < 0 ? -1 : t.tick_at - settled,
-               t.mask_low_at < 0 ? -1 : t.mask_low_at - t.done_at, t.status, t.stores, kind);
+               t.rewind_at, t.done_at, t.switch_at, t.valid_fall, t.reset_at, t.tick_at < 0 ? -1 : t.tick_at - settled,
+               t.mask_low_at < 0 ? -1 : t.mask_low_at - t.switch_at, t.status, t.stores, kind);
       if (t.stores != CkptIrqStores) begin
         fail($sformatf("trial %0d (%s): the program's %0d AHB stores were written %0d times", k, kind,
                        CkptIrqStores, t.stores));
       end
-      if (hit) ckptirq_hits++;
+      if (kind == "commit in the ladder's cycle") ckptirq_ladder_hits++;
+      if (kind == "commit during the rollback") ckptirq_rollback_hits++;
       if (k > 0 && !late && t.request_at < 0) fail($sformatf("trial %0d: no rollback requested", k));
       if (t.request_at >= 0 && t.request_at != ladder + 1) begin
         fail($sformatf("trial %0d: rollback request %0d cycles after the ladder's cycle, not one", k,
@@ -293,7 +303,7 @@
       // Checkpointing was already off when the ladder took the event: the rollback is refused
       // and the core reset that follows is the model's to predict
       if (late) begin
-        $display("ckpt_off_irq trial %0d: the ladder took the event after the switching commit, core reset %0s",
+        $display("ckpt_off_irq trial %0d: the ladder took the event after the trial's commit, core reset %0s",
                  k, t.reset_at >= 0 ? $sformatf("%0d cycles after the ladder's cycle", t.reset_at - ladder) : "not seen");
         continue;
       end
@@ -310,19 +320,27 @@
       end
       if (t.reset_at >= 0) fail($sformatf("trial %0d: core reset at cycle %0d", k, t.reset_at));
       if (hit) begin
-        $display("MEASURE ckpt_off_irq: trial %0d hit (%s, planned %0d, commit %0d cycles after the ladder's cycle), tick entry %0d cycles after the rollback's end, mask low %0d cycles after it",
-                 k, kind, CkptIrqDeltas[k], t.commit_at - ladder, t.tick_at - t.done_at,
-                 t.mask_low_at - t.done_at);
-        if (t.mask_low_at < 0 || t.mask_low_at > t.done_at + CkptIrqMaskCycles) begin
-          fail($sformatf("trial %0d: interrupt mask still high %0d cycles after the rollback's end", k,
+        $display("MEASURE ckpt_off_irq: trial %0d hit (%s, planned %0d, commit %0d cycles after the ladder's cycle), switching commit %0d cycles after the rollback's end, tick entry %0d cycles after the switching commit, mask low %0d cycles after it",
+                 k, kind, CkptIrqDeltas[k], t.commit_at - ladder, t.switch_at - t.done_at,
+                 t.tick_at - t.switch_at, t.mask_low_at - t.switch_at);
+        if (t.valid_fall >= 0 && t.valid_fall <= t.done_at) begin
+          fail($sformatf("trial %0d: checkpoint's valid flag low at cycle %0d, before the rollback's end at %0d",
+                         k, t.valid_fall, t.done_at));
+        end
+        if (t.switch_at < 0 || t.switch_at <= t.done_at) begin
+          fail($sformatf("trial %0d: checkpointing not switched off by a commit after the rollback", k));
+        end
+        if (t.mask_low_at < 0 || t.mask_low_at > t.switch_at + CkptIrqMaskCycles) begin
+          fail($sformatf("trial %0d: interrupt mask still high %0d cycles after the switching commit", k,
                          CkptIrqMaskCycles));
         end
-        if (!t.status[3]) fail($sformatf("trial %0d: STATUS.AWAIT low, the count must stay at one with no commit", k));
+        if (t.status[3]) fail($sformatf("trial %0d: STATUS.AWAIT high after the switching commit", k));
       end
     end
-    $display("MEASURE ckpt_off_irq: %0d of %0d injected trials landed the switching commit in the ladder's cycle or the rollback",
-             ckptirq_hits, CkptIrqTrials - 1);
-    if (ckptirq_hits == 0) fail("case not reached: no switching commit fell in the ladder's cycle or during the rollback");
+    $display("MEASURE ckpt_off_irq: of %0d injected trials %0d landed the commit in the ladder's cycle and %0d during the rollback",
+             CkptIrqTrials - 1, ckptirq_ladder_hits, ckptirq_rollback_hits);
+    if (ckptirq_ladder_hits == 0) fail("case not reached: no trial's commit fell in the ladder's cycle");
+    if (ckptirq_rollback_hits == 0) fail("case not reached: no trial's commit fell during the rollback");
     if (core_resets_seen != model.core_resets) begin
       fail($sformatf("%0d core resets, the model predicts %0d", core_resets_seen, model.core_resets));
     end
