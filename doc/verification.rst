@@ -184,18 +184,20 @@ that one during a rollback starts the next rollback when the running one ends, o
 inside the reboot window.
 
 A few rules are fixed in the model and checked by it. A planted result flip must give exactly one
-retry and no other. One instruction is retried at most twice, and a rollback clears its count
-as it does in the retry sequencer. With a stuck fault the third flag
-on an instruction is predicted as ``ERR_RETRY_LIMIT``. A retry or a rollback whose wait for idle
-loads runs out (16 and 255 cycles) is predicted as ``ERR_RETRY_LIMIT`` or as ``ERR_CKPT_RESTORE``
-with all ones as detail. The model cannot see a load, so the test tells it at the end of each
-wait whether the AHB pins still owed the load's answer. A commit during a rollback leaves the
-count alone but still takes the checkpoint enable. The third flag may also appear in the log
-as a residue flag, so residue entries are counted within a range, while every other entry must
-match in order. Events lost because their source was still pending (``LOG_LOST``) excuse
-missing residue entries only. Safe mode must follow the event that caused it within one to four
-cycles, which is checked against the entry's timestamp after the timer has been calibrated with
-one host read of ``CYCLE_LO``.
+retry and no other. One instruction is retried at most twice, and a rollback clears its count as it
+does in the retry sequencer. With a stuck fault the third flag on an instruction is predicted as
+``ERR_RETRY_LIMIT``. A retry or a rollback whose wait for idle loads runs out (16 and 255 cycles)
+is predicted as ``ERR_RETRY_LIMIT`` or as ``ERR_CKPT_RESTORE`` with all ones as detail. The model
+cannot see a load, so the test tells it at the end of each wait whether the AHB pins still owed the
+load's answer. A commit during a rollback, or in the cycle in which the ladder takes a
+rollback-class error, leaves the count, the checkpointing mode and the valid flag alone, and the
+first commit after the rollback takes the checkpoint enable. A test whose program switches
+checkpointing has the scoreboard follow that mode. The third flag may also appear in the log as a
+residue flag, so residue entries are counted within a range, while every other entry must match in
+order. Events lost because their source was still pending (``LOG_LOST``) excuse missing residue
+entries only. Safe mode must follow the event that caused it within one to four cycles, which is
+checked against the entry's timestamp after the timer has been calibrated with one host read of
+``CYCLE_LO``.
 
 The model also holds the triplication reports of the SYS block (``dor_tmr_model``). The test
 gives it, cycle by cycle, the units in which a copy it planted differs from the other two, and
@@ -378,8 +380,8 @@ Test plan
        verified while a retry count is held or the rollback budget is in use, and the commit of
        an entry taken against that rule does not clear its budget. Then as
        ``top_uc3_<build>``: two rollbacks, one core reset, the log exact and the safe pattern
-       within 2,000 cycles of the first flag. Known failure until the VIC holds its request off
-       under that rule.
+       within 2,000 cycles of the first flag. The safe pattern comes 198 cycles after the first
+       flag in the large build and 196 in the small one, and no entry is taken against the rule.
      - The ladder with the safety interrupt on.
    * - ``top_uc3_ahb_load_<build>``, ``top_uc3_ahb_load_alone_<build>``
      - Use case 3 with a load of AHB memory behind every execution of the stuck add (review row
@@ -388,21 +390,23 @@ Test plan
        bus to itself. The load leaves before the add's flag, and the testbench tells the model
        from the AHB pins when the retry's or the rollback's wait for idle loads ran out. A read
        answered within four cycles of the end of a wait leaves the case undecided and fails the
-       test. The log must match the model and the safe pattern must come within 2,000 cycles of
-       the first flag. Known failure of the second test, see below.
+       test. The log must match the model, each ``ERR_STORE_DROP`` detail must equal the stores
+       that the scoreboard saw dropped (none without the stores), and the safe pattern must come
+       within 2,000 cycles of the first flag. Known failure of the second test, see below.
      - Loads that hold the retry and the rollback.
    * - ``top_ckpt_off_rollback_irq_<build>``
      - Review row R10-1. The program ``ckpt_off_irq`` switches checkpointing off through
        ``CKPT_CTRL`` in eleven trials, each just after a control tick. The testbench raises
        ``ERR_INJECT`` at the rollback class through ``INJ_EVENT`` so that the ladder takes it
-       from twelve cycles before the commit that takes the new value up to that commit's cycle,
-       and judges each trial by where the commit fell. Where it fell in the ladder's cycle or
-       during the rollback, the rollback must run, the VIC's mask be low within four cycles of its
-       end, ``STATUS.AWAIT`` stay set, a tick entry be verified within 2,024 cycles (a period of
-       2,000 and 24 for the entry), no core reset follow, and the program's four AHB stores
-       behind the commit each be written once. The test fails when no trial reaches the case.
-       Known failure, see below.
-     - Interrupt mask with the rollback budget in use and the checkpoint switched off.
+       from twelve cycles before the first commit that could take the new value up to that
+       commit's cycle, and judges each trial by where that commit fell. Where it fell in the
+       ladder's cycle or during the rollback, the rollback must run, the checkpoint's valid flag
+       stay high until a commit after the rollback switches checkpointing off, the VIC's mask be
+       low within four cycles of that commit, ``STATUS.AWAIT`` read 0 after it, a tick entry be
+       verified within 2,024 cycles (a period of 2,000 and 24 for the entry), no core reset
+       follow, and the program's four AHB stores behind the commit each be written once. The
+       test fails unless both cases are reached. See below.
+     - Checkpointing switched at a commit in a rollback, interrupt mask after the rollback.
    * - ``top_uc6_<build>``
      - Use case 6 in CI: a fault-free run of ``control_slew`` (the control law with the watchdog
        on) with the plant writes the end attitude, then a run with one upset per 10,000 cycles on
@@ -821,28 +825,28 @@ counts them. The small build's figures are:
      - 4
 
 The large build differs by a few cycles per rung. The term that is not reached is the wait for
-outstanding loads before a rollback (up to 255 cycles). A load is outstanding at a flag only
-when it is younger than the flagged add and goes to the AHB, and the retry waits at most 16
-cycles for it before it raises ``ERR_RETRY_LIMIT``. A slow AHB load there therefore cuts the
-rung short instead of lengthening the rollback. Only the drain depends on a setting, so the path
-grows cycle for cycle with ``DRAIN_BOUND``. *Safety manager* (section "Escalation ladder") gives
-the runs with other values of the bound and the largest value that keeps the path within 2,000
-cycles. With the earlier reset value of 1,024 the drain took 1,028 cycles and the path 2,481
-and 2,487.
+outstanding loads before a rollback (up to 255 cycles). A load is outstanding at a flag only when
+it is younger than the flagged add and goes to the AHB. The retry waits at most 16 cycles for it
+before it raises ``ERR_RETRY_LIMIT``, but the rollback then waits for the same load, so such a load
+lengthens the rung (see "A load behind the stuck add" below). Only the drain depends on a setting,
+so the path grows cycle for cycle with ``DRAIN_BOUND``. *Safety manager* (section "Escalation
+ladder") gives the runs with other values of the bound and the largest value that keeps the path
+within 2,000 cycles. With the earlier reset value of 1,024 the drain took 1,028 cycles and the path
+2,481 and 2,487.
 
 A load behind the stuck add
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The rollback's wait for outstanding loads is the term that the longest path leaves out.
-``top_uc3_ahb_load_alone_<build>`` reaches it with a load of AHB memory at 200 wait states
-behind every execution of the add. The load leaves before the add's flag, so the retry finds it
+``top_uc3_ahb_load_alone_<build>`` reaches it with a load of AHB memory at 200 wait states behind
+every execution of the add. The load leaves before the add's flag, so the retry finds it
 outstanding, waits its 16 cycles and raises ``ERR_RETRY_LIMIT`` without retrying. Each rung
 therefore runs the add once instead of three times, but the rollback then waits in WAIT until the
 load is answered, 202 cycles after the flag, and a rung takes 425 cycles instead of 259. No store
-is released, so the core reset does not wait for a drain. The safe pattern comes 2,087 cycles
-after the first flag in the large build and 2,085 in the small one, over the 2,000 allowed, and
-the test is a known failure. The fault log matches the model in both. The small build's figures
-are:
+is released, so the core reset does not wait for a drain and no ``ERR_STORE_DROP`` is logged. The
+safe pattern comes 2,087 cycles after the first flag in the large build and 2,085 in the small one,
+over the 2,000 allowed, and the test is a known failure. The fault log matches the model in both.
+The small build's figures are:
 
 .. list-table:: Use case 3 with a load behind the add, small build (cycles after the first flag)
    :header-rows: 1
@@ -878,16 +882,19 @@ are:
      - 2,085
      - 4
 
-With the twelve released stores of ``uc3_worst`` in front of it (``top_uc3_ahb_load_<build>``),
-the load queues behind the stores that the AHB port has already taken, at 200 wait states each,
-and is still unanswered when the rollback's 255 cycles in WAIT run out. In both rungs the load
-never reached the bus before the core reset. The rollback ends in ``ERR_CKPT_RESTORE`` with
-detail all ones, a reset-class error, so the first flag resets the core complex and the first
-flag after the reboot enters safe mode, 1,169 cycles after the first flag in the large build and
-1,167 in the small one. No rollback is restored on this path. The test passes, and the review's
-estimate of about 2,380 cycles for this program does not hold, because it assumed that the
-rollback gets the load's answer. By the same rules a single transient flag on an instruction
-followed by such a load would cost a core reset instead of a retry. No test runs that case.
+With the twelve released stores of ``uc3_worst`` in front of it (``top_uc3_ahb_load_<build>``), the
+load queues behind the stores that the AHB port has already taken, at 200 wait states each, and is
+still unanswered when the rollback's 255 cycles in WAIT run out. In both rungs the load never
+reached the bus before the core reset. The rollback ends in ``ERR_CKPT_RESTORE`` with detail all
+ones, a reset-class error, so the first flag resets the core complex and the first flag after the
+reboot enters safe mode, 1,169 cycles after the first flag in the large build and 1,167 in the
+small one. No rollback is restored on this path. In both builds the drain bound drops 7 released
+stores at the core reset and 8 at the safe-mode entry, and each ``ERR_STORE_DROP`` detail equals
+the count that the scoreboard saw dropped. The test passes in both builds, under Verilator too with
+the same figures, and the review's estimate of about 2,380 cycles for this program does not hold,
+because it assumed that the rollback gets the load's answer. By the same rules a single transient
+flag on an instruction followed by such a load would cost a core reset instead of a retry. No test
+runs that case.
 
 The interrupt-entry hold in the small build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -934,47 +941,46 @@ rewind, two in the large build and none in the small one.
 Checkpointing switched off inside a rollback
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``top_ckpt_off_rollback_irq_<build>`` aims a rollback-class event at the commit that switches
-checkpointing off. The commit lands a cycle away from its plan now and then, so the test judges
-each trial by where the commit fell. In the large build it fell one, two and three cycles after
-the ladder's cycle of the event (planned offsets -1 to -4) and in that cycle (planned -1 and 0).
-In the small build it fell one cycle after (planned -2 and -1) and in the cycle itself (planned
-0). Earlier offsets gave a rollback that ends before the commit, whose first commit after the
-rollback ends the budget as usual. Once in the large build the commit fell a cycle before the
-ladder's cycle, and the ladder refused the rollback with ``ERR_ROLLBACK_FAIL`` detail 0x1 and
-reset the core, as its table prescribes for an event with no valid checkpoint.
+``top_ckpt_off_rollback_irq_<build>`` aims a rollback-class event at the first commit that could
+switch checkpointing off. *Epoch unit* (section "Epochs") has a commit switch checkpointing only
+outside a rollback, so a commit in the ladder's cycle of the event or inside the rollback keeps
+checkpointing on and the valid flag high, and the first commit of the re-executed program
+switches it off. The commit lands a cycle away from its plan now and then, so the test judges
+each trial by where that commit fell. The ten trials with an event fell as follows:
 
-A commit inside the rollback is the case of the mask's valid-flag gate. The rollback restores the
-checkpoint that the commit wrote, the count stays at one with no commit to come (``STATUS.AWAIT``
-reads 1), the mask is low in the cycle the rollback ends, and the next tick entry is verified
-1,625 to 1,633 cycles later, within the 2,024 allowed. No core reset follows. This part passes in
-both builds.
+.. list-table:: Trials by where the commit fell (planned offsets in parentheses)
+   :header-rows: 1
 
-Two other outcomes fail the test:
+   * - Build
+     - In the ladder's cycle
+     - Inside the rollback
+     - After the rollback
+   * - large
+     - 3 (-1, 0, 0)
+     - 5, one to three cycles after the ladder's cycle (-3, -3, -2, -2, -1)
+     - 2 (-12, -4)
+   * - small
+     - 2 (0, 0)
+     - 3, one cycle after the ladder's cycle (-2, -1, -1)
+     - 5 (-12, -4, -3, -3, -2)
 
-* A commit in the ladder's cycle. The ladder judges the event by the count and the valid flag of
-  that cycle and asks for a rollback. The rollback never runs: there is no rewind and no
-  ``rollback_done_i``, and the ladder waits out its 2,048 cycles, raises ``ERR_ROLLBACK_FAIL``
-  with detail 0x4 and resets the core complex, 2,053 cycles after the request, in both builds.
-  Meanwhile the program runs on, and its ticks are taken. We infer from *Lockstep comparator
-  and recovery*, section "Rollback", that the recovery unit sees the request one cycle after the
-  ladder's cycle, when the valid flag is already low, and so starts nothing. The model predicts
-  the rollback and no reset.
-* A commit one or two cycles into the rollback, large build. The checker still verifies the
-  instructions that the main core retired before the flush. Checkpointing is off from the
-  commit on, so each of them releases its stores as it is verified, and the rewind then returns
-  to the commit's checkpoint and executes them once more. Of the program's four AHB stores right
-  behind the commit, one (commit two cycles in) or two (one cycle in) reached the bus twice. For
-  example, the commit of tag 918 comes two cycles into the rollback, the store of tag 919 is
-  verified in the next cycle and its address phase follows three cycles later, in the cycle of
-  the rewind to tag 919, and the store is verified and written again 16 cycles later. A commit
-  three cycles in, and the small build's commit one cycle in, came after the flush had stopped
-  those stores.
+In every trial the rollback was requested one cycle after the ladder's cycle and ended nine
+cycles after its request, with no ``ERR_ROLLBACK_FAIL`` and no core reset. Where the commit fell
+in the ladder's cycle or inside the rollback, the valid flag stayed high, and the first commit
+after the rollback switched checkpointing off, 136 or 137 cycles after the rollback's end in
+the large build and 134 or 135 in the small one. That commit also ended the rollback budget, so
+``STATUS.AWAIT`` read 0, the VIC's mask fell one cycle later, and the next tick entry was
+verified 1,487 to 1,491 cycles after it in the large build and 1,497 to 1,499 in the small one,
+within the 2,024 allowed. The program's four AHB stores behind the commit reached the bus once
+in every trial, and the scoreboard, which follows the model's checkpointing mode, found no
+difference. The log holds the ten ``ERR_INJECT`` entries and ``SYS.ROLLBACKS`` the ten rollbacks
+that the model predicts. Under Verilator both builds give the same trials and figures.
 
-In the second case the scoreboard reports the double execution too. It takes every instruction
-verified after the commit as final, as the epoch unit does, so it reports the instruction of tag
-919 when it retires again and, because its reference model is then a step ahead, every
-instruction after it.
+Before the switch waited for the rollback's end, both cases failed. A commit in the ladder's
+cycle took away the checkpoint that the ladder had decided the rollback on, so the rollback
+never started, and the ladder waited out its 2,048 cycles, raised ``ERR_ROLLBACK_FAIL`` and reset
+the core complex. A commit one or two cycles into the rollback (large build) released the stores
+verified behind it before the rewind, and one or two of the four stores reached the bus twice.
 
 The campaigns run outside CI. ``make campaign-uc1`` ran 200 runs of ten flips on each build.
 ``make campaign-uc2`` ran 160 runs (1,600 flips over every flop bit of both cores) on the design
