@@ -19,6 +19,10 @@ package dor_tlm_pkg;
     bit          detail_bad;    // detail failed its parity on the way to the log
     logic [31:0] stamp;
     int unsigned seq;
+    bit          stamp_known;   // the prediction fixes the timestamp
+    bit          seq_known;     // the prediction fixes the sequence number
+    bit [2:0]    double_error;  // word 3: source, detail and class word with a double error
+    bit          any_double;    // word 0 bit 14, as read
   } log_entry_t;
 
   // Rollback-fail detail bits. FailNoCommit is the spent rollback budget.
@@ -144,6 +148,10 @@ package dor_tlm_pkg;
     int unsigned irq_entries;
     int unsigned irq_entries_masked;
 
+    // With predict_seq set, every event reaches the log and entry n since power-on has sequence
+    // number n. Residue flags and lost events leave that to the log itself.
+    bit          predict_seq;
+
     // Predictions and counts
     log_entry_t  expected[$];
     int unsigned retries;
@@ -197,7 +205,29 @@ package dor_tlm_pkg;
       entry.detail = detail;
       entry.detail_mask = detail_mask;
       entry.detail_bad = 1'b0;
+      entry.seq = expected.size() % (1 << 16);
+      entry.seq_known = predict_seq;
+      entry.stamp_known = 1'b0;
+      entry.double_error = '0;
+      entry.any_double = 1'b0;
       expected.push_back(entry);
+    endfunction
+
+    // Timestamp of predicted entry index, from the cycle the event arrived
+    function automatic void expect_stamp(int unsigned index, logic [31:0] stamp);
+      expected[index].stamp = stamp;
+      expected[index].stamp_known = 1'b1;
+    endfunction
+
+    // Two flips planted in word (0 source, 1 detail, 2 class) of predicted entry index. The
+    // entry reads with that word's flag and word 0 bit 14, and the fields of that word are not
+    // compared. A detail word with a double error also reads as a bad detail.
+    function automatic void expect_double_error(int unsigned index, int unsigned word);
+      expected[index].double_error[word] = 1'b1;
+      if (word == 1) begin
+        expected[index].detail_mask = '0;
+        expected[index].detail_bad = 1'b1;
+      end
     endfunction
 
     // The drop count is taken when the reset request rises, so an entry from HOLD adds none
@@ -527,7 +557,7 @@ package dor_tlm_pkg;
       kept.delete();
       residues = 0;
       foreach (entries[i]) begin
-        if (entries[i].src == ERR_RESIDUE) residues++;
+        if (entries[i].src == ERR_RESIDUE && !entries[i].double_error[0]) residues++;
         else kept.push_back(entries[i]);
       end
     endfunction
@@ -550,20 +580,30 @@ package dor_tlm_pkg;
         mismatches++;
       end
       for (int i = 0; i < want.size() && i < got.size(); i++) begin
+        bit source_trusted = !want[i].double_error[0];
+        bit class_trusted = !want[i].double_error[2];
         // Four-state compares, so an entry read back as X never passes
-        if (got[i].src !== want[i].src || got[i].cls !== want[i].cls ||
+        if ((source_trusted && got[i].src !== want[i].src) ||
+            (source_trusted && want[i].seq_known && got[i].seq != want[i].seq) ||
+            (class_trusted && got[i].cls !== want[i].cls) ||
+            (class_trusted && want[i].stamp_known && got[i].stamp !== want[i].stamp) ||
             ((got[i].detail ^ want[i].detail) & want[i].detail_mask) !== '0 ||
-            got[i].detail_bad !== want[i].detail_bad) begin
-          error($sformatf("fault log entry %0d: %s class %0d detail %08h bad %0b, predicted %s class %0d detail %08h/%08h bad %0b",
-                          i, source_name(got[i].src), got[i].cls, got[i].detail, got[i].detail_bad,
-                          source_name(want[i].src), want[i].cls, want[i].detail, want[i].detail_mask,
-                          want[i].detail_bad));
+            got[i].detail_bad !== want[i].detail_bad ||
+            got[i].double_error != want[i].double_error ||
+            got[i].any_double != (want[i].double_error != '0)) begin
+          error($sformatf("fault log entry %0d: %s class %0d seq %0d detail %08h bad %0b time %08h double %03b/%0b, predicted %s class %0d seq %0d%s detail %08h/%08h bad %0b time %08h%s double %03b",
+                          i, source_name(got[i].src), got[i].cls, got[i].seq, got[i].detail,
+                          got[i].detail_bad, got[i].stamp, got[i].double_error, got[i].any_double,
+                          source_name(want[i].src), want[i].cls, want[i].seq,
+                          want[i].seq_known ? "" : " (any)", want[i].detail, want[i].detail_mask,
+                          want[i].detail_bad, want[i].stamp, want[i].stamp_known ? "" : " (any)",
+                          want[i].double_error));
           mismatches++;
         end
       end
       // Residue flags are counted, not matched, and none is predicted with a bad detail
       foreach (seen[i]) begin
-        if (seen[i].src == ERR_RESIDUE && seen[i].detail_bad) begin
+        if (seen[i].src == ERR_RESIDUE && seen[i].detail_bad && !seen[i].double_error[0]) begin
           error($sformatf("fault log residue flag at %08h marks its detail bad", seen[i].detail));
           mismatches++;
         end
@@ -575,7 +615,8 @@ package dor_tlm_pkg;
         mismatches++;
       end
       foreach (seen[i]) begin
-        if (seen[i].src == ERR_RESIDUE && seen[i].cls != source_class[ERR_RESIDUE]) begin
+        if (seen[i].src == ERR_RESIDUE && !seen[i].double_error[0] &&
+            seen[i].cls != source_class[ERR_RESIDUE]) begin
           error($sformatf("residue flag logged with class %0d", seen[i].cls));
           mismatches++;
         end

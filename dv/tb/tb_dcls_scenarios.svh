@@ -44,6 +44,11 @@
     host_write(SysRun, 32'h1);
   endtask
 
+  // With log_read_flags set, word 3 of every entry is read, not only of those whose word 0
+  // flags a double error. With log_doubles_planted set, a double error is the model's to judge.
+  bit log_read_flags;
+  bit log_doubles_planted;
+
   // Fault log, oldest entry first
   task automatic read_fault_log(output log_entry_t entries[$], output int unsigned lost);
     logic [31:0] fill;
@@ -67,7 +72,19 @@
       entry.cls = err_class_e'(info[10:8]);
       entry.seq = info[31:16];
       entry.detail_bad = info[15];
-      if (info[14]) fail($sformatf("fault log entry %0d reads a double error", slot));
+      entry.any_double = info[14];
+      entry.double_error = '0;
+      entry.stamp_known = 1'b0;
+      entry.seq_known = 1'b0;
+      if (info[14] || log_read_flags) begin
+        logic [31:0] flags;
+        host_read(SafLogBase + 16 * slot + 12, flags);
+        entry.double_error = flags[2:0];
+        if (flags[31:3] != '0) fail($sformatf("fault log entry %0d word 3 reads %08h", slot, flags));
+      end
+      if (info[14] && !log_doubles_planted) begin
+        fail($sformatf("fault log entry %0d reads a double error", slot));
+      end
       entries.push_back(entry);
     end
   endtask
