@@ -32,6 +32,7 @@
 `include "tb_scn_evup.svh"
 `include "tb_scn_tmr.svh"
 `include "tb_scn_ckptirq.svh"
+`include "tb_scn_logup.svh"
 
   task automatic configure_groups();
     escapes_configure();
@@ -64,6 +65,7 @@
     evup_configure();
     tmr_configure();
     ckptirq_configure();
+    logup_configure();
   endtask
 
   task automatic run_groups(output bit handled);
@@ -99,6 +101,7 @@
     if (!handled) evup_run(handled);
     if (!handled) tmr_run(handled);
     if (!handled) ckptirq_run(handled);
+    if (!handled) logup_run(handled);
   endtask
 
   task automatic finish_groups();
@@ -133,4 +136,5 @@
     evup_finish();
     tmr_finish();
     ckptirq_finish();
+    logup_finish();
   endtask
