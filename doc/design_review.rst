@@ -47,7 +47,10 @@ RTL of the same units afterwards. R9-4 comes from a review of the plan for the l
 outside the cores. R9A-4 is the AHB manager's withdrawn address phase at a core reset, found by
 reading the manager against AHB-Lite, and R9A-1 to R9A-3 come from the review of the plan for its
 fix. R9U-1 to R9U-6 come from the review of a plan to let a core reset go without waiting for
-the drain, which was withdrawn after its draft missed use case 3, and have the status withdrawn.
+the drain, which was withdrawn after its draft missed use case 3, and have the status withdrawn. R10-1 to
+R10-8 come from the review of the plan for the interrupt mask during recovery, the coded fault log
+and the reports of triplicated copies. R10-9 and R10-10 were found by the directed test written
+for R10-1, on the design before their fix.
 
 The status column says whether the covering test exists and passes on the current design
 (``passes``), exists and fails (``fails``, listed in the known issues of the README), or is not
@@ -1428,3 +1431,95 @@ written yet (``planned``).
        lost, as AHB-Lite requires.
      - None.
      - withdrawn
+   * - R10-1
+     - Software clears ``CKPT_CTRL.ENABLE``. A rollback-class error is taken in the cycle of the
+       epoch commit that switches checkpointing off, or the commit falls inside the rollback.
+       The rollback count stays at one with no commit to come, and the planned interrupt mask
+       would hold every interrupt off for good, so the control loop's ``wfi`` never wakes.
+     - Serious
+     - The mask's budget condition is gated by the checkpoint's valid flag. The directed test
+       written for this case then showed R10-9 and R10-10.
+     - Top-level ``top_ckpt_off_rollback_irq_<build>`` (the error swept over the cycles around
+       the commit, the control tick taken afterwards).
+     - passes
+   * - R10-2
+     - A stuck add is followed by an independent load from AHB memory at 200 wait states. Each
+       retry and each rollback waits for the outstanding load before it rewinds, which adds
+       about 165 cycles to every one of the four rollback rungs of use case 3.
+     - Serious
+     - Not fixed. With the load alone on the bus the safe pattern comes 2,087 (large) and 2,085
+       (small) cycles after the first flag, over the 2,000 allowed. With twelve released stores
+       ahead of it the load never reaches the bus, every rollback's wait runs out and ends in
+       ``ERR_CKPT_RESTORE``, and the safe pattern comes after 1,169 cycles. Not waiting for a
+       memory load and dropping its late answer, as after a core reset, would remove the term.
+     - Top-level ``top_uc3_ahb_load_<build>`` and ``top_uc3_ahb_load_alone_<build>``.
+     - fails (``_alone``)
+   * - R10-3
+     - The collector codes {class, detail, parity} from the source's single detail register. A
+       detail bit that flips late in the load cycle can be caught as old in the data and new in
+       some check bits, a double error, so one upset makes the entry's class untrusted.
+     - Minor
+     - The detail and its parity form one codeword and the class and timestamp another. A
+       double error in the detail word is reported as detail bad, its earlier meaning.
+     - Safety test ``safety_log_secded``, top-level ``top_log_upset_<build>``.
+     - passes
+   * - R10-4
+     - A stuck copy of a bit that toggles every cycle differs from the vote only every other
+       cycle, so a rule of two consecutive cycles would never mark it, and ``TMR_CORRECTIONS``
+       would climb by half the clock rate.
+     - Serious
+     - A unit is marked when its report is high in two of any three consecutive cycles, and a
+       marked unit adds nothing to ``TMR_CORRECTIONS``. A stuck copy of a one-cycle pulse
+       register still shows only as a steady correction rate, which the *System blocks* chapter
+       states.
+     - SYS test ``sys_tmr``, top-level ``top_tmr_stuck_<build>``.
+     - passes
+   * - R10-5
+     - The planned ``TMR_STUCK`` bits and the valid bit of ``ERR_TMR_STUCK`` were single flops.
+       An upset would raise the event, which software may have raised to the reset class, or
+       set a bit that hides a later real report.
+     - Serious
+     - ``TMR_STUCK`` and the event's valid bit are triplicated. ``TMR_CORRECTIONS`` is a plain
+       statistics counter, and an upset of it can change it by any amount.
+     - SYS test ``sys_tmr``.
+     - passes
+   * - R10-6
+     - Source 22 was added while ``STICKY``, ``PENDING``, ``IRQ_ENABLE``, ``CLASS`` and ``COUNT``
+       still covered sources 0 to 21.
+     - Minor
+     - Every per-source field, register range and header covers 23 sources.
+     - Top-level ``top_tmr_stuck_<build>`` (reads ``COUNT`` of source 22).
+     - passes
+   * - R10-7
+     - Two units marked in one cycle would give one event with one unit number.
+     - Minor
+     - The detail is the vector of units newly marked in that cycle.
+     - SYS test ``sys_tmr``.
+     - passes
+   * - R10-8
+     - The interrupt entry itself is flagged by its next-PC check while the mask is up.
+     - None
+     - None needed. The retry runs the program's instruction under the entry's tag, its
+       verification clears the count, and the entry is taken one instruction later.
+     - Top-level ``top_uc3_irq_<build>``.
+     - passes
+   * - R10-9
+     - Found by the R10-1 test: checkpointing is switched off by a commit in the ladder's cycle
+       of a rollback-class error. The ladder requests the rollback, the recovery unit sees no
+       valid checkpoint one cycle later and never starts it, and after 2,048 cycles the ladder
+       raises ``ERR_ROLLBACK_FAIL`` and resets the core, with the error never rolled back.
+     - Serious
+     - A commit switches checkpointing only outside a rollback: from the cycle the ladder takes
+       a rollback-class error until the rollback ends, the mode and the checkpoint's valid flag
+       stay as they are (*Epoch unit*, "Epochs").
+     - Top-level ``top_ckpt_off_rollback_irq_<build>``.
+     - passes
+   * - R10-10
+     - Found by the R10-1 test: the switching commit falls one or two cycles into the rollback.
+       With checkpointing off the next instructions release their stores as soon as they are
+       verified, and the rewind to that commit's checkpoint runs them again, so an AHB store is
+       written twice.
+     - Critical
+     - The fix of R10-9.
+     - Top-level ``top_ckpt_off_rollback_irq_<build>``.
+     - passes
