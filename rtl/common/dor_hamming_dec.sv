@@ -57,8 +57,21 @@ module dor_hamming_dec #(
   logic [DataW-1:0] flip;
   logic             check_named;
 
+  // Positions fixed at elaboration, like the encoder's masks
+  typedef logic [DataW-1:0][HammingW-1:0] position_table_t;
+
+  function automatic position_table_t position_table();
+    position_table_t table_value;
+    for (int unsigned j = 0; j < DataW; j++) begin
+      table_value[j] = HammingW'(position(j));
+    end
+    return table_value;
+  endfunction
+
+  localparam position_table_t Position = position_table();
+
   for (genvar j = 0; j < DataW; j++) begin : g_locate
-    assign flip[j] = odd_flips && (locate == HammingW'(position(j)));
+    assign flip[j] = odd_flips && (locate == Position[j]);
   end
 
   assign check_named = (locate & (locate - 1'b1)) == '0;

@@ -53,8 +53,21 @@ module dor_hamming_enc #(
     return width;
   endfunction
 
+  // Masks fixed at elaboration, so no simulator evaluates the search above at run time
+  typedef logic [CheckW-1:0][DataW-1:0] mask_table_t;
+
+  function automatic mask_table_t mask_table();
+    mask_table_t table_value;
+    for (int unsigned row = 0; row < CheckW; row++) begin
+      table_value[row] = row_mask(row);
+    end
+    return table_value;
+  endfunction
+
+  localparam mask_table_t RowMask = mask_table();
+
   for (genvar row = 0; row < CheckW; row++) begin : g_row
-    assign check_o[row] = ^(data_i & row_mask(row));
+    assign check_o[row] = ^(data_i & RowMask[row]);
   end
 
   `DOR_ASSERT_INIT(CheckWidthFits, CheckW == hamming_width(DataW) + 1)
