@@ -170,7 +170,12 @@ give it: the class of every source (the hardwired minimum, raised by a test thro
 the states run, rollback, drain, hold and safe, the checkpoint-valid condition, the rollback count
 and the pending rollback, the reboot window and the checkpoint enable. It predicts the fault log entry by entry
 (source, class and the detail bits that the specification fixes), the number of retries,
-rollbacks and core resets, and the safe-mode entry.
+rollbacks and core resets, and the safe-mode entry. When every event reaches the log, it also
+predicts each entry's sequence number, and a test that knows the cycle of each event's arrival
+gives it the timestamps. Every entry must read without a double-error flag unless the test told
+the model that it planted two flips in one stored word. That entry must then read with the
+flag of that word in word 3 and bit 14 of word 0 (and the detail-bad flag for the detail word),
+and only the fields of that word go unchecked.
 
 The model takes three kinds of input. The test tells it what it planted (a flip in a core result,
 a comparator flip, an event through ``INJ_EVENT``) and what that must cause by the specification
@@ -346,6 +351,20 @@ Test plan
        wheel, AHB and gate streams must equal the fault-free run, the fault log must equal the
        model's, and no design assertion may fire.
      - An upset of the log's own state.
+   * - ``top_log_upset_<build>``
+     - The core idles while the host raises 29 ``ERR_INJECT`` events through ``INJ_EVENT``, one
+       at a time. Each of the first 15 after a reference event takes one flipped bit in a
+       collector stage while it holds the event: the check, detail and parity fields of the
+       holding detail word, the check, class and timestamp fields of the holding class word,
+       the same six fields of the write stage's detail and class words, and each copy of the
+       write stage's triplicated source in turn. The next nine take one flipped bit of one field
+       of their stored entry after ``LOG_FILL`` shows it written (source, sequence number and
+       check bits of the source word, detail, parity and check bits of the detail word, class,
+       timestamp and check bits of the class word). Three more take two flips in one stored
+       word each, one per word, and the last takes none. The log read back must equal the
+       model's in source, class, sequence number, detail, detail-bad flag, timestamp and word 3,
+       with the double-error flags only on the three planted entries, and ``LOG_LOST`` must be 0.
+     - SECDED fault log entries from the holding registers through the stored words.
    * - ``top_sensor_rsp_upset_large``
      - The valid bit of the sensor unit's register response is flipped in the first control step
        (block campaign seed 76, flip 7), with the checks of ``top_log_index_upset_large``. Known
