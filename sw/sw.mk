@@ -18,7 +18,7 @@ SW_C_PROGS   := $(sort $(notdir $(wildcard sw/app/*)))
 SW_PROGRAMS  := $(SW_ASM_TESTS) $(SW_C_PROGS)
 
 SW_COMMON_SRC := sw/common/crt0.S sw/common/dor_rt.c
-SW_DEPS := $(wildcard sw/common/*) $(wildcard sw/app/control_law/*.c) $(wildcard sw/include/*.h) sw/tests/dor_test.h sw/sw.mk
+SW_DEPS := $(wildcard sw/common/*) $(wildcard sw/app/control_law/*.c) $(wildcard sw/app/uc3_worst/*.c) $(wildcard sw/include/*.h) sw/tests/dor_test.h sw/sw.mk
 
 sw_sources = $(SW_COMMON_SRC) $(if $(filter $(1),$(SW_ASM_TESTS)),sw/tests/$(1).S,$(wildcard sw/app/$(1)/*.c))
 

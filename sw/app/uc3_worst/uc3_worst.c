@@ -12,6 +12,9 @@ void worst_add(void);
 // multiplier and slli the shifter, so a flip pending in the ALU waits for the add. The add must
 // not be the 128th, because that retire would close the epoch and the retry would commit it up
 // to the instruction before the add.
+// UC3_LOAD_BEHIND_ADD follows every execution of the add by a load from AHB memory that does
+// not depend on it, and UC3_NO_STORES leaves out the twelve stores, for the two variants that
+// include this file.
 __asm__(
     "  .section .text.worst_region,\"ax\",@progbits\n"
     "  .align 2\n"
@@ -21,6 +24,7 @@ __asm__(
     "  .globl worst_add\n"
     "worst_region:\n"
     "  fence\n"
+#ifndef UC3_NO_STORES
     "  sw t2, 0(t6)\n"
     "  sw t2, 4(t6)\n"
     "  sw t2, 8(t6)\n"
@@ -33,6 +37,7 @@ __asm__(
     "  sw t2, 36(t6)\n"
     "  sw t2, 40(t6)\n"
     "  sw t2, 44(t6)\n"
+#endif
     "  lw t0, 0(t5)\n"
     "  mul t1, t0, t2\n"
     "  slli t3, t1, 1\n"
@@ -161,6 +166,9 @@ __asm__(
     "  slli t3, t1, 1\n"
     "worst_add:\n"
     "  add t4, t3, t1\n"
+#ifdef UC3_LOAD_BEHIND_ADD
+    "  lw t0, 256(t6)\n"
+#endif
     "  ret\n"
     "  .option pop\n"
     "  .text\n");
