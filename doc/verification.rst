@@ -988,7 +988,7 @@ cycles after its request, with no ``ERR_ROLLBACK_FAIL`` and no core reset. Where
 in the ladder's cycle or inside the rollback, the valid flag stayed high, and the first commit
 after the rollback switched checkpointing off, 136 or 137 cycles after the rollback's end in
 the large build and 134 or 135 in the small one. That commit also ended the rollback budget, so
-``STATUS.AWAIT`` read 0, the VIC's mask fell one cycle later, and the next tick entry was
+``STATUS.AWAIT`` read 0, the VIC's mask was low one cycle later, and the next tick entry was
 verified 1,487 to 1,491 cycles after it in the large build and 1,497 to 1,499 in the small one,
 within the 2,024 allowed. The program's four AHB stores behind the commit reached the bus once
 in every trial, and the scoreboard, which follows the model's checkpointing mode, found no

@@ -47,7 +47,7 @@
     longint done_at;       // rollback done
     longint rewind_at;     // rollback rewind
     longint tick_at;       // first tick entry verified after the trial's last recovery event
-    longint mask_low_at;   // first cycle with the mask low at or after the switching commit
+    longint mask_low_at;   // first cycle with the mask low once the valid flag has fallen
     longint reset_at;      // a core reset during the trial
     int     stores;        // AHB writes of the program's four stores
     logic [31:0] status;   // SAFETY.STATUS read once the trial has settled
