@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Fault campaigns: draws every flip from the campaign's own seeded generator, runs the seeds in
-parallel and resumes from the runs already finished, replays one seed, and prints the summary."""
+parallel and resumes from the runs already finished, replays one seed or prints its plan, and
+prints the summary."""
 
 import argparse
 import concurrent.futures
@@ -1028,8 +1029,11 @@ def main():
     if options.seed is None:
         sys.exit("--seed is needed")
     if options.action == "plan":
+        build = options.build or campaign.builds[0]
+        if build not in campaign.builds:
+            sys.exit(f"campaign {campaign.name} has no build {build}")
         campaign.load_population()
-        print("\n".join(campaign.plan(options.build or campaign.builds[0], options.seed)))
+        print("\n".join(campaign.plan(build, options.seed)))
         return
     sys.exit(replay_seed(campaign, options))
 

@@ -1,9 +1,8 @@
 // Closed loop with upsets
 
-  // Upsets come at random gaps of 1 to 19,999 cycles, one per 10,000 cycles on average, from
-  // the start of the cores to the end of the program. The end attitude is taken at a fixed
-  // plant step after the program has ended, so runs of different length compare at one time.
-  localparam int unsigned LoopMeanGap = 10_000;
+  // The campaign script plans the upsets, one per 10,000 cycles on average, and the testbench
+  // draws none. The end attitude is taken at a fixed plant step after the program has ended, so
+  // runs of different length compare at one time.
   localparam int unsigned LoopEndStep = 950;
   localparam real LoopToleranceDeg = 0.01;
 
@@ -23,7 +22,6 @@
   } loop_upset_e;
 
   bit loop_fault_free;
-  bit loop_no_flops;
   bit loop_watchdog_only;
   int unsigned loop_upsets[NumUpsetKinds];
   int unsigned loop_upset_total;
@@ -48,7 +46,6 @@
   task automatic loop_configure();
     if (!loop_test()) return;
     loop_fault_free = $test$plusargs("fault_free");
-    loop_no_flops = $test$plusargs("no_flops");
     loop_watchdog_only = $test$plusargs("uc6_watchdog_only");
     ends_by_testbench = 1'b1;
     if (!closed_loop) fail("the loop test needs +plant");
@@ -209,23 +206,6 @@
                            bit_index, reg_index));
   endtask
 
-  task automatic loop_upset();
-    int unsigned core_limit = (Build == BUILD_LARGE) ? 1 : 0;
-    int unsigned core = $urandom_range(core_limit);
-    loop_upset_e kind = loop_upset_e'($urandom_range(loop_no_flops ? UPSET_REGFILE : UPSET_FLOP));
-
-    if (kind == UPSET_FLOP) begin
-      int unsigned index;
-      @(negedge clk);
-      index = $urandom_range(Uc2Flops - 1);
-      loop_flip_flop(core, index, $urandom());
-    end else begin
-      int unsigned bit_index = $urandom_range(33);
-      int unsigned reg_index = $urandom_range(31, 1);
-      loop_inject(core, kind, bit_index, reg_index);
-    end
-  endtask
-
   // The program has ended when it reports a pass. In the small build an upset can send the
   // program into its exit with a failure code, after which the watchdog reboots it and the slew
   // goes on, so such a report is counted and the upsets go on too.
@@ -233,18 +213,10 @@
     return ahb_write_index(MailboxAddr, MailboxPass) >= 0;
   endfunction
 
-  task automatic loop_upsets_until_end();
-    forever begin
-      repeat ($urandom_range(2 * LoopMeanGap - 1, 1)) @(posedge clk);
-      if (loop_passed()) break;
-      loop_upset();
-    end
-  endtask
-
   // Upsets planned by the campaign script or logged by a campaign run, in cycle order, one
   // plusarg each: +uc6_upset0=CYCLE:CORE:WHAT:BIT with CORE main or checker and WHAT a flop name
-  // as the log prints it, one of ALU, SHIFT, MUL, DIV, or xN for a register entry. Nothing else
-  // is drawn, and upsets planned after the program has ended are left out, as drawn ones are.
+  // as the log prints it, one of ALU, SHIFT, MUL, DIV, or xN for a register entry. Upsets
+  // planned after the program has ended are left out.
   function automatic void loop_split(string text, output string fields[$]);
     int start = 0;
     fields.delete();
@@ -268,14 +240,57 @@
     uc2_dry = 1'b0;
   endtask
 
+  // +uc6_plan=FILE takes the same plusargs from a file, one a line, as the script's plan
+  // command prints them for a seed
+  task automatic loop_plan(output string specs[$]);
+    string path;
+    specs.delete();
+    if ($value$plusargs("uc6_plan=%s", path)) begin
+      string line;
+      int fd;
+      if ($test$plusargs("uc6_upset0=")) begin
+        fail("+uc6_plan and +uc6_upset0 together");
+        return;
+      end
+      fd = $fopen(path, "r");
+      if (fd == 0) begin
+        fail($sformatf("cannot read the upset plan %s", path));
+        return;
+      end
+      while ($fgets(line, fd) > 0) begin
+        string prefix = $sformatf("+uc6_upset%0d=", specs.size());
+        while (line.len() > 0 && line[line.len() - 1] inside {"\n", "\r", " "}) begin
+          line = line.substr(0, line.len() - 2);
+        end
+        if (line.len() == 0) continue;
+        if (line.len() <= prefix.len() || line.substr(0, prefix.len() - 1) != prefix) begin
+          fail($sformatf("line %0d of the upset plan %s reads %s, expected %s...", specs.size() + 1, path,
+                         line, prefix));
+          break;
+        end
+        specs.push_back(line.substr(prefix.len(), line.len() - 1));
+      end
+      $fclose(fd);
+      $display("uc6 plan: %0d upsets from %s", specs.size(), path);
+    end else begin
+      for (int n = 0; ; n++) begin
+        string spec;
+        if (!$value$plusargs($sformatf("uc6_upset%0d=%%s", n), spec)) break;
+        specs.push_back(spec);
+      end
+    end
+    if (specs.size() == 0) fail("no upsets planned, a run with upsets takes +uc6_plan or +uc6_upset0");
+  endtask
+
   task automatic loop_replay();
-    for (int n = 0; ; n++) begin
-      string spec;
+    string specs[$];
+    loop_plan(specs);
+    foreach (specs[n]) begin
+      string spec = specs[n];
       string fields[$];
       int unsigned at;
       int unsigned core;
       int unsigned bit_index;
-      if (!$value$plusargs($sformatf("uc6_upset%0d=%%s", n), spec)) break;
       loop_split(spec, fields);
       if (fields.size() != 4 || !(fields[1] inside {"main", "checker"})) begin
         fail($sformatf("unreadable upset %s", spec));
@@ -326,8 +341,7 @@
     join_none
     if (!loop_fault_free) begin
       fork
-        if ($test$plusargs("uc6_upset0=")) loop_replay();
-        else loop_upsets_until_end();
+        loop_replay();
       join_none
     end
     wait_ahb_write(MailboxAddr, MailboxPass);

@@ -1,18 +1,15 @@
 # Use case 6: the slew of the control law against the plant with one upset per 10,000 cycles on
 # average. A fault-free run of each build writes its end attitude, and every run with upsets
 # must end within 0.01 degree of it. The program runs the watchdog and resumes the slew after a
-# core reset, as a flight program would.
+# core reset, as a flight program would. The CI runs take the upsets of one campaign seed,
+# which the campaign script prints at test time, so they run what make campaign-uc6 runs for it.
 # This file is read ahead of dv/top/unit.mk, so it sets up what it needs itself
 include sw/sw.mk
 UC6_DIR := $(BUILD_DIR)/top
 UC6_BUILDS := large small
 UC6_PROGRAM := $(SW_DIR)/control_slew/control_slew.hex
 UC6_ARGS := +test=loop +plant +max_cycles=800000
-
-# The small build's requirements cover a core control upset by the watchdog alone, so its run
-# takes the wrong-path allowance of the scenario (one watchdog core reset, no safe mode)
-UC6_ALLOW_large :=
-UC6_ALLOW_small := +uc6_watchdog_only
+UC6_SEED := 1
 
 define top_uc6_test
 $(UC6_DIR)/uc6_$(1)/golden.txt: $(UC6_PROGRAM)
@@ -20,7 +17,9 @@ $(UC6_DIR)/uc6_$(1)/golden.txt: $(UC6_PROGRAM)
 
 TESTS += top_uc6_$(1)
 test-top_uc6_$(1): $(UC6_PROGRAM) $(UC6_DIR)/uc6_$(1)/golden.txt
-	$$(call sim_run,dv/top/tb_$(1).f,tb_dcls_top,1,+prog=$$< $(UC6_ARGS) $(UC6_ALLOW_$(1)) +attitude_in=$(UC6_DIR)/uc6_$(1)/golden.txt,$(UC6_DIR)/uc6_$(1)/ci)
+	@mkdir -p $(UC6_DIR)/uc6_$(1)/ci
+	@python3 dv/campaign/campaign.py plan uc6 --seed $(UC6_SEED) --build $(1) > $(UC6_DIR)/uc6_$(1)/ci/plan.txt
+	$$(call sim_run,dv/top/tb_$(1).f,tb_dcls_top,1,+prog=$$< $(UC6_ARGS) +attitude_in=$(UC6_DIR)/uc6_$(1)/golden.txt +uc6_plan=$(UC6_DIR)/uc6_$(1)/ci/plan.txt,$(UC6_DIR)/uc6_$(1)/ci)
 endef
 $(foreach b,$(UC6_BUILDS),$(eval $(call top_uc6_test,$(b))))
 
