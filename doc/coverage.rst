@@ -625,14 +625,15 @@ Together the cuts save about 500 CPU s of ``make test`` and about 340 CPU s of `
 14 CPU minutes. From the 216 CPU minutes of the rehearsal on fc25151 that gives about 202.
 
 ``.ci/run`` was then rehearsed on 4756df7, which holds these cuts and 38 more tests, on a clean
-clone with an empty ``HOME``. A few test and proof runs shared the machine with it for part of
-the time. It took 32 minutes and 200.6 CPU minutes (11,441 s user, 594 s system), so the budget
-of 200 is missed by 0.6 minute and the half-hour aim by two. ``make test`` ran 512 tests in
-8,029 CPU s (134 CPU minutes, 228 s of them in the shared reference runs), and coverage ran 153
-tests with 2,244 CPU s of builds and 353 of runs, and met its figures (large build 97.6 % lines
-and 97.5 % branches, small build 97.8 % and 97.5 %, 45 of 45 cover points). Every target passed
-but one test, ``top_uc6_small``, whose upset draw had changed with the testbench (README, known
-issues). The builds of the coverage models are now the largest item after ``make test``.
+clone with an empty ``HOME``. A few test and proof runs shared the machine with it for part of the
+time. It took 32 minutes and 200.6 CPU minutes (11,441 s user, 594 s system), so the budget of 200
+is missed by 0.6 minute and the half-hour aim by two. ``make test`` ran 512 tests in 8,029 CPU s
+(134 CPU minutes, 228 s of them in the shared reference runs), and coverage ran 153 tests with
+2,244 CPU s of builds and 353 of runs, and met its figures (large build 97.6 % lines and 97.5 %
+branches, small build 97.8 % and 97.5 %, 45 of 45 cover points). Every target passed but one test,
+``top_uc6_small``, whose upsets were then drawn in the testbench and had changed with its processes
+(the test now takes the campaign script's plan of seed 1). The builds of the coverage models are
+now the largest item after ``make test``.
 
 A second rehearsal on aa85bc5, after that test was mended and with the store drop count change,
 ran alone on the machine. It passed every target in 30 minutes and took 216.7 CPU minutes

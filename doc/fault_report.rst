@@ -40,7 +40,10 @@ Each campaign is a set of seeds, and each seed is one simulation run. The campai
 the run starts: the flop, the bit and the cycle of each flop flip, or the unit, bit, register
 and cycle of each injected arithmetic or register upset. It passes them to the testbench as
 plusargs (``+uc1_flipN``, ``+uc2_flipN``, ``+uc6_upsetN``), and the testbench then draws nothing
-of its own. The simulator seed is fixed at 1 for every run.
+of its own. The simulator seed is fixed at 1 for every run. The script's ``plan`` command prints
+a seed's plusargs without running it, and the CI tests ``top_uc6_large`` and ``top_uc6_small``
+call it when they run and take the plan of seed 1 from it, so they run the same upsets as that
+seed of ``make campaign-uc6``.
 
 The script's generator is its own. Draw number k of seed N of campaign C is taken from the
 SHA-256 digest of the text ``C:N:k``, so a seed plans the same flips whatever the testbench,
@@ -299,7 +302,7 @@ multiplier, divider or register file), a bit of value or residue and a register 
 script, in both builds. ``campaign-uc6`` draws the gaps between upsets (1 to 19,999 cycles), the
 core and the kind of each upset, as the use-case-6 test describes, from cycle 10,000 to
 cycle 640,000, and the testbench leaves out the upsets that come after the program has ended.
-Its plusargs are those of the directed use-case-6 replays.
+Its plusargs are those of the directed use-case-6 replays, and seed 1 is the plan of the CI tests.
 
 Short runs of the method
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -341,6 +344,13 @@ two at a time (``JOBS=2``) on the shared machine, and they give no figure for an
   way with no tag-order event. The campaign run of seed 2 has not been repeated on this RTL.
   ``top_core_rsp_count_upset_small`` replays upset 41, which the small build's requirements
   allow, and passes.
+* ``make campaign-uc6 UC6_CAMPAIGN_RUNS=1`` and ``make test-top_uc6_large``, ``test-top_uc6_small``
+  on a3e7fcf (the campaign on the same files before they were committed): seed 1 plans 63 upsets, of which 57 come before the program's end (15 ALU, 7
+  shifter, 8 multiplier, 8 divider, 8 register file, 11 core flops). The plans that the tests
+  read equal those recorded by the campaign runs, and each test logged the same upsets and
+  figures as the campaign run of its build: 40 retries, no rollback, watchdog expiry or core
+  reset, 0.000000 degree off in the large build and 0.000459 degree in the small build, without
+  the watchdog allowance.
 
 ``make campaign-replay CAMPAIGN=block SEED=2`` was run twice after the campaign run of that
 seed. Both replays planned the flips that the campaign run recorded, and their logs were equal to

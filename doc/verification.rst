@@ -428,12 +428,15 @@ Test plan
      - Checkpointing switched at a commit in a rollback, interrupt mask after the rollback.
    * - ``top_uc6_<build>``
      - Use case 6 in CI: a fault-free run of ``control_slew`` (the control law with the watchdog
-       on) with the plant writes the end attitude, then a run with one upset per 10,000 cycles on
-       average (results of the ALU, shifter, multiplier and divider, register entries, core
-       flops, in either core of the large build) must end within 0.01 degree of it, with the
-       wheel streams, the reference model and the fault log as for use case 2.
-     - The closed loop under a steady upset rate, including a watchdog expiry, core reset and
-       resumed slew.
+       on) with the plant writes the end attitude. A run with the upsets of campaign seed 1
+       (results of the ALU, shifter, multiplier and divider, register entries, core flops, in
+       either core of the large build) must then end within 0.01 degree of it, with the wheel
+       streams, the reference model and the fault log as for use case 2. The test prints the
+       seed's plan with the campaign script when it runs and passes it as ``+uc6_plan``, so it
+       runs the upsets that ``make campaign-uc6`` runs for seed 1. Neither build takes the
+       watchdog allowance.
+     - The closed loop under a steady upset rate. Seed 1 gives no watchdog expiry in either
+       build, so the reboot and the resumed slew are left to ``top_core_rsp_count_upset_small``.
    * - ``top_uc6_reg_hang_large``
      - The stall of the use-case-6 campaign replayed alone: bit 0 of the checker's x24, which
        holds the address of ``PERIOD_COUNT`` in the main loop, is flipped between two control
@@ -689,15 +692,17 @@ Test plan
 build against the fault-free streams of ``top_uc1_<build>``, with a summary line per build and
 the escapes listed by kind.
 
-The use-case-6 runs draw the gap to the next upset uniformly from 1 to 19,999 cycles, from the
-start of the cores until the program has ended, and the kind of upset uniformly from six: a flip
-of the next result of the ALU, the shifter, the multiplier or the divider, or of a register entry
-(each through ``INJ_SEL`` and ``INJ_FIRE``, random bit of value or residue), or a flip of one bit
-of a core register from the earlier list of 50 (the registers of ``+uc2_population=legacy``). In
-the large build each upset picks the main or the checker core at random. Runs of different
-length are compared at one time: the end attitude is the plant's quaternion at plant step 950
-(608,000 cycles after the start), and the program must have ended before then. The deviation is
-the rotation angle between that quaternion and the fault-free one.
+The campaign script plans the upsets of a use-case-6 run, and the testbench draws none. The script
+draws the gap to the next upset uniformly from 1 to 19,999 cycles, from cycle 10,000 (the cores
+have started by then) to cycle 640,000, and the kind of upset uniformly from six: a flip of the
+next result of the ALU, the shifter, the multiplier or the divider, or of a register entry (each
+through ``INJ_SEL`` and ``INJ_FIRE``, random bit of value or residue), or a flip of one bit of a
+core register from the earlier list of 50 (the registers of ``+uc2_population=legacy``). In the
+large build each upset picks the main or the checker core at random. The small build draws the same
+gaps and kinds for a seed. The testbench leaves out the upsets planned after the program has ended.
+Runs of different length are compared at one time: the end attitude is the plant's quaternion at
+plant step 950 (608,000 cycles after the start), and the program must have ended before then. The
+deviation is the rotation angle between that quaternion and the fault-free one.
 
 The program, ``control_slew``, runs the control law of ``control_law`` in the main loop a flight
 program would have. At start it sets the watchdog window to half a control period (5,000
@@ -730,10 +735,12 @@ passed with neither (23,000 in the small build, where only the watchdog sees a s
 ``make campaign-uc6`` runs 30 seeds on each build outside CI (``UC6_CAMPAIGN_BUILDS`` picks one)
 and prints for each build the upsets by kind, the retries, rollbacks, core resets, watchdog
 expiries and runs in safe mode, and the mean and worst deviation. Every upset is logged with its
-cycle, core and name. ``+uc6_upset0=CYCLE:CORE:WHAT:BIT``, then ``uc6_upset1`` and so on, replays
-such a list with nothing drawn. WHAT is a flop name as logged, ``ALU``, ``SHIFT``, ``MUL``,
+cycle, core and name. ``+uc6_upset0=CYCLE:CORE:WHAT:BIT``, then ``uc6_upset1`` and so on, passes
+such a list to the testbench. WHAT is a flop name as logged, ``ALU``, ``SHIFT``, ``MUL``,
 ``DIV``, or ``x`` with a register number, and ``+uc6_recover`` fails the replay on a watchdog
-expiry or a core reset.
+expiry or a core reset. ``+uc6_plan=FILE`` reads the same plusargs from a file, one a line, as
+the script prints them for a seed (for example ``python3 dv/campaign/campaign.py plan uc6
+--seed 1 --build small``). A loop run with upsets but with no plan fails.
 
 The use-case-2 runs flip one flop bit once per control step, at a random point in the first 800
 cycles after the sample-set interrupt. The bit is drawn uniformly from every flop bit of both
