@@ -453,6 +453,13 @@ Test plan
      - The small build's watchdog as the only detector of a core control upset. The upset raises
        no event, the watchdog expires 20,346 cycles later, and the lost control step leaves the
        attitude 0.106 degree off, which the small build's requirements allow.
+   * - ``top_fetch_skip_upset_small``
+     - Upset 5 of the small-build run that the testbench drew for itself before the CI runs took
+       the campaign's plan: bit 0 of the main core's ``u_fetch.skip_q`` at cycle 70,324, alone.
+       The end attitude must be within 0.01 degree of the fault-free run, with no allowance.
+     - A core control upset in the small build that the watchdog does not see. The core skips an
+       instruction, no event is raised, the wrong path still services the watchdog, and the slew
+       ends 0.164 degree off. Known failure.
    * - ``top_core_tag_upset_small``
      - Upset 58 of the same seed alone: bit 6 of the main core's ``tag_q`` at cycle 570,181.
        With ``+uc6_recover`` there must be no watchdog expiry, no core reset and at least one
