@@ -22,6 +22,13 @@ module dor_ahb_sub
     bit          err;
   } write_t;
 
+  // Reads in the order of their address phases; done is set when the data phase ends
+  typedef struct {
+    logic [31:0] addr;
+    bit          done;
+    bit          err;
+  } read_t;
+
   // Settings, changed by the test
   int unsigned wait_min = 0;
   int unsigned wait_max = 0;
@@ -35,6 +42,7 @@ module dor_ahb_sub
   // Observations
   logic [31:0] memory[logic [29:0]];
   write_t writes[$];
+  read_t reads[$];
   bit mailbox_written;
   logic [31:0] mailbox_value;
   int unsigned fifo_pops;
@@ -117,10 +125,14 @@ module dor_ahb_sub
         end else begin
           read_count++;
           if (data_addr[31:2] == FifoDevAddr[31:2]) fifo_pops++;
+          if (reads.size() > 0) reads[$].done = 1'b1;
         end
         phase <= IDLE;
       end
-      if (phase == ERROR_SECOND) phase <= IDLE;
+      if (phase == ERROR_SECOND) begin
+        if (!data_write && reads.size() > 0) reads[$].done = 1'b1;
+        phase <= IDLE;
+      end
 
       // A write answered with ERROR still left the manager; its data is on the bus now
       if (phase == ERROR_FIRST && data_write) begin
@@ -136,6 +148,7 @@ module dor_ahb_sub
         wait_left = (wait_max > wait_min) ? wait_min + $urandom_range(wait_max - wait_min)
                                           : wait_min;
         if (stuck_enable && haddr_i[31:2] == stuck_addr[31:2]) stuck <= 1'b1;
+        if (!hwrite_i) reads.push_back('{addr: haddr_i, done: 1'b0, err: in_error_range(haddr_i)});
         if (in_error_range(haddr_i)) begin
           phase <= ERROR_FIRST;
           hready_o <= 1'b0;
