@@ -159,6 +159,7 @@ package dor_tlm_pkg;
     int unsigned core_resets;
     int unsigned retry_limits;
     int unsigned wait_limits;         // retries whose wait for idle loads ran out
+    int unsigned restore_limits;      // rollbacks whose wait for idle loads ran out
     int unsigned safe_entries;
     longint unsigned safe_cycle;      // cycle of the event that entered safe mode
     int unsigned flags_by_tag[int unsigned];
@@ -355,19 +356,42 @@ package dor_tlm_pkg;
       end
     endfunction
 
-    // A flag whose retry finds a load still outstanding when its wait for idle loads runs out.
-    // The flag is logged and the wait ends in ERR_RETRY_LIMIT, with no retry.
-    function automatic void retry_wait_expired(longint unsigned cycle);
-      if (state inside {LADDER_HOLD, LADDER_SAFE}) return;
-      wait_limits++;
-      expect_entry(ERR_RESIDUE, '0, '0);
-      raise(ERR_RETRY_LIMIT, '0, '0, cycle);
+    // Loads that hold the retry's and the rollback's wait for idle loads: TCM loads and device
+    // loads (register fabric and AHB devices) that passed their gate. A load from AHB memory
+    // never holds either wait, because the rewind voids it and drops its answer.
+    function automatic bit load_holds_wait(region_e region);
+      return region inside {REGION_ITCM, REGION_DTCM, REGION_DEV, REGION_AHB_DEV};
     endfunction
 
-    // A rollback whose wait for idle loads runs out (255 cycles in WAIT) restores nothing and
-    // reports ERR_CKPT_RESTORE with all ones as detail, a reset-class error
-    function automatic void restore_wait_expired(longint unsigned cycle);
+    // End of a flag's wait for idle loads, 16 cycles from the flush. open holds the region of
+    // every load issued before the flag and not answered by then. A load that holds the wait
+    // makes it run out: the flag is logged and the wait ends in ERR_RETRY_LIMIT, with no retry.
+    function automatic bit retry_wait_end(region_e open[$], longint unsigned cycle);
+      region_e holding[$] = open.find with (load_holds_wait(item));
+      if (holding.size() == 0 || state inside {LADDER_HOLD, LADDER_SAFE}) return 1'b0;
+      wait_limits++;
+      step($sformatf("retry wait runs out on a %s load", holding[0].name()));
+      expect_entry(ERR_RESIDUE, '0, '0);
+      raise(ERR_RETRY_LIMIT, '0, '0, cycle);
+      return 1'b1;
+    endfunction
+
+    // End of a rollback's WAIT, 255 cycles from the request, with the loads issued before the
+    // request and not answered by then. A load that holds it makes the rollback restore nothing
+    // and report ERR_CKPT_RESTORE with all ones as detail, a reset-class error.
+    function automatic bit restore_wait_end(region_e open[$], longint unsigned cycle);
+      region_e holding[$] = open.find with (load_holds_wait(item));
+      if (holding.size() == 0) return 1'b0;
+      restore_limits++;
+      step($sformatf("rollback wait runs out on a %s load", holding[0].name()));
       raise(ERR_CKPT_RESTORE, '1, '1, cycle);
+      return 1'b1;
+    endfunction
+
+    // A data phase that times out. The AHB manager raises ERR_AHB_TIMEOUT with its address, also
+    // for a read that a rewind made dead, whose answer the data router drops without an event.
+    function automatic void ahb_timeout(logic [31:0] addr, longint unsigned cycle);
+      raise(ERR_AHB_TIMEOUT, addr, '1, cycle);
     endfunction
 
     // A residue flag. SYS.RETRIES counts the retries that flags start: the first and second flag
@@ -625,8 +649,9 @@ package dor_tlm_pkg;
     endfunction
 
     function automatic void report();
-      $display("model: %0d retries, %0d retry limits, %0d retry waits expired, %0d rollbacks, %0d core resets, %0d safe-mode entries, %0d log entries predicted",
-               retries, retry_limits, wait_limits, rollbacks, core_resets, safe_entries, expected.size());
+      $display("model: %0d retries, %0d retry limits, %0d retry waits and %0d rollback waits expired, %0d rollbacks, %0d core resets, %0d safe-mode entries, %0d log entries predicted",
+               retries, retry_limits, wait_limits, restore_limits, rollbacks, core_resets, safe_entries,
+               expected.size());
       if (irq_rule) begin
         $display("model: %0d interrupt entries verified, %0d of them against the interrupt rule",
                  irq_entries, irq_entries_masked);

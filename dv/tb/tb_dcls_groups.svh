@@ -21,6 +21,7 @@
 `include "tb_scn_settings.svh"
 `include "tb_scn_budget.svh"
 `include "tb_scn_path.svh"
+`include "tb_scn_ahbrecord.svh"
 `include "tb_scn_uc3worst.svh"
 `include "tb_scn_uc3irq.svh"
 `include "tb_scn_storedrop.svh"

@@ -19,25 +19,10 @@
     return name inside {"uc3_ahb_load", "uc3_ahb_load_alone"};
   endfunction
 
-  // With the load behind the add, each flag finds the load at the AHB port, where it takes at
-  // least its 200 wait states. When no AHB read completes within the retry's wait for idle loads
-  // (16 cycles from the flush), the flag must end in ERR_RETRY_LIMIT with no retry. The rollback
-  // that follows waits for the same load, and when no read completes within its 255 cycles in
-  // WAIT, it must end in ERR_CKPT_RESTORE. The model is told at the end of each wait, from what
-  // the AHB pins showed, and a read that completes within a few cycles of either end leaves the
-  // case undecided, which fails the test.
-  localparam int unsigned RetryWaitCycles = 16;
-  localparam int unsigned RestoreWaitCycles = 255;
-  localparam int unsigned LoadJudgeSlack = 4;
-
-  // One entry per flag. The request is 0 for a rung that asked for no rollback.
+  // With the load behind the add, each flag finds the load outstanding, at the AHB port or
+  // queued behind the released stores. The model judges every retry's and rollback's wait from
+  // the reads the pins left open (recovery_wait_watch), and a load from AHB memory holds none.
   longint load_flag_at[$];
-  longint load_read_at[$];
-  longint load_request_at[$];
-  bit load_held[$];
-  bit load_flag_judged[$];
-  bit load_wait_judged[$];
-  int unsigned load_restore_expired;
 
   // +drain_bound=N programs DRAIN_BOUND for a measurement of the path against it. Without it
   // the register keeps its reset value.
@@ -78,49 +63,12 @@
     end
   endtask
 
-  // Flags, the first AHB read completed after each and the rollback request of its rung. The
-  // flag's retry waits from the cycle after the flush, and the rollback's WAIT from the cycle
-  // after the request.
   task automatic uc3load_watch();
-    int unsigned reads_seen = ahb.read_count;
     forever begin
       @(posedge clk);
-      if (ahb.read_count != reads_seen) begin
-        reads_seen = ahb.read_count;
-        foreach (load_read_at[i]) if (load_read_at[i] < 0) load_read_at[i] = cycle;
-      end
-      foreach (load_flag_at[i]) begin
-        if (!load_flag_judged[i] && cycle >= load_flag_at[i] + 1 + RetryWaitCycles) begin
-          load_flag_judged[i] = 1'b1;
-          load_held[i] = load_read_at[i] < 0;
-          if (load_held[i]) model.retry_wait_expired(cycle);
-        end
-        if (load_held[i] && load_request_at[i] < 0 && dut.rollback_req) load_request_at[i] = cycle;
-        if (load_request_at[i] > 0 && !load_wait_judged[i] &&
-            cycle >= load_request_at[i] + 1 + RestoreWaitCycles) begin
-          load_wait_judged[i] = 1'b1;
-          if (load_read_at[i] < 0) begin
-            load_restore_expired++;
-            model.restore_wait_expired(cycle);
-          end
-        end
-      end
-      if (rst_n && por_done && scoreboard.enable && !core_reset && dut.flag.valid) begin
-        // A rung that ended without a rollback request (the budget spent) takes none later
-        foreach (load_request_at[i]) if (load_request_at[i] < 0) load_request_at[i] = 0;
-        load_flag_at.push_back(cycle);
-        load_read_at.push_back(-1);
-        load_request_at.push_back(-1);
-        load_held.push_back(1'b0);
-        load_flag_judged.push_back(1'b0);
-        load_wait_judged.push_back(1'b0);
-      end
+      if (rst_n && por_done && scoreboard.enable && !core_reset && dut.flag.valid) load_flag_at.push_back(cycle);
     end
   endtask
-
-  function automatic bit uc3load_near(longint seen, longint bound);
-    return seen >= 0 && seen + LoadJudgeSlack >= bound && seen <= bound + LoadJudgeSlack;
-  endfunction
 
   task automatic uc3worst_fire();
     host_write(SafInjSel, inj_sel(InjCoreMain, int'(INJ_ALU), 3, 0));
@@ -158,6 +106,7 @@
     if (uc3load_owns(test_name)) begin
       fork
         uc3load_watch();
+        recovery_wait_watch();
       join_none
     end
     wait (safe_mode);
@@ -186,29 +135,24 @@
                worst_rewind_rollback[i] ? "rollback" : "retry");
     end
     foreach (load_flag_at[i]) begin
-      longint read = load_read_at[i];
-      longint request = load_request_at[i];
-      $display("%s: +%0d flag, rollback request %0s, next AHB read completed %0s", test_name,
-               load_flag_at[i] - onset, request <= 0 ? "none" : $sformatf("+%0d", request - onset),
-               read < 0 ? "never" : $sformatf("%0d cycles after the flag", read - load_flag_at[i]));
-      if (!load_held[i]) fail($sformatf("case not reached: an AHB read completed within the retry's wait after the flag at cycle %0d",
-                                        load_flag_at[i]));
-      if (uc3load_near(read, load_flag_at[i] + 1 + RetryWaitCycles) ||
-          (request > 0 && uc3load_near(read, request + 1 + RestoreWaitCycles))) begin
-        fail($sformatf("undecided: the AHB read after the flag at cycle %0d completed at %0d, at the end of a wait",
-                       load_flag_at[i], read));
-      end
+      string text;
+      bit outstanding = mem_load_outstanding(load_flag_at[i], onset, text);
+      $display("%s: +%0d flag, %s", test_name, load_flag_at[i] - onset, text);
+      if (i == 0 && !outstanding) fail("case not reached: the AHB memory load was not outstanding at the first flag");
     end
     $display("%s: +%0d core reset, +%0d reboot, +%0d safe pattern", test_name, worst_reset_at - onset,
              core_reset_fall.size() > 0 ? core_reset_fall[0] - onset : -1, safe_rise - onset);
     if (core_reset_fall.size() != 1) fail("the ladder did not reach safe mode through one core reset");
-    if (test_name inside {"uc3_worst", "uc3_ahb_load_alone"} && rollbacks_seen != 4) begin
+    if (rollbacks_seen != 4) begin
       fail($sformatf("%0d rollbacks, the longest path takes four", rollbacks_seen));
     end
     if (uc3load_owns(test_name)) begin
       $display("MEASURE %s: %0d flags, %0d retry waits and %0d rollback waits expired, %0d retries, %0d rollbacks requested and %0d restored",
-               test_name, load_flag_at.size(), model.wait_limits, load_restore_expired, model.retries, model.rollbacks,
-               rollbacks_seen);
+               test_name, load_flag_at.size(), retry_waits_expired, restore_waits_expired, model.retries,
+               model.rollbacks, rollbacks_seen);
+      if (rollbacks_seen != model.rollbacks) begin
+        fail($sformatf("%0d rollbacks restored, the model orders %0d", rollbacks_seen, model.rollbacks));
+      end
       if (load_flag_at.size() == 0) fail("no residue flag seen");
     end
 
