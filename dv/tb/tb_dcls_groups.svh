@@ -22,6 +22,7 @@
 `include "tb_scn_budget.svh"
 `include "tb_scn_path.svh"
 `include "tb_scn_ahbrecord.svh"
+`include "tb_scn_ahbload.svh"
 `include "tb_scn_uc3worst.svh"
 `include "tb_scn_uc3irq.svh"
 `include "tb_scn_storedrop.svh"
@@ -55,6 +56,7 @@
     settings_configure();
     budget_configure();
     path_configure();
+    ahbload_configure();
     uc3worst_configure();
     uc3irq_configure();
     storedrop_configure();
@@ -91,6 +93,7 @@
     if (!handled) settings_run(handled);
     if (!handled) budget_run(handled);
     if (!handled) path_run(handled);
+    if (!handled) ahbload_run(handled);
     if (!handled) uc3worst_run(handled);
     if (!handled) uc3irq_run(handled);
     if (!handled) storedrop_run(handled);
@@ -126,6 +129,7 @@
     settings_finish();
     budget_finish();
     path_finish();
+    ahbload_finish();
     uc3worst_finish();
     uc3irq_finish();
     storedrop_finish();
