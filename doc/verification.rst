@@ -406,13 +406,36 @@ Test plan
      - Use case 3 with a load of AHB memory behind every execution of the stuck add (review row
        R10-2), at 200 wait states. The program ``uc3_ahb_load`` is ``uc3_worst`` with the load
        added, and ``uc3_ahb_load_alone`` leaves out the twelve stores, so that the load has the
-       bus to itself. The load leaves before the add's flag, and the testbench tells the model
-       from the AHB pins when the retry's or the rollback's wait for idle loads ran out. A read
-       answered within four cycles of the end of a wait leaves the case undecided and fails the
-       test. The log must match the model, each ``ERR_STORE_DROP`` detail must equal the stores
-       that the scoreboard saw dropped (none without the stores), and the safe pattern must come
-       within 2,000 cycles of the first flag. Known failure of the second test, see below.
+       bus to itself. The load leaves before the add's flag, and the test fails unless it is
+       still unanswered at the first flag. At the end of each retry's and rollback's wait for
+       idle loads the testbench gives the model the reads that the AHB pins left open, and the
+       model decides by their region whether the wait ran out. A load from AHB memory holds
+       neither wait. A read that would hold one and is answered within four cycles of its end
+       leaves the case undecided and fails the test. As for ``top_uc3_worst_<build>``, the log
+       must match the model, the path must take four rollbacks and one core reset, each
+       ``ERR_STORE_DROP`` detail must equal the stores that the scoreboard saw dropped (none
+       without the stores), and the safe pattern must come within 2,000 cycles of the first
+       flag. See below.
      - Loads that hold the retry and the rollback.
+   * - ``top_ahb_load_retry_<build>``
+     - Review row R10-2. The program ``ahb_load_recovery`` releases a wheel command to every
+       wheel, runs the region of ``uc3_worst`` with the AHB load behind its add, and releases a
+       second command. The bus runs at 200 wait states, so the load waits behind the twelve
+       released stores. The testbench fires one ALU flip once the main core is in the region,
+       so the add takes it. The test fails unless the load, seen leaving the main core, is still
+       unanswered by the AHB pins at the flag and at the retry's rewind, and prints both cycles.
+       Exactly one retry, no rollback, no core reset and no ``ERR_CKPT_RESTORE``, the log equal
+       to the model's, and the wheel frames and AHB writes equal to a fault-free run of the same
+       build and settings.
+     - A transient flag before an outstanding AHB memory load is retried.
+   * - ``top_ahb_load_rollback_<build>``
+     - As ``top_ahb_load_retry_<build>`` with no flip. Forty cycles after the load leaves the
+       main core, the host raises ``ERR_INJECT`` at the rollback class through ``INJ_EVENT``,
+       while the load waits behind the stores. The load must be unanswered at the event and at
+       the rollback's rewind. Exactly one rollback, no retry, no core reset and no
+       ``ERR_CKPT_RESTORE``, the log equal to the model's, and the streams equal to the
+       fault-free run.
+     - A rollback with an outstanding AHB memory load.
    * - ``top_ckpt_off_rollback_irq_<build>``
      - Review row R10-1. The program ``ckpt_off_irq`` switches checkpointing off through
        ``CKPT_CTRL`` in eleven trials, each just after a control tick. The testbench raises
@@ -926,8 +949,36 @@ stores at the core reset and 8 at the safe-mode entry, and each ``ERR_STORE_DROP
 the count that the scoreboard saw dropped. The test passes in both builds, under Verilator too with
 the same figures, and the review's estimate of about 2,380 cycles for this program does not hold,
 because it assumed that the rollback gets the load's answer. By the same rules a single transient
-flag on an instruction followed by such a load would cost a core reset instead of a retry. No test
-runs that case.
+flag on an instruction followed by such a load costs a core reset instead of a retry.
+
+Review row R10-2 takes loads from AHB memory out of both waits, and the model follows it: only TCM
+loads and device loads that passed their gate hold a retry or a rollback. Both tests therefore
+expect the path of ``top_uc3_worst_<build>`` with its four rollbacks. ``top_ahb_load_retry_<build>``
+and ``top_ahb_load_rollback_<build>`` run the two single-fault cases over the same load, queued
+behind the twelve stores. On the RTL of commit 4ee498f, before the change, all four tests fail in
+both builds, as expected:
+
+.. list-table:: Load tests on the design before R10-2
+   :header-rows: 1
+
+   * - Target
+     - Printed (large, small)
+     - First difference from the model
+   * - ``test-top_uc3_ahb_load_alone_<build>``
+     - safe pattern 2,087 and 2,085 cycles after the first flag
+     - the first retry's wait ran out on the load, so no retry was seen
+   * - ``test-top_uc3_ahb_load_<build>``
+     - safe pattern 1,169 and 1,167 cycles after the first flag, no rollback restored
+     - ``ERR_CKPT_RESTORE`` after the first flag, where the model expects a retry
+   * - ``test-top_ahb_load_retry_<build>``
+     - load issued 2 cycles before the flag and answered 1,807 and 1,805 cycles after it, no
+       retry, one core reset
+     - ``ERR_RETRY_LIMIT`` and ``ERR_CKPT_RESTORE``, then AHB write 5 differs from the
+       fault-free run (the rebooted program's first store)
+   * - ``test-top_ahb_load_rollback_<build>``
+     - load issued 41 cycles before the event and answered 1,768 and 1,766 cycles after it, no
+       rollback restored, one core reset
+     - ``ERR_CKPT_RESTORE`` 259 cycles after ``ERR_INJECT``, then the same AHB write differs
 
 The interrupt-entry hold in the small build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
