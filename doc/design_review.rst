@@ -1452,7 +1452,8 @@ written yet (``planned``).
        ahead of it the load never reaches the bus, every rollback's wait runs out and ends in
        ``ERR_CKPT_RESTORE``, and the safe pattern comes after 1,169 cycles. Not waiting for a
        memory load and dropping its late answer, as after a core reset, would remove the term.
-     - Top-level ``top_uc3_ahb_load_<build>`` and ``top_uc3_ahb_load_alone_<build>``.
+     - Top-level ``top_uc3_ahb_load_<build>``, ``top_uc3_ahb_load_alone_<build>``,
+       ``top_ahb_load_retry_<build>`` and ``top_ahb_load_rollback_<build>``.
      - fails (``_alone``)
    * - R10-3
      - The collector codes {class, detail, parity} from the source's single detail register. A
