@@ -472,7 +472,7 @@
   // window enters safe mode.
   task automatic scenario_hready();
     wait (ahb.stuck);
-    model.raise(ERR_AHB_TIMEOUT, 32'h8000_0300, '1, cycle);
+    model.ahb_timeout(32'h8000_0300, cycle);
     model.raise(ERR_WDOG, WdogLate | WdogTimeoutCycles, '1, cycle);
     wait (core_reset_fall.size() == 1);
     model.raise(ERR_WDOG, WdogLate | WdogTimeoutCycles, '1, cycle);
