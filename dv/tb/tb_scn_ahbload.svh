@@ -121,7 +121,10 @@
     longint rollback_at = -1;
     int unsigned retries_seen = 0;
     int unsigned rollbacks = 0;
+    string onset_name;
     if (!ahbload_owns(test_name)) return;
+    if (test_name == "ahb_load_retry") onset_name = "flag";
+    else onset_name = "event";
     repeat (AhbLoadSettle) @(posedge clk);
     if ($value$plusargs("stream_out=%s", path)) write_stream(path);
     if ($value$plusargs("ahb_out=%s", path)) uc2_write_ahb(path);
@@ -136,18 +139,18 @@
     onset = (test_name == "ahb_load_retry") ? ahbload_flag_at : ahbload_event_at;
     $display("MEASURE %s: %0d retries, %0d rollbacks, %0d core resets, %0d AHB writes done at the %s",
              test_name, retries_seen, rollbacks, core_resets_seen - ahbload_resets_before,
-             ahbload_writes_at_onset, test_name == "ahb_load_retry" ? "flag" : "event");
+             ahbload_writes_at_onset, onset_name);
     if (!ahbload_clean) begin
       if (onset < 0) begin
-        fail(test_name == "ahb_load_retry" ? "no residue flag seen" : "no event raised");
+        fail($sformatf("no %s seen", onset_name));
       end else begin
         // The load must be outstanding at the flag or the event, and at the rewind that follows
         bit at_onset = mem_load_outstanding(onset, onset, text);
-        $display("%s: %s at +0: %s", test_name, test_name == "ahb_load_retry" ? "flag" : "event", text);
+        $display("%s: %s at +0: %s", test_name, onset_name, text);
         if (!at_onset) fail("case not reached: the AHB memory load was not outstanding at the onset");
         foreach (ahbload_rewind_at[i]) begin
           bit at_rewind = mem_load_outstanding(ahbload_rewind_at[i], onset, text);
-          $display("%s: %s rewind at +%0d: %s", test_name, ahbload_rewind_rollback[i] ? "rollback" : "retry",
+          $display("%s: %s rewind at +%0d: %s", test_name, rewind_name(ahbload_rewind_rollback[i]),
                    ahbload_rewind_at[i] - onset, text);
           if (i == 0 && !at_rewind) fail("case not reached: the AHB memory load was answered before the first rewind");
         end

@@ -81,6 +81,12 @@
     return -1;
   endfunction
 
+  // Literals of two lengths in a conditional print with leading blanks under Verilator
+  function automatic string rewind_name(bit rollback);
+    if (rollback) return "rollback";
+    return "retry";
+  endfunction
+
   function automatic string relative_cycle(longint at, longint onset);
     return (at < onset) ? $sformatf("-%0d", onset - at) : $sformatf("+%0d", at - onset);
   endfunction
@@ -144,9 +150,9 @@
           end
           near = ahb_read_near_end(recovery_waits[i].start, recovery_waits[i].stop, LoadJudgeSlack);
           if (near >= 0) begin
-            fail($sformatf("undecided: the AHB read of %08h answered at cycle %0d, at the end of the %s wait ending at %0d",
+            fail($sformatf("undecided: the AHB read of %08h answered at cycle %0d, at the end of the %s wait, which ends at %0d",
                            ahb.reads[near].addr, ahb_read_done[near],
-                           recovery_waits[i].rollback ? "rollback's" : "retry's", recovery_waits[i].stop));
+                           rewind_name(recovery_waits[i].rollback), recovery_waits[i].stop));
           end
         end
       end
