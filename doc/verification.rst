@@ -955,30 +955,34 @@ Review row R10-2 takes loads from AHB memory out of both waits, and the model fo
 loads and device loads that passed their gate hold a retry or a rollback. Both tests therefore
 expect the path of ``top_uc3_worst_<build>`` with its four rollbacks. ``top_ahb_load_retry_<build>``
 and ``top_ahb_load_rollback_<build>`` run the two single-fault cases over the same load, queued
-behind the twelve stores. On the RTL of commit 4ee498f, before the change, all four tests fail in
-both builds, as expected:
+behind the twelve stores. On the RTL of commit 4ee498f, before the change, all eight runs fail,
+as expected, and Verilator prints the same cycles as the default simulator. In every run the retry's
+or the rollback's wait ran out on the load, which the model no longer allows, so the model predicts
+no ``ERR_RETRY_LIMIT`` without a retry and no ``ERR_CKPT_RESTORE``, and the fault log differs.
 
 .. list-table:: Load tests on the design before R10-2
    :header-rows: 1
 
    * - Target
      - Printed (large, small)
-     - First difference from the model
+     - Further failures
    * - ``test-top_uc3_ahb_load_alone_<build>``
-     - safe pattern 2,087 and 2,085 cycles after the first flag
-     - the first retry's wait ran out on the load, so no retry was seen
+     - safe pattern 2,087 and 2,085 cycles after the first flag, the first load answered 202
+       cycles after the flag, no retry, four rollbacks
+     - over 2,000 cycles, rollbacks that the model did not order
    * - ``test-top_uc3_ahb_load_<build>``
-     - safe pattern 1,169 and 1,167 cycles after the first flag, no rollback restored
-     - ``ERR_CKPT_RESTORE`` after the first flag, where the model expects a retry
+     - safe pattern 1,169 and 1,167 cycles after the first flag, the load never answered before
+       the core reset, ``ERR_CKPT_RESTORE`` after each of the two flags
+     - no rollback, where the longest path takes four
    * - ``test-top_ahb_load_retry_<build>``
-     - load issued 2 cycles before the flag and answered 1,807 and 1,805 cycles after it, no
-       retry, one core reset
-     - ``ERR_RETRY_LIMIT`` and ``ERR_CKPT_RESTORE``, then AHB write 5 differs from the
-       fault-free run (the rebooted program's first store)
+     - load issued 2 cycles before the flag and answered 1,807 and 1,805 cycles after it,
+       ``ERR_RETRY_LIMIT`` 17 cycles after the flag, no retry, one core reset
+     - no retry, ``ERR_CKPT_RESTORE``, wheel frames and AHB writes differ from the fault-free run
+       from the rebooted program on (AHB write 5)
    * - ``test-top_ahb_load_rollback_<build>``
-     - load issued 41 cycles before the event and answered 1,768 and 1,766 cycles after it, no
-       rollback restored, one core reset
-     - ``ERR_CKPT_RESTORE`` 259 cycles after ``ERR_INJECT``, then the same AHB write differs
+     - load issued 41 cycles before the event and answered 1,768 and 1,766 cycles after it,
+       ``ERR_CKPT_RESTORE`` 259 cycles after ``ERR_INJECT``, one core reset
+     - no rollback restored, the same stream differences
 
 The interrupt-entry hold in the small build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
