@@ -65,10 +65,11 @@ module dor_ahb_mgr
           wdata: req_i.wdata
       };
 
-  // Every register but the write data of the data phase and the event address is kept in
-  // three copies. The skid buffer and address phase hold a released store or the address of a
-  // device read, and the response holds the read itself, so a single upset must not change
-  // them. The write data drives HWDATA directly and is the one stage left single.
+  // Every register but the address of the data phase and the event address is kept in three
+  // copies. The skid buffer and address phase hold a released store or the address of a device
+  // read, and the response holds the read itself, so a single upset must not change them. The
+  // write data of the data phase has a triplicated register of its own, whose vote drives
+  // HWDATA.
   typedef struct packed {
     logic                active;
     logic                skid_valid;
@@ -103,6 +104,8 @@ module dor_ahb_mgr
   logic                    data_write_q;
   word_t                   data_addr_q;
   word_t                   hwdata_q;
+  logic                    hwdata_mismatch;
+  logic                    state_mismatch;
 
   // Timeout
   logic     [TimeoutW-1:0] wait_q;
@@ -252,7 +255,7 @@ module dor_ahb_mgr
     .en_i      (1'b1),
     .d_i       (state_d),
     .q_o       (state_q),
-    .mismatch_o(tmr_mismatch_o)
+    .mismatch_o(state_mismatch)
   );
 
   // Event address, single like the detail of every error event
@@ -266,13 +269,29 @@ module dor_ahb_mgr
     end
   end
 
-  // Data path, not reset
+  // Address of the data phase, not reset
   always_ff @(posedge clk_i) begin
     if (hready_i) begin
       data_addr_q <= addr_q.addr;
-      hwdata_q    <= addr_q.wdata;
     end
   end
+
+  // Write data of the data phase, loaded at the end of every address phase and held while
+  // HREADY is low. Unlike the address it is reset, because dor_tmr_reg always is, so HWDATA reads
+  // zero before the first transfer.
+  dor_tmr_reg #(
+    .Width     ($bits(word_t)),
+    .ResetValue('0)
+  ) u_hwdata (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (hready_i),
+    .d_i       (addr_q.wdata),
+    .q_o       (hwdata_q),
+    .mismatch_o(hwdata_mismatch)
+  );
+
+  assign tmr_mismatch_o = state_mismatch || hwdata_mismatch;
 
   // Bus outputs
   assign haddr_o       = addr_q.addr;

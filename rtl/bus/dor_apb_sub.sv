@@ -101,6 +101,8 @@ module dor_apb_sub
   logic     [NumBytes-1:0] strb_q;
   logic                    slverr_q;
   word_t                   rdata_q;
+  word_t                   rdata_d;
+  logic                    rdata_load;
 
   assign state_q  = ctrl_q.state;
   assign target_q = ctrl_q.target;
@@ -113,8 +115,9 @@ module dor_apb_sub
   // Copy mismatches of the triplicated registers
   logic ctrl_mismatch;
   logic capture_mismatch;
+  logic rdata_mismatch;
 
-  assign tmr_mismatch_o = ctrl_mismatch || capture_mismatch;
+  assign tmr_mismatch_o = ctrl_mismatch || capture_mismatch || rdata_mismatch;
 
   // Transfer capture and sequencing
   target_e target;
@@ -221,14 +224,24 @@ module dor_apb_sub
     .mismatch_o(capture_mismatch)
   );
 
-  // Read data, the last stage before PRDATA
-  always_ff @(posedge clk_i) begin
-    if (state_q == ST_IDLE) begin
-      rdata_q <= '0;
-    end else if (state_q == ST_WAIT && rsp_valid && !write_q) begin
-      rdata_q <= rsp_rdata;
-    end
-  end
+  // Read data, the last stage before PRDATA, triplicated: an upset in the cycle of PREADY
+  // would hand the host a wrong word. It is cleared while idle, as before, and also by the
+  // reset now.
+  assign rdata_load = (state_q == ST_IDLE) || (state_q == ST_WAIT && rsp_valid && !write_q);
+  assign rdata_d    = (state_q == ST_IDLE) ? '0 : rsp_rdata;
+
+  dor_tmr_reg #(
+    .Width     ($bits(word_t)),
+    .ResetValue('0),
+    .CheckKnown(1'b0)
+  ) u_rdata (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (rdata_load),
+    .d_i       (rdata_d),
+    .q_o       (rdata_q),
+    .mismatch_o(rdata_mismatch)
+  );
 
   // Target requests
   logic request;
