@@ -576,15 +576,42 @@ module tb_ahb_mgr;
     end
   endtask
 
+  // One copy of the write data register takes a flipped bit at a falling edge of every write's
+  // data phase. HWDATA must not move, and the subordinate must record the word sent.
+  logic [255:0] wdata_word;
+  logic [31:0]  wdata_before;
+  int wdata_upsets = 0;
+
+  task automatic wdata_upset_loop();
+    forever begin
+      @(negedge clk);
+      if (rst_n && dut.data_valid_q && dut.data_write_q) begin
+        wdata_before = hwdata;
+        case (wdata_upsets % 3)
+          0: `DOR_TB_FLIP_COPY(dut.u_hwdata.copy_a_q, wdata_word)
+          1: `DOR_TB_FLIP_COPY(dut.u_hwdata.copy_b_q, wdata_word)
+          default: `DOR_TB_FLIP_COPY(dut.u_hwdata.copy_c_q, wdata_word)
+        endcase
+        if (hwdata !== wdata_before) begin
+          fail($sformatf("HWDATA moved from %08h to %08h with one copy flipped", wdata_before,
+                         hwdata));
+        end
+        wdata_upsets++;
+      end
+    end
+  endtask
 
   task automatic test_upset();
     fork
       upset_loop();
+      wdata_upset_loop();
     join_none
     test_random();
     disable fork;
     if (upsets < 1000) fail($sformatf("only %0d upsets planted", upsets));
-    $display("upset: %0d upsets", upsets);
+    if (wdata_upsets < 1000) fail($sformatf("only %0d write data upsets planted", wdata_upsets));
+    $display("upset: %0d upsets, %0d of them in the write data", upsets + wdata_upsets,
+             wdata_upsets);
   endtask
 
   initial begin

@@ -360,14 +360,42 @@ module tb_apb_regbus;
     end
   endtask
 
+  // One copy of the read data register takes a flipped bit at the falling edge of every cycle
+  // with PREADY high in a read. PRDATA must not move, and the host must read the right word.
+  logic [255:0] rdata_word;
+  logic [31:0]  rdata_before;
+  int rdata_upsets = 0;
+
+  task automatic rdata_upset_loop();
+    forever begin
+      @(negedge clk);
+      if (psel && penable && pready && !pwrite) begin
+        rdata_before = prdata;
+        case (rdata_upsets % 3)
+          0: `DOR_TB_FLIP_COPY(u_apb.u_rdata.copy_a_q, rdata_word)
+          1: `DOR_TB_FLIP_COPY(u_apb.u_rdata.copy_b_q, rdata_word)
+          default: `DOR_TB_FLIP_COPY(u_apb.u_rdata.copy_c_q, rdata_word)
+        endcase
+        if (prdata !== rdata_before) begin
+          fail($sformatf("PRDATA moved from %08h to %08h with one copy flipped", rdata_before,
+                         prdata));
+        end
+        rdata_upsets++;
+      end
+    end
+  endtask
+
   task automatic test_upset();
     fork
       upset_loop();
+      rdata_upset_loop();
     join_none
     test_random();
     disable fork;
-    $display("upset: %0d upsets", upsets);
+    $display("upset: %0d upsets, %0d of them in the read data", upsets + rdata_upsets,
+             rdata_upsets);
     if (upsets < 1000) fail($sformatf("only %0d upsets planted", upsets));
+    if (rdata_upsets < 500) fail($sformatf("only %0d read data upsets planted", rdata_upsets));
   endtask
 
   // The APB wait count of one copy raised to the hold-off limit in the cycle a data-side write
