@@ -35,6 +35,7 @@
 `include "tb_scn_tmr.svh"
 `include "tb_scn_ckptirq.svh"
 `include "tb_scn_logup.svh"
+`include "tb_scn_pinup.svh"
 
   task automatic configure_groups();
     escapes_configure();
@@ -69,6 +70,7 @@
     tmr_configure();
     ckptirq_configure();
     logup_configure();
+    pinup_configure();
   endtask
 
   task automatic run_groups(output bit handled);
@@ -106,6 +108,7 @@
     if (!handled) tmr_run(handled);
     if (!handled) ckptirq_run(handled);
     if (!handled) logup_run(handled);
+    if (!handled) pinup_run(handled);
   endtask
 
   task automatic finish_groups();
@@ -142,4 +145,5 @@
     tmr_finish();
     ckptirq_finish();
     logup_finish();
+    pinup_finish();
   endtask
