@@ -277,8 +277,8 @@ module dor_ahb_mgr
   end
 
   // Write data of the data phase, loaded at the end of every address phase and held while
-  // HREADY is low. Unlike the address it is reset, because dor_tmr_reg always is, so HWDATA reads
-  // zero before the first transfer.
+  // HREADY is low. The reset clears it at once, where the single register took the same zero
+  // from the cleared address phase at the first edge of the reset with HREADY high.
   dor_tmr_reg #(
     .Width     ($bits(word_t)),
     .ResetValue('0)

@@ -225,8 +225,7 @@ module dor_apb_sub
   );
 
   // Read data, the last stage before PRDATA, triplicated: an upset in the cycle of PREADY
-  // would hand the host a wrong word. It is cleared while idle, as before, and also by the
-  // reset now.
+  // would hand the host a wrong word. It is cleared while idle and by the reset.
   assign rdata_load = (state_q == ST_IDLE) || (state_q == ST_WAIT && rsp_valid && !write_q);
   assign rdata_d    = (state_q == ST_IDLE) ? '0 : rsp_rdata;
 
