@@ -50,7 +50,8 @@ fix. R9U-1 to R9U-6 come from the review of a plan to let a core reset go withou
 the drain, which was withdrawn after its draft missed use case 3, and have the status withdrawn. R10-1 to
 R10-8 come from the review of the plan for the interrupt mask during recovery, the coded fault log
 and the reports of triplicated copies. R10-9 and R10-10 were found by the directed test written
-for R10-1, on the design before their fix.
+for R10-1, on the design before their fix. R10-11 stood in the README's known issues as
+unprotected state and was shown by directed tests on the design before its fix.
 
 The status column says whether the covering test exists and passes on the current design
 (``passes``), exists and fails (``fails``, listed in the known issues of the README), or is not
@@ -917,7 +918,7 @@ written yet (``planned``).
        wrong requester.
      - Serious
      - The AHB manager's registers are triplicated except the write data of the data phase,
-       which drives ``HWDATA``, and the event address. The fabric's route and both TCM stages
+       which drives ``HWDATA`` (triplicated later, R10-11), and the event address. The fabric's route and both TCM stages
        are triplicated.
      - Bus tests ``ahb_upset`` and ``apb_upset``, TCM test ``tcm_upset``, top-level
        ``top_path_ahb_*``, ``top_path_regbus_*`` and ``top_path_dtcm_*``.
@@ -1215,8 +1216,8 @@ written yet (``planned``).
        target ends the transfer early or sends it to another target.
      - Serious
      - The captured write flag, address, data and strobes and the state, target and PSLVERR
-       flag are triplicated, and the request goes out from the voter (R9-1). Only the read
-       data register, the last stage before ``PRDATA``, stays single.
+       flag are triplicated, and the request goes out from the voter (R9-1). The read data
+       register, the last stage before ``PRDATA``, stayed single until R10-11.
      - Top-level ``top_apb_capture_upset_<build>`` (all seven flipped transfers failed before
        the fix), bus test ``apb_upset``.
      - passes
@@ -1523,4 +1524,20 @@ written yet (``planned``).
      - Critical
      - The fix of R10-9.
      - Top-level ``top_ckpt_off_rollback_irq_<build>``.
+     - passes
+   * - R10-11
+     - The last stages before two pins were single registers: the AHB manager's write data of
+       the data phase (``HWDATA``) and the APB subordinate's read data (``PRDATA``), 32 bits
+       each. An upset of the first while a write is in its data phase writes a wrong word on
+       the AHB with no error event, which use case 2 forbids. An upset of the second in the
+       cycle of ``PREADY`` hands the host a wrong word.
+     - Serious
+     - Both are triplicated (``dor_tmr_reg``) and drive their pins through the vote, as the
+       address phase drives ``HADDR``. Their copy mismatches join the unit's report under
+       ``TMR_SYSTEM``. Load conditions, hold rules, ``PRDATA`` timing and the zero after reset
+       are unchanged.
+     - Top-level ``top_ahb_wdata_upset_<build>`` and ``top_apb_rdata_upset_<build>`` (failed
+       before the fix in the large build: a wrong mailbox word and a wrong ``SYS.ID``,
+       ``TMR_CORRECTIONS`` at 0), bus tests ``ahb_upset`` and ``apb_upset`` (failed before the
+       fix).
      - passes

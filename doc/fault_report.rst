@@ -1789,12 +1789,22 @@ Only these registers between the commit and the pins of the block's own paths st
    * - Register
      - Bits
      - Reason
-   * - ``u_ahb_mgr.hwdata_q``
-     - 32
-     - last stage before ``HWDATA``
    * - ``u_ahb_mgr.data_addr_q``, ``u_ahb_mgr.event_addr_q``
      - 64
      - detail words of the AHB error events only
+
+The write data of the AHB data phase (``u_ahb_mgr.hwdata_q``, 32 bits) was the last stage before
+``HWDATA`` and stood in this table. An upset of it while a write was in its data phase changed
+the word on the bus with no error event, which use case 2 forbids. It is now triplicated
+(``u_ahb_mgr.u_hwdata``) and drives ``HWDATA`` through its vote, as the address phase drives
+``HADDR`` (*Buses and register fabric*, "Upset protection"). ``top_ahb_wdata_upset_<build>`` flips
+one copy in the data phase of the mailbox write, the one AHB write of ``control_short``. The
+wheel and AHB streams equal the fault-free run and ``TMR_CORRECTIONS`` reads 1. On a copy of
+the design before the change (4ee498f) with the new testbench, ``make
+test-top_ahb_wdata_upset_large`` with the flip given as ``hwdata_q`` failed: ``HWDATA`` moved,
+the mailbox took 0x0000_2001 for 1 and ``TMR_CORRECTIONS`` read 0. ``make test-ahb_upset``,
+which flips a copy at every falling edge of a write's data phase, failed there as well (11,706
+flips moved ``HWDATA``, and 4,539 writes reached the subordinate with a wrong word).
 
 The store buffer's entry meta (address, strobes, size, target, device flag and tag, 52 bits per
 entry) was on this list with one parity bit, so an upset in a released entry ended in
@@ -2007,9 +2017,16 @@ flop list generated from the changed RTL of the large build.
      - 225
      - a flip planted that software did not fire, or a false ``ERR_INJECT``
 
-Two single registers remain in these units. ``u_apb_sub.rdata_q`` (32 bits) is the last stage
-before ``PRDATA``, and the injector's event detail with its parity bit (33 bits) is flagged when
-it is logged. The collector's held class per source and the class in its write stage were
+One single register remains in these units, the injector's event detail with its parity bit
+(33 bits), which is flagged when it is logged. The APB subordinate's read data
+(``u_apb_sub.rdata_q``, 32 bits), the last stage before ``PRDATA``, was single too, and an upset
+in the cycle of ``PREADY`` gave the host a wrong word. It is now triplicated
+(``u_apb_sub.u_rdata``) and drives ``PRDATA`` through its vote with the same timing.
+``top_apb_rdata_upset_<build>`` flips one copy in the last cycle of a host read of ``SYS.ID``
+during ``control_short``, and the host reads 0x444F_5201 with ``TMR_CORRECTIONS`` at 1. On the
+same copy of 4ee498f, ``make test-top_apb_rdata_upset_large`` with the flip given as
+``rdata_q`` read 0x440F_5201, and ``make test-apb_upset`` failed with 463 wrong reads out of
+798 flipped ones. The collector's held class per source and the class in its write stage were
 planned for the vote, but they stay without one (review row R9-5): the response comes from the
 triplicated class event, and these only go into the log entry. The collector's holding
 registers and write stage and the log entries were made SECDED codewords after this campaign,

@@ -717,6 +717,21 @@ Test plan
        Log, counts and ``COUNT[22]`` as the model predicts them, no other event, the streams of
        the fault-free run. Known failure until the RTL has the reports.
      - Triplication reports of a stuck copy.
+   * - ``top_ahb_wdata_upset_<build>``
+     - Bit 13 of one copy of the AHB manager's write data register (``u_hwdata.copy_b_q``,
+       given as ``+uc2_flip0`` with its flop-list name) is flipped at the falling edge in the
+       data phase of the first AHB write after control step 3 of ``control_short``, which is the
+       mailbox write. ``HWDATA`` must not move, the wheel, AHB and (large build) gate streams
+       must equal the fault-free run, ``TMR_CORRECTIONS`` must read 1 as the model predicts, and
+       no error event, rollback or core reset may follow. The small build flips the copy by its
+       path, because the flop list's flip table covers the large build only.
+     - An upset of the last stage before ``HWDATA`` while it holds a write.
+   * - ``top_apb_rdata_upset_<build>``
+     - Bit 22 of one copy of the APB subordinate's read data register (``u_rdata.copy_c_q``) is
+       flipped at the falling edge of the ``PREADY`` cycle of a host read of ``SYS.ID``, 100
+       cycles into control step 3. ``PRDATA`` must not move and the host must read 0x444F_5201,
+       with the other checks of ``top_ahb_wdata_upset_<build>``.
+     - An upset of the last stage before ``PRDATA`` while it holds a read.
 
 ``make campaign-uc1`` runs the full use-case-1 campaign outside CI: 200 runs of ten flips on each
 build against the fault-free streams of ``top_uc1_<build>``, with a summary line per build and

@@ -140,24 +140,35 @@ Upset protection
 
 A released store or the address of a device read waits in the skid buffer and the address
 phase, and the read itself waits in the response register. None of them is compared, so every
-register of the manager except two is triplicated in one ``dor_tmr_reg`` (198 bits: skid
-buffer and its dropped flag, address phase, data-phase flags, wait count, owed count, block and
-flush flags, response and event valid bits). An upset there is outvoted in the same cycle and
-changes nothing on the pins or at ``rsp_o``. The address phase drives ``HADDR``, ``HWRITE`` and
-``HSIZE`` through the voter.
+register of the manager except the detail words is triplicated in two ``dor_tmr_reg``. An upset
+there is outvoted in the same cycle and changes nothing on the pins or at ``rsp_o``. The address
+phase drives ``HADDR``, ``HWRITE`` and ``HSIZE`` through the voter, and the write data register
+drives ``HWDATA`` the same way, so each pin still comes from registers through one majority
+gate. Both registers report into the manager's ``tmr_mismatch_o``, which counts under
+``TMR_SYSTEM``.
 
 .. list-table::
    :header-rows: 1
 
-   * - Single register
+   * - Register
      - Bits
-     - Why it is left single
-   * - ``hwdata_q``
+     - Protection
+   * - ``u_state``: skid buffer and its dropped flag, address phase, data-phase flags, wait
+       count, owed count, block and flush flags, response and event valid bits
+     - 198
+     - triplicated
+   * - ``u_hwdata``: write data of the data phase, loaded when ``HREADY`` is high and held
+       while it is low
      - 32
-     - the last stage before ``HWDATA``
+     - triplicated
    * - ``data_addr_q``, ``event_addr_q``
      - 32 each
-     - detail words of ``ERR_AHB_STORE`` and ``ERR_AHB_TIMEOUT`` only
+     - single, detail words of ``ERR_AHB_STORE`` and ``ERR_AHB_TIMEOUT`` only
+
+The write data register was single before. An upset in a write's data phase then changed the
+word on the bus with no error, which use case 2 does not allow. ``u_hwdata`` is also cleared by
+the reset. The single register took the same zero from the cleared address phase at the first
+clock edge of the reset with ``HREADY`` high.
 
 APB4 subordinate
 ----------------
@@ -196,7 +207,14 @@ the transfer (``PWRITE``, ``PADDR``, ``PWDATA`` and ``PSTRB``, 69 bits) are trip
 or to a wrong address, and an upset of the state ended a transfer early or sent it to another
 target. A TCM can hold the request for up to 21 cycles (*Tightly coupled memories*), so that window
 is long. The request goes to the targets from the voter, so it stays registered and its timing
-does not change. Only the read data register, the last stage before ``PRDATA``, stays single.
+does not change.
+
+The read data register, the last stage before ``PRDATA`` (32 bits), is a third ``dor_tmr_reg``
+and drives ``PRDATA`` through its voter. It loads the target's word in the cycle the response
+arrives, holds it in the cycle of ``PREADY`` and is cleared while the subordinate is idle, as the
+single register was, so ``PRDATA`` keeps its timing. A single register flipped in the cycle of
+``PREADY`` handed the host a wrong word. The reset clears it as well. All three registers
+report into the subordinate's ``tmr_mismatch_o``, which counts under ``TMR_SYSTEM``.
 
 Comparing the captured request with the live bus in the cycle it is issued, and capturing
 again on a difference, was considered and not built (design review row R9-1). To stop a wrong
@@ -287,7 +305,9 @@ Verification
        passed, traffic after
    * - ``ahb_upset``
      - as ``ahb_random``, with a bit of one copy of the triplicated state flipped at a falling
-       edge every seven cycles while a transfer is in flight; the same checks must pass
+       edge every seven cycles while a transfer is in flight, and a bit of one copy of the write
+       data register at every falling edge of a write's data phase; the same checks must pass,
+       and ``HWDATA`` must not move at a flip (the single register failed both)
    * - ``apb_random``
      - 1,500 APB transfers over the whole map with random strobes, with data-side traffic on
        the fabric; PSLVERR and read data against the map, the register models and the TCM
@@ -302,7 +322,9 @@ Verification
      - as ``apb_random``, with a bit of one copy flipped at a falling edge in every cycle: the
        fabric's response route while a response is pending, otherwise, while ``PSEL`` is high,
        the subordinate's state or capture, the fabric's ready flag or its APB wait count, each
-       group and copy in turn; the same checks must pass
+       group and copy in turn, and a bit of one copy of the read data register at the falling
+       edge of every cycle with ``PREADY`` high in a read; the same checks must pass, and
+       ``PRDATA`` must not move at a flip (the single register failed both)
    * - ``apb_order_upset``
      - as ``apb_order``, with one copy of the APB wait count set to the hold-off limit in the
        cycle the two writes meet: the data side still goes first (with a single wait count the
