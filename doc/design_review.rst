@@ -50,7 +50,7 @@ fix. R9U-1 to R9U-6 come from the review of a plan to let a core reset go withou
 the drain, which was withdrawn after its draft missed use case 3, and have the status withdrawn. R10-1 to
 R10-8 come from the review of the plan for the interrupt mask during recovery, the coded fault log
 and the reports of triplicated copies. R10-9 and R10-10 were found by the directed test written
-for R10-1, on the design before their fix. R10-11 stood in the README's known issues as
+for R10-1, on the design before their fix. R10-16 stood in the README's known issues as
 unprotected state and was shown by directed tests on the design before its fix.
 
 The status column says whether the covering test exists and passes on the current design
@@ -918,7 +918,7 @@ written yet (``planned``).
        wrong requester.
      - Serious
      - The AHB manager's registers are triplicated except the write data of the data phase,
-       which drives ``HWDATA`` (triplicated later, R10-11), and the event address. The fabric's route and both TCM stages
+       which drives ``HWDATA`` (triplicated later, R10-16), and the event address. The fabric's route and both TCM stages
        are triplicated.
      - Bus tests ``ahb_upset`` and ``apb_upset``, TCM test ``tcm_upset``, top-level
        ``top_path_ahb_*``, ``top_path_regbus_*`` and ``top_path_dtcm_*``.
@@ -1217,7 +1217,7 @@ written yet (``planned``).
      - Serious
      - The captured write flag, address, data and strobes and the state, target and PSLVERR
        flag are triplicated, and the request goes out from the voter (R9-1). The read data
-       register, the last stage before ``PRDATA``, stayed single until R10-11.
+       register, the last stage before ``PRDATA``, stayed single until R10-16.
      - Top-level ``top_apb_capture_upset_<build>`` (all seven flipped transfers failed before
        the fix), bus test ``apb_upset``.
      - passes
@@ -1525,7 +1525,7 @@ written yet (``planned``).
      - The fix of R10-9.
      - Top-level ``top_ckpt_off_rollback_irq_<build>``.
      - passes
-   * - R10-11
+   * - R10-16
      - The last stages before two pins were single registers: the AHB manager's write data of
        the data phase (``HWDATA``) and the APB subordinate's read data (``PRDATA``), 32 bits
        each. An upset of the first while a write is in its data phase writes a wrong word on
