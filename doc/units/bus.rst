@@ -217,7 +217,7 @@ single register was, so ``PRDATA`` keeps its timing. A single register flipped i
 report into the subordinate's ``tmr_mismatch_o``, which counts under ``TMR_SYSTEM``.
 
 Triplicating the write and read data adds 64 flops to each unit. ``make synth-dor_ahb_mgr``
-(large build, f8500ab) gives 3,109 cells and 755 flops against 2,800 and 691 with the single register
+(large build, 8b04582) gives 3,109 cells and 755 flops against 2,800 and 691 with the single register
 (4ee498f), and ``make synth-dor_apb_sub`` gives 1,428 cells and 318 flops against 1,190 and
 254. Every copy is kept in both netlists, and the estimated slack of both units stays above
 1.6 ns at the 15.62 ns clock.
