@@ -3,7 +3,8 @@
 // bytes. Device loads wait in their slot for their match, for every older instruction to be
 // verified and for older device stores to leave, then replay a logged value or read the device.
 // While a verified interrupt entry waits for its release they wait too, so the handler's first
-// reads are never logged in a stretch that a rollback can undo.
+// reads are never logged in a stretch that a rollback can undo. A rewind voids every AHB memory
+// load, which the core gets a dummy word for at once, so recovery never waits for AHB memory.
 `include "dor_assert.svh"
 
 module dor_data_router
@@ -262,12 +263,15 @@ module dor_data_router
   logic  gate_open;
   logic  replay_take;
   logic  gate_issue;
+  logic  ahb_dead_pending;
 
   assign head = slot_q[head_q];
   assign head_gate = slot_valid_q[head_q] && (head.state == SLOT_GATE);
   assign head_void = rewind_i || (kill_i.valid && tag_ge(head.tag, kill_i.tag)) || !head.addr_ok;
+  // An AHB device load behind a dead read stays in its slot, uncounted and voidable
   assign gate_open = head_gate && !head_void && head.matched && !entry_open_i &&
-      (verify_next_i == head.tag) && (head.older_dev == '0);
+      (verify_next_i == head.tag) && (head.older_dev == '0) &&
+      !((head.target == TGT_AHB) && ahb_dead_pending);
   assign replay_take = gate_open && log_replay_active_i;
   assign gate_issue = gate_open && !log_replay_active_i && !log_full_i;
 
@@ -316,10 +320,13 @@ module dor_data_router
     .issue_target_i    (issue.target),
     .issue_addr_i      (issue.addr),
     .issue_size_i      (issue.size),
+    .issue_device_i    (issue.device),
     .issue_hold_o      (issue_hold),
     .issue_hold_slot_o (issue_hold_slot),
     .load_offer_o      (load_offer),
     .load_taken_o      (load_taken),
+    .rewind_i          (rewind_i),
+    .dead_pending_o    (ahb_dead_pending),
     .sb_drain_i        (sb_drain_i),
     .sb_drain_accept_o (sb_drain_accept_o),
     .itcm_drain_req_o  (itcm_drain_req_o),
@@ -341,10 +348,13 @@ module dor_data_router
 
   // Completions
   logic [NumLoadSlots-1:0] slot_busy;
+  logic [NumLoadSlots-1:0] ahb_memory;
 
   always_comb begin
     for (int s = 0; s < NumLoadSlots; s++) begin
       slot_busy[s] = slot_valid_q[s] && (slot_q[s].state == SLOT_BUSY);
+      ahb_memory[s] = slot_valid_q[s] && (slot_q[s].target == TGT_AHB) && !slot_q[s].device &&
+          ((slot_q[s].state == SLOT_ISSUE) || (slot_q[s].state == SLOT_BUSY));
     end
   end
 
@@ -482,6 +492,16 @@ module dor_data_router
       slot_d[issue_slot].state = SLOT_BUSY;
     end
 
+    // A rewind voids AHB memory loads, unless the answer comes in the rewind cycle
+    for (int s = 0; s < NumLoadSlots; s++) begin
+      if (rewind_i && ahb_memory[s] && !complete[s]) begin
+        slot_d[s].state = SLOT_DONE;
+        slot_d[s].data = '0;
+        slot_d[s].err = 1'b0;
+        slot_d[s].ecc_err = 1'b0;
+      end
+    end
+
     // Forwarded bytes arrive two cycles after the lookup, and the load stays young until then
     if (lk_valid_q && sb_fwd_wait_i) begin
       slot_d[lk_slot_q].young = 1'b1;
@@ -577,10 +597,12 @@ module dor_data_router
     .mismatch_o(head_mismatch)
   );
 
+  // AHB memory loads are not counted
   always_comb begin
     loads_idle_o = 1'b1;
     for (int s = 0; s < NumLoadSlots; s++) begin
-      if (slot_valid_q[s] && ((slot_q[s].state == SLOT_ISSUE) || (slot_q[s].state == SLOT_BUSY))) begin
+      if (slot_valid_q[s] && ((slot_q[s].state == SLOT_ISSUE) || (slot_q[s].state == SLOT_BUSY)) &&
+          !ahb_memory[s]) begin
         loads_idle_o = 1'b0;
       end
     end
@@ -600,6 +622,11 @@ module dor_data_router
       issue_to_device |-> issue.matched && issue.addr_ok && (issue.older_dev == '0) && (verify_next_i == issue.tag))
   `DOR_ASSERT(NoLogAtOpenEntry_A, gate_open |-> !entry_open_i)
   `DOR_ASSERT(DeviceReadAtHead_A, issue_to_device |-> (issue_slot == head_q))
+  `DOR_ASSERT(AhbDeviceBehindDead_A,
+              (issue_to_device && (issue.target == TGT_AHB) && !issue_hold) |-> !ahb_dead_pending)
+  `DOR_COVER(AhbMemoryVoided_C, rewind_i && (ahb_memory != '0))
+  `DOR_COVER(AhbDeviceWaitsForDead_C, head_gate && !head_void && (head.target == TGT_AHB) &&
+                                      ahb_dead_pending)
   `DOR_ASSERT(NoAppendInReplay_A, log_append_o.valid |-> !log_replay_active_i)
   `DOR_ASSERT(OneLogAppend_A, $onehot0(log_candidate))
   `DOR_ASSERT(CompleteBusy_A, (complete & ~slot_busy) == '0)
