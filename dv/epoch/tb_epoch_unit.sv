@@ -187,6 +187,8 @@ module tb_epoch_unit;
   string test_name;
   int    n_insn = 2000;
   int    max_cycles = 200000;
+  // Program block of the rewind sweep
+  localparam int VoidBlock = 12;
   int    pct_load = 25;
   int    pct_store = 25;
   int    pct_serial = 1;
@@ -411,6 +413,18 @@ module tb_epoch_unit;
         else if (p >= 4 && p < 8) make_mem_op(rec, K_STORE, 32'h1000_0100 + 4 * (p - 4));
         else if (p == 8) make_mem_op(rec, K_LOAD, 32'h1000_0100);
         else rec.kind = K_ALU;
+      end
+      "ahbvoid": begin
+        case (p % VoidBlock)
+          0: rec.kind = K_SERIAL;
+          2: make_mem_op(rec, K_LOAD, 32'h4000_0200 + 4 * ((p / VoidBlock) % 4));
+          4: make_mem_op(rec, K_LOAD, 32'h4000_0240 + 4 * ((p / VoidBlock) % 4));
+          6: make_mem_op(rec, K_LOAD, 32'h8000_0010);
+          7: make_mem_op(rec, K_LOAD, 32'h1000_0100 + 4 * ((p / VoidBlock) % 8));
+          9: make_mem_op(rec, K_STORE, 32'h4000_0280 + 4 * ((p / VoidBlock) % 4));
+          10: make_mem_op(rec, K_STORE, 32'h1000_0100 + 4 * ((p / VoidBlock) % 8));
+          default: rec.kind = K_ALU;
+        endcase
       end
       default: rec = random_insn(p);
     endcase
@@ -692,6 +706,7 @@ module tb_epoch_unit;
     word_t data;
     bit    err;
     int    done;
+    bit    dead;
   } ahb_xfer_t;
 
   tcm_rsp_q_t itcm_q[$];
@@ -700,6 +715,74 @@ module tb_epoch_unit;
   bit         reg_rsp_due = 0;
   reg_rsp_t   reg_rsp_next;
   int         ahb_last_done = 0;
+
+  // Rewind sweep over a voided AHB memory read. Each block of the program has one AHB memory
+  // read L, and a rollback lands on a chosen cycle of it: offered, taken, address phase, data
+  // phase, answered or later. L's answer is data, an error or a time-out.
+  localparam word_t PoisonBase = 32'hDEAD_0000;
+  typedef enum int {
+    VOID_DATA,
+    VOID_ERROR,
+    VOID_TIMEOUT
+  } void_kind_e;
+  typedef enum int {
+    PH_OFFERED,
+    PH_TAKEN,
+    PH_ADDRESS,
+    PH_DATA,
+    PH_ANSWERED,
+    PH_AFTER
+  } void_phase_e;
+  typedef struct {
+    void_kind_e kind;
+    int         hold;
+    int         wait_cycles;
+    int         offset;
+    bit         twice;
+  } void_case_t;
+
+  void_case_t void_cases[$];
+  int    void_done = 0;
+  bit    void_active = 0;
+  void_case_t void_now;
+  int    void_offer_at = -1;
+  int    void_take_at = -1;
+  int    void_rewind_at = -1;
+  int    void_second_at = -1;
+  word_t void_addr;
+  bit    void_taken = 1'b1;
+  int    void_timeout_until = -1;
+  bit    void_offer_dead = 0;
+  int    void_owed = 0;
+  int    void_owed_before = 0;
+  int    void_dead_total = 0;
+  int    void_dead_dropped = 0;
+  int    void_dead_err = 0;
+  bit    void_rsp_dead = 0;
+  int    void_poison = 0;
+  int    void_hits[3][6];
+  string void_names[3] = '{"data", "error", "time-out"};
+
+  function automatic void_phase_e void_phase(void_case_t c);
+    if (c.offset < c.hold) return PH_OFFERED;
+    if (c.offset == c.hold) return PH_TAKEN;
+    if (c.offset == c.hold + 1) return PH_ADDRESS;
+    if (c.offset <= c.hold + c.wait_cycles + 1) return PH_DATA;
+    if (c.offset == c.hold + c.wait_cycles + 2) return PH_ANSWERED;
+    return PH_AFTER;
+  endfunction
+
+  // Every AHB memory read on the bus is owed and its answer must be dropped
+  function automatic void void_mark_dead();
+    foreach (ahb_q[i]) begin
+      if (!ahb_q[i].write && !ahb_q[i].device && !ahb_q[i].dead) begin
+        ahb_q[i].dead = 1'b1;
+        ahb_q[i].data = PoisonBase + word_t'(void_poison++);
+        void_owed++;
+        void_dead_total++;
+      end
+    end
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Drive phase: inputs for this cycle
@@ -734,18 +817,27 @@ module tb_epoch_unit;
     reg_rsp = reg_rsp_due ? reg_rsp_next : '0;
     reg_rsp_due = 1'b0;
     ahb_rsp = '0;
+    void_rsp_dead = 1'b0;
     if (ahb_q.size() > 0 && ahb_q[0].done <= cycle) begin
       ahb_rsp.valid = 1'b1;
       ahb_rsp.rdata = ahb_q[0].data;
       ahb_rsp.err = ahb_q[0].err;
+      if (ahb_q[0].dead) begin
+        void_rsp_dead = 1'b1;
+        void_owed--;
+        void_dead_dropped++;
+        if (ahb_q[0].err) void_dead_err++;
+      end
       void'(ahb_q.pop_front());
     end
+    void_owed_before = void_owed;
     itcm_load_ready = ($urandom_range(0, 99) < pct_tcm_ready);
     dtcm_load_ready = ($urandom_range(0, 99) < pct_tcm_ready);
     itcm_drain_ready = ($urandom_range(0, 99) < pct_drain_ready);
     dtcm_drain_ready = ($urandom_range(0, 99) < pct_drain_ready) && !drain_block;
     reg_ready = ($urandom_range(0, 99) < pct_reg_ready);
     ahb_ready = ($urandom_range(0, 99) < pct_ahb_ready) && (cycle >= ahb_busy_until);
+    if (cycle >= void_offer_at && cycle < void_take_at) ahb_ready = 1'b0;
 
     // Configuration
     if (pct_mode_toggle > 0 && $urandom_range(0, 999) < pct_mode_toggle) begin
@@ -767,7 +859,17 @@ module tb_epoch_unit;
       no_issue = 1'b1;
     end else if (rec_state == REC_ROLLBACK) begin
       if (rec_wait > 0) rec_wait--;
-      if (rec_wait == 0 && loads_idle) begin
+      if (void_active && cycle == void_rewind_at && !loads_idle) begin
+        fail("loads_idle is low with only an AHB memory read outstanding");
+      end
+      if (void_active ? (cycle == void_rewind_at) : (rec_wait == 0 && loads_idle)) begin
+        if (void_active) begin
+          void_mark_dead();
+          void_hits[void_now.kind][void_phase(void_now)]++;
+          if (void_now.twice) void_second_at = cycle + 3;
+          void_active = 0;
+          void_done++;
+        end
         rewind.valid = 1'b1;
         rewind.rollback = 1'b1;
         rewind.tag = tag_of(committed_p + 1);
@@ -784,6 +886,20 @@ module tb_epoch_unit;
       no_issue = 1'b1;
     end
     if (rec_state != REC_IDLE) no_issue = 1'b1;
+
+    // A repeated rewind to the same tag, as from the rollback's restore back to its wait
+    if (cycle == void_second_at) begin
+      rewind.valid = 1'b1;
+      rewind.rollback = 1'b1;
+      rewind.tag = tag_of(committed_p + 1);
+      mq.delete();
+      p_issue = committed_p + 1;
+      hold_p = -1;
+      verified_p = committed_p;
+      vq.delete();
+      void_mark_dead();
+    end
+    if (void_second_at >= 0 && cycle <= void_second_at) no_issue = 1'b1;
 
     // Verified stream
     if (csr_low_left > 0) begin
@@ -970,6 +1086,40 @@ module tb_epoch_unit;
         mq.push_back('{tag: dreq.tag, p: pres.p, attempt: prog[pres.p].attempts,
                        ready: last_mq_ready});
       end
+      // The first execution of the block's read starts the next case
+      if (pattern == "ahbvoid" && !dreq.write && pres.p % VoidBlock == 2 && pres.p >= VoidBlock &&
+          prog[pres.p].attempts == 1 && void_done < void_cases.size() && ckpt_valid &&
+          committed_p >= 0 && rec_state == REC_IDLE && void_second_at < cycle) begin
+        void_now = void_cases[void_done];
+        void_active = 1'b1;
+        void_addr = dreq.addr;
+        void_offer_at = cycle + 1;
+        void_take_at = cycle + 1 + void_now.hold;
+        void_rewind_at = cycle + 1 + void_now.offset;
+        void_taken = 1'b0;
+        start_rollback();
+      end
+    end
+
+    // The voided read is offered in the cycle after its request
+    if (void_active && cycle == void_offer_at &&
+        !(ahb_req.valid && !ahb_req.write && ahb_req.addr == void_addr)) begin
+      fail("the read to be voided is not offered in the cycle after its request");
+    end
+
+    // Dead answers reach no load, not even a flushed one
+    if (pattern == "ahbvoid" && drsp.valid && drsp.rdata >= PoisonBase &&
+        drsp.rdata < PoisonBase + word_t'(void_poison)) begin
+      fail($sformatf("the core got the answer %h of a dead read", drsp.rdata));
+    end
+    if (drsp.valid && void_rsp_dead && pattern == "ahbvoid" && drsp.err) begin
+      fail("an error answer in the cycle of a dead read's answer");
+    end
+
+    // A voided read offered and not taken in the rewind cycle stays on the port
+    if (pattern == "ahbvoid" && rewind.valid && ahb_req.valid && !ahb_req.write && !ahb_ready &&
+        !ahb_req.addr[31]) begin
+      void_offer_dead = 1'b1;
     end
 
     // Response to the core
@@ -1030,10 +1180,22 @@ module tb_epoch_unit;
     // AHB manager
     if (ahb_req.valid && ahb_ready) begin
       ahb_xfer_t x;
+      bit dead_offer;
       x.write = ahb_req.write;
       x.device = (ahb_req.addr[31] == 1'b1);
       x.data = '0;
       x.err = 1'b0;
+      x.dead = 1'b0;
+      dead_offer = 1'b0;
+      if (pattern == "ahbvoid" && !ahb_req.write) begin
+        dead_offer = void_offer_dead;
+        if (!dead_offer && (rewind.valid ? void_owed_before : void_owed) > 0) begin
+          fail($sformatf("AHB read of %h issued while %0d dead reads are owed", ahb_req.addr,
+                         void_owed));
+        end
+        if (dead_offer && ahb_req.addr != void_addr) fail("the held dead offer changed");
+        void_offer_dead = 1'b0;
+      end
       ahb_done = cycle + 1 + $urandom_range(0, ahb_wait_max);
       if (!ahb_req.write && x.device && ahb_read_wait >= 0) ahb_done = cycle + 1 + ahb_read_wait;
       ahb_done = max(ahb_done, ahb_last_done);
@@ -1050,6 +1212,28 @@ module tb_epoch_unit;
         directed_on_device_read();
       end else begin
         x.data = mem_read({ahb_req.addr[31:2], 2'b00});
+      end
+      // Address phase in the next cycle, then the data phase and the registered answer
+      if (pattern == "ahbvoid" && !void_taken && !ahb_req.write) begin
+        if (cycle != void_take_at || ahb_req.addr != void_addr) begin
+          fail($sformatf("read of %h taken at cycle %0d, the voided read was due at %0d",
+                         ahb_req.addr, cycle, void_take_at));
+        end
+        void_taken = 1'b1;
+        x.done = cycle + 2 + void_now.wait_cycles;
+        x.err = (void_now.kind != VOID_DATA);
+        ahb_last_done = max(ahb_last_done, x.done);
+        if (void_now.kind == VOID_TIMEOUT) void_timeout_until = x.done;
+      end else if (cycle < void_timeout_until) begin
+        // Transfers taken behind a timed-out one are answered with err
+        x.err = 1'b1;
+      end
+      if (pattern == "ahbvoid" && !ahb_req.write && !x.device &&
+          (dead_offer || rewind.valid)) begin
+        x.dead = 1'b1;
+        x.data = PoisonBase + word_t'(void_poison++);
+        void_owed++;
+        void_dead_total++;
       end
       ahb_q.push_back(x);
     end
@@ -1201,6 +1385,8 @@ module tb_epoch_unit;
   } upset_module_e;
 
   localparam int UpsetPasses = 3;
+  // Dead flag of an AHB queue entry, above the slot index
+  localparam int AhbDeadBit = $clog2(NumLoadSlots);
   localparam int UpsetSpacing = 40;
 
   upset_module_e upset_module = UPSET_NONE;
@@ -1220,7 +1406,7 @@ module tb_epoch_unit;
     case (module_sel)
       UPSET_CTRL: return 13;
       UPSET_SB: return 17 + SbDepth;
-      UPSET_ISSUE: return 12;
+      UPSET_ISSUE: return 18;
       UPSET_ROUTER: return 25;
       UPSET_LOG: return 3;
       default: return 0;
@@ -1333,7 +1519,26 @@ module tb_epoch_unit;
           8: `TB_UPSET(dut.u_data_router.u_issue.u_issue_hold, "issue_hold_q")
           9: `TB_UPSET(dut.u_data_router.u_issue.u_issue_hold_slot, "issue_hold_slot_q")
           10: `TB_UPSET(dut.u_data_router.u_issue.u_reg_pend, "reg_pend_q")
-          default: `TB_UPSET(dut.u_data_router.u_issue.u_reg_pend_slot, "reg_pend_slot_q")
+          11: `TB_UPSET(dut.u_data_router.u_issue.u_reg_pend_slot, "reg_pend_slot_q")
+          // The dead flag of each AHB queue entry, then the held dead offer
+          12: begin
+            bit_index = AhbDeadBit;
+            `TB_UPSET(dut.u_data_router.u_issue.g_ahb_fifo[0].u_entry, "ahb_fifo_q[0].dead")
+          end
+          13: begin
+            bit_index = AhbDeadBit;
+            `TB_UPSET(dut.u_data_router.u_issue.g_ahb_fifo[1].u_entry, "ahb_fifo_q[1].dead")
+          end
+          14: begin
+            bit_index = AhbDeadBit;
+            `TB_UPSET(dut.u_data_router.u_issue.g_ahb_fifo[2].u_entry, "ahb_fifo_q[2].dead")
+          end
+          15: begin
+            bit_index = AhbDeadBit;
+            `TB_UPSET(dut.u_data_router.u_issue.g_ahb_fifo[3].u_entry, "ahb_fifo_q[3].dead")
+          end
+          16: `TB_UPSET(dut.u_data_router.u_issue.u_dead_hold, "dead_hold_q")
+          default: `TB_UPSET(dut.u_data_router.u_issue.u_dead_offer, "dead_addr_q, dead_size_q")
         endcase
       end
       UPSET_ROUTER: begin
@@ -1695,6 +1900,7 @@ module tb_epoch_unit;
       return (inject_cycle >= 0 && cycle > inject_cycle + 300);
     end
     if (pattern == "case3" && diverge) return (injected && n_err_replay > 0 && cycle > 400);
+    if (pattern == "ahbvoid" && (ahb_q.size() != 0 || void_offer_dead)) return 0;
     return (p_issue >= n_insn && fly.size() == 0 && !presenting && rec_state == REC_IDLE &&
             verified_p == n_insn - 1 && drained && loads_idle && discard_cnt == 0 &&
             all_verified);
@@ -1760,6 +1966,22 @@ module tb_epoch_unit;
       return;
     end
     if (reset_cycle > 0 && resets_done != 1) fail("the reset did not happen");
+    if (pattern == "ahbvoid") begin
+      $display("rewind sweep: %0d of %0d cases, %0d dead reads, %0d answers dropped, %0d of them errors",
+               void_done, void_cases.size(), void_dead_total, void_dead_dropped, void_dead_err);
+      for (int k = 0; k < 3; k++) begin
+        $display("  %s: offered %0d, taken %0d, address %0d, data %0d, answered %0d, after %0d",
+                 void_names[k], void_hits[k][PH_OFFERED], void_hits[k][PH_TAKEN],
+                 void_hits[k][PH_ADDRESS], void_hits[k][PH_DATA], void_hits[k][PH_ANSWERED],
+                 void_hits[k][PH_AFTER]);
+        for (int ph = 0; ph < 6; ph++) begin
+          if (void_hits[k][ph] == 0) fail($sformatf("no rewind in phase %0d of the %s case", ph, void_names[k]));
+        end
+      end
+      if (void_done != void_cases.size()) fail("not every case of the sweep ran");
+      if (void_dead_dropped != void_dead_total || void_owed != 0) fail("a dead read was never answered");
+      if (void_dead_err == 0) fail("no dead read was answered with an error");
+    end
     if (pattern == "sbwait") begin
       $display("releases passed the last AHB store by up to %0d tags while it waited", sbwait_passed);
     end
@@ -2009,6 +2231,27 @@ module tb_epoch_unit;
         pattern = "tagorder";
         n_insn = 600;
         pct_flag = 0;
+      end
+      // Every case: three answers, the offer held for 0 or 2 cycles, once or twice rewound
+      "ahb_void": begin
+        pattern = "ahbvoid";
+        pct_issue = 100;
+        pct_ahb_ready = 100;
+        ahb_wait_max = 2;
+        pct_device = 0;
+        for (int k = 0; k < 3; k++) begin
+          for (int h = 0; h <= 2; h += 2) begin
+            for (int t = 0; t < 2; t++) begin
+              int w;
+              w = (k == VOID_TIMEOUT) ? 16 : 3;
+              for (int d = 0; d <= h + w + 4; d++) begin
+                void_cases.push_back('{kind: void_kind_e'(k), hold: h, wait_cycles: w, offset: d,
+                                       twice: t});
+              end
+            end
+          end
+        end
+        n_insn = VoidBlock * (void_cases.size() + 8) + 2;
       end
       "sb_uncommit_err": begin
         pattern = "sbuncommit";

@@ -5,7 +5,7 @@ EPOCH_TESTS := random mix stress off long_epochs log_fill sbfull_lag dr01_on dr0
   case3_rollback case3_retry replay_div replay_verified sb_commit_err sb_meta_released sb_ostage_data sb_forward_data \
   sb_uncommit_err sb_early_release sb_watermark reset late_commit \
   upset_ctrl upset_sb upset_issue sb_meta_copy sb_tag_release sb_wait_on sb_wait_off \
-  irq_hold upset_router upset_log tag_order
+  irq_hold upset_router upset_log tag_order ahb_void
 
 TESTS += $(addprefix epoch_,$(EPOCH_TESTS))
 
@@ -47,3 +47,4 @@ $(eval $(call epoch_test,sb_tag_release,1))
 $(eval $(call epoch_test,sb_wait_on,1))
 $(eval $(call epoch_test,sb_wait_off,1))
 $(eval $(call epoch_test,irq_hold,1))
+$(eval $(call epoch_test,ahb_void,1))
