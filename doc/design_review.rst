@@ -50,7 +50,8 @@ fix. R9U-1 to R9U-6 come from the review of a plan to let a core reset go withou
 the drain, which was withdrawn after its draft missed use case 3, and have the status withdrawn. R10-1 to
 R10-8 come from the review of the plan for the interrupt mask during recovery, the coded fault log
 and the reports of triplicated copies. R10-9 and R10-10 were found by the directed test written
-for R10-1, on the design before their fix. R10-16 stood in the README's known issues as
+for R10-1, on the design before their fix. R10-11 to R10-15 come from the review of the rule
+that fixes R10-2, before its RTL was written. R10-16 stood in the README's known issues as
 unprotected state and was shown by directed tests on the design before its fix.
 
 The status column says whether the covering test exists and passes on the current design
@@ -1446,16 +1447,22 @@ written yet (``planned``).
    * - R10-2
      - A stuck add is followed by an independent load from AHB memory at 200 wait states. Each
        retry and each rollback waits for the outstanding load before it rewinds, which adds
-       about 165 cycles to every one of the four rollback rungs of use case 3.
+       about 165 cycles to every one of the four rollback rungs of use case 3. With the load
+       alone on the bus the safe pattern came 2,087 (large) and 2,085 (small) cycles after the
+       first flag, over the 2,000 allowed. With twelve released stores ahead of it the load never
+       reached the bus, and every rollback's wait ran out and ended in ``ERR_CKPT_RESTORE``.
      - Serious
-     - Not fixed. With the load alone on the bus the safe pattern comes 2,087 (large) and 2,085
-       (small) cycles after the first flag, over the 2,000 allowed. With twelve released stores
-       ahead of it the load never reaches the bus, every rollback's wait runs out and ends in
-       ``ERR_CKPT_RESTORE``, and the safe pattern comes after 1,169 cycles. Not waiting for a
-       memory load and dropping its late answer, as after a core reset, would remove the term.
-     - Top-level ``top_uc3_ahb_load_<build>``, ``top_uc3_ahb_load_alone_<build>``,
-       ``top_ahb_load_retry_<build>`` and ``top_ahb_load_rollback_<build>``.
-     - fails (``_alone``)
+     - Fixed. Recovery no longer waits for AHB memory loads. A rewind gives the core a dummy
+       answer and marks the read dead in the AHB order queue, and a dead read's answer is
+       dropped. While a dead read is owed, no AHB read is issued and no AHB device load passes
+       its gate (*Epoch unit*, "AHB memory loads at a rewind"). Measured on c242afc with
+       ``make test-top_uc3_ahb_load_alone_<build>`` and ``test-top_uc3_ahb_load_<build>``:
+       1,461 (large) and 1,459 (small) cycles alone on the bus, 1,713 and 1,719 behind the
+       stores, on the ladder of rollbacks.
+     - Unit test ``epoch_ahb_void``; top-level ``top_uc3_ahb_load_<build>``,
+       ``top_uc3_ahb_load_alone_<build>``, ``top_ahb_load_retry_<build>`` and
+       ``top_ahb_load_rollback_<build>``.
+     - passes
    * - R10-3
      - The collector codes {class, detail, parity} from the source's single detail register. A
        detail bit that flips late in the load cycle can be caught as old in the data and new in
@@ -1524,6 +1531,61 @@ written yet (``planned``).
      - Critical
      - The fix of R10-9.
      - Top-level ``top_ckpt_off_rollback_irq_<build>``.
+     - passes
+   * - R10-11
+     - The first draft of the R10-2 rule left the rewind cycle itself open. A voided read whose
+       offer is taken in the rewind cycle would be counted as never taken, and its answer would
+       go to the next AHB read, each later read getting its predecessor's word in both cores.
+       A voided read answered in the rewind cycle and still counted would make the next live
+       answer be dropped. Withdrawing the offer also broke the port's rule that an offer stays
+       until taken.
+     - Serious
+     - A dead flag on each entry of the triplicated AHB order queue, set by the rewind on every
+       memory read, including one pushed in the rewind cycle. An entry popped in that cycle is
+       answered as usual. An offer not taken stays on the port from its own copy of the address
+       and is pushed dead when taken.
+     - Unit test ``epoch_ahb_void`` (the rewind on every cycle from the offer to after the
+       answer).
+     - passes
+   * - R10-12
+     - The draft's count of owed reads was control state that no copy or check protected. One
+       upset clearing it while a read is owed gives the case of R10-11.
+     - Serious
+     - No count. The dead flags sit in the triplicated queue entries, and the held dead offer's
+       flag, address and size are triplicated, each joined to the unit's copy report.
+     - Unit test ``epoch_upset_issue`` (every dead flag, the held offer and its address).
+     - passes
+   * - R10-13
+     - A rollback whose check fails goes back from RESTORE to WAIT and rewinds again. A count
+       assigned from the slots at the second rewind would be zero while a read is still owed,
+       and the recovery chapter's argument that a repeated rewind is harmless did not cover it.
+     - Minor
+     - A rewind only ever sets dead flags, so the second one marks again and clears nothing.
+       The *Lockstep comparator and recovery* chapter, section "Rollback", says so.
+     - Unit test ``epoch_ahb_void`` (every second case rewinds twice, three cycles apart).
+     - passes
+   * - R10-14
+     - The draft let reads after the restart queue behind owed reads. With a stuck add, every
+       retry and rollback left one more read of 200 wait states on the bus, so an AHB load early
+       in the re-executed epoch waited about 760 cycles, a device read behind them pushed a
+       rollback's wait past 255 cycles into ``ERR_CKPT_RESTORE``, and released stores waited
+       longer.
+     - Serious
+     - While a dead read is owed the router offers no AHB read, and an AHB device load does not
+       pass its gate, so it stays voidable and uncounted. Drains still go. At most two reads are
+       owed. Dropping a voided read from the manager's skid buffer is not built.
+     - Unit test ``epoch_ahb_void`` (no AHB read taken while a dead read is owed), top-level
+       ``top_uc3_ahb_load_<build>`` and ``top_uc3_ahb_load_alone_<build>``.
+     - passes
+   * - R10-15
+     - The draft said a dropped answer raises no error event, but a voided read that times out
+       still raises ``ERR_AHB_TIMEOUT`` in the AHB manager, so the fault log would hold an entry
+       that the rule left out.
+     - Minor
+     - The router raises nothing for a dropped answer, and the manager's own events stand. The
+       *Epoch unit* chapter says so, and the reference model is to predict them.
+     - Unit test ``epoch_ahb_void`` (time-out answers of dead reads dropped with no event from
+       the unit).
      - passes
    * - R10-16
      - The last stages before two pins were single registers: the AHB manager's write data of

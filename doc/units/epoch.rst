@@ -69,7 +69,8 @@ Ports
        reset were requested
    * - ``loads_idle_o``, ``replay_active_o``
      - logic
-     - to recovery and the VIC: no load at a target, replay entries remain
+     - to recovery and the VIC: no TCM or device load at a target (AHB memory loads are not
+       counted), replay entries remain
    * - ``released_o``
      - logic
      - to the VIC: a release of stores and log entries (commit, or a verified instruction with
@@ -329,7 +330,8 @@ A load takes one of two slots, and the core gets its responses in request order,
 cycles after the request. A TCM load goes to the TCM load port in its request cycle, and
 ``dreq_ready_o`` for it follows the TCM's ready. The response reaches the core in the cycle the
 TCM answers, two cycles after the grant, which is the load's WB stage. AHB memory loads go to
-the AHB manager and are not logged.
+the AHB manager and are not logged. A rewind does not wait for them (see "AHB memory loads at a
+rewind").
 
 Loads to a TCM or AHB memory compare their word address with every entry in the request cycle.
 For each byte lane the youngest entry that writes that lane is selected and the selection is
@@ -377,7 +379,8 @@ counter CSR reads of the timer block) takes a slot and waits there until all of 
 - no older device store is in the store buffer (those present when the load arrived are
   tracked until they leave);
 - the log has room, unless a replay is active;
-- no interrupt entry is verified and not yet released (see below).
+- no interrupt entry is verified and not yet released (see below);
+- for a load to an AHB device, no dead AHB read is owed (see "AHB memory loads at a rewind").
 
 A load with ``addr_ok`` low never reaches a device. It is answered with a zero word without
 waiting, and the core retires it flagged. A waiting load that is killed or rewound is answered
@@ -391,10 +394,68 @@ When the load may go and replay entries remain, it takes the next logged value, 
 must equal the logged address. Otherwise it is issued to the register fabric or the AHB manager,
 and the address, data and ``err`` are appended to the log when the response arrives, not when
 the load retires. A read that is still outstanding during a rewind is therefore logged, and the
-re-executed load takes the logged value. A device read that has passed its gate is never cancelled, so the
-core must not take an interrupt while a device load is outstanding. ``loads_idle_o`` is low while any load is issued and not yet
-answered, including a device read waiting for its AHB response, and recovery waits for it
-before the rewind. A device load that waits in its slot is not counted.
+re-executed load takes the logged value. A device read that has passed its gate is never
+cancelled, so the core must not take an interrupt while a device load is outstanding.
+
+``loads_idle_o`` is low while a TCM load or a device load is issued and not yet answered,
+including a device read waiting for its AHB response, and recovery waits for it before the
+rewind. A device load that waits in its slot is not counted, and neither is a load from AHB
+memory.
+
+AHB memory loads at a rewind
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A read of AHB memory has no side effect and is not logged, so recovery does not wait for it. The
+retry's and the rollback's rewind pulse voids every AHB memory load in the two slots, whatever
+its state, and the core gets a zero word for it in the next cycle, as for a device load voided
+in its slot. The second slot is answered one cycle later, which is still before the restore
+clears the core's response queue. The re-executed load reads the word again.
+
+The voided read itself is handled by where it is in the rewind cycle:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Where the voided read is
+     - What happens
+   * - in its slot, not offered to the manager
+     - never issued
+   * - offered and not taken
+     - the offer stays on the port, from the issue stage's own copy of the address and size,
+       until the manager takes it, and its queue entry is pushed dead
+   * - taken in the rewind cycle
+     - its queue entry is pushed dead
+   * - taken earlier (skid buffer, address or data phase)
+     - its entry in the AHB order queue is marked dead
+   * - answered in the rewind cycle
+     - answered to the core as usual, since the pop reads the entry before the rewind marks it
+
+Each entry of the AHB order queue (``dor_router_issue``) holds a dead flag beside its load,
+device and slot fields. Only a rewind sets it, and only on a memory read, so a repeated rewind
+marks again and clears nothing, and a device read that passed its gate is never marked. The
+manager answers in order, so an answer that pops a dead entry belongs to a voided read. It is
+dropped, whether data, error or time-out, and the router raises nothing for it. The manager's
+own events stand: a dead read that times out still raises ``ERR_AHB_TIMEOUT``.
+
+While a dead read is owed (a dead entry in the queue or the held dead offer), the router offers
+no AHB read, memory or device, and an AHB device load does not pass its gate. Released stores
+still drain. A device load held back this way waits in its slot, is not counted in
+``loads_idle_o`` and can still be voided. At most two reads are therefore owed, one per slot, a
+load after the restart waits for at most those two transfers, and no recovery wait ever waits
+for an owed read.
+
+For example, the core's AHB memory load is in its data phase at 200 wait states when a retry
+rewinds. The retry rewinds about five cycles after the flag, and the core gets a zero word one
+cycle later. The re-executed load waits in its slot until the old read's answer arrives and
+is dropped, and then goes out. A second flag in that time is retried at once.
+
+A voided read still waiting in the manager's skid buffer is issued and its answer dropped. The
+manager's core-reset flush drops such a read without issuing it, but doing the same at a rewind
+would need a cancel port on the manager and a matching pop of the queue. That is not built.
+
+A core reset flushes the manager, which then answers nothing taken before it, and resets the
+router and its queue with the core complex. A power-on reset resets both. A kill that is not a
+rewind leaves AHB memory loads alone.
 
 Interrupt entries
 ~~~~~~~~~~~~~~~~~
@@ -535,6 +596,8 @@ Shared ports
    * - AHB transfers
      - at most four outstanding, answered in order; write responses are ignored here, since the
        AHB manager reports store errors itself
+   * - an AHB read and a dead AHB read still owed
+     - the read waits until the dead read's answer has been dropped; drains go on
 
 Reset
 -----
@@ -572,8 +635,9 @@ the next edge, and the logic never sees it.
        valid bits of ``err_sb_commit_o`` and ``err_sb_uncommit_o``
      - entry data by SECDED, decoded after the vote of the output or forward stage
    * - ``dor_router_issue``
-     - AHB read and write pointers and queue entries, register and AHB drain holds, issue hold
-       and its slot, register response pending and its slot
+     - AHB read and write pointers and queue entries (load, device and dead flags, slot),
+       register and AHB drain holds, issue hold and its slot, the held dead offer's flag and its
+       address and size, register response pending and its slot
      - none
    * - ``dor_data_router``
      - both load slots (140 bits each, including a completed device read waiting for delivery),
@@ -655,6 +719,17 @@ memory contents. Commits must advance, follow verification and hold while ``csr_
    * - ``epoch_dr01_on``, ``epoch_dr01_off``
      - device store then device load on the same register and on an AHB device, over and over,
        checkpointing on and off; must finish
+   * - ``epoch_ahb_void``
+     - 160 rollbacks, each on a chosen cycle of an AHB memory read: offered and held on the port,
+       taken, in its address phase, in its data phase, answered, or later. The read is answered
+       with data, an error or a time-out (err after 16 wait states), its offer is held for 0 or 2
+       cycles, and half the cases rewind twice, three cycles apart. The router takes a retry's
+       rewind as it takes a rollback's, so the sweep uses rollbacks. The reference model marks
+       the reads that the rule voids and gives their answers a poison word. No load, flushed or
+       not, may get a poison word or a dead read's error, ``loads_idle_o`` must be high at the
+       rewind, no AHB read may be taken while a dead read is owed, the held offer must not
+       change, every dead answer must be dropped, and the re-executed program must complete
+       correctly
    * - ``epoch_case3_rollback``, ``epoch_case3_retry``
      - an AHB device read with 20 wait states, recovery requested while it is outstanding; the
        re-executed load takes the logged value and the device is read once
@@ -714,8 +789,9 @@ memory contents. Commits must advance, follow verification and hold while ``csr_
      - as ``epoch_stress`` with 3% rollbacks, while one copy of every triplicated register of
        the controller, the store buffer (the meta of all 16 entries included), the issue stage
        or the router, match queue, log pointers and log event valid bits is flipped in turn, three times, each time in
-       another copy and a random bit. A second unit on the same inputs is never upset, and every
-       output of the two must agree in every cycle
+       another copy and a random bit. The issue stage's dead flags are also flipped one by one,
+       and the held dead offer with its address. A second unit on the same inputs is never
+       upset, and every output of the two must agree in every cycle
    * - ``epoch_upset_log``
      - as ``epoch_log_fill``, with one bit of the address, the data or the flag and tag of the
        entry about to be replayed flipped, nine times, never twice in one entry. The outputs
@@ -728,8 +804,10 @@ Concurrent assertions in the RTL check, among others, that only released entries
 are marked bad, that an entry on the drain port has its commit-check flag set, that
 squashed entries are the youngest, that the FIFO pointers agree with the valid bits, that no
 instruction retires into a third epoch, that a closed epoch never holds an unretired instruction,
-that device reads obey the issue rule, that no device read of an interrupt handler reaches a
-device or the log before a release covers the entry's tag, that nothing is appended to the log
-during a replay, that the controller takes only verified retires in tag order and reports the
-first one out of order, and that no commit follows it before the rewind.
+that device reads obey the issue rule, that no AHB read is offered while a dead read is owed
+unless it was already on the port, that a held dead offer stays on the port, that no device
+read of an interrupt handler reaches a device or the log before a release covers the entry's
+tag, that nothing is appended to the log during a replay, that the controller takes only
+verified retires in tag order and reports the first one out of order, and that no commit
+follows it before the rewind.
 Each test runs with ``make test-epoch_NAME``.

@@ -261,15 +261,16 @@ A retry runs in these steps:
 #. The retry sequencer pulses ``flush_o`` in the next cycle and reports ``ERR_RESIDUE``
    (detail: the PC).
 #. It waits until the verified stream has reached the tag before the flagged one, the
-   loads are idle and the flush has passed the delay line. If the checker flags an older
-   tag meanwhile, the retry moves to it. After 16 cycles the wait ends with
-   ``ERR_RETRY_LIMIT``.
+   loads are idle and the flush has passed the delay line. Loads from AHB memory are not
+   counted (*Epoch unit*, "AHB memory loads at a rewind"), so the wait is the same behind a
+   slow AHB read as without one. If the checker flags an older tag meanwhile, the retry moves
+   to it. After 16 cycles the wait ends with ``ERR_RETRY_LIMIT``.
 #. One cycle checks the whole verified copy, and ``rewind_o`` (``rollback`` low, ``tag`` the
    flagged tag) is pulsed in it.
-#. One cycle lets the epoch unit answer any device load that the rewind voided. The answer
-   must reach the flushed core before the restore clears the core's response queue, or it
-   would be taken as the data of the first load after the restart. The copy is checked again,
-   and a failure in either cycle counts.
+#. One cycle lets the epoch unit answer any device load or AHB memory load that the rewind
+   voided. The answer must reach the flushed core before the restore clears the core's
+   response queue, or it would be taken as the data of the first load after the restart. The
+   copy is checked again, and a failure in either cycle counts.
 #. ``restore_o.valid`` is pulsed, unless the check failed, in which case the
    sequencer reports ``ERR_VCOPY_PARITY`` (unless the copy was already reported) and stops and
    the safety manager rolls back. The restore data stays still for three cycles.
@@ -336,15 +337,15 @@ states:
    * - State
      - Action
    * - WAIT
-     - Flushes in the first cycle, then waits for ``loads_idle_i``, for at least three cycles
-       and until no checkpoint repair is pending. With the checkpoint lost it does not wait for
-       the repair.
+     - Flushes in the first cycle, then waits for ``loads_idle_i`` (TCM loads and device reads
+       that passed their gate, never AHB memory loads), for at least three cycles and until no
+       checkpoint repair is pending. With the checkpoint lost it does not wait for the repair.
    * - CHECK
      - Pulses ``rewind_o`` with ``rollback`` high and the checkpoint's next tag, and checks the
        whole checkpoint
    * - SETTLE
-     - Lets the epoch unit answer a voided device load, as in the retry, and checks again. The
-       registered check is sticky over both cycles.
+     - Lets the epoch unit answer a voided device or AHB memory load, as in the retry, and
+       checks again. The registered check is sticky over both cycles.
    * - RESTORE
      - Pulses ``restore_o.valid`` with the checkpoint and reloads the verified copy from it
    * - RESTART, HOLD
@@ -354,10 +355,16 @@ When the check failed, RESTORE issues no restore. With the checkpoint lost it ra
 ``ERR_CKPT_RESTORE`` with the checkpoint tag. Otherwise it returns to WAIT, where the repair
 finishes, and the rewind is pulsed again from CHECK with the repaired tag. WAIT starts its count
 from zero each time it is entered. A second rewind is harmless, because every register that the
-first one set is set again from the same tag.
+first one set is set again from the same tag. The one thing a rewind adds to rather than sets is
+the dead flag on the AHB reads that it voids, and a second rewind only marks those reads again.
+It never clears a flag, so a read voided by the first rewind and still on the bus stays owed and
+its answer is still dropped.
 
 WAIT ends in ``ERR_CKPT_RESTORE`` after 255 cycles, with detail all ones if the loads never
-drained, or 0x0004_0000 plus the checkpoint tag if a repair was still pending.
+drained, or 0x0004_0000 plus the checkpoint tag if a repair was still pending. Only a device read
+that passed its gate can keep the loads busy that long, behind a subordinate that holds it. A
+hung AHB memory subordinate with no timeout set no longer ends here. The rollback goes ahead, the
+re-executed program waits for the owed read, and the watchdog ends the run.
 
 The repair is held off from the cycle in which a restore goes out until ``rollback_done_o``.
 The main core, the reload and the checker read the bus at different edges, and the data must
