@@ -16,10 +16,6 @@ KNOWN_FAILURES :=
 include $(sort $(wildcard dv/*/unit.mk)) $(sort $(wildcard dv/top/tests_*.mk))
 
 # Failing tests kept in the suite; each stands in the README's known issues with its reason
-# top_uc3_ahb_load_alone_large, top_uc3_ahb_load_alone_small: with an AHB load at 200 wait states
-# behind the stuck add, each of the four rollbacks waits for that load, and the safe pattern
-# comes 2,087 and 2,085 cycles after the first flag, over the 2,000 allowed
-KNOWN_FAILURES += top_uc3_ahb_load_alone_large top_uc3_ahb_load_alone_small
 # top_fetch_skip_upset_small: one flip of the fetch unit's skip flag in the small build's only
 # core takes a wrong path that raises no event and still services the watchdog; the slew ends
 # 0.164 degree from the fault-free run, over the 0.01 allowed
