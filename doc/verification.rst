@@ -908,8 +908,9 @@ within 2,000 cycles. With the earlier reset value of 1,024 the drain took 1,028 
 A load behind the stuck add
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The rollback's wait for outstanding loads is the term that the longest path leaves out.
-``top_uc3_ahb_load_alone_<build>`` reaches it with a load of AHB memory at 200 wait states behind
+Before review row R10-2 was built, the rollback's wait for outstanding loads was the term that
+the longest path leaves out, and the figures of the next two paragraphs are those of that design
+(commit 4ee498f). ``top_uc3_ahb_load_alone_<build>`` reaches it with a load of AHB memory at 200 wait states behind
 every execution of the add. The load leaves before the add's flag, so the retry finds it
 outstanding, waits its 16 cycles and raises ``ERR_RETRY_LIMIT`` without retrying. Each rung
 therefore runs the add once instead of three times, but the rollback then waits in WAIT until the
@@ -998,6 +999,13 @@ no ``ERR_RETRY_LIMIT`` without a retry and no ``ERR_CKPT_RESTORE``, and the faul
      - load issued 41 cycles before the event and answered 1,768 and 1,766 cycles after it,
        ``ERR_CKPT_RESTORE`` 259 cycles after ``ERR_INJECT``, one core reset
      - no rollback restored, the same stream differences
+
+With the rule built, all eight runs pass on commit 647bdb9 under the default simulator. Alone on
+the bus the safe pattern comes 1,461 cycles after the first flag in the large build and 1,459 in
+the small one, with the core reset at cycle 561 in both. Behind the twelve stores it comes after
+1,713 and 1,719 cycles, the figures of the longest path, with the core reset at 809 and 813. The
+retry test sees one retry, no rollback and no core reset, and the rollback test one rollback and
+no core reset, each with the fault-free streams and the model's fault log.
 
 The interrupt-entry hold in the small build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
