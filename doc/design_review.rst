@@ -1455,7 +1455,7 @@ written yet (``planned``).
      - Fixed. Recovery no longer waits for AHB memory loads. A rewind gives the core a dummy
        answer and marks the read dead in the AHB order queue, and a dead read's answer is
        dropped. While a dead read is owed, no AHB read is issued and no AHB device load passes
-       its gate (*Epoch unit*, "AHB memory loads at a rewind"). Measured on c242afc with
+       its gate (*Epoch unit*, "AHB memory loads at a rewind"). Measured on 647bdb9 with
        ``make test-top_uc3_ahb_load_alone_<build>`` and ``test-top_uc3_ahb_load_<build>``:
        1,461 (large) and 1,459 (small) cycles alone on the bus, 1,713 and 1,719 behind the
        stores, on the ladder of rollbacks.

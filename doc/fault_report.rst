@@ -345,7 +345,7 @@ two at a time (``JOBS=2``) on the shared machine, and they give no figure for an
   ``top_core_rsp_count_upset_small`` replays upset 41, which the small build's requirements
   allow, and passes.
 * ``make campaign-uc6 UC6_CAMPAIGN_RUNS=1`` and ``make test-top_uc6_large``, ``test-top_uc6_small``
-  on a3e7fcf (the campaign on the same files before they were committed): seed 1 plans 63 upsets, of which 57 come before the program's end (15 ALU, 7
+  on 26d8e81 (the campaign on the same files before they were committed): seed 1 plans 63 upsets, of which 57 come before the program's end (15 ALU, 7
   shifter, 8 multiplier, 8 divider, 8 register file, 11 core flops). The plans that the tests
   read equal those recorded by the campaign runs, and each test logged the same upsets and
   figures as the campaign run of its build: 40 retries, no rollback, watchdog expiry or core
