@@ -366,10 +366,10 @@ Test plan
        with the double-error flags only on the three planted entries, and ``LOG_LOST`` must be 0.
      - SECDED fault log entries from the holding registers through the stored words.
    * - ``top_sensor_rsp_upset_large``
-     - The valid bit of the sensor unit's register response is flipped in the first control step
-       (block campaign seed 76, flip 7), with the checks of ``top_log_index_upset_large``. Known
-       failure: the register fabric's ``a_block_rsp_timing`` and the sensor unit's
-       ``NoResponseWithoutRequest_A`` and ``NoResponseUnasked`` fire two cycles after the flip.
+     - The valid bit of the first copy of the sensor unit's triplicated register response is
+       flipped in the first control step (block campaign seed 76, flip 7), with the checks of
+       ``top_log_index_upset_large``. The flip reaches one copy only, because the response is
+       triplicated, and the test passes.
      - A register response that no request asked for.
    * - ``top_uc3_<build>``
      - Use case 3: the ALU flip fired without a break from the host, which behaves as a stuck
@@ -593,8 +593,9 @@ Test plan
      - Verified-copy upset held across the ladder latency.
    * - ``top_vcopy_irq_<build>``
      - The hold flag is upset as the main core retires an interrupt entry, so the entry's epoch
-       is held and rolled back. The handler must still run once per interrupt. Fails: the VIC
-       has acknowledged the verified entry, and the interrupt is lost.
+       is held and rolled back, in three rounds. The handler must still run once per interrupt,
+       the device must be read once per load, and at least one entry must be verified in a held
+       epoch. The test passes, because the VIC pends an entry again when a rollback undoes it.
      - Hold over an interrupt entry.
    * - ``top_replay_read_<build>``
      - Rollbacks over a verified device read and over one waiting for its AHB response. The
@@ -704,8 +705,7 @@ Test plan
        build, 26 in the large), three to a control step of ``control_short``, 400 cycles apart.
        After each flip the host reads ``TMR_CORRECTIONS`` one higher and ``TMR_STUCK`` at 0.
        No error event, no rollback, no core reset, the streams of the fault-free run, and the
-       log that the model predicts, which holds no ``ERR_TMR_STUCK``. Known failure until the
-       RTL has the reports.
+       log that the model predicts, which holds no ``ERR_TMR_STUCK``. The test passes.
      - Triplication reports of transient upsets.
    * - ``top_tmr_stuck_<build>``
      - One copy of a setting of the SYS block, the safety manager and the sensor unit, and of
@@ -715,7 +715,7 @@ Test plan
        is set raises nothing and counts nothing, and a hold of SYS after the host cleared the
        bit raises the event again. The host clears the bits three times, once three at a time.
        Log, counts and ``COUNT[22]`` as the model predicts them, no other event, the streams of
-       the fault-free run. Known failure until the RTL has the reports.
+       the fault-free run. The test passes.
      - Triplication reports of a stuck copy.
    * - ``top_ahb_wdata_upset_<build>``
      - Bit 13 of one copy of the AHB manager's write data register (``u_hwdata.copy_b_q``,
