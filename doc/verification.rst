@@ -1093,16 +1093,18 @@ never started, and the ladder waited out its 2,048 cycles, raised ``ERR_ROLLBACK
 the core complex. A commit one or two cycles into the rollback (large build) released the stores
 verified behind it before the rewind, and one or two of the four stores reached the bus twice.
 
-The campaigns run outside CI. ``make campaign-uc1`` ran 200 runs of ten flips on each build.
+The campaigns run outside CI. ``make campaign-uc1`` plans 200 runs of ten flips on each build,
+and the results table of the README gives how many of them were run and on which commit.
 ``make campaign-uc2`` ran 160 runs (1,600 flips over every flop bit of both cores) on the design
 before the late commit was added, and an earlier 520-run campaign (5,163 flips) on the design
 before the lockstep fixes of ES-1 to ES-5. ``make campaign-block`` ran 80 runs on that earlier
-design. ``make campaign-uc6`` ran 30 runs on each build on the final design and program, with
-the results below. The results of the other campaigns are in the README and in *Fault report*. A design assertion that
-fires during a campaign run fails the run through the simulator's exit status. In the 160-run
-campaign nine runs failed that way: seven on assertions of the upset core's own fetch, CSR or
-load-response logic after an upset of that same logic, and two on the checkpoint's
-``CommitAligned`` (the late commit, which the last change fixes).
+design. ``make campaign-uc6`` ran 30 runs on each build on the design before the verified-copy
+hold and the interrupt entry rule, with the results below. The results of the other campaigns
+are in the README and in *Fault report*. A design assertion that fires during a campaign run
+fails the run through the simulator's exit status. In the 160-run campaign nine runs failed
+that way: seven on assertions of the upset core's own fetch, CSR or load-response logic after an
+upset of that same logic, and two on the checkpoint's ``CommitAligned`` (the late commit, which
+the last change fixes).
 
 .. list-table:: Use case 6, ``make campaign-uc6``, 30 runs per build (target 0.01 degree)
    :header-rows: 1
