@@ -209,8 +209,8 @@ gives it, cycle by cycle, the units in which a copy it planted differs from the 
 the model applies the rules of the specification to them: a rise counts in ``TMR_CORRECTIONS``
 unless the unit's ``TMR_STUCK`` bit is already set, and a unit high in two of three consecutive
 cycles sets its bit and raises ``ERR_TMR_STUCK`` (log class) with the bits set in that cycle as
-detail. A held copy therefore counts once, in its first cycle. Source 22 is named in the model's
-package until the RTL package has it.
+detail. A held copy therefore counts once, in its first cycle. The model takes source 22 from the
+RTL package and numbers the units in the package's order.
 
 The expected wheel stream is built from the committed stores to the actuator block that the
 reference model produced: every ``RELEASE`` gives one frame per wheel with the staged command.
