@@ -11,6 +11,7 @@ SYNTH_THREADS ?= $(shell nproc)
 PNR_CONFIG    := syn/orfs/config.mk
 SYNTH_GROUPS  := syn/path_groups.txt
 EQUIV_WALL_S  ?= 1200
+EQUIV_THREADS ?= $(SYNTH_THREADS)
 
 SYNTH_LIB_DIR  = $(PDK_ROOT)/ihp-sg13g2/libs.ref
 SYNTH_CELL_LIB = $(SYNTH_LIB_DIR)/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib
@@ -95,6 +96,7 @@ define equiv_run
 	   echo "clock: ['clk_i']"; \
 	   if [ -d $(2)/in/stages ]; then echo "hints: ['in/stages']"; fi; \
 	   echo "budget_wall_s: $(EQUIV_WALL_S)"; \
+	   echo "threads: $(EQUIV_THREADS)"; \
 	   echo "report_json: 'report.json'"; \
 	 } > $(2)/job.yaml
 	@cd $(2) && $(EQUIV) --config job.yaml > equiv.log 2>&1; \
