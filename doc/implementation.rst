@@ -8,18 +8,13 @@ at both corners. Both TCMs are built from the PDK's SRAM macros ``RM_IHPSG13_1P_
 when ``SYNTHESIS`` is defined. The README in ``tools/`` lists the tool behind each step and its
 version.
 
-The tcm, safety and sensor units were laid out and proved on commit ``af03475``. The actuator unit
-of both builds and the large build's core were taken on commit ``01a3072``, and the small build's
-core on ``898c455``. The RTL of these units has not changed since. The lockstep and recovery units
-of both builds were laid out and proved again on commit ``e78890c``. That commit triplicates the
-control registers of the lockstep, recovery and epoch units and of the VIC that no compare or check
-bit watches, adds parity on the lockstep's verified retire and tests the store buffer's tag parity
-where it decides. The epoch unit of both builds was laid out and proved again, both whole tops
-synthesized again and every gate-level test run again on commit ``1437e21``, in which the epoch
-controller numbers the retires itself and the store buffer releases only retired stores. The other
-units' RTL is the same on both commits. Both whole tops were synthesized once more on commit
-``c4642f0``, an intermediate state of the RTL whose safety, epoch, recovery and common blocks are
-still changing (section "Whole top").
+Sign-off of this release ran on commit ``4ee498f``. Both whole tops were synthesized with the
+copy check, every unit of both builds was synthesized and proved equal to its RTL, the actuator,
+safety, sensor, TCM, lockstep and core units of both builds were laid out and their routed
+netlists proved, and every gate-level test was run on both netlists. The epoch and recovery
+units were not laid out on ``4ee498f``. Their layouts below are those of ``1437e21`` (epoch unit)
+and ``e78890c`` (recovery unit), whose RTL of these units is older than this release's, so they
+say nothing about it.
 
 Synthesis
 ---------
@@ -83,10 +78,12 @@ Synthesis gives two setup figures, and they differ a lot on large blocks.
   Synthesis sizes the logic against it, so this is the figure we judge a netlist by.
 * The netlist slack in ``summary.txt`` and ``timing.rpt`` times the netlist as written, with an
   ideal clock, wire loads from fan-out alone and no repair. It is useful to find deep logic, but it
-  is pessimistic. On the large top of ``c4642f0`` it reports -3.67 ns from the checker core's CSR
-  state into the lockstep's pending tag (``u_csr.state_q[289]`` to ``pend_tag_q[9]``, 78 cells).
-  On the small top it reports -4.41 ns inside the main core's CSR state (``state_q[0]`` to
-  ``state_q[61]``, 55 cells). The core's layout meets setup.
+  is pessimistic. On the large top of ``4ee498f`` it reports -4.01 ns inside the actuator unit,
+  from a magnetorquer limit setting into that magnetorquer's limiter flags
+  (``u_regs.gen_mtq_settings[0].u_limit.copy_a_q[17]`` to
+  ``gen_mtq[0].u_limit.u_flags.copy_b_q[4]``, 66 cells). On the small top it reports -4.99 ns
+  inside the main core's CSR state (``state_q[0]`` to ``state_q[63]``, 57 cells). The layouts of
+  the actuator unit and the core meet setup with 2.0 ns and 0.48 ns to spare.
 
 Layout (below) is the sign-off figure.
 
@@ -94,12 +91,10 @@ Whole top
 ~~~~~~~~~
 
 The figures below were taken with ``make synth`` and ``make synth BUILD=small`` on commit
-``c4642f0``. Its RTL is an intermediate state. The safety manager, the epoch unit, the recovery
-unit other than the checkpoint and the common blocks are still being changed, so the figures will
-move before the release and are not the release's. Both tops meet 64 MHz by the layout estimate,
-and synthesis did not relax the clock. Synthesis uses time left over to save area, so the
-estimated slack of a top stays small. The netlist slack is taken with an ideal clock and fan-out
-wires and is not a sign-off figure.
+``4ee498f``, this release's RTL. Both tops meet 64 MHz by the layout estimate, and synthesis did
+not relax the clock. Synthesis uses time left over to save area, so the estimated slack of a top
+stays small. The netlist slack is taken with an ideal clock and fan-out wires and is not a
+sign-off figure. Each run took about two minutes with three threads.
 
 .. list-table::
    :header-rows: 1
@@ -112,17 +107,17 @@ wires and is not a sign-off figure.
      - Estimated slack (ns)
      - Netlist slack (ns)
    * - large
-     - 295,662
-     - 50,089
-     - 9,692,679
+     - 326,509
+     - 51,894
+     - 10,042,366
      - 0.14
-     - -3.67
+     - -4.01
    * - small
-     - 218,369
-     - 38,124
-     - 6,022,644
-     - 0.25
-     - -4.41
+     - 247,785
+     - 39,923
+     - 6,346,484
+     - 0.39
+     - -4.99
 
 The estimate reports the four latest register-to-register paths of each top:
 
@@ -135,52 +130,53 @@ The estimate reports the four latest register-to-register paths of each top:
      - End
      - Slack (ns)
    * - large
-     - ``gen_checker.u_core_checker.u_wb.wb_q[135]``
-     - ``gen_checker.u_core_checker.u_wb.mem_q[0]``
-     - 0.142
-   * - large
      - ``gen_checker.u_core_checker.u_wb.rsp_count_q[1]``
      - ``gen_checker.u_core_checker.u_ex.u_mul.partial_high_q[47]``
-     - 0.203
+     - 0.140
    * - large
-     - ``u_epoch_unit.u_data_router.u_head.copy_b_q``
-     - ``u_core_main.u_wb.mem_q[0]``
-     - 0.251
+     - ``u_core_main.u_ex.ex_q[130]``
+     - ``u_dtcm.u_s1.copy_a_q[36]``
+     - 0.220
    * - large
-     - ``gen_checker.u_core_checker.u_wb.rsp_head_q``
-     - ``gen_checker.u_core_checker.u_ex.ex_q[32]``
-     - 0.252
+     - ``u_core_main.u_ex.ex_q[130]``
+     - ``u_epoch_unit.u_store_buffer.u_committed.copy_a_q[13]``
+     - 0.224
+   * - large
+     - ``u_lockstep.gen_lockstep.vret_q[184]``
+     - ``u_periph.u_vic.u_state.copy_b_q[0]``
+     - 0.234
    * - small
-     - ``u_epoch_unit.u_data_router.u_head.copy_c_q``
-     - ``u_core_main.u_wb.mem_q[0]``
-     - 0.250
+     - ``u_periph.u_regbus.u_route.copy_b_q[6]``
+     - ``u_core_main.u_ex.ex_q[31]``
+     - 0.394
    * - small
-     - ``u_epoch_unit.u_store_buffer.u_ostage.copy_b_q[24]``
+     - ``u_epoch_unit.u_data_router.u_head.copy_a_q``
+     - ``u_core_main.u_ex.u_mul.partial_high_q[43]``
+     - 0.398
+   * - small
+     - ``u_epoch_unit.u_store_buffer.u_ostage.copy_a_q[10]``
      - ``u_periph.u_vic.u_state.copy_c_q[0]``
-     - 0.321
+     - 0.444
    * - small
-     - ``u_core_main.u_ex.u_mul.partial_low_q[17]``
-     - ``u_core_main.u_wb.wb_q[0]``
-     - 0.435
-   * - small
-     - ``u_epoch_unit.u_store_buffer.u_ostage.copy_b_q[24]``
-     - ``u_periph.u_sensor_unit.u_regs.u_reg_rsp.u_rsp.copy_a_q[10]``
-     - 0.570
+     - ``u_periph.u_regbus.u_route.copy_b_q[6]``
+     - ``u_core_main.u_wb.mem_q[0]``
+     - 0.458
 
-The latest paths end in the cores' writeback, multiplier and execute stages, in the VIC's state and
-in a sensor register response. In the large top the checker core's own writeback is the latest,
-and in both tops the data router's triplicated head pointer starts a path into the main core's
-writeback. Where such a path crosses from one unit into another, the unit layouts cannot see it
-and the top-level estimate is its only timing. The worst input path is ``hready_i`` into the AHB
-manager's triplicated state (2.21 ns large, 2.48 ns small). The worst output path runs from the
-escalation ladder's state to ``mtq_gate_o`` in the large top (2.49 ns) and from the reset
-synchronizer to ``pslverr_o`` in the small one (5.37 ns).
+In the large top the checker core's multiplier is the latest, and three paths leave the main
+core's execute stage or the lockstep's verified retire for the DTCM, the store buffer and the VIC.
+In the small top the register fabric's triplicated route and the data router's head pointer start
+paths into the main core, and the store buffer's output stage a path into the VIC. Where such a
+path crosses from one unit into another, the unit layouts cannot see it and the top-level
+estimate is its only timing. The worst input path is ``hready_i`` into the AHB manager's
+triplicated state (2.62 ns large, 4.64 ns small). The worst output path runs from the escalation
+ladder's state to ``mtq_gate_o`` in the large top (3.29 ns) and to ``wheel_tx_o`` in the small
+one (4.17 ns).
 
 The estimate names only four paths of each kind, so the paths that matter for the actuators and
 the safety manager are also reported by group (``syn/path_groups.txt``, written to ``groups.txt``
 and to the end of ``summary.txt``). A group gives the worst path into its end registers from its
 start registers and ports, with the netlist timing. None of these paths is among the four of the
-estimate, so each has at least 0.25 ns (large) and 0.57 ns (small) by the estimate.
+estimate, so each has at least 0.23 ns (large) and 0.45 ns (small) by the estimate.
 
 .. list-table::
    :header-rows: 1
@@ -192,55 +188,60 @@ estimate, so each has at least 0.25 ns (large) and 0.57 ns (small) by the estima
      - Netlist slack, large (ns)
      - Netlist slack, small (ns)
    * - Actuator limiter
-     - ``gen_wheel[3].u_limit.u_applied.copy_c_q[3]``
-     - ``gen_wheel[3].u_limit.u_applied.copy_c_q[1]``
-     - -3.58
-     - -1.78
+     - ``u_regs.gen_mtq_settings[0].u_limit.copy_a_q[17]``
+     - ``gen_mtq[0].u_limit.u_flags.copy_b_q[4]``
+     - -4.01
+     - -2.74
    * - Escalation ladder, any start
-     - ``u_core_main.u_csr.state_q[193]``
-     - ``u_escalation.u_state.copy_a_q[50]``
-     - -1.61
-     - -1.83
+     - ``u_core_main.u_csr.state_q[65]``
+     - ``u_escalation.u_state.copy_a_q[58]``
+     - -1.91
+     - -0.67
    * - ITCM drain ready into the ladder
      - ``u_itcm.u_scrubber.count_q[1]``
-     - ``u_escalation.u_state.copy_a_q[50]``
-     - 6.37
-     - 7.42
+     - ``u_escalation.u_state.copy_a_q[58]``
+     - 6.53
+     - 6.94
    * - DTCM drain ready into the ladder
      - ``u_dtcm.u_scrubber.count_q[1]``
-     - ``u_escalation.u_state.copy_a_q[50]``
-     - 6.17
-     - 7.49
+     - ``u_escalation.u_state.copy_a_q[58]``
+     - 6.23
+     - 7.24
    * - Register fabric ready into the ladder
-     - ``u_periph.u_apb_sub.u_ctrl.copy_a_q[2]``
-     - ``u_escalation.u_state.copy_a_q[50]``
-     - 6.20
-     - 5.66
+     - ``u_periph.u_apb_sub.u_ctrl.copy_c_q[4]``
+     - ``u_escalation.u_state.copy_a_q[58]``
+     - 5.46
+     - 3.97
    * - AHB ready into the ladder
      - ``u_ahb_mgr.u_state.copy_a_q[196]``
-     - ``u_escalation.u_state.copy_a_q[50]``
-     - 9.15
-     - 9.25
+     - ``u_escalation.u_state.copy_a_q[58]``
+     - 8.99
+     - 9.62
 
 The limiter and ladder names are shortened. Their full prefixes are ``u_periph.u_actuator_unit``
-and ``u_periph.u_safety_unit``. In the large top the limiter's worst path stays inside one wheel's
-limiter, from its applied command back into it through the slew and magnitude limits (65 cells).
-In the small top it starts at the wheel's limit setting (``u_regs.gen_wheel_limit[0].u_limit``).
-The ladder's worst path starts in the main core's CSR state in both tops. The drop count that the
-ladder takes at a reset request puts the drain targets' ready signals on a path into its state,
-and these paths have more than 5 ns to spare even with the netlist timing. ``hready_i`` itself
-reaches the ladder by no combinational path in either netlist.
+and ``u_periph.u_safety_unit``. In the large top the limiter's worst path runs from a
+magnetorquer's limit setting through its slew and magnitude limits into its flags (66 cells). In
+the small top, which has no magnetorquers, it stays inside one wheel's limiter, from its applied
+command back into it (``gen_wheel[1].u_limit.u_applied``, 66 cells). Both start and end inside the
+actuator unit, so its layout times them in full, and every register-to-register path of that
+layout has at least 2.88 ns (large) and 2.87 ns (small) to spare at the slow corner (section
+"Layout"). The ladder's worst path starts in the main core's CSR state in both tops, crosses into
+the safety unit and is timed only by the top-level estimate. The drop count that the ladder takes
+at a reset request puts the drain targets' ready signals on a path into its state, and these
+paths have more than 3.9 ns to spare even with the netlist timing. ``hready_i`` itself reaches
+the ladder by no combinational path in either netlist.
 
-The tops were synthesized after the move of the peripheral units into ``dor_periph``, so the
-peripheral paths carry the ``u_periph`` prefix. ``dor_periph`` is not listed in
+The peripheral paths carry the ``u_periph`` prefix of ``dor_periph``, which is not listed in
 ``syn/units.mk``. Its safety, sensor and actuator units are, and the smaller blocks beside them
-are synthesized only as part of the top, as before.
+are synthesized only as part of the top.
 
 Units
 ~~~~~
 
-Every unit by its own run, with the same constraints. Area is in square micrometres and includes
-the SRAM macros.
+Every unit by its own run, with the same constraints, on ``4ee498f``. The figures are those of
+the synthesis that ``make equiv`` runs. For the six units laid out on this commit its netlist
+is the same file, byte for byte, as that of ``make synth-<unit>``, which layout takes. Area is in
+square micrometres and includes the SRAM macros.
 
 .. list-table::
    :header-rows: 1
@@ -253,53 +254,53 @@ the SRAM macros.
      - Estimated slack (ns)
      - Netlist slack (ns)
    * - ``dor_core``
-     - 36,514
-     - 3,072
-     - 467,800
-     - 0.10
-     - -0.96
+     - 36,745
+     - 3,077
+     - 469,888
+     - -0.01
+     - -0.81
    * - ``dor_lockstep``
-     - 5,642
-     - 2,442
-     - 156,135
-     - 0.15
-     - -0.43
+     - 5,834
+     - 2,451
+     - 158,446
+     - 0.01
+     - -0.57
    * - ``dor_recovery_unit``
-     - 38,277
-     - 3,724
-     - 524,251
-     - 0.05
-     - -2.07
+     - 48,371
+     - 4,532
+     - 670,641
+     - 0.22
+     - -2.31
    * - ``dor_epoch_unit``
-     - 33,265
-     - 5,234
-     - 517,991
-     - 0.16
-     - -0.38
+     - 48,865
+     - 9,165
+     - 821,646
+     - 0.18
+     - -0.68
    * - ``dor_tcm`` (64 KiB, six macros)
-     - 2,063
-     - 220
-     - 2,493,395
-     - 0.07
-     - -0.38
+     - 3,501
+     - 616
+     - 2,523,677
+     - 0.01
+     - -0.10
    * - ``dor_safety_unit``
-     - 34,029
-     - 8,279
-     - 654,853
-     - 0.13
-     - -1.57
+     - 51,284
+     - 11,339
+     - 932,428
+     - 0.21
+     - -1.22
    * - ``dor_sensor_unit``
-     - 24,521
-     - 4,785
-     - 420,097
-     - 0.10
-     - -0.96
+     - 49,812
+     - 10,119
+     - 870,429
+     - 0.15
+     - -0.87
    * - ``dor_actuator_unit``
-     - 10,359
-     - 1,221
-     - 147,065
-     - 0.00
-     - -1.41
+     - 21,928
+     - 3,781
+     - 353,830
+     - 0.11
+     - -1.31
 
 .. list-table::
    :header-rows: 1
@@ -312,62 +313,66 @@ the SRAM macros.
      - Estimated slack (ns)
      - Netlist slack (ns)
    * - ``dor_core``
-     - 36,555
-     - 3,072
-     - 469,170
-     - 0.08
-     - -1.22
+     - 36,838
+     - 3,077
+     - 470,613
+     - 0.01
+     - -0.97
    * - ``dor_lockstep`` (no comparator)
-     - 1,347
+     - 1,479
      - 345
-     - 27,586
-     - 4.06
-     - 4.77
+     - 29,159
+     - 3.70
+     - 4.43
    * - ``dor_recovery_unit``
-     - 38,277
-     - 3,724
-     - 524,251
-     - 0.05
-     - -2.07
+     - 48,371
+     - 4,532
+     - 670,641
+     - 0.22
+     - -2.31
    * - ``dor_epoch_unit``
-     - 33,247
-     - 5,234
-     - 517,929
-     - 0.12
-     - -0.56
+     - 48,813
+     - 9,165
+     - 821,167
+     - 0.14
+     - -0.81
    * - ``dor_tcm`` (32 KiB, three macros)
-     - 1,945
-     - 217
-     - 1,259,608
-     - 0.08
-     - -0.13
+     - 3,395
+     - 607
+     - 1,289,527
+     - 0.13
+     - 0.26
    * - ``dor_safety_unit``
-     - 35,029
-     - 8,279
-     - 657,795
-     - 0.08
-     - -1.77
+     - 51,510
+     - 11,339
+     - 931,164
+     - 0.13
+     - -1.15
    * - ``dor_sensor_unit``
-     - 12,348
-     - 2,538
-     - 214,928
-     - 0.02
-     - -0.31
+     - 25,962
+     - 5,487
+     - 462,459
+     - 0.14
+     - -0.39
    * - ``dor_actuator_unit``
-     - 3,180
-     - 410
-     - 47,307
-     - 0.08
-     - -0.07
+     - 8,132
+     - 1,582
+     - 139,290
+     - 0.20
+     - -0.47
+
+The estimate of the large build's core misses the clock by 0.009 ns (synthesis reports this as
+within the spread between estimate and layout, and does not relax the clock). Its layout meets
+setup with 0.48 ns to spare at the slow corner, on the port path from ``drsp_i`` to
+``retire_o`` that the estimate names as its latest.
 
 The hold of a commit over a bad verified copy adds a path that crosses the top twice: from
 ``vcopy_q`` through the whole-copy parity tree to the recovery unit's ``vcopy_ok_o``, into the epoch
 controller's commit, and back to the checkpoint's capture select and to the release of the store
 buffer and the log. The unit layouts give its ports 40 % of the period on each side, so only the
 top-level estimate times the whole path. It is not among the four latest paths that the estimate
-reports in either build on ``c4642f0``, so it has at least 0.25 ns (large) and 0.57 ns (small) to
-spare, but it was not reported on its own. Inside the recovery unit's layout every register-to-register path has
-at least 3.12 ns to spare.
+reports in either build on ``4ee498f``, so it has at least 0.23 ns (large) and 0.45 ns (small) to
+spare, but it was not reported on its own.
 
 Triplicated registers
 ~~~~~~~~~~~~~~~~~~~~~
@@ -394,16 +399,15 @@ terms. In the netlist the check then wants:
 
 A missing or unread copy, a missing or shared pair term, and a check that cannot run (no netlist,
 an elaboration error, a cell that no library describes) fail the run. A bit whose three copies
-no cell reads is only listed, since nothing reads its vote either. On ``c4642f0`` these are 11 bits
-in the large top (bit 0 of the DTCM's second pipeline stage and bits 76 to 85 of the VIC state)
-and 33 in the small one (the same and bits 37 to 58 of the safety manager's injection register).
-As a test of the check, the small top was also synthesized with its keep attributes ignored. That
-netlist kept 1,608, 1,734 and 2,018 of the 5,657 bits of the three copies and none of the six
-pair terms, and the check failed it.
+no cell reads is only listed, since nothing reads its vote either. On ``4ee498f`` there is no such
+bit in either top. On ``c4642f0`` there were 11 in the large top and 33 in the small one. As a
+test of the check, the small top of ``c4642f0`` was also synthesized with its keep attributes
+ignored. That netlist kept 1,608, 1,734 and 2,018 of the 5,657 bits of the three copies and none
+of the six pair terms, and the check failed it.
 
 The unit rows below were counted on ``e78890c`` (lockstep and recovery units) and ``1437e21``
-(epoch unit). The top rows are the check's figures on ``c4642f0``, where both tops hold far more
-triplicated state than the units did then. Both voters keep their three pair terms in both tops.
+(epoch unit) and were not counted again. The top rows are the check's figures on ``4ee498f``.
+Both voters keep their three pair terms in both tops.
 
 .. list-table::
    :header-rows: 1
@@ -438,13 +442,13 @@ triplicated state than the units did then. Both voters keep their three pair ter
      - 236
      - 236, 236, 236
    * - ``dor_dcls_top``, large
-     - 317
-     - 7,391
-     - 7,391, 7,391, 7,391
+     - 319
+     - 7,413
+     - 7,413, 7,413, 7,413
    * - ``dor_dcls_top``, small
-     - 232
-     - 5,657
-     - 5,657, 5,657, 5,657
+     - 234
+     - 5,679
+     - 5,679, 5,679, 5,679
 
 The sizes before and after the triplication are given below. The figures before are the previous
 rows of this document, taken on ``01a3072`` and ``898c455``, whose RTL of these units is that of
@@ -550,10 +554,10 @@ Layout
 ``make pnr`` takes each unit in ``PNR_UNITS`` (``syn/units.mk``, every unit by default) from a
 fresh netlist through OpenROAD-flow-scripts on the ihp-sg13g2 platform, with the router in place
 of OpenROAD, to GDS. ``make pnr-dor_tcm`` runs one unit and ``BUILD=small`` the small build. The
-top is about 233,000 cells, above the specification's limit of 40,000 cells for one layout run,
-so the flow runs unit by unit from one configuration (``syn/orfs/config.mk``) and one constraint
-file. Results go to ``build/pnr/<build>/<unit>/``, with ``summary.txt`` holding the figures
-below. ``make pnr`` is not part of CI.
+large top is about 327,000 cells and the small one 248,000, above the specification's limit of
+40,000 cells for one layout run, so the flow runs unit by unit from one configuration
+(``syn/orfs/config.mk``) and one constraint file. Results go to ``build/pnr/<build>/<unit>/``,
+with ``summary.txt`` holding the figures below. ``make pnr`` is not part of CI.
 
 The set-up follows the platform's defaults, with these additions:
 
@@ -568,18 +572,25 @@ The set-up follows the platform's defaults, with these additions:
 * for ``dor_tcm``, a fixed die (2,600 by 1,500 um for 64 KiB, 2,100 by 900 um for 32 KiB) with
   20 um macro halos, and the macro placer choosing the macro positions;
 * for the small build's ``dor_lockstep``, a fixed die of 600 by 600 um, because its 2,272 ports
-  need a longer edge than its 700 cells would give.
+  need a longer edge than its 1,500 cells would give.
 
 The per-corner slacks come from a separate static timing run on the final netlist and its
 extracted parasitics (``syn/orfs/corner_timing.tcl``). A net counts as routed when the final
 DEF gives it wiring, and every net with two or more pins is counted.
 
+The tables below were taken with ``make pnr-<unit>`` and ``make pnr-<unit> BUILD=small`` on
+``4ee498f``, for the actuator, safety, sensor, TCM, lockstep and core units. Every one of these
+twelve layouts routes every net, with no router DRC violation and no antenna violation, and meets
+setup and hold at both corners. The worst setup slack is 0.483 ns (``dor_core``, large, slow
+corner) and the worst hold slack 0.119 ns (``dor_tcm``, large, fast corner).
+
 .. list-table::
    :header-rows: 1
-   :widths: 22 10 12 10 9 9 9 9 9
+   :widths: 24 10 11 12 10 7 8 8 8 8
 
-   * - Unit
+   * - Unit, large build
      - Instances
+     - Cell area (um2)
      - Core area (um2)
      - Nets routed
      - Router DRC
@@ -588,252 +599,339 @@ DEF gives it wiring, and every net with two or more pins is counted.
      - Setup fast (ns)
      - Hold fast (ns)
    * - ``dor_core``
-     - 46,180
-     - 1,164,520
-     - 47,903 of 47,903
+     - 45,364
+     - 555,188
+     - 1,171,200
+     - 47,045 of 47,045
      - 0
-     - 0.253
-     - 0.438
-     - 1.842
-     - 0.170
+     - 0.483
+     - 0.432
+     - 1.922
+     - 0.172
    * - ``dor_lockstep``
-     - 11,484
-     - 387,128
-     - 13,336 of 13,336
+     - 11,387
+     - 228,609
+     - 394,559
+     - 13,238 of 13,238
      - 0
-     - 1.955
-     - 0.228
-     - 6.278
-     - 0.174
-   * - ``dor_recovery_unit``
+     - 1.908
+     - 0.219
+     - 6.308
+     - 0.179
+   * - ``dor_tcm`` (64 KiB)
+     - 4,785
+     - 70,353
+     - 3,648,000
+     - 5,036 of 5,036
+     - 0
+     - 0.877
+     - 0.125
+     - 2.087
+     - 0.119
+   * - ``dor_safety_unit``
+     - 69,765
+     - 1,149,920
+     - 2,325,960
+     - 70,464 of 70,464
+     - 0
+     - 2.492
+     - 0.272
+     - 2.715
+     - 0.173
+   * - ``dor_sensor_unit``
+     - 60,002
+     - 995,111
+     - 2,168,930
+     - 60,092 of 60,092
+     - 0
+     - 2.729
+     - 0.231
+     - 6.621
+     - 0.175
+   * - ``dor_actuator_unit``
+     - 25,030
+     - 386,640
+     - 881,494
+     - 25,080 of 25,080
+     - 0
+     - 2.008
+     - 0.224
+     - 2.508
+     - 0.178
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 10 11 12 10 7 8 8 8 8
+
+   * - Unit, small build
+     - Instances
+     - Cell area (um2)
+     - Core area (um2)
+     - Nets routed
+     - Router DRC
+     - Setup slow (ns)
+     - Hold slow (ns)
+     - Setup fast (ns)
+     - Hold fast (ns)
+   * - ``dor_core``
+     - 45,808
+     - 557,380
+     - 1,172,240
+     - 47,522 of 47,522
+     - 0
+     - 0.546
+     - 0.391
+     - 1.958
+     - 0.167
+   * - ``dor_lockstep`` (no comparator)
+     - 2,373
+     - 36,308
+     - 289,593
+     - 2,581 of 2,581
+     - 0
+     - 5.288
+     - 0.249
+     - 7.583
+     - 0.202
+   * - ``dor_tcm`` (32 KiB)
+     - 4,408
+     - 67,367
+     - 1,711,480
+     - 4,610 of 4,610
+     - 0
+     - 0.966
+     - 0.247
+     - 2.114
+     - 0.148
+   * - ``dor_safety_unit``
+     - 70,083
+     - 1,153,000
+     - 2,323,760
+     - 70,787 of 70,787
+     - 0
+     - 1.859
+     - 0.373
+     - 2.445
+     - 0.176
+   * - ``dor_sensor_unit``
+     - 31,805
+     - 530,273
+     - 1,153,730
+     - 31,899 of 31,899
+     - 0
+     - 3.195
+     - 0.196
+     - 6.816
+     - 0.168
+   * - ``dor_actuator_unit``
+     - 9,353
+     - 153,382
+     - 345,353
+     - 9,408 of 9,408
+     - 0
+     - 2.335
+     - 0.241
+     - 2.646
+     - 0.196
+
+Instances include the buffers, clock tree and tie cells that layout adds, but not fill cells. The
+cell area is the standard-cell area that the flow reports, without the macros. Each layout took 3
+to 14 minutes with three threads, two layouts at a time on three cores of a shared machine.
+
+The epoch and recovery units were not laid out on ``4ee498f``. Their last layouts, on the RTL of
+``1437e21`` (epoch unit) and ``e78890c`` (recovery unit), met setup and hold at both corners with
+every net routed and no router DRC violation, but their RTL has changed since, so these figures
+are not this release's:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 14 14 9 9 9 9
+
+   * - Unit (commit)
+     - Instances
+     - Core area (um2)
+     - Nets routed
+     - Setup slow (ns)
+     - Hold slow (ns)
+     - Setup fast (ns)
+     - Hold fast (ns)
+   * - ``dor_recovery_unit``, large (``e78890c``)
      - 47,780
      - 1,306,860
      - 48,482 of 48,482
-     - 0
      - 1.067
      - 0.413
      - 2.137
      - 0.178
-   * - ``dor_epoch_unit``
+   * - ``dor_epoch_unit``, large (``1437e21``)
      - 42,022
      - 1,290,040
      - 42,302 of 42,302
-     - 0
      - 0.786
      - 0.306
      - 2.022
      - 0.169
-   * - ``dor_tcm`` (64 KiB)
-     - 3,473
-     - 3,648,000
-     - 3,722 of 3,722
-     - 0
-     - 0.533
-     - 0.226
-     - 1.947
-     - 0.114
-   * - ``dor_safety_unit``
-     - 49,947
-     - 1,634,360
-     - 50,599 of 50,599
-     - 0
-     - 2.137
-     - 0.265
-     - 6.358
-     - 0.165
-   * - ``dor_sensor_unit``
-     - 32,294
-     - 1,045,420
-     - 32,385 of 32,385
-     - 0
-     - 3.896
-     - 0.261
-     - 7.168
-     - 0.158
-   * - ``dor_actuator_unit``
-     - 12,281
-     - 366,654
-     - 12,336 of 12,336
-     - 0
-     - 2.073
-     - 0.270
-     - 2.554
-     - 0.169
-   * - ``dor_core``, small
-     - 45,250
-     - 1,170,680
-     - 46,918 of 46,918
-     - 0
-     - 0.561
-     - 0.357
-     - 1.942
-     - 0.173
-   * - ``dor_lockstep`` (no comparator), small
-     - 2,187
-     - 289,593
-     - 2,395 of 2,395
-     - 0
-     - 5.090
-     - 0.218
-     - 7.522
-     - 0.202
-   * - ``dor_recovery_unit``, small
+   * - ``dor_recovery_unit``, small (``e78890c``)
      - 46,988
      - 1,306,860
      - 47,692 of 47,692
-     - 0
      - 1.110
      - 0.321
      - 2.145
      - 0.172
-   * - ``dor_epoch_unit``, small
+   * - ``dor_epoch_unit``, small (``1437e21``)
      - 42,363
      - 1,290,040
      - 42,636 of 42,636
-     - 0
      - 0.548
      - 0.292
      - 1.933
      - 0.174
-   * - ``dor_tcm`` (32 KiB, small)
-     - 2,835
-     - 1,711,480
-     - 3,037 of 3,037
-     - 0
-     - 0.756
-     - 0.131
-     - 2.036
-     - 0.128
-   * - ``dor_safety_unit``, small
-     - 51,490
-     - 1,638,040
-     - 52,131 of 52,131
-     - 0
-     - 2.111
-     - 0.221
-     - 6.364
-     - 0.179
-   * - ``dor_sensor_unit``, small
-     - 16,465
-     - 534,373
-     - 16,562 of 16,562
-     - 0
-     - 4.139
-     - 0.229
-     - 7.206
-     - 0.179
-   * - ``dor_actuator_unit``, small
-     - 3,886
-     - 116,920
-     - 3,941 of 3,941
-     - 0
-     - 2.331
-     - 0.214
-     - 2.653
-     - 0.178
-
-Instances include the buffers, clock tree and tie cells that layout adds, but not fill cells. Every
-unit of both builds routes every net, with no router DRC violation and no antenna violation, and
-meets setup and hold at both corners. Each layout took 2 to 10 minutes with eight threads on a
-shared machine. The reruns on ``e78890c`` and ``1437e21`` took 3 to 11 minutes each with six
-threads.
 
 We ran the kit's KLayout DRC deck, without its extra rules, on the GDS of the small build's actuator
 unit (on ``af03475``). It reports the six global minimum-density rules alone (AFil.g and M1.j to
 M5.j, 35 % each), because the flow inserts no active or metal fill. Every other rule of the deck
-passed.
+passed. It was not run on any layout of ``4ee498f``.
 
-The worst setup path of each unit at the slow corner:
+The worst setup path of each unit at the slow corner is given below, and where it starts or ends
+at a port, the worst path between two registers as well. A port is given 40 % of the period
+outside the unit (section "Constraints"), so the port paths are bounds rather than the top's
+paths.
 
 .. list-table::
    :header-rows: 1
    :widths: 22 30 34 6 8
 
-   * - Unit
+   * - Unit, large build
      - Start
      - End
      - Cells
      - Slack (ns)
    * - ``dor_core``
-     - ``drsp_i[18]``
+     - ``drsp_i[22]``
      - ``retire_o[73]``
-     - 17
-     - 0.253
-   * - ``dor_lockstep``
-     - ``m_out_i[742]``
-     - ``gen_lockstep.pend_tag_q[0]``
-     - 46
-     - 1.955
-   * - ``dor_recovery_unit``
-     - ``flag_i[3]``
-     - ``flush_o``
-     - 11
-     - 1.067
-   * - ``dor_epoch_unit``
-     - ``vret_i[191]``
-     - ``commit_o[8]``
      - 18
-     - 0.786
-   * - ``dor_tcm`` (64 KiB, six macros)
+     - 0.483
+   * - ``dor_core``, register to register
+     - ``u_wb.mem_q[130]``
+     - ``u_ex.ex_q[76]``
+     - 69
+     - 1.453
+   * - ``dor_lockstep``
+     - ``m_out_i[738]``
+     - ``gen_lockstep.pend_tag_q[0]``
+     - 50
+     - 1.908
+   * - ``dor_lockstep``, register to register
+     - ``gen_lockstep.u_control.copy_a_q[30]``
+     - ``gen_lockstep.pend_tag_q[0]``
+     - 51
+     - 6.298
+   * - ``dor_tcm`` (64 KiB)
      - ``scrub_period_i[0]``
-     - ``apb_ready_o``
-     - 21
-     - 0.533
+     - ``fetch_ready_o``
+     - 17
+     - 0.877
+   * - ``dor_tcm`` (64 KiB), register to register
+     - ``g_data[0].u_sram.g_8192x32.u_macro``
+     - ``u_s2.copy_c_q[3]``
+     - 16
+     - 2.077
    * - ``dor_safety_unit``
-     - ``reg_req_i[55]``
-     - ``u_log.lost_q[30]``
-     - 40
-     - 2.137
+     - ``ckpt_valid_i``
+     - ``irq_hold_o``
+     - 3
+     - 2.492
+   * - ``dor_safety_unit``, register to register
+     - ``u_collect.u_held.copy_a_q[9]``
+     - ``u_collect.held_detail_word_q[683]``
+     - 29
+     - 5.762
    * - ``dor_sensor_unit``
-     - ``gen_spi[2].u_spi.cfg_q[11]``
-     - ``gen_spi[2].u_chan.health_q[30]``
-     - 67
-     - 3.896
+     - ``reg_req_i[49]``
+     - ``u_regs.u_reg_rsp.u_rsp.copy_b_q[0]``
+     - 28
+     - 2.729
+   * - ``dor_sensor_unit``, register to register
+     - ``gen_spi[1].u_spi.u_cfg.copy_a_q[3]``
+     - ``gen_spi[1].u_chan.u_health.copy_b_q[30]``
+     - 58
+     - 2.908
    * - ``dor_actuator_unit``
      - ``safe_mode_i``
      - ``mtq_gate_o[6]``
      - 7
-     - 2.073
-   * - ``dor_core``, small
-     - ``drsp_i[8]``
+     - 2.008
+   * - ``dor_actuator_unit``, register to register
+     - ``gen_wheel[3].u_limit.u_applied.copy_a_q[2]``
+     - ``gen_wheel[3].u_limit.u_applied.copy_b_q[1]``
+     - 61
+     - 2.885
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 30 34 6 8
+
+   * - Unit, small build
+     - Start
+     - End
+     - Cells
+     - Slack (ns)
+   * - ``dor_core``
+     - ``drsp_i[24]``
      - ``retire_o[73]``
-     - 18
-     - 0.561
-   * - ``dor_lockstep`` (no comparator), small
-     - ``m_out_i[738]``
-     - ``gen_single.flag_pc_q[6]``
+     - 17
+     - 0.546
+   * - ``dor_core``, register to register
+     - ``u_ex.ex_q[164]``
+     - ``u_ex.ex_q[67]``
+     - 72
+     - 1.555
+   * - ``dor_lockstep`` (no comparator)
+     - ``m_out_i[737]``
+     - ``gen_single.flag_pc_q[4]``
+     - 24
+     - 5.288
+   * - ``dor_lockstep`` (no comparator), register to register
+     - ``gen_single.vret_q[7]``
+     - ``gen_single.flag_pc_q[21]``
      - 25
-     - 5.090
-   * - ``dor_recovery_unit``, small
-     - ``flag_i[10]``
-     - ``flush_o``
-     - 8
-     - 1.110
-   * - ``dor_epoch_unit``, small
-     - ``dreq_i[65]``
-     - ``dreq_ready_o``
-     - 12
-     - 0.548
-   * - ``dor_tcm`` (32 KiB, three macros), small
+     - 9.711
+   * - ``dor_tcm`` (32 KiB)
      - ``scrub_period_i[0]``
      - ``fetch_ready_o``
-     - 16
-     - 0.756
-   * - ``dor_safety_unit``, small
-     - ``reg_req_i[55]``
-     - ``u_log.lost_q[31]``
-     - 44
-     - 2.111
-   * - ``dor_sensor_unit``, small
-     - ``gen_spi[0].u_spi.cfg_q[11]``
-     - ``gen_spi[0].u_chan.health_q[30]``
-     - 58
-     - 4.139
-   * - ``dor_actuator_unit``, small
-     - ``safe_mode_i``
-     - ``wheel_tx_o[0]``
+     - 17
+     - 0.966
+   * - ``dor_tcm`` (32 KiB), register to register
+     - ``g_data[0].u_sram.g_8192x32.u_macro``
+     - ``u_s2.copy_c_q[55]``
+     - 12
+     - 2.634
+   * - ``dor_safety_unit``
+     - ``ckpt_valid_i``
+     - ``irq_hold_o``
      - 4
-     - 2.331
+     - 1.859
+   * - ``dor_safety_unit``, register to register
+     - ``u_wdog.u_count.copy_b_q[2]``
+     - ``u_wdog.u_count.copy_a_q[32]``
+     - 35
+     - 6.146
+   * - ``dor_sensor_unit``
+     - ``gen_spi[0].u_spi.u_cfg.copy_a_q[1]``
+     - ``gen_spi[0].u_chan.u_health.copy_a_q[31]``
+     - 69
+     - 3.195
+   * - ``dor_actuator_unit``
+     - ``safe_mode_i``
+     - ``wheel_tx_o[1]``
+     - 6
+     - 2.335
+   * - ``dor_actuator_unit``, register to register
+     - ``u_regs.gen_wheel_limit[0].u_limit.copy_a_q[17]``
+     - ``gen_wheel[0].u_limit.u_applied.copy_b_q[0]``
+     - 62
+     - 2.870
 
 Equivalence
 -----------
@@ -866,14 +964,14 @@ netlist.
      - proved
    * - ``dor_recovery_unit``
      - proved
+     - proved (``e78890c``)
      - proved
-     - proved
-     - proved
+     - proved (``e78890c``)
    * - ``dor_epoch_unit``
      - proved
+     - proved (``1437e21``)
      - proved
-     - proved
-     - proved
+     - proved (``1437e21``)
    * - ``dor_tcm``
      - proved
      - proved
@@ -892,11 +990,14 @@ netlist.
    * - ``dor_actuator_unit``
      - proved
      - proved
-     - proved (``af03475``)
+     - proved
      - proved
 
-Each proof took under four minutes, most of it in synthesis. Every proof without a commit in its
-cell was run on the same RTL as the layout of its row above.
+Every cell without a commit is a proof on ``4ee498f`` (``make equiv-<unit>`` and ``make
+equiv-routed-<unit>``, each in both builds), and every one of these 28 proofs ended with exit 0.
+The routed proofs of the recovery and epoch units are those of their last layouts, on the commits
+named, and were not run on ``4ee498f``. Each proof took under five minutes on three cores,
+most of it in synthesis.
 
 Gate-level simulation
 ---------------------
@@ -931,23 +1032,26 @@ the H-bridge gates, and ``safe_mode_o``, ``core_reset_o`` and ``fault_o``.
        200 cycles, with every wheel inhibited, every gate low, the wheel lines idle when it
        rises and the core complex in reset two cycles later, and no wheel frame may carry a bad
        CRC.
-     - passed, large and small (``1437e21``)
+     - passed, large and small (``4ee498f``), safe mode 6 cycles after the request
    * - ``isa_alu``, ``isa_muldiv``, ``isa_branch``, ``isa_mem``, ``isa_rvc``, ``exc_traps``
      - The self-checking ISA programs must write the pass value to the mailbox.
-     - all six passed, large and small (``1437e21``)
+     - all six passed, large and small (``4ee498f``)
 
 The simulator read the kit's SRAM models, not the project's behavioural model. Each test took under
-a minute. 137 output bits of the large build (115 of the small) were unknown before the reset, and
-none was unknown at any sample after its release.
+a minute with three threads. 137 output bits of the large build (115 of the small) were unknown
+before the reset, and none was unknown at any sample after its release, over 9,068 to 16,751
+cycles per test.
 
 What was not run
 ----------------
 
 * Layout of the whole top, which is too large for one flow run. The units are laid out
   separately, so paths between units are timed only by the top-level synthesis estimate.
-* KLayout DRC on any GDS but the small build's actuator unit, KLayout DRC's extra rules, and
-  LVS. No metal or active fill is inserted, so the global density rules fail until it is.
+* Layout of the epoch and recovery units on ``4ee498f``, and so the proofs of their routed
+  netlists on it.
+* KLayout DRC on any layout of ``4ee498f``, KLayout DRC's extra rules, and LVS. No metal or active
+  fill is inserted, so the global density rules fail until it is.
 * Gate-level simulation with timing (SDF), and of the routed netlists.
-* The synthesized-netlist proof of the small build's actuator unit on ``01a3072``.
-* A proof of either whole top against its RTL. The triplicated copies in the tops were counted
-  against the units' counts and the VIC's width, not against an elaboration of the top.
+* A proof of either whole top against its RTL. The copy check counts the triplicated copies and
+  voter terms of each top against an elaboration of its RTL, but proves nothing of its logic.
+* The copy counts of the single units in section "Triplicated registers" were not taken again.
