@@ -8,13 +8,15 @@ at both corners. Both TCMs are built from the PDK's SRAM macros ``RM_IHPSG13_1P_
 when ``SYNTHESIS`` is defined. The README in ``tools/`` lists the tool behind each step and its
 version.
 
-Sign-off of this release ran on commit ``4ee498f``. Both whole tops were synthesized with the
-copy check, every unit of both builds was synthesized and proved equal to its RTL, the actuator,
-safety, sensor, TCM, lockstep and core units of both builds were laid out and their routed
-netlists proved, and every gate-level test was run on both netlists. The epoch and recovery
-units were not laid out on ``4ee498f``. Their layouts below are those of ``1437e21`` (epoch unit)
-and ``e78890c`` (recovery unit), whose RTL of these units is older than this release's, so they
-say nothing about it.
+Sign-off of this release ran on two commits. The actuator, safety, sensor, TCM, lockstep and core
+units of both builds were synthesized, laid out and proved, both the synthesized and the routed
+netlist, on commit ``4ee498f``. Their RTL, their parameters and the layout set-up are the same on
+``2d3969c``, which changes only the epoch unit's data router and the data registers of the AHB
+manager and the APB subordinate. On ``2d3969c`` both whole tops were synthesized with the copy
+check, the epoch and recovery units of both builds were synthesized, laid out and proved, and
+every gate-level test was run on both netlists. The whole tops, the proofs of the epoch and
+recovery units' synthesized netlists and the gate-level tests were also run on ``4ee498f``, and
+all of them passed there too.
 
 Synthesis
 ---------
@@ -78,12 +80,11 @@ Synthesis gives two setup figures, and they differ a lot on large blocks.
   Synthesis sizes the logic against it, so this is the figure we judge a netlist by.
 * The netlist slack in ``summary.txt`` and ``timing.rpt`` times the netlist as written, with an
   ideal clock, wire loads from fan-out alone and no repair. It is useful to find deep logic, but it
-  is pessimistic. On the large top of ``4ee498f`` it reports -4.01 ns inside the actuator unit,
-  from a magnetorquer limit setting into that magnetorquer's limiter flags
-  (``u_regs.gen_mtq_settings[0].u_limit.copy_a_q[17]`` to
-  ``gen_mtq[0].u_limit.u_flags.copy_b_q[4]``, 66 cells). On the small top it reports -4.99 ns
-  inside the main core's CSR state (``state_q[0]`` to ``state_q[63]``, 57 cells). The layouts of
-  the actuator unit and the core meet setup with 2.0 ns and 0.48 ns to spare.
+  is pessimistic. On the large top of ``2d3969c`` it reports -4.99 ns inside the checker core,
+  from its writeback stage into its CSR state (``u_wb.discard_q[0]`` to ``u_csr.state_q[63]``,
+  55 cells). On the small top it reports -4.65 ns inside the main core's CSR state
+  (``state_q[0]`` to ``state_q[63]``, 55 cells). The core's layout meets setup with 0.48 ns
+  (large) and 0.55 ns (small) to spare.
 
 Layout (below) is the sign-off figure.
 
@@ -91,35 +92,48 @@ Whole top
 ~~~~~~~~~
 
 The figures below were taken with ``make synth`` and ``make synth BUILD=small`` on commit
-``4ee498f``, this release's RTL. Both tops meet 64 MHz by the layout estimate, and synthesis did
-not relax the clock. Synthesis uses time left over to save area, so the estimated slack of a top
-stays small. The netlist slack is taken with an ideal clock and fan-out wires and is not a
-sign-off figure. Each run took about two minutes with three threads.
+``2d3969c``, this release's RTL, and once before on ``4ee498f``. Both tops meet 64 MHz by the
+layout estimate on both commits, and synthesis did not relax the clock. Synthesis uses time left
+over to save area, so the estimated slack of a top stays small. The netlist slack is taken with an
+ideal clock and fan-out wires and is not a sign-off figure. Each run took two to five minutes with
+three threads.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 14 14 18 17 17
+   :widths: 22 14 14 18 16 16
 
-   * - Build
+   * - Build (commit)
      - Cells
      - Registers
      - Area (um2, with macros)
      - Estimated slack (ns)
      - Netlist slack (ns)
-   * - large
+   * - large (``2d3969c``)
+     - 328,737
+     - 52,152
+     - 10,057,121
+     - 0.17
+     - -4.99
+   * - small (``2d3969c``)
+     - 249,248
+     - 40,180
+     - 6,368,772
+     - 0.22
+     - -4.65
+   * - large (``4ee498f``)
      - 326,509
      - 51,894
      - 10,042,366
      - 0.14
      - -4.01
-   * - small
+   * - small (``4ee498f``)
      - 247,785
      - 39,923
      - 6,346,484
      - 0.39
      - -4.99
 
-The estimate reports the four latest register-to-register paths of each top:
+The estimate reports the four latest register-to-register paths of each top of ``2d3969c``:
 
 .. list-table::
    :header-rows: 1
@@ -130,53 +144,53 @@ The estimate reports the four latest register-to-register paths of each top:
      - End
      - Slack (ns)
    * - large
-     - ``gen_checker.u_core_checker.u_wb.rsp_count_q[1]``
-     - ``gen_checker.u_core_checker.u_ex.u_mul.partial_high_q[47]``
-     - 0.140
-   * - large
-     - ``u_core_main.u_ex.ex_q[130]``
-     - ``u_dtcm.u_s1.copy_a_q[36]``
-     - 0.220
-   * - large
-     - ``u_core_main.u_ex.ex_q[130]``
-     - ``u_epoch_unit.u_store_buffer.u_committed.copy_a_q[13]``
-     - 0.224
-   * - large
-     - ``u_lockstep.gen_lockstep.vret_q[184]``
-     - ``u_periph.u_vic.u_state.copy_b_q[0]``
-     - 0.234
-   * - small
-     - ``u_periph.u_regbus.u_route.copy_b_q[6]``
-     - ``u_core_main.u_ex.ex_q[31]``
-     - 0.394
-   * - small
-     - ``u_epoch_unit.u_data_router.u_head.copy_a_q``
-     - ``u_core_main.u_ex.u_mul.partial_high_q[43]``
-     - 0.398
-   * - small
-     - ``u_epoch_unit.u_store_buffer.u_ostage.copy_a_q[10]``
-     - ``u_periph.u_vic.u_state.copy_c_q[0]``
-     - 0.444
-   * - small
-     - ``u_periph.u_regbus.u_route.copy_b_q[6]``
+     - ``u_epoch_unit.u_data_router.u_head.copy_b_q``
      - ``u_core_main.u_wb.mem_q[0]``
-     - 0.458
+     - 0.169
+   * - large
+     - ``u_epoch_unit.u_data_router.u_head.copy_b_q``
+     - ``u_lockstep.gen_lockstep.mismatch_parity_q``
+     - 0.214
+   * - large
+     - ``u_epoch_unit.u_store_buffer.u_ostage.copy_b_q[15]``
+     - ``u_periph.u_safety_unit.u_regs.u_reg_rsp.u_rsp.copy_a_q[16]``
+     - 0.232
+   * - large
+     - ``gen_checker.u_core_checker.u_wb.rsp_count_q[1]``
+     - ``gen_checker.u_core_checker.u_ex.u_mul.partial_low_q[48]``
+     - 0.267
+   * - small
+     - ``u_epoch_unit.u_data_router.u_head.copy_b_q``
+     - ``u_core_main.u_wb.mem_q[0]``
+     - 0.217
+   * - small
+     - ``u_epoch_unit.u_store_buffer.u_ostage.copy_b_q[12]``
+     - ``u_periph.u_vic.u_state.copy_c_q[0]``
+     - 0.229
+   * - small
+     - ``u_epoch_unit.u_data_router.u_head.copy_b_q``
+     - ``u_core_main.u_ex.ex_q[37]``
+     - 0.310
+   * - small
+     - ``u_epoch_unit.u_data_router.g_slot[0].u_slot.copy_a_q[135]``
+     - ``u_core_main.u_ex.u_mul.partial_low_q[35]``
+     - 0.370
 
-In the large top the checker core's multiplier is the latest, and three paths leave the main
-core's execute stage or the lockstep's verified retire for the DTCM, the store buffer and the VIC.
-In the small top the register fabric's triplicated route and the data router's head pointer start
-paths into the main core, and the store buffer's output stage a path into the VIC. Where such a
-path crosses from one unit into another, the unit layouts cannot see it and the top-level
-estimate is its only timing. The worst input path is ``hready_i`` into the AHB manager's
-triplicated state (2.62 ns large, 4.64 ns small). The worst output path runs from the escalation
-ladder's state to ``mtq_gate_o`` in the large top (3.29 ns) and to ``wheel_tx_o`` in the small
-one (4.17 ns).
+In both tops the data router's triplicated head pointer starts the latest path, into the main
+core's writeback, and the store buffer's output stage starts a path into a register response or
+the VIC. Where such a path crosses from one unit into another, the unit layouts cannot see it
+and the top-level estimate is its only timing. The worst input path is ``hready_i`` into the AHB
+manager's triplicated state (5.20 ns large, 4.95 ns small). The worst output path runs from the
+escalation ladder's state to ``mtq_gate_o`` in the large top (2.90 ns) and to ``wheel_tx_o`` in
+the small one (4.41 ns). On ``4ee498f`` the latest paths had 0.140 ns (large, in the checker
+core's multiplier) and 0.394 ns (small, from the register fabric's route into the main core).
 
 The estimate names only four paths of each kind, so the paths that matter for the actuators and
 the safety manager are also reported by group (``syn/path_groups.txt``, written to ``groups.txt``
 and to the end of ``summary.txt``). A group gives the worst path into its end registers from its
 start registers and ports, with the netlist timing. None of these paths is among the four of the
-estimate, so each has at least 0.23 ns (large) and 0.45 ns (small) by the estimate.
+estimate, so each has at least 0.26 ns (large) and 0.37 ns (small) by the estimate on
+``2d3969c``.
 
 .. list-table::
    :header-rows: 1
@@ -188,48 +202,49 @@ estimate, so each has at least 0.23 ns (large) and 0.45 ns (small) by the estima
      - Netlist slack, large (ns)
      - Netlist slack, small (ns)
    * - Actuator limiter
-     - ``u_regs.gen_mtq_settings[0].u_limit.copy_a_q[17]``
-     - ``gen_mtq[0].u_limit.u_flags.copy_b_q[4]``
-     - -4.01
-     - -2.74
+     - ``gen_mtq[2].u_limit.u_applied.copy_c_q[3]``
+     - ``gen_mtq[2].u_limit.u_applied.copy_b_q[1]``
+     - -3.14
+     - -2.54
    * - Escalation ladder, any start
-     - ``u_core_main.u_csr.state_q[65]``
-     - ``u_escalation.u_state.copy_a_q[58]``
-     - -1.91
-     - -0.67
+     - ``u_core_main.u_csr.state_q[256]``
+     - ``u_escalation.u_state.copy_a_q[63]``
+     - -1.26
+     - -1.12
    * - ITCM drain ready into the ladder
-     - ``u_itcm.u_scrubber.count_q[1]``
-     - ``u_escalation.u_state.copy_a_q[58]``
-     - 6.53
-     - 6.94
+     - ``u_itcm.u_scrubber.count_q[0]``
+     - ``u_escalation.u_state.copy_a_q[63]``
+     - 6.75
+     - 7.18
    * - DTCM drain ready into the ladder
      - ``u_dtcm.u_scrubber.count_q[1]``
-     - ``u_escalation.u_state.copy_a_q[58]``
-     - 6.23
-     - 7.24
+     - ``u_escalation.u_state.copy_a_q[63]``
+     - 6.58
+     - 7.34
    * - Register fabric ready into the ladder
-     - ``u_periph.u_apb_sub.u_ctrl.copy_c_q[4]``
-     - ``u_escalation.u_state.copy_a_q[58]``
-     - 5.46
-     - 3.97
+     - ``u_periph.u_apb_sub.u_ctrl.copy_b_q[1]``
+     - ``u_escalation.u_state.copy_a_q[63]``
+     - 5.60
+     - 4.37
    * - AHB ready into the ladder
      - ``u_ahb_mgr.u_state.copy_a_q[196]``
-     - ``u_escalation.u_state.copy_a_q[58]``
-     - 8.99
-     - 9.62
+     - ``u_escalation.u_state.copy_a_q[63]``
+     - 9.47
+     - 9.68
 
 The limiter and ladder names are shortened. Their full prefixes are ``u_periph.u_actuator_unit``
-and ``u_periph.u_safety_unit``. In the large top the limiter's worst path runs from a
-magnetorquer's limit setting through its slew and magnitude limits into its flags (66 cells). In
-the small top, which has no magnetorquers, it stays inside one wheel's limiter, from its applied
-command back into it (``gen_wheel[1].u_limit.u_applied``, 66 cells). Both start and end inside the
-actuator unit, so its layout times them in full, and every register-to-register path of that
-layout has at least 2.88 ns (large) and 2.87 ns (small) to spare at the slow corner (section
-"Layout"). The ladder's worst path starts in the main core's CSR state in both tops, crosses into
-the safety unit and is timed only by the top-level estimate. The drop count that the ladder takes
-at a reset request puts the drain targets' ready signals on a path into its state, and these
-paths have more than 3.9 ns to spare even with the netlist timing. ``hready_i`` itself reaches
-the ladder by no combinational path in either netlist.
+and ``u_periph.u_safety_unit``. In the large top the limiter's worst path stays inside one
+magnetorquer's limiter, from its applied command back into it through the slew and magnitude
+limits (62 cells). In the small top, which has no magnetorquers, it starts at a wheel's limit
+setting (``u_regs.gen_wheel_limit[0].u_limit``, 72 cells). On ``4ee498f`` the large top's worst
+limiter path ran from a magnetorquer's limit setting into its flags, at -4.01 ns. Every limiter
+path starts and ends inside the actuator unit, so its layout times them in full, and every
+register-to-register path of that layout has at least 2.88 ns (large) and 2.87 ns (small) to
+spare at the slow corner (section "Layout"). The ladder's worst path starts in the main core's
+CSR state in both tops, crosses into the safety unit and is timed only by the top-level estimate.
+The drop count that the ladder takes at a reset request puts the drain targets' ready signals on
+a path into its state, and these paths have more than 4.3 ns to spare even with the netlist
+timing. ``hready_i`` itself reaches the ladder by no combinational path in either netlist.
 
 The peripheral paths carry the ``u_periph`` prefix of ``dor_periph``, which is not listed in
 ``syn/units.mk``. Its safety, sensor and actuator units are, and the smaller blocks beside them
@@ -238,10 +253,11 @@ are synthesized only as part of the top.
 Units
 ~~~~~
 
-Every unit by its own run, with the same constraints, on ``4ee498f``. The figures are those of
-the synthesis that ``make equiv`` runs. For the six units laid out on this commit its netlist
-is the same file, byte for byte, as that of ``make synth-<unit>``, which layout takes. Area is in
-square micrometres and includes the SRAM macros.
+Every unit by its own run, with the same constraints. The figures are those of the synthesis
+that ``make equiv`` runs, on ``4ee498f`` and for the epoch unit on ``2d3969c``. For every unit
+laid out its netlist is the same file, byte for byte, as that of ``make synth-<unit>`` on the
+same commit, which layout takes. The recovery unit's netlist is the same file on both commits.
+Area is in square micrometres and includes the SRAM macros.
 
 .. list-table::
    :header-rows: 1
@@ -271,12 +287,12 @@ square micrometres and includes the SRAM macros.
      - 670,641
      - 0.22
      - -2.31
-   * - ``dor_epoch_unit``
-     - 48,865
-     - 9,165
-     - 821,646
-     - 0.18
-     - -0.68
+   * - ``dor_epoch_unit`` (``2d3969c``)
+     - 49,131
+     - 9,294
+     - 829,349
+     - 0.03
+     - -1.06
    * - ``dor_tcm`` (64 KiB, six macros)
      - 3,501
      - 616
@@ -330,12 +346,12 @@ square micrometres and includes the SRAM macros.
      - 670,641
      - 0.22
      - -2.31
-   * - ``dor_epoch_unit``
-     - 48,813
-     - 9,165
-     - 821,167
-     - 0.14
-     - -0.81
+   * - ``dor_epoch_unit`` (``2d3969c``)
+     - 49,189
+     - 9,294
+     - 829,954
+     - 0.17
+     - -0.94
    * - ``dor_tcm`` (32 KiB, three macros)
      - 3,395
      - 607
@@ -371,7 +387,7 @@ The hold of a commit over a bad verified copy adds a path that crosses the top t
 controller's commit, and back to the checkpoint's capture select and to the release of the store
 buffer and the log. The unit layouts give its ports 40 % of the period on each side, so only the
 top-level estimate times the whole path. It is not among the four latest paths that the estimate
-reports in either build on ``4ee498f``, so it has at least 0.23 ns (large) and 0.45 ns (small) to
+reports in either build on ``2d3969c``, so it has at least 0.26 ns (large) and 0.37 ns (small) to
 spare, but it was not reported on its own.
 
 Triplicated registers
@@ -399,15 +415,18 @@ terms. In the netlist the check then wants:
 
 A missing or unread copy, a missing or shared pair term, and a check that cannot run (no netlist,
 an elaboration error, a cell that no library describes) fail the run. A bit whose three copies
-no cell reads is only listed, since nothing reads its vote either. On ``4ee498f`` there is no such
-bit in either top. On ``c4642f0`` there were 11 in the large top and 33 in the small one. As a
-test of the check, the small top of ``c4642f0`` was also synthesized with its keep attributes
-ignored. That netlist kept 1,608, 1,734 and 2,018 of the 5,657 bits of the three copies and none
-of the six pair terms, and the check failed it.
+no cell reads is only listed, since nothing reads its vote either. On ``2d3969c`` and ``4ee498f``
+there is no such bit in either top. On ``c4642f0`` there were 11 in the large top and 33 in the
+small one. As a test of the check, the small top of ``c4642f0`` was also synthesized with its
+keep attributes ignored. That netlist kept 1,608, 1,734 and 2,018 of the 5,657 bits of the three
+copies and none of the six pair terms, and the check failed it.
 
 The unit rows below were counted on ``e78890c`` (lockstep and recovery units) and ``1437e21``
-(epoch unit) and were not counted again. The top rows are the check's figures on ``4ee498f``.
-Both voters keep their three pair terms in both tops.
+(epoch unit) and were not counted again. The top rows are the check's figures on ``2d3969c``.
+Its triplicated bus data registers (two instances, 64 bits) and the data router's state of voided
+reads (two instances, 43 bits) add four instances and 107 bits to each top. On ``4ee498f``
+the check found every copy of 319 instances and 7,413 bits (large) and 234 and 5,679 (small).
+Both voters keep their three pair terms in both tops on both commits.
 
 .. list-table::
    :header-rows: 1
@@ -442,13 +461,13 @@ Both voters keep their three pair terms in both tops.
      - 236
      - 236, 236, 236
    * - ``dor_dcls_top``, large
-     - 319
-     - 7,413
-     - 7,413, 7,413, 7,413
+     - 323
+     - 7,520
+     - 7,520, 7,520, 7,520
    * - ``dor_dcls_top``, small
-     - 234
-     - 5,679
-     - 5,679, 5,679, 5,679
+     - 238
+     - 5,786
+     - 5,786, 5,786, 5,786
 
 The sizes before and after the triplication are given below. The figures before are the previous
 rows of this document, taken on ``01a3072`` and ``898c455``, whose RTL of these units is that of
@@ -578,11 +597,12 @@ The per-corner slacks come from a separate static timing run on the final netlis
 extracted parasitics (``syn/orfs/corner_timing.tcl``). A net counts as routed when the final
 DEF gives it wiring, and every net with two or more pins is counted.
 
-The tables below were taken with ``make pnr-<unit>`` and ``make pnr-<unit> BUILD=small`` on
-``4ee498f``, for the actuator, safety, sensor, TCM, lockstep and core units. Every one of these
-twelve layouts routes every net, with no router DRC violation and no antenna violation, and meets
-setup and hold at both corners. The worst setup slack is 0.483 ns (``dor_core``, large, slow
-corner) and the worst hold slack 0.119 ns (``dor_tcm``, large, fast corner).
+The tables below were taken with ``make pnr-<unit>`` and ``make pnr-<unit> BUILD=small``, on
+``4ee498f`` for the core, lockstep, TCM, safety, sensor and actuator units and on ``2d3969c`` for
+the recovery and epoch units (marked). The first six have the same RTL on both commits. Every one
+of these sixteen layouts routes every net, with no router DRC violation and no antenna violation,
+and meets setup and hold at both corners. The worst setup slack is 0.403 ns (``dor_epoch_unit``,
+small, slow corner) and the worst hold slack 0.119 ns (``dor_tcm``, large, fast corner).
 
 .. list-table::
    :header-rows: 1
@@ -618,6 +638,26 @@ corner) and the worst hold slack 0.119 ns (``dor_tcm``, large, fast corner).
      - 0.219
      - 6.308
      - 0.179
+   * - ``dor_recovery_unit`` (``2d3969c``)
+     - 57,643
+     - 742,656
+     - 1,674,180
+     - 58,357 of 58,357
+     - 0
+     - 0.930
+     - 0.444
+     - 2.088
+     - 0.179
+   * - ``dor_epoch_unit`` (``2d3969c``)
+     - 60,807
+     - 959,291
+     - 2,068,420
+     - 61,091 of 61,091
+     - 0
+     - 0.651
+     - 0.394
+     - 1.962
+     - 0.176
    * - ``dor_tcm`` (64 KiB)
      - 4,785
      - 70,353
@@ -693,6 +733,26 @@ corner) and the worst hold slack 0.119 ns (``dor_tcm``, large, fast corner).
      - 0.249
      - 7.583
      - 0.202
+   * - ``dor_recovery_unit`` (``2d3969c``)
+     - 57,507
+     - 743,762
+     - 1,674,180
+     - 58,222 of 58,222
+     - 0
+     - 0.932
+     - 0.545
+     - 2.093
+     - 0.154
+   * - ``dor_epoch_unit`` (``2d3969c``)
+     - 61,071
+     - 962,144
+     - 2,069,110
+     - 61,359 of 61,359
+     - 0
+     - 0.403
+     - 0.309
+     - 1.866
+     - 0.173
    * - ``dor_tcm`` (32 KiB)
      - 4,408
      - 67,367
@@ -738,60 +798,10 @@ Instances include the buffers, clock tree and tie cells that layout adds, but no
 cell area is the standard-cell area that the flow reports, without the macros. Each layout took 3
 to 14 minutes with three threads, two layouts at a time on three cores of a shared machine.
 
-The epoch and recovery units were not laid out on ``4ee498f``. Their last layouts, on the RTL of
-``1437e21`` (epoch unit) and ``e78890c`` (recovery unit), met setup and hold at both corners with
-every net routed and no router DRC violation, but their RTL has changed since, so these figures
-are not this release's:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 24 12 14 14 9 9 9 9
-
-   * - Unit (commit)
-     - Instances
-     - Core area (um2)
-     - Nets routed
-     - Setup slow (ns)
-     - Hold slow (ns)
-     - Setup fast (ns)
-     - Hold fast (ns)
-   * - ``dor_recovery_unit``, large (``e78890c``)
-     - 47,780
-     - 1,306,860
-     - 48,482 of 48,482
-     - 1.067
-     - 0.413
-     - 2.137
-     - 0.178
-   * - ``dor_epoch_unit``, large (``1437e21``)
-     - 42,022
-     - 1,290,040
-     - 42,302 of 42,302
-     - 0.786
-     - 0.306
-     - 2.022
-     - 0.169
-   * - ``dor_recovery_unit``, small (``e78890c``)
-     - 46,988
-     - 1,306,860
-     - 47,692 of 47,692
-     - 1.110
-     - 0.321
-     - 2.145
-     - 0.172
-   * - ``dor_epoch_unit``, small (``1437e21``)
-     - 42,363
-     - 1,290,040
-     - 42,636 of 42,636
-     - 0.548
-     - 0.292
-     - 1.933
-     - 0.174
-
 We ran the kit's KLayout DRC deck, without its extra rules, on the GDS of the small build's actuator
 unit (on ``af03475``). It reports the six global minimum-density rules alone (AFil.g and M1.j to
 M5.j, 35 % each), because the flow inserts no active or metal fill. Every other rule of the deck
-passed. It was not run on any layout of ``4ee498f``.
+passed. It was not run on any layout of ``4ee498f`` or ``2d3969c``.
 
 The worst setup path of each unit at the slow corner is given below, and where it starts or ends
 at a port, the worst path between two registers as well. A port is given 40 % of the period
@@ -827,6 +837,26 @@ paths.
      - ``gen_lockstep.pend_tag_q[0]``
      - 51
      - 6.298
+   * - ``dor_recovery_unit`` (``2d3969c``)
+     - ``flag_i[3]``
+     - ``flush_o``
+     - 12
+     - 0.930
+   * - ``dor_recovery_unit``, register to register
+     - ``u_checkpoint.walk_q[0]``
+     - ``u_checkpoint.found_detail_q[3]``
+     - 38
+     - 1.750
+   * - ``dor_epoch_unit`` (``2d3969c``)
+     - ``dreq_i[65]``
+     - ``dreq_ready_o``
+     - 11
+     - 0.651
+   * - ``dor_epoch_unit``, register to register
+     - ``u_io_log.u_replay.copy_b_q[0]``
+     - ``u_epoch_ctrl.u_closed.copy_a_q[5]``
+     - 70
+     - 0.852
    * - ``dor_tcm`` (64 KiB)
      - ``scrub_period_i[0]``
      - ``fetch_ready_o``
@@ -897,6 +927,26 @@ paths.
      - ``gen_single.flag_pc_q[21]``
      - 25
      - 9.711
+   * - ``dor_recovery_unit`` (``2d3969c``)
+     - ``flag_i[3]``
+     - ``flush_o``
+     - 12
+     - 0.932
+   * - ``dor_recovery_unit``, register to register
+     - ``u_checkpoint.repair_entry_q[5]``
+     - ``u_checkpoint.ckpt_q[471]``
+     - 48
+     - 1.757
+   * - ``dor_epoch_unit`` (``2d3969c``)
+     - ``reg_ready_i``
+     - ``released_pending_o[4]``
+     - 14
+     - 0.403
+   * - ``dor_epoch_unit``, register to register
+     - ``u_io_log.u_replay.copy_b_q[0]``
+     - ``u_epoch_ctrl.u_closed.copy_c_q[30]``
+     - 68
+     - 1.170
    * - ``dor_tcm`` (32 KiB)
      - ``scrub_period_i[0]``
      - ``fetch_ready_o``
@@ -963,15 +1013,15 @@ netlist.
      - proved
      - proved
    * - ``dor_recovery_unit``
-     - proved
-     - proved (``e78890c``)
-     - proved
-     - proved (``e78890c``)
+     - proved (both)
+     - proved (``2d3969c``)
+     - proved (both)
+     - proved (``2d3969c``)
    * - ``dor_epoch_unit``
-     - proved
-     - proved (``1437e21``)
-     - proved
-     - proved (``1437e21``)
+     - proved (both)
+     - proved (``2d3969c``)
+     - proved (both)
+     - proved (``2d3969c``)
    * - ``dor_tcm``
      - proved
      - proved
@@ -993,11 +1043,11 @@ netlist.
      - proved
      - proved
 
-Every cell without a commit is a proof on ``4ee498f`` (``make equiv-<unit>`` and ``make
-equiv-routed-<unit>``, each in both builds), and every one of these 28 proofs ended with exit 0.
-The routed proofs of the recovery and epoch units are those of their last layouts, on the commits
-named, and were not run on ``4ee498f``. Each proof took under five minutes on three cores,
-most of it in synthesis.
+A cell without a commit is a proof on ``4ee498f``, and "both" means one proof on ``4ee498f`` and
+one on ``2d3969c`` (``make equiv-<unit>`` and ``make equiv-routed-<unit>``, each in both builds).
+Every one of these 36 proofs ended with exit 0. The routed netlists of the recovery and epoch
+units were proved on ``2d3969c`` alone, since they were laid out there. Each proof took under
+five minutes on three cores, most of it in synthesis.
 
 Gate-level simulation
 ---------------------
@@ -1032,25 +1082,27 @@ the H-bridge gates, and ``safe_mode_o``, ``core_reset_o`` and ``fault_o``.
        200 cycles, with every wheel inhibited, every gate low, the wheel lines idle when it
        rises and the core complex in reset two cycles later, and no wheel frame may carry a bad
        CRC.
-     - passed, large and small (``4ee498f``), safe mode 6 cycles after the request
+     - passed, large and small (``2d3969c`` and ``4ee498f``), safe mode 6 cycles after the
+       request
    * - ``isa_alu``, ``isa_muldiv``, ``isa_branch``, ``isa_mem``, ``isa_rvc``, ``exc_traps``
      - The self-checking ISA programs must write the pass value to the mailbox.
-     - all six passed, large and small (``4ee498f``)
+     - all six passed, large and small (``2d3969c`` and ``4ee498f``)
 
 The simulator read the kit's SRAM models, not the project's behavioural model. Each test took under
 a minute with three threads. 137 output bits of the large build (115 of the small) were unknown
 before the reset, and none was unknown at any sample after its release, over 9,068 to 16,751
-cycles per test.
+cycles per test. Each test ran the same number of cycles on both commits.
 
 What was not run
 ----------------
 
 * Layout of the whole top, which is too large for one flow run. The units are laid out
   separately, so paths between units are timed only by the top-level synthesis estimate.
-* Layout of the epoch and recovery units on ``4ee498f``, and so the proofs of their routed
-  netlists on it.
-* KLayout DRC on any layout of ``4ee498f``, KLayout DRC's extra rules, and LVS. No metal or active
-  fill is inserted, so the global density rules fail until it is.
+* Layout of the six units of ``4ee498f`` again on ``2d3969c``, whose RTL of these units, their
+  parameters and the layout set-up are the same (``git diff`` of ``rtl`` and ``syn`` between the
+  two commits, against the files each unit reads).
+* KLayout DRC on any layout of ``4ee498f`` or ``2d3969c``, KLayout DRC's extra rules, and LVS. No
+  metal or active fill is inserted, so the global density rules fail until it is.
 * Gate-level simulation with timing (SDF), and of the routed netlists.
 * A proof of either whole top against its RTL. The copy check counts the triplicated copies and
   voter terms of each top against an elaboration of its RTL, but proves nothing of its logic.
