@@ -75,7 +75,7 @@ the cores instead. A register is an instance and register name of the flop list,
 triplicated register counts once, through its first copy (``copy_a_q``). The registers are dealt
 over the runs in the order of the list, register i (counted from 0) to run i mod R + 1, where R
 is the fewest runs that take them at most eight to a run. A run therefore holds registers of
-several units. The flop list of this release has 518 such registers, which gives 65 runs. Seed N
+several units. The flop list of 4ee498f has 475 such registers, which gives 60 runs. Seed N
 draws the bit of each of its registers and the offset into its control step from the generator
 above (campaign ``sweep``), and the flips are spaced as in ``campaign-block``. The number of
 runs follows the flop list, so ``make campaign-sweep`` runs all of them unless ``SWEEP_RUNS``
@@ -877,6 +877,177 @@ Escapes of the core population:
 
 Flops outside the cores
 -----------------------
+
+Campaigns on 4ee498f
+~~~~~~~~~~~~~~~~~~~~
+
+``make campaign-block`` and ``make campaign-sweep`` were run in full on commit 4ee498f, this
+release's RTL, three runs at a time on the shared machine. Both generated the flop list from the
+RTL and found it equal to the one in the tree: 39,558 bits outside the cores in 27 units (list
+hash dc968a9767e1), among them the two stages of the copy reports (``tmr_report`` and
+``periph_tmr_report``, 10 bits each).
+
+.. list-table:: Block and sweep figures, 4ee498f
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Figure
+     - Target
+     - ``campaign-block``
+     - ``campaign-sweep``
+   * - Runs and flips
+     - 80 runs, at least 500 flips; every register
+     - 80 runs, 640 flips
+     - 60 runs, 475 of 475 registers
+   * - Wheel frames, AHB writes or gate pulses that differ, verified retires that differ
+       from the model
+     - zero
+     - 0
+     - 0
+   * - Core resets, stops, design assertions
+     - zero
+     - 0
+     - 0
+   * - Flips with an error event (rolled back, corrected without a rewind)
+     -
+     - 78 (50, 28)
+     - 6 (5, 1)
+   * - Event to resumed commit, median and worst
+     -
+     - 61 and 238 cycles
+     - 192 and 197 cycles
+   * - Runs whose ``TMR_CORRECTIONS`` equals their flips of triplicated copies, ``TMR_STUCK``
+       clear
+     - every run
+     - 80 of 80 (373 copy flips, 373 counted)
+     - 56 of 60 (317 copy flips, 336 counted)
+
+Every rollback came from the comparator (``ERR_LOCKSTEP``) or the checkpoint
+(``ERR_VCOPY_PARITY``), and every event without a rewind was the checkpoint walker's
+``ERR_CKPT_WALK``, whose entry the next commit rewrites. The other 25 units raised no event in
+either campaign.
+
+.. list-table:: Outcome per unit, ``make campaign-block`` on 4ee498f
+   :header-rows: 1
+   :widths: 28 12 12 12 12 12 12
+
+   * - Unit
+     - Bits
+     - Flips
+     - No event
+     - Rolled back
+     - No rewind
+     - Differences
+   * - sensor
+     - 10,119
+     - 160
+     - 160
+     - 0
+     - 0
+     - 0
+   * - actuator
+     - 3,808
+     - 79
+     - 79
+     - 0
+     - 0
+     - 0
+   * - safety manager
+     - 4,480
+     - 66
+     - 66
+     - 0
+     - 0
+     - 0
+   * - store buffer
+     - 4,341
+     - 65
+     - 65
+     - 0
+     - 0
+     - 0
+   * - checkpoint
+     - 4,324
+     - 61
+     - 8
+     - 25
+     - 28
+     - 0
+   * - replay log
+     - 3,216
+     - 53
+     - 53
+     - 0
+     - 0
+     - 0
+   * - comparator
+     - 2,465
+     - 33
+     - 8
+     - 25
+     - 0
+     - 0
+   * - the 20 other units
+     - 6,805
+     - 123
+     - 123
+     - 0
+     - 0
+     - 0
+   * - all
+     - 39,558
+     - 640
+     - 562
+     - 50
+     - 28
+     - 0
+
+In the sweep the four comparator flips that rolled back hit the verified retire and its parity
+bit, the delay line and the checker core's delayed reset (``crst_q``). The last of these, which
+the protection table marks as not tested, raised ``ERR_LOCKSTEP`` three cycles after the flip and
+was rolled back in 31 cycles with no output difference.
+
+Four sweep runs fail the copy-count rule, and the campaign's status is therefore a failure. In
+each of them one flip hit a register of the copy reports themselves, and its replay alone gives
+the whole surplus with no copy flipped:
+
+.. list-table:: Sweep runs whose count exceeds their copy flips, 4ee498f
+   :header-rows: 1
+   :widths: 10 14 14 36 26
+
+   * - Seed
+     - Copy flips
+     - Counted
+     - Flip of a report register
+     - Alone
+   * - 12
+     - 7
+     - 23
+     - 4: SYS ``corrections_q`` bit 4, the counter itself
+     - ``TMR_CORRECTIONS`` 16
+   * - 17
+     - 4
+     - 5
+     - 4: SYS ``sample_q`` bit 9 (safety unit)
+     - 1
+   * - 54
+     - 6
+     - 7
+     - 7: ``u_tmr_report.unit_q`` bit 8 (actuator unit)
+     - 1
+   * - 55
+     - 5
+     - 6
+     - 7: ``u_periph.u_tmr_report.unit_q`` bit 9 (safety unit)
+     - 1
+
+No output changed and ``TMR_STUCK`` stayed clear in all four. The counter's own upset is a limit
+that the *System blocks* chapter states ("Copy mismatch reports"). That a lone upset of a
+sample or stage register adds one count is written only in the protection table
+(``dv/campaign/protection.tsv``), not among the chapter's limits, and the campaign script counts
+only flips of ``dor_tmr_reg`` copies, so it fails these runs. Seed 17's other flip of a register
+that is not a copy, a star-tracker line synchronizer stage, added nothing alone. The replays are
+``make campaign-replay CAMPAIGN=sweep SEED=17 FLIP=4`` and likewise for the other three.
 
 Campaigns on 7ed584b
 ~~~~~~~~~~~~~~~~~~~~
