@@ -20,6 +20,9 @@ include $(sort $(wildcard dv/*/unit.mk)) $(sort $(wildcard dv/top/tests_*.mk))
 # core takes a wrong path that raises no event and still services the watchdog; the slew ends
 # 0.164 degree from the fault-free run, over the 0.01 allowed
 KNOWN_FAILURES += top_fetch_skip_upset_small
+# top_fetch_pc_upset_small: one flip of the fetch PC in the small build's only core sends the
+# program down another path with no event and no watchdog expiry (campaign-uc6 seed 16)
+KNOWN_FAILURES += top_fetch_pc_upset_small
 
 .PHONY: all lint test elab model formal mutants format clean lint-mutant $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 

@@ -42,11 +42,18 @@ test-top_core_rsp_count_upset_small: $(UC6_PROGRAM) $(UC6_DIR)/uc6_small/golden.
 # A flip of the fetch unit's skip flag in the small build's only core (the draw of the testbench
 # before the CI runs took the campaign's plan, upset 5 of its small-build run) makes the core
 # skip an instruction. No event is raised and the watchdog never expires, because the wrong
-# path still services it, so the slew ends 0.164 degree from the fault-free run. The small build's requirements cover
-# its control logic by the watchdog alone. The test holds the use-case-6 bound and fails.
+# path still services it, so the slew ends 0.164 degree from the fault-free run. The small
+# build's requirements cover its control logic by the watchdog alone. The test holds the use-case-6 bound and fails.
 TESTS += top_fetch_skip_upset_small
 test-top_fetch_skip_upset_small: $(UC6_PROGRAM) $(UC6_DIR)/uc6_small/golden.txt
 	$(call sim_run,dv/top/tb_small.f,tb_dcls_top,1,+prog=$(UC6_PROGRAM) $(UC6_ARGS) +attitude_in=$(UC6_DIR)/uc6_small/golden.txt +uc6_upset0=70324:main:u_fetch.skip_q:0,$(UC6_DIR)/fetch_skip_upset_small)
+
+# Bit 9 of the small build's fetch PC (campaign-uc6 seed 16, upset 3 at cycle 46,046). The core
+# fetches from 0x0e0 where 0x2e0 was due, the verified stream leaves the reference model, and no
+# event or watchdog expiry follows. The test holds the run to the model and fails on the design.
+TESTS += top_fetch_pc_upset_small
+test-top_fetch_pc_upset_small: $(UC6_PROGRAM) $(UC6_DIR)/uc6_small/golden.txt
+	$(call sim_run,dv/top/tb_small.f,tb_dcls_top,1,+prog=$(UC6_PROGRAM) $(UC6_ARGS) +attitude_in=$(UC6_DIR)/uc6_small/golden.txt +uc6_upset0=46046:main:u_fetch.pc_q:9,$(UC6_DIR)/fetch_pc_upset_small)
 
 # A flip of bit 6 of the main core's tag_q (campaign seed 2) moves the tags of the verified
 # stream. In the small build the epoch unit's tag-order check raises ERR_LOCKSTEP and the
