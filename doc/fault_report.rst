@@ -2384,7 +2384,50 @@ Arithmetic and register upsets
 
 Use case 1 asks that at least 99 % of arithmetic and register-file upsets be recovered without
 rollback. ``make campaign-uc1`` plants ten such upsets per run through the injection port, 200
-runs on each build. On commit d9437f6 runs 1 to 50 of each build were run (the make targets
+runs on each build.
+
+Campaign on 4ee498f
+~~~~~~~~~~~~~~~~~~~
+
+``make campaign-uc1`` ran all 200 runs of each build on the RTL of 4ee498f, two or three runs at
+a time. The campaign was started in four steps (``UC1_CAMPAIGN_RUNS=50``, 100, 150 and 200), each
+of which resumed the finished runs, so that both builds advanced together. Runs 1 to 50 of each
+build recorded commit 4ee498f and runs 51 to 200 commit e875e0a, which adds only the block and
+sweep sections of this report to 4ee498f, so every run used the same RTL, testbench and
+programs. Each build took the same plan: 524 ALU, 489 multiplier, 471 divider and 516
+register-file upsets.
+
+.. list-table:: Use-case-1 figures, 4ee498f, ``make campaign-uc1``, 200 runs per build
+   :header-rows: 1
+
+   * - Build
+     - Flips
+     - Retried
+     - No flag
+     - Rolled back or reset
+     - Without rollback (target at least 99 %)
+   * - large
+     - 2,000
+     - 1,685
+     - 315
+     - 0
+     - 100 %
+   * - small
+     - 2,000
+     - 1,689
+     - 311
+     - 0
+     - 100 %
+
+All 400 runs passed, with wheel streams equal to the fault-free run and fault logs equal to the
+model's. No run has an escape. Every flip without a flag was a register-file upset (315 and 311
+of the 516), and since no stream differed we take these registers to have been written again
+before the program read them.
+
+Campaign on d9437f6
+~~~~~~~~~~~~~~~~~~~
+
+On commit d9437f6 runs 1 to 50 of each build were run (the make targets
 ``uc1-run-large-N`` and ``uc1-run-small-N``, one at a time, alternating between the builds),
 and the remaining 150 per build did not fit beside the use-case-2 campaign.
 
@@ -2413,3 +2456,140 @@ and the remaining 150 per build did not fit beside the use-case-2 campaign.
 Every flip without a flag was a register-file upset, and no stream differed from the fault-free
 run, so we take these entries to have been written again before any read. All 100 runs passed,
 with wheel streams equal to the fault-free run and fault logs equal to the model's.
+
+The slew under upsets
+---------------------
+
+Use case 6 asks that the ten-degree slew of ``control_slew``, with one upset per 10,000 cycles on
+average, end within 0.01 degree of the fault-free attitude. ``make campaign-uc6`` runs 30 seeds
+in each build, each with its own plan of arithmetic, register-file and core flop upsets drawn by
+the campaign script.
+
+Campaign on 4ee498f
+~~~~~~~~~~~~~~~~~~~
+
+All 30 runs of each build were run on the RTL of 4ee498f, one or two at a time, in steps of
+``UC6_CAMPAIGN_RUNS`` from 2 to 30. Seeds 1 and 2 recorded commit 4ee498f and seeds 3 to 30
+commit e875e0a, whose RTL, testbench and programs are those of 4ee498f.
+
+.. list-table:: Use-case-6 figures, 4ee498f, ``make campaign-uc6``, 30 runs per build
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - Figure
+     - Large build
+     - Small build
+   * - Upsets (ALU, shifter, multiplier, divider, register file, core flops)
+     - 1,754 (322, 290, 282, 292, 275, 293)
+     - 1,769 (326, 292, 283, 296, 277, 295)
+   * - Retries, rollbacks, core resets, watchdog expiries
+     - 1,325, 102, 0, 0
+     - 1,158, 6, 21, 21
+   * - Runs that reached the end attitude
+     - 30
+     - 25 (5 ended in safe mode)
+   * - End attitude from the fault-free run, mean and worst (target 0.01 degree)
+     - 0.000096 and 0.000714 degree
+     - 0.005194 and 0.105754 degree over the 25
+   * - Runs within 0.01 degree
+     - 30 of 30
+     - 23 of 30
+   * - Runs that passed every check of the testbench
+     - 30 of 30
+     - 16 of 30
+
+The large build meets the target in every run, with no core reset and no watchdog expiry, so it
+has no escape.
+
+The small build has no checker core, so a core control upset is seen only by the watchdog, as
+its requirements allow. The campaign runs it without the watchdog allowance of the directed
+test (``+uc6_watchdog_only``), so a run fails on any wrong path that the reference model sees.
+Fourteen runs failed. For each of them the upset before the first scoreboard difference or
+watchdog expiry was replayed alone (``make campaign-replay CAMPAIGN=uc6 BUILD=small SEED=N
+FLIP=K``), and every failure comes from a core flop:
+
+.. list-table:: Failed small-build runs of use case 6, 4ee498f
+   :header-rows: 1
+   :widths: 14 30 56
+
+   * - Seeds
+     - Upset replayed alone
+     - Outcome alone
+   * - 2, 5
+     - bit 1 of ``rsp_count_q`` (seed 2 upset 41, seed 5 upset 1)
+     - no event, wrong path until the watchdog's core reset, 0.105754 (seed 2, the case of
+       ``top_core_rsp_count_upset_small``) and 0.010455 degree (seed 5), both over the target
+   * - 12, 13, 22
+     - bits 30, 28 and 5 of the fetch PC (``u_fetch.pc_q``)
+     - no event, wrong path, one watchdog expiry and core reset, within 0.01 degree
+   * - 8, 29
+     - ``discard_q`` bit 0 (seed 8) and ``u_fetch.count_q`` bit 0 (seed 29)
+     - the same, within 0.01 degree. Seed 29's ``discard_q`` flip alone passes.
+   * - 16, 27
+     - bits 9 and 0 of the fetch PC (seed 16 upset 3, seed 27 upset 27)
+     - no event and no watchdog expiry. The program runs on from another address, the verified
+       stream leaves the reference model, and the slew still ends 0.000000 degree off.
+       ``top_fetch_pc_upset_small`` plants the seed-16 flip and fails.
+   * - 11, 15, 17, 18, 24
+     - ``halted_q``
+     - two watchdog expiries, safe mode, the program never ends. This is an artefact of the
+       campaign's flop list (below), not a design escape.
+
+The upsets of the core flops are drawn from a fixed list of 50 register names, and the halt
+flag in that list is ``halted_q``, which the core now drives from the vote of its triplicated
+``u_halted`` (*Core*, the halt flag). The testbench writes the value of the voted signal, and
+the write holds until one of the three copies changes. In the large build the comparator sees
+the halted core, and the rollback's flush and restart move the copies, so the run recovers
+(seeds 11, 15 and others). In the small build the watchdog resets the core, whose copies already
+read 0 and do not change, so the core stays halted through both resets and the block enters
+safe mode. No single flop upset can do this, since an upset of one copy is outvoted at the next
+edge. The list should name a copy (``u_halted.copy_a_q``), which the use-case-2 flop list already
+does. It was left as it is, because it also sets the legacy population of the CI tests
+``top_uc2_legacy*``.
+
+Stuck-at faults of the arithmetic units
+---------------------------------------
+
+Use case 7 asks that at least 97 % of the output-visible stuck-at faults of each arithmetic unit
+be flagged before commit. ``make faultsim`` was run once on commit 2d3969c of main, which
+changes the epoch unit's data router but none of the four units, with two fault-simulation jobs.
+The flow synthesized the four netlists, traced the operands of ``control_law`` in the large
+build and simulated every stuck-at fault of every cell output and input port over them.
+
+.. list-table:: Use-case-7 figures, 2d3969c, ``make faultsim``
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Faults
+     - Output-visible
+     - Flagged before commit
+     - Ratio (target 97 %)
+   * - ALU
+     - 1,758
+     - 3,660
+     - 1,713
+     - 1,699
+     - 99.18 %
+   * - shifter
+     - 950
+     - 1,984
+     - 951
+     - 937
+     - 98.53 %
+   * - multiplier
+     - 5,427
+     - 11,004
+     - 6,134
+     - 6,091
+     - 99.30 %
+   * - divider
+     - 3,061
+     - 6,270
+     - 2,587
+     - 2,573
+     - 99.46 %
+
+Every unit meets the target, and the figures equal those of the earlier run. Ten of the
+shifter's 14 unflagged faults are stuck-at faults of ``shamt_i``, which has no residue check. The
+run also counted five divider faults that hang the division.
