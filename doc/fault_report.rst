@@ -307,8 +307,8 @@ Its plusargs are those of the directed use-case-6 replays, and seed 1 is the pla
 Short runs of the method
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-The campaigns were not run in full on this method yet. A few seeds of each were run to check it,
-two at a time (``JOBS=2``) on the shared machine, and they give no figure for any target:
+Before the campaigns on 4ee498f below, a few seeds of each were run to check the method, two at
+a time (``JOBS=2``) on the shared machine. They give no figure for any target:
 
 * ``make campaign-block BLOCK_RUNS=3`` and then ``BLOCK_RUNS=4`` on 074db9e: the second call ran
   seed 4 only and kept seeds 1 to 3. The 32 flips hit nine of the 24 units. Seed 1 failed on
@@ -374,10 +374,109 @@ module of the core, both cores together. A flip without an error event was maske
 latent when its window ends (a register-file entry that is read later, for example). The latency
 runs from the first error event to the first epoch commit after the rewind.
 
+Campaign on 2d3969c
+~~~~~~~~~~~~~~~~~~~
+
+``make campaign-uc2`` ran on commit 2d3969c of main, which holds the data router change of
+review row R10-2, with that commit's flop list (6,180 bits in the two cores, hash fa2e1ad63d29).
+It ran three runs at a time, and seeds 301 to 520 ran in two further calls of the campaign beside
+it on other cores (``commits.txt`` lists the four calls, all on 2d3969c). It was stopped at the
+time limit with 493 of its 520 runs finished (seeds 274 to 300 not run), so the 5,000 flips of
+the target were missed by 70 and the campaign reports a failure for that alone.
+
+.. list-table:: Use-case-2 figures, 2d3969c, 493 runs
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Measured
+   * - Flips
+     - at least 5,000
+     - 4,930 in 493 runs
+   * - Recoveries (retried, rolled back, core reset)
+     -
+     - 1,895 (540, 1,355, 0)
+   * - Detection to resumed commit, median
+     - under 200 cycles
+     - 110
+   * - Detection to resumed commit, worst
+     - under 400 cycles
+     - 238
+   * - Wheel frames or AHB writes that differ, or verified retires that differ from the
+       reference model
+     - zero
+     - 0
+   * - Runs that stopped or fired a design assertion
+     - zero
+     - 0
+
+Retries took 103 cycles at the median and 233 at worst, rollbacks 192 and 238. Every flip that
+raised an error event was recovered within its window, and no flip reset a core. The five flips
+of the halt flag's copies were each counted once in ``TMR_CORRECTIONS``, and ``TMR_STUCK``
+stayed clear in every run.
+
+.. list-table:: Core flips by module, both cores, 2d3969c
+   :header-rows: 1
+
+   * - Module
+     - Flop bits
+     - Flips
+     - No error event
+     - Retried
+     - Rolled back
+   * - core top level (tag counter, sleep and serial flags)
+     - 158
+     - 135
+     - 103
+     - 10
+     - 22
+   * - CSR and PMP
+     - 1,110
+     - 899
+     - 1
+     - 1
+     - 897
+   * - execute stage with the multiplier and divider
+     - 1,342
+     - 1,055
+     - 946
+     - 78
+     - 31
+   * - fetch
+     - 446
+     - 377
+     - 105
+     - 1
+     - 271
+   * - halt flag copies
+     - 6
+     - 5
+     - 5
+     - 0
+     - 0
+   * - register file
+     - 2,108
+     - 1,681
+     - 1,249
+     - 425
+     - 7
+   * - writeback stage and response queue
+     - 1,010
+     - 778
+     - 626
+     - 25
+     - 127
+   * - all
+     - 6,180
+     - 4,930
+     - 3,035
+     - 540
+     - 1,355
+
 Campaign on d9437f6
 ~~~~~~~~~~~~~~~~~~~
 
-The last run of ``make campaign-uc2`` was on commit d9437f6, the design of this release with
+The last run of ``make campaign-uc2`` before 2d3969c was on commit d9437f6, the design of this release with
 the multiplier and divider checks, whose flop list adds 30 bits to the cores. It was stopped
 after 290 of its 520 runs (2,898 flips), because the shared machine ran about two runs a minute.
 Runs 267 to 290 were made through their own targets (``make uc2-run-N``) after a pause. The
@@ -2537,7 +2636,7 @@ FLIP=K``), and every failure comes from a core flop:
 
 The upsets of the core flops are drawn from a fixed list of 50 register names, and the halt
 flag in that list is ``halted_q``, which the core now drives from the vote of its triplicated
-``u_halted`` (*Core*, the halt flag). The testbench writes the value of the voted signal, and
+``u_halted`` (*Core*, "Flush, restore and restart"). The testbench writes the value of the voted signal, and
 the write holds until one of the three copies changes. In the large build the comparator sees
 the halted core, and the rollback's flush and restart move the copies, so the run recovers
 (seeds 11, 15 and others). In the small build the watchdog resets the core, whose copies already
