@@ -2636,8 +2636,8 @@ FLIP=K``), and every failure comes from a core flop:
 
 The upsets of the core flops are drawn from a fixed list of 50 register names, and the halt
 flag in that list is ``halted_q``, which the core now drives from the vote of its triplicated
-``u_halted`` (*Core*, "Flush, restore and restart"). The testbench writes the value of the voted signal, and
-the write holds until one of the three copies changes. In the large build the comparator sees
+``u_halted`` (*Core*, "Flush, restore and restart"). The testbench writes the value of the
+voted signal, and the write holds until one of the three copies changes. In the large build the comparator sees
 the halted core, and the rollback's flush and restart move the copies, so the run recovers
 (seeds 11, 15 and others). In the small build the watchdog resets the core, whose copies already
 read 0 and do not change, so the core stays halted through both resets and the block enters
