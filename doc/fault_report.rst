@@ -377,14 +377,12 @@ runs from the first error event to the first epoch commit after the rewind.
 Campaign on 2d3969c
 ~~~~~~~~~~~~~~~~~~~
 
-``make campaign-uc2`` ran on commit 2d3969c of main, which holds the data router change of
-review row R10-2, with that commit's flop list (6,180 bits in the two cores, hash fa2e1ad63d29).
-It ran three runs at a time, and seeds 301 to 520 ran in two further calls of the campaign beside
-it on other cores (``commits.txt`` lists the four calls, all on 2d3969c). It was stopped at the
-time limit with 493 of its 520 runs finished (seeds 274 to 300 not run), so the 5,000 flips of
-the target were missed by 70 and the campaign reports a failure for that alone.
+``make campaign-uc2`` ran all 520 runs on commit 2d3969c of main, which holds the data router
+change of review row R10-2, with that commit's flop list (6,180 bits in the two cores, hash
+fa2e1ad63d29). The runs went in five calls of the campaign, side by side on separate cores and
+on disjoint seeds (``commits.txt`` lists them, all on 2d3969c), and every run is finished.
 
-.. list-table:: Use-case-2 figures, 2d3969c, 493 runs
+.. list-table:: Use-case-2 figures, 2d3969c, 520 runs
    :header-rows: 1
 
    * - Figure
@@ -392,13 +390,13 @@ the target were missed by 70 and the campaign reports a failure for that alone.
      - Measured
    * - Flips
      - at least 5,000
-     - 4,930 in 493 runs
+     - 5,200 in 520 runs
    * - Recoveries (retried, rolled back, core reset)
      -
-     - 1,895 (540, 1,355, 0)
+     - 2,002 (565, 1,437, 0)
    * - Detection to resumed commit, median
      - under 200 cycles
-     - 110
+     - 116
    * - Detection to resumed commit, worst
      - under 400 cycles
      - 238
@@ -410,10 +408,9 @@ the target were missed by 70 and the campaign reports a failure for that alone.
      - zero
      - 0
 
-Retries took 103 cycles at the median and 233 at worst, rollbacks 192 and 238. Every flip that
-raised an error event was recovered within its window, and no flip reset a core. The five flips
-of the halt flag's copies were each counted once in ``TMR_CORRECTIONS``, and ``TMR_STUCK``
-stayed clear in every run.
+Every flip that raised an error event was recovered within its window, and no flip reset a
+core. The five flips of the halt flag's copies were each counted once in ``TMR_CORRECTIONS``, and
+``TMR_STUCK`` stayed clear in every run.
 
 .. list-table:: Core flips by module, both cores, 2d3969c
    :header-rows: 1
@@ -426,28 +423,28 @@ stayed clear in every run.
      - Rolled back
    * - core top level (tag counter, sleep and serial flags)
      - 158
-     - 135
-     - 103
-     - 10
+     - 142
+     - 108
+     - 12
      - 22
    * - CSR and PMP
      - 1,110
-     - 899
+     - 958
      - 1
      - 1
-     - 897
+     - 956
    * - execute stage with the multiplier and divider
      - 1,342
-     - 1,055
-     - 946
-     - 78
-     - 31
+     - 1,109
+     - 994
+     - 82
+     - 33
    * - fetch
      - 446
-     - 377
-     - 105
+     - 403
+     - 117
      - 1
-     - 271
+     - 285
    * - halt flag copies
      - 6
      - 5
@@ -456,22 +453,22 @@ stayed clear in every run.
      - 0
    * - register file
      - 2,108
-     - 1,681
-     - 1,249
-     - 425
-     - 7
+     - 1,761
+     - 1,309
+     - 444
+     - 8
    * - writeback stage and response queue
      - 1,010
-     - 778
-     - 626
+     - 822
+     - 664
      - 25
-     - 127
+     - 133
    * - all
      - 6,180
-     - 4,930
-     - 3,035
-     - 540
-     - 1,355
+     - 5,200
+     - 3,198
+     - 565
+     - 1,437
 
 Campaign on d9437f6
 ~~~~~~~~~~~~~~~~~~~
