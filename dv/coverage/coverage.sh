@@ -111,12 +111,19 @@ if command -v ccache > /dev/null; then
 fi
 
 # The top-level builds take longest, so they start first. The runs start at the same time,
-# and each waits for its own build.
+# and each waits for its own build or for the end of all builds. On two cores the unit builds
+# queue behind the top-level ones for as long as the suite runs beside them, so a run has no
+# time limit of its own for the wait.
 sort -u "$COV_DIR/plan.txt" |
   awk -F'\t' '{ print ($3 == "tb_dcls_top" ? 0 : $3 == "tb_core" ? 1 : 2) "\t" $0 }' |
   sort -s -k1,1n | cut -f2- > "$COV_DIR/builds.txt"
-tr '\t' '\n' < "$COV_DIR/builds.txt" |
-  xargs -d '\n' -n 4 -P "$jobs" bash -c 'build_one "$@"' _ > "$COV_DIR/builds.log" 2>&1 &
+{
+  tr '\t' '\n' < "$COV_DIR/builds.txt" |
+    xargs -d '\n' -n 4 -P "$jobs" bash -c 'build_one "$@"' _ > "$COV_DIR/builds.log" 2>&1
+  status=$?
+  touch "$COV_DIR/builds.done"
+  exit $status
+} &
 builder=$!
 
 # Runs: the same targets, seeds and arguments as the test suite. The unit tests go first, because

@@ -39,10 +39,8 @@ case $step in
   run)
     # The builds may still be under way
     obj=$COV_DIR/obj/$key
-    waited=0
-    while [ ! -e "$obj/built" ] && [ ! -e "$obj/failed" ] && [ $waited -lt "${COV_TIMEOUT:-3600}" ]; do
+    while [ ! -e "$obj/built" ] && [ ! -e "$obj/failed" ] && [ ! -e "$COV_DIR/builds.done" ]; do
       sleep 2
-      waited=$((waited + 2))
     done
     binary=$obj/V$top
     if [ ! -e "$obj/built" ] || [ ! -x "$binary" ]; then

@@ -57,5 +57,6 @@ bind dor_dcls_top dor_cov_top u_cov_top (
   .err_i             (err_events),
   .core_reset_start_i(u_periph.core_reset_start),
   .safe_mode_i       (safe_mode),
-  .div_busy_i        (u_core_main.u_ex.div_busy)
+  .div_busy_i        (u_core_main.u_ex.div_busy),
+  .irq_request_i     (u_periph.u_vic.irq_valid_q)
 );

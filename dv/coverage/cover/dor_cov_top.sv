@@ -10,23 +10,34 @@ module dor_cov_top
   input err_event_t [NumErrSrc-1:0] err_i,
   input logic                       core_reset_start_i,
   input logic                       safe_mode_i,
-  input logic                       div_busy_i
+  input logic                       div_busy_i,
+  input logic                       irq_request_i
 );
 
   logic safe_mode_q;
   logic reexecute_q;
+  logic irq_held_q;
 
   // Re-execution runs from a rollback to the first commit after it
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       safe_mode_q <= 1'b0;
       reexecute_q <= 1'b0;
+      irq_held_q  <= 1'b0;
     end else begin
       safe_mode_q <= safe_mode_i;
       if (rewind_i.valid && rewind_i.rollback) begin
         reexecute_q <= 1'b1;
       end else if (commit_i.valid || core_reset_start_i) begin
         reexecute_q <= 1'b0;
+      end
+
+      // The VIC holds a request back while a rollback budget is in use, so an interrupt that
+      // arrives during re-execution is entered after the first commit
+      if (reexecute_q && irq_request_i) begin
+        irq_held_q <= 1'b1;
+      end else if ((vret_i.valid && vret_i.cls == CLS_IRQ) || core_reset_start_i) begin
+        irq_held_q <= 1'b0;
       end
     end
   end
@@ -41,7 +52,7 @@ module dor_cov_top
   RecoverySafeMode_C: cover property (safe_mode_i && !safe_mode_q);
 
   // Corner cases
-  IrqInReexecution_C: cover property (reexecute_q && vret_i.valid && vret_i.cls == CLS_IRQ);
+  IrqInReexecution_C: cover property (irq_held_q && vret_i.valid && vret_i.cls == CLS_IRQ);
   MismatchMidDivision_C: cover property (err_i[ERR_LOCKSTEP].valid && div_busy_i);
 
 endmodule
