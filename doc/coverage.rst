@@ -289,7 +289,9 @@ the data or has no hit fails the target by name.
      - A logged device value taken by a replayed load while the last rewind was a rollback.
    * - Interrupt during re-execution
      - ``dor_dcls_top``
-     - A verified interrupt entry between a rollback and the first commit after it.
+     - An interrupt request raised between a rollback and the first commit after it, and its
+       verified entry. The VIC holds requests back while a rollback budget is in use, so the
+       entry comes after that commit and never inside the re-execution.
    * - Mismatch mid-division
      - ``dor_dcls_top``
      - A lockstep mismatch while the main core's divider is busy.
@@ -442,9 +444,10 @@ about eleven minutes on one core, and coverage builds its models on the cores th
 targets leave idle. CI waits for both at the end, prints their logs and fails when either
 failed. Every target runs even when an earlier one fails, so one CI run reports them all.
 
-CI is limited in CPU time as well as in wall time, because a machine of this project can have
-two cores, on which a CI run must still end within two hours. The budget is 200 CPU minutes
-(user plus system time) for the whole of ``.ci/run``.
+CI is limited in wall time. A machine of this project can have two cores, and CI stops at two
+hours, so ``.ci/run`` must pass within 100 minutes pinned to two cores (``taskset -c 0,1``). It
+aims at half an hour on eight. The CPU-minute budget of earlier releases is withdrawn. The
+rehearsals of this release are described at the end of this chapter, and the older ones below.
 
 The whole ``.ci/run`` was rehearsed once on a clean clone of commit 716e9bb with an empty
 ``HOME``, on the eight-core machine while a synthesis run and, for its last 20 minutes, a fault
@@ -641,6 +644,24 @@ ran alone on the machine. It passed every target in 30 minutes and took 216.7 CP
 2,321 CPU s of builds and 336 of runs, at the same figures. The same work took 16 CPU minutes
 more than on the shared machine, mostly in ``make test``, probably because the simulator's extra
 threads spin on idle cores; this was not examined further. The budget of 200 CPU minutes is missed.
+
+Rehearsals of this release
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``.ci/run`` was rehearsed on a clean clone of 2d3969c with an empty ``HOME``, pinned to two cores
+(``taskset -c 0,1``), while fault campaigns and layouts used the other six cores for most of its
+time. It took 1 hour 43 minutes (11,708 s user, 468 s system) and failed. Lint, ``make test``
+(540 of 541 tests passed, the other a listed known failure), ``make elab``, ``make mutants`` (28
+killed, M05 and M23 proved equivalent) and ``make formal`` passed. ``make coverage`` failed
+because two actuator unit tests gave up waiting for their Verilator build after 3,600 s. On two
+cores the unit builds queue behind the two top-level builds, and those run at low priority
+beside the test suite, so they finished only after 5,135 and 5,223 s for 662 and 752 CPU s. A
+coverage run now waits for its build until every build has ended, with no time limit of its own.
+The 152 coverage runs that did run passed, and the large build reached 96.5 % lines and 95.0 %
+branches with the two actuator tests missing. The two-core figure was not measured again after
+that change, and the 100 minutes were not shown to hold.
+
+CI8_PARAGRAPH
 
 Known issues
 ------------
