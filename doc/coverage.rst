@@ -661,7 +661,15 @@ The 152 coverage runs that did run passed, and the large build reached 96.5 % li
 branches with the two actuator tests missing. The two-core figure was not measured again after
 that change, and the 100 minutes were not shown to hold.
 
-CI8_PARAGRAPH
+On eight cores, on c56158e, the rehearsal took 38 minutes (14,601 s user, 620 s system), with a
+coverage build of four tests beside it for its last 20 minutes. Lint, ``make test`` (540 of 542
+passed, the other two listed known failures), ``make elab``, ``make mutants`` and ``make formal``
+passed. ``make coverage`` met its figures (large build 96.7 % lines and 95.2 % branches, small
+build 96.8 % and 94.8 %) but hit 45 of its 46 cover points. ``IrqInReexecution_C`` asked for a
+verified interrupt entry between a rollback and its first commit, which the VIC's mask (a request
+is held back while a rollback budget is in use) no longer allows. It now asks for a request raised
+during the re-execution and its entry after the commit, and ``top_irq_reexec_<build>`` hit it
+three times in each build in a coverage run of those tests. CI9_PARAGRAPH
 
 Known issues
 ------------

@@ -483,6 +483,13 @@ Test plan
      - A core control upset in the small build that the watchdog does not see. The core skips an
        instruction, no event is raised, the wrong path still services the watchdog, and the slew
        ends 0.164 degree off. Known failure.
+   * - ``top_fetch_pc_upset_small``
+     - Upset 3 of use-case-6 campaign seed 16 on the small build alone: bit 9 of the main core's
+       ``u_fetch.pc_q`` at cycle 46,046. The verified stream must follow the reference model,
+       with no allowance.
+     - A core control upset in the small build that the watchdog does not see. The core fetches
+       from 0x0e0 where 0x2e0 was due, no event is raised and the watchdog does not expire, and
+       the stream leaves the model. Known failure.
    * - ``top_core_tag_upset_small``
      - Upset 58 of the same seed alone: bit 6 of the main core's ``tag_q`` at cycle 570,181.
        With ``+uc6_recover`` there must be no watchdog expiry, no core reset and at least one
