@@ -669,7 +669,12 @@ build 96.8 % and 94.8 %) but hit 45 of its 46 cover points. ``IrqInReexecution_C
 verified interrupt entry between a rollback and its first commit, which the VIC's mask (a request
 is held back while a rollback budget is in use) no longer allows. It now asks for a request raised
 during the re-execution and its entry after the commit, and ``top_irq_reexec_<build>`` hit it
-three times in each build in a coverage run of those tests. CI9_PARAGRAPH
+three times in each build in a coverage run of those tests.
+
+On eight cores, on e347039, which holds both changes, the rehearsal ran alone on the machine. It
+passed every target in 38 minutes (15,380 s user, 671 s system): ``make test`` 540 of 542 tests
+(the other two listed known failures), 28 planted bugs killed and M05 and M23 proved equivalent,
+the three proof folders, and coverage at the figures above with 46 of 46 cover points.
 
 Known issues
 ------------
