@@ -5,8 +5,8 @@ The sensor unit (``dor_sensor_unit``, device block SENSOR at offset 0x4000)
 reads the gyros and the magnetometer over SPI once per control tick, checks
 every axis of every sample, votes the gyro axes and receives star-tracker
 frames over UART. Software never reads live data. It latches a snapshot and
-reads a frozen copy of every sample, flag and frame, so a set of registers read
-one after another always belongs together.
+reads a frozen copy of every sample, flag and frame, so the registers read
+after one latch belong together.
 
 The large build has four SPI channels (gyros on channels 0 to 2, the
 magnetometer on channel 3) and two UART channels. The small build has two SPI
@@ -45,12 +45,12 @@ On each tick every enabled SPI channel that is idle starts its programmed read.
 Chip select goes low, one half period later the first SCLK edge follows, and the
 manager clocks out the command byte followed by ``NBYTES`` zero bytes while it
 shifts in MISO, most significant bit first. Chip select rises one half period
-after the last edge. The SCLK half period is ``HALF_PERIOD`` cycles (values
-below 2 act as 2), so the reset value of 4 gives an 8 MHz clock and a six-byte
-gyro read takes about 60 cycles. CPOL sets the idle level of SCLK. With CPHA at
-0 the data is sampled on the leading edge and the first bit is driven with chip
-select; with CPHA at 1 it is driven on the leading edge and sampled on the
-trailing one.
+and one cycle after the last edge. The SCLK half period is ``HALF_PERIOD``
+cycles (values below 2 act as 2), so the reset value of 4 gives an 8 MHz clock
+and a six-byte gyro read takes about 460 cycles. CPOL sets the idle level of
+SCLK. With CPHA at 0 the data is sampled on the leading edge and the first bit
+is driven with chip select; with CPHA at 1 it is driven on the leading edge and
+sampled on the trailing one.
 
 MISO is sampled in the clock domain without a synchronizer. It changes only on
 our own shift edge, at least two cycles before the sampling edge, so the path is
@@ -175,7 +175,17 @@ counter and the frame buffer of every UART channel into the snapshot. Every
 register marked snapshot below reads that copy until the next latch. The
 ``FRESH`` flags tell whether a channel delivered a new sample (or a new good
 frame) since the previous latch. A latch returns ``SET_SEQ`` of the copy it
-made. The register fabric passes one request per cycle, so a latch by the host
+made.
+
+The copy is taken from live state, and the samples of a set reach it a few
+cycles before the set's vote and ``SET_SEQ``. A latch in the three cycles that
+end with the set's ``irq_sample_o`` pulse therefore copies the new samples,
+with ``FRESH`` set, beside the previous ``SET_SEQ``, and in the first two of
+these cycles beside the previous vote as well. Software that pairs channel
+samples with ``SET_SEQ`` latches after the set's interrupt (VIC source 1), as
+the control law does.
+
+The register fabric passes one request per cycle, so a latch by the host
 and one by the core never meet. Both requesters share the single snapshot, and
 the host should latch only while the core software is stopped.
 
@@ -198,9 +208,10 @@ Reset
 
 The power-on reset stops a read at once (chip select high, SCLK at 0), drops a
 frame in progress and returns every register to its reset value. Counters,
-samples, snapshot and frame buffers read zero. The receiver waits for the line to
-be high before it looks for a start bit, so a frame cut by reset is never taken
-as good.
+samples, snapshot and frame buffers read zero, except ``VOTE_STATUS``, which
+reads 0x0000_7000 because the vote kind resets to NONE (invalid). The receiver
+waits for the line to be high before it looks for a start bit, so a frame cut by
+reset is never taken as good.
 
 Upset protection
 ----------------
@@ -322,7 +333,7 @@ Offset  Register     Bits    Access  Reset    Meaning
 0x014   VOTE_Z       15:0    RO      0        voted z (snapshot)
 0x018   VOTE_STATUS  5:0     RO      0        2-bit vote kind per axis, x at bits 1:0
 \                    10:8    RO      0        DEGRADED per axis (one good gyro)
-\                    14:12   RO      0        INVALID per axis (no good gyro)
+\                    14:12   RO      0x7      INVALID per axis (no good gyro)
 0x01C   VOTE_TIME    31:0    RO      0        stamp of the set (snapshot)
 ======  ===========  ======  ======  =======  ===============================================
 
