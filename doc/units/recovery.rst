@@ -422,7 +422,9 @@ Where requests meet
    * - Verified-copy injection and a commit in the same cycle
      - The commit takes the copy without the flip, as for an upset of the stored copy.
    * - Single error in the epoch checkpoint
-     - Corrected two cycles after it shows, one ``ERR_CKPT_WALK`` (log class). No close.
+     - The first one of an entry after a commit is corrected two cycles after it shows, with one
+       ``ERR_CKPT_WALK`` (log class) and no close. A second one in the same entry before the
+       next commit loses the checkpoint, as below.
    * - Commit in the cycle the repair picks an entry
      - The repair decodes the fresh entry and finds nothing. No write and no report.
    * - Commit in the cycle of a repair write
@@ -600,7 +602,8 @@ Ports
      - ckpt_inj_t
      - ``entry`` 0 to 30 for x1 to x31, 31 for the PC, 32 to 49 for the CSR words.
        ``bit_index`` bit 5 set targets the verified copy, clear the epoch checkpoint, and
-       bits 4:0 pick a data bit. A checkpoint injection is corrected in place. An injection into
+       bits 4:0 pick a data bit. A checkpoint injection is repaired as an upset is, so a second
+       one into the same entry before the next commit loses the checkpoint. An injection into
        the verified copy's count words (32 and 33) flips all three copies of the count, which is
        seen only until the next count step encodes the words again.
    * - ``flush_o``, ``restart_o``

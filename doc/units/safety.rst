@@ -147,14 +147,17 @@ commit), bit 2 the rollback did not complete within 2,048 cycles. A rollback tha
 restore is reported by the recovery unit as ``ERR_CKPT_RESTORE`` (reset class) and never counts
 as a rollback. Its detail is the checkpoint tag when the checkpoint is lost (two or more errors
 in one entry), 0x0004_0000 plus the tag when a checkpoint repair did not finish within the
-rollback's 255-cycle wait, and all ones when the loads never drained. A single error in the
-checkpoint does not reach the restore, because the recovery unit corrects it in place and reports
-it as ``ERR_CKPT_WALK`` (log class) with detail 0x0001_0000 plus the entry. A checkpoint that
-cannot be corrected is reported as ``ERR_CKPT_WALK`` with 0x0002_0000 plus the entry. It closes
-the open epoch and refuses restores until the next commit (*Lockstep comparator and recovery*,
-"Normal operation"). A rollback that times out, a failed restore and a reset-class error drop the
-pending flag. The count and the flag return to 0 when a core reset or the keyed release lets the
-core complex run again.
+rollback's 255-cycle wait, and all ones when the loads never drained. The first single error
+of a checkpoint entry after a commit does not reach the restore, because the recovery unit
+corrects it in place and reports it as ``ERR_CKPT_WALK`` (log class) with detail 0x0001_0000
+plus the entry. A second one in the same entry before the next commit, like an error that
+cannot be corrected, loses the checkpoint and is reported as ``ERR_CKPT_WALK`` with 0x0002_0000
+plus the entry. A lost checkpoint closes the open epoch and refuses restores until the next
+commit (*Lockstep comparator and recovery*, "Normal operation"). Two flips of entry 11, 600
+cycles apart while the core sleeps in ``wfi``, thus give 0x0001_000B and then 0x0002_000B. A
+rollback that times out, a failed restore and a reset-class error drop the pending flag. The
+count and the flag return to 0 when a core reset or the keyed release lets the core complex run
+again.
 
 For example, a latent register upset is found at the next control step and rolled back
 (count 1), and a second upset is found 50 cycles after the restart, before the first commit.
@@ -449,8 +452,9 @@ with the written value as detail, which tests the log and the ladder from softwa
      - next ITCM or DTCM write
      - BIT
    * - 5
-     - checkpoint entry (an epoch-checkpoint flip is corrected in place and gives
-       ``ERR_CKPT_WALK`` with 0x0001_0000 plus the entry)
+     - checkpoint entry (the first epoch-checkpoint flip of an entry after a commit is corrected
+       in place and gives ``ERR_CKPT_WALK`` with 0x0001_0000 plus the entry, and a second one
+       before the next commit loses the checkpoint with 0x0002_0000 plus the entry)
      - INDEX (entry), BIT
    * - 6
      - sensor frame
