@@ -132,7 +132,8 @@ three such chains each, and the block takes the majority of the three.
    * - ``core_reset_o``
      - out
      - 1
-     - The core complex is held in reset (core reset or safe mode).
+     - The core complex is held in reset (core reset, safe mode, TCM clear after power-on, or
+       ``SYS.RUN`` clear).
    * - ``fault_o``
      - out
      - 1
@@ -202,8 +203,12 @@ The device region holds one 4 KiB block per unit.
      - 0x2000_5000
      - Wheel commands, magnetorquer duties, limits and release.
 
-An access to an unpopulated block or offset answers with an error (an access fault for the core,
-PSLVERR for the APB). Every register answers one cycle after the register fabric presents the
+An access to an unpopulated block or offset answers with an error, which is a load access fault
+for a core load and PSLVERR for the APB. The core reaches a register at its listed offset only,
+so a byte or halfword access at another byte offset (an ``sb`` to the register's offset + 1, for
+example) is an unlisted offset too. A core store reaches the block only once it is released, and
+a released store that is refused there is dropped with no event. Software must not issue such
+stores. Every register answers one cycle after the register fabric presents the
 request. The register tables, with offsets, fields, access, reset values and side effects, are
 part of this interface and stand in the chapter of each block:
 

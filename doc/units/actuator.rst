@@ -391,6 +391,8 @@ Offset  Register    Bits    Access  Reset    Protection  Meaning
 +0x4    LIMIT       15:0    RW      0x7FFF   TMR         M, magnitude limit
 \                   31:16   RW      0xFFFF   TMR         S, slew limit per release
 +0x8    APPLIED     15:0    RO      0        TMR parity  applied duty
+\                   31:16   RO      0        \-          sign extension of the duty
+                                                         (-102 reads 0xFFFF_FF9A)
 +0xC    PWM         15:0    RW      6400     TMR         PERIOD in cycles
 \                   23:16   RW      16       TMR         DEAD_TIME in cycles
 ======  ==========  ======  ======  =======  ==========  ===============================

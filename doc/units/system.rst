@@ -7,7 +7,8 @@ register block (``dor_sys_regs``), the reset generator (``dor_rst_gen``) and the
 synchronizer wrapper (``dor_sync``) with its voted form (``dor_sync_tmr``). All three register
 blocks are targets of the register fabric, run on the synchronized power-on reset and answer
 every request exactly one cycle after it. Only the low 12 bits of the offset are decoded, an offset that is not listed is answered with
-an error and has no effect, writes honour the byte strobes, and no read has a side effect. The
+an error and has no effect, a write to a read-only register is ignored with no error, writes
+honour the byte strobes, and no read has a side effect. The
 last point matters because the core's device loads are logged and replayed after a rollback.
 
 Interrupt controller
@@ -69,7 +70,9 @@ set. A ``PEND_SET`` bit and a rise of the same source in one cycle are one reque
 a handler that sets its own source's bit gets a second entry, but only after the release that
 confirms the first, a few cycles after the entry was verified. A rollback in between re-takes
 the first entry and still gives the second. On a level source a ``PEND_SET`` bit sets the
-pending bit at once.
+pending bit at once. The bit then stays set, whatever the input, until the entry is verified or
+``PEND_CLR`` clears it. A change of ``TYPE`` keeps a pending bit, so a bit pended while the
+source was edge stays pending after it becomes level, even with its input low.
 
 In every cycle the VIC picks the enabled pending source with the highest priority, the lowest
 index winning a tie, and registers it for ``irq_o``. The choice is made from the register values
@@ -387,7 +390,7 @@ counters and status are not protected.
      - STATUS
      - 3:0
      - RO
-     - 0
+     - 0x2
      - bit 0 safe mode, bit 1 core complex in reset, bit 2 fault summary, bit 3 a retry or
        rollback is in progress
    * - 0x010
