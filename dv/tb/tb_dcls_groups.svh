@@ -36,6 +36,7 @@
 `include "tb_scn_ckptirq.svh"
 `include "tb_scn_logup.svh"
 `include "tb_scn_pinup.svh"
+`include "tb_scn_addrchk.svh"
 
   task automatic configure_groups();
     escapes_configure();
@@ -71,6 +72,7 @@
     ckptirq_configure();
     logup_configure();
     pinup_configure();
+    addrchk_configure();
   endtask
 
   task automatic run_groups(output bit handled);
@@ -109,6 +111,7 @@
     if (!handled) ckptirq_run(handled);
     if (!handled) logup_run(handled);
     if (!handled) pinup_run(handled);
+    if (!handled) addrchk_run(handled);
   endtask
 
   task automatic finish_groups();
@@ -146,4 +149,5 @@
     ckptirq_finish();
     logup_finish();
     pinup_finish();
+    addrchk_finish();
   endtask
