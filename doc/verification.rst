@@ -436,6 +436,37 @@ Test plan
        ``ERR_CKPT_RESTORE``, the log equal to the model's, and the streams equal to the
        fault-free run.
      - A rollback with an outstanding AHB memory load.
+   * - ``top_vic_reserved_<build>``
+     - The program ``vic_reserved`` opens interrupts with a handler that counts every entry. The
+       host gives sources 6 to 15 the top priority and writes ``PEND_SET`` and ``ENABLE`` =
+       0x0000_FFC0 with the sources of edge type, of level type and changed back to edge. The
+       core then does the same itself. ``PENDING`` and ``RAW`` must read 0 in bits 15:6 after
+       every step, ``ACTIVE.VALID`` 0, and no interrupt entry may be taken or verified.
+     - Reserved sources never pend, whatever sets them.
+   * - ``top_addr_fifo_checker_large``, ``top_addr_fifo_main_<build>``
+     - Review row HG-1 and review case 6. The program ``addr_fifo`` reads the popping device at
+       0x8000_0100 200 times in straight-line code and stores the sum. After 40 pops the host
+       fires one flip of bit 12 of the ADDR unit in the checker or in the main core. Exactly
+       one retry (``SYS.RETRIES`` 1), no rollback, no ``ERR_LOCKSTEP``, 200 pops, and the sum
+       and AHB memory writes equal to the values computed in the testbench.
+     - A device read whose address fails its check in one core is retried before it reaches
+       the device.
+   * - ``top_addr_wait_checker_large``, ``top_addr_wait_main_<build>``
+     - The program ``addr_wait`` fills a table of 32 words in AHB memory and loads it back in
+       straight-line code, with 120 wait states on every transfer. Once the second load is on
+       the bus, the host fires one flip of bit 8 of the ADDR unit in the checker or the main
+       core. Checks as for ``top_addr_fifo_*``.
+     - A request mismatch explained by a failed address check settles as a retry when the bus
+       answers after the 64-cycle hold.
+   * - ``top_addr_random_<build>``
+     - The program ``addr_random`` runs 360 random loads and stores over a table of 64 words in
+       AHB memory, with 20 to 79 wait states on every transfer. Between the program's two
+       markers the host fires an ADDR flip every 300 to 600 cycles at a random core (the main
+       core in the small build) and a random bit from 2 to 29, drawn from seed 7 by the
+       testbench's own generator, each after the one before has ended. One retry per flip, no
+       rollback, no ``ERR_LOCKSTEP``, and the result and every AHB memory write equal to those
+       computed in the testbench.
+     - Address flips of either core on loads, stores and branches under a slow bus.
    * - ``top_ckpt_off_rollback_irq_<build>``
      - Review row R10-1. The program ``ckpt_off_irq`` switches checkpointing off through
        ``CKPT_CTRL`` in eleven trials, each just after a control tick. The testbench raises
