@@ -125,12 +125,21 @@
     return low + (addrchk_state >> 8) % (high - low + 1);
   endfunction
 
+  // The markers are taken from the main core's requests, because a device store reaches the
+  // pins only at an epoch commit, and a flip fired after the program's last load or store would
+  // never be used
+  task automatic addrchk_wait_marker(logic [31:0] value);
+    do @(posedge clk);
+    while (!(!core_reset && dut.main_out.dreq.valid && dut.main_in.dreq_ready && dut.main_out.dreq.write &&
+             dut.main_out.dreq.addr == MarkerAddr && dut.main_out.dreq.wdata == value));
+  endtask
+
   task automatic addrchk_random();
     addrchk_state = addrchk_seed;
-    wait_ahb_write(MarkerAddr, 32'h1);
+    addrchk_wait_marker(32'h1);
     fork
       begin
-        wait_ahb_write(MarkerAddr, 32'h2);
+        addrchk_wait_marker(32'h2);
         addrchk_stop = 1'b1;
       end
     join_none
