@@ -38,6 +38,10 @@ module dor_ahb_sub
   bit stuck_enable = 1'b0;
   // Keeps a data phase waiting while set; set it only while HREADY is low
   bit hold = 1'b0;
+  // The popping device, and one word whose reads take their own wait states when set
+  logic [31:0] fifo_addr = FifoDevAddr;
+  logic [31:0] slow_read_addr = 32'h0000_0000;
+  int slow_read_wait = -1;
 
   // Observations
   logic [31:0] memory[logic [29:0]];
@@ -74,7 +78,7 @@ module dor_ahb_sub
   endfunction
 
   function automatic logic [31:0] read_word(logic [31:0] addr);
-    if (addr[31:2] == FifoDevAddr[31:2]) return 32'hF1F0_0000 + fifo_pops;
+    if (addr[31:2] == fifo_addr[31:2]) return 32'hF1F0_0000 + fifo_pops;
     if (memory.exists(addr[31:2])) return memory[addr[31:2]];
     return 32'h0000_0000;
   endfunction
@@ -124,7 +128,7 @@ module dor_ahb_sub
           end
         end else begin
           read_count++;
-          if (data_addr[31:2] == FifoDevAddr[31:2]) fifo_pops++;
+          if (data_addr[31:2] == fifo_addr[31:2]) fifo_pops++;
           if (reads.size() > 0) reads[$].done = 1'b1;
         end
         phase <= IDLE;
@@ -147,6 +151,9 @@ module dor_ahb_sub
         data_size = hsize_i;
         wait_left = (wait_max > wait_min) ? wait_min + $urandom_range(wait_max - wait_min)
                                           : wait_min;
+        if (!hwrite_i && slow_read_wait >= 0 && haddr_i[31:2] == slow_read_addr[31:2]) begin
+          wait_left = slow_read_wait;
+        end
         if (stuck_enable && haddr_i[31:2] == stuck_addr[31:2]) stuck <= 1'b1;
         if (!hwrite_i) reads.push_back('{addr: haddr_i, done: 1'b0, err: in_error_range(haddr_i)});
         if (in_error_range(haddr_i)) begin

@@ -37,6 +37,7 @@
 `include "tb_scn_logup.svh"
 `include "tb_scn_pinup.svh"
 `include "tb_scn_addrchk.svh"
+`include "tb_scn_slowread.svh"
 
   task automatic configure_groups();
     escapes_configure();
@@ -73,6 +74,7 @@
     logup_configure();
     pinup_configure();
     addrchk_configure();
+    slowread_configure();
   endtask
 
   task automatic run_groups(output bit handled);
@@ -112,6 +114,7 @@
     if (!handled) logup_run(handled);
     if (!handled) pinup_run(handled);
     if (!handled) addrchk_run(handled);
+    if (!handled) slowread_run(handled);
   endtask
 
   task automatic finish_groups();
@@ -150,4 +153,5 @@
     logup_finish();
     pinup_finish();
     addrchk_finish();
+    slowread_finish();
   endtask
