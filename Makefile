@@ -31,6 +31,10 @@ KNOWN_FAILURES += top_vic_reserved_large top_vic_reserved_small
 # 64-cycle hold or never, so ERR_LOCKSTEP and a rollback replace the retry
 KNOWN_FAILURES += top_addr_fifo_checker_large top_addr_wait_checker_large top_addr_wait_main_large
 KNOWN_FAILURES += top_addr_random_large
+# top_slow_read_*, top_slow_read_late_*, top_slow_read_queued_*: the rollback gives up after 255
+# cycles on a device read still on the bus or queued behind released stores, and the
+# ERR_CKPT_RESTORE it logs resets the cores
+KNOWN_FAILURES += $(foreach b,large small,top_slow_read_$(b) top_slow_read_late_$(b) top_slow_read_queued_$(b))
 
 .PHONY: all lint test elab model formal mutants format clean lint-mutant $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 

@@ -467,6 +467,33 @@ Test plan
        rollback, no ``ERR_LOCKSTEP``, and the result and every AHB memory write equal to those
        computed in the testbench.
      - Address flips of either core on loads, stores and branches under a slow bus.
+   * - ``top_slow_read_<build>``, ``top_slow_read_late_<build>``
+     - The program ``slow_read`` reads the popping device at 0x8000_1000 twelve times, each
+       after a ``fence``, and stores every running sum to AHB memory. The device holds each
+       read 600 wait states and ``AHB_TIMEOUT`` is 1,000. The host raises ``ERR_INJECT`` at the
+       rollback class 100 cycles into the data phase of the third read (200 cycles into the
+       seventh for the late variant). The read must be in its data phase at the event, the
+       device popped exactly twelve times, each sum equal to the sum of the device's values
+       and written once, one rollback, ``SYS.ROLLBACKS`` 1, ``SYS.CORE_RESETS`` 0, no safe
+       mode, no ``ERR_CKPT_RESTORE`` or ``ERR_ROLLBACK_FAIL``, and the log equal to the model's.
+     - A rollback that waits for a device read on the bus and replays it.
+   * - ``top_slow_read_300_<build>``
+     - As ``top_slow_read_<build>`` with 300 wait states, which end within the rollback's
+       255-cycle wait.
+     - The same rollback with a device read answered inside the wait.
+   * - ``top_slow_read_queued_<build>``
+     - The program ``slow_read_queued`` puts eight stores to AHB memory before every device
+       read, and every transfer takes 200 wait states. The event comes 40 cycles after the
+       third device load leaves the main core, while its read still waits behind the stores
+       with no address phase on the bus. Checks as for ``top_slow_read_<build>``.
+     - A rollback over a device read queued behind released stores.
+   * - ``top_slow_read_timeout_<build>``
+     - The program ``slow_read_timeout`` reads the device four times with ``AHB_TIMEOUT`` at
+       100, and the device answers after 3,000 cycles. The event comes 50 cycles into the
+       second read. Every read must end in ``ERR_AHB_TIMEOUT`` with detail 0x8000_1000 and a
+       load access fault with that address in ``mtval``, including the re-executed load from
+       the logged error, the device popped four times, one rollback and no core reset.
+     - A rollback that waits for a device read's timeout.
    * - ``top_ckpt_off_rollback_irq_<build>``
      - Review row R10-1. The program ``ckpt_off_irq`` switches checkpointing off through
        ``CKPT_CTRL`` in eleven trials, each just after a control tick. The testbench raises
