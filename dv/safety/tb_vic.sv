@@ -15,6 +15,7 @@ module tb_vic;
   localparam logic [15:0] Active = VicBase + 16'h14;
   localparam logic [15:0] Raw = VicBase + 16'h18;
   localparam logic [15:0] PrioBase = VicBase + 16'h20;
+  localparam logic [NumIrq-1:0] Reserved = 32'h0000_FFC0;
 
   logic clk;
   logic rst_n;
@@ -131,7 +132,7 @@ module tb_vic;
         2: begin
           word_t bits;
           bits = $urandom() & $urandom();
-          model_pending |= bits;
+          model_pending |= bits & ~Reserved;
           bfm.write(PendSet, bits, REG_SRC_DRAIN);
         end
         3: begin
@@ -596,6 +597,56 @@ module tb_vic;
     expect_entries(2, 1, "level source, PEND_SET in the acknowledge cycle");
   endtask
 
+  // Sources 6 to 15 never become pending, whatever writes, inputs, types or rollbacks they see
+  task automatic test_reserved();
+    // Writes from the APB
+    bfm.write(PendSet, Reserved);
+    bfm.write(Enable, Reserved);
+    bfm.expect_read(Pending, 32'h0);
+    bfm.expect_read(Active, 32'h0);
+    bfm.expect_read(Enable, Reserved);
+    bfm.write(PendSet, 32'hFFFF_FFFF);
+    bfm.expect_read(Pending, ~Reserved);
+    bfm.write(PendClr, 32'hFFFF_FFFF);
+    bfm.write(Enable, 32'hFFFF_FFFF);
+
+    // Inputs as edges, then as levels
+    for (int i = 6; i <= 15; i++) rise(i);
+    cycles(2);
+    if (irq.valid) fail($sformatf("reserved edge input presented as source %0d", irq.id));
+    bfm.expect_read(Pending, 32'h0);
+    src = Reserved;
+    cycles(2);
+    bfm.write(Type, ~Reserved);
+    cycles(2);
+    if (irq.valid) fail($sformatf("reserved level input presented as source %0d", irq.id));
+    bfm.expect_read(Pending, 32'h0);
+    bfm.expect_read(Raw, 32'h0);
+    bfm.write(Type, 32'hFFFF_FFFF);
+    src = '0;
+    rise(8);
+    bfm.write(Type, ~Reserved);
+    bfm.write(PendSet, Reserved);
+    bfm.write(Type, 32'hFFFF_FFFF);
+    cycles(2);
+    if (irq.valid) fail($sformatf("type change presented source %0d", irq.id));
+
+    // An entry bundle of a reserved source, then a release or a rollback
+    retire(CLS_IRQ, 6);
+    pulse_rollback();
+    retire(CLS_IRQ, 15);
+    bfm.write(PendSet, Reserved);
+    rise(15);
+    pulse_release();
+    retire(CLS_IRQ, 9);
+    rise(9);
+    pulse_rollback();
+    cycles(2);
+    if (irq.valid) fail($sformatf("rollback presented source %0d", irq.id));
+    bfm.expect_read(Pending, 32'h0);
+    bfm.expect_read(Active, 32'h0);
+  endtask
+
   task automatic test_mask();
     bfm.write(Enable, 32'h8000_0000);
     bfm.write(PendSet, 32'h8000_0000);
@@ -770,6 +821,7 @@ module tb_vic;
       "second_edge": test_second_edge();
       "config_upset": test_config_upset();
       "pend_set_again": test_pend_set_again();
+      "reserved":   test_reserved();
       default:      fail($sformatf("unknown test %s", test));
     endcase
 

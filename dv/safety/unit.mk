@@ -7,7 +7,7 @@ safety_tests := ladder_retry ladder_rollback ladder_budget ladder_no_ckpt ladder
                 burst wdog deadline inject reset upset detail_parity detail_upset ctrl_upset \
                 irq_retry_limit
 vic_tests    := priority edge_level ack mask reset rollback upset second_edge config_upset \
-                pend_set_again
+                pend_set_again reserved
 timer_tests  := count tick reset upset state_upset
 sys_tests    := regs rst_gen sync upset rst_gen_upset sync_upset tmr
 

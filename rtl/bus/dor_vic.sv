@@ -149,6 +149,7 @@ module dor_vic
   state_t                        state_d;
   logic     [$bits(state_t)-1:0] state_bits;
 
+  irq_vec_t                      sources;
   irq_vec_t                      src_prev_q;
   irq_vec_t                      pending_q;
   irq_vec_t                      pending_d;
@@ -173,11 +174,13 @@ module dor_vic
   irq_vec_t                      redo_d;
   logic                          rollback;
 
-  assign rise = src_i & ~src_prev_q;
+  // Reserved sources are cut off at every input, so no set, again or unconfirmed bit can hold one
+  assign sources = src_i & ~IrqReserved;
+  assign rise = sources & ~src_prev_q;
 
   always_comb begin
     ack_bits = '0;
-    if (vret_i.valid && vret_i.cls == CLS_IRQ) begin
+    if (vret_i.valid && vret_i.cls == CLS_IRQ && !IrqReserved[vret_i.irq_id]) begin
       ack_bits[vret_i.irq_id] = 1'b1;
     end
   end
@@ -201,7 +204,7 @@ module dor_vic
   // next entry is taken only once this one can no longer be undone. A rollback that re-pends
   // a source already pending also holds the later request apart. A PEND_CLR ends a re-taken
   // entry, and a request in its cycle then pends the source as usual.
-  assign set_write = (wr_en && offset == PendSetOff) ? wr_bits : '0;
+  assign set_write = (wr_en && offset == PendSetOff) ? wr_bits & ~IrqReserved : '0;
   assign clr_write = (wr_en && offset == PendClrOff) ? wr_bits : '0;
   assign edge_request = (rise | set_write) & edge_q;
   assign waiting = unconfirmed_q | ack_bits | (redo_q & ~clr_write);
@@ -215,8 +218,8 @@ module dor_vic
       (again_q & confirm);
   assign clear_bits = (rollback ? '0 : ack_bits) | clr_write;
   assign pending_d = (pending_q & ~clear_bits) | set_bits;
-  assign effective_q = pending_q | (src_i & ~edge_q);
-  assign effective_d = pending_d | (src_i & ~edge_d);
+  assign effective_q = pending_q | (sources & ~edge_q);
+  assign effective_d = pending_d | (sources & ~edge_d);
 
   assign src_prev_q = state_q.src_prev;
   assign pending_q = state_q.pending;
@@ -268,7 +271,7 @@ module dor_vic
 
   // Triplicated state
   always_comb begin
-    state_d.src_prev    = src_i;
+    state_d.src_prev    = sources;
     state_d.pending     = pending_d;
     state_d.unconfirmed = unconfirmed_d;
     state_d.again       = again_d;
@@ -318,7 +321,7 @@ module dor_vic
           rd_data[ActiveMaskedBit] = mask_i;
           rd_data[IrqIdW-1:0]      = irq_id_q;
         end
-        RawOff:     rd_data = src_i;
+        RawOff:     rd_data = sources;
         default:    rd_err = 1'b1;
       endcase
     end
@@ -348,6 +351,9 @@ module dor_vic
   `DOR_ASSERT(EdgeIrqIsPending, irq_valid_q && edge_q[irq_id_q] |-> pending_q[irq_id_q])
   `DOR_ASSERT(RollbackNotReleased, rollback |-> !release_i)
   `DOR_ASSERT(AgainOnlyEdge, (again_q & ~edge_q) == '0)
+  `DOR_ASSERT(ReservedNeverPending,
+              ((pending_q | again_q | redo_q | unconfirmed_q | src_prev_q) & IrqReserved) == '0)
+  `DOR_ASSERT(ReservedNeverPresented, irq_valid_q |-> !IrqReserved[irq_id_q])
 
   // A rise or PEND_SET bit of an edge source always leaves it pending or with its again bit set
 `ifndef SYNTHESIS

@@ -15,6 +15,7 @@ package dor_pkg;
   localparam int unsigned NumIrq = 32;
   localparam int unsigned NumExtIrq = 16;
   localparam int unsigned IrqIdW = 5;
+  localparam logic [NumIrq-1:0] IrqReserved = 32'h0000_FFC0;  // VIC sources 6 to 15
   localparam int unsigned TcmWordW = 39;
   localparam int unsigned TcmEccW = 7;
   localparam int unsigned TimeW = 32;
