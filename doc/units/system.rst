@@ -19,6 +19,11 @@ The VIC has 32 sources. Sources 0 to 15 are internal (0 control tick, 1 sensor s
 reserved) and sources 16 to 31 are ``irq_i[15:0]``, synchronized in the top. Each source has an
 enable bit, a 3-bit priority (7 is the highest) and a type, edge or level.
 
+The reserved sources 6 to 15 are never pending. The VIC drops their inputs, their ``PEND_SET``
+bits and any entry bundle that names them, so ``PENDING``, ``RAW`` and ``ACTIVE`` never show
+them, whatever their type. Their ``ENABLE``, ``TYPE`` and ``PRIO`` bits read back as written and
+have no effect, so software may write whole words without masking them.
+
 An edge source becomes pending on a rising input and stays pending until the verified retire
 bundle of its interrupt entry arrives on ``vret_i`` (``cls == CLS_IRQ`` with its ``irq_id``). The
 core's own entry does not clear it, so an entry that a retry undoes is simply taken again. A
@@ -661,6 +666,10 @@ after its request.
        the again bit is set and before a re-taken entry, each followed by a rollback or a
        release. A rise in the cycle of a ``PEND_CLR``, and ``PEND_SET`` of a level source in
        the acknowledge cycle
+   * - ``vic_reserved``
+     - sources 6 to 15 with ``PEND_SET`` bits, rising and high inputs as edge and level sources,
+       type changes, and entry bundles followed by a release or a rollback: ``PENDING``,
+       ``RAW`` and ``ACTIVE`` stay zero
    * - ``vic_upset``
      - every bit of one copy of the triplicated state flipped in each cycle of the rollback
        test in turn, with ``irq_o`` and the register responses equal to the run without an
