@@ -666,7 +666,7 @@ module tb_vic;
     word_t value;
     logic  err;
     bfm.write(Enable, 32'hFFFF_FFFF);
-    bfm.write(PendSet, 32'h0000_0F00);
+    bfm.write(PendSet, 32'h0F00_000F);
     cycles(1);
     @(negedge clk);
     bfm.req = '{
