@@ -23,9 +23,6 @@ KNOWN_FAILURES += top_fetch_skip_upset_small
 # top_fetch_pc_upset_small: one flip of the fetch PC in the small build's only core sends the
 # program down another path with no event and no watchdog expiry (campaign-uc6 seed 16)
 KNOWN_FAILURES += top_fetch_pc_upset_small
-# top_vic_reserved_<build>: a PEND_SET of the reserved VIC sources 6 to 15 pends them, so source
-# 6 is presented and entered with mcause 0x8000_0016
-KNOWN_FAILURES += top_vic_reserved_large top_vic_reserved_small
 # top_addr_fifo_checker_large, top_addr_wait_*_large, top_addr_random_large: a request mismatch
 # that a failed address check explains is held until the flagged retire, which comes after the
 # 64-cycle hold or never, so ERR_LOCKSTEP and a rollback replace the retry
