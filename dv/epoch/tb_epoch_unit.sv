@@ -40,6 +40,7 @@ module tb_epoch_unit;
   tag_event_t commit;
   logic       ckpt_valid;
   logic       loads_idle;
+  logic       device_hold = 1'b0;
   logic       replay_active;
   logic [SbPtrW-1:0] released_pending;
   tcm_req_t   itcm_load_req, dtcm_load_req, itcm_drain_req, dtcm_drain_req;
@@ -75,6 +76,7 @@ module tb_epoch_unit;
     .rewind_i           (rewind),
     .core_reset_req_i   (1'b0),
     .ckpt_switch_hold_i   (1'b0),
+    .device_hold_i        (device_hold),
     .cfg_i              (cfg),
     .all_verified_o     (all_verified),
     .drained_o          (drained),
@@ -148,6 +150,7 @@ module tb_epoch_unit;
     .rewind_i           (rewind),
     .core_reset_req_i   (1'b0),
     .ckpt_switch_hold_i   (1'b0),
+    .device_hold_i        (device_hold),
     .cfg_i              (cfg),
     .all_verified_o     (sh_all_verified),
     .drained_o          (sh_drained),

@@ -5,7 +5,7 @@ module tb_recovery;
   import dor_pkg::*;
   import dor_recovery_pkg::*;
 
-  localparam int unsigned Watchdog = 20000;
+  localparam int unsigned Watchdog = 400000;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -21,6 +21,7 @@ module tb_recovery;
   logic       vcopy_ok;
   logic       ckpt_valid;
   logic       loads_idle;
+  logic [AhbTimeoutW-1:0] ahb_timeout = 16'd256;
   logic       rollback_req;
   ckpt_inj_t  inj;
   logic       flush;
@@ -49,6 +50,7 @@ module tb_recovery;
       .commit_ready_i    (commit_ready),
       .ckpt_valid_i      (ckpt_valid),
       .loads_idle_i      (loads_idle),
+      .ahb_timeout_i     (ahb_timeout),
       .rollback_req_i    (rollback_req),
       .inj_i             (inj),
       .flush_o           (flush),
@@ -493,6 +495,42 @@ module tb_recovery;
     end
     repeat (later) @(posedge clk);
     #1;
+  endtask
+
+  // A rollback over loads that stay busy for the given number of cycles (forever when negative),
+  // with AHB_TIMEOUT at the given value. The wait for busy loads ends after 255 + 5 x T cycles,
+  // T being the timeout or 65,536 when it is 0.
+  task automatic long_load_rollback(string what, int timeout, int busy_for);
+    int limit;
+    int start;
+    limit = 255 + 5 * ((timeout == 0) ? 65536 : timeout);
+    ckpt_setup();
+    ahb_timeout = AhbTimeoutW'(timeout);
+    loads_idle = 1'b0;
+    start = cycle;
+    start_rollback();
+    if (busy_for >= 0) begin
+      repeat (busy_for) @(posedge clk);
+      #1 loads_idle = 1'b1;
+      wait_idle();
+      check({what, ": restore errors"}, restore_errs, 0);
+      check({what, ": rollback done"}, dones, 1);
+      check_restore(what, 1'b1);
+    end else begin
+      while (restore_errs == 0 && cycle < start + limit + 8) begin
+        @(posedge clk);
+        if (cycle - start < limit && !busy) $error("%s: wait ended early", what);
+      end
+      #1;
+      check({what, ": restore errors"}, restore_errs, 1);
+      check({what, ": restore detail"}, int'(last_restore_detail), 32'hFFFF_FFFF);
+      check({what, ": failed at the limit"},
+            int'(cycle - start >= limit + 1 && cycle - start <= limit + 4), 1);
+      check({what, ": restores"}, restores, 0);
+      loads_idle = 1'b1;
+      wait_idle();
+    end
+    ahb_timeout = AhbTimeoutW'(256);
   endtask
 
   // A few epochs into a run, one checkpoint taken, the rollback state known to the model
@@ -1067,6 +1105,42 @@ module tb_recovery;
     check("pending repair: restore errors", restore_errs, 1);
     check("pending repair: restore detail", int'(last_restore_detail),
           32'h0004_0000 + int'(ckpt_tag));
+
+    // Device reads that keep the loads busy past the old 255 cycles
+    long_load_rollback("read of 600 cycles, timeout 1000", 1000, 600);
+    long_load_rollback("read of 1,400 cycles, timeout 256", 256, 1400);
+    long_load_rollback("read never answered, timeout 256", 256, -1);
+    long_load_rollback("read never answered, timeout 1", 1, -1);
+    long_load_rollback("read never answered, timeout off", 0, -1);
+
+    // A lower timeout written during the wait ends it at once
+    ckpt_setup();
+    ahb_timeout = AhbTimeoutW'(1000);
+    loads_idle = 1'b0;
+    start_rollback();
+    repeat (400) @(posedge clk);
+    #1 ahb_timeout = AhbTimeoutW'(1);
+    repeat (3) @(posedge clk);
+    #1;
+    check("lowered timeout: restore errors", restore_errs, 1);
+    loads_idle = 1'b1;
+    ahb_timeout = AhbTimeoutW'(256);
+    wait_idle();
+
+    // A repair still pending when the loads go idle after 255 cycles fails at once
+    ckpt_setup();
+    force dut.u_checkpoint.ckpt_repairing_q = 1'b1;
+    loads_idle = 1'b0;
+    start_rollback();
+    repeat (600) @(posedge clk);
+    #1 loads_idle = 1'b1;
+    repeat (3) @(posedge clk);
+    #1;
+    release dut.u_checkpoint.ckpt_repairing_q;
+    check("repair after a long read: restore errors", restore_errs, 1);
+    check("repair after a long read: restore detail", int'(last_restore_detail),
+          32'h0004_0000 + int'(ckpt_tag));
+    wait_idle();
 
     // Upsets of one copy of each triplicated register while a sequencer is busy
     check_upset("rollback state upset", UPSET_ROLLBACK_STATE, 0, 2);

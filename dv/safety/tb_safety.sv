@@ -45,6 +45,8 @@ module tb_safety;
   logic                       fault;
   logic                       irq;
   logic                       reset_start;
+  logic [AhbTimeoutW-1:0]     ahb_timeout = 16'd256;
+  logic                       device_hold;
 
   dor_safety_unit #(
       .Build(DefaultBuild)
@@ -60,12 +62,14 @@ module tb_safety;
       .commit_i          (commit),
       .rollback_done_i   (rollback_done),
       .released_pending_i(released_pending),
+      .ahb_timeout_i     (ahb_timeout),
       .rollback_req_o    (rollback_req),
       .core_reset_req_o  (core_reset_req),
       .safe_mode_o       (safe_mode),
       .inj_o             (inj),
       .fault_o           (fault),
       .irq_o             (irq),
+      .device_hold_o     (device_hold),
       .core_reset_start_o(reset_start)
   );
 
@@ -434,11 +438,54 @@ module tb_safety;
     raise(ERR_LOCKSTEP, 32'h0000_0A24);
     raise(ERR_LOCKSTEP, 32'h0000_0A28);
     expect_internal(ERR_ROLLBACK_FAIL, ECLS_RESET, 32'h4);
-    wait_reset_start(2100, waited);
+    wait_reset_start(3400, waited);
     wait_release(40);
     cycles(10);
     if (rollback_count != 7) fail($sformatf("%0d rollbacks, expected 7", rollback_count));
     if (safe_mode) fail("safe mode with the reboot window off");
+    check_log();
+  endtask
+
+  // The rollback time-out is 2,048 + 5 x AHB_TIMEOUT cycles, and device loads are held at their
+  // gate from the error until the ladder runs again
+  task automatic test_ladder_timeout();
+    int start;
+    int waited;
+    ckpt_valid = 1'b1;
+    ahb_timeout = AhbTimeoutW'(1000);
+    if (device_hold) fail("device loads held while running");
+    raise(ERR_LOCKSTEP, 32'h0000_0B00);
+    pulse_done();
+    cycles(3);
+    if (device_hold) fail("device loads still held after the rollback");
+
+    start = int'(now);
+    raise(ERR_LOCKSTEP, 32'h0000_0B04);
+    expect_internal(ERR_ROLLBACK_FAIL, ECLS_RESET, 32'h4);
+    cycles(2);
+    while (!core_reset_req && int'(now) - start < 8000) begin
+      if (!device_hold) fail("device loads not held during the rollback or the reset");
+      @(negedge clk);
+    end
+    if (int'(now) - start < 2048 + 5 * 1000) begin
+      fail($sformatf("rollback timed out %0d cycles after the error", int'(now) - start));
+    end
+    wait_reset_start(10, waited);
+    if (!device_hold) fail("device loads not held in the core reset");
+    wait_release(40);
+    cycles(2);
+    if (device_hold) fail("device loads still held after the release");
+
+    // With the timeout off the rollback may take five data phases of 65,536 cycles
+    ahb_timeout = '0;
+    pulse_commit();
+    raise(ERR_LOCKSTEP, 32'h0000_0B08);
+    cycles(8000);
+    if (core_reset_req || !device_hold) fail("rollback given up with the AHB timeout off");
+    pulse_done();
+    cycles(3);
+    if (device_hold) fail("device loads still held after the slow rollback");
+    ahb_timeout = AhbTimeoutW'(256);
     check_log();
   endtask
 
@@ -1699,6 +1746,7 @@ module tb_safety;
       "ladder_rollback":      test_ladder_rollback();
       "ladder_budget":        test_ladder_budget();
       "ladder_no_ckpt":       test_ladder_no_ckpt();
+      "ladder_timeout":       test_ladder_timeout();
       "ladder_drain":         test_ladder_drain();
       "ladder_reset_pending": test_ladder_reset_pending();
       "ladder_drop":          test_ladder_drop();

@@ -1,6 +1,6 @@
 # Safety manager, interrupt controller, control-cycle timer, system registers and resets
 
-safety_tests := ladder_retry ladder_rollback ladder_budget ladder_no_ckpt ladder_drain \
+safety_tests := ladder_retry ladder_rollback ladder_budget ladder_no_ckpt ladder_timeout ladder_drain \
                 ladder_drop \
                 ladder_reset_pending ladder_window safe_release class_raise lock log_wrap log_upset \
                 log_secded \

@@ -84,6 +84,7 @@ module fv_dr01
     .rewind_i          (rewind),
     .core_reset_req_i  (1'b0),
     .ckpt_switch_hold_i  (1'b0),
+    .device_hold_i       (1'b0),
     .cfg_i             (cfg),
     .all_verified_o    (all_verified),
     .drained_o         (drained),

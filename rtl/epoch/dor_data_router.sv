@@ -25,6 +25,7 @@ module dor_data_router
   input  tag_event_t match_i,
   input  tag_t       verify_next_i,
   input  logic       entry_open_i,
+  input  logic       device_hold_i,
 
   output sb_push_t                  sb_push_o,
   input  logic                      sb_full_i,
@@ -268,8 +269,10 @@ module dor_data_router
   assign head = slot_q[head_q];
   assign head_gate = slot_valid_q[head_q] && (head.state == SLOT_GATE);
   assign head_void = rewind_i || (kill_i.valid && tag_ge(head.tag, kill_i.tag)) || !head.addr_ok;
-  // An AHB device load behind a dead read stays in its slot, uncounted and voidable
-  assign gate_open = head_gate && !head_void && head.matched && !entry_open_i &&
+  // An AHB device load behind a dead read stays in its slot, uncounted and voidable. So does
+  // every device load while a rollback or core reset is on its way: recovery waits only for
+  // reads that left before, and one leaving later would be answered to nobody.
+  assign gate_open = head_gate && !head_void && head.matched && !entry_open_i && !device_hold_i &&
       (verify_next_i == head.tag) && (head.older_dev == '0) &&
       !((head.target == TGT_AHB) && ahb_dead_pending);
   assign replay_take = gate_open && log_replay_active_i;
@@ -621,12 +624,14 @@ module dor_data_router
       DeviceReadGated_A,
       issue_to_device |-> issue.matched && issue.addr_ok && (issue.older_dev == '0) && (verify_next_i == issue.tag))
   `DOR_ASSERT(NoLogAtOpenEntry_A, gate_open |-> !entry_open_i)
+  `DOR_ASSERT(NoDeviceReadInHold_A, gate_open |-> !device_hold_i)
+  `DOR_COVER(DeviceWaitsForHold_C, head_gate && !head_void && head.matched && device_hold_i)
   `DOR_ASSERT(DeviceReadAtHead_A, issue_to_device |-> (issue_slot == head_q))
   `DOR_ASSERT(AhbDeviceBehindDead_A,
               (issue_to_device && (issue.target == TGT_AHB) && !issue_hold) |-> !ahb_dead_pending)
   `DOR_COVER(AhbMemoryVoided_C, rewind_i && (ahb_memory != '0))
-  `DOR_COVER(AhbDeviceWaitsForDead_C, head_gate && !head_void && (head.target == TGT_AHB) &&
-                                      ahb_dead_pending)
+  `DOR_COVER(AhbDeviceWaitsForDead_C,
+             head_gate && !head_void && (head.target == TGT_AHB) && ahb_dead_pending)
   `DOR_ASSERT(NoAppendInReplay_A, log_append_o.valid |-> !log_replay_active_i)
   `DOR_ASSERT(OneLogAppend_A, $onehot0(log_candidate))
   `DOR_ASSERT(CompleteBusy_A, (complete & ~slot_busy) == '0)

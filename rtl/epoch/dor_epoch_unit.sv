@@ -28,6 +28,7 @@ module dor_epoch_unit
   input rewind_t    rewind_i,
   input logic       core_reset_req_i,
   input logic       ckpt_switch_hold_i,
+  input logic       device_hold_i,
   // The scrub periods and the AHB timeout belong to other units
   // verilator lint_off UNUSEDSIGNAL
   input sys_cfg_t   cfg_i,
@@ -242,6 +243,7 @@ module dor_epoch_unit
     .match_i               (match_i),
     .verify_next_i         (verify_next),
     .entry_open_i          (entry_open_q),
+    .device_hold_i         (device_hold_i),
     .sb_push_o             (sb_push),
     .sb_full_i             (sb_full),
     .sb_lookup_valid_o     (sb_lookup_valid),

@@ -338,14 +338,17 @@ package dor_pkg;
     tag_t tag;       // first tag to be executed again
   } rewind_t;
 
+  // SYS.AHB_TIMEOUT, in cycles of one data phase
+  localparam int unsigned AhbTimeoutW = 16;
+
   // Configuration from the system register block
   typedef struct packed {
-    logic        core_run;           // the core complex leaves reset once the host sets this
-    logic        ckpt_enable;
-    logic [4:0]  sb_watermark;
+    logic core_run;  // the core complex leaves reset once the host sets this
+    logic ckpt_enable;
+    logic [4:0] sb_watermark;
     logic [15:0] itcm_scrub_period;
     logic [15:0] dtcm_scrub_period;
-    logic [15:0] ahb_timeout;
+    logic [AhbTimeoutW-1:0] ahb_timeout;
   } sys_cfg_t;
 
   // Units whose triplicated registers report copy mismatches to the system registers

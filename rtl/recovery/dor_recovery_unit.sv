@@ -13,18 +13,19 @@ module dor_recovery_unit
   input logic clk_i,
   input logic rst_ni,
 
-  input retire_t    vret_i,
-  input csr_state_t m_csr_i,
-  input csr_state_t c_csr_i,
-  input logic       all_verified_i,
-  input tag_event_t flag_i,
-  input word_t      flag_pc_i,
-  input tag_event_t commit_i,
-  input logic       commit_ready_i,
-  input logic       ckpt_valid_i,
-  input logic       loads_idle_i,
-  input logic       rollback_req_i,
-  input ckpt_inj_t  inj_i,
+  input retire_t                      vret_i,
+  input csr_state_t                   m_csr_i,
+  input csr_state_t                   c_csr_i,
+  input logic                         all_verified_i,
+  input tag_event_t                   flag_i,
+  input word_t                        flag_pc_i,
+  input tag_event_t                   commit_i,
+  input logic                         commit_ready_i,
+  input logic                         ckpt_valid_i,
+  input logic                         loads_idle_i,
+  input logic       [AhbTimeoutW-1:0] ahb_timeout_i,
+  input logic                         rollback_req_i,
+  input ckpt_inj_t                    inj_i,
 
   output logic     flush_o,
   output restore_t restore_o,
@@ -142,13 +143,15 @@ module dor_recovery_unit
   );
 
   dor_rollback_ctrl #(
-    .WaitLimit(RollbackWaitLimit)
+    .WaitLimit(RollbackWaitLimit),
+    .TimeoutW (AhbTimeoutW)
   ) u_rollback (
     .clk_i,
     .rst_ni,
     .rollback_req_i,
     .ckpt_valid_i,
     .loads_idle_i,
+    .ahb_timeout_i,
     .src_bad_i      (src_bad),
     .repairing_i    (ckpt_repairing),
     .lost_i         (ckpt_lost),

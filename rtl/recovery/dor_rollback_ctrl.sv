@@ -5,25 +5,28 @@
 // repair, rewind the epoch unit to the checkpoint and restore both cores and the verified
 // copy from the epoch checkpoint. A checkpoint that fails its check at the restore sends us
 // back to the wait, so the repair can finish and the rewind is repeated with a checked tag.
-// A lost checkpoint or a wait that runs past its limit ends in ERR_CKPT_RESTORE, which the
-// safety manager answers with a core reset. No compare watches this sequencer, so every flop
-// of it is triplicated.
+// A device read past its gate may sit behind four AHB transfers, so the wait for busy loads
+// grows by five data phases of the AHB timeout. A lost checkpoint or a wait that runs past its
+// limit ends in ERR_CKPT_RESTORE, which the safety manager answers with a core reset. No
+// compare watches this sequencer, so every flop of it is triplicated.
 module dor_rollback_ctrl
   import dor_pkg::*;
   import dor_recovery_pkg::*;
 #(
-  parameter int unsigned WaitLimit = 255
+  parameter int unsigned WaitLimit = 255,
+  parameter int unsigned TimeoutW  = 16
 ) (
   input logic clk_i,
   input logic rst_ni,
 
-  input logic rollback_req_i,
-  input logic ckpt_valid_i,
-  input logic loads_idle_i,
-  input logic src_bad_i,
-  input logic repairing_i,
-  input logic lost_i,
-  input tag_t ckpt_tag_i,
+  input logic                rollback_req_i,
+  input logic                ckpt_valid_i,
+  input logic                loads_idle_i,
+  input logic [TimeoutW-1:0] ahb_timeout_i,
+  input logic                src_bad_i,
+  input logic                repairing_i,
+  input logic                lost_i,
+  input tag_t                ckpt_tag_i,
 
   output logic       flush_o,
   output logic       restore_valid_o,
@@ -38,7 +41,10 @@ module dor_rollback_ctrl
   output logic       tmr_mismatch_o
 );
 
-  localparam int unsigned WaitW = $clog2(WaitLimit + 1);
+  // Data phases a device read past its gate may wait for, its own included
+  localparam int unsigned LoadPhases = 5;
+  localparam int unsigned PhaseMax = 2 ** TimeoutW;
+  localparam int unsigned WaitW = $clog2(WaitLimit + LoadPhases * PhaseMax + 1);
 
   // Detail of ERR_CKPT_RESTORE when the loads never drained
   localparam word_t DetailTimeout = '1;
@@ -53,12 +59,23 @@ module dor_rollback_ctrl
     ROLLBACK_HOLD
   } rollback_state_e;
 
-  rollback_state_e state_q;
-  rollback_state_e state_d;
-  logic [WaitW-1:0] wait_q;
-  logic [WaitW-1:0] wait_d;
-  logic fail;
-  word_t fail_detail;
+  rollback_state_e             state_q;
+  rollback_state_e             state_d;
+  logic            [WaitW-1:0] wait_q;
+  logic            [WaitW-1:0] wait_d;
+  logic                        fail;
+  word_t                       fail_detail;
+
+  // Longest wait for busy loads. A timeout of 0 is off and counts as its largest value.
+  logic            [WaitW-1:0] phase_cycles;
+  logic            [WaitW-1:0] load_limit;
+  logic                        idle_expired;
+  logic                        busy_expired;
+
+  assign phase_cycles = (ahb_timeout_i == '0) ? WaitW'(PhaseMax) : WaitW'(ahb_timeout_i);
+  assign load_limit   = WaitW'(WaitLimit) + WaitW'(LoadPhases) * phase_cycles;
+  assign idle_expired = loads_idle_i && (wait_q >= WaitW'(WaitLimit));
+  assign busy_expired = !loads_idle_i && (wait_q >= load_limit);
 
   always_comb begin
     state_d = state_q;
@@ -86,7 +103,7 @@ module dor_rollback_ctrl
       ROLLBACK_WAIT: begin
         if (loads_idle_i && (wait_q > WaitW'(Stagger)) && (!repairing_i || lost_i)) begin
           state_d = ROLLBACK_CHECK;
-        end else if (wait_q == WaitW'(WaitLimit)) begin
+        end else if (idle_expired || busy_expired) begin
           fail = 1'b1;
           if (loads_idle_i) begin
             fail_detail = RestoreDetailRepair | word_t'(ckpt_tag_i);
@@ -143,7 +160,7 @@ module dor_rollback_ctrl
     wait_d = wait_q;
     if (state_q != ROLLBACK_WAIT) begin
       wait_d = '0;
-    end else if (wait_q != WaitW'(WaitLimit)) begin
+    end else if (wait_q != '1) begin
       wait_d = wait_q + WaitW'(1);
     end
   end
@@ -218,14 +235,18 @@ module dor_rollback_ctrl
 
   `DOR_ASSERT(OnlyWithCheckpoint,
               (state_q == ROLLBACK_IDLE && state_d == ROLLBACK_WAIT) |-> ckpt_valid_i)
+  `DOR_ASSERT(WaitBounded,
+              (state_q == ROLLBACK_WAIT) |-> (wait_q <= WaitW'(WaitLimit + LoadPhases * PhaseMax)))
   `DOR_ASSERT(
-      WaitBounded,
-      ((state_q == ROLLBACK_WAIT) && (wait_q == WaitW'(WaitLimit))) |=> (state_q != ROLLBACK_WAIT))
+      ExpiredWaitEnds,
+      (state_q == ROLLBACK_WAIT) && (idle_expired || busy_expired) |=> (state_q != ROLLBACK_WAIT))
   `DOR_ASSERT(RestartFollowsRestore, restore_valid_o |=> restart_o)
   `DOR_ASSERT(RestoreOnlyClean, restore_valid_o |-> !src_bad_i && !lost_i)
   `DOR_ASSERT(CheckAfterRepair,
               (state_q == ROLLBACK_WAIT && state_d == ROLLBACK_CHECK) |-> !repairing_i || lost_i)
   `DOR_COVER(CoverRewindAgain, state_q == ROLLBACK_RESTORE && state_d == ROLLBACK_WAIT)
   `DOR_COVER(CoverFail, fail)
+  `DOR_COVER(CoverLongLoad,
+             (state_q == ROLLBACK_WAIT) && !loads_idle_i && (wait_q > WaitW'(WaitLimit)))
 
 endmodule

@@ -3,6 +3,9 @@
 // released stores for a bounded time and then holds the core complex in reset.
 // Released stores still waiting in the first cycle of the reset request, or of
 // safe mode, are counted in ERR_STORE_DROP.
+// A rollback may wait for a device read behind four AHB transfers, so its time-out grows by
+// five data phases of the AHB timeout. While a rollback or a core reset is on its way, device
+// loads are kept at their gate, because the answer of a read that left then would be lost.
 // We allow two rollbacks to one checkpoint. An error during a rollback waits for
 // its end, and a third error before a commit, like a rollback that cannot be
 // trusted, comes back as ERR_ROLLBACK_FAIL through classification. A reset-class
@@ -22,6 +25,7 @@ module dor_escalation
   input  logic                           rollback_done_i,
   input  logic         [   SbCountW-1:0] released_pending_i,
   input  logic         [DrainBoundW-1:0] drain_bound_i,
+  input  logic         [AhbTimeoutW-1:0] ahb_timeout_i,
   input  word_t                          reboot_window_i,
   input  logic                           safe_release_i,
   output logic                           rollback_req_o,
@@ -34,6 +38,7 @@ module dor_escalation
   output logic                           await_commit_o,
   output logic                           irq_hold_o,
   output logic                           rollback_pending_o,
+  output logic                           device_hold_o,
   output logic                           in_window_o,
   output logic                           tmr_mismatch_o
 );
@@ -42,9 +47,12 @@ module dor_escalation
   localparam int unsigned HoldCycles = 8;
   localparam int unsigned HoldW = $clog2(HoldCycles + 1);
 
-  // A rollback takes a few hundred cycles; one that has not finished by then never will
+  // A rollback takes a few hundred cycles besides its wait for a device read; one that has not
+  // finished by then never will
   localparam int unsigned RollbackLimit = 2048;
-  localparam int unsigned RollbackW = $clog2(RollbackLimit + 1);
+  localparam int unsigned LoadPhases = 5;
+  localparam int unsigned PhaseMax = 2 ** AhbTimeoutW;
+  localparam int unsigned RollbackW = $clog2(RollbackLimit + LoadPhases * PhaseMax + 1);
 
   // Rollbacks to one checkpoint
   localparam int unsigned RollbackBudget = 2;
@@ -109,16 +117,22 @@ module dor_escalation
   logic rollback_timeout;
   logic budget_spent;
 
-  assign is_safe          = class_event_i.valid && (class_event_i.cls == ECLS_SAFE);
-  assign is_reset         = class_event_i.valid && (class_event_i.cls == ECLS_RESET);
-  assign is_rollback      = class_event_i.valid && (class_event_i.cls == ECLS_ROLLBACK);
-  assign in_window        = (window_q != '0);
+  assign is_safe       = class_event_i.valid && (class_event_i.cls == ECLS_SAFE);
+  assign is_reset      = class_event_i.valid && (class_event_i.cls == ECLS_RESET);
+  assign is_rollback   = class_event_i.valid && (class_event_i.cls == ECLS_ROLLBACK);
+  assign in_window     = (window_q != '0);
 
-  assign drain_done       = (released_pending_i == '0);
-  assign stores_left      = !drain_done;
-  assign drain_expired    = (drain_q >= drain_bound_i);
-  assign rollback_timeout = (rollback_q == RollbackW'(RollbackLimit));
-  assign budget_spent     = (budget_q.count == BudgetW'(RollbackBudget));
+  assign drain_done    = (released_pending_i == '0);
+  assign stores_left   = !drain_done;
+  assign drain_expired = (drain_q >= drain_bound_i);
+  // A timeout of 0 is off and counts as its largest value
+  logic [RollbackW-1:0] phase_cycles;
+  logic [RollbackW-1:0] rollback_limit;
+
+  assign phase_cycles = (ahb_timeout_i == '0) ? RollbackW'(PhaseMax) : RollbackW'(ahb_timeout_i);
+  assign rollback_limit = RollbackW'(RollbackLimit) + RollbackW'(LoadPhases) * phase_cycles;
+  assign rollback_timeout = (rollback_q >= rollback_limit);
+  assign budget_spent = (budget_q.count == BudgetW'(RollbackBudget));
 
   // Ladder
   logic  rollback_req;
@@ -328,28 +342,35 @@ module dor_escalation
     end
   end
 
-  assign rollback_req_o      = control_q.rollback_req;
-  assign reset_start_o       = control_q.reset_start;
-  assign fail_event_o.valid  = control_q.fail_valid;
+  assign rollback_req_o = control_q.rollback_req;
+  assign reset_start_o = control_q.reset_start;
+  assign fail_event_o.valid = control_q.fail_valid;
   assign fail_event_o.detail = fail_detail_q;
   assign fail_event_o.parity = fail_parity_q;
-  assign drop_event_o.valid  = control_q.drop_valid;
+  assign drop_event_o.valid = control_q.drop_valid;
   assign drop_event_o.detail = drop_detail_q;
   assign drop_event_o.parity = drop_parity_q;
-  assign core_reset_req_o    = (state_q == ESC_HOLD) || (state_q == ESC_SAFE);
-  assign safe_mode_o         = (state_q == ESC_SAFE);
-  assign state_o             = state_q;
-  assign await_commit_o      = (budget_q.count != '0);
-  assign in_window_o         = in_window;
+  assign core_reset_req_o = (state_q == ESC_HOLD) || (state_q == ESC_SAFE);
+  assign safe_mode_o = (state_q == ESC_SAFE);
+  assign state_o = state_q;
+  assign await_commit_o = (budget_q.count != '0);
+  assign in_window_o = in_window;
 
   // Interrupts wait while a rollback budget is in use, so the commit that gives the budget back
   // is the program's own and a stuck unit still climbs the ladder. Without a valid checkpoint no
   // commit may come to clear the count, and a rollback-class error resets the core anyway.
-  assign irq_hold_o          = await_commit_o && ckpt_valid_i;
+  assign irq_hold_o = await_commit_o && ckpt_valid_i;
 
   // From the cycle a rollback-class error is taken until the rollback ends, a commit must not
   // switch checkpointing, because the rollback still needs the checkpoint it was decided on
-  assign rollback_pending_o  = is_rollback || (state_q == ESC_ROLLBACK);
+  assign rollback_pending_o = is_rollback || (state_q == ESC_ROLLBACK);
+
+  // Device loads wait at their gate from a rollback-class error until the ladder runs again,
+  // after the rollback or after the release of the core reset it escalated to. An
+  // ERR_ROLLBACK_FAIL leaves the ladder running for the two cycles it takes to come back as a
+  // reset-class event, so its valid bit and that event hold the gate too.
+  assign device_hold_o       = is_rollback || is_reset || is_safe || control_q.fail_valid ||
+                               (state_q != ESC_RUN);
 
   // Only the fact of a commit matters here, not its tag
   logic unused_bits;
@@ -363,6 +384,10 @@ module dor_escalation
   `DOR_ASSERT(RollbackWithinBudget, rollback_req |-> budget_q.count < BudgetW'(RollbackBudget))
   `DOR_ASSERT(PendingOnlyInRollback, budget_q.pending |-> state_q == ESC_ROLLBACK)
   `DOR_ASSERT(PendingHasBudget, budget_q.pending |-> !budget_spent)
+  `DOR_ASSERT(
+      RollbackBounded,
+      state_q == ESC_ROLLBACK |-> rollback_q <= RollbackW'(RollbackLimit + LoadPhases * PhaseMax))
+  `DOR_ASSERT(HoldInRollback, state_q == ESC_ROLLBACK |-> device_hold_o)
   `DOR_ASSERT(DrainBounded, state_q == ESC_DRAIN && drain_expired |=> state_q != ESC_DRAIN)
   `DOR_ASSERT(ResetInDrainIsSafe, state_q == ESC_DRAIN && is_reset |=> safe_mode_o)
   `DOR_ASSERT(DropAtResetRequest, drop_valid |-> core_reset_req_o)

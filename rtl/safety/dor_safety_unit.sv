@@ -11,27 +11,29 @@ module dor_safety_unit
 #(
   parameter build_e Build = DefaultBuild
 ) (
-  input  logic                       clk_i,
-  input  logic                       rst_ni,
-  input  reg_req_t                   reg_req_i,
-  output reg_rsp_t                   reg_rsp_o,
-  input  err_event_t [NumErrSrc-1:0] err_i,
-  input  logic       [    TimeW-1:0] time_i,
-  input  logic                       tick_i,
-  input  logic                       ckpt_valid_i,
-  input  tag_event_t                 commit_i,
-  input  logic                       rollback_done_i,
-  input  logic       [ SbCountW-1:0] released_pending_i,
-  output logic                       rollback_req_o,
-  output logic                       core_reset_req_o,
-  output logic                       safe_mode_o,
-  output inj_bus_t                   inj_o,
-  output logic                       fault_o,
-  output logic                       irq_o,
-  output logic                       irq_hold_o,
-  output logic                       rollback_pending_o,
-  output logic                       core_reset_start_o,
-  output logic                       tmr_mismatch_o
+  input  logic                         clk_i,
+  input  logic                         rst_ni,
+  input  reg_req_t                     reg_req_i,
+  output reg_rsp_t                     reg_rsp_o,
+  input  err_event_t [  NumErrSrc-1:0] err_i,
+  input  logic       [      TimeW-1:0] time_i,
+  input  logic                         tick_i,
+  input  logic                         ckpt_valid_i,
+  input  tag_event_t                   commit_i,
+  input  logic                         rollback_done_i,
+  input  logic       [   SbCountW-1:0] released_pending_i,
+  input  logic       [AhbTimeoutW-1:0] ahb_timeout_i,
+  output logic                         rollback_req_o,
+  output logic                         core_reset_req_o,
+  output logic                         safe_mode_o,
+  output inj_bus_t                     inj_o,
+  output logic                         fault_o,
+  output logic                         irq_o,
+  output logic                         irq_hold_o,
+  output logic                         rollback_pending_o,
+  output logic                         device_hold_o,
+  output logic                         core_reset_start_o,
+  output logic                         tmr_mismatch_o
 );
 
   // Copy mismatches of the triplicated registers
@@ -173,6 +175,7 @@ module dor_safety_unit
     .rollback_done_i   (rollback_done_i),
     .released_pending_i(released_pending_i),
     .drain_bound_i     (drain_bound),
+    .ahb_timeout_i,
     .reboot_window_i   (reboot_window),
     .safe_release_i    (safe_release),
     .rollback_req_o    (rollback_req_o),
@@ -185,6 +188,7 @@ module dor_safety_unit
     .await_commit_o    (await_commit),
     .irq_hold_o        (irq_hold_o),
     .rollback_pending_o(rollback_pending_o),
+    .device_hold_o,
     .in_window_o       (in_window),
     .tmr_mismatch_o    (escalation_mismatch)
   );

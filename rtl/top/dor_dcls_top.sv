@@ -247,6 +247,7 @@ module dor_dcls_top
   logic           replay_active;
   logic           retry_held;
   logic           ckpt_switch_hold;
+  logic           device_hold;
   logic           released;
   logic     [4:0] released_pending;
   tcm_req_t       itcm_load_req;
@@ -288,6 +289,7 @@ module dor_dcls_top
     .rewind_i          (rewind),
     .core_reset_req_i  (core_hold),
     .ckpt_switch_hold_i(ckpt_switch_hold),
+    .device_hold_i     (device_hold),
     .cfg_i             (sys_cfg),
     .all_verified_o    (all_verified),
     .drained_o         (drained),
@@ -340,6 +342,7 @@ module dor_dcls_top
     .commit_ready_i    (commit_ready),
     .ckpt_valid_i      (ckpt_valid),
     .loads_idle_i      (loads_idle),
+    .ahb_timeout_i     (sys_cfg.ahb_timeout),
     .all_verified_i    (all_verified),
     .m_csr_i           (main_out.csr),
     .c_csr_i           (checker_out.csr),
@@ -624,6 +627,7 @@ module dor_dcls_top
     .rollback_req_o    (rollback_req),
     .core_reset_req_o  (core_reset_req),
     .ckpt_switch_hold_o(ckpt_switch_hold),
+    .device_hold_o     (device_hold),
     .safe_mode_o       (safe_mode),
     .fault_o           (fault),
     .inj_o             (inj),

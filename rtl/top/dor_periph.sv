@@ -65,6 +65,7 @@ module dor_periph
   output logic     rollback_req_o,
   output logic     core_reset_req_o,
   output logic     ckpt_switch_hold_o,
+  output logic     device_hold_o,
   output logic     safe_mode_o,
   output logic     fault_o,
   output inj_bus_t inj_o,
@@ -245,6 +246,7 @@ module dor_periph
     .commit_i          (commit_i),
     .rollback_done_i   (rollback_done_i),
     .released_pending_i(released_pending_i),
+    .ahb_timeout_i     (sys_cfg_o.ahb_timeout),
     .rollback_req_o    (rollback_req_o),
     .core_reset_req_o  (core_reset_req_o),
     .safe_mode_o       (safe_mode_o),
@@ -253,6 +255,7 @@ module dor_periph
     .irq_o             (irq_safety),
     .irq_hold_o        (irq_budget_hold),
     .rollback_pending_o(ckpt_switch_hold_o),
+    .device_hold_o     (device_hold_o),
     .core_reset_start_o(core_reset_start),
     .tmr_mismatch_o    (tmr_safety)
   );
