@@ -376,7 +376,8 @@ package dor_tlm_pkg;
       return 1'b1;
     endfunction
 
-    // End of a rollback's WAIT, 255 cycles from the request, with the loads issued before the
+    // End of a rollback's WAIT, 255 cycles plus five data phases of AHB_TIMEOUT from the request
+    // (the testbench times it), with the loads issued before the
     // request and not answered by then. A load that holds it makes the rollback restore nothing
     // and report ERR_CKPT_RESTORE with all ones as detail, a reset-class error.
     function automatic bit restore_wait_end(region_e open[$], longint unsigned cycle);

@@ -365,6 +365,8 @@
   endtask
 
   localparam logic [31:0] AhbTimeoutCycles = 32'd64;
+  // AHB_TIMEOUT as the host last wrote it, which sets the rollback's wait for busy loads
+  int unsigned ahb_timeout_setting = 256;
   localparam logic [31:0] WdogTimeoutCycles = 32'd4000;
   localparam logic [31:0] WdogPhaseTimeout = 32'd20000;
 
@@ -395,6 +397,7 @@
         model.safe_store_drop = 1'b1;
         ends_by_testbench = 1'b1;
         host_write(SysAhbTimeout, AhbTimeoutCycles);
+        ahb_timeout_setting = AhbTimeoutCycles;
         host_write(SafDrainBound, 32'd300);
         host_write(SafWdogTimeout, WdogTimeoutCycles);
         host_write(SafWdogCtrl, 32'h1);

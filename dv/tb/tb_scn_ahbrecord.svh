@@ -108,12 +108,14 @@
   endfunction
 
   // Recovery waits for the model. A flag's retry waits from the cycle after the flag, up to 16
-  // cycles, and a rollback's WAIT from the cycle after its request, up to 255. At the end of each
+  // cycles, and a rollback's WAIT from the cycle after its request, up to 255 plus five data
+  // phases of AHB_TIMEOUT (65,536 cycles each when it is 0). At the end of each
   // wait the model is told the reads the pins took before the wait began and had not answered,
   // and judges from their regions whether the wait ran out. A read that holds a wait by the model
   // and was answered within a few cycles of its end leaves the case undecided, which fails.
   localparam int unsigned RetryWaitCycles = 16;
   localparam int unsigned RestoreWaitCycles = 255;
+  localparam int unsigned RestoreWaitPhases = 5;
   localparam int unsigned LoadJudgeSlack = 4;
 
   typedef struct {
@@ -162,7 +164,10 @@
                                      judged: 1'b0, expired: 1'b0});
         end
         if (dut.rollback_req && !request_q) begin
-          recovery_waits.push_back('{start: cycle + 1, stop: cycle + 1 + RestoreWaitCycles, rollback: 1'b1,
+          recovery_waits.push_back('{start: cycle + 1,
+                                     stop: cycle + 1 + RestoreWaitCycles + RestoreWaitPhases *
+                                           ((ahb_timeout_setting == 0) ? 65536 : ahb_timeout_setting),
+                                     rollback: 1'b1,
                                      judged: 1'b0, expired: 1'b0});
         end
       end
