@@ -52,7 +52,9 @@ R10-8 come from the review of the plan for the interrupt mask during recovery, t
 and the reports of triplicated copies. R10-9 and R10-10 were found by the directed test written
 for R10-1, on the design before their fix. R10-11 to R10-15 come from the review of the rule
 that fixes R10-2, before its RTL was written. R10-16 stood in the README's known issues as
-unprotected state and was shown by directed tests on the design before its fix.
+unprotected state and was shown by directed tests on the design before its fix. RW-1 to RW-3
+come from the review of the plan that bounds a rollback's wait by a device read's own answer or
+timeout, before its RTL was written.
 
 The status column says whether the covering test exists and passes on the current design
 (``passes``), exists and fails (``fails``, listed in the known issues of the README), or is not
@@ -1602,4 +1604,39 @@ written yet (``planned``).
        before the fix in the large build: a wrong mailbox word and a wrong ``SYS.ID``,
        ``TMR_CORRECTIONS`` at 0), bus tests ``ahb_upset`` and ``apb_upset`` (failed before the
        fix).
+     - passes
+   * - RW-1
+     - The draft closed the device-load gate until ``rollback_done``. A rollback that escalates
+       never gives one. With a read held at its gate behind an older device store, a wait that
+       runs out, an ``ERR_WDOG`` or a third error sends the ladder to DRAIN. If the hold
+       followed the ROLLBACK state alone, the store drains, the read passes its gate and pops
+       the device FIFO, and the core reset discards the answer. If the hold outlived the reset,
+       the rebooted program's first device read would wait for ever with the watchdog off.
+     - Minor
+     - The ladder's ``device_hold_o`` is high from a rollback-class error in every state but
+       running, and while a reset-class or safe-class error or the valid bit of
+       ``ERR_ROLLBACK_FAIL`` is on its way to classification. It falls when the ladder runs
+       again, after ``rollback_done`` or at the release of the core reset.
+     - Unit test ``safety_ladder_timeout`` (hold through a rollback that times out, the drain
+       and the reset, low after the release).
+     - passes
+   * - RW-2
+     - The draft gave the whole first WAIT one limit of 255 + 5 x ``AHB_TIMEOUT`` cycles. A
+       rollback with a checkpoint repair pending that never finishes and no device read
+       outstanding then waited 1,535 cycles at reset values, and 327,935 with the timeout off,
+       where 255 had been enough.
+     - Minor
+     - WAIT fails with the repair detail once it has lasted 255 cycles with the loads idle, and
+       with all ones after 255 + 5 x ``AHB_TIMEOUT`` cycles with the loads busy. The second WAIT
+       after a failed check is covered by the same rule.
+     - Unit test ``recovery`` (a repair still pending when the loads go idle after 600 cycles
+       fails at once; a repair with idle loads fails at 255).
+     - passes
+   * - RW-3
+     - The draft gave about 327,700 cycles as the longest rollback with the timeout off. That is
+       the first WAIT's limit. The whole rollback is 5 x 65,536 + 518 = 328,198 cycles.
+     - Minor
+     - Corrected. *Lockstep comparator and recovery*, section "Rollback", gives the bound as
+       5 x T + 518 cycles.
+     - Unit test ``recovery`` (the wait's limit with the timeout off).
      - passes

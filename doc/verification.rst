@@ -191,7 +191,8 @@ inside the reboot window.
 A few rules are fixed in the model and checked by it. A planted result flip must give exactly one
 retry and no other. One instruction is retried at most twice, and a rollback clears its count as it
 does in the retry sequencer. With a stuck fault the third flag on an instruction is predicted as
-``ERR_RETRY_LIMIT``. A retry or a rollback whose wait for idle loads runs out (16 and 255 cycles)
+``ERR_RETRY_LIMIT``. A retry or a rollback whose wait for idle loads runs out (16 cycles, and
+255 + 5 x ``AHB_TIMEOUT`` cycles)
 is predicted as ``ERR_RETRY_LIMIT`` or as ``ERR_CKPT_RESTORE`` with all ones as detail. The model
 cannot see a load, so the test tells it at the end of each wait whether the AHB pins still owed the
 load's answer. A commit during a rollback, or in the cycle in which the ladder takes a
@@ -961,7 +962,7 @@ counts them. The small build's figures are:
      - 4
 
 The large build differs by a few cycles per rung. The term that is not reached is the wait for
-outstanding loads before a rollback (up to 255 cycles). A load is outstanding at a flag only when
+outstanding loads before a rollback (up to 255 + 5 x ``AHB_TIMEOUT`` cycles). A load is outstanding at a flag only when
 it is younger than the flagged add and goes to the AHB. The retry waits at most 16 cycles for it
 before it raises ``ERR_RETRY_LIMIT``, but the rollback then waits for the same load, so such a load
 lengthens the rung (see "A load behind the stuck add" below). Only the drain depends on a setting,

@@ -54,6 +54,9 @@ Ports
      - logic
      - safety manager: a rollback-class error is taken or a rollback is under way, so a commit
        keeps the checkpointing mode
+   * - ``device_hold_i``
+     - logic
+     - safety manager: a rollback or core reset is on its way, so no device load passes its gate
    * - ``cfg_i``
      - ``sys_cfg_t``
      - ``ckpt_enable`` and ``sb_watermark`` are used
@@ -380,7 +383,8 @@ counter CSR reads of the timer block) takes a slot and waits there until all of 
   tracked until they leave);
 - the log has room, unless a replay is active;
 - no interrupt entry is verified and not yet released (see below);
-- for a load to an AHB device, no dead AHB read is owed (see "AHB memory loads at a rewind").
+- for a load to an AHB device, no dead AHB read is owed (see "AHB memory loads at a rewind");
+- ``device_hold_i`` is low.
 
 A load with ``addr_ok`` low never reaches a device. It is answered with a zero word without
 waiting, and the core retires it flagged. A waiting load that is killed or rewound is answered
@@ -398,9 +402,15 @@ re-executed load takes the logged value. A device read that has passed its gate 
 cancelled, so the core must not take an interrupt while a device load is outstanding.
 
 ``loads_idle_o`` is low while a TCM load or a device load is issued and not yet answered,
-including a device read waiting for its AHB response, and recovery waits for it before the
-rewind. A device load that waits in its slot is not counted, and neither is a load from AHB
-memory.
+including a device read waiting for its AHB response or queued behind released stores, and
+recovery waits for it before the rewind. A device load that waits in its slot is not counted,
+and neither is a load from AHB memory.
+
+The safety manager raises ``device_hold_i`` from the cycle it takes a rollback-class error until
+it runs again, after ``rollback_done`` or after the release of a core reset, and also while a
+reset-class error or ``ERR_ROLLBACK_FAIL`` is on its way. A device load that reaches its gate then
+stays in its slot, uncounted, and the rewind or the reset voids it. A rollback therefore waits
+only for reads that left before it began, and no read leaves to be answered into a reset.
 
 AHB memory loads at a rewind
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -360,11 +360,32 @@ the dead flag on the AHB reads that it voids, and a second rewind only marks tho
 It never clears a flag, so a read voided by the first rewind and still on the bus stays owed and
 its answer is still dropped.
 
-WAIT ends in ``ERR_CKPT_RESTORE`` after 255 cycles, with detail all ones if the loads never
-drained, or 0x0004_0000 plus the checkpoint tag if a repair was still pending. Only a device read
-that passed its gate can keep the loads busy that long, behind a subordinate that holds it. A
-hung AHB memory subordinate with no timeout set no longer ends here. The rollback goes ahead, the
+A device read that passed its gate before the rollback is never cancelled, so WAIT waits for its
+answer or its timeout, and the read is logged for the replay as usual. The safety manager keeps
+every other device load at its gate from the rollback-class error on (*Epoch unit*, "Device
+loads"), so only reads that left earlier are waited for. Such a read can sit behind at most four
+AHB transfers (the data phase, the address phase, the skid buffer and one store offer held on the
+router's port), and every data phase ends within ``AHB_TIMEOUT`` cycles. Its answer therefore
+comes within five data phases of the flush. For example, with ``AHB_TIMEOUT`` at 1,000 and a
+device that holds each read for 600 cycles, a rollback 10 cycles into the read's data phase waits
+about 590 cycles, then rewinds, and the re-executed load takes the logged value.
+
+WAIT ends in ``ERR_CKPT_RESTORE`` in two cases. With the loads busy it gives up after
+255 + 5 x T cycles, where T is ``AHB_TIMEOUT`` or 65,536 when the timeout is off, and the
+detail is all ones. At the reset value of 256 that is 1,535 cycles. With the loads idle and a
+repair still pending it gives up once it has lasted 255 cycles, and the detail is 0x0004_0000
+plus the checkpoint tag. The limit is read from the live register each cycle and compared with
+"at least", so a lower value written during the wait ends it at once. The busy case needs a
+subordinate that holds a data phase past its timeout (the manager then lets transfers finish
+silently, and a read not yet taken waits for them), a transfer longer than 65,536 cycles with
+the timeout off, or a TCM that never answers. A hung AHB memory subordinate with no timeout set
+does not end here, because AHB memory loads are not waited for. The rollback goes ahead, the
 re-executed program waits for the owed read, and the watchdog ends the run.
+
+A whole rollback, from its request to ``rollback_done_o``, takes at most 5 x T + 518 cycles:
+the first WAIT, the three cycles to RESTORE, a second WAIT of at most 255 cycles after a failed
+check, and the last steps. The safety manager's time-out of 2,048 + 5 x T cycles lies above it
+(*Safety manager*, "Escalation ladder").
 
 The repair is held off from the cycle in which a restore goes out until ``rollback_done_o``.
 The main core, the reload and the checker read the bus at different edges, and the data must
@@ -478,7 +499,7 @@ carries a parity bit instead, tested as it leaves the comparator.
        ``ERR_RESIDUE``, ``ERR_RETRY_LIMIT`` and ``ERR_VCOPY_PARITY``
      - Triplicated (``u_control``)
    * - ``dor_rollback_ctrl``
-     - state, wait count, valid bit of ``ERR_CKPT_RESTORE``
+     - state, wait count (19 bits), valid bit of ``ERR_CKPT_RESTORE``
      - Triplicated (``u_state``, ``u_wait``, ``u_restore_valid``)
    * - ``dor_checkpoint``
      - registered source check of the restore, lost checkpoint, valid bit of ``ERR_CKPT_WALK``,

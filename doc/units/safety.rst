@@ -65,6 +65,10 @@ that returns the budget to zero is always the program's own and the interrupt ne
 stuck unit off the ladder. ``irq_hold_o`` gives the budget condition to the interrupt mask, and
 ``rollback_pending_o`` (a rollback-class error taken in this cycle, or the ladder in ROLLBACK)
 tells the epoch unit that a commit must not switch checkpointing (*Epoch unit*, "Epochs").
+``device_hold_o`` keeps device loads at their gate (*Epoch unit*, "Device loads"). It is high
+while the ladder takes a rollback-class, reset-class or safe-class error, while the valid bit of
+``ERR_ROLLBACK_FAIL`` is set, and in every state but running, so it spans the two cycles in
+which ``ERR_ROLLBACK_FAIL`` comes back through classification.
 
 A rollback returns to the epoch checkpoint, and the ladder allows two rollbacks to the same
 checkpoint. It keeps a rollback count (0, 1 or 2) that goes up by one at every rollback it
@@ -135,7 +139,7 @@ the events of one cycle, so two rollback-class events that arrive together cost 
        plus one
    * - ``rollback_done_i``, count 2
      - ``ERR_ROLLBACK_FAIL`` (budget spent)
-   * - the 2,048th cycle of the rollback
+   * - the rollback's time-out (see below)
      - ``ERR_ROLLBACK_FAIL`` (budget spent if the count is 2, else timeout), flag dropped
    * - a reset-class or safe-class error
      - the higher class acts, the flag is dropped
@@ -143,21 +147,25 @@ the events of one cycle, so two rollback-class events that arrive together cost 
 ``ERR_ROLLBACK_FAIL`` is raised by the ladder itself and comes back through classification, so
 its own class decides what follows (reset, or safe mode if software raised it). Its detail tells
 why: bit 0 no valid checkpoint, bit 1 the rollback budget is spent (two rollbacks since the last
-commit), bit 2 the rollback did not complete within 2,048 cycles. A rollback that cannot
-restore is reported by the recovery unit as ``ERR_CKPT_RESTORE`` (reset class) and never counts
-as a rollback. Its detail is the checkpoint tag when the checkpoint is lost (two or more errors
-in one entry), 0x0004_0000 plus the tag when a checkpoint repair did not finish within the
-rollback's 255-cycle wait, and all ones when the loads never drained. The first single error
-of a checkpoint entry after a commit does not reach the restore, because the recovery unit
-corrects it in place and reports it as ``ERR_CKPT_WALK`` (log class) with detail 0x0001_0000
-plus the entry. A second one in the same entry before the next commit, like an error that
-cannot be corrected, loses the checkpoint and is reported as ``ERR_CKPT_WALK`` with 0x0002_0000
-plus the entry. A lost checkpoint closes the open epoch and refuses restores until the next
-commit (*Lockstep comparator and recovery*, "Normal operation"). Two flips of entry 11, 600
-cycles apart while the core sleeps in ``wfi``, thus give 0x0001_000B and then 0x0002_000B. A
-rollback that times out, a failed restore and a reset-class error drop the pending flag. The
-count and the flag return to 0 when a core reset or the keyed release lets the core complex run
-again.
+commit), bit 2 the rollback did not complete within its time-out of 2,048 + 5 x T cycles after
+the request, where T is ``AHB_TIMEOUT`` or 65,536 when the timeout is off. The five data phases
+are the longest wait for a device read that left before the rollback, and the recovery unit's
+own limits always end a rollback first (*Lockstep comparator and recovery*, "Rollback"). At the
+reset value of ``AHB_TIMEOUT`` the time-out is 3,328 cycles, and with the timeout off it is
+329,728. A rollback that cannot restore is reported by the recovery unit as ``ERR_CKPT_RESTORE``
+(reset class) and never counts as a rollback. Its detail is the checkpoint tag when the
+checkpoint is lost (two or more errors in one entry), 0x0004_0000 plus the tag when a
+checkpoint repair did not finish within 255 cycles of idle loads, and all ones when the loads
+stayed busy for 255 + 5 x T cycles. The first single error of a checkpoint entry after a commit
+does not reach the restore, because the recovery unit corrects it in place and reports it as
+``ERR_CKPT_WALK`` (log class) with detail 0x0001_0000 plus the entry. A second one in the same
+entry before the next commit, like an error that cannot be corrected, loses the checkpoint and
+is reported as ``ERR_CKPT_WALK`` with 0x0002_0000 plus the entry. A lost checkpoint closes the
+open epoch and refuses restores until the next commit (*Lockstep comparator and recovery*,
+"Normal operation"). Two flips of entry 11, 600 cycles apart while the core sleeps in ``wfi``,
+thus give 0x0001_000B and then 0x0002_000B. A rollback that times out, a failed restore and a
+reset-class error drop the pending flag. The count and the flag return to 0 when a core reset or
+the keyed release lets the core complex run again.
 
 For example, a latent register upset is found at the next control step and rolled back
 (count 1), and a second upset is found 50 cycles after the restart, before the first commit.
@@ -179,7 +187,11 @@ is the sum of the ladder's steps, in cycles::
 ``R_before`` is the rungs up to ``ERR_ROLLBACK_FAIL``. Each rung takes three executions of the
 failing instruction with two retries, the rollback (flush, wait for outstanding loads, restore)
 and the re-execution from the checkpoint to the failing instruction, which can be up to the two
-unverified epochs (255 instructions). ``D`` is the drain, from ``ERR_ROLLBACK_FAIL`` to the drop
+unverified epochs (255 instructions). The wait for outstanding loads holds no device read on this
+path. Each rollback follows ``ERR_RETRY_LIMIT``, whose retries waited for every older load, and
+no younger device load passes its gate while the flagged instruction is unverified. A program
+that leaves an AHB device read outstanding when a rollback starts adds up to 5 x ``AHB_TIMEOUT``
+cycles to that rung. ``D`` is the drain, from ``ERR_ROLLBACK_FAIL`` to the drop
 count. It takes ``DRAIN_BOUND`` + 4 cycles when released stores are still pending at the bound,
 and less when the buffer empties first. HOLD and the release take 10 cycles. ``P`` is the
 rebooted program's run to the fault and ``R_after`` its own rungs, three when it commits before
@@ -408,7 +420,10 @@ It is good when the count is at least ``WDOG_WINDOW`` and below ``WDOG_TIMEOUT``
 a kick with another value, and a count that reaches ``WDOG_TIMEOUT`` each raise ``ERR_WDOG`` and
 restart the count. The event detail holds the cause in bits 31:30 (1 early, 2 late, 3 wrong key)
 and the count in bits 29:0. Because the count is held at zero during a core reset, a rebooted
-program gets a full timeout before its first kick.
+program gets a full timeout before its first kick. The program cannot kick during a rollback,
+which can last 5 x ``AHB_TIMEOUT`` + 518 cycles when it waits for a slow device read, so software
+that enables the watchdog must leave that much room in ``WDOG_TIMEOUT`` or accept a core reset in
+that case.
 
 In the small build there is no lockstep comparator, so upsets in the control logic of the core
 are caught only when they stop the program from kicking the watchdog. ``STATUS.WDOG_ONLY`` reads

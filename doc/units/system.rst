@@ -427,7 +427,8 @@ counters and status are not protected.
      - 15:0
      - RW
      - 256
-     - AHB data-phase timeout in cycles
+     - AHB data-phase timeout in cycles, 0 off. It also sets the rollback's wait for a device
+       read (*Lockstep comparator and recovery*, "Rollback")
    * - 0x024
      - RUN
      - 0
