@@ -9,6 +9,7 @@ module tb_lockstep;
   localparam int unsigned Cycles = 60;
   localparam int unsigned Watchdog = 2000;
   localparam int unsigned GapCycles = 4;
+  localparam int unsigned LongGapCycles = 80;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -26,6 +27,8 @@ module tb_lockstep;
   word_t      flag_pc;
   logic       csr_ok;
   err_event_t mismatch;
+  tag_t       restore_tag;
+  word_t      restore_pc;
 
   dor_lockstep #(
       .Lockstep(Lockstep)
@@ -38,6 +41,8 @@ module tb_lockstep;
       .m_out_i      (m_out),
       .c_out_i      (c_out),
       .inj_i        (inj),
+      .restore_tag_i(restore_tag),
+      .restore_pc_i (restore_pc),
       .m_sig_i      ('0),
       .c_sig_i      ('0),
       .vret_o       (vret),
@@ -48,15 +53,16 @@ module tb_lockstep;
       .mismatch_o   (mismatch)
   );
 
-  // Optional stretch of cycles without a retire, starting at gap_at
+  // Optional stretch of gap_cycles without a retire, starting at gap_at
   int gap_at;
+  int gap_cycles;
 
   function automatic logic in_gap(int cycle);
-    return gap_at >= 0 && cycle >= gap_at && cycle < gap_at + int'(GapCycles);
+    return gap_at >= 0 && cycle >= gap_at && cycle < gap_at + gap_cycles;
   endfunction
 
   function automatic int cycle_of(int tag);
-    return (gap_at >= 0 && tag >= gap_at) ? tag + int'(GapCycles) : tag;
+    return (gap_at >= 0 && tag >= gap_at) ? tag + gap_cycles : tag;
   endfunction
 
   // Scripted core: one retire per cycle with tag = cycle, a data request every
@@ -69,6 +75,8 @@ module tb_lockstep;
     end
     out.fetch_req.valid = 1'b1;
     out.fetch_req.addr = word_t'(4 * (cycle + 4));
+    // the next issue tag is two ahead of the retire
+    out.kill.tag = tag_t'(cycle + 3);
     out.retire.valid = 1'b1;
     out.retire.tag = tag_t'(cycle);
     out.retire.pc = word_t'(4 * cycle);
@@ -103,7 +111,7 @@ module tb_lockstep;
       return instruction(cycle);
     end
     if (!in_gap(cycle)) begin
-      return instruction(cycle - int'(GapCycles));
+      return instruction(cycle - gap_cycles);
     end
     out = instruction(gap_at - 1);
     out.dreq = '0;
@@ -126,6 +134,8 @@ module tb_lockstep;
     PLANT_MAIN_FLAG,
     PLANT_REQ_FLAGGED,
     PLANT_REQ_UNFLAGGED,
+    PLANT_REQ_EXPLAINED,
+    PLANT_REQ_MAIN_EXPLAINED,
     PLANT_CSR,
     PLANT_INJECT,
     PLANT_VRET_NPC,
@@ -164,9 +174,20 @@ module tb_lockstep;
         PLANT_RETIRE_VALID: c_out.retire.valid = 1'b0;
         PLANT_FETCH_ADDR: c_out.fetch_req.addr[5] = !c_out.fetch_req.addr[5];
         PLANT_CHK_FLAG: c_out.retire.res_err = 1'b1;
-        PLANT_REQ_FLAGGED, PLANT_REQ_UNFLAGGED: begin
+        PLANT_REQ_FLAGGED, PLANT_REQ_EXPLAINED: begin
           c_out.dreq.addr[4] = !c_out.dreq.addr[4];
           c_out.dreq.addr_ok = 1'b0;
+        end
+        PLANT_REQ_UNFLAGGED: c_out.dreq.addr[4] = !c_out.dreq.addr[4];
+        default: ;
+      endcase
+    end
+    // the main core's address check fails and its request goes out with the flipped address
+    if (Lockstep && plant == PLANT_REQ_MAIN_EXPLAINED) begin
+      unique case (cycle - plant_cycle)
+        0: begin
+          m_out.dreq.addr[4] = !m_out.dreq.addr[4];
+          m_out.dreq.addr_ok = 1'b0;
         end
         default: ;
       endcase
@@ -262,6 +283,7 @@ module tb_lockstep;
   int   match_count;
   int   first_flag_tag;
   int   first_flag_cycle;
+  word_t first_flag_pc;
   int   first_mismatch_cycle;
   word_t first_mismatch_detail;
   int   last_vret_tag;
@@ -296,6 +318,7 @@ module tb_lockstep;
         if (first_flag_tag < 0) begin
           first_flag_tag   <= int'(flag.tag);
           first_flag_cycle <= cycle;
+          first_flag_pc    <= flag_pc;
         end
       end
       if (match.valid) begin
@@ -351,10 +374,12 @@ module tb_lockstep;
     end
   end
 
-  task automatic run(plant_e kind, int at, int extra = 8, int gap = -1, int restart = -1);
+  task automatic run(plant_e kind, int at, int extra = 8, int gap = -1, int restart = -1,
+                    int gap_length = GapCycles);
     plant = kind;
     plant_cycle = at;
     gap_at = gap;
+    gap_cycles = gap_length;
     restart_cycle = restart;
     cycle = -4;
     vret_count = 0;
@@ -363,6 +388,7 @@ module tb_lockstep;
     match_count = 0;
     first_flag_tag = -1;
     first_flag_cycle = -1;
+    first_flag_pc = '0;
     first_mismatch_cycle = -1;
     first_mismatch_detail = '0;
     last_vret_tag = -1;
@@ -398,7 +424,10 @@ module tb_lockstep;
     plant = PLANT_NONE;
     plant_cycle = 0;
     gap_at = -1;
+    gap_cycles = GapCycles;
     restart_cycle = -1;
+    restore_tag = '0;
+    restore_pc = '0;
 
     // Identical cores: every retire verified, every device request matched once
     run(PLANT_NONE, 0);
@@ -452,6 +481,57 @@ module tb_lockstep;
       expect_eq("mismatches", mismatch_count, 1);
       expect_eq("flags", flag_count, 0);
       expect_eq("verified", vret_count, 30);
+
+      // A request that one core's address check failed is a flag of its tag once the older
+      // instructions are verified, even if the flagged retire never comes. Its PC is the
+      // next PC of the last verified retire.
+      run(PLANT_REQ_EXPLAINED, 28);
+      expect_eq("mismatches", mismatch_count, 0);
+      expect_eq("flags", flag_count, 1);
+      expect_eq("flagged tag", first_flag_tag, 30);
+      expect_eq("flag cycle", first_flag_cycle, 33);
+      expect_eq("flag pc", int'(first_flag_pc), 4 * 30);
+      expect_eq("matches", match_count, 7);
+      expect_eq("verified", vret_count, 30);
+      run(PLANT_REQ_MAIN_EXPLAINED, 28);
+      expect_eq("mismatches", mismatch_count, 0);
+      expect_eq("flags", flag_count, 1);
+      expect_eq("flagged tag", first_flag_tag, 30);
+      expect_eq("flag pc", int'(first_flag_pc), 4 * 30);
+      expect_eq("matches", match_count, 7);
+
+      // Behind 80 cycles in which the older instruction waits, with no flagged retire: still
+      // a flag, and only once the older instruction is verified
+      run(PLANT_REQ_EXPLAINED, 28, 8 + LongGapCycles, 29, -1, LongGapCycles);
+      expect_eq("mismatches", mismatch_count, 0);
+      expect_eq("flags", flag_count, 1);
+      expect_eq("flagged tag", first_flag_tag, 30);
+      expect_eq("flag cycle", first_flag_cycle, 33 + int'(LongGapCycles));
+      expect_eq("flag pc", int'(first_flag_pc), 4 * 30);
+
+      // The flagged retire of the same tag in the same cycle wins: one flag, the same PC
+      run(PLANT_REQ_FLAGGED, 28, 8 + LongGapCycles, 29, -1, LongGapCycles);
+      expect_eq("mismatches", mismatch_count, 0);
+      expect_eq("flags", flag_count, 1);
+      expect_eq("flagged tag", first_flag_tag, 30);
+      expect_eq("flag pc", int'(first_flag_pc), 4 * 30);
+
+      // An address difference with equal checks, behind the same wait: the hold counts from
+      // the older instruction's verification, so the unflagged retire finds it, not the limit
+      run(PLANT_REQ_UNFLAGGED, 28, 8 + LongGapCycles, 29, -1, LongGapCycles);
+      expect_eq("mismatches", mismatch_count, 1);
+      expect_eq("flags", flag_count, 0);
+      expect_eq("mismatch cycle", first_mismatch_cycle, 33 + int'(LongGapCycles));
+      expect_eq("mismatch detail", int'(first_mismatch_detail), 4 * 30);
+
+      // A fetch hold takes the next issue tag of its own cycle. A request of that tag, the
+      // first a wrong fetch could make, is never matched; an older one still is.
+      run(PLANT_FETCH_ADDR, 20, 80);
+      expect_eq("mismatches", mismatch_count, 1);
+      expect_eq("matches", match_count, 5);
+      run(PLANT_FETCH_ADDR, 21, 80);
+      expect_eq("mismatches", mismatch_count, 1);
+      expect_eq("matches", match_count, 6);
 
       // The held request mismatch waits through cycles without a retire for its flag
       run(PLANT_REQ_FLAGGED, 28, 8 + GapCycles, 29);

@@ -6,8 +6,11 @@
 // checker's in one registered stage. A residue flag from either core suppresses
 // compares from the flagged tag until the main core restarts, so it ends in a retry.
 // A request mismatch is held until a flag explains it, and while it is held no
-// instruction at or after its tag is verified. A fetch has no tag of its own, so it is
-// bound by the next issue tag, since every instruction built from its word issues later.
+// instruction or request at or after its tag is verified or matched. A fetch has no tag of
+// its own, so it is bound by the next issue tag, since every instruction built from its word
+// issues later. A data mismatch that one core's failed address check explains becomes a
+// flag itself once every older instruction is verified, because its own flagged retire
+// may wait for the bus for ever.
 // A difference of the cores' control-state signatures is bound the same way, but only
 // for as long as it lasts, because many upsets of control state heal in a cycle.
 // No compare watches the registers after it. The verified retire carries a parity bit
@@ -34,6 +37,10 @@ module dor_lockstep
   input  core_out_t m_out_i,
   input  core_out_t c_out_i,
   input  bit_inj_t  inj_i,
+
+  // Verified position after a restore
+  input tag_t  restore_tag_i,
+  input word_t restore_pc_i,
 
   // Control-state signatures of the two cores
   input logic [StateSigW-1:0] m_sig_i,
@@ -81,6 +88,7 @@ module dor_lockstep
     word_t                                  flag_pc_q;
     word_t                                  mismatch_detail_q;
     logic                                   mismatch_parity_q;
+    word_t                                  verify_pc_q;
 
     // Input delay line and the checker's late reset release
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -156,6 +164,8 @@ module dor_lockstep
     typedef struct packed {
       logic               mismatch;
       logic               pend_valid;
+      logic               pend_explained;
+      tag_t               verify_next;
       logic               sig_pend;
       logic               inj_pend;
       logic               halted;
@@ -171,6 +181,8 @@ module dor_lockstep
     control_t                          control_q;
     control_t                          control_d;
     logic       [$bits(control_t)-1:0] control_bits;
+    logic                              pend_explained_q;
+    tag_t                              verify_next_q;
     logic                              halted_q;
     logic                              quiet_q;
     logic                              csr_eq_q;
@@ -180,17 +192,19 @@ module dor_lockstep
     tag_event_t                        match_q;
     tag_event_t                        flag_q;
 
-    assign inj_pend_q   = control_q.inj_pend;
-    assign pend_valid_q = control_q.pend_valid;
-    assign sig_pend_q   = control_q.sig_pend;
-    assign halted_q     = control_q.halted;
-    assign quiet_q      = control_q.quiet;
-    assign csr_eq_q     = control_q.csr_eq;
-    assign settle_q     = control_q.settle;
-    assign sup_valid_q  = control_q.sup_valid;
-    assign sup_tag_q    = control_q.sup_tag;
-    assign match_q      = control_q.match;
-    assign flag_q       = control_q.flag;
+    assign inj_pend_q       = control_q.inj_pend;
+    assign pend_valid_q     = control_q.pend_valid;
+    assign sig_pend_q       = control_q.sig_pend;
+    assign pend_explained_q = control_q.pend_explained;
+    assign verify_next_q    = control_q.verify_next;
+    assign halted_q         = control_q.halted;
+    assign quiet_q          = control_q.quiet;
+    assign csr_eq_q         = control_q.csr_eq;
+    assign settle_q         = control_q.settle;
+    assign sup_valid_q      = control_q.sup_valid;
+    assign sup_tag_q        = control_q.sup_tag;
+    assign match_q          = control_q.match;
+    assign flag_q           = control_q.flag;
 
     // The verified retire is too wide to triplicate. Its parity is tested as it leaves, and a
     // bad bundle is withheld and ends in a lockstep mismatch, so the rollback undoes it
@@ -208,6 +222,10 @@ module dor_lockstep
     logic  flag_main;
     logic  flag_chk;
     logic  flag_late;
+    logic  flag_req;
+    logic  req_explained;
+    logic  older_verified;
+    logic  sig_older_verified;
     logic  flag_now;
     tag_t  flag_tag;
     word_t flag_pc;
@@ -230,6 +248,10 @@ module dor_lockstep
       flag_late = main_d.retire.valid && main_d.retire.res_err &&
           !covered(sup_valid, sup_tag, main_d.retire.tag);
 
+      // an explained hold is due once every older instruction is verified
+      flag_req = pend_valid_q && pend_explained_q && (verify_next_q == pend_tag_q) &&
+          !restart_now && !covered(sup_valid, sup_tag, pend_tag_q);
+
       flag_now = 1'b0;
       flag_tag = m_out_i.retire.tag;
       flag_pc = m_out_i.retire.pc;
@@ -245,6 +267,14 @@ module dor_lockstep
         flag_now = 1'b1;
         flag_tag = chk.retire.tag;
         flag_pc  = chk.retire.pc;
+      end
+
+      // A flagged retire of the same tag wins, so one upset gives one flag with its PC either
+      // way. The held instruction's PC is the next PC of the last verified retire.
+      if (flag_req && (!flag_now || tag_older(pend_tag_q, flag_tag))) begin
+        flag_now = 1'b1;
+        flag_tag = pend_tag_q;
+        flag_pc  = verify_pc_q;
       end
       if (halted_q && !restart_now) begin
         flag_now = 1'b0;
@@ -282,6 +312,16 @@ module dor_lockstep
     assign main_issue_tag = main_d.kill.tag - tag_t'(1);
     assign chk_issue_tag = chk.kill.tag - tag_t'(1);
     assign fetch_tag = tag_older(main_issue_tag, chk_issue_tag) ? main_issue_tag : chk_issue_tag;
+
+    // Exactly one core's address check failed on the same request
+    assign req_explained = main_d.dreq.valid && chk.dreq.valid &&
+        (main_d.dreq.addr_ok != chk.dreq.addr_ok) && (main_d.dreq.tag == chk.dreq.tag) &&
+        (main_d.dreq.write == chk.dreq.write) && (main_d.dreq.size == chk.dreq.size);
+
+    // Until every older instruction is verified an older flag can still explain a held
+    // difference, so its wait only counts from then
+    assign older_verified = tag_at_or_after(verify_next_q, pend_tag_q);
+    assign sig_older_verified = tag_at_or_after(verify_next_q, sig_tag_q);
 
     always_comb begin
       req_tag = chk.dreq.valid ? chk.dreq.tag : main_d.dreq.tag;
@@ -321,9 +361,12 @@ module dor_lockstep
       // One match per accepted request; the epoch unit also waits for every older
       // instruction to be verified before a device read leaves. A held signature difference
       // does not withhold it: the difference may heal without a recovery, and a lost match
-      // would leave the device read waiting for ever.
+      // would leave the device read waiting for ever. A held request mismatch withholds the
+      // requests at or after its tag. An older request can only follow a fetch hold, whose
+      // tag was the next issue tag in the cycle of the fetch, and it must leave, or the
+      // hold would wait for ever for its instruction to be verified.
       match_ok = chk.dreq.valid && c_in_o.dreq_ready && !dreq_diff && !req_skip &&
-                 !pend_valid_q && chk.dreq.addr_ok;
+                 !(pend_valid_q && tag_at_or_after(chk.dreq.tag, pend_tag_q)) && chk.dreq.addr_ok;
 
       csr_bad = csr_diff && cmp_en && !halted_q && !quiet_q && !flag_now;
 
@@ -373,6 +416,7 @@ module dor_lockstep
         flag_pc_q <= '0;
         mismatch_detail_q <= '0;
         mismatch_parity_q <= 1'b0;
+        verify_pc_q <= ResetVector;
       end else begin
         // Held request mismatch. A held data mismatch is only settled by a flag at or
         // before its tag, even when a fetch mismatch joins it.
@@ -385,7 +429,7 @@ module dor_lockstep
         end
         if (!pend_valid_q) begin
           pend_wait_q <= '0;
-        end else begin
+        end else if (older_verified) begin
           pend_wait_q <= pend_wait_q + WaitW'(1);
         end
 
@@ -398,7 +442,7 @@ module dor_lockstep
         end
         if (!sig_pend_q) begin
           sig_wait_q <= '0;
-        end else begin
+        end else if (sig_older_verified) begin
           sig_wait_q <= sig_wait_q + WaitW'(1);
         end
 
@@ -410,6 +454,11 @@ module dor_lockstep
         end
         if (flag_now) begin
           flag_pc_q <= flag_pc;
+        end
+        if (m_in_i.restore_valid) begin
+          verify_pc_q <= restore_pc_i;
+        end else if (verify) begin
+          verify_pc_q <= chk.retire.npc;
         end
         mismatch_detail_q <= mismatch_detail;
         mismatch_parity_q <= err_parity(mismatch_detail);
@@ -425,6 +474,20 @@ module dor_lockstep
 
       control_d.mismatch = mismatch;
       control_d.pend_valid = pend_valid_d;
+
+      // An explained hold stays explained only while nothing else joins it
+      if (!pend_valid_d) begin
+        control_d.pend_explained = 1'b0;
+      end else if (pend_take) begin
+        control_d.pend_explained = req_bad && req_explained && !fetch_bad &&
+            (!pend_valid_q || (pend_explained_q && (pend_tag_q == req_tag)));
+      end
+
+      if (m_in_i.restore_valid) begin
+        control_d.verify_next = restore_tag_i;
+      end else if (verify) begin
+        control_d.verify_next = chk.retire.tag + tag_t'(1);
+      end
       control_d.sig_pend = sig_pend_d;
       if (inj_i.valid) begin
         control_d.inj_pend = 1'b1;
@@ -498,8 +561,37 @@ module dor_lockstep
     `DOR_ASSERT(PendBounded, pend_valid_q |-> pend_wait_q <= WaitW'(ReqWaitCycles))
     `DOR_ASSERT(SigPendBounded, sig_pend_q |-> sig_wait_q <= WaitW'(ReqWaitCycles))
     `DOR_ASSERT_KNOWN(MismatchKnown, mismatch_o.valid)
+    `DOR_ASSERT(VerifyInOrder, verify |-> chk.retire.tag == verify_next_q)
+    `DOR_ASSERT(NoMatchAtHeld,
+                match_o.valid |-> !(pend_valid_q && tag_at_or_after(match_o.tag, pend_tag_q)))
+    `DOR_ASSERT(RequestFlagOnce, (flag_req && flag_now) |=> !flag_req)
+    `DOR_ASSERT(ExplainedHeld, pend_explained_q |-> pend_valid_q && !pend_fetch_q)
     `DOR_COVER(CoverCheckerFlag, flag_chk && !flag_main)
     `DOR_COVER(CoverPendRetry, pend_hit_flag)
+    `DOR_COVER(CoverRequestFlag, flag_req && !flag_main && !flag_chk && !flag_late)
+    `DOR_COVER(CoverHoldPaused, pend_valid_q && !older_verified)
+
+`ifndef SYNTHESIS
+    // Every instruction issued after the held fetch has a tag at or after the hold's, until a
+    // trap lowers the issue tag. Older requests are matched under a fetch hold, so this is
+    // what keeps the wrong path's device reads in.
+    logic fetch_hold_killed_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        fetch_hold_killed_q <= 1'b0;
+      end else begin
+        fetch_hold_killed_q <= pend_valid_d && ((pend_valid_q && fetch_hold_killed_q) ||
+                                                chk.kill.valid || main_d.kill.valid);
+      end
+    end
+
+    `DOR_ASSERT(FetchHoldBelowIssue,
+                (pend_valid_q && pend_fetch_q && !fetch_hold_killed_q && !chk.kill.valid) |->
+                !tag_older(
+                    chk_issue_tag, pend_tag_q
+                ))
+`endif
 
   end else begin : gen_single
 
@@ -615,7 +707,7 @@ module dor_lockstep
     assign c_rst_no = 1'b0;
 
     logic unused;
-    assign unused = ^{c_out_i, inj_i, m_sig_i, c_sig_i, m_in_i.fetch_ready, m_in_i.fetch_rsp, m_in_i.dreq_ready,
+    assign unused = ^{c_out_i, inj_i, m_sig_i, c_sig_i, restore_tag_i, restore_pc_i, m_in_i.fetch_ready, m_in_i.fetch_rsp, m_in_i.dreq_ready,
                       m_in_i.drsp, m_in_i.stall, m_in_i.flush, m_in_i.irq, m_in_i.all_verified,
                       m_in_i.drained, m_out_i.fetch_req, m_out_i.kill, m_out_i.csr,
                       m_out_i.sync_wait, m_out_i.dreq.write, m_out_i.dreq.addr,

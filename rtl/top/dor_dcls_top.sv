@@ -218,6 +218,8 @@ module dor_dcls_top
     .m_out_i       (main_out),
     .c_out_i       (checker_out),
     .inj_i         (inj.comparator),
+    .restore_tag_i (restore.tag),
+    .restore_pc_i  (restore.pc),
     .m_sig_i       (main_sig),
     .c_sig_i       (checker_sig),
     .vret_o        (vret),
