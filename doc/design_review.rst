@@ -52,9 +52,11 @@ R10-8 come from the review of the plan for the interrupt mask during recovery, t
 and the reports of triplicated copies. R10-9 and R10-10 were found by the directed test written
 for R10-1, on the design before their fix. R10-11 to R10-15 come from the review of the rule
 that fixes R10-2, before its RTL was written. R10-16 stood in the README's known issues as
-unprotected state and was shown by directed tests on the design before its fix. RW-1 to RW-3
+unprotected state and was shown by directed tests on the design before its fix. R11-1 to R11-3
 come from the review of the plan that bounds a rollback's wait by a device read's own answer or
-timeout, before its RTL was written.
+timeout, before its RTL was written. R11-4 is the rollback that a request mismatch explained by
+an address check cost behind a gated device read or a slow AHB read, and R11-5 and R11-6 come
+from the review of the plan for its fix.
 
 The status column says whether the covering test exists and passes on the current design
 (``passes``), exists and fails (``fails``, listed in the known issues of the README), or is not
@@ -346,9 +348,9 @@ written yet (``planned``).
        cores stop.
      - Critical
      - ``addr_ok`` is compared like the other request fields. A difference is held as a
-       request mismatch, and as the checker's load cannot retire, the hold runs out after 64
-       cycles and ``ERR_LOCKSTEP`` rolls the pair back.
-     - Top-level ``top_replay_x25_bit0_large``, ``top_replay_x25_bit1_large`` and
+       request mismatch, and since R11-4 it becomes a flag of the load's tag once every older
+       instruction is verified, so the pair retries.
+     - Top-level ``top_addr_fifo_checker_large``, ``top_replay_x25_bit0_large``, ``top_replay_x25_bit1_large`` and
        ``top_uc6_reg_hang_large`` (checker x24 upset in the closed loop).
      - passes
    * - VC-1
@@ -1605,7 +1607,7 @@ written yet (``planned``).
        ``TMR_CORRECTIONS`` at 0), bus tests ``ahb_upset`` and ``apb_upset`` (failed before the
        fix).
      - passes
-   * - RW-1
+   * - R11-1
      - The draft closed the device-load gate until ``rollback_done``. A rollback that escalates
        never gives one. With a read held at its gate behind an older device store, a wait that
        runs out, an ``ERR_WDOG`` or a third error sends the ladder to DRAIN. If the hold
@@ -1620,7 +1622,7 @@ written yet (``planned``).
      - Unit test ``safety_ladder_timeout`` (hold through a rollback that times out, the drain
        and the reset, low after the release).
      - passes
-   * - RW-2
+   * - R11-2
      - The draft gave the whole first WAIT one limit of 255 + 5 x ``AHB_TIMEOUT`` cycles. A
        rollback with a checkpoint repair pending that never finishes and no device read
        outstanding then waited 1,535 cycles at reset values, and 327,935 with the timeout off,
@@ -1632,11 +1634,53 @@ written yet (``planned``).
      - Unit test ``recovery`` (a repair still pending when the loads go idle after 600 cycles
        fails at once; a repair with idle loads fails at 255).
      - passes
-   * - RW-3
+   * - R11-3
      - The draft gave about 327,700 cycles as the longest rollback with the timeout off. That is
        the first WAIT's limit. The whole rollback is 5 x 65,536 + 518 = 328,198 cycles.
      - Minor
      - Corrected. *Lockstep comparator and recovery*, section "Rollback", gives the bound as
        5 x T + 518 cycles.
      - Unit test ``recovery`` (the wait's limit with the timeout off).
+     - passes
+   * - R11-4
+     - A request mismatch that one core's failed address check explains waits for the flagged
+       retire of its instruction. When the checker's address fails on a FIFO read at
+       0x8000_1000, the main core's read waits for a match that never comes and the checker
+       never retires the load. When the main core's address fails on an AHB load with 60 or
+       more wait states, the flagged retire comes after the bus answers. Either way the hold
+       runs out after 64 cycles, and ``ERR_LOCKSTEP`` rolls back what should be a retry. The
+       same holds for a fetch or data mismatch whose explaining flag belongs to an older
+       instruction behind a slow read.
+     - Serious
+     - A data mismatch with equal tag, write bit and size and exactly one ``addr_ok`` low is
+       raised as a flag of its tag by the comparator itself, once every older instruction is
+       verified. The 64 cycles of any held request or signature difference count only while
+       every older instruction is verified. A hold withholds the matches of requests at or
+       after its tag only.
+     - Recovery test ``lockstep`` (explained hold of either core with no flagged retire, the
+       same behind 80 cycles without a retire, an unexplained hold behind the same wait).
+     - passes
+   * - R11-5
+     - Under a fetch hold older requests are matched now, so the hold's tag must not be younger
+       than the first instruction that a wrong fetch can make. A tag taken from the main core at
+       the compare, two cycles after its fetch, would be, and a wrong-path device read would
+       pop a FIFO before the rollback.
+     - Critical
+     - The tag is taken from each core in the cycle of its own fetch (the delayed main core's
+       next issue tag and the checker's), which the *Lockstep comparator and recovery* chapter
+       now states. An assertion checks that the checker's issue tag stays at or after a held
+       fetch tag until a trap lowers it.
+     - Recovery test ``lockstep`` (a request of the hold's own tag, the first a wrong fetch
+       could make, is not matched, and an older one is).
+     - passes
+   * - R11-6
+     - A flagged retire and the request flag of the same tag can fall in one cycle, as for a
+       checker's TCM load with a bad base register. The plan left open which drives ``flag_o``
+       and whether the fault log gets one ``ERR_RESIDUE`` or two, with a PC in one and an
+       address in the other.
+     - Minor
+     - The flagged retire wins, and after either flag the suppression hides the other, so one
+       ``ERR_RESIDUE`` is logged. The request flag carries the held instruction's PC (the next
+       PC of the last verified retire), so the detail is the same whichever comes first.
+     - Recovery test ``lockstep`` (both in one cycle, one flag with the load's PC).
      - passes

@@ -36,7 +36,7 @@ error can make it legitimately, for example a flagged branch whose target differ
 cores. Unlike a request mismatch it is dropped in the first cycle the signatures agree again,
 since many control flops, the signature registers among them, heal within a cycle. It raises
 ``ERR_LOCKSTEP`` at an unflagged retire at or after its tag, or after 64 consecutive cycles of
-difference with no flag. In the second case the detail is 0x3000_0000 plus the low 16 bits of
+difference with no flag, counted like those of a request mismatch. In the second case the detail is 0x3000_0000 plus the low 16 bits of
 the main core's fetch address. That address is unmapped, so the fault log tells it from a
 request mismatch. During the idle wait no flag comes and nothing retires, so an upset there is
 reported 66 cycles after it happens. A held signature difference does not withhold request
@@ -255,8 +255,8 @@ Retry
 
 A retry runs in these steps:
 
-#. A flag from either core, or a request mismatch that resolved as a flag, appears on
-   ``flag_o`` with the flagged tag and ``flag_pc_o``. From that tag on, the comparator
+#. A flag from either core, or a request mismatch that resolved as a flag (see Request
+   mismatch), appears on ``flag_o`` with the flagged tag and ``flag_pc_o``. From that tag on, the comparator
    neither verifies nor compares, and the CSR, fetch and control compares stop.
 #. The retry sequencer pulses ``flush_o`` in the next cycle and reports ``ERR_RESIDUE``
    (detail: the PC).
@@ -297,14 +297,43 @@ Request mismatch
 A data request mismatch is held until the responsible instruction (the request's tag)
 retires. If either core's bundle for it is flagged, the result is a retry and no
 mismatch. If it retires unflagged, or 64 cycles pass, ``ERR_LOCKSTEP`` is raised (detail:
-the main core's address). While the mismatch is held no request is matched, and the tag
-and every younger one stay unverified, so the epoch holding it cannot commit. Older
-instructions are verified as usual.
+the main core's address). While the mismatch is held no request at or after its tag is
+matched, and the tag and every younger one stay unverified, so the epoch holding it cannot
+commit. Older instructions are verified as usual.
+
+The 64 cycles are counted only while every instruction older than the held tag is verified.
+Until then an older flag, which settles the hold, can still come, and an older load may wait
+for the bus far longer than 64 cycles.
+
+A data mismatch in which both requests are valid with the same tag, write bit and size, and
+exactly one has ``addr_ok`` low, is explained by that core's failed address check. The
+addresses, strobes and write data may differ. We do not wait for the flagged retire, because
+a device read that is never matched never retires and an AHB load retires only when the bus
+answers. Instead, in the first cycle in which every older instruction is verified, the
+comparator raises the flag itself on ``flag_o`` with the request's tag, and the retry follows
+as for any flag. We wait for the older instructions because the retry flushes the main core at
+once. ``flag_pc_o`` then carries the next PC of the last verified retire, which is the PC of
+the held instruction, so ``ERR_RESIDUE`` has the same detail as for a flagged retire. A flagged
+retire of the same tag in the same cycle takes precedence, and once either has been raised the
+suppression hides the other, so one upset is logged once. Any other mismatch that joins an
+explained one makes it an ordinary hold.
+
+For example, the checker's base register of a FIFO read at 0x8000_1000 has a residue upset.
+The checker's load (tag 40) carries ``addr_ok`` low, the main core's does not, and the main
+core's read waits in the data router for a match. The compare holds the mismatch. Two cycles
+after the checker retires tag 39, ``flag_o`` shows tag 40 with the load's PC, the retry
+rewinds the unmatched read, and the FIFO is never read by it. When the main core's address
+check fails instead, the data router voids its read without a match, as described in *Epoch
+unit*.
 
 A fetch mismatch has no tag of its own, so it is held with the next issue tag of the two
-cores (the older one). Every instruction built from the word of that fetch issues later
-and gets this tag or a younger one. The hold then works as for a data request, except that
-any flag within 64 cycles settles it. For example, when the main core's fetch address is
+cores (the older one), each taken in the cycle of its own fetch. Every instruction built from
+the word of that fetch issues later and gets this tag or a younger one. This matters because
+requests older than the tag are still matched, and an older device read that was never
+matched would otherwise keep the hold waiting. The hold then works as for a data request,
+except that any flag settles it. A fetch request carries no address check. A wrong fetch
+address that a residue check finds comes from a jump whose target or base failed, and the
+jump's flagged retire settles the hold. For example, when the main core's fetch address is
 upset and it fetches the word at 0x0088 in place of 0x0288, the checker receives the same
 wrong word through the delay line, so both cores retire the same wrong instructions. They
 match, but the first of them is at or after the held tag and raises ``ERR_LOCKSTEP``
@@ -313,15 +342,9 @@ instead of being verified.
 A second request mismatch while one is held joins it, and the older tag is kept. A data
 mismatch that joins a fetch mismatch is settled only by a flag at or before its tag.
 
-The core must retire an instruction whose request had ``addr_ok`` low, flagged, even
-when the request is a device read that will never be matched. Otherwise the wait runs
-out and the retry becomes a rollback.
-
-``addr_ok`` is one of the compared request fields. This matters for a device read whose
-address operand fails its check in the checker alone. The checker's response is the main
-core's response delayed, and the main core's read waits for a match that cannot come, so
-the checker never retires the flagged load. The held mismatch then runs out after 64 cycles
-and ends in ``ERR_LOCKSTEP`` and a rollback, where the pair would otherwise stop.
+The core must still retire an instruction whose request had ``addr_ok`` low, flagged, and
+the data router answers a device read with ``addr_ok`` low without a match. In the small build
+that retire is the only flag of such a request.
 
 Rollback
 --------
