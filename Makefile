@@ -23,15 +23,6 @@ KNOWN_FAILURES += top_fetch_skip_upset_small
 # top_fetch_pc_upset_small: one flip of the fetch PC in the small build's only core sends the
 # program down another path with no event and no watchdog expiry (campaign-uc6 seed 16)
 KNOWN_FAILURES += top_fetch_pc_upset_small
-# top_addr_fifo_checker_large, top_addr_wait_*_large, top_addr_random_large: a request mismatch
-# that a failed address check explains is held until the flagged retire, which comes after the
-# 64-cycle hold or never, so ERR_LOCKSTEP and a rollback replace the retry
-KNOWN_FAILURES += top_addr_fifo_checker_large top_addr_wait_checker_large top_addr_wait_main_large
-KNOWN_FAILURES += top_addr_random_large
-# top_slow_read_*, top_slow_read_late_*, top_slow_read_queued_*: the rollback gives up after 255
-# cycles on a device read still on the bus or queued behind released stores, and the
-# ERR_CKPT_RESTORE it logs resets the cores
-KNOWN_FAILURES += $(foreach b,large small,top_slow_read_$(b) top_slow_read_late_$(b) top_slow_read_queued_$(b))
 
 .PHONY: all lint test elab model formal mutants format clean lint-mutant $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
