@@ -17,7 +17,9 @@ int main(void) {
   for (uint32_t i = 0; i < READS; i++) {
     uint32_t value;
     __asm__ volatile("fence" ::: "memory");
+#if QUEUED_STORES > 0
     for (uint32_t k = 0; k < QUEUED_STORES; k++) reg_write(SCRATCH + 4u * k, i + k);
+#endif
     __asm__ volatile("lw %0, 0(%1)" : "=r"(value) : "r"(SLOW_DEVICE) : "memory");
     sum += value;
     reg_write(SUMS + 4u * i, sum);
