@@ -60,16 +60,21 @@ Constraints
 All runs read one constraint file, ``syn/dor_dcls_top.sdc``. It sets the 15.625 ns clock with
 0.25 ns of uncertainty, gives every input and output other than the clock a maximum external
 delay of 40 % of the period (6.25 ns) and a separate minimum of 0.5 ns, loads every output with
-20 fF and drives every data input from ``sg13g2_buf_4``. The only timing exception is a false
-path from ``rst_ni``. The reset input is asynchronous and is synchronized inside the block, so
-its release is timed from the synchronizer onwards and the pin itself has no timed path.
+20 fF and drives every data input from ``sg13g2_buf_4``.
 
-Unit runs apply the same file to the unit's own ports. A unit port is therefore given 40 % of
-the period outside the unit, whatever sits behind it at the top level. This is pessimistic where
-the neighbour drives or samples the port from a register, and it cannot see a path that runs
-combinationally through two units. Those paths are timed only by the top-level run. The same
-holds for reset release: a unit's reset port is false, so the recovery checks from the reset
-synchronizer and from the core complex's registered reset are timed only in the top.
+The reset input is treated by design name. In ``dor_dcls_top``, ``rst_ni`` only feeds the reset
+synchronizers of ``dor_rst_gen``, so it is the one false path of the file, and the release is
+timed from the synchronizer registers onwards. A unit's ``rst_ni`` is driven at the top from a
+register, either the synchronized power-on reset or the voted core-complex reset that the
+escalation ladder and the watchdog assert and release while the clock runs. A unit run
+therefore gives ``rst_ni`` the same budget as a data input (6.25 ns late, 0.5 ns early, driven
+from ``sg13g2_buf_4``), and every recovery and removal check behind it is timed. These checks
+form the ``asynchronous`` path group of the layout summary, next to ``clk``.
+
+Unit runs apply the same budget to every port of the unit. A unit port is therefore given 40 %
+of the period outside the unit, whatever sits behind it at the top level. This is pessimistic
+where the neighbour drives or samples the port from a register, and it cannot see a path that
+runs combinationally through two units. Those paths are timed only by the top-level run.
 
 Reading the slack figures
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -594,8 +599,12 @@ The set-up follows the platform's defaults, with these additions:
   need a longer edge than its 1,500 cells would give.
 
 The per-corner slacks come from a separate static timing run on the final netlist and its
-extracted parasitics (``syn/orfs/corner_timing.tcl``). A net counts as routed when the final
-DEF gives it wiring, and every net with two or more pins is counted.
+extracted parasitics (``syn/orfs/corner_timing.tcl``). It reports the worst setup and hold
+slack of every path group at both corners, and ``syn/orfs/pnr_summary.sh`` fails the layout when
+any of them is negative, when the ``clk`` or ``asynchronous`` group is missing at either
+corner, or when a line of the report cannot be read. A net counts as routed when the final DEF
+gives it wiring, and every net with two or more pins is counted. An unrouted net or a router
+DRC violation fails the layout too.
 
 The tables below were taken with ``make pnr-<unit>`` and ``make pnr-<unit> BUILD=small``, on
 ``4ee498f`` for the core, lockstep, TCM, safety, sensor and actuator units and on ``2d3969c`` for

@@ -1,4 +1,5 @@
-# Setup and hold slack of a routed unit at each corner, from its final netlist and parasitics
+# Setup and hold slack of every path group of a routed unit at each corner, from its final
+# netlist and parasitics
 
 # Inputs from the environment
 
@@ -19,6 +20,7 @@ link_design $top
 read_sdc $results/6_final.sdc
 read_spef $results/6_final.spef
 set_propagated_clock [all_clocks]
+set sta_recovery_removal_checks_enabled 1
 
 foreach corner {slow fast} {
   foreach check {max min} {

@@ -1,6 +1,8 @@
 #!/bin/sh
-# Route, DRC and per-corner timing of one unit layout: pnr_summary.sh WORK_HOME UNIT
+# Route, DRC and timing of every path group of one unit layout, failing on any fault:
+# pnr_summary.sh WORK_HOME UNIT
 set -e
+status=0
 work=$1
 unit=$2
 base=ihp-sg13g2/$unit/base
@@ -16,7 +18,7 @@ for macro in RM_IHPSG13_1P_8192x32_c4 RM_IHPSG13_1P_4096x8_c3_bm_bist; do
   fast="$fast $lib/sg13g2_sram/lib/${macro}_fast_1p32V_m55C.lib"
 done
 
-python3 - "$logs" "$results/6_final.def" <<'PY'
+python3 - "$logs" "$results/6_final.def" <<'PY' || status=1
 import json, re, sys
 logs, def_file = sys.argv[1:3]
 route = json.load(open(f"{logs}/5_2_route.json"))
@@ -44,14 +46,42 @@ print(f"router DRC violations {route['detailedroute__route__drc_errors']}")
 print(f"antenna violations {route.get('detailedroute__antenna__violating__nets', 'n/a')}")
 print(f"flow worst setup {final['finish__timing__setup__ws']:.3f}"
       f" hold {final['finish__timing__hold__ws']:.3f}")
+sys.exit(1 if unrouted or route['detailedroute__route__drc_errors'] else 0)
 PY
 UNIT_RESULTS=$results UNIT_TOP=$unit SLOW_LIBS=$slow FAST_LIBS=$fast \
   UNIT_PATHS=$work/paths.rpt UNIT_PATHS_INTERNAL=$work/paths_internal.rpt \
-  sta -no_init -no_splash -exit "$(dirname "$0")/corner_timing.tcl" > "$work/corners.log" 2>&1
-awk '/^(slow|fast) (max|min)$/ { key = $1 " " ($2 == "max" ? "setup" : "hold") }
-     /^clk / { print key " slack " $2; found++ }
-     END { if (found != 4) { print "corner timing incomplete, see corners.log"; exit 1 } }' \
-  "$work/corners.log"
+  sta -no_init -no_splash -exit "$(dirname "$0")/corner_timing.tcl" > "$work/corners.log" 2>&1 ||
+  { tail -n 20 "$work/corners.log"; echo "corner timing failed, see corners.log"; exit 1; }
+
+# Worst slack of every path group at each corner. Each of the four sections must list the clock
+# and the asynchronous group, and a line that reads as neither fails the summary.
+awk -v required="clk asynchronous" '
+  /^(slow|fast) (max|min)$/ { key = $1 " " ($2 == "max" ? "setup" : "hold"); sections++; next }
+  key == "" || NF == 0 || /^Group +Slack$/ || /^-+$/ { next }
+  $NF ~ /^-?[0-9]+(\.[0-9]+)?$/ {
+    group = $0
+    sub(/ +[^ ]+$/, "", group)
+    print key " " group " slack " $NF
+    seen[key "/" group] = 1
+    if ($NF + 0 < 0) failed = failed " " key "/" group
+    next
+  }
+  { print "unparsed timing line: " $0; unparsed++ }
+  END {
+    n = split(required, groups, " ")
+    split("slow setup,slow hold,fast setup,fast hold", keys, ",")
+    for (k = 1; k <= 4; k++)
+      for (g = 1; g <= n; g++)
+        if (!((keys[k] "/" groups[g]) in seen)) missing = missing " " keys[k] "/" groups[g]
+    if (sections != 4 || unparsed || missing != "") {
+      print "corner timing incomplete (sections " sections ", missing" missing "), see corners.log"
+      exit 1
+    }
+    if (failed != "") {
+      print "negative slack:" failed
+      exit 1
+    }
+  }' "$work/corners.log" || status=1
 
 for report in paths paths_internal; do
   echo "$report (start, end, cells, slow-corner setup slack):"
@@ -59,3 +89,4 @@ for report in paths paths_internal; do
        /\/(X|Y|Q|Q_N) \(/ { cells++ }
        /slack \(/ { print "  " start " " end " " cells " " $1 }' "$work/$report.rpt"
 done
+exit $status
