@@ -69,8 +69,9 @@ pnr-%: synth-%
 	  SYNTH_NETLIST_FILES=$(abspath $(SYNTH_DIR)/$*/netlist.v) OPENROAD_EXE=$(shell command -v $(PNR)) \
 	  NUM_CORES=$(SYNTH_THREADS) $(PNR_TARGET) > $(PNR_DIR)/$*/flow.log 2>&1 || \
 	  { tail -n 30 $(PNR_DIR)/$*/flow.log; echo "FAILED: layout of $*"; exit 1; }
-	@sh syn/orfs/pnr_summary.sh $(PNR_DIR)/$* $* > $(PNR_DIR)/$*/summary.txt
-	@cat $(PNR_DIR)/$*/summary.txt
+	@sh syn/orfs/pnr_summary.sh $(PNR_DIR)/$* $* > $(PNR_DIR)/$*/summary.txt; \
+	  rc=$$?; cat $(PNR_DIR)/$*/summary.txt; \
+	  if [ $$rc -ne 0 ]; then echo "FAILED: timing or routing of $*, see $(PNR_DIR)/$*/summary.txt"; exit 1; fi
 
 PNR_TARGET ?= finish
 
