@@ -8,15 +8,13 @@ at both corners. Both TCMs are built from the PDK's SRAM macros ``RM_IHPSG13_1P_
 when ``SYNTHESIS`` is defined. The README in ``tools/`` lists the tool behind each step and its
 version.
 
-Sign-off of this release ran on two commits. The actuator, safety, sensor, TCM, lockstep and core
-units of both builds were synthesized, laid out and proved, both the synthesized and the routed
-netlist, on commit ``4ee498f``. Their RTL, their parameters and the layout set-up are the same on
-``2d3969c``, which changes only the epoch unit's data router and the data registers of the AHB
-manager and the APB subordinate. On ``2d3969c`` both whole tops were synthesized with the copy
-check, the epoch and recovery units of both builds were synthesized, laid out and proved, and
-every gate-level test was run on both netlists. The whole tops, the proofs of the epoch and
-recovery units' synthesized netlists and the gate-level tests were also run on ``4ee498f``, and
-all of them passed there too.
+Sign-off of this release ran on ``ab88895``, the first commit that times the reset release of
+every unit (section "Constraints"). Its RTL is that of ``2d3969c``. On ``ab88895`` every unit of
+both builds was synthesized, laid out and proved, both the synthesized and the routed netlist,
+both whole tops were synthesized with the copy check, and every gate-level test was run on both
+netlists. The constraints of the whole tops did not change, and their figures are the same as on
+``2d3969c``. The whole tops and the gate-level tests were also run on ``2d3969c`` and
+``4ee498f``, and all of them passed there too.
 
 Synthesis
 ---------
@@ -88,8 +86,8 @@ Synthesis gives two setup figures, and they differ a lot on large blocks.
   is pessimistic. On the large top of ``2d3969c`` it reports -4.99 ns inside the checker core,
   from its writeback stage into its CSR state (``u_wb.discard_q[0]`` to ``u_csr.state_q[63]``,
   55 cells). On the small top it reports -4.65 ns inside the main core's CSR state
-  (``state_q[0]`` to ``state_q[63]``, 55 cells). The core's layout meets setup with 0.48 ns
-  (large) and 0.55 ns (small) to spare.
+  (``state_q[0]`` to ``state_q[63]``, 55 cells). The core's layout meets setup with 0.54 ns
+  (large) and 0.53 ns (small) to spare.
 
 Layout (below) is the sign-off figure.
 
@@ -97,7 +95,8 @@ Whole top
 ~~~~~~~~~
 
 The figures below were taken with ``make synth`` and ``make synth BUILD=small`` on commit
-``2d3969c``, this release's RTL, and once before on ``4ee498f``. Both tops meet 64 MHz by the
+``2d3969c``, this release's RTL, and once before on ``4ee498f``. On ``ab88895`` both tops gave
+the figures of ``2d3969c`` again. Both tops meet 64 MHz by the
 layout estimate on both commits, and synthesis did not relax the clock. Synthesis uses time left
 over to save area, so the estimated slack of a top stays small. The netlist slack is taken with an
 ideal clock and fan-out wires and is not a sign-off figure. Each run took two to five minutes with
@@ -259,10 +258,9 @@ Units
 ~~~~~
 
 Every unit by its own run, with the same constraints. The figures are those of the synthesis
-that ``make equiv`` runs, on ``4ee498f`` and for the epoch unit on ``2d3969c``. For every unit
-laid out its netlist is the same file, byte for byte, as that of ``make synth-<unit>`` on the
-same commit, which layout takes. The recovery unit's netlist is the same file on both commits.
-Area is in square micrometres and includes the SRAM macros.
+that ``make equiv`` runs, on ``ab88895``. For every unit its netlist is the same file, byte for
+byte, as that of ``make synth-<unit>`` on the same commit, which layout takes. Area is in square
+micrometres and includes the SRAM macros.
 
 .. list-table::
    :header-rows: 1
@@ -275,11 +273,11 @@ Area is in square micrometres and includes the SRAM macros.
      - Estimated slack (ns)
      - Netlist slack (ns)
    * - ``dor_core``
-     - 36,745
+     - 36,528
      - 3,077
-     - 469,888
-     - -0.01
-     - -0.81
+     - 467,814
+     - 0.03
+     - -0.93
    * - ``dor_lockstep``
      - 5,834
      - 2,451
@@ -292,18 +290,18 @@ Area is in square micrometres and includes the SRAM macros.
      - 670,641
      - 0.22
      - -2.31
-   * - ``dor_epoch_unit`` (``2d3969c``)
+   * - ``dor_epoch_unit``
      - 49,131
      - 9,294
      - 829,349
      - 0.03
      - -1.06
    * - ``dor_tcm`` (64 KiB, six macros)
-     - 3,501
+     - 3,510
      - 616
-     - 2,523,677
-     - 0.01
-     - -0.10
+     - 2,523,616
+     - 0.10
+     - -0.06
    * - ``dor_safety_unit``
      - 51,284
      - 11,339
@@ -317,11 +315,11 @@ Area is in square micrometres and includes the SRAM macros.
      - 0.15
      - -0.87
    * - ``dor_actuator_unit``
-     - 21,928
+     - 21,798
      - 3,781
-     - 353,830
-     - 0.11
-     - -1.31
+     - 353,080
+     - 0.14
+     - -1.33
 
 .. list-table::
    :header-rows: 1
@@ -334,11 +332,11 @@ Area is in square micrometres and includes the SRAM macros.
      - Estimated slack (ns)
      - Netlist slack (ns)
    * - ``dor_core``
-     - 36,838
+     - 36,671
      - 3,077
-     - 470,613
-     - 0.01
-     - -0.97
+     - 470,177
+     - 0.15
+     - -0.95
    * - ``dor_lockstep`` (no comparator)
      - 1,479
      - 345
@@ -351,18 +349,18 @@ Area is in square micrometres and includes the SRAM macros.
      - 670,641
      - 0.22
      - -2.31
-   * - ``dor_epoch_unit`` (``2d3969c``)
+   * - ``dor_epoch_unit``
      - 49,189
      - 9,294
      - 829,954
      - 0.17
      - -0.94
    * - ``dor_tcm`` (32 KiB, three macros)
-     - 3,395
+     - 3,380
      - 607
-     - 1,289,527
-     - 0.13
-     - 0.26
+     - 1,289,521
+     - 0.08
+     - 0.08
    * - ``dor_safety_unit``
      - 51,510
      - 11,339
@@ -376,15 +374,14 @@ Area is in square micrometres and includes the SRAM macros.
      - 0.14
      - -0.39
    * - ``dor_actuator_unit``
-     - 8,132
+     - 8,179
      - 1,582
-     - 139,290
-     - 0.20
-     - -0.47
+     - 139,120
+     - 0.07
+     - -0.88
 
-The estimate of the large build's core misses the clock by 0.009 ns (synthesis reports this as
-within the spread between estimate and layout, and does not relax the clock). Its layout meets
-setup with 0.48 ns to spare at the slow corner, on the port path from ``drsp_i`` to
+The estimate of the large build's core meets the clock with 0.03 ns to spare. Its layout meets
+setup with 0.54 ns to spare at the slow corner, on the port path from ``drsp_i`` to
 ``retire_o`` that the estimate names as its latest.
 
 The hold of a commit over a bad verified copy adds a path that crosses the top twice: from
@@ -606,12 +603,12 @@ corner, or when a line of the report cannot be read. A net counts as routed when
 gives it wiring, and every net with two or more pins is counted. An unrouted net or a router
 DRC violation fails the layout too.
 
-The tables below were taken with ``make pnr-<unit>`` and ``make pnr-<unit> BUILD=small``, on
-``4ee498f`` for the core, lockstep, TCM, safety, sensor and actuator units and on ``2d3969c`` for
-the recovery and epoch units (marked). The first six have the same RTL on both commits. Every one
-of these sixteen layouts routes every net, with no router DRC violation and no antenna violation,
-and meets setup and hold at both corners. The worst setup slack is 0.403 ns (``dor_epoch_unit``,
-small, slow corner) and the worst hold slack 0.119 ns (``dor_tcm``, large, fast corner).
+The tables below were taken with ``make pnr-<unit>`` and ``make pnr-<unit> BUILD=small`` on
+``ab88895``, the first commit with the timed reset release. Every one of these sixteen layouts
+routes every net, with no router DRC violation and no antenna violation, and meets setup and hold
+in both path groups at both corners. In the ``clk`` group the worst setup slack is 0.170 ns
+(``dor_epoch_unit``, small, slow corner) and the worst hold slack 0.140 ns (``dor_core``, large,
+fast corner).
 
 .. list-table::
    :header-rows: 1
@@ -628,85 +625,85 @@ small, slow corner) and the worst hold slack 0.119 ns (``dor_tcm``, large, fast 
      - Setup fast (ns)
      - Hold fast (ns)
    * - ``dor_core``
-     - 45,364
-     - 555,188
-     - 1,171,200
-     - 47,045 of 47,045
+     - 45,929
+     - 557,364
+     - 1,164,520
+     - 47,615 of 47,615
      - 0
-     - 0.483
-     - 0.432
-     - 1.922
-     - 0.172
+     - 0.544
+     - 0.439
+     - 1.951
+     - 0.140
    * - ``dor_lockstep``
-     - 11,387
-     - 228,609
+     - 11,444
+     - 228,754
      - 394,559
-     - 13,238 of 13,238
+     - 13,290 of 13,290
      - 0
-     - 1.908
-     - 0.219
-     - 6.308
-     - 0.179
-   * - ``dor_recovery_unit`` (``2d3969c``)
-     - 57,643
-     - 742,656
+     - 2.202
+     - 0.171
+     - 6.406
+     - 0.186
+   * - ``dor_recovery_unit``
+     - 58,646
+     - 745,285
      - 1,674,180
-     - 58,357 of 58,357
+     - 59,357 of 59,357
      - 0
-     - 0.930
-     - 0.444
-     - 2.088
-     - 0.179
-   * - ``dor_epoch_unit`` (``2d3969c``)
-     - 60,807
-     - 959,291
+     - 0.862
+     - 0.425
+     - 2.064
+     - 0.187
+   * - ``dor_epoch_unit``
+     - 60,864
+     - 960,257
      - 2,068,420
-     - 61,091 of 61,091
+     - 61,147 of 61,147
      - 0
-     - 0.651
-     - 0.394
-     - 1.962
-     - 0.176
+     - 0.705
+     - 0.337
+     - 2.009
+     - 0.177
    * - ``dor_tcm`` (64 KiB)
-     - 4,785
-     - 70,353
+     - 4,916
+     - 71,945
      - 3,648,000
-     - 5,036 of 5,036
+     - 5,168 of 5,168
      - 0
-     - 0.877
-     - 0.125
-     - 2.087
-     - 0.119
+     - 0.777
+     - 0.267
+     - 2.047
+     - 0.190
    * - ``dor_safety_unit``
-     - 69,765
-     - 1,149,920
+     - 69,755
+     - 1,150,810
      - 2,325,960
-     - 70,464 of 70,464
+     - 70,447 of 70,447
      - 0
-     - 2.492
-     - 0.272
-     - 2.715
-     - 0.173
+     - 2.483
+     - 0.361
+     - 2.712
+     - 0.184
    * - ``dor_sensor_unit``
-     - 60,002
-     - 995,111
+     - 59,775
+     - 992,909
      - 2,168,930
-     - 60,092 of 60,092
+     - 59,866 of 59,866
      - 0
-     - 2.729
-     - 0.231
-     - 6.621
-     - 0.175
+     - 2.762
+     - 0.247
+     - 6.649
+     - 0.159
    * - ``dor_actuator_unit``
-     - 25,030
-     - 386,640
-     - 881,494
-     - 25,080 of 25,080
+     - 24,458
+     - 384,127
+     - 880,144
+     - 24,510 of 24,510
      - 0
-     - 2.008
-     - 0.224
-     - 2.508
-     - 0.178
+     - 1.444
+     - 0.254
+     - 2.281
+     - 0.180
 
 .. list-table::
    :header-rows: 1
@@ -723,99 +720,191 @@ small, slow corner) and the worst hold slack 0.119 ns (``dor_tcm``, large, fast 
      - Setup fast (ns)
      - Hold fast (ns)
    * - ``dor_core``
-     - 45,808
-     - 557,380
-     - 1,172,240
-     - 47,522 of 47,522
+     - 46,212
+     - 563,531
+     - 1,171,720
+     - 47,879 of 47,879
      - 0
-     - 0.546
-     - 0.391
-     - 1.958
-     - 0.167
+     - 0.528
+     - 0.436
+     - 1.945
+     - 0.153
    * - ``dor_lockstep`` (no comparator)
-     - 2,373
-     - 36,308
+     - 2,333
+     - 36,186
      - 289,593
-     - 2,581 of 2,581
+     - 2,541 of 2,541
      - 0
-     - 5.288
-     - 0.249
-     - 7.583
-     - 0.202
-   * - ``dor_recovery_unit`` (``2d3969c``)
-     - 57,507
-     - 743,762
+     - 5.128
+     - 0.258
+     - 7.528
+     - 0.201
+   * - ``dor_recovery_unit``
+     - 57,240
+     - 736,109
      - 1,674,180
-     - 58,222 of 58,222
+     - 57,950 of 57,950
      - 0
-     - 0.932
-     - 0.545
-     - 2.093
-     - 0.154
-   * - ``dor_epoch_unit`` (``2d3969c``)
-     - 61,071
-     - 962,144
-     - 2,069,110
-     - 61,359 of 61,359
-     - 0
-     - 0.403
-     - 0.309
-     - 1.866
+     - 0.823
+     - 0.488
+     - 2.038
      - 0.173
+   * - ``dor_epoch_unit``
+     - 60,910
+     - 960,326
+     - 2,069,110
+     - 61,190 of 61,190
+     - 0
+     - 0.170
+     - 0.331
+     - 1.791
+     - 0.170
    * - ``dor_tcm`` (32 KiB)
-     - 4,408
-     - 67,367
+     - 4,404
+     - 67,880
      - 1,711,480
-     - 4,610 of 4,610
+     - 4,601 of 4,601
      - 0
-     - 0.966
-     - 0.247
-     - 2.114
-     - 0.148
+     - 1.074
+     - 0.210
+     - 2.151
+     - 0.153
    * - ``dor_safety_unit``
-     - 70,083
-     - 1,153,000
+     - 71,086
+     - 1,153,270
      - 2,323,760
-     - 70,787 of 70,787
+     - 71,771 of 71,771
      - 0
-     - 1.859
-     - 0.373
-     - 2.445
-     - 0.176
+     - 1.849
+     - 0.337
+     - 2.442
+     - 0.184
    * - ``dor_sensor_unit``
-     - 31,805
-     - 530,273
+     - 31,362
+     - 529,266
      - 1,153,730
-     - 31,899 of 31,899
+     - 31,453 of 31,453
      - 0
-     - 3.195
-     - 0.196
-     - 6.816
-     - 0.168
+     - 3.330
+     - 0.200
+     - 6.892
+     - 0.154
    * - ``dor_actuator_unit``
-     - 9,353
-     - 153,382
+     - 9,307
+     - 152,629
      - 345,353
-     - 9,408 of 9,408
+     - 9,362 of 9,362
      - 0
-     - 2.335
+     - 2.064
+     - 0.181
+     - 2.542
+     - 0.193
+
+The ``asynchronous`` group holds the recovery (setup) and removal (hold) checks from ``rst_ni``
+to the reset pins of every flop. Its worst recovery slack is 2.580 ns (``dor_recovery_unit``,
+large, slow corner) and its worst removal slack 0.219 ns (``dor_actuator_unit``, small, slow
+corner). The router buffers the reset net like any other timed net, so a recovery path runs
+through 10 to 31 cells of its tree.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 9 9 9 9 9 9 9 9
+
+   * - Unit
+     - Recovery slow, large (ns)
+     - Removal slow, large (ns)
+     - Recovery fast, large (ns)
+     - Removal fast, large (ns)
+     - Recovery slow, small (ns)
+     - Removal slow, small (ns)
+     - Recovery fast, small (ns)
+     - Removal fast, small (ns)
+   * - ``dor_core``
+     - 3.817
+     - 1.062
+     - 7.070
+     - 0.538
+     - 5.257
+     - 0.611
+     - 7.649
+     - 0.362
+   * - ``dor_lockstep``
+     - 5.425
+     - 0.459
+     - 7.690
+     - 0.316
+     - 7.040
+     - 0.478
+     - 8.333
+     - 0.314
+   * - ``dor_recovery_unit``
+     - 2.580
+     - 0.578
+     - 6.549
+     - 0.345
+     - 2.926
+     - 0.516
+     - 6.744
+     - 0.325
+   * - ``dor_epoch_unit``
+     - 4.564
+     - 0.484
+     - 7.366
+     - 0.301
+     - 5.262
+     - 0.427
+     - 7.637
+     - 0.278
+   * - ``dor_tcm``
+     - 4.572
      - 0.241
-     - 2.646
-     - 0.196
+     - 7.348
+     - 0.236
+     - 6.383
+     - 0.297
+     - 8.083
+     - 0.235
+   * - ``dor_safety_unit``
+     - 5.308
+     - 0.600
+     - 7.665
+     - 0.354
+     - 4.446
+     - 0.613
+     - 7.316
+     - 0.365
+   * - ``dor_sensor_unit``
+     - 3.921
+     - 0.438
+     - 7.102
+     - 0.282
+     - 5.969
+     - 0.406
+     - 7.906
+     - 0.291
+   * - ``dor_actuator_unit``
+     - 5.724
+     - 0.390
+     - 7.783
+     - 0.309
+     - 2.977
+     - 0.219
+     - 6.728
+     - 0.234
 
 Instances include the buffers, clock tree and tie cells that layout adds, but not fill cells. The
-cell area is the standard-cell area that the flow reports, without the macros. Each layout took 3
-to 14 minutes with three threads, two layouts at a time on three cores of a shared machine.
+cell area is the standard-cell area that the flow reports, without the macros. Each layout took one
+to eight minutes with three threads, two layouts at a time on a shared machine.
 
 We ran the kit's KLayout DRC deck, without its extra rules, on the GDS of the small build's actuator
 unit (on ``af03475``). It reports the six global minimum-density rules alone (AFil.g and M1.j to
 M5.j, 35 % each), because the flow inserts no active or metal fill. Every other rule of the deck
-passed. It was not run on any layout of ``4ee498f`` or ``2d3969c``.
+passed. It was not run on any later layout.
 
-The worst setup path of each unit at the slow corner is given below, and where it starts or ends
-at a port, the worst path between two registers as well. A port is given 40 % of the period
-outside the unit (section "Constraints"), so the port paths are bounds rather than the top's
-paths.
+The worst setup path of each unit in the ``clk`` group at the slow corner is given below, and
+where it starts or ends at a port, the worst path between two registers as well. A port is given
+40 % of the period outside the unit (section "Constraints"), so the port paths are bounds rather
+than the top's paths.
 
 .. list-table::
    :header-rows: 1
@@ -827,85 +916,85 @@ paths.
      - Cells
      - Slack (ns)
    * - ``dor_core``
-     - ``drsp_i[22]``
-     - ``retire_o[73]``
-     - 18
-     - 0.483
+     - ``drsp_i[25]``
+     - ``retire_o[74]``
+     - 16
+     - 0.544
    * - ``dor_core``, register to register
-     - ``u_wb.mem_q[130]``
-     - ``u_ex.ex_q[76]``
-     - 69
-     - 1.453
+     - ``u_fetch.head_q[2]``
+     - ``u_ex.ex_q[61]``
+     - 51
+     - 1.633
    * - ``dor_lockstep``
      - ``m_out_i[738]``
-     - ``gen_lockstep.pend_tag_q[0]``
+     - ``gen_lockstep.pend_tag_q[7]``
      - 50
-     - 1.908
+     - 2.202
    * - ``dor_lockstep``, register to register
      - ``gen_lockstep.u_control.copy_a_q[30]``
-     - ``gen_lockstep.pend_tag_q[0]``
+     - ``gen_lockstep.pend_tag_q[7]``
      - 51
-     - 6.298
-   * - ``dor_recovery_unit`` (``2d3969c``)
-     - ``flag_i[3]``
+     - 6.443
+   * - ``dor_recovery_unit``
+     - ``flag_i[5]``
      - ``flush_o``
      - 12
-     - 0.930
+     - 0.862
    * - ``dor_recovery_unit``, register to register
-     - ``u_checkpoint.walk_q[0]``
-     - ``u_checkpoint.found_detail_q[3]``
-     - 38
-     - 1.750
-   * - ``dor_epoch_unit`` (``2d3969c``)
-     - ``dreq_i[65]``
-     - ``dreq_ready_o``
-     - 11
-     - 0.651
+     - ``u_checkpoint.vcopy_q[99]``
+     - ``u_checkpoint.found_parity_q``
+     - 36
+     - 1.210
+   * - ``dor_epoch_unit``
+     - ``vret_i[184]``
+     - ``commit_o[9]``
+     - 17
+     - 0.705
    * - ``dor_epoch_unit``, register to register
-     - ``u_io_log.u_replay.copy_b_q[0]``
-     - ``u_epoch_ctrl.u_closed.copy_a_q[5]``
-     - 70
-     - 0.852
+     - ``u_io_log.u_replay.copy_b_q[3]``
+     - ``u_epoch_ctrl.u_closed.copy_a_q[2]``
+     - 76
+     - 0.938
    * - ``dor_tcm`` (64 KiB)
      - ``scrub_period_i[0]``
      - ``fetch_ready_o``
-     - 17
-     - 0.877
+     - 19
+     - 0.777
    * - ``dor_tcm`` (64 KiB), register to register
-     - ``g_data[0].u_sram.g_8192x32.u_macro``
+     - ``g_data[1].u_sram.g_8192x32.u_macro``
      - ``u_s2.copy_c_q[3]``
-     - 16
-     - 2.077
+     - 21
+     - 1.391
    * - ``dor_safety_unit``
      - ``ckpt_valid_i``
      - ``irq_hold_o``
      - 3
-     - 2.492
+     - 2.483
    * - ``dor_safety_unit``, register to register
-     - ``u_collect.u_held.copy_a_q[9]``
-     - ``u_collect.held_detail_word_q[683]``
-     - 29
-     - 5.762
+     - ``u_collect.u_held.copy_a_q[5]``
+     - ``u_collect.log_detail_word_q[21]``
+     - 25
+     - 5.776
    * - ``dor_sensor_unit``
-     - ``reg_req_i[49]``
-     - ``u_regs.u_reg_rsp.u_rsp.copy_b_q[0]``
-     - 28
-     - 2.729
+     - ``reg_req_i[47]``
+     - ``u_regs.u_reg_rsp.u_rsp.copy_a_q[0]``
+     - 27
+     - 2.762
    * - ``dor_sensor_unit``, register to register
-     - ``gen_spi[1].u_spi.u_cfg.copy_a_q[3]``
-     - ``gen_spi[1].u_chan.u_health.copy_b_q[30]``
-     - 58
-     - 2.908
+     - ``gen_spi[2].u_spi.u_cfg.copy_c_q[3]``
+     - ``gen_spi[2].u_chan.u_health.copy_c_q[31]``
+     - 70
+     - 3.014
    * - ``dor_actuator_unit``
-     - ``safe_mode_i``
-     - ``mtq_gate_o[6]``
-     - 7
-     - 2.008
+     - ``rst_ni``
+     - ``wheel_tx_o[1]``
+     - 10
+     - 1.444
    * - ``dor_actuator_unit``, register to register
-     - ``gen_wheel[3].u_limit.u_applied.copy_a_q[2]``
-     - ``gen_wheel[3].u_limit.u_applied.copy_b_q[1]``
+     - ``u_regs.gen_mtq_settings[1].u_limit.copy_a_q[16]``
+     - ``gen_mtq[1].u_limit.u_applied.copy_b_q[1]``
      - 61
-     - 2.885
+     - 2.705
 
 .. list-table::
    :header-rows: 1
@@ -917,80 +1006,84 @@ paths.
      - Cells
      - Slack (ns)
    * - ``dor_core``
-     - ``drsp_i[24]``
+     - ``drsp_i[28]``
      - ``retire_o[73]``
-     - 17
-     - 0.546
+     - 16
+     - 0.528
    * - ``dor_core``, register to register
-     - ``u_ex.ex_q[164]``
-     - ``u_ex.ex_q[67]``
-     - 72
-     - 1.555
+     - ``u_fetch.head_q[0]``
+     - ``u_ex.ex_q[12]``
+     - 43
+     - 1.905
    * - ``dor_lockstep`` (no comparator)
      - ``m_out_i[737]``
      - ``gen_single.flag_pc_q[4]``
      - 24
-     - 5.288
+     - 5.128
    * - ``dor_lockstep`` (no comparator), register to register
-     - ``gen_single.vret_q[7]``
-     - ``gen_single.flag_pc_q[21]``
-     - 25
-     - 9.711
-   * - ``dor_recovery_unit`` (``2d3969c``)
+     - ``gen_single.vret_q[10]``
+     - ``gen_single.flag_pc_q[4]``
+     - 19
+     - 10.189
+   * - ``dor_recovery_unit``
      - ``flag_i[3]``
      - ``flush_o``
-     - 12
-     - 0.932
+     - 10
+     - 0.823
    * - ``dor_recovery_unit``, register to register
-     - ``u_checkpoint.repair_entry_q[5]``
-     - ``u_checkpoint.ckpt_q[471]``
-     - 48
-     - 1.757
-   * - ``dor_epoch_unit`` (``2d3969c``)
-     - ``reg_ready_i``
-     - ``released_pending_o[4]``
-     - 14
-     - 0.403
+     - ``u_checkpoint.repair_entry_q[3]``
+     - ``u_checkpoint.ckpt_q[1095]``
+     - 43
+     - 1.717
+   * - ``dor_epoch_unit``
+     - ``ahb_rsp_i[33]``
+     - ``drsp_o[34]``
+     - 9
+     - 0.170
    * - ``dor_epoch_unit``, register to register
-     - ``u_io_log.u_replay.copy_b_q[0]``
-     - ``u_epoch_ctrl.u_closed.copy_c_q[30]``
-     - 68
-     - 1.170
+     - ``u_io_log.u_replay.copy_c_q[4]``
+     - ``u_epoch_ctrl.u_closed.copy_a_q[4]``
+     - 66
+     - 0.679
    * - ``dor_tcm`` (32 KiB)
-     - ``scrub_period_i[0]``
-     - ``fetch_ready_o``
-     - 17
-     - 0.966
+     - ``scrub_period_i[1]``
+     - ``apb_ready_o``
+     - 16
+     - 1.074
    * - ``dor_tcm`` (32 KiB), register to register
      - ``g_data[0].u_sram.g_8192x32.u_macro``
-     - ``u_s2.copy_c_q[55]``
-     - 12
-     - 2.634
+     - ``u_s2.copy_b_q[3]``
+     - 16
+     - 2.562
    * - ``dor_safety_unit``
      - ``ckpt_valid_i``
      - ``irq_hold_o``
      - 4
-     - 1.859
+     - 1.849
    * - ``dor_safety_unit``, register to register
-     - ``u_wdog.u_count.copy_b_q[2]``
-     - ``u_wdog.u_count.copy_a_q[32]``
-     - 35
-     - 6.146
+     - ``u_collect.u_held.copy_b_q[3]``
+     - ``u_collect.held_class_word_q[898]``
+     - 30
+     - 5.821
    * - ``dor_sensor_unit``
-     - ``gen_spi[0].u_spi.u_cfg.copy_a_q[1]``
+     - ``gen_spi[0].u_spi.u_cfg.copy_a_q[3]``
      - ``gen_spi[0].u_chan.u_health.copy_a_q[31]``
-     - 69
-     - 3.195
+     - 65
+     - 3.330
    * - ``dor_actuator_unit``
      - ``safe_mode_i``
      - ``wheel_tx_o[1]``
-     - 6
-     - 2.335
+     - 7
+     - 2.064
    * - ``dor_actuator_unit``, register to register
      - ``u_regs.gen_wheel_limit[0].u_limit.copy_a_q[17]``
-     - ``gen_wheel[0].u_limit.u_applied.copy_b_q[0]``
-     - 62
-     - 2.870
+     - ``gen_wheel[0].u_limit.u_applied.copy_c_q[0]``
+     - 65
+     - 3.085
+
+The actuator unit drives ``wheel_tx_o`` idle and ``mtq_gate_o`` low while ``rst_ni`` is low,
+through gates and not registers. With the reset timed, that port-to-port path is the large
+build's worst ``clk`` path (1.444 ns). At the top it starts at the reset synchronizer.
 
 Equivalence
 -----------
@@ -1022,15 +1115,15 @@ netlist.
      - proved
      - proved
    * - ``dor_recovery_unit``
-     - proved (both)
-     - proved (``2d3969c``)
-     - proved (both)
-     - proved (``2d3969c``)
+     - proved
+     - proved
+     - proved
+     - proved
    * - ``dor_epoch_unit``
-     - proved (both)
-     - proved (``2d3969c``)
-     - proved (both)
-     - proved (``2d3969c``)
+     - proved
+     - proved
+     - proved
+     - proved
    * - ``dor_tcm``
      - proved
      - proved
@@ -1052,11 +1145,9 @@ netlist.
      - proved
      - proved
 
-A cell without a commit is a proof on ``4ee498f``, and "both" means one proof on ``4ee498f`` and
-one on ``2d3969c`` (``make equiv-<unit>`` and ``make equiv-routed-<unit>``, each in both builds).
-Every one of these 36 proofs ended with exit 0. The routed netlists of the recovery and epoch
-units were proved on ``2d3969c`` alone, since they were laid out there. Each proof took under
-five minutes on three cores, most of it in synthesis.
+Every proof ran on ``ab88895`` (``make equiv-<unit>`` and ``make equiv-routed-<unit>``, each in
+both builds), and every one of these 32 proofs ended with exit 0. Each took under two minutes on
+three cores, most of it in synthesis.
 
 Gate-level simulation
 ---------------------
@@ -1091,26 +1182,26 @@ the H-bridge gates, and ``safe_mode_o``, ``core_reset_o`` and ``fault_o``.
        200 cycles, with every wheel inhibited, every gate low, the wheel lines idle when it
        rises and the core complex in reset two cycles later, and no wheel frame may carry a bad
        CRC.
-     - passed, large and small (``2d3969c`` and ``4ee498f``), safe mode 6 cycles after the
+     - passed, large and small (``ab88895``, ``2d3969c`` and ``4ee498f``), safe mode 6 cycles after the
        request
    * - ``isa_alu``, ``isa_muldiv``, ``isa_branch``, ``isa_mem``, ``isa_rvc``, ``exc_traps``
      - The self-checking ISA programs must write the pass value to the mailbox.
-     - all six passed, large and small (``2d3969c`` and ``4ee498f``)
+     - all six passed, large and small (``ab88895``, ``2d3969c`` and ``4ee498f``)
 
 The simulator read the kit's SRAM models, not the project's behavioural model. Each test took under
 a minute with three threads. 137 output bits of the large build (115 of the small) were unknown
 before the reset, and none was unknown at any sample after its release, over 9,068 to 16,751
-cycles per test. Each test ran the same number of cycles on both commits.
+cycles per test. Each test ran the same number of cycles on all three commits.
 
 What was not run
 ----------------
 
 * Layout of the whole top, which is too large for one flow run. The units are laid out
   separately, so paths between units are timed only by the top-level synthesis estimate.
-* Layout of the six units of ``4ee498f`` again on ``2d3969c``, whose RTL of these units, their
-  parameters and the layout set-up are the same (``git diff`` of ``rtl`` and ``syn`` between the
-  two commits, against the files each unit reads).
-* KLayout DRC on any layout of ``4ee498f`` or ``2d3969c``, KLayout DRC's extra rules, and LVS. No
+* Timing with parasitics of the top's share of a unit's reset path, from the synchronizer or the
+  voter's register to the unit's ``rst_ni``. The unit layouts give it the port budget of 6.25 ns
+  and time the rest.
+* KLayout DRC on any layout after ``af03475``, KLayout DRC's extra rules, and LVS. No
   metal or active fill is inserted, so the global density rules fail until it is.
 * Gate-level simulation with timing (SDF), and of the routed netlists.
 * A proof of either whole top against its RTL. The copy check counts the triplicated copies and
