@@ -191,7 +191,8 @@ inside the reboot window.
 A few rules are fixed in the model and checked by it. A planted result flip must give exactly one
 retry and no other. One instruction is retried at most twice, and a rollback clears its count as it
 does in the retry sequencer. With a stuck fault the third flag on an instruction is predicted as
-``ERR_RETRY_LIMIT``. A retry or a rollback whose wait for idle loads runs out (16 and 255 cycles)
+``ERR_RETRY_LIMIT``. A retry or a rollback whose wait for idle loads runs out (16 cycles, and
+255 + 5 x ``AHB_TIMEOUT`` cycles)
 is predicted as ``ERR_RETRY_LIMIT`` or as ``ERR_CKPT_RESTORE`` with all ones as detail. The model
 cannot see a load, so the test tells it at the end of each wait whether the AHB pins still owed the
 load's answer. A commit during a rollback, or in the cycle in which the ladder takes a
@@ -436,6 +437,64 @@ Test plan
        ``ERR_CKPT_RESTORE``, the log equal to the model's, and the streams equal to the
        fault-free run.
      - A rollback with an outstanding AHB memory load.
+   * - ``top_vic_reserved_<build>``
+     - The program ``vic_reserved`` opens interrupts with a handler that counts every entry. The
+       host gives sources 6 to 15 the top priority and writes ``PEND_SET`` and ``ENABLE`` =
+       0x0000_FFC0 with the sources of edge type, of level type and changed back to edge. The
+       core then does the same itself. ``PENDING`` and ``RAW`` must read 0 in bits 15:6 after
+       every step, ``ACTIVE.VALID`` 0, and no interrupt entry may be taken or verified.
+     - Reserved sources never pend, whatever sets them.
+   * - ``top_addr_fifo_checker_large``, ``top_addr_fifo_main_<build>``
+     - Review row HG-1 and review case 6. The program ``addr_fifo`` reads the popping device at
+       0x8000_0100 200 times in straight-line code and stores the sum. After 40 pops the host
+       fires one flip of bit 12 of the ADDR unit in the checker or in the main core. Exactly
+       one retry (``SYS.RETRIES`` 1), no rollback, no ``ERR_LOCKSTEP``, 200 pops, and the sum
+       and AHB memory writes equal to the values computed in the testbench.
+     - A device read whose address fails its check in one core is retried before it reaches
+       the device.
+   * - ``top_addr_wait_checker_large``, ``top_addr_wait_main_<build>``
+     - The program ``addr_wait`` fills a table of 32 words in AHB memory and loads it back in
+       straight-line code, with 120 wait states on every transfer. Once the second load is on
+       the bus, the host fires one flip of bit 8 of the ADDR unit in the checker or the main
+       core. Checks as for ``top_addr_fifo_*``.
+     - A request mismatch explained by a failed address check settles as a retry when the bus
+       answers after the 64-cycle hold.
+   * - ``top_addr_random_<build>``
+     - The program ``addr_random`` runs 360 random loads and stores over a table of 64 words in
+       AHB memory, with 20 to 79 wait states on every transfer. Between the program's two
+       markers the host fires an ADDR flip every 300 to 600 cycles at a random core (the main
+       core in the small build) and a random bit from 2 to 29, drawn from seed 7 by the
+       testbench's own generator, each after the one before has ended. One retry per flip, no
+       rollback, no ``ERR_LOCKSTEP``, and the result and every AHB memory write equal to those
+       computed in the testbench.
+     - Address flips of either core on loads, stores and branches under a slow bus.
+   * - ``top_slow_read_<build>``, ``top_slow_read_late_<build>``
+     - The program ``slow_read`` reads the popping device at 0x8000_1000 twelve times, each
+       after a ``fence``, and stores every running sum to AHB memory. The device holds each
+       read 600 wait states and ``AHB_TIMEOUT`` is 1,000. The host raises ``ERR_INJECT`` at the
+       rollback class 100 cycles into the data phase of the third read (200 cycles into the
+       seventh for the late variant). The read must be in its data phase at the event, the
+       device popped exactly twelve times, each sum equal to the sum of the device's values
+       and written once, one rollback, ``SYS.ROLLBACKS`` 1, ``SYS.CORE_RESETS`` 0, no safe
+       mode, no ``ERR_CKPT_RESTORE`` or ``ERR_ROLLBACK_FAIL``, and the log equal to the model's.
+     - A rollback that waits for a device read on the bus and replays it.
+   * - ``top_slow_read_300_<build>``
+     - As ``top_slow_read_<build>`` with 300 wait states, which end within the rollback's
+       255-cycle wait.
+     - The same rollback with a device read answered inside the wait.
+   * - ``top_slow_read_queued_<build>``
+     - The program ``slow_read_queued`` puts eight stores to AHB memory before every device
+       read, and every transfer takes 200 wait states. The event comes 40 cycles after the
+       third device load leaves the main core, while its read still waits behind the stores
+       with no address phase on the bus. Checks as for ``top_slow_read_<build>``.
+     - A rollback over a device read queued behind released stores.
+   * - ``top_slow_read_timeout_<build>``
+     - The program ``slow_read_timeout`` reads the device four times with ``AHB_TIMEOUT`` at
+       100, and the device answers after 3,000 cycles. The event comes 50 cycles into the
+       second read. Every read must end in ``ERR_AHB_TIMEOUT`` with detail 0x8000_1000 and a
+       load access fault with that address in ``mtval``, including the re-executed load from
+       the logged error, the device popped four times, one rollback and no core reset.
+     - A rollback that waits for a device read's timeout.
    * - ``top_ckpt_off_rollback_irq_<build>``
      - Review row R10-1. The program ``ckpt_off_irq`` switches checkpointing off through
        ``CKPT_CTRL`` in eleven trials, each just after a control tick. The testbench raises
@@ -903,7 +962,7 @@ counts them. The small build's figures are:
      - 4
 
 The large build differs by a few cycles per rung. The term that is not reached is the wait for
-outstanding loads before a rollback (up to 255 cycles). A load is outstanding at a flag only when
+outstanding loads before a rollback (up to 255 + 5 x ``AHB_TIMEOUT`` cycles). A load is outstanding at a flag only when
 it is younger than the flagged add and goes to the AHB. The retry waits at most 16 cycles for it
 before it raises ``ERR_RETRY_LIMIT``, but the rollback then waits for the same load, so such a load
 lengthens the rung (see "A load behind the stuck add" below). Only the drain depends on a setting,

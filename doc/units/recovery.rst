@@ -36,7 +36,7 @@ error can make it legitimately, for example a flagged branch whose target differ
 cores. Unlike a request mismatch it is dropped in the first cycle the signatures agree again,
 since many control flops, the signature registers among them, heal within a cycle. It raises
 ``ERR_LOCKSTEP`` at an unflagged retire at or after its tag, or after 64 consecutive cycles of
-difference with no flag. In the second case the detail is 0x3000_0000 plus the low 16 bits of
+difference with no flag, counted like those of a request mismatch. In the second case the detail is 0x3000_0000 plus the low 16 bits of
 the main core's fetch address. That address is unmapped, so the fault log tells it from a
 request mismatch. During the idle wait no flag comes and nothing retires, so an upset there is
 reported 66 cycles after it happens. A held signature difference does not withhold request
@@ -255,8 +255,8 @@ Retry
 
 A retry runs in these steps:
 
-#. A flag from either core, or a request mismatch that resolved as a flag, appears on
-   ``flag_o`` with the flagged tag and ``flag_pc_o``. From that tag on, the comparator
+#. A flag from either core, or a request mismatch that resolved as a flag (see Request
+   mismatch), appears on ``flag_o`` with the flagged tag and ``flag_pc_o``. From that tag on, the comparator
    neither verifies nor compares, and the CSR, fetch and control compares stop.
 #. The retry sequencer pulses ``flush_o`` in the next cycle and reports ``ERR_RESIDUE``
    (detail: the PC).
@@ -297,14 +297,43 @@ Request mismatch
 A data request mismatch is held until the responsible instruction (the request's tag)
 retires. If either core's bundle for it is flagged, the result is a retry and no
 mismatch. If it retires unflagged, or 64 cycles pass, ``ERR_LOCKSTEP`` is raised (detail:
-the main core's address). While the mismatch is held no request is matched, and the tag
-and every younger one stay unverified, so the epoch holding it cannot commit. Older
-instructions are verified as usual.
+the main core's address). While the mismatch is held no request at or after its tag is
+matched, and the tag and every younger one stay unverified, so the epoch holding it cannot
+commit. Older instructions are verified as usual.
+
+The 64 cycles are counted only while every instruction older than the held tag is verified.
+Until then an older flag, which settles the hold, can still come, and an older load may wait
+for the bus far longer than 64 cycles.
+
+A data mismatch in which both requests are valid with the same tag, write bit and size, and
+exactly one has ``addr_ok`` low, is explained by that core's failed address check. The
+addresses, strobes and write data may differ. We do not wait for the flagged retire, because
+a device read that is never matched never retires and an AHB load retires only when the bus
+answers. Instead, in the first cycle in which every older instruction is verified, the
+comparator raises the flag itself on ``flag_o`` with the request's tag, and the retry follows
+as for any flag. We wait for the older instructions because the retry flushes the main core at
+once. ``flag_pc_o`` then carries the next PC of the last verified retire, which is the PC of
+the held instruction, so ``ERR_RESIDUE`` has the same detail as for a flagged retire. A flagged
+retire of the same tag in the same cycle takes precedence, and once either has been raised the
+suppression hides the other, so one upset is logged once. Any other mismatch that joins an
+explained one makes it an ordinary hold.
+
+For example, the checker's base register of a FIFO read at 0x8000_1000 has a residue upset.
+The checker's load (tag 40) carries ``addr_ok`` low, the main core's does not, and the main
+core's read waits in the data router for a match. The compare holds the mismatch. Two cycles
+after the checker retires tag 39, ``flag_o`` shows tag 40 with the load's PC, the retry
+rewinds the unmatched read, and the FIFO is never read by it. When the main core's address
+check fails instead, the data router voids its read without a match, as described in *Epoch
+unit*.
 
 A fetch mismatch has no tag of its own, so it is held with the next issue tag of the two
-cores (the older one). Every instruction built from the word of that fetch issues later
-and gets this tag or a younger one. The hold then works as for a data request, except that
-any flag within 64 cycles settles it. For example, when the main core's fetch address is
+cores (the older one), each taken in the cycle of its own fetch. Every instruction built from
+the word of that fetch issues later and gets this tag or a younger one. This matters because
+requests older than the tag are still matched, and an older device read that was never
+matched would otherwise keep the hold waiting. The hold then works as for a data request,
+except that any flag settles it. A fetch request carries no address check. A wrong fetch
+address that a residue check finds comes from a jump whose target or base failed, and the
+jump's flagged retire settles the hold. For example, when the main core's fetch address is
 upset and it fetches the word at 0x0088 in place of 0x0288, the checker receives the same
 wrong word through the delay line, so both cores retire the same wrong instructions. They
 match, but the first of them is at or after the held tag and raises ``ERR_LOCKSTEP``
@@ -313,15 +342,9 @@ instead of being verified.
 A second request mismatch while one is held joins it, and the older tag is kept. A data
 mismatch that joins a fetch mismatch is settled only by a flag at or before its tag.
 
-The core must retire an instruction whose request had ``addr_ok`` low, flagged, even
-when the request is a device read that will never be matched. Otherwise the wait runs
-out and the retry becomes a rollback.
-
-``addr_ok`` is one of the compared request fields. This matters for a device read whose
-address operand fails its check in the checker alone. The checker's response is the main
-core's response delayed, and the main core's read waits for a match that cannot come, so
-the checker never retires the flagged load. The held mismatch then runs out after 64 cycles
-and ends in ``ERR_LOCKSTEP`` and a rollback, where the pair would otherwise stop.
+The core must still retire an instruction whose request had ``addr_ok`` low, flagged, and
+the data router answers a device read with ``addr_ok`` low without a match. In the small build
+that retire is the only flag of such a request.
 
 Rollback
 --------
@@ -360,11 +383,32 @@ the dead flag on the AHB reads that it voids, and a second rewind only marks tho
 It never clears a flag, so a read voided by the first rewind and still on the bus stays owed and
 its answer is still dropped.
 
-WAIT ends in ``ERR_CKPT_RESTORE`` after 255 cycles, with detail all ones if the loads never
-drained, or 0x0004_0000 plus the checkpoint tag if a repair was still pending. Only a device read
-that passed its gate can keep the loads busy that long, behind a subordinate that holds it. A
-hung AHB memory subordinate with no timeout set no longer ends here. The rollback goes ahead, the
+A device read that passed its gate before the rollback is never cancelled, so WAIT waits for its
+answer or its timeout, and the read is logged for the replay as usual. The safety manager keeps
+every other device load at its gate from the rollback-class error on (*Epoch unit*, "Device
+loads"), so only reads that left earlier are waited for. Such a read can sit behind at most four
+AHB transfers (the data phase, the address phase, the skid buffer and one store offer held on the
+router's port), and every data phase ends within ``AHB_TIMEOUT`` cycles. Its answer therefore
+comes within five data phases of the flush. For example, with ``AHB_TIMEOUT`` at 1,000 and a
+device that holds each read for 600 cycles, a rollback 10 cycles into the read's data phase waits
+about 590 cycles, then rewinds, and the re-executed load takes the logged value.
+
+WAIT ends in ``ERR_CKPT_RESTORE`` in two cases. With the loads busy it gives up after
+255 + 5 x T cycles, where T is ``AHB_TIMEOUT`` or 65,536 when the timeout is off, and the
+detail is all ones. At the reset value of 256 that is 1,535 cycles. With the loads idle and a
+repair still pending it gives up once it has lasted 255 cycles, and the detail is 0x0004_0000
+plus the checkpoint tag. The limit is read from the live register each cycle and compared with
+"at least", so a lower value written during the wait ends it at once. The busy case needs a
+subordinate that holds a data phase past its timeout (the manager then lets transfers finish
+silently, and a read not yet taken waits for them), a transfer longer than 65,536 cycles with
+the timeout off, or a TCM that never answers. A hung AHB memory subordinate with no timeout set
+does not end here, because AHB memory loads are not waited for. The rollback goes ahead, the
 re-executed program waits for the owed read, and the watchdog ends the run.
+
+A whole rollback, from its request to ``rollback_done_o``, takes at most 5 x T + 518 cycles:
+the first WAIT, the three cycles to RESTORE, a second WAIT of at most 255 cycles after a failed
+check, and the last steps. The safety manager's time-out of 2,048 + 5 x T cycles lies above it
+(*Safety manager*, "Escalation ladder").
 
 The repair is held off from the cycle in which a restore goes out until ``rollback_done_o``.
 The main core, the reload and the checker read the bus at different edges, and the data must
@@ -422,7 +466,9 @@ Where requests meet
    * - Verified-copy injection and a commit in the same cycle
      - The commit takes the copy without the flip, as for an upset of the stored copy.
    * - Single error in the epoch checkpoint
-     - Corrected two cycles after it shows, one ``ERR_CKPT_WALK`` (log class). No close.
+     - The first one of an entry after a commit is corrected two cycles after it shows, with one
+       ``ERR_CKPT_WALK`` (log class) and no close. A second one in the same entry before the
+       next commit loses the checkpoint, as below.
    * - Commit in the cycle the repair picks an entry
      - The repair decodes the fresh entry and finds nothing. No write and no report.
    * - Commit in the cycle of a repair write
@@ -476,7 +522,7 @@ carries a parity bit instead, tested as it leaves the comparator.
        ``ERR_RESIDUE``, ``ERR_RETRY_LIMIT`` and ``ERR_VCOPY_PARITY``
      - Triplicated (``u_control``)
    * - ``dor_rollback_ctrl``
-     - state, wait count, valid bit of ``ERR_CKPT_RESTORE``
+     - state, wait count (19 bits), valid bit of ``ERR_CKPT_RESTORE``
      - Triplicated (``u_state``, ``u_wait``, ``u_restore_valid``)
    * - ``dor_checkpoint``
      - registered source check of the restore, lost checkpoint, valid bit of ``ERR_CKPT_WALK``,
@@ -600,7 +646,8 @@ Ports
      - ckpt_inj_t
      - ``entry`` 0 to 30 for x1 to x31, 31 for the PC, 32 to 49 for the CSR words.
        ``bit_index`` bit 5 set targets the verified copy, clear the epoch checkpoint, and
-       bits 4:0 pick a data bit. A checkpoint injection is corrected in place. An injection into
+       bits 4:0 pick a data bit. A checkpoint injection is repaired as an upset is, so a second
+       one into the same entry before the next commit loses the checkpoint. An injection into
        the verified copy's count words (32 and 33) flips all three copies of the count, which is
        seen only until the next count step encodes the words again.
    * - ``flush_o``, ``restart_o``

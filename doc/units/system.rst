@@ -7,7 +7,8 @@ register block (``dor_sys_regs``), the reset generator (``dor_rst_gen``) and the
 synchronizer wrapper (``dor_sync``) with its voted form (``dor_sync_tmr``). All three register
 blocks are targets of the register fabric, run on the synchronized power-on reset and answer
 every request exactly one cycle after it. Only the low 12 bits of the offset are decoded, an offset that is not listed is answered with
-an error and has no effect, writes honour the byte strobes, and no read has a side effect. The
+an error and has no effect, a write to a read-only register is ignored with no error, writes
+honour the byte strobes, and no read has a side effect. The
 last point matters because the core's device loads are logged and replayed after a rollback.
 
 Interrupt controller
@@ -17,6 +18,11 @@ The VIC has 32 sources. Sources 0 to 15 are internal (0 control tick, 1 sensor s
 2 star-tracker frame, 3 actuator frame done, 4 safety event, 5 AHB store error, 6 to 15
 reserved) and sources 16 to 31 are ``irq_i[15:0]``, synchronized in the top. Each source has an
 enable bit, a 3-bit priority (7 is the highest) and a type, edge or level.
+
+The reserved sources 6 to 15 are never pending. The VIC drops their inputs, their ``PEND_SET``
+bits and any entry bundle that names them, so ``PENDING``, ``RAW`` and ``ACTIVE`` never show
+them, whatever their type. Their ``ENABLE``, ``TYPE`` and ``PRIO`` bits read back as written and
+have no effect, so software may write whole words without masking them.
 
 An edge source becomes pending on a rising input and stays pending until the verified retire
 bundle of its interrupt entry arrives on ``vret_i`` (``cls == CLS_IRQ`` with its ``irq_id``). The
@@ -69,7 +75,9 @@ set. A ``PEND_SET`` bit and a rise of the same source in one cycle are one reque
 a handler that sets its own source's bit gets a second entry, but only after the release that
 confirms the first, a few cycles after the entry was verified. A rollback in between re-takes
 the first entry and still gives the second. On a level source a ``PEND_SET`` bit sets the
-pending bit at once.
+pending bit at once. The bit then stays set, whatever the input, until the entry is verified or
+``PEND_CLR`` clears it. A change of ``TYPE`` keeps a pending bit, so a bit pended while the
+source was edge stays pending after it becomes level, even with its input low.
 
 In every cycle the VIC picks the enabled pending source with the highest priority, the lowest
 index winning a tie, and registers it for ``irq_o``. The choice is made from the register values
@@ -387,7 +395,7 @@ counters and status are not protected.
      - STATUS
      - 3:0
      - RO
-     - 0
+     - 0x2
      - bit 0 safe mode, bit 1 core complex in reset, bit 2 fault summary, bit 3 a retry or
        rollback is in progress
    * - 0x010
@@ -419,7 +427,8 @@ counters and status are not protected.
      - 15:0
      - RW
      - 256
-     - AHB data-phase timeout in cycles
+     - AHB data-phase timeout in cycles, 0 off. It also sets the rollback's wait for a device
+       read (*Lockstep comparator and recovery*, "Rollback")
    * - 0x024
      - RUN
      - 0
@@ -658,6 +667,10 @@ after its request.
        the again bit is set and before a re-taken entry, each followed by a rollback or a
        release. A rise in the cycle of a ``PEND_CLR``, and ``PEND_SET`` of a level source in
        the acknowledge cycle
+   * - ``vic_reserved``
+     - sources 6 to 15 with ``PEND_SET`` bits, rising and high inputs as edge and level sources,
+       type changes, and entry bundles followed by a release or a rollback: ``PENDING``,
+       ``RAW`` and ``ACTIVE`` stay zero
    * - ``vic_upset``
      - every bit of one copy of the triplicated state flipped in each cycle of the rollback
        test in turn, with ``irq_o`` and the register responses equal to the run without an

@@ -15,6 +15,7 @@ package dor_pkg;
   localparam int unsigned NumIrq = 32;
   localparam int unsigned NumExtIrq = 16;
   localparam int unsigned IrqIdW = 5;
+  localparam logic [NumIrq-1:0] IrqReserved = 32'h0000_FFC0;  // VIC sources 6 to 15
   localparam int unsigned TcmWordW = 39;
   localparam int unsigned TcmEccW = 7;
   localparam int unsigned TimeW = 32;
@@ -337,14 +338,17 @@ package dor_pkg;
     tag_t tag;       // first tag to be executed again
   } rewind_t;
 
+  // SYS.AHB_TIMEOUT, in cycles of one data phase
+  localparam int unsigned AhbTimeoutW = 16;
+
   // Configuration from the system register block
   typedef struct packed {
-    logic        core_run;           // the core complex leaves reset once the host sets this
-    logic        ckpt_enable;
-    logic [4:0]  sb_watermark;
+    logic core_run;  // the core complex leaves reset once the host sets this
+    logic ckpt_enable;
+    logic [4:0] sb_watermark;
     logic [15:0] itcm_scrub_period;
     logic [15:0] dtcm_scrub_period;
-    logic [15:0] ahb_timeout;
+    logic [AhbTimeoutW-1:0] ahb_timeout;
   } sys_cfg_t;
 
   // Units whose triplicated registers report copy mismatches to the system registers

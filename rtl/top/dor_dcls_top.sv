@@ -218,6 +218,8 @@ module dor_dcls_top
     .m_out_i       (main_out),
     .c_out_i       (checker_out),
     .inj_i         (inj.comparator),
+    .restore_tag_i (restore.tag),
+    .restore_pc_i  (restore.pc),
     .m_sig_i       (main_sig),
     .c_sig_i       (checker_sig),
     .vret_o        (vret),
@@ -247,6 +249,7 @@ module dor_dcls_top
   logic           replay_active;
   logic           retry_held;
   logic           ckpt_switch_hold;
+  logic           device_hold;
   logic           released;
   logic     [4:0] released_pending;
   tcm_req_t       itcm_load_req;
@@ -288,6 +291,7 @@ module dor_dcls_top
     .rewind_i          (rewind),
     .core_reset_req_i  (core_hold),
     .ckpt_switch_hold_i(ckpt_switch_hold),
+    .device_hold_i     (device_hold),
     .cfg_i             (sys_cfg),
     .all_verified_o    (all_verified),
     .drained_o         (drained),
@@ -340,6 +344,7 @@ module dor_dcls_top
     .commit_ready_i    (commit_ready),
     .ckpt_valid_i      (ckpt_valid),
     .loads_idle_i      (loads_idle),
+    .ahb_timeout_i     (sys_cfg.ahb_timeout),
     .all_verified_i    (all_verified),
     .m_csr_i           (main_out.csr),
     .c_csr_i           (checker_out.csr),
@@ -624,6 +629,7 @@ module dor_dcls_top
     .rollback_req_o    (rollback_req),
     .core_reset_req_o  (core_reset_req),
     .ckpt_switch_hold_o(ckpt_switch_hold),
+    .device_hold_o     (device_hold),
     .safe_mode_o       (safe_mode),
     .fault_o           (fault),
     .inj_o             (inj),
