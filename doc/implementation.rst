@@ -8,13 +8,14 @@ at both corners. Both TCMs are built from the PDK's SRAM macros ``RM_IHPSG13_1P_
 when ``SYNTHESIS`` is defined. The README in ``tools/`` lists the tool behind each step and its
 version.
 
-Sign-off of this release ran on ``ab88895``, the first commit that times the reset release of
-every unit (section "Constraints"). Its RTL is that of ``2d3969c``. On ``ab88895`` every unit of
-both builds was synthesized, laid out and proved, both the synthesized and the routed netlist,
-both whole tops were synthesized with the copy check, and every gate-level test was run on both
-netlists. The constraints of the whole tops did not change, and their figures are the same as on
-``2d3969c``. The whole tops and the gate-level tests were also run on ``2d3969c`` and
-``4ee498f``, and all of them passed there too.
+Sign-off of this release ran on ``0c0c390``, the first commit with both the timed reset release
+of every unit (section "Constraints") and the RTL of the VIC, lockstep, recovery, epoch and
+safety changes. There the lockstep, recovery, epoch and safety units of both builds were
+synthesized, laid out and proved, both the synthesized and the routed netlist, both whole tops
+were synthesized with the copy check, and every gate-level test was run on both netlists. The
+core, TCM, sensor and actuator units were laid out and proved on ``ab88895``, and their netlists
+on ``0c0c390`` are the same files, byte for byte. The whole tops and the gate-level tests were
+also run on ``ab88895``, ``2d3969c`` and ``4ee498f``, and all of them passed there too.
 
 Synthesis
 ---------
@@ -95,9 +96,10 @@ Whole top
 ~~~~~~~~~
 
 The figures below were taken with ``make synth`` and ``make synth BUILD=small`` on commit
-``2d3969c``, this release's RTL, and once before on ``4ee498f``. On ``ab88895`` both tops gave
-the figures of ``2d3969c`` again. Both tops meet 64 MHz by the
-layout estimate on both commits, and synthesis did not relax the clock. Synthesis uses time left
+``0c0c390``, this release's RTL, and before on ``2d3969c`` and ``4ee498f``. On ``ab88895``,
+which changes only the constraints of the units, both tops gave the figures of ``2d3969c``.
+Both tops meet 64 MHz by the layout estimate on every commit, and synthesis did not relax the
+clock. Synthesis uses time left
 over to save area, so the estimated slack of a top stays small. The netlist slack is taken with an
 ideal clock and fan-out wires and is not a sign-off figure. Each run took two to five minutes with
 three threads.
@@ -112,6 +114,18 @@ three threads.
      - Area (um2, with macros)
      - Estimated slack (ns)
      - Netlist slack (ns)
+   * - large (``0c0c390``)
+     - 329,315
+     - 52,270
+     - 10,084,174
+     - 0.15
+     - -3.75
+   * - small (``0c0c390``)
+     - 248,845
+     - 40,234
+     - 6,372,012
+     - 0.44
+     - -4.29
    * - large (``2d3969c``)
      - 328,737
      - 52,152
@@ -136,6 +150,11 @@ three threads.
      - 6,346,484
      - 0.39
      - -4.99
+
+On ``0c0c390`` the latest path of each top still runs from the data router's head pointer into
+the main core's writeback (0.154 ns large, 0.437 ns small by the estimate), and the worst path
+of the limiter group has -3.75 ns (large) and -1.98 ns (small) with the netlist timing. The
+rest of this section gives the figures of ``2d3969c``, which were not taken again.
 
 The estimate reports the four latest register-to-register paths of each top of ``2d3969c``:
 
@@ -258,7 +277,8 @@ Units
 ~~~~~
 
 Every unit by its own run, with the same constraints. The figures are those of the synthesis
-that ``make equiv`` runs, on ``ab88895``. For every unit its netlist is the same file, byte for
+that ``make equiv`` runs, on ``0c0c390`` for the lockstep, recovery, epoch and safety units and
+on ``ab88895`` for the others. For every unit its netlist is the same file, byte for
 byte, as that of ``make synth-<unit>`` on the same commit, which layout takes. Area is in square
 micrometres and includes the SRAM macros.
 
@@ -279,23 +299,23 @@ micrometres and includes the SRAM macros.
      - 0.03
      - -0.93
    * - ``dor_lockstep``
-     - 5,834
-     - 2,451
-     - 158,446
-     - 0.01
-     - -0.57
+     - 6,443
+     - 2,516
+     - 166,319
+     - 0.06
+     - -0.58
    * - ``dor_recovery_unit``
-     - 48,371
-     - 4,532
-     - 670,641
-     - 0.22
-     - -2.31
+     - 49,228
+     - 4,565
+     - 675,461
+     - 0.13
+     - -1.49
    * - ``dor_epoch_unit``
-     - 49,131
+     - 49,204
      - 9,294
-     - 829,349
-     - 0.03
-     - -1.06
+     - 830,038
+     - 0.14
+     - -0.87
    * - ``dor_tcm`` (64 KiB, six macros)
      - 3,510
      - 616
@@ -303,11 +323,11 @@ micrometres and includes the SRAM macros.
      - 0.10
      - -0.06
    * - ``dor_safety_unit``
-     - 51,284
-     - 11,339
-     - 932,428
-     - 0.21
-     - -1.22
+     - 51,913
+     - 11,360
+     - 934,690
+     - 0.15
+     - -2.25
    * - ``dor_sensor_unit``
      - 49,812
      - 10,119
@@ -338,23 +358,23 @@ micrometres and includes the SRAM macros.
      - 0.15
      - -0.95
    * - ``dor_lockstep`` (no comparator)
-     - 1,479
+     - 1,477
      - 345
-     - 29,159
-     - 3.70
-     - 4.43
+     - 29,144
+     - 3.67
+     - 4.53
    * - ``dor_recovery_unit``
-     - 48,371
-     - 4,532
-     - 670,641
-     - 0.22
-     - -2.31
+     - 49,228
+     - 4,565
+     - 675,461
+     - 0.13
+     - -1.49
    * - ``dor_epoch_unit``
-     - 49,189
+     - 49,445
      - 9,294
-     - 829,954
+     - 830,579
      - 0.17
-     - -0.94
+     - -1.10
    * - ``dor_tcm`` (32 KiB, three macros)
      - 3,380
      - 607
@@ -362,11 +382,11 @@ micrometres and includes the SRAM macros.
      - 0.08
      - 0.08
    * - ``dor_safety_unit``
-     - 51,510
-     - 11,339
-     - 931,164
+     - 51,873
+     - 11,360
+     - 935,507
      - 0.13
-     - -1.15
+     - -2.10
    * - ``dor_sensor_unit``
      - 25,962
      - 5,487
@@ -428,7 +448,8 @@ The unit rows below were counted on ``e78890c`` (lockstep and recovery units) an
 Its triplicated bus data registers (two instances, 64 bits) and the data router's state of voided
 reads (two instances, 43 bits) add four instances and 107 bits to each top. On ``4ee498f``
 the check found every copy of 319 instances and 7,413 bits (large) and 234 and 5,679 (small).
-Both voters keep their three pair terms in both tops on both commits.
+On ``0c0c390`` it found every copy of 323 instances and 7,549 bits (large) and 238 and 5,804
+(small). Both voters keep their three pair terms in both tops on every commit.
 
 .. list-table::
    :header-rows: 1
@@ -603,12 +624,13 @@ corner, or when a line of the report cannot be read. A net counts as routed when
 gives it wiring, and every net with two or more pins is counted. An unrouted net or a router
 DRC violation fails the layout too.
 
-The tables below were taken with ``make pnr-<unit>`` and ``make pnr-<unit> BUILD=small`` on
-``ab88895``, the first commit with the timed reset release. Every one of these sixteen layouts
-routes every net, with no router DRC violation and no antenna violation, and meets setup and hold
-in both path groups at both corners. In the ``clk`` group the worst setup slack is 0.170 ns
-(``dor_epoch_unit``, small, slow corner) and the worst hold slack 0.140 ns (``dor_core``, large,
-fast corner).
+The tables below were taken with ``make pnr-<unit>`` and ``make pnr-<unit> BUILD=small``, on
+``0c0c390`` for the lockstep, recovery, epoch and safety units and on ``ab88895`` for the core,
+TCM, sensor and actuator units. The netlists of the last four on ``0c0c390`` are the same files,
+byte for byte, as those laid out. Every one of these sixteen layouts routes every net, with no
+router DRC violation and no antenna violation, and meets setup and hold in both path groups at
+both corners. In the ``clk`` group the worst setup slack is 0.366 ns (``dor_epoch_unit``, large,
+slow corner) and the worst hold slack 0.140 ns (``dor_core``, large, fast corner).
 
 .. list-table::
    :header-rows: 1
@@ -635,35 +657,35 @@ fast corner).
      - 1.951
      - 0.140
    * - ``dor_lockstep``
-     - 11,444
-     - 228,754
-     - 394,559
-     - 13,290 of 13,290
+     - 12,144
+     - 237,763
+     - 413,937
+     - 14,044 of 14,044
      - 0
-     - 2.202
-     - 0.171
-     - 6.406
+     - 0.962
+     - 0.175
+     - 5.910
      - 0.186
    * - ``dor_recovery_unit``
-     - 58,646
-     - 745,285
-     - 1,674,180
-     - 59,357 of 59,357
+     - 59,387
+     - 753,511
+     - 1,684,670
+     - 60,118 of 60,118
      - 0
-     - 0.862
-     - 0.425
-     - 2.064
-     - 0.187
+     - 0.925
+     - 0.458
+     - 2.080
+     - 0.183
    * - ``dor_epoch_unit``
-     - 60,864
-     - 960,257
-     - 2,068,420
-     - 61,147 of 61,147
+     - 60,423
+     - 956,719
+     - 2,069,110
+     - 60,711 of 60,711
      - 0
-     - 0.705
-     - 0.337
-     - 2.009
-     - 0.177
+     - 0.366
+     - 0.388
+     - 1.846
+     - 0.181
    * - ``dor_tcm`` (64 KiB)
      - 4,916
      - 71,945
@@ -675,15 +697,15 @@ fast corner).
      - 2.047
      - 0.190
    * - ``dor_safety_unit``
-     - 69,755
-     - 1,150,810
-     - 2,325,960
-     - 70,447 of 70,447
+     - 70,886
+     - 1,155,900
+     - 2,333,930
+     - 71,607 of 71,607
      - 0
-     - 2.483
-     - 0.361
-     - 2.712
-     - 0.184
+     - 1.857
+     - 0.266
+     - 2.445
+     - 0.178
    * - ``dor_sensor_unit``
      - 59,775
      - 992,909
@@ -730,35 +752,35 @@ fast corner).
      - 1.945
      - 0.153
    * - ``dor_lockstep`` (no comparator)
-     - 2,333
-     - 36,186
+     - 2,283
+     - 35,816
      - 289,593
-     - 2,541 of 2,541
+     - 2,491 of 2,491
      - 0
-     - 5.128
-     - 0.258
-     - 7.528
-     - 0.201
+     - 5.264
+     - 0.232
+     - 7.570
+     - 0.200
    * - ``dor_recovery_unit``
-     - 57,240
-     - 736,109
-     - 1,674,180
-     - 57,950 of 57,950
+     - 60,287
+     - 760,528
+     - 1,684,670
+     - 61,018 of 61,018
      - 0
-     - 0.823
-     - 0.488
-     - 2.038
-     - 0.173
+     - 0.631
+     - 0.459
+     - 1.961
+     - 0.163
    * - ``dor_epoch_unit``
-     - 60,910
-     - 960,326
-     - 2,069,110
-     - 61,190 of 61,190
+     - 61,235
+     - 962,494
+     - 2,069,790
+     - 61,518 of 61,518
      - 0
-     - 0.170
-     - 0.331
-     - 1.791
-     - 0.170
+     - 0.616
+     - 0.389
+     - 1.953
+     - 0.183
    * - ``dor_tcm`` (32 KiB)
      - 4,404
      - 67,880
@@ -770,15 +792,15 @@ fast corner).
      - 2.151
      - 0.153
    * - ``dor_safety_unit``
-     - 71,086
-     - 1,153,270
-     - 2,323,760
-     - 71,771 of 71,771
+     - 70,760
+     - 1,155,460
+     - 2,335,390
+     - 71,466 of 71,466
      - 0
-     - 1.849
-     - 0.337
-     - 2.442
-     - 0.184
+     - 1.778
+     - 0.272
+     - 2.414
+     - 0.193
    * - ``dor_sensor_unit``
      - 31,362
      - 529,266
@@ -801,10 +823,10 @@ fast corner).
      - 0.193
 
 The ``asynchronous`` group holds the recovery (setup) and removal (hold) checks from ``rst_ni``
-to the reset pins of every flop. Its worst recovery slack is 2.580 ns (``dor_recovery_unit``,
-large, slow corner) and its worst removal slack 0.219 ns (``dor_actuator_unit``, small, slow
+to the reset pins of every flop. Its worst recovery slack is 1.012 ns (``dor_recovery_unit``,
+small, slow corner) and its worst removal slack 0.219 ns (``dor_actuator_unit``, small, slow
 corner). The router buffers the reset net like any other timed net, so a recovery path runs
-through 10 to 31 cells of its tree.
+through 10 to 45 cells of its tree.
 
 .. list-table::
    :header-rows: 1
@@ -829,32 +851,32 @@ through 10 to 31 cells of its tree.
      - 7.649
      - 0.362
    * - ``dor_lockstep``
-     - 5.425
-     - 0.459
-     - 7.690
-     - 0.316
-     - 7.040
-     - 0.478
-     - 8.333
-     - 0.314
+     - 4.601
+     - 0.868
+     - 7.370
+     - 0.480
+     - 7.106
+     - 0.409
+     - 8.352
+     - 0.298
    * - ``dor_recovery_unit``
-     - 2.580
-     - 0.578
-     - 6.549
-     - 0.345
-     - 2.926
-     - 0.516
-     - 6.744
-     - 0.325
+     - 2.808
+     - 0.562
+     - 6.677
+     - 0.329
+     - 1.012
+     - 0.513
+     - 5.976
+     - 0.309
    * - ``dor_epoch_unit``
-     - 4.564
-     - 0.484
-     - 7.366
-     - 0.301
-     - 5.262
-     - 0.427
-     - 7.637
-     - 0.278
+     - 4.182
+     - 0.699
+     - 7.179
+     - 0.408
+     - 4.709
+     - 0.469
+     - 7.414
+     - 0.307
    * - ``dor_tcm``
      - 4.572
      - 0.241
@@ -865,14 +887,14 @@ through 10 to 31 cells of its tree.
      - 8.083
      - 0.235
    * - ``dor_safety_unit``
-     - 5.308
-     - 0.600
-     - 7.665
-     - 0.354
-     - 4.446
-     - 0.613
-     - 7.316
-     - 0.365
+     - 4.982
+     - 0.517
+     - 7.540
+     - 0.323
+     - 5.406
+     - 0.431
+     - 7.698
+     - 0.285
    * - ``dor_sensor_unit``
      - 3.921
      - 0.438
@@ -926,35 +948,35 @@ than the top's paths.
      - 51
      - 1.633
    * - ``dor_lockstep``
-     - ``m_out_i[738]``
-     - ``gen_lockstep.pend_tag_q[7]``
-     - 50
-     - 2.202
-   * - ``dor_lockstep``, register to register
-     - ``gen_lockstep.u_control.copy_a_q[30]``
-     - ``gen_lockstep.pend_tag_q[7]``
+     - ``c_out_i[743]``
+     - ``gen_lockstep.pend_tag_q[1]``
      - 51
-     - 6.443
+     - 0.962
+   * - ``dor_lockstep``, register to register
+     - ``gen_lockstep.u_control.copy_a_q[28]``
+     - ``gen_lockstep.pend_tag_q[1]``
+     - 60
+     - 5.055
    * - ``dor_recovery_unit``
-     - ``flag_i[5]``
+     - ``flag_i[0]``
      - ``flush_o``
      - 12
-     - 0.862
+     - 0.925
    * - ``dor_recovery_unit``, register to register
-     - ``u_checkpoint.vcopy_q[99]``
+     - ``u_checkpoint.vcopy_q[548]``
      - ``u_checkpoint.found_parity_q``
-     - 36
-     - 1.210
+     - 38
+     - 2.157
    * - ``dor_epoch_unit``
-     - ``vret_i[184]``
-     - ``commit_o[9]``
-     - 17
-     - 0.705
+     - ``dreq_i[65]``
+     - ``dreq_ready_o``
+     - 15
+     - 0.366
    * - ``dor_epoch_unit``, register to register
-     - ``u_io_log.u_replay.copy_b_q[3]``
-     - ``u_epoch_ctrl.u_closed.copy_a_q[2]``
-     - 76
-     - 0.938
+     - ``u_io_log.u_replay.copy_c_q[4]``
+     - ``u_epoch_ctrl.u_closed.copy_c_q[31]``
+     - 72
+     - 0.479
    * - ``dor_tcm`` (64 KiB)
      - ``scrub_period_i[0]``
      - ``fetch_ready_o``
@@ -968,13 +990,13 @@ than the top's paths.
    * - ``dor_safety_unit``
      - ``ckpt_valid_i``
      - ``irq_hold_o``
-     - 3
-     - 2.483
+     - 4
+     - 1.857
    * - ``dor_safety_unit``, register to register
-     - ``u_collect.u_held.copy_a_q[5]``
-     - ``u_collect.log_detail_word_q[21]``
-     - 25
-     - 5.776
+     - ``u_escalation.u_state.copy_b_q[77]``
+     - ``u_deadline.cycles_q[31]``
+     - 43
+     - 5.801
    * - ``dor_sensor_unit``
      - ``reg_req_i[47]``
      - ``u_regs.u_reg_rsp.u_rsp.copy_a_q[0]``
@@ -1017,34 +1039,34 @@ than the top's paths.
      - 1.905
    * - ``dor_lockstep`` (no comparator)
      - ``m_out_i[737]``
-     - ``gen_single.flag_pc_q[4]``
-     - 24
-     - 5.128
+     - ``gen_single.flag_pc_q[13]``
+     - 26
+     - 5.264
    * - ``dor_lockstep`` (no comparator), register to register
-     - ``gen_single.vret_q[10]``
-     - ``gen_single.flag_pc_q[4]``
-     - 19
-     - 10.189
+     - ``gen_single.vret_q[180]``
+     - ``gen_single.flag_pc_q[13]``
+     - 21
+     - 10.174
    * - ``dor_recovery_unit``
-     - ``flag_i[3]``
+     - ``flag_i[2]``
      - ``flush_o``
-     - 10
-     - 0.823
+     - 12
+     - 0.631
    * - ``dor_recovery_unit``, register to register
-     - ``u_checkpoint.repair_entry_q[3]``
-     - ``u_checkpoint.ckpt_q[1095]``
-     - 43
-     - 1.717
+     - ``u_checkpoint.vcopy_q[547]``
+     - ``u_checkpoint.found_parity_q``
+     - 40
+     - 1.431
    * - ``dor_epoch_unit``
-     - ``ahb_rsp_i[33]``
-     - ``drsp_o[34]``
-     - 9
-     - 0.170
+     - ``dreq_i[70]``
+     - ``dreq_ready_o``
+     - 13
+     - 0.616
    * - ``dor_epoch_unit``, register to register
-     - ``u_io_log.u_replay.copy_c_q[4]``
-     - ``u_epoch_ctrl.u_closed.copy_a_q[4]``
-     - 66
-     - 0.679
+     - ``u_io_log.u_replay.copy_c_q[3]``
+     - ``u_epoch_ctrl.u_closed.copy_c_q[4]``
+     - 74
+     - 0.946
    * - ``dor_tcm`` (32 KiB)
      - ``scrub_period_i[1]``
      - ``apb_ready_o``
@@ -1058,13 +1080,13 @@ than the top's paths.
    * - ``dor_safety_unit``
      - ``ckpt_valid_i``
      - ``irq_hold_o``
-     - 4
-     - 1.849
+     - 5
+     - 1.778
    * - ``dor_safety_unit``, register to register
-     - ``u_collect.u_held.copy_b_q[3]``
-     - ``u_collect.held_class_word_q[898]``
-     - 30
-     - 5.821
+     - ``u_collect.u_held.copy_c_q[0]``
+     - ``u_collect.log_detail_word_q[7]``
+     - 26
+     - 5.675
    * - ``dor_sensor_unit``
      - ``gen_spi[0].u_spi.u_cfg.copy_a_q[3]``
      - ``gen_spi[0].u_chan.u_health.copy_a_q[31]``
@@ -1145,8 +1167,9 @@ netlist.
      - proved
      - proved
 
-Every proof ran on ``ab88895`` (``make equiv-<unit>`` and ``make equiv-routed-<unit>``, each in
-both builds), and every one of these 32 proofs ended with exit 0. Each took under two minutes on
+The proofs of the lockstep, recovery, epoch and safety units ran on ``0c0c390`` and those of the
+other units on ``ab88895`` (``make equiv-<unit>`` and ``make equiv-routed-<unit>``, each in both
+builds). Every one of these 32 proofs ended with exit 0. Each took under two minutes on
 three cores, most of it in synthesis.
 
 Gate-level simulation
@@ -1182,16 +1205,16 @@ the H-bridge gates, and ``safe_mode_o``, ``core_reset_o`` and ``fault_o``.
        200 cycles, with every wheel inhibited, every gate low, the wheel lines idle when it
        rises and the core complex in reset two cycles later, and no wheel frame may carry a bad
        CRC.
-     - passed, large and small (``ab88895``, ``2d3969c`` and ``4ee498f``), safe mode 6 cycles after the
-       request
+     - passed, large and small (``0c0c390``, ``ab88895``, ``2d3969c`` and ``4ee498f``), safe
+       mode 6 cycles after the request
    * - ``isa_alu``, ``isa_muldiv``, ``isa_branch``, ``isa_mem``, ``isa_rvc``, ``exc_traps``
      - The self-checking ISA programs must write the pass value to the mailbox.
-     - all six passed, large and small (``ab88895``, ``2d3969c`` and ``4ee498f``)
+     - all six passed, large and small (``0c0c390``, ``ab88895``, ``2d3969c`` and ``4ee498f``)
 
 The simulator read the kit's SRAM models, not the project's behavioural model. Each test took under
 a minute with three threads. 137 output bits of the large build (115 of the small) were unknown
 before the reset, and none was unknown at any sample after its release, over 9,068 to 16,751
-cycles per test. Each test ran the same number of cycles on all three commits.
+cycles per test on every commit.
 
 What was not run
 ----------------
