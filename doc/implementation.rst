@@ -8,15 +8,14 @@ at both corners. Both TCMs are built from the PDK's SRAM macros ``RM_IHPSG13_1P_
 when ``SYNTHESIS`` is defined. The README in ``tools/`` lists the tool behind each step and its
 version.
 
-Sign-off of this release ran on two commits. The actuator, safety, sensor, TCM, lockstep and core
-units of both builds were synthesized, laid out and proved, both the synthesized and the routed
-netlist, on commit ``4ee498f``. Their RTL, their parameters and the layout set-up are the same on
-``2d3969c``, which changes only the epoch unit's data router and the data registers of the AHB
-manager and the APB subordinate. On ``2d3969c`` both whole tops were synthesized with the copy
-check, the epoch and recovery units of both builds were synthesized, laid out and proved, and
-every gate-level test was run on both netlists. The whole tops, the proofs of the epoch and
-recovery units' synthesized netlists and the gate-level tests were also run on ``4ee498f``, and
-all of them passed there too.
+Sign-off of this release ran on ``0c0c390``, the first commit with both the timed reset release
+of every unit (section "Constraints") and the RTL of the VIC, lockstep, recovery, epoch and
+safety changes. There the lockstep, recovery, epoch and safety units of both builds were
+synthesized, laid out and proved, both the synthesized and the routed netlist, both whole tops
+were synthesized with the copy check, and every gate-level test was run on both netlists. The
+core, TCM, sensor and actuator units were laid out and proved on ``ab88895``, and their netlists
+on ``0c0c390`` are the same files, byte for byte. The whole tops and the gate-level tests were
+also run on ``ab88895``, ``2d3969c`` and ``4ee498f``, and all of them passed there too.
 
 Synthesis
 ---------
@@ -60,16 +59,21 @@ Constraints
 All runs read one constraint file, ``syn/dor_dcls_top.sdc``. It sets the 15.625 ns clock with
 0.25 ns of uncertainty, gives every input and output other than the clock a maximum external
 delay of 40 % of the period (6.25 ns) and a separate minimum of 0.5 ns, loads every output with
-20 fF and drives every data input from ``sg13g2_buf_4``. The only timing exception is a false
-path from ``rst_ni``. The reset input is asynchronous and is synchronized inside the block, so
-its release is timed from the synchronizer onwards and the pin itself has no timed path.
+20 fF and drives every data input from ``sg13g2_buf_4``.
 
-Unit runs apply the same file to the unit's own ports. A unit port is therefore given 40 % of
-the period outside the unit, whatever sits behind it at the top level. This is pessimistic where
-the neighbour drives or samples the port from a register, and it cannot see a path that runs
-combinationally through two units. Those paths are timed only by the top-level run. The same
-holds for reset release: a unit's reset port is false, so the recovery checks from the reset
-synchronizer and from the core complex's registered reset are timed only in the top.
+The reset input is treated by design name. In ``dor_dcls_top``, ``rst_ni`` only feeds the reset
+synchronizers of ``dor_rst_gen``, so it is the one false path of the file, and the release is
+timed from the synchronizer registers onwards. A unit's ``rst_ni`` is driven at the top from a
+register, either the synchronized power-on reset or the voted core-complex reset that the
+escalation ladder and the watchdog assert and release while the clock runs. A unit run
+therefore gives ``rst_ni`` the same budget as a data input (6.25 ns late, 0.5 ns early, driven
+from ``sg13g2_buf_4``), and every recovery and removal check behind it is timed. These checks
+form the ``asynchronous`` path group of the layout summary, next to ``clk``.
+
+Unit runs apply the same budget to every port of the unit. A unit port is therefore given 40 %
+of the period outside the unit, whatever sits behind it at the top level. This is pessimistic
+where the neighbour drives or samples the port from a register, and it cannot see a path that
+runs combinationally through two units. Those paths are timed only by the top-level run.
 
 Reading the slack figures
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -83,8 +87,8 @@ Synthesis gives two setup figures, and they differ a lot on large blocks.
   is pessimistic. On the large top of ``2d3969c`` it reports -4.99 ns inside the checker core,
   from its writeback stage into its CSR state (``u_wb.discard_q[0]`` to ``u_csr.state_q[63]``,
   55 cells). On the small top it reports -4.65 ns inside the main core's CSR state
-  (``state_q[0]`` to ``state_q[63]``, 55 cells). The core's layout meets setup with 0.48 ns
-  (large) and 0.55 ns (small) to spare.
+  (``state_q[0]`` to ``state_q[63]``, 55 cells). The core's layout meets setup with 0.54 ns
+  (large) and 0.53 ns (small) to spare.
 
 Layout (below) is the sign-off figure.
 
@@ -92,8 +96,10 @@ Whole top
 ~~~~~~~~~
 
 The figures below were taken with ``make synth`` and ``make synth BUILD=small`` on commit
-``2d3969c``, this release's RTL, and once before on ``4ee498f``. Both tops meet 64 MHz by the
-layout estimate on both commits, and synthesis did not relax the clock. Synthesis uses time left
+``0c0c390``, this release's RTL, and before on ``2d3969c`` and ``4ee498f``. On ``ab88895``,
+which changes only the constraints of the units, both tops gave the figures of ``2d3969c``.
+Both tops meet 64 MHz by the layout estimate on every commit, and synthesis did not relax the
+clock. Synthesis uses time left
 over to save area, so the estimated slack of a top stays small. The netlist slack is taken with an
 ideal clock and fan-out wires and is not a sign-off figure. Each run took two to five minutes with
 three threads.
@@ -108,6 +114,18 @@ three threads.
      - Area (um2, with macros)
      - Estimated slack (ns)
      - Netlist slack (ns)
+   * - large (``0c0c390``)
+     - 329,315
+     - 52,270
+     - 10,084,174
+     - 0.15
+     - -3.75
+   * - small (``0c0c390``)
+     - 248,845
+     - 40,234
+     - 6,372,012
+     - 0.44
+     - -4.29
    * - large (``2d3969c``)
      - 328,737
      - 52,152
@@ -132,6 +150,11 @@ three threads.
      - 6,346,484
      - 0.39
      - -4.99
+
+On ``0c0c390`` the latest path of each top still runs from the data router's head pointer into
+the main core's writeback (0.154 ns large, 0.437 ns small by the estimate), and the worst path
+of the limiter group has -3.75 ns (large) and -1.98 ns (small) with the netlist timing. The
+rest of this section gives the figures of ``2d3969c``, which were not taken again.
 
 The estimate reports the four latest register-to-register paths of each top of ``2d3969c``:
 
@@ -254,10 +277,10 @@ Units
 ~~~~~
 
 Every unit by its own run, with the same constraints. The figures are those of the synthesis
-that ``make equiv`` runs, on ``4ee498f`` and for the epoch unit on ``2d3969c``. For every unit
-laid out its netlist is the same file, byte for byte, as that of ``make synth-<unit>`` on the
-same commit, which layout takes. The recovery unit's netlist is the same file on both commits.
-Area is in square micrometres and includes the SRAM macros.
+that ``make equiv`` runs, on ``0c0c390`` for the lockstep, recovery, epoch and safety units and
+on ``ab88895`` for the others. For every unit its netlist is the same file, byte for
+byte, as that of ``make synth-<unit>`` on the same commit, which layout takes. Area is in square
+micrometres and includes the SRAM macros.
 
 .. list-table::
    :header-rows: 1
@@ -270,41 +293,41 @@ Area is in square micrometres and includes the SRAM macros.
      - Estimated slack (ns)
      - Netlist slack (ns)
    * - ``dor_core``
-     - 36,745
+     - 36,528
      - 3,077
-     - 469,888
-     - -0.01
-     - -0.81
-   * - ``dor_lockstep``
-     - 5,834
-     - 2,451
-     - 158,446
-     - 0.01
-     - -0.57
-   * - ``dor_recovery_unit``
-     - 48,371
-     - 4,532
-     - 670,641
-     - 0.22
-     - -2.31
-   * - ``dor_epoch_unit`` (``2d3969c``)
-     - 49,131
-     - 9,294
-     - 829,349
+     - 467,814
      - 0.03
-     - -1.06
+     - -0.93
+   * - ``dor_lockstep``
+     - 6,443
+     - 2,516
+     - 166,319
+     - 0.06
+     - -0.58
+   * - ``dor_recovery_unit``
+     - 49,228
+     - 4,565
+     - 675,461
+     - 0.13
+     - -1.49
+   * - ``dor_epoch_unit``
+     - 49,204
+     - 9,294
+     - 830,038
+     - 0.14
+     - -0.87
    * - ``dor_tcm`` (64 KiB, six macros)
-     - 3,501
+     - 3,510
      - 616
-     - 2,523,677
-     - 0.01
-     - -0.10
+     - 2,523,616
+     - 0.10
+     - -0.06
    * - ``dor_safety_unit``
-     - 51,284
-     - 11,339
-     - 932,428
-     - 0.21
-     - -1.22
+     - 51,913
+     - 11,360
+     - 934,690
+     - 0.15
+     - -2.25
    * - ``dor_sensor_unit``
      - 49,812
      - 10,119
@@ -312,11 +335,11 @@ Area is in square micrometres and includes the SRAM macros.
      - 0.15
      - -0.87
    * - ``dor_actuator_unit``
-     - 21,928
+     - 21,798
      - 3,781
-     - 353,830
-     - 0.11
-     - -1.31
+     - 353,080
+     - 0.14
+     - -1.33
 
 .. list-table::
    :header-rows: 1
@@ -329,41 +352,41 @@ Area is in square micrometres and includes the SRAM macros.
      - Estimated slack (ns)
      - Netlist slack (ns)
    * - ``dor_core``
-     - 36,838
+     - 36,671
      - 3,077
-     - 470,613
-     - 0.01
-     - -0.97
+     - 470,177
+     - 0.15
+     - -0.95
    * - ``dor_lockstep`` (no comparator)
-     - 1,479
+     - 1,477
      - 345
-     - 29,159
-     - 3.70
-     - 4.43
+     - 29,144
+     - 3.67
+     - 4.53
    * - ``dor_recovery_unit``
-     - 48,371
-     - 4,532
-     - 670,641
-     - 0.22
-     - -2.31
-   * - ``dor_epoch_unit`` (``2d3969c``)
-     - 49,189
+     - 49,228
+     - 4,565
+     - 675,461
+     - 0.13
+     - -1.49
+   * - ``dor_epoch_unit``
+     - 49,445
      - 9,294
-     - 829,954
+     - 830,579
      - 0.17
-     - -0.94
+     - -1.10
    * - ``dor_tcm`` (32 KiB, three macros)
-     - 3,395
+     - 3,380
      - 607
-     - 1,289,527
-     - 0.13
-     - 0.26
+     - 1,289,521
+     - 0.08
+     - 0.08
    * - ``dor_safety_unit``
-     - 51,510
-     - 11,339
-     - 931,164
+     - 51,873
+     - 11,360
+     - 935,507
      - 0.13
-     - -1.15
+     - -2.10
    * - ``dor_sensor_unit``
      - 25,962
      - 5,487
@@ -371,15 +394,14 @@ Area is in square micrometres and includes the SRAM macros.
      - 0.14
      - -0.39
    * - ``dor_actuator_unit``
-     - 8,132
+     - 8,179
      - 1,582
-     - 139,290
-     - 0.20
-     - -0.47
+     - 139,120
+     - 0.07
+     - -0.88
 
-The estimate of the large build's core misses the clock by 0.009 ns (synthesis reports this as
-within the spread between estimate and layout, and does not relax the clock). Its layout meets
-setup with 0.48 ns to spare at the slow corner, on the port path from ``drsp_i`` to
+The estimate of the large build's core meets the clock with 0.03 ns to spare. Its layout meets
+setup with 0.54 ns to spare at the slow corner, on the port path from ``drsp_i`` to
 ``retire_o`` that the estimate names as its latest.
 
 The hold of a commit over a bad verified copy adds a path that crosses the top twice: from
@@ -426,7 +448,8 @@ The unit rows below were counted on ``e78890c`` (lockstep and recovery units) an
 Its triplicated bus data registers (two instances, 64 bits) and the data router's state of voided
 reads (two instances, 43 bits) add four instances and 107 bits to each top. On ``4ee498f``
 the check found every copy of 319 instances and 7,413 bits (large) and 234 and 5,679 (small).
-Both voters keep their three pair terms in both tops on both commits.
+On ``0c0c390`` it found every copy of 323 instances and 7,549 bits (large) and 238 and 5,804
+(small). Both voters keep their three pair terms in both tops on every commit.
 
 .. list-table::
    :header-rows: 1
@@ -594,15 +617,20 @@ The set-up follows the platform's defaults, with these additions:
   need a longer edge than its 1,500 cells would give.
 
 The per-corner slacks come from a separate static timing run on the final netlist and its
-extracted parasitics (``syn/orfs/corner_timing.tcl``). A net counts as routed when the final
-DEF gives it wiring, and every net with two or more pins is counted.
+extracted parasitics (``syn/orfs/corner_timing.tcl``). It reports the worst setup and hold
+slack of every path group at both corners, and ``syn/orfs/pnr_summary.sh`` fails the layout when
+any of them is negative, when the ``clk`` or ``asynchronous`` group is missing at either
+corner, or when a line of the report cannot be read. A net counts as routed when the final DEF
+gives it wiring, and every net with two or more pins is counted. An unrouted net or a router
+DRC violation fails the layout too.
 
 The tables below were taken with ``make pnr-<unit>`` and ``make pnr-<unit> BUILD=small``, on
-``4ee498f`` for the core, lockstep, TCM, safety, sensor and actuator units and on ``2d3969c`` for
-the recovery and epoch units (marked). The first six have the same RTL on both commits. Every one
-of these sixteen layouts routes every net, with no router DRC violation and no antenna violation,
-and meets setup and hold at both corners. The worst setup slack is 0.403 ns (``dor_epoch_unit``,
-small, slow corner) and the worst hold slack 0.119 ns (``dor_tcm``, large, fast corner).
+``0c0c390`` for the lockstep, recovery, epoch and safety units and on ``ab88895`` for the core,
+TCM, sensor and actuator units. The netlists of the last four on ``0c0c390`` are the same files,
+byte for byte, as those laid out. Every one of these sixteen layouts routes every net, with no
+router DRC violation and no antenna violation, and meets setup and hold in both path groups at
+both corners. In the ``clk`` group the worst setup slack is 0.366 ns (``dor_epoch_unit``, large,
+slow corner) and the worst hold slack 0.140 ns (``dor_core``, large, fast corner).
 
 .. list-table::
    :header-rows: 1
@@ -619,85 +647,85 @@ small, slow corner) and the worst hold slack 0.119 ns (``dor_tcm``, large, fast 
      - Setup fast (ns)
      - Hold fast (ns)
    * - ``dor_core``
-     - 45,364
-     - 555,188
-     - 1,171,200
-     - 47,045 of 47,045
+     - 45,929
+     - 557,364
+     - 1,164,520
+     - 47,615 of 47,615
      - 0
-     - 0.483
-     - 0.432
-     - 1.922
-     - 0.172
+     - 0.544
+     - 0.439
+     - 1.951
+     - 0.140
    * - ``dor_lockstep``
-     - 11,387
-     - 228,609
-     - 394,559
-     - 13,238 of 13,238
+     - 12,144
+     - 237,763
+     - 413,937
+     - 14,044 of 14,044
      - 0
-     - 1.908
-     - 0.219
-     - 6.308
-     - 0.179
-   * - ``dor_recovery_unit`` (``2d3969c``)
-     - 57,643
-     - 742,656
-     - 1,674,180
-     - 58,357 of 58,357
-     - 0
-     - 0.930
-     - 0.444
-     - 2.088
-     - 0.179
-   * - ``dor_epoch_unit`` (``2d3969c``)
-     - 60,807
-     - 959,291
-     - 2,068,420
-     - 61,091 of 61,091
-     - 0
-     - 0.651
-     - 0.394
-     - 1.962
-     - 0.176
-   * - ``dor_tcm`` (64 KiB)
-     - 4,785
-     - 70,353
-     - 3,648,000
-     - 5,036 of 5,036
-     - 0
-     - 0.877
-     - 0.125
-     - 2.087
-     - 0.119
-   * - ``dor_safety_unit``
-     - 69,765
-     - 1,149,920
-     - 2,325,960
-     - 70,464 of 70,464
-     - 0
-     - 2.492
-     - 0.272
-     - 2.715
-     - 0.173
-   * - ``dor_sensor_unit``
-     - 60,002
-     - 995,111
-     - 2,168,930
-     - 60,092 of 60,092
-     - 0
-     - 2.729
-     - 0.231
-     - 6.621
+     - 0.962
      - 0.175
-   * - ``dor_actuator_unit``
-     - 25,030
-     - 386,640
-     - 881,494
-     - 25,080 of 25,080
+     - 5.910
+     - 0.186
+   * - ``dor_recovery_unit``
+     - 59,387
+     - 753,511
+     - 1,684,670
+     - 60,118 of 60,118
      - 0
-     - 2.008
-     - 0.224
-     - 2.508
+     - 0.925
+     - 0.458
+     - 2.080
+     - 0.183
+   * - ``dor_epoch_unit``
+     - 60,423
+     - 956,719
+     - 2,069,110
+     - 60,711 of 60,711
+     - 0
+     - 0.366
+     - 0.388
+     - 1.846
+     - 0.181
+   * - ``dor_tcm`` (64 KiB)
+     - 4,916
+     - 71,945
+     - 3,648,000
+     - 5,168 of 5,168
+     - 0
+     - 0.777
+     - 0.267
+     - 2.047
+     - 0.190
+   * - ``dor_safety_unit``
+     - 70,886
+     - 1,155,900
+     - 2,333,930
+     - 71,607 of 71,607
+     - 0
+     - 1.857
+     - 0.266
+     - 2.445
      - 0.178
+   * - ``dor_sensor_unit``
+     - 59,775
+     - 992,909
+     - 2,168,930
+     - 59,866 of 59,866
+     - 0
+     - 2.762
+     - 0.247
+     - 6.649
+     - 0.159
+   * - ``dor_actuator_unit``
+     - 24,458
+     - 384,127
+     - 880,144
+     - 24,510 of 24,510
+     - 0
+     - 1.444
+     - 0.254
+     - 2.281
+     - 0.180
 
 .. list-table::
    :header-rows: 1
@@ -714,99 +742,191 @@ small, slow corner) and the worst hold slack 0.119 ns (``dor_tcm``, large, fast 
      - Setup fast (ns)
      - Hold fast (ns)
    * - ``dor_core``
-     - 45,808
-     - 557,380
-     - 1,172,240
-     - 47,522 of 47,522
+     - 46,212
+     - 563,531
+     - 1,171,720
+     - 47,879 of 47,879
      - 0
-     - 0.546
-     - 0.391
-     - 1.958
-     - 0.167
+     - 0.528
+     - 0.436
+     - 1.945
+     - 0.153
    * - ``dor_lockstep`` (no comparator)
-     - 2,373
-     - 36,308
+     - 2,283
+     - 35,816
      - 289,593
-     - 2,581 of 2,581
+     - 2,491 of 2,491
      - 0
-     - 5.288
-     - 0.249
-     - 7.583
-     - 0.202
-   * - ``dor_recovery_unit`` (``2d3969c``)
-     - 57,507
-     - 743,762
-     - 1,674,180
-     - 58,222 of 58,222
+     - 5.264
+     - 0.232
+     - 7.570
+     - 0.200
+   * - ``dor_recovery_unit``
+     - 60,287
+     - 760,528
+     - 1,684,670
+     - 61,018 of 61,018
      - 0
-     - 0.932
-     - 0.545
-     - 2.093
-     - 0.154
-   * - ``dor_epoch_unit`` (``2d3969c``)
-     - 61,071
-     - 962,144
-     - 2,069,110
-     - 61,359 of 61,359
+     - 0.631
+     - 0.459
+     - 1.961
+     - 0.163
+   * - ``dor_epoch_unit``
+     - 61,235
+     - 962,494
+     - 2,069,790
+     - 61,518 of 61,518
      - 0
-     - 0.403
-     - 0.309
-     - 1.866
-     - 0.173
+     - 0.616
+     - 0.389
+     - 1.953
+     - 0.183
    * - ``dor_tcm`` (32 KiB)
-     - 4,408
-     - 67,367
+     - 4,404
+     - 67,880
      - 1,711,480
-     - 4,610 of 4,610
+     - 4,601 of 4,601
      - 0
-     - 0.966
-     - 0.247
-     - 2.114
-     - 0.148
+     - 1.074
+     - 0.210
+     - 2.151
+     - 0.153
    * - ``dor_safety_unit``
-     - 70,083
-     - 1,153,000
-     - 2,323,760
-     - 70,787 of 70,787
+     - 70,760
+     - 1,155,460
+     - 2,335,390
+     - 71,466 of 71,466
      - 0
-     - 1.859
-     - 0.373
-     - 2.445
-     - 0.176
+     - 1.778
+     - 0.272
+     - 2.414
+     - 0.193
    * - ``dor_sensor_unit``
-     - 31,805
-     - 530,273
+     - 31,362
+     - 529,266
      - 1,153,730
-     - 31,899 of 31,899
+     - 31,453 of 31,453
      - 0
-     - 3.195
-     - 0.196
-     - 6.816
-     - 0.168
+     - 3.330
+     - 0.200
+     - 6.892
+     - 0.154
    * - ``dor_actuator_unit``
-     - 9,353
-     - 153,382
+     - 9,307
+     - 152,629
      - 345,353
-     - 9,408 of 9,408
+     - 9,362 of 9,362
      - 0
-     - 2.335
+     - 2.064
+     - 0.181
+     - 2.542
+     - 0.193
+
+The ``asynchronous`` group holds the recovery (setup) and removal (hold) checks from ``rst_ni``
+to the reset pins of every flop. Its worst recovery slack is 1.012 ns (``dor_recovery_unit``,
+small, slow corner) and its worst removal slack 0.219 ns (``dor_actuator_unit``, small, slow
+corner). The router buffers the reset net like any other timed net, so a recovery path runs
+through 10 to 45 cells of its tree.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 9 9 9 9 9 9 9 9
+
+   * - Unit
+     - Recovery slow, large (ns)
+     - Removal slow, large (ns)
+     - Recovery fast, large (ns)
+     - Removal fast, large (ns)
+     - Recovery slow, small (ns)
+     - Removal slow, small (ns)
+     - Recovery fast, small (ns)
+     - Removal fast, small (ns)
+   * - ``dor_core``
+     - 3.817
+     - 1.062
+     - 7.070
+     - 0.538
+     - 5.257
+     - 0.611
+     - 7.649
+     - 0.362
+   * - ``dor_lockstep``
+     - 4.601
+     - 0.868
+     - 7.370
+     - 0.480
+     - 7.106
+     - 0.409
+     - 8.352
+     - 0.298
+   * - ``dor_recovery_unit``
+     - 2.808
+     - 0.562
+     - 6.677
+     - 0.329
+     - 1.012
+     - 0.513
+     - 5.976
+     - 0.309
+   * - ``dor_epoch_unit``
+     - 4.182
+     - 0.699
+     - 7.179
+     - 0.408
+     - 4.709
+     - 0.469
+     - 7.414
+     - 0.307
+   * - ``dor_tcm``
+     - 4.572
      - 0.241
-     - 2.646
-     - 0.196
+     - 7.348
+     - 0.236
+     - 6.383
+     - 0.297
+     - 8.083
+     - 0.235
+   * - ``dor_safety_unit``
+     - 4.982
+     - 0.517
+     - 7.540
+     - 0.323
+     - 5.406
+     - 0.431
+     - 7.698
+     - 0.285
+   * - ``dor_sensor_unit``
+     - 3.921
+     - 0.438
+     - 7.102
+     - 0.282
+     - 5.969
+     - 0.406
+     - 7.906
+     - 0.291
+   * - ``dor_actuator_unit``
+     - 5.724
+     - 0.390
+     - 7.783
+     - 0.309
+     - 2.977
+     - 0.219
+     - 6.728
+     - 0.234
 
 Instances include the buffers, clock tree and tie cells that layout adds, but not fill cells. The
-cell area is the standard-cell area that the flow reports, without the macros. Each layout took 3
-to 14 minutes with three threads, two layouts at a time on three cores of a shared machine.
+cell area is the standard-cell area that the flow reports, without the macros. Each layout took one
+to eight minutes with three threads, two layouts at a time on a shared machine.
 
 We ran the kit's KLayout DRC deck, without its extra rules, on the GDS of the small build's actuator
 unit (on ``af03475``). It reports the six global minimum-density rules alone (AFil.g and M1.j to
 M5.j, 35 % each), because the flow inserts no active or metal fill. Every other rule of the deck
-passed. It was not run on any layout of ``4ee498f`` or ``2d3969c``.
+passed. It was not run on any later layout.
 
-The worst setup path of each unit at the slow corner is given below, and where it starts or ends
-at a port, the worst path between two registers as well. A port is given 40 % of the period
-outside the unit (section "Constraints"), so the port paths are bounds rather than the top's
-paths.
+The worst setup path of each unit in the ``clk`` group at the slow corner is given below, and
+where it starts or ends at a port, the worst path between two registers as well. A port is given
+40 % of the period outside the unit (section "Constraints"), so the port paths are bounds rather
+than the top's paths.
 
 .. list-table::
    :header-rows: 1
@@ -818,85 +938,85 @@ paths.
      - Cells
      - Slack (ns)
    * - ``dor_core``
-     - ``drsp_i[22]``
-     - ``retire_o[73]``
-     - 18
-     - 0.483
+     - ``drsp_i[25]``
+     - ``retire_o[74]``
+     - 16
+     - 0.544
    * - ``dor_core``, register to register
-     - ``u_wb.mem_q[130]``
-     - ``u_ex.ex_q[76]``
-     - 69
-     - 1.453
-   * - ``dor_lockstep``
-     - ``m_out_i[738]``
-     - ``gen_lockstep.pend_tag_q[0]``
-     - 50
-     - 1.908
-   * - ``dor_lockstep``, register to register
-     - ``gen_lockstep.u_control.copy_a_q[30]``
-     - ``gen_lockstep.pend_tag_q[0]``
+     - ``u_fetch.head_q[2]``
+     - ``u_ex.ex_q[61]``
      - 51
-     - 6.298
-   * - ``dor_recovery_unit`` (``2d3969c``)
-     - ``flag_i[3]``
+     - 1.633
+   * - ``dor_lockstep``
+     - ``c_out_i[743]``
+     - ``gen_lockstep.pend_tag_q[1]``
+     - 51
+     - 0.962
+   * - ``dor_lockstep``, register to register
+     - ``gen_lockstep.u_control.copy_a_q[28]``
+     - ``gen_lockstep.pend_tag_q[1]``
+     - 60
+     - 5.055
+   * - ``dor_recovery_unit``
+     - ``flag_i[0]``
      - ``flush_o``
      - 12
-     - 0.930
+     - 0.925
    * - ``dor_recovery_unit``, register to register
-     - ``u_checkpoint.walk_q[0]``
-     - ``u_checkpoint.found_detail_q[3]``
+     - ``u_checkpoint.vcopy_q[548]``
+     - ``u_checkpoint.found_parity_q``
      - 38
-     - 1.750
-   * - ``dor_epoch_unit`` (``2d3969c``)
+     - 2.157
+   * - ``dor_epoch_unit``
      - ``dreq_i[65]``
      - ``dreq_ready_o``
-     - 11
-     - 0.651
+     - 15
+     - 0.366
    * - ``dor_epoch_unit``, register to register
-     - ``u_io_log.u_replay.copy_b_q[0]``
-     - ``u_epoch_ctrl.u_closed.copy_a_q[5]``
-     - 70
-     - 0.852
+     - ``u_io_log.u_replay.copy_c_q[4]``
+     - ``u_epoch_ctrl.u_closed.copy_c_q[31]``
+     - 72
+     - 0.479
    * - ``dor_tcm`` (64 KiB)
      - ``scrub_period_i[0]``
      - ``fetch_ready_o``
-     - 17
-     - 0.877
+     - 19
+     - 0.777
    * - ``dor_tcm`` (64 KiB), register to register
-     - ``g_data[0].u_sram.g_8192x32.u_macro``
+     - ``g_data[1].u_sram.g_8192x32.u_macro``
      - ``u_s2.copy_c_q[3]``
-     - 16
-     - 2.077
+     - 21
+     - 1.391
    * - ``dor_safety_unit``
      - ``ckpt_valid_i``
      - ``irq_hold_o``
-     - 3
-     - 2.492
+     - 4
+     - 1.857
    * - ``dor_safety_unit``, register to register
-     - ``u_collect.u_held.copy_a_q[9]``
-     - ``u_collect.held_detail_word_q[683]``
-     - 29
-     - 5.762
+     - ``u_escalation.u_state.copy_b_q[77]``
+     - ``u_deadline.cycles_q[31]``
+     - 43
+     - 5.801
    * - ``dor_sensor_unit``
-     - ``reg_req_i[49]``
-     - ``u_regs.u_reg_rsp.u_rsp.copy_b_q[0]``
-     - 28
-     - 2.729
+     - ``reg_req_i[47]``
+     - ``u_regs.u_reg_rsp.u_rsp.copy_a_q[0]``
+     - 27
+     - 2.762
    * - ``dor_sensor_unit``, register to register
-     - ``gen_spi[1].u_spi.u_cfg.copy_a_q[3]``
-     - ``gen_spi[1].u_chan.u_health.copy_b_q[30]``
-     - 58
-     - 2.908
+     - ``gen_spi[2].u_spi.u_cfg.copy_c_q[3]``
+     - ``gen_spi[2].u_chan.u_health.copy_c_q[31]``
+     - 70
+     - 3.014
    * - ``dor_actuator_unit``
-     - ``safe_mode_i``
-     - ``mtq_gate_o[6]``
-     - 7
-     - 2.008
+     - ``rst_ni``
+     - ``wheel_tx_o[1]``
+     - 10
+     - 1.444
    * - ``dor_actuator_unit``, register to register
-     - ``gen_wheel[3].u_limit.u_applied.copy_a_q[2]``
-     - ``gen_wheel[3].u_limit.u_applied.copy_b_q[1]``
+     - ``u_regs.gen_mtq_settings[1].u_limit.copy_a_q[16]``
+     - ``gen_mtq[1].u_limit.u_applied.copy_b_q[1]``
      - 61
-     - 2.885
+     - 2.705
 
 .. list-table::
    :header-rows: 1
@@ -908,80 +1028,84 @@ paths.
      - Cells
      - Slack (ns)
    * - ``dor_core``
-     - ``drsp_i[24]``
+     - ``drsp_i[28]``
      - ``retire_o[73]``
-     - 17
-     - 0.546
+     - 16
+     - 0.528
    * - ``dor_core``, register to register
-     - ``u_ex.ex_q[164]``
-     - ``u_ex.ex_q[67]``
-     - 72
-     - 1.555
+     - ``u_fetch.head_q[0]``
+     - ``u_ex.ex_q[12]``
+     - 43
+     - 1.905
    * - ``dor_lockstep`` (no comparator)
      - ``m_out_i[737]``
-     - ``gen_single.flag_pc_q[4]``
-     - 24
-     - 5.288
+     - ``gen_single.flag_pc_q[13]``
+     - 26
+     - 5.264
    * - ``dor_lockstep`` (no comparator), register to register
-     - ``gen_single.vret_q[7]``
-     - ``gen_single.flag_pc_q[21]``
-     - 25
-     - 9.711
-   * - ``dor_recovery_unit`` (``2d3969c``)
-     - ``flag_i[3]``
+     - ``gen_single.vret_q[180]``
+     - ``gen_single.flag_pc_q[13]``
+     - 21
+     - 10.174
+   * - ``dor_recovery_unit``
+     - ``flag_i[2]``
      - ``flush_o``
      - 12
-     - 0.932
+     - 0.631
    * - ``dor_recovery_unit``, register to register
-     - ``u_checkpoint.repair_entry_q[5]``
-     - ``u_checkpoint.ckpt_q[471]``
-     - 48
-     - 1.757
-   * - ``dor_epoch_unit`` (``2d3969c``)
-     - ``reg_ready_i``
-     - ``released_pending_o[4]``
-     - 14
-     - 0.403
+     - ``u_checkpoint.vcopy_q[547]``
+     - ``u_checkpoint.found_parity_q``
+     - 40
+     - 1.431
+   * - ``dor_epoch_unit``
+     - ``dreq_i[70]``
+     - ``dreq_ready_o``
+     - 13
+     - 0.616
    * - ``dor_epoch_unit``, register to register
-     - ``u_io_log.u_replay.copy_b_q[0]``
-     - ``u_epoch_ctrl.u_closed.copy_c_q[30]``
-     - 68
-     - 1.170
+     - ``u_io_log.u_replay.copy_c_q[3]``
+     - ``u_epoch_ctrl.u_closed.copy_c_q[4]``
+     - 74
+     - 0.946
    * - ``dor_tcm`` (32 KiB)
-     - ``scrub_period_i[0]``
-     - ``fetch_ready_o``
-     - 17
-     - 0.966
+     - ``scrub_period_i[1]``
+     - ``apb_ready_o``
+     - 16
+     - 1.074
    * - ``dor_tcm`` (32 KiB), register to register
      - ``g_data[0].u_sram.g_8192x32.u_macro``
-     - ``u_s2.copy_c_q[55]``
-     - 12
-     - 2.634
+     - ``u_s2.copy_b_q[3]``
+     - 16
+     - 2.562
    * - ``dor_safety_unit``
      - ``ckpt_valid_i``
      - ``irq_hold_o``
-     - 4
-     - 1.859
+     - 5
+     - 1.778
    * - ``dor_safety_unit``, register to register
-     - ``u_wdog.u_count.copy_b_q[2]``
-     - ``u_wdog.u_count.copy_a_q[32]``
-     - 35
-     - 6.146
+     - ``u_collect.u_held.copy_c_q[0]``
+     - ``u_collect.log_detail_word_q[7]``
+     - 26
+     - 5.675
    * - ``dor_sensor_unit``
-     - ``gen_spi[0].u_spi.u_cfg.copy_a_q[1]``
+     - ``gen_spi[0].u_spi.u_cfg.copy_a_q[3]``
      - ``gen_spi[0].u_chan.u_health.copy_a_q[31]``
-     - 69
-     - 3.195
+     - 65
+     - 3.330
    * - ``dor_actuator_unit``
      - ``safe_mode_i``
      - ``wheel_tx_o[1]``
-     - 6
-     - 2.335
+     - 7
+     - 2.064
    * - ``dor_actuator_unit``, register to register
      - ``u_regs.gen_wheel_limit[0].u_limit.copy_a_q[17]``
-     - ``gen_wheel[0].u_limit.u_applied.copy_b_q[0]``
-     - 62
-     - 2.870
+     - ``gen_wheel[0].u_limit.u_applied.copy_c_q[0]``
+     - 65
+     - 3.085
+
+The actuator unit drives ``wheel_tx_o`` idle and ``mtq_gate_o`` low while ``rst_ni`` is low,
+through gates and not registers. With the reset timed, that port-to-port path is the large
+build's worst ``clk`` path (1.444 ns). At the top it starts at the reset synchronizer.
 
 Equivalence
 -----------
@@ -1013,15 +1137,15 @@ netlist.
      - proved
      - proved
    * - ``dor_recovery_unit``
-     - proved (both)
-     - proved (``2d3969c``)
-     - proved (both)
-     - proved (``2d3969c``)
+     - proved
+     - proved
+     - proved
+     - proved
    * - ``dor_epoch_unit``
-     - proved (both)
-     - proved (``2d3969c``)
-     - proved (both)
-     - proved (``2d3969c``)
+     - proved
+     - proved
+     - proved
+     - proved
    * - ``dor_tcm``
      - proved
      - proved
@@ -1043,11 +1167,10 @@ netlist.
      - proved
      - proved
 
-A cell without a commit is a proof on ``4ee498f``, and "both" means one proof on ``4ee498f`` and
-one on ``2d3969c`` (``make equiv-<unit>`` and ``make equiv-routed-<unit>``, each in both builds).
-Every one of these 36 proofs ended with exit 0. The routed netlists of the recovery and epoch
-units were proved on ``2d3969c`` alone, since they were laid out there. Each proof took under
-five minutes on three cores, most of it in synthesis.
+The proofs of the lockstep, recovery, epoch and safety units ran on ``0c0c390`` and those of the
+other units on ``ab88895`` (``make equiv-<unit>`` and ``make equiv-routed-<unit>``, each in both
+builds). Every one of these 32 proofs ended with exit 0. Each took under two minutes on
+three cores, most of it in synthesis.
 
 Gate-level simulation
 ---------------------
@@ -1082,26 +1205,26 @@ the H-bridge gates, and ``safe_mode_o``, ``core_reset_o`` and ``fault_o``.
        200 cycles, with every wheel inhibited, every gate low, the wheel lines idle when it
        rises and the core complex in reset two cycles later, and no wheel frame may carry a bad
        CRC.
-     - passed, large and small (``2d3969c`` and ``4ee498f``), safe mode 6 cycles after the
-       request
+     - passed, large and small (``0c0c390``, ``ab88895``, ``2d3969c`` and ``4ee498f``), safe
+       mode 6 cycles after the request
    * - ``isa_alu``, ``isa_muldiv``, ``isa_branch``, ``isa_mem``, ``isa_rvc``, ``exc_traps``
      - The self-checking ISA programs must write the pass value to the mailbox.
-     - all six passed, large and small (``2d3969c`` and ``4ee498f``)
+     - all six passed, large and small (``0c0c390``, ``ab88895``, ``2d3969c`` and ``4ee498f``)
 
 The simulator read the kit's SRAM models, not the project's behavioural model. Each test took under
 a minute with three threads. 137 output bits of the large build (115 of the small) were unknown
 before the reset, and none was unknown at any sample after its release, over 9,068 to 16,751
-cycles per test. Each test ran the same number of cycles on both commits.
+cycles per test on every commit.
 
 What was not run
 ----------------
 
 * Layout of the whole top, which is too large for one flow run. The units are laid out
   separately, so paths between units are timed only by the top-level synthesis estimate.
-* Layout of the six units of ``4ee498f`` again on ``2d3969c``, whose RTL of these units, their
-  parameters and the layout set-up are the same (``git diff`` of ``rtl`` and ``syn`` between the
-  two commits, against the files each unit reads).
-* KLayout DRC on any layout of ``4ee498f`` or ``2d3969c``, KLayout DRC's extra rules, and LVS. No
+* Timing with parasitics of the top's share of a unit's reset path, from the synchronizer or the
+  voter's register to the unit's ``rst_ni``. The unit layouts give it the port budget of 6.25 ns
+  and time the rest.
+* KLayout DRC on any layout after ``af03475``, KLayout DRC's extra rules, and LVS. No
   metal or active fill is inserted, so the global density rules fail until it is.
 * Gate-level simulation with timing (SDF), and of the routed netlists.
 * A proof of either whole top against its RTL. The copy check counts the triplicated copies and
