@@ -4,11 +4,12 @@
   localparam int unsigned EvupOffset = 150;
 
   // Bits of the comparator's triplicated control word: the mismatch event's valid bit, the held
-  // request and signature differences and the planted-fault flag sit above the halted flag
+  // request difference, its explained flag and the next tag to verify, the signature difference
+  // and the planted-fault flag sit above the halted flag
   localparam int unsigned EvupLockInjPend = 38;
   localparam int unsigned EvupLockSigPend = 39;
-  localparam int unsigned EvupLockPendValid = 40;
-  localparam int unsigned EvupLockMismatch = 41;
+  localparam int unsigned EvupLockPendValid = 41 + dor_pkg::TagW;
+  localparam int unsigned EvupLockMismatch = 42 + dor_pkg::TagW;
 
   typedef struct {
     string       flop;
