@@ -38,6 +38,7 @@
 `include "tb_scn_pinup.svh"
 `include "tb_scn_addrchk.svh"
 `include "tb_scn_slowread.svh"
+`include "tb_scn_mtq.svh"
 
   task automatic configure_groups();
     escapes_configure();
@@ -75,6 +76,7 @@
     pinup_configure();
     addrchk_configure();
     slowread_configure();
+    mtq_configure();
   endtask
 
   task automatic run_groups(output bit handled);
@@ -115,6 +117,7 @@
     if (!handled) pinup_run(handled);
     if (!handled) addrchk_run(handled);
     if (!handled) slowread_run(handled);
+    if (!handled) mtq_run(handled);
   endtask
 
   task automatic finish_groups();
@@ -154,4 +157,5 @@
     pinup_finish();
     addrchk_finish();
     slowread_finish();
+    mtq_finish();
   endtask
