@@ -280,6 +280,23 @@ Test plan
        into a wheel frame. Inhibit, idle lines and gates in the same cycle, a zero frame after
        it, no bad CRC, the log entry, and the time from the host write.
      - Frame cut, zero safe frame, class raise.
+   * - ``top_mtq_pwm_<build>``
+     - The program ``mtq_pwm`` sets ``PWM``, ``LIMIT`` and ``CMD`` of every torquer in four
+       releases and reads back ``PWM``, ``LIMIT``, ``APPLIED``, ``CMD``, ``CLAMP`` and
+       ``CHECK_ERR`` against its own limiter. Periods of 700 to 2,600 cycles and dead times of
+       30 to 200 differ per torquer and stay far from the reset values, so a setting that never
+       lands fails. The releases give a magnitude clamp, a slew clamp, a reversal, new settings
+       at run time and zero duties. After each release the host reads the same registers, and a
+       gate model fed with the committed stores checks four periods of every torquer: the
+       period exact, each leg driven for exactly ``|d|`` and ``PERIOD - |d|`` cycles, every off
+       time ``DEAD_TIME`` or one cycle more, the other leg held low, and every gate off at duty
+       0. The off time before every turn-on and shoot-through are checked in every cycle. Host
+       writes to ``PWM`` are refused and change nothing. Once the program passes, safe mode is
+       raised during a high-side pulse and every gate must be low from its first cycle. In the
+       small build, loads of the twelve torquer registers fault with the address in ``mtval``,
+       host accesses to them get an error, and the gate lines stay low through a release.
+     - Torquer settings and duties written at run time, torquer clamps, reversal with dead
+       time, safe mode over a driving torquer.
    * - ``top_ahb_errors_<build>``
      - A load answered with ERROR traps precisely (cause 5, ``mtval`` the address, destination
        unchanged). A store answered with ERROR retires, is logged as ``ERR_AHB_STORE`` with its
