@@ -121,6 +121,9 @@ int main(void) {
   uint32_t done = 0;
 
   sensor_setup();
+#ifdef CONTROL_BAUD_DIV
+  reg_write(DOR_ACTUATOR_BASE + DOR_ACTUATOR_BAUD_DIV, CONTROL_BAUD_DIV);
+#endif
 
   csr_write(mtvec, (uint32_t)&control_trap);
   reg_write(DOR_TIMER_BASE + DOR_TIMER_PERIOD, CONTROL_PERIOD_CYCLES);
