@@ -404,6 +404,7 @@
       end
       "safe_frame": begin
         ends_by_testbench = 1'b1;
+        wheeltx_watch_safe();
         host_write(SafInjEnable, 32'h1);
         set_class(ERR_INJECT, int'(ECLS_SAFE));
       end
@@ -831,6 +832,7 @@
           if (seen.size() == 0 || seen[$] != 0) fail($sformatf("wheel %0d got no zero frame after safe mode", w));
           if (wheel_crc_errors(w) != 0) fail($sformatf("wheel %0d saw a bad CRC", w));
         end
+        wheeltx_check_gaps();
         check_fault_log(entries);
       end
       "ahb_errors": begin
