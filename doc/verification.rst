@@ -97,6 +97,7 @@ tick, so its snapshot latch never races the SPI reads of the same tick. Its rate
 as 45/3 with the divisor kept in data, so every step executes a real division by a multiple of 3.
 ``control_short`` (twelve periods of 6,000 cycles) and ``control_bench`` (sixteen steps back to
 back) are built from the same source for the fault runs and the overhead measurement.
+``control_baud`` is ``control_short`` with ``BAUD_DIV`` set to 41 before the first release.
 
 Testbench
 ---------
@@ -160,6 +161,14 @@ The testbench also checks the safe pattern in every cycle: while ``safe_mode_o``
 wheel is inhibited and every gate is low, the wheel lines are idle in the cycle it rises, and the
 core complex is in reset from the third cycle on. ``HTRANS`` must be IDLE while the core complex
 is in reset (after its first cycle), and ``PREADY`` must stay low during the power-on reset.
+
+The wheel transmitter tests and ``top_safe_frame_<build>`` also time the idle gap at a wheel's
+pin. It counts from the first cycle in which the line must be idle, which is the cycle after a
+failed check or the cycle in which the inhibit line rises, to the next start bit, and the start
+bit must fall 32 x ``BAUD_DIV`` to 32 x ``BAUD_DIV`` + 2 cycles after it. The lower bound is the
+gap of the specification, and the two cycles allow for the start of the next frame, whose
+latency the specification leaves open. Where the next frame waits for a release, or a later
+failure starts the gap again, only the lower bound applies.
 
 Recovery model
 --------------
@@ -278,7 +287,8 @@ Test plan
    * - ``top_safe_frame_<build>``
      - DR-09: safe mode through ``INJ_EVENT`` with ``ERR_INJECT`` raised to safe, 1,500 cycles
        into a wheel frame. Inhibit, idle lines and gates in the same cycle, a zero frame after
-       it, no bad CRC, the log entry, and the time from the host write.
+       it that starts at the end of every wheel's gap, no bad CRC, the log entry, and the time
+       from the host write.
      - Frame cut, zero safe frame, class raise.
    * - ``top_mtq_pwm_<build>``
      - The program ``mtq_pwm`` sets ``PWM``, ``LIMIT`` and ``CMD`` of every torquer in four
@@ -767,10 +777,31 @@ Test plan
        command's high byte) or CRC register, flipped in two of its three copies, or one copy of
        the pending flag, in or just after its seventh frame of ``control_short``. Every wheel
        accepts exactly the committed commands under consecutive numbers, the cut frame through
-       its resend, and exactly one ``ERR_ACT_CHECK`` names wheel 1. A copy upset of a
+       its resend, and exactly one ``ERR_ACT_CHECK`` names wheel 1. The resend's start bit
+       ends the gap, 2,049 cycles after its first idle cycle at 64 cycles a bit. A copy upset of a
        triplicated flag raises none. The log matches the model. Both builds, with bit-count,
        limit-copy and baud-copy upsets besides.
      - Checks of the wheel transmitter's voted state.
+   * - ``top_wheeltx_cut_first_<build>``, ``top_wheeltx_cut_middle_<build>``,
+       ``top_wheeltx_cut_last_<build>``, ``top_wheeltx_cut_baud_<build>``
+     - Cuts of wheel 1's seventh frame, timed from the frame's first start bit at the pin: a CRC
+       failure in the first cycle of a data bit, a shift register failure in the middle of one
+       and a bit counter failure in the last cycle of a stop bit. A bit-time count carried across
+       the cut would shorten the gap by up to almost a bit. ``cut_baud`` runs ``control_baud``,
+       which sets ``BAUD_DIV`` to 41, and fails the bit-time counter in the middle of a start
+       bit. Each failure is planted in two copies. The resend starts at the end of the gap,
+       one ``ERR_ACT_CHECK`` names wheel 1, and every wheel accepts exactly the committed
+       commands.
+     - Cut at the start, middle and end of a bit time, and at a bit time other than the reset
+       value.
+   * - ``top_wheeltx_idle_state_<build>``, ``top_wheeltx_gap_state_<build>``
+     - The frame state of wheel 1 fails while it is idle (the bit-time counter, three bit times
+       after its seventh frame) and while it is in a gap (the gap counter, 8.5 bit times after
+       a CRC cut). The failure while idle raises one event, sends nothing, and holds the frame
+       of the next release until a whole gap has passed. The failure in the gap raises a second
+       event, and the resend waits for a whole gap from it. Every wheel accepts exactly the
+       committed commands.
+     - Frame-state check of an idle wheel and of a wheel in the gap.
    * - ``top_applied_upset_<build>``, ``top_staged_upset_<build>``,
        ``top_wheeltx_count_upset_<build>``, ``top_wheeltx_data_upset_<build>``
      - WT-6 and WT-7: one copy of a wheel's applied command and check bits, of a staged
