@@ -4,18 +4,98 @@
 
 module tb_actuator;
 
-  import dor_pkg::*;
-  import dor_build_pkg::*;
-  import dor_periph_pkg::*;
+  // We take only the port types from the RTL packages and keep our own offsets, fields, reset
+  // values and timing, so a wrong package constant cannot move the design and its checks together
+  import dor_pkg::word_t;
+  import dor_pkg::reg_req_t;
+  import dor_pkg::reg_rsp_t;
+  import dor_pkg::reg_src_e;
+  import dor_pkg::REG_SRC_CORE;
+  import dor_pkg::REG_SRC_DRAIN;
+  import dor_pkg::REG_SRC_APB;
+  import dor_pkg::err_event_t;
 
-  localparam int unsigned NumWheel = num_wheels(DefaultBuild);
-  localparam int unsigned NumMtq = num_mtq(DefaultBuild);
-  localparam int unsigned NumMtqW = port_width(NumMtq);
+  // Builds
+`ifdef DOR_BUILD_SMALL
+  localparam int unsigned NumWheel = 2;
+  localparam int unsigned NumMtq = 0;
+`else
+  localparam int unsigned NumWheel = 4;
+  localparam int unsigned NumMtq = 3;
+`endif
+  localparam int unsigned NumMtqW = (NumMtq == 0) ? 1 : NumMtq;
+  localparam int unsigned NumChannels = 8;
+  localparam int unsigned MtqChannelBase = 4;
+  localparam int unsigned MaxWheels = MtqChannelBase;
+  localparam int unsigned MaxMtq = NumChannels - MtqChannelBase;
+
+  // Register map
+  localparam logic [3:0] BlockIndex = 4'h5;
+  localparam logic [11:0] RegRelease = 12'h000;
+  localparam logic [11:0] RegStatus = 12'h004;
+  localparam logic [11:0] RegClamp = 12'h008;
+  localparam logic [11:0] RegCheckErr = 12'h00C;
+  localparam logic [11:0] RegBaudDiv = 12'h010;
+  localparam logic [11:0] WheelBase = 12'h100;
+  localparam logic [11:0] MtqBase = 12'h200;
+  localparam int unsigned ChannelStride = 16;
+  localparam logic [11:0] ChanCmd = 12'h0;
+  localparam logic [11:0] ChanLimit = 12'h4;
+  localparam logic [11:0] ChanApplied = 12'h8;
+  localparam logic [11:0] ChanPwm = 12'hC;
+
+  // Fields
+  localparam int unsigned StatusSafeBit = 31;
+  localparam int unsigned ClampSlewLsb = 16;
+  localparam int unsigned LimitSlewLsb = 16;
+  localparam int unsigned AppliedSeqLsb = 16;
+  localparam int unsigned PwmDeadLsb = 16;
+  localparam int unsigned DetailAppliedBit = 8;
+  localparam int unsigned DetailAbandonBit = 9;
+  localparam word_t ReleaseMask = 32'h0000_FFFF;
+  localparam word_t StatusMask = 32'h8000_000F;
+  localparam word_t ClampMask = 32'h00FF_00FF;
+  localparam word_t CheckErrMask = 32'h0000_00FF;
+  localparam word_t BaudDivMask = 32'h0000_0FFF;
+  localparam word_t CmdMask = 32'h0000_FFFF;
+  localparam word_t LimitMask = 32'hFFFF_FFFF;
+  localparam word_t WheelAppliedMask = 32'h00FF_FFFF;
+  localparam word_t MtqAppliedMask = 32'hFFFF_FFFF;
+  localparam word_t PwmMask = 32'h00FF_FFFF;
+
+  // Reset values
+  localparam int unsigned BaudDivReset = 64;
+  localparam int unsigned MagnitudeReset = 32'h7FFF;
+  localparam int unsigned SlewReset = 32'hFFFF;
+  localparam int unsigned PeriodReset = 6400;
+  localparam int unsigned DeadTimeReset = 16;
+  localparam word_t LimitReset = (SlewReset << LimitSlewLsb) | MagnitudeReset;
+  localparam word_t PwmReset = (DeadTimeReset << PwmDeadLsb) | PeriodReset;
+
+  // Wheel line and frames
+  localparam logic [7:0] FrameSync = 8'hA5;
+  localparam int unsigned FrameBytes = 7;
+  localparam int unsigned CharBits = 10;
+  localparam int unsigned MinBitTime = 8;
+  localparam int unsigned GapBits = 32;
+
+  // Torquer gates
+  localparam int unsigned NumGates = 4;
+  localparam int unsigned GateAHigh = 0;
+  localparam int unsigned GateALow = 1;
+  localparam int unsigned GateBHigh = 2;
+  localparam int unsigned GateBLow = 3;
+
+  // Widths of the stored words that the upsets aim at: two check bits under each command, and the
+  // dead-time count under the gate flops of a leg
+  localparam int unsigned CheckBits = 2;
+  localparam int unsigned DeadTimeBits = 8;
+
   localparam int unsigned Watchdog = 400000;
-  localparam int unsigned FastDiv = 8;
+  localparam int unsigned FastDiv = MinBitTime;
   localparam int unsigned LastWheel = NumWheel - 1;
-  localparam int unsigned AppliedDetail = 1 << ActDetailAppliedBit;
-  localparam int unsigned AbandonDetail = 1 << ActDetailAbandonBit;
+  localparam int unsigned AppliedDetail = 1 << DetailAppliedBit;
+  localparam int unsigned AbandonDetail = 1 << DetailAbandonBit;
 
   logic clk;
   logic rst_n;
@@ -75,7 +155,7 @@ module tb_actuator;
     @(negedge clk);
     reg_req.valid = 1'b1;
     reg_req.write = write;
-    reg_req.addr  = {4'h5, addr};
+    reg_req.addr  = {BlockIndex, addr};
     reg_req.wdata = wdata;
     reg_req.strb  = 4'hF;
     reg_req.src   = src;
@@ -100,11 +180,11 @@ module tb_actuator;
   endtask
 
   function automatic logic [11:0] wheel_reg(int w, logic [11:0] r);
-    return ActWheelBase + 12'(w * 16) + r;
+    return WheelBase + 12'(w * ChannelStride) + r;
   endfunction
 
   function automatic logic [11:0] mtq_reg(int m, logic [11:0] r);
-    return ActMtqBase + 12'(m * 16) + r;
+    return MtqBase + 12'(m * ChannelStride) + r;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -167,7 +247,7 @@ module tb_actuator;
       int count;
       int unsigned idle;
       int unsigned frame_start;
-      bytes = new[WheelFrameBytes];
+      bytes = new[FrameBytes];
       count = 0;
       wait (rst_n === 1'b1);
       forever begin
@@ -192,10 +272,10 @@ module tb_actuator;
         if (wheel_tx[w] !== 1'b1) begin
           fail($sformatf("wheel %0d: framing error on its line", w));
         end
-        if (count == 0 && value != WheelSync) continue;
+        if (count == 0 && value != FrameSync) continue;
         bytes[count] = value;
         count++;
-        if (count == WheelFrameBytes) begin
+        if (count == FrameBytes) begin
           frame_t frame;
           frame.wheel       = w;
           frame.number      = bytes[1];
@@ -229,7 +309,7 @@ module tb_actuator;
   task automatic wait_idle();
     word_t status;
     do begin
-      rd(ActStatus, status);
+      rd(RegStatus, status);
     end while (status[NumWheel-1:0] != '0);
     // Let the decoders finish the last stop bit
     repeat (2 * bit_time) @(posedge clk);
@@ -358,39 +438,39 @@ module tb_actuator;
     bit slew_hit;
     bit magnitude_hit;
     word_t flags;
-    logic [NumActChan-1:0] expect_slew;
-    logic [NumActChan-1:0] expect_magnitude;
+    logic [NumChannels-1:0] expect_slew;
+    logic [NumChannels-1:0] expect_magnitude;
     expect_slew = '0;
     expect_magnitude = '0;
-    wr(ActClamp, 32'hFFFF_FFFF);
+    wr(RegClamp, 32'hFFFF_FFFF);
     for (int w = 0; w < NumWheel; w++) begin
-      wr(wheel_reg(w, ActChanLimit), {16'(slew[w]), 16'(magnitude[w])});
-      wr(wheel_reg(w, ActChanCmd), word_t'(commands[w]));
+      wr(wheel_reg(w, ChanLimit), {16'(slew[w]), 16'(magnitude[w])});
+      wr(wheel_reg(w, ChanCmd), word_t'(commands[w]));
       expected[w] = model_limit(commands[w], applied_model[w], magnitude[w], slew[w], slew_hit,
                                 magnitude_hit);
       expect_slew[w] = slew_hit;
       expect_magnitude[w] = magnitude_hit;
       counts[w] = frames[w].size() + 1;
     end
-    wr(ActRelease, 32'h1);
+    wr(RegRelease, 32'h1);
     wait_frames(counts, 20 * 70 * bit_time);
     for (int w = 0; w < NumWheel; w++) begin
       check_frame(w, expected[w], seq_model[w]);
       seq_model[w]++;
       applied_model[w] = expected[w];
     end
-    rd(ActClamp, flags);
-    if (flags[NumActChan-1:0] != expect_magnitude) begin
+    rd(RegClamp, flags);
+    if (flags[NumChannels-1:0] != expect_magnitude) begin
       fail($sformatf(
-           "magnitude clamp flags %b, expected %b", flags[NumActChan-1:0], expect_magnitude));
+           "magnitude clamp flags %b, expected %b", flags[NumChannels-1:0], expect_magnitude));
     end
-    if (flags[ClampSlewLsb+:NumActChan] != expect_slew) begin
+    if (flags[ClampSlewLsb+:NumChannels] != expect_slew) begin
       fail($sformatf(
-           "slew clamp flags %b, expected %b", flags[ClampSlewLsb+:NumActChan], expect_slew));
+           "slew clamp flags %b, expected %b", flags[ClampSlewLsb+:NumChannels], expect_slew));
     end
     for (int w = 0; w < NumWheel; w++) begin
       word_t applied;
-      rd(wheel_reg(w, ActChanApplied), applied);
+      rd(wheel_reg(w, ChanApplied), applied);
       if ($signed(applied[15:0]) != expected[w])
         fail($sformatf("wheel %0d applied %0d", w, $signed(applied[15:0])));
     end
@@ -461,19 +541,19 @@ module tb_actuator;
   task automatic test_access();
     word_t rdata;
     logic  rsp_err;
-    wr(wheel_reg(0, ActChanCmd), 32'h0000_1234);
+    wr(wheel_reg(0, ChanCmd), 32'h0000_1234);
     // Host writes are refused and change nothing; reads pass
-    reg_access(1'b1, wheel_reg(0, ActChanCmd), 32'h0000_4321, REG_SRC_APB, rdata, rsp_err);
+    reg_access(1'b1, wheel_reg(0, ChanCmd), 32'h0000_4321, REG_SRC_APB, rdata, rsp_err);
     if (!rsp_err) fail("host write to a command register was accepted");
-    reg_access(1'b1, ActRelease, 32'h1, REG_SRC_APB, rdata, rsp_err);
+    reg_access(1'b1, RegRelease, 32'h1, REG_SRC_APB, rdata, rsp_err);
     if (!rsp_err) fail("host write to RELEASE was accepted");
-    reg_access(1'b1, wheel_reg(0, ActChanLimit), 32'h0, REG_SRC_APB, rdata, rsp_err);
+    reg_access(1'b1, wheel_reg(0, ChanLimit), 32'h0, REG_SRC_APB, rdata, rsp_err);
     if (!rsp_err) fail("host write to a limit register was accepted");
-    reg_access(1'b0, wheel_reg(0, ActChanCmd), '0, REG_SRC_APB, rdata, rsp_err);
+    reg_access(1'b0, wheel_reg(0, ChanCmd), '0, REG_SRC_APB, rdata, rsp_err);
     if (rsp_err || rdata[15:0] != 16'h1234) fail("host read of a staged command failed");
     reg_access(1'b0, 12'h0F0, '0, REG_SRC_CORE, rdata, rsp_err);
     if (!rsp_err) fail("read of an unmapped offset gave no error");
-    rd(ActRelease, rdata);
+    rd(RegRelease, rdata);
     if (rdata != 0) fail("refused release was counted");
     repeat (3 * 70 * bit_time) @(posedge clk);
     for (int w = 0; w < NumWheel; w++) begin
@@ -484,13 +564,13 @@ module tb_actuator;
   task automatic test_queue();
     int counts[NumWheel];
     // Two releases during a frame give exactly one more frame, with the latest command
-    wr(wheel_reg(0, ActChanCmd), 32'd10);
-    wr(ActRelease, 32'h1);
+    wr(wheel_reg(0, ChanCmd), 32'd10);
+    wr(RegRelease, 32'h1);
     repeat (20 * bit_time) @(posedge clk);
-    wr(wheel_reg(0, ActChanCmd), 32'd20);
-    wr(ActRelease, 32'h1);
-    wr(wheel_reg(0, ActChanCmd), 32'd30);
-    wr(ActRelease, 32'h1);
+    wr(wheel_reg(0, ChanCmd), 32'd20);
+    wr(RegRelease, 32'h1);
+    wr(wheel_reg(0, ChanCmd), 32'd30);
+    wr(RegRelease, 32'h1);
     for (int w = 0; w < NumWheel; w++) counts[w] = 2;
     wait_frames(counts, 10 * 70 * bit_time);
     wait_idle();
@@ -510,9 +590,9 @@ module tb_actuator;
     int unsigned safe_frames_cycle;
     int counts[NumWheel];
     // Safe mode cuts a frame in flight and a zero frame follows
-    for (int w = 0; w < NumWheel; w++) wr(wheel_reg(w, ActChanCmd), word_t'(1000 + w));
-    for (int m = 0; m < NumMtq; m++) wr(mtq_reg(m, ActChanCmd), 32'd3000);
-    wr(ActRelease, 32'h1);
+    for (int w = 0; w < NumWheel; w++) wr(wheel_reg(w, ChanCmd), word_t'(1000 + w));
+    for (int m = 0; m < NumMtq; m++) wr(mtq_reg(m, ChanCmd), 32'd3000);
+    wr(RegRelease, 32'h1);
     repeat (25 * bit_time) @(posedge clk);
     @(negedge clk);
     safe_mode = 1'b1;
@@ -522,7 +602,7 @@ module tb_actuator;
     if (wheel_inhibit != '1) fail("inhibit not asserted in the cycle safe mode arrives");
     inhibit_delay = cycle - entry;
     for (int w = 0; w < NumWheel; w++) counts[w] = 1;
-    wait_frames(counts, (SafeGapBits + 12 * 10) * bit_time);
+    wait_frames(counts, (GapBits + 12 * 10) * bit_time);
     safe_frames_cycle = cycle - entry;
     for (int w = 0; w < NumWheel; w++) begin
       check_frame(w, 0, 1);
@@ -531,7 +611,7 @@ module tb_actuator;
       if (stubs[w] != 1) fail($sformatf("wheel %0d: %0d cut frames, expected 1", w, stubs[w]));
     end
     // Releases are ignored while safe mode holds
-    wr(ActRelease, 32'h1);
+    wr(RegRelease, 32'h1);
     repeat (3 * 70 * bit_time) @(posedge clk);
     for (int w = 0; w < NumWheel; w++) begin
       if (frames[w].size() != 0) fail("a frame left on a release in safe mode");
@@ -555,10 +635,10 @@ module tb_actuator;
     end
     dead_time = 20;
     for (int m = 0; m < NumMtq; m++) begin
-      wr(mtq_reg(m, ActChanPwm), {8'h00, 8'(dead_time), 16'(period)});
-      wr(mtq_reg(m, ActChanCmd), word_t'(duties[m%3]));
+      wr(mtq_reg(m, ChanPwm), {8'h00, 8'(dead_time), 16'(period)});
+      wr(mtq_reg(m, ChanCmd), word_t'(duties[m%3]));
     end
-    wr(ActRelease, 32'h1);
+    wr(RegRelease, 32'h1);
     repeat (2 * period) @(posedge clk);
     for (int m = 0; m < NumMtq; m++) gate_high_cycles[m] = '{0, 0};
     repeat (periods * period) @(posedge clk);
@@ -585,8 +665,8 @@ module tb_actuator;
       if (duty == 0 && mtq_gate[m] != '0) fail($sformatf("torquer %0d: gates on at duty 0", m));
     end
     // Reverse every torquer in one release: the monitors check the dead time
-    for (int m = 0; m < NumMtq; m++) wr(mtq_reg(m, ActChanCmd), word_t'(-duties[m%3]));
-    wr(ActRelease, 32'h1);
+    for (int m = 0; m < NumMtq; m++) wr(mtq_reg(m, ChanCmd), word_t'(-duties[m%3]));
+    wr(RegRelease, 32'h1);
     repeat (3 * period) @(posedge clk);
     safe_mode = 1'b1;
     repeat (10) @(posedge clk);
@@ -624,26 +704,26 @@ module tb_actuator;
     int expected_err[$];
     word_t value;
     // Two copies of a staged command upset alike: caught at release, the wheel gets zero
-    for (int w = 0; w < NumWheel; w++) wr(wheel_reg(w, ActChanCmd), word_t'(w == 1 ? 500 : 7));
-    `TB_UPSET_TWO(dut.u_regs.gen_wheel_staged[1].u_staged, CheckW + 3)
-    wr(ActRelease, 32'h1);
+    for (int w = 0; w < NumWheel; w++) wr(wheel_reg(w, ChanCmd), word_t'(w == 1 ? 500 : 7));
+    `TB_UPSET_TWO(dut.u_regs.gen_wheel_staged[1].u_staged, CheckBits + 3)
+    wr(RegRelease, 32'h1);
     for (int w = 0; w < NumWheel; w++) counts[w] = 1;
     wait_frames(counts, 20 * 70 * bit_time);
     wait_idle();
     for (int w = 0; w < NumWheel; w++) check_frame(w, (w == 1) ? 0 : 7, 0);
     expected_err = '{1};
     expect_errors(expected_err);
-    rd(ActCheckErr, value);
-    if (value[NumActChan-1:0] != 8'h02) fail($sformatf("CHECK_ERR %h", value));
-    wr(ActCheckErr, 32'hFF);
-    wr(wheel_reg(1, ActChanCmd), 32'd7);
+    rd(RegCheckErr, value);
+    if (value[NumChannels-1:0] != 8'h02) fail($sformatf("CHECK_ERR %h", value));
+    wr(RegCheckErr, 32'hFF);
+    wr(wheel_reg(1, ChanCmd), 32'd7);
 
     // Two copies of the frame command of wheel 0 upset alike while its sync byte goes out: the
     // frame is cut and sent again from the applied command under the same number
-    wr(wheel_reg(0, ActChanCmd), 32'h0000_0102);
-    wr(ActRelease, 32'h1);
+    wr(wheel_reg(0, ChanCmd), 32'h0000_0102);
+    wr(RegRelease, 32'h1);
     repeat (3 * bit_time) @(posedge clk);
-    `TB_UPSET_TWO(dut.gen_wheel[0].u_tx.u_regs, TxFrameCmdLsb + CheckW + 9)
+    `TB_UPSET_TWO(dut.gen_wheel[0].u_tx.u_regs, TxFrameCmdLsb + CheckBits + 9)
     for (int w = 0; w < NumWheel; w++) counts[w] = 1;
     wait_frames(counts, 20 * 70 * bit_time);
     wait_idle();
@@ -656,7 +736,7 @@ module tb_actuator;
 
     // Two copies of an applied command upset alike while the wheel is idle: the command becomes
     // zero and goes out at once, and the next release starts again from zero
-    `TB_UPSET_TWO(dut.gen_wheel[LastWheel].u_limit.u_applied, CheckW)
+    `TB_UPSET_TWO(dut.gen_wheel[LastWheel].u_limit.u_applied, CheckBits)
     for (int w = 0; w < NumWheel; w++) counts[w] = (w == LastWheel) ? 1 : 0;
     wait_frames(counts, 20 * 70 * bit_time);
     wait_idle();
@@ -667,43 +747,43 @@ module tb_actuator;
     end
     expected_err = '{LastWheel + AppliedDetail};
     expect_errors(expected_err);
-    rd(wheel_reg(LastWheel, ActChanApplied), value);
+    rd(wheel_reg(LastWheel, ChanApplied), value);
     if (value[15:0] != 0) fail($sformatf("applied command %0d after its upset", value[15:0]));
-    wr(wheel_reg(LastWheel, ActChanLimit), {16'd50, 16'h7FFF});
-    wr(wheel_reg(LastWheel, ActChanCmd), 32'd900);
-    wr(ActRelease, 32'h1);
+    wr(wheel_reg(LastWheel, ChanLimit), {16'd50, 16'h7FFF});
+    wr(wheel_reg(LastWheel, ChanCmd), 32'd900);
+    wr(RegRelease, 32'h1);
     for (int w = 0; w < NumWheel; w++) counts[w] = 1;
     wait_frames(counts, 20 * 70 * bit_time);
     wait_idle();
     check_frame(0, 32'h0102, 2);
     for (int w = 1; w < NumWheel; w++) check_frame(w, (w == LastWheel) ? 50 : 7, (w == LastWheel) ? 3 : 2);
     expect_errors('{});
-    wr(ActCheckErr, 32'hFF);
+    wr(RegCheckErr, 32'hFF);
 
     // Two copies of a held torquer duty upset alike: gates off for the period
 `ifndef DOR_BUILD_SMALL
     begin
       dead_time = 4;
-      wr(mtq_reg(0, ActChanPwm), {8'h00, 8'd4, 16'd500});
-      wr(mtq_reg(0, ActChanCmd), 32'd300);
-      wr(ActRelease, 32'h1);
+      wr(mtq_reg(0, ChanPwm), {8'h00, 8'd4, 16'd500});
+      wr(mtq_reg(0, ChanCmd), 32'd300);
+      wr(RegRelease, 32'h1);
       repeat (1100) @(posedge clk);
       wait (dut.gen_mtq[0].u_pwm.period_q.count == 16'd10);
-      `TB_UPSET_TWO(dut.gen_mtq[0].u_pwm.u_duty, CheckW + 2)
+      `TB_UPSET_TWO(dut.gen_mtq[0].u_pwm.u_duty, CheckBits + 2)
       repeat (3) @(posedge clk);
       if (mtq_gate[0] != '0) fail("torquer 0: gates off after a duty check error");
       wait (dut.gen_mtq[0].u_pwm.period_q.count == 16'd0);
       wait (dut.gen_mtq[0].u_pwm.period_q.count == 16'd100);
       if (mtq_gate[0] == '0) fail("torquer 0: gates not back in the next period");
       wait_idle();
-      expected_err = '{MaxWheel};
+      expected_err = '{MtqChannelBase};
       expect_errors(expected_err);
 
       // Two copies of the applied duty upset alike: zero from the next period until the next
       // release
       wait (dut.gen_mtq[0].u_pwm.period_q.count == 16'd10);
-      `TB_UPSET_TWO(dut.gen_mtq[0].u_limit.u_applied, CheckW + 9)
-      expected_err = '{MaxWheel + AppliedDetail};
+      `TB_UPSET_TWO(dut.gen_mtq[0].u_limit.u_applied, CheckBits + 9)
+      expected_err = '{MtqChannelBase + AppliedDetail};
       expect_errors(expected_err);
       repeat (2 * 500) @(posedge clk);
       gate_high_cycles[0] = '{0, 0};
@@ -711,9 +791,9 @@ module tb_actuator;
       if (gate_high_cycles[0][0] != 0 || mtq_gate[0] != '0) begin
         fail("torquer 0: gates on after its applied duty was zeroed");
       end
-      rd(mtq_reg(0, ActChanApplied), value);
+      rd(mtq_reg(0, ChanApplied), value);
       if (value[15:0] != 0) fail($sformatf("applied duty %0d after its upset", value[15:0]));
-      wr(ActRelease, 32'h1);
+      wr(RegRelease, 32'h1);
       repeat (2 * 500) @(posedge clk);
       gate_high_cycles[0] = '{0, 0};
       repeat (2 * 500) @(posedge clk);
@@ -729,15 +809,15 @@ module tb_actuator;
     // A bad staged command is reported once, and again only after software has written it
     wait_idle();
     for (int w = 0; w < NumWheel; w++) frames[w].delete();
-    wr(wheel_reg(0, ActChanCmd), 32'd11);
+    wr(wheel_reg(0, ChanCmd), 32'd11);
     for (int round = 0; round < 2; round++) begin
-      `TB_UPSET_TWO(dut.u_regs.gen_wheel_staged[0].u_staged, CheckW + 5)
-      wr(ActRelease, 32'h1);
+      `TB_UPSET_TWO(dut.u_regs.gen_wheel_staged[0].u_staged, CheckBits + 5)
+      wr(RegRelease, 32'h1);
       wait_idle();
-      wr(ActRelease, 32'h1);
+      wr(RegRelease, 32'h1);
       wait_idle();
       expect_errors('{0});
-      wr(wheel_reg(0, ActChanCmd), 32'd11);
+      wr(wheel_reg(0, ChanCmd), 32'd11);
     end
     repeat (14 * bit_time) @(posedge clk);
     if (frames[0].size() != 4) fail($sformatf("wheel 0: %0d frames, expected 4", frames[0].size()));
@@ -776,7 +856,7 @@ module tb_actuator;
         release dut.gen_wheel[0].u_tx.u_regs.copy_b_q;
       end
       "applied": begin
-        two_word = 256'(dut.gen_wheel[0].u_limit.u_applied.copy_a_q) ^ (256'd1 << (CheckW + bit_index));
+        two_word = 256'(dut.gen_wheel[0].u_limit.u_applied.copy_a_q) ^ (256'd1 << (CheckBits + bit_index));
         force dut.gen_wheel[0].u_limit.u_applied.copy_a_q = two_word;
         force dut.gen_wheel[0].u_limit.u_applied.copy_b_q = two_word;
         #1;
@@ -805,8 +885,8 @@ module tb_actuator;
 
     // A flip in the frame in flight, during the command's high byte
     foreach (in_frame[k]) begin
-      for (int w = 0; w < NumWheel; w++) wr(wheel_reg(w, ActChanCmd), word_t'(100 * (k + 1) + w));
-      wr(ActRelease, 32'h1);
+      for (int w = 0; w < NumWheel; w++) wr(wheel_reg(w, ChanCmd), word_t'(100 * (k + 1) + w));
+      wr(RegRelease, 32'h1);
       repeat (25 * bit_time) @(posedge clk);
       flip_cycle = cycle;
       upset_wheel0(in_frame[k], bits[k]);
@@ -815,10 +895,10 @@ module tb_actuator;
       wait_idle();
       repeat (14 * bit_time) @(posedge clk);
       if (stubs[0] != k + 1) fail($sformatf("wheel 0: frame not cut after a %s upset", in_frame[k]));
-      if (frames[0].size() != 0 && frames[0][0].start_cycle < flip_cycle + SafeGapBits * bit_time)
+      if (frames[0].size() != 0 && frames[0][0].start_cycle < flip_cycle + GapBits * bit_time)
       begin
         fail($sformatf("wheel 0: resend %0d cycles after the cut, gap %0d",
-                       frames[0][0].start_cycle - flip_cycle, SafeGapBits * bit_time));
+                       frames[0][0].start_cycle - flip_cycle, GapBits * bit_time));
       end
       for (int w = 0; w < NumWheel; w++) check_frame(w, 100 * (k + 1) + w, k);
       expect_errors(expected_err);
@@ -835,8 +915,8 @@ module tb_actuator;
     // An upset sequence number is reported, and the count goes on from it
     upset_wheel0("seq", 4);
     expect_errors(expected_err);
-    for (int w = 0; w < NumWheel; w++) wr(wheel_reg(w, ActChanCmd), word_t'(-7 - w));
-    wr(ActRelease, 32'h1);
+    for (int w = 0; w < NumWheel; w++) wr(wheel_reg(w, ChanCmd), word_t'(-7 - w));
+    wr(RegRelease, 32'h1);
     for (int w = 0; w < NumWheel; w++) counts[w] = 1;
     wait_frames(counts, 20 * 70 * bit_time);
     wait_idle();
@@ -844,10 +924,10 @@ module tb_actuator;
     for (int w = 1; w < NumWheel; w++) check_frame(w, -7 - w, 4);
 
     // A release queued behind a cut frame goes out whole after the gap
-    for (int w = 0; w < NumWheel; w++) wr(wheel_reg(w, ActChanCmd), word_t'(900 + w));
-    wr(ActRelease, 32'h1);
+    for (int w = 0; w < NumWheel; w++) wr(wheel_reg(w, ChanCmd), word_t'(900 + w));
+    wr(RegRelease, 32'h1);
     repeat (5 * bit_time) @(posedge clk);
-    wr(ActRelease, 32'h1);
+    wr(RegRelease, 32'h1);
     repeat (20 * bit_time) @(posedge clk);
     upset_wheel0("shift", 3);
     flip_cycle = cycle;
@@ -855,9 +935,9 @@ module tb_actuator;
     wait_frames(counts, 30 * 70 * bit_time);
     wait_idle();
     queued = frames[0][0];
-    if (queued.start_cycle < flip_cycle + SafeGapBits * bit_time) begin
+    if (queued.start_cycle < flip_cycle + GapBits * bit_time) begin
       fail($sformatf("wheel 0: queued frame started %0d cycles after the cut, gap %0d",
-                     queued.start_cycle - flip_cycle, SafeGapBits * bit_time));
+                     queued.start_cycle - flip_cycle, GapBits * bit_time));
     end
     check_frame(0, 900, (4 ^ 16) + 2);
     for (int w = 1; w < NumWheel; w++) begin
@@ -910,17 +990,17 @@ module tb_actuator;
     copy_upsets = 0;
     dead_time = 20;
     for (int w = 0; w < NumWheel; w++) begin
-      wr(wheel_reg(w, ActChanLimit), {16'hFFFF, 16'(1000 + w)});
+      wr(wheel_reg(w, ChanLimit), {16'hFFFF, 16'(1000 + w)});
       commands[w] = 2000 - 3000 * (w % 2);
       expected[w] = model_limit(commands[w], 0, 1000 + w, 32'hFFFF, slew_hit, magnitude_hit);
-      wr(wheel_reg(w, ActChanCmd), word_t'(commands[w]));
+      wr(wheel_reg(w, ChanCmd), word_t'(commands[w]));
     end
     for (int m = 0; m < NumMtq; m++) begin
-      wr(mtq_reg(m, ActChanLimit), {16'hFFFF, 16'd2000});
-      wr(mtq_reg(m, ActChanPwm), {8'h00, 8'(dead_time), 16'(period)});
-      wr(mtq_reg(m, ActChanCmd), word_t'(duty));
+      wr(mtq_reg(m, ChanLimit), {16'hFFFF, 16'd2000});
+      wr(mtq_reg(m, ChanPwm), {8'h00, 8'(dead_time), 16'(period)});
+      wr(mtq_reg(m, ChanCmd), word_t'(duty));
     end
-    wr(ActRelease, 32'h1);
+    wr(RegRelease, 32'h1);
     repeat (2 * period) @(posedge clk);
     for (int m = 0; m < NumMtq; m++) gate_high_cycles[m] = '{0, 0};
     window_start = cycle;
@@ -939,11 +1019,11 @@ module tb_actuator;
     // Period counter and gates, during the on-time and after it
     wait (dut.gen_mtq[0].u_pwm.period_q.count == 16'd100);
     `TB_UPSET_COPY(dut.gen_mtq[0].u_pwm.u_period, copy_b_q, 9, "period counter")
-    `TB_UPSET_COPY(dut.gen_mtq[0].u_pwm.gen_leg[0].u_leg, copy_c_q, DeadW + 1, "leg A high gate")
-    `TB_UPSET_COPY(dut.gen_mtq[0].u_pwm.gen_leg[1].u_leg, copy_a_q, DeadW, "leg B low gate")
+    `TB_UPSET_COPY(dut.gen_mtq[0].u_pwm.gen_leg[0].u_leg, copy_c_q, DeadTimeBits + 1, "leg A high gate")
+    `TB_UPSET_COPY(dut.gen_mtq[0].u_pwm.gen_leg[1].u_leg, copy_a_q, DeadTimeBits, "leg B low gate")
     wait (dut.gen_mtq[0].u_pwm.period_q.count == 16'd600);
     `TB_UPSET_COPY(dut.gen_mtq[0].u_pwm.gen_leg[0].u_leg, copy_b_q, 2, "leg A dead-time count")
-    `TB_UPSET_COPY(dut.gen_mtq[0].u_pwm.gen_leg[0].u_leg, copy_a_q, DeadW, "leg A low gate")
+    `TB_UPSET_COPY(dut.gen_mtq[0].u_pwm.gen_leg[0].u_leg, copy_a_q, DeadTimeBits, "leg A low gate")
 `endif
 
     for (int w = 0; w < NumWheel; w++) counts[w] = 1;
@@ -970,22 +1050,22 @@ module tb_actuator;
     // frame goes out: one copy of each, then random bits of the transmitter copies
     for (int w = 0; w < NumWheel; w++) begin
       commands[w] = 300 - 200 * w;
-      wr(wheel_reg(w, ActChanCmd), word_t'(commands[w]));
+      wr(wheel_reg(w, ChanCmd), word_t'(commands[w]));
       expected[w] = model_limit(commands[w], expected[w], 1000 + w, 32'hFFFF, slew_hit,
                                 magnitude_hit);
     end
-    `TB_UPSET_COPY(dut.u_regs.gen_wheel_staged[0].u_staged, copy_b_q, CheckW + 7,
+    `TB_UPSET_COPY(dut.u_regs.gen_wheel_staged[0].u_staged, copy_b_q, CheckBits + 7,
                    "wheel 0 staged command")
     `TB_UPSET_COPY(dut.u_regs.gen_wheel_staged[LastWheel].u_staged, copy_c_q, 0,
                    "last wheel staged check bit")
-    wr(ActRelease, 32'h1);
-    `TB_UPSET_COPY(dut.gen_wheel[0].u_limit.u_applied, copy_c_q, CheckW + 10, "wheel 0 applied command")
+    wr(RegRelease, 32'h1);
+    `TB_UPSET_COPY(dut.gen_wheel[0].u_limit.u_applied, copy_c_q, CheckBits + 10, "wheel 0 applied command")
     `TB_UPSET_COPY(dut.gen_wheel[LastWheel].u_limit.u_applied, copy_a_q, 1,
                    "last wheel applied check bit")
 `ifndef DOR_BUILD_SMALL
-    `TB_UPSET_COPY(dut.u_regs.gen_mtq_staged[0].u_staged, copy_a_q, CheckW + 3, "torquer 0 staged duty")
-    `TB_UPSET_COPY(dut.gen_mtq[0].u_limit.u_applied, copy_b_q, CheckW + 8, "torquer 0 applied duty")
-    `TB_UPSET_COPY(dut.gen_mtq[NumMtq-1].u_pwm.u_duty, copy_c_q, CheckW + 2, "last torquer held duty")
+    `TB_UPSET_COPY(dut.u_regs.gen_mtq_staged[0].u_staged, copy_a_q, CheckBits + 3, "torquer 0 staged duty")
+    `TB_UPSET_COPY(dut.gen_mtq[0].u_limit.u_applied, copy_b_q, CheckBits + 8, "torquer 0 applied duty")
+    `TB_UPSET_COPY(dut.gen_mtq[NumMtq-1].u_pwm.u_duty, copy_c_q, CheckBits + 2, "last torquer held duty")
 `endif
     for (int k = 0; k < TxCopyUpsets; k++) begin
       repeat (TxCopySpacing) @(negedge clk);
@@ -1005,9 +1085,9 @@ module tb_actuator;
     end
     expect_errors('{});
 
-    rd(ActCheckErr, value);
+    rd(RegCheckErr, value);
     if (value != 0) fail($sformatf("CHECK_ERR %h after copy upsets", value));
-    rd(ActBaudDiv, value);
+    rd(RegBaudDiv, value);
     if (value != FastDiv) fail($sformatf("BAUD_DIV %0d after a copy upset", value));
     $display("tmr: %0d copies upset", copy_upsets);
   endtask
@@ -1058,7 +1138,7 @@ module tb_actuator;
     report_active = 1'b0;
     repeat (2 * ReportSpacing) @(posedge clk);
     if (report_upsets < 3 * ReportSlots) fail($sformatf("only %0d upsets", report_upsets));
-    rd(ActCheckErr, value);
+    rd(RegCheckErr, value);
     if (value != 0) fail($sformatf("CHECK_ERR %h after report upsets", value));
     $display("report_upset: %0d copies upset", report_upsets);
   endtask
@@ -1069,8 +1149,8 @@ module tb_actuator;
     int counts[NumWheel];
 
     // Resend cut as well: given up, and the next release goes out as usual
-    for (int w = 0; w < NumWheel; w++) wr(wheel_reg(w, ActChanCmd), word_t'(300 + w));
-    wr(ActRelease, 32'h1);
+    for (int w = 0; w < NumWheel; w++) wr(wheel_reg(w, ChanCmd), word_t'(300 + w));
+    wr(RegRelease, 32'h1);
     repeat (25 * bit_time) @(posedge clk);
     upset_wheel0("shift", 4);
     wait (dut.gen_wheel[0].u_tx.resent_q);
@@ -1084,20 +1164,20 @@ module tb_actuator;
     if (stubs[0] != 2) fail($sformatf("wheel 0: %0d cut frames, expected 2", stubs[0]));
     for (int w = 1; w < NumWheel; w++) check_frame(w, 300 + w, 0);
     expect_errors('{0, AbandonDetail});
-    wr(ActRelease, 32'h1);
+    wr(RegRelease, 32'h1);
     for (int w = 0; w < NumWheel; w++) counts[w] = 1;
     wait_frames(counts, 20 * 70 * bit_time);
     wait_idle();
     for (int w = 0; w < NumWheel; w++) check_frame(w, 300 + w, 1);
 
     // A release during the gap wins over the resend
-    for (int w = 0; w < NumWheel; w++) wr(wheel_reg(w, ActChanCmd), word_t'(400 + w));
-    wr(ActRelease, 32'h1);
+    for (int w = 0; w < NumWheel; w++) wr(wheel_reg(w, ChanCmd), word_t'(400 + w));
+    wr(RegRelease, 32'h1);
     repeat (25 * bit_time) @(posedge clk);
     upset_wheel0("shift", 4);
     repeat (5 * bit_time) @(posedge clk);
-    wr(wheel_reg(0, ActChanCmd), 32'd450);
-    wr(ActRelease, 32'h1);
+    wr(wheel_reg(0, ChanCmd), 32'd450);
+    wr(RegRelease, 32'h1);
     for (int w = 0; w < NumWheel; w++) counts[w] = (w == 0) ? 1 : 2;
     wait_frames(counts, 30 * 70 * bit_time);
     wait_idle();
@@ -1111,8 +1191,8 @@ module tb_actuator;
     expect_errors('{0});
 
     // Safe mode during the gap drops the resend, and nothing follows when it ends
-    for (int w = 0; w < NumWheel; w++) wr(wheel_reg(w, ActChanCmd), word_t'(500 + w));
-    wr(ActRelease, 32'h1);
+    for (int w = 0; w < NumWheel; w++) wr(wheel_reg(w, ChanCmd), word_t'(500 + w));
+    wr(RegRelease, 32'h1);
     repeat (25 * bit_time) @(posedge clk);
     upset_wheel0("shift", 4);
     repeat (5 * bit_time) @(posedge clk);
@@ -1131,8 +1211,8 @@ module tb_actuator;
     expect_errors('{0});
 
     // An applied command that fails its check during the gap goes out as zero
-    for (int w = 0; w < NumWheel; w++) wr(wheel_reg(w, ActChanCmd), word_t'(600 + w));
-    wr(ActRelease, 32'h1);
+    for (int w = 0; w < NumWheel; w++) wr(wheel_reg(w, ChanCmd), word_t'(600 + w));
+    wr(RegRelease, 32'h1);
     repeat (25 * bit_time) @(posedge clk);
     upset_wheel0("shift", 4);
     repeat (5 * bit_time) @(posedge clk);
@@ -1146,8 +1226,8 @@ module tb_actuator;
     expect_errors('{0, AppliedDetail});
 
     // A failed check in the cycle a frame was to start keeps that frame queued for the gap's end
-    for (int w = 0; w < NumWheel; w++) wr(wheel_reg(w, ActChanCmd), word_t'(700 + w));
-    wr(ActRelease, 32'h1);
+    for (int w = 0; w < NumWheel; w++) wr(wheel_reg(w, ChanCmd), word_t'(700 + w));
+    wr(RegRelease, 32'h1);
     if (!dut.release_q) fail("the frame start cycle was missed");
     upset_wheel0_now("control_parity", 0);
     for (int w = 0; w < NumWheel; w++) counts[w] = 1;
@@ -1162,8 +1242,8 @@ module tb_actuator;
   // Power-on reset in the middle of a frame, and an access in its first cycle
   task automatic test_reset();
     word_t value;
-    for (int w = 0; w < NumWheel; w++) wr(wheel_reg(w, ActChanCmd), word_t'(77));
-    wr(ActRelease, 32'h1);
+    for (int w = 0; w < NumWheel; w++) wr(wheel_reg(w, ChanCmd), word_t'(77));
+    wr(RegRelease, 32'h1);
     repeat (25 * bit_time) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b0;
@@ -1174,7 +1254,7 @@ module tb_actuator;
     rst_n = 1'b1;
     reg_req.valid = 1'b1;
     reg_req.write = 1'b0;
-    reg_req.addr = {4'h5, ActBaudDiv};
+    reg_req.addr = {BlockIndex, RegBaudDiv};
     reg_req.strb = 4'hF;
     reg_req.src = REG_SRC_APB;
     @(negedge clk);
@@ -1187,10 +1267,10 @@ module tb_actuator;
            reg_rsp.rdata
            ));
     end
-    rd(wheel_reg(0, ActChanApplied), value);
+    rd(wheel_reg(0, ChanApplied), value);
     if (value != 0) fail("applied command survived reset");
-    rd(wheel_reg(0, ActChanLimit), value);
-    if (value != {ActLimitReset.slew, ActLimitReset.magnitude}) fail("limit reset value wrong");
+    rd(wheel_reg(0, ChanLimit), value);
+    if (value != LimitReset) fail("limit reset value wrong");
     bit_time = BaudDivReset;
     repeat (20 * bit_time) @(posedge clk);
     for (int w = 0; w < NumWheel; w++) begin
@@ -1198,8 +1278,8 @@ module tb_actuator;
       if (frames[w].size() != 0) fail("a frame completed across reset");
     end
     // Normal traffic resumes with sequence numbers from zero
-    for (int w = 0; w < NumWheel; w++) wr(wheel_reg(w, ActChanCmd), word_t'(5));
-    wr(ActRelease, 32'h1);
+    for (int w = 0; w < NumWheel; w++) wr(wheel_reg(w, ChanCmd), word_t'(5));
+    wr(RegRelease, 32'h1);
     begin
       int counts[NumWheel];
       for (int w = 0; w < NumWheel; w++) counts[w] = 1;
@@ -1218,7 +1298,7 @@ module tb_actuator;
     irq_count = 0;
     safe_mode = 1'b0;
     reg_req   = '0;
-    dead_time = PwmCfgReset.dead_time;
+    dead_time = DeadTimeReset;
     bit_time  = BaudDivReset;
     for (int w = 0; w < NumWheel; w++) begin
       applied_model[w] = 0;
@@ -1233,7 +1313,7 @@ module tb_actuator;
 
     // Access in the first cycle after reset
     if (test_name != "safe") begin
-      wr(ActBaudDiv, FastDiv);
+      wr(RegBaudDiv, FastDiv);
       bit_time = FastDiv;
     end
 
