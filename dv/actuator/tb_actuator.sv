@@ -91,6 +91,12 @@ module tb_actuator;
   localparam int unsigned CheckBits = 2;
   localparam int unsigned DeadTimeBits = 8;
 
+  // Accepted windows at the pins. The idle line from the first cycle of a cut (or of safe mode)
+  // to the next start bit must last 32 bit times and may run up to 2 cycles longer for the frame
+  // start. A gate turns on after DEAD_TIME to DEAD_TIME + 2 cycles with its leg off.
+  localparam int unsigned GapSlack = 2;
+  localparam int unsigned DeadSlack = 2;
+
   localparam int unsigned Watchdog = 400000;
   localparam int unsigned FastDiv = MinBitTime;
   localparam int unsigned LastWheel = NumWheel - 1;
@@ -290,6 +296,98 @@ module tb_actuator;
     end
   end
 
+  // Line edges, sampled at the falling clock edge so that no edge races the sample. Each entry
+  // holds the cycle of the first sample at the new level.
+  typedef struct {
+    int unsigned cycle;
+    logic        level;
+  } line_edge_t;
+
+  line_edge_t line_edges[NumWheel][$];
+  logic [NumWheel-1:0] line_level = '1;
+
+  always @(negedge clk) begin
+    for (int w = 0; w < NumWheel; w++) begin
+      if (wheel_tx[w] !== line_level[w]) begin
+        line_edges[w].push_back('{cycle: cycle, level: wheel_tx[w]});
+        line_level[w] = wheel_tx[w];
+      end
+    end
+  end
+
+  function automatic logic line_level_at(int w, int unsigned at);
+    logic level;
+    level = 1'b1;
+    foreach (line_edges[w][i]) begin
+      if (line_edges[w][i].cycle > at) break;
+      level = line_edges[w][i].level;
+    end
+    return level;
+  endfunction
+
+  // First start of a low level after the given cycle, 0 if none
+  function automatic int unsigned next_fall(int w, int unsigned after);
+    foreach (line_edges[w][i]) begin
+      if (line_edges[w][i].cycle > after && line_edges[w][i].level == 1'b0) begin
+        return line_edges[w][i].cycle;
+      end
+    end
+    return 0;
+  endfunction
+
+  function automatic bit has_edge(int w, int unsigned at, logic level);
+    foreach (line_edges[w][i]) begin
+      if (line_edges[w][i].cycle == at) return line_edges[w][i].level == level;
+      if (line_edges[w][i].cycle > at) break;
+    end
+    return 1'b0;
+  endfunction
+
+  // Bit time and back-to-back characters of the first frame after the given cycle: the sync
+  // byte's start bit lasts one bit time, and the start bits of the seven characters lie ten bit
+  // times apart
+  function automatic void check_char_timing(int w, int unsigned after, int unsigned bits);
+    int unsigned start;
+    start = next_fall(w, after);
+    if (start == 0) begin
+      fail($sformatf("wheel %0d: no start bit after cycle %0d", w, after));
+      return;
+    end
+    if (!has_edge(w, start + bits, 1'b1)) begin
+      fail($sformatf("wheel %0d: start bit at cycle %0d does not last %0d cycles", w, start, bits));
+    end
+    for (int k = 1; k < FrameBytes; k++) begin
+      if (!has_edge(w, start + k * CharBits * bits, 1'b0)) begin
+        fail($sformatf("wheel %0d: character %0d of the frame at cycle %0d does not start %0d cycles in",
+                       w, k, start, k * CharBits * bits));
+      end
+    end
+  endfunction
+
+  // Idle line after a cut. The line is idle from cycle first_idle on, and the next start bit must
+  // come at least the gap after first_idle and at most the gap and GapSlack after latest_idle
+  // (the later of the cut and safe mode, where both happen).
+  function automatic void check_gap(int w, int unsigned first_idle, int unsigned latest_idle,
+                                    string what);
+    int unsigned start;
+    int unsigned gap;
+    gap = GapBits * bit_time;
+    start = next_fall(w, first_idle);
+    if (start == 0) begin
+      fail($sformatf("wheel %0d: no start bit after the gap (%s)", w, what));
+      return;
+    end
+    if (line_level_at(w, first_idle + 1) !== 1'b1) begin
+      fail($sformatf("wheel %0d: line not idle after the cut at cycle %0d (%s)", w, first_idle, what));
+    end
+    if (start < first_idle + gap || start > latest_idle + gap + GapSlack) begin
+      fail($sformatf("wheel %0d: start bit %0d cycles after the cut, gap %0d (%s)", w,
+                     start - first_idle, gap, what));
+    end
+    $display("%s: wheel %0d idle %0d cycles after the cut, %0d after the later event, gap %0d",
+             what, w, start - first_idle, start - latest_idle, gap);
+  endfunction
+
   // Wait until every wheel has sent the given number of frames
   task automatic wait_frames(int expected[NumWheel], int unsigned timeout);
     int unsigned waited;
@@ -337,8 +435,18 @@ module tb_actuator;
   // ---------------------------------------------------------------------------
 
   int unsigned dead_time;
+  int unsigned gate_dead_time[NumMtqW];
   int unsigned gate_high_cycles[NumMtqW][2];
   bit gate_seen_fault;
+
+  // Every gate that turns on, with the cycles its leg was off before
+  typedef struct {
+    int unsigned cycle;
+    int unsigned gate;
+    int unsigned off_cycles;
+  } gate_on_t;
+
+  gate_on_t gate_ons[NumMtqW][$];
 
   for (genvar m = 0; m < NumMtqW; m++) begin : gen_gate_monitor
     for (genvar l = 0; l < 2; l++) begin : gen_leg
@@ -358,15 +466,20 @@ module tb_actuator;
             fail($sformatf("torquer %0d leg %0d: both gates on", m, l));
           end
           if ((mtq_gate[m][HighBit] && !high_prev) || (mtq_gate[m][LowBit] && !low_prev)) begin
-            if (off_cycles < dead_time) begin
+            if (off_cycles < gate_dead_time[m]) begin
               fail($sformatf(
                    "torquer %0d leg %0d: gate on after %0d off cycles, dead time %0d",
                    m,
                    l,
                    off_cycles,
-                   dead_time
+                   gate_dead_time[m]
                    ));
             end
+            gate_ons[m].push_back('{
+                cycle: cycle,
+                gate: (mtq_gate[m][HighBit] && !high_prev) ? HighBit : LowBit,
+                off_cycles: off_cycles
+            });
           end
           if (safe_mode && mtq_gate[m] != '0) begin
             fail($sformatf("torquer %0d: gate on in safe mode", m));
@@ -379,6 +492,13 @@ module tb_actuator;
       end
     end
   end
+
+  // PWM of one torquer at +0xC. The monitor takes the new dead time first, so a write while the
+  // gates switch must only lower it.
+  task automatic write_pwm(int m, int unsigned period, int unsigned dead);
+    gate_dead_time[m] = dead;
+    wr(mtq_reg(m, ChanPwm), word_t'((dead << PwmDeadLsb) | period));
+  endtask
 
   // Safe pattern on the pins in the cycle safe mode is high
   always @(negedge clk) begin
@@ -440,6 +560,7 @@ module tb_actuator;
     word_t flags;
     logic [NumChannels-1:0] expect_slew;
     logic [NumChannels-1:0] expect_magnitude;
+    int unsigned release_cycle;
     expect_slew = '0;
     expect_magnitude = '0;
     wr(RegClamp, 32'hFFFF_FFFF);
@@ -453,8 +574,10 @@ module tb_actuator;
       counts[w] = frames[w].size() + 1;
     end
     wr(RegRelease, 32'h1);
+    release_cycle = cycle;
     wait_frames(counts, 20 * 70 * bit_time);
     for (int w = 0; w < NumWheel; w++) begin
+      check_char_timing(w, release_cycle, bit_time);
       check_frame(w, expected[w], seq_model[w]);
       seq_model[w]++;
       applied_model[w] = expected[w];
@@ -605,6 +728,8 @@ module tb_actuator;
     wait_frames(counts, (GapBits + 12 * 10) * bit_time);
     safe_frames_cycle = cycle - entry;
     for (int w = 0; w < NumWheel; w++) begin
+      check_gap(w, entry, entry, "safe mode");
+      check_char_timing(w, entry, BaudDivReset);
       check_frame(w, 0, 1);
     end
     for (int w = 0; w < NumWheel; w++) begin
@@ -635,7 +760,7 @@ module tb_actuator;
     end
     dead_time = 20;
     for (int m = 0; m < NumMtq; m++) begin
-      wr(mtq_reg(m, ChanPwm), {8'h00, 8'(dead_time), 16'(period)});
+      write_pwm(m, period, dead_time);
       wr(mtq_reg(m, ChanCmd), word_t'(duties[m%3]));
     end
     wr(RegRelease, 32'h1);
@@ -672,16 +797,80 @@ module tb_actuator;
     repeat (10) @(posedge clk);
     safe_mode = 1'b0;
     repeat (2 * period) @(posedge clk);
+
+    // A PERIOD and DEAD_TIME of its own for each torquer, written at +0xC with every gate off
+    for (int m = 0; m < NumMtq; m++) wr(mtq_reg(m, ChanCmd), 32'd0);
+    wr(RegRelease, 32'h1);
+    repeat (2 * period) @(posedge clk);
+    if (mtq_gate != '0) fail("gates on at duty 0");
+    for (int m = 0; m < NumMtq; m++) begin
+      write_pwm(m, own_period(m), own_dead_time(m));
+      wr(mtq_reg(m, ChanCmd), word_t'(own_duty(m)));
+    end
+    wr(RegRelease, 32'h1);
+    repeat (2 * own_period(NumMtq - 1)) @(posedge clk);
+    for (int m = 0; m < NumMtq; m++) gate_ons[m].delete();
+    repeat (5 * own_period(NumMtq - 1)) @(posedge clk);
+    for (int m = 0; m < NumMtq; m++) check_gate_timing(m, 5);
   endtask
+
+  // Settings that differ between torquers, so that each one shows its own register
+  function automatic int unsigned own_period(int m);
+    return 700 + 150 * m;
+  endfunction
+
+  function automatic int unsigned own_dead_time(int m);
+    return 10 + 7 * m;
+  endfunction
+
+  function automatic int own_duty(int m);
+    return (m % 2 == 0) ? 260 + 40 * m : -260 - 40 * m;
+  endfunction
+
+  // The driven leg's high side turns on once a period, exactly PERIOD cycles apart, every gate
+  // turns on after its leg was off for DEAD_TIME cycles (within DeadSlack), and the other high
+  // side stays off
+  function automatic void check_gate_timing(int m, int unsigned min_periods);
+    int unsigned high_gate;
+    int unsigned idle_gate;
+    int unsigned last_on;
+    int unsigned pulses;
+    high_gate = (own_duty(m) > 0) ? GateAHigh : GateBHigh;
+    idle_gate = (own_duty(m) > 0) ? GateBHigh : GateAHigh;
+    last_on = 0;
+    pulses = 0;
+    foreach (gate_ons[m][i]) begin
+      gate_on_t on;
+      on = gate_ons[m][i];
+      if (on.off_cycles < own_dead_time(m) || on.off_cycles > own_dead_time(m) + DeadSlack) begin
+        fail($sformatf("torquer %0d: gate %0d on after %0d off cycles, DEAD_TIME %0d", m, on.gate,
+                       on.off_cycles, own_dead_time(m)));
+      end
+      if (on.gate == idle_gate) fail($sformatf("torquer %0d: gate %0d on against the duty", m, on.gate));
+      if (on.gate == high_gate) begin
+        if (pulses > 0 && on.cycle - last_on != own_period(m)) begin
+          fail($sformatf("torquer %0d: high side on %0d cycles after the last time, PERIOD %0d", m,
+                         on.cycle - last_on, own_period(m)));
+        end
+        last_on = on.cycle;
+        pulses++;
+      end
+    end
+    if (pulses < min_periods) fail($sformatf("torquer %0d: %0d high-side pulses", m, pulses));
+    $display("pwm: torquer %0d, %0d pulses, PERIOD %0d, DEAD_TIME %0d", m, pulses, own_period(m),
+             own_dead_time(m));
+  endfunction
 
   // The same bit of two copies of a triplicated register flipped at a falling edge, the only
   // upset that reaches a check. The vote takes the flipped value at once, and the next edge
   // writes it into the third copy unless the register is loaded.
   logic [255:0] two_word;
+  int unsigned last_flip;
 
 `define TB_UPSET_TWO(INST, BIT) \
     begin \
       @(negedge clk); \
+      last_flip = cycle; \
       two_word = 256'(INST.copy_a_q) ^ (256'd1 << (BIT)); \
       force INST.copy_a_q = two_word; \
       force INST.copy_b_q = two_word; \
@@ -703,6 +892,8 @@ module tb_actuator;
     int counts[NumWheel];
     int expected_err[$];
     word_t value;
+    int unsigned cut;
+    int unsigned release_cycle;
     // Two copies of a staged command upset alike: caught at release, the wheel gets zero
     for (int w = 0; w < NumWheel; w++) wr(wheel_reg(w, ChanCmd), word_t'(w == 1 ? 500 : 7));
     `TB_UPSET_TWO(dut.u_regs.gen_wheel_staged[1].u_staged, CheckBits + 3)
@@ -722,11 +913,14 @@ module tb_actuator;
     // frame is cut and sent again from the applied command under the same number
     wr(wheel_reg(0, ChanCmd), 32'h0000_0102);
     wr(RegRelease, 32'h1);
+    release_cycle = cycle;
     repeat (3 * bit_time) @(posedge clk);
     `TB_UPSET_TWO(dut.gen_wheel[0].u_tx.u_regs, TxFrameCmdLsb + CheckBits + 9)
+    cut = next_fall(0, release_cycle) + 2 * CharBits * bit_time;
     for (int w = 0; w < NumWheel; w++) counts[w] = 1;
     wait_frames(counts, 20 * 70 * bit_time);
     wait_idle();
+    check_gap(0, cut, cut, "frame command");
     repeat (14 * bit_time) @(posedge clk);
     if (stubs[0] != 1) fail("wheel 0: frame with a flipped command was not cut");
     check_frame(0, 32'h0102, 1);
@@ -764,7 +958,7 @@ module tb_actuator;
 `ifndef DOR_BUILD_SMALL
     begin
       dead_time = 4;
-      wr(mtq_reg(0, ChanPwm), {8'h00, 8'd4, 16'd500});
+      write_pwm(0, 500, dead_time);
       wr(mtq_reg(0, ChanCmd), 32'd300);
       wr(RegRelease, 32'h1);
       repeat (1100) @(posedge clk);
@@ -845,6 +1039,7 @@ module tb_actuator;
   endfunction
 
   task automatic upset_wheel0_now(string flop, int unsigned bit_index);
+    last_flip = cycle;
     case (flop)
       "shift", "crc", "baud", "frame_seq", "seq", "control_parity": begin
         two_word = 256'(dut.gen_wheel[0].u_tx.u_regs.copy_a_q) ^
@@ -877,6 +1072,11 @@ module tb_actuator;
   task automatic test_upset();
     string in_frame[4] = '{"shift", "crc", "baud", "frame_seq"};
     int unsigned bits[4] = '{6, 11, 10, 2};
+    // The frame's sequence number is tested only as its byte enters the shift register, so that
+    // frame is cut at the start of byte 4. The other checks act in the cycle after the flip.
+    int unsigned cut_byte[4] = '{0, 0, 0, 4};
+    int unsigned cut;
+    int unsigned release_cycle;
     int counts[NumWheel];
     int expected_err[$];
     int unsigned flip_cycle;
@@ -887,12 +1087,16 @@ module tb_actuator;
     foreach (in_frame[k]) begin
       for (int w = 0; w < NumWheel; w++) wr(wheel_reg(w, ChanCmd), word_t'(100 * (k + 1) + w));
       wr(RegRelease, 32'h1);
+      release_cycle = cycle;
       repeat (25 * bit_time) @(posedge clk);
       flip_cycle = cycle;
       upset_wheel0(in_frame[k], bits[k]);
+      cut = (cut_byte[k] == 0) ? last_flip + 1
+          : next_fall(0, release_cycle) + cut_byte[k] * CharBits * bit_time;
       for (int w = 0; w < NumWheel; w++) counts[w] = 1;
       wait_frames(counts, 30 * 70 * bit_time);
       wait_idle();
+      check_gap(0, cut, cut, {in_frame[k], " upset"});
       repeat (14 * bit_time) @(posedge clk);
       if (stubs[0] != k + 1) fail($sformatf("wheel 0: frame not cut after a %s upset", in_frame[k]));
       if (frames[0].size() != 0 && frames[0][0].start_cycle < flip_cycle + GapBits * bit_time)
@@ -931,9 +1135,11 @@ module tb_actuator;
     repeat (20 * bit_time) @(posedge clk);
     upset_wheel0("shift", 3);
     flip_cycle = cycle;
+    cut = last_flip + 1;
     for (int w = 0; w < NumWheel; w++) counts[w] = (w == 0) ? 1 : 2;
     wait_frames(counts, 30 * 70 * bit_time);
     wait_idle();
+    check_gap(0, cut, cut, "queued frame");
     queued = frames[0][0];
     if (queued.start_cycle < flip_cycle + GapBits * bit_time) begin
       fail($sformatf("wheel 0: queued frame started %0d cycles after the cut, gap %0d",
@@ -997,7 +1203,7 @@ module tb_actuator;
     end
     for (int m = 0; m < NumMtq; m++) begin
       wr(mtq_reg(m, ChanLimit), {16'hFFFF, 16'd2000});
-      wr(mtq_reg(m, ChanPwm), {8'h00, 8'(dead_time), 16'(period)});
+      write_pwm(m, period, dead_time);
       wr(mtq_reg(m, ChanCmd), word_t'(duty));
     end
     wr(RegRelease, 32'h1);
@@ -1147,18 +1353,22 @@ module tb_actuator;
   // gap replaces the resend, and an applied command that fails its check goes out as zero
   task automatic test_resend();
     int counts[NumWheel];
+    int unsigned cut;
+    int unsigned entry;
 
     // Resend cut as well: given up, and the next release goes out as usual
     for (int w = 0; w < NumWheel; w++) wr(wheel_reg(w, ChanCmd), word_t'(300 + w));
     wr(RegRelease, 32'h1);
     repeat (25 * bit_time) @(posedge clk);
     upset_wheel0("shift", 4);
+    cut = last_flip + 1;
     wait (dut.gen_wheel[0].u_tx.resent_q);
     repeat (25 * bit_time) @(posedge clk);
     upset_wheel0("shift", 4);
     for (int w = 0; w < NumWheel; w++) counts[w] = (w == 0) ? 0 : 1;
     wait_frames(counts, 30 * 70 * bit_time);
     wait_idle();
+    check_gap(0, cut, cut, "resend");
     repeat (3 * 70 * bit_time) @(posedge clk);
     if (frames[0].size() != 0) fail("wheel 0: a frame after two cuts in a row");
     if (stubs[0] != 2) fail($sformatf("wheel 0: %0d cut frames, expected 2", stubs[0]));
@@ -1175,12 +1385,14 @@ module tb_actuator;
     wr(RegRelease, 32'h1);
     repeat (25 * bit_time) @(posedge clk);
     upset_wheel0("shift", 4);
+    cut = last_flip + 1;
     repeat (5 * bit_time) @(posedge clk);
     wr(wheel_reg(0, ChanCmd), 32'd450);
     wr(RegRelease, 32'h1);
     for (int w = 0; w < NumWheel; w++) counts[w] = (w == 0) ? 1 : 2;
     wait_frames(counts, 30 * 70 * bit_time);
     wait_idle();
+    check_gap(0, cut, cut, "release in the gap");
     repeat (3 * 70 * bit_time) @(posedge clk);
     check_frame(0, 450, 3);
     if (frames[0].size() != 0) fail("wheel 0: resend sent beside the newer release");
@@ -1195,12 +1407,16 @@ module tb_actuator;
     wr(RegRelease, 32'h1);
     repeat (25 * bit_time) @(posedge clk);
     upset_wheel0("shift", 4);
+    cut = last_flip + 1;
     repeat (5 * bit_time) @(posedge clk);
     @(negedge clk);
     safe_mode = 1'b1;
+    entry = cycle;
     for (int w = 0; w < NumWheel; w++) counts[w] = 1;
     wait_frames(counts, 30 * 70 * bit_time);
     wait_idle();
+    check_gap(0, cut, entry, "safe mode in the gap");
+    for (int w = 1; w < NumWheel; w++) check_gap(w, entry, entry, "safe mode");
     for (int w = 0; w < NumWheel; w++) check_frame(w, 0, 5);
     @(negedge clk);
     safe_mode = 1'b0;
@@ -1215,11 +1431,13 @@ module tb_actuator;
     wr(RegRelease, 32'h1);
     repeat (25 * bit_time) @(posedge clk);
     upset_wheel0("shift", 4);
+    cut = last_flip + 1;
     repeat (5 * bit_time) @(posedge clk);
     upset_wheel0("applied", 3);
     for (int w = 0; w < NumWheel; w++) counts[w] = 1;
     wait_frames(counts, 30 * 70 * bit_time);
     wait_idle();
+    check_gap(0, cut, cut, "applied check in the gap");
     repeat (3 * 70 * bit_time) @(posedge clk);
     check_frame(0, 0, 7);
     for (int w = 1; w < NumWheel; w++) check_frame(w, 600 + w, 6);
@@ -1230,9 +1448,11 @@ module tb_actuator;
     wr(RegRelease, 32'h1);
     if (!dut.release_q) fail("the frame start cycle was missed");
     upset_wheel0_now("control_parity", 0);
+    cut = last_flip + 1;
     for (int w = 0; w < NumWheel; w++) counts[w] = 1;
     wait_frames(counts, 30 * 70 * bit_time);
     wait_idle();
+    check_gap(0, cut, cut, "check at the frame start");
     repeat (3 * 70 * bit_time) @(posedge clk);
     check_frame(0, 700, 8);
     for (int w = 1; w < NumWheel; w++) check_frame(w, 700 + w, 7);
@@ -1299,6 +1519,7 @@ module tb_actuator;
     safe_mode = 1'b0;
     reg_req   = '0;
     dead_time = DeadTimeReset;
+    foreach (gate_dead_time[m]) gate_dead_time[m] = DeadTimeReset;
     bit_time  = BaudDivReset;
     for (int w = 0; w < NumWheel; w++) begin
       applied_model[w] = 0;
