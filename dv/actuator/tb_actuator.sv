@@ -156,20 +156,26 @@ module tb_actuator;
   // Register access
   // ---------------------------------------------------------------------------
 
-  task automatic reg_access(input logic write, input logic [11:0] addr, input word_t wdata,
-                            input reg_src_e src, output word_t rdata, output logic rsp_err);
+  task automatic reg_access_strb(input logic write, input logic [11:0] addr, input word_t wdata,
+                                 input logic [3:0] strb, input reg_src_e src, output word_t rdata,
+                                 output logic rsp_err);
     @(negedge clk);
     reg_req.valid = 1'b1;
     reg_req.write = write;
     reg_req.addr  = {BlockIndex, addr};
     reg_req.wdata = wdata;
-    reg_req.strb  = 4'hF;
+    reg_req.strb  = strb;
     reg_req.src   = src;
     @(negedge clk);
     reg_req.valid = 1'b0;
     if (!reg_rsp.valid) fail($sformatf("no response one cycle after request to %h", addr));
     rdata   = reg_rsp.rdata;
     rsp_err = reg_rsp.err;
+  endtask
+
+  task automatic reg_access(input logic write, input logic [11:0] addr, input word_t wdata,
+                            input reg_src_e src, output word_t rdata, output logic rsp_err);
+    reg_access_strb(write, addr, wdata, 4'hF, src, rdata, rsp_err);
   endtask
 
   task automatic wr(input logic [11:0] addr, input word_t wdata);
@@ -658,6 +664,275 @@ module tb_actuator;
     // Every release above ends with all wheels idle, one frame-done interrupt each
     if (irq_count != 10 + rounds) begin
       fail($sformatf("%0d frame-done interrupts, expected %0d", irq_count, 10 + rounds));
+    end
+  endtask
+
+  // Register map at the unit's port
+  task automatic expect_reg(logic [11:0] addr, word_t mask, word_t expected, string name);
+    word_t value;
+    rd(addr, value);
+    if ((value & mask) != (expected & mask)) begin
+      fail($sformatf("%s at %h reads %h, expected %h", name, addr, value & mask, expected & mask));
+    end
+  endtask
+
+  task automatic check_reset_values(string when);
+    $display("regs: reset values %s", when);
+    expect_reg(RegRelease, ReleaseMask, 0, "RELEASE");
+    expect_reg(RegStatus, StatusMask, 0, "STATUS");
+    expect_reg(RegClamp, ClampMask, 0, "CLAMP");
+    expect_reg(RegCheckErr, CheckErrMask, 0, "CHECK_ERR");
+    expect_reg(RegBaudDiv, BaudDivMask, BaudDivReset, "BAUD_DIV");
+    for (int w = 0; w < NumWheel; w++) begin
+      expect_reg(wheel_reg(w, ChanCmd), CmdMask, 0, "wheel CMD");
+      expect_reg(wheel_reg(w, ChanLimit), LimitMask, LimitReset, "wheel LIMIT");
+      expect_reg(wheel_reg(w, ChanApplied), WheelAppliedMask, 0, "wheel APPLIED");
+    end
+    for (int m = 0; m < NumMtq; m++) begin
+      expect_reg(mtq_reg(m, ChanCmd), CmdMask, 0, "torquer CMD");
+      expect_reg(mtq_reg(m, ChanLimit), LimitMask, LimitReset, "torquer LIMIT");
+      expect_reg(mtq_reg(m, ChanApplied), MtqAppliedMask, 0, "torquer APPLIED");
+      expect_reg(mtq_reg(m, ChanPwm), PwmMask, PwmReset, "torquer PWM");
+    end
+  endtask
+
+  // Offsets that the register tables do not list: the byte offsets inside listed registers,
+  // the free words of each channel, wheels and torquers that the build does not have, and
+  // offsets past the tables
+  function automatic void unlisted_offsets(ref logic [11:0] offsets[$]);
+    offsets = '{12'h001, 12'h002, 12'h003, 12'h006, 12'h00D, 12'h011, 12'h014, 12'h018, 12'h020,
+                12'h0FC, 12'h140, 12'h1F0, 12'h2F0, 12'h300, 12'h400, 12'h800, 12'hFFC};
+    for (int w = 0; w < MaxWheels; w++) begin
+      if (w < NumWheel) begin
+        offsets.push_back(wheel_reg(w, 12'h1));
+        offsets.push_back(wheel_reg(w, 12'h6));
+        offsets.push_back(wheel_reg(w, 12'hC));
+        offsets.push_back(wheel_reg(w, 12'hD));
+      end else begin
+        offsets.push_back(wheel_reg(w, ChanCmd));
+        offsets.push_back(wheel_reg(w, ChanLimit));
+        offsets.push_back(wheel_reg(w, ChanApplied));
+      end
+    end
+    for (int m = 0; m < MaxMtq; m++) begin
+      if (m < NumMtq) begin
+        offsets.push_back(mtq_reg(m, 12'h2));
+        offsets.push_back(mtq_reg(m, 12'h9));
+        offsets.push_back(mtq_reg(m, 12'hD));
+        offsets.push_back(mtq_reg(m, 12'hE));
+      end else begin
+        offsets.push_back(mtq_reg(m, ChanCmd));
+        offsets.push_back(mtq_reg(m, ChanLimit));
+        offsets.push_back(mtq_reg(m, ChanApplied));
+        offsets.push_back(mtq_reg(m, ChanPwm));
+      end
+    end
+  endfunction
+
+  task automatic release_regs(int commands[NumWheel], int unsigned bits, int seq);
+    int counts[NumWheel];
+    int unsigned release_cycle;
+    for (int w = 0; w < NumWheel; w++) begin
+      wr(wheel_reg(w, ChanCmd), word_t'(commands[w]));
+      counts[w] = frames[w].size() + 1;
+    end
+    bit_time = bits;
+    wr(RegRelease, 32'h1);
+    release_cycle = cycle;
+    wait_frames(counts, 20 * 70 * bit_time);
+    wait_idle();
+    for (int w = 0; w < NumWheel; w++) begin
+      check_char_timing(w, release_cycle, bits);
+      check_frame(w, commands[w], seq);
+    end
+  endtask
+
+  // Reset values, unlisted offsets, field positions, read-only and write-one-to-clear registers,
+  // the release count, STATUS, and BAUD_DIV below the minimum bit time
+  task automatic test_regs();
+    word_t value;
+    word_t expect_clamp;
+    logic rsp_err;
+    logic [11:0] unlisted[$];
+    int commands[NumWheel];
+    int unsigned below_minimum[3] = '{0, 5, 7};
+    int applied[NumWheel];
+    int mtq_applied[$];
+    int unsigned release_cycle;
+
+    check_reset_values("after reset");
+
+    // Unlisted offsets answer with an error to every requester and change nothing. A write goes
+    // to the byte lanes of its offset, as a byte store would.
+    unlisted_offsets(unlisted);
+    foreach (unlisted[i]) begin
+      logic [3:0] lanes;
+      lanes = (unlisted[i][1:0] == 2'd0) ? 4'hF : 4'(1 << unlisted[i][1:0]);
+      reg_access(1'b0, unlisted[i], '0, REG_SRC_CORE, value, rsp_err);
+      if (!rsp_err) fail($sformatf("core read of unlisted offset %h answered without error", unlisted[i]));
+      reg_access(1'b0, unlisted[i], '0, REG_SRC_APB, value, rsp_err);
+      if (!rsp_err) fail($sformatf("host read of unlisted offset %h answered without error", unlisted[i]));
+      reg_access_strb(1'b1, unlisted[i], 32'h0101_0101, lanes, REG_SRC_DRAIN, value, rsp_err);
+      if (!rsp_err) fail($sformatf("write to unlisted offset %h answered without error", unlisted[i]));
+    end
+    $display("regs: %0d unlisted offsets", unlisted.size());
+    repeat (3 * 70 * bit_time) @(posedge clk);
+    for (int w = 0; w < NumWheel; w++) begin
+      if (frames[w].size() != 0) fail("a frame left after writes to unlisted offsets");
+    end
+    check_reset_values("after writes to unlisted offsets");
+
+    // Fields of the read-write registers, with a value of its own in every channel and every
+    // unlisted bit written as one
+    wr(RegBaudDiv, 32'hFFFF_FFFF);
+    expect_reg(RegBaudDiv, BaudDivMask, 32'hFFF, "BAUD_DIV");
+    wr(RegBaudDiv, 32'hFFFF_F000 | 13);
+    bit_time = 13;
+    for (int w = 0; w < NumWheel; w++) begin
+      wr(wheel_reg(w, ChanCmd), 32'hFFFF_0000 | (32'h8100 + w));
+      wr(wheel_reg(w, ChanLimit), ((32'h4000 + 3 * w) << LimitSlewLsb) | (32'h1000 + w));
+    end
+    for (int m = 0; m < NumMtq; m++) begin
+      wr(mtq_reg(m, ChanCmd), 32'hFFFF_0000 | (32'h7F00 + m));
+      wr(mtq_reg(m, ChanLimit), ((32'h5000 + m) << LimitSlewLsb) | (32'h2000 + m));
+      write_pwm(m, 900 + m, 30 + m);
+    end
+    expect_reg(RegBaudDiv, BaudDivMask, 13, "BAUD_DIV");
+    for (int w = 0; w < NumWheel; w++) begin
+      expect_reg(wheel_reg(w, ChanCmd), CmdMask, 32'h8100 + w, "wheel CMD");
+      expect_reg(wheel_reg(w, ChanLimit), LimitMask,
+                 ((32'h4000 + 3 * w) << LimitSlewLsb) | (32'h1000 + w), "wheel LIMIT");
+    end
+    for (int m = 0; m < NumMtq; m++) begin
+      expect_reg(mtq_reg(m, ChanCmd), CmdMask, 32'h7F00 + m, "torquer CMD");
+      expect_reg(mtq_reg(m, ChanLimit), LimitMask, ((32'h5000 + m) << LimitSlewLsb) | (32'h2000 + m),
+                 "torquer LIMIT");
+      expect_reg(mtq_reg(m, ChanPwm), PwmMask, ((30 + m) << PwmDeadLsb) | (900 + m), "torquer PWM");
+      wr(mtq_reg(m, ChanPwm), 32'hFFFF_FFFF);
+      expect_reg(mtq_reg(m, ChanPwm), PwmMask, PwmMask, "torquer PWM");
+      write_pwm(m, PeriodReset, DeadTimeReset);
+    end
+
+    // Released writes to read-only registers are ignored without an error
+    reg_access(1'b1, RegStatus, 32'hFFFF_FFFF, REG_SRC_DRAIN, value, rsp_err);
+    if (rsp_err) fail("write to STATUS answered with an error");
+    for (int w = 0; w < NumWheel; w++) begin
+      reg_access(1'b1, wheel_reg(w, ChanApplied), 32'hFFFF_FFFF, REG_SRC_DRAIN, value, rsp_err);
+      if (rsp_err) fail("write to a wheel's APPLIED answered with an error");
+    end
+    for (int m = 0; m < NumMtq; m++) begin
+      reg_access(1'b1, mtq_reg(m, ChanApplied), 32'hFFFF_FFFF, REG_SRC_DRAIN, value, rsp_err);
+      if (rsp_err) fail("write to a torquer's APPLIED answered with an error");
+    end
+    expect_reg(RegStatus, StatusMask, 0, "STATUS");
+    for (int w = 0; w < NumWheel; w++) expect_reg(wheel_reg(w, ChanApplied), WheelAppliedMask, 0, "wheel APPLIED");
+    for (int m = 0; m < NumMtq; m++) expect_reg(mtq_reg(m, ChanApplied), MtqAppliedMask, 0, "torquer APPLIED");
+    expect_reg(RegRelease, ReleaseMask, 0, "RELEASE");
+
+    // A release with a clamp of each kind. Wheel 0 hits its magnitude limit and wheel 1 its slew
+    // limit, and in the large build torquer 1 and torquer 2 do the same.
+    expect_clamp = 0;
+    for (int w = 0; w < NumWheel; w++) begin
+      wr(wheel_reg(w, ChanLimit), LimitReset);
+      commands[w] = 7 + w;
+      applied[w] = 7 + w;
+    end
+    wr(wheel_reg(0, ChanLimit), (SlewReset << LimitSlewLsb) | 100);
+    commands[0] = 500;
+    applied[0] = 100;
+    expect_clamp |= 1 << 0;
+    wr(wheel_reg(1, ChanLimit), (10 << LimitSlewLsb) | MagnitudeReset);
+    commands[1] = -300;
+    applied[1] = -10;
+    expect_clamp |= 1 << (ClampSlewLsb + 1);
+    for (int m = 0; m < NumMtq; m++) begin
+      int duty;
+      case (m)
+        0: begin
+          wr(mtq_reg(m, ChanLimit), LimitReset);
+          duty = -102;
+          mtq_applied.push_back(32'hFFFF_FF9A);
+        end
+        1: begin
+          wr(mtq_reg(m, ChanLimit), (SlewReset << LimitSlewLsb) | 50);
+          duty = 80;
+          mtq_applied.push_back(32'd50);
+          expect_clamp |= 1 << (MtqChannelBase + m);
+        end
+        default: begin
+          wr(mtq_reg(m, ChanLimit), (20 << LimitSlewLsb) | MagnitudeReset);
+          duty = -90;
+          mtq_applied.push_back(32'hFFFF_FFEC);
+          expect_clamp |= 1 << (ClampSlewLsb + MtqChannelBase + m);
+        end
+      endcase
+      wr(mtq_reg(m, ChanCmd), word_t'(duty));
+    end
+    for (int w = 0; w < NumWheel; w++) wr(wheel_reg(w, ChanCmd), word_t'(commands[w]));
+    wr(RegRelease, 32'h1);
+    release_cycle = cycle;
+    expect_reg(RegStatus, StatusMask, (1 << NumWheel) - 1, "STATUS while the frames go out");
+    begin
+      int counts[NumWheel];
+      for (int w = 0; w < NumWheel; w++) counts[w] = 1;
+      wait_frames(counts, 20 * 70 * bit_time);
+    end
+    wait_idle();
+    for (int w = 0; w < NumWheel; w++) begin
+      check_char_timing(w, release_cycle, 13);
+      check_frame(w, applied[w], 0);
+    end
+    expect_reg(RegStatus, StatusMask, 0, "STATUS");
+    expect_reg(RegRelease, ReleaseMask, 1, "RELEASE");
+    expect_reg(RegClamp, ClampMask, expect_clamp, "CLAMP");
+    for (int w = 0; w < NumWheel; w++) begin
+      expect_reg(wheel_reg(w, ChanApplied), WheelAppliedMask,
+                 (1 << AppliedSeqLsb) | (applied[w] & 32'hFFFF), "wheel APPLIED");
+    end
+    for (int m = 0; m < NumMtq; m++) begin
+      expect_reg(mtq_reg(m, ChanApplied), MtqAppliedMask, mtq_applied[m], "torquer APPLIED");
+    end
+
+    // CLAMP clears only the bits written as one
+    wr(RegClamp, 32'h0);
+    expect_reg(RegClamp, ClampMask, expect_clamp, "CLAMP after writing zero");
+    wr(RegClamp, 1 << (ClampSlewLsb + 1));
+    expect_clamp &= ~(32'd1 << (ClampSlewLsb + 1));
+    expect_reg(RegClamp, ClampMask, expect_clamp, "CLAMP after clearing one bit");
+    wr(RegClamp, 32'hFFFF_FFFF);
+    expect_reg(RegClamp, ClampMask, 0, "CLAMP after clearing every bit");
+
+    // Frames at BAUD_DIV 13 and at values below the minimum, which act as the minimum
+    for (int w = 0; w < NumWheel; w++) begin
+      wr(wheel_reg(w, ChanLimit), LimitReset);
+      commands[w] = -1000 - w;
+    end
+    release_regs(commands, 13, 1);
+    foreach (below_minimum[i]) begin
+      wr(RegBaudDiv, below_minimum[i]);
+      expect_reg(RegBaudDiv, BaudDivMask, below_minimum[i], "BAUD_DIV");
+      for (int w = 0; w < NumWheel; w++) commands[w] = 2000 * (i + 1) + w;
+      release_regs(commands, MinBitTime, 2 + i);
+    end
+    expect_reg(RegRelease, ReleaseMask, 5, "RELEASE");
+
+    // The safe-mode bit of STATUS
+    @(negedge clk);
+    safe_mode = 1'b1;
+    expect_reg(RegStatus, 32'h1 << StatusSafeBit, 32'h1 << StatusSafeBit, "STATUS in safe mode");
+    begin
+      int counts[NumWheel];
+      for (int w = 0; w < NumWheel; w++) counts[w] = 1;
+      wait_frames(counts, (GapBits + 20 * 10) * bit_time);
+    end
+    wait_idle();
+    for (int w = 0; w < NumWheel; w++) check_frame(w, 0, 5);
+    @(negedge clk);
+    safe_mode = 1'b0;
+    expect_reg(RegStatus, StatusMask, 0, "STATUS after safe mode");
+    for (int w = 0; w < NumWheel; w++) begin
+      expect_reg(wheel_reg(w, ChanApplied), WheelAppliedMask, 6 << AppliedSeqLsb, "wheel APPLIED");
+      if (frames[w].size() != 0) fail($sformatf("wheel %0d: more frames than releases", w));
     end
   endtask
 
@@ -1533,7 +1808,7 @@ module tb_actuator;
     rst_n = 1'b1;
 
     // Access in the first cycle after reset
-    if (test_name != "safe") begin
+    if (!(test_name inside {"safe", "regs"})) begin
       wr(RegBaudDiv, FastDiv);
       bit_time = FastDiv;
     end
@@ -1550,6 +1825,7 @@ module tb_actuator;
       "tmr":    test_tmr();
       "resend": test_resend();
       "report_upset": test_report_upset();
+      "regs":   test_regs();
       default:  fail($sformatf("unknown test %s", test_name));
     endcase
 

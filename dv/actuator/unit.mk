@@ -1,6 +1,6 @@
 # Actuator unit tests, large build and small build
-ACT_TESTS       := limits access queue safe pwm check reset upset tmr resend report_upset
-ACT_SMALL_TESTS := limits safe pwm check upset tmr resend report_upset
+ACT_TESTS       := limits access queue safe pwm check reset upset tmr resend report_upset regs
+ACT_SMALL_TESTS := limits safe pwm check upset tmr resend report_upset regs
 
 TESTS += $(addprefix act_,$(ACT_TESTS)) $(addprefix act_small_,$(ACT_SMALL_TESTS))
 
