@@ -409,27 +409,45 @@ Verification
 The testbench (``dv/actuator/tb_actuator.sv``) decodes every wheel line into
 frames and checks their CRC, number and sequence, counts cut frames, watches
 every gate pair for overlap and dead time, and predicts applied values and
-clamp flags with a limiter model written from this document. Tests run with seed
-1 through ``make test-act_NAME`` (``test-act_small_NAME`` for the small build).
+clamp flags with a limiter model written from this document. Its register
+offsets, fields, reset values, build sizes and line timing are written from this
+document too. It takes only the port types from the RTL packages, so a wrong
+package constant fails the tests instead of moving the design and the checks
+together. Tests run with seed 1 through ``make test-act_NAME``
+(``test-act_small_NAME`` for the small build).
+
+We measure the line timing at the pins. The start bit of every frame's sync
+byte must last one bit time, and its seven characters must start ten bit times
+apart. After a cut, the line must be high from the first cycle of the cut to the
+next start bit for at least 32 bit times and at most 32 bit times and 2 cycles.
+A cut is placed in the cycle after the failing flip, or at the start of the
+character whose load finds the failure. In safe mode the first cycle is the one
+in which ``safe_mode_i`` rises, and when safe mode comes during the gap of a
+cut, the upper bound counts from safe mode. A torquer gate must turn on after
+``DEAD_TIME`` to ``DEAD_TIME`` + 2 cycles with its leg off.
 
 ============  =====================================================================
 Test          Stimulus and checks
 ============  =====================================================================
 limits        directed, boundary and random commands and limits over 26 releases;
-              frames, applied values and clamp flags against the model
+              frames, applied values and clamp flags against the model, bit time
+              and character spacing at the pins
 access        host writes to commands, limits and RELEASE refused; reads allowed;
               no frame without a release
 queue         two releases during one frame give exactly one more frame with the
               latest command
 safe          safe mode with a frame in flight: inhibit and idle line in the same
-              cycle, one cut frame, zero frame after the gap, releases ignored
+              cycle, one cut frame, zero frame after the gap, releases ignored;
+              gap and reset bit time (64 cycles) at the pins
 pwm           positive, negative and zero duties, on-time per period, reversal with
-              dead time, safe mode gates low
+              dead time, safe mode gates low; then a PERIOD and DEAD_TIME of its own
+              for each torquer at +0xC, with the high side on exactly once per
+              PERIOD and every gate on after DEAD_TIME off cycles
 check         the same bit flipped in two copies of a staged command, a frame
               command, an applied command while idle, a held duty and an applied
               duty; zero frames and gates, error details, recovery at the next
               write or release, one event per bad staged command until it is
-              written again
+              written again; the gap at the pin before the resent frame
 reset         power-on reset during a frame, access in the first cycle after reset,
               sequence restarting at zero
 upset         the same bit flipped in two copies of wheel 0's shift register, CRC,
@@ -437,7 +455,8 @@ upset         the same bit flipped in two copies of wheel 0's shift register, CR
               its sequence number while idle, and one copy of each queue flag;
               cut frames resent whole after the gap under their own number,
               errors, the sequence number going on after its failure, a queued
-              frame sent in place of the resend
+              frame sent in place of the resend; the gap at the pin before each
+              resent or queued frame
 tmr           one copy of every triplicated group flipped while frames and periods
               run: bit time, limits, PWM settings, CHECK_ERR, release pulse, period
               counter, gate and dead-time flops, staged and applied commands and
@@ -448,15 +467,30 @@ tmr           one copy of every triplicated group flipped while frames and perio
 resend        a resent frame cut again (given up, detail bit 9), a release and safe
               mode during the gap, an applied command that fails its check during
               the gap (zero frame, detail bit 8), each failure planted in two
-              copies
+              copies; the gap at the pin before every frame that follows a cut
 report_upset  the limits test while one copy of a report group is flipped every
               seven cycles, each copy in turn: limiter flags of the first and last
               wheel (and torquer 0), report queue, transmitter reports of the first
               and last wheel, ``CLAMP``, torquer 0's PWM check. Voted value
               unchanged, copy rewritten at the next edge, the same frames, clamp
               flags and interrupts as the limits test, and no check error
+regs          every register's reset value at its offset; an error for core and
+              host reads and released writes at 49 unlisted offsets (47 in the
+              small build), among them the byte offsets inside registers such as
+              a torquer's +0xD, the free word of each wheel, and wheels and
+              torquers that the build lacks, and no change from those writes;
+              every field of the read-write registers with its own value per
+              channel; released writes to read-only registers ignored without an
+              error; ``CLAMP`` cleared bit by bit; the release count; ``STATUS``
+              busy and safe-mode bits; a torquer's applied duty of -102 read as
+              0xFFFF_FF9A; frames at ``BAUD_DIV`` 13 and at 0, 5 and 7, which send
+              8-cycle bits
 ============  =====================================================================
 
 In the safe test the inhibit lines and the idle TX level appear in the cycle
 safe mode is asserted (0 cycles), and the zero frames are complete about 6,500
-cycles later at 1 Mbaud (6,497 cycles measured).
+cycles later at 1 Mbaud (6,497 cycles measured). Their start bits come 2,049
+cycles after safe mode rises, one cycle over the gap of 2,048. At 8 cycles a bit
+every cut measured 257 cycles to the next start bit. When safe mode came during
+the gap of a cut, the zero frame started 257 cycles after safe mode (296 after
+the cut).
