@@ -373,10 +373,17 @@ module tb_actuator;
   // Idle line after a cut. The line is idle from cycle first_idle on, and the next start bit must
   // come at least the gap after first_idle and at most the gap and GapSlack after latest_idle
   // (the later of the cut and safe mode, where both happen).
+  //
+  // A start bit one cycle early still lies in that window, so a cut that names a kind must also
+  // show the same cycles over the gap as the first cut of its kind. The gap counts from the cut,
+  // so its length must not depend on where in a bit the cut lands.
+  int gap_over[string];
+
   function automatic void check_gap(int w, int unsigned first_idle, int unsigned latest_idle,
-                                    string what);
+                                    string what, string kind = "");
     int unsigned start;
     int unsigned gap;
+    int over;
     gap = GapBits * bit_time;
     start = next_fall(w, first_idle);
     if (start == 0) begin
@@ -390,9 +397,44 @@ module tb_actuator;
       fail($sformatf("wheel %0d: start bit %0d cycles after the cut, gap %0d (%s)", w,
                      start - first_idle, gap, what));
     end
+    over = int'(start - latest_idle) - int'(gap);
+    if (kind != "") begin
+      if (!gap_over.exists(kind)) begin
+        gap_over[kind] = over;
+      end else if (over != gap_over[kind]) begin
+        fail($sformatf("wheel %0d: start bit %0d cycles over the gap, %0d after the first %s cut (%s)",
+                       w, over, gap_over[kind], kind, what));
+      end
+    end
     $display("%s: wheel %0d idle %0d cycles after the cut, %0d after the later event, gap %0d",
              what, w, start - first_idle, start - latest_idle, gap);
   endfunction
+
+  // The cycle at the given offset into bit bit_index (offset 0 is the bit's first cycle) of the
+  // first frame that wheel w starts after the given cycle. Waits for that frame's start bit.
+  task automatic frame_bit_cycle(int w, int unsigned after, int unsigned bit_index,
+                                 int unsigned offset, output int unsigned at);
+    int unsigned waited;
+    waited = 0;
+    while (next_fall(w, after) == 0 && waited < 70 * bit_time) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (next_fall(w, after) == 0) fail($sformatf("wheel %0d: no frame after cycle %0d", w, after));
+    at = next_fall(w, after) + bit_index * bit_time + offset;
+  endtask
+
+  // Offset of cycle at into its bit, in the first frame that wheel w starts after the given cycle
+  function automatic int unsigned cycle_in_bit(int w, int unsigned after, int unsigned at);
+    return (at - next_fall(w, after)) % bit_time;
+  endfunction
+
+  // Returns at the falling edge of the given cycle
+  task automatic wait_cycle(int unsigned at);
+    @(negedge clk);
+    while (cycle < at) @(negedge clk);
+    if (cycle != at) fail($sformatf("cycle %0d had passed when it was planned", at));
+  endtask
 
   // Wait until every wheel has sent the given number of frames
   task automatic wait_frames(int expected[NumWheel], int unsigned timeout);
@@ -982,46 +1024,82 @@ module tb_actuator;
     end
   endtask
 
+  // Safe mode with frames in flight, entered four times. Each entry lands in its own cycle of a
+  // data bit of the third or fourth character, so a gap that goes on with the bit count of the
+  // cut bit comes out short. The first entry follows reset, the others a release after leaving.
+  localparam int unsigned SafeRounds = 4;
+
   task automatic test_safe();
+    int unsigned entry_bit[SafeRounds] = '{25, 33, 24, 45};
+    int unsigned entry_offset[SafeRounds] = '{BaudDivReset / 2, 0, BaudDivReset - 1,
+                                              BaudDivReset / 2};
     int unsigned entry;
+    int unsigned planned;
+    int unsigned release_cycle;
     int unsigned inhibit_delay;
     int unsigned safe_frames_cycle;
     int counts[NumWheel];
-    // Safe mode cuts a frame in flight and a zero frame follows
-    for (int w = 0; w < NumWheel; w++) wr(wheel_reg(w, ChanCmd), word_t'(1000 + w));
-    for (int m = 0; m < NumMtq; m++) wr(mtq_reg(m, ChanCmd), 32'd3000);
-    wr(RegRelease, 32'h1);
-    repeat (25 * bit_time) @(posedge clk);
-    @(negedge clk);
-    safe_mode = 1'b1;
-    entry = cycle;
-    #1;
-    if (wheel_tx != '1) fail("TX lines not idle in the cycle safe mode arrives");
-    if (wheel_inhibit != '1) fail("inhibit not asserted in the cycle safe mode arrives");
-    inhibit_delay = cycle - entry;
-    for (int w = 0; w < NumWheel; w++) counts[w] = 1;
-    wait_frames(counts, (GapBits + 12 * 10) * bit_time);
-    safe_frames_cycle = cycle - entry;
-    for (int w = 0; w < NumWheel; w++) begin
-      check_gap(w, entry, entry, "safe mode");
-      check_char_timing(w, entry, BaudDivReset);
-      check_frame(w, 0, 1);
+    for (int round = 0; round < SafeRounds; round++) begin
+      for (int w = 0; w < NumWheel; w++) wr(wheel_reg(w, ChanCmd), word_t'(1000 + 100 * round + w));
+      for (int m = 0; m < NumMtq; m++) wr(mtq_reg(m, ChanCmd), 32'd3000);
+      wr(RegRelease, 32'h1);
+      release_cycle = cycle;
+
+      // Safe mode cuts the frames in flight
+      frame_bit_cycle(0, release_cycle, entry_bit[round], entry_offset[round], planned);
+      wait_cycle(planned);
+      safe_mode = 1'b1;
+      entry = cycle;
+      #1;
+      if (wheel_tx != '1) fail("TX lines not idle in the cycle safe mode arrives");
+      if (wheel_inhibit != '1) fail("inhibit not asserted in the cycle safe mode arrives");
+      inhibit_delay = cycle - entry;
+      for (int w = 0; w < NumWheel; w++) begin
+        if (cycle_in_bit(w, release_cycle, entry) != entry_offset[round]) begin
+          fail($sformatf("wheel %0d: safe mode in cycle %0d of a bit, planned %0d", w,
+                         cycle_in_bit(w, release_cycle, entry), entry_offset[round]));
+        end
+      end
+
+      // A zero frame after the gap
+      for (int w = 0; w < NumWheel; w++) counts[w] = 1;
+      wait_frames(counts, (GapBits + 12 * 10) * bit_time);
+      safe_frames_cycle = cycle - entry;
+      for (int w = 0; w < NumWheel; w++) begin
+        check_gap(w, entry, entry, $sformatf("safe mode in cycle %0d of bit %0d", entry_offset[round],
+                                             entry_bit[round]), "safe mode");
+        check_char_timing(w, entry, BaudDivReset);
+        check_frame(w, 0, 2 * round + 1);
+      end
+      for (int w = 0; w < NumWheel; w++) begin
+        if (stubs[w] != round + 1) begin
+          fail($sformatf("wheel %0d: %0d cut frames, expected %0d", w, stubs[w], round + 1));
+        end
+      end
+      $display("safe mode: inhibit after %0d cycles, safe frames done %0d cycles after entry",
+               inhibit_delay, safe_frames_cycle);
+
+      // Releases are ignored while safe mode holds
+      if (round == 0) begin
+        wr(RegRelease, 32'h1);
+        repeat (3 * 70 * bit_time) @(posedge clk);
+        for (int w = 0; w < NumWheel; w++) begin
+          if (frames[w].size() != 0) fail("a frame left on a release in safe mode");
+        end
+      end
+
+      wait_idle();
+      @(negedge clk);
+      safe_mode = 1'b0;
+      repeat (10) @(posedge clk);
+      if (wheel_inhibit != '0) fail("inhibit held after safe mode ended");
     end
-    for (int w = 0; w < NumWheel; w++) begin
-      if (stubs[w] != 1) fail($sformatf("wheel %0d: %0d cut frames, expected 1", w, stubs[w]));
-    end
-    // Releases are ignored while safe mode holds
-    wr(RegRelease, 32'h1);
+
+    // Nothing goes out when safe mode ends
     repeat (3 * 70 * bit_time) @(posedge clk);
     for (int w = 0; w < NumWheel; w++) begin
-      if (frames[w].size() != 0) fail("a frame left on a release in safe mode");
+      if (frames[w].size() != 0) fail($sformatf("wheel %0d: frame after safe mode ended", w));
     end
-    $display("safe mode: inhibit after %0d cycles, safe frames done %0d cycles after entry",
-             inhibit_delay, safe_frames_cycle);
-    @(negedge clk);
-    safe_mode = 1'b0;
-    repeat (10) @(posedge clk);
-    if (wheel_inhibit != '0) fail("inhibit held after safe mode ended");
   endtask
 
   task automatic test_pwm();
@@ -1350,7 +1428,11 @@ module tb_actuator;
     // The frame's sequence number is tested only as its byte enters the shift register, so that
     // frame is cut at the start of byte 4. The other checks act in the cycle after the flip.
     int unsigned cut_byte[4] = '{0, 0, 0, 4};
+    // Gap lengths compared across the cuts of a kind. A byte-load cut always lands at a bit's
+    // first cycle, so it has no kind.
+    string gap_kind[4] = '{"shift register", "CRC", "frame state", ""};
     int unsigned cut;
+    int unsigned planned;
     int unsigned release_cycle;
     int counts[NumWheel];
     int expected_err[$];
@@ -1371,7 +1453,7 @@ module tb_actuator;
       for (int w = 0; w < NumWheel; w++) counts[w] = 1;
       wait_frames(counts, 30 * 70 * bit_time);
       wait_idle();
-      check_gap(0, cut, cut, {in_frame[k], " upset"});
+      check_gap(0, cut, cut, {in_frame[k], " upset"}, gap_kind[k]);
       repeat (14 * bit_time) @(posedge clk);
       if (stubs[0] != k + 1) fail($sformatf("wheel 0: frame not cut after a %s upset", in_frame[k]));
       if (frames[0].size() != 0 && frames[0][0].start_cycle < flip_cycle + GapBits * bit_time)
@@ -1427,6 +1509,34 @@ module tb_actuator;
     end
     if (stubs[0] != $size(in_frame) + 1) fail("wheel 0: the frame before the queued one was not cut");
     expect_errors(expected_err);
+
+    // The first three flips again, one cycle earlier than the middle of bit 25, so that the line
+    // goes idle halfway into that bit and not at its start
+    for (int k = 0; k < 3; k++) begin
+      for (int w = 0; w < NumWheel; w++) wr(wheel_reg(w, ChanCmd), word_t'(1100 + 100 * k + w));
+      wr(RegRelease, 32'h1);
+      release_cycle = cycle;
+      frame_bit_cycle(0, release_cycle, 25, bit_time / 2 - 1, planned);
+      wait_cycle(planned);
+      upset_wheel0_now(in_frame[k], bits[k]);
+      cut = last_flip + 1;
+      if (cycle_in_bit(0, release_cycle, cut) != bit_time / 2) begin
+        fail($sformatf("wheel 0: %s cut in cycle %0d of a bit, planned %0d", in_frame[k],
+                       cycle_in_bit(0, release_cycle, cut), bit_time / 2));
+      end
+      for (int w = 0; w < NumWheel; w++) counts[w] = 1;
+      wait_frames(counts, 30 * 70 * bit_time);
+      wait_idle();
+      check_gap(0, cut, cut, $sformatf("%s upset, cut in cycle %0d of bit 25", in_frame[k],
+                                       bit_time / 2), gap_kind[k]);
+      repeat (14 * bit_time) @(posedge clk);
+      if (stubs[0] != $size(in_frame) + 2 + k) begin
+        fail($sformatf("wheel 0: frame not cut after a %s upset in the middle of a bit", in_frame[k]));
+      end
+      check_frame(0, 1100 + 100 * k, (4 ^ 16) + 3 + k);
+      for (int w = 1; w < NumWheel; w++) check_frame(w, 1100 + 100 * k + w, 7 + k);
+      expect_errors(expected_err);
+    end
   endtask
 
   // One copy of a triplicated register flipped between two edges. The voted value must not
@@ -1630,6 +1740,8 @@ module tb_actuator;
     int counts[NumWheel];
     int unsigned cut;
     int unsigned entry;
+    int unsigned release_cycle;
+    int unsigned planned;
 
     // Resend cut as well: given up, and the next release goes out as usual
     for (int w = 0; w < NumWheel; w++) wr(wheel_reg(w, ChanCmd), word_t'(300 + w));
@@ -1691,7 +1803,7 @@ module tb_actuator;
     wait_frames(counts, 30 * 70 * bit_time);
     wait_idle();
     check_gap(0, cut, entry, "safe mode in the gap");
-    for (int w = 1; w < NumWheel; w++) check_gap(w, entry, entry, "safe mode");
+    for (int w = 1; w < NumWheel; w++) check_gap(w, entry, entry, "safe mode", "safe mode");
     for (int w = 0; w < NumWheel; w++) check_frame(w, 0, 5);
     @(negedge clk);
     safe_mode = 1'b0;
@@ -1731,6 +1843,44 @@ module tb_actuator;
     repeat (3 * 70 * bit_time) @(posedge clk);
     check_frame(0, 700, 8);
     for (int w = 1; w < NumWheel; w++) check_frame(w, 700 + w, 7);
+    expect_errors('{0});
+
+    // Safe mode in the gap again, with the cut in cycle bit_time / 2 of bit 25 and safe mode in
+    // cycle bit_time - 2 of bit 31, where the other wheels send a data bit
+    for (int w = 0; w < NumWheel; w++) wr(wheel_reg(w, ChanCmd), word_t'(800 + w));
+    wr(RegRelease, 32'h1);
+    release_cycle = cycle;
+    frame_bit_cycle(0, release_cycle, 25, bit_time / 2 - 1, planned);
+    wait_cycle(planned);
+    upset_wheel0_now("shift", 4);
+    cut = last_flip + 1;
+    frame_bit_cycle(0, release_cycle, 31, bit_time - 2, planned);
+    wait_cycle(planned);
+    safe_mode = 1'b1;
+    entry = cycle;
+    if (cycle_in_bit(0, release_cycle, cut) != bit_time / 2) fail("wheel 0: cut not in the middle of a bit");
+    for (int w = 1; w < NumWheel; w++) begin
+      if (cycle_in_bit(w, release_cycle, entry) != bit_time - 2) begin
+        fail($sformatf("wheel %0d: safe mode in cycle %0d of a bit, planned %0d", w,
+                       cycle_in_bit(w, release_cycle, entry), bit_time - 2));
+      end
+    end
+    for (int w = 0; w < NumWheel; w++) counts[w] = 1;
+    wait_frames(counts, 30 * 70 * bit_time);
+    wait_idle();
+    check_gap(0, cut, entry, "safe mode in the gap of a cut in the middle of a bit");
+    for (int w = 1; w < NumWheel; w++) begin
+      check_gap(w, entry, entry, $sformatf("safe mode in cycle %0d of bit 31", bit_time - 2),
+                "safe mode");
+    end
+    check_frame(0, 0, 10);
+    for (int w = 1; w < NumWheel; w++) check_frame(w, 0, 9);
+    @(negedge clk);
+    safe_mode = 1'b0;
+    repeat (3 * 70 * bit_time) @(posedge clk);
+    for (int w = 0; w < NumWheel; w++) begin
+      if (frames[w].size() != 0) fail($sformatf("wheel %0d: frame after safe mode ended", w));
+    end
     expect_errors('{0});
   endtask
 
