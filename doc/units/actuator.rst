@@ -423,8 +423,14 @@ next start bit for at least 32 bit times and at most 32 bit times and 2 cycles.
 A cut is placed in the cycle after the failing flip, or at the start of the
 character whose load finds the failure. In safe mode the first cycle is the one
 in which ``safe_mode_i`` rises, and when safe mode comes during the gap of a
-cut, the upper bound counts from safe mode. A torquer gate must turn on after
-``DEAD_TIME`` to ``DEAD_TIME`` + 2 cycles with its leg off.
+cut, the upper bound counts from safe mode. A start bit one cycle early still
+meets this window, so all cuts of one kind in a test (safe mode, or a failed
+shift register, CRC or frame state check) must also give the same number of
+cycles. The gap counts from the cut and not from the end of the bit it cut, so
+its length cannot depend on where in a bit the cut lands. The rows below number
+the bits of a frame from 0, the start bit of the sync byte, and the cycles of a
+bit from 0, the first cycle in which the line shows the bit. A torquer gate
+must turn on after ``DEAD_TIME`` to ``DEAD_TIME`` + 2 cycles with its leg off.
 
 ============  =====================================================================
 Test          Stimulus and checks
@@ -436,9 +442,14 @@ access        host writes to commands, limits and RELEASE refused; reads allowed
               no frame without a release
 queue         two releases during one frame give exactly one more frame with the
               latest command
-safe          safe mode with a frame in flight: inhibit and idle line in the same
-              cycle, one cut frame, zero frame after the gap, releases ignored;
-              gap and reset bit time (64 cycles) at the pins
+safe          safe mode raised four times with frames in flight, at 64 cycles a
+              bit: in cycle 32 of bit 25, and after leaving safe mode and a new
+              release, in cycle 0 of bit 33, cycle 63 of bit 24 and cycle 32 of
+              bit 45 (data bits of characters 2 to 4). Every time the inhibit
+              and idle line in the same cycle, one cut frame per wheel, a zero
+              frame after the gap with the same gap on every wheel and at every
+              entry, and the reset bit time at the pins; releases ignored in
+              safe mode and nothing sent when it ends
 pwm           positive, negative and zero duties, on-time per period, reversal with
               dead time, safe mode gates low; then a PERIOD and DEAD_TIME of its own
               for each torquer at +0xC, with the high side on exactly once per
@@ -456,7 +467,10 @@ upset         the same bit flipped in two copies of wheel 0's shift register, CR
               cut frames resent whole after the gap under their own number,
               errors, the sequence number going on after its failure, a queued
               frame sent in place of the resend; the gap at the pin before each
-              resent or queued frame
+              resent or queued frame. The shift register, CRC and bit-time
+              counter flips are repeated one cycle before the middle of bit 25,
+              so that these cuts come in cycle 4 of an 8-cycle bit as well as in
+              cycle 0, with the same gap
 tmr           one copy of every triplicated group flipped while frames and periods
               run: bit time, limits, PWM settings, CHECK_ERR, release pulse, period
               counter, gate and dead-time flops, staged and applied commands and
@@ -467,7 +481,11 @@ tmr           one copy of every triplicated group flipped while frames and perio
 resend        a resent frame cut again (given up, detail bit 9), a release and safe
               mode during the gap, an applied command that fails its check during
               the gap (zero frame, detail bit 8), each failure planted in two
-              copies; the gap at the pin before every frame that follows a cut
+              copies; the gap at the pin before every frame that follows a cut.
+              Safe mode in the gap comes twice, first in cycle 7 of a bit of the
+              other wheels' frames with the cut in cycle 0, then in cycle 6 of
+              bit 31 with the cut in cycle 4 of bit 25, and the other wheels
+              must give the same gap both times
 report_upset  the limits test while one copy of a report group is flipped every
               seven cycles, each copy in turn: limiter flags of the first and last
               wheel (and torquer 0), report queue, transmitter reports of the first
@@ -490,7 +508,8 @@ regs          every register's reset value at its offset; an error for core and
 In the safe test the inhibit lines and the idle TX level appear in the cycle
 safe mode is asserted (0 cycles), and the zero frames are complete about 6,500
 cycles later at 1 Mbaud (6,497 cycles measured). Their start bits come 2,049
-cycles after safe mode rises, one cycle over the gap of 2,048. At 8 cycles a bit
-every cut measured 257 cycles to the next start bit. When safe mode came during
-the gap of a cut, the zero frame started 257 cycles after safe mode (296 after
-the cut).
+cycles after safe mode rises, one cycle over the gap of 2,048, at each of the
+four entries. At 8 cycles a bit every cut measured 257 cycles to the next start
+bit, in cycle 0 and in cycle 4 of a bit alike. When safe mode came during the
+gap of a cut, the zero frame started 257 cycles after safe mode (296 and 307
+cycles after the cut).
