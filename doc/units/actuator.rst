@@ -115,8 +115,8 @@ Each torquer drives an H-bridge from a signed duty ``d`` with a period of
 ``PERIOD`` cycles (reset 6,400, 10 kHz). The duty is taken from the applied
 register at the start of every period. In the first ``|d|`` cycles of a period,
 a positive duty drives leg A high and leg B low, and a negative duty drives leg
-B high and leg A low. For the rest of the period both legs are low. A duty of
-zero, or a period of zero, turns every gate off.
+B high and leg A low. For the rest of the period both legs are low, with their
+low-side gates on. A duty of zero, or a period of zero, turns every gate off.
 
 A gate turns on only after both gates of its leg have been off for
 ``DEAD_TIME`` cycles (reset 16), and never while the other gate of the leg is
@@ -232,8 +232,9 @@ one with a fresh parity bit, because the frame's own copy of it may be the
 register that failed. The wheel thus receives the command it would have
 received without the upset, about 32 bit times plus one frame later. Only a
 frame in flight is sent again. A failed check while the wheel is idle or in
-the gap raises the error and holds the line idle for the gap, and nothing is
-sent.
+the gap raises the error and holds the line idle for a whole gap from that
+cycle. It sends nothing itself, and a resend or a queued frame waits for the
+end of the new gap.
 
 The resend is given up in three cases:
 
@@ -325,7 +326,8 @@ is low, both driven straight from the input in the same cycle. A frame in flight
 is cut in that cycle and the TX line goes high. The wheel transmitter then holds
 the line idle for 32 bit times, so the wheel finishes any cut character and
 drops the stub, and sends one frame with command zero and the next sequence
-number. A waiting resend is dropped. Releases are ignored and every applied
+number. Safe mode that arrives during the gap of a cut starts a new gap. A
+waiting resend is dropped. Releases are ignored and every applied
 value is held at zero, so leaving safe mode does not bring back an old command. The inhibit lines are what meets
 the safe-pattern deadline, because a frame alone is longer than 2,000 cycles.
 
