@@ -64,7 +64,7 @@ formal:
 
 # Planted bugs of the units whose own tests pass. Survivors proved equivalent to the original
 # and waived survivors are listed, each with its reason, in dv/mutants/README.rst.
-MUTANT_UNITS      ?= core mem epoch recovery bus safety sensor actuator
+MUTANT_UNITS      ?= pkg core mem epoch recovery bus safety sensor actuator
 MUTANT_EQUIVALENT ?= M05 M23
 MUTANT_WAIVED     ?=
 mutants:
