@@ -296,13 +296,14 @@ Test plan
        ``CHECK_ERR`` against its own limiter. Periods of 700 to 2,600 cycles and dead times of
        30 to 200 differ per torquer and stay far from the reset values, so a setting that never
        lands fails. The releases give a magnitude clamp, a slew clamp, a reversal, new settings
-       at run time and zero duties. After each release the host reads the same registers, and a
-       gate model fed with the committed stores checks four periods of every torquer: the
-       period exact, each leg driven for exactly ``|d|`` and ``PERIOD - |d|`` cycles, every off
-       time ``DEAD_TIME`` or one cycle more, the other leg held low, and every gate off at duty
-       0. The off time before every turn-on and shoot-through are checked in every cycle. Host
-       writes to ``PWM`` are refused and change nothing. Once the program passes, safe mode is
-       raised during a high-side pulse and every gate must be low from its first cycle. In the
+       at run time and zero duties. After each release a gate model fed with the committed
+       stores checks four periods of every torquer: the period exact, each leg driven for
+       exactly ``|d|`` and ``PERIOD - |d|`` cycles, every off time ``DEAD_TIME`` or one cycle
+       more, the other leg held low, and every gate off at duty 0. The off time before every
+       turn-on and shoot-through are checked in every cycle. The host reads ``PWM``, ``LIMIT``
+       and ``APPLIED``, and its writes to ``PWM`` are refused and change nothing. Once the
+       program passes, safe mode is raised during a high-side pulse and every gate must be low
+       from its first cycle. In the
        small build, loads of the twelve torquer registers fault with the address in ``mtval``,
        host accesses to them get an error, and the gate lines stay low through a release.
      - Torquer settings and duties written at run time, torquer clamps, reversal with dead
@@ -784,14 +785,15 @@ Test plan
      - Checks of the wheel transmitter's voted state.
    * - ``top_wheeltx_cut_first_<build>``, ``top_wheeltx_cut_middle_<build>``,
        ``top_wheeltx_cut_last_<build>``, ``top_wheeltx_cut_baud_<build>``
-     - Cuts of wheel 1's seventh frame, timed from the frame's first start bit at the pin: a CRC
-       failure in the first cycle of a data bit, a shift register failure in the middle of one
-       and a bit counter failure in the last cycle of a stop bit. A bit-time count carried across
-       the cut would shorten the gap by up to almost a bit. ``cut_baud`` runs ``control_baud``,
-       which sets ``BAUD_DIV`` to 41, and fails the bit-time counter in the middle of a start
-       bit. Each failure is planted in two copies. The resend starts at the end of the gap,
-       one ``ERR_ACT_CHECK`` names wheel 1, and every wheel accepts exactly the committed
-       commands.
+     - Cuts of wheel 1's seventh frame, timed from the falling edge of the frame's first start
+       bit at the pin: a CRC failure in cycle 0 of a data bit, a shift register failure in cycle
+       32 of one and a bit counter failure in cycle 62 of a stop bit, so that the line idles from
+       the bit's last cycle. A bit-time count carried across the cut would shorten the gap by one
+       cycle, half a bit and almost a bit, and only the last two leave the window. ``cut_baud``
+       runs ``control_baud``, which sets ``BAUD_DIV`` to 41, and fails the bit-time counter in
+       cycle 20 of a start bit. The test fails when the flip misses its planned cycle. Each
+       failure is planted in two copies. The resend starts at the end of the gap, one
+       ``ERR_ACT_CHECK`` names wheel 1, and every wheel accepts exactly the committed commands.
      - Cut at the start, middle and end of a bit time, and at a bit time other than the reset
        value.
    * - ``top_wheeltx_idle_state_<build>``, ``top_wheeltx_gap_state_<build>``

@@ -74,6 +74,15 @@
   longint wheeltx_start_bit = -1;
   longint wheeltx_cut_idle = -1;
 
+  // Last falling edge of the flipped wheel's line, as the cycle in which the line is first low
+  logic wheeltx_line_q = 1'b1;
+  longint wheeltx_fall_cycle = -1;
+
+  always @(negedge clk) begin
+    if (wheeltx_line_q === 1'b1 && wheel_tx[WheeltxWheel] === 1'b0) wheeltx_fall_cycle = cycle;
+    wheeltx_line_q = wheel_tx[WheeltxWheel];
+  end
+
   function automatic bit wheeltx_owns(string name);
     return name inside {"wheeltx_shift_stop", "wheeltx_shift_data", "wheeltx_shift_start",
                         "wheeltx_crc", "wheeltx_pending", "wheeltx_bit_count",
@@ -118,15 +127,15 @@
         wheeltx_check_events = 0;
       end
 
-      // Cuts in the first cycle of data bit 3 of the third character, the middle of data bit 5
-      // of the fourth and the last cycle of the second character's stop bit. A bit-time count
-      // carried across the cut would shorten the gap by next to nothing, half a bit and almost
-      // a bit.
+      // Failed checks in the first cycle of data bit 3 of the third character, the middle of
+      // data bit 5 of the fourth and the second-last cycle of the second character's stop bit,
+      // so the line is idle from the cycle after. A bit-time count carried across the cut would
+      // shorten the gap by one cycle, half a bit and almost a bit.
       "wheeltx_cut_first": wheeltx_add(WheeltxCrc, 3, WheeltxFromStartBit, 24 * b, WheeltxCut);
       "wheeltx_cut_middle":
       wheeltx_add(WheeltxShift, 8, WheeltxFromStartBit, 36 * b + b / 2, WheeltxCut);
       "wheeltx_cut_last":
-      wheeltx_add(WheeltxBitIndex, 3, WheeltxFromStartBit, 20 * b - 1, WheeltxCut);
+      wheeltx_add(WheeltxBitIndex, 3, WheeltxFromStartBit, 20 * b - 2, WheeltxCut);
 
       // The bit-time count of the idle wheel three bit times after its frame. The gap runs into
       // the next release, whose frame must wait for it.
@@ -282,11 +291,15 @@
         repeat (flip.offset) @(posedge clk);
         @(negedge clk);
       end
+      // The sequence number steps with the start bit, and the edge monitor has recorded it
+      // two falling edges later
       WheeltxFromStartBit: begin
         wheeltx_wait_frame();
-        @(negedge clk);
-        while (wheel_tx[WheeltxWheel] !== 1'b0) @(negedge clk);
-        wheeltx_start_bit = cycle;
+        repeat (2) @(negedge clk);
+        wheeltx_start_bit = wheeltx_fall_cycle;
+        if (wheeltx_start_bit < 0 || cycle - wheeltx_start_bit > 4) begin
+          fail("wheeltx: no falling edge at the start of the frame");
+        end
         while (cycle < wheeltx_start_bit + flip.offset) @(negedge clk);
       end
       default: begin
@@ -365,6 +378,11 @@
     $display("wheeltx: %s bit %0d of wheel %0d flipped at cycle %0d, %0d cycles after %s",
              flip.flop.name(), flip.bit_index, WheeltxWheel, wheeltx_flip_cycle, flip.offset,
              mark_name);
+    if (flip.mark == WheeltxFromStartBit) begin
+      if (wheeltx_flip_cycle != wheeltx_start_bit + flip.offset) fail("wheeltx: the flip missed its cycle");
+      $display("wheeltx: the failed check is in cycle %0d of a bit at the pin",
+               (wheeltx_flip_cycle - wheeltx_start_bit) % wheeltx_bit_time);
+    end
 
     // The line must be idle from the next cycle
     if (flip.cut != WheeltxNoCut) begin
