@@ -78,11 +78,6 @@
   logic wheeltx_line_q = 1'b1;
   longint wheeltx_fall_cycle = -1;
 
-  always @(negedge clk) begin
-    if (wheeltx_line_q === 1'b1 && wheel_tx[WheeltxWheel] === 1'b0) wheeltx_fall_cycle = cycle;
-    wheeltx_line_q = wheel_tx[WheeltxWheel];
-  end
-
   function automatic bit wheeltx_owns(string name);
     return name inside {"wheeltx_shift_stop", "wheeltx_shift_data", "wheeltx_shift_start",
                         "wheeltx_crc", "wheeltx_pending", "wheeltx_bit_count",
@@ -193,6 +188,8 @@
   // edge began. Safe mode reaches the pins first at the inhibit lines, so its gaps count from
   // their rise.
   always @(negedge clk) begin
+    if (wheeltx_line_q === 1'b1 && wheel_tx[WheeltxWheel] === 1'b0) wheeltx_fall_cycle = cycle;
+    wheeltx_line_q = wheel_tx[WheeltxWheel];
     if (wheeltx_safe_watch && !wheeltx_safe_seen && rst_n && por_done && (|wheel_inhibit)) begin
       wheeltx_safe_seen = 1'b1;
       for (int w = 0; w < NumWheel; w++) begin
