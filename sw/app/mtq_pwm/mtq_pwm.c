@@ -1,9 +1,9 @@
 // Torquer PWM settings, limits and duties over four releases, each read back
 #include "dor_top.h"
+#include "dor_load_fault.h"
 
 #define TORQUERS 3u
 #define STEPS 4u
-#define CAUSE_LOAD_ACCESS 5u
 #define CLAMP_ALL 0xFFFFFFFFu
 #define PWM_FIELDS 0x00FFFFFFu
 #define CLAMP_FIELDS 0x00FF00FFu
@@ -36,17 +36,6 @@ static const struct torquer_setting settings[STEPS][TORQUERS] = {
      {2600u, 200u, 0x7FFFu, 0xFFFFu, -250},
      {1250u, 75u, 0x7FFFu, 0xFFFFu, 0}},
 };
-
-static volatile uint32_t load_faults;
-static volatile uint32_t fault_tval;
-
-void __attribute__((interrupt("machine"), aligned(4))) probe_trap(void) {
-  uint32_t cause = csr_read(mcause);
-  if (cause != CAUSE_LOAD_ACCESS) dor_exit((cause << 8) | 0xEEu);
-  fault_tval = csr_read(mtval);
-  csr_write(mepc, csr_read(mepc) + 4u);
-  load_faults++;
-}
 
 static uintptr_t torquer_reg(uint32_t m, uint32_t reg) {
   return DOR_ACTUATOR_BASE + DOR_ACTUATOR_MTQ(m, reg);
@@ -92,7 +81,7 @@ static int torquers_absent(void) {
   static const uint32_t regs[4] = {DOR_ACTUATOR_CMD, DOR_ACTUATOR_LIMIT, DOR_ACTUATOR_APPLIED,
                                    DOR_ACTUATOR_PWM};
 
-  csr_write(mtvec, (uint32_t)&probe_trap);
+  csr_write(mtvec, (uint32_t)&load_fault_trap);
   for (uint32_t m = 0; m < TORQUERS; m++) {
     for (uint32_t r = 0; r < 4u; r++) {
       uint32_t before = load_faults;

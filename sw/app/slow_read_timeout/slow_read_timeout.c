@@ -1,24 +1,13 @@
 // Four reads of a device that outlasts the AHB timeout. Each times out and traps as a load
 // access fault, and the handler steps over the load.
 #include "dor_top.h"
+#include "dor_load_fault.h"
 
 #define SLOW_DEVICE 0x80001000u
 #define READS 4u
-#define CAUSE_LOAD_ACCESS 5u
-
-static volatile uint32_t load_faults;
-static volatile uint32_t fault_tval;
-
-void __attribute__((interrupt("machine"), aligned(4))) timeout_trap(void) {
-  uint32_t cause = csr_read(mcause);
-  if (cause != CAUSE_LOAD_ACCESS) dor_exit((cause << 8) | 0xEEu);
-  fault_tval = csr_read(mtval);
-  csr_write(mepc, csr_read(mepc) + 4u);
-  load_faults++;
-}
 
 int main(void) {
-  csr_write(mtvec, (uint32_t)&timeout_trap);
+  csr_write(mtvec, (uint32_t)&load_fault_trap);
 
   for (uint32_t i = 0; i < READS; i++) {
     uint32_t value;
